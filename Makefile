@@ -1,0 +1,71 @@
+# Slamet-DDRC build and test targets
+
+include tools/tools.mk
+
+TOP        := sl_ddrc
+RTL_LIST   := rtl/sl_ddrc.f
+BUILD      := build
+UNIT_LISTS := $(sort $(wildcard dv/unit/*/tests.list))
+TOP_LIST   := $(wildcard dv/tests/top.list)
+PYTHON     ?= python3
+
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top \
+        test-regs test-ecc-vectors test-sim model syn mutants ci clean
+
+all: lint elab test
+
+# Lint: Verilator -Wall and slang on the shipped build, Verible formatting
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	verilator --lint-only -Wall -Irtl rtl/lint.vlt -f $(RTL_LIST) --top-module $(TOP)
+
+lint-slang:
+	slang -Irtl -f $(RTL_LIST) --top $(TOP) -Weverything
+
+lint-format:
+	verible-verilog-format --verify --inplace=false $$(sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(RTL_LIST)) rtl/sl_defs.vh
+
+# Elaboration: no latch, loop, undriven or multiply driven net
+elab:
+	$(ELAB) --top $(TOP) -Irtl -f $(RTL_LIST)
+
+# Tests
+test: test-regs test-ecc-vectors test-sim
+
+test-sim:
+	SIM="$(SIM)" bash dv/run_tests.sh $(UNIT_LISTS) $(TOP_LIST)
+
+test-unit:
+	SIM="$(SIM)" bash dv/run_tests.sh $(UNIT_LISTS)
+
+test-top:
+	SIM="$(SIM)" bash dv/run_tests.sh $(TOP_LIST)
+
+test-%:
+	SIM="$(SIM)" bash dv/run_tests.sh dv/unit/$*/tests.list
+
+test-regs:
+	$(PYTHON) dv/regs/check_regs.py rtl/sl_defs.vh sw/sl_ddrc_regs.h
+
+test-ecc-vectors:
+	$(PYTHON) dv/ecc/gen_vectors.py --check dv/tests/cases/ecc_vectors.txt
+
+# Ordering models, outside CI
+model:
+	bash model/run.sh
+
+# Synthesis at the slow corner
+syn:
+	bash tools/syn.sh $(BUILD)/syn
+
+# Mutants of the units whose tests pass
+mutants:
+	SIM="$(SIM)" bash dv/mutants/run.sh
+
+# Everything CI runs, ending with the pass/fail count
+ci:
+	bash dv/ci.sh
+
+clean:
+	rm -rf $(BUILD)

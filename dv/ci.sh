@@ -1,0 +1,61 @@
+#!/usr/bin/env bash
+# The CI sequence: lint, elaboration, register header check, ECC vector check,
+# every simulation test and the mutants. Ends with "N passed, N failed".
+set -u
+cd "$(dirname "$0")/.."
+mkdir -p build/ci
+passed=0
+failed=0
+
+step() {
+  local name=$1
+  shift
+  if "$@" > "build/ci/$name.log" 2>&1; then
+    echo "PASS  $name"
+    passed=$((passed + 1))
+  else
+    echo "FAIL  $name (build/ci/$name.log)"
+    tail -n 30 "build/ci/$name.log" | sed 's/^/      /'
+    failed=$((failed + 1))
+  fi
+}
+
+count_results() {
+  local log=$1
+  local p f
+  p=$(grep -c '^PASS' "$log")
+  f=$(grep -c '^FAIL' "$log")
+  grep -E '^(FAIL|KNOWN)' "$log" | sed 's/^/      /'
+  passed=$((passed + p))
+  failed=$((failed + f))
+  echo "$2: $p passed, $f failed, $(grep -c '^KNOWN' "$log") known issues"
+}
+
+step lint-verilator make -s lint-verilator
+step lint-slang make -s lint-slang
+step lint-format make -s lint-format
+step elab make -s elab
+step header-check make -s test-regs
+step ecc-vectors make -s test-ecc-vectors
+
+make -s test-sim > build/ci/tests.log 2>&1
+if ! grep -qE '^(PASS|FAIL)' build/ci/tests.log; then
+  echo "FAIL  tests (no test ran, build/ci/tests.log)"
+  failed=$((failed + 1))
+fi
+count_results build/ci/tests.log tests
+
+make -s mutants > build/ci/mutants.log 2>&1
+mut_rc=$?
+if ! grep -qE '^(PASS|FAIL)' build/ci/mutants.log; then
+  echo "FAIL  mutants (none ran, build/ci/mutants.log)"
+  tail -n 20 build/ci/mutants.log | sed 's/^/      /'
+  failed=$((failed + 1))
+elif [ $mut_rc -ne 0 ] && ! grep -q '^FAIL' build/ci/mutants.log; then
+  echo "FAIL  mutants (runner error, build/ci/mutants.log)"
+  failed=$((failed + 1))
+fi
+count_results build/ci/mutants.log mutants
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# Applies each mutant of the table to a copy of the tree and runs its test.
+# These are deliberate test bugs: the product files are never changed.
+# A mutant is killed when its test fails (assertion, mismatch or the
+# testbench's cycle watchdog). A build error or a wall-clock time-out is not a kill.
+set -u
+: "${SIM:?SIM must name the simulator command}"
+cd "$(dirname "$0")/../.."
+table=dv/mutants/mutants.tsv
+units=dv/mutants/units.list
+waived=dv/mutants/waived.list
+out=build/mutants
+mkdir -p "$out"
+jobs=${JOBS:-$(nproc)}
+
+enabled=$(grep -v '^#' "$units" | awk 'NF {print $1}')
+
+run_mutant() {
+  local id=$1 unit=$2 path=$3 line=$4 old=$5 new=$6 test=$7
+  local dir="$out/$id"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl dv "$dir/"
+  local current
+  current=$(sed -n "${line}p" "$dir/$path" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
+  if [ "$current" != "$old" ]; then
+    echo "FAIL $id line-gone $path:$line"
+    return
+  fi
+  OLD="$old" NEW="$new" LINE="$line" python3 - "$dir/$path" <<'PY'
+import os, sys
+path = sys.argv[1]
+lines = open(path).read().split("\n")
+index = int(os.environ["LINE"]) - 1
+indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+lines[index] = indent + os.environ["NEW"]
+open(path, "w").write("\n".join(lines))
+PY
+  local spec
+  spec=$(grep -hv '^\s*#' dv/unit/*/tests.list dv/tests/top.list 2>/dev/null | awk -v t="$test" '$1 == t' | head -1)
+  if [ -z "$spec" ]; then
+    echo "FAIL $id no-test $test"
+    return
+  fi
+  set -- $spec
+  local flist=$2 top=$3 seed=$4
+  shift 4
+  ( cd "$dir" && timeout 1200 $SIM -f "$flist" --top "$top" --seed "$seed" "$@" ) > "$dir/sim.log" 2>&1
+  local rc=$?
+  if [ $rc -eq 124 ]; then
+    echo "FAIL $id timeout (not a kill) $unit $path:$line"
+  elif grep -qiE 'syntax error|compile error|elaboration error|error: .*(undeclared|unknown)' "$dir/sim.log" && ! grep -q 'TEST' "$dir/sim.log"; then
+    echo "FAIL $id build-error (not a kill) $unit $path:$line"
+  elif [ $rc -ne 0 ] || ! grep -qE 'TEST PASSED checks=[1-9]' "$dir/sim.log" || grep -q 'TEST FAILED' "$dir/sim.log"; then
+    echo "PASS $id killed by $test ($unit $path:$line)"
+  elif grep -qx "$id" <(grep -v '^#' "$waived" 2>/dev/null | awk '{print $1}'); then
+    echo "PASS $id survived, waived ($unit $path:$line)"
+  else
+    echo "FAIL $id survived $test ($unit $path:$line)"
+  fi
+}
+export -f run_mutant
+export out
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id unit path line kind op old new test; do
+  if echo "$enabled" | grep -qx "$unit"; then
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$path" "$line" "$old" "$new" "$test"
+  fi
+done | xargs -0 -n 7 -P "$jobs" bash -c 'run_mutant "$@"' _ | sort

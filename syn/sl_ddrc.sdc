@@ -1,0 +1,22 @@
+# Slamet-DDRC timing constraints, ASAP7 (times in ps)
+
+set clock_period 2500
+set io_max [expr {0.30 * $clock_period}]
+set io_min 50
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Data ports, with separate maximum and minimum delays
+set_input_delay -max $io_max -clock clk [get_ports {s_axi* s_apb* m_dfi* phy_ready}]
+set_input_delay -min $io_min -clock clk [get_ports {s_axi* s_apb* m_dfi* phy_ready}]
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $io_min -clock clk [all_outputs]
+
+# The reset tree is not buffered before placement, so only data pins are timed
+set_false_path -from [get_ports rst_n]
+
+# frame_sync is asynchronous and enters through the synchronizer
+set_false_path -from [get_ports frame_sync]
+
+set_load 5 [all_outputs]
