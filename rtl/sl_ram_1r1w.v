@@ -15,27 +15,26 @@ module sl_ram_1r1w #(
 ) (
     input  wire                     clk,
     input  wire                     wr_en,
-    input  wire [ADDR_W-1:0]        wr_addr,
-    input  wire [DATA_W-1:0]        wr_data,
+    input  wire [       ADDR_W-1:0] wr_addr,
+    input  wire [       DATA_W-1:0] wr_data,
     input  wire [DATA_W/BYTE_W-1:0] wr_be,
     input  wire                     rd_en,
-    input  wire [ADDR_W-1:0]        rd_addr,
-    output wire [DATA_W-1:0]        rd_data
+    input  wire [       ADDR_W-1:0] rd_addr,
+    output wire [       DATA_W-1:0] rd_data
 );
 
   localparam LANES = DATA_W / BYTE_W;
 
 `ifdef SL_RAM_MACROS
   // Kit macros: 64 x 64 register files side by side, one bit mask per lane
-  localparam MACRO_W     = 64;
-  localparam MACRO_DEPTH = 64;
-  localparam SLICES      = (DATA_W + MACRO_W - 1) / MACRO_W;
+  localparam MACRO_W = 64;
+  localparam SLICES = (DATA_W + MACRO_W - 1) / MACRO_W;
 
   wire [SLICES*MACRO_W-1:0] wr_data_pad;
   wire [SLICES*MACRO_W-1:0] wr_mask_pad;
   wire [SLICES*MACRO_W-1:0] rd_data_pad;
-  wire [5:0]                wr_addr_pad;
-  wire [5:0]                rd_addr_pad;
+  wire [               5:0] wr_addr_pad;
+  wire [               5:0] rd_addr_pad;
 
   genvar bit_index;
   genvar slice;
@@ -70,10 +69,10 @@ module sl_ram_1r1w #(
 
   assign rd_data = rd_data_pad[DATA_W-1:0];
 `else
-  reg [DATA_W-1:0] mem         [0:DEPTH-1];
-  reg [DATA_W-1:0] rd_data_reg;
+  reg     [DATA_W-1:0] mem         [0:DEPTH-1];
+  reg     [DATA_W-1:0] rd_data_reg;
 
-  integer lane;
+  integer              lane;
 
   always @(posedge clk) begin
     if (wr_en) begin
