@@ -1,0 +1,22 @@
+// Bind of the bank timing checker
+bind sl_bank sl_bank_chk u_sl_bank_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_row_valid (s_row_valid),
+    .s_row_cmd   (s_row_cmd),
+    .s_row_rank  (s_row_rank),
+    .s_row_bg    (s_row_bg),
+    .s_row_ba    (s_row_ba),
+    .s_row_ab    (s_row_ab),
+    .s_col_valid (s_col_valid),
+    .s_col_cmd   (s_col_cmd),
+    .s_col_rank  (s_col_rank),
+    .s_col_bg    (s_col_bg),
+    .s_col_ba    (s_col_ba),
+    .bank_act_ok (bank_act_ok),
+    .bank_rd_ok  (bank_rd_ok),
+    .bank_wr_ok  (bank_wr_ok),
+    .bank_pre_ok (bank_pre_ok),
+    .group_ref_ok(group_ref_ok),
+    .rank_ref_ok (rank_ref_ok)
+);
