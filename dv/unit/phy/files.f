@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/sl_phy.v
+dv/checkers/sl_phy_chk.sv
+dv/checkers/sl_phy_bind.sv
+dv/unit/phy/tb_sl_phy.sv
