@@ -28,7 +28,7 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"\bif\b|\bcase\b|valid|ready|state|grant|_en\b|drain|hold|full|empty|pending|busy|done")
-SKIP = re.compile(r"^\s*(//|`|module|input|output|parameter|localparam|wire|reg|integer|genvar|\*)")
+SKIP = re.compile(r"^\s*(//|`|module|input|output|parameter|localparam|wire|reg|integer|genvar|\*)|\bfor \(|rst_n")
 
 
 def candidates(path):
