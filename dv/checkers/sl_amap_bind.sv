@@ -1,0 +1,3 @@
+// Address map checker binding
+
+bind sl_amap sl_amap_chk u_sl_amap_chk (.*);
