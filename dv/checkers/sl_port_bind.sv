@@ -1,0 +1,9 @@
+// AXI port checker binding
+
+bind sl_port sl_port_chk #(
+    .ID_W(ID_W)
+) u_sl_port_chk (
+    .*,
+    .rbuf_read     (u_rd.ram_rd0 || u_rd.ram_rd1),
+    .rbuf_read_slot(u_rd.rw_slot_reg)
+);
