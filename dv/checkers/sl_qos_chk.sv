@@ -1,0 +1,139 @@
+// Bound checker for the channel arbiter
+
+`include "sl_defs.vh"
+
+module sl_qos_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire ctrl_enable,
+
+    input wire [`SL_NUM_REQ-1:0] grant,
+    input wire [`SL_NUM_PORTS-1:0] tokens_ok,
+    input wire ptr_last,
+
+    input wire [`SL_NUM_PORTS-1:0] s_req_valid,
+    input wire [`SL_NUM_PORTS-1:0] s_req_ready,
+    input wire [`SL_NUM_PORTS-1:0] s_req_write,
+    input wire [`SL_NUM_PORTS-1:0] s_req_sc,
+    input wire [`SL_NUM_PORTS*`SL_BANK_W-1:0] s_req_bank,
+    input wire [`SL_NUM_PORTS*`SL_ROW_W-1:0] s_req_row,
+    input wire [`SL_NUM_PORTS*`SL_COL_W-1:0] s_req_col,
+    input wire [`SL_NUM_PORTS*`SL_RTN_SLOT_W-1:0] s_req_slot,
+    input wire [`SL_NUM_PORTS*`SL_MASK_W-1:0] s_req_mask,
+    input wire [`SL_NUM_PORTS*`SL_LINE_W-1:0] s_req_data,
+    input wire s_scrub_valid,
+    input wire s_scrub_ready,
+    input wire s_scrub_sc,
+    input wire [`SL_BANK_W-1:0] s_scrub_bank,
+    input wire [`SL_ROW_W-1:0] s_scrub_row,
+    input wire [`SL_COL_W-1:0] s_scrub_col,
+
+    input wire [`SL_NUM_SC-1:0] m_ins_valid,
+    input wire [`SL_NUM_PORTS-1:0] wr_admit,
+
+    input wire [`SL_NUM_SC*`SL_NUM_REQ*`SL_RQ_CNT_W-1:0] rq_occupancy,
+    input wire [`SL_NUM_SC*`SL_NUM_REQ*`SL_WQ_CNT_W-1:0] wq_occupancy,
+    input wire [`SL_NUM_SC*`SL_RQ_CNT_W-1:0] rq_total,
+    input wire [`SL_NUM_SC*`SL_WQ_CNT_W-1:0] wq_total,
+    input wire [`SL_NUM_PORTS*`SL_RQ_CNT_W-1:0] rq_limit,
+    input wire [`SL_NUM_PORTS*`SL_WQ_CNT_W-1:0] wq_limit,
+
+    input wire qos_commit_req,
+    input wire qos_commit_ack
+);
+
+  localparam NP = `SL_NUM_PORTS;
+  localparam NR = `SL_NUM_REQ;
+  localparam RCW = `SL_RQ_CNT_W;
+  localparam WCW = `SL_WQ_CNT_W;
+
+  // Grant and insert
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+
+  a_insert_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(m_ins_valid));
+
+  a_no_grant_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctrl_enable |-> grant == '0);
+
+  a_insert_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) |grant |=> |m_ins_valid);
+
+  a_no_insert_without_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|grant) |=> m_ins_valid == '0);
+
+  a_grant_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (grant & ~{s_scrub_valid, s_req_valid}) == '0);
+
+  a_ready_is_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) {s_scrub_ready, s_req_ready} == grant);
+
+  a_grant_has_tokens :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant[NP-1:0] & ~tokens_ok) == '0);
+
+  a_wr_admit :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_admit == (grant[NP-1:0] & s_req_write));
+
+  a_commit_at_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qos_commit_ack |-> qos_commit_req && ptr_last);
+
+  // Scrub requests hold until accepted
+  a_scrub_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_scrub_valid && !s_scrub_ready |=> s_scrub_valid && $stable(
+      {s_scrub_sc, s_scrub_bank, s_scrub_row, s_scrub_col}
+  ));
+
+  genvar p;
+  genvar sc;
+  genvar r;
+  generate
+    for (p = 0; p < NP; p = p + 1) begin : g_port
+      // Requests hold until accepted
+      a_req_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_req_valid[p] && !s_req_ready[p] |=> s_req_valid[p] && $stable(
+          {s_req_write[p], s_req_sc[p], s_req_bank[p*`SL_BANK_W+:`SL_BANK_W],
+           s_req_row[p*`SL_ROW_W+:`SL_ROW_W], s_req_col[p*`SL_COL_W+:`SL_COL_W],
+           s_req_slot[p*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W], s_req_mask[p*`SL_MASK_W+:`SL_MASK_W],
+           s_req_data[p*`SL_LINE_W+:`SL_LINE_W]}
+      ));
+
+      // A grant never takes a port over its queue limit
+      for (sc = 0; sc < `SL_NUM_SC; sc = sc + 1) begin : g_sc
+        a_rq_limit :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            grant[p] && !s_req_write[p] && s_req_sc[p] == sc |->
+            rq_occupancy[(sc*NR+p)*RCW+:RCW] < rq_limit[p*RCW+:RCW]);
+
+        a_wq_limit :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            grant[p] && s_req_write[p] && s_req_sc[p] == sc |->
+            wq_occupancy[(sc*NR+p)*WCW+:WCW] < wq_limit[p*WCW+:WCW]);
+      end
+    end
+
+    // Occupancy never above the queue size, which also catches a count below zero
+    for (sc = 0; sc < `SL_NUM_SC; sc = sc + 1) begin : g_queue
+      a_rq_total :
+      assert property (@(posedge clk) disable iff (!rst_n) rq_total[sc*RCW+:RCW] <= `SL_RQ_DEPTH);
+
+      a_wq_total :
+      assert property (@(posedge clk) disable iff (!rst_n) wq_total[sc*WCW+:WCW] <= `SL_WQ_DEPTH);
+
+      for (r = 0; r < NR; r = r + 1) begin : g_req
+        a_rq_occupancy :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            rq_occupancy[(sc*NR+r)*RCW+:RCW] <= `SL_RQ_DEPTH);
+
+        a_wq_occupancy :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            wq_occupancy[(sc*NR+r)*WCW+:WCW] <= `SL_WQ_DEPTH);
+      end
+    end
+  endgenerate
+
+endmodule

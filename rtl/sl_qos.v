@@ -1,0 +1,507 @@
+// Channel arbiter: slot frame, weighted round robin, token buckets and queue reservations
+//
+// One grant per cycle goes into one read or write queue of one subchannel, and the
+// granted line is inserted through a register in the next cycle. The current slot of a
+// repeating frame goes to its streaming owner if that port is eligible, to a pending
+// mitigation charge in a mitigation slot, and otherwise to the weighted round robin over
+// all eligible requesters. A new QoS set is taken over from the register file at a frame
+// wrap, and while one is pending the frame advances every cycle so that the wrap comes.
+
+`include "sl_defs.vh"
+
+module sl_qos (
+    input wire clk,
+    input wire rst_n,
+    input wire ctrl_enable,
+
+    // Mapped requests from the six ports
+    input  wire [               `SL_NUM_PORTS-1:0] s_req_valid,
+    output wire [               `SL_NUM_PORTS-1:0] s_req_ready,
+    input  wire [               `SL_NUM_PORTS-1:0] s_req_write,
+    input  wire [               `SL_NUM_PORTS-1:0] s_req_sc,
+    input  wire [    `SL_NUM_PORTS*`SL_BANK_W-1:0] s_req_bank,
+    input  wire [     `SL_NUM_PORTS*`SL_ROW_W-1:0] s_req_row,
+    input  wire [     `SL_NUM_PORTS*`SL_COL_W-1:0] s_req_col,
+    input  wire [`SL_NUM_PORTS*`SL_RTN_SLOT_W-1:0] s_req_slot,
+    input  wire [    `SL_NUM_PORTS*`SL_MASK_W-1:0] s_req_mask,
+    input  wire [    `SL_NUM_PORTS*`SL_LINE_W-1:0] s_req_data,
+
+    // Patrol scrub reads
+    input  wire                  s_scrub_valid,
+    output wire                  s_scrub_ready,
+    input  wire                  s_scrub_sc,
+    input  wire [`SL_BANK_W-1:0] s_scrub_bank,
+    input  wire [ `SL_ROW_W-1:0] s_scrub_row,
+    input  wire [ `SL_COL_W-1:0] s_scrub_col,
+
+    // Queue insert, registered, one subchannel per cycle
+    output wire [    `SL_NUM_SC-1:0] m_ins_valid,
+    output wire                      m_ins_write,
+    output wire [    `SL_PORT_W-1:0] m_ins_port,
+    output wire                      m_ins_stream,
+    output wire [    `SL_BANK_W-1:0] m_ins_bank,
+    output wire [     `SL_ROW_W-1:0] m_ins_row,
+    output wire [     `SL_COL_W-1:0] m_ins_col,
+    output wire [`SL_RTN_SLOT_W-1:0] m_ins_slot,
+    output wire [    `SL_MASK_W-1:0] m_ins_mask,
+    output wire [    `SL_LINE_W-1:0] m_ins_data,
+
+    // Write admission per port
+    output wire [`SL_NUM_PORTS-1:0] wr_admit,
+
+    // Queue entry releases, {subchannel 1, subchannel 0}
+    input wire [           2*`SL_NUM_SC-1:0] s_rq_free_valid,
+    input wire [2*`SL_NUM_SC*`SL_PORT_W-1:0] s_rq_free_port,
+    input wire [             `SL_NUM_SC-1:0] s_wq_free_valid,
+    input wire [  `SL_NUM_SC*`SL_PORT_W-1:0] s_wq_free_port,
+    input wire [             `SL_NUM_SC-1:0] s_wq_alloc_valid,
+    input wire [  `SL_NUM_SC*`SL_PORT_W-1:0] s_wq_alloc_port,
+
+    // Mitigation charges from row-hammer control
+    input wire [`SL_NUM_SC-1:0] mit_charge,
+
+    // Configuration with commit at frame wrap
+    input  wire [              `SL_APB_DATA_W-1:0] cfg_qos_cfg,
+    input  wire [              `SL_APB_DATA_W-1:0] cfg_qos_class,
+    input  wire [            8*`SL_APB_DATA_W-1:0] cfg_qos_slot,
+    input  wire [`SL_NUM_PORTS*`SL_APB_DATA_W-1:0] cfg_qos_port,
+    input  wire [`SL_NUM_PORTS*`SL_APB_DATA_W-1:0] cfg_qos_bucket,
+    input  wire                                    qos_commit_req,
+    output wire                                    qos_commit_ack
+);
+
+  localparam NP = `SL_NUM_PORTS;
+  localparam NR = `SL_NUM_REQ;
+  localparam NSC = `SL_NUM_SC;
+  localparam WW = `SL_WEIGHT_W;
+  localparam GW = `SL_GUAR_W;
+  localparam RCW = `SL_RQ_CNT_W;
+  localparam WCW = `SL_WQ_CNT_W;
+  localparam RW = `SL_RATE_W;
+  localparam BW = `SL_BURST_TOK_W;
+  localparam SW = `SL_SLOT_OWNER_W;
+  localparam IW = `SL_SLOT_IDX_W;
+  localparam PW = `SL_PORT_W;
+  localparam DW = `SL_APB_DATA_W;
+
+  localparam [31:0] CFG_RESET = `SL_QOS_CFG_RESET;
+  localparam [31:0] CLASS_RESET = `SL_QOS_CLASS_RESET;
+  localparam [31:0] SLOT_RESET = `SL_QOS_SLOT_RESET;
+  localparam [31:0] PORT_RESET = `SL_QOS_PORT_RESET;
+  localparam [31:0] BUCKET_RESET = `SL_QOS_BUCKET_RESET;
+  localparam [6:0] RESET_LEN = CFG_RESET[`SL_QOS_CFG_FRAME_LEN];
+  localparam [IW-1:0] RESET_LAST = (RESET_LEN == 7'd0 || RESET_LEN > 7'd64) ? 6'd63 : RESET_LEN[IW-1:0] - 6'd1;
+  localparam [7:0] MIT_MAX = 8'hFF;
+
+  integer                      p;
+
+  // Committed QoS set
+  reg     [            IW-1:0] frame_last_reg;
+  reg     [               6:0] be_cap_reg;
+  reg     [            WW-1:0] scrub_weight_reg;
+  reg     [            NP-1:0] class_reg;
+  reg     [  `SL_SLOTS*SW-1:0] slot_reg;
+  reg     [         NP*WW-1:0] weight_reg;
+  reg     [        NP*RCW-1:0] rq_limit_reg;
+  reg     [        NP*WCW-1:0] wq_limit_reg;
+  reg     [         NP*GW-1:0] rq_guar_reg;
+  reg     [         NP*GW-1:0] wq_guar_reg;
+  reg     [         NP*RW-1:0] rate_reg;
+  reg     [         NP*BW-1:0] burst_reg;
+
+  // Register-file fields
+  reg     [            IW-1:0] cfg_frame_last;
+  reg     [         NP*WW-1:0] cfg_weight;
+  reg     [        NP*RCW-1:0] cfg_rq_limit;
+  reg     [        NP*WCW-1:0] cfg_wq_limit;
+  reg     [         NP*GW-1:0] cfg_rq_guar;
+  reg     [         NP*GW-1:0] cfg_wq_guar;
+  reg     [         NP*RW-1:0] cfg_rate;
+  reg     [         NP*BW-1:0] cfg_burst;
+  // Only the QoS fields of each register word are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [            DW-1:0] word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [               6:0] cfg_len;
+  wire    [            NP-1:0] cfg_class;
+  wire    [               6:0] cfg_be_cap;
+  wire    [            WW-1:0] cfg_scrub_weight;
+
+  // Slot frame
+  reg     [            IW-1:0] ptr_reg;
+  reg     [            NP-1:0] stream_owner_reg;
+  reg                          mit_owner_reg;
+  reg     [               7:0] mit_count_reg;
+  wire                         ptr_last;
+  wire    [            IW-1:0] ptr_inc;
+  wire    [            SW-1:0] code_next_slot;
+  wire                         commit_now;
+  wire                         advance;
+  wire                         charge;
+  wire    [               9:0] mit_sum;
+
+  // Settings in force next cycle
+  wire    [            NP-1:0] class_next;
+  wire    [               6:0] be_cap_next;
+  wire    [        NP*RCW-1:0] rq_limit_next;
+  wire    [        NP*WCW-1:0] wq_limit_next;
+  wire    [         NP*GW-1:0] rq_guar_next;
+  wire    [         NP*GW-1:0] wq_guar_next;
+  wire    [            NR-1:0] capped;
+  wire    [            NR-1:0] capped_next;
+
+  // Requests of all seven requesters
+  wire    [            NR-1:0] req_valid;
+  wire    [            NR-1:0] req_write;
+  wire    [            NR-1:0] req_sc;
+  wire    [            NP-1:0] tokens_ok;
+  wire    [     NP*(BW+8)-1:0] bucket_level;
+
+  // Queue state
+  wire    [        NSC*NR-1:0] room_rq;
+  wire    [        NSC*NR-1:0] room_wq;
+  wire    [    NSC*NR*RCW-1:0] rq_occupancy;
+  wire    [    NSC*NR*WCW-1:0] wq_occupancy;
+  wire    [       NSC*RCW-1:0] rq_total;
+  wire    [       NSC*WCW-1:0] wq_total;
+  reg     [        NSC*NR-1:0] grant_rq;
+  reg     [        NSC*NR-1:0] grant_wq;
+
+  // Decision
+  wire                         active;
+  reg     [            NR-1:0] eligible;
+  wire    [            NR-1:0] owner_hit;
+  wire                         wrr_take;
+  wire    [            NR-1:0] wrr_pick;
+  wire    [            NR-1:0] grant;
+  wire    [         NR*WW-1:0] credit;
+
+  // Insert register
+  reg     [           NSC-1:0] ins_valid_reg;
+  reg                          ins_write_reg;
+  reg     [            PW-1:0] ins_port_reg;
+  reg                          ins_stream_reg;
+  reg     [    `SL_BANK_W-1:0] ins_bank_reg;
+  reg     [     `SL_ROW_W-1:0] ins_row_reg;
+  reg     [     `SL_COL_W-1:0] ins_col_reg;
+  reg     [`SL_RTN_SLOT_W-1:0] ins_slot_reg;
+  reg     [    `SL_MASK_W-1:0] ins_mask_reg;
+  reg     [    `SL_LINE_W-1:0] ins_data_reg;
+  reg     [           NSC-1:0] ins_valid_next;
+  reg     [            PW-1:0] ins_port_next;
+  reg     [    `SL_BANK_W-1:0] ins_bank_next;
+  reg     [     `SL_ROW_W-1:0] ins_row_next;
+  reg     [     `SL_COL_W-1:0] ins_col_next;
+  reg     [`SL_RTN_SLOT_W-1:0] ins_slot_next;
+  reg     [    `SL_MASK_W-1:0] ins_mask_next;
+  reg     [    `SL_LINE_W-1:0] ins_data_next;
+
+  // Owner of a slot code: {mitigation, streaming port one-hot}; a code naming a
+  // best-effort port, or any code above 7, is a free slot
+  function [NP:0] owner_decode;
+    input [SW-1:0] code;
+    input [NP-1:0] stream_class;
+    // Code 0 is a free slot, so its bit is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [7:0] onehot;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      onehot = code[SW-1] ? 8'd0 : (8'd1 << code[2:0]);
+      owner_decode = {onehot[7], onehot[NP:1] & stream_class};
+    end
+  endfunction
+
+  // Register-file fields
+  assign cfg_len = cfg_qos_cfg[`SL_QOS_CFG_FRAME_LEN];
+  assign cfg_be_cap = cfg_qos_cfg[`SL_QOS_CFG_BE_RD_CAP];
+  assign cfg_scrub_weight = cfg_qos_cfg[`SL_QOS_CFG_SCRUB_WEIGHT];
+  assign cfg_class = cfg_qos_class[NP-1:0];
+
+  always @* begin
+    cfg_frame_last = (cfg_len == 7'd0 || cfg_len > 7'd64) ? 6'd63 : cfg_len[IW-1:0] - 6'd1;
+    for (p = 0; p < NP; p = p + 1) begin
+      word = cfg_qos_port[p*DW+:DW];
+      cfg_weight[p*WW+:WW] = word[`SL_QOS_PORT_WEIGHT];
+      cfg_rq_limit[p*RCW+:RCW] = word[`SL_QOS_PORT_RQ_LIMIT];
+      cfg_wq_limit[p*WCW+:WCW] = word[`SL_QOS_PORT_WQ_LIMIT];
+      cfg_rq_guar[p*GW+:GW] = word[`SL_QOS_PORT_RQ_GUAR];
+      cfg_wq_guar[p*GW+:GW] = word[`SL_QOS_PORT_WQ_GUAR];
+      word = cfg_qos_bucket[p*DW+:DW];
+      cfg_rate[p*RW+:RW] = word[`SL_QOS_BUCKET_RATE];
+      cfg_burst[p*BW+:BW] = word[`SL_QOS_BUCKET_BURST];
+    end
+  end
+
+  // Commit at the frame wrap
+  assign ptr_last   = ptr_reg == frame_last_reg;
+  assign commit_now = qos_commit_req & ptr_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_last_reg <= RESET_LAST;
+      be_cap_reg <= CFG_RESET[`SL_QOS_CFG_BE_RD_CAP];
+      scrub_weight_reg <= CFG_RESET[`SL_QOS_CFG_SCRUB_WEIGHT];
+      class_reg <= CLASS_RESET[NP-1:0];
+      slot_reg <= {(`SL_SLOTS * SW / DW) {SLOT_RESET}};
+      weight_reg <= {NP{PORT_RESET[`SL_QOS_PORT_WEIGHT]}};
+      rq_limit_reg <= {NP{PORT_RESET[`SL_QOS_PORT_RQ_LIMIT]}};
+      wq_limit_reg <= {NP{PORT_RESET[`SL_QOS_PORT_WQ_LIMIT]}};
+      rq_guar_reg <= {NP{PORT_RESET[`SL_QOS_PORT_RQ_GUAR]}};
+      wq_guar_reg <= {NP{PORT_RESET[`SL_QOS_PORT_WQ_GUAR]}};
+      rate_reg <= {NP{BUCKET_RESET[`SL_QOS_BUCKET_RATE]}};
+      burst_reg <= {NP{BUCKET_RESET[`SL_QOS_BUCKET_BURST]}};
+    end else if (commit_now) begin
+      frame_last_reg <= cfg_frame_last;
+      be_cap_reg <= cfg_be_cap;
+      scrub_weight_reg <= cfg_scrub_weight;
+      class_reg <= cfg_class;
+      slot_reg <= cfg_qos_slot;
+      weight_reg <= cfg_weight;
+      rq_limit_reg <= cfg_rq_limit;
+      wq_limit_reg <= cfg_wq_limit;
+      rq_guar_reg <= cfg_rq_guar;
+      wq_guar_reg <= cfg_wq_guar;
+      rate_reg <= cfg_rate;
+      burst_reg <= cfg_burst;
+    end
+  end
+
+  assign qos_commit_ack = commit_now;
+
+  assign class_next = commit_now ? cfg_class : class_reg;
+  assign be_cap_next = commit_now ? cfg_be_cap : be_cap_reg;
+  assign rq_limit_next = commit_now ? cfg_rq_limit : rq_limit_reg;
+  assign wq_limit_next = commit_now ? cfg_wq_limit : wq_limit_reg;
+  assign rq_guar_next = commit_now ? cfg_rq_guar : rq_guar_reg;
+  assign wq_guar_next = commit_now ? cfg_wq_guar : wq_guar_reg;
+
+  // Best-effort ports and the scrubber are held to the read cap
+  assign capped = {1'b1, ~class_reg};
+  assign capped_next = {1'b1, ~class_next};
+
+  // Requests
+  assign req_valid = {s_scrub_valid, s_req_valid};
+  assign req_write = {1'b0, s_req_write};
+  assign req_sc = {s_scrub_sc, s_req_sc};
+
+  // Token buckets
+  genvar g;
+  generate
+    for (g = 0; g < NP; g = g + 1) begin : g_bucket
+      sl_qos_bucket #(
+          .RESET_BURST(BUCKET_RESET[`SL_QOS_BUCKET_BURST])
+      ) u_bucket (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .rate     (rate_reg[g*RW+:RW]),
+          .burst    (burst_reg[g*BW+:BW]),
+          .grant    (grant[g]),
+          .tokens_ok(tokens_ok[g]),
+          .level    (bucket_level[g*(BW+8)+:BW+8])
+      );
+    end
+  endgenerate
+
+  // Queue occupancy, one block per queue
+  always @* begin
+    for (p = 0; p < NR; p = p + 1) begin
+      grant_rq[p] = grant[p] & ~req_write[p] & ~req_sc[p];
+      grant_rq[NR+p] = grant[p] & ~req_write[p] & req_sc[p];
+      grant_wq[p] = grant[p] & req_write[p] & ~req_sc[p];
+      grant_wq[NR+p] = grant[p] & req_write[p] & req_sc[p];
+    end
+  end
+
+  generate
+    for (g = 0; g < NSC; g = g + 1) begin : g_queue
+      sl_qos_occ #(
+          .DEPTH      (`SL_RQ_DEPTH),
+          .CNT_W      (RCW),
+          .NUM_FREE   (2),
+          .RESET_LIMIT(PORT_RESET[`SL_QOS_PORT_RQ_LIMIT]),
+          .RESET_GUAR (PORT_RESET[`SL_QOS_PORT_RQ_GUAR]),
+          .RESET_CAP  (CFG_RESET[`SL_QOS_CFG_BE_RD_CAP])
+      ) u_rq (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .s_free_valid (s_rq_free_valid[2*g+:2]),
+          .s_free_port  (s_rq_free_port[2*g*PW+:2*PW]),
+          .s_alloc_valid(1'b0),
+          .s_alloc_port ({PW{1'b0}}),
+          .grant        (grant_rq[g*NR+:NR]),
+          .limit_next   (rq_limit_next),
+          .guar_next    (rq_guar_next),
+          .capped_next  (capped_next),
+          .cap_next     (be_cap_next),
+          .capped       (capped),
+          .room_ok      (room_rq[g*NR+:NR]),
+          .occupancy    (rq_occupancy[g*NR*RCW+:NR*RCW]),
+          .total        (rq_total[g*RCW+:RCW])
+      );
+
+      sl_qos_occ #(
+          .DEPTH      (`SL_WQ_DEPTH),
+          .CNT_W      (WCW),
+          .NUM_FREE   (1),
+          .RESET_LIMIT({1'b0, PORT_RESET[`SL_QOS_PORT_WQ_LIMIT]}),
+          .RESET_GUAR (PORT_RESET[`SL_QOS_PORT_WQ_GUAR]),
+          .RESET_CAP  (7'd0)
+      ) u_wq (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .s_free_valid (s_wq_free_valid[g]),
+          .s_free_port  (s_wq_free_port[g*PW+:PW]),
+          .s_alloc_valid(s_wq_alloc_valid[g]),
+          .s_alloc_port (s_wq_alloc_port[g*PW+:PW]),
+          .grant        (grant_wq[g*NR+:NR]),
+          .limit_next   (wq_limit_next),
+          .guar_next    (wq_guar_next),
+          .capped_next  ({NR{1'b0}}),
+          .cap_next     (7'd0),
+          .capped       ({NR{1'b0}}),
+          .room_ok      (room_wq[g*NR+:NR]),
+          .occupancy    (wq_occupancy[g*NR*WCW+:NR*WCW]),
+          .total        (wq_total[g*WCW+:WCW])
+      );
+    end
+  endgenerate
+
+  // Eligibility
+  assign active = ctrl_enable & rst_n;
+
+  always @* begin
+    for (p = 0; p < NR; p = p + 1) begin
+      eligible[p] = active & req_valid[p] & (req_write[p] ?
+          room_wq[req_sc[p]*NR+p] : room_rq[req_sc[p]*NR+p]);
+      if (p < NP) eligible[p] = eligible[p] & tokens_ok[p];
+    end
+  end
+
+  // Slot owner first, then a mitigation charge, then the round robin
+  assign owner_hit = {1'b0, stream_owner_reg} & eligible;
+  assign charge = active & mit_owner_reg & |mit_count_reg & ~|owner_hit;
+  assign wrr_take = ~|owner_hit & ~charge;
+  assign grant = |owner_hit ? owner_hit : (charge ? {NR{1'b0}} : wrr_pick);
+
+  sl_qos_wrr #(
+      .RESET_PORT_WEIGHT (PORT_RESET[`SL_QOS_PORT_WEIGHT]),
+      .RESET_SCRUB_WEIGHT(CFG_RESET[`SL_QOS_CFG_SCRUB_WEIGHT])
+  ) u_wrr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .weight     ({scrub_weight_reg, weight_reg}),
+      .weight_next({cfg_scrub_weight, cfg_weight}),
+      .commit     (commit_now),
+      .eligible   (eligible),
+      .take       (wrr_take),
+      .pick       (wrr_pick),
+      .credit     (credit)
+  );
+
+  // Frame pointer. While a commit is pending the pointer moves every cycle, even with no
+  // eligible requester, so that the frame wraps and the commit lands. The owner of the next
+  // slot is looked up from the registered pointer and kept decoded in a register.
+  assign advance = |grant | charge | qos_commit_req;
+  assign ptr_inc = ptr_last ? {IW{1'b0}} : ptr_reg + 1'b1;
+  assign code_next_slot = slot_reg[ptr_inc*SW+:SW];
+  assign mit_sum = {2'b00, mit_count_reg} + {9'd0, mit_charge[0]} + {9'd0, mit_charge[1]} -
+      {9'd0, charge};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ptr_reg <= {IW{1'b0}};
+      {mit_owner_reg, stream_owner_reg} <= owner_decode(SLOT_RESET[SW-1:0], CLASS_RESET[NP-1:0]);
+      mit_count_reg <= 8'd0;
+    end else begin
+      if (commit_now) begin
+        ptr_reg <= {IW{1'b0}};
+        {mit_owner_reg, stream_owner_reg} <= owner_decode(cfg_qos_slot[SW-1:0], cfg_class);
+      end else if (advance) begin
+        ptr_reg <= ptr_inc;
+        {mit_owner_reg, stream_owner_reg} <= owner_decode(code_next_slot, class_reg);
+      end
+      mit_count_reg <= (mit_sum > {2'b00, MIT_MAX}) ? MIT_MAX : mit_sum[7:0];
+    end
+  end
+
+  // Handshakes
+  assign s_req_ready = grant[NP-1:0];
+  assign s_scrub_ready = grant[NR-1];
+  assign wr_admit = grant[NP-1:0] & s_req_write;
+
+  // Insert payload of the granted requester
+  always @* begin
+    ins_valid_next = {NSC{1'b0}};
+    ins_port_next  = {PW{1'b0}};
+    ins_bank_next  = grant[NR-1] ? s_scrub_bank : {`SL_BANK_W{1'b0}};
+    ins_row_next   = grant[NR-1] ? s_scrub_row : {`SL_ROW_W{1'b0}};
+    ins_col_next   = grant[NR-1] ? s_scrub_col : {`SL_COL_W{1'b0}};
+    ins_slot_next  = {`SL_RTN_SLOT_W{1'b0}};
+    ins_mask_next  = {`SL_MASK_W{1'b0}};
+    ins_data_next  = {`SL_LINE_W{1'b0}};
+    for (p = 0; p < NR; p = p + 1) begin
+      if (grant[p]) begin
+        ins_valid_next[req_sc[p]] = 1'b1;
+        ins_port_next = ins_port_next | p[PW-1:0];
+      end
+    end
+    for (p = 0; p < NP; p = p + 1) begin
+      if (grant[p]) begin
+        ins_bank_next = ins_bank_next | s_req_bank[p*`SL_BANK_W+:`SL_BANK_W];
+        ins_row_next  = ins_row_next | s_req_row[p*`SL_ROW_W+:`SL_ROW_W];
+        ins_col_next  = ins_col_next | s_req_col[p*`SL_COL_W+:`SL_COL_W];
+        ins_slot_next = ins_slot_next | s_req_slot[p*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W];
+        ins_mask_next = ins_mask_next | s_req_mask[p*`SL_MASK_W+:`SL_MASK_W];
+        ins_data_next = ins_data_next | s_req_data[p*`SL_LINE_W+:`SL_LINE_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ins_valid_reg <= {NSC{1'b0}};
+      ins_write_reg <= 1'b0;
+      ins_port_reg <= {PW{1'b0}};
+      ins_stream_reg <= 1'b0;
+      ins_bank_reg <= {`SL_BANK_W{1'b0}};
+      ins_row_reg <= {`SL_ROW_W{1'b0}};
+      ins_col_reg <= {`SL_COL_W{1'b0}};
+      ins_slot_reg <= {`SL_RTN_SLOT_W{1'b0}};
+    end else begin
+      ins_valid_reg <= ins_valid_next;
+      if (|grant) begin
+        ins_write_reg <= |(grant & req_write);
+        ins_port_reg <= ins_port_next;
+        ins_stream_reg <= |(grant[NP-1:0] & class_reg);
+        ins_bank_reg <= ins_bank_next;
+        ins_row_reg <= ins_row_next;
+        ins_col_reg <= ins_col_next;
+        ins_slot_reg <= ins_slot_next;
+      end
+    end
+  end
+
+  // Line data is not reset: it is only read with m_ins_valid
+  always @(posedge clk) begin
+    if (|grant) begin
+      ins_mask_reg <= ins_mask_next;
+      ins_data_reg <= ins_data_next;
+    end
+  end
+
+  assign m_ins_valid = ins_valid_reg & {NSC{rst_n}};
+  assign m_ins_write = ins_write_reg;
+  assign m_ins_port = ins_port_reg;
+  assign m_ins_stream = ins_stream_reg;
+  assign m_ins_bank = ins_bank_reg;
+  assign m_ins_row = ins_row_reg;
+  assign m_ins_col = ins_col_reg;
+  assign m_ins_slot = ins_slot_reg;
+  assign m_ins_mask = ins_mask_reg;
+  assign m_ins_data = ins_data_reg;
+
+  // Unused register bits, and state read only by the bound checker
+  wire unused_cfg = &{1'b0, cfg_qos_cfg[DW-1:24], cfg_qos_cfg[15], cfg_qos_cfg[7], cfg_qos_class[DW-1:NP], credit,
+      bucket_level, rq_occupancy, wq_occupancy, rq_total, wq_total};
+
+endmodule
