@@ -1,0 +1,13 @@
+// Binds the ECC checker into every sl_ecc instance
+
+bind sl_ecc sl_ecc_chk u_sl_ecc_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_wdata_valid(s_wdata_valid),
+    .m_wdata_valid(m_wdata_valid),
+    .s_rd_valid   (s_rd_valid),
+    .s_rd_half    (s_rd_half),
+    .m_dec_valid  (m_dec_valid),
+    .m_dec_result (m_dec_result),
+    .m_dec_synd   (m_dec_synd)
+);
