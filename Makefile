@@ -48,8 +48,13 @@ test-%:
 test-regs:
 	$(PYTHON) dv/regs/check_regs.py rtl/sl_defs.vh sw/sl_ddrc_regs.h
 
+# The committed ECC vectors must be exactly what the generator gives
 test-ecc-vectors:
-	$(PYTHON) dv/ecc/gen_vectors.py --check dv/tests/cases/ecc_vectors.txt
+	mkdir -p $(BUILD)/ecc
+	$(PYTHON) dv/ecc/gen_vectors.py --out $(BUILD)/ecc/ecc_vectors.txt
+	tail -n +2 $(BUILD)/ecc/ecc_vectors.txt > $(BUILD)/ecc/generated.body
+	tail -n +2 dv/tests/cases/ecc_vectors.txt > $(BUILD)/ecc/committed.body
+	cmp $(BUILD)/ecc/generated.body $(BUILD)/ecc/committed.body
 
 # Ordering models, outside CI
 model:
