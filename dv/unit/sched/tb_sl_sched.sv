@@ -1,0 +1,835 @@
+// Unit testbench of the subchannel scheduler
+`timescale 1ns / 1ps
+`include "sl_defs.vh"
+
+module tb_sl_sched;
+
+  // Timing set (controller cycles)
+  localparam int T_RCD = 6, T_RP = 6, T_RAS = 13, T_RC = 19;
+  localparam int T_RRD_S = 2, T_RRD_L = 3, T_CCD_S = 2, T_CCD_L = 4;
+  localparam int T_CCD_L_WR = 8, T_WTR_S = 4, T_WTR_L = 8, T_RTP = 3;
+  localparam int T_WR = 12, T_FAW = 10, T_RTW = 6, T_RTR = 3;
+  localparam int T_RFCSB = 52, T_RFMSB = 52, T_RFC1 = 118;
+  localparam int WL = 6;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic ctrl_enable = 1'b0;
+  always #1.25 clk = ~clk;
+
+  // DUT ports
+  logic s_ins_valid = 0, s_ins_write = 0, s_ins_stream = 0;
+  logic [`SL_PORT_W-1:0] s_ins_port = 0;
+  logic [`SL_BANK_W-1:0] s_ins_bank = 0;
+  logic [`SL_ROW_W-1:0] s_ins_row = 0;
+  logic [`SL_COL_W-1:0] s_ins_col = 0;
+  logic [`SL_RTN_SLOT_W-1:0] s_ins_slot = 0;
+  logic [`SL_MASK_W-1:0] s_ins_mask = 0;
+  logic [`SL_LINE_W-1:0] s_ins_data = 0;
+  wire [1:0] m_rq_free_valid;
+  wire [2*`SL_PORT_W-1:0] m_rq_free_port;
+  wire m_wq_free_valid, m_wq_alloc_valid;
+  wire [`SL_PORT_W-1:0] m_wq_free_port, m_wq_alloc_port;
+  logic [`SL_NUM_BANKS-1:0] bank_act_ok = 0, bank_rd_ok = 0, bank_wr_ok = 0, bank_pre_ok = 0;
+  logic [`SL_NUM_SB-1:0] group_ref_ok = 0;
+  logic [`SL_NUM_RANKS-1:0] rank_ref_ok = 0;
+  wire m_row_valid, m_row_ab, m_col_valid;
+  wire [`SL_DFI_CMD_W-1:0] m_row_cmd, m_col_cmd;
+  wire [`SL_RANK_W-1:0] m_row_rank, m_col_rank;
+  wire [`SL_BG_W-1:0] m_row_bg, m_col_bg;
+  wire [`SL_BA_W-1:0] m_row_ba, m_col_ba;
+  wire [`SL_ROW_W-1:0] m_row_row;
+  wire [`SL_COL_W-1:0] m_col_col;
+  wire [`SL_TAG_W-1:0] m_col_tag;
+  wire [`SL_FOLD_W-1:0] m_col_fold, m_wdata_fold;
+  wire m_wdata_valid, m_wdata_half, m_wdata_poison;
+  wire [`SL_HALF_W-1:0] m_wdata;
+  logic s_dec_valid = 0;
+  logic [`SL_TAG_W-1:0] s_dec_tag = 0;
+  logic [`SL_LINE_W-1:0] s_dec_data = 0;
+  logic [`SL_ECC_RES_W-1:0] s_dec_result = 0;
+  logic [`SL_ERR_SYND_W-1:0] s_dec_synd = 0;
+  logic [`SL_FOLD_W-1:0] s_dec_fold = 0;
+  wire m_rtn_valid;
+  logic m_rtn_ready = 1;
+  wire [`SL_PORT_W-1:0] m_rtn_port;
+  wire [`SL_RTN_SLOT_W-1:0] m_rtn_slot;
+  wire [`SL_LINE_W-1:0] m_rtn_data;
+  wire [`SL_AXI_RESP_W-1:0] m_rtn_resp;
+  wire m_err_valid, m_err_retry, m_scrub_done, m_swb_drop;
+  wire [`SL_ECC_RES_W-1:0] m_err_type;
+  wire [`SL_PORT_W-1:0] m_err_port;
+  wire [`SL_FOLD_W-1:0] m_err_fold;
+  wire [`SL_ERR_SYND_W-1:0] m_err_synd;
+  logic s_ref_valid = 0, s_ref_ab = 0, s_ref_force = 0;
+  logic [`SL_DFI_CMD_W-1:0] s_ref_cmd = `SL_CMD_REF;
+  logic [`SL_RANK_W-1:0] s_ref_rank = 0, s_rfm_rank = 0;
+  logic [`SL_BA_W-1:0] s_ref_ba = 0, s_rfm_ba = 0;
+  logic s_rfm_valid = 0, s_rfm_force = 0, s_vr_valid = 0;
+  logic [`SL_BANK_W-1:0] s_vr_bank = 0;
+  logic [ `SL_ROW_W-1:0] s_vr_row = 0;
+  wire s_ref_done, s_rfm_done, s_vr_done;
+  logic [`SL_NUM_BANKS-1:0] rh_act_hold = 0, rh_agg_valid = 0;
+  logic [`SL_NUM_BANKS*`SL_ROW_W-1:0] rh_agg_row = 0;
+  logic [31:0] cfg_sched0 = `SL_SCHED_CFG0_RESET;
+  logic [31:0] cfg_sched1 = `SL_SCHED_CFG1_RESET;
+  logic [31:0] cfg_sched2 = `SL_SCHED_CFG2_RESET;
+  logic [31:0] cfg_tim4 = 32'h3434_0000 | WL;
+  logic [31:0] cfg_ras = `SL_RAS_CFG_RESET;
+  wire idle;
+
+  sl_sched dut (.*);
+
+  // Bookkeeping
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  longint cycle = 0;
+  string test_name;
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, msg);
+  endtask
+
+  task automatic check(input bit ok, input string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Line helpers
+  function automatic logic [`SL_LINE_W-1:0] init_line(input logic [`SL_FOLD_W-1:0] fold);
+    logic [`SL_LINE_W-1:0] l;
+    for (int w = 0; w < 16; w++) l[w*32+:32] = {fold[30:0], 1'b1} ^ (32'h9E37_79B9 * (w + 1));
+    return l;
+  endfunction
+
+  function automatic logic [`SL_LINE_W-1:0] merge(input logic [`SL_LINE_W-1:0] old_line,
+                                                  input logic [`SL_LINE_W-1:0] new_line,
+                                                  input logic [`SL_MASK_W-1:0] mask);
+    logic [`SL_LINE_W-1:0] l = old_line;
+    for (int b = 0; b < 64; b++) if (mask[b]) l[b*8+:8] = new_line[b*8+:8];
+    return l;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Bank timing model
+  // ------------------------------------------------------------------
+  longint act_t[64], rd_t[64], wr_t[64], pre_t[64];
+  bit open_b[64];
+  logic [`SL_ROW_W-1:0] open_row[64];
+  longint last_act_rank[2], last_act_bg[2][8];
+  longint faw_hist[2][4];
+  longint last_rd_rank[2], last_rd_bg[2][8], last_wr_rank[2], last_wr_bg[2][8];
+  longint last_col_any;
+  int last_col_rank;
+
+  function automatic longint max2(longint a, longint b);
+    return a > b ? a : b;
+  endfunction
+
+  task automatic bank_reset();
+    for (int b = 0; b < 64; b++) begin
+      act_t[b]  = 0;
+      rd_t[b]   = 0;
+      wr_t[b]   = 0;
+      pre_t[b]  = 0;
+      open_b[b] = 0;
+    end
+    for (int r = 0; r < 2; r++) begin
+      last_act_rank[r] = -100;
+      last_rd_rank[r]  = -100;
+      last_wr_rank[r]  = -100;
+      for (int g = 0; g < 8; g++) begin
+        last_act_bg[r][g] = -100;
+        last_rd_bg[r][g]  = -100;
+        last_wr_bg[r][g]  = -100;
+      end
+      for (int f = 0; f < 4; f++) faw_hist[r][f] = -100;
+    end
+    last_col_any  = -100;
+    last_col_rank = 0;
+  endtask
+
+  function automatic bit legal_act(int b, longint now);
+    int r = b >> 5, g = (b >> 2) & 7;
+    return !open_b[b] && now >= act_t[b] && now >= last_act_rank[r] + T_RRD_S &&
+           now >= last_act_bg[r][g] + T_RRD_L && now >= faw_hist[r][0] + T_FAW;
+  endfunction
+
+  function automatic bit legal_col(int b, bit wr, longint now);
+    int r = b >> 5, g = (b >> 2) & 7;
+    if (!open_b[b] || now < last_col_any + 2) return 0;
+    if (last_col_rank != r && now < last_col_any + T_RTR) return 0;
+    if (!wr) begin
+      return now >= rd_t[b] && now >= last_rd_rank[r] + T_CCD_S && now >= last_rd_bg[r][g] + T_CCD_L &&
+             now >= last_wr_rank[r] + T_WTR_S && now >= last_wr_bg[r][g] + T_WTR_L;
+    end
+    return now >= wr_t[b] && now >= last_wr_rank[r] + T_CCD_S && now >= last_wr_bg[r][g] + T_CCD_L_WR &&
+           now >= last_rd_rank[r] + T_RTW;
+  endfunction
+
+  function automatic bit legal_pre(int b, longint now);
+    return open_b[b] && now >= pre_t[b];
+  endfunction
+
+  function automatic bit legal_ref_group(int r, int ba, longint now);
+    for (int g = 0; g < 8; g++) begin
+      int b = r * 32 + g * 4 + ba;
+      if (open_b[b] || now < act_t[b]) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit legal_ref_rank(int r, longint now);
+    for (int b = r * 32; b < r * 32 + 32; b++) if (open_b[b] || now < act_t[b]) return 0;
+    return 1;
+  endfunction
+
+  // Update on the commands of cycle t; the vectors shown in cycle t + 1 tell
+  // whether a command issued in cycle t + 2 would be legal
+  task automatic bank_update(longint t);
+    if (m_row_valid) begin
+      int b = {m_row_rank, m_row_bg, m_row_ba};
+      int r = m_row_rank;
+      case (m_row_cmd)
+        `SL_CMD_ACT: begin
+          check(legal_act(b, t), $sformatf("ACT bank %0d illegal", b));
+          open_b[b] = 1;
+          open_row[b] = m_row_row;
+          act_t[b] = t + T_RC;
+          rd_t[b] = t + T_RCD;
+          wr_t[b] = t + T_RCD;
+          pre_t[b] = t + T_RAS;
+          last_act_rank[r] = t;
+          last_act_bg[r][m_row_bg] = t;
+          for (int f = 0; f < 3; f++) faw_hist[r][f] = faw_hist[r][f+1];
+          faw_hist[r][3] = t;
+        end
+        `SL_CMD_PRE: begin
+          check(!m_row_ab && legal_pre(b, t), $sformatf("PRE bank %0d illegal", b));
+          open_b[b] = 0;
+          act_t[b]  = max2(act_t[b], t + T_RP);
+        end
+        `SL_CMD_REF, `SL_CMD_RFM: begin
+          if (m_row_ab) begin
+            check(legal_ref_rank(r, t), "REFab illegal");
+            for (int x = r * 32; x < r * 32 + 32; x++) act_t[x] = max2(act_t[x], t + T_RFC1);
+          end else begin
+            check(legal_ref_group(r, m_row_ba, t) && m_row_bg == 0, "REFsb/RFMsb illegal");
+            for (int g = 0; g < 8; g++)
+            act_t[r*32+g*4+m_row_ba] = max2(act_t[r*32+g*4+m_row_ba], t + T_RFCSB);
+          end
+        end
+        default: fail($sformatf("unexpected row command %0d", m_row_cmd));
+      endcase
+    end
+    if (m_col_valid) begin
+      int b = {m_col_rank, m_col_bg, m_col_ba};
+      int r = m_col_rank;
+      bit wr = (m_col_cmd == `SL_CMD_WR);
+      check(legal_col(b, wr, t), $sformatf("%s bank %0d illegal", wr ? "WR" : "RD", b));
+      check(open_row[b] == m_col_fold[`SL_FOLD_ROW], "column command to a row that is not open");
+      if (wr) begin
+        pre_t[b] = max2(pre_t[b], t + T_WR);
+        last_wr_rank[r] = t;
+        last_wr_bg[r][m_col_bg] = t;
+      end else begin
+        pre_t[b] = max2(pre_t[b], t + T_RTP);
+        last_rd_rank[r] = t;
+        last_rd_bg[r][m_col_bg] = t;
+      end
+      last_col_any  = t;
+      last_col_rank = r;
+    end
+  endtask
+
+  task automatic bank_vectors(longint now);
+    for (int b = 0; b < 64; b++) begin
+      bank_act_ok[b] <= legal_act(b, now);
+      bank_rd_ok[b]  <= legal_col(b, 0, now);
+      bank_wr_ok[b]  <= legal_col(b, 1, now);
+      bank_pre_ok[b] <= legal_pre(b, now);
+    end
+    for (int s = 0; s < 8; s++) group_ref_ok[s] <= legal_ref_group(s >> 2, s & 3, now);
+    for (int r = 0; r < 2; r++) rank_ref_ok[r] <= legal_ref_rank(r, now);
+  endtask
+
+  // ------------------------------------------------------------------
+  // DRAM data model with abstracted ECC
+  // ------------------------------------------------------------------
+  logic [`SL_LINE_W-1:0] dram[logic [`SL_FOLD_W-1:0]];
+  bit dram_poison[logic [`SL_FOLD_W-1:0]];
+
+  typedef struct {
+    longint due;
+    logic [`SL_TAG_W-1:0] tag;
+    logic [`SL_FOLD_W-1:0] fold;
+  } rd_rec_t;
+  rd_rec_t rd_q[$];
+  longint last_delivery = 0;
+
+  typedef struct {
+    longint due;
+    bit half;
+    logic [`SL_FOLD_W-1:0] fold;
+  } wd_rec_t;
+  wd_rec_t wd_q[$];
+  logic [`SL_HALF_W-1:0] wd_half0;
+
+  // Injection controls
+  int inject_ce_pct = 0;
+  int inject_ue_pct = 0;
+  bit retry_bad[128];
+  logic [`SL_FOLD_W-1:0] ue_always_line = '1;
+  logic [`SL_FOLD_W-1:0] ue_rmw_line = '1;
+  logic [`SL_FOLD_W-1:0] ce_scrub_line = '1;
+  logic [`SL_FOLD_W-1:0] ue_once_line = '1;
+  int lat_min = 12, lat_span = 12;
+  logic [`SL_ECC_RES_W-1:0] exp_err[$];
+  int unsigned n_bad = 0;
+
+  function automatic logic [`SL_LINE_W-1:0] dram_read(input logic [`SL_FOLD_W-1:0] f);
+    return dram.exists(f) ? dram[f] : init_line(f);
+  endfunction
+
+  task automatic dram_cmd(longint t);
+    if (m_col_valid && m_col_cmd == `SL_CMD_RD) begin
+      rd_rec_t r;
+      longint  due = t + lat_min + $urandom_range(0, lat_span);
+      if (due < last_delivery + 2) due = last_delivery + 2;
+      last_delivery = due;
+      r.due = due;
+      r.tag = m_col_tag;
+      r.fold = m_col_fold;
+      check(
+          m_col_fold == {m_col_rank, m_col_bg, m_col_ba, open_row[{m_col_rank, m_col_bg, m_col_ba}], m_col_col},
+          "RD fold address");
+      rd_q.push_back(r);
+    end
+    if (m_col_valid && m_col_cmd == `SL_CMD_WR) begin
+      wd_rec_t w;
+      w.fold = m_col_fold;
+      w.due  = t + WL - 1;
+      w.half = 0;
+      wd_q.push_back(w);
+      w.due  = t + WL;
+      w.half = 1;
+      wd_q.push_back(w);
+    end
+  endtask
+
+  // Write data capture at cycle t
+  task automatic dram_wdata(longint t);
+    if (wd_q.size() > 0 && wd_q[0].due == t) begin
+      wd_rec_t w = wd_q.pop_front();
+      check(m_wdata_valid && m_wdata_half == w.half && m_wdata_fold == w.fold, $sformatf(
+            "write data half %0d not presented on time", w.half));
+      if (!w.half) wd_half0 = m_wdata;
+      else begin
+        dram[w.fold] = {m_wdata, wd_half0};
+        dram_poison[w.fold] = m_wdata_poison;
+      end
+    end else begin
+      check(!m_wdata_valid, "unexpected write data");
+    end
+  endtask
+
+  // Decoded line for cycle t + 1
+  task automatic dram_deliver(longint t);
+    s_dec_valid <= 0;
+    if (rd_q.size() > 0 && rd_q[0].due == t + 1) begin
+      rd_rec_t r = rd_q.pop_front();
+      logic [`SL_ECC_RES_W-1:0] res = `SL_ECC_OK;
+      bit rmw = r.tag[`SL_TAG_RMW];
+      int p = $urandom_range(0, 99);
+      if (dram_poison.exists(r.fold) && dram_poison[r.fold]) res = `SL_ECC_UE;
+      else if (r.fold == ue_always_line) res = `SL_ECC_UE;
+      else if (!rmw && r.fold == ue_once_line) begin
+        res = `SL_ECC_MISADDR;
+        ue_once_line = '1;
+      end else if (rmw && r.fold == ue_rmw_line) res = `SL_ECC_UE;
+      else if (r.fold == ce_scrub_line) res = `SL_ECC_CE;
+      else if (!rmw && retry_bad[r.tag]) res = `SL_ECC_OK;
+      else if (!rmw && p < inject_ue_pct) res = (p & 1) ? `SL_ECC_MISADDR : `SL_ECC_UE;
+      else if (p >= 100 - inject_ce_pct) res = `SL_ECC_CE;
+      if (!rmw)
+        retry_bad[r.tag] = !retry_bad[r.tag] && (res == `SL_ECC_UE || res == `SL_ECC_MISADDR);
+      s_dec_valid <= 1;
+      s_dec_tag <= r.tag;
+      s_dec_fold <= r.fold;
+      s_dec_result <= res;
+      s_dec_synd <= {8'h0, r.fold[23:0]};
+      s_dec_data <= (res == `SL_ECC_UE || res == `SL_ECC_MISADDR) ? {16{$urandom()}} : dram_read(
+          r.fold
+      );
+      if (res != `SL_ECC_OK) begin
+        exp_err.push_back(res);
+        n_bad++;
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Reference model, admission order
+  // ------------------------------------------------------------------
+  logic [`SL_LINE_W-1:0] ref_mem[logic [`SL_FOLD_W-1:0]];
+  bit ref_bad[logic [`SL_FOLD_W-1:0]];
+  logic [`SL_LINE_W-1:0] exp_data[7][64];
+  bit exp_bad[7][64];
+  bit slot_busy[7][64];
+  int unsigned n_reads = 0, n_writes = 0, n_returned = 0, n_scrub = 0, n_scrub_done = 0;
+  int rq_occ = 0, wq_occ = 0;
+  int unsigned n_swb_drop = 0, n_wb_alloc = 0, n_slverr = 0;
+  int rq_occ_port[8], wq_occ_port[8];
+
+  function automatic logic [`SL_LINE_W-1:0] ref_read(input logic [`SL_FOLD_W-1:0] f);
+    return ref_mem.exists(f) ? ref_mem[f] : init_line(f);
+  endfunction
+
+  function automatic bit line_bad(input logic [`SL_FOLD_W-1:0] f);
+    return (ref_bad.exists(f) && ref_bad[f]) || f == ue_always_line;
+  endfunction
+
+  // Drive one insert for the next cycle
+  task automatic drive_insert(bit wr, int port, bit stream, logic [`SL_FOLD_W-1:0] f,
+                              logic [`SL_MASK_W-1:0] mask, logic [`SL_LINE_W-1:0] data, int slot);
+    s_ins_valid  <= 1;
+    s_ins_write  <= wr;
+    s_ins_port   <= port;
+    s_ins_stream <= stream;
+    s_ins_bank   <= f[`SL_FOLD_W-1-:`SL_BANK_W];
+    s_ins_row    <= f[`SL_FOLD_ROW];
+    s_ins_col    <= f[`SL_FOLD_COL];
+    s_ins_slot   <= slot;
+    s_ins_mask   <= mask;
+    s_ins_data   <= data;
+    if (wr) begin
+      ref_mem[f] = merge(ref_read(f), data, mask);
+      if (&mask) ref_bad[f] = 0;
+      else if (f == ue_rmw_line) ref_bad[f] = 1;
+      wq_occ++;
+      wq_occ_port[port]++;
+      n_writes++;
+    end else begin
+      rq_occ++;
+      rq_occ_port[port]++;
+      n_reads++;
+      if (port == `SL_REQ_SCRUB) n_scrub++;
+      else begin
+        slot_busy[port][slot] = 1;
+        exp_data[port][slot]  = ref_read(f);
+        exp_bad[port][slot]   = line_bad(f);
+      end
+    end
+  endtask
+
+  function automatic int free_slot(int port);
+    for (int s = 0; s < 64; s++) if (!slot_busy[port][s]) return s;
+    return -1;
+  endfunction
+
+  // Returns, frees and events
+  bit ready_low_last = 0;
+  int rtn_ready_pct = 70;
+
+  task automatic monitor(longint t);
+    if (m_rtn_valid && m_rtn_ready) begin
+      int p = m_rtn_port, s = m_rtn_slot;
+      check(p < 6 && slot_busy[p][s], $sformatf("return to idle slot port %0d slot %0d", p, s));
+      if (exp_bad[p][s]) begin
+        check(m_rtn_resp == `SL_RESP_SLVERR, $sformatf("port %0d slot %0d: SLVERR expected", p, s));
+      end else begin
+        check(m_rtn_resp == `SL_RESP_OKAY, $sformatf("port %0d slot %0d: OKAY expected", p, s));
+        check(m_rtn_data == exp_data[p][s], $sformatf("port %0d slot %0d: data mismatch", p, s));
+      end
+      slot_busy[p][s] = 0;
+      n_returned++;
+    end
+    for (int l = 0; l < 2; l++) begin
+      if (m_rq_free_valid[l]) begin
+        int p = m_rq_free_port[l*`SL_PORT_W+:`SL_PORT_W];
+        rq_occ--;
+        rq_occ_port[p]--;
+        check(rq_occ >= 0 && rq_occ_port[p] >= 0, "read free without an entry");
+      end
+    end
+    if (m_wq_free_valid) begin
+      wq_occ--;
+      wq_occ_port[m_wq_free_port]--;
+      check(wq_occ >= 0 && wq_occ_port[m_wq_free_port] >= 0, "write free without an entry");
+    end
+    if (m_wq_alloc_valid) begin
+      check(m_wq_alloc_port == `SL_REQ_SCRUB, "write-back allocation port");
+      wq_occ++;
+      wq_occ_port[m_wq_alloc_port]++;
+    end
+    if (m_err_valid) begin
+      check(exp_err.size() > 0 && exp_err[0] == m_err_type, "error event type");
+      if (exp_err.size() > 0) void'(exp_err.pop_front());
+    end
+    if (m_scrub_done) n_scrub_done++;
+    if (m_swb_drop) n_swb_drop++;
+    if (m_wq_alloc_valid) n_wb_alloc++;
+    if (m_rtn_valid && m_rtn_ready && m_rtn_resp == `SL_RESP_SLVERR) n_slverr++;
+    check(rq_occ <= 64 && wq_occ <= 32, "queue occupancy above its depth");
+    if (!ctrl_enable) check(!m_row_valid && !m_col_valid, "command while disabled");
+  endtask
+
+  // Ready of the crossbar: low for at most one cycle in a row
+  task automatic drive_ready();
+    bit low = ($urandom_range(0, 99) >= rtn_ready_pct) && !ready_low_last;
+    m_rtn_ready <= !low;
+    ready_low_last = low;
+  endtask
+
+  // ------------------------------------------------------------------
+  // Cycle loop
+  // ------------------------------------------------------------------
+  int unsigned n_col = 0;
+  bit measure = 0;
+  int unsigned measure_cycles = 0, measure_col = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      monitor(cycle);
+      dram_wdata(cycle);
+      bank_update(cycle);
+      dram_cmd(cycle);
+      bank_vectors(cycle + 2);
+      dram_deliver(cycle);
+      drive_ready();
+      if (m_col_valid) n_col++;
+      if (measure) begin
+        measure_cycles++;
+        if (m_col_valid) measure_col++;
+      end
+    end
+  end
+
+  // Stimulus helpers
+  task automatic idle_insert();
+    s_ins_valid <= 0;
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    idle_insert();
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) step();
+  endtask
+
+  task automatic insert(bit wr, int port, logic [`SL_FOLD_W-1:0] f, logic [`SL_MASK_W-1:0] mask,
+                        logic [`SL_LINE_W-1:0] data, bit stream = 0);
+    int slot = 0;
+    @(posedge clk);
+    while ((wr && wq_occ >= 32) || (!wr && (rq_occ >= 64 || (port < 6 && free_slot(
+        port
+    ) < 0)))) begin
+      idle_insert();
+      @(posedge clk);
+    end
+    if (!wr && port < 6) slot = free_slot(port);
+    drive_insert(wr, port, stream, f, mask, data, slot);
+  endtask
+
+  function automatic logic [`SL_FOLD_W-1:0] line_of(int bank, int row, int col);
+    return {bank[5:0], row[17:0], col[6:0]};
+  endfunction
+
+  function automatic logic [`SL_LINE_W-1:0] rand_line();
+    logic [`SL_LINE_W-1:0] l;
+    for (int w = 0; w < 16; w++) l[w*32+:32] = $urandom();
+    return l;
+  endfunction
+
+  task automatic drain_all(int limit = 20000);
+    int n = 0;
+    wait_cycles(3);
+    while (!(idle && rd_q.size() == 0 && wd_q.size() == 0) && n < limit) begin
+      step();
+      n++;
+    end
+    check(idle, $sformatf("scheduler not idle after %0d cycles", n));
+  endtask
+
+  // ------------------------------------------------------------------
+  // Tests
+  // ------------------------------------------------------------------
+  localparam logic [`SL_MASK_W-1:0] FULL = '1;
+  localparam logic [`SL_MASK_W-1:0] LOW8 = 64'h0000_0000_0000_00FF;
+
+  task automatic t_basic();
+    logic [`SL_FOLD_W-1:0] f;
+    for (int i = 0; i < 40; i++) begin
+      f = line_of($urandom_range(0, 63), $urandom_range(0, 3), $urandom_range(0, 7));
+      insert($urandom_range(0, 2) == 0, $urandom_range(0, 5), f, $urandom_range(0, 3
+             ) == 0 ? LOW8 : FULL, rand_line());
+    end
+    drain_all();
+  endtask
+
+  task automatic t_wrw(bit partial);
+    logic [`SL_FOLD_W-1:0] f = line_of(5, 7, 9);
+    // Keep writes queued behind a stream of reads to another bank so the forward is exercised
+    cfg_sched0 = 32'h0004_0818;
+    insert(1, 4, f, partial ? LOW8 : FULL, rand_line());
+    insert(0, 0, f, 0, 0);
+    insert(1, 5, f, FULL, rand_line());
+    insert(0, 1, f, 0, 0);
+    insert(1, 4, f, LOW8, rand_line());
+    insert(0, 2, f, 0, 0);
+    drain_all();
+  endtask
+
+  task automatic t_deadlock();
+    for (int i = 0; i < 16; i++) insert(0, i % 4, line_of(i * 4, 3, i), 0, 0);
+    for (int i = 0; i < 16; i++) insert(1, 4, line_of(i * 4, 3, i), FULL, rand_line());
+    for (int i = 0; i < 16; i++) insert(0, 5, line_of(i * 4, 3, i), 0, 0);
+    drain_all(5000);
+  endtask
+
+  task automatic t_poison_fwd();
+    logic [`SL_FOLD_W-1:0] f = line_of(9, 2, 4);
+    ue_rmw_line = f;
+    insert(1, 4, f, LOW8, rand_line());
+    insert(0, 0, f, 0, 0);
+    drain_all();
+    // the poisoned line is now in DRAM
+    insert(0, 1, f, 0, 0);
+    drain_all();
+    insert(1, 5, f, FULL, rand_line());
+    insert(0, 2, f, 0, 0);
+    drain_all();
+    check(n_slverr == 2, "poisoned forward and poisoned DRAM read must both give SLVERR");
+  endtask
+
+  task automatic t_p_after_w1();
+    logic [`SL_FOLD_W-1:0] f = line_of(17, 1, 1);
+    insert(1, 4, f, FULL, rand_line());
+    insert(0, 0, f, 0, 0);
+    insert(1, 5, f, LOW8, rand_line());
+    insert(0, 1, f, 0, 0);
+    drain_all();
+  endtask
+
+  task automatic t_starve();
+    int nw = 0;
+    cfg_sched1 = 32'h0010_0010;
+    cfg_sched2 = 32'h0000_0040;
+    for (int i = 0; i < 3000; i++) begin
+      if (i % 5 == 0 && nw < 100) begin
+        insert(1, 4, line_of(32 + (i % 8) * 4, 20 + (i % 3), i % 64), FULL, rand_line());
+        nw++;
+      end else begin
+        insert(0, i % 4, line_of(
+               $urandom_range(0, 31), $urandom_range(0, 40), $urandom_range(0, 127)), 0, 0, 1);
+      end
+    end
+    drain_all();
+    check(n_writes == nw, "write count");
+  endtask
+
+  task automatic t_retry(bit clean);
+    logic [`SL_FOLD_W-1:0] f = line_of(3, 3, 3);
+    if (clean) begin
+      ue_once_line = f;
+      insert(0, 0, f, 0, 0);
+    end else begin
+      ue_always_line = f;
+      insert(0, 0, f, 0, 0);
+    end
+    drain_all();
+    check(n_bad == 2 - clean, "number of bad decodes");
+    check(n_slverr == 1 - clean, "retry response");
+  endtask
+
+  task automatic t_scrub_wb();
+    logic [`SL_FOLD_W-1:0] f = line_of(12, 4, 6);
+    logic [`SL_FOLD_W-1:0] g = line_of(13, 4, 6);
+    ce_scrub_line = f;
+    // host write queued behind the scrub read: the write-back must be dropped
+    insert(0, `SL_REQ_SCRUB, f, 0, 0);
+    insert(1, 4, f, LOW8, rand_line());
+    drain_all();
+    insert(0, 0, f, 0, 0);
+    drain_all();
+    // no write queued: the write-back goes in and a read after it sees the same data
+    check(n_swb_drop == 1 && n_wb_alloc == 0, "write-back behind a queued host write not dropped");
+    ce_scrub_line = g;
+    insert(0, `SL_REQ_SCRUB, g, 0, 0);
+    drain_all();
+    insert(0, 1, g, 0, 0);
+    insert(1, 5, g, LOW8, rand_line());
+    insert(0, 2, g, 0, 0);
+    drain_all();
+    check(n_swb_drop == 1 && n_wb_alloc == 1, "write-back not inserted");
+  endtask
+
+  task automatic t_random(int n, int wr_pct, int miss_pct, bit errs);
+    int cur_row[64];
+    for (int b = 0; b < 64; b++) cur_row[b] = $urandom_range(0, 7);
+    if (errs) begin
+      inject_ce_pct = 5;
+      inject_ue_pct = 3;
+    end
+    for (int i = 0; i < n; i++) begin
+      int bank = $urandom_range(0, 63);
+      int row, col, port;
+      bit wr;
+      logic [`SL_MASK_W-1:0] mask = FULL;
+      logic [`SL_FOLD_W-1:0] f;
+      if ($urandom_range(0, 99) < miss_pct) cur_row[bank] = $urandom_range(0, 7);
+      row  = cur_row[bank];
+      col  = $urandom_range(0, 15);
+      wr   = $urandom_range(0, 99) < wr_pct;
+      port = wr ? 4 + $urandom_range(0, 1) : $urandom_range(0, 5);
+      if (!wr && $urandom_range(0, 49) == 0) port = `SL_REQ_SCRUB;
+      if (wr && $urandom_range(0, 4) == 0) mask = {$urandom(), $urandom()};
+      if (mask == 0) mask = LOW8;
+      f = line_of(bank, row, col);
+      insert(wr, port, f, mask, rand_line(), port < 4);
+      if ($urandom_range(0, 3) == 0) step();
+    end
+    drain_all(50000);
+    inject_ce_pct = 0;
+    inject_ue_pct = 0;
+  endtask
+
+  // Maintenance requests beside random traffic
+  int unsigned n_maint_req = 0, n_maint_done = 0, n_vr_act = 0;
+
+  task automatic maint_driver(int n);
+    for (int i = 0; i < n; i++) begin
+      int kind = $urandom_range(0, 3);
+      repeat ($urandom_range(20, 200)) @(posedge clk);
+      n_maint_req++;
+      case (kind)
+        0, 1: begin
+          s_ref_valid <= 1;
+          s_ref_cmd   <= `SL_CMD_REF;
+          s_ref_ab    <= (kind == 1);
+          s_ref_rank  <= $urandom_range(0, 1);
+          s_ref_ba    <= $urandom_range(0, 3);
+          s_ref_force <= $urandom_range(0, 1);
+          do @(posedge clk); while (!s_ref_done);
+          s_ref_valid <= 0;
+        end
+        2: begin
+          s_rfm_valid <= 1;
+          s_rfm_rank  <= $urandom_range(0, 1);
+          s_rfm_ba    <= $urandom_range(0, 3);
+          s_rfm_force <= $urandom_range(0, 1);
+          do @(posedge clk); while (!s_rfm_done);
+          s_rfm_valid <= 0;
+        end
+        default: begin
+          s_vr_valid <= 1;
+          s_vr_bank  <= $urandom_range(0, 63);
+          s_vr_row   <= $urandom_range(100, 200);
+          do @(posedge clk); while (!s_vr_done);
+          s_vr_valid <= 0;
+        end
+      endcase
+      n_maint_done++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && m_row_valid && m_row_cmd == `SL_CMD_ACT && s_vr_valid &&
+        {m_row_rank, m_row_bg, m_row_ba} == s_vr_bank && m_row_row == s_vr_row)
+      n_vr_act++;
+  end
+
+  task automatic t_maint();
+    fork
+      t_random(3000, 33, 50, 0);
+      maint_driver(30);
+    join
+    check(n_maint_done == n_maint_req, "maintenance requests not completed");
+    check(n_vr_act > 0, "no victim ACT seen");
+    $display("maintenance operations completed: %0d, victim ACTs %0d", n_maint_done, n_vr_act);
+  endtask
+
+  // Utilization with the queues kept full
+  task automatic t_util(bit seq);
+    int k = 0;
+    int cur_row[64];
+    for (int b = 0; b < 64; b++) cur_row[b] = 0;
+    rtn_ready_pct = 100;
+    for (int i = 0; i < 6000; i++) begin
+      logic [`SL_FOLD_W-1:0] f;
+      bit wr = 0;
+      if (seq) begin
+        // bank group fastest, then bank, then column: one row per bank
+        f = line_of({k[5], k[2:0], k[4:3]}, 1, (k >> 6) & 127);
+        k++;
+      end else begin
+        int bank = $urandom_range(0, 63);
+        if ($urandom_range(0, 1)) cur_row[bank] = $urandom_range(0, 1023);
+        f  = line_of(bank, cur_row[bank], $urandom_range(0, 127));
+        wr = $urandom_range(0, 2) == 0;
+      end
+      if (i == 1000) measure = 1;
+      insert(wr, wr ? 4 : 0, f, FULL, rand_line(), 1);
+    end
+    measure = 0;
+    drain_all(50000);
+    $display("UTIL %s data-bus utilization %0.1f%% (%0d column commands in %0d cycles)",
+             seq ? "sequential-read" : "random-2to1", 200.0 * measure_col / measure_cycles,
+             measure_col, measure_cycles);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Main
+  // ------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
+    bank_reset();
+    repeat (4) @(posedge clk);
+    rst_n <= 1;
+    @(posedge clk);
+    ctrl_enable <= 1;
+    case (test_name)
+      "basic":       t_basic();
+      "wrw_full":    t_wrw(0);
+      "wrw_partial": t_wrw(1);
+      "deadlock":    t_deadlock();
+      "poison_fwd":  t_poison_fwd();
+      "p_after_w1":  t_p_after_w1();
+      "starve":      t_starve();
+      "retry_clean": t_retry(1);
+      "retry_ue":    t_retry(0);
+      "scrub_wb":    t_scrub_wb();
+      "random":      t_random(4000, 33, 50, 0);
+      "random_err":  t_random(4000, 33, 50, 1);
+      "maint":       t_maint();
+      "util_seq":    t_util(1);
+      "util_mix":    t_util(0);
+      default:       fail({"unknown test ", test_name});
+    endcase
+    check(n_returned + n_scrub == n_reads, $sformatf(
+          "returns %0d + scrub %0d != reads %0d", n_returned, n_scrub, n_reads));
+    check(n_scrub_done == n_scrub, "scrub completions");
+    check(rq_occ == 0 && wq_occ == 0, "queues not empty at the end");
+    check(exp_err.size() == 0, "error events missing");
+    if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
+    else begin
+      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+      $error("test failed");
+    end
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    repeat (400000) @(posedge clk);
+    $display("TEST FAILED errors=%0d checks=%0d", errors + 1, checks);
+    $error("watchdog expired");
+    $finish;
+  end
+
+endmodule

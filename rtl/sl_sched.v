@@ -1,0 +1,788 @@
+// Scheduler of one subchannel
+//
+// Requests from the arbiter enter a 64-entry read queue or a 32-entry write
+// queue, where the same-line rules are settled by one line compare per insert.
+// A two-stage pick issues at most one row and one column command per cycle,
+// FR-FCFS with class priority, age caps and write drains, and maintenance
+// requests take the row slot when they need it. Decoded lines come back by tag
+// and leave through a return stage with a one-line skid.
+
+`include "sl_defs.vh"
+
+module sl_sched (
+    input wire clk,
+    input wire rst_n,
+    input wire ctrl_enable,
+
+    // Queue insert from the arbiter
+    input wire                      s_ins_valid,
+    input wire                      s_ins_write,
+    input wire [    `SL_PORT_W-1:0] s_ins_port,
+    input wire                      s_ins_stream,
+    input wire [    `SL_BANK_W-1:0] s_ins_bank,
+    input wire [     `SL_ROW_W-1:0] s_ins_row,
+    input wire [     `SL_COL_W-1:0] s_ins_col,
+    input wire [`SL_RTN_SLOT_W-1:0] s_ins_slot,
+    input wire [    `SL_MASK_W-1:0] s_ins_mask,
+    input wire [    `SL_LINE_W-1:0] s_ins_data,
+
+    // Queue entry releases towards the arbiter
+    output wire [             1:0] m_rq_free_valid,
+    output wire [2*`SL_PORT_W-1:0] m_rq_free_port,
+    output wire                    m_wq_free_valid,
+    output wire [  `SL_PORT_W-1:0] m_wq_free_port,
+    output wire                    m_wq_alloc_valid,
+    output wire [  `SL_PORT_W-1:0] m_wq_alloc_port,
+
+    // Legality for the next cycle
+    input wire [`SL_NUM_BANKS-1:0] bank_act_ok,
+    input wire [`SL_NUM_BANKS-1:0] bank_rd_ok,
+    input wire [`SL_NUM_BANKS-1:0] bank_wr_ok,
+    input wire [`SL_NUM_BANKS-1:0] bank_pre_ok,
+    input wire [   `SL_NUM_SB-1:0] group_ref_ok,
+    input wire [`SL_NUM_RANKS-1:0] rank_ref_ok,
+
+    // Issued row command
+    output wire                     m_row_valid,
+    output wire [`SL_DFI_CMD_W-1:0] m_row_cmd,
+    output wire [   `SL_RANK_W-1:0] m_row_rank,
+    output wire [     `SL_BG_W-1:0] m_row_bg,
+    output wire [     `SL_BA_W-1:0] m_row_ba,
+    output wire [    `SL_ROW_W-1:0] m_row_row,
+    output wire                     m_row_ab,
+
+    // Issued column command
+    output wire                     m_col_valid,
+    output wire [`SL_DFI_CMD_W-1:0] m_col_cmd,
+    output wire [   `SL_RANK_W-1:0] m_col_rank,
+    output wire [     `SL_BG_W-1:0] m_col_bg,
+    output wire [     `SL_BA_W-1:0] m_col_ba,
+    output wire [    `SL_COL_W-1:0] m_col_col,
+    output wire [    `SL_TAG_W-1:0] m_col_tag,
+    output wire [   `SL_FOLD_W-1:0] m_col_fold,
+
+    // Write data half-lines towards the encoder
+    output wire                  m_wdata_valid,
+    output wire                  m_wdata_half,
+    output wire [`SL_HALF_W-1:0] m_wdata,
+    output wire [`SL_FOLD_W-1:0] m_wdata_fold,
+    output wire                  m_wdata_poison,
+
+    // Decoded read lines
+    input wire                      s_dec_valid,
+    input wire [     `SL_TAG_W-1:0] s_dec_tag,
+    input wire [    `SL_LINE_W-1:0] s_dec_data,
+    input wire [ `SL_ECC_RES_W-1:0] s_dec_result,
+    input wire [`SL_ERR_SYND_W-1:0] s_dec_synd,
+    input wire [    `SL_FOLD_W-1:0] s_dec_fold,
+
+    // Read return towards the crossbar
+    output wire                      m_rtn_valid,
+    input  wire                      m_rtn_ready,
+    output wire [    `SL_PORT_W-1:0] m_rtn_port,
+    output wire [`SL_RTN_SLOT_W-1:0] m_rtn_slot,
+    output wire [    `SL_LINE_W-1:0] m_rtn_data,
+    output wire [`SL_AXI_RESP_W-1:0] m_rtn_resp,
+
+    // Decode events towards reliability
+    output wire                      m_err_valid,
+    output wire [ `SL_ECC_RES_W-1:0] m_err_type,
+    output wire [    `SL_PORT_W-1:0] m_err_port,
+    output wire                      m_err_retry,
+    output wire [    `SL_FOLD_W-1:0] m_err_fold,
+    output wire [`SL_ERR_SYND_W-1:0] m_err_synd,
+    output wire                      m_scrub_done,
+    output wire                      m_swb_drop,
+
+    // Refresh and self-refresh requests
+    input  wire                     s_ref_valid,
+    input  wire [`SL_DFI_CMD_W-1:0] s_ref_cmd,
+    input  wire                     s_ref_ab,
+    input  wire [   `SL_RANK_W-1:0] s_ref_rank,
+    input  wire [     `SL_BA_W-1:0] s_ref_ba,
+    input  wire                     s_ref_force,
+    output wire                     s_ref_done,
+
+    // Refresh management and victim refresh
+    input  wire                               s_rfm_valid,
+    input  wire [             `SL_RANK_W-1:0] s_rfm_rank,
+    input  wire [               `SL_BA_W-1:0] s_rfm_ba,
+    input  wire                               s_rfm_force,
+    output wire                               s_rfm_done,
+    input  wire                               s_vr_valid,
+    input  wire [             `SL_BANK_W-1:0] s_vr_bank,
+    input  wire [              `SL_ROW_W-1:0] s_vr_row,
+    output wire                               s_vr_done,
+    input  wire [          `SL_NUM_BANKS-1:0] rh_act_hold,
+    input  wire [          `SL_NUM_BANKS-1:0] rh_agg_valid,
+    input  wire [`SL_NUM_BANKS*`SL_ROW_W-1:0] rh_agg_row,
+
+    // Configuration and status
+    input  wire [`SL_APB_DATA_W-1:0] cfg_sched0,
+    input  wire [`SL_APB_DATA_W-1:0] cfg_sched1,
+    input  wire [`SL_APB_DATA_W-1:0] cfg_sched2,
+    input  wire [`SL_APB_DATA_W-1:0] cfg_tim4,
+    input  wire [`SL_APB_DATA_W-1:0] cfg_ras,
+    output wire                      idle
+);
+
+  localparam RN = `SL_RQ_DEPTH;
+  localparam WN = `SL_WQ_DEPTH;
+
+  // Configuration
+  wire [  `SL_WQ_CNT_W-1:0] wr_high = cfg_sched0[`SL_SCHED_WR_HIGH];
+  wire [  `SL_WQ_CNT_W-1:0] wr_low = cfg_sched0[`SL_SCHED_WR_LOW];
+  wire [  `SL_WQ_CNT_W-1:0] wr_min = cfg_sched0[`SL_SCHED_WR_MIN_BURST];
+  wire [     `SL_AGE_W-1:0] stream_cap = cfg_sched1[`SL_SCHED_STREAM_CAP];
+  wire [     `SL_AGE_W-1:0] be_cap = cfg_sched1[`SL_SCHED_BE_CAP];
+  wire [     `SL_AGE_W-1:0] wr_cap = cfg_sched2[`SL_SCHED_WR_CAP];
+  wire [       `SL_T_W-1:0] cfg_wl = cfg_tim4[`SL_TIM4_WL];
+  wire                      retry_en = cfg_ras[`SL_RAS_CFG_RETRY_EN];
+  wire                      wb_en = cfg_ras[`SL_RAS_CFG_SCRUB_WB_EN];
+
+  // Internal nets
+  wire [    `SL_FOLD_W-1:0] ins_line = {s_ins_bank, s_ins_row, s_ins_col};
+  wire                      ins_read = s_ins_valid & ~s_ins_write;
+  wire                      ins_wr = s_ins_valid & s_ins_write;
+
+  wire [  `SL_RQ_IDX_W-1:0] rq_free_idx;
+  wire                      rq_full;
+  wire                      rq_empty;
+  wire [            RN-1:0] rq_cam_hold;
+  wire [    `SL_PORT_W-1:0] rq_dec_port;
+  wire [`SL_RTN_SLOT_W-1:0] rq_dec_slot;
+  wire                      rq_dec_scrub;
+  wire                      rq_dec_retried;
+  wire                      rq_dec_final;
+  wire                      rq_dec_expected;
+  wire [            RN-1:0] rq_done_vec;
+  wire                      rq_fwd_ready;
+  wire [  `SL_RQ_IDX_W-1:0] rq_fwd_idx;
+  wire [  `SL_WQ_IDX_W-1:0] rq_fwd_src;
+  wire                      rq_fwd_scrub;
+  wire [    `SL_PORT_W-1:0] rq_fwd_done_port;
+  wire [`SL_RTN_SLOT_W-1:0] rq_fwd_done_slot;
+  wire                      rq_fwd_done_scrub;
+  wire [            RN-1:0] rq_col_urgent;
+  wire [            RN-1:0] rq_col_stream;
+  wire [            RN-1:0] rq_col_be;
+  wire [            RN-1:0] rq_col_holder;
+  wire [            RN-1:0] rq_row_urgent;
+  wire [            RN-1:0] rq_row_stream;
+  wire [            RN-1:0] rq_row_be;
+  wire [         RN*RN-1:0] rq_older;
+  wire [ RN*`SL_BANK_W-1:0] rq_bank_flat;
+  wire [  RN*`SL_ROW_W-1:0] rq_row_flat;
+  wire [  RN*`SL_COL_W-1:0] rq_col_flat;
+  wire [            RN-1:0] rq_open_vec;
+  wire [ `SL_NUM_BANKS-1:0] rq_hit_bank;
+  wire [ `SL_NUM_BANKS-1:0] rq_stream_bank;
+  wire                      rq_read_pending;
+  wire                      rq_aged_pending;
+  wire [  `SL_RQ_CNT_W-1:0] rq_count;
+
+  wire                      wq_ins_fwd;
+  wire [  `SL_WQ_IDX_W-1:0] wq_ins_src;
+  wire                      wq_ins_coalesce;
+  wire                      wq_ins_alloc;
+  wire [  `SL_WQ_IDX_W-1:0] wq_ins_widx;
+  wire                      wq_wb_conflict;
+  wire [  `SL_WQ_IDX_W-1:0] wq_free_idx;
+  wire [  `SL_WQ_CNT_W-1:0] wq_count;
+  wire                      wq_empty;
+  wire [    `SL_PORT_W-1:0] wq_rmw_port;
+  wire                      wq_rmw_expected;
+  wire [    `SL_MASK_W-1:0] wq_look_mask;
+  wire                      wq_look_poison;
+  wire [    `SL_FOLD_W-1:0] wq_look_fold;
+  wire                      wq_free_valid;
+  wire [    `SL_PORT_W-1:0] wq_free_port;
+  wire [            WN-1:0] wq_col_wr;
+  wire [            WN-1:0] wq_col_rmw;
+  wire [            WN-1:0] wq_row;
+  wire [         WN*WN-1:0] wq_older;
+  wire [ WN*`SL_BANK_W-1:0] wq_bank_flat;
+  wire [  WN*`SL_ROW_W-1:0] wq_row_flat;
+  wire [  WN*`SL_COL_W-1:0] wq_col_flat;
+  wire [            WN-1:0] wq_open_vec;
+  wire [            WN-1:0] wq_merged_vec;
+  wire [            WN-1:0] wq_aged_vec;
+  wire [ `SL_NUM_BANKS-1:0] wq_hit_bank;
+  wire [  `SL_WQ_CNT_W-1:0] wq_issuable;
+  wire                      wq_work;
+  wire                      wq_aged_write;
+
+  wire                      wr_room;
+  wire                      wr_read;
+  wire [  `SL_WQ_IDX_W-1:0] wr_read_idx;
+  wire [  `SL_WQ_IDX_W-1:0] look_idx;
+  wire                      fwd_free;
+  wire                      fwd_valid;
+  wire [    `SL_LINE_W-1:0] fwd_data;
+  wire                      fwd_poison;
+  wire                      wbuf_empty;
+
+  wire                      fwd_launch_ok;
+  wire                      rtn_overflow;
+  wire                      rtn_skid_valid;
+  wire                      rtn_empty;
+
+  wire [ `SL_NUM_BANKS-1:0] maint_block;
+  wire                      maint_valid;
+  wire [ `SL_DFI_CMD_W-1:0] maint_cmd;
+  wire [    `SL_BANK_W-1:0] maint_bank;
+  wire [     `SL_ROW_W-1:0] maint_row;
+  wire                      maint_ab;
+  wire                      maint_rank_wide;
+  wire                      maint_taken;
+  wire                      maint_busy;
+
+  wire                      row_valid;
+  wire [ `SL_DFI_CMD_W-1:0] row_cmd;
+  wire [    `SL_BANK_W-1:0] row_bank;
+  wire [     `SL_ROW_W-1:0] row_row;
+  wire                      row_ab;
+  wire                      agg_rq;
+  wire                      agg_wq;
+  wire [  `SL_RQ_IDX_W-1:0] agg_idx;
+  wire                      col_valid;
+  wire [ `SL_DFI_CMD_W-1:0] col_cmd;
+  wire [    `SL_BANK_W-1:0] col_bank;
+  wire [     `SL_ROW_W-1:0] col_row;
+  wire [     `SL_COL_W-1:0] col_col;
+  wire [     `SL_TAG_W-1:0] col_tag;
+  wire                      rd_issue;
+  wire                      wr_issue;
+  wire                      rmw_issue;
+  wire [  `SL_RQ_IDX_W-1:0] issue_idx;
+
+  // Free-running age clock
+  reg  [     `SL_AGE_W-1:0] now_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) now_reg <= {`SL_AGE_W{1'b0}};
+    else now_reg <= now_reg + 1'b1;
+  end
+
+  // Open-row table, written by the issued row commands
+  reg [`SL_NUM_BANKS-1:0] open_valid_reg;
+  reg [`SL_NUM_BANKS*`SL_ROW_W-1:0] open_row_reg;
+
+  wire cmd_act = row_valid & (row_cmd == `SL_CMD_ACT);
+  wire cmd_pre = row_valid & (row_cmd == `SL_CMD_PRE);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_valid_reg <= {`SL_NUM_BANKS{1'b0}};
+    end else if (cmd_act) begin
+      open_valid_reg[row_bank] <= 1'b1;
+    end else if (cmd_pre) begin
+      open_valid_reg[row_bank] <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_act) open_row_reg[row_bank*`SL_ROW_W+:`SL_ROW_W] <= row_row;
+  end
+
+  // Bank state of a new entry, including this cycle's row command
+  function [1:0] bank_look;
+    input [`SL_BANK_W-1:0] bank;
+    input [`SL_ROW_W-1:0] row;
+    input act;
+    input pre;
+    input [`SL_BANK_W-1:0] cmd_bank;
+    input [`SL_ROW_W-1:0] cmd_row;
+    input [`SL_NUM_BANKS-1:0] open_valid;
+    input [`SL_NUM_BANKS*`SL_ROW_W-1:0] open_row;
+    begin
+      if (act && (cmd_bank == bank)) bank_look = {1'b1, cmd_row == row};
+      else if (pre && (cmd_bank == bank)) bank_look = 2'b00;
+      else
+        bank_look = {
+          open_valid[bank], open_valid[bank] & (open_row[bank*`SL_ROW_W+:`SL_ROW_W] == row)
+        };
+    end
+  endfunction
+
+  wire [1:0] ins_state = bank_look(
+      s_ins_bank, s_ins_row, cmd_act, cmd_pre, row_bank, row_row, open_valid_reg, open_row_reg
+  );
+
+  // Write drain
+  reg drain_reg;
+  reg [`SL_WQ_CNT_W-1:0] burst_reg;
+
+  wire drain_start = wq_work & ((wq_issuable >= wr_high) | ~rq_read_pending | wq_aged_write);
+  wire drain_stop  = ~wq_work | ((wq_issuable <= wr_low) & rq_read_pending & ~wq_aged_write) |
+                     (rq_aged_pending & (burst_reg >= wr_min));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_reg <= 1'b0;
+      burst_reg <= {`SL_WQ_CNT_W{1'b0}};
+    end else if (!drain_reg) begin
+      drain_reg <= drain_start;
+      burst_reg <= {`SL_WQ_CNT_W{1'b0}};
+    end else begin
+      drain_reg <= ~drain_stop;
+      if (wr_issue && (burst_reg != {`SL_WQ_CNT_W{1'b1}})) burst_reg <= burst_reg + 1'b1;
+    end
+  end
+
+  // Decode side
+  wire dec_rq = s_dec_valid & ~s_dec_tag[`SL_TAG_RMW];
+  wire dec_rmw = s_dec_valid & s_dec_tag[`SL_TAG_RMW];
+  wire dec_bad = (s_dec_result == `SL_ECC_UE) | (s_dec_result == `SL_ECC_MISADDR);
+  wire dec_host_done = dec_rq & rq_dec_final & ~rq_dec_scrub;
+  wire dec_scrub = dec_rq & rq_dec_scrub;
+
+  // Scrub write-back, held until the insert port and the old-data RAM are free
+  reg wb_valid_reg;
+  reg [`SL_FOLD_W-1:0] wb_line_reg;
+  reg [`SL_LINE_W-1:0] wb_data_reg;
+
+  wire wb_new = dec_scrub & (s_dec_result == `SL_ECC_CE) & wb_en;
+  wire wb_kill = wb_valid_reg & (wq_wb_conflict | (ins_wr & (ins_line == wb_line_reg)));
+  wire wb_full = wb_valid_reg & ~wb_kill & ((WN - wq_count) < 2);
+  wire wb_alloc = wb_valid_reg & ~wb_kill & ~wb_full & ~ins_wr & ~dec_rmw;
+  wire [1:0] wb_state = bank_look(
+      wb_line_reg[`SL_FOLD_W-1-:`SL_BANK_W],
+      wb_line_reg[`SL_FOLD_ROW],
+      cmd_act,
+      cmd_pre,
+      row_bank,
+      row_row,
+      open_valid_reg,
+      open_row_reg
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_valid_reg <= 1'b0;
+    end else if (wb_new && !(wb_valid_reg && !wb_kill && !wb_full && !wb_alloc)) begin
+      wb_valid_reg <= 1'b1;
+    end else if (wb_kill || wb_full || wb_alloc) begin
+      wb_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wb_new) begin
+      wb_line_reg <= s_dec_fold;
+      wb_data_reg <= s_dec_data;
+    end
+  end
+
+  // A second write-back while one still waits is dropped
+  wire wb_lost = wb_new & wb_valid_reg & ~wb_kill & ~wb_full & ~wb_alloc;
+
+  // Forward launch and completion
+  reg fwd_go_reg;
+  reg [`SL_RQ_IDX_W-1:0] fwd_go_idx_reg;
+
+  wire fwd_launch = rq_fwd_ready & fwd_free & fwd_launch_ok & ctrl_enable & ~(rq_fwd_scrub & dec_scrub);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_go_reg     <= 1'b0;
+      fwd_go_idx_reg <= {`SL_RQ_IDX_W{1'b0}};
+    end else begin
+      fwd_go_reg     <= fwd_launch;
+      fwd_go_idx_reg <= rq_fwd_idx;
+    end
+  end
+
+  sl_sched_rq u_rq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .now             (now_reg),
+      .stream_cap      (stream_cap),
+      .be_cap          (be_cap),
+      .ins_valid       (ins_read),
+      .ins_port        (s_ins_port),
+      .ins_stream      (s_ins_stream),
+      .ins_bank        (s_ins_bank),
+      .ins_row         (s_ins_row),
+      .ins_col         (s_ins_col),
+      .ins_slot        (s_ins_slot),
+      .ins_fwd         (wq_ins_fwd),
+      .ins_src         (wq_ins_src),
+      .ins_open        (ins_state[1]),
+      .ins_hit         (ins_state[0]),
+      .free_idx        (rq_free_idx),
+      .full            (rq_full),
+      .empty           (rq_empty),
+      .cam_line        (ins_line),
+      .cam_hold        (rq_cam_hold),
+      .hold_set        (wq_ins_alloc),
+      .rd_issue        (rd_issue),
+      .rd_issue_idx    (issue_idx),
+      .cmd_act         (cmd_act),
+      .cmd_pre         (cmd_pre),
+      .cmd_bank        (row_bank),
+      .cmd_row         (row_row),
+      .dec_valid       (dec_rq),
+      .dec_idx         (s_dec_tag[`SL_RQ_IDX_W-1:0]),
+      .dec_bad         (dec_bad),
+      .retry_en        (retry_en),
+      .dec_port        (rq_dec_port),
+      .dec_slot        (rq_dec_slot),
+      .dec_scrub       (rq_dec_scrub),
+      .dec_retried     (rq_dec_retried),
+      .dec_final       (rq_dec_final),
+      .dec_expected    (rq_dec_expected),
+      .done_vec        (rq_done_vec),
+      .wq_merged       (wq_merged_vec),
+      .fwd_ready       (rq_fwd_ready),
+      .fwd_idx         (rq_fwd_idx),
+      .fwd_src         (rq_fwd_src),
+      .fwd_scrub       (rq_fwd_scrub),
+      .fwd_launch      (fwd_launch),
+      .fwd_done        (fwd_go_reg),
+      .fwd_done_idx    (fwd_go_idx_reg),
+      .fwd_done_port   (rq_fwd_done_port),
+      .fwd_done_slot   (rq_fwd_done_slot),
+      .fwd_done_scrub  (rq_fwd_done_scrub),
+      .agg_set         (agg_rq),
+      .agg_set_idx     (agg_idx),
+      .rh_agg_valid    (rh_agg_valid),
+      .bank_act_ok     (bank_act_ok & ~rh_act_hold),
+      .bank_rd_ok      (bank_rd_ok),
+      .bank_pre_ok     (bank_pre_ok),
+      .bank_block      (maint_block),
+      .bank_hit        (rq_hit_bank | wq_hit_bank),
+      .col_urgent      (rq_col_urgent),
+      .col_stream      (rq_col_stream),
+      .col_be          (rq_col_be),
+      .col_holder      (rq_col_holder),
+      .row_urgent      (rq_row_urgent),
+      .row_stream      (rq_row_stream),
+      .row_be          (rq_row_be),
+      .older           (rq_older),
+      .bank_flat       (rq_bank_flat),
+      .row_flat        (rq_row_flat),
+      .col_flat        (rq_col_flat),
+      .open_vec        (rq_open_vec),
+      .hit_bank_reg    (rq_hit_bank),
+      .stream_bank_reg (rq_stream_bank),
+      .read_pending_reg(rq_read_pending),
+      .aged_pending_reg(rq_aged_pending),
+      .count           (rq_count)
+  );
+
+  sl_sched_wq u_wq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .now             (now_reg),
+      .wr_cap          (wr_cap),
+      .drain           (drain_reg),
+      .ins_valid       (s_ins_valid),
+      .ins_write       (s_ins_write),
+      .ins_port        (s_ins_port),
+      .ins_bank        (s_ins_bank),
+      .ins_row         (s_ins_row),
+      .ins_col         (s_ins_col),
+      .ins_mask        (s_ins_mask),
+      .ins_open        (ins_state[1]),
+      .ins_hit         (ins_state[0]),
+      .ins_hold        (rq_cam_hold & ~rq_done_vec),
+      .ins_fwd         (wq_ins_fwd),
+      .ins_src         (wq_ins_src),
+      .ins_coalesce    (wq_ins_coalesce),
+      .ins_alloc       (wq_ins_alloc),
+      .ins_widx        (wq_ins_widx),
+      .wb_line         (wb_line_reg),
+      .wb_conflict     (wq_wb_conflict),
+      .wb_alloc        (wb_alloc),
+      .wb_open         (wb_state[1]),
+      .wb_hit          (wb_state[0]),
+      .free_idx        (wq_free_idx),
+      .count           (wq_count),
+      .empty           (wq_empty),
+      .wr_issue        (wr_issue),
+      .wr_issue_idx    (issue_idx[`SL_WQ_IDX_W-1:0]),
+      .rmw_issue       (rmw_issue),
+      .rmw_issue_idx   (issue_idx[`SL_WQ_IDX_W-1:0]),
+      .cmd_act         (cmd_act),
+      .cmd_pre         (cmd_pre),
+      .cmd_bank        (row_bank),
+      .cmd_row         (row_row),
+      .rmw_dec         (dec_rmw),
+      .rmw_dec_idx     (s_dec_tag[`SL_WQ_IDX_W-1:0]),
+      .rmw_dec_bad     (dec_bad),
+      .rmw_dec_port    (wq_rmw_port),
+      .rmw_dec_expected(wq_rmw_expected),
+      .rq_done         (rq_done_vec),
+      .fwd_dec         (fwd_launch),
+      .fwd_dec_idx     (rq_fwd_src),
+      .data_read       (wr_read),
+      .data_read_idx   (wr_read_idx),
+      .look_idx        (look_idx),
+      .look_mask       (wq_look_mask),
+      .look_poison     (wq_look_poison),
+      .look_fold       (wq_look_fold),
+      .agg_set         (agg_wq),
+      .agg_set_idx     (agg_idx[`SL_WQ_IDX_W-1:0]),
+      .rh_agg_valid    (rh_agg_valid),
+      .free_valid_reg  (wq_free_valid),
+      .free_port_reg   (wq_free_port),
+      .bank_act_ok     (bank_act_ok & ~rh_act_hold),
+      .bank_rd_ok      (bank_rd_ok),
+      .bank_wr_ok      (bank_wr_ok),
+      .bank_pre_ok     (bank_pre_ok),
+      .bank_block      (maint_block),
+      .bank_hit        (rq_hit_bank | wq_hit_bank),
+      .col_wr          (wq_col_wr),
+      .col_rmw         (wq_col_rmw),
+      .row_w           (wq_row),
+      .older           (wq_older),
+      .bank_flat       (wq_bank_flat),
+      .row_flat        (wq_row_flat),
+      .col_flat        (wq_col_flat),
+      .open_vec        (wq_open_vec),
+      .merged_vec      (wq_merged_vec),
+      .aged_vec        (wq_aged_vec),
+      .hit_bank_reg    (wq_hit_bank),
+      .issuable_reg    (wq_issuable),
+      .work_reg        (wq_work),
+      .aged_write_reg  (wq_aged_write)
+  );
+
+  sl_sched_wbuf u_wbuf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_wl        (cfg_wl),
+      .ins_wr        (ins_wr & (wq_ins_coalesce | wq_ins_alloc)),
+      .ins_idx       (wq_ins_widx),
+      .ins_data      (s_ins_data),
+      .ins_mask      (s_ins_mask),
+      .old_wr        (dec_rmw | wb_alloc),
+      .old_idx       (dec_rmw ? s_dec_tag[`SL_WQ_IDX_W-1:0] : wq_free_idx),
+      .old_data      (dec_rmw ? s_dec_data : wb_data_reg),
+      .wr_issue      (wr_issue),
+      .wr_issue_idx  (issue_idx[`SL_WQ_IDX_W-1:0]),
+      .wr_room       (wr_room),
+      .wr_read       (wr_read),
+      .wr_read_idx   (wr_read_idx),
+      .look_idx      (look_idx),
+      .look_mask     (wq_look_mask),
+      .look_poison   (wq_look_poison),
+      .look_fold     (wq_look_fold),
+      .fwd_start     (fwd_launch),
+      .fwd_idx       (rq_fwd_src),
+      .fwd_free      (fwd_free),
+      .fwd_valid_reg (fwd_valid),
+      .fwd_data      (fwd_data),
+      .fwd_poison    (fwd_poison),
+      .m_wdata_valid (m_wdata_valid),
+      .m_wdata_half  (m_wdata_half),
+      .m_wdata       (m_wdata),
+      .m_wdata_fold  (m_wdata_fold),
+      .m_wdata_poison(m_wdata_poison),
+      .empty         (wbuf_empty)
+  );
+
+  sl_sched_rtn u_rtn (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dec_push     (dec_host_done),
+      .dec_port     (rq_dec_port),
+      .dec_slot     (rq_dec_slot),
+      .dec_data     (s_dec_data),
+      .dec_resp     (dec_bad ? `SL_RESP_SLVERR : `SL_RESP_OKAY),
+      .fwd_push     (fwd_valid & ~rq_fwd_done_scrub),
+      .fwd_port     (rq_fwd_done_port),
+      .fwd_slot     (rq_fwd_done_slot),
+      .fwd_data     (fwd_data),
+      .fwd_resp     (fwd_poison ? `SL_RESP_SLVERR : `SL_RESP_OKAY),
+      .fwd_in_flight(fwd_go_reg),
+      .fwd_launch_ok(fwd_launch_ok),
+      .m_rtn_valid  (m_rtn_valid),
+      .m_rtn_ready  (m_rtn_ready),
+      .m_rtn_port   (m_rtn_port),
+      .m_rtn_slot   (m_rtn_slot),
+      .m_rtn_data   (m_rtn_data),
+      .m_rtn_resp   (m_rtn_resp),
+      .overflow     (rtn_overflow),
+      .skid_valid   (rtn_skid_valid),
+      .empty        (rtn_empty)
+  );
+
+  sl_sched_maint u_maint (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_ref_valid  (s_ref_valid),
+      .s_ref_cmd    (s_ref_cmd),
+      .s_ref_ab     (s_ref_ab),
+      .s_ref_rank   (s_ref_rank),
+      .s_ref_ba     (s_ref_ba),
+      .s_ref_force  (s_ref_force),
+      .s_ref_done   (s_ref_done),
+      .s_rfm_valid  (s_rfm_valid),
+      .s_rfm_rank   (s_rfm_rank),
+      .s_rfm_ba     (s_rfm_ba),
+      .s_rfm_force  (s_rfm_force),
+      .s_rfm_done   (s_rfm_done),
+      .s_vr_valid   (s_vr_valid),
+      .s_vr_bank    (s_vr_bank),
+      .s_vr_row     (s_vr_row),
+      .s_vr_done    (s_vr_done),
+      .bank_open    (open_valid_reg),
+      .bank_act_ok  (bank_act_ok),
+      .bank_pre_ok  (bank_pre_ok),
+      .group_ref_ok (group_ref_ok),
+      .rank_ref_ok  (rank_ref_ok),
+      .stream_bank  (rq_stream_bank),
+      .block        (maint_block),
+      .cmd_valid    (maint_valid),
+      .cmd          (maint_cmd),
+      .cmd_bank     (maint_bank),
+      .cmd_row      (maint_row),
+      .cmd_ab       (maint_ab),
+      .cmd_rank_wide(maint_rank_wide),
+      .cmd_taken    (maint_taken),
+      .busy         (maint_busy)
+  );
+
+  sl_sched_pick u_pick (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctrl_enable    (ctrl_enable),
+      .drain          (drain_reg),
+      .rq_col_urgent  (rq_col_urgent),
+      .rq_col_stream  (rq_col_stream),
+      .rq_col_be      (rq_col_be),
+      .rq_col_holder  (rq_col_holder),
+      .rq_row_urgent  (rq_row_urgent),
+      .rq_row_stream  (rq_row_stream),
+      .rq_row_be      (rq_row_be),
+      .rq_older       (rq_older),
+      .rq_bank        (rq_bank_flat),
+      .rq_row         (rq_row_flat),
+      .rq_col         (rq_col_flat),
+      .rq_open        (rq_open_vec),
+      .wq_col_wr      (wq_col_wr),
+      .wq_col_rmw     (wq_col_rmw),
+      .wq_row         (wq_row),
+      .wq_older       (wq_older),
+      .wq_bank        (wq_bank_flat),
+      .wq_rowaddr     (wq_row_flat),
+      .wq_col         (wq_col_flat),
+      .wq_open        (wq_open_vec),
+      .bank_block     (maint_block),
+      .rh_act_hold    (rh_act_hold),
+      .rh_agg_valid   (rh_agg_valid),
+      .rh_agg_row     (rh_agg_row),
+      .wr_room        (wr_room),
+      .maint_valid    (maint_valid),
+      .maint_cmd      (maint_cmd),
+      .maint_bank     (maint_bank),
+      .maint_row      (maint_row),
+      .maint_ab       (maint_ab),
+      .maint_rank_wide(maint_rank_wide),
+      .maint_taken    (maint_taken),
+      .row_valid      (row_valid),
+      .row_cmd        (row_cmd),
+      .row_bank       (row_bank),
+      .row_row        (row_row),
+      .row_ab         (row_ab),
+      .agg_rq         (agg_rq),
+      .agg_wq         (agg_wq),
+      .agg_idx        (agg_idx),
+      .col_valid      (col_valid),
+      .col_cmd        (col_cmd),
+      .col_bank       (col_bank),
+      .col_row        (col_row),
+      .col_col        (col_col),
+      .col_tag        (col_tag),
+      .rd_issue       (rd_issue),
+      .wr_issue       (wr_issue),
+      .rmw_issue      (rmw_issue),
+      .issue_idx      (issue_idx)
+  );
+
+  // Issued commands
+  assign m_row_valid = row_valid;
+  assign m_row_cmd   = row_cmd;
+  assign m_row_rank  = row_bank[`SL_BANK_RANK];
+  assign m_row_bg    = row_bank[`SL_BANK_BG];
+  assign m_row_ba    = row_bank[`SL_BANK_BA];
+  assign m_row_row   = row_row;
+  assign m_row_ab    = row_ab;
+
+  assign m_col_valid = col_valid;
+  assign m_col_cmd   = col_cmd;
+  assign m_col_rank  = col_bank[`SL_BANK_RANK];
+  assign m_col_bg    = col_bank[`SL_BANK_BG];
+  assign m_col_ba    = col_bank[`SL_BANK_BA];
+  assign m_col_col   = col_col;
+  assign m_col_tag   = col_tag;
+  assign m_col_fold  = col_valid ? {col_bank, col_row, col_col} : {`SL_FOLD_W{1'b0}};
+
+  // Releases, events and write-back results
+  reg [               1:0] rq_free_valid_reg;
+  reg [  2*`SL_PORT_W-1:0] rq_free_port_reg;
+  reg                      wq_alloc_reg;
+  reg                      err_valid_reg;
+  reg [ `SL_ECC_RES_W-1:0] err_type_reg;
+  reg [    `SL_PORT_W-1:0] err_port_reg;
+  reg                      err_retry_reg;
+  reg [    `SL_FOLD_W-1:0] err_fold_reg;
+  reg [`SL_ERR_SYND_W-1:0] err_synd_reg;
+  reg                      scrub_done_reg;
+  reg                      swb_drop_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rq_free_valid_reg <= 2'b00;
+      rq_free_port_reg  <= {2 * `SL_PORT_W{1'b0}};
+      wq_alloc_reg      <= 1'b0;
+      err_valid_reg     <= 1'b0;
+      err_type_reg      <= `SL_ECC_OK;
+      err_port_reg      <= {`SL_PORT_W{1'b0}};
+      err_retry_reg     <= 1'b0;
+      err_fold_reg      <= {`SL_FOLD_W{1'b0}};
+      err_synd_reg      <= {`SL_ERR_SYND_W{1'b0}};
+      scrub_done_reg    <= 1'b0;
+      swb_drop_reg      <= 1'b0;
+    end else begin
+      rq_free_valid_reg <= {fwd_go_reg, dec_rq & rq_dec_final};
+      rq_free_port_reg  <= {rq_fwd_done_port, rq_dec_port};
+      wq_alloc_reg      <= wb_alloc;
+      err_valid_reg     <= s_dec_valid & (s_dec_result != `SL_ECC_OK);
+      err_type_reg      <= s_dec_result;
+      err_port_reg      <= dec_rmw ? wq_rmw_port : rq_dec_port;
+      err_retry_reg     <= dec_rq & rq_dec_retried;
+      err_fold_reg      <= s_dec_fold;
+      err_synd_reg      <= s_dec_synd;
+      scrub_done_reg    <= dec_scrub | (fwd_launch & rq_fwd_scrub);
+      swb_drop_reg      <= wb_kill | wb_full | wb_lost;
+    end
+  end
+
+  assign m_rq_free_valid  = rq_free_valid_reg;
+  assign m_rq_free_port   = rq_free_port_reg;
+  assign m_wq_free_valid  = wq_free_valid;
+  assign m_wq_free_port   = wq_free_port;
+  assign m_wq_alloc_valid = wq_alloc_reg;
+  assign m_wq_alloc_port  = `SL_REQ_SCRUB;
+  assign m_err_valid      = err_valid_reg;
+  assign m_err_type       = err_type_reg;
+  assign m_err_port       = err_port_reg;
+  assign m_err_retry      = err_retry_reg;
+  assign m_err_fold       = err_fold_reg;
+  assign m_err_synd       = err_synd_reg;
+  assign m_scrub_done     = scrub_done_reg;
+  assign m_swb_drop       = swb_drop_reg;
+
+  // Status read only by the bound checker, and reserved configuration bits
+  wire unused_status = &{1'b0, cfg_sched0[31:22], cfg_sched0[15:14], cfg_sched0[7:6],
+                         cfg_sched1[31:28], cfg_sched1[15:12], cfg_sched2[31:12], cfg_tim4[31:8],
+                         cfg_ras[31:3], cfg_ras[1], rq_count, rq_dec_expected, rq_free_idx, rq_full,
+                         rtn_overflow, rtn_skid_valid, wq_aged_vec, wq_rmw_expected};
+
+  assign idle = rq_empty & wq_empty & wbuf_empty & rtn_empty & ~wb_valid_reg & ~maint_busy &
+                ~fwd_go_reg & ~|rq_free_valid_reg & ~wq_free_valid & ~wq_alloc_reg;
+
+endmodule

@@ -1,0 +1,230 @@
+// Maintenance requests of the scheduler
+//
+// One refresh, refresh-management or victim-refresh operation runs at a time,
+// which serializes maintenance on every bank. While an operation is active it
+// blocks queue commands to its banks, precharges the open ones and then issues
+// its own command. A request that is not forced first waits until no
+// streaming read to its banks is queued.
+
+`include "sl_defs.vh"
+
+module sl_sched_maint (
+    input wire clk,
+    input wire rst_n,
+
+    // Requests
+    input  wire                     s_ref_valid,
+    input  wire [`SL_DFI_CMD_W-1:0] s_ref_cmd,
+    input  wire                     s_ref_ab,
+    input  wire [   `SL_RANK_W-1:0] s_ref_rank,
+    input  wire [     `SL_BA_W-1:0] s_ref_ba,
+    input  wire                     s_ref_force,
+    output wire                     s_ref_done,
+    input  wire                     s_rfm_valid,
+    input  wire [   `SL_RANK_W-1:0] s_rfm_rank,
+    input  wire [     `SL_BA_W-1:0] s_rfm_ba,
+    input  wire                     s_rfm_force,
+    output wire                     s_rfm_done,
+    input  wire                     s_vr_valid,
+    input  wire [   `SL_BANK_W-1:0] s_vr_bank,
+    input  wire [    `SL_ROW_W-1:0] s_vr_row,
+    output wire                     s_vr_done,
+
+    // Bank state
+    input wire [`SL_NUM_BANKS-1:0] bank_open,
+    input wire [`SL_NUM_BANKS-1:0] bank_act_ok,
+    input wire [`SL_NUM_BANKS-1:0] bank_pre_ok,
+    input wire [   `SL_NUM_SB-1:0] group_ref_ok,
+    input wire [`SL_NUM_RANKS-1:0] rank_ref_ok,
+    input wire [`SL_NUM_BANKS-1:0] stream_bank,
+
+    // Command towards stage 2
+    output wire [`SL_NUM_BANKS-1:0] block,
+    output reg                      cmd_valid,
+    output reg  [`SL_DFI_CMD_W-1:0] cmd,
+    output reg  [   `SL_BANK_W-1:0] cmd_bank,
+    output reg  [    `SL_ROW_W-1:0] cmd_row,
+    output reg                      cmd_ab,
+    output wire                     cmd_rank_wide,
+    input  wire                     cmd_taken,
+    output wire                     busy
+);
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_CLOSE = 3'd1;
+  localparam [2:0] ST_ISSUE = 3'd2;
+  localparam [2:0] ST_VR_ACT = 3'd3;
+  localparam [2:0] ST_VR_PRE = 3'd4;
+
+  localparam [1:0] SRC_REF = 2'd0;
+  localparam [1:0] SRC_RFM = 2'd1;
+  localparam [1:0] SRC_VR = 2'd2;
+
+  reg     [              2:0] state_reg;
+  reg     [              1:0] source_reg;
+  reg     [`SL_DFI_CMD_W-1:0] op_reg;
+  reg                         ab_reg;
+  reg     [   `SL_RANK_W-1:0] rank_reg;
+  reg     [     `SL_BA_W-1:0] ba_reg;
+  reg     [   `SL_BANK_W-1:0] vr_bank_reg;
+  reg     [    `SL_ROW_W-1:0] vr_row_reg;
+  reg     [`SL_NUM_BANKS-1:0] area_reg;
+  reg     [`SL_NUM_RANKS-1:0] self_refresh_reg;
+
+  reg     [`SL_NUM_BANKS-1:0] ref_area;
+  reg     [`SL_NUM_BANKS-1:0] rfm_area;
+  reg     [`SL_NUM_BANKS-1:0] sr_area;
+  reg     [   `SL_BANK_W-1:0] close_bank;
+  reg                         close_any;
+  wire    [`SL_NUM_BANKS-1:0] vr_area;
+  wire    [`SL_NUM_BANKS-1:0] close_set;
+  wire                        ref_go;
+  wire                        rfm_go;
+  wire                        ref_ready;
+  wire                        rank_op;
+
+  integer                     b;
+
+  // Banks touched by each request
+  always @* begin
+    ref_area = {`SL_NUM_BANKS{1'b0}};
+    rfm_area = {`SL_NUM_BANKS{1'b0}};
+    sr_area  = {`SL_NUM_BANKS{1'b0}};
+    for (b = 0; b < `SL_NUM_BANKS; b = b + 1) begin
+      if ((b[`SL_BANK_RANK] == s_ref_rank) &&
+          (s_ref_ab || (s_ref_cmd == `SL_CMD_SRE) || (b[1:0] == s_ref_ba))) begin
+        ref_area[b] = (s_ref_cmd != `SL_CMD_SRX);
+      end
+      if ((b[`SL_BANK_RANK] == s_rfm_rank) && (b[1:0] == s_rfm_ba)) rfm_area[b] = 1'b1;
+      if (self_refresh_reg[b[`SL_BANK_RANK]]) sr_area[b] = 1'b1;
+    end
+  end
+
+  assign vr_area = {{(`SL_NUM_BANKS - 1) {1'b0}}, 1'b1} << s_vr_bank;
+  assign ref_go = s_ref_valid & (s_ref_force | ~|(ref_area & stream_bank));
+  assign rfm_go = s_rfm_valid & (s_rfm_force | ~|(rfm_area & stream_bank));
+
+  // Open banks of the area, lowest first
+  assign close_set = area_reg & bank_open & bank_pre_ok;
+  always @* begin
+    close_bank = {`SL_BANK_W{1'b0}};
+    close_any  = 1'b0;
+    for (b = `SL_NUM_BANKS - 1; b >= 0; b = b - 1) begin
+      if (close_set[b]) begin
+        close_bank = b[`SL_BANK_W-1:0];
+        close_any  = 1'b1;
+      end
+    end
+  end
+
+  assign rank_op = ab_reg | (op_reg == `SL_CMD_SRE) | (op_reg == `SL_CMD_SRX);
+  assign ref_ready = (op_reg == `SL_CMD_SRX) ? 1'b1 :
+                     rank_op ? rank_ref_ok[rank_reg] : group_ref_ok[{rank_reg, ba_reg}];
+
+  // Command offered this cycle
+  always @* begin
+    cmd_valid = 1'b0;
+    cmd       = `SL_CMD_PRE;
+    cmd_bank  = close_bank;
+    cmd_row   = {`SL_ROW_W{1'b0}};
+    cmd_ab    = 1'b0;
+    case (state_reg)
+      ST_CLOSE: begin
+        cmd_valid = close_any;
+      end
+      ST_ISSUE: begin
+        cmd_valid = ref_ready;
+        cmd       = op_reg;
+        cmd_bank  = {rank_reg, {`SL_BG_W{1'b0}}, ba_reg};
+        cmd_ab    = ab_reg;
+      end
+      ST_VR_ACT: begin
+        cmd_valid = bank_act_ok[vr_bank_reg];
+        cmd       = `SL_CMD_ACT;
+        cmd_bank  = vr_bank_reg;
+        cmd_row   = vr_row_reg;
+      end
+      ST_VR_PRE: begin
+        cmd_valid = bank_pre_ok[vr_bank_reg];
+        cmd       = `SL_CMD_PRE;
+        cmd_bank  = vr_bank_reg;
+      end
+      default: ;
+    endcase
+  end
+
+  assign cmd_rank_wide = (state_reg == ST_ISSUE) & rank_op;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg        <= ST_IDLE;
+      source_reg       <= SRC_REF;
+      op_reg           <= `SL_CMD_NOP;
+      ab_reg           <= 1'b0;
+      rank_reg         <= {`SL_RANK_W{1'b0}};
+      ba_reg           <= {`SL_BA_W{1'b0}};
+      vr_bank_reg      <= {`SL_BANK_W{1'b0}};
+      vr_row_reg       <= {`SL_ROW_W{1'b0}};
+      area_reg         <= {`SL_NUM_BANKS{1'b0}};
+      self_refresh_reg <= {`SL_NUM_RANKS{1'b0}};
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          if (ref_go) begin
+            state_reg  <= ST_CLOSE;
+            source_reg <= SRC_REF;
+            op_reg     <= s_ref_cmd;
+            ab_reg     <= s_ref_ab & (s_ref_cmd != `SL_CMD_SRE) & (s_ref_cmd != `SL_CMD_SRX);
+            rank_reg   <= s_ref_rank;
+            ba_reg     <= s_ref_ba;
+            area_reg   <= ref_area;
+          end else if (rfm_go) begin
+            state_reg  <= ST_CLOSE;
+            source_reg <= SRC_RFM;
+            op_reg     <= `SL_CMD_RFM;
+            ab_reg     <= 1'b0;
+            rank_reg   <= s_rfm_rank;
+            ba_reg     <= s_rfm_ba;
+            area_reg   <= rfm_area;
+          end else if (s_vr_valid && !s_ref_valid && !s_rfm_valid) begin
+            state_reg   <= ST_CLOSE;
+            source_reg  <= SRC_VR;
+            vr_bank_reg <= s_vr_bank;
+            vr_row_reg  <= s_vr_row;
+            area_reg    <= vr_area;
+          end
+        end
+        ST_CLOSE: begin
+          if (~|(area_reg & bank_open) && !(cmd_valid && cmd_taken)) begin
+            state_reg <= (source_reg == SRC_VR) ? ST_VR_ACT : ST_ISSUE;
+          end
+        end
+        ST_ISSUE: begin
+          if (cmd_taken) begin
+            state_reg <= ST_IDLE;
+            area_reg  <= {`SL_NUM_BANKS{1'b0}};
+            if (op_reg == `SL_CMD_SRE) self_refresh_reg[rank_reg] <= 1'b1;
+            if (op_reg == `SL_CMD_SRX) self_refresh_reg[rank_reg] <= 1'b0;
+          end
+        end
+        ST_VR_ACT: begin
+          if (cmd_taken) state_reg <= ST_VR_PRE;
+        end
+        ST_VR_PRE: begin
+          if (cmd_taken) begin
+            state_reg <= ST_IDLE;
+            area_reg  <= {`SL_NUM_BANKS{1'b0}};
+          end
+        end
+        default: state_reg <= ST_IDLE;
+      endcase
+    end
+  end
+
+  assign block      = area_reg | sr_area;
+  assign busy       = (state_reg != ST_IDLE);
+  assign s_ref_done = (state_reg == ST_ISSUE) & (source_reg == SRC_REF) & cmd_taken;
+  assign s_rfm_done = (state_reg == ST_ISSUE) & (source_reg == SRC_RFM) & cmd_taken;
+  assign s_vr_done  = (state_reg == ST_VR_PRE) & cmd_taken;
+
+endmodule

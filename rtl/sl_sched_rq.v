@@ -1,0 +1,332 @@
+// Scheduler read queue
+//
+// Sixty-four read entries in flops with their age matrix. Each entry tracks
+// whether its bank is open and whether the open row is its own, updated from
+// the issued ACT and PRE rather than by a per-cycle row compare. A read that
+// matched a queued write at insertion waits for that write's line and is then
+// forwarded, every other read goes to the DRAM and is freed at its decode.
+
+`include "sl_defs.vh"
+
+module sl_sched_rq (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire [`SL_AGE_W-1:0] now,
+    input wire [`SL_AGE_W-1:0] stream_cap,
+    input wire [`SL_AGE_W-1:0] be_cap,
+
+    // Insert
+    input  wire                      ins_valid,
+    input  wire [    `SL_PORT_W-1:0] ins_port,
+    input  wire                      ins_stream,
+    input  wire [    `SL_BANK_W-1:0] ins_bank,
+    input  wire [     `SL_ROW_W-1:0] ins_row,
+    input  wire [     `SL_COL_W-1:0] ins_col,
+    input  wire [`SL_RTN_SLOT_W-1:0] ins_slot,
+    input  wire                      ins_fwd,
+    input  wire [  `SL_WQ_IDX_W-1:0] ins_src,
+    input  wire                      ins_open,
+    input  wire                      ins_hit,
+    output wire [  `SL_RQ_IDX_W-1:0] free_idx,
+    output wire                      full,
+    output wire                      empty,
+
+    // Line compare for a write insert
+    input  wire [  `SL_FOLD_W-1:0] cam_line,
+    output wire [`SL_RQ_DEPTH-1:0] cam_hold,
+    input  wire                    hold_set,
+
+    // Issued commands
+    input wire                    rd_issue,
+    input wire [`SL_RQ_IDX_W-1:0] rd_issue_idx,
+    input wire                    cmd_act,
+    input wire                    cmd_pre,
+    input wire [  `SL_BANK_W-1:0] cmd_bank,
+    input wire [   `SL_ROW_W-1:0] cmd_row,
+
+    // Decode
+    input  wire                      dec_valid,
+    input  wire [  `SL_RQ_IDX_W-1:0] dec_idx,
+    input  wire                      dec_bad,
+    input  wire                      retry_en,
+    output wire [    `SL_PORT_W-1:0] dec_port,
+    output wire [`SL_RTN_SLOT_W-1:0] dec_slot,
+    output wire                      dec_scrub,
+    output wire                      dec_retried,
+    output wire                      dec_final,
+    output wire                      dec_expected,
+    output wire [  `SL_RQ_DEPTH-1:0] done_vec,
+
+    // Forward
+    input  wire [  `SL_WQ_DEPTH-1:0] wq_merged,
+    output wire                      fwd_ready,
+    output wire [  `SL_RQ_IDX_W-1:0] fwd_idx,
+    output wire [  `SL_WQ_IDX_W-1:0] fwd_src,
+    output wire                      fwd_scrub,
+    input  wire                      fwd_launch,
+    input  wire                      fwd_done,
+    input  wire [  `SL_RQ_IDX_W-1:0] fwd_done_idx,
+    output wire [    `SL_PORT_W-1:0] fwd_done_port,
+    output wire [`SL_RTN_SLOT_W-1:0] fwd_done_slot,
+    output wire                      fwd_done_scrub,
+
+    // Aggressor hold feedback
+    input wire                     agg_set,
+    input wire [ `SL_RQ_IDX_W-1:0] agg_set_idx,
+    input wire [`SL_NUM_BANKS-1:0] rh_agg_valid,
+
+    // Bank state
+    input wire [`SL_NUM_BANKS-1:0] bank_act_ok,
+    input wire [`SL_NUM_BANKS-1:0] bank_rd_ok,
+    input wire [`SL_NUM_BANKS-1:0] bank_pre_ok,
+    input wire [`SL_NUM_BANKS-1:0] bank_block,
+    input wire [`SL_NUM_BANKS-1:0] bank_hit,
+
+    // Candidates
+    output wire [             `SL_RQ_DEPTH-1:0] col_urgent,
+    output wire [             `SL_RQ_DEPTH-1:0] col_stream,
+    output wire [             `SL_RQ_DEPTH-1:0] col_be,
+    output wire [             `SL_RQ_DEPTH-1:0] col_holder,
+    output wire [             `SL_RQ_DEPTH-1:0] row_urgent,
+    output wire [             `SL_RQ_DEPTH-1:0] row_stream,
+    output wire [             `SL_RQ_DEPTH-1:0] row_be,
+    output wire [`SL_RQ_DEPTH*`SL_RQ_DEPTH-1:0] older,
+    output wire [  `SL_RQ_DEPTH*`SL_BANK_W-1:0] bank_flat,
+    output wire [   `SL_RQ_DEPTH*`SL_ROW_W-1:0] row_flat,
+    output wire [   `SL_RQ_DEPTH*`SL_COL_W-1:0] col_flat,
+    output wire [             `SL_RQ_DEPTH-1:0] open_vec,
+    output reg  [            `SL_NUM_BANKS-1:0] hit_bank_reg,
+    output reg  [            `SL_NUM_BANKS-1:0] stream_bank_reg,
+    output reg                                  read_pending_reg,
+    output reg                                  aged_pending_reg,
+    output wire [             `SL_RQ_CNT_W-1:0] count
+);
+
+  localparam N = `SL_RQ_DEPTH;
+
+  localparam [1:0] ST_FWD = 2'd0;
+  localparam [1:0] ST_FWD_GO = 2'd1;
+  localparam [1:0] ST_WAIT = 2'd2;
+  localparam [1:0] ST_ISSUED = 2'd3;
+
+  // Entry state
+  reg     [               N-1:0] valid_reg;
+  reg     [             2*N-1:0] state_reg;
+  reg     [               N-1:0] retried_reg;
+  reg     [               N-1:0] stream_reg;
+  reg     [               N-1:0] scrub_reg;
+  reg     [               N-1:0] holder_reg;
+  reg     [               N-1:0] aged_reg;
+  reg     [               N-1:0] hit_reg;
+  reg     [               N-1:0] open_reg;
+  reg     [               N-1:0] agg_block_reg;
+  reg     [    N*`SL_BANK_W-1:0] bank_reg;
+  reg     [     N*`SL_ROW_W-1:0] row_reg;
+  reg     [     N*`SL_COL_W-1:0] col_reg;
+  reg     [    N*`SL_PORT_W-1:0] port_reg;
+  reg     [N*`SL_RTN_SLOT_W-1:0] slot_reg;
+  reg     [     N*`SL_AGE_W-1:0] arrival_reg;
+  reg     [  N*`SL_WQ_IDX_W-1:0] src_reg;
+  reg     [             N*N-1:0] older_reg;
+  reg     [    `SL_RQ_CNT_W-1:0] count_reg;
+
+  wire    [               N-1:0] needs_rd;
+  wire    [               N-1:0] wait_vec;
+  wire    [               N-1:0] rd_cand;
+  wire    [               N-1:0] row_cand;
+  wire    [               N-1:0] urgent;
+  wire    [               N-1:0] fwd_rdy;
+  wire    [               N-1:0] ins_vec;
+  wire    [               N-1:0] free_vec;
+  wire    [               N-1:0] fwd_done_vec;
+  wire                           ins_take;
+  wire                           dec_retry;
+
+  reg     [    `SL_RQ_IDX_W-1:0] free_idx_comb;
+  reg     [    `SL_RQ_IDX_W-1:0] fwd_idx_comb;
+  reg     [   `SL_NUM_BANKS-1:0] hit_bank_comb;
+  reg     [   `SL_NUM_BANKS-1:0] stream_bank_comb;
+
+  integer                        k;
+  genvar i;
+
+  // Free entry and forward selection
+  always @* begin
+    free_idx_comb = {`SL_RQ_IDX_W{1'b0}};
+    for (k = N - 1; k >= 0; k = k - 1) begin
+      if (!valid_reg[k]) free_idx_comb = k[`SL_RQ_IDX_W-1:0];
+    end
+  end
+
+  always @* begin
+    fwd_idx_comb = {`SL_RQ_IDX_W{1'b0}};
+    for (k = N - 1; k >= 0; k = k - 1) begin
+      if (fwd_rdy[k]) fwd_idx_comb = k[`SL_RQ_IDX_W-1:0];
+    end
+  end
+
+  assign free_idx = free_idx_comb;
+  assign full = &valid_reg;
+  assign empty = ~|valid_reg;
+  assign count = count_reg;
+  assign ins_take = ins_valid & ~full;
+  assign ins_vec = ins_take ? ({{(N - 1) {1'b0}}, 1'b1} << free_idx_comb) : {N{1'b0}};
+  assign fwd_ready = |fwd_rdy;
+  assign fwd_idx = fwd_idx_comb;
+  assign fwd_src = src_reg[fwd_idx_comb*`SL_WQ_IDX_W+:`SL_WQ_IDX_W];
+  assign fwd_scrub = scrub_reg[fwd_idx_comb];
+
+  // Decode lookup
+  assign dec_port = port_reg[dec_idx*`SL_PORT_W+:`SL_PORT_W];
+  assign dec_slot = slot_reg[dec_idx*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W];
+  assign dec_scrub = scrub_reg[dec_idx];
+  assign dec_retried = retried_reg[dec_idx];
+  assign dec_expected = valid_reg[dec_idx] & (state_reg[dec_idx*2+:2] == ST_ISSUED);
+  assign dec_retry = dec_bad & retry_en & ~retried_reg[dec_idx] & ~scrub_reg[dec_idx];
+  assign dec_final = ~dec_retry;
+  assign done_vec = (dec_valid & ~dec_retry) ? ({{(N - 1) {1'b0}}, 1'b1} << dec_idx) : {N{1'b0}};
+
+  assign fwd_done_vec = fwd_done ? ({{(N - 1) {1'b0}}, 1'b1} << fwd_done_idx) : {N{1'b0}};
+  assign fwd_done_port = port_reg[fwd_done_idx*`SL_PORT_W+:`SL_PORT_W];
+  assign fwd_done_slot = slot_reg[fwd_done_idx*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W];
+  assign fwd_done_scrub = scrub_reg[fwd_done_idx];
+  assign free_vec = done_vec | fwd_done_vec;
+
+  // Per-entry candidates and compares
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_entry
+      wire [`SL_BANK_W-1:0] bank = bank_reg[i*`SL_BANK_W+:`SL_BANK_W];
+      wire [ `SL_ROW_W-1:0] row = row_reg[i*`SL_ROW_W+:`SL_ROW_W];
+      wire [ `SL_COL_W-1:0] col = col_reg[i*`SL_COL_W+:`SL_COL_W];
+      wire [ `SL_AGE_W-1:0] waited = now - arrival_reg[i*`SL_AGE_W+:`SL_AGE_W];
+      wire [ `SL_AGE_W-1:0] cap = stream_reg[i] ? stream_cap : be_cap;
+      wire [           1:0] state = state_reg[i*2+:2];
+      wire                  free_now = rd_issue & (rd_issue_idx == i);
+
+      assign wait_vec[i] = valid_reg[i] & (state == ST_WAIT);
+      assign needs_rd[i] = wait_vec[i] & ~bank_block[bank];
+      assign urgent[i] = aged_reg[i] | retried_reg[i];
+      assign rd_cand[i] = needs_rd[i] & hit_reg[i] & bank_rd_ok[bank];
+      assign row_cand[i] = needs_rd[i] & (open_reg[i] ?
+                           (~hit_reg[i] & bank_pre_ok[bank] & (~bank_hit[bank] | urgent[i])) :
+                           (bank_act_ok[bank] & ~agg_block_reg[i]));
+      assign fwd_rdy[i]  = valid_reg[i] & (state == ST_FWD) & wq_merged[src_reg[i*`SL_WQ_IDX_W+:`SL_WQ_IDX_W]];
+      assign cam_hold[i] = valid_reg[i] & ((state == ST_WAIT) | (state == ST_ISSUED)) &
+                           ({bank, row, col} == cam_line);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg[i]      <= 1'b0;
+          state_reg[i*2+:2] <= ST_WAIT;
+          retried_reg[i]    <= 1'b0;
+          stream_reg[i]     <= 1'b0;
+          scrub_reg[i]      <= 1'b0;
+          holder_reg[i]     <= 1'b0;
+          aged_reg[i]       <= 1'b0;
+          hit_reg[i]        <= 1'b0;
+          open_reg[i]       <= 1'b0;
+          agg_block_reg[i]  <= 1'b0;
+          older_reg[i*N+:N] <= {N{1'b0}};
+        end else if (ins_vec[i]) begin
+          valid_reg[i]                               <= 1'b1;
+          state_reg[i*2+:2]                          <= ins_fwd ? ST_FWD : ST_WAIT;
+          retried_reg[i]                             <= 1'b0;
+          stream_reg[i]                              <= ins_stream;
+          scrub_reg[i]                               <= (ins_port == `SL_REQ_SCRUB);
+          holder_reg[i]                              <= 1'b0;
+          aged_reg[i]                                <= 1'b0;
+          hit_reg[i]                                 <= ins_hit;
+          open_reg[i]                                <= ins_open;
+          agg_block_reg[i]                           <= 1'b0;
+          bank_reg[i*`SL_BANK_W+:`SL_BANK_W]         <= ins_bank;
+          row_reg[i*`SL_ROW_W+:`SL_ROW_W]            <= ins_row;
+          col_reg[i*`SL_COL_W+:`SL_COL_W]            <= ins_col;
+          port_reg[i*`SL_PORT_W+:`SL_PORT_W]         <= ins_port;
+          slot_reg[i*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W] <= ins_slot;
+          arrival_reg[i*`SL_AGE_W+:`SL_AGE_W]        <= now;
+          src_reg[i*`SL_WQ_IDX_W+:`SL_WQ_IDX_W]      <= ins_src;
+          older_reg[i*N+:N]                          <= ~({{(N - 1) {1'b0}}, 1'b1} << i);
+        end else begin
+          if (free_vec[i]) begin
+            valid_reg[i] <= 1'b0;
+          end else if (dec_valid & (dec_idx == i)) begin
+            state_reg[i*2+:2] <= ST_WAIT;
+            retried_reg[i]    <= 1'b1;
+          end else if (free_now) begin
+            state_reg[i*2+:2] <= ST_ISSUED;
+          end else if (fwd_launch & (fwd_idx_comb == i)) begin
+            state_reg[i*2+:2] <= ST_FWD_GO;
+          end
+
+          if (hold_set & cam_hold[i]) holder_reg[i] <= 1'b1;
+          if (valid_reg[i] & (waited >= cap)) aged_reg[i] <= 1'b1;
+
+          if (cmd_act & (cmd_bank == bank)) begin
+            open_reg[i] <= 1'b1;
+            hit_reg[i]  <= (cmd_row == row);
+          end else if (cmd_pre & (cmd_bank == bank)) begin
+            open_reg[i] <= 1'b0;
+            hit_reg[i]  <= 1'b0;
+          end
+
+          if (agg_set & (agg_set_idx == i)) begin
+            agg_block_reg[i] <= 1'b1;
+          end else if (!rh_agg_valid[bank]) begin
+            agg_block_reg[i] <= 1'b0;
+          end
+
+          // a younger entry allocated this cycle
+          older_reg[i*N+:N] <= older_reg[i*N+:N] & ~ins_vec;
+        end
+      end
+    end
+  endgenerate
+
+  // Candidate classes
+  assign col_urgent = rd_cand & urgent;
+  assign col_stream = rd_cand & ~urgent & stream_reg;
+  assign col_be     = rd_cand & ~urgent & ~stream_reg;
+  assign col_holder = rd_cand & (holder_reg | retried_reg);
+  assign row_urgent = row_cand & urgent;
+  assign row_stream = row_cand & ~urgent & stream_reg;
+  assign row_be     = row_cand & ~urgent & ~stream_reg;
+
+  assign older      = older_reg;
+  assign bank_flat  = bank_reg;
+  assign row_flat   = row_reg;
+  assign col_flat   = col_reg;
+  assign open_vec   = open_reg;
+
+  // Bank summaries
+  always @* begin
+    hit_bank_comb    = {`SL_NUM_BANKS{1'b0}};
+    stream_bank_comb = {`SL_NUM_BANKS{1'b0}};
+    for (k = 0; k < N; k = k + 1) begin
+      if (valid_reg[k] && (state_reg[k*2+:2] == ST_WAIT) && hit_reg[k]) begin
+        hit_bank_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
+      end
+      if (valid_reg[k] && (state_reg[k*2+:2] == ST_WAIT) && stream_reg[k]) begin
+        stream_bank_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hit_bank_reg     <= {`SL_NUM_BANKS{1'b0}};
+      stream_bank_reg  <= {`SL_NUM_BANKS{1'b0}};
+      read_pending_reg <= 1'b0;
+      aged_pending_reg <= 1'b0;
+      count_reg        <= {`SL_RQ_CNT_W{1'b0}};
+    end else begin
+      hit_bank_reg <= hit_bank_comb;
+      stream_bank_reg <= stream_bank_comb;
+      read_pending_reg <= |wait_vec;
+      aged_pending_reg <= |(wait_vec & aged_reg);
+      count_reg        <= count_reg + {{(`SL_RQ_CNT_W - 1) {1'b0}}, ins_take}
+                        - {{(`SL_RQ_CNT_W - 1) {1'b0}}, done_vec != 0}
+                        - {{(`SL_RQ_CNT_W - 1) {1'b0}}, fwd_done_vec != 0};
+    end
+  end
+
+endmodule

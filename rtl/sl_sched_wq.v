@@ -1,0 +1,378 @@
+// Scheduler write queue
+//
+// Thirty-two write entries in flops with their byte masks, poison bits and age
+// matrix. The line compare at insertion decides forwarding and coalescing and
+// records the ordering hazards of the new entry: the older write it must
+// follow and the queued reads it must wait for. An entry is released once its
+// WR data has been read out and no matched read is left to forward from it.
+
+`include "sl_defs.vh"
+
+module sl_sched_wq (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire [`SL_AGE_W-1:0] now,
+    input wire [`SL_AGE_W-1:0] wr_cap,
+    input wire                 drain,
+
+    // Insert from the arbiter
+    input  wire                    ins_valid,
+    input  wire                    ins_write,
+    input  wire [  `SL_PORT_W-1:0] ins_port,
+    input  wire [  `SL_BANK_W-1:0] ins_bank,
+    input  wire [   `SL_ROW_W-1:0] ins_row,
+    input  wire [   `SL_COL_W-1:0] ins_col,
+    input  wire [  `SL_MASK_W-1:0] ins_mask,
+    input  wire                    ins_open,
+    input  wire                    ins_hit,
+    input  wire [`SL_RQ_DEPTH-1:0] ins_hold,
+    output wire                    ins_fwd,
+    output wire [`SL_WQ_IDX_W-1:0] ins_src,
+    output wire                    ins_coalesce,
+    output wire                    ins_alloc,
+    output wire [`SL_WQ_IDX_W-1:0] ins_widx,
+
+    // Scrub write-back
+    input  wire [  `SL_FOLD_W-1:0] wb_line,
+    output wire                    wb_conflict,
+    input  wire                    wb_alloc,
+    input  wire                    wb_open,
+    input  wire                    wb_hit,
+    output wire [`SL_WQ_IDX_W-1:0] free_idx,
+    output wire [`SL_WQ_CNT_W-1:0] count,
+    output wire                    empty,
+
+    // Issued commands
+    input wire                    wr_issue,
+    input wire [`SL_WQ_IDX_W-1:0] wr_issue_idx,
+    input wire                    rmw_issue,
+    input wire [`SL_WQ_IDX_W-1:0] rmw_issue_idx,
+    input wire                    cmd_act,
+    input wire                    cmd_pre,
+    input wire [  `SL_BANK_W-1:0] cmd_bank,
+    input wire [   `SL_ROW_W-1:0] cmd_row,
+
+    // Read-modify-write decode and read completions
+    input  wire                    rmw_dec,
+    input  wire [`SL_WQ_IDX_W-1:0] rmw_dec_idx,
+    input  wire                    rmw_dec_bad,
+    output wire [  `SL_PORT_W-1:0] rmw_dec_port,
+    output wire                    rmw_dec_expected,
+    input  wire [`SL_RQ_DEPTH-1:0] rq_done,
+
+    // Forward bookkeeping
+    input  wire                    fwd_dec,
+    input  wire [`SL_WQ_IDX_W-1:0] fwd_dec_idx,
+    input  wire                    data_read,
+    input  wire [`SL_WQ_IDX_W-1:0] data_read_idx,
+    input  wire [`SL_WQ_IDX_W-1:0] look_idx,
+    output wire [  `SL_MASK_W-1:0] look_mask,
+    output wire                    look_poison,
+    output wire [  `SL_FOLD_W-1:0] look_fold,
+
+    // Aggressor hold feedback
+    input wire                     agg_set,
+    input wire [ `SL_WQ_IDX_W-1:0] agg_set_idx,
+    input wire [`SL_NUM_BANKS-1:0] rh_agg_valid,
+
+    // Releases towards the arbiter
+    output reg                  free_valid_reg,
+    output reg [`SL_PORT_W-1:0] free_port_reg,
+
+    // Bank state
+    input wire [`SL_NUM_BANKS-1:0] bank_act_ok,
+    input wire [`SL_NUM_BANKS-1:0] bank_rd_ok,
+    input wire [`SL_NUM_BANKS-1:0] bank_wr_ok,
+    input wire [`SL_NUM_BANKS-1:0] bank_pre_ok,
+    input wire [`SL_NUM_BANKS-1:0] bank_block,
+    input wire [`SL_NUM_BANKS-1:0] bank_hit,
+
+    // Candidates
+    output wire [             `SL_WQ_DEPTH-1:0] col_wr,
+    output wire [             `SL_WQ_DEPTH-1:0] col_rmw,
+    output wire [             `SL_WQ_DEPTH-1:0] row_w,
+    output wire [`SL_WQ_DEPTH*`SL_WQ_DEPTH-1:0] older,
+    output wire [  `SL_WQ_DEPTH*`SL_BANK_W-1:0] bank_flat,
+    output wire [   `SL_WQ_DEPTH*`SL_ROW_W-1:0] row_flat,
+    output wire [   `SL_WQ_DEPTH*`SL_COL_W-1:0] col_flat,
+    output wire [             `SL_WQ_DEPTH-1:0] open_vec,
+    output wire [             `SL_WQ_DEPTH-1:0] merged_vec,
+    output wire [             `SL_WQ_DEPTH-1:0] aged_vec,
+    output reg  [            `SL_NUM_BANKS-1:0] hit_bank_reg,
+    output reg  [             `SL_WQ_CNT_W-1:0] issuable_reg,
+    output reg                                  work_reg,
+    output reg                                  aged_write_reg
+);
+
+  localparam N = `SL_WQ_DEPTH;
+  localparam RN = `SL_RQ_DEPTH;
+
+  // Entry state
+  reg     [             N-1:0] valid_reg;
+  reg     [             N-1:0] pending_reg;
+  reg     [             N-1:0] merged_reg;
+  reg     [             N-1:0] rmw_busy_reg;
+  reg     [             N-1:0] pred_valid_reg;
+  reg     [N*`SL_WQ_IDX_W-1:0] pred_reg;
+  reg     [          N*RN-1:0] hold_reg;
+  reg     [             N-1:0] tail_reg;
+  reg     [             N-1:0] poison_reg;
+  reg     [  N*`SL_MASK_W-1:0] mask_reg;
+  reg     [  N*`SL_PORT_W-1:0] port_reg;
+  reg     [  N*`SL_BANK_W-1:0] bank_reg;
+  reg     [   N*`SL_ROW_W-1:0] row_reg;
+  reg     [   N*`SL_COL_W-1:0] col_reg;
+  reg     [   N*`SL_AGE_W-1:0] arrival_reg;
+  reg     [             N-1:0] aged_reg;
+  reg     [N*`SL_RQ_CNT_W-1:0] fwd_count_reg;
+  reg     [             N-1:0] data_done_reg;
+  reg     [             N-1:0] release_reg;
+  reg     [             N-1:0] hit_reg;
+  reg     [             N-1:0] open_reg;
+  reg     [             N-1:0] agg_block_reg;
+  reg     [           N*N-1:0] older_reg;
+  reg     [  `SL_WQ_CNT_W-1:0] count_reg;
+
+  wire    [             N-1:0] line_hit;
+  wire    [             N-1:0] tail_hit;
+  wire    [             N-1:0] open_hit;
+  wire    [             N-1:0] wb_tail_hit;
+  wire    [             N-1:0] issuable;
+  wire    [             N-1:0] rmw_ready;
+  wire    [             N-1:0] needs_row;
+  wire    [             N-1:0] alloc_vec;
+  wire    [             N-1:0] coal_vec;
+  wire    [             N-1:0] report_vec;
+  wire    [             N-1:0] clear_tail;
+  wire    [             N-1:0] bank_hit_src;
+  wire    [    `SL_FOLD_W-1:0] ins_line;
+  wire                         ins_w;
+  wire                         alloc_any;
+  wire                         alloc_full;
+  wire                         coal_fill;
+  wire                         report;
+  wire    [    `SL_MASK_W-1:0] src_mask;
+
+  reg     [  `SL_WQ_IDX_W-1:0] free_idx_comb;
+  reg     [  `SL_WQ_IDX_W-1:0] src_comb;
+  reg     [  `SL_WQ_IDX_W-1:0] report_idx_comb;
+  reg     [  `SL_WQ_CNT_W-1:0] issuable_comb;
+  reg     [ `SL_NUM_BANKS-1:0] hit_bank_comb;
+
+  integer                      k;
+  genvar i;
+
+  // Line compare and selections
+  assign ins_line = {ins_bank, ins_row, ins_col};
+  assign ins_w    = ins_valid & ins_write;
+
+  always @* begin
+    free_idx_comb   = {`SL_WQ_IDX_W{1'b0}};
+    src_comb        = {`SL_WQ_IDX_W{1'b0}};
+    report_idx_comb = {`SL_WQ_IDX_W{1'b0}};
+    issuable_comb   = {`SL_WQ_CNT_W{1'b0}};
+    hit_bank_comb   = {`SL_NUM_BANKS{1'b0}};
+    for (k = N - 1; k >= 0; k = k - 1) begin
+      if (!valid_reg[k]) free_idx_comb = k[`SL_WQ_IDX_W-1:0];
+      if (open_hit[k]) src_comb = k[`SL_WQ_IDX_W-1:0];
+      if (release_reg[k]) report_idx_comb = k[`SL_WQ_IDX_W-1:0];
+    end
+    for (k = 0; k < N; k = k + 1) begin
+      issuable_comb = issuable_comb + {{(`SL_WQ_CNT_W - 1) {1'b0}}, issuable[k]};
+      if (bank_hit_src[k]) hit_bank_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
+    end
+  end
+
+  assign src_mask = mask_reg[src_comb*`SL_MASK_W+:`SL_MASK_W];
+  assign ins_fwd = ins_valid & ~ins_write & (|open_hit);
+  assign ins_src = src_comb;
+  assign ins_coalesce = ins_w & (|open_hit) &
+                        (fwd_count_reg[src_comb*`SL_RQ_CNT_W+:`SL_RQ_CNT_W] == {`SL_RQ_CNT_W{1'b0}});
+  assign ins_alloc = ins_w & ~ins_coalesce & ~(&valid_reg);
+  assign ins_widx = ins_coalesce ? src_comb : free_idx_comb;
+  assign coal_fill = &(src_mask | ins_mask);
+  assign wb_conflict = |(valid_reg & pending_reg & tail_reg & wb_tail_hit);
+  assign free_idx = free_idx_comb;
+  assign count = count_reg;
+  assign empty = ~|valid_reg;
+
+  assign alloc_any = ins_alloc | wb_alloc;
+  assign alloc_full = ins_alloc ? (&ins_mask) : 1'b1;
+  assign alloc_vec = alloc_any ? ({{(N - 1) {1'b0}}, 1'b1} << free_idx_comb) : {N{1'b0}};
+  assign coal_vec = ins_coalesce ? ({{(N - 1) {1'b0}}, 1'b1} << src_comb) : {N{1'b0}};
+  assign clear_tail = ins_alloc ? tail_hit : (wb_alloc ? (tail_reg & wb_tail_hit) : {N{1'b0}});
+  assign report = ~ins_coalesce & (|release_reg);
+  assign report_vec = report ? ({{(N - 1) {1'b0}}, 1'b1} << report_idx_comb) : {N{1'b0}};
+
+  // Lookups
+  assign look_mask = mask_reg[look_idx*`SL_MASK_W+:`SL_MASK_W];
+  assign look_poison = poison_reg[look_idx];
+  assign look_fold = {
+    bank_reg[look_idx*`SL_BANK_W+:`SL_BANK_W],
+    row_reg[look_idx*`SL_ROW_W+:`SL_ROW_W],
+    col_reg[look_idx*`SL_COL_W+:`SL_COL_W]
+  };
+  assign rmw_dec_port = port_reg[rmw_dec_idx*`SL_PORT_W+:`SL_PORT_W];
+  assign rmw_dec_expected = valid_reg[rmw_dec_idx] & rmw_busy_reg[rmw_dec_idx];
+
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_entry
+      wire [  `SL_BANK_W-1:0] bank = bank_reg[i*`SL_BANK_W+:`SL_BANK_W];
+      wire [   `SL_ROW_W-1:0] row = row_reg[i*`SL_ROW_W+:`SL_ROW_W];
+      wire [   `SL_COL_W-1:0] col = col_reg[i*`SL_COL_W+:`SL_COL_W];
+      wire [  `SL_MASK_W-1:0] mask = mask_reg[i*`SL_MASK_W+:`SL_MASK_W];
+      wire [   `SL_AGE_W-1:0] waited = now - arrival_reg[i*`SL_AGE_W+:`SL_AGE_W];
+      wire [`SL_RQ_CNT_W-1:0] fwd_count = fwd_count_reg[i*`SL_RQ_CNT_W+:`SL_RQ_CNT_W];
+      wire                    fwd_up = ins_fwd & (src_comb == i);
+      wire                    fwd_down = fwd_dec & (fwd_dec_idx == i);
+      wire                    dec_here = rmw_dec & (rmw_dec_idx == i);
+      wire                    dec_poison = dec_here & rmw_dec_bad & ~&mask;
+
+      assign line_hit[i] = valid_reg[i] & ~release_reg[i] & ({bank, row, col} == ins_line);
+      assign tail_hit[i] = line_hit[i] & tail_reg[i];
+      assign open_hit[i] = tail_hit[i] & pending_reg[i];
+      assign wb_tail_hit[i] = valid_reg[i] & ~release_reg[i] & ({bank, row, col} == wb_line);
+
+      assign issuable[i]  = valid_reg[i] & pending_reg[i] & merged_reg[i] & ~rmw_busy_reg[i] &
+                            ~pred_valid_reg[i] & ~|hold_reg[i*RN+:RN];
+      assign rmw_ready[i] = valid_reg[i] & pending_reg[i] & ~merged_reg[i] & ~rmw_busy_reg[i] &
+                            ~pred_valid_reg[i];
+      assign needs_row[i] = ((issuable[i] & (drain | aged_reg[i])) | rmw_ready[i]) & ~bank_block[bank];
+      assign col_wr[i] = issuable[i] & hit_reg[i] & bank_wr_ok[bank] & ~bank_block[bank];
+      assign col_rmw[i] = rmw_ready[i] & hit_reg[i] & bank_rd_ok[bank] & ~bank_block[bank];
+      assign row_w[i]     = needs_row[i] & (open_reg[i] ?
+                            (~hit_reg[i] & bank_pre_ok[bank] & (~bank_hit[bank] | aged_reg[i])) :
+                            (bank_act_ok[bank] & ~agg_block_reg[i]));
+      assign bank_hit_src[i] = hit_reg[i] & (rmw_ready[i] | (drain & issuable[i]));
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg[i]                                <= 1'b0;
+          pending_reg[i]                              <= 1'b0;
+          merged_reg[i]                               <= 1'b0;
+          rmw_busy_reg[i]                             <= 1'b0;
+          pred_valid_reg[i]                           <= 1'b0;
+          hold_reg[i*RN+:RN]                          <= {RN{1'b0}};
+          tail_reg[i]                                 <= 1'b0;
+          poison_reg[i]                               <= 1'b0;
+          aged_reg[i]                                 <= 1'b0;
+          fwd_count_reg[i*`SL_RQ_CNT_W+:`SL_RQ_CNT_W] <= {`SL_RQ_CNT_W{1'b0}};
+          data_done_reg[i]                            <= 1'b0;
+          release_reg[i]                              <= 1'b0;
+          hit_reg[i]                                  <= 1'b0;
+          open_reg[i]                                 <= 1'b0;
+          agg_block_reg[i]                            <= 1'b0;
+          older_reg[i*N+:N]                           <= {N{1'b0}};
+        end else if (alloc_vec[i]) begin
+          valid_reg[i] <= 1'b1;
+          pending_reg[i] <= 1'b1;
+          merged_reg[i] <= alloc_full;
+          rmw_busy_reg[i] <= 1'b0;
+          pred_valid_reg[i] <= ins_alloc & (|open_hit);
+          pred_reg[i*`SL_WQ_IDX_W+:`SL_WQ_IDX_W] <= src_comb;
+          hold_reg[i*RN+:RN] <= ins_alloc ? ins_hold : {RN{1'b0}};
+          tail_reg[i] <= 1'b1;
+          poison_reg[i] <= 1'b0;
+          mask_reg[i*`SL_MASK_W+:`SL_MASK_W] <= ins_alloc ? ins_mask : {`SL_MASK_W{1'b0}};
+          port_reg[i*`SL_PORT_W+:`SL_PORT_W] <= ins_alloc ? ins_port : `SL_REQ_SCRUB;
+          bank_reg[i*`SL_BANK_W+:`SL_BANK_W]    <= ins_alloc ? ins_bank : wb_line[`SL_FOLD_W-1-:`SL_BANK_W];
+          row_reg[i*`SL_ROW_W+:`SL_ROW_W] <= ins_alloc ? ins_row : wb_line[`SL_FOLD_ROW];
+          col_reg[i*`SL_COL_W+:`SL_COL_W] <= ins_alloc ? ins_col : wb_line[`SL_FOLD_COL];
+          arrival_reg[i*`SL_AGE_W+:`SL_AGE_W] <= now;
+          aged_reg[i] <= 1'b0;
+          fwd_count_reg[i*`SL_RQ_CNT_W+:`SL_RQ_CNT_W] <= {`SL_RQ_CNT_W{1'b0}};
+          data_done_reg[i] <= 1'b0;
+          release_reg[i] <= 1'b0;
+          hit_reg[i] <= ins_alloc ? ins_hit : wb_hit;
+          open_reg[i] <= ins_alloc ? ins_open : wb_open;
+          agg_block_reg[i] <= 1'b0;
+          older_reg[i*N+:N] <= ~({{(N - 1) {1'b0}}, 1'b1} << i);
+        end else begin
+          if (report_vec[i]) begin
+            valid_reg[i]   <= 1'b0;
+            release_reg[i] <= 1'b0;
+          end else if (valid_reg[i] & ~pending_reg[i] & data_done_reg[i] &
+                       (fwd_count == {`SL_RQ_CNT_W{1'b0}})) begin
+            release_reg[i] <= 1'b1;
+          end
+
+          if (wr_issue & (wr_issue_idx == i)) pending_reg[i] <= 1'b0;
+          if (wr_issue & (pred_reg[i*`SL_WQ_IDX_W+:`SL_WQ_IDX_W] == wr_issue_idx)) begin
+            pred_valid_reg[i] <= 1'b0;
+          end
+          if (rmw_issue & (rmw_issue_idx == i)) rmw_busy_reg[i] <= 1'b1;
+          if (data_read & (data_read_idx == i)) data_done_reg[i] <= 1'b1;
+          if (clear_tail[i]) tail_reg[i] <= 1'b0;
+          hold_reg[i*RN+:RN] <= hold_reg[i*RN+:RN] & ~rq_done;
+
+          // Merge: a coalesced write that completes the mask overrides the merge result
+          if (dec_here) begin
+            rmw_busy_reg[i] <= 1'b0;
+            merged_reg[i]   <= 1'b1;
+          end
+          if (coal_vec[i]) begin
+            mask_reg[i*`SL_MASK_W+:`SL_MASK_W] <= mask | ins_mask;
+            if (coal_fill) merged_reg[i] <= 1'b1;
+          end
+          if (coal_vec[i] & coal_fill) begin
+            poison_reg[i] <= 1'b0;
+          end else if (dec_poison) begin
+            poison_reg[i] <= 1'b1;
+          end
+
+          fwd_count_reg[i*`SL_RQ_CNT_W+:`SL_RQ_CNT_W] <= fwd_count +
+              {{(`SL_RQ_CNT_W - 1) {1'b0}}, fwd_up} - {{(`SL_RQ_CNT_W - 1) {1'b0}}, fwd_down};
+
+          if (valid_reg[i] & (waited >= wr_cap)) aged_reg[i] <= 1'b1;
+
+          if (cmd_act & (cmd_bank == bank)) begin
+            open_reg[i] <= 1'b1;
+            hit_reg[i]  <= (cmd_row == row);
+          end else if (cmd_pre & (cmd_bank == bank)) begin
+            open_reg[i] <= 1'b0;
+            hit_reg[i]  <= 1'b0;
+          end
+
+          if (agg_set & (agg_set_idx == i)) begin
+            agg_block_reg[i] <= 1'b1;
+          end else if (!rh_agg_valid[bank]) begin
+            agg_block_reg[i] <= 1'b0;
+          end
+
+          older_reg[i*N+:N] <= older_reg[i*N+:N] & ~alloc_vec;
+        end
+      end
+    end
+  endgenerate
+
+  assign older      = older_reg;
+  assign bank_flat  = bank_reg;
+  assign row_flat   = row_reg;
+  assign col_flat   = col_reg;
+  assign open_vec   = open_reg;
+  assign merged_vec = merged_reg & valid_reg;
+  assign aged_vec   = aged_reg;
+
+  // Summaries and releases
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid_reg <= 1'b0;
+      free_port_reg  <= {`SL_PORT_W{1'b0}};
+      hit_bank_reg   <= {`SL_NUM_BANKS{1'b0}};
+      issuable_reg   <= {`SL_WQ_CNT_W{1'b0}};
+      work_reg       <= 1'b0;
+      aged_write_reg <= 1'b0;
+      count_reg      <= {`SL_WQ_CNT_W{1'b0}};
+    end else begin
+      free_valid_reg <= ins_coalesce | report;
+      free_port_reg <= ins_coalesce ? ins_port : port_reg[report_idx_comb*`SL_PORT_W+:`SL_PORT_W];
+      hit_bank_reg <= hit_bank_comb;
+      issuable_reg <= issuable_comb;
+      work_reg <= |(issuable | rmw_ready);
+      aged_write_reg <= |(valid_reg & pending_reg & aged_reg);
+      count_reg      <= count_reg + {{(`SL_WQ_CNT_W - 1) {1'b0}}, alloc_any}
+                      - {{(`SL_WQ_CNT_W - 1) {1'b0}}, report};
+    end
+  end
+
+endmodule
