@@ -46,7 +46,7 @@ module sl_amap (
   localparam ROW_BITS_W = 5;
   localparam LIMIT_W = 7;
   // Line-address bits below this sit under the column, bank, rank and subchannel
-  localparam BASE_LINE_BITS = 13;
+  localparam [LIMIT_W-1:0] BASE_LINE_BITS = 13;
   localparam HASH_BG0 = 0;
   localparam HASH_BA0 = 3;
 
@@ -109,7 +109,7 @@ module sl_amap (
   // Mapped fields and hashing
   always @(*) begin
     for (i = 0; i < `SL_ROW_W; i = i + 1) begin
-      row[i] = picked[`SL_MAP_SEL_ROW0+i] && (i < row_bits);
+      row[i] = picked[`SL_MAP_SEL_ROW0+i] && ($unsigned(i) < row_bits);
     end
     for (i = 0; i < `SL_COL_W; i = i + 1) begin
       col[i] = picked[`SL_MAP_SEL_COL0+i];
@@ -129,7 +129,7 @@ module sl_amap (
   always @(*) begin
     oor = 1'b0;
     for (i = 0; i < `SL_LINE_ADDR_W; i = i + 1) begin
-      if (addr_reg[i] && (i >= oor_limit)) begin
+      if (addr_reg[i] && ($unsigned(i) >= oor_limit)) begin
         oor = 1'b1;
       end
     end

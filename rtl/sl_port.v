@@ -19,22 +19,16 @@ module sl_port #(
     input  wire [  `SL_AXI_LEN_W-1:0] s_axi_awlen,
     input  wire [ `SL_AXI_SIZE_W-1:0] s_axi_awsize,
     input  wire [`SL_AXI_BURST_W-1:0] s_axi_awburst,
-    // Lock, cache, protection and QoS are accepted and ignored, and the burst
-    // length alone ends a write burst
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                       s_axi_awlock,
     input  wire [                3:0] s_axi_awcache,
     input  wire [                2:0] s_axi_awprot,
     input  wire [                3:0] s_axi_awqos,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       s_axi_awvalid,
     output wire                       s_axi_awready,
     // AXI4 write data
     input  wire [ `SL_AXI_DATA_W-1:0] s_axi_wdata,
     input  wire [ `SL_AXI_STRB_W-1:0] s_axi_wstrb,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                       s_axi_wlast,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       s_axi_wvalid,
     output wire                       s_axi_wready,
     // AXI4 write response
@@ -48,12 +42,10 @@ module sl_port #(
     input  wire [  `SL_AXI_LEN_W-1:0] s_axi_arlen,
     input  wire [ `SL_AXI_SIZE_W-1:0] s_axi_arsize,
     input  wire [`SL_AXI_BURST_W-1:0] s_axi_arburst,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                       s_axi_arlock,
     input  wire [                3:0] s_axi_arcache,
     input  wire [                2:0] s_axi_arprot,
     input  wire [                3:0] s_axi_arqos,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       s_axi_arvalid,
     output wire                       s_axi_arready,
     // AXI4 read data
@@ -103,6 +95,16 @@ module sl_port #(
   localparam Q_DEPTH = 2;
   localparam Q_CNT_W = 2;
   localparam BYTES_W = 6;
+  localparam AW_IGNORED_W = 13;
+  localparam AR_IGNORED_W = 12;
+
+  // Lock, cache, protection and QoS are accepted and ignored, and the burst
+  // length alone ends a write burst. These wires only show lint that the
+  // inputs are left unread on purpose.
+  (* unused *)
+  wire [   AW_IGNORED_W-1:0] unused_aw;
+  (* unused *)
+  wire [   AR_IGNORED_W-1:0] unused_ar;
 
   // Firewall check
   wire                       commit;
@@ -345,5 +347,9 @@ module sl_port #(
   assign cnt_worst_lat = worst_lat_reg;
   assign cnt_decerr    = decerr_reg;
   assign ev_decerr     = rd_ev_decerr || wr_ev_decerr;
+
+  // Ignored fields
+  assign unused_aw     = {s_axi_awlock, s_axi_awcache, s_axi_awprot, s_axi_awqos, s_axi_wlast};
+  assign unused_ar     = {s_axi_arlock, s_axi_arcache, s_axi_arprot, s_axi_arqos};
 
 endmodule

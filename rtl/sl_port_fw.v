@@ -35,7 +35,7 @@ module sl_port_fw (
   localparam HI_W = `SL_AXI_ADDR_W + 1;
   localparam RB_W = 6;
   // Range bits without rank and row: line offset, subchannel, bank group, bank, column
-  localparam BASE_RANGE_BITS = 19;
+  localparam [RB_W-1:0] BASE_RANGE_BITS = 19;
   localparam [31:0] BASE0_RESET = `SL_FW_BASE0_RESET;
   localparam [31:0] LIMIT0_RESET = `SL_FW_LIMIT0_RESET;
 
@@ -77,7 +77,7 @@ module sl_port_fw (
 
   always @(posedge clk) begin
     for (b = 0; b < HI_W; b = b + 1) begin
-      range_mask_reg[b] <= (b >= range_bits);
+      range_mask_reg[b] <= ($unsigned(b) >= range_bits);
     end
   end
 

@@ -270,7 +270,7 @@ module sl_port_rd #(
   assign s1_lines_m1 = s1_fixed_reg ? s1_len_reg :
       s1_wrap_reg ? {{(LINES_W - LM_W) {1'b0}}, s1_lmask} : s1_line_diff;
 
-  assign desc_room = (d_count_reg != BURSTS);
+  assign desc_room = (d_count_reg != BURSTS[BURST_IDX_W:0]);
   assign s1_move = s1_valid_reg && desc_room && (!s1_legal || !sp_active_reg || sp_done);
 
   // -------------------------------------------------------------------------

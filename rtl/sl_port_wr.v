@@ -291,8 +291,8 @@ module sl_port_wr #(
     merge_data = acc_data_reg;
     for (i = 0; i < `SL_AXI_STRB_W; i = i + 1) begin
       if (lane_strb[i]) begin
-        merge_mask[ws_addr_reg[HALF_BIT]*`SL_AXI_STRB_W+i] = 1'b1;
-        merge_data[(ws_addr_reg[HALF_BIT]*`SL_AXI_STRB_W+i)*8+:8] = beat_data[i*8+:8];
+        merge_mask[{ws_addr_reg[HALF_BIT], i[LANE_W-1:0]}] = 1'b1;
+        merge_data[{ws_addr_reg[HALF_BIT], i[LANE_W-1:0], 3'b000}+:8] = beat_data[i*8+:8];
       end
     end
   end

@@ -925,6 +925,37 @@ module tb_sl_port;
     wait_idle(20000);
   endtask
 
+  // A FIXED burst covers only its own size container however long it is, so it
+  // stays legal in the last page of a window and right below the range limit.
+  // Given the extent of a WRAP container instead, a burst of size 32 and 128 or
+  // more beats would reach into the next page.
+  task automatic fixed_extent();
+    // Window 0 ends on an even page, window 1 is one even page, read only
+    shadow[0] = '{28'h30, 28'h32, 1'b1, 1'b1};
+    shadow[1] = '{28'h44, 28'h44, 1'b1, 1'b0};
+    shadow[2] = '{28'h0, 28'h0, 1'b0, 1'b0};
+    shadow[3] = '{28'h0, 28'h0, 1'b0, 1'b0};
+    commit();
+    for (int wr = 0; wr < 2; wr++) begin
+      directed(wr, 64'h3_2000, 255, 5, `SL_BURST_FIXED, 1);
+      directed(wr, 64'h3_2FE0, 255, 5, `SL_BURST_FIXED, 1);
+      directed(wr, 64'h3_2F13, 128, 5, `SL_BURST_FIXED, 1);
+      directed(wr, 64'h3_2FF0, 255, 4, `SL_BURST_FIXED, 1);
+      directed(wr, 64'h4_4FC0, 200, 5, `SL_BURST_FIXED, !wr);
+      directed(wr, 64'h3_3000, 0, 0, `SL_BURST_FIXED, 0);
+    end
+    wait_idle(60000);
+    open_windows();
+    commit();
+    for (int wr = 0; wr < 2; wr++) begin
+      directed(wr, (64'd1 << RANGE_BITS) - 32, 255, 5, `SL_BURST_FIXED, 1);
+      directed(wr, (64'd1 << RANGE_BITS) - 4096, 255, 5, `SL_BURST_FIXED, 1);
+      directed(wr, (64'd1 << RANGE_BITS) - 64'h20B, 160, 5, `SL_BURST_FIXED, 1);
+      directed(wr, (64'd1 << RANGE_BITS), 255, 5, `SL_BURST_FIXED, 0);
+    end
+    wait_idle(60000);
+  endtask
+
   // Every burst shape once, aligned and unaligned
   task automatic shapes();
     int unsigned lens[4] = '{1, 3, 7, 15};
@@ -1089,6 +1120,7 @@ module tb_sl_port;
     check_counters();
 
     firewall_edges();
+    fixed_extent();
     check_counters();
     $display("firewall done at %0d, checks %0d", cyc, checks);
 
