@@ -419,13 +419,15 @@ module sl_csr (
         step_word1_reg[i] <= {DATA_W{1'b0}};
       end
     end else if (write_fire) begin
-      for (i = 0; i < NUM_TIM; i = i + 1)
-      if (hit_tim && is_index(tim_offset, i)) tim_reg[i] <= merge(tim_reg[i], tim_mask(i[2:0]));
+      for (i = 0; i < NUM_TIM; i = i + 1) begin
+        if (hit_tim && is_index(tim_offset, i)) tim_reg[i] <= merge(tim_reg[i], tim_mask(i[2:0]));
+      end
       if (word == W_MAP_CFG) map_cfg_reg <= merge(map_cfg_reg, MAP_CFG_MASK);
       if (hit_map_sel)
         map_sel_reg[map_sel_offset[2:0]] <= merge(map_sel_reg[map_sel_offset[2:0]], MAP_SEL_MASK);
-      for (i = 0; i < NUM_HASH; i = i + 1)
-      if (hit_hash && is_index(hash_offset, i)) hash_reg[i] <= merge(hash_reg[i], HASH_MASK);
+      for (i = 0; i < NUM_HASH; i = i + 1) begin
+        if (hit_hash && is_index(hash_offset, i)) hash_reg[i] <= merge(hash_reg[i], HASH_MASK);
+      end
       if (word == W_QOS_CFG) qos_cfg_reg <= merge(qos_cfg_reg, QOS_CFG_MASK);
       if (word == W_QOS_CLASS) qos_class_reg <= merge(qos_class_reg, QOS_CLASS_MASK);
       if (hit_slot)
@@ -436,9 +438,10 @@ module sl_csr (
         if (hit_bucket && is_index(bucket_offset, i))
           qos_bucket_reg[i] <= merge(qos_bucket_reg[i], QOS_BUCKET_MASK);
       end
-      for (i = 0; i < NUM_SCHED; i = i + 1)
-      if (hit_sched && is_index(sched_offset, i))
-        sched_reg[i] <= merge(sched_reg[i], sched_mask(i[1:0]));
+      for (i = 0; i < NUM_SCHED; i = i + 1) begin
+        if (hit_sched && is_index(sched_offset, i))
+          sched_reg[i] <= merge(sched_reg[i], sched_mask(i[1:0]));
+      end
       if (word == W_REF_CFG) ref_cfg_reg <= merge(ref_cfg_reg, REF_CFG_MASK);
       if (word == W_REF_WINDOW) ref_window_reg <= merge(ref_window_reg, REF_WINDOW_MASK);
       if (hit_rh)
@@ -579,12 +582,14 @@ module sl_csr (
     if (word == W_IRQ_MASK) read_value = irq_mask_reg;
     if (word == W_FW_COMMIT) read_value[PORTS-1:0] = fw_pending_reg;
     if (word == W_QOS_COMMIT) read_value[0] = qos_pending_reg;
-    for (i = 0; i < NUM_TIM; i = i + 1)
-    if (hit_tim && is_index(tim_offset, i)) read_value = tim_reg[i];
+    for (i = 0; i < NUM_TIM; i = i + 1) begin
+      if (hit_tim && is_index(tim_offset, i)) read_value = tim_reg[i];
+    end
     if (word == W_MAP_CFG) read_value = map_cfg_reg;
     if (hit_map_sel) read_value = map_sel_reg[map_sel_offset[2:0]];
-    for (i = 0; i < NUM_HASH; i = i + 1)
-    if (hit_hash && is_index(hash_offset, i)) read_value = hash_reg[i];
+    for (i = 0; i < NUM_HASH; i = i + 1) begin
+      if (hit_hash && is_index(hash_offset, i)) read_value = hash_reg[i];
+    end
     if (word == W_QOS_CFG) read_value = qos_cfg_reg;
     if (word == W_QOS_CLASS) read_value = qos_class_reg;
     if (hit_slot) read_value = qos_slot_reg[slot_offset[2:0]];
@@ -592,8 +597,9 @@ module sl_csr (
       if (hit_qos_port && is_index(qos_port_offset, i)) read_value = qos_port_reg[i];
       if (hit_bucket && is_index(bucket_offset, i)) read_value = qos_bucket_reg[i];
     end
-    for (i = 0; i < NUM_SCHED; i = i + 1)
-    if (hit_sched && is_index(sched_offset, i)) read_value = sched_reg[i];
+    for (i = 0; i < NUM_SCHED; i = i + 1) begin
+      if (hit_sched && is_index(sched_offset, i)) read_value = sched_reg[i];
+    end
     if (word == W_REF_CFG) read_value = ref_cfg_reg;
     if (word == W_REF_WINDOW) read_value = ref_window_reg;
     if (hit_rh) read_value = rh_reg[rh_offset[0]];
