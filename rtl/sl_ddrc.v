@@ -1,0 +1,1439 @@
+// Slamet-DDRC top level: six AXI4 ports, one DDR5 channel of two subchannels
+//
+// The top holds only instances and wiring. Ports feed their maps and the channel
+// arbiter, which inserts one line per cycle into one of the two subchannel
+// schedulers. Each subchannel has its own bank timers, ECC codec and DFI-style
+// port, and decoded lines return to the ports through one crossbar.
+
+`include "sl_defs.vh"
+
+module sl_ddrc #(
+    parameter ID_W = `SL_AXI_ID_W
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // AXI4 port 0, backprojection engine 0
+    input  wire [           ID_W-1:0] s_axi0_awid,
+    input  wire [ `SL_AXI_ADDR_W-1:0] s_axi0_awaddr,
+    input  wire [  `SL_AXI_LEN_W-1:0] s_axi0_awlen,
+    input  wire [ `SL_AXI_SIZE_W-1:0] s_axi0_awsize,
+    input  wire [`SL_AXI_BURST_W-1:0] s_axi0_awburst,
+    input  wire                       s_axi0_awlock,
+    input  wire [                3:0] s_axi0_awcache,
+    input  wire [                2:0] s_axi0_awprot,
+    input  wire [                3:0] s_axi0_awqos,
+    input  wire                       s_axi0_awvalid,
+    output wire                       s_axi0_awready,
+    input  wire [ `SL_AXI_DATA_W-1:0] s_axi0_wdata,
+    input  wire [ `SL_AXI_STRB_W-1:0] s_axi0_wstrb,
+    input  wire                       s_axi0_wlast,
+    input  wire                       s_axi0_wvalid,
+    output wire                       s_axi0_wready,
+    output wire [           ID_W-1:0] s_axi0_bid,
+    output wire [ `SL_AXI_RESP_W-1:0] s_axi0_bresp,
+    output wire                       s_axi0_bvalid,
+    input  wire                       s_axi0_bready,
+    input  wire [           ID_W-1:0] s_axi0_arid,
+    input  wire [ `SL_AXI_ADDR_W-1:0] s_axi0_araddr,
+    input  wire [  `SL_AXI_LEN_W-1:0] s_axi0_arlen,
+    input  wire [ `SL_AXI_SIZE_W-1:0] s_axi0_arsize,
+    input  wire [`SL_AXI_BURST_W-1:0] s_axi0_arburst,
+    input  wire                       s_axi0_arlock,
+    input  wire [                3:0] s_axi0_arcache,
+    input  wire [                2:0] s_axi0_arprot,
+    input  wire [                3:0] s_axi0_arqos,
+    input  wire                       s_axi0_arvalid,
+    output wire                       s_axi0_arready,
+    output wire [           ID_W-1:0] s_axi0_rid,
+    output wire [ `SL_AXI_DATA_W-1:0] s_axi0_rdata,
+    output wire [ `SL_AXI_RESP_W-1:0] s_axi0_rresp,
+    output wire                       s_axi0_rlast,
+    output wire                       s_axi0_rvalid,
+    input  wire                       s_axi0_rready,
+    // AXI4 port 1, backprojection engine 1
+    input  wire [           ID_W-1:0] s_axi1_awid,
+    input  wire [ `SL_AXI_ADDR_W-1:0] s_axi1_awaddr,
+    input  wire [  `SL_AXI_LEN_W-1:0] s_axi1_awlen,
+    input  wire [ `SL_AXI_SIZE_W-1:0] s_axi1_awsize,
+    input  wire [`SL_AXI_BURST_W-1:0] s_axi1_awburst,
+    input  wire                       s_axi1_awlock,
+    input  wire [                3:0] s_axi1_awcache,
+    input  wire [                2:0] s_axi1_awprot,
+    input  wire [                3:0] s_axi1_awqos,
+    input  wire                       s_axi1_awvalid,
+    output wire                       s_axi1_awready,
+    input  wire [ `SL_AXI_DATA_W-1:0] s_axi1_wdata,
+    input  wire [ `SL_AXI_STRB_W-1:0] s_axi1_wstrb,
+    input  wire                       s_axi1_wlast,
+    input  wire                       s_axi1_wvalid,
+    output wire                       s_axi1_wready,
+    output wire [           ID_W-1:0] s_axi1_bid,
+    output wire [ `SL_AXI_RESP_W-1:0] s_axi1_bresp,
+    output wire                       s_axi1_bvalid,
+    input  wire                       s_axi1_bready,
+    input  wire [           ID_W-1:0] s_axi1_arid,
+    input  wire [ `SL_AXI_ADDR_W-1:0] s_axi1_araddr,
+    input  wire [  `SL_AXI_LEN_W-1:0] s_axi1_arlen,
+    input  wire [ `SL_AXI_SIZE_W-1:0] s_axi1_arsize,
+    input  wire [`SL_AXI_BURST_W-1:0] s_axi1_arburst,
+    input  wire                       s_axi1_arlock,
+    input  wire [                3:0] s_axi1_arcache,
+    input  wire [                2:0] s_axi1_arprot,
+    input  wire [                3:0] s_axi1_arqos,
+    input  wire                       s_axi1_arvalid,
+    output wire                       s_axi1_arready,
+    output wire [           ID_W-1:0] s_axi1_rid,
+    output wire [ `SL_AXI_DATA_W-1:0] s_axi1_rdata,
+    output wire [ `SL_AXI_RESP_W-1:0] s_axi1_rresp,
+    output wire                       s_axi1_rlast,
+    output wire                       s_axi1_rvalid,
+    input  wire                       s_axi1_rready,
+    // AXI4 port 2, backprojection engine 2
+    input  wire [           ID_W-1:0] s_axi2_awid,
+    input  wire [ `SL_AXI_ADDR_W-1:0] s_axi2_awaddr,
+    input  wire [  `SL_AXI_LEN_W-1:0] s_axi2_awlen,
+    input  wire [ `SL_AXI_SIZE_W-1:0] s_axi2_awsize,
+    input  wire [`SL_AXI_BURST_W-1:0] s_axi2_awburst,
+    input  wire                       s_axi2_awlock,
+    input  wire [                3:0] s_axi2_awcache,
+    input  wire [                2:0] s_axi2_awprot,
+    input  wire [                3:0] s_axi2_awqos,
+    input  wire                       s_axi2_awvalid,
+    output wire                       s_axi2_awready,
+    input  wire [ `SL_AXI_DATA_W-1:0] s_axi2_wdata,
+    input  wire [ `SL_AXI_STRB_W-1:0] s_axi2_wstrb,
+    input  wire                       s_axi2_wlast,
+    input  wire                       s_axi2_wvalid,
+    output wire                       s_axi2_wready,
+    output wire [           ID_W-1:0] s_axi2_bid,
+    output wire [ `SL_AXI_RESP_W-1:0] s_axi2_bresp,
+    output wire                       s_axi2_bvalid,
+    input  wire                       s_axi2_bready,
+    input  wire [           ID_W-1:0] s_axi2_arid,
+    input  wire [ `SL_AXI_ADDR_W-1:0] s_axi2_araddr,
+    input  wire [  `SL_AXI_LEN_W-1:0] s_axi2_arlen,
+    input  wire [ `SL_AXI_SIZE_W-1:0] s_axi2_arsize,
+    input  wire [`SL_AXI_BURST_W-1:0] s_axi2_arburst,
+    input  wire                       s_axi2_arlock,
+    input  wire [                3:0] s_axi2_arcache,
+    input  wire [                2:0] s_axi2_arprot,
+    input  wire [                3:0] s_axi2_arqos,
+    input  wire                       s_axi2_arvalid,
+    output wire                       s_axi2_arready,
+    output wire [           ID_W-1:0] s_axi2_rid,
+    output wire [ `SL_AXI_DATA_W-1:0] s_axi2_rdata,
+    output wire [ `SL_AXI_RESP_W-1:0] s_axi2_rresp,
+    output wire                       s_axi2_rlast,
+    output wire                       s_axi2_rvalid,
+    input  wire                       s_axi2_rready,
+    // AXI4 port 3, backprojection engine 3
+    input  wire [           ID_W-1:0] s_axi3_awid,
+    input  wire [ `SL_AXI_ADDR_W-1:0] s_axi3_awaddr,
+    input  wire [  `SL_AXI_LEN_W-1:0] s_axi3_awlen,
+    input  wire [ `SL_AXI_SIZE_W-1:0] s_axi3_awsize,
+    input  wire [`SL_AXI_BURST_W-1:0] s_axi3_awburst,
+    input  wire                       s_axi3_awlock,
+    input  wire [                3:0] s_axi3_awcache,
+    input  wire [                2:0] s_axi3_awprot,
+    input  wire [                3:0] s_axi3_awqos,
+    input  wire                       s_axi3_awvalid,
+    output wire                       s_axi3_awready,
+    input  wire [ `SL_AXI_DATA_W-1:0] s_axi3_wdata,
+    input  wire [ `SL_AXI_STRB_W-1:0] s_axi3_wstrb,
+    input  wire                       s_axi3_wlast,
+    input  wire                       s_axi3_wvalid,
+    output wire                       s_axi3_wready,
+    output wire [           ID_W-1:0] s_axi3_bid,
+    output wire [ `SL_AXI_RESP_W-1:0] s_axi3_bresp,
+    output wire                       s_axi3_bvalid,
+    input  wire                       s_axi3_bready,
+    input  wire [           ID_W-1:0] s_axi3_arid,
+    input  wire [ `SL_AXI_ADDR_W-1:0] s_axi3_araddr,
+    input  wire [  `SL_AXI_LEN_W-1:0] s_axi3_arlen,
+    input  wire [ `SL_AXI_SIZE_W-1:0] s_axi3_arsize,
+    input  wire [`SL_AXI_BURST_W-1:0] s_axi3_arburst,
+    input  wire                       s_axi3_arlock,
+    input  wire [                3:0] s_axi3_arcache,
+    input  wire [                2:0] s_axi3_arprot,
+    input  wire [                3:0] s_axi3_arqos,
+    input  wire                       s_axi3_arvalid,
+    output wire                       s_axi3_arready,
+    output wire [           ID_W-1:0] s_axi3_rid,
+    output wire [ `SL_AXI_DATA_W-1:0] s_axi3_rdata,
+    output wire [ `SL_AXI_RESP_W-1:0] s_axi3_rresp,
+    output wire                       s_axi3_rlast,
+    output wire                       s_axi3_rvalid,
+    input  wire                       s_axi3_rready,
+    // AXI4 port 4, write-back port
+    input  wire [           ID_W-1:0] s_axi4_awid,
+    input  wire [ `SL_AXI_ADDR_W-1:0] s_axi4_awaddr,
+    input  wire [  `SL_AXI_LEN_W-1:0] s_axi4_awlen,
+    input  wire [ `SL_AXI_SIZE_W-1:0] s_axi4_awsize,
+    input  wire [`SL_AXI_BURST_W-1:0] s_axi4_awburst,
+    input  wire                       s_axi4_awlock,
+    input  wire [                3:0] s_axi4_awcache,
+    input  wire [                2:0] s_axi4_awprot,
+    input  wire [                3:0] s_axi4_awqos,
+    input  wire                       s_axi4_awvalid,
+    output wire                       s_axi4_awready,
+    input  wire [ `SL_AXI_DATA_W-1:0] s_axi4_wdata,
+    input  wire [ `SL_AXI_STRB_W-1:0] s_axi4_wstrb,
+    input  wire                       s_axi4_wlast,
+    input  wire                       s_axi4_wvalid,
+    output wire                       s_axi4_wready,
+    output wire [           ID_W-1:0] s_axi4_bid,
+    output wire [ `SL_AXI_RESP_W-1:0] s_axi4_bresp,
+    output wire                       s_axi4_bvalid,
+    input  wire                       s_axi4_bready,
+    input  wire [           ID_W-1:0] s_axi4_arid,
+    input  wire [ `SL_AXI_ADDR_W-1:0] s_axi4_araddr,
+    input  wire [  `SL_AXI_LEN_W-1:0] s_axi4_arlen,
+    input  wire [ `SL_AXI_SIZE_W-1:0] s_axi4_arsize,
+    input  wire [`SL_AXI_BURST_W-1:0] s_axi4_arburst,
+    input  wire                       s_axi4_arlock,
+    input  wire [                3:0] s_axi4_arcache,
+    input  wire [                2:0] s_axi4_arprot,
+    input  wire [                3:0] s_axi4_arqos,
+    input  wire                       s_axi4_arvalid,
+    output wire                       s_axi4_arready,
+    output wire [           ID_W-1:0] s_axi4_rid,
+    output wire [ `SL_AXI_DATA_W-1:0] s_axi4_rdata,
+    output wire [ `SL_AXI_RESP_W-1:0] s_axi4_rresp,
+    output wire                       s_axi4_rlast,
+    output wire                       s_axi4_rvalid,
+    input  wire                       s_axi4_rready,
+    // AXI4 port 5, host bridge
+    input  wire [           ID_W-1:0] s_axi5_awid,
+    input  wire [ `SL_AXI_ADDR_W-1:0] s_axi5_awaddr,
+    input  wire [  `SL_AXI_LEN_W-1:0] s_axi5_awlen,
+    input  wire [ `SL_AXI_SIZE_W-1:0] s_axi5_awsize,
+    input  wire [`SL_AXI_BURST_W-1:0] s_axi5_awburst,
+    input  wire                       s_axi5_awlock,
+    input  wire [                3:0] s_axi5_awcache,
+    input  wire [                2:0] s_axi5_awprot,
+    input  wire [                3:0] s_axi5_awqos,
+    input  wire                       s_axi5_awvalid,
+    output wire                       s_axi5_awready,
+    input  wire [ `SL_AXI_DATA_W-1:0] s_axi5_wdata,
+    input  wire [ `SL_AXI_STRB_W-1:0] s_axi5_wstrb,
+    input  wire                       s_axi5_wlast,
+    input  wire                       s_axi5_wvalid,
+    output wire                       s_axi5_wready,
+    output wire [           ID_W-1:0] s_axi5_bid,
+    output wire [ `SL_AXI_RESP_W-1:0] s_axi5_bresp,
+    output wire                       s_axi5_bvalid,
+    input  wire                       s_axi5_bready,
+    input  wire [           ID_W-1:0] s_axi5_arid,
+    input  wire [ `SL_AXI_ADDR_W-1:0] s_axi5_araddr,
+    input  wire [  `SL_AXI_LEN_W-1:0] s_axi5_arlen,
+    input  wire [ `SL_AXI_SIZE_W-1:0] s_axi5_arsize,
+    input  wire [`SL_AXI_BURST_W-1:0] s_axi5_arburst,
+    input  wire                       s_axi5_arlock,
+    input  wire [                3:0] s_axi5_arcache,
+    input  wire [                2:0] s_axi5_arprot,
+    input  wire [                3:0] s_axi5_arqos,
+    input  wire                       s_axi5_arvalid,
+    output wire                       s_axi5_arready,
+    output wire [           ID_W-1:0] s_axi5_rid,
+    output wire [ `SL_AXI_DATA_W-1:0] s_axi5_rdata,
+    output wire [ `SL_AXI_RESP_W-1:0] s_axi5_rresp,
+    output wire                       s_axi5_rlast,
+    output wire                       s_axi5_rvalid,
+    input  wire                       s_axi5_rready,
+    // APB4 register port
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
+    input  wire [ `SL_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [ `SL_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [                3:0] s_apb_pstrb,
+    input  wire [                2:0] s_apb_pprot,
+    output wire [ `SL_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                       s_apb_pready,
+    output wire                       s_apb_pslverr,
+
+    // DFI-style port, subchannel 0
+    output wire                         m_dfi0_cmd0_valid,
+    output wire [    `SL_DFI_CMD_W-1:0] m_dfi0_cmd0_cmd,
+    output wire [     `SL_DFI_CS_W-1:0] m_dfi0_cmd0_cs,
+    output wire [         `SL_BG_W-1:0] m_dfi0_cmd0_bg,
+    output wire [         `SL_BA_W-1:0] m_dfi0_cmd0_ba,
+    output wire [   `SL_DFI_ADDR_W-1:0] m_dfi0_cmd0_addr,
+    output wire                         m_dfi0_cmd0_ab,
+    output wire [`SL_DFI_PAYLOAD_W-1:0] m_dfi0_cmd0_payload,
+    output wire                         m_dfi0_cmd1_valid,
+    output wire [    `SL_DFI_CMD_W-1:0] m_dfi0_cmd1_cmd,
+    output wire [     `SL_DFI_CS_W-1:0] m_dfi0_cmd1_cs,
+    output wire [         `SL_BG_W-1:0] m_dfi0_cmd1_bg,
+    output wire [         `SL_BA_W-1:0] m_dfi0_cmd1_ba,
+    output wire [   `SL_DFI_ADDR_W-1:0] m_dfi0_cmd1_addr,
+    output wire                         m_dfi0_cmd1_ab,
+    output wire [`SL_DFI_PAYLOAD_W-1:0] m_dfi0_cmd1_payload,
+    output wire [   `SL_DFI_DATA_W-1:0] m_dfi0_wrdata,
+    output wire                         m_dfi0_wrdata_en,
+    input  wire [   `SL_DFI_DATA_W-1:0] m_dfi0_rddata,
+    input  wire                         m_dfi0_rddata_valid,
+    // DFI-style port, subchannel 1
+    output wire                         m_dfi1_cmd0_valid,
+    output wire [    `SL_DFI_CMD_W-1:0] m_dfi1_cmd0_cmd,
+    output wire [     `SL_DFI_CS_W-1:0] m_dfi1_cmd0_cs,
+    output wire [         `SL_BG_W-1:0] m_dfi1_cmd0_bg,
+    output wire [         `SL_BA_W-1:0] m_dfi1_cmd0_ba,
+    output wire [   `SL_DFI_ADDR_W-1:0] m_dfi1_cmd0_addr,
+    output wire                         m_dfi1_cmd0_ab,
+    output wire [`SL_DFI_PAYLOAD_W-1:0] m_dfi1_cmd0_payload,
+    output wire                         m_dfi1_cmd1_valid,
+    output wire [    `SL_DFI_CMD_W-1:0] m_dfi1_cmd1_cmd,
+    output wire [     `SL_DFI_CS_W-1:0] m_dfi1_cmd1_cs,
+    output wire [         `SL_BG_W-1:0] m_dfi1_cmd1_bg,
+    output wire [         `SL_BA_W-1:0] m_dfi1_cmd1_ba,
+    output wire [   `SL_DFI_ADDR_W-1:0] m_dfi1_cmd1_addr,
+    output wire                         m_dfi1_cmd1_ab,
+    output wire [`SL_DFI_PAYLOAD_W-1:0] m_dfi1_cmd1_payload,
+    output wire [   `SL_DFI_DATA_W-1:0] m_dfi1_wrdata,
+    output wire                         m_dfi1_wrdata_en,
+    input  wire [   `SL_DFI_DATA_W-1:0] m_dfi1_rddata,
+    input  wire                         m_dfi1_rddata_valid,
+    // PHY status, frame boundary and interrupt
+    input  wire                         phy_ready,
+    input  wire                         frame_sync,
+    output wire                         irq
+);
+
+  // Port to map
+  wire [                  `SL_NUM_PORTS-1:0] port_req_valid;
+  wire [                  `SL_NUM_PORTS-1:0] port_req_ready;
+  wire [                  `SL_NUM_PORTS-1:0] port_req_write;
+  wire [  `SL_NUM_PORTS*`SL_LINE_ADDR_W-1:0] port_req_addr;
+  wire [   `SL_NUM_PORTS*`SL_RTN_SLOT_W-1:0] port_req_slot;
+  wire [       `SL_NUM_PORTS*`SL_MASK_W-1:0] port_req_mask;
+  wire [       `SL_NUM_PORTS*`SL_LINE_W-1:0] port_req_data;
+
+  // Map to arbiter
+  wire [                  `SL_NUM_PORTS-1:0] map_req_valid;
+  wire [                  `SL_NUM_PORTS-1:0] map_req_ready;
+  wire [                  `SL_NUM_PORTS-1:0] map_req_write;
+  wire [                  `SL_NUM_PORTS-1:0] map_req_sc;
+  wire [       `SL_NUM_PORTS*`SL_BANK_W-1:0] map_req_bank;
+  wire [        `SL_NUM_PORTS*`SL_ROW_W-1:0] map_req_row;
+  wire [        `SL_NUM_PORTS*`SL_COL_W-1:0] map_req_col;
+  wire [   `SL_NUM_PORTS*`SL_RTN_SLOT_W-1:0] map_req_slot;
+  wire [       `SL_NUM_PORTS*`SL_MASK_W-1:0] map_req_mask;
+  wire [       `SL_NUM_PORTS*`SL_LINE_W-1:0] map_req_data;
+  wire [                  `SL_NUM_PORTS-1:0] map_req_oor;
+
+  // Arbiter to schedulers
+  wire [                     `SL_NUM_SC-1:0] ins_valid;
+  wire                                       ins_write;
+  wire [                     `SL_PORT_W-1:0] ins_port;
+  wire                                       ins_stream;
+  wire [                     `SL_BANK_W-1:0] ins_bank;
+  wire [                      `SL_ROW_W-1:0] ins_row;
+  wire [                      `SL_COL_W-1:0] ins_col;
+  wire [                 `SL_RTN_SLOT_W-1:0] ins_slot;
+  wire [                     `SL_MASK_W-1:0] ins_mask;
+  wire [                     `SL_LINE_W-1:0] ins_data;
+  wire [                  `SL_NUM_PORTS-1:0] wr_admit;
+  wire [                   2*`SL_NUM_SC-1:0] rq_free_valid;
+  wire [        2*`SL_NUM_SC*`SL_PORT_W-1:0] rq_free_port;
+  wire [                     `SL_NUM_SC-1:0] wq_free_valid;
+  wire [          `SL_NUM_SC*`SL_PORT_W-1:0] wq_free_port;
+  wire [                     `SL_NUM_SC-1:0] wq_alloc_valid;
+  wire [          `SL_NUM_SC*`SL_PORT_W-1:0] wq_alloc_port;
+
+  // Return path
+  wire [                     `SL_NUM_SC-1:0] sc_rtn_valid;
+  wire [                     `SL_NUM_SC-1:0] sc_rtn_ready;
+  wire [          `SL_NUM_SC*`SL_PORT_W-1:0] sc_rtn_port;
+  wire [      `SL_NUM_SC*`SL_RTN_SLOT_W-1:0] sc_rtn_slot;
+  wire [          `SL_NUM_SC*`SL_LINE_W-1:0] sc_rtn_data;
+  wire [      `SL_NUM_SC*`SL_AXI_RESP_W-1:0] sc_rtn_resp;
+  wire [                  `SL_NUM_PORTS-1:0] rtn_valid;
+  wire [   `SL_NUM_PORTS*`SL_RTN_SLOT_W-1:0] rtn_slot;
+  wire [       `SL_NUM_PORTS*`SL_LINE_W-1:0] rtn_data;
+  wire [   `SL_NUM_PORTS*`SL_AXI_RESP_W-1:0] rtn_resp;
+
+  // Register file outputs
+  wire                                       ctrl_enable;
+  wire                                       ctrl_sr_req;
+  wire                                       init_start;
+  wire [               7*`SL_APB_DATA_W-1:0] cfg_tim;
+  wire [                 `SL_APB_DATA_W-1:0] cfg_map_cfg;
+  wire [               8*`SL_APB_DATA_W-1:0] cfg_map_sel;
+  wire [               5*`SL_APB_DATA_W-1:0] cfg_hash;
+  wire [`SL_NUM_PORTS*`SL_FW_WINDOWS*32-1:0] cfg_fw_base;
+  wire [`SL_NUM_PORTS*`SL_FW_WINDOWS*32-1:0] cfg_fw_limit;
+  wire [                  `SL_NUM_PORTS-1:0] fw_commit_req;
+  wire [                  `SL_NUM_PORTS-1:0] fw_commit_ack;
+  wire [                 `SL_APB_DATA_W-1:0] cfg_qos_cfg;
+  wire [                 `SL_APB_DATA_W-1:0] cfg_qos_class;
+  wire [               8*`SL_APB_DATA_W-1:0] cfg_qos_slot;
+  wire [   `SL_NUM_PORTS*`SL_APB_DATA_W-1:0] cfg_qos_port;
+  wire [   `SL_NUM_PORTS*`SL_APB_DATA_W-1:0] cfg_qos_bucket;
+  wire                                       qos_commit_req;
+  wire                                       qos_commit_ack;
+  wire [               3*`SL_APB_DATA_W-1:0] cfg_sched;
+  wire [                 `SL_APB_DATA_W-1:0] cfg_ref_cfg;
+  wire [                 `SL_APB_DATA_W-1:0] cfg_ref_window;
+  wire [               2*`SL_APB_DATA_W-1:0] cfg_rh;
+  wire [                 `SL_APB_DATA_W-1:0] cfg_ras;
+  wire [                 `SL_APB_DATA_W-1:0] cfg_scrub_interval;
+  wire [                 `SL_APB_DATA_W-1:0] cfg_init_cfg;
+  wire [                 `SL_INIT_IDX_W-1:0] init_step_idx;
+  wire [                 `SL_APB_DATA_W-1:0] init_step_word0;
+  wire [                 `SL_APB_DATA_W-1:0] init_step_word1;
+  wire                                       init_busy;
+  wire                                       init_done;
+  wire [                     `SL_NUM_SC-1:0] sched_idle;
+  wire [                     `SL_NUM_SC-1:0] ev_rd_unexp;
+  wire [                  `SL_NUM_PORTS-1:0] ev_decerr;
+  wire [        `SL_NUM_PORTS*`SL_CNT_W-1:0] port_rd_bytes;
+  wire [        `SL_NUM_PORTS*`SL_CNT_W-1:0] port_wr_bytes;
+  wire [        `SL_NUM_PORTS*`SL_LAT_W-1:0] port_worst_lat;
+  wire [        `SL_NUM_PORTS*`SL_CNT_W-1:0] port_decerr;
+  wire [                  `SL_NUM_PORTS-1:0] port_lat_clr;
+  wire [                     `SL_BANK_W-1:0] bank_cnt_idx;
+  wire [           `SL_NUM_SC*`SL_CNT_W-1:0] bank_act_cnt;
+
+  // Initialization commands
+  wire                                       init_cmd_valid;
+  wire [                  `SL_DFI_CMD_W-1:0] init_cmd_cmd;
+  wire [                   `SL_DFI_CS_W-1:0] init_cmd_cs;
+  wire                                       init_cmd_ab;
+  wire [              `SL_DFI_PAYLOAD_W-1:0] init_cmd_payload;
+
+  // Frame boundary, synchronized
+  wire                                       frame_sync_q;
+
+  // DFI-style ports, packed per subchannel
+  wire [                     `SL_NUM_SC-1:0] dfi_cmd0_valid;
+  wire [       `SL_NUM_SC*`SL_DFI_CMD_W-1:0] dfi_cmd0_cmd;
+  wire [        `SL_NUM_SC*`SL_DFI_CS_W-1:0] dfi_cmd0_cs;
+  wire [            `SL_NUM_SC*`SL_BG_W-1:0] dfi_cmd0_bg;
+  wire [            `SL_NUM_SC*`SL_BA_W-1:0] dfi_cmd0_ba;
+  wire [      `SL_NUM_SC*`SL_DFI_ADDR_W-1:0] dfi_cmd0_addr;
+  wire [                     `SL_NUM_SC-1:0] dfi_cmd0_ab;
+  wire [   `SL_NUM_SC*`SL_DFI_PAYLOAD_W-1:0] dfi_cmd0_payload;
+  wire [                     `SL_NUM_SC-1:0] dfi_cmd1_valid;
+  wire [       `SL_NUM_SC*`SL_DFI_CMD_W-1:0] dfi_cmd1_cmd;
+  wire [        `SL_NUM_SC*`SL_DFI_CS_W-1:0] dfi_cmd1_cs;
+  wire [            `SL_NUM_SC*`SL_BG_W-1:0] dfi_cmd1_bg;
+  wire [            `SL_NUM_SC*`SL_BA_W-1:0] dfi_cmd1_ba;
+  wire [      `SL_NUM_SC*`SL_DFI_ADDR_W-1:0] dfi_cmd1_addr;
+  wire [                     `SL_NUM_SC-1:0] dfi_cmd1_ab;
+  wire [   `SL_NUM_SC*`SL_DFI_PAYLOAD_W-1:0] dfi_cmd1_payload;
+  wire [      `SL_NUM_SC*`SL_DFI_DATA_W-1:0] dfi_wrdata;
+  wire [                     `SL_NUM_SC-1:0] dfi_wrdata_en;
+  wire [      `SL_NUM_SC*`SL_DFI_DATA_W-1:0] dfi_rddata;
+  wire [                     `SL_NUM_SC-1:0] dfi_rddata_valid;
+
+  assign m_dfi0_cmd0_valid = dfi_cmd0_valid[0];
+  assign m_dfi0_cmd0_cmd = dfi_cmd0_cmd[0*`SL_DFI_CMD_W+:`SL_DFI_CMD_W];
+  assign m_dfi0_cmd0_cs = dfi_cmd0_cs[0*`SL_DFI_CS_W+:`SL_DFI_CS_W];
+  assign m_dfi0_cmd0_bg = dfi_cmd0_bg[0*`SL_BG_W+:`SL_BG_W];
+  assign m_dfi0_cmd0_ba = dfi_cmd0_ba[0*`SL_BA_W+:`SL_BA_W];
+  assign m_dfi0_cmd0_addr = dfi_cmd0_addr[0*`SL_DFI_ADDR_W+:`SL_DFI_ADDR_W];
+  assign m_dfi0_cmd0_ab = dfi_cmd0_ab[0];
+  assign m_dfi0_cmd0_payload = dfi_cmd0_payload[0*`SL_DFI_PAYLOAD_W+:`SL_DFI_PAYLOAD_W];
+  assign m_dfi0_cmd1_valid = dfi_cmd1_valid[0];
+  assign m_dfi0_cmd1_cmd = dfi_cmd1_cmd[0*`SL_DFI_CMD_W+:`SL_DFI_CMD_W];
+  assign m_dfi0_cmd1_cs = dfi_cmd1_cs[0*`SL_DFI_CS_W+:`SL_DFI_CS_W];
+  assign m_dfi0_cmd1_bg = dfi_cmd1_bg[0*`SL_BG_W+:`SL_BG_W];
+  assign m_dfi0_cmd1_ba = dfi_cmd1_ba[0*`SL_BA_W+:`SL_BA_W];
+  assign m_dfi0_cmd1_addr = dfi_cmd1_addr[0*`SL_DFI_ADDR_W+:`SL_DFI_ADDR_W];
+  assign m_dfi0_cmd1_ab = dfi_cmd1_ab[0];
+  assign m_dfi0_cmd1_payload = dfi_cmd1_payload[0*`SL_DFI_PAYLOAD_W+:`SL_DFI_PAYLOAD_W];
+  assign m_dfi0_wrdata = dfi_wrdata[0*`SL_DFI_DATA_W+:`SL_DFI_DATA_W];
+  assign m_dfi0_wrdata_en = dfi_wrdata_en[0];
+  assign m_dfi1_cmd0_valid = dfi_cmd0_valid[1];
+  assign m_dfi1_cmd0_cmd = dfi_cmd0_cmd[1*`SL_DFI_CMD_W+:`SL_DFI_CMD_W];
+  assign m_dfi1_cmd0_cs = dfi_cmd0_cs[1*`SL_DFI_CS_W+:`SL_DFI_CS_W];
+  assign m_dfi1_cmd0_bg = dfi_cmd0_bg[1*`SL_BG_W+:`SL_BG_W];
+  assign m_dfi1_cmd0_ba = dfi_cmd0_ba[1*`SL_BA_W+:`SL_BA_W];
+  assign m_dfi1_cmd0_addr = dfi_cmd0_addr[1*`SL_DFI_ADDR_W+:`SL_DFI_ADDR_W];
+  assign m_dfi1_cmd0_ab = dfi_cmd0_ab[1];
+  assign m_dfi1_cmd0_payload = dfi_cmd0_payload[1*`SL_DFI_PAYLOAD_W+:`SL_DFI_PAYLOAD_W];
+  assign m_dfi1_cmd1_valid = dfi_cmd1_valid[1];
+  assign m_dfi1_cmd1_cmd = dfi_cmd1_cmd[1*`SL_DFI_CMD_W+:`SL_DFI_CMD_W];
+  assign m_dfi1_cmd1_cs = dfi_cmd1_cs[1*`SL_DFI_CS_W+:`SL_DFI_CS_W];
+  assign m_dfi1_cmd1_bg = dfi_cmd1_bg[1*`SL_BG_W+:`SL_BG_W];
+  assign m_dfi1_cmd1_ba = dfi_cmd1_ba[1*`SL_BA_W+:`SL_BA_W];
+  assign m_dfi1_cmd1_addr = dfi_cmd1_addr[1*`SL_DFI_ADDR_W+:`SL_DFI_ADDR_W];
+  assign m_dfi1_cmd1_ab = dfi_cmd1_ab[1];
+  assign m_dfi1_cmd1_payload = dfi_cmd1_payload[1*`SL_DFI_PAYLOAD_W+:`SL_DFI_PAYLOAD_W];
+  assign m_dfi1_wrdata = dfi_wrdata[1*`SL_DFI_DATA_W+:`SL_DFI_DATA_W];
+  assign m_dfi1_wrdata_en = dfi_wrdata_en[1];
+  assign dfi_rddata = {m_dfi1_rddata, m_dfi0_rddata};
+  assign dfi_rddata_valid = {m_dfi1_rddata_valid, m_dfi0_rddata_valid};
+
+  sl_port #(
+      .ID_W(ID_W)
+  ) u_port0 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_awid   (s_axi0_awid),
+      .s_axi_awaddr (s_axi0_awaddr),
+      .s_axi_awlen  (s_axi0_awlen),
+      .s_axi_awsize (s_axi0_awsize),
+      .s_axi_awburst(s_axi0_awburst),
+      .s_axi_awlock (s_axi0_awlock),
+      .s_axi_awcache(s_axi0_awcache),
+      .s_axi_awprot (s_axi0_awprot),
+      .s_axi_awqos  (s_axi0_awqos),
+      .s_axi_awvalid(s_axi0_awvalid),
+      .s_axi_awready(s_axi0_awready),
+      .s_axi_wdata  (s_axi0_wdata),
+      .s_axi_wstrb  (s_axi0_wstrb),
+      .s_axi_wlast  (s_axi0_wlast),
+      .s_axi_wvalid (s_axi0_wvalid),
+      .s_axi_wready (s_axi0_wready),
+      .s_axi_bid    (s_axi0_bid),
+      .s_axi_bresp  (s_axi0_bresp),
+      .s_axi_bvalid (s_axi0_bvalid),
+      .s_axi_bready (s_axi0_bready),
+      .s_axi_arid   (s_axi0_arid),
+      .s_axi_araddr (s_axi0_araddr),
+      .s_axi_arlen  (s_axi0_arlen),
+      .s_axi_arsize (s_axi0_arsize),
+      .s_axi_arburst(s_axi0_arburst),
+      .s_axi_arlock (s_axi0_arlock),
+      .s_axi_arcache(s_axi0_arcache),
+      .s_axi_arprot (s_axi0_arprot),
+      .s_axi_arqos  (s_axi0_arqos),
+      .s_axi_arvalid(s_axi0_arvalid),
+      .s_axi_arready(s_axi0_arready),
+      .s_axi_rid    (s_axi0_rid),
+      .s_axi_rdata  (s_axi0_rdata),
+      .s_axi_rresp  (s_axi0_rresp),
+      .s_axi_rlast  (s_axi0_rlast),
+      .s_axi_rvalid (s_axi0_rvalid),
+      .s_axi_rready (s_axi0_rready),
+      .m_req_valid  (port_req_valid[0]),
+      .m_req_ready  (port_req_ready[0]),
+      .m_req_write  (port_req_write[0]),
+      .m_req_addr   (port_req_addr[0*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .m_req_slot   (port_req_slot[0*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask   (port_req_mask[0*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data   (port_req_data[0*`SL_LINE_W+:`SL_LINE_W]),
+      .wr_admit     (wr_admit[0]),
+      .s_rtn_valid  (rtn_valid[0]),
+      .s_rtn_slot   (rtn_slot[0*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_rtn_data   (rtn_data[0*`SL_LINE_W+:`SL_LINE_W]),
+      .s_rtn_resp   (rtn_resp[0*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
+      .cfg_map_cfg  (cfg_map_cfg),
+      .cfg_fw_base  (cfg_fw_base[0*`SL_FW_WINDOWS*32+:`SL_FW_WINDOWS*32]),
+      .cfg_fw_limit (cfg_fw_limit[0*`SL_FW_WINDOWS*32+:`SL_FW_WINDOWS*32]),
+      .fw_commit_req(fw_commit_req[0]),
+      .fw_commit_ack(fw_commit_ack[0]),
+      .cnt_rd_bytes (port_rd_bytes[0*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_wr_bytes (port_wr_bytes[0*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_worst_lat(port_worst_lat[0*`SL_LAT_W+:`SL_LAT_W]),
+      .cnt_decerr   (port_decerr[0*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_lat_clr  (port_lat_clr[0]),
+      .ev_decerr    (ev_decerr[0])
+  );
+
+  sl_amap u_amap0 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_req_valid(port_req_valid[0]),
+      .s_req_ready(port_req_ready[0]),
+      .s_req_write(port_req_write[0]),
+      .s_req_addr (port_req_addr[0*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .s_req_slot (port_req_slot[0*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_req_mask (port_req_mask[0*`SL_MASK_W+:`SL_MASK_W]),
+      .s_req_data (port_req_data[0*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_valid(map_req_valid[0]),
+      .m_req_ready(map_req_ready[0]),
+      .m_req_write(map_req_write[0]),
+      .m_req_sc   (map_req_sc[0]),
+      .m_req_bank (map_req_bank[0*`SL_BANK_W+:`SL_BANK_W]),
+      .m_req_row  (map_req_row[0*`SL_ROW_W+:`SL_ROW_W]),
+      .m_req_col  (map_req_col[0*`SL_COL_W+:`SL_COL_W]),
+      .m_req_slot (map_req_slot[0*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask (map_req_mask[0*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data (map_req_data[0*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_oor  (map_req_oor[0]),
+      .cfg_map_cfg(cfg_map_cfg),
+      .cfg_map_sel(cfg_map_sel),
+      .cfg_hash   (cfg_hash)
+  );
+
+  sl_port #(
+      .ID_W(ID_W)
+  ) u_port1 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_awid   (s_axi1_awid),
+      .s_axi_awaddr (s_axi1_awaddr),
+      .s_axi_awlen  (s_axi1_awlen),
+      .s_axi_awsize (s_axi1_awsize),
+      .s_axi_awburst(s_axi1_awburst),
+      .s_axi_awlock (s_axi1_awlock),
+      .s_axi_awcache(s_axi1_awcache),
+      .s_axi_awprot (s_axi1_awprot),
+      .s_axi_awqos  (s_axi1_awqos),
+      .s_axi_awvalid(s_axi1_awvalid),
+      .s_axi_awready(s_axi1_awready),
+      .s_axi_wdata  (s_axi1_wdata),
+      .s_axi_wstrb  (s_axi1_wstrb),
+      .s_axi_wlast  (s_axi1_wlast),
+      .s_axi_wvalid (s_axi1_wvalid),
+      .s_axi_wready (s_axi1_wready),
+      .s_axi_bid    (s_axi1_bid),
+      .s_axi_bresp  (s_axi1_bresp),
+      .s_axi_bvalid (s_axi1_bvalid),
+      .s_axi_bready (s_axi1_bready),
+      .s_axi_arid   (s_axi1_arid),
+      .s_axi_araddr (s_axi1_araddr),
+      .s_axi_arlen  (s_axi1_arlen),
+      .s_axi_arsize (s_axi1_arsize),
+      .s_axi_arburst(s_axi1_arburst),
+      .s_axi_arlock (s_axi1_arlock),
+      .s_axi_arcache(s_axi1_arcache),
+      .s_axi_arprot (s_axi1_arprot),
+      .s_axi_arqos  (s_axi1_arqos),
+      .s_axi_arvalid(s_axi1_arvalid),
+      .s_axi_arready(s_axi1_arready),
+      .s_axi_rid    (s_axi1_rid),
+      .s_axi_rdata  (s_axi1_rdata),
+      .s_axi_rresp  (s_axi1_rresp),
+      .s_axi_rlast  (s_axi1_rlast),
+      .s_axi_rvalid (s_axi1_rvalid),
+      .s_axi_rready (s_axi1_rready),
+      .m_req_valid  (port_req_valid[1]),
+      .m_req_ready  (port_req_ready[1]),
+      .m_req_write  (port_req_write[1]),
+      .m_req_addr   (port_req_addr[1*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .m_req_slot   (port_req_slot[1*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask   (port_req_mask[1*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data   (port_req_data[1*`SL_LINE_W+:`SL_LINE_W]),
+      .wr_admit     (wr_admit[1]),
+      .s_rtn_valid  (rtn_valid[1]),
+      .s_rtn_slot   (rtn_slot[1*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_rtn_data   (rtn_data[1*`SL_LINE_W+:`SL_LINE_W]),
+      .s_rtn_resp   (rtn_resp[1*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
+      .cfg_map_cfg  (cfg_map_cfg),
+      .cfg_fw_base  (cfg_fw_base[1*`SL_FW_WINDOWS*32+:`SL_FW_WINDOWS*32]),
+      .cfg_fw_limit (cfg_fw_limit[1*`SL_FW_WINDOWS*32+:`SL_FW_WINDOWS*32]),
+      .fw_commit_req(fw_commit_req[1]),
+      .fw_commit_ack(fw_commit_ack[1]),
+      .cnt_rd_bytes (port_rd_bytes[1*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_wr_bytes (port_wr_bytes[1*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_worst_lat(port_worst_lat[1*`SL_LAT_W+:`SL_LAT_W]),
+      .cnt_decerr   (port_decerr[1*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_lat_clr  (port_lat_clr[1]),
+      .ev_decerr    (ev_decerr[1])
+  );
+
+  sl_amap u_amap1 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_req_valid(port_req_valid[1]),
+      .s_req_ready(port_req_ready[1]),
+      .s_req_write(port_req_write[1]),
+      .s_req_addr (port_req_addr[1*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .s_req_slot (port_req_slot[1*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_req_mask (port_req_mask[1*`SL_MASK_W+:`SL_MASK_W]),
+      .s_req_data (port_req_data[1*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_valid(map_req_valid[1]),
+      .m_req_ready(map_req_ready[1]),
+      .m_req_write(map_req_write[1]),
+      .m_req_sc   (map_req_sc[1]),
+      .m_req_bank (map_req_bank[1*`SL_BANK_W+:`SL_BANK_W]),
+      .m_req_row  (map_req_row[1*`SL_ROW_W+:`SL_ROW_W]),
+      .m_req_col  (map_req_col[1*`SL_COL_W+:`SL_COL_W]),
+      .m_req_slot (map_req_slot[1*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask (map_req_mask[1*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data (map_req_data[1*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_oor  (map_req_oor[1]),
+      .cfg_map_cfg(cfg_map_cfg),
+      .cfg_map_sel(cfg_map_sel),
+      .cfg_hash   (cfg_hash)
+  );
+
+  sl_port #(
+      .ID_W(ID_W)
+  ) u_port2 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_awid   (s_axi2_awid),
+      .s_axi_awaddr (s_axi2_awaddr),
+      .s_axi_awlen  (s_axi2_awlen),
+      .s_axi_awsize (s_axi2_awsize),
+      .s_axi_awburst(s_axi2_awburst),
+      .s_axi_awlock (s_axi2_awlock),
+      .s_axi_awcache(s_axi2_awcache),
+      .s_axi_awprot (s_axi2_awprot),
+      .s_axi_awqos  (s_axi2_awqos),
+      .s_axi_awvalid(s_axi2_awvalid),
+      .s_axi_awready(s_axi2_awready),
+      .s_axi_wdata  (s_axi2_wdata),
+      .s_axi_wstrb  (s_axi2_wstrb),
+      .s_axi_wlast  (s_axi2_wlast),
+      .s_axi_wvalid (s_axi2_wvalid),
+      .s_axi_wready (s_axi2_wready),
+      .s_axi_bid    (s_axi2_bid),
+      .s_axi_bresp  (s_axi2_bresp),
+      .s_axi_bvalid (s_axi2_bvalid),
+      .s_axi_bready (s_axi2_bready),
+      .s_axi_arid   (s_axi2_arid),
+      .s_axi_araddr (s_axi2_araddr),
+      .s_axi_arlen  (s_axi2_arlen),
+      .s_axi_arsize (s_axi2_arsize),
+      .s_axi_arburst(s_axi2_arburst),
+      .s_axi_arlock (s_axi2_arlock),
+      .s_axi_arcache(s_axi2_arcache),
+      .s_axi_arprot (s_axi2_arprot),
+      .s_axi_arqos  (s_axi2_arqos),
+      .s_axi_arvalid(s_axi2_arvalid),
+      .s_axi_arready(s_axi2_arready),
+      .s_axi_rid    (s_axi2_rid),
+      .s_axi_rdata  (s_axi2_rdata),
+      .s_axi_rresp  (s_axi2_rresp),
+      .s_axi_rlast  (s_axi2_rlast),
+      .s_axi_rvalid (s_axi2_rvalid),
+      .s_axi_rready (s_axi2_rready),
+      .m_req_valid  (port_req_valid[2]),
+      .m_req_ready  (port_req_ready[2]),
+      .m_req_write  (port_req_write[2]),
+      .m_req_addr   (port_req_addr[2*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .m_req_slot   (port_req_slot[2*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask   (port_req_mask[2*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data   (port_req_data[2*`SL_LINE_W+:`SL_LINE_W]),
+      .wr_admit     (wr_admit[2]),
+      .s_rtn_valid  (rtn_valid[2]),
+      .s_rtn_slot   (rtn_slot[2*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_rtn_data   (rtn_data[2*`SL_LINE_W+:`SL_LINE_W]),
+      .s_rtn_resp   (rtn_resp[2*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
+      .cfg_map_cfg  (cfg_map_cfg),
+      .cfg_fw_base  (cfg_fw_base[2*`SL_FW_WINDOWS*32+:`SL_FW_WINDOWS*32]),
+      .cfg_fw_limit (cfg_fw_limit[2*`SL_FW_WINDOWS*32+:`SL_FW_WINDOWS*32]),
+      .fw_commit_req(fw_commit_req[2]),
+      .fw_commit_ack(fw_commit_ack[2]),
+      .cnt_rd_bytes (port_rd_bytes[2*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_wr_bytes (port_wr_bytes[2*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_worst_lat(port_worst_lat[2*`SL_LAT_W+:`SL_LAT_W]),
+      .cnt_decerr   (port_decerr[2*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_lat_clr  (port_lat_clr[2]),
+      .ev_decerr    (ev_decerr[2])
+  );
+
+  sl_amap u_amap2 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_req_valid(port_req_valid[2]),
+      .s_req_ready(port_req_ready[2]),
+      .s_req_write(port_req_write[2]),
+      .s_req_addr (port_req_addr[2*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .s_req_slot (port_req_slot[2*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_req_mask (port_req_mask[2*`SL_MASK_W+:`SL_MASK_W]),
+      .s_req_data (port_req_data[2*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_valid(map_req_valid[2]),
+      .m_req_ready(map_req_ready[2]),
+      .m_req_write(map_req_write[2]),
+      .m_req_sc   (map_req_sc[2]),
+      .m_req_bank (map_req_bank[2*`SL_BANK_W+:`SL_BANK_W]),
+      .m_req_row  (map_req_row[2*`SL_ROW_W+:`SL_ROW_W]),
+      .m_req_col  (map_req_col[2*`SL_COL_W+:`SL_COL_W]),
+      .m_req_slot (map_req_slot[2*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask (map_req_mask[2*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data (map_req_data[2*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_oor  (map_req_oor[2]),
+      .cfg_map_cfg(cfg_map_cfg),
+      .cfg_map_sel(cfg_map_sel),
+      .cfg_hash   (cfg_hash)
+  );
+
+  sl_port #(
+      .ID_W(ID_W)
+  ) u_port3 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_awid   (s_axi3_awid),
+      .s_axi_awaddr (s_axi3_awaddr),
+      .s_axi_awlen  (s_axi3_awlen),
+      .s_axi_awsize (s_axi3_awsize),
+      .s_axi_awburst(s_axi3_awburst),
+      .s_axi_awlock (s_axi3_awlock),
+      .s_axi_awcache(s_axi3_awcache),
+      .s_axi_awprot (s_axi3_awprot),
+      .s_axi_awqos  (s_axi3_awqos),
+      .s_axi_awvalid(s_axi3_awvalid),
+      .s_axi_awready(s_axi3_awready),
+      .s_axi_wdata  (s_axi3_wdata),
+      .s_axi_wstrb  (s_axi3_wstrb),
+      .s_axi_wlast  (s_axi3_wlast),
+      .s_axi_wvalid (s_axi3_wvalid),
+      .s_axi_wready (s_axi3_wready),
+      .s_axi_bid    (s_axi3_bid),
+      .s_axi_bresp  (s_axi3_bresp),
+      .s_axi_bvalid (s_axi3_bvalid),
+      .s_axi_bready (s_axi3_bready),
+      .s_axi_arid   (s_axi3_arid),
+      .s_axi_araddr (s_axi3_araddr),
+      .s_axi_arlen  (s_axi3_arlen),
+      .s_axi_arsize (s_axi3_arsize),
+      .s_axi_arburst(s_axi3_arburst),
+      .s_axi_arlock (s_axi3_arlock),
+      .s_axi_arcache(s_axi3_arcache),
+      .s_axi_arprot (s_axi3_arprot),
+      .s_axi_arqos  (s_axi3_arqos),
+      .s_axi_arvalid(s_axi3_arvalid),
+      .s_axi_arready(s_axi3_arready),
+      .s_axi_rid    (s_axi3_rid),
+      .s_axi_rdata  (s_axi3_rdata),
+      .s_axi_rresp  (s_axi3_rresp),
+      .s_axi_rlast  (s_axi3_rlast),
+      .s_axi_rvalid (s_axi3_rvalid),
+      .s_axi_rready (s_axi3_rready),
+      .m_req_valid  (port_req_valid[3]),
+      .m_req_ready  (port_req_ready[3]),
+      .m_req_write  (port_req_write[3]),
+      .m_req_addr   (port_req_addr[3*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .m_req_slot   (port_req_slot[3*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask   (port_req_mask[3*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data   (port_req_data[3*`SL_LINE_W+:`SL_LINE_W]),
+      .wr_admit     (wr_admit[3]),
+      .s_rtn_valid  (rtn_valid[3]),
+      .s_rtn_slot   (rtn_slot[3*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_rtn_data   (rtn_data[3*`SL_LINE_W+:`SL_LINE_W]),
+      .s_rtn_resp   (rtn_resp[3*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
+      .cfg_map_cfg  (cfg_map_cfg),
+      .cfg_fw_base  (cfg_fw_base[3*`SL_FW_WINDOWS*32+:`SL_FW_WINDOWS*32]),
+      .cfg_fw_limit (cfg_fw_limit[3*`SL_FW_WINDOWS*32+:`SL_FW_WINDOWS*32]),
+      .fw_commit_req(fw_commit_req[3]),
+      .fw_commit_ack(fw_commit_ack[3]),
+      .cnt_rd_bytes (port_rd_bytes[3*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_wr_bytes (port_wr_bytes[3*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_worst_lat(port_worst_lat[3*`SL_LAT_W+:`SL_LAT_W]),
+      .cnt_decerr   (port_decerr[3*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_lat_clr  (port_lat_clr[3]),
+      .ev_decerr    (ev_decerr[3])
+  );
+
+  sl_amap u_amap3 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_req_valid(port_req_valid[3]),
+      .s_req_ready(port_req_ready[3]),
+      .s_req_write(port_req_write[3]),
+      .s_req_addr (port_req_addr[3*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .s_req_slot (port_req_slot[3*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_req_mask (port_req_mask[3*`SL_MASK_W+:`SL_MASK_W]),
+      .s_req_data (port_req_data[3*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_valid(map_req_valid[3]),
+      .m_req_ready(map_req_ready[3]),
+      .m_req_write(map_req_write[3]),
+      .m_req_sc   (map_req_sc[3]),
+      .m_req_bank (map_req_bank[3*`SL_BANK_W+:`SL_BANK_W]),
+      .m_req_row  (map_req_row[3*`SL_ROW_W+:`SL_ROW_W]),
+      .m_req_col  (map_req_col[3*`SL_COL_W+:`SL_COL_W]),
+      .m_req_slot (map_req_slot[3*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask (map_req_mask[3*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data (map_req_data[3*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_oor  (map_req_oor[3]),
+      .cfg_map_cfg(cfg_map_cfg),
+      .cfg_map_sel(cfg_map_sel),
+      .cfg_hash   (cfg_hash)
+  );
+
+  sl_port #(
+      .ID_W(ID_W)
+  ) u_port4 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_awid   (s_axi4_awid),
+      .s_axi_awaddr (s_axi4_awaddr),
+      .s_axi_awlen  (s_axi4_awlen),
+      .s_axi_awsize (s_axi4_awsize),
+      .s_axi_awburst(s_axi4_awburst),
+      .s_axi_awlock (s_axi4_awlock),
+      .s_axi_awcache(s_axi4_awcache),
+      .s_axi_awprot (s_axi4_awprot),
+      .s_axi_awqos  (s_axi4_awqos),
+      .s_axi_awvalid(s_axi4_awvalid),
+      .s_axi_awready(s_axi4_awready),
+      .s_axi_wdata  (s_axi4_wdata),
+      .s_axi_wstrb  (s_axi4_wstrb),
+      .s_axi_wlast  (s_axi4_wlast),
+      .s_axi_wvalid (s_axi4_wvalid),
+      .s_axi_wready (s_axi4_wready),
+      .s_axi_bid    (s_axi4_bid),
+      .s_axi_bresp  (s_axi4_bresp),
+      .s_axi_bvalid (s_axi4_bvalid),
+      .s_axi_bready (s_axi4_bready),
+      .s_axi_arid   (s_axi4_arid),
+      .s_axi_araddr (s_axi4_araddr),
+      .s_axi_arlen  (s_axi4_arlen),
+      .s_axi_arsize (s_axi4_arsize),
+      .s_axi_arburst(s_axi4_arburst),
+      .s_axi_arlock (s_axi4_arlock),
+      .s_axi_arcache(s_axi4_arcache),
+      .s_axi_arprot (s_axi4_arprot),
+      .s_axi_arqos  (s_axi4_arqos),
+      .s_axi_arvalid(s_axi4_arvalid),
+      .s_axi_arready(s_axi4_arready),
+      .s_axi_rid    (s_axi4_rid),
+      .s_axi_rdata  (s_axi4_rdata),
+      .s_axi_rresp  (s_axi4_rresp),
+      .s_axi_rlast  (s_axi4_rlast),
+      .s_axi_rvalid (s_axi4_rvalid),
+      .s_axi_rready (s_axi4_rready),
+      .m_req_valid  (port_req_valid[4]),
+      .m_req_ready  (port_req_ready[4]),
+      .m_req_write  (port_req_write[4]),
+      .m_req_addr   (port_req_addr[4*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .m_req_slot   (port_req_slot[4*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask   (port_req_mask[4*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data   (port_req_data[4*`SL_LINE_W+:`SL_LINE_W]),
+      .wr_admit     (wr_admit[4]),
+      .s_rtn_valid  (rtn_valid[4]),
+      .s_rtn_slot   (rtn_slot[4*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_rtn_data   (rtn_data[4*`SL_LINE_W+:`SL_LINE_W]),
+      .s_rtn_resp   (rtn_resp[4*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
+      .cfg_map_cfg  (cfg_map_cfg),
+      .cfg_fw_base  (cfg_fw_base[4*`SL_FW_WINDOWS*32+:`SL_FW_WINDOWS*32]),
+      .cfg_fw_limit (cfg_fw_limit[4*`SL_FW_WINDOWS*32+:`SL_FW_WINDOWS*32]),
+      .fw_commit_req(fw_commit_req[4]),
+      .fw_commit_ack(fw_commit_ack[4]),
+      .cnt_rd_bytes (port_rd_bytes[4*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_wr_bytes (port_wr_bytes[4*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_worst_lat(port_worst_lat[4*`SL_LAT_W+:`SL_LAT_W]),
+      .cnt_decerr   (port_decerr[4*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_lat_clr  (port_lat_clr[4]),
+      .ev_decerr    (ev_decerr[4])
+  );
+
+  sl_amap u_amap4 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_req_valid(port_req_valid[4]),
+      .s_req_ready(port_req_ready[4]),
+      .s_req_write(port_req_write[4]),
+      .s_req_addr (port_req_addr[4*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .s_req_slot (port_req_slot[4*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_req_mask (port_req_mask[4*`SL_MASK_W+:`SL_MASK_W]),
+      .s_req_data (port_req_data[4*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_valid(map_req_valid[4]),
+      .m_req_ready(map_req_ready[4]),
+      .m_req_write(map_req_write[4]),
+      .m_req_sc   (map_req_sc[4]),
+      .m_req_bank (map_req_bank[4*`SL_BANK_W+:`SL_BANK_W]),
+      .m_req_row  (map_req_row[4*`SL_ROW_W+:`SL_ROW_W]),
+      .m_req_col  (map_req_col[4*`SL_COL_W+:`SL_COL_W]),
+      .m_req_slot (map_req_slot[4*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask (map_req_mask[4*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data (map_req_data[4*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_oor  (map_req_oor[4]),
+      .cfg_map_cfg(cfg_map_cfg),
+      .cfg_map_sel(cfg_map_sel),
+      .cfg_hash   (cfg_hash)
+  );
+
+  sl_port #(
+      .ID_W(ID_W)
+  ) u_port5 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_awid   (s_axi5_awid),
+      .s_axi_awaddr (s_axi5_awaddr),
+      .s_axi_awlen  (s_axi5_awlen),
+      .s_axi_awsize (s_axi5_awsize),
+      .s_axi_awburst(s_axi5_awburst),
+      .s_axi_awlock (s_axi5_awlock),
+      .s_axi_awcache(s_axi5_awcache),
+      .s_axi_awprot (s_axi5_awprot),
+      .s_axi_awqos  (s_axi5_awqos),
+      .s_axi_awvalid(s_axi5_awvalid),
+      .s_axi_awready(s_axi5_awready),
+      .s_axi_wdata  (s_axi5_wdata),
+      .s_axi_wstrb  (s_axi5_wstrb),
+      .s_axi_wlast  (s_axi5_wlast),
+      .s_axi_wvalid (s_axi5_wvalid),
+      .s_axi_wready (s_axi5_wready),
+      .s_axi_bid    (s_axi5_bid),
+      .s_axi_bresp  (s_axi5_bresp),
+      .s_axi_bvalid (s_axi5_bvalid),
+      .s_axi_bready (s_axi5_bready),
+      .s_axi_arid   (s_axi5_arid),
+      .s_axi_araddr (s_axi5_araddr),
+      .s_axi_arlen  (s_axi5_arlen),
+      .s_axi_arsize (s_axi5_arsize),
+      .s_axi_arburst(s_axi5_arburst),
+      .s_axi_arlock (s_axi5_arlock),
+      .s_axi_arcache(s_axi5_arcache),
+      .s_axi_arprot (s_axi5_arprot),
+      .s_axi_arqos  (s_axi5_arqos),
+      .s_axi_arvalid(s_axi5_arvalid),
+      .s_axi_arready(s_axi5_arready),
+      .s_axi_rid    (s_axi5_rid),
+      .s_axi_rdata  (s_axi5_rdata),
+      .s_axi_rresp  (s_axi5_rresp),
+      .s_axi_rlast  (s_axi5_rlast),
+      .s_axi_rvalid (s_axi5_rvalid),
+      .s_axi_rready (s_axi5_rready),
+      .m_req_valid  (port_req_valid[5]),
+      .m_req_ready  (port_req_ready[5]),
+      .m_req_write  (port_req_write[5]),
+      .m_req_addr   (port_req_addr[5*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .m_req_slot   (port_req_slot[5*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask   (port_req_mask[5*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data   (port_req_data[5*`SL_LINE_W+:`SL_LINE_W]),
+      .wr_admit     (wr_admit[5]),
+      .s_rtn_valid  (rtn_valid[5]),
+      .s_rtn_slot   (rtn_slot[5*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_rtn_data   (rtn_data[5*`SL_LINE_W+:`SL_LINE_W]),
+      .s_rtn_resp   (rtn_resp[5*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
+      .cfg_map_cfg  (cfg_map_cfg),
+      .cfg_fw_base  (cfg_fw_base[5*`SL_FW_WINDOWS*32+:`SL_FW_WINDOWS*32]),
+      .cfg_fw_limit (cfg_fw_limit[5*`SL_FW_WINDOWS*32+:`SL_FW_WINDOWS*32]),
+      .fw_commit_req(fw_commit_req[5]),
+      .fw_commit_ack(fw_commit_ack[5]),
+      .cnt_rd_bytes (port_rd_bytes[5*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_wr_bytes (port_wr_bytes[5*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_worst_lat(port_worst_lat[5*`SL_LAT_W+:`SL_LAT_W]),
+      .cnt_decerr   (port_decerr[5*`SL_CNT_W+:`SL_CNT_W]),
+      .cnt_lat_clr  (port_lat_clr[5]),
+      .ev_decerr    (ev_decerr[5])
+  );
+
+  sl_amap u_amap5 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_req_valid(port_req_valid[5]),
+      .s_req_ready(port_req_ready[5]),
+      .s_req_write(port_req_write[5]),
+      .s_req_addr (port_req_addr[5*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .s_req_slot (port_req_slot[5*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_req_mask (port_req_mask[5*`SL_MASK_W+:`SL_MASK_W]),
+      .s_req_data (port_req_data[5*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_valid(map_req_valid[5]),
+      .m_req_ready(map_req_ready[5]),
+      .m_req_write(map_req_write[5]),
+      .m_req_sc   (map_req_sc[5]),
+      .m_req_bank (map_req_bank[5*`SL_BANK_W+:`SL_BANK_W]),
+      .m_req_row  (map_req_row[5*`SL_ROW_W+:`SL_ROW_W]),
+      .m_req_col  (map_req_col[5*`SL_COL_W+:`SL_COL_W]),
+      .m_req_slot (map_req_slot[5*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask (map_req_mask[5*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data (map_req_data[5*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_oor  (map_req_oor[5]),
+      .cfg_map_cfg(cfg_map_cfg),
+      .cfg_map_sel(cfg_map_sel),
+      .cfg_hash   (cfg_hash)
+  );
+
+  // Channel arbiter
+  sl_qos u_qos (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctrl_enable     (ctrl_enable),
+      .s_req_valid     (map_req_valid),
+      .s_req_ready     (map_req_ready),
+      .s_req_write     (map_req_write),
+      .s_req_sc        (map_req_sc),
+      .s_req_bank      (map_req_bank),
+      .s_req_row       (map_req_row),
+      .s_req_col       (map_req_col),
+      .s_req_slot      (map_req_slot),
+      .s_req_mask      (map_req_mask),
+      .s_req_data      (map_req_data),
+      .s_scrub_valid   (1'b0),
+      .s_scrub_ready   (),
+      .s_scrub_sc      (1'b0),
+      .s_scrub_bank    ({`SL_BANK_W{1'b0}}),
+      .s_scrub_row     ({`SL_ROW_W{1'b0}}),
+      .s_scrub_col     ({`SL_COL_W{1'b0}}),
+      .m_ins_valid     (ins_valid),
+      .m_ins_write     (ins_write),
+      .m_ins_port      (ins_port),
+      .m_ins_stream    (ins_stream),
+      .m_ins_bank      (ins_bank),
+      .m_ins_row       (ins_row),
+      .m_ins_col       (ins_col),
+      .m_ins_slot      (ins_slot),
+      .m_ins_mask      (ins_mask),
+      .m_ins_data      (ins_data),
+      .wr_admit        (wr_admit),
+      .s_rq_free_valid (rq_free_valid),
+      .s_rq_free_port  (rq_free_port),
+      .s_wq_free_valid (wq_free_valid),
+      .s_wq_free_port  (wq_free_port),
+      .s_wq_alloc_valid(wq_alloc_valid),
+      .s_wq_alloc_port (wq_alloc_port),
+      .mit_charge      ({`SL_NUM_SC{1'b0}}),
+      .cfg_qos_cfg     (cfg_qos_cfg),
+      .cfg_qos_class   (cfg_qos_class),
+      .cfg_qos_slot    (cfg_qos_slot),
+      .cfg_qos_port    (cfg_qos_port),
+      .cfg_qos_bucket  (cfg_qos_bucket),
+      .qos_commit_req  (qos_commit_req),
+      .qos_commit_ack  (qos_commit_ack)
+  );
+
+  // Subchannels
+  genvar sc;
+  generate
+    for (sc = 0; sc < `SL_NUM_SC; sc = sc + 1) begin : g_sc
+      wire [ `SL_NUM_BANKS-1:0] bank_act_ok;
+      wire [ `SL_NUM_BANKS-1:0] bank_rd_ok;
+      wire [ `SL_NUM_BANKS-1:0] bank_wr_ok;
+      wire [ `SL_NUM_BANKS-1:0] bank_pre_ok;
+      wire [    `SL_NUM_SB-1:0] group_ref_ok;
+      wire [ `SL_NUM_RANKS-1:0] rank_ref_ok;
+      wire                      row_valid;
+      wire [ `SL_DFI_CMD_W-1:0] row_cmd;
+      wire [    `SL_RANK_W-1:0] row_rank;
+      wire [      `SL_BG_W-1:0] row_bg;
+      wire [      `SL_BA_W-1:0] row_ba;
+      wire [     `SL_ROW_W-1:0] row_row;
+      wire                      row_ab;
+      wire                      col_valid;
+      wire [ `SL_DFI_CMD_W-1:0] col_cmd;
+      wire [    `SL_RANK_W-1:0] col_rank;
+      wire [      `SL_BG_W-1:0] col_bg;
+      wire [      `SL_BA_W-1:0] col_ba;
+      wire [     `SL_COL_W-1:0] col_col;
+      wire [     `SL_TAG_W-1:0] col_tag;
+      wire [    `SL_FOLD_W-1:0] col_fold;
+      wire                      wdata_valid;
+      wire                      wdata_half;
+      wire [    `SL_HALF_W-1:0] wdata;
+      wire [    `SL_FOLD_W-1:0] wdata_fold;
+      wire                      wdata_poison;
+      wire                      enc_valid;
+      wire [`SL_DFI_DATA_W-1:0] enc_data;
+      wire                      rd_valid;
+      wire                      rd_half;
+      wire [`SL_DFI_DATA_W-1:0] rd_data;
+      wire [     `SL_TAG_W-1:0] rd_tag;
+      wire [    `SL_FOLD_W-1:0] rd_fold;
+      wire                      dec_valid;
+      wire [     `SL_TAG_W-1:0] dec_tag;
+      wire [    `SL_LINE_W-1:0] dec_data;
+      wire [ `SL_ECC_RES_W-1:0] dec_result;
+      wire [`SL_ERR_SYND_W-1:0] dec_synd;
+      wire [    `SL_FOLD_W-1:0] dec_fold;
+
+      sl_sched u_sched (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .ctrl_enable     (ctrl_enable),
+          .s_ins_valid     (ins_valid[sc]),
+          .s_ins_write     (ins_write),
+          .s_ins_port      (ins_port),
+          .s_ins_stream    (ins_stream),
+          .s_ins_bank      (ins_bank),
+          .s_ins_row       (ins_row),
+          .s_ins_col       (ins_col),
+          .s_ins_slot      (ins_slot),
+          .s_ins_mask      (ins_mask),
+          .s_ins_data      (ins_data),
+          .m_rq_free_valid (rq_free_valid[sc*2+:2]),
+          .m_rq_free_port  (rq_free_port[sc*2*`SL_PORT_W+:2*`SL_PORT_W]),
+          .m_wq_free_valid (wq_free_valid[sc]),
+          .m_wq_free_port  (wq_free_port[sc*`SL_PORT_W+:`SL_PORT_W]),
+          .m_wq_alloc_valid(wq_alloc_valid[sc]),
+          .m_wq_alloc_port (wq_alloc_port[sc*`SL_PORT_W+:`SL_PORT_W]),
+          .bank_act_ok     (bank_act_ok),
+          .bank_rd_ok      (bank_rd_ok),
+          .bank_wr_ok      (bank_wr_ok),
+          .bank_pre_ok     (bank_pre_ok),
+          .group_ref_ok    (group_ref_ok),
+          .rank_ref_ok     (rank_ref_ok),
+          .m_row_valid     (row_valid),
+          .m_row_cmd       (row_cmd),
+          .m_row_rank      (row_rank),
+          .m_row_bg        (row_bg),
+          .m_row_ba        (row_ba),
+          .m_row_row       (row_row),
+          .m_row_ab        (row_ab),
+          .m_col_valid     (col_valid),
+          .m_col_cmd       (col_cmd),
+          .m_col_rank      (col_rank),
+          .m_col_bg        (col_bg),
+          .m_col_ba        (col_ba),
+          .m_col_col       (col_col),
+          .m_col_tag       (col_tag),
+          .m_col_fold      (col_fold),
+          .m_wdata_valid   (wdata_valid),
+          .m_wdata_half    (wdata_half),
+          .m_wdata         (wdata),
+          .m_wdata_fold    (wdata_fold),
+          .m_wdata_poison  (wdata_poison),
+          .s_dec_valid     (dec_valid),
+          .s_dec_tag       (dec_tag),
+          .s_dec_data      (dec_data),
+          .s_dec_result    (dec_result),
+          .s_dec_synd      (dec_synd),
+          .s_dec_fold      (dec_fold),
+          .m_rtn_valid     (sc_rtn_valid[sc]),
+          .m_rtn_ready     (sc_rtn_ready[sc]),
+          .m_rtn_port      (sc_rtn_port[sc*`SL_PORT_W+:`SL_PORT_W]),
+          .m_rtn_slot      (sc_rtn_slot[sc*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+          .m_rtn_data      (sc_rtn_data[sc*`SL_LINE_W+:`SL_LINE_W]),
+          .m_rtn_resp      (sc_rtn_resp[sc*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
+          .m_err_valid     (),
+          .m_err_type      (),
+          .m_err_port      (),
+          .m_err_retry     (),
+          .m_err_fold      (),
+          .m_err_synd      (),
+          .m_scrub_done    (),
+          .m_swb_drop      (),
+          .s_ref_valid     (1'b0),
+          .s_ref_cmd       (`SL_CMD_NOP),
+          .s_ref_ab        (1'b0),
+          .s_ref_rank      ({`SL_RANK_W{1'b0}}),
+          .s_ref_ba        ({`SL_BA_W{1'b0}}),
+          .s_ref_force     (1'b0),
+          .s_ref_done      (),
+          .s_rfm_valid     (1'b0),
+          .s_rfm_rank      ({`SL_RANK_W{1'b0}}),
+          .s_rfm_ba        ({`SL_BA_W{1'b0}}),
+          .s_rfm_force     (1'b0),
+          .s_rfm_done      (),
+          .s_vr_valid      (1'b0),
+          .s_vr_bank       ({`SL_BANK_W{1'b0}}),
+          .s_vr_row        ({`SL_ROW_W{1'b0}}),
+          .s_vr_done       (),
+          .rh_act_hold     ({`SL_NUM_BANKS{1'b0}}),
+          .rh_agg_valid    ({`SL_NUM_BANKS{1'b0}}),
+          .rh_agg_row      ({`SL_NUM_BANKS * `SL_ROW_W{1'b0}}),
+          .cfg_sched0      (cfg_sched[0*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
+          .cfg_sched1      (cfg_sched[1*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
+          .cfg_sched2      (cfg_sched[2*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
+          .cfg_tim4        (cfg_tim[4*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
+          .cfg_ras         (cfg_ras),
+          .idle            (sched_idle[sc])
+      );
+
+      sl_bank u_bank (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .s_row_valid (row_valid),
+          .s_row_cmd   (row_cmd),
+          .s_row_rank  (row_rank),
+          .s_row_bg    (row_bg),
+          .s_row_ba    (row_ba),
+          .s_row_ab    (row_ab),
+          .s_col_valid (col_valid),
+          .s_col_cmd   (col_cmd),
+          .s_col_rank  (col_rank),
+          .s_col_bg    (col_bg),
+          .s_col_ba    (col_ba),
+          .bank_act_ok (bank_act_ok),
+          .bank_rd_ok  (bank_rd_ok),
+          .bank_wr_ok  (bank_wr_ok),
+          .bank_pre_ok (bank_pre_ok),
+          .group_ref_ok(group_ref_ok),
+          .rank_ref_ok (rank_ref_ok),
+          .cfg_tim0    (cfg_tim[0*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
+          .cfg_tim1    (cfg_tim[1*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
+          .cfg_tim2    (cfg_tim[2*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
+          .cfg_tim3    (cfg_tim[3*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
+          .cfg_tim4    (cfg_tim[4*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
+          .cfg_tim5    (cfg_tim[5*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
+          .cnt_idx     (bank_cnt_idx),
+          .cnt_act     (bank_act_cnt[sc*`SL_CNT_W+:`SL_CNT_W])
+      );
+
+      sl_ecc u_ecc (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .s_wdata_valid (wdata_valid),
+          .s_wdata_half  (wdata_half),
+          .s_wdata       (wdata),
+          .s_wdata_fold  (wdata_fold),
+          .s_wdata_poison(wdata_poison),
+          .m_wdata_valid (enc_valid),
+          .m_wdata       (enc_data),
+          .s_rd_valid    (rd_valid),
+          .s_rd_half     (rd_half),
+          .s_rd_data     (rd_data),
+          .s_rd_tag      (rd_tag),
+          .s_rd_fold     (rd_fold),
+          .m_dec_valid   (dec_valid),
+          .m_dec_tag     (dec_tag),
+          .m_dec_data    (dec_data),
+          .m_dec_result  (dec_result),
+          .m_dec_synd    (dec_synd),
+          .m_dec_fold    (dec_fold)
+      );
+
+      sl_phy u_phy (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .ctrl_enable       (ctrl_enable),
+          .s_row_valid       (row_valid),
+          .s_row_cmd         (row_cmd),
+          .s_row_rank        (row_rank),
+          .s_row_bg          (row_bg),
+          .s_row_ba          (row_ba),
+          .s_row_row         (row_row),
+          .s_row_ab          (row_ab),
+          .s_col_valid       (col_valid),
+          .s_col_cmd         (col_cmd),
+          .s_col_rank        (col_rank),
+          .s_col_bg          (col_bg),
+          .s_col_ba          (col_ba),
+          .s_col_col         (col_col),
+          .s_col_tag         (col_tag),
+          .s_col_fold        (col_fold),
+          .s_init_valid      (init_cmd_valid),
+          .s_init_cmd        (init_cmd_cmd),
+          .s_init_cs         (init_cmd_cs),
+          .s_init_ab         (init_cmd_ab),
+          .s_init_payload    (init_cmd_payload),
+          .s_wdata_valid     (enc_valid),
+          .s_wdata           (enc_data),
+          .m_rd_valid        (rd_valid),
+          .m_rd_half         (rd_half),
+          .m_rd_data         (rd_data),
+          .m_rd_tag          (rd_tag),
+          .m_rd_fold         (rd_fold),
+          .ev_rd_unexp       (ev_rd_unexp[sc]),
+          .m_dfi_cmd0_valid  (dfi_cmd0_valid[sc]),
+          .m_dfi_cmd0_cmd    (dfi_cmd0_cmd[sc*`SL_DFI_CMD_W+:`SL_DFI_CMD_W]),
+          .m_dfi_cmd0_cs     (dfi_cmd0_cs[sc*`SL_DFI_CS_W+:`SL_DFI_CS_W]),
+          .m_dfi_cmd0_bg     (dfi_cmd0_bg[sc*`SL_BG_W+:`SL_BG_W]),
+          .m_dfi_cmd0_ba     (dfi_cmd0_ba[sc*`SL_BA_W+:`SL_BA_W]),
+          .m_dfi_cmd0_addr   (dfi_cmd0_addr[sc*`SL_DFI_ADDR_W+:`SL_DFI_ADDR_W]),
+          .m_dfi_cmd0_ab     (dfi_cmd0_ab[sc]),
+          .m_dfi_cmd0_payload(dfi_cmd0_payload[sc*`SL_DFI_PAYLOAD_W+:`SL_DFI_PAYLOAD_W]),
+          .m_dfi_cmd1_valid  (dfi_cmd1_valid[sc]),
+          .m_dfi_cmd1_cmd    (dfi_cmd1_cmd[sc*`SL_DFI_CMD_W+:`SL_DFI_CMD_W]),
+          .m_dfi_cmd1_cs     (dfi_cmd1_cs[sc*`SL_DFI_CS_W+:`SL_DFI_CS_W]),
+          .m_dfi_cmd1_bg     (dfi_cmd1_bg[sc*`SL_BG_W+:`SL_BG_W]),
+          .m_dfi_cmd1_ba     (dfi_cmd1_ba[sc*`SL_BA_W+:`SL_BA_W]),
+          .m_dfi_cmd1_addr   (dfi_cmd1_addr[sc*`SL_DFI_ADDR_W+:`SL_DFI_ADDR_W]),
+          .m_dfi_cmd1_ab     (dfi_cmd1_ab[sc]),
+          .m_dfi_cmd1_payload(dfi_cmd1_payload[sc*`SL_DFI_PAYLOAD_W+:`SL_DFI_PAYLOAD_W]),
+          .m_dfi_wrdata      (dfi_wrdata[sc*`SL_DFI_DATA_W+:`SL_DFI_DATA_W]),
+          .m_dfi_wrdata_en   (dfi_wrdata_en[sc]),
+          .m_dfi_rddata      (dfi_rddata[sc*`SL_DFI_DATA_W+:`SL_DFI_DATA_W]),
+          .m_dfi_rddata_valid(dfi_rddata_valid[sc])
+      );
+    end
+  endgenerate
+
+  // Return crossbar
+  sl_rtn_xbar u_rtn_xbar (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_rtn_valid(sc_rtn_valid),
+      .s_rtn_ready(sc_rtn_ready),
+      .s_rtn_port (sc_rtn_port),
+      .s_rtn_slot (sc_rtn_slot),
+      .s_rtn_data (sc_rtn_data),
+      .s_rtn_resp (sc_rtn_resp),
+      .m_rtn_valid(rtn_valid),
+      .m_rtn_slot (rtn_slot),
+      .m_rtn_data (rtn_data),
+      .m_rtn_resp (rtn_resp)
+  );
+
+  // Initialization sequencer
+  sl_init u_init (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctrl_enable   (ctrl_enable),
+      .phy_ready     (phy_ready),
+      .init_start    (init_start),
+      .cfg_init_cfg  (cfg_init_cfg),
+      .step_idx      (init_step_idx),
+      .step_word0    (init_step_word0),
+      .step_word1    (init_step_word1),
+      .init_busy     (init_busy),
+      .init_done     (init_done),
+      .m_init_valid  (init_cmd_valid),
+      .m_init_cmd    (init_cmd_cmd),
+      .m_init_cs     (init_cmd_cs),
+      .m_init_ab     (init_cmd_ab),
+      .m_init_payload(init_cmd_payload)
+  );
+
+  // Frame boundary synchronizer, consumed by refresh
+  sl_sync u_frame_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(frame_sync),
+      .sync_out(frame_sync_q)
+  );
+
+  // Register file
+  sl_csr u_csr (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_apb_psel        (s_apb_psel),
+      .s_apb_penable     (s_apb_penable),
+      .s_apb_pwrite      (s_apb_pwrite),
+      .s_apb_paddr       (s_apb_paddr),
+      .s_apb_pwdata      (s_apb_pwdata),
+      .s_apb_pstrb       (s_apb_pstrb),
+      .s_apb_pprot       (s_apb_pprot),
+      .s_apb_prdata      (s_apb_prdata),
+      .s_apb_pready      (s_apb_pready),
+      .s_apb_pslverr     (s_apb_pslverr),
+      .ctrl_enable       (ctrl_enable),
+      .ctrl_sr_req       (ctrl_sr_req),
+      .init_start        (init_start),
+      .cfg_tim           (cfg_tim),
+      .cfg_map_cfg       (cfg_map_cfg),
+      .cfg_map_sel       (cfg_map_sel),
+      .cfg_hash          (cfg_hash),
+      .cfg_fw_base       (cfg_fw_base),
+      .cfg_fw_limit      (cfg_fw_limit),
+      .fw_commit_req     (fw_commit_req),
+      .fw_commit_ack     (fw_commit_ack),
+      .cfg_qos_cfg       (cfg_qos_cfg),
+      .cfg_qos_class     (cfg_qos_class),
+      .cfg_qos_slot      (cfg_qos_slot),
+      .cfg_qos_port      (cfg_qos_port),
+      .cfg_qos_bucket    (cfg_qos_bucket),
+      .qos_commit_req    (qos_commit_req),
+      .qos_commit_ack    (qos_commit_ack),
+      .cfg_sched         (cfg_sched),
+      .cfg_ref_cfg       (cfg_ref_cfg),
+      .cfg_ref_window    (cfg_ref_window),
+      .cfg_rh            (cfg_rh),
+      .cfg_ras           (cfg_ras),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .cfg_init_cfg      (cfg_init_cfg),
+      .init_step_idx     (init_step_idx),
+      .init_step_word0   (init_step_word0),
+      .init_step_word1   (init_step_word1),
+      .phy_ready         (phy_ready),
+      .init_busy         (init_busy),
+      .init_done         (init_done),
+      .sr_active         ({`SL_NUM_SC{1'b0}}),
+      .sched_idle        (sched_idle),
+      .ev_ce             (1'b0),
+      .ev_ue             (1'b0),
+      .ev_misaddr        (1'b0),
+      .ev_log_ovf        (1'b0),
+      .ev_rd_unexp       (ev_rd_unexp),
+      .ev_scrub_pass     (1'b0),
+      .ev_swb_drop       (1'b0),
+      .ev_decerr         (ev_decerr),
+      .irq               (irq),
+      .log_count         ({`SL_ERRLOG_CNT_W{1'b0}}),
+      .log_ovf           (1'b0),
+      .log_info          ({`SL_APB_DATA_W{1'b0}}),
+      .log_addr          ({`SL_APB_DATA_W{1'b0}}),
+      .log_synd          ({`SL_APB_DATA_W{1'b0}}),
+      .log_pop           (),
+      .log_ovf_clr       (),
+      .port_rd_bytes     (port_rd_bytes),
+      .port_wr_bytes     (port_wr_bytes),
+      .port_worst_lat    (port_worst_lat),
+      .port_decerr       (port_decerr),
+      .port_lat_clr      (port_lat_clr),
+      .bank_cnt_idx      (bank_cnt_idx),
+      .bank_act_cnt      (bank_act_cnt),
+      .bank_mit_cnt      ({`SL_NUM_SC * `SL_CNT_W{1'b0}})
+  );
+
+endmodule
