@@ -21,10 +21,16 @@ lint-verilator:
 	verilator --lint-only -Wall -Irtl rtl/lint.vlt -f $(RTL_LIST) --top-module $(TOP)
 
 lint-slang:
-	slang -Irtl -f $(RTL_LIST) --top $(TOP) -Weverything
+	mkdir -p $(BUILD)
+	slang -Irtl -f $(RTL_LIST) --top $(TOP) -Wextra --error-limit 0 > $(BUILD)/slang.log 2>&1; \
+	  status=$$?; cat $(BUILD)/slang.log; \
+	  test $$status -eq 0 && grep -q "Build succeeded: 0 errors, 0 warnings" $(BUILD)/slang.log
 
 lint-format:
-	verible-verilog-format --verify --inplace=false $$(sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(RTL_LIST)) rtl/sl_defs.vh
+	status=0; \
+	for file in rtl/*.v rtl/sl_defs.vh dv/checkers/*.sv; do \
+	  verible-verilog-format --verify "$$file" > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
+	done; exit $$status
 
 # Elaboration: no latch, loop, undriven or multiply driven net
 elab:
