@@ -24,8 +24,14 @@ run_mutant() {
   local current
   current=$(sed -n "${line}p" "$dir/$path" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   if [ "$current" != "$old" ]; then
-    echo "FAIL $id line-gone $path:$line"
-    return
+    # The line may have moved: take the one line that still holds the old text
+    local matches
+    matches=$(awk -v t="$old" '{s=$0; sub(/^[ \t]+/, "", s); sub(/[ \t]+$/, "", s); if (s == t) print NR}' "$dir/$path")
+    if [ "$(echo "$matches" | grep -c .)" -ne 1 ]; then
+      echo "FAIL $id line-gone $path:$line"
+      return
+    fi
+    line=$matches
   fi
   OLD="$old" NEW="$new" LINE="$line" python3 - "$dir/$path" <<'PY'
 import os, sys
