@@ -1,0 +1,610 @@
+// Behavioural DDR5 subchannel behind one DFI-style port
+
+`timescale 1ns / 1ps
+
+`include "sl_defs.vh"
+
+module sl_tb_ddr5_model #(
+    parameter int SC = 0
+) (
+    input  logic                         clk,
+    input  logic                         cmd0_valid,
+    input  logic [    `SL_DFI_CMD_W-1:0] cmd0_cmd,
+    input  logic [     `SL_DFI_CS_W-1:0] cmd0_cs,
+    input  logic [         `SL_BG_W-1:0] cmd0_bg,
+    input  logic [         `SL_BA_W-1:0] cmd0_ba,
+    input  logic [   `SL_DFI_ADDR_W-1:0] cmd0_addr,
+    input  logic                         cmd0_ab,
+    input  logic [`SL_DFI_PAYLOAD_W-1:0] cmd0_payload,
+    input  logic                         cmd1_valid,
+    input  logic [    `SL_DFI_CMD_W-1:0] cmd1_cmd,
+    input  logic [     `SL_DFI_CS_W-1:0] cmd1_cs,
+    input  logic [         `SL_BG_W-1:0] cmd1_bg,
+    input  logic [         `SL_BA_W-1:0] cmd1_ba,
+    input  logic [   `SL_DFI_ADDR_W-1:0] cmd1_addr,
+    input  logic                         cmd1_ab,
+    input  logic [`SL_DFI_PAYLOAD_W-1:0] cmd1_payload,
+    input  logic [   `SL_DFI_DATA_W-1:0] wrdata,
+    input  logic                         wrdata_en,
+    output logic [   `SL_DFI_DATA_W-1:0] rddata,
+    output logic                         rddata_valid
+);
+
+  import sl_tb_ecc_pkg::*;
+
+  localparam int NEVER = -1000000;
+  localparam int NUM_BANKS = 64;
+
+  // Timing set in controller cycles
+  int t_rcd = 6, t_rp = 6, t_ras = 13, t_rc = 19;
+  int t_rrd_s = 2, t_rrd_l = 2, t_ccd_s = 2, t_ccd_l = 2;
+  int t_ccd_l_wr = 8, t_wtr_s = 10, t_wtr_l = 12, t_rtp = 3;
+  int t_wr = 19, t_faw = 10, t_rtw = 8, t_rtr = 3;
+  int wl = 6, t_rfcsb = 52, t_rfmsb = 52, t_rfc1 = 118, t_xs = 122, t_refi = 1560;
+  int read_latency = 8;
+  int row_bits = 16;
+
+  // Refresh interval check
+  int refresh_gap_max = 100000;
+  bit refresh_check_on = 0;
+  bit [1:0] ranks_used = 2'b11;
+
+  // Row-hammer tracking
+  int hammer_threshold = 0;
+  int hammer_max = 0;
+  string hammer_max_where = "";
+
+  // Fault injection
+  int kill_device = -1;
+  bit kill_all_ones = 0;
+  bit [17:0] misroute_mask = 0;
+  image_t corrupt_xor[bit [30:0]];
+
+  // Statistics
+  int errors = 0;
+  int checks = 0;
+  int command_count[16];
+  int cycle = 0;
+  int busy_cycles = 0;
+  int rd_busy_cycles = 0;
+  int wr_busy_cycles = 0;
+  int poisoned_writes = 0;
+  bit quiet = 0;
+  int reset_grace = 0;
+
+  // Command log, enabled for the init sequence check
+  bit log_on = 0;
+  typedef struct {
+    int t;
+    int cmd;
+    int cs;
+    int payload;
+    bit ab;
+    int addr;
+  } log_t;
+  log_t command_log[$];
+
+  // Storage of raw line images keyed by fold address
+  image_t storage[bit [30:0]];
+  bit stored_poison[bit [30:0]];
+
+  // Bank state, index {rank, bg, ba}
+  bit bank_open[NUM_BANKS];
+  int bank_row[NUM_BANKS];
+  int bank_act[NUM_BANKS];
+  int bank_pre[NUM_BANKS];
+  int bank_rd[NUM_BANKS];
+  int bank_wr[NUM_BANKS];
+  int bank_block[NUM_BANKS];
+
+  // Rank state
+  int rank_block[2];
+  bit rank_sr[2];
+  int act_bg[2][8];
+  int rd_bg[2][8];
+  int wr_bg[2][8];
+  int faw_window[2][$];
+  int last_col[2];
+  int last_rd_any;
+  int last_col_any;
+  int last_ref[2][4];
+  int refresh_pointer[NUM_BANKS];
+
+  // Row activations seen by each victim row since its last refresh
+  int victim_count[int][int];
+
+  // Pending data transfers
+  typedef struct {
+    int due;
+    image_t image;
+  } read_t;
+  read_t read_queue[$];
+
+  typedef struct {
+    int due;
+    bit [30:0] fold;
+    int bank;
+  } write_t;
+  write_t write_queue[$];
+  bit [319:0] write_first_half;
+
+  function automatic void fail(string message);
+    errors++;
+    if (!quiet || errors <= 20) $error("[ddr%0d] cycle %0d: %s", SC, cycle, message);
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) fail(message);
+  endfunction
+
+  function automatic void reset_state();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_open[b] = 0;
+      bank_row[b] = 0;
+      bank_act[b] = NEVER;
+      bank_pre[b] = NEVER;
+      bank_rd[b] = NEVER;
+      bank_wr[b] = NEVER;
+      bank_block[b] = NEVER;
+      refresh_pointer[b] = 0;
+    end
+    for (int r = 0; r < 2; r++) begin
+      rank_block[r] = NEVER;
+      rank_sr[r] = 0;
+      last_col[r] = NEVER;
+      faw_window[r].delete();
+      for (int g = 0; g < 8; g++) begin
+        act_bg[r][g] = NEVER;
+        rd_bg[r][g]  = NEVER;
+        wr_bg[r][g]  = NEVER;
+      end
+      for (int a = 0; a < 4; a++) last_ref[r][a] = 0;
+    end
+    last_rd_any  = NEVER;
+    last_col_any = NEVER;
+  endfunction
+
+  initial begin
+    reset_state();
+    rddata = '0;
+    rddata_valid = 0;
+    foreach (command_count[i]) command_count[i] = 0;
+  end
+
+  // Configuration from the timing registers as programmed
+  function automatic void set_timing(bit [31:0] tim0, bit [31:0] tim1, bit [31:0] tim2,
+                                     bit [31:0] tim3, bit [31:0] tim4, bit [31:0] tim5,
+                                     bit [31:0] tim6);
+    t_rcd = tim0[7:0];
+    t_rp = tim0[15:8];
+    t_ras = tim0[23:16];
+    t_rc = tim0[31:24];
+    t_rrd_s = tim1[7:0];
+    t_rrd_l = tim1[15:8];
+    t_ccd_s = tim1[23:16];
+    t_ccd_l = tim1[31:24];
+    t_ccd_l_wr = tim2[7:0];
+    t_wtr_s = tim2[15:8];
+    t_wtr_l = tim2[23:16];
+    t_rtp = tim2[31:24];
+    t_wr = tim3[7:0];
+    t_faw = tim3[15:8];
+    t_rtw = tim3[23:16];
+    t_rtr = tim3[31:24];
+    wl = tim4[7:0];
+    t_rfcsb = tim4[23:16];
+    t_rfmsb = tim4[31:24];
+    t_rfc1 = tim5[15:0];
+    t_xs = tim5[31:16];
+    t_refi = tim6[15:0];
+  endfunction
+
+  // Refresh check restarts, for example after boot
+  function automatic void start_refresh_check(int gap);
+    refresh_gap_max  = gap;
+    refresh_check_on = 1;
+    for (int r = 0; r < 2; r++) for (int a = 0; a < 4; a++) last_ref[r][a] = cycle;
+  endfunction
+
+  // The controller was reset: its write data will never come
+  function automatic void controller_reset();
+    write_queue.delete();
+    reset_grace = 3;
+    refresh_check_on = 0;
+  endfunction
+
+  function automatic void corrupt_line(bit [30:0] fold, int device, bit [63:0] pattern);
+    image_t x = corrupt_xor.exists(fold) ? corrupt_xor[fold] : '0;
+    for (int b = 0; b < 16; b++) x[40*b+4*device+:4] ^= pattern[4*b+:4];
+    corrupt_xor[fold] = x;
+  endfunction
+
+  function automatic void clear_faults();
+    corrupt_xor.delete();
+    kill_device   = -1;
+    misroute_mask = 0;
+  endfunction
+
+  function automatic image_t line_image(bit [30:0] fold);
+    if (storage.exists(fold)) return storage[fold];
+    // Lines never written read as zero data with a valid code for their address
+    return encode_line('0, fold, 0);
+  endfunction
+
+  function automatic bit [30:0] make_fold(int bank, int row, int col);
+    bit [5:0] b = bank[5:0];
+    return fold_address(b[5], b[4:2], b[1:0], row[17:0], col[6:0]);
+  endfunction
+
+  // Row-hammer bookkeeping
+  function automatic void note_victim(int bank, int row);
+    int count;
+    if (row < 0 || row >= (1 << row_bits)) return;
+    count = 1;
+    if (victim_count.exists(bank) && victim_count[bank].exists(row))
+      count = victim_count[bank][row] + 1;
+    victim_count[bank][row] = count;
+    if (count > hammer_max) begin
+      hammer_max = count;
+      hammer_max_where = $sformatf("bank %0d row 0x%0h", bank, row);
+      if (hammer_threshold > 0 && count == hammer_threshold + 1)
+        fail($sformatf(
+             "row 0x%0h of bank %0d saw %0d neighbour activations since its refresh",
+             row,
+             bank,
+             count
+             ));
+    end
+  endfunction
+
+  function automatic void refresh_rows(int bank);
+    int per_ref = (1 << row_bits) / 8192;
+    if (per_ref < 1) per_ref = 1;
+    if (victim_count.exists(bank))
+      for (int i = 0; i < per_ref; i++)
+      if (victim_count[bank].exists(refresh_pointer[bank] + i))
+        victim_count[bank].delete(refresh_pointer[bank] + i);
+    refresh_pointer[bank] = (refresh_pointer[bank] + per_ref) % (1 << row_bits);
+  endfunction
+
+  function automatic void mitigate_bank(int bank);
+    for (int n = 0; n < 2; n++) begin
+      int worst_row = -1;
+      int worst = 0;
+      int counts[int];
+      if (!victim_count.exists(bank)) return;
+      counts = victim_count[bank];
+      foreach (counts[row])
+      if (counts[row] > worst) begin
+        worst = counts[row];
+        worst_row = row;
+      end
+      if (worst_row >= 0) victim_count[bank].delete(worst_row);
+    end
+  endfunction
+
+  function automatic string bank_name(int bank);
+    return $sformatf("r%0d bg%0d ba%0d", bank[5], bank[4:2], bank[1:0]);
+  endfunction
+
+  function automatic void check_rank_free(int rank, int t, string what);
+    check(!rank_sr[rank], $sformatf("%s to rank %0d in self-refresh", what, rank));
+    check(t >= rank_block[rank], $sformatf(
+          "%s to rank %0d %0d cycles before tRFC1/tXS ends", what, rank, rank_block[rank] - t));
+  endfunction
+
+  function automatic void check_banks_idle(int rank, int ba_select, int t, string what);
+    for (int g = 0; g < 8; g++)
+    for (int a = 0; a < 4; a++) begin
+      int b = rank * 32 + g * 4 + a;
+      if (ba_select >= 0 && a != ba_select) continue;
+      check(!bank_open[b], $sformatf("%s with %s open", what, bank_name(b)));
+      check(t - bank_pre[b] >= t_rp, $sformatf(
+            "%s %0d cycles after PRE of %s (tRP %0d)", what, t - bank_pre[b], bank_name(b), t_rp));
+      check(t >= bank_block[b], $sformatf("%s to %s still in refresh", what, bank_name(b)));
+    end
+  endfunction
+
+  function automatic void do_act(int rank, int bg, int ba, int row, int t);
+    int b = rank * 32 + bg * 4 + ba;
+    check_rank_free(rank, t, "ACT");
+    check(t >= bank_block[b], $sformatf("ACT to %s during same-bank refresh", bank_name(b)));
+    check(!bank_open[b], $sformatf("ACT to open bank %s", bank_name(b)));
+    check(t - bank_act[b] >= t_rc, $sformatf(
+          "ACT-ACT %s %0d < tRC %0d", bank_name(b), t - bank_act[b], t_rc));
+    check(t - bank_pre[b] >= t_rp, $sformatf(
+          "PRE-ACT %s %0d < tRP %0d", bank_name(b), t - bank_pre[b], t_rp));
+    for (int g = 0; g < 8; g++) begin
+      int gap = t - act_bg[rank][g];
+      if (g == bg)
+        check(gap >= t_rrd_l, $sformatf(
+              "ACT-ACT rank %0d bg %0d %0d < tRRD_L %0d", rank, bg, gap, t_rrd_l));
+      else
+        check(gap >= t_rrd_s, $sformatf(
+              "ACT-ACT rank %0d bg %0d/%0d %0d < tRRD_S %0d", rank, g, bg, gap, t_rrd_s));
+    end
+    if (faw_window[rank].size() == 4)
+      check(t - faw_window[rank][0] >= t_faw, $sformatf(
+            "fifth ACT on rank %0d %0d cycles after the fourth-last (tFAW %0d)",
+            rank,
+            t - faw_window[rank][0],
+            t_faw
+            ));
+    check(row < (1 << row_bits), $sformatf("ACT row 0x%0h beyond the row bits", row));
+    faw_window[rank].push_back(t);
+    if (faw_window[rank].size() > 4) void'(faw_window[rank].pop_front());
+    bank_open[b] = 1;
+    bank_row[b] = row;
+    bank_act[b] = t;
+    act_bg[rank][bg] = t;
+
+    // An activation refreshes its own row and disturbs both neighbours
+    if (victim_count.exists(b) && victim_count[b].exists(row)) victim_count[b].delete(row);
+    note_victim(b, row - 1);
+    note_victim(b, row + 1);
+  endfunction
+
+  function automatic void do_pre_bank(int b, int t);
+    if (bank_open[b]) begin
+      check(t - bank_act[b] >= t_ras, $sformatf(
+            "ACT-PRE %s %0d < tRAS %0d", bank_name(b), t - bank_act[b], t_ras));
+      check(t - bank_rd[b] >= t_rtp, $sformatf(
+            "RD-PRE %s %0d < tRTP %0d", bank_name(b), t - bank_rd[b], t_rtp));
+      check(t - bank_wr[b] >= t_wr, $sformatf(
+            "WR-PRE %s %0d < tWR %0d", bank_name(b), t - bank_wr[b], t_wr));
+      bank_open[b] = 0;
+      bank_pre[b]  = t;
+    end
+  endfunction
+
+  function automatic void column_checks(int rank, int bg, bit is_write, int t, string what);
+    int b_gap;
+    check(t - last_col_any >= 2, $sformatf(
+          "%s %0d cycles after the previous column command", what, t - last_col_any));
+    b_gap = t - last_col[1-rank];
+    check(b_gap >= t_rtr, $sformatf(
+          "%s to rank %0d %0d cycles after the other rank (tRTR %0d)", what, rank, b_gap, t_rtr));
+    for (int g = 0; g < 8; g++) begin
+      int rd_gap = t - rd_bg[rank][g];
+      int wr_gap = t - wr_bg[rank][g];
+      if (!is_write) begin
+        check(
+            rd_gap >= (g == bg ? t_ccd_l : t_ccd_s), $sformatf(
+            "RD-RD rank %0d bg %0d->%0d %0d < %0d", rank, g, bg, rd_gap, g == bg ? t_ccd_l : t_ccd_s
+            ));
+        check(
+            wr_gap >= (g == bg ? t_wtr_l : t_wtr_s), $sformatf(
+            "WR-RD rank %0d bg %0d->%0d %0d < %0d", rank, g, bg, wr_gap, g == bg ? t_wtr_l : t_wtr_s
+            ));
+      end else begin
+        check(wr_gap >= (g == bg ? t_ccd_l_wr : t_ccd_s), $sformatf(
+              "WR-WR rank %0d bg %0d->%0d %0d < %0d",
+              rank,
+              g,
+              bg,
+              wr_gap,
+              g == bg ? t_ccd_l_wr : t_ccd_s
+              ));
+      end
+    end
+    if (is_write)
+      check(t - last_rd_any >= t_rtw, $sformatf("RD-WR %0d < tRTW %0d", t - last_rd_any, t_rtw));
+  endfunction
+
+  function automatic void do_read(int rank, int bg, int ba, int col, int t);
+    int b = rank * 32 + bg * 4 + ba;
+    read_t entry;
+    bit [30:0] fold;
+    bit [30:0] source;
+    check_rank_free(rank, t, "RD");
+    check(bank_open[b], $sformatf("RD to closed bank %s", bank_name(b)));
+    check(t - bank_act[b] >= t_rcd, $sformatf(
+          "ACT-RD %s %0d < tRCD %0d", bank_name(b), t - bank_act[b], t_rcd));
+    column_checks(rank, bg, 0, t, "RD");
+    bank_rd[b] = t;
+    rd_bg[rank][bg] = t;
+    last_col[rank] = t;
+    last_col_any = t;
+    last_rd_any = t;
+
+    fold = make_fold(b, bank_row[b], col);
+    source = make_fold(b, bank_row[b] ^ misroute_mask, col);
+    entry.due = t + read_latency;
+    entry.image = line_image(source);
+    if (corrupt_xor.exists(fold)) entry.image ^= corrupt_xor[fold];
+    if (kill_device >= 0)
+      for (int beat = 0; beat < 16; beat++)
+      entry.image[40*beat+4*kill_device+:4] = kill_all_ones ? 4'hF : 4'($urandom);
+    read_queue.push_back(entry);
+  endfunction
+
+  function automatic void do_write(int rank, int bg, int ba, int col, int t);
+    int b = rank * 32 + bg * 4 + ba;
+    write_t entry;
+    check_rank_free(rank, t, "WR");
+    check(bank_open[b], $sformatf("WR to closed bank %s", bank_name(b)));
+    check(t - bank_act[b] >= t_rcd, $sformatf(
+          "ACT-WR %s %0d < tRCD %0d", bank_name(b), t - bank_act[b], t_rcd));
+    column_checks(rank, bg, 1, t, "WR");
+    bank_wr[b] = t;
+    wr_bg[rank][bg] = t;
+    last_col[rank] = t;
+    last_col_any = t;
+    entry.due = t + wl;
+    entry.fold = make_fold(b, bank_row[b], col);
+    entry.bank = b;
+    write_queue.push_back(entry);
+  endfunction
+
+  function automatic void do_refresh(int rank, bit ab, int ba, bit is_rfm, int t);
+    string what = is_rfm ? (ab ? "RFMab" : "RFMsb") : (ab ? "REFab" : "REFsb");
+    check_rank_free(rank, t, what);
+    check_banks_idle(rank, ab ? -1 : ba, t, what);
+    if (ab) rank_block[rank] = t + t_rfc1;
+    for (int g = 0; g < 8; g++)
+    for (int a = 0; a < 4; a++) begin
+      int b = rank * 32 + g * 4 + a;
+      if (!ab && a != ba) continue;
+      if (!ab) bank_block[b] = t + (is_rfm ? t_rfmsb : t_rfcsb);
+      if (is_rfm) mitigate_bank(b);
+      else refresh_rows(b);
+    end
+    if (!is_rfm) for (int a = 0; a < 4; a++) if (ab || a == ba) last_ref[rank][a] = t;
+  endfunction
+
+  function automatic void row_command(int cmd, int cs, int bg, int ba, int addr, bit ab,
+                                      int payload, int t);
+    command_count[cmd]++;
+    if (log_on) command_log.push_back('{t, cmd, cs, payload, ab, addr});
+    check(cs != 0, "slot 0 command with no chip select");
+    check(!(cmd inside {`SL_CMD_RD, `SL_CMD_WR, `SL_CMD_NOP}), $sformatf(
+          "command %0d on slot 0", cmd));
+    check(cmd inside {`SL_CMD_MRW, `SL_CMD_MPC} || payload == 0, $sformatf(
+          "payload 0x%0h on command %0d", payload, cmd));
+    check(cmd == `SL_CMD_ACT || addr == 0, $sformatf("addr 0x%0h on command %0d", addr, cmd));
+    check(cmd inside {`SL_CMD_PRE, `SL_CMD_REF, `SL_CMD_RFM} || !ab, $sformatf(
+          "ab set on command %0d", cmd));
+    if (cmd inside {`SL_CMD_REF, `SL_CMD_RFM} && !ab)
+      check(bg == 0, $sformatf("same-bank refresh with bg %0d", bg));
+    for (int rank = 0; rank < 2; rank++) begin
+      if (!cs[rank]) continue;
+      case (cmd)
+        `SL_CMD_ACT: do_act(rank, bg, ba, addr, t);
+        `SL_CMD_PRE: begin
+          check_rank_free(rank, t, "PRE");
+          if (ab) for (int b = rank * 32; b < rank * 32 + 32; b++) do_pre_bank(b, t);
+          else begin
+            int b = rank * 32 + bg * 4 + ba;
+            check(t >= bank_block[b], $sformatf("PRE to %s during same-bank refresh", bank_name(b)
+                  ));
+            do_pre_bank(b, t);
+          end
+        end
+        `SL_CMD_REF: do_refresh(rank, ab, ba, 0, t);
+        `SL_CMD_RFM: do_refresh(rank, ab, ba, 1, t);
+        `SL_CMD_SRE: begin
+          check_rank_free(rank, t, "SRE");
+          check_banks_idle(rank, -1, t, "SRE");
+          rank_sr[rank] = 1;
+        end
+        `SL_CMD_SRX: begin
+          check(rank_sr[rank], $sformatf("SRX to rank %0d not in self-refresh", rank));
+          rank_sr[rank] = 0;
+          rank_block[rank] = t + t_xs;
+          for (int a = 0; a < 4; a++) last_ref[rank][a] = t;
+        end
+        `SL_CMD_MRW, `SL_CMD_MPC: begin
+          check_rank_free(rank, t, cmd == `SL_CMD_MRW ? "MRW" : "MPC");
+          check_banks_idle(rank, -1, t, cmd == `SL_CMD_MRW ? "MRW" : "MPC");
+        end
+        default: fail($sformatf("unknown command %0d on slot 0", cmd));
+      endcase
+    end
+  endfunction
+
+  function automatic void column_command(int cmd, int cs, int bg, int ba, int addr, bit ab,
+                                         int payload, int t);
+    int rank;
+    command_count[cmd]++;
+    if (log_on) command_log.push_back('{t, cmd, cs, payload, ab, addr});
+    check(cmd inside {`SL_CMD_RD, `SL_CMD_WR}, $sformatf("command %0d on slot 1", cmd));
+    check(cs == 1 || cs == 2, $sformatf("column command with chip select %0d", cs));
+    check(addr < 128 && !ab && payload == 0, $sformatf(
+          "column command fields addr 0x%0h ab %0d payload 0x%0h", addr, ab, payload));
+    rank = cs[1] ? 1 : 0;
+    if (cmd == `SL_CMD_RD) do_read(rank, bg, ba, addr[6:0], t);
+    else if (cmd == `SL_CMD_WR) do_write(rank, bg, ba, addr[6:0], t);
+  endfunction
+
+  // Write data capture exactly WL cycles after the WR
+  function automatic void write_data(int t);
+    bit expected = 0;
+    bit second = 0;
+    if (write_queue.size() > 0) begin
+      if (write_queue[0].due == t) expected = 1;
+      else if (write_queue[0].due + 1 == t) begin
+        expected = 1;
+        second   = 1;
+      end
+    end
+    if (expected) begin
+      check(wrdata_en, $sformatf(
+            "write data %s half missing for %0s",
+            second ? "second" : "first",
+            bank_name(
+                write_queue[0].bank
+            )
+            ));
+      if (!second) write_first_half = wrdata;
+      else begin
+        image_t image = {wrdata, write_first_half};
+        int kind = classify_image(image, write_queue[0].fold);
+        check(kind != 2, $sformatf(
+              "stored line is not a codeword for fold 0x%0h", write_queue[0].fold));
+        storage[write_queue[0].fold] = image;
+        if (kind == 1) begin
+          stored_poison[write_queue[0].fold] = 1;
+          poisoned_writes++;
+        end else if (stored_poison.exists(write_queue[0].fold))
+          stored_poison.delete(write_queue[0].fold);
+        void'(write_queue.pop_front());
+      end
+    end else if (wrdata_en) fail("write data with no WR due");
+  endfunction
+
+  // Main loop, samples the DFI at every edge
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+
+    // Outputs are unknown until the controller has seen its first reset edge
+    if (cmd0_valid === 1'bx && cmd1_valid === 1'bx && cycle < 4) begin
+    end else if (cmd0_valid !== 1'b1)
+      check(
+          cmd0_valid === 1'b0 &&
+            {cmd0_cmd, cmd0_cs, cmd0_bg, cmd0_ba, cmd0_addr, cmd0_ab, cmd0_payload} === '0,
+          "slot 0 unknown or fields not zero while idle");
+    else row_command(cmd0_cmd, cmd0_cs, cmd0_bg, cmd0_ba, cmd0_addr, cmd0_ab, cmd0_payload, cycle);
+    if (cmd1_valid === 1'bx && cycle < 4) begin
+    end else if (cmd1_valid !== 1'b1)
+      check(
+          cmd1_valid === 1'b0 &&
+            {cmd1_cmd, cmd1_cs, cmd1_bg, cmd1_ba, cmd1_addr, cmd1_ab, cmd1_payload} === '0,
+          "slot 1 unknown or fields not zero while idle");
+    else
+      column_command(cmd1_cmd, cmd1_cs, cmd1_bg, cmd1_ba, cmd1_addr, cmd1_ab, cmd1_payload, cycle);
+
+    if (cycle >= 4) check(wrdata_en !== 1'bx, "wrdata_en unknown");
+    if (reset_grace > 0) begin
+      reset_grace--;
+      write_queue.delete();
+    end else write_data(cycle);
+    if (wrdata_en) wr_busy_cycles++;
+    if (rddata_valid) rd_busy_cycles++;
+    if (wrdata_en || rddata_valid) busy_cycles++;
+
+    // Read data, drive so that the controller samples it at due and due + 1
+    if (read_queue.size() > 0 && read_queue[0].due == cycle + 1) begin
+      rddata <= read_queue[0].image[319:0];
+      rddata_valid <= 1;
+    end else if (read_queue.size() > 0 && read_queue[0].due == cycle) begin
+      rddata <= read_queue[0].image[639:320];
+      rddata_valid <= 1;
+      void'(read_queue.pop_front());
+    end else begin
+      rddata <= '0;
+      rddata_valid <= 0;
+    end
+
+    // Refresh interval per rank and bank index
+    if (refresh_check_on)
+      for (int r = 0; r < 2; r++)
+      for (int a = 0; a < 4; a++)
+      if (ranks_used[r] && !rank_sr[r] && cycle - last_ref[r][a] > refresh_gap_max) begin
+        fail($sformatf(
+             "rank %0d bank %0d not refreshed for %0d cycles", r, a, cycle - last_ref[r][a]));
+        last_ref[r][a] = cycle;
+      end
+  end
+
+endmodule

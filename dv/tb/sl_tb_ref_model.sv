@@ -1,0 +1,628 @@
+// Transaction-level reference model of the controller as seen at its ports
+
+`timescale 1ns / 1ps
+
+package sl_tb_pkg;
+
+  import sl_tb_ecc_pkg::*;
+
+  localparam longint FOREVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  typedef enum int {
+    FAULT_NONE   = 0,
+    FAULT_SLVERR = 1,
+    FAULT_EITHER = 2
+  } fault_e;
+
+  // Address map as programmed
+  class sl_tb_map;
+    bit [5:0] select[32];
+    int row_bits = 16;
+    bit rank_en = 1;
+    bit [17:0] hash_bg[3];
+    bit [17:0] hash_ba[2];
+
+    function new();
+      bit [31:0] regs[8] = '{
+          32'h02_01_0D_00,
+          32'h06_05_04_03,
+          32'h0A_09_08_07,
+          32'h0F_0E_0C_0B,
+          32'h13_12_11_10,
+          32'h17_16_15_14,
+          32'h1B_1A_19_18,
+          32'h1F_1E_1D_1C
+      };
+      set_selects(regs);
+      foreach (hash_bg[i]) hash_bg[i] = 0;
+      foreach (hash_ba[i]) hash_ba[i] = 0;
+    endfunction
+
+    function void set_selects(bit [31:0] regs[8]);
+      for (int i = 0; i < 32; i++) select[i] = regs[i/4][8*(i%4)+:6];
+    endfunction
+
+    function bit [31:0] select_register(int n);
+      bit [31:0] value = 0;
+      for (int i = 0; i < 4; i++) value[8*i+:6] = select[4*n+i];
+      return value;
+    endfunction
+
+    function int range_bits();
+      return 6 + 1 + rank_en + 3 + 2 + 7 + row_bits;
+    endfunction
+
+    function void decode(bit [33:0] line, output int sc, output int rank, output int bg,
+                         output int ba, output int row, output int col);
+      bit [17:0] r = 0;
+      bit [ 2:0] g;
+      bit [ 1:0] a;
+      bit [ 6:0] c;
+      for (int i = 0; i < 18; i++) if (i < row_bits) r[i] = line[select[14+i]];
+      for (int i = 0; i < 3; i++) g[i] = line[select[2+i]] ^ (^(r & hash_bg[i]));
+      for (int i = 0; i < 2; i++) a[i] = line[select[5+i]] ^ (^(r & hash_ba[i]));
+      for (int i = 0; i < 7; i++) c[i] = line[select[7+i]];
+      sc   = line[select[0]];
+      rank = rank_en ? line[select[1]] : 0;
+      bg   = g;
+      ba   = a;
+      row  = r;
+      col  = c;
+    endfunction
+
+    function bit [30:0] fold(bit [33:0] line);
+      int sc, rank, bg, ba, row, col;
+      decode(line, sc, rank, bg, ba, row, col);
+      return fold_address(rank[0], bg[2:0], ba[1:0], row[17:0], col[6:0]);
+    endfunction
+
+    function int subchannel(bit [33:0] line);
+      int sc, rank, bg, ba, row, col;
+      decode(line, sc, rank, bg, ba, row, col);
+      return sc;
+    endfunction
+
+    // Line address from a DRAM location, for the test's own address choices
+    function bit [33:0] line_of(int sc, int rank, int bg, int ba, int row, int col);
+      bit [33:0] line = 0;
+      bit [17:0] r = row;
+      bit [ 2:0] g = bg;
+      bit [ 1:0] a = ba;
+      for (int i = 0; i < 18; i++) if (i < row_bits) line[select[14+i]] = r[i];
+      for (int i = 0; i < 3; i++) line[select[2+i]] = g[i] ^ (^(r & hash_bg[i]));
+      for (int i = 0; i < 2; i++) line[select[5+i]] = a[i] ^ (^(r & hash_ba[i]));
+      for (int i = 0; i < 7; i++) line[select[7+i]] = col[i];
+      line[select[0]] = sc[0];
+      if (rank_en) line[select[1]] = rank[0];
+      return line;
+    endfunction
+  endclass
+
+  // Firewall window set of one port
+  typedef struct {
+    bit [31:0] base[4];
+    bit [31:0] limit[4];
+  } fw_set_t;
+
+  // One AXI burst
+  class sl_tb_burst;
+    static int next_seq = 0;
+    int seq;
+    int port;
+    bit write;
+    bit [7:0] id;
+    bit [39:0] addr;
+    int len;
+    int size;
+    int burst;
+    bit [255:0] data[$];
+    bit [31:0] strb[$];
+    bit streaming;
+
+    longint t_issue = -1;
+    longint t_accept = -1;
+    longint t_done = -1;
+    longint t_first_valid = -1;
+    bit done;
+    bit dropped;
+    bit [1:0] resp;
+    bit may_okay;
+    bit may_decerr;
+    bit got_decerr;
+    int beats_seen;
+    int latency = -1;
+
+    function new(int port = 0, bit write = 0, bit [39:0] addr = 0, int len = 0, int size = 5,
+                 int burst = 1, bit [7:0] id = 0);
+      this.seq = next_seq++;
+      this.port = port;
+      this.write = write;
+      this.addr = addr;
+      this.len = len;
+      this.size = size;
+      this.burst = burst;
+      this.id = id;
+    endfunction
+
+    function int bytes_per_beat();
+      return 1 << size;
+    endfunction
+
+    // Start address of beat n, per the AXI burst rules
+    function bit [39:0] beat_address(int n);
+      bit [39:0] nb = bytes_per_beat();
+      bit [39:0] aligned = addr & ~(nb - 1);
+      bit [39:0] wrap_size = nb * (len + 1);
+      bit [39:0] wrap_base = addr & ~(wrap_size - 1);
+      bit [39:0] a;
+      if (burst == 0) return addr;
+      if (n == 0) return addr;
+      if (burst == 1) return aligned + n * nb;
+      a = aligned + n * nb;
+      if (a >= wrap_base + wrap_size) a -= wrap_size;
+      return a;
+    endfunction
+
+    // Bytes of beat n: [first, last]
+    function void beat_bytes(int n, output bit [39:0] first, output bit [39:0] last);
+      bit [39:0] nb = bytes_per_beat();
+      first = beat_address(n);
+      last  = (first & ~(nb - 1)) + nb - 1;
+    endfunction
+
+    function void extent(output bit [39:0] low, output bit [39:0] high);
+      bit [39:0] f, l;
+      low  = '1;
+      high = 0;
+      for (int n = 0; n <= len; n++) begin
+        beat_bytes(n, f, l);
+        if (f < low) low = f;
+        if (l > high) high = l;
+      end
+    endfunction
+
+    // Fill a write with data and byte strobes on the active lanes
+    function void fill_random(int strobe_pct = 100);
+      data.delete();
+      strb.delete();
+      for (int n = 0; n <= len; n++) begin
+        bit [255:0] d;
+        bit [ 31:0] s = 0;
+        bit [39:0] f, l;
+        for (int w = 0; w < 8; w++) d[32*w+:32] = $urandom;
+        beat_bytes(n, f, l);
+        for (bit [39:0] a = f; a <= l; a++) if ($urandom_range(99) < strobe_pct) s[a[4:0]] = 1;
+        data.push_back(d);
+        strb.push_back(s);
+      end
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "%s port %0d id %0d addr 0x%010h len %0d size %0d burst %0d seq %0d",
+          write ? "write" : "read",
+          port,
+          id,
+          addr,
+          len,
+          size,
+          burst,
+          seq
+      );
+    endfunction
+  endclass
+
+  // One write burst's effect on one line
+  class sl_tb_write_record;
+    int port;
+    int seq;
+    longint t_aw;
+    longint t_b = FOREVER;
+    bit committed;
+    bit maybe;
+    bit [63:0] mask;
+    bit [511:0] data;
+  endclass
+
+  class sl_tb_line;
+    bit [511:0] base;
+    sl_tb_write_record records[$];
+  endclass
+
+  class sl_tb_ref_model;
+    sl_tb_map map;
+    fw_set_t fw_current[6];
+    fw_set_t fw_previous[6];
+    longint fw_change_start[6];
+    longint fw_change_end[6];
+
+    sl_tb_line lines[bit [33:0]];
+    sl_tb_burst reads_outstanding[$];
+
+    fault_e sc_fault[2];
+    fault_e line_fault[bit [33:0]];
+    fault_e line_poison[bit [33:0]];
+
+    int errors = 0;
+    int checks = 0;
+    int max_messages = 30;
+
+    longint rd_bytes[6];
+    longint wr_bytes[6];
+    int decerr_bursts[6];
+    int bursts_done[6];
+    int slverr_beats[6];
+    int either_reads = 0;
+    int either_misses = 0;
+    int worst_latency[6];
+    int streaming_worst = 0;
+    int streaming_count = 0;
+
+    function new();
+      map = new();
+      for (int p = 0; p < 6; p++) begin
+        for (int w = 0; w < 4; w++) begin
+          fw_current[p].base[w]  = (w == 0) ? 32'hC000_0000 : 0;
+          fw_current[p].limit[w] = (w == 0) ? 32'h0FFF_FFFF : 0;
+        end
+        fw_previous[p] = fw_current[p];
+        fw_change_start[p] = FOREVER;
+        fw_change_end[p] = FOREVER;
+      end
+      sc_fault[0] = FAULT_NONE;
+      sc_fault[1] = FAULT_NONE;
+      clear_counters();
+    endfunction
+
+    function void clear_counters();
+      for (int p = 0; p < 6; p++) begin
+        rd_bytes[p] = 0;
+        wr_bytes[p] = 0;
+        decerr_bursts[p] = 0;
+        bursts_done[p] = 0;
+        slverr_beats[p] = 0;
+        worst_latency[p] = 0;
+      end
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      if (errors <= max_messages) $error("[model] %s", message);
+    endfunction
+
+    function void check(bit condition, string message);
+      checks++;
+      if (!condition) fail(message);
+    endfunction
+
+    // Firewall updates: the new set is certain only once the commit is seen complete
+    function void fw_commit_started(int port, fw_set_t windows, longint t);
+      fw_previous[port] = fw_current[port];
+      fw_current[port] = windows;
+      fw_change_start[port] = t;
+      fw_change_end[port] = FOREVER;
+    endfunction
+
+    function void fw_commit_seen(int port, longint t);
+      fw_change_end[port] = t;
+    endfunction
+
+    function void fw_reset();
+      sl_tb_ref_model fresh = new();
+      fw_current = fresh.fw_current;
+      fw_previous = fresh.fw_previous;
+      fw_change_start = fresh.fw_change_start;
+      fw_change_end = fresh.fw_change_end;
+    endfunction
+
+    function bit window_allows(fw_set_t windows, bit write, bit [39:0] low, bit [39:0] high);
+      for (int w = 0; w < 4; w++) begin
+        bit enabled = write ? windows.base[w][30] : windows.base[w][31];
+        if (enabled && low[39:12] >= windows.base[w][27:0] && high[39:12] <= windows.limit[w][27:0])
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    // Which responses a burst may get, decided at its acceptance
+    function void classify(sl_tb_burst b);
+      bit [39:0] low, high;
+      bit in_range;
+      bit allow_current, allow_previous;
+      b.extent(low, high);
+      in_range = (high >> map.range_bits()) == 0;
+      allow_current = window_allows(fw_current[b.port], b.write, low, high);
+      allow_previous = window_allows(fw_previous[b.port], b.write, low, high);
+      if (b.t_accept < fw_change_start[b.port]) allow_current = allow_previous;
+      else if (b.t_accept > fw_change_end[b.port]) allow_previous = allow_current;
+      b.may_okay   = in_range && (allow_current || allow_previous);
+      b.may_decerr = !in_range || !allow_current || !allow_previous;
+    endfunction
+
+    // Line images of a write burst, beats applied in order
+    function void write_lines(sl_tb_burst b, ref bit [63:0] masks[bit [33:0]],
+                              ref bit [511:0] datas[bit [33:0]]);
+      for (int n = 0; n <= b.len; n++) begin
+        bit [39:0] f, l;
+        b.beat_bytes(n, f, l);
+        for (bit [39:0] a = f; a <= l; a++) begin
+          bit [33:0] line = a[39:6];
+          if (!b.strb[n][a[4:0]]) continue;
+          if (!masks.exists(line)) begin
+            masks[line] = 0;
+            datas[line] = 0;
+          end
+          masks[line][a[5:0]] = 1;
+          datas[line][8*a[5:0]+:8] = b.data[n][8*a[4:0]+:8];
+        end
+      end
+    endfunction
+
+    function sl_tb_line get_line(bit [33:0] line);
+      if (!lines.exists(line)) lines[line] = new();
+      return lines[line];
+    endfunction
+
+    function fault_e fault_of(bit [33:0] line);
+      fault_e f = sc_fault[map.subchannel(line)];
+      if (line_fault.exists(line) && line_fault[line] > f) f = line_fault[line];
+      if (line_poison.exists(line) && line_poison[line] > f) f = line_poison[line];
+      return f;
+    endfunction
+
+    // Write accepted: its lines become possible values for overlapping reads
+    function void write_accepted(sl_tb_burst b, longint t);
+      bit [ 63:0] masks[bit [33:0]];
+      bit [511:0] datas[bit [33:0]];
+      b.t_accept = t;
+      classify(b);
+      if (!b.may_okay) return;
+      write_lines(b, masks, datas);
+      foreach (masks[line]) begin
+        sl_tb_write_record r = new();
+        r.port = b.port;
+        r.seq  = b.seq;
+        r.t_aw = t;
+        r.mask = masks[line];
+        r.data = datas[line];
+        get_line(line).records.push_back(r);
+      end
+    endfunction
+
+    function void drop_records(sl_tb_burst b);
+      foreach (lines[line]) begin
+        sl_tb_line li = lines[line];
+        for (int i = li.records.size() - 1; i >= 0; i--)
+        if (li.records[i].seq == b.seq) li.records.delete(i);
+      end
+    endfunction
+
+    function void write_done(sl_tb_burst b, bit [1:0] bresp, longint t);
+      bit [ 63:0] masks[bit [33:0]];
+      bit [511:0] datas[bit [33:0]];
+      b.t_done = t;
+      b.done   = 1;
+      b.resp   = bresp;
+      bursts_done[b.port]++;
+      check(bresp == 2'b00 && b.may_okay || bresp == 2'b11 && b.may_decerr, $sformatf(
+            "%s: bresp %0d, expected %s%s",
+            b.describe(),
+            bresp,
+            b.may_okay ? "OKAY " : "",
+            b.may_decerr ? "DECERR" : ""
+            ));
+      if (bresp == 2'b11) begin
+        decerr_bursts[b.port]++;
+        if (b.may_okay) drop_records(b);
+        return;
+      end
+      wr_bytes[b.port] += (b.len + 1) * b.bytes_per_beat();
+      write_lines(b, masks, datas);
+      foreach (masks[line]) begin
+        sl_tb_line li = get_line(line);
+        fault_e f = fault_of(line);
+        foreach (li.records[i])
+        if (li.records[i].seq == b.seq) begin
+          li.records[i].committed = 1;
+          li.records[i].t_b = t;
+        end
+        // A partial write merges over a read: a bad read poisons the line
+        if (masks[line] == '1) begin
+          if (line_poison.exists(line)) line_poison.delete(line);
+        end else if (masks[line] != 0 && f != FAULT_NONE) begin
+          if (!line_poison.exists(line) || line_poison[line] < f) line_poison[line] = f;
+        end
+        fold_records(li, t);
+      end
+    endfunction
+
+    // Pending writes at a reset may or may not have reached the DRAM
+    function void write_lost(sl_tb_burst b, longint t);
+      foreach (lines[line]) begin
+        sl_tb_line li = lines[line];
+        foreach (li.records[i])
+        if (li.records[i].seq == b.seq) begin
+          li.records[i].committed = 1;
+          li.records[i].maybe = 1;
+          li.records[i].t_b = t;
+        end
+      end
+    endfunction
+
+    function bit definitely_after(sl_tb_write_record later, sl_tb_write_record earlier);
+      if (later.maybe) return 0;
+      if (later.port == earlier.port && later.seq > earlier.seq) return 1;
+      return earlier.committed && later.t_aw > earlier.t_b;
+    endfunction
+
+    // Fold the oldest record into the base once no read can see the older value
+    function void fold_records(sl_tb_line li, longint t);
+      longint oldest_read = t;
+      foreach (reads_outstanding[i])
+      if (reads_outstanding[i].t_accept < oldest_read) oldest_read = reads_outstanding[i].t_accept;
+      while (li.records.size() > 0) begin
+        sl_tb_write_record r = li.records[0];
+        bit ordered = r.committed && !r.maybe && r.t_b < oldest_read;
+        for (int j = 1; j < li.records.size() && ordered; j++)
+        if (!definitely_after(li.records[j], r) && !(li.records[j].t_aw > r.t_b)) ordered = 0;
+        if (!ordered) break;
+        for (int o = 0; o < 64; o++) if (r.mask[o]) li.base[8*o+:8] = r.data[8*o+:8];
+        void'(li.records.pop_front());
+      end
+    endfunction
+
+    // A byte value a read may return
+    function bit byte_allowed(bit [33:0] line, int o, bit [7:0] value, longint t_ar, longint t_r,
+                              ref string candidates);
+      sl_tb_line li;
+      bit base_possible = 1;
+      bit found = 0;
+      if (!lines.exists(line)) begin
+        candidates = "00";
+        return value == 0;
+      end
+      li = lines[line];
+      candidates = "";
+      foreach (li.records[i]) begin
+        sl_tb_write_record r = li.records[i];
+        bit in_before;
+        if (!r.mask[o]) continue;
+        in_before = r.committed && r.t_b < t_ar;
+        if (in_before) begin
+          bit superseded = 0;
+          if (!r.maybe) base_possible = 0;
+          foreach (li.records[j]) begin
+            sl_tb_write_record r2 = li.records[j];
+            if (j == i || !r2.mask[o] || r2.maybe || !(r2.committed && r2.t_b < t_ar)) continue;
+            if (definitely_after(r2, r)) superseded = 1;
+          end
+          if (!superseded) begin
+            candidates = {candidates, $sformatf("%02h ", r.data[8*o+:8])};
+            if (r.data[8*o+:8] == value) found = 1;
+          end
+        end else if (r.t_aw <= t_r) begin
+          candidates = {candidates, $sformatf("%02h~ ", r.data[8*o+:8])};
+          if (r.data[8*o+:8] == value) found = 1;
+        end
+      end
+      if (base_possible) begin
+        candidates = {candidates, $sformatf("%02h(base)", li.base[8*o+:8])};
+        if (li.base[8*o+:8] == value) found = 1;
+      end
+      return found;
+    endfunction
+
+    function void read_accepted(sl_tb_burst b, longint t);
+      b.t_accept = t;
+      classify(b);
+      reads_outstanding.push_back(b);
+    endfunction
+
+    function void read_beat(sl_tb_burst b, int n, bit [255:0] rdata, bit [1:0] rresp, longint t);
+      bit [39:0] f, l;
+      bit [33:0] line;
+      fault_e fault;
+      if (n == 0) begin
+        b.got_decerr = (rresp == 2'b11);
+        check(b.got_decerr ? b.may_decerr : b.may_okay, $sformatf(
+              "%s: first rresp %0d, expected %s%s",
+              b.describe(),
+              rresp,
+              b.may_okay ? "OKAY/SLVERR " : "",
+              b.may_decerr ? "DECERR" : ""
+              ));
+      end
+      if (b.got_decerr) begin
+        check(rresp == 2'b11, $sformatf(
+              "%s beat %0d: rresp %0d after DECERR", b.describe(), n, rresp));
+        check(rdata == 0, $sformatf("%s beat %0d: DECERR data not zero", b.describe(), n));
+      end else begin
+        b.beat_bytes(n, f, l);
+        line  = f[39:6];
+        fault = fault_of(line);
+        rd_bytes[b.port] += b.bytes_per_beat();
+        if (rresp == 2'b10) slverr_beats[b.port]++;
+        if (fault == FAULT_NONE)
+          check(rresp == 2'b00, $sformatf(
+                "%s beat %0d line 0x%0h: rresp %0d, expected OKAY", b.describe(), n, line, rresp));
+        else if (fault == FAULT_SLVERR)
+          check(rresp == 2'b10, $sformatf(
+                "%s beat %0d line 0x%0h: rresp %0d, expected SLVERR", b.describe(), n, line, rresp
+                ));
+        else
+          check(rresp == 2'b10 || rresp == 2'b00, $sformatf(
+                "%s beat %0d line 0x%0h: rresp %0d, expected OKAY or SLVERR",
+                b.describe(),
+                n,
+                line,
+                rresp
+                ));
+        if (rresp == 2'b00) begin
+          bit beat_ok = 1;
+          string message = "";
+          for (bit [39:0] a = f; a <= l; a++) begin
+            string candidates;
+            bit [7:0] value = rdata[8*a[4:0]+:8];
+            if (!byte_allowed(a[39:6], a[5:0], value, b.t_accept, t, candidates)) begin
+              if (beat_ok)
+                message = $sformatf("byte 0x%010h read %02h, possible %s", a, value, candidates);
+              beat_ok = 0;
+            end
+          end
+          if (fault == FAULT_EITHER) begin
+            either_reads++;
+            if (!beat_ok) begin
+              either_misses++;
+              $display("[model] miscorrected line 0x%0h returned OKAY: %s", line, message);
+            end
+          end else check(beat_ok, $sformatf("%s beat %0d: %s", b.describe(), n, message));
+        end else if (fault == FAULT_EITHER) either_reads++;
+      end
+      if (n == b.len) begin
+        b.done   = 1;
+        b.t_done = t;
+        b.resp   = rresp;
+        bursts_done[b.port]++;
+        if (b.got_decerr) decerr_bursts[b.port]++;
+        foreach (reads_outstanding[i])
+        if (reads_outstanding[i] == b) begin
+          reads_outstanding.delete(i);
+          break;
+        end
+      end
+    endfunction
+
+    function void read_lost(sl_tb_burst b);
+      foreach (reads_outstanding[i])
+      if (reads_outstanding[i] == b) begin
+        reads_outstanding.delete(i);
+        break;
+      end
+    endfunction
+
+    // First R valid of a burst: AR-to-first-R latency
+    function void first_valid(sl_tb_burst b, longint t);
+      b.t_first_valid = t;
+      b.latency = t - b.t_accept;
+      if (b.latency > worst_latency[b.port]) worst_latency[b.port] = b.latency;
+      if (b.streaming) begin
+        streaming_count++;
+        if (b.latency > streaming_worst) streaming_worst = b.latency;
+      end
+    endfunction
+
+    // Expected value of a line, when no write to it is in flight
+    function bit [511:0] settled_line(bit [33:0] line);
+      bit [511:0] value = 0;
+      if (!lines.exists(line)) return 0;
+      value = lines[line].base;
+      foreach (lines[line].records[i])
+      for (int o = 0; o < 64; o++)
+      if (lines[line].records[i].mask[o]) value[8*o+:8] = lines[line].records[i].data[8*o+:8];
+      return value;
+    endfunction
+  endclass
+
+  sl_tb_ref_model model;
+
+endpackage

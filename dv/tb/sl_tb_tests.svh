@@ -1,0 +1,1233 @@
+// Top-level tests, included into tb_top
+
+// Configuration programmed by boot
+bit [31:0] tim_value[7] = '{
+    `SL_TIM0_RESET,
+    `SL_TIM1_RESET,
+    `SL_TIM2_RESET,
+    `SL_TIM3_RESET,
+    `SL_TIM4_RESET,
+    `SL_TIM5_RESET,
+    32'h0000_FFFF
+};
+int read_latency = 8;
+bit [31:0] ref_cfg = `SL_REF_CFG_RESET;
+bit [31:0] ref_window = `SL_REF_WINDOW_RESET;
+bit [31:0] ras_cfg = `SL_RAS_CFG_RESET;
+bit [31:0] rh_cfg0 = `SL_RH_CFG0_RESET;
+bit [31:0] rh_cfg1 = `SL_RH_CFG1_RESET;
+int frame_period = 0;
+localparam bit [63:0] sl_tb_poison_pattern0 = 64'h1111_2222_3333_4444;
+localparam bit [63:0] sl_tb_poison_pattern1 = 64'h9876_5432_1FED_CBA9;
+
+typedef struct {
+  int cmd;
+  int ranks;
+  bit ab;
+  int payload;
+  int wait_cycles;
+} init_step_t;
+
+init_step_t init_table[$] = '{
+    '{`SL_CMD_NOP, 0, 0, 0, 200},
+    '{`SL_CMD_PRE, 3, 1, 0, 10},
+    '{`SL_CMD_MRW, 3, 0, 16'h0A12, 8},
+    '{`SL_CMD_MRW, 3, 0, 16'h0B34, 8},
+    '{`SL_CMD_MPC, 1, 0, 16'h0055, 4},
+    '{`SL_CMD_MRW, 2, 0, 16'h0C56, 12}
+};
+
+// Frame boundary pulses, a few cycles wide because the input is asynchronous
+initial begin
+  forever begin
+    @(posedge clk);
+    if (frame_period > 0 && rst_n && cycle % frame_period == 0) begin
+      frame_sync <= 1;
+      repeat (4) @(posedge clk);
+      frame_sync <= 0;
+    end
+  end
+end
+
+// ---------------------------------------------------------------------------
+// Register access
+
+task automatic csr_write(bit [15:0] addr, bit [31:0] data, bit expect_error = 0);
+  bit error;
+  @(posedge clk);
+  u_apb.write(addr, data, error);
+  check(error == expect_error, $sformatf(
+        "APB write 0x%04h = 0x%08h: pslverr %0d, expected %0d", addr, data, error, expect_error));
+  check(u_apb.last_waits == 0, $sformatf(
+        "APB write 0x%04h took %0d wait states", addr, u_apb.last_waits));
+endtask
+
+task automatic csr_read(bit [15:0] addr, output bit [31:0] data, input bit expect_error = 0);
+  bit error;
+  @(posedge clk);
+  u_apb.read(addr, data, error);
+  check(error == expect_error, $sformatf(
+        "APB read 0x%04h: pslverr %0d, expected %0d", addr, error, expect_error));
+  check(u_apb.last_waits == 1, $sformatf(
+        "APB read 0x%04h took %0d wait states, expected 1", addr, u_apb.last_waits));
+endtask
+
+task automatic csr_poll(bit [15:0] addr, bit [31:0] mask, bit [31:0] value, int limit = 20000);
+  bit [31:0] data;
+  int tries = 0;
+  do begin
+    csr_read(addr, data);
+    tries++;
+  end while ((data & mask) != value && tries < limit);
+  check((data & mask) == value, $sformatf(
+        "register 0x%04h never reached 0x%0h under mask 0x%0h", addr, value, mask));
+endtask
+
+function automatic bit [15:0] port_counter(int port, bit [15:0] offset);
+  return `SL_CSR_PORT_CNT0 + port * `SL_PORT_CNT_STRIDE + offset;
+endfunction
+
+function automatic bit [15:0] fw_base_address(int port, int window);
+  return `SL_CSR_FW_BASE + port * `SL_FW_PORT_STRIDE + window * `SL_FW_WIN_STRIDE;
+endfunction
+
+// ---------------------------------------------------------------------------
+// Reset and boot
+
+task automatic apply_reset(int cycles = 12);
+  @(posedge clk);
+  rst_n <= 0;
+  bfm_rst_n <= 0;
+  u_ddr0.controller_reset();
+  u_ddr1.controller_reset();
+  repeat (cycles) @(posedge clk);
+  model.fw_reset();
+  model.clear_counters();
+  bfm_rst_n <= 1;
+  @(posedge clk);
+  rst_n <= 1;
+endtask
+
+task automatic write_map();
+  csr_write(`SL_CSR_MAP_CFG, {23'd0, model.map.rank_en, 3'd0, 5'(model.map.row_bits)});
+  for (int i = 0; i < 8; i++) csr_write(`SL_CSR_MAP_SEL0 + 4 * i, model.map.select_register(i));
+  for (int i = 0; i < 3; i++) csr_write(`SL_CSR_HASH_BG0 + 4 * i, {14'd0, model.map.hash_bg[i]});
+  for (int i = 0; i < 2; i++) csr_write(`SL_CSR_HASH_BA0 + 4 * i, {14'd0, model.map.hash_ba[i]});
+endtask
+
+task automatic write_init_table();
+  for (int i = 0; i < init_table.size(); i++) begin
+    bit [31:0] word = 0;
+    word[`SL_INIT_CMD] = init_table[i].cmd;
+    word[`SL_INIT_RANK_MASK] = init_table[i].ranks;
+    word[`SL_INIT_AB] = init_table[i].ab;
+    word[`SL_INIT_PAYLOAD] = init_table[i].payload;
+    csr_write(`SL_CSR_INIT_STEP0 + i * `SL_INIT_STEP_STRIDE, word);
+    csr_write(`SL_CSR_INIT_STEP0 + i * `SL_INIT_STEP_STRIDE + 4, init_table[i].wait_cycles);
+  end
+  csr_write(`SL_CSR_INIT_CFG, init_table.size());
+endtask
+
+function automatic int refresh_gap();
+  int cap = ref_cfg[`SL_REF_CFG_DEBIT_CAP];
+  return (cap + 2) * tim_value[6][15:0] + tim_value[5][15:0];
+endfunction
+
+task automatic configure_models();
+  u_ddr0.set_timing(tim_value[0], tim_value[1], tim_value[2], tim_value[3], tim_value[4],
+                    tim_value[5], tim_value[6]);
+  u_ddr1.set_timing(tim_value[0], tim_value[1], tim_value[2], tim_value[3], tim_value[4],
+                    tim_value[5], tim_value[6]);
+  u_ddr0.read_latency = read_latency;
+  u_ddr1.read_latency = read_latency;
+  u_ddr0.row_bits = model.map.row_bits;
+  u_ddr1.row_bits = model.map.row_bits;
+  u_ddr0.hammer_threshold = 4 * rh_cfg1[`SL_RH_CFG1_MG_THRESH];
+  u_ddr1.hammer_threshold = 4 * rh_cfg1[`SL_RH_CFG1_MG_THRESH];
+  u_ddr0.ranks_used = model.map.rank_en ? 2'b11 : 2'b01;
+  u_ddr1.ranks_used = model.map.rank_en ? 2'b11 : 2'b01;
+endtask
+
+task automatic boot(bit enable = 1);
+  bit [31:0] data;
+  phy_ready <= 1;
+  repeat (4) @(posedge clk);
+  configure_models();
+  csr_read(`SL_CSR_ID, data);
+  check(data == `SL_ID_VALUE, $sformatf("ID 0x%08h", data));
+  for (int i = 0; i < 7; i++) csr_write(`SL_CSR_TIM0 + 4 * i, tim_value[i]);
+  write_map();
+  csr_write(`SL_CSR_REF_CFG, ref_cfg);
+  csr_write(`SL_CSR_REF_WINDOW, ref_window);
+  csr_write(`SL_CSR_RH_CFG0, rh_cfg0);
+  csr_write(`SL_CSR_RH_CFG1, rh_cfg1);
+  csr_write(`SL_CSR_RAS_CFG, ras_cfg);
+  write_init_table();
+  u_ddr0.log_on = 1;
+  u_ddr1.log_on = 1;
+  csr_write(`SL_CSR_CTRL, 32'h2);
+  csr_poll(`SL_CSR_STATUS, 32'h3, 32'h1);
+  u_ddr0.log_on = 0;
+  u_ddr1.log_on = 0;
+  if (enable) begin
+    csr_write(`SL_CSR_CTRL, 32'h1);
+    u_ddr0.start_refresh_check(refresh_gap());
+    u_ddr1.start_refresh_check(refresh_gap());
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// AXI helpers
+
+function automatic void submit(sl_tb_burst b);
+  case (b.port)
+    0:
+    if (b.write) u_axi0.write(b);
+    else u_axi0.read(b);
+    1:
+    if (b.write) u_axi1.write(b);
+    else u_axi1.read(b);
+    2:
+    if (b.write) u_axi2.write(b);
+    else u_axi2.read(b);
+    3:
+    if (b.write) u_axi3.write(b);
+    else u_axi3.read(b);
+    4:
+    if (b.write) u_axi4.write(b);
+    else u_axi4.read(b);
+    default:
+    if (b.write) u_axi5.write(b);
+    else u_axi5.read(b);
+  endcase
+endfunction
+
+function automatic sl_tb_burst write_burst(int port, bit [39:0] addr, int len = 1, int size = 5,
+                                           int burst = 1, int strobe_pct = 100);
+  sl_tb_burst b = new(port, 1, addr, len, size, burst, $urandom);
+  b.fill_random(strobe_pct);
+  submit(b);
+  return b;
+endfunction
+
+function automatic sl_tb_burst read_burst(int port, bit [39:0] addr, int len = 1, int size = 5,
+                                          int burst = 1);
+  sl_tb_burst b = new(port, 0, addr, len, size, burst, $urandom);
+  submit(b);
+  return b;
+endfunction
+
+function automatic bit port_idle(int port);
+  case (port)
+    0: return u_axi0.idle();
+    1: return u_axi1.idle();
+    2: return u_axi2.idle();
+    3: return u_axi3.idle();
+    4: return u_axi4.idle();
+    default: return u_axi5.idle();
+  endcase
+endfunction
+
+function automatic int port_outstanding(int port);
+  case (port)
+    0: return u_axi0.outstanding_reads() + u_axi0.outstanding_writes();
+    1: return u_axi1.outstanding_reads() + u_axi1.outstanding_writes();
+    2: return u_axi2.outstanding_reads() + u_axi2.outstanding_writes();
+    3: return u_axi3.outstanding_reads() + u_axi3.outstanding_writes();
+    4: return u_axi4.outstanding_reads() + u_axi4.outstanding_writes();
+    default: return u_axi5.outstanding_reads() + u_axi5.outstanding_writes();
+  endcase
+endfunction
+
+task automatic wait_done(sl_tb_burst b);
+  while (!b.done && !b.dropped) @(posedge clk);
+endtask
+
+task automatic wait_idle(bit [5:0] ports = 6'h3F);
+  bit busy;
+  do begin
+    @(posedge clk);
+    busy = 0;
+    for (int p = 0; p < 6; p++) if (ports[p] && !port_idle(p)) busy = 1;
+  end while (busy);
+endtask
+
+task automatic set_backpressure(int port, int ready_pct, int delay_max);
+  case (port)
+    0: begin
+      u_axi0.b_ready_pct = ready_pct;
+      u_axi0.r_ready_pct = ready_pct;
+      u_axi0.aw_delay_max = delay_max;
+      u_axi0.w_delay_max = delay_max;
+      u_axi0.ar_delay_max = delay_max;
+      u_axi0.w_gap_pct = 100 - ready_pct;
+    end
+    1: begin
+      u_axi1.b_ready_pct = ready_pct;
+      u_axi1.r_ready_pct = ready_pct;
+      u_axi1.aw_delay_max = delay_max;
+      u_axi1.w_delay_max = delay_max;
+      u_axi1.ar_delay_max = delay_max;
+      u_axi1.w_gap_pct = 100 - ready_pct;
+    end
+    2: begin
+      u_axi2.b_ready_pct = ready_pct;
+      u_axi2.r_ready_pct = ready_pct;
+      u_axi2.aw_delay_max = delay_max;
+      u_axi2.w_delay_max = delay_max;
+      u_axi2.ar_delay_max = delay_max;
+      u_axi2.w_gap_pct = 100 - ready_pct;
+    end
+    3: begin
+      u_axi3.b_ready_pct = ready_pct;
+      u_axi3.r_ready_pct = ready_pct;
+      u_axi3.aw_delay_max = delay_max;
+      u_axi3.w_delay_max = delay_max;
+      u_axi3.ar_delay_max = delay_max;
+      u_axi3.w_gap_pct = 100 - ready_pct;
+    end
+    4: begin
+      u_axi4.b_ready_pct = ready_pct;
+      u_axi4.r_ready_pct = ready_pct;
+      u_axi4.aw_delay_max = delay_max;
+      u_axi4.w_delay_max = delay_max;
+      u_axi4.ar_delay_max = delay_max;
+      u_axi4.w_gap_pct = 100 - ready_pct;
+    end
+    default: begin
+      u_axi5.b_ready_pct = ready_pct;
+      u_axi5.r_ready_pct = ready_pct;
+      u_axi5.aw_delay_max = delay_max;
+      u_axi5.w_delay_max = delay_max;
+      u_axi5.ar_delay_max = delay_max;
+      u_axi5.w_gap_pct = 100 - ready_pct;
+    end
+  endcase
+endtask
+
+// Random legal burst inside [base, base + span)
+function automatic sl_tb_burst random_burst(int port, bit write, bit [39:0] base, bit [39:0] span,
+                                            int max_len = 15, int strobe_pct = 90);
+  int kind = $urandom_range(9, 0);
+  int burst = (kind < 6) ? 1 : (kind < 8) ? 2 : 0;
+  int size = ($urandom_range(3, 0) == 0) ? $urandom_range(4, 0) : 5;
+  int len;
+  bit [39:0] addr;
+  bit [39:0] total;
+  sl_tb_burst b;
+  if (burst == 2) begin
+    int choice = $urandom_range(3, 0);
+    len = (choice == 0) ? 1 : (choice == 1) ? 3 : (choice == 2) ? 7 : 15;
+  end else if (burst == 0) len = $urandom_range(3, 0);
+  else len = $urandom_range(max_len, 0);
+  total = (len + 1) << size;
+  addr  = base + (({$urandom, $urandom} % span) & ~40'h0);
+  if (burst == 2) addr = addr & ~((40'd1 << size) - 1);
+  if (burst == 1 && addr[11:0] + total > 4096) addr = addr - total;
+  if (addr < base) addr = base;
+  b = new(port, write, addr, len, size, burst, $urandom);
+  if (write) b.fill_random($urandom_range(1, 0) ? 100 : strobe_pct);
+  return b;
+endfunction
+
+task automatic random_traffic(int port, int bursts, int write_pct, bit [39:0] base, bit [39:0] span,
+                              int max_outstanding = 8, int max_len = 15);
+  for (int i = 0; i < bursts; i++) begin
+    sl_tb_burst b;
+    while (port_outstanding(port) >= max_outstanding) @(posedge clk);
+    b = random_burst(port, $urandom_range(99, 0) < write_pct, base, span, max_len);
+    submit(b);
+    if ($urandom_range(3, 0) == 0) @(posedge clk);
+  end
+endtask
+
+// Counter registers against the model
+task automatic check_port_counters(bit [5:0] ports = 6'h3F);
+  bit [31:0] data;
+  for (int p = 0; p < 6; p++) begin
+    if (!ports[p]) continue;
+    csr_read(port_counter(p, `SL_PORT_CNT_RD_BYTES), data);
+    check(data == 32'(model.rd_bytes[p]), $sformatf(
+          "port %0d RD_BYTES %0d, expected %0d", p, data, model.rd_bytes[p]));
+    csr_read(port_counter(p, `SL_PORT_CNT_WR_BYTES), data);
+    check(data == 32'(model.wr_bytes[p]), $sformatf(
+          "port %0d WR_BYTES %0d, expected %0d", p, data, model.wr_bytes[p]));
+    csr_read(port_counter(p, `SL_PORT_CNT_DECERR), data);
+    check(data == model.decerr_bursts[p], $sformatf(
+          "port %0d DECERR %0d, expected %0d", p, data, model.decerr_bursts[p]));
+    csr_read(port_counter(p, `SL_PORT_CNT_WORST_LAT), data);
+    check(data == model.worst_latency[p], $sformatf(
+          "port %0d WORST_LAT %0d, expected %0d", p, data, model.worst_latency[p]));
+  end
+endtask
+
+// Read back every line of a region with full-line bursts, strictly ordered after all writes
+task automatic read_back(int port, bit [39:0] base, int lines_count);
+  for (int i = 0; i < lines_count; i += 4) begin
+    while (port_outstanding(port) >= 8) @(posedge clk);
+    void'(read_burst(port, base + 64 * i, 7));
+  end
+  wait_idle(6'h1 << port);
+endtask
+
+task automatic check_ras_counter(bit [15:0] addr, int expected, bit at_least, string name);
+  bit [31:0] data;
+  csr_read(addr, data);
+  if (at_least)
+    check(data >= expected, $sformatf("%s %0d, expected at least %0d", name, data, expected));
+  else check(data == expected, $sformatf("%s %0d, expected %0d", name, data, expected));
+endtask
+
+// Every admitted write has reached the DRAM
+task automatic wait_dram_idle();
+  wait_idle();
+  csr_poll(`SL_CSR_STATUS, 32'h1 << `SL_STATUS_IDLE, 32'h1 << `SL_STATUS_IDLE);
+endtask
+
+// A DRAM location of the current map on one subchannel
+function automatic bit [39:0] address_at(int sc, int rank, int bg, int ba, int row, int col);
+  return {model.map.line_of(sc, rank, bg, ba, row, col), 6'd0};
+endfunction
+
+// ---------------------------------------------------------------------------
+// Tests
+
+task automatic test_boot();
+  bit [31:0] data;
+  int expected[$];
+  int sc_log_size[2];
+
+  apply_reset();
+
+  // Refusals before init
+  csr_read(16'h3000, data, 1);
+  check(data == 0, $sformatf("unmapped read data 0x%08h", data));
+  csr_write(16'h3000, 32'h1234, 1);
+  csr_write(`SL_CSR_STATUS, 32'h0, 1);
+  csr_write(`SL_CSR_ID, 32'h0, 1);
+  phy_ready <= 0;
+  repeat (4) @(posedge clk);
+  write_init_table();
+  csr_write(`SL_CSR_CTRL, 32'h2, 1);
+  csr_read(`SL_CSR_STATUS, data);
+  check(data[`SL_STATUS_INIT_BUSY] == 0 && data[`SL_STATUS_INIT_DONE] == 0, $sformatf(
+        "init ran without phy_ready, STATUS 0x%08h", data));
+  csr_write(`SL_CSR_IRQ_MASK, 32'hFF);
+
+  boot(0);
+
+  // Init sequence as seen on both subchannels
+  for (int sc = 0; sc < 2; sc++) begin
+    int index = 0;
+    check_init_log(sc, index);
+  end
+  check(u_ddr0.command_log.size() == u_ddr1.command_log.size(),
+        "init logs differ between subchannels");
+  for (int i = 0; i < u_ddr0.command_log.size() && i < u_ddr1.command_log.size(); i++)
+    check(u_ddr0.command_log[i].t == u_ddr1.command_log[i].t, $sformatf(
+          "init step %0d at cycle %0d on subchannel 0 and %0d on 1",
+          i,
+          u_ddr0.command_log[i].t,
+          u_ddr1.command_log[i].t
+          ));
+
+  csr_read(`SL_CSR_IRQ_STATUS, data);
+  check(data[`SL_IRQ_INIT_DONE], $sformatf("IRQ_STATUS 0x%08h without INIT_DONE", data));
+  repeat (3) @(posedge clk);
+  check(irq == 1, "irq low with INIT_DONE pending and unmasked");
+  csr_write(`SL_CSR_IRQ_STATUS, 32'h1 << `SL_IRQ_INIT_DONE);
+  repeat (3) @(posedge clk);
+  csr_read(`SL_CSR_IRQ_STATUS, data);
+  check(!data[`SL_IRQ_INIT_DONE], "INIT_DONE interrupt not cleared by writing 1");
+  check(irq == 0, "irq still high after clearing");
+
+  // Enable, then the refusals that depend on it
+  csr_write(`SL_CSR_CTRL, 32'h1);
+  u_ddr0.start_refresh_check(refresh_gap());
+  u_ddr1.start_refresh_check(refresh_gap());
+  csr_write(`SL_CSR_TIM0, 32'h0101_0101, 1);
+  csr_write(`SL_CSR_MAP_CFG, 32'h0000_0110, 1);
+  csr_write(`SL_CSR_INIT_CFG, 32'h1, 1);
+  csr_write(`SL_CSR_CTRL, 32'h3, 1);
+  csr_read(`SL_CSR_TIM0, data);
+  check(data == tim_value[0], $sformatf("TIM0 0x%08h after a refused write", data));
+  csr_read(`SL_CSR_CTRL, data);
+  check(data[`SL_CTRL_ENABLE] == 1, "ENABLE lost after a refused CTRL write");
+
+  // One line through the enabled controller
+  begin
+    sl_tb_burst w = write_burst(0, 40'h1000, 1);
+    wait_done(w);
+    void'(read_burst(0, 40'h1000, 1));
+    wait_idle();
+  end
+  check_port_counters(6'h01);
+endtask
+
+// The boot test compares the DFI log with the programmed table
+task automatic check_init_log(int sc, inout int index);
+  int last_t = -1;
+  int last_wait = 0;
+  int n = 0;
+  for (int i = 0; i < init_table.size(); i++) begin
+    int t, cmd, cs, payload;
+    bit ab;
+    if (init_table[i].cmd == `SL_CMD_NOP) continue;
+    if (sc == 0) begin
+      check(n < u_ddr0.command_log.size(), $sformatf("init step %0d missing on subchannel 0", i));
+      if (n >= u_ddr0.command_log.size()) return;
+      t = u_ddr0.command_log[n].t;
+      cmd = u_ddr0.command_log[n].cmd;
+      cs = u_ddr0.command_log[n].cs;
+      payload = u_ddr0.command_log[n].payload;
+      ab = u_ddr0.command_log[n].ab;
+    end else begin
+      check(n < u_ddr1.command_log.size(), $sformatf("init step %0d missing on subchannel 1", i));
+      if (n >= u_ddr1.command_log.size()) return;
+      t = u_ddr1.command_log[n].t;
+      cmd = u_ddr1.command_log[n].cmd;
+      cs = u_ddr1.command_log[n].cs;
+      payload = u_ddr1.command_log[n].payload;
+      ab = u_ddr1.command_log[n].ab;
+    end
+    check(
+        cmd == init_table[i].cmd && cs == init_table[i].ranks && ab == init_table[i].ab &&
+          payload == init_table[i].payload,
+        $sformatf(
+        "init step %0d on subchannel %0d: cmd %0d cs %0d ab %0d payload 0x%0h",
+        i,
+        sc,
+        cmd,
+        cs,
+        ab,
+        payload
+        ));
+    if (last_t >= 0)
+      check(t - last_t >= last_wait + 1, $sformatf(
+            "init step %0d on subchannel %0d %0d cycles after the previous one, wait was %0d",
+            i,
+            sc,
+            t - last_t,
+            last_wait
+            ));
+    $display("[tb] init step %0d on subchannel %0d at cycle %0d", i, sc, t);
+    last_t = t;
+    last_wait = init_table[i].wait_cycles;
+    n++;
+  end
+  if (sc == 0) check(u_ddr0.command_log.size() == n, "extra commands during init on subchannel 0");
+  else check(u_ddr1.command_log.size() == n, "extra commands during init on subchannel 1");
+endtask
+
+task automatic test_seq_rw();
+  sl_tb_burst b;
+  apply_reset();
+  boot();
+
+  // Full lines, then bursts of every length class
+  for (int i = 0; i < 64; i++) void'(write_burst(0, 40'h10_0000 + 512 * i, 15));
+  wait_idle();
+  for (int i = 0; i < 64; i++) void'(read_burst(0, 40'h10_0000 + 512 * i, 15));
+  wait_idle();
+  b = write_burst(0, 40'h20_0000, 255);
+  wait_done(b);
+  b = read_burst(0, 40'h20_0000, 255);
+  wait_done(b);
+  for (int len = 0; len < 40; len++) begin
+    void'(write_burst(0, 40'h30_0000 + 8192 * len + 32 * len, len));
+    void'(read_burst(0, 40'h30_0000 + 8192 * len, len + 1));
+  end
+  wait_idle();
+  read_back(0, 40'h10_0000, 512);
+  check_port_counters(6'h01);
+endtask
+
+task automatic test_random();
+  int bursts = 150;
+  void'($value$plusargs("BURSTS=%d", bursts));
+  apply_reset();
+  boot();
+  for (int p = 0; p < 6; p++) set_backpressure(p, 60 + 8 * p, p);
+  fork
+    random_traffic(0, bursts, 50, 40'h0, 40'h1_0000);
+    random_traffic(1, bursts, 50, 40'h0, 40'h1_0000);
+    random_traffic(2, bursts, 50, 40'h8000, 40'h1_0000);
+    random_traffic(3, bursts, 40, 40'h10_0000, 40'h4_0000, 12, 63);
+    random_traffic(4, bursts, 70, 40'h0, 40'h20_0000, 8, 255);
+    random_traffic(5, bursts, 50, 40'h4000, 40'h1000);
+  join
+  wait_idle();
+  for (int p = 0; p < 6; p++) set_backpressure(p, 100, 0);
+  read_back(0, 40'h0, 1024);
+  check_port_counters();
+endtask
+
+task automatic commit_firewall(int port, fw_set_t windows);
+  for (int w = 0; w < 4; w++) begin
+    csr_write(fw_base_address(port, w), windows.base[w]);
+    csr_write(fw_base_address(port, w) + 4, windows.limit[w]);
+  end
+  model.fw_commit_started(port, windows, cycle + 1);
+  csr_write(`SL_CSR_FW_COMMIT, 32'h1 << port);
+  csr_poll(`SL_CSR_STATUS, 32'h1 << (8 + port), 32'h0);
+  model.fw_commit_seen(port, cycle);
+endtask
+
+task automatic test_firewall();
+  fw_set_t windows;
+  sl_tb_burst b;
+  bit [31:0] data;
+  bit [39:0] top;
+  apply_reset();
+  boot();
+  csr_write(`SL_CSR_IRQ_MASK, 32'h1 << `SL_IRQ_DECERR);
+
+  // Port 1: read-write, read-only and write-only windows
+  windows.base[0]  = 32'hC000_0100;
+  windows.limit[0] = 32'h0000_01FF;
+  windows.base[1]  = 32'h8000_0300;
+  windows.limit[1] = 32'h0000_030F;
+  windows.base[2]  = 32'h4000_0400;
+  windows.limit[2] = 32'h0000_040F;
+  windows.base[3]  = 32'h0000_0500;
+  windows.limit[3] = 32'h0000_05FF;
+  commit_firewall(1, windows);
+
+  b = write_burst(1, 40'h1F_FFC0, 1);
+  wait_done(b);
+  check(b.resp == 0, "burst ending exactly at the window limit refused");
+  b = read_burst(1, 40'h1F_FFC0, 1);
+  wait_done(b);
+  b = write_burst(1, 40'h1F_FFFF, 1, 0);
+  wait_done(b);
+  check(b.resp == 3, "burst one byte past the window limit accepted");
+  b = read_burst(1, 40'h1F_FFE0, 1, 5);
+  wait_done(b);
+  check(b.got_decerr, "read one beat past the window limit accepted");
+  b = read_burst(1, 40'h1F_FFE1, 1, 4);
+  wait_done(b);
+  b = read_burst(1, 40'h0F_FFFF, 0, 0);
+  wait_done(b);
+  void'(write_burst(1, 40'h30_0000, 3));
+  void'(read_burst(1, 40'h30_0000, 3));
+  void'(write_burst(1, 40'h40_0000, 3));
+  void'(read_burst(1, 40'h40_0000, 3));
+  void'(write_burst(1, 40'h50_0000, 3));
+  void'(read_burst(1, 40'h50_0000, 3));
+  void'(read_burst(1, 40'h1F_F000, 255));
+  void'(write_burst(1, 40'h30_F000, 255));
+  void'(read_burst(1, 40'h30_FF00, 15, 5, 2));
+  wait_idle();
+  read_back(0, 40'h1F_F000, 64);
+
+  // Range limit of the map, the highest byte at and past 2^RANGE_BITS
+  top = 40'h1 << model.map.range_bits();
+  b   = write_burst(0, top - 64, 1);
+  wait_done(b);
+  b = read_burst(0, top - 64, 1);
+  wait_done(b);
+  b = write_burst(0, top - 32, 1);
+  wait_done(b);
+  b = read_burst(0, top - 16, 0, 5);
+  wait_done(b);
+  b = read_burst(0, top, 3);
+  wait_done(b);
+
+  // A commit on port 2 while it runs traffic
+  fork
+    random_traffic(2, 200, 50, 40'h0, 40'h2_0000);
+    begin
+      repeat (300) @(posedge clk);
+      windows.base[0]  = 32'hC000_0000;
+      windows.limit[0] = 32'h0000_000F;
+      windows.base[1]  = 32'h8000_0010;
+      windows.limit[1] = 32'h0000_0017;
+      windows.base[2]  = 32'h0;
+      windows.limit[2] = 32'h0;
+      windows.base[3]  = 32'h4000_001C;
+      windows.limit[3] = 32'h0000_001F;
+      commit_firewall(2, windows);
+    end
+  join
+  wait_idle();
+  check_port_counters(6'h07);
+  csr_read(`SL_CSR_IRQ_STATUS, data);
+  check(data[`SL_IRQ_DECERR], "no DECERR interrupt");
+  check(irq, "irq low with DECERR pending and unmasked");
+endtask
+
+task automatic test_partial();
+  apply_reset();
+  boot();
+  for (int i = 0; i < 64; i++) void'(write_burst(0, 40'h8_0000 + 64 * i, 1));
+  wait_idle();
+  set_backpressure(0, 80, 2);
+  set_backpressure(5, 70, 3);
+  fork
+    for (int i = 0; i < 300; i++) begin
+      sl_tb_burst b;
+      while (port_outstanding(0) >= 6) @(posedge clk);
+      b = new(
+          0,
+          1,
+          40'h8_0000 + $urandom_range(
+              4095, 0
+          ),
+          $urandom_range(
+              3, 0
+          ),
+          $urandom_range(
+              5, 0
+          ),
+          1,
+          $urandom
+      );
+      if (b.addr[11:0] + ((b.len + 1) << b.size) > 4096) b.addr -= 256;
+      b.fill_random(50);
+      submit(b);
+      if ($urandom_range(2, 0) == 0) void'(read_burst(0, b.addr & ~40'h3F, 1));
+    end
+    random_traffic(5, 200, 60, 40'h8_0000, 40'h1000, 6, 3);
+  join
+  wait_idle();
+  for (int p = 0; p < 6; p++) set_backpressure(p, 100, 0);
+  read_back(0, 40'h8_0000, 64);
+  read_back(0, 40'h9_0000, 64);
+endtask
+
+// A single killed device is corrected on every read
+task automatic test_ecc_kill();
+  int device0 = $urandom_range(9, 0);
+  int device1 = $urandom_range(9, 0);
+  apply_reset();
+  boot();
+  for (int i = 0; i < 128; i++) void'(write_burst(0, 40'hA_0000 + 128 * i, 3));
+  wait_dram_idle();
+  u_ddr0.kill_device   = device0;
+  u_ddr0.kill_all_ones = 0;
+  u_ddr1.kill_device   = device1;
+  u_ddr1.kill_all_ones = 1;
+  $display("[tb] device %0d dead on subchannel 0, device %0d on subchannel 1", device0, device1);
+  fork
+    random_traffic(1, 150, 40, 40'hA_0000, 40'h4000);
+    random_traffic(4, 150, 60, 40'hA_0000, 40'h4000);
+  join
+  wait_idle();
+  read_back(2, 40'hA_0000, 256);
+  check_ras_counter(`SL_CSR_ERR_CNT_CE, 1, 1, "ERR_CNT_CE");
+  check_ras_counter(`SL_CSR_ERR_CNT_UE, 0, 0, "ERR_CNT_UE");
+  check_ras_counter(`SL_CSR_ERR_CNT_MISADDR, 0, 0, "ERR_CNT_MISADDR");
+  u_ddr0.clear_faults();
+  u_ddr1.clear_faults();
+  read_back(3, 40'hA_0000, 256);
+endtask
+
+// Reads of a misrouted row are flagged and never returned as OKAY
+task automatic test_ecc_misroute();
+  int lines_sc0 = 0;
+  bit [31:0] data;
+  apply_reset();
+  boot();
+  for (int i = 0; i < 64; i++) void'(write_burst(0, 40'hC_0000 + 64 * i, 1));
+  wait_dram_idle();
+  u_ddr0.misroute_mask = 18'h1;
+  model.sc_fault[0] = FAULT_SLVERR;
+  for (int i = 0; i < 64; i++) begin
+    if (model.map.subchannel(34'((40'hC_0000 + 64 * i) >> 6)) == 0) lines_sc0++;
+    void'(read_burst(1, 40'hC_0000 + 64 * i, 1));
+  end
+  wait_idle();
+  check(model.slverr_beats[1] == 2 * lines_sc0, $sformatf(
+        "%0d SLVERR beats, expected %0d", model.slverr_beats[1], 2 * lines_sc0));
+  check_ras_counter(`SL_CSR_ERR_CNT_MISADDR, 2 * lines_sc0, 0, "ERR_CNT_MISADDR");
+  csr_read(`SL_CSR_IRQ_STATUS, data);
+  check(data[`SL_IRQ_MISADDR], "no MISADDR interrupt");
+  csr_read(`SL_CSR_ERRLOG_STATUS, data);
+  check(data[`SL_ERRLOG_STATUS_COUNT] > 0, "error log empty after misaddressed reads");
+  csr_read(`SL_CSR_ERRLOG_INFO, data);
+  check(
+      data[`SL_ERRLOG_INFO_TYPE] == `SL_ECC_MISADDR && data[`SL_ERRLOG_INFO_SC] == 0 &&
+        data[`SL_ERRLOG_INFO_PORT] == 1,
+      $sformatf("error log info 0x%08h", data));
+  u_ddr0.misroute_mask = 0;
+  model.sc_fault[0] = FAULT_NONE;
+  read_back(2, 40'hC_0000, 64);
+endtask
+
+// Two corrupted devices on chosen lines: SLVERR or correct data
+task automatic test_ecc_double();
+  int detected = 0;
+  apply_reset();
+  boot();
+  for (int i = 0; i < 128; i++) void'(write_burst(0, 40'hE_0000 + 64 * i, 1));
+  wait_dram_idle();
+  for (int i = 0; i < 128; i++) begin
+    bit [33:0] line = 34'((40'hE_0000 + 64 * i) >> 6);
+    bit [30:0] fold = model.map.fold(line);
+    int first = $urandom_range(9, 0);
+    int second = (first + 1 + $urandom_range(8, 0)) % 10;
+    bit [63:0] pattern0 = {$urandom, $urandom} | 64'h1;
+    bit [63:0] pattern1 = {$urandom, $urandom} | 64'h1;
+    image_t error_image = '0;
+    decode_t outcome;
+    for (int b = 0; b < 16; b++) begin
+      error_image[40*b+4*first+:4]  = pattern0[4*b+:4];
+      error_image[40*b+4*second+:4] = pattern1[4*b+:4];
+    end
+    outcome = decode_line(encode_line('0, fold) ^ error_image, fold);
+    if (model.map.subchannel(line) == 0) u_ddr0.corrupt_line(fold, first, pattern0);
+    else u_ddr1.corrupt_line(fold, first, pattern0);
+    if (model.map.subchannel(line) == 0) u_ddr0.corrupt_line(fold, second, pattern1);
+    else u_ddr1.corrupt_line(fold, second, pattern1);
+    model.line_fault[line] = (outcome.result == DEC_UE || outcome.result == DEC_MISADDR) ?
+        FAULT_SLVERR : FAULT_EITHER;
+    if (model.line_fault[line] == FAULT_SLVERR) detected++;
+  end
+  $display("[tb] testbench decoder detects %0d of 128 double-device patterns", detected);
+  check(detected >= 116, "testbench decoder detects fewer than 90% of double-device faults");
+  for (int i = 0; i < 128; i += 4) void'(read_burst(1, 40'hE_0000 + 64 * i, 7));
+  wait_idle();
+  $display("[tb] double-device reads %0d, returned OKAY with wrong data %0d", model.either_reads,
+           model.either_misses);
+  check(model.either_misses * 10 <= 256, "more than 10% of double-device reads miscorrected");
+  u_ddr0.clear_faults();
+  u_ddr1.clear_faults();
+  model.line_fault.delete();
+  read_back(2, 40'hE_0000, 128);
+endtask
+
+// Same-line sequences issued back to back
+task automatic test_same_line_wrw(bit partial_first);
+  apply_reset();
+  boot();
+  for (int round = 0; round < 4; round++) begin
+    for (int i = 0; i < 32; i++) begin
+      bit [39:0] addr = 40'h4_0000 + 64 * i + 4096 * round;
+      int p0 = (round < 2) ? 0 : 0 + i % 6;
+      int p1 = (round < 2) ? 0 : (i + 1) % 6;
+      int p2 = (round < 2) ? 0 : (i + 2) % 6;
+      void'(write_burst(p0, addr, 1, 5, 1, partial_first ? 60 : 100));
+      void'(read_burst(p1, addr, 1));
+      void'(write_burst(p2, addr, 1, 5, 1, 100));
+    end
+    wait_idle();
+    read_back(0, 40'h4_0000 + 4096 * round, 32);
+  end
+endtask
+
+// Reads of sixteen lines, then writes to the same lines, under the watchdog
+task automatic test_same_line_deadlock();
+  apply_reset();
+  boot();
+  for (int round = 0; round < 6; round++) begin
+    bit [39:0] base = address_at(round % 2, 0, 0, 0, 5 + round, 0);
+    for (int i = 0; i < 16; i++) void'(read_burst(0, base + 64 * i, 1));
+    for (int i = 0; i < 16; i++)
+    void'(write_burst(round < 3 ? 0 : 3, base + 64 * i, 1, 5, 1, round % 3 == 2 ? 50 : 100));
+    for (int i = 0; i < 16; i++) void'(read_burst(round < 3 ? 0 : 4, base + 64 * i, 1));
+    wait_idle();
+  end
+endtask
+
+// A partial write after a full write, with a read in between
+task automatic test_same_line_partial_after_full();
+  apply_reset();
+  boot();
+  for (int i = 0; i < 48; i++) begin
+    bit [39:0] addr = 40'h6_0000 + 64 * i;
+    void'(write_burst(0, addr, 1, 5, 1, 100));
+    void'(read_burst(i % 2 ? 1 : 0, addr, 1));
+    void'(write_burst(0, addr + (i % 32), 0, i % 6, 1, 70));
+    void'(read_burst(0, addr, 1));
+  end
+  wait_idle();
+  read_back(2, 40'h6_0000, 48);
+endtask
+
+// Reads ordered after writes that are still in a draining write queue
+task automatic test_drain_read();
+  sl_tb_burst w[$];
+  apply_reset();
+  boot();
+  for (int round = 0; round < 4; round++) begin
+    w.delete();
+    for (int i = 0; i < 30; i++)
+    w.push_back(write_burst(
+                round % 2 ? 4 : 0,
+                address_at(
+                    0, 0, i % 8, i / 8, 40 + round, i
+                ),
+                1,
+                5,
+                1,
+                round >= 2 ? 70 : 100
+                ));
+    for (int i = 0; i < 30; i++) begin
+      wait_done(w[i]);
+      void'(read_burst(1, w[i].addr, 1));
+    end
+    wait_idle();
+  end
+endtask
+
+// A partial write over an uncorrectable line poisons it
+task automatic test_poison();
+  bit [39:0] addr [4];
+  bit [31:0] data;
+  apply_reset();
+  boot();
+  for (int i = 0; i < 4; i++) addr[i] = address_at(i % 2, 0, 1, 2, 77, 3 + i);
+  for (int i = 0; i < 4; i++) void'(write_burst(0, addr[i], 1));
+  wait_dram_idle();
+  for (int i = 0; i < 4; i++) begin
+    bit [33:0] line = addr[i][39:6];
+    bit [30:0] fold = model.map.fold(line);
+    if (i % 2 == 0) begin
+      u_ddr0.corrupt_line(fold, 1, sl_tb_poison_pattern0);
+      u_ddr0.corrupt_line(fold, 6, sl_tb_poison_pattern1);
+    end else begin
+      u_ddr1.corrupt_line(fold, 1, sl_tb_poison_pattern0);
+      u_ddr1.corrupt_line(fold, 6, sl_tb_poison_pattern1);
+    end
+    model.line_fault[line] = FAULT_SLVERR;
+    if (i == 0) begin
+      image_t  error_image = '0;
+      decode_t outcome;
+      for (int b = 0; b < 16; b++) begin
+        error_image[40*b+4+:4]  = sl_tb_poison_pattern0[4*b+:4];
+        error_image[40*b+24+:4] = sl_tb_poison_pattern1[4*b+:4];
+      end
+      outcome = decode_line(encode_line('0, fold) ^ error_image, fold);
+      check(outcome.result == DEC_UE, "poison test corruption is not uncorrectable");
+    end
+  end
+
+  // Partial write, then reads that forward or meet the merge
+  for (int i = 0; i < 4; i++) begin
+    void'(write_burst(i < 2 ? 0 : 5, addr[i] + 8, 0, 3, 1, 100));
+    void'(read_burst(i < 2 ? 0 : 2, addr[i], 1));
+  end
+  wait_idle();
+  repeat (2000) @(posedge clk);
+  u_ddr0.clear_faults();
+  u_ddr1.clear_faults();
+  model.line_fault.delete();
+  check(u_ddr0.poisoned_writes + u_ddr1.poisoned_writes >= 4, $sformatf(
+        "%0d poisoned lines written, expected 4", u_ddr0.poisoned_writes + u_ddr1.poisoned_writes));
+
+  // The poison stays in DRAM until a full write
+  for (int i = 0; i < 4; i++) void'(read_burst(3, addr[i], 1));
+  wait_idle();
+  check_ras_counter(`SL_CSR_ERR_CNT_UE, 4, 1, "ERR_CNT_UE");
+  for (int i = 0; i < 4; i++) void'(write_burst(4, addr[i], 1));
+  wait_idle();
+  for (int i = 0; i < 4; i++) void'(read_burst(3, addr[i], 1));
+  wait_idle();
+endtask
+
+// One port stalls its R channel while the others keep running
+task automatic test_r_stall();
+  apply_reset();
+  boot();
+  u_axi3.r_stall = 1;
+  for (int i = 0; i < 40; i++) void'(read_burst(3, 40'h2_0000 + 256 * i, 7));
+  fork
+    random_traffic(0, 100, 50, 40'h2_0000, 40'h4000);
+    random_traffic(1, 100, 50, 40'h3_0000, 40'h4000);
+    random_traffic(2, 100, 50, 40'h2_0000, 40'h4000);
+    random_traffic(4, 100, 50, 40'h3_0000, 40'h4000);
+    random_traffic(5, 100, 50, 40'h2_0000, 40'h4000);
+  join
+  wait_idle(6'h37);
+  check(!port_idle(3), "stalled port finished without R");
+  u_axi3.r_stall = 0;
+  wait_idle();
+endtask
+
+// Reset in mid-traffic, then AXI and APB accesses in the first cycle after it
+task automatic test_reset();
+  sl_tb_burst w;
+  sl_tb_burst r;
+  bit [31:0] data;
+  bit error;
+  apply_reset();
+  boot();
+  fork
+    random_traffic(0, 60, 50, 40'h0, 40'h8000);
+    random_traffic(3, 60, 50, 40'h0, 40'h8000);
+    random_traffic(5, 60, 50, 40'h4000, 40'h8000);
+  join_none
+  repeat (1500) @(posedge clk);
+  disable fork;
+
+  @(posedge clk);
+  rst_n <= 0;
+  bfm_rst_n <= 0;
+  u_ddr0.controller_reset();
+  u_ddr1.controller_reset();
+  repeat (20) @(posedge clk);
+  model.fw_reset();
+  model.clear_counters();
+
+  // The BFMs leave reset one cycle early so their first valid lands in the first cycle
+  w = new(0, 1, 40'h70_0000, 1, 5, 1, 8'h11);
+  w.fill_random();
+  r = new(1, 0, 40'h70_1000, 1, 5, 1, 8'h22);
+  submit(w);
+  submit(r);
+  bfm_rst_n <= 1;
+  @(posedge clk);
+  rst_n <= 1;
+  u_apb.read(`SL_CSR_ID, data, error);
+  check(data == `SL_ID_VALUE && !error, $sformatf(
+        "first-cycle APB read 0x%08h pslverr %0d", data, error));
+  check(w.t_issue == r.t_issue && w.t_issue > 0, "AXI requests not presented together");
+
+  // Nothing may be served before the controller is enabled again
+  repeat (50) @(posedge clk);
+  check(!w.done && !r.done, "AXI request served while the controller is disabled");
+  boot();
+  wait_done(w);
+  wait_done(r);
+  check(w.resp == 0 && r.resp == 0, "first-cycle requests not served OKAY");
+  void'(read_burst(2, 40'h70_0000, 1));
+  wait_idle();
+  random_traffic(0, 40, 50, 40'h70_0000, 40'h2000);
+  wait_idle();
+  check_port_counters();
+endtask
+
+// Streaming ports at a fixed rate, host and write-back ports saturating
+// The four streaming ports share one sequential stream, burst by burst
+task automatic stream_source(int port, bit [39:0] base, int period, int bursts);
+  for (int i = 0; i < bursts; i++) begin
+    sl_tb_burst b = new(port, 0, base + 256 * (4 * i + port), 7, 5, 1, port);
+    b.streaming = 1;
+    submit(b);
+    repeat (period) @(posedge clk);
+  end
+endtask
+
+task automatic row_miss_source(int port, int bursts, int write_pct, int miss_pct,
+                               int max_outstanding = 12);
+  int sc = 0, rank = 0, bg = 0, ba = 0, row = 100, col = 0;
+  for (int i = 0; i < bursts; i++) begin
+    while (port_outstanding(port) >= max_outstanding) @(posedge clk);
+    if ($urandom_range(99, 0) < miss_pct) begin
+      sc   = $urandom_range(1, 0);
+      rank = $urandom_range(1, 0);
+      bg   = $urandom_range(7, 0);
+      ba   = $urandom_range(3, 0);
+      row  = $urandom_range(4000, 200);
+      col  = $urandom_range(127, 0);
+    end else col = (col + 1) % 128;
+    if ($urandom_range(99, 0) < write_pct)
+      void'(write_burst(port, address_at(sc, rank, bg, ba, row, col), 1));
+    else void'(read_burst(port, address_at(sc, rank, bg, ba, row, col), 1));
+  end
+endtask
+
+task automatic test_stream_latency();
+  int cycles = 60000;
+  int period = 27;
+  void'($value$plusargs("CYCLES=%d", cycles));
+  tim_value[6] = `SL_TIM6_RESET;
+  frame_period = 20000;
+  ref_window   = 2000;
+  apply_reset();
+  boot();
+  fork
+    stream_source(0, 40'h100_0000, period, cycles / period);
+    stream_source(1, 40'h100_0000, period, cycles / period);
+    stream_source(2, 40'h100_0000, period, cycles / period);
+    stream_source(3, 40'h100_0000, period, cycles / period);
+    row_miss_source(4, cycles / 3, 70, 50);
+    row_miss_source(5, cycles / 3, 30, 50);
+  join_any
+  disable fork;
+  wait_idle();
+  $display("[tb] streaming requests %0d, worst AR-to-first-R latency %0d cycles (target 192)",
+           model.streaming_count, model.streaming_worst);
+  check(model.streaming_count > 0, "no streaming request measured");
+  check(model.streaming_worst <= 192, $sformatf(
+        "streaming latency %0d cycles exceeds 192", model.streaming_worst));
+  check_port_counters();
+endtask
+
+// Data-bus utilization on the DFI over a window after warm-up
+task automatic measure_utilization(int warmup, int window, output real utilization);
+  int start_busy;
+  repeat (warmup) @(posedge clk);
+  start_busy = u_ddr0.busy_cycles + u_ddr1.busy_cycles;
+  repeat (window) @(posedge clk);
+  utilization = real'(u_ddr0.busy_cycles + u_ddr1.busy_cycles - start_busy) / (2.0 * window);
+endtask
+
+task automatic sequential_reader(int port, bit [39:0] base, int bursts);
+  for (int i = 0; i < bursts; i++) begin
+    while (port_outstanding(port) >= 8) @(posedge clk);
+    void'(read_burst(port, base + 512 * (4 * i + port), 15));
+  end
+endtask
+
+task automatic test_util_seq();
+  real utilization;
+  apply_reset();
+  boot();
+  fork
+    sequential_reader(0, 40'h100_0000, 3000);
+    sequential_reader(1, 40'h100_0000, 3000);
+    sequential_reader(2, 40'h100_0000, 3000);
+    sequential_reader(3, 40'h100_0000, 3000);
+    begin
+      measure_utilization(3000, 10000, utilization);
+      $display("[tb] sequential streaming reads: data-bus utilization %0.1f%% (target 85%%)",
+               utilization * 100.0);
+      check(utilization >= 0.85, $sformatf(
+            "sequential utilization %0.1f%% below 85%%", utilization * 100.0));
+    end
+  join_any
+  disable fork;
+  wait_idle();
+endtask
+
+task automatic test_util_mix();
+  real utilization;
+  apply_reset();
+  boot();
+  for (int p = 0; p < 6; p++)
+  fork
+    automatic int port = p;
+    row_miss_source(port, 100000, 33, 100, 32);
+  join_none
+  measure_utilization(3000, 10000, utilization);
+  $display("[tb] 2:1 random read/write mix: data-bus utilization %0.1f%% (target 55%%)",
+           utilization * 100.0);
+  check(utilization >= 0.55, $sformatf("mixed utilization %0.1f%% below 55%%", utilization * 100.0
+        ));
+  disable fork;
+  wait_idle();
+endtask
+
+// Six saturated ports, delivered share per 20,000-cycle window
+task automatic saturating_reader(int port, bit [39:0] base);
+  forever begin
+    while (port_outstanding(port) >= 16) @(posedge clk);
+    void'(read_burst(port, base + 256 * $urandom_range(16383, 0), 7));
+  end
+endtask
+
+task automatic test_share();
+  int weight[6] = '{8, 8, 4, 4, 4, 4};
+  int windows_count = 3;
+  int window = 20000;
+  longint last_bytes[6];
+  void'($value$plusargs("WINDOWS=%d", windows_count));
+  apply_reset();
+  boot();
+  csr_write(`SL_CSR_QOS_CLASS, 32'h0);
+  for (int i = 0; i < 8; i++) csr_write(`SL_CSR_QOS_SLOT0 + 4 * i, 32'h0);
+  for (int p = 0; p < 6; p++) csr_write(`SL_CSR_QOS_PORT0 + 4 * p, 32'h2220_4000 | weight[p]);
+  csr_write(`SL_CSR_QOS_COMMIT, 32'h1);
+  csr_poll(`SL_CSR_STATUS, 32'h1 << `SL_STATUS_QOS_PENDING, 32'h0);
+  for (int p = 0; p < 6; p++)
+  fork
+    automatic int port = p;
+    saturating_reader(port, 40'h100_0000 * (port + 1));
+  join_none
+  begin
+    begin
+      repeat (4000) @(posedge clk);
+      for (int p = 0; p < 6; p++) last_bytes[p] = model.rd_bytes[p];
+      for (int w = 0; w < windows_count; w++) begin
+        longint delta[6];
+        longint total = 0;
+        repeat (window) @(posedge clk);
+        for (int p = 0; p < 6; p++) begin
+          delta[p] = model.rd_bytes[p] - last_bytes[p];
+          last_bytes[p] = model.rd_bytes[p];
+          total += delta[p];
+        end
+        for (int p = 0; p < 6; p++) begin
+          real share = real'(weight[p]) / 32.0;
+          real got = (total > 0) ? real'(delta[p]) / real'(total) : 0.0;
+          $display("[tb] window %0d port %0d: %0d bytes, share %0.3f of %0.3f", w, p, delta[p],
+                   got, share);
+          check(got >= share * 0.95 && got <= share * 1.05, $sformatf(
+                "window %0d port %0d delivered share %0.3f outside %0.3f +-5%%", w, p, got, share));
+        end
+      end
+    end
+  end
+  disable fork;
+  wait_idle();
+endtask
+
+// A second map with hashing, for map-independent behaviour
+function automatic void use_alternate_map();
+  int order[32] = '{
+      6,
+      29,
+      0,
+      1,
+      2,
+      3,
+      4,
+      5,
+      7,
+      8,
+      9,
+      10,
+      11,
+      12,
+      13,
+      14,
+      15,
+      16,
+      17,
+      18,
+      19,
+      20,
+      21,
+      22,
+      23,
+      24,
+      25,
+      26,
+      27,
+      28,
+      30,
+      31
+  };
+  foreach (order[i]) model.map.select[i] = order[i];
+  model.map.hash_bg[0] = 18'h0_0011;
+  model.map.hash_bg[2] = 18'h0_0300;
+  model.map.hash_ba[0] = 18'h0_1000;
+endfunction
+
+task automatic run_test(string name);
+  if ($test$plusargs("MAP_ALT")) use_alternate_map();
+  case (name)
+    "boot": test_boot();
+    "seq_rw": test_seq_rw();
+    "random": test_random();
+    "firewall": test_firewall();
+    "partial": test_partial();
+    "ecc_kill": test_ecc_kill();
+    "ecc_misroute": test_ecc_misroute();
+    "ecc_double": test_ecc_double();
+    "wrw_full": test_same_line_wrw(0);
+    "wrw_partial": test_same_line_wrw(1);
+    "deadlock": test_same_line_deadlock();
+    "partial_after_full": test_same_line_partial_after_full();
+    "drain_read": test_drain_read();
+    "poison": test_poison();
+    "r_stall": test_r_stall();
+    "reset": test_reset();
+    "stream_latency": test_stream_latency();
+    "util_seq": test_util_seq();
+    "util_mix": test_util_mix();
+    "share": test_share();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask
