@@ -1,0 +1,2647 @@
+Slamet-DDRC architecture
+========================
+
+Slamet-DDRC is one DDR5 channel controller with six AXI4 ports in front and
+two independent 40-bit subchannels behind. Everything runs on one 400 MHz
+clock with one synchronous reset, and ``frame_sync`` is the only asynchronous
+input. This document walks through the design unit by unit, for a colleague
+who is about to work on it. What is seen at the ports and registers, and
+every number a testbench needs, is in the interface specification. Here we
+explain how the units produce it.
+
+Overview
+--------
+
+A read travels like this. The port (``sl_port``) accepts the burst, checks it
+against its firewall windows and cuts it into 64-byte line requests, each of
+which first reserves a slot in the port's own return buffer. The map
+(``sl_amap``) turns the line address into subchannel, rank, bank group, bank,
+row and column. The arbiter (``sl_qos``) grants at most one line per cycle for
+the whole channel and inserts it into the read queue of its subchannel. The
+scheduler of that subchannel (``sl_sched``) picks the DRAM commands with the
+help of the bank timers (``sl_bank``), and the PHY port (``sl_phy``) puts them
+on the DFI. The read data comes back through ``sl_phy``, is decoded by
+``sl_ecc``, leaves the scheduler through a one-line skid, crosses the return
+crossbar (``sl_rtn_xbar``) into the port's return buffer, and the port replays
+it on R in AR order. Writes take the same path up to the write queue, where
+the line waits with its data in the write-data buffer until a write drain
+sends it out through the encoder.
+
+::
+
+    s_axi0..5 --> sl_port --> sl_amap ---+
+     (x6)           ^          (x6)      |
+                    |                    v
+                    |                 sl_qos <--- sl_ras (scrub reads)
+                    |                    |
+                    |         +----------+-----------+
+                    |         v                      v
+                    |    subchannel 0           subchannel 1
+                    |    sl_sched  sl_bank      (the same)
+                    |    sl_ref    sl_rh
+                    |    sl_ecc    sl_phy  <--> m_dfi0_*, m_dfi1_*
+                    |         |                      |
+                    +---- sl_rtn_xbar <--------------+
+
+    s_apb --> sl_csr (registers, counters, irq)
+    sl_init --> slot 0 of both sl_phy
+    frame_sync --> sl_sync --> sl_ref of both subchannels
+
+There is one copy of ``sl_qos``, ``sl_rtn_xbar``, ``sl_ras``, ``sl_init`` and
+``sl_csr``. There are six copies of ``sl_port`` and ``sl_amap``, and two of
+``sl_sched``, ``sl_bank``, ``sl_ref``, ``sl_rh``, ``sl_ecc`` and ``sl_phy``.
+``sl_ddrc`` holds only instances and wiring.
+
+Flow control is simple on purpose. Only the front end can stall: the AXI
+handshakes, the port's line requests (valid and ready towards the map and
+the arbiter) and the scheduler's return skid. Everything the arbiter grants
+is taken by the scheduler without a ready, because the arbiter keeps its own
+count of free queue entries. DRAM commands, write data, read data and decoded
+lines move at fixed latencies and are never stalled, and a port always takes
+a returned line, because the line owns a slot reserved before its request
+left the port.
+
+In the port tables below, a width written ``n x w`` is n packed fields of w
+bits, field 0 in the low bits.
+
+RAMs
+~~~~
+
+All RAMs go through the ``sl_ram_1r1w`` wrapper. Everything else, including
+the queue entries that the scheduler compares against bank state every cycle,
+is in flops.
+
+.. list-table:: RAMs
+   :header-rows: 1
+   :widths: 30 18 30 22
+
+   * - RAM
+     - Copies
+     - Shape
+     - Access
+   * - Return buffer
+     - one per port
+     - two halves of 64 x 256
+     - line write, beat read
+   * - Write-data buffer
+     - one per subchannel
+     - two halves of 32 x 256
+     - line write, half read
+   * - Frequent-row tables
+     - one per subchannel
+     - 64 x 544
+     - read-modify-write per ACT
+
+Ports (sl_port)
+---------------
+
+Each port has a read side and a write side that share one line-request output.
+The read side takes one AR burst at a time into its splitter. The firewall and
+range checks are made in the acceptance cycle against the working windows and
+``MAP_CFG``. A legal burst is then walked line by line (INCR in address order,
+WRAP from the first line round the container, FIXED once per beat). A read
+line request carries an all-ones mask and zero data, and takes the next slot
+of the return buffer before it is offered to the map. If the buffer is full,
+the splitter waits, which is how a port with a stalled R channel holds back
+only itself.
+
+The return buffer is a ring of 64 line slots. A slot is allocated in AR order,
+written as a whole line (both halves) when the crossbar delivers it, and read
+one 32-byte half per beat. A per-slot valid bit says that the line has arrived,
+and the R side waits at the head slot until it is valid. A narrow burst reads
+the same slot for several beats and moves on when the next beat falls into the
+next line. A DECERR burst takes no DRAM read and no slot. The R side produces
+its beats with ``rresp`` DECERR and ``rdata`` zero in its place in the AR
+order. The R side reads a slot in one cycle and registers the beat in a small
+output queue in the next, so a line written into the buffer in cycle *t*
+gives ``rvalid`` in cycle *t + 2* at the earliest.
+
+The write side takes one AW burst at a time. W beats can arrive before their
+AW and wait in a small buffer. The line assembler collects the beats of a line
+(data and strobes) into a 512-bit line and a 64-bit mask, and offers the line
+once its last beat has arrived. A line whose mask is zero is skipped. A WRAP
+burst that starts partway into a line sends that line last, because it is
+only complete after the final beats have wrapped back into it. For each
+burst the port counts its outstanding lines, and ``wr_admit`` from the arbiter
+counts them down in request order. B is sent when the count is zero and the
+last beat has arrived, in AW order. DECERR bursts drain their W beats and
+queue their B behind the earlier bursts.
+
+Firewall commit: when ``fw_commit_req`` is high the port holds ``arready`` and
+``awready`` low for one cycle, copies the four shadow windows into its working
+set and pulses ``fw_commit_ack``. The byte counters, the worst latency and the
+DECERR counter live here and are read by the register file. A DECERR burst is
+counted, and ``ev_decerr`` pulses, when the verdict leaves the check stage
+after acceptance, not when the response goes out.
+
+.. list-table:: Ports of ``sl_port``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Controller clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_axi_awid``
+     - in
+     - ID_W
+     - AXI write address channel, as at the top level
+   * - ``s_axi_awaddr``
+     - in
+     - 40
+     - Byte address
+   * - ``s_axi_awlen``
+     - in
+     - 8
+     - Beats minus one
+   * - ``s_axi_awsize``
+     - in
+     - 3
+     - Bytes per beat, log2
+   * - ``s_axi_awburst``
+     - in
+     - 2
+     - Burst type
+   * - ``s_axi_awlock``
+     - in
+     - 1
+     - Exclusive, handled as normal
+   * - ``s_axi_awcache``
+     - in
+     - 4
+     - Ignored
+   * - ``s_axi_awprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axi_awqos``
+     - in
+     - 4
+     - Ignored
+   * - ``s_axi_awvalid``
+     - in
+     - 1
+     - Handshake
+   * - ``s_axi_awready``
+     - out
+     - 1
+     - Handshake, 0 in the firewall commit cycle
+   * - ``s_axi_wdata``
+     - in
+     - 256
+     - Write data
+   * - ``s_axi_wstrb``
+     - in
+     - 32
+     - Byte strobes
+   * - ``s_axi_wlast``
+     - in
+     - 1
+     - Last beat
+   * - ``s_axi_wvalid``
+     - in
+     - 1
+     - Handshake
+   * - ``s_axi_wready``
+     - out
+     - 1
+     - Handshake
+   * - ``s_axi_bid``
+     - out
+     - ID_W
+     - Response ID
+   * - ``s_axi_bresp``
+     - out
+     - 2
+     - OKAY or DECERR
+   * - ``s_axi_bvalid``
+     - out
+     - 1
+     - Handshake
+   * - ``s_axi_bready``
+     - in
+     - 1
+     - Handshake
+   * - ``s_axi_arid``
+     - in
+     - ID_W
+     - AXI read address channel, as at the top level
+   * - ``s_axi_araddr``
+     - in
+     - 40
+     - Byte address
+   * - ``s_axi_arlen``
+     - in
+     - 8
+     - Beats minus one
+   * - ``s_axi_arsize``
+     - in
+     - 3
+     - Bytes per beat, log2
+   * - ``s_axi_arburst``
+     - in
+     - 2
+     - Burst type
+   * - ``s_axi_arlock``
+     - in
+     - 1
+     - Exclusive, handled as normal
+   * - ``s_axi_arcache``
+     - in
+     - 4
+     - Ignored
+   * - ``s_axi_arprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axi_arqos``
+     - in
+     - 4
+     - Ignored
+   * - ``s_axi_arvalid``
+     - in
+     - 1
+     - Handshake
+   * - ``s_axi_arready``
+     - out
+     - 1
+     - Handshake, 0 in the firewall commit cycle
+   * - ``s_axi_rid``
+     - out
+     - ID_W
+     - Response ID
+   * - ``s_axi_rdata``
+     - out
+     - 256
+     - Read data
+   * - ``s_axi_rresp``
+     - out
+     - 2
+     - OKAY, SLVERR or DECERR
+   * - ``s_axi_rlast``
+     - out
+     - 1
+     - Last beat
+   * - ``s_axi_rvalid``
+     - out
+     - 1
+     - Handshake
+   * - ``s_axi_rready``
+     - in
+     - 1
+     - Handshake
+   * - ``m_req_valid``
+     - out
+     - 1
+     - Line request valid
+   * - ``m_req_ready``
+     - in
+     - 1
+     - Line request taken by the map
+   * - ``m_req_write``
+     - out
+     - 1
+     - 1 write line, 0 read line
+   * - ``m_req_addr``
+     - out
+     - 34
+     - Line address (byte address bits 39:6)
+   * - ``m_req_slot``
+     - out
+     - 6
+     - Return slot of a read line
+   * - ``m_req_mask``
+     - out
+     - 64
+     - Byte mask of the line, never 0 for a write, all ones for a read
+   * - ``m_req_data``
+     - out
+     - 512
+     - Write line data, 0 for a read
+   * - ``wr_admit``
+     - in
+     - 1
+     - Pulse per write line of this port granted into a write queue, in request order
+   * - ``s_rtn_valid``
+     - in
+     - 1
+     - Returned read line, always taken
+   * - ``s_rtn_slot``
+     - in
+     - 6
+     - Slot of the returned line
+   * - ``s_rtn_data``
+     - in
+     - 512
+     - Line data
+   * - ``s_rtn_resp``
+     - in
+     - 2
+     - OKAY or SLVERR for the whole line
+   * - ``cfg_map_cfg``
+     - in
+     - 32
+     - ``MAP_CFG`` for the range check
+   * - ``cfg_fw_base``
+     - in
+     - 4 x 32
+     - Shadow ``FW_BASE`` of the four windows
+   * - ``cfg_fw_limit``
+     - in
+     - 4 x 32
+     - Shadow ``FW_LIMIT`` of the four windows
+   * - ``fw_commit_req``
+     - in
+     - 1
+     - Commit pending (``STATUS.FW_PENDING`` bit)
+   * - ``fw_commit_ack``
+     - out
+     - 1
+     - Pulse in the cycle the working set is loaded
+   * - ``cnt_rd_bytes``
+     - out
+     - 32
+     - ``PORT_RD_BYTES``
+   * - ``cnt_wr_bytes``
+     - out
+     - 32
+     - ``PORT_WR_BYTES``
+   * - ``cnt_worst_lat``
+     - out
+     - 16
+     - ``PORT_WORST_LAT``
+   * - ``cnt_decerr``
+     - out
+     - 32
+     - ``PORT_DECERR``
+   * - ``cnt_lat_clr``
+     - in
+     - 1
+     - Pulse, clears ``PORT_WORST_LAT``
+   * - ``ev_decerr``
+     - out
+     - 1
+     - Pulse per burst judged DECERR, at the verdict
+
+
+Address map (sl_amap)
+---------------------
+
+The map is one register stage between the port and the arbiter. It holds the
+line request as it came from the port, and the decode is combinational at its
+output: 32 six-bit selects pick line bits, then the bank-group and bank bits
+are XORed with the parity of the row ANDed with the hash masks. Because the
+decode is applied at the output, the map CSRs in force are always the current
+ones, which is safe because they change only while the controller is disabled.
+``m_req_oor`` flags a line with an address bit at or above ``RANGE_BITS - 6``.
+The port never sends such a line, and a bound assertion checks that.
+
+.. list-table:: Ports of ``sl_amap``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Controller clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_req_valid``
+     - in
+     - 1
+     - Line request from the port
+   * - ``s_req_ready``
+     - out
+     - 1
+     - Request taken
+   * - ``s_req_write``
+     - in
+     - 1
+     - Write line
+   * - ``s_req_addr``
+     - in
+     - 34
+     - Line address
+   * - ``s_req_slot``
+     - in
+     - 6
+     - Return slot
+   * - ``s_req_mask``
+     - in
+     - 64
+     - Byte mask
+   * - ``s_req_data``
+     - in
+     - 512
+     - Write data
+   * - ``m_req_valid``
+     - out
+     - 1
+     - Mapped request valid
+   * - ``m_req_ready``
+     - in
+     - 1
+     - Granted by the arbiter
+   * - ``m_req_write``
+     - out
+     - 1
+     - Write line
+   * - ``m_req_sc``
+     - out
+     - 1
+     - Subchannel
+   * - ``m_req_bank``
+     - out
+     - 6
+     - Bank index {rank, bg, ba}
+   * - ``m_req_row``
+     - out
+     - 18
+     - Row
+   * - ``m_req_col``
+     - out
+     - 7
+     - Column (line within the row)
+   * - ``m_req_slot``
+     - out
+     - 6
+     - Return slot
+   * - ``m_req_mask``
+     - out
+     - 64
+     - Byte mask
+   * - ``m_req_data``
+     - out
+     - 512
+     - Write data
+   * - ``m_req_oor``
+     - out
+     - 1
+     - Line address bit at or above ``RANGE_BITS - 6`` set (never for a request the port sends)
+   * - ``cfg_map_cfg``
+     - in
+     - 32
+     - ``MAP_CFG``
+   * - ``cfg_map_sel``
+     - in
+     - 8 x 32
+     - ``MAP_SEL0`` to ``MAP_SEL7``, word k in bits 32k+31:32k
+   * - ``cfg_hash``
+     - in
+     - 5 x 32
+     - ``HASH_BG0..2``, ``HASH_BA0..1`` in register order
+
+
+Arbiter (sl_qos)
+----------------
+
+The arbiter sees the head request of each of the six maps and the scrubber.
+In one cycle it computes every requester's eligibility (request for a
+subchannel, bucket level, per-port limit, room in the target queue after the
+other ports' unused guarantees, and the best-effort read cap), applies the
+slot-frame rule at the current slot, and otherwise picks by weighted round
+robin. The grant raises ``s_req_ready`` of that port (or ``s_scrub_ready``),
+and the line is registered onto ``m_ins_*`` for one subchannel in the next
+cycle. A write grant also pulses ``wr_admit`` of its port.
+
+The arbiter keeps, per subchannel, per requester and per queue, the number of
+entries in use. A grant adds one, each release reported by the scheduler
+(``s_rq_free_*``, ``s_wq_free_*``) takes one off, and a scrub write-back
+(``s_wq_alloc_*``) adds one for requester 6. The read queue can release two
+entries per cycle because a decode and a forward can finish together. The
+room, limit and read-cap flags are registered, prepared in the cycle before
+for both outcomes of that cycle's grant, so the late grant only selects one
+of them. The scrubber has no bucket, no limit and no guarantee, and its reads
+count towards the best-effort read cap.
+
+Configuration comes from the register file's shadows. The commit lands in the
+cycle in which the slot pointer is at the last slot while ``qos_commit_req``
+is high. ``qos_commit_ack`` is a combinational pulse in that cycle, the copy of
+the slot table, classes, weights, buckets, limits, guarantees and read cap is
+taken at its end, and the new set applies from the next cycle with the
+pointer at slot 0 and every round-robin credit reloaded. Bucket levels are
+kept and clipped to the new size, and every bucket resets full. While a
+commit waits, the slot pointer moves every cycle even with nobody eligible,
+so a setting that stops every grant can still be replaced. ``FRAME_LEN``
+above 64 counts as 64, and owner codes 8 to 15 are free slots. Mitigation
+charges (``mit_charge``) are counted, saturating at 255, and consumed by
+mitigation slots.
+
+.. list-table:: Ports of ``sl_qos``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Controller clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``ctrl_enable``
+     - in
+     - 1
+     - ``CTRL.ENABLE``
+   * - ``s_req_valid``
+     - in
+     - 6
+     - Mapped request of each port
+   * - ``s_req_ready``
+     - out
+     - 6
+     - Grant, one bit at most per cycle
+   * - ``s_req_write``
+     - in
+     - 6
+     - Write line
+   * - ``s_req_sc``
+     - in
+     - 6
+     - Subchannel
+   * - ``s_req_bank``
+     - in
+     - 6 x 6
+     - Bank index
+   * - ``s_req_row``
+     - in
+     - 6 x 18
+     - Row
+   * - ``s_req_col``
+     - in
+     - 6 x 7
+     - Column
+   * - ``s_req_slot``
+     - in
+     - 6 x 6
+     - Return slot
+   * - ``s_req_mask``
+     - in
+     - 6 x 64
+     - Byte mask
+   * - ``s_req_data``
+     - in
+     - 6 x 512
+     - Write data
+   * - ``s_scrub_valid``
+     - in
+     - 1
+     - Scrub read request
+   * - ``s_scrub_ready``
+     - out
+     - 1
+     - Scrub read granted
+   * - ``s_scrub_sc``
+     - in
+     - 1
+     - Subchannel
+   * - ``s_scrub_bank``
+     - in
+     - 6
+     - Bank index
+   * - ``s_scrub_row``
+     - in
+     - 18
+     - Row
+   * - ``s_scrub_col``
+     - in
+     - 7
+     - Column
+   * - ``m_ins_valid``
+     - out
+     - 2
+     - Insert into the queue of subchannel 0 or 1, one cycle after the grant
+   * - ``m_ins_write``
+     - out
+     - 1
+     - Write line
+   * - ``m_ins_port``
+     - out
+     - 3
+     - Requester 0 to 6
+   * - ``m_ins_stream``
+     - out
+     - 1
+     - Streaming class
+   * - ``m_ins_bank``
+     - out
+     - 6
+     - Bank index
+   * - ``m_ins_row``
+     - out
+     - 18
+     - Row
+   * - ``m_ins_col``
+     - out
+     - 7
+     - Column
+   * - ``m_ins_slot``
+     - out
+     - 6
+     - Return slot
+   * - ``m_ins_mask``
+     - out
+     - 64
+     - Byte mask
+   * - ``m_ins_data``
+     - out
+     - 512
+     - Write data
+   * - ``wr_admit``
+     - out
+     - 6
+     - Pulse per granted write line, per port
+   * - ``s_rq_free_valid``
+     - in
+     - 2 x 2
+     - Read entry releases, two per subchannel
+   * - ``s_rq_free_port``
+     - in
+     - 4 x 3
+     - Requester of each release
+   * - ``s_wq_free_valid``
+     - in
+     - 2
+     - Write entry release per subchannel
+   * - ``s_wq_free_port``
+     - in
+     - 2 x 3
+     - Requester of the release
+   * - ``s_wq_alloc_valid``
+     - in
+     - 2
+     - Write entry allocated by the scheduler (scrub write-back)
+   * - ``s_wq_alloc_port``
+     - in
+     - 2 x 3
+     - Requester of the allocation (6)
+   * - ``mit_charge``
+     - in
+     - 2
+     - Mitigation charge pulse per subchannel
+   * - ``cfg_qos_cfg``
+     - in
+     - 32
+     - Shadow ``QOS_CFG``
+   * - ``cfg_qos_class``
+     - in
+     - 32
+     - Shadow ``QOS_CLASS``
+   * - ``cfg_qos_slot``
+     - in
+     - 8 x 32
+     - Shadow ``QOS_SLOT0..7``
+   * - ``cfg_qos_port``
+     - in
+     - 6 x 32
+     - Shadow ``QOS_PORT0..5``
+   * - ``cfg_qos_bucket``
+     - in
+     - 6 x 32
+     - Shadow ``QOS_BUCKET0..5``
+   * - ``qos_commit_req``
+     - in
+     - 1
+     - Commit pending (``STATUS.QOS_PENDING``)
+   * - ``qos_commit_ack``
+     - out
+     - 1
+     - Combinational pulse in the cycle the commit lands
+
+
+Scheduler (sl_sched)
+--------------------
+
+Each subchannel has a scheduler with a 64-entry read queue, a 32-entry write
+queue and the 32-line write-data buffer. An entry holds the bank, row, column,
+requester, return slot, class, age and hazard flags. A write entry also holds
+its 64-bit mask and its poison bit, and its data sits in the buffer RAM.
+
+Insertion
+~~~~~~~~~
+
+An insert is compared against the other queue in its own cycle (one CAM
+compare on bank, row and column). A read that finds an open write to its line
+is matched to the youngest one and will be forwarded. A write that finds an
+open write with no matched read is coalesced into it, its data and mask merged
+into the existing entry through the buffer's byte enables. A write that finds
+a queued read to its line is marked held. A scrub write-back is inserted in
+the decode cycle of its read, ahead of the arbiter's insert of that cycle. It
+takes an entry only when at least two are free, counting an insert that
+arrives in the same cycle, because the arbiter decides its grants on its own
+count and a grant made in cycle *t* only inserts in cycle *t + 1*. Otherwise
+the write-back is dropped (``m_swb_drop``).
+
+Pick pipeline
+~~~~~~~~~~~~~
+
+Picking takes two stages. Stage 1 computes every entry's candidate command
+from registered bank state and the ``sl_bank`` legality vectors (RD or WR on a
+row hit, ACT on a closed bank, PRE on a conflict) and selects the best row
+candidate and the best column candidate with age matrices, in priority order:
+retry, forced maintenance, victim refresh, aged reads, row hits, oldest. Stage
+2 issues the two picks after dropping any pick whose bank (or rank, for REF,
+RFM and SRE) received a command in the previous cycle, because stage 1 saw
+stale state for it. It also drops a row command to the bank of the column
+command of the same cycle, a second ACT right after an ACT, and a column
+command right after a column command. These drops cost nothing on a stream
+because ``CCD_S`` and ``RRD_S`` are at least two cycles.
+
+Batching, partial writes and retry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Writes are sent in drains, with watermarks counted on issuable writes only
+(not held, not waiting for a merge). A drain also starts when a write passes
+``WR_CAP`` or when no read is pending, and it must issue ``WR_MIN_BURST`` WRs
+before an aged read can end it. A partial write first issues a merge RD with
+tag ``rmw = 1``, but only once every older write to its line has issued its
+WR. The decoded line is merged under the mask into the buffer, and an
+uncorrectable merge sets the poison bit. A host read whose first decode is UE
+or MISADDR is re-issued once at top priority with the same tag and return
+slot, and every write held by it stays held until the retry decodes.
+
+Write data and returns
+~~~~~~~~~~~~~~~~~~~~~~
+
+For a WR issued in cycle *t*, the buffer is read so that half *h* of the line
+reaches ``m_wdata`` in cycle ``t + WL - 1 + h``. The encoder and ``sl_phy`` each
+add a register, so the data leaves on the DFI exactly WL cycles after the WR.
+Decoded lines for ports (and forwarded lines from the buffer) go out on
+``m_rtn_*`` through a one-line skid, because DRAM data cannot wait when the
+crossbar is busy. Forwards use only the cycles that decoded data leaves free.
+Decode events, scrub completions and write-back drops go to ``sl_ras``.
+
+Maintenance requests from ``sl_ref`` and ``sl_rh`` arrive as valid and done
+pairs. A forced request stops ACTs and column commands to its banks, closes
+them and issues. A request that is not forced waits while a streaming read to
+its banks is queued and closes a bank only when no queued request hits it.
+
+.. list-table:: Ports of ``sl_sched``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Controller clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``ctrl_enable``
+     - in
+     - 1
+     - ``CTRL.ENABLE``
+   * - ``s_ins_valid``
+     - in
+     - 1
+     - Insert from the arbiter, always taken
+   * - ``s_ins_write``
+     - in
+     - 1
+     - Write line
+   * - ``s_ins_port``
+     - in
+     - 3
+     - Requester
+   * - ``s_ins_stream``
+     - in
+     - 1
+     - Streaming class
+   * - ``s_ins_bank``
+     - in
+     - 6
+     - Bank index
+   * - ``s_ins_row``
+     - in
+     - 18
+     - Row
+   * - ``s_ins_col``
+     - in
+     - 7
+     - Column
+   * - ``s_ins_slot``
+     - in
+     - 6
+     - Return slot
+   * - ``s_ins_mask``
+     - in
+     - 64
+     - Byte mask
+   * - ``s_ins_data``
+     - in
+     - 512
+     - Write data
+   * - ``m_rq_free_valid``
+     - out
+     - 2
+     - Read entry releases (decode or forward), up to two per cycle
+   * - ``m_rq_free_port``
+     - out
+     - 2 x 3
+     - Requester of each release
+   * - ``m_wq_free_valid``
+     - out
+     - 1
+     - Write entry release, or a write that coalesced
+   * - ``m_wq_free_port``
+     - out
+     - 3
+     - Requester of the release
+   * - ``m_wq_alloc_valid``
+     - out
+     - 1
+     - Scrub write-back inserted into an entry of its own
+   * - ``m_wq_alloc_port``
+     - out
+     - 3
+     - Requester (6)
+   * - ``bank_act_ok``
+     - in
+     - 64
+     - ACT legal next cycle, per bank
+   * - ``bank_rd_ok``
+     - in
+     - 64
+     - RD legal next cycle, per bank
+   * - ``bank_wr_ok``
+     - in
+     - 64
+     - WR legal next cycle, per bank
+   * - ``bank_pre_ok``
+     - in
+     - 64
+     - PRE legal next cycle, per bank
+   * - ``group_ref_ok``
+     - in
+     - 8
+     - REFsb or RFMsb legal next cycle, per {rank, ba}
+   * - ``rank_ref_ok``
+     - in
+     - 2
+     - REFab, RFMab or SRE legal next cycle, per rank (SRX while in
+       self-refresh)
+   * - ``m_row_valid``
+     - out
+     - 1
+     - Row command issued
+   * - ``m_row_cmd``
+     - out
+     - 4
+     - ACT, PRE, REF, RFM, SRE or SRX
+   * - ``m_row_rank``
+     - out
+     - 1
+     - Rank
+   * - ``m_row_bg``
+     - out
+     - 3
+     - Bank group
+   * - ``m_row_ba``
+     - out
+     - 2
+     - Bank
+   * - ``m_row_row``
+     - out
+     - 18
+     - Row (ACT)
+   * - ``m_row_ab``
+     - out
+     - 1
+     - All banks
+   * - ``m_col_valid``
+     - out
+     - 1
+     - Column command issued
+   * - ``m_col_cmd``
+     - out
+     - 4
+     - RD or WR
+   * - ``m_col_rank``
+     - out
+     - 1
+     - Rank
+   * - ``m_col_bg``
+     - out
+     - 3
+     - Bank group
+   * - ``m_col_ba``
+     - out
+     - 2
+     - Bank
+   * - ``m_col_col``
+     - out
+     - 7
+     - Column
+   * - ``m_col_tag``
+     - out
+     - 7
+     - RD tag {rmw, entry}
+   * - ``m_col_fold``
+     - out
+     - 31
+     - Fold address of the line
+   * - ``m_wdata_valid``
+     - out
+     - 1
+     - Write half-line, cycle t + WL - 1 + half for a WR in cycle t
+   * - ``m_wdata_half``
+     - out
+     - 1
+     - Half (0: line bytes 0 to 31)
+   * - ``m_wdata``
+     - out
+     - 256
+     - Half-line data
+   * - ``m_wdata_fold``
+     - out
+     - 31
+     - Fold address for the encoder
+   * - ``m_wdata_poison``
+     - out
+     - 1
+     - Write the poison pattern
+   * - ``s_dec_valid``
+     - in
+     - 1
+     - Decoded read line
+   * - ``s_dec_tag``
+     - in
+     - 7
+     - Tag of its RD
+   * - ``s_dec_data``
+     - in
+     - 512
+     - Line data
+   * - ``s_dec_result``
+     - in
+     - 2
+     - OK, CE, UE or MISADDR
+   * - ``s_dec_synd``
+     - in
+     - 32
+     - Syndrome word
+   * - ``s_dec_fold``
+     - in
+     - 31
+     - Fold address
+   * - ``m_rtn_valid``
+     - out
+     - 1
+     - Line for a port, held in a one-line skid
+   * - ``m_rtn_ready``
+     - in
+     - 1
+     - Taken by the crossbar
+   * - ``m_rtn_port``
+     - out
+     - 3
+     - Port
+   * - ``m_rtn_slot``
+     - out
+     - 6
+     - Return slot
+   * - ``m_rtn_data``
+     - out
+     - 512
+     - Line data
+   * - ``m_rtn_resp``
+     - out
+     - 2
+     - OKAY or SLVERR
+   * - ``m_err_valid``
+     - out
+     - 1
+     - Decode event (result not OK)
+   * - ``m_err_type``
+     - out
+     - 2
+     - CE, UE or MISADDR
+   * - ``m_err_port``
+     - out
+     - 3
+     - Requester
+   * - ``m_err_retry``
+     - out
+     - 1
+     - From a retry decode
+   * - ``m_err_fold``
+     - out
+     - 31
+     - Fold address
+   * - ``m_err_synd``
+     - out
+     - 32
+     - Syndrome word
+   * - ``m_scrub_done``
+     - out
+     - 1
+     - Pulse per finished scrub read
+   * - ``m_swb_drop``
+     - out
+     - 1
+     - Pulse per dropped scrub write-back
+   * - ``s_ref_valid``
+     - in
+     - 1
+     - Refresh or self-refresh request
+   * - ``s_ref_cmd``
+     - in
+     - 4
+     - REF, SRE or SRX
+   * - ``s_ref_ab``
+     - in
+     - 1
+     - All-bank refresh
+   * - ``s_ref_rank``
+     - in
+     - 1
+     - Rank
+   * - ``s_ref_ba``
+     - in
+     - 2
+     - Bank address of a REFsb
+   * - ``s_ref_force``
+     - in
+     - 1
+     - Forced
+   * - ``s_ref_done``
+     - out
+     - 1
+     - Pulse when the command issues
+   * - ``s_rfm_valid``
+     - in
+     - 1
+     - RFMsb request
+   * - ``s_rfm_rank``
+     - in
+     - 1
+     - Rank
+   * - ``s_rfm_ba``
+     - in
+     - 2
+     - Bank address
+   * - ``s_rfm_force``
+     - in
+     - 1
+     - Forced
+   * - ``s_rfm_done``
+     - out
+     - 1
+     - Pulse when the RFM issues
+   * - ``s_vr_valid``
+     - in
+     - 1
+     - Victim refresh request
+   * - ``s_vr_bank``
+     - in
+     - 6
+     - Bank index
+   * - ``s_vr_row``
+     - in
+     - 18
+     - Aggressor row
+   * - ``s_vr_done``
+     - out
+     - 1
+     - Pulse when both victims are activated and precharged
+   * - ``rh_act_hold``
+     - in
+     - 64
+     - Hold ACTs to the bank
+   * - ``rh_agg_valid``
+     - in
+     - 64
+     - Bank has a held aggressor row
+   * - ``rh_agg_row``
+     - in
+     - 64 x 18
+     - Aggressor row per bank
+   * - ``cfg_sched0``
+     - in
+     - 32
+     - ``SCHED_CFG0``
+   * - ``cfg_sched1``
+     - in
+     - 32
+     - ``SCHED_CFG1``
+   * - ``cfg_sched2``
+     - in
+     - 32
+     - ``SCHED_CFG2``
+   * - ``cfg_tim4``
+     - in
+     - 32
+     - ``TIM4`` (write latency)
+   * - ``cfg_ras``
+     - in
+     - 32
+     - ``RAS_CFG``
+   * - ``idle``
+     - out
+     - 1
+     - Queues empty and no read in flight
+
+
+Bank timers (sl_bank)
+---------------------
+
+``sl_bank`` watches the commands the scheduler issues and keeps, per bank, the
+earliest cycle for the next ACT, RD, WR and PRE, and per rank the ACT spacing,
+the four-ACT window, the column spacing by bank group and direction, the
+rank-to-rank gap, and the refresh and self-refresh blocks. Every constraint is
+a down-counter that an issued command loads with the larger of its current
+value and the new distance. The outputs are registered legality vectors for
+the next cycle, so a command issued in cycle *t* is accounted for in the
+vectors of cycle *t+1*. The vectors are 0 in reset and valid from the second
+cycle after reset. "Closed for tRP" before a refresh or SRE counts from the
+last PRE that covered the bank, single or all-bank. An RD followed by a WR to
+another rank is held for the larger of tRTW and tRTR. While a rank is in
+self-refresh, its ``rank_ref_ok`` means that SRX is allowed, and it is 1 from
+the cycle after the SRE.
+
+The unit also keeps a 32-bit ACT counter per bank, read by index with one
+cycle of latency for ``BANK_ACT``. A read whose index is presented in cycle
+*t* includes every ACT up to cycle *t - 2*.
+
+.. list-table:: Ports of ``sl_bank``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Controller clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_row_valid``
+     - in
+     - 1
+     - Issued row command
+   * - ``s_row_cmd``
+     - in
+     - 4
+     - Command
+   * - ``s_row_rank``
+     - in
+     - 1
+     - Rank
+   * - ``s_row_bg``
+     - in
+     - 3
+     - Bank group
+   * - ``s_row_ba``
+     - in
+     - 2
+     - Bank
+   * - ``s_row_ab``
+     - in
+     - 1
+     - All banks
+   * - ``s_col_valid``
+     - in
+     - 1
+     - Issued column command
+   * - ``s_col_cmd``
+     - in
+     - 4
+     - RD or WR
+   * - ``s_col_rank``
+     - in
+     - 1
+     - Rank
+   * - ``s_col_bg``
+     - in
+     - 3
+     - Bank group
+   * - ``s_col_ba``
+     - in
+     - 2
+     - Bank
+   * - ``bank_act_ok``
+     - out
+     - 64
+     - ACT legal next cycle
+   * - ``bank_rd_ok``
+     - out
+     - 64
+     - RD legal next cycle
+   * - ``bank_wr_ok``
+     - out
+     - 64
+     - WR legal next cycle
+   * - ``bank_pre_ok``
+     - out
+     - 64
+     - PRE legal next cycle
+   * - ``group_ref_ok``
+     - out
+     - 8
+     - REFsb or RFMsb legal next cycle, per {rank, ba}
+   * - ``rank_ref_ok``
+     - out
+     - 2
+     - REFab, RFMab or SRE legal next cycle, SRX while in self-refresh
+   * - ``cfg_tim0``
+     - in
+     - 32
+     - ``TIM0``
+   * - ``cfg_tim1``
+     - in
+     - 32
+     - ``TIM1``
+   * - ``cfg_tim2``
+     - in
+     - 32
+     - ``TIM2``
+   * - ``cfg_tim3``
+     - in
+     - 32
+     - ``TIM3``
+   * - ``cfg_tim4``
+     - in
+     - 32
+     - ``TIM4``
+   * - ``cfg_tim5``
+     - in
+     - 32
+     - ``TIM5``
+   * - ``cnt_idx``
+     - in
+     - 6
+     - Bank of the counter read
+   * - ``cnt_act``
+     - out
+     - 32
+     - ``BANK_ACT`` of that bank, one cycle later
+
+
+Refresh (sl_ref)
+----------------
+
+``sl_ref`` is not yet in RTL. It keeps a signed debit per rank, adds one every
+tREFI, and pays it back with a REFab or with a round of four REFsb (one per
+bank address). Inside a frame it asks for postponable REFsb while the debit is
+positive and marks them forced at ``DEBIT_CAP``. A rising edge of the
+synchronized ``frame_sync`` opens a window of ``REF_WINDOW.LEN`` cycles, in
+which it asks for REFab down to ``-PULLIN``, but only while the window still
+has ``tRFC1`` cycles left, so the scheduler can issue the request at any cycle
+in which it is valid. A request that is not forced may be withdrawn, and the
+scheduler issues only a request that is valid in the issue cycle. Self-refresh
+entry and exit are forced SRE and SRX requests on the same port.
+
+``ref_soon`` and ``rfm_pend`` implement the rule that keeps an RFMsb and a
+forced REFsb from stacking. ``ref_soon[g]`` is high when the REFsb of group
+``g = {rank, ba}`` is still to do in this round and the debit will reach the
+cap within tRFMsb. When ``sl_rh`` has an RFMsb waiting for that group
+(``rfm_pend[g]``), ``sl_ref`` offers the REFsb as forced instead, and ``sl_rh``
+holds its RFMsb until the REFsb has lowered the activation counts.
+
+.. list-table:: Ports of ``sl_ref``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Controller clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``ctrl_enable``
+     - in
+     - 1
+     - ``CTRL.ENABLE``
+   * - ``ctrl_sr_req``
+     - in
+     - 1
+     - ``CTRL.SR_REQ``
+   * - ``frame_sync``
+     - in
+     - 1
+     - Synchronized ``frame_sync``
+   * - ``m_ref_valid``
+     - out
+     - 1
+     - Request towards the scheduler (``s_ref_valid``)
+   * - ``m_ref_cmd``
+     - out
+     - 4
+     - REF, SRE or SRX
+   * - ``m_ref_ab``
+     - out
+     - 1
+     - REFab
+   * - ``m_ref_rank``
+     - out
+     - 1
+     - Rank
+   * - ``m_ref_ba``
+     - out
+     - 2
+     - Bank address of a REFsb
+   * - ``m_ref_force``
+     - out
+     - 1
+     - Forced
+   * - ``m_ref_done``
+     - in
+     - 1
+     - The command issued
+   * - ``rfm_pend``
+     - in
+     - 8
+     - An RFMsb is waiting for {rank, ba}
+   * - ``ref_soon``
+     - out
+     - 8
+     - The REFsb of {rank, ba} could become forced within tRFMsb
+   * - ``cfg_ref_cfg``
+     - in
+     - 32
+     - ``REF_CFG``
+   * - ``cfg_ref_window``
+     - in
+     - 32
+     - ``REF_WINDOW``
+   * - ``cfg_tim4``
+     - in
+     - 32
+     - ``TIM4`` (tRFMsb)
+   * - ``cfg_tim5``
+     - in
+     - 32
+     - ``TIM5`` (tRFC1, tXS)
+   * - ``cfg_tim6``
+     - in
+     - 32
+     - ``TIM6`` (tREFI)
+   * - ``cfg_map_cfg``
+     - in
+     - 32
+     - ``MAP_CFG`` (ranks in use)
+   * - ``sr_active``
+     - out
+     - 1
+     - Every rank in use is in self-refresh
+
+
+Row-hammer control (sl_rh)
+--------------------------
+
+``sl_rh`` is not yet in RTL. It watches the issued row commands. Per bank it
+keeps a 10-bit activation count, which ACTs raise and REF or RFM commands
+covering the bank lower by ``RAA_IMT``. From the counts it asks for RFMsb
+(forced at ``RAA_MMT``, when it also raises ``rh_act_hold`` for the bank).
+
+Per bank it also keeps a 16-entry Misra-Gries table in the frequent-row RAM,
+one 544-bit word per bank (16 entries of an 18-bit row and a 16-bit count).
+Every ACT reads the bank's word, updates it and writes it back. ACTs to one
+bank are at least tRC apart, but tRC is a register, so the pipeline forwards
+the word between back-to-back ACTs to the same bank. When an entry reaches
+``MG_THRESH`` it hands a victim refresh to the scheduler (``m_vr_*``), raises
+``rh_agg_valid`` and ``rh_agg_row`` for the bank so that ACTs to the aggressor
+row are held, and after ``m_vr_done`` it pulses ``mit_charge`` and counts the
+mitigation in ``BANK_MIT``. The tables are cleared once every ``REFW_MULT``
+tREFI. A flop per bank marks its word as stale, so the clear takes one cycle
+and the next ACT to the bank starts from an empty table.
+
+.. list-table:: Ports of ``sl_rh``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Controller clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``ctrl_enable``
+     - in
+     - 1
+     - ``CTRL.ENABLE``
+   * - ``s_row_valid``
+     - in
+     - 1
+     - Issued row command (``m_row_*`` of the scheduler)
+   * - ``s_row_cmd``
+     - in
+     - 4
+     - Command
+   * - ``s_row_rank``
+     - in
+     - 1
+     - Rank
+   * - ``s_row_bg``
+     - in
+     - 3
+     - Bank group
+   * - ``s_row_ba``
+     - in
+     - 2
+     - Bank
+   * - ``s_row_row``
+     - in
+     - 18
+     - Row
+   * - ``s_row_ab``
+     - in
+     - 1
+     - All banks
+   * - ``m_rfm_valid``
+     - out
+     - 1
+     - RFMsb request (``s_rfm_valid``)
+   * - ``m_rfm_rank``
+     - out
+     - 1
+     - Rank
+   * - ``m_rfm_ba``
+     - out
+     - 2
+     - Bank address
+   * - ``m_rfm_force``
+     - out
+     - 1
+     - Forced (a count reached ``RAA_MMT``)
+   * - ``m_rfm_done``
+     - in
+     - 1
+     - The RFM issued
+   * - ``m_vr_valid``
+     - out
+     - 1
+     - Victim refresh request
+   * - ``m_vr_bank``
+     - out
+     - 6
+     - Bank index
+   * - ``m_vr_row``
+     - out
+     - 18
+     - Aggressor row
+   * - ``m_vr_done``
+     - in
+     - 1
+     - Both victims done
+   * - ``rh_act_hold``
+     - out
+     - 64
+     - Hold ACTs to the bank
+   * - ``rh_agg_valid``
+     - out
+     - 64
+     - Aggressor held in the bank
+   * - ``rh_agg_row``
+     - out
+     - 64 x 18
+     - Aggressor row per bank
+   * - ``mit_charge``
+     - out
+     - 1
+     - Pulse per finished victim refresh
+   * - ``rfm_pend``
+     - out
+     - 8
+     - An RFMsb is waiting for {rank, ba}
+   * - ``ref_soon``
+     - in
+     - 8
+     - From refresh, see ``sl_ref``
+   * - ``cfg_rh``
+     - in
+     - 2 x 32
+     - ``RH_CFG0``, ``RH_CFG1``
+   * - ``cfg_tim6``
+     - in
+     - 32
+     - ``TIM6`` (tREFI)
+   * - ``cfg_map_cfg``
+     - in
+     - 32
+     - ``MAP_CFG`` (row bits)
+   * - ``cnt_idx``
+     - in
+     - 6
+     - Bank of the counter read
+   * - ``cnt_mit``
+     - out
+     - 32
+     - ``BANK_MIT`` of that bank, one cycle later
+
+
+ECC codec (sl_ecc)
+------------------
+
+The encoder takes one 256-bit half-line per cycle, which is four codewords.
+For each codeword it adds the five virtual symbols of the fold address,
+computes the two check symbols as a fixed GF(2^8) linear map (XOR trees of
+constant multiplications), inverts them for a poisoned line, and lays the ten
+stored symbols out as nibbles over two beats. It has one register, so
+``m_wdata`` follows ``s_wdata`` by one cycle.
+
+The decoder works on one half-line per cycle and decodes a line in three
+stages. Stage 1 computes S1 and S2 of the four codewords of a half, using the
+fold address that arrives with that half. Stage 2 compares ``S2`` against
+``S1 alpha^i`` for the fifteen positions with constant multipliers, so no
+division and no log table are needed, and parks the half in its own slot.
+When the second half is parked, stage 3 checks that every non-zero codeword
+of the line points at the same position, corrects the data symbols with ``S1
+alpha^-i`` for a CE, and builds the syndrome word. ``m_dec_valid`` rises
+exactly 3 cycles after the second half's ``s_rd_valid``, and the line carries
+the tag and fold address of its second half. ``sl_phy`` presents the same
+tag and fold address on both halves of a line, so this only matters to a
+testbench that drives the decoder directly.
+
+The position field of the syndrome word is 15 for OK and UE lines. Because the
+fold address has 31 bits, the virtual symbol v4 is always 0 and a mismatch in
+it cannot come from a real address.
+
+.. list-table:: Ports of ``sl_ecc``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Controller clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_wdata_valid``
+     - in
+     - 1
+     - Write half-line
+   * - ``s_wdata_half``
+     - in
+     - 1
+     - Half
+   * - ``s_wdata``
+     - in
+     - 256
+     - Half-line data
+   * - ``s_wdata_fold``
+     - in
+     - 31
+     - Fold address
+   * - ``s_wdata_poison``
+     - in
+     - 1
+     - Invert the check symbols
+   * - ``m_wdata_valid``
+     - out
+     - 1
+     - Encoded half, one cycle later
+   * - ``m_wdata``
+     - out
+     - 320
+     - Eight beats of 40 bits
+   * - ``s_rd_valid``
+     - in
+     - 1
+     - Read half from the PHY port
+   * - ``s_rd_half``
+     - in
+     - 1
+     - Half
+   * - ``s_rd_data``
+     - in
+     - 320
+     - Eight beats
+   * - ``s_rd_tag``
+     - in
+     - 7
+     - RD tag
+   * - ``s_rd_fold``
+     - in
+     - 31
+     - Fold address
+   * - ``m_dec_valid``
+     - out
+     - 1
+     - Decoded line, exactly 3 cycles after the second half
+   * - ``m_dec_tag``
+     - out
+     - 7
+     - RD tag of the second half
+   * - ``m_dec_data``
+     - out
+     - 512
+     - Line, corrected when CE
+   * - ``m_dec_result``
+     - out
+     - 2
+     - OK, CE, UE or MISADDR
+   * - ``m_dec_synd``
+     - out
+     - 32
+     - Syndrome word
+   * - ``m_dec_fold``
+     - out
+     - 31
+     - Fold address of the second half
+
+
+Reliability (sl_ras)
+--------------------
+
+``sl_ras`` is not yet in RTL. It collects the decode events of both
+subchannels, turns them into one event pulse per cycle for the register file
+(a two-entry queue per subchannel absorbs the case where both report at once),
+and pushes each event into the 8-record error log. The log head is shown to
+the register file, which pops it on ``ERRLOG_POP``. The patrol scrubber is a
+counter over the mapped space (row, rank, bank group, bank, column,
+subchannel), paced by ``SCRUB_INTERVAL`` from each grant, which offers one
+read at a time to the arbiter. It counts scrub completions to find the end of
+a pass. The retry and the scrub write-back happen in the scheduler, which owns
+the entries.
+
+.. list-table:: Ports of ``sl_ras``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Controller clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``ctrl_enable``
+     - in
+     - 1
+     - ``CTRL.ENABLE``
+   * - ``s_err_valid``
+     - in
+     - 2
+     - Decode event of each subchannel
+   * - ``s_err_type``
+     - in
+     - 2 x 2
+     - CE, UE or MISADDR
+   * - ``s_err_port``
+     - in
+     - 2 x 3
+     - Requester
+   * - ``s_err_retry``
+     - in
+     - 2
+     - From a retry decode
+   * - ``s_err_fold``
+     - in
+     - 2 x 31
+     - Fold address
+   * - ``s_err_synd``
+     - in
+     - 2 x 32
+     - Syndrome word
+   * - ``s_scrub_done``
+     - in
+     - 2
+     - Scrub read finished
+   * - ``s_swb_drop``
+     - in
+     - 2
+     - Scrub write-back dropped
+   * - ``m_scrub_valid``
+     - out
+     - 1
+     - Scrub read request
+   * - ``m_scrub_ready``
+     - in
+     - 1
+     - Granted
+   * - ``m_scrub_sc``
+     - out
+     - 1
+     - Subchannel
+   * - ``m_scrub_bank``
+     - out
+     - 6
+     - Bank index
+   * - ``m_scrub_row``
+     - out
+     - 18
+     - Row
+   * - ``m_scrub_col``
+     - out
+     - 7
+     - Column
+   * - ``ev_ce``
+     - out
+     - 1
+     - Pulse per CE event
+   * - ``ev_ue``
+     - out
+     - 1
+     - Pulse per UE event
+   * - ``ev_misaddr``
+     - out
+     - 1
+     - Pulse per MISADDR event
+   * - ``ev_log_ovf``
+     - out
+     - 1
+     - Pulse per record dropped on a full log
+   * - ``ev_scrub_pass``
+     - out
+     - 1
+     - Pulse at the end of a pass
+   * - ``ev_swb_drop``
+     - out
+     - 1
+     - Pulse per dropped write-back
+   * - ``log_count``
+     - out
+     - 4
+     - ``ERRLOG_STATUS.COUNT``
+   * - ``log_ovf``
+     - out
+     - 1
+     - ``ERRLOG_STATUS.OVF``
+   * - ``log_info``
+     - out
+     - 32
+     - ``ERRLOG_INFO`` of the head
+   * - ``log_addr``
+     - out
+     - 32
+     - ``ERRLOG_ADDR`` of the head
+   * - ``log_synd``
+     - out
+     - 32
+     - ``ERRLOG_SYND`` of the head
+   * - ``log_pop``
+     - in
+     - 1
+     - Remove the head
+   * - ``log_ovf_clr``
+     - in
+     - 1
+     - Clear ``OVF``
+   * - ``cfg_ras``
+     - in
+     - 32
+     - ``RAS_CFG``
+   * - ``cfg_scrub_interval``
+     - in
+     - 32
+     - ``SCRUB_INTERVAL``
+   * - ``cfg_map_cfg``
+     - in
+     - 32
+     - ``MAP_CFG`` (space to scrub)
+
+
+PHY port (sl_phy)
+-----------------
+
+``sl_phy`` registers the scheduler's row and column commands (or the init
+commands, which only run while the controller is disabled) onto the two DFI
+slots, and the encoded write data onto ``wrdata``. Each RD pushes its tag and
+fold address into a FIFO of outstanding reads. The FIFO holds 32 RDs, which
+covers the longest read latency the specification allows, because RDs are at
+least two cycles apart. Read data is registered, counted in pairs of cycles
+and passed to the decoder as half 0 and half 1 with the tag and fold address
+of the oldest outstanding RD, two cycles after each DFI data cycle. Read data
+with no RD outstanding is dropped, and ``ev_rd_unexp`` pulses once for every
+dropped data cycle.
+
+.. list-table:: Ports of ``sl_phy``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Controller clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``ctrl_enable``
+     - in
+     - 1
+     - ``CTRL.ENABLE``
+   * - ``s_row_valid``
+     - in
+     - 1
+     - Row command from the scheduler
+   * - ``s_row_cmd``
+     - in
+     - 4
+     - Command
+   * - ``s_row_rank``
+     - in
+     - 1
+     - Rank
+   * - ``s_row_bg``
+     - in
+     - 3
+     - Bank group
+   * - ``s_row_ba``
+     - in
+     - 2
+     - Bank
+   * - ``s_row_row``
+     - in
+     - 18
+     - Row
+   * - ``s_row_ab``
+     - in
+     - 1
+     - All banks
+   * - ``s_col_valid``
+     - in
+     - 1
+     - Column command
+   * - ``s_col_cmd``
+     - in
+     - 4
+     - RD or WR
+   * - ``s_col_rank``
+     - in
+     - 1
+     - Rank
+   * - ``s_col_bg``
+     - in
+     - 3
+     - Bank group
+   * - ``s_col_ba``
+     - in
+     - 2
+     - Bank
+   * - ``s_col_col``
+     - in
+     - 7
+     - Column
+   * - ``s_col_tag``
+     - in
+     - 7
+     - RD tag
+   * - ``s_col_fold``
+     - in
+     - 31
+     - Fold address
+   * - ``s_init_valid``
+     - in
+     - 1
+     - Init command
+   * - ``s_init_cmd``
+     - in
+     - 4
+     - Command
+   * - ``s_init_cs``
+     - in
+     - 2
+     - Rank mask
+   * - ``s_init_ab``
+     - in
+     - 1
+     - All banks
+   * - ``s_init_payload``
+     - in
+     - 16
+     - Payload
+   * - ``s_wdata_valid``
+     - in
+     - 1
+     - Encoded write half
+   * - ``s_wdata``
+     - in
+     - 320
+     - Eight beats
+   * - ``m_rd_valid``
+     - out
+     - 1
+     - Read half towards the decoder
+   * - ``m_rd_half``
+     - out
+     - 1
+     - Half
+   * - ``m_rd_data``
+     - out
+     - 320
+     - Eight beats
+   * - ``m_rd_tag``
+     - out
+     - 7
+     - Tag of the RD
+   * - ``m_rd_fold``
+     - out
+     - 31
+     - Fold address of the RD
+   * - ``ev_rd_unexp``
+     - out
+     - 1
+     - Pulse per cycle of read data with no RD outstanding
+   * - ``m_dfi_cmd0_valid``
+     - out
+     - 1
+     - DFI slot 0, as at the top level
+   * - ``m_dfi_cmd0_cmd``
+     - out
+     - 4
+     - DFI slot 0, as at the top level
+   * - ``m_dfi_cmd0_cs``
+     - out
+     - 2
+     - DFI slot 0, as at the top level
+   * - ``m_dfi_cmd0_bg``
+     - out
+     - 3
+     - DFI slot 0, as at the top level
+   * - ``m_dfi_cmd0_ba``
+     - out
+     - 2
+     - DFI slot 0, as at the top level
+   * - ``m_dfi_cmd0_addr``
+     - out
+     - 18
+     - DFI slot 0, as at the top level
+   * - ``m_dfi_cmd0_ab``
+     - out
+     - 1
+     - DFI slot 0, as at the top level
+   * - ``m_dfi_cmd0_payload``
+     - out
+     - 16
+     - DFI slot 0, as at the top level
+   * - ``m_dfi_cmd1_valid``
+     - out
+     - 1
+     - DFI slot 1, as at the top level
+   * - ``m_dfi_cmd1_cmd``
+     - out
+     - 4
+     - DFI slot 1, as at the top level
+   * - ``m_dfi_cmd1_cs``
+     - out
+     - 2
+     - DFI slot 1, as at the top level
+   * - ``m_dfi_cmd1_bg``
+     - out
+     - 3
+     - DFI slot 1, as at the top level
+   * - ``m_dfi_cmd1_ba``
+     - out
+     - 2
+     - DFI slot 1, as at the top level
+   * - ``m_dfi_cmd1_addr``
+     - out
+     - 18
+     - DFI slot 1, as at the top level
+   * - ``m_dfi_cmd1_ab``
+     - out
+     - 1
+     - DFI slot 1, as at the top level
+   * - ``m_dfi_cmd1_payload``
+     - out
+     - 16
+     - DFI slot 1, as at the top level
+   * - ``m_dfi_wrdata``
+     - out
+     - 320
+     - DFI write data
+   * - ``m_dfi_wrdata_en``
+     - out
+     - 1
+     - DFI write data enable
+   * - ``m_dfi_rddata``
+     - in
+     - 320
+     - DFI read data
+   * - ``m_dfi_rddata_valid``
+     - in
+     - 1
+     - DFI read data valid
+
+
+Init sequencer (sl_init)
+------------------------
+
+``sl_init`` is a small state machine that reads the step table from the
+register file one step at a time (``step_idx``), drives the step's command on
+slot 0 of both subchannels, counts its wait and moves on. The register file
+answers ``step_word0`` and ``step_word1`` combinationally from ``step_idx``.
+A step's command appears on ``m_init_*`` 2 cycles after the ``init_start``
+pulse, and the next command follows
+``WAIT + 1`` cycles later. ``init_done`` rises in the cycle in which the next
+command would have appeared (2 cycles after the start with no steps), and
+``STEPS`` above 32 counts as 32. ``sl_phy`` adds its register on the way to
+the DFI. The register file refuses a start unless the controller is disabled,
+the PHY is ready and the sequencer is idle, and the sequencer ignores a start
+that arrives otherwise.
+
+.. list-table:: Ports of ``sl_init``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Controller clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``ctrl_enable``
+     - in
+     - 1
+     - ``CTRL.ENABLE``
+   * - ``phy_ready``
+     - in
+     - 1
+     - PHY ready
+   * - ``init_start``
+     - in
+     - 1
+     - Pulse, start the sequence
+   * - ``cfg_init_cfg``
+     - in
+     - 32
+     - ``INIT_CFG``
+   * - ``step_idx``
+     - out
+     - 5
+     - Step whose words are read
+   * - ``step_word0``
+     - in
+     - 32
+     - Word 0 of that step
+   * - ``step_word1``
+     - in
+     - 32
+     - Word 1 of that step
+   * - ``init_busy``
+     - out
+     - 1
+     - ``STATUS.INIT_BUSY``
+   * - ``init_done``
+     - out
+     - 1
+     - ``STATUS.INIT_DONE``
+   * - ``m_init_valid``
+     - out
+     - 1
+     - Command on slot 0 of both subchannels
+   * - ``m_init_cmd``
+     - out
+     - 4
+     - Command
+   * - ``m_init_cs``
+     - out
+     - 2
+     - Rank mask
+   * - ``m_init_ab``
+     - out
+     - 1
+     - All banks
+   * - ``m_init_payload``
+     - out
+     - 16
+     - Payload
+
+
+Return crossbar (sl_rtn_xbar)
+-----------------------------
+
+The crossbar takes the two subchannel skids and writes at most one line per
+port per cycle into the return buffers. Lines for different ports go through
+together. When both subchannels hold a line for the same port, one of them
+waits and a priority bit flips, so the two take turns. ``s_rtn_ready`` is
+combinational from the valids and the priority, and the lines taken are
+registered on their way to the ports.
+
+.. list-table:: Ports of ``sl_rtn_xbar``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Controller clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_rtn_valid``
+     - in
+     - 2
+     - Line from each subchannel skid
+   * - ``s_rtn_ready``
+     - out
+     - 2
+     - Taken, combinational from the valids and the priority
+   * - ``s_rtn_port``
+     - in
+     - 2 x 3
+     - Port of each line
+   * - ``s_rtn_slot``
+     - in
+     - 2 x 6
+     - Return slot
+   * - ``s_rtn_data``
+     - in
+     - 2 x 512
+     - Line data
+   * - ``s_rtn_resp``
+     - in
+     - 2 x 2
+     - OKAY or SLVERR
+   * - ``m_rtn_valid``
+     - out
+     - 6
+     - Line into the return buffer of each port
+   * - ``m_rtn_slot``
+     - out
+     - 6 x 6
+     - Return slot
+   * - ``m_rtn_data``
+     - out
+     - 6 x 512
+     - Line data
+   * - ``m_rtn_resp``
+     - out
+     - 6 x 2
+     - Response
+
+
+Register file (sl_csr)
+----------------------
+
+``sl_csr`` is the APB4 slave. It decodes the address in the setup phase,
+completes writes in the first access cycle and reads in the second, and
+applies the refusal rules before any register changes. An address with bits
+1:0 set decodes as unmapped. It holds every configuration register (shadows
+included), ``IRQ_STATUS`` and ``IRQ_MASK``, the commit flags, the init table
+and the event counters (``RD_UNEXP_CNT``, ``ERR_CNT_*``, ``SCRUB_WB_DROPS``).
+Each register stores only the bits of its defined fields, under a constant
+mask per register, so every other bit reads 0. Port counters and bank
+counters live in their units and are multiplexed in at read time. A bank
+counter read takes its index and subchannel straight from ``paddr`` bits, so
+``bank_cnt_idx`` is valid from the setup phase and the value is taken in the
+first access cycle, which fits the one wait state.
+
+The command outputs ``init_start``, ``log_pop``, ``log_ovf_clr`` and
+``port_lat_clr`` are registered, so each pulses in the cycle after its write.
+Until ``init_busy`` rises, the pending ``init_start`` pulse counts as busy for
+the refusal rules. The commit flags are set by a write of 1 and cleared by the
+unit's ack, and a write in the cycle of the ack leaves the flag set, so the
+request is not lost. ``FW_COMMIT`` and ``QOS_COMMIT`` read back the flags.
+``STATUS.IDLE`` is the AND of both ``sched_idle`` inputs. The ``INIT_DONE``
+interrupt is raised on the rising edge of ``init_done``, and in every
+``IRQ_STATUS`` bit an event wins over a write-1-to-clear in the same cycle.
+Any write to ``PORT_WORST_LAT`` pulses ``port_lat_clr``, and writes to the
+other port counters and to the bank counters are refused.
+
+.. list-table:: Ports of ``sl_csr``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Controller clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_apb_psel``
+     - in
+     - 1
+     - APB4, as at the top level
+   * - ``s_apb_penable``
+     - in
+     - 1
+     - APB4
+   * - ``s_apb_pwrite``
+     - in
+     - 1
+     - APB4
+   * - ``s_apb_paddr``
+     - in
+     - 16
+     - APB4
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - APB4
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - APB4
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - APB4, ignored
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - APB4
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - APB4
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - APB4
+   * - ``ctrl_enable``
+     - out
+     - 1
+     - ``CTRL.ENABLE``
+   * - ``ctrl_sr_req``
+     - out
+     - 1
+     - ``CTRL.SR_REQ``
+   * - ``init_start``
+     - out
+     - 1
+     - Pulse after an accepted ``INIT_START``
+   * - ``cfg_tim``
+     - out
+     - 7 x 32
+     - ``TIM0`` to ``TIM6``
+   * - ``cfg_map_cfg``
+     - out
+     - 32
+     - ``MAP_CFG``
+   * - ``cfg_map_sel``
+     - out
+     - 8 x 32
+     - ``MAP_SEL0..7``
+   * - ``cfg_hash``
+     - out
+     - 5 x 32
+     - Hash masks
+   * - ``cfg_fw_base``
+     - out
+     - 24 x 32
+     - Shadow ``FW_BASE``, port-major
+   * - ``cfg_fw_limit``
+     - out
+     - 24 x 32
+     - Shadow ``FW_LIMIT``, port-major
+   * - ``fw_commit_req``
+     - out
+     - 6
+     - Commit flags
+   * - ``fw_commit_ack``
+     - in
+     - 6
+     - Commit done per port
+   * - ``cfg_qos_cfg``
+     - out
+     - 32
+     - Shadow ``QOS_CFG``
+   * - ``cfg_qos_class``
+     - out
+     - 32
+     - Shadow ``QOS_CLASS``
+   * - ``cfg_qos_slot``
+     - out
+     - 8 x 32
+     - Shadow slot table
+   * - ``cfg_qos_port``
+     - out
+     - 6 x 32
+     - Shadow ``QOS_PORT*``
+   * - ``cfg_qos_bucket``
+     - out
+     - 6 x 32
+     - Shadow ``QOS_BUCKET*``
+   * - ``qos_commit_req``
+     - out
+     - 1
+     - Commit flag
+   * - ``qos_commit_ack``
+     - in
+     - 1
+     - Commit done
+   * - ``cfg_sched``
+     - out
+     - 3 x 32
+     - ``SCHED_CFG0..2``
+   * - ``cfg_ref_cfg``
+     - out
+     - 32
+     - ``REF_CFG``
+   * - ``cfg_ref_window``
+     - out
+     - 32
+     - ``REF_WINDOW``
+   * - ``cfg_rh``
+     - out
+     - 2 x 32
+     - ``RH_CFG0..1``
+   * - ``cfg_ras``
+     - out
+     - 32
+     - ``RAS_CFG``
+   * - ``cfg_scrub_interval``
+     - out
+     - 32
+     - ``SCRUB_INTERVAL``
+   * - ``cfg_init_cfg``
+     - out
+     - 32
+     - ``INIT_CFG``
+   * - ``init_step_idx``
+     - in
+     - 5
+     - Step index from the sequencer
+   * - ``init_step_word0``
+     - out
+     - 32
+     - Word 0 of that step, combinational
+   * - ``init_step_word1``
+     - out
+     - 32
+     - Word 1 of that step, combinational
+   * - ``phy_ready``
+     - in
+     - 1
+     - For ``STATUS`` and the ``INIT_START`` check
+   * - ``init_busy``
+     - in
+     - 1
+     - Sequencer running
+   * - ``init_done``
+     - in
+     - 1
+     - Sequence finished
+   * - ``sr_active``
+     - in
+     - 2
+     - Self-refresh per subchannel
+   * - ``sched_idle``
+     - in
+     - 2
+     - Scheduler idle per subchannel
+   * - ``ev_ce``
+     - in
+     - 1
+     - Event pulses, counted and raised in ``IRQ_STATUS``
+   * - ``ev_ue``
+     - in
+     - 1
+     - Event pulse
+   * - ``ev_misaddr``
+     - in
+     - 1
+     - Event pulse
+   * - ``ev_log_ovf``
+     - in
+     - 1
+     - Event pulse
+   * - ``ev_rd_unexp``
+     - in
+     - 2
+     - Event pulse per subchannel
+   * - ``ev_scrub_pass``
+     - in
+     - 1
+     - Event pulse
+   * - ``ev_swb_drop``
+     - in
+     - 1
+     - Event pulse
+   * - ``ev_decerr``
+     - in
+     - 6
+     - Event pulse per port
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, registered
+   * - ``log_count``
+     - in
+     - 4
+     - Error log head
+   * - ``log_ovf``
+     - in
+     - 1
+     - Error log overflow
+   * - ``log_info``
+     - in
+     - 32
+     - Head record
+   * - ``log_addr``
+     - in
+     - 32
+     - Head record
+   * - ``log_synd``
+     - in
+     - 32
+     - Head record
+   * - ``log_pop``
+     - out
+     - 1
+     - Pulse after a write of 1 to ``ERRLOG_POP``
+   * - ``log_ovf_clr``
+     - out
+     - 1
+     - Pulse after a write of 1 to ``ERRLOG_STATUS.OVF``
+   * - ``port_rd_bytes``
+     - in
+     - 6 x 32
+     - Port counters
+   * - ``port_wr_bytes``
+     - in
+     - 6 x 32
+     - Port counters
+   * - ``port_worst_lat``
+     - in
+     - 6 x 16
+     - Port counters
+   * - ``port_decerr``
+     - in
+     - 6 x 32
+     - Port counters
+   * - ``port_lat_clr``
+     - out
+     - 6
+     - Pulse after any ``PORT_WORST_LAT`` write
+   * - ``bank_cnt_idx``
+     - out
+     - 6
+     - Bank of a counter read, from ``paddr`` bits 7:2
+   * - ``bank_act_cnt``
+     - in
+     - 2 x 32
+     - ``BANK_ACT`` of both subchannels
+   * - ``bank_mit_cnt``
+     - in
+     - 2 x 32
+     - ``BANK_MIT`` of both subchannels
+
+
+Top level (sl_ddrc)
+-------------------
+
+``sl_ddrc`` instantiates the units and wires them as in the overview. Its
+ports are the top-level ports of the interface specification. Until
+``sl_ref``, ``sl_rh`` and ``sl_ras`` are in, the top ties their inputs on the
+scheduler, the arbiter and the register file to 0 and leaves their outputs
+open. When they land, these connections are made:
+
+* ``sl_ref`` of each subchannel drives ``s_ref_*`` of its scheduler and takes
+  ``s_ref_done`` back. It gets the synchronized ``frame_sync``, and its
+  ``sr_active`` goes to the register file.
+* ``sl_rh`` of each subchannel watches the scheduler's ``m_row_*``, drives
+  ``s_rfm_*``, ``s_vr_*``, ``rh_act_hold``, ``rh_agg_valid`` and ``rh_agg_row``
+  of its scheduler, ``mit_charge[sc]`` of the arbiter and
+  ``bank_mit_cnt[sc]`` of the register file (indexed by ``bank_cnt_idx``).
+* ``sl_rh`` and ``sl_ref`` of one subchannel are joined by ``rfm_pend`` and
+  ``ref_soon``, which are new wires in the top.
+* ``sl_ras`` takes ``m_err_*``, ``m_scrub_done`` and ``m_swb_drop`` of both
+  schedulers, drives ``s_scrub_*`` of the arbiter, and drives the ``ev_*``
+  pulses and the ``log_*`` head of the register file, taking ``log_pop`` and
+  ``log_ovf_clr`` back.
+
+Wrappers
+--------
+
+``sl_ram_1r1w`` is the only RAM in the design. Its read port is registered, a
+read of an address written in the same cycle returns the old contents, and
+writes have byte enables. The behavioural model serves simulation and small
+arrays, and synthesis maps larger instances onto the kit's macros behind the
+same ports.
+
+.. list-table:: Ports of ``sl_ram_1r1w``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``wr_en``
+     - in
+     - 1
+     - Write
+   * - ``wr_addr``
+     - in
+     - ADDR_W
+     - Write address
+   * - ``wr_data``
+     - in
+     - DATA_W
+     - Write data
+   * - ``wr_be``
+     - in
+     - DATA_W/BYTE_W
+     - Byte enables
+   * - ``rd_en``
+     - in
+     - 1
+     - Read
+   * - ``rd_addr``
+     - in
+     - ADDR_W
+     - Read address
+   * - ``rd_data``
+     - out
+     - DATA_W
+     - Read data, registered, old contents on a same-address write
+
+
+``sl_sync`` is a chain of ``STAGES`` flops (2 by default) for single-bit
+asynchronous inputs. It is reset with the rest of the block. Its only user is
+``frame_sync``.
+
+.. list-table:: Ports of ``sl_sync``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Reset, clears the stages
+   * - ``async_in``
+     - in
+     - 1
+     - Asynchronous input
+   * - ``sync_out``
+     - out
+     - 1
+     - Synchronized output, ``STAGES`` cycles later
+

@@ -1,0 +1,163 @@
+Design review
+=============
+
+Before design work the plan was checked by working concrete cases through it:
+requests that meet on the same state, full queues, errors and mode changes in
+mid-operation, and the latency and row-hammer budgets. Each row below is a
+fault that a case showed, with its severity, the fix now in the design, and
+the test or run that covers it. Rows 11 to 14 came from a second pass over the
+revised plan. The specification gives the resulting rules in full.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 38 12
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 1
+     - Write W1 to line X is queued and read R1 to X is matched to it for
+       forwarding. Write W2 to X then coalesces into W1, and R1, still waiting
+       for the buffer or for W1's merge, returns W2's data although it was
+       admitted before W2.
+     - high
+     - A write never coalesces into an entry that a queued read is matched to.
+       It takes a new entry, WRs to one line issue in admission order, and a
+       read forwards from the youngest older write.
+     - ``sched_wrw_full``, ``sched_wrw_partial``
+   * - 2
+     - Reads of lines L0 to L15 are queued, then writes to the same lines,
+       held behind the reads. A drain starts, issues the free writes and stays
+       above the low watermark. No read issues during a drain, so the held
+       writes and the reads never issue.
+     - high
+     - Only issuable writes count toward the watermarks, a drain ends when no
+       queued write can issue, and the reads that hold writes and the merge
+       reads of partial writes may issue during a drain.
+     - ``sched_deadlock``
+   * - 3
+     - Bank A has row r1 open with a queued hit on r1 and a request for r2.
+       Stage 1 offers RD to A as the column pick and PRE to A as the row pick,
+       both legal on registered state, and stage 2 issues both in one cycle.
+     - high
+     - Stage 2 drops a row command to the bank (or rank, for REF, RFM and SRE)
+       of the column command of the same cycle. A PRE is not offered to a
+       bank with a queued hit unless the conflicting request is past its age
+       cap.
+     - Scheduler checker (same-bank and same-rank assertions) in every
+       scheduler test
+   * - 4
+     - A tracker entry of bank X reaches its threshold, ACTs to X are held, and
+       the victim requests wait for mitigation slots of the frame. With no
+       mitigation slot, or no other requester to advance the frame, bank X
+       hangs. With slots present, the wait breaks the streaming budget.
+     - high
+     - Victim refreshes go straight to the scheduler at mitigation priority,
+       need no queue entry and wait for no slot. A mitigation charge is posted
+       afterwards and consumes the next mitigation slot. Only ACTs to the
+       aggressor row are held.
+     - ``sched_maint`` (scheduler side only)
+   * - 5
+     - A scrub read of X decodes correctable and its write-back waits for a
+       grant. A host write to X is admitted meanwhile and is not held, because
+       the scrub read has already decoded. The write-back then replaces the
+       host data.
+     - high
+     - The write-back is inserted in the cycle of the scrub decode, ahead of
+       that cycle's grant, and is dropped when a write to X is already queued
+       or the write queue is full.
+     - ``sched_scrub_wb``
+   * - 6
+     - A host writes 8 bytes of line L and then reads L. The merge read of L is
+       uncorrectable, so 56 bytes of the merged line are unknown, and the
+       waiting read is forwarded that line with OKAY, because poison existed
+       only as a check-symbol pattern at encode.
+     - high
+     - Each write-data buffer entry has a poison bit, set by an uncorrectable
+       merge. A forward from it answers SLVERR, the encoder writes the poison
+       pattern, and only a coalesced write that fills the whole mask clears
+       it.
+     - ``sched_poison_fwd``
+   * - 7
+     - The streaming latency sum left out the second victim ACT, write recovery
+       before a PRE, the RFMsb, and an all-bank refresh pulled in at the end of
+       a window that runs 118 cycles into the frame. Stacked on one hammered
+       bank they give about 195 to 237 cycles against the limit of 192.
+     - high
+     - All-bank refresh only inside the frame window and only if it ends
+       before the window closes, maintenance on one bank serialized with the
+       REFsb before the RFMsb, and maintenance that is not forced deferred while
+       a streaming read to the bank is queued. The specification keeps the
+       worst-case sum as a table.
+     - not yet written
+   * - 8
+     - A 16-entry frequent-row table undercounts by up to N/17. At about 650k
+       ACTs per bank per 32 ms, 17 rows activated in turn stay at counts of 0
+       or 1 and each takes about 38k ACTs. Clearing the table more often than
+       once per refresh window forgives up to M - 1 ACTs per row per clear.
+     - high
+     - The tables are cleared once per refresh window, and the guarantee is
+       stated as 2N/17 + 2M <= T. The testbench programs values that meet it,
+       and the specification lists what a 16-entry table cannot protect.
+     - not yet written
+   * - 9
+     - Both subchannels finish a line for the same port in the same cycle. The
+       port's return buffer takes one line per cycle and decoded DRAM data
+       cannot be stalled, so one line is lost.
+     - medium
+     - A one-line skid per subchannel ahead of the return crossbar,
+       alternating priority, forwarded lines only in free cycles, and one more
+       cycle in the latency budget.
+     - ``xbar_s1`` to ``xbar_s3``, scheduler checker (skid assertion)
+   * - 10
+     - Shares were kept per subchannel. A saturated port with a 128-byte
+       stride puts every line on one subchannel and gets half of its
+       programmed share.
+     - medium
+     - One arbiter and one frame for the channel, granting one line per
+       cycle, with guaranteed queue entries per port.
+     - ``qos_share``, ``qos_share_onesc``
+   * - 11
+     - A partial write P to line X issues its merge read while an older
+       full-line write W1 to X (which a queued read is matched to, so P could
+       not coalesce) has not yet issued its WR. P merges into stale DRAM data,
+       and its WR overwrites W1's data under valid check symbols.
+     - high
+     - The merge read of a partial write is not issued while any older write
+       to the same line has not yet issued its WR.
+     - ``sched_p_after_w1``
+   * - 12
+     - Writes had no progress guarantee. A port whose entry limit is below the
+       high watermark never starts a drain while reads are always pending, and
+       with reads always past their age cap every drain ends as soon as it
+       starts.
+     - high
+     - A write older than its age cap (``SCHED_CFG2.WR_CAP``) also starts a
+       drain, and a drain issues at least ``WR_MIN_BURST`` WRs (or all that can
+       issue) before an aged read can end it. Both terms enter the latency sum.
+     - ``sched_starve``
+   * - 13
+     - An RFMsb followed by a forced REFsb on the same bank stacks past the
+       streaming limit, to about 197 cycles.
+     - high
+     - Before an RFMsb starts, if the REFsb of that bank group could become
+       forced before the RFMsb ends, the REFsb is issued first in its place
+       (it lowers the activation count as well). The worst-case table includes
+       the QoS and queueing wait.
+     - not yet written
+   * - 14
+     - A QoS setting that stops all grants (rate or limit 0 on the only active
+       port) can never be replaced, because the frame advances only on grants
+       and a commit lands only at a frame wrap.
+     - high
+     - While a commit is pending, the slot pointer advances every cycle even
+       when no requester is eligible.
+     - ``qos_rate0_1``, ``qos_rate0_2``
+
+No fault was shown in the ECC detection figures, the utilization targets, the
+command-bus rate, or the 400 MHz timing of the Reed-Solomon locator, the CAM
+compares and the return crossbar. The 64-entry age-matrix pick stage was
+estimated at about 2.5 ns, too close to call, and is checked by the first
+synthesis run.

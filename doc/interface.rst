@@ -1,0 +1,2943 @@
+Slamet-DDRC interface specification
+===================================
+
+Slamet-DDRC connects six AXI4 masters to one DDR5-3200 RDIMM channel made of
+two independent 40-bit subchannels. Every AXI burst is checked against the
+port's own firewall windows, cut into 64-byte line requests and mapped to a
+subchannel, rank, bank group, bank, row and column. One arbiter admits at most
+one line per cycle into the read or write queue of a subchannel. Each
+subchannel has its own scheduler, bank timers, chipkill ECC codec and
+DFI-style port, and read lines come back to the port that asked for them in
+the order of that port's AR handshakes. Software programs and observes the
+block through one APB4 register port.
+
+This document gives everything seen at the ports and registers. A testbench
+and a reference model can be written from it without reading the RTL. Where
+two requests can meet on one line, one bank or one resource, the outcome is
+given, or the document says that the order is free. The refresh, row-hammer
+and reliability units (error log, scrub) are specified here as they will be
+in the first release, because software and tests rely on them.
+
+Widths, encodings, register addresses and reset values are those of the shared
+definitions file ``rtl/sl_defs.vh``. A register field is written
+``REGISTER.FIELD`` and a command timing value is written with its register
+field (``TIM0.RCD`` is tRCD).
+
+Clock, reset and enable
+-----------------------
+
+The block has one clock, ``clk`` (400 MHz, 2.5 ns), and one synchronous
+active-low reset, ``rst_n``. This is the only clock domain, so a reset always
+resets the whole block. ``frame_sync`` is the only asynchronous input and
+passes through a two-flop synchronizer. Every other input is sampled at the
+rising edge of ``clk``, and every output changes only after that edge.
+
+A DRAM clock is a quarter of a controller cycle (1600 MHz), so every DRAM
+timing value is programmed in controller cycles and a 64-byte BL16 line
+occupies the data bus of its subchannel for exactly two cycles.
+
+Reset
+~~~~~
+
+``rst_n`` is sampled at the rising edge of ``clk``. One cycle low is enough.
+While ``rst_n`` is low:
+
+* every ready output is 0 (``awready``, ``wready``, ``arready`` of every AXI
+  port and the APB ``pready``), so no port accepts a transfer;
+* every valid output is 0 (``bvalid``, ``rvalid``, every DFI command valid and
+  ``wrdata_en``) and ``irq`` is 0;
+* every queue and buffer is emptied, every counter and state machine returns
+  to idle, and every register returns to its reset value.
+
+Reset drops whatever was in flight. AXI transfers that were accepted before
+reset get no response, and the DRAM contents are undefined afterwards because
+refresh stopped. The testbench must not expect any response or data from
+before the reset.
+
+After ``rst_n`` rises the AXI ports accept bursts, but the arbiter grants
+nothing and the schedulers issue no DRAM command until ``CTRL.ENABLE`` is 1.
+An access in the first cycle after reset is therefore accepted (as far as
+the port has room), waits, and is served once software sets ``CTRL.ENABLE``.
+APB accesses are served from the first cycle after reset.
+
+Enable
+~~~~~~
+
+``CTRL.ENABLE`` starts and stops traffic. While it is 0 the arbiter grants no
+line, the schedulers issue no command and refresh stops. Clearing it after it
+was 1 stops new grants and new DRAM commands from the next cycle. Commands
+already issued complete (their write data is sent, their read data is
+decoded and returned), and queued requests stay queued and are served when
+``ENABLE`` is set again. The timing, map and init registers can only be
+written while ``ENABLE`` is 0.
+
+The usual start sequence is as follows:
+
+1. Wait for ``phy_ready``.
+2. Write the timing set (``TIM0`` to ``TIM6``), the address map, the firewall
+   windows and the QoS registers, then commit the firewall and QoS shadows.
+3. Fill the init table, write ``CTRL.INIT_START`` and wait for
+   ``STATUS.INIT_DONE``.
+4. Write ``CTRL.ENABLE = 1``.
+
+Top-level ports
+---------------
+
+The top level is ``sl_ddrc`` with one parameter, ``ID_W`` (AXI ID width of
+all six ports, default 8).
+
+.. list-table:: Clock, reset, status and interrupt
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Port
+     - Dir
+     - Width
+     - Function and timing
+   * - ``clk``
+     - in
+     - 1
+     - Controller clock, 400 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low, sampled at the rising edge of ``clk``.
+   * - ``phy_ready``
+     - in
+     - 1
+     - The PHY is trained and can take commands. Synchronous to ``clk``. It is
+       shown in ``STATUS.PHY_READY`` and gates ``CTRL.INIT_START``. It has no
+       other effect, and traffic is not stopped when it falls.
+   * - ``frame_sync``
+     - in
+     - 1
+     - Image frame boundary, asynchronous. A rising edge opens a refresh
+       window. It must stay high for at least two ``clk`` cycles and low for
+       at least two cycles between pulses. The edge is seen by the refresh
+       unit two to three cycles after it occurs.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, ``OR`` of ``IRQ_STATUS & IRQ_MASK``, registered.
+
+AXI4 slave ports
+~~~~~~~~~~~~~~~~
+
+There are six identical AXI4 slave ports. Port *n* has the prefix
+``s_axi``\ *n*\ ``_`` (for example ``s_axi3_arvalid``). Ports 0 to 3 serve the
+four backprojection engines, port 4 the write-back engine and port 5 the host
+bridge. These roles only set reset values (ports 0 to 3 are streaming class
+after reset). Every signal follows the AXI4 handshake rules, and a transfer
+takes place in a cycle in which both valid and ready are high at the rising
+edge of ``clk``.
+
+.. list-table:: Signals of AXI port n (prefix ``s_axin_``)
+   :header-rows: 1
+   :widths: 16 8 8 68
+
+   * - Signal
+     - Dir
+     - Width
+     - Function
+   * - ``awid``
+     - in
+     - ID_W
+     - Write burst ID, returned on ``bid``.
+   * - ``awaddr``
+     - in
+     - 40
+     - Byte address of the first beat.
+   * - ``awlen``
+     - in
+     - 8
+     - Beats minus one (1 to 256 beats).
+   * - ``awsize``
+     - in
+     - 3
+     - Bytes per beat, 2^\ ``awsize``, 0 to 5 (1 to 32 bytes).
+   * - ``awburst``
+     - in
+     - 2
+     - 0 FIXED, 1 INCR, 2 WRAP.
+   * - ``awlock``
+     - in
+     - 1
+     - Exclusive access. Handled as a normal access.
+   * - ``awcache``, ``awprot``, ``awqos``
+     - in
+     - 4, 3, 4
+     - Accepted and ignored.
+   * - ``awvalid``, ``awready``
+     - in, out
+     - 1, 1
+     - Write address handshake.
+   * - ``wdata``
+     - in
+     - 256
+     - Write data. Byte lane *k* carries the byte at address ``32m + k``.
+   * - ``wstrb``
+     - in
+     - 32
+     - Byte strobes, one per byte lane.
+   * - ``wlast``
+     - in
+     - 1
+     - Last beat of the burst.
+   * - ``wvalid``, ``wready``
+     - in, out
+     - 1, 1
+     - Write data handshake.
+   * - ``bid``
+     - out
+     - ID_W
+     - ``awid`` of the burst.
+   * - ``bresp``
+     - out
+     - 2
+     - 0 OKAY or 3 DECERR.
+   * - ``bvalid``, ``bready``
+     - out, in
+     - 1, 1
+     - Write response handshake.
+   * - ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``
+     - in
+     - ID_W, 40, 8, 3, 2
+     - Read burst, as for the write address channel.
+   * - ``arlock``, ``arcache``, ``arprot``, ``arqos``
+     - in
+     - 1, 4, 3, 4
+     - As for the write address channel.
+   * - ``arvalid``, ``arready``
+     - in, out
+     - 1, 1
+     - Read address handshake.
+   * - ``rid``
+     - out
+     - ID_W
+     - ``arid`` of the burst.
+   * - ``rdata``
+     - out
+     - 256
+     - Read data, same lane order as ``wdata``.
+   * - ``rresp``
+     - out
+     - 2
+     - 0 OKAY, 2 SLVERR or 3 DECERR, per beat.
+   * - ``rlast``
+     - out
+     - 1
+     - Last beat of the burst.
+   * - ``rvalid``, ``rready``
+     - out, in
+     - 1, 1
+     - Read data handshake.
+
+APB4 slave port
+~~~~~~~~~~~~~~~
+
+.. list-table:: APB4 register port
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Signal
+     - Dir
+     - Width
+     - Function
+   * - ``s_apb_psel``
+     - in
+     - 1
+     - Select.
+   * - ``s_apb_penable``
+     - in
+     - 1
+     - Access phase.
+   * - ``s_apb_pwrite``
+     - in
+     - 1
+     - 1 write, 0 read.
+   * - ``s_apb_paddr``
+     - in
+     - 16
+     - Byte address, word aligned (see `Access rules`_).
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - Write data.
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - Write byte strobes. A byte whose strobe is 0 is not written.
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - Read data, valid with ``pready`` on a read.
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - High in the first access cycle of a write and in the second access
+       cycle of a read.
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - Error, valid with ``pready``. See `Access rules`_.
+
+DFI-style master ports
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each subchannel *s* (0 or 1) has its own port with the prefix ``m_dfi``\
+*s*\ ``_``. Slot 0 (``cmd0``) and slot 1 (``cmd1``) each carry one command
+per cycle. The encodings and the use of each field are given in
+`DFI-style interface`_.
+
+.. list-table:: Signals of DFI-style port s (prefix ``m_dfis_``)
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Function
+   * - ``cmd0_valid``, ``cmd1_valid``
+     - out
+     - 1
+     - The slot carries a command in this cycle.
+   * - ``cmd0_cmd``, ``cmd1_cmd``
+     - out
+     - 4
+     - Command code.
+   * - ``cmd0_cs``, ``cmd1_cs``
+     - out
+     - 2
+     - Rank select, one bit per rank, active high.
+   * - ``cmd0_bg``, ``cmd1_bg``
+     - out
+     - 3
+     - Bank group.
+   * - ``cmd0_ba``, ``cmd1_ba``
+     - out
+     - 2
+     - Bank address.
+   * - ``cmd0_addr``, ``cmd1_addr``
+     - out
+     - 18
+     - Row (ACT) or line column (RD, WR).
+   * - ``cmd0_ab``, ``cmd1_ab``
+     - out
+     - 1
+     - All banks of the rank (PRE, REF, RFM).
+   * - ``cmd0_payload``, ``cmd1_payload``
+     - out
+     - 16
+     - Opaque mode-register payload (MRW, MPC).
+   * - ``wrdata``
+     - out
+     - 320
+     - Write data, eight beats of 40 bits.
+   * - ``wrdata_en``
+     - out
+     - 1
+     - ``wrdata`` is valid.
+   * - ``rddata``
+     - in
+     - 320
+     - Read data, eight beats of 40 bits.
+   * - ``rddata_valid``
+     - in
+     - 1
+     - ``rddata`` is valid.
+
+AXI behaviour
+-------------
+
+Bursts and line requests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every port accepts INCR, WRAP and FIXED bursts of 1 to 256 beats with
+``AxSIZE`` from 0 to 5 (1 to 32 bytes per beat), narrow transfers and
+unaligned start addresses. The address of each beat and the byte lanes it
+uses follow AXI4: the first beat of an INCR or FIXED burst uses the lanes from
+its start address to the end of its ``2^AxSIZE`` container, and every later
+INCR beat starts at the next aligned container. WRAP bursts must have 2, 4, 8
+or 16 beats and a start address aligned to ``2^AxSIZE``. They wrap at a
+boundary of ``beats x 2^AxSIZE`` bytes (the container).
+
+The port cuts each burst into requests for 64-byte lines (line address =
+byte address bits 39:6), one per line touched, in burst order:
+
+* INCR: one request per line, in increasing address order. All beats that
+  fall into one line form one request with the union of their byte masks.
+* WRAP: the line of the first beat, then the following lines of the
+  container, wrapping at the container's end. Beats that fall into one line
+  (including a last beat that wraps back into the first line) form one
+  request with the union byte mask, so every line of the container is read or
+  written once. A write whose first beat is not at the start of its line
+  sends that first line last instead, because its final beats complete it.
+  The order inside one WRAP write can only be seen through same-line
+  ordering against another port, where the order is free anyway.
+* FIXED: one request per beat, because every beat addresses the same bytes.
+
+A burst that crosses a 4 KB boundary violates AXI, but it is still checked and
+split as above.
+
+Two examples with 32-byte beats and 16-byte beats show the splitting:
+
+* INCR, ``araddr = 0x1030``, ``arsize = 5``, ``arlen = 3``. The beats cover
+  ``0x1030`` to ``0x103F``, ``0x1040`` to ``0x105F``, ``0x1060`` to ``0x107F``
+  and ``0x1080`` to ``0x109F``. There are three line requests: ``0x1000``
+  (beat 0), ``0x1040`` (beats 1 and 2) and ``0x1080`` (beat 3).
+* WRAP, ``araddr = 0x1050``, ``arsize = 4``, ``arlen = 7``. The container is
+  ``0x1000`` to ``0x107F`` and the beats are ``0x1050``, ``0x1060``,
+  ``0x1070``, ``0x1000``, ``0x1010``, ``0x1020``, ``0x1030`` and ``0x1040``.
+  There are two line requests: ``0x1040`` (beats 0, 1, 2 and 7) and
+  ``0x1000`` (beats 3 to 6). The same burst as a write sends ``0x1000``
+  first and ``0x1040`` last.
+
+A line request carries the line address, a 64-bit byte mask (bit *j* for line
+byte *j*, which is byte address ``64L + j``), and for writes the 512-bit line
+data. A read line request carries an all-ones mask and zero data. A write line
+whose byte mask is all ones is a full-line write, and any other non-zero mask
+is a partial write. A write line whose mask is zero (all strobes of its beats
+low) is not sent to the DRAM at all and has no effect.
+
+Reads
+~~~~~
+
+Each port has a return buffer of 64 lines. A read line request is released to
+the arbiter only after it holds a slot in that buffer. Slots are allocated in
+AR order, filled in any order as lines come back from either subchannel, and
+drained in allocation order. A narrow read serves all of its beats in one line
+from one slot.
+
+R order: the R beats of every burst come out in the order of the AR
+handshakes of the port, whatever the IDs. This is stronger than the per-ID
+rule of AXI. Bursts are not interleaved, ``rid`` is the burst's ``arid`` and
+``rlast`` marks its last beat. A port whose master holds ``rready`` low only
+fills its own buffer and stops releasing its own reads, and no other port is
+slowed by it.
+
+On a beat with ``rresp`` OKAY, the byte lanes of that beat carry the memory
+contents. Lanes outside the beat's active bytes are not specified, and the
+testbench does not check them. ``rresp`` is per line: every beat served from a
+line that decoded uncorrectable or misaddressed (after the retry), or that was
+forwarded from a poisoned write entry, has SLVERR, and the other beats of the
+burst are OKAY. The data of a SLVERR beat is not specified. A DECERR burst has
+DECERR on every beat and ``rdata`` zero. It takes no slot in the return
+buffer, but its beats still come out in their place in AR order.
+
+Writes
+~~~~~~
+
+W beats may be presented before their AW. The port accepts them as buffer
+space allows, and it may hold ``wready`` low until it has accepted the AW. A
+master must not wait for ``wready`` before presenting AW.
+
+Writes are posted. ``bvalid`` for a burst rises once all of its W beats have
+been received and every line request of the burst with a non-zero mask has
+been admitted into a write queue. B responses come out in AW order for the
+whole port. A DECERR write burst sends no line request, so its B waits only
+for its W beats and for the B of earlier bursts.
+
+The byte mask of a write line is the union of the ``wstrb`` bits of its beats.
+Strobes outside a beat's active lanes must be 0, as AXI requires, and the
+result is not specified otherwise. A FIXED write burst writes its line once
+per beat, in beat order, so each byte ends with the value of the last beat
+whose strobe covered it.
+
+Exclusive accesses (``AxLOCK = 1``) are done as normal accesses. The read and
+the write are performed and answered OKAY, never EXOKAY, so a master that
+relies on exclusive monitors sees its exclusive write fail.
+
+Firewall and address range
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every port has four firewall windows. A window has a base and a limit page
+(4 KB pages, address bits 39:12, both inclusive), a read enable ``RE`` and a
+write enable ``WE``. A burst is legal only if one window that is enabled for
+its direction contains both the page of its lowest byte address and the page
+of its highest byte address. The lowest byte of an INCR or FIXED burst is the
+start address, and the lowest byte of a WRAP burst is the container start. The
+highest byte is ``aligned_start + beats x 2^AxSIZE - 1`` for INCR, the last
+byte of the container for WRAP, and ``aligned_start + 2^AxSIZE - 1`` for
+FIXED, where ``aligned_start`` is the start address aligned down to
+``2^AxSIZE``.
+
+A burst is out of range when its highest byte address is at or above
+``2^RANGE_BITS``, with ``RANGE_BITS = 6 + 1 + MAP_CFG.RANK_EN + 3 + 2 + 7 +
+MAP_CFG.ROW_BITS``. After reset ``RANGE_BITS`` is 36, so every address at or
+above ``0x10_0000_0000`` (64 GB) is out of range.
+
+Both checks are made when the AR or AW handshake completes, with the windows
+and the map in force in that cycle. An illegal or out-of-range burst never
+reaches the DRAM:
+
+* a write has all of its W beats accepted and dropped, and B is DECERR;
+* a read gets DECERR on every beat, ``rdata`` zero, in its place in R order.
+
+Each DECERR burst increments ``PORT_DECERR`` of its port and sets
+``IRQ_STATUS.DECERR`` when it is judged, shortly after its address handshake,
+not when its response goes out. A read and a write judged DECERR in the same
+cycle count 2.
+
+The windows are written into shadow registers, which can be written at any
+time and read back what was written. Writing 1 to bit *p* of ``FW_COMMIT``
+sets the commit flag of port *p* (``STATUS.FW_PENDING[p]``). The port then
+copies all four shadow windows into its working set in one cycle in which it
+accepts no AR and no AW, and the flag clears. A burst is always checked
+against one complete set. Every burst whose address handshake completes
+before the ``FW_COMMIT`` write is checked against the old set, and every burst
+whose address handshake completes after software reads the flag as 0 is
+checked against the new one.
+
+Responses
+~~~~~~~~~
+
+.. list-table:: AXI responses
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Case
+     - Response
+     - Data
+   * - Normal read or write
+     - OKAY
+     - Memory contents (read).
+   * - Read of a line with a corrected error
+     - OKAY
+     - Corrected data.
+   * - Firewall miss, out of range
+     - DECERR on B, or on every R beat
+     - Read data zero, write data dropped.
+   * - Read line uncorrectable or misaddressed after the retry (or on the
+       first decode when ``RAS_CFG.RETRY_EN = 0``)
+     - SLVERR on every beat of that line
+     - Not specified.
+   * - Read line stored with the poison pattern
+     - SLVERR on every beat of that line
+     - Not specified.
+   * - Read forwarded from a poisoned write entry
+     - SLVERR on every beat of that line
+     - Not specified.
+   * - Exclusive read or write
+     - OKAY
+     - As a normal access.
+
+Ordering seen by the masters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A line lives in exactly one subchannel, and the arbiter admits at most one
+line per cycle, so the admission order of lines into the queues (the grant
+order) is a total order. It is the point of coherence: every read returns, for
+every byte, the value of the last write admitted before it, or SLVERR. A
+testbench cannot see grant order, but it can rely on these rules:
+
+* A read or write whose address handshake completes after the B of a write
+  (on any port) is admitted after every line of that write.
+* The line requests of one port are admitted in the order the port produces
+  them. Reads of one port are admitted in AR order and writes in AW order.
+* A read and a write of one port that are both in flight may be admitted in
+  either order, as may requests of different ports that are in flight
+  together. The reference model must accept either order, but whichever
+  order the data shows must then hold for every later access.
+
+Port counters
+~~~~~~~~~~~~~
+
+Each port keeps four counters, read through the register file. They are
+32 bits wide and wrap, except ``WORST_LAT``.
+
+* ``RD_BYTES`` adds ``2^ARSIZE`` for every R beat handshake of a burst that is
+  not DECERR (SLVERR beats count).
+* ``WR_BYTES`` adds ``2^AWSIZE`` for every W beat handshake of a legal burst,
+  whatever its strobes.
+* ``WORST_LAT`` is the largest number of cycles from an AR handshake (cycle
+  *a*) to the first cycle in which ``rvalid`` is high for that burst (cycle
+  *r*), as ``r - a``, over every read burst including DECERR bursts. It is
+  16 bits and saturates at ``0xFFFF``. Any write to it clears it, whatever
+  the data and the strobes.
+* ``DECERR`` counts bursts (read and write) answered DECERR.
+
+Address map
+-----------
+
+Mapping
+~~~~~~~
+
+The map turns a line address (byte address bits 39:6, called line bits 33:0)
+into a subchannel, rank, bank group, bank, row and column. Each mapped bit has
+a 6-bit select in ``MAP_SEL0`` to ``MAP_SEL7`` that names the line bit feeding
+it (select value 0 is line bit 0, which is byte address bit 6). The 32 selects
+are in the order SC, RANK, BG0, BG1, BG2, BA0, BA1, COL0 to COL6, ROW0 to
+ROW17, four per register. Select *i* is in ``MAP_SEL[i/4]`` at bits
+``[8(i%4)+5 : 8(i%4)]``.
+
+Row bits at or above ``MAP_CFG.ROW_BITS`` are 0, and with ``MAP_CFG.RANK_EN =
+0`` the rank is 0 and the RANK select is unused. Software must program the
+used selects as a permutation of line bits 0 to ``RANGE_BITS - 7``. Any other
+setting gives an undefined map. ``ROW_BITS`` must be at most 18.
+
+The bank-group and bank bits are then hashed with row bits:
+
+* ``BG[i] = line[SEL_BGi] ^ parity(row & HASH_BGi[17:0])`` for i = 0 to 2;
+* ``BA[j] = line[SEL_BAj] ^ parity(row & HASH_BAj[17:0])`` for j = 0 and 1.
+
+The bank index used by the counters and the scheduler is ``{rank, bg, ba}``
+(6 bits). The map and hash registers can be written only while
+``CTRL.ENABLE`` is 0.
+
+Reset map
+~~~~~~~~~
+
+After reset ``ROW_BITS`` is 16, ``RANK_EN`` is 1 and the hash masks are 0. The
+map puts the subchannel and bank-group bits lowest, so a sequential stream
+alternates between the subchannels and walks all eight bank groups.
+
+.. list-table:: Reset address map
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Byte address bits
+     - Line bits
+     - Mapped to
+   * - 5:0
+     - none
+     - Byte within the line
+   * - 6
+     - 0
+     - Subchannel
+   * - 9:7
+     - 3:1
+     - BG2:BG0
+   * - 11:10
+     - 5:4
+     - BA1:BA0
+   * - 18:12
+     - 12:6
+     - COL6:COL0
+   * - 19
+     - 13
+     - Rank
+   * - 35:20
+     - 29:14
+     - ROW15:ROW0
+   * - 39:36
+     - 33:30
+     - Must be 0 (out of range otherwise)
+
+For example, byte address ``0x0_1234_5678`` has line bits ``0x48D159``. It maps
+to subchannel 1, bank group 4, bank 1, column ``0x45``, rank 0 and row
+``0x0123``, and the byte is line byte ``0x38`` (byte 24 of the upper half).
+
+Register map
+------------
+
+Access rules
+~~~~~~~~~~~~
+
+The APB port follows APB4. A write completes with zero wait states
+(``pready`` is high in the first access cycle) and takes effect at the end of
+that cycle. A read completes with one wait state (``pready`` is low in the
+first access cycle and high in the second), and ``prdata`` is valid with
+``pready``. ``pprot`` is ignored, and only the bytes whose ``pstrb`` bit is set
+are written. Only the bits of defined fields are stored. Every other bit
+ignores writes and reads 0.
+
+A refused access has ``pslverr`` high with ``pready``. A refused write has no
+effect at all, not even on the bytes of other fields. The following accesses
+are refused:
+
+* any access to an address that is not in the map, including every address
+  whose bits 1:0 are not 0 (a read returns 0);
+* a write to a read-only register (RO below);
+* a write to ``TIM0`` to ``TIM6``, ``MAP_CFG``, ``MAP_SEL*`` or ``HASH_*``
+  while ``CTRL.ENABLE`` is 1;
+* a write to ``INIT_CFG`` or an ``INIT_STEP`` word while ``CTRL.ENABLE`` is 1
+  or the sequencer is busy;
+* a write to ``CTRL`` that sets ``INIT_START`` while ``ENABLE`` is 1, or while
+  the write itself sets ``ENABLE``, or while ``phy_ready`` is 0, or while the
+  sequencer is busy;
+* a write to ``CTRL`` that would make ``ENABLE`` 1 while the sequencer is
+  busy.
+
+The sequencer counts as busy while ``STATUS.INIT_BUSY`` is 1 and also in the
+cycle after an accepted ``INIT_START`` write, before ``INIT_BUSY`` has risen.
+These conditions are evaluated on the register value the write would
+produce, so a write whose strobes leave ``ENABLE`` unchanged is judged on its
+current value. Reads never have side effects.
+
+A write that starts an action (``INIT_START``, ``ERRLOG_POP``, clearing
+``ERRLOG_STATUS.OVF`` or ``PORT_WORST_LAT``) acts in the cycle after its
+access cycle.
+
+The access types used in the tables are these:
+
+.. list-table:: Access types
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Meaning
+   * - RW
+     - Read and write, takes effect in the next cycle.
+   * - RWE
+     - As RW, but refused while ``CTRL.ENABLE`` is 1.
+   * - RWI
+     - As RW, but refused while ``CTRL.ENABLE`` is 1 or the sequencer is
+       busy.
+   * - RWS
+     - Shadow register. Read and write at any time, reads return the shadow,
+       and the value takes effect at the next commit.
+   * - RO
+     - Read only. A write is refused.
+   * - W1C
+     - Read, and writing 1 clears the bit.
+   * - W1S
+     - Commit request. Writing 1 to a bit sets its pending flag, writing 0
+       has no effect, and a read returns the pending flags.
+   * - WO
+     - Command. A write acts on the bits written as 1, and a read returns 0.
+   * - WC
+     - Read, and any write clears the whole register (the written value and
+       the strobes are ignored).
+
+Summary
+~~~~~~~
+
+.. list-table:: Register summary
+   :header-rows: 1
+   :widths: 20 22 10 16 32
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Function
+   * - ``0x0000``
+     - ``CTRL``
+     - RW
+     - ``0x0000_0000``
+     - Enable, init start, self-refresh
+   * - ``0x0004``
+     - ``STATUS``
+     - RO
+     - see fields
+     - Init, PHY, self-refresh, idle, commit flags
+   * - ``0x0008``
+     - ``ID``
+     - RO
+     - ``0x534C_0100``
+     - Block identifier
+   * - ``0x000C``
+     - ``IRQ_STATUS``
+     - W1C
+     - ``0x0000_0000``
+     - Interrupt sources
+   * - ``0x0010``
+     - ``IRQ_MASK``
+     - RW
+     - ``0x0000_0000``
+     - Interrupt enables
+   * - ``0x0014``
+     - ``FW_COMMIT``
+     - W1S
+     - ``0x0000_0000``
+     - Firewall commit per port
+   * - ``0x0018``
+     - ``QOS_COMMIT``
+     - W1S
+     - ``0x0000_0000``
+     - QoS commit
+   * - ``0x0040`` to ``0x0058``
+     - ``TIM0`` to ``TIM6``
+     - RWE
+     - see `Timing set`_
+     - DRAM timing set
+   * - ``0x0080``
+     - ``MAP_CFG``
+     - RWE
+     - ``0x0000_0110``
+     - Row bits, rank enable
+   * - ``0x0084`` to ``0x00A0``
+     - ``MAP_SEL0`` to ``MAP_SEL7``
+     - RWE
+     - see fields
+     - Map selects
+   * - ``0x00A4`` to ``0x00AC``
+     - ``HASH_BG0`` to ``HASH_BG2``
+     - RWE
+     - ``0x0000_0000``
+     - Bank-group hash masks
+   * - ``0x00B0``, ``0x00B4``
+     - ``HASH_BA0``, ``HASH_BA1``
+     - RWE
+     - ``0x0000_0000``
+     - Bank hash masks
+   * - ``0x0100``
+     - ``QOS_CFG``
+     - RWS
+     - ``0x0001_3040``
+     - Frame length, best-effort read cap, scrub weight
+   * - ``0x0104``
+     - ``QOS_CLASS``
+     - RWS
+     - ``0x0000_000F``
+     - Class of each port
+   * - ``0x0110`` + 4k, k = 0 to 7
+     - ``QOS_SLOTk``
+     - RWS
+     - ``0x0070_4321``
+     - Slot table, slots 8k to 8k+7
+   * - ``0x0130`` + 4p, p = 0 to 5
+     - ``QOS_PORTp``
+     - RWS
+     - ``0x2220_4001``
+     - Weight, queue limits and guarantees
+   * - ``0x0150`` + 4p, p = 0 to 5
+     - ``QOS_BUCKETp``
+     - RWS
+     - ``0x0010_0100``
+     - Token bucket
+   * - ``0x0180``
+     - ``SCHED_CFG0``
+     - RW
+     - ``0x0004_0818``
+     - Write watermarks and minimum burst
+   * - ``0x0184``
+     - ``SCHED_CFG1``
+     - RW
+     - ``0x0190_0010``
+     - Read age caps
+   * - ``0x0188``
+     - ``SCHED_CFG2``
+     - RW
+     - ``0x0000_03E8``
+     - Write age cap
+   * - ``0x01C0``
+     - ``REF_CFG``
+     - RW
+     - ``0x0000_0443``
+     - Refresh control
+   * - ``0x01C4``
+     - ``REF_WINDOW``
+     - RW
+     - ``0x0000_07D0``
+     - Frame refresh window
+   * - ``0x0200``
+     - ``RH_CFG0``
+     - RW
+     - ``0x0060_0201``
+     - Row-hammer enable, RFM thresholds
+   * - ``0x0204``
+     - ``RH_CFG1``
+     - RW
+     - ``0x2000_0400``
+     - Tracker threshold, refresh window
+   * - ``0x0240``
+     - ``RAS_CFG``
+     - RW
+     - ``0x0000_0005``
+     - Retry, scrub, scrub write-back
+   * - ``0x0244``
+     - ``SCRUB_INTERVAL``
+     - RW
+     - ``0x0001_0000``
+     - Scrub pacing
+   * - ``0x0248``
+     - ``SCRUB_WB_DROPS``
+     - RO
+     - ``0x0000_0000``
+     - Dropped scrub write-backs
+   * - ``0x0250``
+     - ``ERR_CNT_CE``
+     - RO
+     - ``0x0000_0000``
+     - Correctable decodes
+   * - ``0x0254``
+     - ``ERR_CNT_UE``
+     - RO
+     - ``0x0000_0000``
+     - Uncorrectable decodes
+   * - ``0x0258``
+     - ``ERR_CNT_MISADDR``
+     - RO
+     - ``0x0000_0000``
+     - Misaddressed decodes
+   * - ``0x025C``
+     - ``RD_UNEXP_CNT``
+     - RO
+     - ``0x0000_0000``
+     - Read data with no RD outstanding
+   * - ``0x0260``
+     - ``ERRLOG_STATUS``
+     - W1C
+     - ``0x0000_0000``
+     - Error log count and overflow
+   * - ``0x0264``
+     - ``ERRLOG_INFO``
+     - RO
+     - ``0x0000_0000``
+     - Head record, type and source
+   * - ``0x0268``
+     - ``ERRLOG_ADDR``
+     - RO
+     - ``0x0000_0000``
+     - Head record, fold address
+   * - ``0x026C``
+     - ``ERRLOG_SYND``
+     - RO
+     - ``0x0000_0000``
+     - Head record, syndrome word
+   * - ``0x0270``
+     - ``ERRLOG_POP``
+     - WO
+     - ``0x0000_0000``
+     - Remove the head record
+   * - ``0x0300``
+     - ``INIT_CFG``
+     - RWI
+     - ``0x0000_0000``
+     - Number of init steps
+   * - ``0x0400`` + 8s, s = 0 to 31
+     - ``INIT_STEPs`` word 0
+     - RWI
+     - ``0x0000_0000``
+     - Command, ranks, payload
+   * - ``0x0404`` + 8s
+     - ``INIT_STEPs`` word 1
+     - RWI
+     - ``0x0000_0000``
+     - Wait cycles
+   * - ``0x0600`` + 32p + 8w
+     - ``FW_BASE`` port p, window w
+     - RWS
+     - w = 0: ``0xC000_0000``, else 0
+     - Base page and enables
+   * - ``0x0604`` + 32p + 8w
+     - ``FW_LIMIT`` port p, window w
+     - RWS
+     - w = 0: ``0x0FFF_FFFF``, else 0
+     - Limit page
+   * - ``0x0800`` + 16p
+     - ``PORT_RD_BYTES`` port p
+     - RO
+     - ``0x0000_0000``
+     - Bytes read
+   * - ``0x0804`` + 16p
+     - ``PORT_WR_BYTES`` port p
+     - RO
+     - ``0x0000_0000``
+     - Bytes written
+   * - ``0x0808`` + 16p
+     - ``PORT_WORST_LAT`` port p
+     - WC
+     - ``0x0000_0000``
+     - Worst AR to first R latency
+   * - ``0x080C`` + 16p
+     - ``PORT_DECERR`` port p
+     - RO
+     - ``0x0000_0000``
+     - DECERR bursts
+   * - ``0x1000`` + 4i, i = 0 to 127
+     - ``BANK_ACT[i]``
+     - RO
+     - ``0x0000_0000``
+     - Activates of bank i = {sc, rank, bg, ba}
+   * - ``0x1200`` + 4i, i = 0 to 127
+     - ``BANK_MIT[i]``
+     - RO
+     - ``0x0000_0000``
+     - Mitigations of bank i
+
+Every address not listed is unmapped. The unmapped ranges are ``0x001C`` to
+``0x003C``, ``0x005C`` to ``0x007C``, ``0x00B8`` to ``0x00FC``, ``0x0108``,
+``0x010C``, ``0x0148``, ``0x014C``, ``0x0168`` to ``0x017C``, ``0x018C`` to
+``0x01BC``, ``0x01C8`` to ``0x01FC``, ``0x0208`` to ``0x023C``, ``0x024C``,
+``0x0274`` to ``0x02FC``, ``0x0304`` to ``0x03FC``, ``0x0500`` to ``0x05FC``,
+``0x06C0`` to ``0x07FC``, ``0x0860`` to ``0x0FFC`` and ``0x1400`` to
+``0xFFFC``.
+
+Control, status and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``CTRL`` (0x0000, RW)
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Bits
+     - Field
+     - Reset
+     - Function
+   * - 0
+     - ``ENABLE``
+     - 0
+     - 1 lets the arbiter grant and the schedulers issue commands.
+   * - 1
+     - ``INIT_START``
+     - 0
+     - Writing 1 starts the init sequencer. Reads 0.
+   * - 2
+     - ``SR_REQ``
+     - 0
+     - 1 requests self-refresh of every rank in use, 0 requests exit.
+
+.. list-table:: ``STATUS`` (0x0004, RO)
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Bits
+     - Field
+     - Reset
+     - Function
+   * - 0
+     - ``INIT_DONE``
+     - 0
+     - The init sequence has finished. Cleared by the next ``INIT_START``.
+   * - 1
+     - ``INIT_BUSY``
+     - 0
+     - The init sequencer is running.
+   * - 2
+     - ``PHY_READY``
+     - pin
+     - Value of ``phy_ready``.
+   * - 3
+     - ``SR_ACTIVE0``
+     - 0
+     - Every rank in use of subchannel 0 is in self-refresh.
+   * - 4
+     - ``SR_ACTIVE1``
+     - 0
+     - The same for subchannel 1.
+   * - 5
+     - ``IDLE``
+     - 1
+     - Both subchannels are idle: their schedulers have empty queues and no
+       DRAM read in flight.
+   * - 6
+     - ``QOS_PENDING``
+     - 0
+     - A QoS commit is waiting for the next frame wrap.
+   * - 13:8
+     - ``FW_PENDING``
+     - 0
+     - Bit p: a firewall commit of port p is waiting.
+
+``ID`` (0x0008, RO) reads ``0x534C_0100``.
+
+``IRQ_STATUS`` (0x000C, W1C) and ``IRQ_MASK`` (0x0010, RW) share one layout.
+A status bit is set by its event and cleared by writing 1 to it. If an event
+and the clearing write fall in the same cycle, the bit stays set. A mask bit
+of 1 enables the source. ``irq`` is ``OR(IRQ_STATUS & IRQ_MASK)`` registered,
+so an event in cycle *t* sets the status bit in cycle *t+1* and raises
+``irq`` in cycle *t+2*.
+
+.. list-table:: ``IRQ_STATUS`` and ``IRQ_MASK`` bits (reset 0)
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Bit
+     - Source
+     - Set by
+   * - 0
+     - ``CE``
+     - A correctable decode event
+   * - 1
+     - ``UE``
+     - An uncorrectable decode event
+   * - 2
+     - ``MISADDR``
+     - A misaddressed decode event
+   * - 3
+     - ``LOG_OVF``
+     - An error record dropped because the log was full
+   * - 4
+     - ``INIT_DONE``
+     - The rising edge of ``STATUS.INIT_DONE``
+   * - 5
+     - ``RD_UNEXP``
+     - Read data with no RD outstanding, either subchannel
+   * - 6
+     - ``SCRUB_PASS``
+     - The end of a scrub pass
+   * - 7
+     - ``DECERR``
+     - A burst answered DECERR, any port
+
+``FW_COMMIT`` (0x0014, W1S): writing 1 to bit p (p = 0 to 5) requests a
+firewall commit of port p. ``QOS_COMMIT`` (0x0018, W1S): writing 1 to bit 0
+requests a QoS commit. Reads return the pending flags, the same bits as
+``STATUS.FW_PENDING`` and ``STATUS.QOS_PENDING``. A second request while one
+is pending is merged with it, but a request written in the cycle in which the
+pending commit is taken stays pending and causes one more commit.
+
+Timing set
+~~~~~~~~~~
+
+All fields are in controller cycles (2.5 ns). The reset values are those of
+a DDR5-3200 16 Gb x4 part. The meaning of each value is given in `DRAM timing
+rules`_.
+
+.. list-table:: ``TIM0`` to ``TIM6`` (0x0040 to 0x0058, RWE)
+   :header-rows: 1
+   :widths: 14 10 16 12 48
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Constraint
+   * - ``TIM0``
+     - 7:0
+     - ``RCD``
+     - 6
+     - tRCD
+   * -
+     - 15:8
+     - ``RP``
+     - 6
+     - tRP
+   * -
+     - 23:16
+     - ``RAS``
+     - 13
+     - tRAS
+   * -
+     - 31:24
+     - ``RC``
+     - 19
+     - tRC
+   * - ``TIM1``
+     - 7:0
+     - ``RRD_S``
+     - 2
+     - tRRD_S
+   * -
+     - 15:8
+     - ``RRD_L``
+     - 2
+     - tRRD_L
+   * -
+     - 23:16
+     - ``CCD_S``
+     - 2
+     - tCCD_S (at least 2)
+   * -
+     - 31:24
+     - ``CCD_L``
+     - 2
+     - tCCD_L
+   * - ``TIM2``
+     - 7:0
+     - ``CCD_L_WR``
+     - 8
+     - tCCD_L_WR
+   * -
+     - 15:8
+     - ``WTR_S``
+     - 10
+     - WR to RD, other bank group
+   * -
+     - 23:16
+     - ``WTR_L``
+     - 12
+     - WR to RD, same bank group
+   * -
+     - 31:24
+     - ``RTP``
+     - 3
+     - RD to PRE
+   * - ``TIM3``
+     - 7:0
+     - ``WR``
+     - 19
+     - WR to PRE
+   * -
+     - 15:8
+     - ``FAW``
+     - 10
+     - tFAW
+   * -
+     - 23:16
+     - ``RTW``
+     - 8
+     - RD to WR
+   * -
+     - 31:24
+     - ``RTR``
+     - 3
+     - Column commands to different ranks (at least 2)
+   * - ``TIM4``
+     - 7:0
+     - ``WL``
+     - 6
+     - Write latency, DFI WR to first ``wrdata_en`` (at least 3)
+   * -
+     - 15:8
+     - reserved
+     - 0
+     -
+   * -
+     - 23:16
+     - ``RFCSB``
+     - 52
+     - tRFCsb
+   * -
+     - 31:24
+     - ``RFMSB``
+     - 52
+     - tRFMsb
+   * - ``TIM5``
+     - 15:0
+     - ``RFC1``
+     - 118
+     - tRFC1 (REFab, RFMab)
+   * -
+     - 31:16
+     - ``XS``
+     - 122
+     - tXS
+   * - ``TIM6``
+     - 15:0
+     - ``REFI``
+     - 1560
+     - tREFI (3.9 us)
+
+Reset words: ``TIM0 = 0x130D_0606``, ``TIM1 = 0x0202_0202``, ``TIM2 =
+0x030C_0A08``, ``TIM3 = 0x0308_0A13``, ``TIM4 = 0x3434_0006``, ``TIM5 =
+0x007A_0076``, ``TIM6 = 0x0000_0618``.
+
+Address map registers
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``MAP_CFG`` (0x0080, RWE)
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Bits
+     - Field
+     - Reset
+     - Function
+   * - 4:0
+     - ``ROW_BITS``
+     - 16
+     - Number of row bits in use, 0 to 18.
+   * - 8
+     - ``RANK_EN``
+     - 1
+     - 1: two ranks, 0: one rank (rank 0 only).
+
+``MAP_SEL0`` to ``MAP_SEL7`` (0x0084 to 0x00A0, RWE) hold four selects each,
+in bits 5:0, 13:8, 21:16 and 29:24.
+
+.. list-table:: Map selects
+   :header-rows: 1
+   :widths: 16 16 42 26
+
+   * - Register
+     - Offset
+     - Selects (bits 5:0, 13:8, 21:16, 29:24)
+     - Reset
+   * - ``MAP_SEL0``
+     - ``0x0084``
+     - SC, RANK, BG0, BG1
+     - ``0x0201_0D00``
+   * - ``MAP_SEL1``
+     - ``0x0088``
+     - BG2, BA0, BA1, COL0
+     - ``0x0605_0403``
+   * - ``MAP_SEL2``
+     - ``0x008C``
+     - COL1, COL2, COL3, COL4
+     - ``0x0A09_0807``
+   * - ``MAP_SEL3``
+     - ``0x0090``
+     - COL5, COL6, ROW0, ROW1
+     - ``0x0F0E_0C0B``
+   * - ``MAP_SEL4``
+     - ``0x0094``
+     - ROW2 to ROW5
+     - ``0x1312_1110``
+   * - ``MAP_SEL5``
+     - ``0x0098``
+     - ROW6 to ROW9
+     - ``0x1716_1514``
+   * - ``MAP_SEL6``
+     - ``0x009C``
+     - ROW10 to ROW13
+     - ``0x1B1A_1918``
+   * - ``MAP_SEL7``
+     - ``0x00A0``
+     - ROW14 to ROW17
+     - ``0x1F1E_1D1C``
+
+``HASH_BG0`` to ``HASH_BG2`` (0x00A4 to 0x00AC) and ``HASH_BA0``, ``HASH_BA1``
+(0x00B0, 0x00B4) are RWE with one field, ``MASK`` in bits 17:0 (a mask of row
+bits), reset 0.
+
+QoS registers
+~~~~~~~~~~~~~
+
+All QoS registers are shadows (RWS). They take effect together at the frame
+wrap that follows a QoS commit (see `Arbitration and QoS`_).
+
+.. list-table:: ``QOS_CFG`` (0x0100, RWS)
+   :header-rows: 1
+   :widths: 10 20 10 60
+
+   * - Bits
+     - Field
+     - Reset
+     - Function
+   * - 6:0
+     - ``FRAME_LEN``
+     - 64
+     - Slots in the frame, 1 to 64. 0 and values above 64 count as 64.
+   * - 14:8
+     - ``BE_RD_CAP``
+     - 48
+     - Largest number of best-effort reads (best-effort ports and the
+       scrubber) in one read queue.
+   * - 23:16
+     - ``SCRUB_WEIGHT``
+     - 1
+     - Round-robin weight of the scrubber.
+
+``QOS_CLASS`` (0x0104, RWS) has one field, ``STREAM`` in bits 5:0. Bit p = 1
+makes port p streaming class, 0 best-effort. Reset ``0x0F`` (ports 0 to 3
+streaming).
+
+``QOS_SLOT0`` to ``QOS_SLOT7`` (0x0110 to 0x012C, RWS) hold the 64 slot owners,
+4 bits each. Slot *s* is in ``QOS_SLOT[s/8]`` bits ``[4(s%8)+3 : 4(s%8)]``.
+Owner codes are 0 free, 1 to 6 port 0 to 5 (a streaming slot), and 7
+mitigation. Codes 8 to 15 are stored and act as free slots. Every slot
+register resets to ``0x0070_4321``, so the reset frame repeats the pattern
+port 0, port 1, port 2, port 3, free, mitigation, free, free eight times.
+
+.. list-table:: ``QOS_PORT0`` to ``QOS_PORT5`` (0x0130 + 4p, RWS)
+   :header-rows: 1
+   :widths: 10 16 10 64
+
+   * - Bits
+     - Field
+     - Reset
+     - Function
+   * - 7:0
+     - ``WEIGHT``
+     - 1
+     - Round-robin weight. 0 means served only when no eligible requester has
+       a non-zero weight.
+   * - 14:8
+     - ``RQ_LIMIT``
+     - 64
+     - Largest number of this port's entries in one read queue.
+   * - 21:16
+     - ``WQ_LIMIT``
+     - 32
+     - Largest number of this port's entries in one write queue.
+   * - 26:24
+     - ``RQ_GUAR``
+     - 2
+     - Read queue entries kept for this port in each subchannel.
+   * - 30:28
+     - ``WQ_GUAR``
+     - 2
+     - Write queue entries kept for this port in each subchannel.
+
+.. list-table:: ``QOS_BUCKET0`` to ``QOS_BUCKET5`` (0x0150 + 4p, RWS)
+   :header-rows: 1
+   :widths: 10 16 10 64
+
+   * - Bits
+     - Field
+     - Reset
+     - Function
+   * - 8:0
+     - ``RATE``
+     - 256
+     - Tokens added per cycle, in 1/256 line. 256 never limits, 0 stops the
+       port.
+   * - 23:16
+     - ``BURST``
+     - 16
+     - Bucket size in lines. 0 counts as 1.
+
+Scheduler registers
+~~~~~~~~~~~~~~~~~~~
+
+All three are RW and act from the next cycle in both subchannels. Ages count
+cycles since the entry was inserted into its queue.
+
+.. list-table:: ``SCHED_CFG0`` to ``SCHED_CFG2`` (0x0180 to 0x0188, RW)
+   :header-rows: 1
+   :widths: 14 10 18 10 48
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Function
+   * - ``SCHED_CFG0``
+     - 5:0
+     - ``WR_HIGH``
+     - 24
+     - Issuable writes that start a drain
+   * -
+     - 13:8
+     - ``WR_LOW``
+     - 8
+     - Issuable writes at or below which a drain ends
+   * -
+     - 21:16
+     - ``WR_MIN_BURST``
+     - 4
+     - WRs a drain issues before an aged read can end it
+   * - ``SCHED_CFG1``
+     - 11:0
+     - ``STREAM_CAP``
+     - 16
+     - Age cap of streaming-class reads (see `Streaming latency`_)
+   * -
+     - 27:16
+     - ``BE_CAP``
+     - 400
+     - Age cap of best-effort reads
+   * - ``SCHED_CFG2``
+     - 11:0
+     - ``WR_CAP``
+     - 1000
+     - Age cap of writes, which starts a drain
+
+Refresh and row-hammer registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``REF_CFG`` (0x01C0, RW) and ``REF_WINDOW`` (0x01C4, RW)
+   :header-rows: 1
+   :widths: 16 10 16 10 48
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Function
+   * - ``REF_CFG``
+     - 0
+     - ``EN``
+     - 1
+     - Refresh enable
+   * -
+     - 1
+     - ``SB_MODE``
+     - 1
+     - 1: same-bank refresh inside frames, 0: all-bank refresh only
+   * -
+     - 7:4
+     - ``DEBIT_CAP``
+     - 4
+     - Debit at which refresh is forced
+   * -
+     - 11:8
+     - ``PULLIN``
+     - 4
+     - Refreshes that may be pulled in (debit floor is ``-PULLIN``)
+   * - ``REF_WINDOW``
+     - 15:0
+     - ``LEN``
+     - 2000
+     - Length of the refresh window after a ``frame_sync`` edge, cycles
+
+.. list-table:: ``RH_CFG0`` (0x0200, RW) and ``RH_CFG1`` (0x0204, RW)
+   :header-rows: 1
+   :widths: 14 10 18 10 48
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Function
+   * - ``RH_CFG0``
+     - 0
+     - ``EN``
+     - 1
+     - Row-hammer control enable
+   * -
+     - 13:4
+     - ``RAA_IMT``
+     - 32
+     - Activation count that requests an RFMsb
+   * -
+     - 25:16
+     - ``RAA_MMT``
+     - 96
+     - Activation count that holds ACTs and forces the RFMsb
+   * - ``RH_CFG1``
+     - 15:0
+     - ``MG_THRESH``
+     - 1024
+     - Tracker count that triggers a victim refresh (M)
+   * -
+     - 31:16
+     - ``REFW_MULT``
+     - 8192
+     - Tracker clear interval in units of ``TIM6.REFI`` (tREFW)
+
+Reliability registers
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``RAS_CFG`` (0x0240, RW)
+   :header-rows: 1
+   :widths: 10 20 10 60
+
+   * - Bits
+     - Field
+     - Reset
+     - Function
+   * - 0
+     - ``RETRY_EN``
+     - 1
+     - Re-read once on an uncorrectable or misaddressed host read.
+   * - 1
+     - ``SCRUB_EN``
+     - 0
+     - Patrol scrubber on. Setting it starts a pass at the first line.
+   * - 2
+     - ``SCRUB_WB_EN``
+     - 1
+     - Write corrected scrub lines back.
+
+``SCRUB_INTERVAL`` (0x0244, RW): bits 23:0, reset ``0x01_0000`` (65536). The
+scrubber offers its next read this many cycles after its previous read was
+granted (0 counts as 1).
+
+``SCRUB_WB_DROPS``, ``ERR_CNT_CE``, ``ERR_CNT_UE``, ``ERR_CNT_MISADDR`` and
+``RD_UNEXP_CNT`` (0x0248 to 0x025C, RO) are 32-bit event counters that wrap.
+They count dropped scrub write-backs, decode events of each type, and cycles
+of read data with no RD outstanding.
+
+.. list-table:: Error log registers
+   :header-rows: 1
+   :widths: 22 10 16 10 42
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Function
+   * - ``ERRLOG_STATUS``
+     - 3:0
+     - ``COUNT``
+     - read
+     - Records in the log, 0 to 8. Writes are accepted and ignored.
+   * -
+     - 8
+     - ``OVF``
+     - W1C
+     - A record was dropped because the log was full
+   * - ``ERRLOG_INFO``
+     - 1:0
+     - ``TYPE``
+     - RO
+     - 1 CE, 2 UE, 3 MISADDR
+   * -
+     - 6:4
+     - ``PORT``
+     - RO
+     - Requester, 0 to 5 for a port, 6 for the scrubber
+   * -
+     - 8
+     - ``SC``
+     - RO
+     - Subchannel
+   * -
+     - 9
+     - ``RETRY``
+     - RO
+     - The event came from the retry decode
+   * - ``ERRLOG_ADDR``
+     - 30:0
+     - ``FOLD``
+     - RO
+     - Fold address ``{rank, bg, ba, row, col}`` of the line
+   * - ``ERRLOG_SYND``
+     - 31:0
+     - ``SYND``
+     - RO
+     - Syndrome word (see `Syndrome word`_)
+   * - ``ERRLOG_POP``
+     - 0
+     - ``POP``
+     - WO
+     - Writing 1 removes the head record (no effect when empty)
+
+Init sequencer registers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``INIT_CFG`` (0x0300, RWI): ``STEPS`` in bits 5:0, reset 0, the number of
+table steps to run, 0 to 32. Values above 32 count as 32.
+
+.. list-table:: ``INIT_STEPs`` (0x0400 + 8s word 0, 0x0404 + 8s word 1, RWI)
+   :header-rows: 1
+   :widths: 12 10 18 10 50
+
+   * - Word
+     - Bits
+     - Field
+     - Reset
+     - Function
+   * - 0
+     - 3:0
+     - ``CMD``
+     - 0
+     - Command code (0 NOP drives nothing)
+   * - 0
+     - 5:4
+     - ``RANK_MASK``
+     - 0
+     - Driven on ``cs``, both bits may be set
+   * - 0
+     - 8
+     - ``AB``
+     - 0
+     - Driven on ``ab`` of a PRE, REF or RFM
+   * - 0
+     - 31:16
+     - ``PAYLOAD``
+     - 0
+     - Driven on ``payload`` of an MRW or MPC
+   * - 1
+     - 15:0
+     - ``WAIT``
+     - 0
+     - Cycles to wait after the command
+
+Firewall registers
+~~~~~~~~~~~~~~~~~~
+
+Window w (0 to 3) of port p (0 to 5) has ``FW_BASE`` at ``0x0600 + 0x20 p +
+8 w`` and ``FW_LIMIT`` 4 bytes above it. Both are shadows (RWS) committed
+through ``FW_COMMIT``.
+
+.. list-table:: ``FW_BASE`` and ``FW_LIMIT``
+   :header-rows: 1
+   :widths: 16 10 14 60
+
+   * - Register
+     - Bits
+     - Field
+     - Function
+   * - ``FW_BASE``
+     - 27:0
+     - ``PAGE``
+     - First page of the window (address bits 39:12)
+   * -
+     - 30
+     - ``WE``
+     - Window admits writes
+   * -
+     - 31
+     - ``RE``
+     - Window admits reads
+   * - ``FW_LIMIT``
+     - 27:0
+     - ``PAGE``
+     - Last page of the window, inclusive
+
+Window 0 of every port resets to the whole 40-bit space with both enables set
+(``FW_BASE = 0xC000_0000``, ``FW_LIMIT = 0x0FFF_FFFF``), and windows 1 to 3
+reset to 0 (disabled). The working sets reset to the same values, so after
+reset every in-range address is legal on every port.
+
+Counter registers
+~~~~~~~~~~~~~~~~~
+
+Port p has ``PORT_RD_BYTES`` at ``0x0800 + 16 p``, ``PORT_WR_BYTES`` at
+``+4``, ``PORT_WORST_LAT`` at ``+8`` (bits 15:0, WC) and ``PORT_DECERR`` at
+``+12``. Their meaning is given in `Port counters`_.
+
+``BANK_ACT[i]`` at ``0x1000 + 4 i`` and ``BANK_MIT[i]`` at ``0x1200 + 4 i``
+(RO, 32 bits, wrap) belong to bank i, where ``i = {sc, rank, bg, ba}`` (bit 6
+is the subchannel). ``BANK_ACT`` counts every ACT issued to the bank, victim
+ACTs included, and a read returns the count of every ACT that appeared on the
+DFI before the read's setup cycle. ``BANK_MIT`` counts every RFM command that
+covers the bank and every victim refresh whose aggressor row is in the bank.
+
+Arbitration and QoS
+-------------------
+
+Requesters and grants
+~~~~~~~~~~~~~~~~~~~~~
+
+The arbiter has seven requesters: the six ports (each offers one mapped line
+request at a time, in its own order) and the patrol scrubber (requester 6).
+It grants at most one line per cycle for the whole channel, and only while
+``CTRL.ENABLE`` is 1. A grant decided in cycle *t* inserts the line into the
+read or write queue of its subchannel in cycle *t+1*. A granted write line
+moves its whole 512-bit data into the write-data buffer in that cycle.
+
+Slot frame
+~~~~~~~~~~
+
+The arbiter walks a frame of ``FRAME_LEN`` slots from the slot table. At the
+current slot:
+
+1. if the owner is a streaming port (codes 1 to 6) and it is eligible, it is
+   granted (a slot owned by a port of best-effort class counts as free);
+2. if the owner is mitigation (code 7) and a mitigation charge is pending, the
+   charge consumes the slot and nothing is granted in that cycle (pending
+   charges are counted up to 255, and further charges are lost);
+3. otherwise the grant goes by weighted round robin over the eligible
+   best-effort requesters. These are the best-effort ports, the streaming
+   ports with their own weights, and the scrubber with ``SCRUB_WEIGHT``.
+
+A slot is consumed by one grant or one charge, and the slot pointer then
+advances and wraps after slot ``FRAME_LEN - 1``. With no eligible requester
+and no charge the pointer stays where it is, except while a QoS commit is
+pending. Then it advances every cycle, so the frame always wraps and the
+commit lands. The frame therefore advances per admitted line, not per cycle.
+
+Weighted round robin
+~~~~~~~~~~~~~~~~~~~~
+
+Each requester has a credit that is loaded with its weight. A round-robin
+grant spends one credit of the requester granted. The grant goes round robin
+among the eligible requesters that have credit. When no eligible requester
+has credit, all credits are reloaded. A requester with weight 0 is served
+only when no eligible requester has a non-zero weight.
+
+Token buckets
+~~~~~~~~~~~~~
+
+Each port has a bucket level in 1/256 line. Every cycle it gains ``RATE``, up
+to ``BURST x 256`` (``BURST`` 0 counts as 1). A grant needs a level of at least
+256 and takes 256 from it. ``RATE = 256`` never limits, and ``RATE = 0`` stops
+the port once its level is below 256. Every bucket is full after reset. The
+scrubber has no bucket.
+
+Eligibility
+~~~~~~~~~~~
+
+A port is eligible in a cycle when all of these hold:
+
+* its request is valid (the subchannel is the one its line maps to);
+* its bucket level is at least 256;
+* its entries in the target queue (read or write queue of that subchannel)
+  are below its ``RQ_LIMIT`` or ``WQ_LIMIT``;
+* the target queue has room for it. Room means that the free entries exceed
+  the sum, over the other ports, of ``max(0, guarantee - occupancy)``, or that
+  the port is below its own guarantee and there is at least one free entry;
+* for a read of a best-effort port, the best-effort reads in that read queue
+  are below ``BE_RD_CAP``.
+
+The scrubber is eligible when its request is valid, the read queue has room
+(free entries exceed the unused guarantees of all ports) and the best-effort
+reads in that queue are below ``BE_RD_CAP``. It has no limit and no guarantee.
+
+Occupancy counts rise by one at each grant and fall by one at each entry
+release reported by the scheduler. A grant or release of cycle *t* counts in
+the eligibility of cycle *t + 1*. A write that coalesces into an older entry
+is released at once. The scrub write-back, which the scheduler inserts on its
+own, counts as a scrubber write entry.
+
+QoS commit
+~~~~~~~~~~
+
+Writing 1 to ``QOS_COMMIT`` bit 0 sets ``STATUS.QOS_PENDING`` from the next
+cycle. The commit lands in the first cycle in which the flag is set and the
+slot pointer is at the last slot of the frame. In that cycle the arbiter
+copies ``QOS_CFG``, ``QOS_CLASS``, the slot table, the port registers and the
+buckets from the shadows, and the flag clears. A grant in that cycle still
+uses the old settings. From the next cycle the new settings apply, the
+pointer is at slot 0 of the new frame, and every round-robin credit is
+reloaded from the new weights. Bucket levels are kept (and cut to the new
+``BURST x 256``), and queue occupancy counts are kept. Because the pointer
+advances every cycle while a commit is pending, the commit lands at most
+``FRAME_LEN`` cycles (of the old frame) after the write, even when no
+requester is eligible or ``CTRL.ENABLE`` is 0.
+
+Scheduling
+----------
+
+Queues
+~~~~~~
+
+Each subchannel has a 64-entry read queue, a 32-entry write queue and a
+32-line write-data buffer. The scheduler issues at most one row command
+(ACT, PRE, REF, RFM, SRE, SRX) and one column command (RD, WR) per cycle, on
+DFI slots 0 and 1. It never issues a command that breaks the timing set.
+
+Read entries are released when their data has been decoded (or forwarded),
+so a read in flight still holds its entry. Write entries are released when
+their WR has issued and no forward still needs their data.
+
+Command choice
+~~~~~~~~~~~~~~
+
+The order in which the scheduler serves the requests of one subchannel is
+free within these rules, and a testbench must not depend on more:
+
+* Priority, from highest: a read retry, forced refresh and forced RFM, victim
+  refresh, reads past their age cap (``STREAM_CAP`` for streaming-class
+  reads, ``BE_CAP`` for best-effort reads), row hits, then oldest first.
+* A PRE is not issued to a bank that still has a queued row hit, unless the
+  request that needs the PRE is past its age cap.
+* Writes are batched. A drain starts when the issuable writes reach
+  ``WR_HIGH``, when no read is pending and a write is issuable, or when a
+  write is older than ``WR_CAP``. Writes held by an older read to their line
+  and partial writes still waiting for their merge are not issuable. During a
+  drain the scheduler issues WRs, retries, maintenance, the reads that hold
+  queued writes and the merge reads of partial writes (with their row
+  commands), and other reads wait. A drain ends when the issuable writes fall
+  to ``WR_LOW`` or below, when no queued write can issue, or when a read past
+  its age cap is waiting and the drain has issued at least ``WR_MIN_BURST``
+  WRs.
+
+These rules give every request a bound. A read past its age cap outranks
+everything but retries and maintenance, a write older than ``WR_CAP`` starts a
+drain, and every drain issues at least ``WR_MIN_BURST`` WRs (or all it can)
+before a read ends it.
+
+Partial writes
+~~~~~~~~~~~~~~
+
+A partial write is completed by a read-modify-write. The scheduler issues an
+RD of the line (never while an older write to the same line has not yet issued
+its WR), merges the decoded line under the write's byte mask, and writes the
+full line back with fresh check symbols. If the merge read decodes
+uncorrectable or misaddressed, the entry is poisoned. It is then written with
+the poison pattern, and every read of the line answers SLVERR until a full
+line is written over it. A merge read is not retried, and it produces one
+decode event like any read.
+
+Same-line outcomes
+~~~~~~~~~~~~~~~~~~
+
+The table gives the outcome for every pair of requests that can meet on one
+line. A line always maps to one subchannel, and "older" means admitted
+earlier. A write "open" is a write entry whose WR has not yet issued.
+
+.. list-table:: Requests that meet on one line
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Older request
+     - Younger request
+     - Outcome
+   * - Read
+     - Read
+     - Both are served, each from the DRAM or by forwarding as below. The
+       order between them is free, and both return the same data because no
+       write lies between them.
+   * - Full-line write, open
+     - Read
+     - The read is forwarded from the youngest open write to the line, from
+       the write-data buffer. It is never sent to the DRAM, returns that
+       write's data with OKAY, and its entry is released at the forward.
+   * - Write whose WR has issued
+     - Read
+     - The read is sent to the DRAM. The WR is ahead of the RD on the DFI, so
+       the read returns the write's data.
+   * - Partial write, open
+     - Read
+     - The read waits until the write has merged, then is forwarded the
+       merged line. If the merge was uncorrectable the read gets SLVERR.
+   * - Read to the DRAM
+     - Full or partial write
+     - The write's WR is held until the read has returned its data (after its
+       retry, if it has one), so the read gets the old data. A partial
+       write's merge read may issue meanwhile and reads the same old line.
+   * - Read forwarded from write W
+     - Write
+     - The read does not hold the write. The write cannot coalesce into W,
+       because a read is matched to W, so it takes a new entry behind W.
+   * - Write, open, no read matched to it
+     - Write
+     - Coalesced. The younger write's bytes are merged into the older entry
+       (its bytes win) and the union mask is kept. The younger write takes no
+       entry. If the union mask is full, the entry becomes a full-line write,
+       a merge read in flight is ignored, and the poison bit clears.
+   * - Write, WR issued or a read matched to it
+     - Write
+     - Not coalesced. The younger write takes a new entry, and WRs to one line
+       issue in admission order.
+   * - Partial write
+     - Partial write
+     - Coalesced as above when allowed. Otherwise the younger write's merge
+       read waits until the older write's WR has issued, so it merges over the
+       older write's data and no write is lost.
+   * - Full-line write with a matched read
+     - Partial write
+     - The same rule. The partial write's merge read waits for the older WR,
+       then merges over it.
+   * - Scrub read
+     - Host write
+     - The write is held until the scrub read has decoded. If the scrub
+       decode is correctable, its write-back is dropped because a write to
+       the line is queued, and ``SCRUB_WB_DROPS`` counts it. The line ends
+       with the host data.
+   * - Scrub write-back
+     - Host write
+     - The write-back is inserted in the cycle of the scrub decode, ahead of
+       that cycle's grant, so a host write granted in the same cycle or later
+       coalesces into it or lands behind it. The line ends with the host
+       data over the corrected line.
+   * - Host write, open
+     - Scrub read
+     - The scrub read completes without reading the DRAM and causes no
+       write-back. The host write rewrites the line with fresh check symbols.
+   * - Read with a bad first decode
+     - Write
+     - The retry issues at top priority into the same return slot. The write
+       stays held until the retry has decoded, so the retry reads the same
+       old data. The read returns that data (corrected if needed) or SLVERR,
+       and the write lands afterwards.
+   * - Poisoned write entry
+     - Read
+     - The read is forwarded and gets SLVERR on every beat of the line. No
+       decode takes place, so there is no error event or log record.
+   * - Requests of two ports in one cycle
+     - (same line)
+     - The arbiter grants one per cycle, so one of them is admitted first. Which
+       one is decided by the slot table and the round-robin state and is free
+       for the testbench. The rows above then apply in that order.
+
+Outcomes on one bank or resource
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Requests that meet on one bank or resource
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Outcome
+   * - Requests of two ports to one bank
+     - The order is free, subject to the priority rules and the age caps.
+       Each port still gets its R beats in its own AR order.
+   * - Postponable refresh against a queued streaming read
+     - A refresh that is not forced waits while a streaming read to one of its
+       banks is queued. It closes a bank only when no queued request hits the
+       open row.
+   * - Forced refresh against a queued streaming read
+     - The refresh goes first. From the cycle it is forced, no ACT and no
+       column command is issued to its banks. They are precharged as soon as
+       PRE is legal and the REF issues. The read then waits for tRFCsb (or
+       tRFC1), then for its ACT.
+   * - RFM against row hits
+     - An RFMsb that is not forced waits while a streaming read to one of its
+       banks is queued, and it closes a bank only when no queued request hits
+       the open row. When a bank's activation count reaches ``RAA_MMT``, ACTs to
+       it are held and the RFMsb is forced, which stops column commands to its
+       banks as for a forced refresh. The remaining hits then need a new ACT
+       after tRFMsb.
+   * - RFMsb against a REFsb of the same banks
+     - They are serialized. A REFsb that is due is issued before a pending
+       RFMsb, and the activation counts are checked again after it, because a
+       REFsb lowers them. Before an RFMsb starts, if the REFsb of that bank
+       group could become forced before the RFMsb ends, the REFsb is issued
+       first in its place.
+   * - Victim refresh against requests to the aggressor row
+     - ACTs to the aggressor row are held until both victim rows have been
+       activated and precharged. Requests to other rows of the bank are not
+       held.
+   * - Firewall commit against an arriving burst
+     - The port copies its windows in a cycle in which ``arready`` and
+       ``awready`` are low. A burst accepted before that cycle uses the old
+       set and a burst accepted after it uses the new set. No burst is checked
+       against a mixture.
+   * - QoS commit against saturation
+     - Under saturation a slot is consumed every cycle and the commit lands
+       at the next wrap. With no eligible requester (for example ``RATE`` 0
+       on the only active port) the pointer still advances every cycle while
+       the commit is pending, so the commit lands within ``FRAME_LEN`` cycles.
+   * - Two subchannels returning lines for one port in one cycle
+     - The return crossbar takes one line per port per cycle and alternates
+       priority between the subchannels. The other line waits one cycle in
+       its subchannel's skid register. No line is lost.
+   * - Shadow write in the cycle of a commit
+     - The commit copies the values of the cycle before, so the write is not
+       part of that commit. It takes effect at the next commit.
+   * - Two decode events in one cycle (both subchannels)
+     - Both are counted and both are logged, subchannel 0 first.
+
+DRAM timing rules
+-----------------
+
+Every constraint is a minimum distance, in cycles, between the issue cycles
+of two commands on the DFI of one subchannel. Commands of the two
+subchannels never constrain each other. In the table, "same bank group" means
+same rank and same bank group.
+
+.. list-table:: Command spacing
+   :header-rows: 1
+   :widths: 14 14 36 18
+
+   * - First
+     - Second
+     - Scope
+     - Minimum distance
+   * - ACT
+     - ACT
+     - Same bank
+     - ``RC``
+   * - ACT
+     - ACT
+     - Same bank group, other bank
+     - ``RRD_L``
+   * - ACT
+     - ACT
+     - Same rank, other bank group
+     - ``RRD_S``
+   * - ACT
+     - ACT
+     - Same rank, a fifth ACT after the fourth-last
+     - ``FAW``
+   * - ACT
+     - RD or WR
+     - Same bank
+     - ``RCD``
+   * - ACT
+     - PRE
+     - Same bank
+     - ``RAS``
+   * - PRE
+     - ACT
+     - Same bank (PRE all-bank: every bank of the rank)
+     - ``RP``
+   * - RD
+     - PRE
+     - Same bank
+     - ``RTP``
+   * - WR
+     - PRE
+     - Same bank
+     - ``WR``
+   * - RD
+     - RD
+     - Same bank group
+     - ``CCD_L``
+   * - RD
+     - RD
+     - Same rank, other bank group
+     - ``CCD_S``
+   * - WR
+     - WR
+     - Same bank group
+     - ``CCD_L_WR``
+   * - WR
+     - WR
+     - Same rank, other bank group
+     - ``CCD_S``
+   * - WR
+     - RD
+     - Same bank group
+     - ``WTR_L``
+   * - WR
+     - RD
+     - Same rank, other bank group
+     - ``WTR_S``
+   * - RD
+     - WR
+     - Any bank of the subchannel
+     - ``RTW``
+   * - RD or WR
+     - RD or WR
+     - Different ranks
+     - ``RTR``
+   * - RD or WR
+     - RD or WR
+     - Any
+     - 2 (data bus)
+   * - PRE (last bank closed)
+     - REFab, RFMab
+     - Every bank of the rank must be closed
+     - ``RP``
+   * - REFab, RFMab
+     - Any command
+     - Same rank
+     - ``RFC1``
+   * - PRE (last bank closed)
+     - REFsb, RFMsb
+     - The eight banks ``{rank, ba}`` of every bank group must be closed
+     - ``RP``
+   * - REFsb
+     - Any command
+     - The same eight banks
+     - ``RFCSB``
+   * - RFMsb
+     - Any command
+     - The same eight banks
+     - ``RFMSB``
+   * - PRE (last bank closed)
+     - SRE
+     - Every bank of the rank must be closed
+     - ``RP``
+   * - SRE
+     - SRX
+     - Same rank, no other command in between
+     - 1
+   * - SRX
+     - Any command
+     - Same rank
+     - ``XS``
+
+When several rows apply to one pair of commands, the largest distance holds,
+so an RD followed by a WR to another rank needs the larger of ``RTW`` and
+``RTR``. The ``RP`` before a REF, RFM or SRE counts from the last PRE (single
+or all-bank) that covered each bank concerned.
+
+``CCD_S`` and ``RTR`` must be programmed at least 2 and ``WL`` at least 3. The
+block checks no other value. A row command and a column command in one cycle
+never go to the same bank, and a REF, RFM or SRE never shares its cycle with a
+column command to its rank.
+
+Refresh
+-------
+
+Refresh runs in each subchannel for every rank in use (rank 0, and rank 1 when
+``MAP_CFG.RANK_EN`` is 1) while ``REF_CFG.EN`` and ``CTRL.ENABLE`` are 1 and the
+rank is not in self-refresh.
+
+Debit
+~~~~~
+
+Each rank has a signed refresh debit (5 bits, -16 to 15), 0 after reset. A
+timer adds 1 to the debit of every refreshing rank every ``TIM6.REFI`` cycles,
+saturating at 15. One unit of refresh is either one REFab of the rank or one
+round of four REFsb, one to each bank address 0 to 3 in any order. A REFab,
+and the fourth REFsb of a round, take 1 from the debit. The debit never goes
+below ``-PULLIN``.
+
+Inside a frame
+~~~~~~~~~~~~~~
+
+With ``SB_MODE = 1``, while a rank's debit is 1 or more, the REFsb commands of
+its round that are still to do are requested as postponable refreshes. Each
+issues when its eight banks can be closed and no streaming read to any of
+them is queued. When the debit reaches ``DEBIT_CAP``, the rest of the round is
+forced. A forced REFsb stops ACTs and column commands to its banks, closes
+them and issues at top priority. Every REFsb blocks only one bank in four of
+the rank, for tRFCsb.
+
+With ``SB_MODE = 0`` the same rules apply with one REFab per unit in place of
+a round.
+
+Frame window
+~~~~~~~~~~~~
+
+A rising edge of ``frame_sync`` (after synchronization) opens a refresh window
+of ``REF_WINDOW.LEN`` cycles. An edge inside a window restarts it. Inside the
+window, each rank whose debit is above ``-PULLIN`` requests a REFab, which is
+pulled in ahead of time. It issues only in a cycle *t* with ``t + RFC1`` at or
+before the end of the window, and like any non-forced refresh it waits while a
+streaming read to the rank is queued. A REFab is never issued outside a window
+unless ``SB_MODE`` is 0.
+
+If a rank's debit is at the cap when a window opens, its forced refresh is
+made as a REFab if that REFab fits in the window, and otherwise as the forced
+REFsb of its round.
+
+The testbench's device model can check refresh this way. Let *T* be the
+cycles during which refresh has been running for a rank. Counting a REFab of
+the rank and a REFsb of the bank's ``{rank, ba}`` as one refresh of a bank,
+every bank of the rank has received at least ``floor(T / REFI) - DEBIT_CAP -
+1`` refreshes at any time.
+
+Self-refresh
+~~~~~~~~~~~~
+
+When ``CTRL.SR_REQ`` is set, each subchannel stops issuing ACTs (queued
+requests wait), closes every bank of each rank in use and issues SRE to the
+rank. ``STATUS.SR_ACTIVE[sc]`` is 1 while every rank in use of the subchannel
+is in self-refresh. When ``SR_REQ`` is cleared, SRX is issued to each rank in
+self-refresh and ``SR_ACTIVE`` clears. After tXS the rank accepts commands,
+its debit restarts at 0 and its REFsb round starts afresh. Self-refresh needs
+``CTRL.ENABLE`` = 1, because no command is issued while it is 0.
+
+Row-hammer control
+------------------
+
+Row-hammer control runs in each subchannel while ``RH_CFG0.EN`` is 1. It has
+two parts, a rolling activation count per bank that asks for refresh
+management, and a frequent-row tracker per bank that refreshes the neighbours
+of a heavily activated row.
+
+Refresh management
+~~~~~~~~~~~~~~~~~~
+
+Each bank has an activation count (10 bits, saturating). Every ACT to the bank
+adds 1, victim ACTs included. A REFsb or RFMsb covering the bank, or a REFab of
+its rank, takes ``RAA_IMT`` from it (not below 0).
+
+When a bank's count reaches ``RAA_IMT``, an RFMsb for its ``{rank, ba}`` is
+requested. It is not forced, so it follows the rules of `Outcomes on one bank
+or resource`_. When a count reaches ``RAA_MMT``, ACTs to that bank are held
+and the RFMsb is forced. One RFM request is presented at a time, forced ones
+first and then the lowest ``{rank, ba}``.
+
+Frequent-row tracker
+~~~~~~~~~~~~~~~~~~~~
+
+Each bank has a 16-entry Misra-Gries table of (row, count). On every ACT to
+the bank (victim ACTs included):
+
+* if the row is in the table, its count rises by 1;
+* otherwise, if an entry has count 0, the row takes it with count 1;
+* otherwise every count falls by 1.
+
+When a count reaches ``MG_THRESH`` (M), the row is an aggressor. Its count is
+set to 0, and a victim refresh is handed to the scheduler at mitigation
+priority: ACT and PRE of row - 1, then ACT and PRE of row + 1, skipping a
+victim outside rows 0 to ``2^ROW_BITS - 1``. It needs no queue entry and waits
+for no QoS slot. ACTs to the aggressor row are held until both victims have
+been activated and precharged. One victim refresh per bank is pending at a
+time. Another entry of the bank that reaches M meanwhile keeps its count and
+triggers when the first one is done. When a victim refresh is done, one
+mitigation charge is posted to the arbiter and consumes the next mitigation
+slot of the frame, and ``BANK_MIT`` of the bank counts it.
+
+All tables are cleared every ``REFW_MULT x TIM6.REFI`` cycles (tREFW, 32 ms at
+reset). The activation counts are not cleared.
+
+Guarantee
+~~~~~~~~~
+
+A 16-entry table undercounts a row by at most N/17, where N is the number of
+ACTs to the bank in one tREFW. A victim row is disturbed by its two
+neighbours, and each of them can reach ``M + N/17`` activations before its
+victim refresh. The tracker therefore keeps every row below an activation
+threshold T of its neighbours between refreshes only when
+
+.. math::
+
+   \frac{2N}{17} + 2M \le T
+
+The testbench programs values that meet this relation.
+
+A worked example at DDR5-3200 rates with the reset values follows. The refresh
+window is ``8192 x 1560 = 12,779,520`` cycles. In each tREFI a bank is blocked
+for tRFCsb (52 cycles), and ACTs to one bank are at least tRC (19 cycles)
+apart, so a bank takes at most ``(1560 - 52) / 19 = 79`` ACTs per tREFI, and N
+is at most ``8192 x 79 = 647,168``. Then 2N/17 is about 76,137, and with
+``M = 1024`` the tracker protects parts with T of at least 78,186. The other
+way round, a threshold T is protected at full rate only for
+``N <= 17 (T - 2M) / 2``.
+
+.. list-table:: Protection of a 16-entry tracker (M = 1024)
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Threshold T
+     - Largest N per bank per tREFW
+     - Share of the full ACT rate
+   * - 78,186
+     - 647,168
+     - 100%
+   * - 50,000
+     - 407,592
+     - 63%
+   * - 20,000
+     - 152,592
+     - 24%
+   * - 10,000
+     - 67,592
+     - 10%
+   * - 4,800
+     - 23,392
+     - 4%
+
+Below ``T = 2N/17`` no choice of M helps, so at the full ACT rate the table
+cannot protect a part whose threshold is below about 76,000 activations. We
+take the thresholds of real DDR4 and DDR5 parts to be in the range of a few
+thousand to a few tens of thousands of activations. That range is an
+assumption of this document, not a figure from any data sheet. Parts in that
+range are not protected by the tracker alone at full rate, and rely on the
+refresh management (``RAA_IMT`` and ``RAA_MMT``, whose values come from the
+DIMM's own data) or on a lower ACT rate to the bank.
+
+ECC
+---
+
+Code
+~~~~
+
+Each line is protected by eight Reed-Solomon codewords over GF(2^8), one per
+pair of DRAM beats. The field polynomial is ``p(x) = x^8 + x^4 + x^3 + x^2 +
+1`` (``0x11D``) and the primitive element is ``alpha = 0x02``. The generator
+has the roots alpha and alpha^2:
+
+.. math::
+
+   g(x) = (x + \alpha)(x + \alpha^2) = x^2 + \mathtt{06}\,x + \mathtt{08}
+
+The code is the systematic RS(255, 253) code shortened to n = 15, k = 13. A
+codeword is ``c(x) = c_0 + c_1 x + ... + c_14 x^14`` with these positions:
+
+.. list-table:: Codeword positions
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Position i
+     - Symbol
+     - Stored on
+   * - 0, 1
+     - Check symbols c0, c1
+     - Devices 8 and 9
+   * - 2 to 9
+     - Data symbol d = i - 2
+     - Device d (0 to 7)
+   * - 10 to 14
+     - Virtual symbol j = i - 10
+     - Not stored
+
+With ``m(x) = c_2 + c_3 x + ... + c_14 x^12`` (data and virtual symbols), the
+encoder computes ``c(x) = m(x) x^2 + (m(x) x^2 mod g(x))``, so the check
+symbols are the remainder. The syndromes are ``S1 = c(alpha)`` and ``S2 =
+c(alpha^2)``.
+
+Lanes
+~~~~~
+
+A DFI cycle carries eight beats of 40 bits. Beat *b* of a line is in DFI
+cycle ``b / 8`` at bits ``[40 (b % 8) + 39 : 40 (b % 8)]``, and device *d* of
+a beat is its bits ``[4d + 3 : 4d]``. Codeword *k* (0 to 7) uses beats 2k and
+2k+1. Beat 2k holds the low nibble of each of its symbols and beat 2k+1 the
+high nibble. Line byte ``8k + d`` is data symbol d of codeword k.
+
+So the first DFI cycle of a line (write or read) carries codewords 0 to 3,
+which are line bytes 0 to 31 (line bits 255:0, AXI bytes ``64L`` to ``64L +
+31``), and the second cycle carries codewords 4 to 7 (line bytes 32 to 63).
+
+Virtual symbols
+~~~~~~~~~~~~~~~
+
+The virtual symbols carry the fold address of the access, ``A = {rank, bg, ba,
+row, col}`` (31 bits: col in bits 6:0, row in 24:7, ba in 26:25, bg in 29:27,
+rank in bit 30). A is zero-extended to 40 bits and ``v_j = A[8j+7 : 8j]``:
+
+.. list-table:: Virtual symbols
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Symbol
+     - Content, most significant bit first
+   * - v0
+     - row[0], col[6:0]
+   * - v1
+     - row[8:1]
+   * - v2
+     - row[16:9]
+   * - v3
+     - 0, rank, bg[2:0], ba[1:0], row[17]
+   * - v4
+     - 0
+
+The same fold address is used by the write (at encode) and by every read of
+the line (at decode). A read whose DRAM access went to another location sees
+the wrong virtual symbols. Because A has 31 bits, v4 and the top bit of v3
+are always 0.
+
+Poison
+~~~~~~
+
+A poisoned line is written with both check symbols of every codeword inverted
+(XOR ``0xFF``). The error pattern ``0xFF + 0xFF x`` gives ``S2 = S1 (1 +
+alpha) = S1 alpha^25``, which is not a single error at any position 0 to 14,
+so a poisoned line with no other error always decodes uncorrectable.
+
+Decode
+~~~~~~
+
+For each codeword the decoder computes S1 and S2:
+
+* ``S1 = S2 = 0``: clean;
+* ``S1 != 0`` and ``S2 = S1 alpha^i`` for one i in 0 to 14: a single error
+  located at i, with value ``S1 alpha^-i``;
+* anything else: uncorrectable.
+
+The line result is then:
+
+.. list-table:: Line decode outcomes
+   :header-rows: 1
+   :widths: 46 14 40
+
+   * - Codewords
+     - Result
+     - Action
+   * - All clean
+     - OK
+     - Data returned.
+   * - Every codeword with a non-zero syndrome located at the same i, i < 10
+     - CE
+     - Symbol i corrected in each of them, corrected data returned, event
+       logged.
+   * - Every codeword with a non-zero syndrome located at the same i, i >= 10
+     - MISADDR
+     - Nothing corrected, handled as uncorrectable (retry, then SLVERR),
+       event logged.
+   * - Any other case
+     - UE
+     - Retry, then SLVERR, event logged.
+
+A failed device corrupts the same position in every codeword, so any single
+device fault is corrected. An address that differs from the written one in a
+single virtual symbol is located at that symbol in every codeword, so it is
+always reported as MISADDR. Such a difference can only fall in v0 to v3, so a
+real address never gives a MISADDR located at position 14. Because the code is
+linear, the syndrome of an address error does not depend on the data. We
+checked all 360 pairs of fold address bits that fall into two different
+virtual symbols, and each pair decodes MISADDR (10 pairs) or UE (350 pairs),
+never CE.
+
+Syndrome word
+~~~~~~~~~~~~~
+
+Every decode produces a 32-bit syndrome word, which the error log keeps. A
+clean line gives ``0x0F00_0000``.
+
+.. list-table:: Syndrome word
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Bits
+     - Content
+   * - 7:0
+     - S1 of the lowest codeword with a non-zero syndrome
+   * - 15:8
+     - S2 of that codeword
+   * - 23:16
+     - Mask of the codewords with a non-zero syndrome (bit k for codeword k)
+   * - 27:24
+     - Located position (0 to 14) of a CE or MISADDR line, 15 for an OK or UE
+       line
+   * - 31:28
+     - 0
+
+Worked example
+~~~~~~~~~~~~~~
+
+The figures below were computed with the Python package galois and checked
+against a separate GF(2^8) implementation. Take the line at rank 1, bank group
+5, bank 2, row ``0x12345``, column ``0x3A``, whose first eight bytes are ``01
+23 45 67 89 AB CD EF``. The fold address is ``A = 0x6C91_A2BA``, so the
+virtual symbols are ``v0..v4 = BA A2 91 6C 00``. Codeword 0 is:
+
+.. list-table:: Codeword 0 of the example
+   :header-rows: 1
+   :widths: 20 10 10 10 10 10 10 10 10
+
+   * - Positions
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - Symbols
+     - ``D0``
+     - ``A8``
+     - ``01``
+     - ``23``
+     - ``45``
+     - ``67``
+     - ``89``
+     - ``AB``
+   * - Positions
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     -
+   * - Symbols
+     - ``CD``
+     - ``EF``
+     - ``BA``
+     - ``A2``
+     - ``91``
+     - ``6C``
+     - ``00``
+     -
+
+Device 8 stores ``D0`` and device 9 stores ``A8``. On the DFI, beat 0 holds the
+low nibbles ``{8, 0, F, D, B, 9, 7, 5, 3, 1}`` from device 9 down to device 0
+and beat 1 the high nibbles, so bits 79:0 of the first write data cycle are
+``0xADECA86420_80FDB97531``.
+
+Three reads of this codeword show the decode:
+
+* Device 3 returns its symbol XOR ``0x5A``: ``S1 = 0x8F``, ``S2 = 0x30 = S1
+  alpha^5``, located at position 5 (device 3) and corrected.
+* The read goes to row ``0x12344`` (row bit 0 wrong), so v0 is ``3A``: ``S1 =
+  0x98``, ``S2 = 0x0C = S1 alpha^10``, located at position 10, MISADDR.
+* The line was written poisoned: ``S1 = 0x1C``, ``S2 = 0x24``, not located,
+  UE.
+
+Reliability
+-----------
+
+Decode events
+~~~~~~~~~~~~~
+
+Every decode of a DRAM read whose result is not OK produces one event. This
+covers host reads (first decode and retry decode), the merge reads of partial
+writes and scrub reads. An event carries its type (CE, UE or MISADDR), the
+requester (port 0 to 5, or 6 for the scrubber), the subchannel, whether it
+came from a retry decode, the fold address and the syndrome word. Each event
+increments ``ERR_CNT_CE``, ``ERR_CNT_UE`` or ``ERR_CNT_MISADDR``, sets the
+matching ``IRQ_STATUS`` bit and is pushed into the error log. A forwarded read
+has no decode and no event.
+
+Retry
+~~~~~
+
+A host read whose first decode is UE or MISADDR is read once more when
+``RAS_CFG.RETRY_EN`` is 1. The retry is issued at top priority into the same
+return slot. If the retry decodes OK or CE, the (corrected) data is returned
+with OKAY, and otherwise every beat of the line gets SLVERR. With
+``RETRY_EN = 0`` the first bad decode gives SLVERR. A CE on the first decode is
+returned corrected without a retry. Misaddressed data is never returned with
+OKAY. Merge reads and scrub reads are never retried.
+
+For example, a read of a line that holds an intermittent fault produces a UE
+event (``RETRY = 0``) and, if the retry decodes clean, no further event. The
+read returns OKAY. If the retry is also uncorrectable there is a second UE
+event (``RETRY = 1``) and the read gets SLVERR.
+
+Error log
+~~~~~~~~~
+
+The error log is a FIFO of 8 records. ``ERRLOG_STATUS.COUNT`` gives the number
+of records, and ``ERRLOG_INFO``, ``ERRLOG_ADDR`` and ``ERRLOG_SYND`` show the
+oldest one (all 0 when the log is empty). Writing 1 to ``ERRLOG_POP`` removes
+it. An event that finds the log full is dropped from the log (it is still
+counted), sets ``ERRLOG_STATUS.OVF`` and sets ``IRQ_STATUS.LOG_OVF``. ``OVF``
+is cleared by writing 1 to it.
+
+Patrol scrubber
+~~~~~~~~~~~~~~~
+
+While ``RAS_CFG.SCRUB_EN`` is 1, the scrubber reads every line of the mapped
+space in turn, as requester 6 of the arbiter. It offers a read, waits for its
+grant, and offers the next read ``SCRUB_INTERVAL`` cycles after that grant. A
+pass walks a counter whose fields are, from the most significant, the row
+(``ROW_BITS`` bits), the rank (when ``RANK_EN`` is 1), the bank group, the
+bank, the column and the subchannel. A pass therefore has
+``2^(RANGE_BITS - 6)`` reads, alternating between the subchannels.
+
+A scrub read returns no data to any port. Its decode has these results:
+
+* OK: nothing more happens.
+* CE: an event is logged, and with ``SCRUB_WB_EN`` the corrected line is
+  inserted into the write queue as a full-line write in the cycle of the
+  decode. The write-back is dropped, and ``SCRUB_WB_DROPS`` counts it, when a
+  write to the line is already queued or fewer than two write-queue entries
+  are free, counting an insert from the arbiter in the same cycle. The
+  second entry is kept because the arbiter may already have granted a write
+  into it.
+* UE or MISADDR: an event is logged, and nothing is written.
+
+When the read of the last line of a pass has completed,
+``IRQ_STATUS.SCRUB_PASS`` is set and the next pass starts at the first line.
+Clearing ``SCRUB_EN`` stops new reads, and setting it starts a new pass at the
+first line.
+
+DFI-style interface
+-------------------
+
+Commands
+~~~~~~~~
+
+Slot 0 carries row commands and init commands. Slot 1 carries RD and WR. A
+command leaves the scheduler in one cycle and appears on the DFI in the next
+(the PHY port registers it). ``cs`` selects ranks with one bit per rank,
+active high. The scheduler always sets exactly one bit, and init commands may
+set both. Every field that a command does not use is 0, and every field is 0
+while its slot's valid is 0.
+
+.. list-table:: Command codes and field use
+   :header-rows: 1
+   :widths: 8 8 6 14 10 10 20 8 16
+
+   * - Code
+     - Cmd
+     - Slot
+     - ``cs``
+     - ``bg``
+     - ``ba``
+     - ``addr``
+     - ``ab``
+     - ``payload``
+   * - 0
+     - NOP
+     - none
+     - (never driven)
+     -
+     -
+     -
+     -
+     -
+   * - 1
+     - ACT
+     - 0
+     - rank
+     - bg
+     - ba
+     - row
+     - 0
+     - 0
+   * - 2
+     - RD
+     - 1
+     - rank
+     - bg
+     - ba
+     - column in 6:0
+     - 0
+     - 0
+   * - 3
+     - WR
+     - 1
+     - rank
+     - bg
+     - ba
+     - column in 6:0
+     - 0
+     - 0
+   * - 4
+     - PRE
+     - 0
+     - rank
+     - bg, or 0 if ab
+     - ba, or 0 if ab
+     - 0
+     - 1 all banks
+     - 0
+   * - 5
+     - REF
+     - 0
+     - rank
+     - 0
+     - ba (sb), 0 (ab)
+     - 0
+     - 1 REFab, 0 REFsb
+     - 0
+   * - 6
+     - RFM
+     - 0
+     - rank
+     - 0
+     - ba (sb), 0 (ab)
+     - 0
+     - 1 RFMab, 0 RFMsb
+     - 0
+   * - 7
+     - MRW
+     - 0
+     - rank mask
+     - 0
+     - 0
+     - 0
+     - 0
+     - from the step
+   * - 8
+     - SRE
+     - 0
+     - rank
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 9
+     - SRX
+     - 0
+     - rank
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 10
+     - MPC
+     - 0
+     - rank mask
+     - 0
+     - 0
+     - 0
+     - 0
+     - from the step
+
+Codes 11 to 15 are not used by the scheduler. An init step drives whatever code
+it holds. A REFsb or RFMsb acts on bank ``ba`` of every bank group of the
+rank. The column of RD and WR is the line index within the row (128 lines of
+64 bytes per row and subchannel). The scheduler issues RFM only as RFMsb and
+REFab only inside a frame window (or with ``SB_MODE = 0``).
+
+Write data
+~~~~~~~~~~
+
+The order of beats, devices and codeword symbols within ``wrdata`` and
+``rddata`` is given in `Lanes`_. For a WR on the DFI in cycle *t*,
+``wrdata_en`` is high in cycles ``t + WL`` and ``t + WL + 1`` exactly
+(``WL = TIM4.WL``). Cycle ``t + WL`` carries beats 0 to 7 (line bytes 0 to 31)
+and the next cycle beats 8 to 15. Write data of successive WRs can follow each other
+with no gap. ``wrdata`` is 0 while ``wrdata_en`` is 0.
+
+Read data
+~~~~~~~~~
+
+The PHY must return ``rddata_valid`` high for exactly two consecutive cycles
+per RD, in RD order. The first data cycle comes 1 to 60 cycles after the RD's
+DFI cycle. The first cycle carries beats 0 to 7 and the second beats 8 to 15.
+Data of successive RDs can follow each other with no gap. The block takes
+read data every cycle and never stalls it.
+
+An RD is outstanding from the cycle after its DFI cycle until its second data
+cycle. A cycle with ``rddata_valid`` high and no RD outstanding is dropped. It
+adds 1 to ``RD_UNEXP_CNT`` and sets ``IRQ_STATUS.RD_UNEXP``, and the block
+carries on. Every dropped cycle counts, so a stray two-cycle burst adds 2, and
+dropped cycles of both subchannels in one cycle add 2.
+
+``phy_ready`` does not gate commands or data. Software must not set
+``CTRL.ENABLE`` before the PHY is ready.
+
+Init sequencer
+~~~~~~~~~~~~~~
+
+Writing ``CTRL.INIT_START`` (with ``ENABLE`` 0, ``phy_ready`` 1 and the
+sequencer idle) runs steps 0 to ``INIT_CFG.STEPS - 1`` of the table. Each step
+drives its command on slot 0 of both subchannels in the same cycle, with
+``cs = RANK_MASK``, ``ab = AB`` for PRE, REF and RFM, ``payload = PAYLOAD``
+for MRW and MPC, and every other field 0. A NOP step drives nothing but
+still takes its time.
+
+For a ``CTRL`` write whose access cycle is *w*, the timing is as follows:
+
+* ``STATUS.INIT_BUSY`` rises and ``STATUS.INIT_DONE`` clears in cycle
+  *w + 2*;
+* step 0 appears on the DFI in cycle *d0 = w + 4*, and step *k + 1* in cycle
+  *d(k+1) = dk + WAIT_k + 1*, so steps with ``WAIT`` 0 are in consecutive
+  cycles;
+* ``INIT_BUSY`` falls and ``INIT_DONE`` rises in cycle *dS - 1*, one cycle
+  before a step S (S = ``STEPS``) would have appeared, which is *w + 3* with
+  ``STEPS = 0``.
+
+The sequencer checks no DRAM timing, so the waits in the table must cover
+them.
+
+Errors
+------
+
+.. list-table:: Error cases
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - What the block does
+   * - AXI burst outside every enabled window of its direction
+     - DECERR (B, or every R beat with ``rdata`` 0), no DRAM access,
+       ``PORT_DECERR`` + 1, ``IRQ_STATUS.DECERR``.
+   * - AXI burst whose highest byte is at or above ``2^RANGE_BITS``
+     - The same as a firewall miss.
+   * - AXI burst crossing a 4 KB boundary
+     - Checked and split as any burst.
+   * - Other AXI protocol violations (a WRAP length other than 2, 4, 8 or 16,
+       an unaligned WRAP, ``AxSIZE`` above 5, a wrong ``wlast``, strobes
+       outside the active lanes)
+     - Not specified.
+   * - Exclusive access
+     - Performed as a normal access, OKAY.
+   * - Correctable read
+     - Corrected data, OKAY, CE event.
+   * - Uncorrectable or misaddressed read
+     - UE or MISADDR event, one retry (``RETRY_EN`` 1). Retry OK or CE gives
+       data with OKAY, otherwise SLVERR on every beat of the line and a second
+       event.
+   * - Read of a poisoned line in the DRAM
+     - Decodes UE, so the same as an uncorrectable read.
+   * - Read forwarded from a poisoned write entry
+     - SLVERR on every beat of the line, no event.
+   * - Uncorrectable merge read of a partial write
+     - UE or MISADDR event. The entry is poisoned and written with the poison
+       pattern, and later reads of the line get SLVERR until a full line is
+       written.
+   * - Scrub read uncorrectable or misaddressed
+     - Event, no write-back.
+   * - Scrub write-back with a write to the line queued, or fewer than two
+       free write-queue entries
+     - Dropped, ``SCRUB_WB_DROPS`` + 1.
+   * - Error log full
+     - Record dropped, event still counted, ``ERRLOG_STATUS.OVF`` and
+       ``IRQ_STATUS.LOG_OVF`` set.
+   * - ``rddata_valid`` with no RD outstanding
+     - Data dropped, ``RD_UNEXP_CNT`` + 1, ``IRQ_STATUS.RD_UNEXP``.
+   * - APB access to an unmapped or unaligned address
+     - ``pslverr``, read data 0, no effect.
+   * - APB write to a read-only register
+     - ``pslverr``, no effect.
+   * - APB write to timing, map or hash registers while enabled
+     - ``pslverr``, no effect.
+   * - APB write to init registers while enabled or while init runs
+     - ``pslverr``, no effect.
+   * - ``INIT_START`` with ``ENABLE`` 1 (or set by the same write),
+       ``phy_ready`` 0, or the sequencer busy
+     - ``pslverr``, the whole ``CTRL`` write has no effect.
+   * - ``ENABLE`` 1 while the sequencer is busy
+     - ``pslverr``, the whole ``CTRL`` write has no effect.
+   * - Reset in mid-traffic
+     - Everything in flight is dropped, no response is given for it, and the
+       DRAM contents are undefined. Ports are not ready while ``rst_n`` is
+       low.
+   * - ``CTRL.ENABLE`` cleared in mid-traffic
+     - No new grants or commands. Commands already issued complete, and queued
+       requests wait for ``ENABLE``.
+
+Streaming latency
+-----------------
+
+The streaming class must see at most 192 cycles from AR acceptance to the first
+R beat on every request, under the load of the requirements (four streaming
+ports at 60% of peak, host and write-back ports saturating with random traffic
+at 50% row misses, refresh and row-hammer mitigation active). This section
+adds up where the cycles go, with the reset values of the DDR5-3200 timing set.
+
+Unloaded path
+~~~~~~~~~~~~~
+
+A read that hits an open row in an idle controller takes 26 cycles. The device
+read latency is an assumption of the budget: the first data cycle comes 7
+cycles after the DFI RD (CL = 26 DRAM clocks is 6.5 cycles, rounded up). A
+real PHY adds its own delay, and every further cycle of read latency adds one
+cycle to every sum in this section.
+
+.. list-table:: Unloaded row-hit read
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Stage
+     - Cycles
+   * - Port: AR acceptance, firewall and range check, split
+     - 2
+   * - Map register
+     - 1
+   * - Arbiter grant (registered insert)
+     - 1
+   * - Queue insert
+     - 1
+   * - Pick, two stages
+     - 2
+   * - PHY command register (RD on the DFI)
+     - 1
+   * - Device read latency to the first data cycle (assumption)
+     - 7
+   * - Second data cycle
+     - 1
+   * - PHY read registers (DFI to decoder)
+     - 2
+   * - Decode
+     - 3
+   * - Skid, return crossbar and return buffer write
+     - 3
+   * - Return buffer read and R output register
+     - 2
+   * - Total
+     - 26
+
+Events in front of a streaming read
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These rules keep maintenance from stacking in front of a streaming read to
+bank X:
+
+* all-bank refresh is issued only inside a frame window and only if its tRFC1
+  ends before the window closes, so inside a frame refresh is REFsb;
+* a refresh or RFMsb that is not forced waits while a streaming read to its
+  banks is queued;
+* maintenance on one bank is serialized, a due REFsb goes before a pending
+  RFMsb and the activation count is checked again after it;
+* before an RFMsb starts, if the REFsb of that bank group could become forced
+  before the RFMsb ends, the REFsb is issued first in its place.
+
+With these rules at most one forced REFsb or forced RFMsb stands in front of
+the read. A forced RFMsb cannot follow a forced REFsb closely, because the REFsb
+takes ``RAA_IMT`` from the count and ACTs to the bank are at least tRC apart.
+One victim refresh pair can also stand in front, because it has mitigation
+priority. The next pair on the bank needs M more ACTs to one row.
+
+A streaming read becomes top priority among requests (below retries and
+maintenance) once it reaches ``STREAM_CAP``. Before that it can wait behind
+row hits and older requests. After it, it can still wait for a drain to
+finish its minimum burst, because reads are not issued during a drain. The
+worst case puts every event after the age cap, on the read's own bank.
+
+.. list-table:: Worst case at reset values
+   :header-rows: 1
+   :widths: 50 12 38
+
+   * - Term
+     - Cycles
+     - Bound
+   * - AR to queue entry (port, map, grant, insert)
+     - 5
+     - Unloaded path
+   * - Wait for the port's own slot
+     - 7
+     - Reset slot table, one slot in eight per port, and a slot is used every
+       cycle while any requester is eligible
+   * - Wait for a read-queue entry
+     - 0
+     - The port is below ``RQ_GUAR``, or best-effort reads leave it room under
+       ``BE_RD_CAP``
+   * - Wait in the queue until the age cap
+     - 16
+     - ``STREAM_CAP``
+   * - Drain in progress, ``WR_MIN_BURST`` WRs to bank X
+     - 24
+     - ``(WR_MIN_BURST - 1) x CCD_L_WR``
+   * - Write recovery and precharge of bank X
+     - 25
+     - ``WR + RP``
+   * - One forced REFsb or RFMsb
+     - 52
+     - ``RFCSB`` or ``RFMSB``
+   * - Victim refresh pair on bank X
+     - 38
+     - ``2 x RC``
+   * - ACT to RD of the read
+     - 6
+     - ``RCD``
+   * - RD to first R beat
+     - 19
+     - Unloaded path, from the PHY command register on
+   * - Total
+     - 192
+     -
+
+The reset value of ``STREAM_CAP`` is chosen from this table, so the worst case
+meets 192 cycles at reset settings, with no margin. Without the victim pair
+the total is 154 cycles. The stacking rules by themselves (``STREAM_CAP`` 0)
+give 176 cycles, so the waiting time before the age cap has to be bounded
+too.
+
+The bound is therefore a condition on software and on the traffic. The sum
+exceeds 192 cycles, and the requirement is not met, in these cases:
+
+* ``STREAM_CAP`` above 16 while victim refreshes can run. With row-hammer
+  control off (``RH_CFG0.EN`` 0), no victim pair can stand in front of the
+  read and ``STREAM_CAP`` may be up to 54.
+* Timing values, ``WR_MIN_BURST``, a slot table with longer gaps between the
+  port's own slots, or a device and PHY read latency above the values used in
+  the table. Each adds its increase to the sum.
+* A drain whose writes to bank X have to open their own rows. The drain term
+  assumes row hits, and each write of the minimum burst that opens its own
+  row first adds up to ``RP + RCD + WR`` (31 cycles).
+* A read retried after an uncorrectable or misaddressed decode, which adds one
+  more read at top priority, about 15 cycles.
+
+The streaming latency test reports the maximum it measures over every
+request.
