@@ -1,0 +1,442 @@
+Ordering models
+===============
+
+We model-checked two parts of the scheduler in Murphi before writing their RTL.
+They are the same-line ordering protocol (``model/same_line.m``) and the
+two-stage pick pipeline (``model/pick.m``). ``make model`` runs
+``model/run.sh``, which translates each model with rumur, compiles the
+verifier with ``cc -O2 -mcx16`` and runs it on one thread under a five-minute
+limit. A model fails the run on any assertion, invariant, deadlock, cover that
+is never reached, or time-out. Build products go to ``build/model/``.
+
+Each model has a few rule switches, which are constants that are normally true.
+The script also runs every model once per switch with that switch cleared. Each
+such run must stop with a named counterexample. This shows that the rule is
+needed and that the check can fail. Every counterexample we found, including
+those from the switch runs, is listed as a top-level test at the end.
+
+Same-line model
+---------------
+
+The model follows one line of one subchannel as messages between the ports,
+the queues, DRAM and the decoder. Two ports each send up to two requests:
+reads, full writes, or partial writes of either half of the line. The
+patrol scrubber sends one read. Every admitted request gets a record in
+admission order, which is the point of coherence. A read record is either
+matched to a write entry for forwarding, or queued for DRAM. A write record
+is either coalesced into an older entry or holds its own write-queue entry.
+That entry carries the write-data buffer contents, its byte mask, a merged
+flag and the poison bit.
+
+We cut the line into two byte groups, so a full write and a partial write
+can be told apart. Each group holds the admission number of the write that
+supplied it (0 after reset) or the value *unknown*, which stands for the
+bytes of an uncorrectable decode. DRAM holds one such line plus a poison flag
+for the stored poison pattern. RDs capture the DRAM line when they issue and
+return through a FIFO, because read data comes back in command order. Each
+decode then picks clean, correctable or uncorrectable. A line stored with
+the poison pattern always decodes as uncorrectable.
+
+A message that its receiver does not expect in its current state is an error.
+This covers read data for a read that is not waiting, retry data for a read
+that is not retrying, merge data for a write that is not merging, a response
+for a request without a return slot, and a response to a port with no read
+outstanding.
+
+The model implements these rules:
+
+* A read matched to a full write is forwarded from the youngest older write
+  and never goes to DRAM. A forward from a poisoned entry returns SLVERR. A
+  read matched to a partial write waits for its merge.
+* A write coalesces into the youngest write entry if that entry has not
+  issued its WR and no queued read is matched to it. Otherwise it takes a new
+  entry. WRs to the line issue in admission order.
+* A write WR waits while an older read of the line is still in its DRAM read
+  or retry.
+* A partial write issues its RMW RD only when every older write to the line
+  has issued its WR. The merge takes the bytes outside the mask from the
+  decoded line, and an uncorrectable merge sets the poison bit.
+* An uncorrectable read is retried once into the same slot. An uncorrectable
+  retry returns SLVERR.
+* A correctable scrub read inserts a write-back at its decode. The write-back
+  is dropped if a write to the line is queued or the write queue is full.
+* A poisoned entry is written to DRAM with the poison pattern.
+
+The checks are as follows:
+
+* An OKAY response carries exactly the line as it stood when the read was
+  admitted.
+* An SLVERR response carries at least one unknown group, and its known groups
+  are the right ones. SLVERR therefore appears exactly when the data really
+  is bad.
+* WRs to the line issue in admission order, and no WR moves a byte group back
+  to older data.
+* A scrub write-back carries the current line.
+* DRAM holds unknown data exactly under the poison pattern, and an open
+  write-buffer entry is poisoned exactly when it holds unknown data.
+* When nothing is in flight, DRAM holds the last admitted write, or unknown
+  data under poison (no lost write).
+* The verifier runs with deadlock detection. An idle rule is enabled only
+  once every request is done, so any other state with no enabled rule is a
+  deadlock. A liveness property also requires that every request can
+  complete from every reachable state.
+
+The model leaves out a second line. A write queue filled by other lines is
+instead a nondeterministic choice at the scrub decode, which is the only
+place where it changes the outcome. It also leaves out the second
+subchannel, the return buffers and the order of R beats, B responses, the
+priority of the retry (every interleaving is explored, which includes top
+priority), faults that persist in DRAM, and misaddressed reads. A persistent
+fault is covered by a fault chosen at every decode. A misaddressed read is
+treated like an uncorrectable one.
+
+Pick pipeline model
+-------------------
+
+The model runs the pick pipeline of one subchannel cycle by cycle. It covers
+one rank with two banks and two rows per bank, a read queue and a write queue
+of two entries each (in age order), and per run two reads, two writes and one
+forced refresh. The registered bank state holds the open row of each bank.
+Stage 1 reads that state and the queues and picks one row command (ACT, PRE or
+REF) and one column command (RD, RMW RD or WR). Stage 2 issues the picks of the
+previous cycle after its drop rules. Each pick names its entry by queue
+position, and positions are renumbered when an older entry leaves. A pick
+whose entry has left is kept, so that issuing it is caught.
+
+Stage 2 drops a pick in these cases:
+
+* The bank of the pick was hit by a command in the previous cycle. For a REF
+  pick this is any command to the rank, and a REF in the previous cycle hits
+  every bank of its rank.
+* A row command targets the bank of the column command that issues in the
+  same cycle. For REF this is any column command.
+* A column pick follows a column command issued in the previous cycle, or an
+  ACT pick follows an ACT issued in the previous cycle. This rule is new (see
+  Findings).
+
+Stage 1 offers a PRE to a bank only if no entry served in the current direction
+hits its open row, or if the entry that wants the PRE is past its age cap. The
+age cap is a flag that the environment sets and that stays set.
+
+Write batching uses ``HIGH_WATERMARK`` = 2, ``LOW_WATERMARK`` = 1 and
+``WR_MIN_BURST`` = 1 over issuable writes, which are full or merged writes not
+held by a read of their line. A drain starts when the issuable writes reach the
+high watermark, when no read is pending, or when a write is past its age cap.
+It ends when the issuable writes fall to the low watermark or none is left, or
+on an aged read once the drain has issued ``WR_MIN_BURST`` WRs. During a drain
+stage 1 serves WRs, reads that hold a write, RMW RDs and retries.
+
+RDs decode in the cycle after they issue. The environment picks whether the
+first decode of a read is uncorrectable, and a retry then takes top priority.
+An RMW RD makes its write issuable at the same decode.
+
+The DFI command checks take every same-bank spacing, ``tCCD_S`` and
+``tRRD_S`` at their smallest value of two cycles. That is the case in which
+the registered state is stalest. The model fails on any of these:
+
+* a row and a column command to one bank in one cycle, or a REF beside a
+  column command;
+* two commands to one bank in consecutive cycles;
+* a command in the cycle after a REF, or a REF in the cycle after any
+  command;
+* column commands in consecutive cycles, or ACTs in consecutive cycles;
+* a command on stale state: ACT to an open bank, PRE to a closed bank, REF
+  with a bank open, a column command on a closed row, a second RD for a read
+  in flight, a command for an entry that has left, a WR before its merge, or
+  a WR still held by its read.
+
+For progress we count the cycles with neither a column command nor a REF while
+work is queued and every entry is past its age cap. That count must stay below
+``STALL_LIMIT`` = 10. Arrivals are bounded and every column command moves an
+entry on, so this bound means that every entry issues, held writes included,
+once all entries have aged. The worst case the model reaches is 9 cycles.
+
+The model leaves out a second rank, same-bank refresh, RFM, self-refresh and
+victim refresh, and the streaming class with its separate age cap. It also
+leaves out the timers longer than two cycles and the legality vectors, QoS,
+and a second write to a line. Forwarding, coalescing and write-after-write
+order are checked by the same-line model. With every spacing at two cycles,
+every command older than the previous cycle is legal by the issue cycle, so
+the legality vectors would pass every candidate. An earlier version that let
+the environment block a bank's legality in any cycle exceeded the time limit
+and added only delay. All requests share one age cap, so the oldest entry of a
+queue that has not aged is always the next one to age.
+
+Results
+-------
+
+These are the results of one run of ``bash model/run.sh`` on one thread.
+Times vary by about a tenth between runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - state
+     - states
+     - time
+     - verdict
+   * - ``same_line.m``
+     - 323 bits
+     - 307,649
+     - 23 s
+     - no error, all 14 covers reached, liveness proved
+   * - ``pick.m``
+     - 98 bits
+     - 5,073,805
+     - 97 s
+     - no error, all 12 covers reached
+
+The covers include the case of the rule on RMW ordering (a partial write
+merging over the data of an older write that a matched read keeps
+allocated), a poison cleared by a coalesced write, a scrub write-back
+inserted and dropped, a write held behind a read, the design review's
+deadlock arrangement (reads of two lines each holding a write to their line),
+a REF, an aged read ending a drain, and a run in which every request is
+served.
+
+.. list-table:: Switch runs (each must fail)
+   :header-rows: 1
+
+   * - model
+     - switch cleared
+     - first failure
+     - states
+   * - same-line
+     - ``COALESCE_GUARD``
+     - read returned data other than the last write admitted before it
+     - 546
+   * - same-line
+     - ``RMW_AFTER_OLDER_WR``
+     - read returned data other than the last write admitted before it
+     - 13,602
+   * - same-line
+     - ``FREE_READ_AT_DECODE``
+     - scrub write-back carries stale data
+     - 3,059
+   * - same-line
+     - ``SCRUB_INSERT_AT_DECODE``
+     - read returned data other than the last write admitted before it
+     - 18,644
+   * - same-line
+     - ``POISON_CLEAR_BY_UNION``
+     - a write-buffer entry is poisoned exactly when it holds unknown data
+     - 793
+   * - same-line
+     - ``POISON_ON_FORWARD``
+     - read returned data other than the last write admitted before it
+     - 2,470
+   * - same-line
+     - ``POISON_ONLY_IF_TAKEN``
+     - a write-buffer entry is poisoned exactly when it holds unknown data
+     - 788
+   * - pick
+     - ``DROP_PREVIOUS_HIT``
+     - command in the cycle after REF
+     - 4,492
+   * - pick
+     - ``DROP_SAME_CYCLE``
+     - row and column command to one bank in one cycle
+     - 20,512
+   * - pick
+     - ``DROP_BUS_REPEAT``
+     - ACTs in consecutive cycles (``tRRD_S``)
+     - 12,115
+   * - pick
+     - ``DRAIN_ISSUABLE_ONLY``
+     - no column command or REF for too long
+     - 4,274,581
+
+The whole script takes a little over four minutes.
+
+Findings
+--------
+
+Two rules as first written failed in the models and were changed.
+
+A retired write entry was still matched. Write W1 to X is queued, read R1
+matches it, and write W2 takes a new entry behind it. Both WRs issue, and W2's
+entry is freed, but W1's entry stays because R1's forward has not yet been
+served. A new read R2 then matched W1's entry as the youngest write and
+returned W1's data. Now the insertion compare, coalescing and the scrub drop
+look only at write entries that have not issued their WR. An entry whose WR
+has issued is kept only for the forwards that are already matched to it.
+
+The stage 2 drop rules did not cover spacing across banks. Stage 1 picks from
+state that does not yet show the command issued in the current cycle. A
+command to another bank of the rank is therefore missed. In one trace a
+partial write's ACT to bank 1 issues, stage 1 in that cycle picks ACT to bank
+0, and the two ACTs leave in consecutive cycles (``tRRD_S``). In another, an RD
+to bank 1 is followed in the next cycle by a retry RD to bank 0 (``tCCD_S``).
+Stage 2 now also drops a column pick after any column command in the previous
+cycle, and an ACT pick after an ACT to the same rank in the previous cycle.
+Because ``tCCD_S`` and ``tRRD_S`` are both at least two cycles, these picks
+could never have issued, so the drop costs no bandwidth.
+
+We also observed one case that needs no change. A drain started by the age
+cap or by an empty read queue can start at or below the low watermark. In that
+case it ends again in the next cycle, before its first WR, and stage 1 then
+changes direction every cycle. The model reaches this case in about a million transitions.
+The worst stall with every entry aged is 9 cycles whether or not the
+low-watermark end also waits for ``WR_MIN_BURST`` WRs, so the rule stays as
+written. At full size the flapping costs turnaround time, and the drain
+should be watched in the bandwidth tests.
+
+Decisions
+---------
+
+The rules left these points open. The models use the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - decision
+   * - really bad data
+     - A byte group is really bad when it came from an uncorrectable decode
+       (stored poison included). SLVERR is returned exactly when the line
+       holds such a group.
+   * - write entry lifetime
+     - An entry is freed when its WR has issued and every forward matched
+       to it has been served.
+   * - which reads hold writes
+     - Only reads that go to DRAM, scrub reads included. A read holds the
+       writes admitted after it until its entry is freed at its final decode.
+       This is the first decode if it is clean or correctable, and the retry's
+       decode otherwise. The wording "decoded without an uncorrectable error"
+       would hold a write forever behind a read that fails twice.
+   * - retry of an RMW RD
+     - None. An uncorrectable RMW decode poisons the entry at once, because
+       the retry path belongs to a return slot.
+   * - poison set by a merge
+     - Only if the merge takes at least one byte from DRAM. A full write that
+       coalesced while the RMW RD was in flight leaves nothing to take.
+   * - "fills the whole mask"
+     - The union of the coalesced masks covers the line. Clearing only on a
+       full write would return SLVERR on good data.
+   * - partial write made full by coalescing
+     - It needs no RMW RD. If the RD is already in flight, its merge takes
+       nothing.
+   * - scrub read to a line with an open write
+     - Dropped at insertion, because the write rewrites the line.
+   * - scrub read uncorrectable
+     - Logged only, with no retry and no write-back.
+   * - scrub drop test "a write is queued"
+     - An entry that has not issued its WR.
+   * - misaddressed read
+     - Handled as uncorrectable.
+   * - stage 2 previous-cycle hit
+     - For a bank pick, a command to its bank or a REF to its rank. For a REF
+       pick, any command to its rank.
+   * - stage 2 same-cycle rule
+     - Compared with the column command that actually issues, after its own
+       drops.
+   * - queued row hit that blocks a PRE
+     - An entry served in the current direction that hits the open row.
+       Entries of the other direction or held writes do not count.
+   * - drain start
+     - Needs at least one issuable write. Otherwise the end condition would
+       hold at once.
+   * - read pending
+     - A read with a command still to issue (queued or waiting for its
+       retry). Reads in flight do not count.
+   * - column priority
+     - Retry, then aged reads, then WRs during a drain, then reads, then RMW
+       RDs, each oldest first. Row commands use the same order, after forced
+       refresh work.
+   * - forced refresh
+     - Stage 1 offers PRE to open banks whatever their row hits, stops
+       offering ACT, and offers REF once every bank is closed. An ACT picked
+       before the refresh became due may still issue. The REF picked beside
+       it is then dropped by the rank rule.
+   * - picks across a change of direction
+     - A pick made in one direction may issue in the first cycle of the
+       other.
+
+Top-level test cases
+--------------------
+
+Each counterexample becomes a directed test of the top-level testbench. The
+reference model predicts the data, and the bound checkers and the device
+model check the command stream. X is one line. A device fault is set in the
+device model for the reads named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - expected outcome
+   * - ``order_stale_forward_retired_entry``
+     - Full write W1 to X, read R1 of X while other ports' reads keep the
+       return crossbar busy, so R1's forward waits. Then full write W2 to X,
+       and read R2 of X after both WRs have issued.
+     - R1 returns W1, and R2 returns W2.
+   * - ``order_write_read_write``
+     - Write W1 to X (full, then partial in a second run), read R1 of X, and
+       write W2 to X, during a write drain.
+     - R1 returns W1 (merged with the old line for the partial run), and a
+       later read returns W2.
+   * - ``order_partial_behind_matched_write``
+     - Full write W1 to X, read R1 of X, partial write P of 8 bytes of X,
+       then read R2 of X.
+     - R1 returns W1. R2 and a later read from DRAM return W1 with P's
+       bytes.
+   * - ``order_retry_sees_old_data``
+     - Read R1 of X whose first read is uncorrectable (two devices corrupted
+       for that read only), and full write W1 to X admitted behind R1.
+     - R1's retry returns the line from before W1, and a later read returns
+       W1.
+   * - ``scrub_write_during_scrub_read``
+     - One device of X corrupted, the scrubber reads X, and the host writes X
+       while the scrub read is in flight.
+     - The host write waits for the scrub decode, and the write-back is
+       dropped and counted. Later reads return the host data.
+   * - ``scrub_write_after_scrub_decode``
+     - As above, but the host write arrives in the cycles just after the
+       scrub decode.
+     - The write-back is ordered before the host write or coalesced under
+       it. Later reads return the host data.
+   * - ``poison_forward_slverr``
+     - X uncorrectable in DRAM, partial write P to X, then read of X. After
+       P's WR, another read of X.
+     - Both reads return SLVERR.
+   * - ``poison_cleared_by_coalesced_halves``
+     - X uncorrectable in DRAM, partial write of bytes 0 to 31 of X, then
+       partial write of bytes 32 to 63 before the first one's WR, then read
+       of X.
+     - The read returns OKAY with both writes' bytes. DRAM holds the line
+       without poison.
+   * - ``poison_merge_overtaken``
+     - X uncorrectable in DRAM, partial write to X, then a full write to X
+       coalesced while the RMW RD is in flight, then read of X.
+     - OKAY with the full write's data and no poison.
+   * - ``pick_ref_after_command``
+     - Forced refresh due while the banks of the rank are being precharged
+       or one was just activated.
+     - Exactly one REF. No command in the cycle after it, and no REF in the
+       cycle after any command to its rank.
+   * - ``pick_refresh_pre_beside_hit``
+     - A read hit on open bank A, and a forced refresh due in the same
+       cycle.
+     - RD A and PRE A never leave in one cycle.
+   * - ``pick_act_after_act``
+     - Two writes, one partial, to closed banks of one rank while a drain
+       starts.
+     - No two ACTs to one rank in consecutive cycles.
+   * - ``pick_retry_after_rd``
+     - Reads of banks 0 and 1, with the first read of bank 0 uncorrectable.
+     - No two column commands in consecutive cycles.
+   * - ``pick_drain_held_writes``
+     - Reads of L0 to L15 queued, then writes to L0 to L15 behind them, under
+       the cycle watchdog.
+     - Every read and write completes. The reads issue although the writes
+       reach the high watermark.
+   * - ``pick_drain_partial_writes``
+     - Two aged partial writes to different rows of one bank, with no reads.
+     - The RMW RDs issue during the drain, and both WRs follow.
+   * - ``pick_drain_low_watermark_start``
+     - One aged write and a read to another row of the same bank, with a
+       low watermark of one or more.
+     - Both complete. The test reports the cycles from the age cap to the
+       WR.

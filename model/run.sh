@@ -1,0 +1,96 @@
+#!/bin/bash
+# Model-check the same-line protocol and the pick pipeline (make model)
+
+set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+out=$root/build/model
+limit=300
+status=0
+
+for tool in rumur cc timeout; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "model: $tool not found"
+    exit 1
+  fi
+done
+mkdir -p "$out"
+
+# Each rule switch, cleared alone, must give this failure.
+counterexamples="
+same_line COALESCE_GUARD read returned data other than the last write admitted before it
+same_line RMW_AFTER_OLDER_WR read returned data other than the last write admitted before it
+same_line FREE_READ_AT_DECODE scrub write-back carries stale data
+same_line SCRUB_INSERT_AT_DECODE read returned data other than the last write admitted before it
+same_line POISON_CLEAR_BY_UNION a write-buffer entry is poisoned exactly when it holds unknown data
+same_line POISON_ON_FORWARD read returned data other than the last write admitted before it
+same_line POISON_ONLY_IF_TAKEN a write-buffer entry is poisoned exactly when it holds unknown data
+pick DROP_PREVIOUS_HIT command in the cycle after REF
+pick DROP_SAME_CYCLE row and column command to one bank in one cycle
+pick DROP_BUS_REPEAT ACTs in consecutive cycles (tRRD_S)
+pick DRAIN_ISSUABLE_ONLY no column command or REF for too long
+"
+
+fail() {
+  echo "$1: FAILED, $2"
+  status=1
+}
+
+# check MODEL [SWITCH EXPECTED-FAILURE]
+check() {
+  local model=$1 switch=${2:-} expect=${3:-}
+  local name=$model source=$root/model/$model.m
+  if [ -n "$switch" ]; then
+    name="${model}_without_$switch"
+    sed "s/^  $switch: true;/  $switch: false;/" "$source" > "$out/$name.m"
+    if ! grep -q "^  $switch: false;" "$out/$name.m"; then
+      fail "$name" "no switch $switch in the model"
+      return
+    fi
+    source=$out/$name.m
+  fi
+
+  if ! rumur --quiet --threads 1 --deadlock-detection stuck \
+       --output "$out/$name.c" "$source" > "$out/$name.rumur.log" 2>&1; then
+    fail "$name" "rumur could not translate it (see $out/$name.rumur.log)"
+    return
+  fi
+  if ! cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread \
+       > "$out/$name.cc.log" 2>&1; then
+    fail "$name" "the verifier did not compile (see $out/$name.cc.log)"
+    return
+  fi
+
+  local start=$SECONDS rc
+  timeout "$limit" "$out/$name" > "$out/$name.log" 2>&1
+  rc=$?
+  local seconds=$((SECONDS - start))
+  local states
+  states=$(sed -n 's/^[[:space:]]*\([0-9]*\) states, .* rules fired.*/\1/p' \
+           "$out/$name.log" | tail -n 1)
+  local found
+  found=$(grep -A 2 "error trace for the error" "$out/$name.log" \
+          | sed -n '3s/^[[:space:]]*//p')
+  [ -z "$found" ] && found=$(grep -m 1 "not hit" "$out/$name.log")
+
+  if [ "$rc" -eq 124 ]; then
+    fail "$name" "ran past $limit s"
+  elif [ -z "$switch" ]; then
+    if [ "$rc" -eq 0 ] && grep -q "No error found" "$out/$name.log"; then
+      echo "$name: no error found, $states states, $seconds s"
+    else
+      fail "$name" "${found:-exit code $rc}"
+    fi
+  elif [ "$rc" -ne 0 ] && [[ "$found" == *"$expect"* ]]; then
+    echo "$name: counterexample as expected ($expect), $states states"
+  else
+    fail "$name" "expected \"$expect\", got \"${found:-exit code $rc}\""
+  fi
+}
+
+check same_line
+check pick
+while read -r model switch expect; do
+  [ -n "$model" ] && check "$model" "$switch" "$expect"
+done <<< "$counterexamples"
+
+exit $status
