@@ -742,13 +742,18 @@ An insert is compared against the other queue in its own cycle (one CAM
 compare on bank, row and column). A read that finds an open write to its line
 is matched to the youngest one and will be forwarded. A write that finds an
 open write with no matched read is coalesced into it, its data and mask merged
-into the existing entry through the buffer's byte enables. A write that finds
-a queued read to its line is marked held. A scrub write-back is inserted in
-the decode cycle of its read, ahead of the arbiter's insert of that cycle. It
-takes an entry only when at least two are free, counting an insert that
-arrives in the same cycle, because the arbiter decides its grants on its own
-count and a grant made in cycle *t* only inserts in cycle *t + 1*. Otherwise
-the write-back is dropped (``m_swb_drop``).
+into the existing entry through the buffer's byte enables. Entries whose WR
+has issued take no part in these compares. A write that finds a queued read
+to its line that goes to the DRAM is marked held until that read's final
+decode, and a read matched for forwarding holds nothing. A scrub read that
+finds an open write finishes at once, with no RD and no write-back.
+
+A scrub write-back is inserted in the decode cycle of its read, ahead of the
+arbiter's insert of that cycle. It takes an entry only when at least two are
+free, counting an insert that arrives in the same cycle, because the arbiter
+decides its grants on its own count and a grant made in cycle *t* only
+inserts in cycle *t + 1*. Otherwise the write-back is dropped
+(``m_swb_drop``).
 
 Pick pipeline
 ~~~~~~~~~~~~~
@@ -756,27 +761,41 @@ Pick pipeline
 Picking takes two stages. Stage 1 computes every entry's candidate command
 from registered bank state and the ``sl_bank`` legality vectors (RD or WR on a
 row hit, ACT on a closed bank, PRE on a conflict) and selects the best row
-candidate and the best column candidate with age matrices, in priority order:
-retry, forced maintenance, victim refresh, aged reads, row hits, oldest. Stage
-2 issues the two picks after dropping any pick whose bank (or rank, for REF,
-RFM and SRE) received a command in the previous cycle, because stage 1 saw
-stale state for it. It also drops a row command to the bank of the column
-command of the same cycle, a second ACT right after an ACT, and a column
-command right after a column command. These drops cost nothing on a stream
-because ``CCD_S`` and ``RRD_S`` are at least two cycles.
+candidate and the best column candidate with age matrices. The order is the
+specification's: forced refresh and RFM work first for row commands, then
+retry, victim refresh, aged reads, WRs in a drain, other reads and merge
+reads, oldest first within each class.
+
+Stage 2 issues the picks of cycle *t* in cycle *t + 1*. Neither the bank
+state nor the legality vectors that stage 1 used in cycle *t* include the
+command issued in cycle *t*, so stage 2 covers that command by dropping:
+
+* a pick whose bank (rank, for a REF, RFM, SRE or SRX pick) was hit by a
+  command issued in the previous cycle, where these rank-wide commands hit
+  every bank of their rank;
+* a column pick after any column command in the previous cycle;
+* an ACT pick after an ACT to the same rank in the previous cycle;
+* a row pick to the bank of the column command issued in the same cycle (to
+  its rank, for a rank-wide command), compared with the column command that
+  actually issues after its own drops.
+
+The two bus drops cost nothing on a stream, because ``CCD_S`` and ``RRD_S``
+are at least two cycles, so those picks could not have issued anyway.
 
 Batching, partial writes and retry
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Writes are sent in drains, with watermarks counted on issuable writes only
-(not held, not waiting for a merge). A drain also starts when a write passes
-``WR_CAP`` or when no read is pending, and it must issue ``WR_MIN_BURST`` WRs
-before an aged read can end it. A partial write first issues a merge RD with
-tag ``rmw = 1``, but only once every older write to its line has issued its
-WR. The decoded line is merged under the mask into the buffer, and an
-uncorrectable merge sets the poison bit. A host read whose first decode is UE
-or MISADDR is re-issued once at top priority with the same tag and return
-slot, and every write held by it stays held until the retry decodes.
+(not held, not waiting for a merge). A drain starts at the high watermark,
+when no read is pending, or when a write passes ``WR_CAP``, and only the last
+of these starts it while an aged read waits. Once started, it must issue
+``WR_MIN_BURST`` WRs before an aged read can end it. A partial write first
+issues a merge RD with tag ``rmw = 1``, but only once every older write to its
+line has issued its WR. The decoded line is merged under the mask into the
+buffer, and an uncorrectable merge that takes bytes from the DRAM sets the
+poison bit. A host read whose first decode is UE or MISADDR is re-issued once,
+ahead of every other request, with the same tag and return slot, and every
+write held by it stays held until the retry decodes.
 
 Write data and returns
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1171,16 +1190,16 @@ Bank timers (sl_bank)
 ``sl_bank`` watches the commands the scheduler issues and keeps, per bank, the
 earliest cycle for the next ACT, RD, WR and PRE, and per rank the ACT spacing,
 the four-ACT window, the column spacing by bank group and direction, the
-rank-to-rank gap, and the refresh and self-refresh blocks. Every constraint is
-a down-counter that an issued command loads with the larger of its current
-value and the new distance. The outputs are registered legality vectors for
-the next cycle, so a command issued in cycle *t* is accounted for in the
-vectors of cycle *t+1*. The vectors are 0 in reset and valid from the second
-cycle after reset. "Closed for tRP" before a refresh or SRE counts from the
-last PRE that covered the bank, single or all-bank. An RD followed by a WR to
-another rank is held for the larger of tRTW and tRTR. While a rank is in
-self-refresh, its ``rank_ref_ok`` means that SRX is allowed, and it is 1 from
-the cycle after the SRE.
+rank-to-rank gap, and the refresh and self-refresh blocks. The outputs are
+registered legality vectors. Those shown in cycle *t* give the legality of a
+command issued in cycle *t + 1*, counting every command issued up to cycle
+*t - 1*. The command of cycle *t* is left to the scheduler's stage-2 drops.
+The vectors are 0 in reset and valid from the second cycle after reset. "Closed
+for tRP" before a refresh or SRE counts from the last PRE that covered the
+bank, single or all-bank. An RD followed by a WR to another rank is held for
+the larger of tRTW and tRTR. While a rank is in self-refresh, its
+``rank_ref_ok`` means that SRX is allowed, and it is 1 from the cycle after
+the SRE.
 
 The unit also keeps a 32-bit ACT counter per bank, read by index with one
 cycle of latency for ``BANK_ACT``. A read whose index is presented in cycle

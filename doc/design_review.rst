@@ -26,7 +26,8 @@ revised plan. The specification gives the resulting rules in full.
      - A write never coalesces into an entry that a queued read is matched to.
        It takes a new entry, WRs to one line issue in admission order, and a
        read forwards from the youngest older write.
-     - ``sched_wrw_full``, ``sched_wrw_partial``
+     - ``sched_wrw_full``, ``sched_wrw_partial``, ``top_wrw_full``,
+       ``top_wrw_partial``
    * - 2
      - Reads of lines L0 to L15 are queued, then writes to the same lines,
        held behind the reads. A drain starts, issues the free writes and stays
@@ -36,7 +37,7 @@ revised plan. The specification gives the resulting rules in full.
      - Only issuable writes count toward the watermarks, a drain ends when no
        queued write can issue, and the reads that hold writes and the merge
        reads of partial writes may issue during a drain.
-     - ``sched_deadlock``
+     - ``sched_deadlock``, ``top_deadlock``
    * - 3
      - Bank A has row r1 open with a queued hit on r1 and a request for r2.
        Stage 1 offers RD to A as the column pick and PRE to A as the row pick,
@@ -47,7 +48,8 @@ revised plan. The specification gives the resulting rules in full.
        bank with a queued hit unless the conflicting request is past its age
        cap.
      - Scheduler checker (same-bank and same-rank assertions) in every
-       scheduler test
+       scheduler test, and the device model's timing checks in every
+       top-level test
    * - 4
      - A tracker entry of bank X reaches its threshold, ACTs to X are held, and
        the victim requests wait for mitigation slots of the frame. With no
@@ -58,7 +60,9 @@ revised plan. The specification gives the resulting rules in full.
        need no queue entry and wait for no slot. A mitigation charge is posted
        afterwards and consumes the next mitigation slot. Only ACTs to the
        aggressor row are held.
-     - ``sched_maint`` (scheduler side only)
+     - ``sched_maint`` tests the scheduler side only. The row-hammer unit is
+       not built, so the tracker, the charge and the mitigation slot are not
+       tested.
    * - 5
      - A scrub read of X decodes correctable and its write-back waits for a
        grant. A host write to X is admitted meanwhile and is not held, because
@@ -66,9 +70,10 @@ revised plan. The specification gives the resulting rules in full.
        host data.
      - high
      - The write-back is inserted in the cycle of the scrub decode, ahead of
-       that cycle's grant, and is dropped when a write to X is already queued
-       or the write queue is full.
-     - ``sched_scrub_wb``
+       that cycle's grant, and is dropped when an open write to X is queued or
+       the write queue is full.
+     - ``sched_scrub_wb`` tests the scheduler side only. The reliability
+       unit, which holds the scrubber, is not built.
    * - 6
      - A host writes 8 bytes of line L and then reads L. The merge read of L is
        uncorrectable, so 56 bytes of the merged line are unknown, and the
@@ -77,9 +82,11 @@ revised plan. The specification gives the resulting rules in full.
      - high
      - Each write-data buffer entry has a poison bit, set by an uncorrectable
        merge. A forward from it answers SLVERR, the encoder writes the poison
-       pattern, and only a coalesced write that fills the whole mask clears
-       it.
-     - ``sched_poison_fwd``
+       pattern, and it clears only when the union of the coalesced masks
+       covers the line.
+     - ``sched_poison_fwd``, ``top_poison`` (its data checks pass, and its
+       checks of the error counters fail because the reliability unit is not
+       built)
    * - 7
      - The streaming latency sum left out the second victim ACT, write recovery
        before a PRE, the RFMsb, and an all-bank refresh pulled in at the end of
@@ -91,7 +98,8 @@ revised plan. The specification gives the resulting rules in full.
        REFsb before the RFMsb, and maintenance that is not forced deferred while
        a streaming read to the bank is queued. The specification keeps the
        worst-case sum as a table.
-     - not yet written
+     - ``top_stream_latency``, which runs without refresh because the
+       refresh unit is not built
    * - 8
      - A 16-entry frequent-row table undercounts by up to N/17. At about 650k
        ACTs per bank per 32 ms, 17 rows activated in turn stay at counts of 0
@@ -101,7 +109,7 @@ revised plan. The specification gives the resulting rules in full.
      - The tables are cleared once per refresh window, and the guarantee is
        stated as 2N/17 + 2M <= T. The testbench programs values that meet it,
        and the specification lists what a 16-entry table cannot protect.
-     - not yet written
+     - Not tested. The row-hammer unit is not built.
    * - 9
      - Both subchannels finish a line for the same port in the same cycle. The
        port's return buffer takes one line per cycle and decoded DRAM data
@@ -110,7 +118,8 @@ revised plan. The specification gives the resulting rules in full.
      - A one-line skid per subchannel ahead of the return crossbar,
        alternating priority, forwarded lines only in free cycles, and one more
        cycle in the latency budget.
-     - ``xbar_s1`` to ``xbar_s3``, scheduler checker (skid assertion)
+     - ``xbar_s1`` to ``xbar_s3``, scheduler checker (skid assertion),
+       ``top_random_s1`` to ``top_random_s3``
    * - 10
      - Shares were kept per subchannel. A saturated port with a 128-byte
        stride puts every line on one subchannel and gets half of its
@@ -118,7 +127,7 @@ revised plan. The specification gives the resulting rules in full.
      - medium
      - One arbiter and one frame for the channel, granting one line per
        cycle, with guaranteed queue entries per port.
-     - ``qos_share``, ``qos_share_onesc``
+     - ``qos_share``, ``qos_share_onesc``, ``top_share``
    * - 11
      - A partial write P to line X issues its merge read while an older
        full-line write W1 to X (which a queued read is matched to, so P could
@@ -127,7 +136,7 @@ revised plan. The specification gives the resulting rules in full.
      - high
      - The merge read of a partial write is not issued while any older write
        to the same line has not yet issued its WR.
-     - ``sched_p_after_w1``
+     - ``sched_p_after_w1``, ``top_partial_after_full``
    * - 12
      - Writes had no progress guarantee. A port whose entry limit is below the
        high watermark never starts a drain while reads are always pending, and
@@ -146,7 +155,7 @@ revised plan. The specification gives the resulting rules in full.
        forced before the RFMsb ends, the REFsb is issued first in its place
        (it lowers the activation count as well). The worst-case table includes
        the QoS and queueing wait.
-     - not yet written
+     - Not tested. The refresh and row-hammer units are not built.
    * - 14
      - A QoS setting that stops all grants (rate or limit 0 on the only active
        port) can never be replaced, because the frame advances only on grants
@@ -158,6 +167,7 @@ revised plan. The specification gives the resulting rules in full.
 
 No fault was shown in the ECC detection figures, the utilization targets, the
 command-bus rate, or the 400 MHz timing of the Reed-Solomon locator, the CAM
-compares and the return crossbar. The 64-entry age-matrix pick stage was
-estimated at about 2.5 ns, too close to call, and is checked by the first
-synthesis run.
+compares and the return crossbar. The 64-entry age-matrix pick was estimated
+at about 2.5 ns, too close to call. The first synthesis of the whole design
+missed the 2.5 ns cycle by about 8.3 ns, on the path from the scheduler's
+stage-2 pick into the bank timers, and the pick is being restructured.

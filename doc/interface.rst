@@ -1332,11 +1332,13 @@ port 0, port 1, port 2, port 3, free, mitigation, free, free eight times.
    * - 14:8
      - ``RQ_LIMIT``
      - 64
-     - Largest number of this port's entries in one read queue.
+     - Largest number of this port's entries in one read queue. See
+       `Bandwidth shares`_ for how to choose it.
    * - 21:16
      - ``WQ_LIMIT``
      - 32
-     - Largest number of this port's entries in one write queue.
+     - Largest number of this port's entries in one write queue. See
+       `Bandwidth shares`_.
    * - 26:24
      - ``RQ_GUAR``
      - 2
@@ -1740,6 +1742,50 @@ the eligibility of cycle *t + 1*. A write that coalesces into an older entry
 is released at once. The scrub write-back, which the scheduler inserts on its
 own, counts as a scrubber write entry.
 
+Bandwidth shares
+~~~~~~~~~~~~~~~~
+
+When every requester is saturated and the arbiter is the bottleneck, the slot
+table and the weights set each requester's share of the grants. Take a frame
+of ``len`` slots (``FRAME_LEN``) with M mitigation slots that charges consume
+and :math:`S_r` streaming slots of requester r. The other
+:math:`F = \mathit{len} - M - \sum_r S_r` slots are granted by weighted round
+robin. A slot that names a best-effort port counts as free, and so does a
+mitigation slot with no charge pending. With W the sum of the weights
+:math:`w_r` of the saturated requesters, requester r gets this share of the
+grants:
+
+.. math::
+
+   \mathrm{share}_r = \frac{S_r + F\,w_r / W}{\mathit{len} - M}
+
+When W is 0, every weight counts as 1. For example, the reset settings with
+all six ports saturated, the scrubber off and no mitigation charges give
+``len = 64``, M = 0, :math:`S_r = 8` for ports 0 to 3, F = 32 and W = 6. Each
+streaming port then gets ``(8 + 32/6) / 64 = 0.208`` and ports 4 and 5 get
+0.083 each.
+
+When the DRAM rather than the arbiter is the bottleneck, the queues fill and
+only the ports with room are eligible. A port's delivered bandwidth is then
+the number of lines it keeps outstanding divided by their latency, and the
+latency is common to all ports. The delivered shares follow the weights and
+slots only if all of these hold:
+
+* each port's ``RQ_LIMIT`` (``WQ_LIMIT`` for writers) is proportional to its
+  share from the formula above;
+* the ``RQ_LIMIT`` values of the best-effort ports sum to at most
+  ``BE_RD_CAP``, and those of all ports to at most the read queue depth of 64
+  when streaming ports read too (the ``WQ_LIMIT`` values to at most the write
+  queue depth of 32);
+* every guarantee is at most its port's limit.
+
+Each saturated port then holds its limit in every queue it uses. For example,
+six best-effort ports with every slot free, weights 8, 8, 4, 4, 4, 4 and
+``RQ_LIMIT`` 12, 12, 6, 6, 6, 6 (sum 48, which is ``BE_RD_CAP``) that saturate
+both subchannels with random reads get shares of 0.25 for ports 0 and 1 and
+0.125 for each of ports 2 to 5. Every delivered share must then be within 5% of
+its value over every window of 20,000 cycles.
+
 QoS commit
 ~~~~~~~~~~
 
@@ -1777,21 +1823,30 @@ Command choice
 The order in which the scheduler serves the requests of one subchannel is
 free within these rules, and a testbench must not depend on more:
 
-* Priority, from highest: a read retry, forced refresh and forced RFM, victim
-  refresh, reads past their age cap (``STREAM_CAP`` for streaming-class
-  reads, ``BE_CAP`` for best-effort reads), row hits, then oldest first.
+* Forced refresh and forced RFM go first. From the cycle a REF or RFM is
+  forced, no column command and no ACT is issued to its banks, and each of them
+  that is open is precharged whatever its row hits. The REF or RFM issues once
+  they are closed. A read retry to one of those banks waits for it too, its
+  ACT included.
+* Among requests the priority is, from highest: a read retry, victim refresh,
+  reads past their age cap (``STREAM_CAP`` for streaming-class reads,
+  ``BE_CAP`` for best-effort reads), WRs during a drain, other reads, then the
+  merge reads of partial writes. Within a class the oldest goes first, and
+  row commands (ACT, PRE) follow the same order as column commands.
 * A PRE is not issued to a bank that still has a queued row hit, unless the
   request that needs the PRE is past its age cap.
-* Writes are batched. A drain starts when the issuable writes reach
-  ``WR_HIGH``, when no read is pending and a write is issuable, or when a
-  write is older than ``WR_CAP``. Writes held by an older read to their line
-  and partial writes still waiting for their merge are not issuable. During a
-  drain the scheduler issues WRs, retries, maintenance, the reads that hold
-  queued writes and the merge reads of partial writes (with their row
-  commands), and other reads wait. A drain ends when the issuable writes fall
-  to ``WR_LOW`` or below, when no queued write can issue, or when a read past
-  its age cap is waiting and the drain has issued at least ``WR_MIN_BURST``
-  WRs.
+* Writes are batched into drains. A write is issuable unless it is held by an
+  older read to its line or is a partial write still waiting for its merge,
+  and a read is pending while it has an RD still to issue, a retry included.
+  A drain starts only when some write is issuable, and then when no read is
+  pending, when the issuable writes reach ``WR_HIGH`` and no read past its age
+  cap is pending, or when a write is older than ``WR_CAP``.
+* During a drain the scheduler issues WRs, retries, maintenance, the reads
+  that hold queued writes and the merge reads of partial writes (with their
+  row commands), and other reads wait. A drain ends when the issuable writes
+  fall to ``WR_LOW`` or below, when no queued write can issue, or when a read
+  past its age cap is waiting and the drain has issued at least
+  ``WR_MIN_BURST`` WRs.
 
 These rules give every request a bound. A read past its age cap outranks
 everything but retries and maintenance, a write older than ``WR_CAP`` starts a
@@ -1804,18 +1859,24 @@ Partial writes
 A partial write is completed by a read-modify-write. The scheduler issues an
 RD of the line (never while an older write to the same line has not yet issued
 its WR), merges the decoded line under the write's byte mask, and writes the
-full line back with fresh check symbols. If the merge read decodes
-uncorrectable or misaddressed, the entry is poisoned. It is then written with
-the poison pattern, and every read of the line answers SLVERR until a full
-line is written over it. A merge read is not retried, and it produces one
-decode event like any read.
+full line back with fresh check symbols. A merge read is not retried, and it
+produces one decode event like any read. If it decodes uncorrectable or
+misaddressed and the merge takes at least one byte from the DRAM, the entry is
+poisoned. It is then written with the poison pattern, and every read of the
+line answers SLVERR until a full line is written over it. An entry whose
+coalesced masks cover the whole line by the time the merge read decodes takes
+nothing from the DRAM and is not poisoned.
 
 Same-line outcomes
 ~~~~~~~~~~~~~~~~~~
 
 The table gives the outcome for every pair of requests that can meet on one
 line. A line always maps to one subchannel, and "older" means admitted
-earlier. A write "open" is a write entry whose WR has not yet issued.
+earlier. A write "open" is a write entry whose WR has not yet issued. Only
+open writes are matched by a new read, take a coalescing write or make a scrub
+write-back drop. An entry whose WR has issued stays only for the forwards
+already matched to it. Only reads that go to the DRAM hold younger writes,
+scrub reads included.
 
 .. list-table:: Requests that meet on one line
    :header-rows: 1
@@ -1844,8 +1905,8 @@ earlier. A write "open" is a write entry whose WR has not yet issued.
        merged line. If the merge was uncorrectable the read gets SLVERR.
    * - Read to the DRAM
      - Full or partial write
-     - The write's WR is held until the read has returned its data (after its
-       retry, if it has one), so the read gets the old data. A partial
+     - The write's WR is held until the read's final decode (the retry's
+       decode, if it is retried), so the read gets the old data. A partial
        write's merge read may issue meanwhile and reads the same old line.
    * - Read forwarded from write W
      - Write
@@ -1873,8 +1934,8 @@ earlier. A write "open" is a write entry whose WR has not yet issued.
    * - Scrub read
      - Host write
      - The write is held until the scrub read has decoded. If the scrub
-       decode is correctable, its write-back is dropped because a write to
-       the line is queued, and ``SCRUB_WB_DROPS`` counts it. The line ends
+       decode is correctable, its write-back is dropped because an open write
+       to the line is queued, and ``SCRUB_WB_DROPS`` counts it. The line ends
        with the host data.
    * - Scrub write-back
      - Host write
@@ -1888,10 +1949,10 @@ earlier. A write "open" is a write entry whose WR has not yet issued.
        write-back. The host write rewrites the line with fresh check symbols.
    * - Read with a bad first decode
      - Write
-     - The retry issues at top priority into the same return slot. The write
-       stays held until the retry has decoded, so the retry reads the same
-       old data. The read returns that data (corrected if needed) or SLVERR,
-       and the write lands afterwards.
+     - The retry issues ahead of every other request, into the same return
+       slot. The write stays held until the retry has decoded, so the retry
+       reads the same old data. The read returns that data (corrected if
+       needed) or SLVERR, and the write lands afterwards.
    * - Poisoned write entry
      - Read
      - The read is forwarded and gets SLVERR on every beat of the line. No
@@ -2496,12 +2557,13 @@ Retry
 ~~~~~
 
 A host read whose first decode is UE or MISADDR is read once more when
-``RAS_CFG.RETRY_EN`` is 1. The retry is issued at top priority into the same
-return slot. If the retry decodes OK or CE, the (corrected) data is returned
-with OKAY, and otherwise every beat of the line gets SLVERR. With
-``RETRY_EN = 0`` the first bad decode gives SLVERR. A CE on the first decode is
-returned corrected without a retry. Misaddressed data is never returned with
-OKAY. Merge reads and scrub reads are never retried.
+``RAS_CFG.RETRY_EN`` is 1. The retry is issued ahead of every other request
+(only forced maintenance on its bank goes first) into the same return slot.
+If the retry decodes OK or CE, the (corrected) data is returned with OKAY, and
+otherwise every beat of the line gets SLVERR. With ``RETRY_EN = 0`` the first
+bad decode gives SLVERR. A CE on the first decode is returned corrected
+without a retry. Misaddressed data is never returned with OKAY. Merge reads
+and scrub reads are never retried.
 
 For example, a read of a line that holds an intermittent fault produces a UE
 event (``RETRY = 0``) and, if the retry decodes clean, no further event. The
@@ -2534,8 +2596,8 @@ A scrub read returns no data to any port. Its decode has these results:
 * OK: nothing more happens.
 * CE: an event is logged, and with ``SCRUB_WB_EN`` the corrected line is
   inserted into the write queue as a full-line write in the cycle of the
-  decode. The write-back is dropped, and ``SCRUB_WB_DROPS`` counts it, when a
-  write to the line is already queued or fewer than two write-queue entries
+  decode. The write-back is dropped, and ``SCRUB_WB_DROPS`` counts it, when an
+  open write to the line is queued or fewer than two write-queue entries
   are free, counting an insert from the arbiter in the same cycle. The
   second entry is kept because the arbiter may already have granted a write
   into it.
@@ -2763,13 +2825,13 @@ Errors
    * - Read forwarded from a poisoned write entry
      - SLVERR on every beat of the line, no event.
    * - Uncorrectable merge read of a partial write
-     - UE or MISADDR event. The entry is poisoned and written with the poison
-       pattern, and later reads of the line get SLVERR until a full line is
-       written.
+     - UE or MISADDR event. Unless the merge takes nothing from the DRAM, the
+       entry is poisoned and written with the poison pattern, and later reads
+       of the line get SLVERR until a full line is written.
    * - Scrub read uncorrectable or misaddressed
      - Event, no write-back.
-   * - Scrub write-back with a write to the line queued, or fewer than two
-       free write-queue entries
+   * - Scrub write-back with an open write to the line queued, or fewer than
+       two free write-queue entries
      - Dropped, ``SCRUB_WB_DROPS`` + 1.
    * - Error log full
      - Record dropped, event still counted, ``ERRLOG_STATUS.OVF`` and
@@ -2898,7 +2960,10 @@ worst case puts every event after the age cap, on the read's own bank.
      - ``STREAM_CAP``
    * - Drain in progress, ``WR_MIN_BURST`` WRs to bank X
      - 24
-     - ``(WR_MIN_BURST - 1) x CCD_L_WR``
+     - ``(WR_MIN_BURST - 1) x CCD_L_WR`` for WRs that hit the open row. Each
+       WR that must open its own row first adds up to ``WR + RP + RCD`` (31
+       cycles) to this term, and the requirement's load, with 50% row misses,
+       has such writes.
    * - Write recovery and precharge of bank X
      - 25
      - ``WR + RP``
@@ -2916,13 +2981,13 @@ worst case puts every event after the age cap, on the read's own bank.
      - Unloaded path, from the PHY command register on
    * - Total
      - 192
-     -
+     - Drain WRs that hit their row
 
 The reset value of ``STREAM_CAP`` is chosen from this table, so the worst case
-meets 192 cycles at reset settings, with no margin. Without the victim pair
-the total is 154 cycles. The stacking rules by themselves (``STREAM_CAP`` 0)
-give 176 cycles, so the waiting time before the age cap has to be bounded
-too.
+meets 192 cycles at reset settings, with no margin, as long as the drain WRs
+hit their rows. Without the victim pair the total is 154 cycles. The stacking
+rules by themselves (``STREAM_CAP`` 0) give 176 cycles, so the waiting time
+before the age cap has to be bounded too.
 
 The bound is therefore a condition on software and on the traffic. The sum
 exceeds 192 cycles, and the requirement is not met, in these cases:
@@ -2933,9 +2998,8 @@ exceeds 192 cycles, and the requirement is not met, in these cases:
 * Timing values, ``WR_MIN_BURST``, a slot table with longer gaps between the
   port's own slots, or a device and PHY read latency above the values used in
   the table. Each adds its increase to the sum.
-* A drain whose writes to bank X have to open their own rows. The drain term
-  assumes row hits, and each write of the minimum burst that opens its own
-  row first adds up to ``RP + RCD + WR`` (31 cycles).
+* A drain whose WRs to bank X have to open their own rows, by the amount
+  given in the drain term of the table.
 * A read retried after an uncorrectable or misaddressed decode, which adds one
   more read at top priority, about 15 cycles.
 
