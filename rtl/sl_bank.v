@@ -4,7 +4,9 @@
 // the larger of its current value and the new distance. Per bank we keep the
 // earliest ACT, RD/WR (tRCD), PRE and refresh (closed for tRP) counters, per
 // rank and bank group the tRRD and column spacings, and per rank the tFAW ring,
-// the refresh and self-refresh blocks. The legality vectors are registered.
+// the refresh and self-refresh blocks. The commands arrive late in the cycle,
+// so they are registered and loaded into the counters one cycle later, and in
+// their own cycle they only clear the legality bits that they block.
 
 `include "sl_defs.vh"
 
@@ -51,6 +53,7 @@ module sl_bank (
 
   localparam NUM_BG_ALL = `SL_NUM_RANKS << `SL_BG_W;
   localparam NUM_BG = 1 << `SL_BG_W;
+  localparam NUM_BA = 1 << `SL_BA_W;
   localparam NUM_FAW = 4;
   localparam BANKS_PER_RANK = `SL_NUM_BANKS / `SL_NUM_RANKS;
 
@@ -69,40 +72,232 @@ module sl_bank (
     end
   endfunction
 
-  // Load values
-  wire [      `SL_T_W-1:0] load_rcd = less1(cfg_tim0[`SL_TIM0_RCD]);
-  wire [      `SL_T_W-1:0] load_rp = less1(cfg_tim0[`SL_TIM0_RP]);
-  wire [      `SL_T_W-1:0] load_ras = less1(cfg_tim0[`SL_TIM0_RAS]);
-  wire [      `SL_T_W-1:0] load_rc = less1(cfg_tim0[`SL_TIM0_RC]);
-  wire [      `SL_T_W-1:0] load_rrd_s = less1(cfg_tim1[`SL_TIM1_RRD_S]);
-  wire [      `SL_T_W-1:0] load_rrd_l = less1(cfg_tim1[`SL_TIM1_RRD_L]);
-  wire [      `SL_T_W-1:0] load_ccd_s = less1(cfg_tim1[`SL_TIM1_CCD_S]);
-  wire [      `SL_T_W-1:0] load_ccd_l = less1(cfg_tim1[`SL_TIM1_CCD_L]);
-  wire [      `SL_T_W-1:0] load_ccd_l_wr = less1(cfg_tim2[`SL_TIM2_CCD_L_WR]);
-  wire [      `SL_T_W-1:0] load_wtr_s = less1(cfg_tim2[`SL_TIM2_WTR_S]);
-  wire [      `SL_T_W-1:0] load_wtr_l = less1(cfg_tim2[`SL_TIM2_WTR_L]);
-  wire [      `SL_T_W-1:0] load_rtp = less1(cfg_tim2[`SL_TIM2_RTP]);
-  wire [      `SL_T_W-1:0] load_wr = less1(cfg_tim3[`SL_TIM3_WR]);
-  wire [      `SL_T_W-1:0] load_faw = less1(cfg_tim3[`SL_TIM3_FAW]);
-  wire [      `SL_T_W-1:0] load_rtw = less1(cfg_tim3[`SL_TIM3_RTW]);
-  wire [      `SL_T_W-1:0] load_rtr = less1(cfg_tim3[`SL_TIM3_RTR]);
-  wire [      `SL_T_W-1:0] load_rfcsb = less1(cfg_tim4[`SL_TIM4_RFCSB]);
-  wire [      `SL_T_W-1:0] load_rfmsb = less1(cfg_tim4[`SL_TIM4_RFMSB]);
-  wire [ `SL_T_LONG_W-1:0] load_rfc1 = less1_long(cfg_tim5[`SL_TIM5_RFC1]);
-  wire [ `SL_T_LONG_W-1:0] load_xs = less1_long(cfg_tim5[`SL_TIM5_XS]);
-  wire [      `SL_T_W-1:0] load_rtw_rank = (load_rtw > load_rtr) ? load_rtw : load_rtr;
+  // Load values, registered because the timing set only changes while disabled
+  wire [`SL_T_W-1:0] load_rcd_next = less1(cfg_tim0[`SL_TIM0_RCD]);
+  wire [`SL_T_W-1:0] load_rp_next = less1(cfg_tim0[`SL_TIM0_RP]);
+  wire [`SL_T_W-1:0] load_ras_next = less1(cfg_tim0[`SL_TIM0_RAS]);
+  wire [`SL_T_W-1:0] load_rc_next = less1(cfg_tim0[`SL_TIM0_RC]);
+  wire [`SL_T_W-1:0] load_rrd_s_next = less1(cfg_tim1[`SL_TIM1_RRD_S]);
+  wire [`SL_T_W-1:0] load_rrd_l_next = less1(cfg_tim1[`SL_TIM1_RRD_L]);
+  wire [`SL_T_W-1:0] load_ccd_s_next = less1(cfg_tim1[`SL_TIM1_CCD_S]);
+  wire [`SL_T_W-1:0] load_ccd_l_next = less1(cfg_tim1[`SL_TIM1_CCD_L]);
+  wire [`SL_T_W-1:0] load_ccd_l_wr_next = less1(cfg_tim2[`SL_TIM2_CCD_L_WR]);
+  wire [`SL_T_W-1:0] load_wtr_s_next = less1(cfg_tim2[`SL_TIM2_WTR_S]);
+  wire [`SL_T_W-1:0] load_wtr_l_next = less1(cfg_tim2[`SL_TIM2_WTR_L]);
+  wire [`SL_T_W-1:0] load_rtp_next = less1(cfg_tim2[`SL_TIM2_RTP]);
+  wire [`SL_T_W-1:0] load_wr_next = less1(cfg_tim3[`SL_TIM3_WR]);
+  wire [`SL_T_W-1:0] load_faw_next = less1(cfg_tim3[`SL_TIM3_FAW]);
+  wire [`SL_T_W-1:0] load_rtw_next = less1(cfg_tim3[`SL_TIM3_RTW]);
+  wire [`SL_T_W-1:0] load_rtr_next = less1(cfg_tim3[`SL_TIM3_RTR]);
+  wire [`SL_T_W-1:0] load_rfcsb_next = less1(cfg_tim4[`SL_TIM4_RFCSB]);
+  wire [`SL_T_W-1:0] load_rfmsb_next = less1(cfg_tim4[`SL_TIM4_RFMSB]);
+  wire [`SL_T_LONG_W-1:0] load_rfc1_next = less1_long(cfg_tim5[`SL_TIM5_RFC1]);
+  wire [`SL_T_LONG_W-1:0] load_xs_next = less1_long(cfg_tim5[`SL_TIM5_XS]);
+  wire [`SL_T_W-1:0] load_rtw_rank_next = (load_rtw_next > load_rtr_next) ? load_rtw_next : load_rtr_next;
+  reg [`SL_T_W-1:0] load_rcd_reg;
+  reg [`SL_T_W-1:0] load_rp_reg;
+  reg [`SL_T_W-1:0] load_ras_reg;
+  reg [`SL_T_W-1:0] load_rc_reg;
+  reg [`SL_T_W-1:0] load_rrd_s_reg;
+  reg [`SL_T_W-1:0] load_rrd_l_reg;
+  reg [`SL_T_W-1:0] load_ccd_s_reg;
+  reg [`SL_T_W-1:0] load_ccd_l_reg;
+  reg [`SL_T_W-1:0] load_ccd_l_wr_reg;
+  reg [`SL_T_W-1:0] load_wtr_s_reg;
+  reg [`SL_T_W-1:0] load_wtr_l_reg;
+  reg [`SL_T_W-1:0] load_rtp_reg;
+  reg [`SL_T_W-1:0] load_wr_reg;
+  reg [`SL_T_W-1:0] load_faw_reg;
+  reg [`SL_T_W-1:0] load_rtw_reg;
+  reg [`SL_T_W-1:0] load_rtr_reg;
+  reg [`SL_T_W-1:0] load_rfcsb_reg;
+  reg [`SL_T_W-1:0] load_rfmsb_reg;
+  reg [`SL_T_LONG_W-1:0] load_rfc1_reg;
+  reg [`SL_T_LONG_W-1:0] load_xs_reg;
+  reg [`SL_T_W-1:0] load_rtw_rank_reg;
 
-  // Command decode
-  wire                     row_act = s_row_valid && (s_row_cmd == `SL_CMD_ACT);
-  wire                     row_pre = s_row_valid && (s_row_cmd == `SL_CMD_PRE);
-  wire                     row_ref = s_row_valid && (s_row_cmd == `SL_CMD_REF);
-  wire                     row_rfm = s_row_valid && (s_row_cmd == `SL_CMD_RFM);
-  wire                     row_sre = s_row_valid && (s_row_cmd == `SL_CMD_SRE);
-  wire                     row_srx = s_row_valid && (s_row_cmd == `SL_CMD_SRX);
-  wire                     row_refresh = row_ref || row_rfm;
-  wire                     col_rd = s_col_valid && (s_col_cmd == `SL_CMD_RD);
-  wire                     col_wr = s_col_valid && (s_col_cmd == `SL_CMD_WR);
-  wire                     col_any = col_rd || col_wr;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_rcd_reg <= {`SL_T_W{1'b0}};
+      load_rp_reg <= {`SL_T_W{1'b0}};
+      load_ras_reg <= {`SL_T_W{1'b0}};
+      load_rc_reg <= {`SL_T_W{1'b0}};
+      load_rrd_s_reg <= {`SL_T_W{1'b0}};
+      load_rrd_l_reg <= {`SL_T_W{1'b0}};
+      load_ccd_s_reg <= {`SL_T_W{1'b0}};
+      load_ccd_l_reg <= {`SL_T_W{1'b0}};
+      load_ccd_l_wr_reg <= {`SL_T_W{1'b0}};
+      load_wtr_s_reg <= {`SL_T_W{1'b0}};
+      load_wtr_l_reg <= {`SL_T_W{1'b0}};
+      load_rtp_reg <= {`SL_T_W{1'b0}};
+      load_wr_reg <= {`SL_T_W{1'b0}};
+      load_faw_reg <= {`SL_T_W{1'b0}};
+      load_rtw_reg <= {`SL_T_W{1'b0}};
+      load_rtr_reg <= {`SL_T_W{1'b0}};
+      load_rfcsb_reg <= {`SL_T_W{1'b0}};
+      load_rfmsb_reg <= {`SL_T_W{1'b0}};
+      load_rfc1_reg <= {`SL_T_LONG_W{1'b0}};
+      load_xs_reg <= {`SL_T_LONG_W{1'b0}};
+      load_rtw_rank_reg <= {`SL_T_W{1'b0}};
+    end else begin
+      load_rcd_reg <= load_rcd_next;
+      load_rp_reg <= load_rp_next;
+      load_ras_reg <= load_ras_next;
+      load_rc_reg <= load_rc_next;
+      load_rrd_s_reg <= load_rrd_s_next;
+      load_rrd_l_reg <= load_rrd_l_next;
+      load_ccd_s_reg <= load_ccd_s_next;
+      load_ccd_l_reg <= load_ccd_l_next;
+      load_ccd_l_wr_reg <= load_ccd_l_wr_next;
+      load_wtr_s_reg <= load_wtr_s_next;
+      load_wtr_l_reg <= load_wtr_l_next;
+      load_rtp_reg <= load_rtp_next;
+      load_wr_reg <= load_wr_next;
+      load_faw_reg <= load_faw_next;
+      load_rtw_reg <= load_rtw_next;
+      load_rtr_reg <= load_rtr_next;
+      load_rfcsb_reg <= load_rfcsb_next;
+      load_rfmsb_reg <= load_rfmsb_next;
+      load_rfc1_reg <= load_rfc1_next;
+      load_xs_reg <= load_xs_next;
+      load_rtw_rank_reg <= load_rtw_rank_next;
+    end
+  end
+
+  wire [     `SL_T_W-1:0] load_rcd = load_rcd_reg;
+  wire [     `SL_T_W-1:0] load_rp = load_rp_reg;
+  wire [     `SL_T_W-1:0] load_ras = load_ras_reg;
+  wire [     `SL_T_W-1:0] load_rc = load_rc_reg;
+  wire [     `SL_T_W-1:0] load_rrd_s = load_rrd_s_reg;
+  wire [     `SL_T_W-1:0] load_rrd_l = load_rrd_l_reg;
+  wire [     `SL_T_W-1:0] load_ccd_s = load_ccd_s_reg;
+  wire [     `SL_T_W-1:0] load_ccd_l = load_ccd_l_reg;
+  wire [     `SL_T_W-1:0] load_ccd_l_wr = load_ccd_l_wr_reg;
+  wire [     `SL_T_W-1:0] load_wtr_s = load_wtr_s_reg;
+  wire [     `SL_T_W-1:0] load_wtr_l = load_wtr_l_reg;
+  wire [     `SL_T_W-1:0] load_rtp = load_rtp_reg;
+  wire [     `SL_T_W-1:0] load_wr = load_wr_reg;
+  wire [     `SL_T_W-1:0] load_faw = load_faw_reg;
+  wire [     `SL_T_W-1:0] load_rtw = load_rtw_reg;
+  wire [     `SL_T_W-1:0] load_rtr = load_rtr_reg;
+  wire [     `SL_T_W-1:0] load_rfcsb = load_rfcsb_reg;
+  wire [     `SL_T_W-1:0] load_rfmsb = load_rfmsb_reg;
+  wire [`SL_T_LONG_W-1:0] load_rfc1 = load_rfc1_reg;
+  wire [`SL_T_LONG_W-1:0] load_xs = load_xs_reg;
+  wire [     `SL_T_W-1:0] load_rtw_rank = load_rtw_rank_reg;
+
+  // Distances that block the next cycle
+  wire                    block_rcd = load_rcd != {`SL_T_W{1'b0}};
+  wire                    block_rp = load_rp != {`SL_T_W{1'b0}};
+  wire                    block_ras = load_ras != {`SL_T_W{1'b0}};
+  wire                    block_rc = load_rc != {`SL_T_W{1'b0}};
+  wire                    block_rrd_s = load_rrd_s != {`SL_T_W{1'b0}};
+  wire                    block_rrd_l = load_rrd_l != {`SL_T_W{1'b0}};
+  wire                    block_ccd_s = load_ccd_s != {`SL_T_W{1'b0}};
+  wire                    block_ccd_l = load_ccd_l != {`SL_T_W{1'b0}};
+  wire                    block_ccd_l_wr = load_ccd_l_wr != {`SL_T_W{1'b0}};
+  wire                    block_wtr_s = load_wtr_s != {`SL_T_W{1'b0}};
+  wire                    block_wtr_l = load_wtr_l != {`SL_T_W{1'b0}};
+  wire                    block_rtp = load_rtp != {`SL_T_W{1'b0}};
+  wire                    block_wr = load_wr != {`SL_T_W{1'b0}};
+  wire                    block_faw = load_faw != {`SL_T_W{1'b0}};
+  wire                    block_rtw = load_rtw != {`SL_T_W{1'b0}};
+  wire                    block_rtr = load_rtr != {`SL_T_W{1'b0}};
+  wire                    block_rfcsb = load_rfcsb != {`SL_T_W{1'b0}};
+  wire                    block_rfmsb = load_rfmsb != {`SL_T_W{1'b0}};
+  wire                    block_rfc1 = load_rfc1 != {`SL_T_LONG_W{1'b0}};
+  wire                    block_xs = load_xs != {`SL_T_LONG_W{1'b0}};
+  wire                    block_rtw_rank = load_rtw_rank != {`SL_T_W{1'b0}};
+
+  // Command decode of this cycle
+  wire                    row_act = s_row_valid && (s_row_cmd == `SL_CMD_ACT);
+  wire                    row_pre = s_row_valid && (s_row_cmd == `SL_CMD_PRE);
+  wire                    row_ref = s_row_valid && (s_row_cmd == `SL_CMD_REF);
+  wire                    row_rfm = s_row_valid && (s_row_cmd == `SL_CMD_RFM);
+  wire                    row_sre = s_row_valid && (s_row_cmd == `SL_CMD_SRE);
+  wire                    row_srx = s_row_valid && (s_row_cmd == `SL_CMD_SRX);
+  wire                    row_refresh = row_ref || row_rfm;
+  wire                    col_rd = s_col_valid && (s_col_cmd == `SL_CMD_RD);
+  wire                    col_wr = s_col_valid && (s_col_cmd == `SL_CMD_WR);
+  wire                    col_any = col_rd || col_wr;
+
+  // Command of the previous cycle, taken in by the counters now
+  reg                     last_act_reg;
+  reg                     last_pre_reg;
+  reg                     last_ref_reg;
+  reg                     last_rfm_reg;
+  reg                     last_srx_reg;
+  reg                     last_ab_reg;
+  reg  [  `SL_RANK_W-1:0] last_row_rank_reg;
+  reg  [    `SL_BG_W-1:0] last_row_bg_reg;
+  reg  [    `SL_BA_W-1:0] last_row_ba_reg;
+  reg                     last_rd_reg;
+  reg                     last_wr_reg;
+  reg  [  `SL_RANK_W-1:0] last_col_rank_reg;
+  reg  [    `SL_BG_W-1:0] last_col_bg_reg;
+  reg  [    `SL_BA_W-1:0] last_col_ba_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_act_reg      <= 1'b0;
+      last_pre_reg      <= 1'b0;
+      last_ref_reg      <= 1'b0;
+      last_rfm_reg      <= 1'b0;
+      last_srx_reg      <= 1'b0;
+      last_ab_reg       <= 1'b0;
+      last_row_rank_reg <= {`SL_RANK_W{1'b0}};
+      last_row_bg_reg   <= {`SL_BG_W{1'b0}};
+      last_row_ba_reg   <= {`SL_BA_W{1'b0}};
+      last_rd_reg       <= 1'b0;
+      last_wr_reg       <= 1'b0;
+      last_col_rank_reg <= {`SL_RANK_W{1'b0}};
+      last_col_bg_reg   <= {`SL_BG_W{1'b0}};
+      last_col_ba_reg   <= {`SL_BA_W{1'b0}};
+    end else begin
+      last_act_reg      <= row_act;
+      last_pre_reg      <= row_pre;
+      last_ref_reg      <= row_ref;
+      last_rfm_reg      <= row_rfm;
+      last_srx_reg      <= row_srx;
+      last_ab_reg       <= s_row_ab;
+      last_row_rank_reg <= s_row_rank;
+      last_row_bg_reg   <= s_row_bg;
+      last_row_ba_reg   <= s_row_ba;
+      last_rd_reg       <= col_rd;
+      last_wr_reg       <= col_wr;
+      last_col_rank_reg <= s_col_rank;
+      last_col_bg_reg   <= s_col_bg;
+      last_col_ba_reg   <= s_col_ba;
+    end
+  end
+
+  wire                     last_refresh = last_ref_reg || last_rfm_reg;
+  wire                     last_col = last_rd_reg || last_wr_reg;
+
+  // One-hot selects of this cycle's command, shared by every bank
+  wire [`SL_NUM_RANKS-1:0] row_rank_hot;
+  wire [`SL_NUM_RANKS-1:0] col_rank_hot;
+  wire [       NUM_BG-1:0] row_bg_hot;
+  wire [       NUM_BG-1:0] col_bg_hot;
+  wire [       NUM_BA-1:0] row_ba_hot;
+  wire [       NUM_BA-1:0] col_ba_hot;
+
+  genvar r;
+  genvar k;
+  generate
+    for (r = 0; r < `SL_NUM_RANKS; r = r + 1) begin : g_rank_hot
+      assign row_rank_hot[r] = s_row_rank == r;
+      assign col_rank_hot[r] = s_col_rank == r;
+    end
+    for (k = 0; k < NUM_BG; k = k + 1) begin : g_bg_hot
+      assign row_bg_hot[k] = s_row_bg == k;
+      assign col_bg_hot[k] = s_col_bg == k;
+    end
+    for (k = 0; k < NUM_BA; k = k + 1) begin : g_ba_hot
+      assign row_ba_hot[k] = s_row_ba == k;
+      assign col_ba_hot[k] = s_col_ba == k;
+    end
+  endgenerate
 
   // Rank state
   wire [`SL_NUM_RANKS-1:0] rank_free;
@@ -111,16 +306,19 @@ module sl_bank (
   wire [`SL_NUM_RANKS-1:0] faw_free;
   reg  [`SL_NUM_RANKS-1:0] sr_reg;
 
-  genvar r;
-  genvar k;
   generate
     for (r = 0; r < `SL_NUM_RANKS; r = r + 1) begin : g_rank
-      wire                    rank_hit = (s_row_rank == r);
-      wire                    block_load = rank_hit && ((row_refresh && s_row_ab) || row_srx);
-      wire [`SL_T_LONG_W-1:0] block_value = row_srx ? load_xs : load_rfc1;
-      wire [     NUM_FAW-1:0] faw_slot_free;
-      reg  [             1:0] faw_ptr_reg;
-      wire                    faw_act = row_act && rank_hit;
+      wire rank_hit = row_rank_hot[r];
+      wire last_hit = last_row_rank_reg == r;
+      wire                    block_now = rank_hit &&
+          ((row_refresh && s_row_ab && block_rfc1) || (row_srx && block_xs));
+      wire block_load = last_hit && ((last_refresh && last_ab_reg) || last_srx_reg);
+      wire [`SL_T_LONG_W-1:0] block_value = last_srx_reg ? load_xs : load_rfc1;
+      wire [NUM_FAW-1:0] faw_slot_free;
+      reg [1:0] faw_ptr_reg;
+      reg [1:0] faw_last_reg;
+      wire faw_act = row_act && rank_hit;
+      wire faw_last = last_act_reg && last_hit;
 
       sl_bank_cnt #(
           .W(`SL_T_LONG_W)
@@ -129,6 +327,7 @@ module sl_bank (
           .rst_n     (rst_n),
           .load      (block_load),
           .load_value(block_value),
+          .block     (block_now),
           .free_next (rank_block_free[r])
       );
 
@@ -139,17 +338,20 @@ module sl_bank (
         ) u_faw (
             .clk       (clk),
             .rst_n     (rst_n),
-            .load      (faw_act && (faw_ptr_reg == k)),
+            .load      (faw_last && (faw_last_reg == k)),
             .load_value(load_faw),
+            .block     (faw_act && (faw_ptr_reg == k) && block_faw),
             .free_next (faw_slot_free[k])
         );
       end
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          faw_ptr_reg <= 2'd0;
-        end else if (faw_act) begin
-          faw_ptr_reg <= faw_ptr_reg + 2'd1;
+          faw_ptr_reg  <= 2'd0;
+          faw_last_reg <= 2'd0;
+        end else begin
+          faw_last_reg <= faw_ptr_reg;
+          if (faw_act) faw_ptr_reg <= faw_ptr_reg + 2'd1;
         end
       end
 
@@ -177,16 +379,19 @@ module sl_bank (
   generate
     for (g = 0; g < `SL_NUM_SB; g = g + 1) begin : g_group
       wire [`SL_RANK_W+`SL_BA_W-1:0] group_id = g;
-      wire group_hit = (s_row_rank == group_id[`SL_BA_W]) && (s_row_ba == group_id[`SL_BA_W-1:0]);
+      wire group_hit = row_rank_hot[group_id[`SL_BA_W]] && row_ba_hot[group_id[`SL_BA_W-1:0]];
+      wire last_hit = (last_row_rank_reg == group_id[`SL_BA_W]) &&
+          (last_row_ba_reg == group_id[`SL_BA_W-1:0]);
 
       sl_bank_cnt #(
           .W(`SL_T_W)
       ) u_block (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .load      (row_refresh && !s_row_ab && group_hit),
-          .load_value(row_ref ? load_rfcsb : load_rfmsb),
-          .free_next (group_free[g])
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(last_refresh && !last_ab_reg && last_hit),
+          .load_value(last_ref_reg ? load_rfcsb : load_rfmsb),
+          .block(group_hit && !s_row_ab && ((row_ref && block_rfcsb) || (row_rfm && block_rfmsb))),
+          .free_next(group_free[g])
       );
     end
   endgenerate
@@ -200,23 +405,44 @@ module sl_bank (
   generate
     for (j = 0; j < NUM_BG_ALL; j = j + 1) begin : g_bg
       wire [`SL_RANK_W+`SL_BG_W-1:0] bg_id = j;
-      wire row_rank_hit = (s_row_rank == bg_id[`SL_BG_W]);
-      wire row_bg_hit = (s_row_bg == bg_id[`SL_BG_W-1:0]);
-      wire col_rank_hit = (s_col_rank == bg_id[`SL_BG_W]);
-      wire col_bg_hit = (s_col_bg == bg_id[`SL_BG_W-1:0]);
+      wire row_rank_hit = row_rank_hot[bg_id[`SL_BG_W]];
+      wire row_bg_hit = row_bg_hot[bg_id[`SL_BG_W-1:0]];
+      wire col_rank_hit = col_rank_hot[bg_id[`SL_BG_W]];
+      wire col_bg_hit = col_bg_hot[bg_id[`SL_BG_W-1:0]];
+      wire last_row_rank_hit = last_row_rank_reg == bg_id[`SL_BG_W];
+      wire last_row_bg_hit = last_row_bg_reg == bg_id[`SL_BG_W-1:0];
+      wire last_col_rank_hit = last_col_rank_reg == bg_id[`SL_BG_W];
+      wire last_col_bg_hit = last_col_bg_reg == bg_id[`SL_BG_W-1:0];
+      reg rd_block;
+      reg wr_block;
       reg [`SL_T_W-1:0] rd_value;
       reg [`SL_T_W-1:0] wr_value;
 
+      // Blocks of this cycle's column command
       always @(*) begin
         if (!col_rank_hit) begin
-          rd_value = load_rtr;
-          wr_value = col_rd ? load_rtw_rank : load_rtr;
+          rd_block = block_rtr;
+          wr_block = col_rd ? block_rtw_rank : block_rtr;
         end else if (col_rd) begin
-          rd_value = col_bg_hit ? load_ccd_l : load_ccd_s;
+          rd_block = col_bg_hit ? block_ccd_l : block_ccd_s;
+          wr_block = block_rtw;
+        end else begin
+          rd_block = col_bg_hit ? block_wtr_l : block_wtr_s;
+          wr_block = col_bg_hit ? block_ccd_l_wr : block_ccd_s;
+        end
+      end
+
+      // Loads of the previous cycle's column command
+      always @(*) begin
+        if (!last_col_rank_hit) begin
+          rd_value = load_rtr;
+          wr_value = last_rd_reg ? load_rtw_rank : load_rtr;
+        end else if (last_rd_reg) begin
+          rd_value = last_col_bg_hit ? load_ccd_l : load_ccd_s;
           wr_value = load_rtw;
         end else begin
-          rd_value = col_bg_hit ? load_wtr_l : load_wtr_s;
-          wr_value = col_bg_hit ? load_ccd_l_wr : load_ccd_s;
+          rd_value = last_col_bg_hit ? load_wtr_l : load_wtr_s;
+          wr_value = last_col_bg_hit ? load_ccd_l_wr : load_ccd_s;
         end
       end
 
@@ -225,8 +451,9 @@ module sl_bank (
       ) u_act (
           .clk       (clk),
           .rst_n     (rst_n),
-          .load      (row_act && row_rank_hit),
-          .load_value(row_bg_hit ? load_rrd_l : load_rrd_s),
+          .load      (last_act_reg && last_row_rank_hit),
+          .load_value(last_row_bg_hit ? load_rrd_l : load_rrd_s),
+          .block     (row_act && row_rank_hit && (row_bg_hit ? block_rrd_l : block_rrd_s)),
           .free_next (act_bg_free[j])
       );
 
@@ -235,8 +462,9 @@ module sl_bank (
       ) u_rd (
           .clk       (clk),
           .rst_n     (rst_n),
-          .load      (col_any),
+          .load      (last_col),
           .load_value(rd_value),
+          .block     (col_any && rd_block),
           .free_next (rd_bg_free[j])
       );
 
@@ -245,8 +473,9 @@ module sl_bank (
       ) u_wr (
           .clk       (clk),
           .rst_n     (rst_n),
-          .load      (col_any),
+          .load      (last_col),
           .load_value(wr_value),
+          .block     (col_any && wr_block),
           .free_next (wr_bg_free[j])
       );
     end
@@ -271,13 +500,20 @@ module sl_bank (
       wire rank_id = bank_id[`SL_BANK_RANK];
       wire [`SL_RANK_W+`SL_BG_W-1:0] bg_index = bank_id[`SL_BANK_RANK:2];
       wire [`SL_RANK_W+`SL_BA_W-1:0] group_index = {bank_id[`SL_BANK_RANK], bank_id[`SL_BANK_BA]};
-      wire row_rank_hit = (s_row_rank == rank_id);
-      wire row_bank_hit = row_rank_hit && (s_row_bg == bank_id[`SL_BANK_BG]) &&
-          (s_row_ba == bank_id[`SL_BANK_BA]);
-      wire col_bank_hit = (s_col_rank == rank_id) && (s_col_bg == bank_id[`SL_BANK_BG]) &&
-          (s_col_ba == bank_id[`SL_BANK_BA]);
+      wire row_rank_hit = row_rank_hot[rank_id];
+      wire row_bank_hit = row_rank_hit && row_bg_hot[bank_id[`SL_BANK_BG]] &&
+          row_ba_hot[bank_id[`SL_BANK_BA]];
+      wire col_bank_hit = col_rank_hot[rank_id] && col_bg_hot[bank_id[`SL_BANK_BG]] &&
+          col_ba_hot[bank_id[`SL_BANK_BA]];
       wire act_hit = row_act && row_bank_hit;
       wire pre_hit = row_pre && (row_bank_hit || (row_rank_hit && s_row_ab));
+      wire last_row_rank_hit = last_row_rank_reg == rank_id;
+      wire last_row_bank_hit = last_row_rank_hit && (last_row_bg_reg == bank_id[`SL_BANK_BG]) &&
+          (last_row_ba_reg == bank_id[`SL_BANK_BA]);
+      wire last_col_bank_hit = (last_col_rank_reg == rank_id) &&
+          (last_col_bg_reg == bank_id[`SL_BANK_BG]) && (last_col_ba_reg == bank_id[`SL_BANK_BA]);
+      wire last_act = last_act_reg && last_row_bank_hit;
+      wire last_pre = last_pre_reg && (last_row_bank_hit || (last_row_rank_hit && last_ab_reg));
       wire act_free;
       wire rcd_free;
       wire pre_free;
@@ -291,8 +527,9 @@ module sl_bank (
       ) u_act (
           .clk       (clk),
           .rst_n     (rst_n),
-          .load      (act_hit || pre_hit),
-          .load_value(act_hit ? load_rc : load_rp),
+          .load      (last_act || last_pre),
+          .load_value(last_act ? load_rc : load_rp),
+          .block     ((act_hit && block_rc) || (pre_hit && block_rp)),
           .free_next (act_free)
       );
 
@@ -302,8 +539,9 @@ module sl_bank (
       ) u_rcd (
           .clk       (clk),
           .rst_n     (rst_n),
-          .load      (act_hit),
+          .load      (last_act),
           .load_value(load_rcd),
+          .block     (act_hit && block_rcd),
           .free_next (rcd_free)
       );
 
@@ -311,11 +549,13 @@ module sl_bank (
       sl_bank_cnt #(
           .W(`SL_T_W)
       ) u_pre (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .load      (act_hit || (col_any && col_bank_hit)),
-          .load_value(act_hit ? load_ras : (col_rd ? load_rtp : load_wr)),
-          .free_next (pre_free)
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(last_act || (last_col && last_col_bank_hit)),
+          .load_value(last_act ? load_ras : (last_rd_reg ? load_rtp : load_wr)),
+          .block     ((act_hit && block_ras) ||
+                      (col_bank_hit && ((col_rd && block_rtp) || (col_wr && block_wr)))),
+          .free_next(pre_free)
       );
 
       // Closed for tRP, for refresh and self-refresh entry
@@ -324,8 +564,9 @@ module sl_bank (
       ) u_closed (
           .clk       (clk),
           .rst_n     (rst_n),
-          .load      (pre_hit),
+          .load      (last_pre),
           .load_value(load_rp),
+          .block     (pre_hit && block_rp),
           .free_next (closed_free)
       );
 
@@ -397,21 +638,11 @@ module sl_bank (
   assign rank_ref_ok  = rank_ref_ok_reg;
 
   // Activate counters, one increment a cycle a register after the ACT
-  reg                      count_valid_reg;
-  reg     [`SL_BANK_W-1:0] count_bank_reg;
-  reg     [ `SL_CNT_W-1:0] act_count_reg   [0:`SL_NUM_BANKS-1];
-  reg     [ `SL_CNT_W-1:0] cnt_act_reg;
-  integer                  c;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      count_valid_reg <= 1'b0;
-      count_bank_reg  <= {`SL_BANK_W{1'b0}};
-    end else begin
-      count_valid_reg <= row_act;
-      count_bank_reg  <= {s_row_rank, s_row_bg, s_row_ba};
-    end
-  end
+  reg [`SL_CNT_W-1:0] act_count_reg[0:`SL_NUM_BANKS-1];
+  reg [`SL_CNT_W-1:0] cnt_act_reg;
+  integer c;
+  wire count_valid = last_act_reg;
+  wire [`SL_BANK_W-1:0] count_bank = {last_row_rank_reg, last_row_bg_reg, last_row_ba_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -420,8 +651,8 @@ module sl_bank (
       end
       cnt_act_reg <= {`SL_CNT_W{1'b0}};
     end else begin
-      if (count_valid_reg) begin
-        act_count_reg[count_bank_reg] <= act_count_reg[count_bank_reg] + 1'b1;
+      if (count_valid) begin
+        act_count_reg[count_bank] <= act_count_reg[count_bank] + 1'b1;
       end
       cnt_act_reg <= act_count_reg[cnt_idx];
     end

@@ -1,4 +1,4 @@
-// Timing down-counter with max-load
+// Timing down-counter with max-load, taking in the command of the previous cycle
 
 `include "sl_defs.vh"
 
@@ -9,27 +9,26 @@ module sl_bank_cnt #(
     input  wire         rst_n,
     input  wire         load,
     input  wire [W-1:0] load_value,
+    input  wire         block,
     output wire         free_next
 );
 
-  reg  [W-1:0] count_reg;
-  wire [W-1:0] count_dec;
-  wire         take_load;
+  // The register holds the count already stepped past the previous cycle; the
+  // previous cycle's load is applied on its output, so the command inputs of
+  // this cycle only reach free_next through block.
+  reg  [W-1:0] rest_reg;
+  wire [W-1:0] count;
 
-  assign count_dec = (count_reg == {W{1'b0}}) ? {W{1'b0}} : count_reg - 1'b1;
-  assign take_load = load && (load_value > count_dec);
-
-  // Decided without the load compare to keep it off the output path
-  assign free_next = (count_reg <= {{(W - 1) {1'b0}}, 1'b1}) &&
-      !(load && (load_value != {W{1'b0}}));
+  assign count = (load && (load_value > rest_reg)) ? load_value : rest_reg;
+  assign free_next = (count <= {{(W - 1) {1'b0}}, 1'b1}) && !block;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      count_reg <= {W{1'b0}};
-    end else if (take_load) begin
-      count_reg <= load_value;
+      rest_reg <= {W{1'b0}};
+    end else if (count != {W{1'b0}}) begin
+      rest_reg <= count - 1'b1;
     end else begin
-      count_reg <= count_dec;
+      rest_reg <= {W{1'b0}};
     end
   end
 

@@ -215,7 +215,8 @@ module sl_sched (
   wire                      wr_room;
   wire                      wr_read;
   wire [  `SL_WQ_IDX_W-1:0] wr_read_idx;
-  wire [  `SL_WQ_IDX_W-1:0] look_idx;
+  wire [    `SL_MASK_W-1:0] wq_read_mask;
+  wire                      wq_read_poison;
   wire                      fwd_free;
   wire                      fwd_valid;
   wire [    `SL_LINE_W-1:0] fwd_data;
@@ -256,8 +257,17 @@ module sl_sched (
   wire                      rmw_issue;
   wire [  `SL_RQ_IDX_W-1:0] issue_idx;
 
+  // The candidates see the row-hammer hold a cycle late; stage 2 of the pick
+  // checks the current hold, so a held ACT is still never issued
+  reg  [ `SL_NUM_BANKS-1:0] act_hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) act_hold_reg <= {`SL_NUM_BANKS{1'b0}};
+    else act_hold_reg <= rh_act_hold;
+  end
+
   // Free-running age clock
-  reg  [     `SL_AGE_W-1:0] now_reg;
+  reg [`SL_AGE_W-1:0] now_reg;
 
   always @(posedge clk) begin
     if (!rst_n) now_reg <= {`SL_AGE_W{1'b0}};
@@ -316,6 +326,9 @@ module sl_sched (
   wire drain_start = wq_work & ((wq_issuable >= wr_high) | ~rq_read_pending | wq_aged_write);
   wire drain_stop  = ~wq_work | ((wq_issuable <= wr_low) & rq_read_pending & ~wq_aged_write) |
                      (rq_aged_pending & (burst_reg >= wr_min));
+
+  // The pick chooses its categories a cycle ahead, by the drain state it will meet
+  wire drain_next = drain_reg ? ~drain_stop : drain_start;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -447,7 +460,7 @@ module sl_sched (
       .agg_set         (agg_rq),
       .agg_set_idx     (agg_idx),
       .rh_agg_valid    (rh_agg_valid),
-      .bank_act_ok     (bank_act_ok & ~rh_act_hold),
+      .bank_act_ok     (bank_act_ok & ~act_hold_reg),
       .bank_rd_ok      (bank_rd_ok),
       .bank_pre_ok     (bank_pre_ok),
       .bank_block      (maint_block),
@@ -518,16 +531,18 @@ module sl_sched (
       .fwd_dec_idx     (rq_fwd_src),
       .data_read       (wr_read),
       .data_read_idx   (wr_read_idx),
-      .look_idx        (look_idx),
+      .look_idx        (rq_fwd_src),
       .look_mask       (wq_look_mask),
       .look_poison     (wq_look_poison),
       .look_fold       (wq_look_fold),
+      .read_mask       (wq_read_mask),
+      .read_poison     (wq_read_poison),
       .agg_set         (agg_wq),
       .agg_set_idx     (agg_idx[`SL_WQ_IDX_W-1:0]),
       .rh_agg_valid    (rh_agg_valid),
       .free_valid_reg  (wq_free_valid),
       .free_port_reg   (wq_free_port),
-      .bank_act_ok     (bank_act_ok & ~rh_act_hold),
+      .bank_act_ok     (bank_act_ok & ~act_hold_reg),
       .bank_rd_ok      (bank_rd_ok),
       .bank_wr_ok      (bank_wr_ok),
       .bank_pre_ok     (bank_pre_ok),
@@ -565,7 +580,8 @@ module sl_sched (
       .wr_room       (wr_room),
       .wr_read       (wr_read),
       .wr_read_idx   (wr_read_idx),
-      .look_idx      (look_idx),
+      .read_mask     (wq_read_mask),
+      .read_poison   (wq_read_poison),
       .look_mask     (wq_look_mask),
       .look_poison   (wq_look_poison),
       .look_fold     (wq_look_fold),
@@ -649,7 +665,7 @@ module sl_sched (
       .clk            (clk),
       .rst_n          (rst_n),
       .ctrl_enable    (ctrl_enable),
-      .drain          (drain_reg),
+      .drain_next     (drain_next),
       .rq_col_urgent  (rq_col_urgent),
       .rq_col_stream  (rq_col_stream),
       .rq_col_be      (rq_col_be),

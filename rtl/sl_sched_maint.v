@@ -74,8 +74,9 @@ module sl_sched_maint (
   reg     [`SL_NUM_BANKS-1:0] ref_area;
   reg     [`SL_NUM_BANKS-1:0] rfm_area;
   reg     [`SL_NUM_BANKS-1:0] sr_area;
-  reg     [   `SL_BANK_W-1:0] close_bank;
-  reg                         close_any;
+  wire    [`SL_NUM_BANKS-1:0] close_hot;
+  wire    [   `SL_BANK_W-1:0] close_bank;
+  wire                        close_any;
   wire    [`SL_NUM_BANKS-1:0] vr_area;
   wire    [`SL_NUM_BANKS-1:0] close_set;
   wire                        ref_go;
@@ -106,16 +107,25 @@ module sl_sched_maint (
 
   // Open banks of the area, lowest first
   assign close_set = area_reg & bank_open & bank_pre_ok;
-  always @* begin
-    close_bank = {`SL_BANK_W{1'b0}};
-    close_any  = 1'b0;
-    for (b = `SL_NUM_BANKS - 1; b >= 0; b = b - 1) begin
-      if (close_set[b]) begin
-        close_bank = b[`SL_BANK_W-1:0];
-        close_any  = 1'b1;
-      end
+  genvar i;
+  genvar j;
+  generate
+    for (i = 0; i < `SL_NUM_BANKS; i = i + 1) begin : g_lowest
+      localparam [`SL_NUM_BANKS-1:0] BELOW = ({{(`SL_NUM_BANKS - 1) {1'b0}}, 1'b1} << i) - 1'b1;
+      assign close_hot[i] = close_set[i] & ~|(close_set & BELOW);
     end
-  end
+
+    for (j = 0; j < `SL_BANK_W; j = j + 1) begin : g_encode
+      wire [`SL_NUM_BANKS-1:0] has_bit;
+      for (i = 0; i < `SL_NUM_BANKS; i = i + 1) begin : g_index
+        localparam [31:0] INDEX = i;
+        assign has_bit[i] = INDEX[j];
+      end
+      assign close_bank[j] = |(close_hot & has_bit);
+    end
+  endgenerate
+
+  assign close_any = |close_set;
 
   assign rank_op = ab_reg | (op_reg == `SL_CMD_SRE) | (op_reg == `SL_CMD_SRX);
   assign ref_ready = (op_reg == `SL_CMD_SRX) ? 1'b1 :

@@ -1,8 +1,9 @@
 // Two-stage command pick
 //
-// Stage 1 registers the oldest candidate of every category, pre-selected per
-// group of entries. Stage 2 chooses one row and one column command by class
-// and drain state, then drops a pick whose bank or rank saw a command in the
+// Stage 1 chooses the category of the row and of the column command by class
+// and by the drain state of the next cycle, and registers the oldest candidate
+// of that category for every group of entries. Stage 2 selects among the few
+// group winners, then drops a pick whose bank or rank saw a command in the
 // previous cycle (its stage 1 state was stale) and a row command aimed at the
 // bank or rank of the column command issued with it.
 
@@ -12,7 +13,7 @@ module sl_sched_pick (
     input wire clk,
     input wire rst_n,
     input wire ctrl_enable,
-    input wire drain,
+    input wire drain_next,
 
     // Read queue candidates
     input wire [             `SL_RQ_DEPTH-1:0] rq_col_urgent,
@@ -79,310 +80,237 @@ module sl_sched_pick (
 
   localparam RN = `SL_RQ_DEPTH;
   localparam WN = `SL_WQ_DEPTH;
+  localparam RG = 8;
+  localparam WG = 4;
+  localparam SLOTS = RG + WG;
+  localparam BW = `SL_BANK_W;
+  localparam RW = `SL_ROW_W;
+  localparam CW = `SL_COL_W;
+  localparam IW = `SL_RQ_IDX_W;
+  localparam COL_W = BW + RW + CW + IW;
+  localparam ROW_W = BW + RW + IW + 1;
 
-  wire [RN-1:0] win_col_urgent;
-  wire [RN-1:0] win_col_stream;
-  wire [RN-1:0] win_col_be;
-  wire [RN-1:0] win_col_holder;
-  wire [RN-1:0] win_row_urgent;
-  wire [RN-1:0] win_row_stream;
-  wire [RN-1:0] win_row_be;
-  wire [WN-1:0] win_col_wr;
-  wire [WN-1:0] win_col_rmw;
-  wire [WN-1:0] win_row_w;
-  wire          any_col_urgent;
-  wire          any_col_stream;
-  wire          any_col_be;
-  wire          any_col_holder;
-  wire          any_row_urgent;
-  wire          any_row_stream;
-  wire          any_row_be;
-  wire          any_col_wr;
-  wire          any_col_rmw;
-  wire          any_row_w;
+  integer k;
 
-  // Stage 1, one age pick per category
-  sl_sched_age_pick #(
-      .N(RN),
-      .GROUPS(8)
-  ) u_col_urgent (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cand (rq_col_urgent),
-      .older(rq_older),
-      .win  (win_col_urgent),
-      .any  (any_col_urgent)
-  );
+  // Stage 1, category choice
+  wire any_col_urgent = |rq_col_urgent;
+  wire any_col_stream = |rq_col_stream;
+  wire any_col_be = |rq_col_be;
+  wire any_col_wr = |wq_col_wr;
+  wire any_col_rmw = |wq_col_rmw;
+  wire any_row_urgent = |rq_row_urgent;
+  wire any_row_stream = |rq_row_stream;
+  wire any_row_be = |rq_row_be;
+  wire any_row_w = |wq_row;
+  wire any_col_class = any_col_urgent | any_col_stream | any_col_be;
+  wire any_row_class = any_row_urgent | any_row_stream | any_row_be;
 
-  sl_sched_age_pick #(
-      .N(RN),
-      .GROUPS(8)
-  ) u_col_stream (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cand (rq_col_stream),
-      .older(rq_older),
-      .win  (win_col_stream),
-      .any  (any_col_stream)
-  );
+  wire [RN-1:0] col_class = any_col_urgent ? rq_col_urgent :
+                            (any_col_stream ? rq_col_stream : rq_col_be);
+  wire [RN-1:0] row_class = any_row_urgent ? rq_row_urgent :
+                            (any_row_stream ? rq_row_stream : rq_row_be);
 
-  sl_sched_age_pick #(
-      .N(RN),
-      .GROUPS(8)
-  ) u_col_be (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cand (rq_col_be),
-      .older(rq_older),
-      .win  (win_col_be),
-      .any  (any_col_be)
-  );
+  wire col_take_wq = drain_next ? (any_col_wr | any_col_rmw) : (~any_col_class & any_col_rmw);
+  wire col_write_next = drain_next & any_col_wr;
+  wire row_take_wq = any_row_w & (drain_next | ~any_row_class);
 
-  sl_sched_age_pick #(
-      .N(RN),
-      .GROUPS(8)
-  ) u_col_holder (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cand (rq_col_holder),
-      .older(rq_older),
-      .win  (win_col_holder),
-      .any  (any_col_holder)
-  );
+  wire [RN-1:0] rq_col_cand = col_take_wq ? {RN{1'b0}} : (drain_next ? rq_col_holder : col_class);
+  wire [WN-1:0] wq_col_cand = ~col_take_wq ? {WN{1'b0}} : (col_write_next ? wq_col_wr : wq_col_rmw);
+  wire [RN-1:0] rq_row_cand = row_take_wq ? {RN{1'b0}} : row_class;
+  wire [WN-1:0] wq_row_cand = row_take_wq ? wq_row : {WN{1'b0}};
 
-  sl_sched_age_pick #(
-      .N(RN),
-      .GROUPS(8)
-  ) u_row_urgent (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cand (rq_row_urgent),
-      .older(rq_older),
-      .win  (win_row_urgent),
-      .any  (any_row_urgent)
-  );
-
-  sl_sched_age_pick #(
-      .N(RN),
-      .GROUPS(8)
-  ) u_row_stream (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cand (rq_row_stream),
-      .older(rq_older),
-      .win  (win_row_stream),
-      .any  (any_row_stream)
-  );
-
-  sl_sched_age_pick #(
-      .N(RN),
-      .GROUPS(8)
-  ) u_row_be (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cand (rq_row_be),
-      .older(rq_older),
-      .win  (win_row_be),
-      .any  (any_row_be)
-  );
-
-  sl_sched_age_pick #(
-      .N(WN),
-      .GROUPS(4)
-  ) u_col_wr (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cand (wq_col_wr),
-      .older(wq_older),
-      .win  (win_col_wr),
-      .any  (any_col_wr)
-  );
-
-  sl_sched_age_pick #(
-      .N(WN),
-      .GROUPS(4)
-  ) u_col_rmw (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cand (wq_col_rmw),
-      .older(wq_older),
-      .win  (win_col_rmw),
-      .any  (any_col_rmw)
-  );
-
-  sl_sched_age_pick #(
-      .N(WN),
-      .GROUPS(4)
-  ) u_row_w (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cand (wq_row),
-      .older(wq_older),
-      .win  (win_row_w),
-      .any  (any_row_w)
-  );
-
-  // Stage 2, category choice
-  reg [RN-1:0] col_rq_hot;
-  reg [WN-1:0] col_wq_hot;
-  reg          col_from_wq;
-  reg          col_write;
-  reg          col_pick;
-  reg [RN-1:0] row_rq_hot;
-  reg [WN-1:0] row_wq_hot;
-  reg          row_from_wq;
-  reg          row_pick;
+  // Stage 1, entry fields
+  reg [RN*COL_W-1:0] rq_col_field;
+  reg [WN*COL_W-1:0] wq_col_field;
+  reg [RN*ROW_W-1:0] rq_row_field;
+  reg [WN*ROW_W-1:0] wq_row_field;
 
   always @* begin
-    col_rq_hot  = {RN{1'b0}};
-    col_wq_hot  = {WN{1'b0}};
-    col_from_wq = 1'b0;
-    col_write   = 1'b0;
-    col_pick    = 1'b1;
-    if (drain) begin
-      if (any_col_wr) begin
-        col_wq_hot  = win_col_wr;
-        col_from_wq = 1'b1;
-        col_write   = 1'b1;
-      end else if (any_col_rmw) begin
-        col_wq_hot  = win_col_rmw;
-        col_from_wq = 1'b1;
-      end else if (any_col_holder) begin
-        col_rq_hot = win_col_holder;
-      end else begin
-        col_pick = 1'b0;
-      end
-    end else begin
-      if (any_col_urgent) begin
-        col_rq_hot = win_col_urgent;
-      end else if (any_col_stream) begin
-        col_rq_hot = win_col_stream;
-      end else if (any_col_be) begin
-        col_rq_hot = win_col_be;
-      end else if (any_col_rmw) begin
-        col_wq_hot  = win_col_rmw;
-        col_from_wq = 1'b1;
-      end else begin
-        col_pick = 1'b0;
-      end
-    end
-  end
-
-  always @* begin
-    row_rq_hot  = {RN{1'b0}};
-    row_wq_hot  = {WN{1'b0}};
-    row_from_wq = 1'b0;
-    row_pick    = 1'b1;
-    if (drain && any_row_w) begin
-      row_wq_hot  = win_row_w;
-      row_from_wq = 1'b1;
-    end else if (any_row_urgent) begin
-      row_rq_hot = win_row_urgent;
-    end else if (any_row_stream) begin
-      row_rq_hot = win_row_stream;
-    end else if (any_row_be) begin
-      row_rq_hot = win_row_be;
-    end else if (any_row_w) begin
-      row_wq_hot  = win_row_w;
-      row_from_wq = 1'b1;
-    end else begin
-      row_pick = 1'b0;
-    end
-  end
-
-  // Winner fields
-  reg     [`SL_RQ_IDX_W-1:0] col_idx;
-  reg     [  `SL_BANK_W-1:0] col_bank_sel;
-  reg     [   `SL_ROW_W-1:0] col_row_sel;
-  reg     [   `SL_COL_W-1:0] col_col_sel;
-  reg     [`SL_RQ_IDX_W-1:0] row_idx;
-  reg     [  `SL_BANK_W-1:0] row_bank_sel;
-  reg     [   `SL_ROW_W-1:0] row_row_sel;
-  reg                        row_open_sel;
-
-  integer                    k;
-
-  always @* begin
-    col_idx      = {`SL_RQ_IDX_W{1'b0}};
-    col_bank_sel = {`SL_BANK_W{1'b0}};
-    col_row_sel  = {`SL_ROW_W{1'b0}};
-    col_col_sel  = {`SL_COL_W{1'b0}};
-    row_idx      = {`SL_RQ_IDX_W{1'b0}};
-    row_bank_sel = {`SL_BANK_W{1'b0}};
-    row_row_sel  = {`SL_ROW_W{1'b0}};
-    row_open_sel = 1'b0;
     for (k = 0; k < RN; k = k + 1) begin
-      if (col_rq_hot[k]) begin
-        col_idx      = col_idx | k[`SL_RQ_IDX_W-1:0];
-        col_bank_sel = col_bank_sel | rq_bank[k*`SL_BANK_W+:`SL_BANK_W];
-        col_row_sel  = col_row_sel | rq_row[k*`SL_ROW_W+:`SL_ROW_W];
-        col_col_sel  = col_col_sel | rq_col[k*`SL_COL_W+:`SL_COL_W];
-      end
-      if (row_rq_hot[k]) begin
-        row_idx      = row_idx | k[`SL_RQ_IDX_W-1:0];
-        row_bank_sel = row_bank_sel | rq_bank[k*`SL_BANK_W+:`SL_BANK_W];
-        row_row_sel  = row_row_sel | rq_row[k*`SL_ROW_W+:`SL_ROW_W];
-        row_open_sel = row_open_sel | rq_open[k];
-      end
+      rq_col_field[k*COL_W+:COL_W] = {
+        rq_bank[k*BW+:BW], rq_row[k*RW+:RW], rq_col[k*CW+:CW], k[IW-1:0]
+      };
+      rq_row_field[k*ROW_W+:ROW_W] = {rq_bank[k*BW+:BW], rq_row[k*RW+:RW], k[IW-1:0], rq_open[k]};
     end
     for (k = 0; k < WN; k = k + 1) begin
-      if (col_wq_hot[k]) begin
-        col_idx      = col_idx | k[`SL_RQ_IDX_W-1:0];
-        col_bank_sel = col_bank_sel | wq_bank[k*`SL_BANK_W+:`SL_BANK_W];
-        col_row_sel  = col_row_sel | wq_rowaddr[k*`SL_ROW_W+:`SL_ROW_W];
-        col_col_sel  = col_col_sel | wq_col[k*`SL_COL_W+:`SL_COL_W];
-      end
-      if (row_wq_hot[k]) begin
-        row_idx      = row_idx | k[`SL_RQ_IDX_W-1:0];
-        row_bank_sel = row_bank_sel | wq_bank[k*`SL_BANK_W+:`SL_BANK_W];
-        row_row_sel  = row_row_sel | wq_rowaddr[k*`SL_ROW_W+:`SL_ROW_W];
-        row_open_sel = row_open_sel | wq_open[k];
-      end
+      wq_col_field[k*COL_W+:COL_W] = {
+        wq_bank[k*BW+:BW], wq_rowaddr[k*RW+:RW], wq_col[k*CW+:CW], k[IW-1:0]
+      };
+      wq_row_field[k*ROW_W+:ROW_W] = {
+        wq_bank[k*BW+:BW], wq_rowaddr[k*RW+:RW], k[IW-1:0], wq_open[k]
+      };
     end
+  end
+
+  // Stage 1, one age pick per queue and slot
+  wire [   RG-1:0] rq_col_win;
+  wire [   WG-1:0] wq_col_win;
+  wire [   RG-1:0] rq_row_win;
+  wire [   WG-1:0] wq_row_win;
+  wire [RG*COL_W-1:0] rq_col_group;
+  wire [WG*COL_W-1:0] wq_col_group;
+  wire [RG*ROW_W-1:0] rq_row_group;
+  wire [WG*ROW_W-1:0] wq_row_group;
+
+  sl_sched_age_pick #(
+      .N     (RN),
+      .GROUPS(RG),
+      .W     (COL_W)
+  ) u_rq_col (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cand     (rq_col_cand),
+      .older    (rq_older),
+      .field    (rq_col_field),
+      .win_group(rq_col_win),
+      .win_field(rq_col_group)
+  );
+
+  sl_sched_age_pick #(
+      .N     (WN),
+      .GROUPS(WG),
+      .W     (COL_W)
+  ) u_wq_col (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cand     (wq_col_cand),
+      .older    (wq_older),
+      .field    (wq_col_field),
+      .win_group(wq_col_win),
+      .win_field(wq_col_group)
+  );
+
+  sl_sched_age_pick #(
+      .N     (RN),
+      .GROUPS(RG),
+      .W     (ROW_W)
+  ) u_rq_row (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cand     (rq_row_cand),
+      .older    (rq_older),
+      .field    (rq_row_field),
+      .win_group(rq_row_win),
+      .win_field(rq_row_group)
+  );
+
+  sl_sched_age_pick #(
+      .N     (WN),
+      .GROUPS(WG),
+      .W     (ROW_W)
+  ) u_wq_row (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cand     (wq_row_cand),
+      .older    (wq_older),
+      .field    (wq_row_field),
+      .win_group(wq_row_win),
+      .win_field(wq_row_group)
+  );
+
+  reg col_write_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) col_write_reg <= 1'b0;
+    else col_write_reg <= col_write_next;
   end
 
   // Previous-cycle commands
-  reg                   prev_row_valid_reg;
-  reg  [`SL_BANK_W-1:0] prev_row_bank_reg;
-  reg                   prev_row_wide_reg;
-  reg                   prev_row_act_reg;
-  reg                   prev_col_valid_reg;
-  reg  [`SL_BANK_W-1:0] prev_col_bank_reg;
+  reg                    prev_row_valid_reg;
+  reg  [         BW-1:0] prev_row_bank_reg;
+  reg                    prev_row_wide_reg;
+  reg                    prev_row_act_reg;
+  reg                    prev_col_valid_reg;
+  reg  [         BW-1:0] prev_col_bank_reg;
 
-  wire                  col_ok;
-  wire                  col_go;
-  wire                  row_queue_act;
-  wire                  agg_match;
-  wire                  queue_row_ok;
-  wire                  maint_ok;
-  wire                  row_go;
-  wire                  maint_go;
-  wire                  col_rank_hit;
-  wire                  row_wide;
-  wire [`SL_BANK_W-1:0] row_bank_out;
+  // Stage 2, per slot checks in parallel with the field select
+  wire [      SLOTS-1:0] col_slot_win = {wq_col_win, rq_col_win};
+  wire [      SLOTS-1:0] row_slot_win = {wq_row_win, rq_row_win};
+  wire [SLOTS*COL_W-1:0] col_slot_field = {wq_col_group, rq_col_group};
+  wire [SLOTS*ROW_W-1:0] row_slot_field = {wq_row_group, rq_row_group};
+  wire [      SLOTS-1:0] col_slot_ok;
+  wire [      SLOTS-1:0] row_slot_ok;
+  wire [      COL_W-1:0] col_sel;
+  wire [      ROW_W-1:0] row_sel;
+
+  genvar s;
+  genvar b;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
+      wire [BW-1:0] col_slot_bank = col_slot_field[s*COL_W+COL_W-1-:BW];
+      wire [BW-1:0] row_slot_bank = row_slot_field[s*ROW_W+ROW_W-1-:BW];
+      wire row_slot_act = ~row_slot_field[s*ROW_W];
+      wire prev_row_same = prev_row_bank_reg == row_slot_bank;
+      wire prev_row_rank = prev_row_bank_reg[`SL_BANK_RANK] == row_slot_bank[`SL_BANK_RANK];
+
+      assign col_slot_ok[s] = ~bank_block[col_slot_bank] &
+          ~(prev_row_valid_reg & ((prev_row_bank_reg == col_slot_bank) |
+            (prev_row_wide_reg &
+             (prev_row_bank_reg[`SL_BANK_RANK] == col_slot_bank[`SL_BANK_RANK]))));
+
+      assign row_slot_ok[s] = ~(row_slot_act & rh_act_hold[row_slot_bank]) &
+          ~bank_block[row_slot_bank] &
+          ~(prev_row_valid_reg & (prev_row_same |
+            ((prev_row_wide_reg | (prev_row_act_reg & row_slot_act)) & prev_row_rank))) &
+          ~(prev_col_valid_reg & (prev_col_bank_reg == row_slot_bank));
+    end
+
+    for (b = 0; b < COL_W; b = b + 1) begin : g_col_bit
+      wire [SLOTS-1:0] column;
+      for (s = 0; s < SLOTS; s = s + 1) begin : g_slot_bit
+        assign column[s] = col_slot_field[s*COL_W+b];
+      end
+      assign col_sel[b] = |(col_slot_win & column);
+    end
+
+    for (b = 0; b < ROW_W; b = b + 1) begin : g_row_bit
+      wire [SLOTS-1:0] column;
+      for (s = 0; s < SLOTS; s = s + 1) begin : g_slot_bit
+        assign column[s] = row_slot_field[s*ROW_W+b];
+      end
+      assign row_sel[b] = |(row_slot_win & column);
+    end
+  endgenerate
+
+  // Winner fields
+  wire [BW-1:0] col_bank_sel = col_sel[COL_W-1-:BW];
+  wire [RW-1:0] col_row_sel = col_sel[CW+IW+:RW];
+  wire [CW-1:0] col_col_sel = col_sel[IW+:CW];
+  wire [IW-1:0] col_idx = col_sel[IW-1:0];
+  wire [BW-1:0] row_bank_sel = row_sel[ROW_W-1-:BW];
+  wire [RW-1:0] row_row_sel = row_sel[IW+1+:RW];
+  wire [IW-1:0] row_idx = row_sel[1+:IW];
+  wire          row_open_sel = row_sel[0];
+  wire          col_from_wq = |wq_col_win;
+  wire          row_from_wq = |wq_row_win;
+  wire          col_write = col_write_reg;
+  wire          row_pick = |row_slot_win;
+
+  wire          col_go;
+  wire          row_queue_act;
+  wire          agg_match;
+  wire          queue_row_ok;
+  wire          maint_ok;
+  wire          row_go;
+  wire          maint_go;
+  wire          col_rank_hit;
+  wire          row_wide;
+  wire [BW-1:0] row_bank_out;
 
   // Column command
-  assign col_ok = (~col_write | wr_room) & ~bank_block[col_bank_sel] & ~prev_col_valid_reg &
-                  ~(prev_row_valid_reg & ((prev_row_bank_reg == col_bank_sel) |
-                    (prev_row_wide_reg & (prev_row_bank_reg[`SL_BANK_RANK] == col_bank_sel[`SL_BANK_RANK]))));
-  assign col_go = ctrl_enable & col_pick & col_ok;
+  assign col_go = ctrl_enable & (~col_write | wr_room) & ~prev_col_valid_reg &
+                  |(col_slot_win & col_slot_ok);
 
   // Row command from the queues
   assign row_queue_act = ~row_open_sel;
-  assign agg_match     = rh_agg_valid[row_bank_sel] &
-                         (rh_agg_row[row_bank_sel*`SL_ROW_W+:`SL_ROW_W] == row_row_sel);
-  assign queue_row_ok  = (~row_queue_act | (~rh_act_hold[row_bank_sel] & ~agg_match)) &
-                         ~bank_block[row_bank_sel] &
-                         ~(prev_row_valid_reg & ((prev_row_bank_reg == row_bank_sel) |
-                           ((prev_row_wide_reg | (prev_row_act_reg & row_queue_act)) &
-                            (prev_row_bank_reg[`SL_BANK_RANK] == row_bank_sel[`SL_BANK_RANK])))) &
-                         ~(prev_col_valid_reg & (prev_col_bank_reg == row_bank_sel)) &
+  assign agg_match = rh_agg_valid[row_bank_sel] & (rh_agg_row[row_bank_sel*RW+:RW] == row_row_sel);
+  assign queue_row_ok  = |(row_slot_win & row_slot_ok) & ~(row_queue_act & agg_match) &
                          ~(col_go & (col_bank_sel == row_bank_sel));
 
   // Maintenance offers are registered like the queue picks and have the row slot
   reg moffer_valid_reg;
   reg [`SL_DFI_CMD_W-1:0] moffer_cmd_reg;
-  reg [`SL_BANK_W-1:0] moffer_bank_reg;
+  reg [BW-1:0] moffer_bank_reg;
   reg [`SL_ROW_W-1:0] moffer_row_reg;
   reg moffer_ab_reg;
   reg moffer_wide_reg;
@@ -417,7 +345,7 @@ module sl_sched_pick (
                          ~(prev_col_valid_reg & (prev_col_bank_reg[`SL_BANK_RANK] == moffer_bank_reg[`SL_BANK_RANK])) &
                          ~(prev_row_valid_reg & (prev_row_bank_reg[`SL_BANK_RANK] == moffer_bank_reg[`SL_BANK_RANK])));
   assign maint_go = ctrl_enable & moffer_valid_reg & maint_ok;
-  assign row_go = ctrl_enable & ~moffer_valid_reg & row_pick & queue_row_ok;
+  assign row_go = ctrl_enable & ~moffer_valid_reg & queue_row_ok;
   assign maint_taken = maint_go;
 
   assign row_wide = maint_go & moffer_wide_reg;

@@ -120,6 +120,7 @@ module sl_sched_rq (
   reg     [               N-1:0] hit_reg;
   reg     [               N-1:0] open_reg;
   reg     [               N-1:0] agg_block_reg;
+  reg     [               N-1:0] src_merged_reg;
   reg     [    N*`SL_BANK_W-1:0] bank_reg;
   reg     [     N*`SL_ROW_W-1:0] row_reg;
   reg     [     N*`SL_COL_W-1:0] col_reg;
@@ -142,39 +143,74 @@ module sl_sched_rq (
   wire                           ins_take;
   wire                           dec_retry;
 
-  reg     [    `SL_RQ_IDX_W-1:0] free_idx_comb;
-  reg     [    `SL_RQ_IDX_W-1:0] fwd_idx_comb;
+  wire    [               N-1:0] free_hot;
+  wire    [               N-1:0] fwd_hot;
+  reg     [               N-1:0] fwd_pick_reg;
+  reg     [    `SL_WQ_IDX_W-1:0] fwd_src_reg;
+  reg                            fwd_scrub_reg;
+  wire    [    `SL_WQ_IDX_W-1:0] fwd_src_comb;
+  wire    [    `SL_RQ_IDX_W-1:0] free_idx_comb;
+  wire    [    `SL_RQ_IDX_W-1:0] fwd_idx_comb;
   reg     [   `SL_NUM_BANKS-1:0] hit_bank_comb;
   reg     [   `SL_NUM_BANKS-1:0] stream_bank_comb;
 
   integer                        k;
   genvar i;
 
-  // Free entry and forward selection
-  always @* begin
-    free_idx_comb = {`SL_RQ_IDX_W{1'b0}};
-    for (k = N - 1; k >= 0; k = k - 1) begin
-      if (!valid_reg[k]) free_idx_comb = k[`SL_RQ_IDX_W-1:0];
+  // Free entry and forward selection, lowest index first
+  genvar b;
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_lowest
+      localparam [N-1:0] BELOW = ({{(N - 1) {1'b0}}, 1'b1} << i) - 1'b1;
+      assign free_hot[i] = ~valid_reg[i] & ~|(~valid_reg & BELOW);
+      assign fwd_hot[i]  = fwd_rdy[i] & ~|(fwd_rdy & BELOW);
     end
-  end
 
-  always @* begin
-    fwd_idx_comb = {`SL_RQ_IDX_W{1'b0}};
-    for (k = N - 1; k >= 0; k = k - 1) begin
-      if (fwd_rdy[k]) fwd_idx_comb = k[`SL_RQ_IDX_W-1:0];
+    for (b = 0; b < `SL_RQ_IDX_W; b = b + 1) begin : g_encode
+      wire [N-1:0] has_bit;
+      for (i = 0; i < N; i = i + 1) begin : g_index
+        localparam [31:0] INDEX = i;
+        assign has_bit[i] = INDEX[b];
+      end
+      assign free_idx_comb[b] = |(free_hot & has_bit);
+      assign fwd_idx_comb[b]  = |(fwd_pick_reg & has_bit);
     end
-  end
+  endgenerate
 
   assign free_idx = free_idx_comb;
   assign full = &valid_reg;
   assign empty = ~|valid_reg;
   assign count = count_reg;
   assign ins_take = ins_valid & ~full;
-  assign ins_vec = ins_take ? ({{(N - 1) {1'b0}}, 1'b1} << free_idx_comb) : {N{1'b0}};
-  assign fwd_ready = |fwd_rdy;
-  assign fwd_idx = fwd_idx_comb;
-  assign fwd_src = src_reg[fwd_idx_comb*`SL_WQ_IDX_W+:`SL_WQ_IDX_W];
-  assign fwd_scrub = scrub_reg[fwd_idx_comb];
+  assign ins_vec = ins_take ? free_hot : {N{1'b0}};
+  // The forward is chosen a cycle ahead, so an entry launched in this cycle is
+  // not chosen again and forwards leave at most every other cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_pick_reg  <= {N{1'b0}};
+      fwd_src_reg   <= {`SL_WQ_IDX_W{1'b0}};
+      fwd_scrub_reg <= 1'b0;
+    end else begin
+      fwd_pick_reg  <= fwd_launch ? {N{1'b0}} : fwd_hot;
+      fwd_src_reg   <= fwd_src_comb;
+      fwd_scrub_reg <= |(fwd_hot & scrub_reg);
+    end
+  end
+
+  assign fwd_ready = |(fwd_pick_reg & fwd_rdy);
+  assign fwd_idx   = fwd_idx_comb;
+  assign fwd_src   = fwd_src_reg;
+  assign fwd_scrub = fwd_scrub_reg;
+
+  generate
+    for (b = 0; b < `SL_WQ_IDX_W; b = b + 1) begin : g_fwd_src
+      wire [N-1:0] column;
+      for (i = 0; i < N; i = i + 1) begin : g_entry_bit
+        assign column[i] = src_reg[i*`SL_WQ_IDX_W+b];
+      end
+      assign fwd_src_comb[b] = |(fwd_hot & column);
+    end
+  endgenerate
 
   // Decode lookup
   assign dec_port = port_reg[dec_idx*`SL_PORT_W+:`SL_PORT_W];
@@ -210,7 +246,7 @@ module sl_sched_rq (
       assign row_cand[i] = needs_rd[i] & (open_reg[i] ?
                            (~hit_reg[i] & bank_pre_ok[bank] & (~bank_hit[bank] | urgent[i])) :
                            (bank_act_ok[bank] & ~agg_block_reg[i]));
-      assign fwd_rdy[i]  = valid_reg[i] & (state == ST_FWD) & wq_merged[src_reg[i*`SL_WQ_IDX_W+:`SL_WQ_IDX_W]];
+      assign fwd_rdy[i] = valid_reg[i] & (state == ST_FWD) & src_merged_reg[i];
       assign cam_hold[i] = valid_reg[i] & ((state == ST_WAIT) | (state == ST_ISSUED)) &
                            ({bank, row, col} == cam_line);
 
@@ -226,6 +262,7 @@ module sl_sched_rq (
           hit_reg[i]        <= 1'b0;
           open_reg[i]       <= 1'b0;
           agg_block_reg[i]  <= 1'b0;
+          src_merged_reg[i] <= 1'b0;
           older_reg[i*N+:N] <= {N{1'b0}};
         end else if (ins_vec[i]) begin
           valid_reg[i]                               <= 1'b1;
@@ -238,6 +275,7 @@ module sl_sched_rq (
           hit_reg[i]                                 <= ins_hit;
           open_reg[i]                                <= ins_open;
           agg_block_reg[i]                           <= 1'b0;
+          src_merged_reg[i]                          <= 1'b0;
           bank_reg[i*`SL_BANK_W+:`SL_BANK_W]         <= ins_bank;
           row_reg[i*`SL_ROW_W+:`SL_ROW_W]            <= ins_row;
           col_reg[i*`SL_COL_W+:`SL_COL_W]            <= ins_col;
@@ -254,7 +292,7 @@ module sl_sched_rq (
             retried_reg[i]    <= 1'b1;
           end else if (free_now) begin
             state_reg[i*2+:2] <= ST_ISSUED;
-          end else if (fwd_launch & (fwd_idx_comb == i)) begin
+          end else if (fwd_launch & fwd_pick_reg[i]) begin
             state_reg[i*2+:2] <= ST_FWD_GO;
           end
 
@@ -274,6 +312,9 @@ module sl_sched_rq (
           end else if (!rh_agg_valid[bank]) begin
             agg_block_reg[i] <= 1'b0;
           end
+
+          // The source write stays merged until this read has been forwarded from it
+          src_merged_reg[i] <= wq_merged[src_reg[i*`SL_WQ_IDX_W+:`SL_WQ_IDX_W]];
 
           // a younger entry allocated this cycle
           older_reg[i*N+:N] <= older_reg[i*N+:N] & ~ins_vec;

@@ -31,11 +31,12 @@ module sl_sched_wbuf (
     output wire                    wr_read,
     output wire [`SL_WQ_IDX_W-1:0] wr_read_idx,
 
-    // Entry lookup in the write queue
-    output wire [`SL_WQ_IDX_W-1:0] look_idx,
-    input  wire [  `SL_MASK_W-1:0] look_mask,
-    input  wire                    look_poison,
-    input  wire [  `SL_FOLD_W-1:0] look_fold,
+    // Entry lookups in the write queue, at wr_read_idx and at fwd_idx
+    input wire [`SL_MASK_W-1:0] read_mask,
+    input wire                  read_poison,
+    input wire [`SL_FOLD_W-1:0] look_fold,
+    input wire [`SL_MASK_W-1:0] look_mask,
+    input wire                  look_poison,
 
     // Forward
     input  wire                    fwd_start,
@@ -72,6 +73,7 @@ module sl_sched_wbuf (
   reg                     rd_poison_reg;
   reg  [  `SL_HALF_W-1:0] wd1_data_reg;
   reg  [  `SL_FOLD_W-1:0] wd_fold_reg;
+  wire [`SL_WQ_IDX_W-1:0] look_idx;
   reg                     wd_poison_reg;
 
   wire                    pop;
@@ -207,12 +209,12 @@ module sl_sched_wbuf (
 
   always @(posedge clk) begin
     if (ram_rd) begin
-      rd_mask_reg   <= look_mask;
-      rd_poison_reg <= look_poison;
+      rd_mask_reg   <= pop ? read_mask : look_mask;
+      rd_poison_reg <= pop ? read_poison : look_poison;
     end
     if (pop) begin
       wd_fold_reg   <= look_fold;
-      wd_poison_reg <= look_poison;
+      wd_poison_reg <= read_poison;
     end
     if (wd0_valid_reg) begin
       wd1_data_reg <= merged[`SL_LINE_W-1:`SL_HALF_W];

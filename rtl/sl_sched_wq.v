@@ -69,6 +69,8 @@ module sl_sched_wq (
     output wire [  `SL_MASK_W-1:0] look_mask,
     output wire                    look_poison,
     output wire [  `SL_FOLD_W-1:0] look_fold,
+    output wire [  `SL_MASK_W-1:0] read_mask,
+    output wire                    read_poison,
 
     // Aggressor hold feedback
     input wire                     agg_set,
@@ -153,9 +155,12 @@ module sl_sched_wq (
   wire                         report;
   wire    [    `SL_MASK_W-1:0] src_mask;
 
-  reg     [  `SL_WQ_IDX_W-1:0] free_idx_comb;
-  reg     [  `SL_WQ_IDX_W-1:0] src_comb;
-  reg     [  `SL_WQ_IDX_W-1:0] report_idx_comb;
+  wire    [             N-1:0] free_hot;
+  wire    [             N-1:0] report_hot;
+  wire    [  `SL_WQ_IDX_W-1:0] free_idx_comb;
+  wire    [  `SL_WQ_IDX_W-1:0] src_comb;
+  wire    [  `SL_WQ_IDX_W-1:0] report_idx_comb;
+  wire    [             N-1:0] fwd_zero;
   reg     [  `SL_WQ_CNT_W-1:0] issuable_comb;
   reg     [ `SL_NUM_BANKS-1:0] hit_bank_comb;
 
@@ -166,28 +171,50 @@ module sl_sched_wq (
   assign ins_line = {ins_bank, ins_row, ins_col};
   assign ins_w    = ins_valid & ins_write;
 
-  always @* begin
-    free_idx_comb   = {`SL_WQ_IDX_W{1'b0}};
-    src_comb        = {`SL_WQ_IDX_W{1'b0}};
-    report_idx_comb = {`SL_WQ_IDX_W{1'b0}};
-    issuable_comb   = {`SL_WQ_CNT_W{1'b0}};
-    hit_bank_comb   = {`SL_NUM_BANKS{1'b0}};
-    for (k = N - 1; k >= 0; k = k - 1) begin
-      if (!valid_reg[k]) free_idx_comb = k[`SL_WQ_IDX_W-1:0];
-      if (open_hit[k]) src_comb = k[`SL_WQ_IDX_W-1:0];
-      if (release_reg[k]) report_idx_comb = k[`SL_WQ_IDX_W-1:0];
+  // Lowest free and lowest released entry, and the index encodes
+  genvar b;
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_lowest
+      localparam [N-1:0] BELOW = ({{(N - 1) {1'b0}}, 1'b1} << i) - 1'b1;
+      assign free_hot[i]   = ~valid_reg[i] & ~|(~valid_reg & BELOW);
+      assign report_hot[i] = release_reg[i] & ~|(release_reg & BELOW);
     end
+
+    for (b = 0; b < `SL_WQ_IDX_W; b = b + 1) begin : g_encode
+      wire [N-1:0] has_bit;
+      for (i = 0; i < N; i = i + 1) begin : g_index
+        localparam [31:0] INDEX = i;
+        assign has_bit[i] = INDEX[b];
+      end
+      assign free_idx_comb[b]   = |(free_hot & has_bit);
+      assign src_comb[b]        = |(open_hit & has_bit);
+      assign report_idx_comb[b] = |(report_hot & has_bit);
+    end
+  endgenerate
+
+  always @* begin
+    issuable_comb = {`SL_WQ_CNT_W{1'b0}};
+    hit_bank_comb = {`SL_NUM_BANKS{1'b0}};
     for (k = 0; k < N; k = k + 1) begin
       issuable_comb = issuable_comb + {{(`SL_WQ_CNT_W - 1) {1'b0}}, issuable[k]};
       if (bank_hit_src[k]) hit_bank_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
     end
   end
 
-  assign src_mask = mask_reg[src_comb*`SL_MASK_W+:`SL_MASK_W];
+  // A line has at most one open tail entry, so open_hit is one-hot or zero
+  genvar m;
+  generate
+    for (m = 0; m < `SL_MASK_W; m = m + 1) begin : g_src_mask
+      wire [N-1:0] column;
+      for (i = 0; i < N; i = i + 1) begin : g_entry_bit
+        assign column[i] = mask_reg[i*`SL_MASK_W+m];
+      end
+      assign src_mask[m] = |(open_hit & column);
+    end
+  endgenerate
   assign ins_fwd = ins_valid & ~ins_write & (|open_hit);
   assign ins_src = src_comb;
-  assign ins_coalesce = ins_w & (|open_hit) &
-                        (fwd_count_reg[src_comb*`SL_RQ_CNT_W+:`SL_RQ_CNT_W] == {`SL_RQ_CNT_W{1'b0}});
+  assign ins_coalesce = ins_w & |(open_hit & fwd_zero);
   assign ins_alloc = ins_w & ~ins_coalesce & ~(&valid_reg);
   assign ins_widx = ins_coalesce ? src_comb : free_idx_comb;
   assign coal_fill = &(src_mask | ins_mask);
@@ -198,19 +225,21 @@ module sl_sched_wq (
 
   assign alloc_any = ins_alloc | wb_alloc;
   assign alloc_full = ins_alloc ? (&ins_mask) : 1'b1;
-  assign alloc_vec = alloc_any ? ({{(N - 1) {1'b0}}, 1'b1} << free_idx_comb) : {N{1'b0}};
-  assign coal_vec = ins_coalesce ? ({{(N - 1) {1'b0}}, 1'b1} << src_comb) : {N{1'b0}};
+  assign alloc_vec = alloc_any ? free_hot : {N{1'b0}};
+  assign coal_vec = ins_coalesce ? open_hit : {N{1'b0}};
   assign clear_tail = ins_alloc ? tail_hit : (wb_alloc ? (tail_reg & wb_tail_hit) : {N{1'b0}});
   assign report = ~ins_coalesce & (|release_reg);
-  assign report_vec = report ? ({{(N - 1) {1'b0}}, 1'b1} << report_idx_comb) : {N{1'b0}};
+  assign report_vec = report ? report_hot : {N{1'b0}};
 
   // Lookups
   assign look_mask = mask_reg[look_idx*`SL_MASK_W+:`SL_MASK_W];
   assign look_poison = poison_reg[look_idx];
+  assign read_mask = mask_reg[data_read_idx*`SL_MASK_W+:`SL_MASK_W];
+  assign read_poison = poison_reg[data_read_idx];
   assign look_fold = {
-    bank_reg[look_idx*`SL_BANK_W+:`SL_BANK_W],
-    row_reg[look_idx*`SL_ROW_W+:`SL_ROW_W],
-    col_reg[look_idx*`SL_COL_W+:`SL_COL_W]
+    bank_reg[data_read_idx*`SL_BANK_W+:`SL_BANK_W],
+    row_reg[data_read_idx*`SL_ROW_W+:`SL_ROW_W],
+    col_reg[data_read_idx*`SL_COL_W+:`SL_COL_W]
   };
   assign rmw_dec_port = port_reg[rmw_dec_idx*`SL_PORT_W+:`SL_PORT_W];
   assign rmw_dec_expected = valid_reg[rmw_dec_idx] & rmw_busy_reg[rmw_dec_idx];
@@ -223,7 +252,7 @@ module sl_sched_wq (
       wire [  `SL_MASK_W-1:0] mask = mask_reg[i*`SL_MASK_W+:`SL_MASK_W];
       wire [   `SL_AGE_W-1:0] waited = now - arrival_reg[i*`SL_AGE_W+:`SL_AGE_W];
       wire [`SL_RQ_CNT_W-1:0] fwd_count = fwd_count_reg[i*`SL_RQ_CNT_W+:`SL_RQ_CNT_W];
-      wire                    fwd_up = ins_fwd & (src_comb == i);
+      wire                    fwd_up = ins_fwd & open_hit[i];
       wire                    fwd_down = fwd_dec & (fwd_dec_idx == i);
       wire                    dec_here = rmw_dec & (rmw_dec_idx == i);
       wire                    dec_poison = dec_here & rmw_dec_bad & ~&mask;
@@ -231,6 +260,7 @@ module sl_sched_wq (
       assign line_hit[i] = valid_reg[i] & ~release_reg[i] & ({bank, row, col} == ins_line);
       assign tail_hit[i] = line_hit[i] & tail_reg[i];
       assign open_hit[i] = tail_hit[i] & pending_reg[i];
+      assign fwd_zero[i] = fwd_count == {`SL_RQ_CNT_W{1'b0}};
       assign wb_tail_hit[i] = valid_reg[i] & ~release_reg[i] & ({bank, row, col} == wb_line);
 
       assign issuable[i]  = valid_reg[i] & pending_reg[i] & merged_reg[i] & ~rmw_busy_reg[i] &

@@ -31,5 +31,11 @@ bind sl_sched sl_sched_chk u_sched_chk (
     .dec_rq         (dec_rq),
     .rq_dec_expected(rq_dec_expected),
     .dec_rmw        (dec_rmw),
-    .wq_rmw_expected(wq_rmw_expected)
+    .wq_rmw_expected(wq_rmw_expected),
+    .rq_retried     (u_rq.retried_reg),
+    .wq_rmw_busy    (u_wq.rmw_busy_reg),
+    .wq_open_hit    (u_wq.open_hit),
+    .moffer_valid   (u_pick.moffer_valid_reg),
+    .moffer_bank    (u_pick.moffer_bank_reg),
+    .moffer_wide    (u_pick.moffer_wide_reg)
 );

@@ -31,7 +31,13 @@ module sl_sched_chk (
     input logic                     dec_rq,
     input logic                     rq_dec_expected,
     input logic                     dec_rmw,
-    input logic                     wq_rmw_expected
+    input logic                     wq_rmw_expected,
+    input logic [ `SL_RQ_DEPTH-1:0] rq_retried,
+    input logic [ `SL_WQ_DEPTH-1:0] wq_rmw_busy,
+    input logic [ `SL_WQ_DEPTH-1:0] wq_open_hit,
+    input logic                     moffer_valid,
+    input logic [   `SL_BANK_W-1:0] moffer_bank,
+    input logic                     moffer_wide
 );
 
   wire [`SL_BANK_W-1:0] row_bank = {m_row_rank, m_row_bg, m_row_ba};
@@ -129,5 +135,16 @@ module sl_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n) dec_rq |-> rq_dec_expected);
   a_dec_rmw :
   assert property (@(posedge clk) disable iff (!rst_n) dec_rmw |-> wq_rmw_expected);
+
+  // The write queue picks the source of a forward or coalesce by an OR of this vector
+  a_open_hit_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wq_open_hit));
+
+  // Entry flags and the maintenance offer are cleared by reset
+  a_reset_state :
+  assert property (@(posedge clk) $rose(
+      rst_n
+  ) |-> rq_retried == '0 && wq_rmw_busy == '0 && !moffer_valid && moffer_bank == '0 &&
+      !moffer_wide);
 
 endmodule

@@ -487,8 +487,10 @@ module tb_sl_sched;
   // ------------------------------------------------------------------
   // Cycle loop
   // ------------------------------------------------------------------
-  int unsigned n_col = 0;
+  int unsigned n_col = 0, n_wr_cmd = 0;
   bit measure = 0;
+  bit arm_first_rd = 0;
+  int first_rd_wr_left = -1;
   int unsigned measure_cycles = 0, measure_col = 0;
 
   always @(posedge clk) begin
@@ -501,6 +503,11 @@ module tb_sl_sched;
       dram_deliver(cycle);
       drive_ready();
       if (m_col_valid) n_col++;
+      if (m_col_valid && m_col_cmd == `SL_CMD_WR) n_wr_cmd++;
+      if (arm_first_rd && m_col_valid && m_col_cmd == `SL_CMD_RD) begin
+        first_rd_wr_left = n_writes - n_wr_cmd;
+        arm_first_rd = 0;
+      end
       if (measure) begin
         measure_cycles++;
         if (m_col_valid) measure_col++;
@@ -669,6 +676,24 @@ module tb_sl_sched;
     check(n_swb_drop == 1 && n_wb_alloc == 1, "write-back not inserted");
   endtask
 
+  // A drain started with no read waiting goes on down to WR_LOW when reads arrive,
+  // because none of them is aged
+  task automatic t_drain_hold();
+    localparam int WR_LOW = 2;
+    cfg_sched0 = 32'h0001_001C | (WR_LOW << 8);
+    cfg_sched1 = 32'h0FFF_0FFF;
+    cfg_sched2 = 32'h0000_0FFF;
+    for (int i = 0; i < 24; i++)
+      insert(1, 4, line_of(((i % 8) << 2) | ((i / 8) % 4), 1, i), FULL, rand_line());
+    arm_first_rd = 1;
+    for (int i = 0; i < 16; i++) insert(0, i % 4, line_of(32 + i, 1, i), 0, 0);
+    drain_all();
+    check(first_rd_wr_left >= 0, "no read issued");
+    check(first_rd_wr_left <= WR_LOW + 2, $sformatf(
+          "drain ended with %0d writes left while no read was aged", first_rd_wr_left));
+    $display("writes left at the first read: %0d", first_rd_wr_left);
+  endtask
+
   task automatic t_random(int n, int wr_pct, int miss_pct, bit errs);
     int cur_row[64];
     for (int b = 0; b < 64; b++) cur_row[b] = $urandom_range(0, 7);
@@ -809,6 +834,7 @@ module tb_sl_sched;
       "maint":       t_maint();
       "util_seq":    t_util(1);
       "util_mix":    t_util(0);
+      "drain_hold":  t_drain_hold();
       default:       fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
