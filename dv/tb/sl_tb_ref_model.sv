@@ -163,7 +163,8 @@ package sl_tb_pkg;
       return a;
     endfunction
 
-    // Bytes of beat n: [first, last]
+    // Bytes of beat n: [first, last]. Loops over them stop at last + 1, which wraps to 0 for a
+    // beat at the top of the address space where "a <= last" would never end.
     function void beat_bytes(int n, output bit [39:0] first, output bit [39:0] last);
       bit [39:0] nb = bytes_per_beat();
       first = beat_address(n);
@@ -191,7 +192,8 @@ package sl_tb_pkg;
         bit [39:0] f, l;
         for (int w = 0; w < 8; w++) d[32*w+:32] = $urandom;
         beat_bytes(n, f, l);
-        for (bit [39:0] a = f; a <= l; a++) if ($urandom_range(99) < strobe_pct) s[a[4:0]] = 1;
+        for (bit [39:0] a = f; a != l + 40'd1; a++)
+        if ($urandom_range(99) < strobe_pct) s[a[4:0]] = 1;
         data.push_back(d);
         strb.push_back(s);
       end
@@ -220,6 +222,7 @@ package sl_tb_pkg;
     longint t_b = FOREVER;
     bit committed;
     bit maybe;
+    bit beat;
     bit [63:0] mask;
     bit [511:0] data;
   endclass
@@ -345,7 +348,7 @@ package sl_tb_pkg;
       for (int n = 0; n <= b.len; n++) begin
         bit [39:0] f, l;
         b.beat_bytes(n, f, l);
-        for (bit [39:0] a = f; a <= l; a++) begin
+        for (bit [39:0] a = f; a != l + 40'd1; a++) begin
           bit [33:0] line = a[39:6];
           if (!b.strb[n][a[4:0]]) continue;
           if (!masks.exists(line)) begin
@@ -378,6 +381,7 @@ package sl_tb_pkg;
       classify(b);
       if (!b.may_okay) return;
       write_lines(b, masks, datas);
+      if (b.burst == 0) fixed_beats(b, t);
       foreach (masks[line]) begin
         sl_tb_write_record r = new();
         r.port = b.port;
@@ -386,6 +390,26 @@ package sl_tb_pkg;
         r.mask = masks[line];
         r.data = datas[line];
         get_line(line).records.push_back(r);
+      end
+    endfunction
+
+    // A FIXED write stores its line once per beat, so until its B an overlapping read may see
+    // any beat. These records carry the beats before the last and never fold into the base.
+    function void fixed_beats(sl_tb_burst b, longint t);
+      for (int n = 0; n < b.len; n++) begin
+        bit [39:0] f, l;
+        sl_tb_write_record r = new();
+        r.port = b.port;
+        r.seq  = b.seq;
+        r.t_aw = t;
+        r.beat = 1;
+        b.beat_bytes(n, f, l);
+        for (bit [39:0] a = f; a != l + 40'd1; a++)
+        if (b.strb[n][a[4:0]]) begin
+          r.mask[a[5:0]] = 1;
+          r.data[8*a[5:0]+:8] = b.data[n][8*a[4:0]+:8];
+        end
+        if (r.mask != 0) get_line(f[39:6]).records.push_back(r);
       end
     endfunction
 
@@ -460,6 +484,13 @@ package sl_tb_pkg;
       longint oldest_read = t;
       foreach (reads_outstanding[i])
       if (reads_outstanding[i].t_accept < oldest_read) oldest_read = reads_outstanding[i].t_accept;
+
+      // Beats of a FIXED write that no outstanding read overlaps
+      for (int i = li.records.size() - 1; i >= 0; i--)
+      if (li.records[i].beat && li.records[i].committed && !li.records[i].maybe &&
+          li.records[i].t_b < oldest_read)
+        li.records.delete(i);
+
       while (li.records.size() > 0) begin
         sl_tb_write_record r = li.records[0];
         bit ordered = r.committed && !r.maybe && r.t_b < oldest_read;
@@ -488,6 +519,10 @@ package sl_tb_pkg;
         bit in_before;
         if (!r.mask[o]) continue;
         in_before = r.committed && r.t_b < t_ar;
+
+        // After its B a FIXED write holds its last beat, unless a reset cut it short
+        if (r.beat && in_before && !r.maybe) continue;
+
         if (in_before) begin
           bit superseded = 0;
           if (!r.maybe) base_possible = 0;
@@ -560,7 +595,7 @@ package sl_tb_pkg;
         if (rresp == 2'b00) begin
           bit beat_ok = 1;
           string message = "";
-          for (bit [39:0] a = f; a <= l; a++) begin
+          for (bit [39:0] a = f; a != l + 40'd1; a++) begin
             string candidates;
             bit [7:0] value = rdata[8*a[4:0]+:8];
             if (!byte_allowed(a[39:6], a[5:0], value, b.t_accept, t, candidates)) begin
@@ -616,9 +651,11 @@ package sl_tb_pkg;
       bit [511:0] value = 0;
       if (!lines.exists(line)) return 0;
       value = lines[line].base;
-      foreach (lines[line].records[i])
-      for (int o = 0; o < 64; o++)
-      if (lines[line].records[i].mask[o]) value[8*o+:8] = lines[line].records[i].data[8*o+:8];
+      foreach (lines[line].records[i]) begin
+        sl_tb_write_record r = lines[line].records[i];
+        if (r.beat) continue;
+        for (int o = 0; o < 64; o++) if (r.mask[o]) value[8*o+:8] = r.data[8*o+:8];
+      end
       return value;
     endfunction
   endclass

@@ -323,7 +323,7 @@ function automatic sl_tb_burst random_burst(int port, bit write, bit [39:0] base
   total = (len + 1) << size;
   addr  = base + (({$urandom, $urandom} % span) & ~40'h0);
   if (burst == 2) addr = addr & ~((40'd1 << size) - 1);
-  if (burst == 1 && addr[11:0] + total > 4096) addr = addr - total;
+  if (burst == 1 && addr[11:0] + total > 4096) addr = (addr >= base + total) ? addr - total : base;
   if (addr < base) addr = base;
   b = new(port, write, addr, len, size, burst, $urandom);
   if (write) b.fill_random($urandom_range(1, 0) ? 100 : strobe_pct);
@@ -844,6 +844,30 @@ task automatic test_same_line_partial_after_full();
   read_back(2, 40'h6_0000, 48);
 endtask
 
+// FIXED writes with reads overlapping their beats, then reads ordered after their B
+task automatic test_fixed();
+  apply_reset();
+  boot();
+  for (int i = 0; i < 64; i++) void'(write_burst(0, 40'h5_0000 + 64 * i, 1));
+  wait_idle();
+  for (int round = 0; round < 4; round++) begin
+    sl_tb_burst w[$];
+    for (int i = 0; i < 64; i++) begin
+      bit [39:0] addr = 40'h5_0000 + 64 * i + 8 * $urandom_range(7, 0);
+      int len = $urandom_range(7, 1);
+      int size = $urandom_range(3, 0);
+      w.push_back(write_burst(i % 3, addr, len, size, 0, round % 2 ? 100 : 60));
+      void'(read_burst(3 + i % 3, addr & ~40'h3F, 1));
+    end
+    foreach (w[i]) begin
+      wait_done(w[i]);
+      void'(read_burst(3 + i % 3, w[i].addr & ~40'h3F, 1));
+    end
+    wait_idle();
+  end
+  read_back(0, 40'h5_0000, 64);
+endtask
+
 // Reads ordered after writes that are still in a draining write queue
 task automatic test_drain_read();
   sl_tb_burst w[$];
@@ -1117,48 +1141,84 @@ task automatic saturating_reader(int port, bit [39:0] base);
   end
 endtask
 
-task automatic test_share();
-  int weight[6] = '{8, 8, 4, 4, 4, 4};
-  int windows_count = 3;
-  int window = 20000;
-  longint last_bytes[6];
-  void'($value$plusargs("WINDOWS=%d", windows_count));
-  apply_reset();
-  boot();
+// Single lines that all map to one subchannel, enough of them to fill the port's own limit
+task automatic one_subchannel_reader(int port, int sc);
+  forever begin
+    int rank = $urandom_range(1, 0);
+    int bg = $urandom_range(7, 0);
+    int ba = $urandom_range(3, 0);
+    int row = $urandom_range(4000, 200);
+    int col = $urandom_range(127, 0);
+    while (port_outstanding(port) >= 64) @(posedge clk);
+    void'(read_burst(port, address_at(sc, rank, bg, ba, row, col), 1));
+  end
+endtask
+
+// Best-effort shares: every queue limit in proportion to the weight, the read limits of one
+// queue summing to the best-effort read cap, guarantees below the limits
+task automatic program_shares(int weight[6]);
+  int read_cap = 48;
+  int write_entries = 32;
+  int weight_sum = 0;
+  foreach (weight[p]) weight_sum += weight[p];
+  csr_write(`SL_CSR_QOS_CFG, {8'd0, 8'd1, 1'b0, 7'(read_cap), 1'b0, 7'd64});
   csr_write(`SL_CSR_QOS_CLASS, 32'h0);
   for (int i = 0; i < 8; i++) csr_write(`SL_CSR_QOS_SLOT0 + 4 * i, 32'h0);
-  for (int p = 0; p < 6; p++) csr_write(`SL_CSR_QOS_PORT0 + 4 * p, 32'h2220_4000 | weight[p]);
+  for (int p = 0; p < 6; p++) begin
+    bit [31:0] value = 0;
+    value[`SL_QOS_PORT_WEIGHT]   = weight[p];
+    value[`SL_QOS_PORT_RQ_LIMIT] = weight[p] * read_cap / weight_sum;
+    value[`SL_QOS_PORT_WQ_LIMIT] = weight[p] * write_entries / weight_sum;
+    value[`SL_QOS_PORT_RQ_GUAR]  = 2;
+    value[`SL_QOS_PORT_WQ_GUAR]  = 2;
+    csr_write(`SL_CSR_QOS_PORT0 + 4 * p, value);
+  end
   csr_write(`SL_CSR_QOS_COMMIT, 32'h1);
   csr_poll(`SL_CSR_STATUS, 32'h1 << `SL_STATUS_QOS_PENDING, 32'h0);
+endtask
+
+// Read bytes of every port against its weight, +-5% over each window after a warm-up
+task automatic check_shares(int weight[6]);
+  int windows_count = 3;
+  int window = 20000;
+  int weight_sum = 0;
+  longint last_bytes[6];
+  void'($value$plusargs("WINDOWS=%d", windows_count));
+  foreach (weight[p]) weight_sum += weight[p];
+  repeat (4000) @(posedge clk);
+  for (int p = 0; p < 6; p++) last_bytes[p] = model.rd_bytes[p];
+  for (int w = 0; w < windows_count; w++) begin
+    longint delta[6];
+    longint total = 0;
+    repeat (window) @(posedge clk);
+    for (int p = 0; p < 6; p++) begin
+      delta[p] = model.rd_bytes[p] - last_bytes[p];
+      last_bytes[p] = model.rd_bytes[p];
+      total += delta[p];
+    end
+    for (int p = 0; p < 6; p++) begin
+      real share = real'(weight[p]) / real'(weight_sum);
+      real got = (total > 0) ? real'(delta[p]) / real'(total) : 0.0;
+      $display("[tb] window %0d port %0d: %0d bytes, share %0.3f of %0.3f", w, p, delta[p], got,
+               share);
+      check(got >= share * 0.95 && got <= share * 1.05, $sformatf(
+            "window %0d port %0d delivered share %0.3f outside %0.3f +-5%%", w, p, got, share));
+    end
+  end
+endtask
+
+task automatic test_share(bit one_subchannel);
+  int weight[6] = '{8, 8, 4, 4, 4, 4};
+  apply_reset();
+  boot();
+  program_shares(weight);
   for (int p = 0; p < 6; p++)
   fork
     automatic int port = p;
-    saturating_reader(port, 40'h100_0000 * (port + 1));
+    if (one_subchannel && port == 0) one_subchannel_reader(port, 0);
+    else saturating_reader(port, 40'h100_0000 * (port + 1));
   join_none
-  begin
-    begin
-      repeat (4000) @(posedge clk);
-      for (int p = 0; p < 6; p++) last_bytes[p] = model.rd_bytes[p];
-      for (int w = 0; w < windows_count; w++) begin
-        longint delta[6];
-        longint total = 0;
-        repeat (window) @(posedge clk);
-        for (int p = 0; p < 6; p++) begin
-          delta[p] = model.rd_bytes[p] - last_bytes[p];
-          last_bytes[p] = model.rd_bytes[p];
-          total += delta[p];
-        end
-        for (int p = 0; p < 6; p++) begin
-          real share = real'(weight[p]) / 32.0;
-          real got = (total > 0) ? real'(delta[p]) / real'(total) : 0.0;
-          $display("[tb] window %0d port %0d: %0d bytes, share %0.3f of %0.3f", w, p, delta[p],
-                   got, share);
-          check(got >= share * 0.95 && got <= share * 1.05, $sformatf(
-                "window %0d port %0d delivered share %0.3f outside %0.3f +-5%%", w, p, got, share));
-        end
-      end
-    end
-  end
+  check_shares(weight);
   disable fork;
   wait_idle();
 endtask
@@ -1221,13 +1281,15 @@ task automatic run_test(string name);
     "deadlock": test_same_line_deadlock();
     "partial_after_full": test_same_line_partial_after_full();
     "drain_read": test_drain_read();
+    "fixed": test_fixed();
     "poison": test_poison();
     "r_stall": test_r_stall();
     "reset": test_reset();
     "stream_latency": test_stream_latency();
     "util_seq": test_util_seq();
     "util_mix": test_util_mix();
-    "share": test_share();
+    "share": test_share(0);
+    "share_one_sc": test_share(1);
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
