@@ -249,9 +249,17 @@ module sl_csr (
   // Ready is gated by reset because the write path answers combinationally
   assign s_apb_pready = rst_n & access & (s_apb_pwrite | read_wait_reg);
 
-  // Address decode
-  wire [WORD_W-1:0] word = {2'b00, s_apb_paddr[`SL_APB_ADDR_W-1:2]};
-  wire aligned = (s_apb_paddr[1:0] == 2'b00);
+  // Address decode from the setup cycle. APB4 holds paddr from setup to the end
+  // of the access, so the address is registered in setup and the decode and the
+  // read mux get a whole cycle from a register.
+  reg [`SL_APB_ADDR_W-1:0] addr_reg;
+
+  always @(posedge clk) begin
+    if (s_apb_psel && !s_apb_penable) addr_reg <= s_apb_paddr;
+  end
+
+  wire [WORD_W-1:0] word = {2'b00, addr_reg[`SL_APB_ADDR_W-1:2]};
+  wire aligned = (addr_reg[1:0] == 2'b00);
 
   function below;
     input [WORD_W-1:0] offset;
@@ -656,8 +664,9 @@ module sl_csr (
   assign s_apb_prdata = read_data_reg;
   assign s_apb_pslverr = s_apb_pready & (s_apb_pwrite ? write_error : read_error_reg);
 
-  // The bank counters see the index from the setup cycle on
-  assign bank_cnt_idx = bank_offset[`SL_BANK_W-1:0];
+  // The bank counters see the index from the setup cycle on, straight from
+  // paddr, so their data is there in the first access cycle
+  assign bank_cnt_idx = s_apb_paddr[2+:`SL_BANK_W] - W_BANK_ACT0[`SL_BANK_W-1:0];
 
   // Outputs
   assign ctrl_enable = enable_reg;

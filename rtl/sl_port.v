@@ -108,6 +108,8 @@ module sl_port #(
 
   // Firewall check
   wire                       commit;
+  reg                        ar_taken_reg;
+  reg                        aw_taken_reg;
   wire [  `SL_FW_PAGE_W-1:0] rd_lo_page;
   wire [   `SL_AXI_ADDR_W:0] rd_hi_addr;
   wire                       rd_legal;
@@ -162,9 +164,10 @@ module sl_port #(
   // -------------------------------------------------------------------------
   // Firewall
   // -------------------------------------------------------------------------
-  // The commit takes the cycle in which the request is seen: AR and AW are
-  // held off in that cycle and the acknowledge clears the pending flag
-  assign commit        = rst_n && fw_commit_req;
+  // AR and AW are held off while a commit is requested. The commit waits one
+  // cycle after a take, because that burst is checked only in the next cycle
+  // and must see the windows in force at its handshake.
+  assign commit        = rst_n && fw_commit_req && !ar_taken_reg && !aw_taken_reg;
   assign fw_commit_ack = commit;
 
   sl_port_fw u_fw (
@@ -181,6 +184,16 @@ module sl_port #(
       .wr_hi_addr  (wr_hi_addr),
       .wr_legal    (wr_legal)
   );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_taken_reg <= 1'b0;
+      aw_taken_reg <= 1'b0;
+    end else begin
+      ar_taken_reg <= s_axi_arvalid && s_axi_arready;
+      aw_taken_reg <= s_axi_awvalid && s_axi_awready;
+    end
+  end
 
   // -------------------------------------------------------------------------
   // Read and write sides

@@ -1,7 +1,8 @@
 // Read side of one port: AR check stage, line splitter, return buffer and R
 //
-// An accepted AR is checked in a stage of its own and queued as a burst record
-// in AR order. The splitter releases the lines of legal bursts, each after it
+// An accepted AR is registered as it arrives, its highest byte is added up in
+// the next cycle, and it is checked against the firewall in the cycle after,
+// then queued as a burst record in AR order. The splitter releases the lines of legal bursts, each after it
 // took the next slot of the 64-line return buffer. The R walker replays the
 // records in order, reading each beat from its slot once the line is there, or
 // giving DECERR beats for an illegal burst, and frees slots behind it.
@@ -74,8 +75,23 @@ module sl_port_rd #(
   localparam HALF_BIT = 5;
 
   // -------------------------------------------------------------------------
-  // Check stage
+  // Acceptance and check stages
   // -------------------------------------------------------------------------
+  reg                        s0_valid_reg;
+  reg                        s0_fresh_reg;
+  reg                        s0_checked_reg;
+  reg                        s0_legal_reg;
+  reg  [           ID_W-1:0] s0_id_reg;
+  reg  [ `SL_AXI_ADDR_W-1:0] s0_addr_reg;
+  reg  [  `SL_AXI_LEN_W-1:0] s0_len_reg;
+  reg  [ `SL_AXI_SIZE_W-1:0] s0_size_reg;
+  reg  [`SL_AXI_BURST_W-1:0] s0_burst_reg;
+  reg  [   `SL_AXI_ADDR_W:0] s0_hi_reg;
+  reg  [      `SL_CNT_W-1:0] s0_stamp_reg;
+  wire                       s0_check;
+  wire                       s0_legal;
+  wire                       s0_move;
+
   reg                        s1_valid_reg;
   reg                        s1_fresh_reg;
   reg                        s1_legal_reg;
@@ -208,57 +224,92 @@ module sl_port_rd #(
   reg                        decerr_ev_reg;
 
   // -------------------------------------------------------------------------
-  // AR acceptance and check stage
+  // AR acceptance and check stages
   // -------------------------------------------------------------------------
-  // The highest byte is computed at acceptance, so the stage only compares
-  assign ar_size_mask = ~({`SL_AXI_ADDR_W{1'b1}} << s_axi_arsize);
-  assign ar_span_m1 = ({{(SPAN_W - `SL_AXI_LEN_W) {1'b0}}, s_axi_arlen} << s_axi_arsize) |
-      ar_size_mask[SPAN_W-1:0];
-  assign ar_hi = (s_axi_arburst == `SL_BURST_INCR) ?
-      ({1'b0, s_axi_araddr & ~ar_size_mask} + {{(`SL_AXI_ADDR_W + 1 - SPAN_W) {1'b0}}, ar_span_m1}) :
-      (s_axi_arburst == `SL_BURST_WRAP) ?
-      {1'b0, s_axi_araddr | {{(`SL_AXI_ADDR_W - SPAN_W) {1'b0}}, ar_span_m1}} :
-      {1'b0, s_axi_araddr | ar_size_mask};
-
-  assign s_axi_arready = rst_n && !ar_block && (!s1_valid_reg || s1_move);
+  // The AR is registered as it is taken and its highest byte is added up from
+  // the registers. Ready looks at stage state only, so a second AR waits while
+  // both stages are full.
+  assign s_axi_arready = rst_n && !ar_block && !(s0_valid_reg && s1_valid_reg);
   assign ar_take = s_axi_arvalid && s_axi_arready;
+
+  assign ar_size_mask = ~({`SL_AXI_ADDR_W{1'b1}} << s0_size_reg);
+  assign ar_span_m1 = ({{(SPAN_W - `SL_AXI_LEN_W) {1'b0}}, s0_len_reg} << s0_size_reg) |
+      ar_size_mask[SPAN_W-1:0];
+  assign ar_hi = (s0_burst_reg == `SL_BURST_INCR) ?
+      ({1'b0, s0_addr_reg & ~ar_size_mask} + {{(`SL_AXI_ADDR_W + 1 - SPAN_W) {1'b0}}, ar_span_m1}) :
+      (s0_burst_reg == `SL_BURST_WRAP) ?
+      {1'b0, s0_addr_reg | {{(`SL_AXI_ADDR_W - SPAN_W) {1'b0}}, ar_span_m1}} :
+      {1'b0, s0_addr_reg | ar_size_mask};
+
+  // A burst is checked in the first cycle its highest byte is registered: in
+  // the check stage if it moved on at once, else while it waits in front of it.
+  // The port holds off a commit in the cycle after a take, so the check always
+  // sees the windows in force at the handshake.
+  assign s0_check = s0_valid_reg && !s0_fresh_reg && !s0_checked_reg;
+  assign s0_legal = s0_check ? chk_legal : s0_legal_reg;
+  assign s0_move = s0_valid_reg && (!s1_valid_reg || s1_move);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s1_valid_reg <= 1'b0;
-      s1_fresh_reg <= 1'b0;
+      s0_valid_reg   <= 1'b0;
+      s0_fresh_reg   <= 1'b0;
+      s0_checked_reg <= 1'b0;
+      s1_valid_reg   <= 1'b0;
+      s1_fresh_reg   <= 1'b0;
     end else begin
       if (ar_take) begin
-        s1_valid_reg <= 1'b1;
-        s1_fresh_reg <= 1'b1;
+        s0_valid_reg   <= 1'b1;
+        s0_checked_reg <= 1'b0;
       end else begin
-        if (s1_move) begin
-          s1_valid_reg <= 1'b0;
+        if (s0_move) begin
+          s0_valid_reg <= 1'b0;
         end
-        s1_fresh_reg <= 1'b0;
+        if (s0_check) begin
+          s0_checked_reg <= 1'b1;
+        end
       end
+      s0_fresh_reg <= ar_take;
+      if (s0_move) begin
+        s1_valid_reg <= 1'b1;
+      end else if (s1_move) begin
+        s1_valid_reg <= 1'b0;
+      end
+      s1_fresh_reg <= s0_move && s0_fresh_reg;
     end
   end
 
   always @(posedge clk) begin
     if (ar_take) begin
-      s1_id_reg    <= s_axi_arid;
-      s1_addr_reg  <= s_axi_araddr;
-      s1_len_reg   <= s_axi_arlen;
-      s1_size_reg  <= s_axi_arsize;
-      s1_wrap_reg  <= (s_axi_arburst == `SL_BURST_WRAP);
-      s1_fixed_reg <= (s_axi_arburst == `SL_BURST_FIXED);
-      s1_hi_reg    <= ar_hi;
-      s1_stamp_reg <= now;
+      s0_id_reg    <= s_axi_arid;
+      s0_addr_reg  <= s_axi_araddr;
+      s0_len_reg   <= s_axi_arlen;
+      s0_size_reg  <= s_axi_arsize;
+      s0_burst_reg <= s_axi_arburst;
+      s0_stamp_reg <= now;
     end
-    // Keep the verdict of the first cycle, a later commit must not change it
-    if (s1_fresh_reg) begin
+    if (s0_check) begin
+      s0_legal_reg <= chk_legal;
+    end
+    s0_hi_reg <= ar_hi;
+    if (s0_move) begin
+      s1_id_reg    <= s0_id_reg;
+      s1_addr_reg  <= s0_addr_reg;
+      s1_len_reg   <= s0_len_reg;
+      s1_size_reg  <= s0_size_reg;
+      s1_wrap_reg  <= (s0_burst_reg == `SL_BURST_WRAP);
+      s1_fixed_reg <= (s0_burst_reg == `SL_BURST_FIXED);
+      s1_hi_reg    <= ar_hi;
+      s1_stamp_reg <= s0_stamp_reg;
+      s1_legal_reg <= s0_legal;
+    end else if (s1_fresh_reg) begin
+      // Keep the verdict of the first cycle, a later commit must not change it
       s1_legal_reg <= chk_legal;
     end
   end
 
-  assign chk_lo_page = s1_addr_reg[PAGE_LSB+:`SL_FW_PAGE_W];
-  assign chk_hi_addr = s1_hi_reg;
+  assign chk_lo_page = s1_fresh_reg ? s1_addr_reg[PAGE_LSB+:`SL_FW_PAGE_W] :
+      s0_addr_reg[PAGE_LSB+:`SL_FW_PAGE_W];
+  assign chk_hi_addr = s1_fresh_reg ? s1_hi_reg : s0_hi_reg;
   assign s1_legal = s1_fresh_reg ? chk_legal : s1_legal_reg;
 
   // Lines of the burst

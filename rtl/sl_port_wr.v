@@ -71,7 +71,21 @@ module sl_port_wr #(
   localparam HALF_BIT = 5;
   localparam LANE_W = 5;
 
-  // Check stage
+  // Acceptance and check stages
+  reg                           s0_valid_reg;
+  reg                           s0_fresh_reg;
+  reg                           s0_checked_reg;
+  reg                           s0_legal_reg;
+  reg     [           ID_W-1:0] s0_id_reg;
+  reg     [ `SL_AXI_ADDR_W-1:0] s0_addr_reg;
+  reg     [  `SL_AXI_LEN_W-1:0] s0_len_reg;
+  reg     [ `SL_AXI_SIZE_W-1:0] s0_size_reg;
+  reg     [`SL_AXI_BURST_W-1:0] s0_burst_reg;
+  reg     [   `SL_AXI_ADDR_W:0] s0_hi_reg;
+  wire                          s0_check;
+  wire                          s0_legal;
+  wire                          s0_move;
+
   reg                           s1_valid_reg;
   reg                           s1_fresh_reg;
   reg                           s1_legal_reg;
@@ -168,54 +182,84 @@ module sl_port_wr #(
   integer                       i;
 
   // -------------------------------------------------------------------------
-  // AW acceptance and check stage
+  // AW acceptance and check stages
   // -------------------------------------------------------------------------
-  assign aw_size_mask = ~({`SL_AXI_ADDR_W{1'b1}} << s_axi_awsize);
-  assign aw_span_m1 = ({{(SPAN_W - `SL_AXI_LEN_W) {1'b0}}, s_axi_awlen} << s_axi_awsize) |
-      aw_size_mask[SPAN_W-1:0];
-  assign aw_hi = (s_axi_awburst == `SL_BURST_INCR) ?
-      ({1'b0, s_axi_awaddr & ~aw_size_mask} + {{(`SL_AXI_ADDR_W + 1 - SPAN_W) {1'b0}}, aw_span_m1}) :
-      (s_axi_awburst == `SL_BURST_WRAP) ?
-      {1'b0, s_axi_awaddr | {{(`SL_AXI_ADDR_W - SPAN_W) {1'b0}}, aw_span_m1}} :
-      {1'b0, s_axi_awaddr | aw_size_mask};
-
-  assign s_axi_awready = rst_n && !aw_block && (!s1_valid_reg || s1_move);
+  // As on the read side: the AW is registered as it is taken, its highest byte
+  // is added up in the next cycle and checked in the cycle after
+  assign s_axi_awready = rst_n && !aw_block && !(s0_valid_reg && s1_valid_reg);
   assign aw_take = s_axi_awvalid && s_axi_awready;
+
+  assign aw_size_mask = ~({`SL_AXI_ADDR_W{1'b1}} << s0_size_reg);
+  assign aw_span_m1 = ({{(SPAN_W - `SL_AXI_LEN_W) {1'b0}}, s0_len_reg} << s0_size_reg) |
+      aw_size_mask[SPAN_W-1:0];
+  assign aw_hi = (s0_burst_reg == `SL_BURST_INCR) ?
+      ({1'b0, s0_addr_reg & ~aw_size_mask} + {{(`SL_AXI_ADDR_W + 1 - SPAN_W) {1'b0}}, aw_span_m1}) :
+      (s0_burst_reg == `SL_BURST_WRAP) ?
+      {1'b0, s0_addr_reg | {{(`SL_AXI_ADDR_W - SPAN_W) {1'b0}}, aw_span_m1}} :
+      {1'b0, s0_addr_reg | aw_size_mask};
+
+  assign s0_check = s0_valid_reg && !s0_fresh_reg && !s0_checked_reg;
+  assign s0_legal = s0_check ? chk_legal : s0_legal_reg;
+  assign s0_move = s0_valid_reg && (!s1_valid_reg || s1_move);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s1_valid_reg <= 1'b0;
-      s1_fresh_reg <= 1'b0;
+      s0_valid_reg   <= 1'b0;
+      s0_fresh_reg   <= 1'b0;
+      s0_checked_reg <= 1'b0;
+      s1_valid_reg   <= 1'b0;
+      s1_fresh_reg   <= 1'b0;
     end else begin
       if (aw_take) begin
-        s1_valid_reg <= 1'b1;
-        s1_fresh_reg <= 1'b1;
+        s0_valid_reg   <= 1'b1;
+        s0_checked_reg <= 1'b0;
       end else begin
-        if (s1_move) begin
-          s1_valid_reg <= 1'b0;
+        if (s0_move) begin
+          s0_valid_reg <= 1'b0;
         end
-        s1_fresh_reg <= 1'b0;
+        if (s0_check) begin
+          s0_checked_reg <= 1'b1;
+        end
       end
+      s0_fresh_reg <= aw_take;
+      if (s0_move) begin
+        s1_valid_reg <= 1'b1;
+      end else if (s1_move) begin
+        s1_valid_reg <= 1'b0;
+      end
+      s1_fresh_reg <= s0_move && s0_fresh_reg;
     end
   end
 
   always @(posedge clk) begin
     if (aw_take) begin
-      s1_id_reg    <= s_axi_awid;
-      s1_addr_reg  <= s_axi_awaddr;
-      s1_len_reg   <= s_axi_awlen;
-      s1_size_reg  <= s_axi_awsize;
-      s1_wrap_reg  <= (s_axi_awburst == `SL_BURST_WRAP);
-      s1_fixed_reg <= (s_axi_awburst == `SL_BURST_FIXED);
-      s1_hi_reg    <= aw_hi;
+      s0_id_reg    <= s_axi_awid;
+      s0_addr_reg  <= s_axi_awaddr;
+      s0_len_reg   <= s_axi_awlen;
+      s0_size_reg  <= s_axi_awsize;
+      s0_burst_reg <= s_axi_awburst;
     end
-    if (s1_fresh_reg) begin
+    if (s0_check) begin
+      s0_legal_reg <= chk_legal;
+    end
+    s0_hi_reg <= aw_hi;
+    if (s0_move) begin
+      s1_id_reg    <= s0_id_reg;
+      s1_addr_reg  <= s0_addr_reg;
+      s1_len_reg   <= s0_len_reg;
+      s1_size_reg  <= s0_size_reg;
+      s1_wrap_reg  <= (s0_burst_reg == `SL_BURST_WRAP);
+      s1_fixed_reg <= (s0_burst_reg == `SL_BURST_FIXED);
+      s1_hi_reg    <= aw_hi;
+      s1_legal_reg <= s0_legal;
+    end else if (s1_fresh_reg) begin
       s1_legal_reg <= chk_legal;
     end
   end
 
-  assign chk_lo_page = s1_addr_reg[PAGE_LSB+:`SL_FW_PAGE_W];
-  assign chk_hi_addr = s1_hi_reg;
+  assign chk_lo_page = s1_fresh_reg ? s1_addr_reg[PAGE_LSB+:`SL_FW_PAGE_W] :
+      s0_addr_reg[PAGE_LSB+:`SL_FW_PAGE_W];
+  assign chk_hi_addr = s1_fresh_reg ? s1_hi_reg : s0_hi_reg;
   assign s1_legal = s1_fresh_reg ? chk_legal : s1_legal_reg;
   assign s1_span_m1 = ({{(SPAN_W - `SL_AXI_LEN_W) {1'b0}}, s1_len_reg} << s1_size_reg) |
       ~({SPAN_W{1'b1}} << s1_size_reg);
@@ -225,7 +269,8 @@ module sl_port_wr #(
   // -------------------------------------------------------------------------
   // W queue
   // -------------------------------------------------------------------------
-  assign s_axi_wready = rst_n && (wq_count_reg != W_DEPTH[W_CNT_W-1:0]);
+  // The count never exceeds the depth, so its top bit marks a full queue
+  assign s_axi_wready = rst_n && !wq_count_reg[W_CNT_W-1];
   assign wq_push = s_axi_wvalid && s_axi_wready;
   assign wq_nonempty = (wq_count_reg != {W_CNT_W{1'b0}});
   assign beat_data = wq_data_reg[wq_rd_ptr_reg];

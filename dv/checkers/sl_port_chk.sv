@@ -49,6 +49,9 @@ module sl_port_chk #(
     input wire [ `SL_RTN_SLOT_W-1:0] s_rtn_slot,
     input wire [ `SL_APB_DATA_W-1:0] cfg_map_cfg,
     input wire                       fw_commit_ack,
+    // Firewall check requests of the two stages of each side
+    input wire                       rd_check_clash,
+    input wire                       wr_check_clash,
     // Return buffer reads, from inside the read side
     input wire                       rbuf_read,
     input wire [ `SL_RTN_SLOT_W-1:0] rbuf_read_slot
@@ -103,6 +106,19 @@ module sl_port_chk #(
   a_commit_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       fw_commit_ack |-> !s_axi_arready && !s_axi_awready);
+
+  // A burst taken in the previous cycle is checked in this one, so the windows
+  // must not change under it
+  a_commit_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) fw_commit_ack |-> !$past(
+      s_axi_arvalid && s_axi_arready
+  ) && !$past(
+      s_axi_awvalid && s_axi_awready
+  ));
+
+  // One firewall check per cycle and side
+  a_one_check :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_check_clash && !wr_check_clash);
 
   // Never a line outside the mapped range, never an empty write
   wire [6:0] range_lines = 7'd13 + {6'd0, cfg_map_cfg[`SL_MAP_CFG_RANK_EN]} +
