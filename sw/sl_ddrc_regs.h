@@ -251,7 +251,7 @@
 #define SL_SCHED_STREAM_CAP_MASK           0x00000FFFu
 #define SL_SCHED_BE_CAP_SHIFT              16u
 #define SL_SCHED_BE_CAP_MASK               0x0FFF0000u
-#define SL_SCHED_CFG1_RESET                0x01900010u
+#define SL_SCHED_CFG1_RESET                0x0190000Fu
 #define SL_SCHED_WR_CAP_SHIFT              0u
 #define SL_SCHED_WR_CAP_MASK               0x00000FFFu
 #define SL_SCHED_CFG2_RESET                0x000003E8u
