@@ -511,10 +511,10 @@ Arbiter (sl_qos)
 
 The arbiter sees the head request of each of the six maps and the scrubber.
 In one cycle it computes every requester's eligibility (request for a
-subchannel, bucket level, per-port limit, room in the target queue after the
-other ports' unused guarantees, and the best-effort read cap), applies the
-slot-frame rule at the current slot, and otherwise picks by weighted round
-robin. The grant raises ``s_req_ready`` of that port (or ``s_scrub_ready``),
+subchannel, bucket level, per-port limit over both subchannels, room in the
+target queue after the other ports' unused guarantees, and the best-effort
+read cap), applies the slot-frame rule at the current slot, and otherwise
+picks by weighted round robin. The grant raises ``s_req_ready`` of that port (or ``s_scrub_ready``),
 and the line is registered onto ``m_ins_*`` for one subchannel in the next
 cycle. A write grant also pulses ``wr_admit`` of its port.
 
@@ -522,8 +522,18 @@ The arbiter keeps, per subchannel, per requester and per queue, the number of
 entries in use. A grant adds one, each release reported by the scheduler
 (``s_rq_free_*``, ``s_wq_free_*``) takes one off, and a scrub write-back
 (``s_wq_alloc_*``) adds one for requester 6. The read queue can release two
-entries per cycle because a decode and a forward can finish together. The
-room, limit and read-cap flags are registered, prepared in the cycle before
+entries per cycle because a decode and a forward can finish together.
+
+The limits ``RQ_LIMIT`` and ``WQ_LIMIT`` count a port's entries in the queues
+of both subchannels, so the arbiter also keeps one read and one write count per
+port for the whole channel, updated from the same grants and releases (up to
+four read releases per cycle). A port whose lines all map to one subchannel can
+then keep as many lines outstanding as a port spread over both. With a
+per-queue limit it would hold half as many, and when the DRAM is the
+bottleneck its share of the bandwidth would drop to about half. Guarantees
+and the best-effort read cap stay per queue, because they protect room in
+each queue.
+The room, limit and read-cap flags are registered, prepared in the cycle before
 for both outcomes of that cycle's grant, so the late grant only selects one
 of them. The scrubber has no bucket, no limit and no guarantee, and its reads
 count towards the best-effort read cap.

@@ -1332,13 +1332,13 @@ port 0, port 1, port 2, port 3, free, mitigation, free, free eight times.
    * - 14:8
      - ``RQ_LIMIT``
      - 64
-     - Largest number of this port's entries in one read queue. See
-       `Bandwidth shares`_ for how to choose it.
+     - Largest number of this port's entries in the read queues of both
+       subchannels together. See `Bandwidth shares`_ for how to choose it.
    * - 21:16
      - ``WQ_LIMIT``
      - 32
-     - Largest number of this port's entries in one write queue. See
-       `Bandwidth shares`_.
+     - Largest number of this port's entries in the write queues of both
+       subchannels together. See `Bandwidth shares`_.
    * - 26:24
      - ``RQ_GUAR``
      - 2
@@ -1724,11 +1724,13 @@ A port is eligible in a cycle when all of these hold:
 
 * its request is valid (the subchannel is the one its line maps to);
 * its bucket level is at least 256;
-* its entries in the target queue (read or write queue of that subchannel)
-  are below its ``RQ_LIMIT`` or ``WQ_LIMIT``;
-* the target queue has room for it. Room means that the free entries exceed
-  the sum, over the other ports, of ``max(0, guarantee - occupancy)``, or that
-  the port is below its own guarantee and there is at least one free entry;
+* for a read, its entries in the read queues of both subchannels together
+  are below its ``RQ_LIMIT``, and for a write, its entries in both write
+  queues are below its ``WQ_LIMIT``;
+* the target queue (read or write queue of that subchannel) has room for it.
+  Room means that the free entries exceed the sum, over the other ports, of
+  ``max(0, guarantee - occupancy)``, or that the port is below its own
+  guarantee and there is at least one free entry;
 * for a read of a best-effort port, the best-effort reads in that read queue
   are below ``BE_RD_CAP``.
 
@@ -1779,12 +1781,25 @@ slots only if all of these hold:
   queue depth of 32);
 * every guarantee is at most its port's limit.
 
-Each saturated port then holds its limit in every queue it uses. For example,
-six best-effort ports with every slot free, weights 8, 8, 4, 4, 4, 4 and
-``RQ_LIMIT`` 12, 12, 6, 6, 6, 6 (sum 48, which is ``BE_RD_CAP``) that saturate
-both subchannels with random reads get shares of 0.25 for ports 0 and 1 and
-0.125 for each of ports 2 to 5. Every delivered share must then be within 5% of
-its value over every window of 20,000 cycles.
+Because a limit counts the port's entries in both subchannels, each saturated
+port then holds its limit, and these sums keep every limit reachable even when
+all of the entries fall into one queue. A port whose lines all map to one
+subchannel therefore holds as many entries as a port spread over both. For
+example, six best-effort ports with every slot free, weights 8, 8, 4, 4, 4, 4
+and ``RQ_LIMIT`` 12, 12, 6, 6, 6, 6 (sum 48, which is ``BE_RD_CAP``) that
+saturate the channel with random reads get shares of 0.25 for ports 0 and 1
+and 0.125 for each of ports 2 to 5. Every delivered share must then be within
+5% of its value over every window of 20,000 cycles.
+
+The latency is common to all ports only while the two subchannels hold about
+as many entries each. When the DRAM limits both subchannels and one port's
+lines all map to one of them, that subchannel holds more entries and serves
+each of them later, so the port gets less than its share. In the example above
+with port 0's lines all on subchannel 0, subchannel 0 holds 12 + 18 = 30
+entries and subchannel 1 holds 18. Each subchannel then serves its entries in
+proportion, and the shares come to about 0.20 for port 0, 0.27 for port 1 and
+0.13 for each of ports 2 to 5. Limits alone cannot correct this, because port
+0's share would need subchannel 1 to stay partly idle.
 
 QoS commit
 ~~~~~~~~~~

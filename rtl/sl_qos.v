@@ -4,8 +4,10 @@
 // granted line is inserted through a register in the next cycle. The current slot of a
 // repeating frame goes to its streaming owner if that port is eligible, to a pending
 // mitigation charge in a mitigation slot, and otherwise to the weighted round robin over
-// all eligible requesters. A new QoS set is taken over from the register file at a frame
-// wrap, and while one is pending the frame advances every cycle so that the wrap comes.
+// all eligible requesters. A port's read and write limits count its entries in the queues
+// of both subchannels, while guarantees and the read cap hold per queue. A new QoS set is
+// taken over from the register file at a frame wrap, and while one is pending the frame
+// advances every cycle so that the wrap comes.
 
 `include "sl_defs.vh"
 
@@ -83,6 +85,8 @@ module sl_qos (
   localparam IW = `SL_SLOT_IDX_W;
   localparam PW = `SL_PORT_W;
   localparam DW = `SL_APB_DATA_W;
+  localparam HRW = RCW + 1;
+  localparam HWW = WCW + 1;
 
   localparam [31:0] CFG_RESET = `SL_QOS_CFG_RESET;
   localparam [31:0] CLASS_RESET = `SL_QOS_CLASS_RESET;
@@ -94,6 +98,7 @@ module sl_qos (
   localparam [7:0] MIT_MAX = 8'hFF;
 
   integer                      p;
+  integer                      k;
 
   // Committed QoS set
   reg     [            IW-1:0] frame_last_reg;
@@ -166,6 +171,25 @@ module sl_qos (
   wire    [       NSC*WCW-1:0] wq_total;
   reg     [        NSC*NR-1:0] grant_rq;
   reg     [        NSC*NR-1:0] grant_wq;
+
+  // Port entries over both subchannels, for the limits
+  reg     [           HRW-1:0] rd_held_reg      [0:NP-1];
+  reg     [           HWW-1:0] wr_held_reg      [0:NP-1];
+  reg     [            NP-1:0] rd_under_reg;
+  reg     [            NP-1:0] wr_under_reg;
+  reg     [           HRW-1:0] rd_held_after    [0:NP-1];
+  reg     [           HWW-1:0] wr_held_after    [0:NP-1];
+  reg     [               2:0] rd_freed;
+  reg     [               1:0] wr_freed;
+  reg     [               1:0] wr_alloc;
+  reg     [            NP-1:0] rd_keep;
+  reg     [            NP-1:0] rd_take;
+  reg     [            NP-1:0] wr_keep;
+  reg     [            NP-1:0] wr_take;
+  wire    [            NP-1:0] grant_rd;
+  wire    [            NP-1:0] grant_wr;
+  wire    [        NP*HRW-1:0] rd_held;
+  wire    [        NP*HWW-1:0] wr_held;
 
   // Decision
   wire                         active;
@@ -315,12 +339,11 @@ module sl_qos (
   generate
     for (g = 0; g < NSC; g = g + 1) begin : g_queue
       sl_qos_occ #(
-          .DEPTH      (`SL_RQ_DEPTH),
-          .CNT_W      (RCW),
-          .NUM_FREE   (2),
-          .RESET_LIMIT(PORT_RESET[`SL_QOS_PORT_RQ_LIMIT]),
-          .RESET_GUAR (PORT_RESET[`SL_QOS_PORT_RQ_GUAR]),
-          .RESET_CAP  (CFG_RESET[`SL_QOS_CFG_BE_RD_CAP])
+          .DEPTH     (`SL_RQ_DEPTH),
+          .CNT_W     (RCW),
+          .NUM_FREE  (2),
+          .RESET_GUAR(PORT_RESET[`SL_QOS_PORT_RQ_GUAR]),
+          .RESET_CAP (CFG_RESET[`SL_QOS_CFG_BE_RD_CAP])
       ) u_rq (
           .clk          (clk),
           .rst_n        (rst_n),
@@ -329,7 +352,6 @@ module sl_qos (
           .s_alloc_valid(1'b0),
           .s_alloc_port ({PW{1'b0}}),
           .grant        (grant_rq[g*NR+:NR]),
-          .limit_next   (rq_limit_next),
           .guar_next    (rq_guar_next),
           .capped_next  (capped_next),
           .cap_next     (be_cap_next),
@@ -340,12 +362,11 @@ module sl_qos (
       );
 
       sl_qos_occ #(
-          .DEPTH      (`SL_WQ_DEPTH),
-          .CNT_W      (WCW),
-          .NUM_FREE   (1),
-          .RESET_LIMIT({1'b0, PORT_RESET[`SL_QOS_PORT_WQ_LIMIT]}),
-          .RESET_GUAR (PORT_RESET[`SL_QOS_PORT_WQ_GUAR]),
-          .RESET_CAP  (7'd0)
+          .DEPTH     (`SL_WQ_DEPTH),
+          .CNT_W     (WCW),
+          .NUM_FREE  (1),
+          .RESET_GUAR(PORT_RESET[`SL_QOS_PORT_WQ_GUAR]),
+          .RESET_CAP (7'd0)
       ) u_wq (
           .clk          (clk),
           .rst_n        (rst_n),
@@ -354,7 +375,6 @@ module sl_qos (
           .s_alloc_valid(s_wq_alloc_valid[g]),
           .s_alloc_port (s_wq_alloc_port[g*PW+:PW]),
           .grant        (grant_wq[g*NR+:NR]),
-          .limit_next   (wq_limit_next),
           .guar_next    (wq_guar_next),
           .capped_next  ({NR{1'b0}}),
           .cap_next     (7'd0),
@@ -366,6 +386,64 @@ module sl_qos (
     end
   endgenerate
 
+  // Port limits over both subchannels. The under-limit flags are registered like the
+  // queue flags, with their next values prepared for both outcomes of the grant.
+  assign grant_rd = grant[NP-1:0] & ~s_req_write;
+  assign grant_wr = grant[NP-1:0] & s_req_write;
+
+  always @* begin
+    for (p = 0; p < NP; p = p + 1) begin
+      rd_freed = 3'd0;
+      for (k = 0; k < 2 * NSC; k = k + 1) begin
+        if (s_rq_free_valid[k] && s_rq_free_port[k*PW+:PW] == p[PW-1:0]) begin
+          rd_freed = rd_freed + 1'b1;
+        end
+      end
+      wr_freed = 2'd0;
+      wr_alloc = 2'd0;
+      for (k = 0; k < NSC; k = k + 1) begin
+        if (s_wq_free_valid[k] && s_wq_free_port[k*PW+:PW] == p[PW-1:0]) begin
+          wr_freed = wr_freed + 1'b1;
+        end
+        if (s_wq_alloc_valid[k] && s_wq_alloc_port[k*PW+:PW] == p[PW-1:0]) begin
+          wr_alloc = wr_alloc + 1'b1;
+        end
+      end
+      rd_held_after[p] = rd_held_reg[p] - {{(HRW - 3) {1'b0}}, rd_freed};
+      wr_held_after[p] = wr_held_reg[p] + {{(HWW - 2) {1'b0}}, wr_alloc} -
+          {{(HWW - 2) {1'b0}}, wr_freed};
+      rd_keep[p] = rd_held_after[p] < {1'b0, rq_limit_next[p*RCW+:RCW]};
+      rd_take[p] = {1'b0, rd_held_after[p]} + 1'b1 < {2'b00, rq_limit_next[p*RCW+:RCW]};
+      wr_keep[p] = wr_held_after[p] < {1'b0, wq_limit_next[p*WCW+:WCW]};
+      wr_take[p] = {1'b0, wr_held_after[p]} + 1'b1 < {2'b00, wq_limit_next[p*WCW+:WCW]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (p = 0; p < NP; p = p + 1) begin
+        rd_held_reg[p] <= {HRW{1'b0}};
+        wr_held_reg[p] <= {HWW{1'b0}};
+      end
+      rd_under_reg <= {NP{PORT_RESET[`SL_QOS_PORT_RQ_LIMIT] != 7'd0}};
+      wr_under_reg <= {NP{PORT_RESET[`SL_QOS_PORT_WQ_LIMIT] != 6'd0}};
+    end else begin
+      for (p = 0; p < NP; p = p + 1) begin
+        rd_held_reg[p] <= rd_held_after[p] + {{(HRW - 1) {1'b0}}, grant_rd[p]};
+        wr_held_reg[p] <= wr_held_after[p] + {{(HWW - 1) {1'b0}}, grant_wr[p]};
+      end
+      rd_under_reg <= (grant_rd & rd_take) | (~grant_rd & rd_keep);
+      wr_under_reg <= (grant_wr & wr_take) | (~grant_wr & wr_keep);
+    end
+  end
+
+  generate
+    for (g = 0; g < NP; g = g + 1) begin : g_held
+      assign rd_held[g*HRW+:HRW] = rd_held_reg[g];
+      assign wr_held[g*HWW+:HWW] = wr_held_reg[g];
+    end
+  endgenerate
+
   // Eligibility
   assign active = ctrl_enable & rst_n;
 
@@ -373,7 +451,9 @@ module sl_qos (
     for (p = 0; p < NR; p = p + 1) begin
       eligible[p] = active & req_valid[p] & (req_write[p] ?
           room_wq[req_sc[p]*NR+p] : room_rq[req_sc[p]*NR+p]);
-      if (p < NP) eligible[p] = eligible[p] & tokens_ok[p];
+    end
+    for (p = 0; p < NP; p = p + 1) begin
+      eligible[p] = eligible[p] & tokens_ok[p] & (req_write[p] ? wr_under_reg[p] : rd_under_reg[p]);
     end
   end
 
@@ -502,6 +582,6 @@ module sl_qos (
 
   // Unused register bits, and state read only by the bound checker
   wire unused_cfg = &{1'b0, cfg_qos_cfg[DW-1:24], cfg_qos_cfg[15], cfg_qos_cfg[7], cfg_qos_class[DW-1:NP], credit,
-      bucket_level, rq_occupancy, wq_occupancy, rq_total, wq_total};
+      bucket_level, rq_occupancy, wq_occupancy, rq_total, wq_total, rd_held, wr_held};
 
 endmodule

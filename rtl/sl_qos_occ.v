@@ -1,20 +1,20 @@
-// Occupancy of one subchannel queue per requester, with its room and limit flags
+// Occupancy of one subchannel queue per requester, with its room and read-cap flags
 //
 // We count the entries each requester holds in one read or write queue: +1 per grant,
 // -1 per free, +1 per entry the scheduler allocated itself. The flags the grant reads
-// (room left after the other ports' unused guarantees, per-port limit, best-effort read
-// cap) come from registers, and their next values are prepared for both outcomes of the
-// grant so that the late grant only selects one of them.
+// (room left after the other ports' unused guarantees, best-effort read cap) come from
+// registers, and their next values are prepared for both outcomes of the grant so that
+// the late grant only selects one of them. The per-port limits span both subchannels and
+// are kept in sl_qos.
 
 `include "sl_defs.vh"
 
 module sl_qos_occ #(
-    parameter       DEPTH       = 64,
-    parameter       CNT_W       = 7,
-    parameter       NUM_FREE    = 2,
-    parameter [6:0] RESET_LIMIT = 7'd64,
-    parameter [2:0] RESET_GUAR  = 3'd2,
-    parameter [6:0] RESET_CAP   = 7'd48
+    parameter       DEPTH      = 64,
+    parameter       CNT_W      = 7,
+    parameter       NUM_FREE   = 2,
+    parameter [2:0] RESET_GUAR = 3'd2,
+    parameter [6:0] RESET_CAP  = 7'd48
 ) (
     input wire clk,
     input wire rst_n,
@@ -29,7 +29,6 @@ module sl_qos_occ #(
     input wire [`SL_NUM_REQ-1:0] grant,
 
     // Settings in force in the next cycle
-    input wire [     `SL_NUM_PORTS*CNT_W-1:0] limit_next,
     input wire [`SL_NUM_PORTS*`SL_GUAR_W-1:0] guar_next,
     input wire [             `SL_NUM_REQ-1:0] capped_next,
     input wire [                         6:0] cap_next,
@@ -56,7 +55,6 @@ module sl_qos_occ #(
   // Registered state
   reg     [CNT_W-1:0] occ_reg         [0:NR-1];
   reg     [   GW-1:0] reserve_reg     [0:NP-1];
-  reg     [   NP-1:0] under_limit_reg;
   reg     [CNT_W-1:0] total_reg;
   reg     [SUM_W-1:0] slack_reg;
   reg                 free_reg;
@@ -69,14 +67,11 @@ module sl_qos_occ #(
   // Flags for both grant outcomes
   reg     [   GW-1:0] reserve_keep    [0:NP-1];
   reg     [   GW-1:0] reserve_take    [0:NP-1];
-  reg     [   NP-1:0] limit_keep;
-  reg     [   NP-1:0] limit_take;
   reg     [   NP-1:0] reserve_nonzero;
   reg     [SUM_W-1:0] reserve_sum;
   reg     [SUM_W-1:0] capped_sum;
   reg     [SUM_W-1:0] slack_keep;
 
-  reg     [CNT_W-1:0] limit;
   reg     [   GW-1:0] guar;
   reg     [SUM_W-1:0] slack_plus;
 
@@ -102,13 +97,12 @@ module sl_qos_occ #(
     end
   end
 
-  // Reserve, limit and cap for both grant outcomes
+  // Reserve and cap for both grant outcomes
   always @* begin
     reserve_sum = {SUM_W{1'b0}};
     capped_sum  = {SUM_W{1'b0}};
     for (r = 0; r < NP; r = r + 1) begin
-      limit = limit_next[r*CNT_W+:CNT_W];
-      guar  = guar_next[r*GW+:GW];
+      guar = guar_next[r*GW+:GW];
       if (occ_after[r] < {{(CNT_W - GW) {1'b0}}, guar}) begin
         reserve_keep[r] = guar - occ_after[r][GW-1:0];
       end else begin
@@ -116,8 +110,6 @@ module sl_qos_occ #(
       end
       reserve_nonzero[r] = |reserve_keep[r];
       reserve_take[r] = reserve_nonzero[r] ? reserve_keep[r] - 1'b1 : {GW{1'b0}};
-      limit_keep[r] = occ_after[r] < limit;
-      limit_take[r] = {1'b0, occ_after[r]} + 1'b1 < {1'b0, limit};
       reserve_sum = reserve_sum + {{(SUM_W - GW) {1'b0}}, reserve_keep[r]};
     end
     for (r = 0; r < NR; r = r + 1) begin
@@ -135,7 +127,6 @@ module sl_qos_occ #(
     if (!rst_n) begin
       for (r = 0; r < NR; r = r + 1) occ_reg[r] <= {CNT_W{1'b0}};
       for (r = 0; r < NP; r = r + 1) reserve_reg[r] <= RESET_GUAR;
-      under_limit_reg <= {NP{RESET_LIMIT != 7'd0}};
       total_reg <= {CNT_W{1'b0}};
       slack_reg <= RESET_SLACK;
       free_reg <= 1'b1;
@@ -143,7 +134,6 @@ module sl_qos_occ #(
     end else begin
       for (r = 0; r < NR; r = r + 1) occ_reg[r] <= occ_after[r] + {{(CNT_W - 1) {1'b0}}, grant[r]};
       for (r = 0; r < NP; r = r + 1) reserve_reg[r] <= grant[r] ? reserve_take[r] : reserve_keep[r];
-      under_limit_reg <= (grant[NP-1:0] & limit_take) | (~grant[NP-1:0] & limit_keep);
       total_reg <= total_after + {{(CNT_W - 1) {1'b0}}, grant_any};
       slack_reg <= slack_keep - {{(SUM_W - 1) {1'b0}}, grant_any & ~grant_reserve};
       if (grant_any) begin
@@ -164,7 +154,7 @@ module sl_qos_occ #(
   always @* begin
     for (r = 0; r < NP; r = r + 1) begin
       slack_plus = slack_reg + {{(SUM_W - GW) {1'b0}}, reserve_reg[r]};
-      room_ok[r] = under_limit_reg[r] & (!capped[r] | under_cap_reg) &
+      room_ok[r] = (!capped[r] | under_cap_reg) &
           ((!slack_plus[SUM_W-1] && |slack_plus) || (|reserve_reg[r] && free_reg));
     end
     room_ok[NR-1] = (!capped[NR-1] | under_cap_reg) & !slack_reg[SUM_W-1] & |slack_reg;

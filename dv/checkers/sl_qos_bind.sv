@@ -31,6 +31,8 @@ bind sl_qos sl_qos_chk u_sl_qos_chk (
     .wq_total      (wq_total),
     .rq_limit      (rq_limit_reg),
     .wq_limit      (wq_limit_reg),
+    .rd_held       (rd_held),
+    .wr_held       (wr_held),
     .qos_commit_req(qos_commit_req),
     .qos_commit_ack(qos_commit_ack)
 );

@@ -37,6 +37,8 @@ module sl_qos_chk (
     input wire [`SL_NUM_SC*`SL_WQ_CNT_W-1:0] wq_total,
     input wire [`SL_NUM_PORTS*`SL_RQ_CNT_W-1:0] rq_limit,
     input wire [`SL_NUM_PORTS*`SL_WQ_CNT_W-1:0] wq_limit,
+    input wire [`SL_NUM_PORTS*(`SL_RQ_CNT_W+1)-1:0] rd_held,
+    input wire [`SL_NUM_PORTS*(`SL_WQ_CNT_W+1)-1:0] wr_held,
 
     input wire qos_commit_req,
     input wire qos_commit_ack
@@ -46,6 +48,8 @@ module sl_qos_chk (
   localparam NR = `SL_NUM_REQ;
   localparam RCW = `SL_RQ_CNT_W;
   localparam WCW = `SL_WQ_CNT_W;
+  localparam HRW = RCW + 1;
+  localparam HWW = WCW + 1;
 
   // Grant and insert
   a_grant_onehot :
@@ -102,18 +106,29 @@ module sl_qos_chk (
            s_req_data[p*`SL_LINE_W+:`SL_LINE_W]}
       ));
 
-      // A grant never takes a port over its queue limit
-      for (sc = 0; sc < `SL_NUM_SC; sc = sc + 1) begin : g_sc
-        a_rq_limit :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            grant[p] && !s_req_write[p] && s_req_sc[p] == sc |->
-            rq_occupancy[(sc*NR+p)*RCW+:RCW] < rq_limit[p*RCW+:RCW]);
+      // A grant never takes a port over its limit, counted over both subchannels
+      a_rq_limit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          grant[p] && !s_req_write[p] |->
+          {1'b0, rq_occupancy[p*RCW+:RCW]} + {1'b0, rq_occupancy[(NR+p)*RCW+:RCW]} <
+          {1'b0, rq_limit[p*RCW+:RCW]});
 
-        a_wq_limit :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            grant[p] && s_req_write[p] && s_req_sc[p] == sc |->
-            wq_occupancy[(sc*NR+p)*WCW+:WCW] < wq_limit[p*WCW+:WCW]);
-      end
+      a_wq_limit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          grant[p] && s_req_write[p] |->
+          {1'b0, wq_occupancy[p*WCW+:WCW]} + {1'b0, wq_occupancy[(NR+p)*WCW+:WCW]} <
+          {1'b0, wq_limit[p*WCW+:WCW]});
+
+      // The limit counters follow the queue counters
+      a_rd_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_held[p*HRW+:HRW] ==
+          {1'b0, rq_occupancy[p*RCW+:RCW]} + {1'b0, rq_occupancy[(NR+p)*RCW+:RCW]});
+
+      a_wr_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wr_held[p*HWW+:HWW] ==
+          {1'b0, wq_occupancy[p*WCW+:WCW]} + {1'b0, wq_occupancy[(NR+p)*WCW+:WCW]});
     end
 
     // Occupancy never above the queue size, which also catches a count below zero

@@ -292,7 +292,7 @@ module tb_sl_qos;
     q = target_queue(r);
     if (r < NP) begin
       if (m_level[r] < 256) return 0;
-      if (m_occ[r][q] >= limit_of(r, q)) return 0;
+      if (m_occ[r][q&2] + m_occ[r][q|1] >= limit_of(r, q)) return 0;
     end
     if (!model_room(r, q)) return 0;
     if (q < 2 && capped_of(r) && capped_count(q) >= set_cap[1]) return 0;
@@ -713,6 +713,22 @@ module tb_sl_qos;
     for (int p = 0; p < NP; p++) set_weight[0][p] = weights[p];
   endtask
 
+  // Limit-bound share set: six best-effort readers, every slot free, read limits in
+  // proportion to the weights and summing to the read cap
+  task automatic share_limit_set;
+    int weights[NP] = '{8, 8, 4, 4, 4, 4};
+    int limits [NP] = '{12, 12, 6, 6, 6, 6};
+    set_reset_values(0);
+    set_len[0] = 16;
+    set_class[0] = 6'b000000;
+    set_scrub_weight[0] = 0;
+    for (int i = 0; i < 64; i++) set_slot[0][i] = 0;
+    for (int p = 0; p < NP; p++) begin
+      set_weight[0][p]   = weights[p];
+      set_rq_limit[0][p] = limits[p];
+    end
+  endtask
+
   // Scenario state
   int phase;
   longint phase_cycle;
@@ -723,9 +739,10 @@ module tb_sl_qos;
   // Per-cycle scenario step, before the inputs are driven
   task automatic scenario;
     case (test_name)
-      "share", "share_onesc", "share_mit", "empty_table", "zero_weights": begin
+      "share", "share_onesc", "share_limit", "share_mit", "empty_table", "zero_weights": begin
         if (phase == 0 && cycle == 20) begin
-          share_set();
+          if (test_name == "share_limit") share_limit_set();
+          else share_set();
           if (test_name == "empty_table") begin
             set_len[0] = 0;
             for (int i = 0; i < 64; i++) set_slot[0][i] = 0;
@@ -743,6 +760,16 @@ module tb_sl_qos;
           if (test_name == "share_onesc") begin
             sc_mode[4] = 1;
             sc_mode[1] = 2;
+          end
+          if (test_name == "share_limit") begin
+            // Reads only, held for a fixed time so that every port sits at its limit. Port 0
+            // uses subchannel 0 only and port 3 subchannel 1 only.
+            set_traffic(100, 0);
+            active_pct[NR-1] = 0;
+            sc_mode[0] = 1;
+            sc_mode[3] = 2;
+            delay_min = 160;
+            delay_max = 160;
           end
           if (test_name == "share_mit") mit_pct[0] = 100;
           share_charges = test_name == "share_mit";
@@ -933,7 +960,8 @@ module tb_sl_qos;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 40000;
-    if (test_name inside {"share", "share_onesc", "share_mit", "empty_table", "zero_weights"})
+    if (test_name inside {"share", "share_onesc", "share_limit", "share_mit", "empty_table",
+                          "zero_weights"})
       max_cycles = 64000;
     if (test_name == "rate0") max_cycles = 2000;
     if (test_name == "full_queue") max_cycles = 4000;
