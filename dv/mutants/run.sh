@@ -66,7 +66,7 @@ PY
   fi
 }
 export -f run_mutant
-export out
+export out waived
 
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit path line kind op old new test; do
   if echo "$enabled" | grep -qx "$unit"; then
