@@ -4,9 +4,12 @@
 // the larger of its current value and the new distance. Per bank we keep the
 // earliest ACT, RD/WR (tRCD), PRE and refresh (closed for tRP) counters, per
 // rank and bank group the tRRD and column spacings, and per rank the tFAW ring,
-// the refresh and self-refresh blocks. The commands arrive late in the cycle,
-// so they are registered and loaded into the counters one cycle later, and in
-// their own cycle they only clear the legality bits that they block.
+// the refresh and self-refresh blocks. The vectors look one cycle ahead: those
+// shown in cycle t hold for a command in cycle t+1 and count the commands up to
+// t-1, because the scheduler issues a cycle after it reads them. The commands
+// arrive late in the cycle, so they are registered and loaded into the counters
+// one cycle later, and in their own cycle they only clear the legality bits
+// that they block two or more cycles ahead.
 
 `include "sl_defs.vh"
 
@@ -56,43 +59,47 @@ module sl_bank (
   localparam NUM_BA = 1 << `SL_BA_W;
   localparam NUM_FAW = 4;
   localparam BANKS_PER_RANK = `SL_NUM_BANKS / `SL_NUM_RANKS;
+  localparam [`SL_T_W-1:0] TWO = 2;
+  localparam [`SL_T_LONG_W-1:0] TWO_LONG = 2;
 
-  // A distance D is loaded as D-1 because the counter is first seen one cycle later
-  function [`SL_T_W-1:0] less1;
+  // A distance D is loaded as D-2: the counter is first seen one cycle after the
+  // command and the vectors look one more cycle ahead. The command of the next
+  // cycle (distance 1) is left to the scheduler's stage-2 drops.
+  function [`SL_T_W-1:0] less2;
     input [`SL_T_W-1:0] distance;
     begin
-      less1 = (distance == {`SL_T_W{1'b0}}) ? {`SL_T_W{1'b0}} : distance - 1'b1;
+      less2 = (distance <= TWO) ? {`SL_T_W{1'b0}} : distance - TWO;
     end
   endfunction
 
-  function [`SL_T_LONG_W-1:0] less1_long;
+  function [`SL_T_LONG_W-1:0] less2_long;
     input [`SL_T_LONG_W-1:0] distance;
     begin
-      less1_long = (distance == {`SL_T_LONG_W{1'b0}}) ? {`SL_T_LONG_W{1'b0}} : distance - 1'b1;
+      less2_long = (distance <= TWO_LONG) ? {`SL_T_LONG_W{1'b0}} : distance - TWO_LONG;
     end
   endfunction
 
   // Load values, registered because the timing set only changes while disabled
-  wire [`SL_T_W-1:0] load_rcd_next = less1(cfg_tim0[`SL_TIM0_RCD]);
-  wire [`SL_T_W-1:0] load_rp_next = less1(cfg_tim0[`SL_TIM0_RP]);
-  wire [`SL_T_W-1:0] load_ras_next = less1(cfg_tim0[`SL_TIM0_RAS]);
-  wire [`SL_T_W-1:0] load_rc_next = less1(cfg_tim0[`SL_TIM0_RC]);
-  wire [`SL_T_W-1:0] load_rrd_s_next = less1(cfg_tim1[`SL_TIM1_RRD_S]);
-  wire [`SL_T_W-1:0] load_rrd_l_next = less1(cfg_tim1[`SL_TIM1_RRD_L]);
-  wire [`SL_T_W-1:0] load_ccd_s_next = less1(cfg_tim1[`SL_TIM1_CCD_S]);
-  wire [`SL_T_W-1:0] load_ccd_l_next = less1(cfg_tim1[`SL_TIM1_CCD_L]);
-  wire [`SL_T_W-1:0] load_ccd_l_wr_next = less1(cfg_tim2[`SL_TIM2_CCD_L_WR]);
-  wire [`SL_T_W-1:0] load_wtr_s_next = less1(cfg_tim2[`SL_TIM2_WTR_S]);
-  wire [`SL_T_W-1:0] load_wtr_l_next = less1(cfg_tim2[`SL_TIM2_WTR_L]);
-  wire [`SL_T_W-1:0] load_rtp_next = less1(cfg_tim2[`SL_TIM2_RTP]);
-  wire [`SL_T_W-1:0] load_wr_next = less1(cfg_tim3[`SL_TIM3_WR]);
-  wire [`SL_T_W-1:0] load_faw_next = less1(cfg_tim3[`SL_TIM3_FAW]);
-  wire [`SL_T_W-1:0] load_rtw_next = less1(cfg_tim3[`SL_TIM3_RTW]);
-  wire [`SL_T_W-1:0] load_rtr_next = less1(cfg_tim3[`SL_TIM3_RTR]);
-  wire [`SL_T_W-1:0] load_rfcsb_next = less1(cfg_tim4[`SL_TIM4_RFCSB]);
-  wire [`SL_T_W-1:0] load_rfmsb_next = less1(cfg_tim4[`SL_TIM4_RFMSB]);
-  wire [`SL_T_LONG_W-1:0] load_rfc1_next = less1_long(cfg_tim5[`SL_TIM5_RFC1]);
-  wire [`SL_T_LONG_W-1:0] load_xs_next = less1_long(cfg_tim5[`SL_TIM5_XS]);
+  wire [`SL_T_W-1:0] load_rcd_next = less2(cfg_tim0[`SL_TIM0_RCD]);
+  wire [`SL_T_W-1:0] load_rp_next = less2(cfg_tim0[`SL_TIM0_RP]);
+  wire [`SL_T_W-1:0] load_ras_next = less2(cfg_tim0[`SL_TIM0_RAS]);
+  wire [`SL_T_W-1:0] load_rc_next = less2(cfg_tim0[`SL_TIM0_RC]);
+  wire [`SL_T_W-1:0] load_rrd_s_next = less2(cfg_tim1[`SL_TIM1_RRD_S]);
+  wire [`SL_T_W-1:0] load_rrd_l_next = less2(cfg_tim1[`SL_TIM1_RRD_L]);
+  wire [`SL_T_W-1:0] load_ccd_s_next = less2(cfg_tim1[`SL_TIM1_CCD_S]);
+  wire [`SL_T_W-1:0] load_ccd_l_next = less2(cfg_tim1[`SL_TIM1_CCD_L]);
+  wire [`SL_T_W-1:0] load_ccd_l_wr_next = less2(cfg_tim2[`SL_TIM2_CCD_L_WR]);
+  wire [`SL_T_W-1:0] load_wtr_s_next = less2(cfg_tim2[`SL_TIM2_WTR_S]);
+  wire [`SL_T_W-1:0] load_wtr_l_next = less2(cfg_tim2[`SL_TIM2_WTR_L]);
+  wire [`SL_T_W-1:0] load_rtp_next = less2(cfg_tim2[`SL_TIM2_RTP]);
+  wire [`SL_T_W-1:0] load_wr_next = less2(cfg_tim3[`SL_TIM3_WR]);
+  wire [`SL_T_W-1:0] load_faw_next = less2(cfg_tim3[`SL_TIM3_FAW]);
+  wire [`SL_T_W-1:0] load_rtw_next = less2(cfg_tim3[`SL_TIM3_RTW]);
+  wire [`SL_T_W-1:0] load_rtr_next = less2(cfg_tim3[`SL_TIM3_RTR]);
+  wire [`SL_T_W-1:0] load_rfcsb_next = less2(cfg_tim4[`SL_TIM4_RFCSB]);
+  wire [`SL_T_W-1:0] load_rfmsb_next = less2(cfg_tim4[`SL_TIM4_RFMSB]);
+  wire [`SL_T_LONG_W-1:0] load_rfc1_next = less2_long(cfg_tim5[`SL_TIM5_RFC1]);
+  wire [`SL_T_LONG_W-1:0] load_xs_next = less2_long(cfg_tim5[`SL_TIM5_XS]);
   wire [`SL_T_W-1:0] load_rtw_rank_next = (load_rtw_next > load_rtr_next) ? load_rtw_next : load_rtr_next;
   reg [`SL_T_W-1:0] load_rcd_reg;
   reg [`SL_T_W-1:0] load_rp_reg;
@@ -186,7 +193,7 @@ module sl_bank (
   wire [`SL_T_LONG_W-1:0] load_xs = load_xs_reg;
   wire [     `SL_T_W-1:0] load_rtw_rank = load_rtw_rank_reg;
 
-  // Distances that block the next cycle
+  // Distances that still block two cycles after their command
   wire                    block_rcd = load_rcd != {`SL_T_W{1'b0}};
   wire                    block_rp = load_rp != {`SL_T_W{1'b0}};
   wire                    block_ras = load_ras != {`SL_T_W{1'b0}};
@@ -571,8 +578,8 @@ module sl_bank (
       );
 
       assign act_ok_next[b] = act_free && act_bg_free[bg_index] && faw_free[rank_id] && bank_free;
-      assign rd_ok_next[b]  = rcd_free && rd_bg_free[bg_index] && !col_any && bank_free;
-      assign wr_ok_next[b]  = rcd_free && wr_bg_free[bg_index] && !col_any && bank_free;
+      assign rd_ok_next[b]  = rcd_free && rd_bg_free[bg_index] && bank_free;
+      assign wr_ok_next[b]  = rcd_free && wr_bg_free[bg_index] && bank_free;
       assign pre_ok_next[b] = pre_free && bank_free;
       assign idle_next[b]   = !open_next && closed_free && group_free[group_index];
 

@@ -256,6 +256,9 @@ module sl_sched (
   wire                      wr_issue;
   wire                      rmw_issue;
   wire [  `SL_RQ_IDX_W-1:0] issue_idx;
+  wire                      row_live;
+  wire [    `SL_BANK_W-1:0] row_live_bank;
+  wire                      row_live_act;
 
   // The candidates see the row-hammer hold a cycle late; stage 2 of the pick
   // checks the current hold, so a held ACT is still never issued
@@ -323,7 +326,9 @@ module sl_sched (
   reg drain_reg;
   reg [`SL_WQ_CNT_W-1:0] burst_reg;
 
-  wire drain_start = wq_work & ((wq_issuable >= wr_high) | ~rq_read_pending | wq_aged_write);
+  // An aged read keeps a drain from starting unless a write is past its own cap
+  wire drain_start = wq_work & ((((wq_issuable >= wr_high) | ~rq_read_pending) & ~rq_aged_pending) |
+                                wq_aged_write);
   wire drain_stop  = ~wq_work | ((wq_issuable <= wr_low) & rq_read_pending & ~wq_aged_write) |
                      (rq_aged_pending & (burst_reg >= wr_min));
 
@@ -460,6 +465,9 @@ module sl_sched (
       .agg_set         (agg_rq),
       .agg_set_idx     (agg_idx),
       .rh_agg_valid    (rh_agg_valid),
+      .row_live        (row_live),
+      .row_live_bank   (row_live_bank),
+      .row_live_act    (row_live_act),
       .bank_act_ok     (bank_act_ok & ~act_hold_reg),
       .bank_rd_ok      (bank_rd_ok),
       .bank_pre_ok     (bank_pre_ok),
@@ -540,6 +548,9 @@ module sl_sched (
       .agg_set         (agg_wq),
       .agg_set_idx     (agg_idx[`SL_WQ_IDX_W-1:0]),
       .rh_agg_valid    (rh_agg_valid),
+      .row_live        (row_live),
+      .row_live_bank   (row_live_bank),
+      .row_live_act    (row_live_act),
       .free_valid_reg  (wq_free_valid),
       .free_port_reg   (wq_free_port),
       .bank_act_ok     (bank_act_ok & ~act_hold_reg),
@@ -715,7 +726,10 @@ module sl_sched (
       .rd_issue       (rd_issue),
       .wr_issue       (wr_issue),
       .rmw_issue      (rmw_issue),
-      .issue_idx      (issue_idx)
+      .issue_idx      (issue_idx),
+      .row_live       (row_live),
+      .row_live_bank  (row_live_bank),
+      .row_live_act   (row_live_act)
   );
 
   // Issued commands

@@ -75,7 +75,12 @@ module sl_sched_pick (
     output wire                     rd_issue,
     output wire                     wr_issue,
     output wire                     rmw_issue,
-    output wire [ `SL_RQ_IDX_W-1:0] issue_idx
+    output wire [ `SL_RQ_IDX_W-1:0] issue_idx,
+
+    // Row pick of this cycle, kept out of the next cycle's stage 1
+    output wire                  row_live,
+    output wire [`SL_BANK_W-1:0] row_live_bank,
+    output wire                  row_live_act
 );
 
   localparam RN = `SL_RQ_DEPTH;
@@ -389,5 +394,14 @@ module sl_sched_pick (
   assign wr_issue = col_go & col_write;
   assign rmw_issue = col_go & col_from_wq & ~col_write;
   assign issue_idx = col_idx;
+
+  // Stage 1 does not yet see the row command of this cycle in the queue state,
+  // so it would register the same pick again and stage 2 would drop it. The
+  // queues keep out of stage 1 what this row pick makes illegal next cycle (its
+  // bank, and for an ACT every ACT to its rank), from registered state alone. A
+  // pick that is dropped anyway only costs those entries one cycle.
+  assign row_live = row_pick & ~moffer_valid_reg;
+  assign row_live_bank = row_bank_sel;
+  assign row_live_act = row_queue_act;
 
 endmodule

@@ -75,6 +75,11 @@ module sl_sched_rq (
     input wire [ `SL_RQ_IDX_W-1:0] agg_set_idx,
     input wire [`SL_NUM_BANKS-1:0] rh_agg_valid,
 
+    // Row pick in stage 2 this cycle
+    input wire                  row_live,
+    input wire [`SL_BANK_W-1:0] row_live_bank,
+    input wire                  row_live_act,
+
     // Bank state
     input wire [`SL_NUM_BANKS-1:0] bank_act_ok,
     input wire [`SL_NUM_BANKS-1:0] bank_rd_ok,
@@ -135,6 +140,7 @@ module sl_sched_rq (
   wire    [               N-1:0] wait_vec;
   wire    [               N-1:0] rd_cand;
   wire    [               N-1:0] row_cand;
+  wire    [               N-1:0] row_taken;
   wire    [               N-1:0] urgent;
   wire    [               N-1:0] fwd_rdy;
   wire    [               N-1:0] ins_vec;
@@ -243,7 +249,10 @@ module sl_sched_rq (
       assign needs_rd[i] = wait_vec[i] & ~bank_block[bank];
       assign urgent[i] = aged_reg[i] | retried_reg[i];
       assign rd_cand[i] = needs_rd[i] & hit_reg[i] & bank_rd_ok[bank];
-      assign row_cand[i] = needs_rd[i] & (open_reg[i] ?
+      assign row_taken[i] = row_live & ((row_live_bank == bank) |
+                            (row_live_act & ~open_reg[i] &
+                             (row_live_bank[`SL_BANK_RANK] == bank[`SL_BANK_RANK])));
+      assign row_cand[i] = needs_rd[i] & ~row_taken[i] & (open_reg[i] ?
                            (~hit_reg[i] & bank_pre_ok[bank] & (~bank_hit[bank] | urgent[i])) :
                            (bank_act_ok[bank] & ~agg_block_reg[i]));
       assign fwd_rdy[i] = valid_reg[i] & (state == ST_FWD) & src_merged_reg[i];

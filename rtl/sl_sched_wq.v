@@ -77,6 +77,11 @@ module sl_sched_wq (
     input wire [ `SL_WQ_IDX_W-1:0] agg_set_idx,
     input wire [`SL_NUM_BANKS-1:0] rh_agg_valid,
 
+    // Row pick in stage 2 this cycle
+    input wire                  row_live,
+    input wire [`SL_BANK_W-1:0] row_live_bank,
+    input wire                  row_live_act,
+
     // Releases towards the arbiter
     output reg                  free_valid_reg,
     output reg [`SL_PORT_W-1:0] free_port_reg,
@@ -142,6 +147,7 @@ module sl_sched_wq (
   wire    [             N-1:0] issuable;
   wire    [             N-1:0] rmw_ready;
   wire    [             N-1:0] needs_row;
+  wire    [             N-1:0] row_taken;
   wire    [             N-1:0] alloc_vec;
   wire    [             N-1:0] coal_vec;
   wire    [             N-1:0] report_vec;
@@ -270,7 +276,10 @@ module sl_sched_wq (
       assign needs_row[i] = ((issuable[i] & (drain | aged_reg[i])) | rmw_ready[i]) & ~bank_block[bank];
       assign col_wr[i] = issuable[i] & hit_reg[i] & bank_wr_ok[bank] & ~bank_block[bank];
       assign col_rmw[i] = rmw_ready[i] & hit_reg[i] & bank_rd_ok[bank] & ~bank_block[bank];
-      assign row_w[i]     = needs_row[i] & (open_reg[i] ?
+      assign row_taken[i] = row_live & ((row_live_bank == bank) |
+                            (row_live_act & ~open_reg[i] &
+                             (row_live_bank[`SL_BANK_RANK] == bank[`SL_BANK_RANK])));
+      assign row_w[i]     = needs_row[i] & ~row_taken[i] & (open_reg[i] ?
                             (~hit_reg[i] & bank_pre_ok[bank] & (~bank_hit[bank] | aged_reg[i])) :
                             (bank_act_ok[bank] & ~agg_block_reg[i]));
       assign bank_hit_src[i] = hit_reg[i] & (rmw_ready[i] | (drain & issuable[i]));

@@ -68,8 +68,10 @@ module tb_sl_bank;
   int t_rcd, t_rp, t_ras, t_rc, t_rrd_s, t_rrd_l, t_ccd_s, t_ccd_l, t_ccd_l_wr;
   int t_wtr_s, t_wtr_l, t_rtp, t_wr, t_faw, t_rtw, t_rtr, t_rfcsb, t_rfmsb, t_rfc1, t_xs;
 
-  // Command history, cycle numbers of the latest events
+  // Command history, cycle numbers of the latest events. The vectors shown in
+  // cycle now are compared with the model evaluated for a command in cycle at = now + 1.
   int now;
+  int at;
   int last_act[NB], last_pre[NB], last_rd_bank[NB], last_wr_bank[NB];
   int last_rd_bg[NR][NG], last_wr_bg[NR][NG], last_act_bg[NR][NG];
   int act_hist [NR][4];
@@ -100,7 +102,7 @@ module tb_sl_bank;
     return (rank_of(b) << 2) | ba_of(b);
   endfunction
   function automatic bit after(int last, int distance);
-    return (now - last) >= distance;
+    return (at - last) >= distance;
   endfunction
 
   // Blocks from refresh and self-refresh
@@ -300,6 +302,7 @@ module tb_sl_bank;
   endtask
 
   task automatic compare_all();
+    at = now + 1;
     for (int b = 0; b < NB; b++) begin
       compare("ACT", b, model_act(b), act_ok[b]);
       compare("RD", b, model_rd(b), rd_ok[b]);
@@ -333,9 +336,66 @@ module tb_sl_bank;
     idx_prev_valid = 1'b1;
   endtask
 
-  // Random legal command choice
+  // Random legal command choice. A command in cycle now is legal when the vectors
+  // of cycle now - 1 allow it and it passes the scheduler's drop rules against
+  // the commands of cycle now - 1, which those vectors do not count.
   int pick_list[$];
   bit quiet;
+  logic [NB-1:0] act_ok_q, rd_ok_q, wr_ok_q, pre_ok_q;
+  logic [`SL_NUM_SB-1:0] group_ref_ok_q;
+  logic [NR-1:0] rank_ref_ok_q;
+  bit prev_row_valid, prev_row_wide, prev_row_act, prev_col_valid;
+  int prev_row_rank, prev_row_bank, prev_col_bank;
+
+  // Rank-wide commands: PRE all-bank, REF, RFM, SRE and SRX
+  function automatic bit wide_cmd(int cmd, bit ab);
+    return (cmd == `SL_CMD_PRE && ab) || cmd == `SL_CMD_REF || cmd == `SL_CMD_RFM ||
+        cmd == `SL_CMD_SRE || cmd == `SL_CMD_SRX;
+  endfunction
+
+  // Drop rules for a bank command (ACT, PRE, RD, WR) to bank b in cycle now
+  function automatic bit prev_bank_clear(int b, bit is_col, bit is_act);
+    if (prev_row_valid && (prev_row_wide ? (prev_row_rank == rank_of(b)) : (prev_row_bank == b)))
+      return 1'b0;
+    if (prev_row_valid && prev_row_act && is_act && prev_row_rank == rank_of(b)) return 1'b0;
+    if (prev_col_valid && (is_col || prev_col_bank == b)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Drop rules for a rank-wide command to rank r in cycle now
+  function automatic bit prev_rank_clear(int r);
+    return !(prev_row_valid && prev_row_rank == r) &&
+        !(prev_col_valid && rank_of(prev_col_bank) == r);
+  endfunction
+
+  task automatic keep_vectors();
+    act_ok_q = act_ok;
+    rd_ok_q = rd_ok;
+    wr_ok_q = wr_ok;
+    pre_ok_q = pre_ok;
+    group_ref_ok_q = group_ref_ok;
+    rank_ref_ok_q = rank_ref_ok;
+  endtask
+
+  task automatic keep_commands(bit rv, int rcmd, int rrank, int rbank, bit rab, bit cv, int cbank);
+    prev_row_valid = rv;
+    prev_row_wide  = rv && wide_cmd(rcmd, rab);
+    prev_row_act   = rv && rcmd == `SL_CMD_ACT;
+    prev_row_rank  = rrank;
+    prev_row_bank  = rbank;
+    prev_col_valid = cv;
+    prev_col_bank  = cbank;
+  endtask
+
+  task automatic clear_previous();
+    act_ok_q = '0;
+    rd_ok_q = '0;
+    wr_ok_q = '0;
+    pre_ok_q = '0;
+    group_ref_ok_q = '0;
+    rank_ref_ok_q = '0;
+    keep_commands(1'b0, 0, 0, 0, 1'b0, 1'b0, 0);
+  endtask
 
   task automatic choose_col(output bit valid, output bit is_wr, output int bank);
     valid = 1'b0;
@@ -345,7 +405,8 @@ module tb_sl_bank;
       is_wr = $urandom_range(0, 99) < 40;
       pick_list.delete();
       for (int b = 0; b < NB; b++) begin
-        if (is_open[b] && (is_wr ? wr_ok[b] : rd_ok[b])) pick_list.push_back(b);
+        if (is_open[b] && (is_wr ? wr_ok_q[b] : rd_ok_q[b]) && prev_bank_clear(b, 1'b1, 1'b0))
+          pick_list.push_back(b);
       end
       if (pick_list.size() > 0) begin
         valid = 1'b1;
@@ -366,32 +427,43 @@ module tb_sl_bank;
     pick_list.delete();
     if (choice < 45 && !quiet) begin
       cmd = `SL_CMD_ACT;
-      for (int b = 0; b < NB; b++) if (!is_open[b] && act_ok[b]) pick_list.push_back(b);
+      for (int b = 0; b < NB; b++)
+      if (!is_open[b] && act_ok_q[b] && prev_bank_clear(b, 1'b0, 1'b1)) pick_list.push_back(b);
     end else if (choice < 75) begin
       cmd = `SL_CMD_PRE;
       for (int b = 0; b < NB; b++)
-      if (is_open[b] && pre_ok[b] && !(col_valid_in && b == col_bank)) pick_list.push_back(b);
+      if (is_open[b] && pre_ok_q[b] && !(col_valid_in && b == col_bank) && prev_bank_clear(
+              b, 1'b0, 1'b0
+          ))
+        pick_list.push_back(b);
     end else if (choice < 80) begin
       cmd = `SL_CMD_PRE;
       ab  = 1'b1;
-      for (int r = 0; r < NR; r++) if ((&pre_ok[r*32+:32]) && r != col_r) pick_list.push_back(r);
+      for (int r = 0; r < NR; r++)
+      if ((&pre_ok_q[r*32+:32]) && r != col_r && prev_rank_clear(r)) pick_list.push_back(r);
     end else if (choice < 88) begin
       cmd = ($urandom_range(0, 2) == 0) ? `SL_CMD_RFM : `SL_CMD_REF;
       for (int g = 0; g < `SL_NUM_SB; g++) begin
-        if (group_ref_ok[g] && !(col_valid_in && group_of(col_bank) == g)) pick_list.push_back(g);
+        if (group_ref_ok_q[g] && !(col_valid_in && rank_of(
+                col_bank
+            ) == (g >> 2)) && prev_rank_clear(
+                g >> 2
+            ))
+          pick_list.push_back(g);
       end
     end else if (choice < 96) begin
       cmd = ($urandom_range(0, 2) == 0) ? `SL_CMD_RFM : `SL_CMD_REF;
       ab  = 1'b1;
       for (int r = 0; r < NR; r++)
-      if (rank_ref_ok[r] && !in_sr[r] && r != col_r) pick_list.push_back(r);
+      if (rank_ref_ok_q[r] && !in_sr[r] && r != col_r && prev_rank_clear(r)) pick_list.push_back(r);
     end else if (choice < 97) begin
       cmd = `SL_CMD_SRE;
       for (int r = 0; r < NR; r++)
-      if (rank_ref_ok[r] && !in_sr[r] && r != col_r) pick_list.push_back(r);
+      if (rank_ref_ok_q[r] && !in_sr[r] && r != col_r && prev_rank_clear(r)) pick_list.push_back(r);
     end else begin
       cmd = `SL_CMD_SRX;
-      for (int r = 0; r < NR; r++) if (rank_ref_ok[r] && in_sr[r]) pick_list.push_back(r);
+      for (int r = 0; r < NR; r++)
+      if (rank_ref_ok_q[r] && in_sr[r] && prev_rank_clear(r)) pick_list.push_back(r);
     end
     if (pick_list.size() == 0) return;
     valid = 1'b1;
@@ -503,6 +575,7 @@ module tb_sl_bank;
       program_timing(mode);
       clear_history();
       idx_prev_valid = 1'b0;
+      clear_previous();
       repeat (3) @(posedge clk);
       #0.1 rst_n = 1'b1;
       now = 0;
@@ -537,6 +610,8 @@ module tb_sl_bank;
           col_ba = ba_of(cbank);
         end
         record(rv, rcmd, rrank, rbank, rab, cv, cwr, cbank);
+        keep_vectors();
+        keep_commands(rv, rcmd, rrank, rbank, rab, cv, cbank);
       end
       // Reset lands in the middle of traffic
       @(posedge clk);
