@@ -71,7 +71,7 @@ def main():
         existing = list(csv.reader(handle, delimiter="\t"))
     header, rows = existing[0], existing[1:]
     taken = {(r[2], r[3]) for r in rows}
-    next_id = len(rows) + 1
+    next_id = max([int(r[0][1:]) for r in rows] + [0]) + 1
 
     added = []
     for spec in args.unit:
