@@ -1797,9 +1797,31 @@ lines all map to one of them, that subchannel holds more entries and serves
 each of them later, so the port gets less than its share. In the example above
 with port 0's lines all on subchannel 0, subchannel 0 holds 12 + 18 = 30
 entries and subchannel 1 holds 18. Each subchannel then serves its entries in
-proportion, and the shares come to about 0.20 for port 0, 0.27 for port 1 and
+proportion, and the shares come to about 0.19 for port 0, 0.27 for port 1 and
 0.13 for each of ports 2 to 5. Limits alone cannot correct this, because port
 0's share would need subchannel 1 to stay partly idle.
+
+The token buckets correct it. Software keeps the limits above, sets each
+port's ``RATE`` in proportion to its share and sets ``BURST`` to 2. The sum of
+the rates, divided by 256, is the channel bandwidth in lines per cycle that
+the ports then get, and the subchannel of the confined port must be able to
+carry its part of it. When the confined port has share s and the other ports
+are spread over both subchannels, that subchannel carries (1 + s)/2 of the
+total. A subchannel carries at most half a line per cycle (128 in ``RATE``
+units), less the time taken by refresh and row switches, so the rates must
+sum to less than 256/(1 + s) by that margin. The arbiter is then the
+bottleneck and every port gets its rate. ``BURST`` 1 loses the tokens of a
+cycle in which another port is granted and lowers the total, and a large
+``BURST`` lets a port run ahead after an idle spell.
+
+In the example above s = 0.25, so the rates must sum to at most 204. Random
+reads that nearly all miss the open row keep the data bus of subchannel 0
+busy in 98% of the cycles, which lowers the bound to about 200. ``RATE`` 48,
+48, 24, 24, 24, 24 (sum 192) then gives shares within 0.5% of their values
+and 0.75 lines per cycle for the channel, against 0.83 without buckets. A sum
+of 200 brings port 0 down to 0.243 and a sum of 208 to 0.228. Refresh takes a
+further part of each subchannel, and the sum must be lowered by that
+fraction.
 
 QoS commit
 ~~~~~~~~~~

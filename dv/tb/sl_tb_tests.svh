@@ -1155,8 +1155,9 @@ task automatic one_subchannel_reader(int port, int sc);
 endtask
 
 // Best-effort shares: every queue limit in proportion to the weight, the read limits of one
-// queue summing to the best-effort read cap, guarantees below the limits
-task automatic program_shares(int weight[6]);
+// queue summing to the best-effort read cap, guarantees below the limits. A non-zero rate_total
+// also splits that many bucket tokens per cycle (1/256 line) in proportion to the weights.
+task automatic program_shares(int weight[6], int rate_total = 0);
   int read_cap = 48;
   int write_entries = 32;
   int weight_sum = 0;
@@ -1173,6 +1174,13 @@ task automatic program_shares(int weight[6]);
     value[`SL_QOS_PORT_WQ_GUAR]  = 2;
     csr_write(`SL_CSR_QOS_PORT0 + 4 * p, value);
   end
+  if (rate_total > 0)
+    for (int p = 0; p < 6; p++) begin
+      bit [31:0] value = 0;
+      value[`SL_QOS_BUCKET_RATE]  = weight[p] * rate_total / weight_sum;
+      value[`SL_QOS_BUCKET_BURST] = 2;
+      csr_write(`SL_CSR_QOS_BUCKET0 + 4 * p, value);
+    end
   csr_write(`SL_CSR_QOS_COMMIT, 32'h1);
   csr_poll(`SL_CSR_STATUS, 32'h1 << `SL_STATUS_QOS_PENDING, 32'h0);
 endtask
@@ -1211,7 +1219,10 @@ task automatic test_share(bit one_subchannel);
   int weight[6] = '{8, 8, 4, 4, 4, 4};
   apply_reset();
   boot();
-  program_shares(weight);
+
+  // Port 0 on subchannel 0 alone puts 5/8 of the traffic there. A subchannel carries at most
+  // half a line per cycle (RATE 128), so the bucket rates sum to 192, below 128 x 8/5.
+  program_shares(weight, one_subchannel ? 192 : 0);
   for (int p = 0; p < 6; p++)
   fork
     automatic int port = p;
