@@ -219,6 +219,9 @@ module sl_port_rd #(
   reg                        lat_seen_reg;
   reg                        lat_valid_reg;
   reg  [      `SL_CNT_W-1:0] lat_cycles_reg;
+  reg  [      `SL_CNT_W-1:0] lat_stamp_reg;
+  reg  [      `SL_CNT_W-1:0] lat_now_reg;
+  reg                        lat_pend_reg;
   wire                       lat_sample;
 
   reg                        decerr_ev_reg;
@@ -613,6 +616,7 @@ module sl_port_rd #(
   always @(posedge clk) begin
     if (!rst_n) begin
       lat_seen_reg  <= 1'b0;
+      lat_pend_reg  <= 1'b0;
       lat_valid_reg <= 1'b0;
       decerr_ev_reg <= 1'b0;
     end else begin
@@ -621,14 +625,21 @@ module sl_port_rd #(
       end else if (lat_sample) begin
         lat_seen_reg <= 1'b1;
       end
-      lat_valid_reg <= lat_sample;
+      lat_pend_reg  <= lat_sample;
+      lat_valid_reg <= lat_pend_reg;
       decerr_ev_reg <= s1_move && !s1_legal;
     end
   end
 
+  // The head stamp is taken first and subtracted in the next cycle, to keep the
+  // output-queue read and the 32-bit subtract out of one cycle
   always @(posedge clk) begin
     if (lat_sample) begin
-      lat_cycles_reg <= now - o_stamp_reg[o_rd_ptr_reg];
+      lat_stamp_reg <= o_stamp_reg[o_rd_ptr_reg];
+      lat_now_reg   <= now;
+    end
+    if (lat_pend_reg) begin
+      lat_cycles_reg <= lat_now_reg - lat_stamp_reg;
     end
   end
 

@@ -8,8 +8,9 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # Data ports, with separate maximum and minimum delays
-set_input_delay -max $io_max -clock clk [get_ports {s_axi* s_apb* m_dfi* phy_ready}]
-set_input_delay -min $io_min -clock clk [get_ports {s_axi* s_apb* m_dfi* phy_ready}]
+set data_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n frame_sync}]]
+set_input_delay -max $io_max -clock clk $data_inputs
+set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
