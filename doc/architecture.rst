@@ -96,14 +96,19 @@ Ports (sl_port)
 ---------------
 
 Each port has a read side and a write side that share one line-request output.
-The read side takes one AR burst at a time into its splitter. The firewall and
-range checks are made in the acceptance cycle against the working windows and
-``MAP_CFG``. A legal burst is then walked line by line (INCR in address order,
-WRAP from the first line round the container, FIXED once per beat). A read
-line request carries an all-ones mask and zero data, and takes the next slot
-of the return buffer before it is offered to the map. If the buffer is full,
-the splitter waits, which is how a port with a stalled R channel holds back
-only itself.
+Each side takes its bursts through two check stages. The first registers the
+AR (or AW) payload at the handshake. In the next cycle the highest byte
+address is added up from those registers, and in the cycle after that the
+burst is checked against the working windows and ``MAP_CFG``. This gives the
+AXI input delay, the 40-bit add and the window compares a cycle each.
+``arready`` looks only at the stages and is low while both hold a burst, so
+with both full a port takes at most two bursts every three cycles. A
+checked read burst is queued as a record in AR order (16 records), and a legal
+one is walked line by line by the splitter (INCR in address order, WRAP from
+the first line round the container, FIXED once per beat). A read line request
+carries an all-ones mask and zero data, and takes the next slot of the return
+buffer before it is offered to the map. If the buffer is full, the splitter
+waits, which is how a port with a stalled R channel holds back only itself.
 
 The return buffer is a ring of 64 line slots. A slot is allocated in AR order,
 written as a whole line (both halves) when the crossbar delivers it, and read
@@ -116,23 +121,33 @@ order. The R side reads a slot in one cycle and registers the beat in a small
 output queue in the next, so a line written into the buffer in cycle *t*
 gives ``rvalid`` in cycle *t + 2* at the earliest.
 
-The write side takes one AW burst at a time. W beats can arrive before their
-AW and wait in a small buffer. The line assembler collects the beats of a line
-(data and strobes) into a 512-bit line and a 64-bit mask, and offers the line
-once its last beat has arrived. A line whose mask is zero is skipped. A WRAP
-burst that starts partway into a line sends that line last, because it is
-only complete after the final beats have wrapped back into it. For each
-burst the port counts its outstanding lines, and ``wr_admit`` from the arbiter
+The write side has the same two check stages for AW. W beats go into a
+four-beat queue, and ``wready`` depends on nothing but the room in it, so
+beats can arrive before their AW. The line assembler collects the beats of a
+line (data and strobes) into a 512-bit line and a 64-bit mask, and offers the
+line once its last beat has arrived. A line whose mask is zero is skipped. A
+WRAP burst that starts partway into a line sends that line last, because it is
+only complete after the final beats have wrapped back into it. For each burst
+the port counts its outstanding lines, and ``wr_admit`` from the arbiter
 counts them down in request order. B is sent when the count is zero and the
 last beat has arrived, in AW order. DECERR bursts drain their W beats and
 queue their B behind the earlier bursts.
 
-Firewall commit: when ``fw_commit_req`` is high the port holds ``arready`` and
-``awready`` low for one cycle, copies the four shadow windows into its working
-set and pulses ``fw_commit_ack``. The byte counters, the worst latency and the
-DECERR counter live here and are read by the register file. A DECERR burst is
-counted, and ``ev_decerr`` pulses, when the verdict leaves the check stage
-after acceptance, not when the response goes out.
+Firewall commit: while ``fw_commit_req`` is high the port holds ``arready``
+and ``awready`` low. It copies the four shadow windows into its working set
+and pulses ``fw_commit_ack`` in the first such cycle that does not follow an
+AR or AW handshake directly. A burst taken in the previous cycle is checked
+only in the next one and must still meet the windows of its handshake cycle,
+so the commit waits for it.
+
+The byte counters, the worst latency and the DECERR counter live here and are
+read by the register file. A DECERR burst is counted, and ``ev_decerr``
+pulses, when the verdict leaves the check stages, not when the response goes
+out. For the worst latency the port stamps each burst with the cycle of its
+AR handshake. In the first cycle ``rvalid`` is high for the burst it takes the
+stamp and the current cycle, subtracts them in the next cycle and updates
+``PORT_WORST_LAT`` in the cycle after that, so the register follows the first
+``rvalid`` by two cycles and a clear in that cycle keeps the new value.
 
 .. list-table:: Ports of ``sl_port``
    :header-rows: 1
@@ -193,7 +208,8 @@ after acceptance, not when the response goes out.
    * - ``s_axi_awready``
      - out
      - 1
-     - Handshake, 0 in the firewall commit cycle
+     - Handshake, 0 while both check stages are full or a firewall commit is
+       pending
    * - ``s_axi_wdata``
      - in
      - 256
@@ -213,7 +229,7 @@ after acceptance, not when the response goes out.
    * - ``s_axi_wready``
      - out
      - 1
-     - Handshake
+     - Handshake, 1 while the W queue has room
    * - ``s_axi_bid``
      - out
      - ID_W
@@ -273,7 +289,8 @@ after acceptance, not when the response goes out.
    * - ``s_axi_arready``
      - out
      - 1
-     - Handshake, 0 in the firewall commit cycle
+     - Handshake, 0 while both check stages are full or a firewall commit is
+       pending
    * - ``s_axi_rid``
      - out
      - ID_W
@@ -514,9 +531,10 @@ In one cycle it computes every requester's eligibility (request for a
 subchannel, bucket level, per-port limit over both subchannels, room in the
 target queue after the other ports' unused guarantees, and the best-effort
 read cap), applies the slot-frame rule at the current slot, and otherwise
-picks by weighted round robin. The grant raises ``s_req_ready`` of that port (or ``s_scrub_ready``),
-and the line is registered onto ``m_ins_*`` for one subchannel in the next
-cycle. A write grant also pulses ``wr_admit`` of its port.
+picks by weighted round robin. The grant raises ``s_req_ready`` of that port
+(or ``s_scrub_ready``), and the line is registered onto ``m_ins_*`` for one
+subchannel in the next cycle. A write grant also pulses ``wr_admit`` of its
+port.
 
 The arbiter keeps, per subchannel, per requester and per queue, the number of
 entries in use. A grant adds one, each release reported by the scheduler
@@ -533,10 +551,11 @@ per-queue limit it would hold half as many, and when the DRAM is the
 bottleneck its share of the bandwidth would drop to about half. Guarantees
 and the best-effort read cap stay per queue, because they protect room in
 each queue.
-The room, limit and read-cap flags are registered, prepared in the cycle before
-for both outcomes of that cycle's grant, so the late grant only selects one
-of them. The scrubber has no bucket, no limit and no guarantee, and its reads
-count towards the best-effort read cap.
+
+The room, limit and read-cap flags are registered, prepared in the cycle
+before for both outcomes of that cycle's grant, so the late grant only selects
+one of them. The scrubber has no bucket, no limit and no guarantee, and its
+reads count towards the best-effort read cap.
 
 Configuration comes from the register file's shadows. The commit lands in the
 cycle in which the slot pointer is at the last slot while ``qos_commit_req``
@@ -768,17 +787,33 @@ inserts in cycle *t + 1*. Otherwise the write-back is dropped
 Pick pipeline
 ~~~~~~~~~~~~~
 
-Picking takes two stages. Stage 1 computes every entry's candidate command
-from registered bank state and the ``sl_bank`` legality vectors (RD or WR on a
-row hit, ACT on a closed bank, PRE on a conflict) and selects the best row
-candidate and the best column candidate with age matrices. The order is the
-specification's: forced refresh and RFM work first for row commands, then
-retry, victim refresh, aged reads, WRs in a drain, other reads and merge
-reads, oldest first within each class.
+Picking takes two stages. In cycle *t* stage 1 prepares the commands of
+cycle *t + 1*, and in cycle *t + 1* stage 2 issues them. The row command and
+the column command are picked separately.
 
-Stage 2 issues the picks of cycle *t* in cycle *t + 1*. Neither the bank
-state nor the legality vectors that stage 1 used in cycle *t* include the
-command issued in cycle *t*, so stage 2 covers that command by dropping:
+In stage 1 every entry computes its candidate command from its own registered
+bank state and the ``sl_bank`` legality vectors, which in cycle *t* already
+give the legality of a command in cycle *t + 1* (RD or WR on a row hit, ACT on
+a closed bank, PRE on a conflict). Stage 1 then chooses one category for each
+slot, by class and by the drain state that cycle *t + 1* will have. In a drain
+the column slot takes WRs, then merge reads, then retries and the reads that
+hold writes. Outside a drain it takes retries and aged reads, then streaming
+reads, then best-effort reads, then merge reads. The row slot takes the rows
+of writes first in a drain, and otherwise those of retries and aged reads,
+streaming reads, best-effort reads and then writes. Inside the chosen
+category, each queue uses its age matrix to find the oldest candidate of every
+group of eight entries, and whether an older candidate sits in another group.
+The fields of each group's winner and the one-hot winning group are
+registered. The read queue has eight groups and the write queue four, and
+because the category leaves candidates in one queue only, at most one of the
+twelve group winners of a slot is marked. Maintenance requests are registered
+beside them and take the row slot whenever one is offered.
+
+Stage 2 is a one-hot AND-OR select over the twelve registered group winners,
+so no priority chain lies between the pick and the bank timers or the DFI.
+Neither the entry state nor the legality vectors that stage 1 used in cycle
+*t* include the command issued in cycle *t*, so stage 2 covers that command by
+dropping:
 
 * a pick whose bank (rank, for a REF, RFM, SRE or SRX pick) was hit by a
   command issued in the previous cycle, where these rank-wide commands hit
@@ -789,8 +824,20 @@ command issued in cycle *t*, so stage 2 covers that command by dropping:
   its rank, for a rank-wide command), compared with the column command that
   actually issues after its own drops.
 
-The two bus drops cost nothing on a stream, because ``CCD_S`` and ``RRD_S``
-are at least two cycles, so those picks could not have issued anyway.
+These checks run for every group winner in parallel with the select. Stage 2
+also checks the current ``rh_act_hold`` and aggressor row for an ACT, while
+stage 1 sees the hold one cycle late. A held ACT is therefore never issued,
+and a hold that clears costs its bank one cycle.
+
+To use the row slot in every cycle, stage 1 leaves out of its row candidates
+every entry in the bank of the row pick that stage 2 holds in the current
+cycle, and every ACT candidate of that rank while that pick is an ACT. It
+would otherwise register the same pick again, stage 2 would drop it, and the
+row slot would stay empty every other cycle. The queues make this exclusion
+from registered state alone, and a pick that stage 2 drops anyway only costs
+those entries one cycle. The column drop costs nothing on a stream, because
+``CCD_S`` is at least two cycles, and the ACT drop costs nothing because
+``RRD_S`` is at least two cycles in any DDR5 timing set.
 
 Batching, partial writes and retry
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -816,6 +863,11 @@ add a register, so the data leaves on the DFI exactly WL cycles after the WR.
 Decoded lines for ports (and forwarded lines from the buffer) go out on
 ``m_rtn_*`` through a one-line skid, because DRAM data cannot wait when the
 crossbar is busy. Forwards use only the cycles that decoded data leaves free.
+The oldest read that is ready to forward is registered in one cycle and
+launched in the next, when the buffer's read port is not taken by a WR, the
+return stage will be empty and no other forward is in flight. Its line comes
+out of the buffer RAM a cycle later. A launch clears the registered choice, so
+at most one forward leaves every other cycle.
 Decode events, scrub completions and write-back drops go to ``sl_ras``.
 
 Maintenance requests from ``sl_ref`` and ``sl_rh`` arrive as valid and done
@@ -1204,6 +1256,15 @@ rank-to-rank gap, and the refresh and self-refresh blocks. The outputs are
 registered legality vectors. Those shown in cycle *t* give the legality of a
 command issued in cycle *t + 1*, counting every command issued up to cycle
 *t - 1*. The command of cycle *t* is left to the scheduler's stage-2 drops.
+The commands arrive late in the cycle, so ``sl_bank`` registers them on entry
+and applies them to the counters one cycle later. In its own cycle a command
+only clears, through a direct term, the legality bits that it blocks two or
+more cycles ahead, and a distance D is loaded into its counter as D - 2. The
+load values are worked out from the timing registers and registered too, so a
+write to the timing set takes effect here one cycle after the register file
+holds it. This is safe because the timing set only changes while the
+controller is disabled.
+
 The vectors are 0 in reset and valid from the second cycle after reset. "Closed
 for tRP" before a refresh or SRE counts from the last PRE that covered the
 bank, single or all-bank. An RD followed by a WR to another rank is held for
@@ -2260,7 +2321,9 @@ registered on their way to the ports.
 Register file (sl_csr)
 ----------------------
 
-``sl_csr`` is the APB4 slave. It decodes the address in the setup phase,
+``sl_csr`` is the APB4 slave. It registers ``paddr`` in the setup cycle and
+decodes it from that register in the access cycle, so the decode and the read
+multiplexer start from a flop rather than behind the APB input delay. It
 completes writes in the first access cycle and reads in the second, and
 applies the refusal rules before any register changes. An address with bits
 1:0 set decodes as unmapped. It holds every configuration register (shadows
@@ -2269,9 +2332,9 @@ and the event counters (``RD_UNEXP_CNT``, ``ERR_CNT_*``, ``SCRUB_WB_DROPS``).
 Each register stores only the bits of its defined fields, under a constant
 mask per register, so every other bit reads 0. Port counters and bank
 counters live in their units and are multiplexed in at read time. A bank
-counter read takes its index and subchannel straight from ``paddr`` bits, so
-``bank_cnt_idx`` is valid from the setup phase and the value is taken in the
-first access cycle, which fits the one wait state.
+counter read sends its index to the units straight from ``paddr`` bits, so
+``bank_cnt_idx`` is valid from the setup cycle, and the value of the selected
+subchannel is taken in the first access cycle, which fits the one wait state.
 
 The command outputs ``init_start``, ``log_pop``, ``log_ovf_clr`` and
 ``port_lat_clr`` are registered, so each pulses in the cycle after its write.

@@ -98,8 +98,9 @@ revised plan. The specification gives the resulting rules in full.
        REFsb before the RFMsb, and maintenance that is not forced deferred while
        a streaming read to the bank is queued. The specification keeps the
        worst-case sum as a table.
-     - ``top_stream_latency``, which runs without refresh because the
-       refresh unit is not built
+     - ``top_stream_latency``. Its latency check passes (145 cycles, without
+       refresh or mitigation), and its refresh check fails because the
+       refresh unit is not built.
    * - 8
      - A 16-entry frequent-row table undercounts by up to N/17. At about 650k
        ACTs per bank per 32 ms, 17 rows activated in turn stay at counts of 0
@@ -169,5 +170,9 @@ No fault was shown in the ECC detection figures, the utilization targets, the
 command-bus rate, or the 400 MHz timing of the Reed-Solomon locator, the CAM
 compares and the return crossbar. The 64-entry age-matrix pick was estimated
 at about 2.5 ns, too close to call. The first synthesis of the whole design
-missed the 2.5 ns cycle by about 8.3 ns, on the path from the scheduler's
-stage-2 pick into the bank timers, and the pick is being restructured.
+missed the 2.5 ns cycle by about 8.3 ns, on the scheduler's stage-2 field
+multiplexer into the bank timers, a priority chain carried from one cycle's
+pick into the next. The pick was restructured so that stage 1 registers one
+winner per group of entries and stage 2 only selects among them, and the bank
+timers register their command input. The whole design then meets 2.5 ns at
+the slow corner in synthesis (``make syn``, whose figures the README gives).

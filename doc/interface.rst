@@ -403,6 +403,13 @@ whose byte mask is all ones is a full-line write, and any other non-zero mask
 is a partial write. A write line whose mask is zero (all strobes of its beats
 low) is not sent to the DRAM at all and has no effect.
 
+A burst passes two stages of address checks before it is split. Each
+direction has its own two stages, and ``arready`` (``awready``) is low in
+every cycle in which both stages of its direction hold a burst, so a port
+accepts at most two bursts of one direction in any three consecutive cycles.
+Both are also low while a firewall commit of the port is pending (see
+`Firewall and address range`_).
+
 Reads
 ~~~~~
 
@@ -431,9 +438,11 @@ buffer, but its beats still come out in their place in AR order.
 Writes
 ~~~~~~
 
-W beats may be presented before their AW. The port accepts them as buffer
-space allows, and it may hold ``wready`` low until it has accepted the AW. A
-master must not wait for ``wready`` before presenting AW.
+W beats may be presented before their AW. Each port has a W queue of four
+beats, and ``wready`` is high whenever that queue has room, whatever the state
+of the AW channel. A master must not make an AW wait for the acceptance of
+its W beats, because after four beats the queue stays full until their AW
+arrives.
 
 Writes are posted. ``bvalid`` for a burst rises once all of its W beats have
 been received and every line request of the burst with a non-zero mask has
@@ -470,9 +479,11 @@ A burst is out of range when its highest byte address is at or above
 MAP_CFG.ROW_BITS``. After reset ``RANGE_BITS`` is 36, so every address at or
 above ``0x10_0000_0000`` (64 GB) is out of range.
 
-Both checks are made when the AR or AW handshake completes, with the windows
-and the map in force in that cycle. An illegal or out-of-range burst never
-reaches the DRAM:
+The port makes both checks two cycles after the AR or AW handshake. The
+verdict is still the one of the handshake cycle: it uses the working windows
+in force in that cycle and the ``MAP_CFG`` value that includes every write
+whose access cycle is the handshake cycle or earlier. An illegal or
+out-of-range burst never reaches the DRAM:
 
 * a write has all of its W beats accepted and dropped, and B is DECERR;
 * a read gets DECERR on every beat, ``rdata`` zero, in its place in R order.
@@ -484,13 +495,15 @@ cycle count 2.
 
 The windows are written into shadow registers, which can be written at any
 time and read back what was written. Writing 1 to bit *p* of ``FW_COMMIT``
-sets the commit flag of port *p* (``STATUS.FW_PENDING[p]``). The port then
-copies all four shadow windows into its working set in one cycle in which it
-accepts no AR and no AW, and the flag clears. A burst is always checked
-against one complete set. Every burst whose address handshake completes
-before the ``FW_COMMIT`` write is checked against the old set, and every burst
-whose address handshake completes after software reads the flag as 0 is
-checked against the new one.
+sets the commit flag of port *p* (``STATUS.FW_PENDING[p]``) from the next
+cycle. While the flag is set, the port accepts no AR and no AW. It copies all
+four shadow windows into its working set in the first cycle of the flag that
+does not directly follow one of its own AR or AW handshakes, and the flag
+clears in the next cycle. A commit therefore keeps ``arready`` and ``awready``
+low for one or two cycles. A burst is always checked against one complete set.
+Every burst whose address handshake completes before the ``FW_COMMIT`` write
+is checked against the old set, and every burst whose address handshake
+completes after software reads the flag as 0 is checked against the new one.
 
 Responses
 ~~~~~~~~~
@@ -556,8 +569,10 @@ Each port keeps four counters, read through the register file. They are
 * ``WORST_LAT`` is the largest number of cycles from an AR handshake (cycle
   *a*) to the first cycle in which ``rvalid`` is high for that burst (cycle
   *r*), as ``r - a``, over every read burst including DECERR bursts. It is
-  16 bits and saturates at ``0xFFFF``. Any write to it clears it, whatever
-  the data and the strobes.
+  16 bits and saturates at ``0xFFFF``. The register takes a burst into
+  account at the end of cycle *r + 2*, so a read whose first access cycle is
+  *r + 3* or later sees it. Any write to it clears it, whatever the data and
+  the strobes. A clear that acts in cycle *r + 2* keeps that burst's value.
 * ``DECERR`` counts bursts (read and write) answered DECERR.
 
 Address map
@@ -637,13 +652,15 @@ Register map
 Access rules
 ~~~~~~~~~~~~
 
-The APB port follows APB4. A write completes with zero wait states
-(``pready`` is high in the first access cycle) and takes effect at the end of
-that cycle. A read completes with one wait state (``pready`` is low in the
-first access cycle and high in the second), and ``prdata`` is valid with
-``pready``. ``pprot`` is ignored, and only the bytes whose ``pstrb`` bit is set
-are written. Only the bits of defined fields are stored. Every other bit
-ignores writes and reads 0.
+The APB port follows APB4. The block registers ``paddr`` in the setup cycle
+(``psel`` high, ``penable`` low) and decodes it in the access cycle, so every
+transfer must start with a setup cycle that carries its address, as APB4
+requires. A write completes with zero wait states (``pready`` is high in the
+first access cycle) and takes effect at the end of that cycle. A read
+completes with one wait state (``pready`` is low in the first access cycle and
+high in the second), and ``prdata`` is valid with ``pready``. ``pprot`` is
+ignored, and only the bytes whose ``pstrb`` bit is set are written. Only the
+bits of defined fields are stored. Every other bit ignores writes and reads 0.
 
 A refused access has ``pslverr`` high with ``pready``. A refused write has no
 effect at all, not even on the bytes of other fields. The following accesses
@@ -808,7 +825,7 @@ Summary
    * - ``0x0184``
      - ``SCHED_CFG1``
      - RW
-     - ``0x0190_0010``
+     - ``0x0190_000F``
      - Read age caps
    * - ``0x0188``
      - ``SCHED_CFG2``
@@ -1209,6 +1226,13 @@ Reset words: ``TIM0 = 0x130D_0606``, ``TIM1 = 0x0202_0202``, ``TIM2 =
 0x030C_0A08``, ``TIM3 = 0x0308_0A13``, ``TIM4 = 0x3434_0006``, ``TIM5 =
 0x007A_0076``, ``TIM6 = 0x0000_0618``.
 
+The bank timers keep a registered copy of the timing set, which takes a
+written value one cycle after the register does, in the second cycle after
+the write's access cycle. No command can see the difference, because the
+timing set can only be written while ``CTRL.ENABLE`` is 0, and a following
+``CTRL`` write sets ``ENABLE`` from the third cycle after that access cycle at
+the earliest.
+
 Address map registers
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1399,7 +1423,7 @@ cycles since the entry was inserted into its queue.
    * - ``SCHED_CFG1``
      - 11:0
      - ``STREAM_CAP``
-     - 16
+     - 15
      - Age cap of streaming-class reads (see `Streaming latency`_)
    * -
      - 27:16
@@ -2908,7 +2932,7 @@ adds up where the cycles go, with the reset values of the DDR5-3200 timing set.
 Unloaded path
 ~~~~~~~~~~~~~
 
-A read that hits an open row in an idle controller takes 26 cycles. The device
+A read that hits an open row in an idle controller takes 27 cycles. The device
 read latency is an assumption of the budget: the first data cycle comes 7
 cycles after the DFI RD (CL = 26 DRAM clocks is 6.5 cycles, rounded up). A
 real PHY adds its own delay, and every further cycle of read latency adds one
@@ -2921,7 +2945,7 @@ cycle to every sum in this section.
    * - Stage
      - Cycles
    * - Port: AR acceptance, firewall and range check, split
-     - 2
+     - 3
    * - Map register
      - 1
    * - Arbiter grant (registered insert)
@@ -2945,7 +2969,7 @@ cycle to every sum in this section.
    * - Return buffer read and R output register
      - 2
    * - Total
-     - 26
+     - 27
 
 Events in front of a streaming read
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2982,7 +3006,7 @@ worst case puts every event after the age cap, on the read's own bank.
      - Cycles
      - Bound
    * - AR to queue entry (port, map, grant, insert)
-     - 5
+     - 6
      - Unloaded path
    * - Wait for the port's own slot
      - 7
@@ -2993,14 +3017,11 @@ worst case puts every event after the age cap, on the read's own bank.
      - The port is below ``RQ_GUAR``, or best-effort reads leave it room under
        ``BE_RD_CAP``
    * - Wait in the queue until the age cap
-     - 16
+     - 15
      - ``STREAM_CAP``
    * - Drain in progress, ``WR_MIN_BURST`` WRs to bank X
      - 24
-     - ``(WR_MIN_BURST - 1) x CCD_L_WR`` for WRs that hit the open row. Each
-       WR that must open its own row first adds up to ``WR + RP + RCD`` (31
-       cycles) to this term, and the requirement's load, with 50% row misses,
-       has such writes.
+     - ``(WR_MIN_BURST - 1) x CCD_L_WR``, for WRs that hit the open row
    * - Write recovery and precharge of bank X
      - 25
      - ``WR + RP``
@@ -3023,20 +3044,22 @@ worst case puts every event after the age cap, on the read's own bank.
 The reset value of ``STREAM_CAP`` is chosen from this table, so the worst case
 meets 192 cycles at reset settings, with no margin, as long as the drain WRs
 hit their rows. Without the victim pair the total is 154 cycles. The stacking
-rules by themselves (``STREAM_CAP`` 0) give 176 cycles, so the waiting time
+rules by themselves (``STREAM_CAP`` 0) give 177 cycles, so the waiting time
 before the age cap has to be bounded too.
 
 The bound is therefore a condition on software and on the traffic. The sum
-exceeds 192 cycles, and the requirement is not met, in these cases:
+exceeds 192 cycles in these cases:
 
-* ``STREAM_CAP`` above 16 while victim refreshes can run. With row-hammer
+* ``STREAM_CAP`` above 15 while victim refreshes can run. With row-hammer
   control off (``RH_CFG0.EN`` 0), no victim pair can stand in front of the
-  read and ``STREAM_CAP`` may be up to 54.
+  read and ``STREAM_CAP`` may be up to 53.
 * Timing values, ``WR_MIN_BURST``, a slot table with longer gaps between the
   port's own slots, or a device and PHY read latency above the values used in
   the table. Each adds its increase to the sum.
-* A drain whose WRs to bank X have to open their own rows, by the amount
-  given in the drain term of the table.
+* A drain whose WRs to bank X have to open their own rows. Each such WR adds
+  up to ``WR + RP + RCD`` (31 cycles) to the drain term. The requirement's
+  load has 50% row misses and therefore such writes, so for that load the
+  bound of 192 cycles is not shown.
 * A read retried after an uncorrectable or misaddressed decode, which adds one
   more read at top priority, about 15 cycles.
 
