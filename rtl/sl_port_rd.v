@@ -171,6 +171,7 @@ module sl_port_rd #(
   reg  [      `SL_CNT_W-1:0] rw_stamp_reg;
   reg                        rw_first_reg;
   reg  [ `SL_RTN_SLOT_W-1:0] rw_slot_reg;
+  reg                        rw_filled_reg;
   reg  [ `SL_RTN_SLOT_W-1:0] rw_base_reg;
   reg  [           LM_W-1:0] rw_off_reg;
   reg  [ `SL_RTN_SLOT_W-1:0] drain_ptr_reg;
@@ -182,6 +183,11 @@ module sl_port_rd #(
   wire [          OFS_W-1:0] rw_addr_next;
   wire                       rw_change;
   wire [           LM_W-1:0] rw_off_next;
+  wire                       rw_slot_move;
+  wire [ `SL_RTN_SLOT_W-1:0] rw_slot_step;
+  wire [ `SL_RTN_SLOT_W-1:0] rw_slot_wrap;
+  wire [ `SL_RTN_SLOT_W-1:0] rw_slot_next;
+  wire                       rw_filled_pick;
   wire [ `SL_RTN_SLOT_W-1:0] drain_next;
   wire [          PTR_W-1:0] free_add;
   wire                       out_room;
@@ -472,7 +478,7 @@ module sl_port_rd #(
   // -------------------------------------------------------------------------
   assign out_room = ({1'b0, o_count_reg} + {{OUT_CNT_W{1'b0}}, p1_valid_reg}) <
       OUT_DEPTH[OUT_CNT_W:0];
-  assign rw_issue = rw_active_reg && out_room && (rw_decerr_reg || filled_reg[rw_slot_reg]);
+  assign rw_issue = rw_active_reg && out_room && (rw_decerr_reg || rw_filled_reg);
   assign rw_last = (rw_left_reg == {`SL_AXI_LEN_W{1'b0}});
   assign d_pop = (d_count_reg != {(BURST_IDX_W + 1) {1'b0}}) && (!rw_active_reg || (rw_issue && rw_last));
 
@@ -493,6 +499,30 @@ module sl_port_rd #(
   assign free_add = (!rw_issue || rw_decerr_reg) ? {PTR_W{1'b0}} :
       rw_last ? (rw_wrap_reg ? {{(PTR_W - LM_W) {1'b0}}, rw_lmask_reg} + 1'b1 : {{(PTR_W - 1) {1'b0}}, 1'b1}) :
       (rw_change && !rw_wrap_reg) ? {{(PTR_W - 1) {1'b0}}, 1'b1} : {PTR_W{1'b0}};
+
+  // Next slot and its fill flag
+  // The fill flag of the next slot is looked up a cycle early, because a
+  // lookup by the current slot would sit in front of every walker enable.
+  // A line landing or a slot freed in the same cycle is merged in afterwards.
+  assign rw_slot_move = rw_issue && rw_change && !rw_decerr_reg;
+  assign rw_slot_step = rw_slot_reg + 1'b1;
+  assign rw_slot_wrap = rw_base_reg + {{(`SL_RTN_SLOT_W - LM_W) {1'b0}}, rw_off_next};
+  assign rw_slot_next = d_pop ? drain_next :
+      !rw_slot_move ? rw_slot_reg :
+      rw_wrap_reg ? rw_slot_wrap : rw_slot_step;
+  assign rw_filled_pick = d_pop ? filled_reg[drain_next] :
+      !rw_slot_move ? rw_filled_reg :
+      rw_wrap_reg ? filled_reg[rw_slot_wrap] : filled_reg[rw_slot_step];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rw_filled_reg <= 1'b0;
+    end else begin
+      rw_filled_reg <= (s_rtn_valid && (s_rtn_slot == rw_slot_next)) ||
+          (rw_filled_pick && !(free_now && (free_ptr_reg[`SL_RTN_SLOT_W-1:0] == rw_slot_next)));
+    end
+    rw_slot_reg <= rw_slot_next;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -523,20 +553,14 @@ module sl_port_rd #(
       rw_cmask_reg  <= d_cmask_reg[d_rd_ptr_reg];
       rw_stamp_reg  <= d_stamp_reg[d_rd_ptr_reg];
       rw_first_reg  <= 1'b1;
-      rw_slot_reg   <= drain_next;
       rw_base_reg   <= drain_next;
       rw_off_reg    <= {LM_W{1'b0}};
     end else if (rw_issue) begin
       rw_addr_reg  <= rw_addr_next;
       rw_left_reg  <= rw_left_reg - 1'b1;
       rw_first_reg <= 1'b0;
-      if (rw_change && !rw_decerr_reg) begin
-        if (rw_wrap_reg) begin
-          rw_off_reg  <= rw_off_next;
-          rw_slot_reg <= rw_base_reg + {{(`SL_RTN_SLOT_W - LM_W) {1'b0}}, rw_off_next};
-        end else begin
-          rw_slot_reg <= rw_slot_reg + 1'b1;
-        end
+      if (rw_change && !rw_decerr_reg && rw_wrap_reg) begin
+        rw_off_reg <= rw_off_next;
       end
     end
   end

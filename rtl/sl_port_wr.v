@@ -70,6 +70,7 @@ module sl_port_wr #(
   localparam PAGE_LSB = 12;
   localparam HALF_BIT = 5;
   localparam LANE_W = 5;
+  localparam [`SL_AXI_SIZE_W-1:0] LINE_SIZE = `SL_LINE_OFS_W;
 
   // Acceptance and check stages
   reg                           s0_valid_reg;
@@ -132,6 +133,8 @@ module sl_port_wr #(
   reg                           ws_decerr_reg;
   reg     [        CMASK_W-1:0] ws_cmask_reg;
   reg     [           LM_W-1:0] ws_lmask_reg;
+  reg                           ws_cross_reg;
+  reg     [ `SL_LINE_OFS_W-1:0] ws_low_reg;
   reg                           ws_revisit_reg;
   reg                           ws_head_reg;
 
@@ -309,7 +312,11 @@ module sl_port_wr #(
       ws_wrap_reg ? ((ws_addr_reg & ~{{(OFS_W - CMASK_W) {1'b0}}, ws_cmask_reg}) |
                      (ws_incr & {{(OFS_W - CMASK_W) {1'b0}}, ws_cmask_reg})) :
       ws_incr;
-  assign ws_change = ws_fixed_reg || (ws_addr_next[`SL_LINE_OFS_W] != ws_addr_reg[`SL_LINE_OFS_W]);
+  // The address stays aligned to the size, so a step leaves the line exactly
+  // when the offset bits above the size are all ones. The size-derived masks
+  // are registered with the burst to keep the adder out of the step path.
+  assign ws_change = ws_fixed_reg ||
+      (ws_cross_reg && (&(ws_addr_reg[`SL_LINE_OFS_W-1:0] | ws_low_reg)));
   assign ws_last = (ws_left_reg == {`SL_AXI_LEN_W{1'b0}});
   assign ws_end_line = ws_last || ws_change;
   assign ws_to_hold = ws_revisit_reg && ws_head_reg && ws_change && !ws_last;
@@ -372,6 +379,8 @@ module sl_port_wr #(
       ws_decerr_reg <= !s1_legal;
       ws_cmask_reg <= s1_span_m1[CMASK_W-1:0];
       ws_lmask_reg <= s1_span_m1[`SL_LINE_OFS_W+:LM_W];
+      ws_cross_reg <= (s1_size_reg <= LINE_SIZE) && (!s1_wrap_reg || s1_span_m1[`SL_LINE_OFS_W]);
+      ws_low_reg <= ~({`SL_LINE_OFS_W{1'b1}} << s1_size_reg);
       ws_revisit_reg <= s1_wrap_reg && (s1_span_m1[`SL_LINE_OFS_W+:LM_W] != {LM_W{1'b0}}) &&
           (s1_ofs[`SL_LINE_OFS_W-1:0] != {`SL_LINE_OFS_W{1'b0}});
       ws_head_reg <= 1'b1;
