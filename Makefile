@@ -10,7 +10,7 @@ TOP_LIST   := $(wildcard dv/tests/top.list)
 PYTHON     ?= python3
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top \
-        test-regs test-ecc-vectors test-sim model syn mutants ci clean
+        test-regs test-ecc-vectors test-sim model mutants-prove syn mutants ci clean
 
 all: lint elab test
 
@@ -73,6 +73,10 @@ syn:
 # Mutants of the units whose tests pass
 mutants:
 	SIM="$(SIM)" bash dv/mutants/run.sh
+
+# Equivalence proofs of the surviving mutants listed as equivalent, outside CI
+mutants-prove:
+	bash dv/mutants/prove.sh
 
 # Everything CI runs, ending with the pass/fail count
 ci:

@@ -9,6 +9,7 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 units=dv/mutants/units.list
 waived=dv/mutants/waived.list
+equivalent=dv/mutants/equivalent.list
 out=build/mutants
 mkdir -p "$out"
 jobs=${JOBS:-$(nproc)}
@@ -59,6 +60,8 @@ PY
     echo "FAIL $id build-error (not a kill) $unit $path:$line"
   elif [ $rc -ne 0 ] || ! grep -qE 'TEST PASSED checks=[1-9]' "$dir/sim.log" || grep -q 'TEST FAILED' "$dir/sim.log"; then
     echo "PASS $id killed by $test ($unit $path:$line)"
+  elif grep -qx "$id" <(grep -v '^#' "$equivalent" 2>/dev/null | awk '{print $1}'); then
+    echo "PASS $id survived, proved equivalent ($unit $path:$line)"
   elif grep -qx "$id" <(grep -v '^#' "$waived" 2>/dev/null | awk '{print $1}'); then
     echo "PASS $id survived, waived ($unit $path:$line)"
   else
@@ -66,7 +69,7 @@ PY
   fi
 }
 export -f run_mutant
-export out waived
+export out waived equivalent
 
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit path line kind op old new test; do
   if echo "$enabled" | grep -qx "$unit"; then
