@@ -7,3 +7,5 @@ export TMPDIR=/tmp
 gatesyn tools/syn.tcl "$out" 2>&1 | tee "$out/syn.log"
 echo "worst endpoints:"
 head -n 30 "$out/endpoints.rpt"
+echo "worst endpoint per unit:"
+grep -E "^(UNIT|Endpoint)" "$out/units.rpt"

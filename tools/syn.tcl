@@ -29,4 +29,16 @@ report_results
 report_cell_usage > $out/cells.rpt
 report_checks -path_count 40 -format end > $out/endpoints.rpt
 report_checks -path_count 10 > $out/paths.rpt
+
+# Worst register endpoint inside each unit
+file delete -force $out/units.rpt
+foreach {unit pattern} {
+  port u_port* amap u_amap* qos u_qos* sched g_sc*u_sched* bank g_sc*u_bank*
+  ecc g_sc*u_ecc* phy g_sc*u_phy* init u_init* csr u_csr* xbar u_rtn_xbar*
+} {
+  set label [open $out/units.rpt a]
+  puts $label "UNIT $unit"
+  close $label
+  report_checks -path_count 1 -format end -to [get_pins -hierarchical $pattern/D] >> $out/units.rpt
+}
 write_netlist $out/sl_ddrc.syn.v
