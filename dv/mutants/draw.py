@@ -10,6 +10,7 @@ import csv
 import re
 import subprocess
 import sys
+import tempfile
 
 # Fixed operator list: (name, pattern, replacement)
 OPERATORS = [
@@ -52,10 +53,11 @@ def shuf(items, count, seed):
     text = "\n".join(str(i) for i in range(len(items))) + "\n"
     source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"],
                             capture_output=True, check=True).stdout
-    with open("/tmp/.shuf_source", "wb") as handle:
+    with tempfile.NamedTemporaryFile() as handle:
         handle.write(source)
-    picked = subprocess.run(["shuf", "-n", str(count), "--random-source=/tmp/.shuf_source"],
-                            input=text.encode(), capture_output=True, check=True).stdout.decode().split()
+        handle.flush()
+        picked = subprocess.run(["shuf", "-n", str(count), f"--random-source={handle.name}"],
+                                input=text.encode(), capture_output=True, check=True).stdout.decode().split()
     return [items[int(i)] for i in picked]
 
 
