@@ -355,6 +355,31 @@ module sl_sched (
   wire dec_host_done = dec_rq & rq_dec_final & ~rq_dec_scrub;
   wire dec_scrub = dec_rq & rq_dec_scrub;
 
+  // Retries waiting for their RD, the same count as the read queue keeps. While
+  // one waits the read queue offers only retries and the write queue is held
+  // off, so every RD issued from a pick made in that state is a retry.
+  reg [`SL_RQ_CNT_W-1:0] retry_count_reg;
+  reg retry_pick_reg;
+
+  wire retry_wait = retry_count_reg != {`SL_RQ_CNT_W{1'b0}};
+  wire retry_new = dec_rq & ~rq_dec_final;
+  wire retry_issued = rd_issue & retry_pick_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retry_count_reg <= {`SL_RQ_CNT_W{1'b0}};
+      retry_pick_reg  <= 1'b0;
+    end else begin
+      retry_count_reg <= retry_count_reg + {{(`SL_RQ_CNT_W - 1) {1'b0}}, retry_new}
+                       - {{(`SL_RQ_CNT_W - 1) {1'b0}}, retry_issued};
+      retry_pick_reg <= retry_wait;
+    end
+  end
+
+  // The hold enters the write queue with the maintenance block, ahead of its
+  // bank select, to keep it off the pick path
+  wire [`SL_NUM_BANKS-1:0] wq_block = maint_block | {`SL_NUM_BANKS{retry_wait}};
+
   // Scrub write-back, held until the insert port and the old-data RAM are free
   reg wb_valid_reg;
   reg [`SL_FOLD_W-1:0] wb_line_reg;
@@ -557,7 +582,7 @@ module sl_sched (
       .bank_rd_ok      (bank_rd_ok),
       .bank_wr_ok      (bank_wr_ok),
       .bank_pre_ok     (bank_pre_ok),
-      .bank_block      (maint_block),
+      .bank_block      (wq_block),
       .bank_hit        (rq_hit_bank | wq_hit_bank),
       .col_wr          (wq_col_wr),
       .col_rmw         (wq_col_rmw),

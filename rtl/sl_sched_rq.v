@@ -148,6 +148,7 @@ module sl_sched_rq (
   wire    [               N-1:0] fwd_done_vec;
   wire                           ins_take;
   wire                           dec_retry;
+  wire                           retry_wait;
 
   wire    [               N-1:0] free_hot;
   wire    [               N-1:0] fwd_hot;
@@ -228,6 +229,26 @@ module sl_sched_rq (
   assign dec_final = ~dec_retry;
   assign done_vec = (dec_valid & ~dec_retry) ? ({{(N - 1) {1'b0}}, 1'b1} << dec_idx) : {N{1'b0}};
 
+  // Retries waiting for their RD. A waiting retry goes ahead of every other
+  // read, so while one waits only retries are offered and an RD picked in that
+  // state is a retry. The count keeps this hold off the candidate path, and the
+  // scheduler keeps the same count to hold the write queue off.
+  reg [`SL_RQ_CNT_W-1:0] retry_count_reg;
+  reg                    retry_pick_reg;
+
+  assign retry_wait = retry_count_reg != {`SL_RQ_CNT_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retry_count_reg <= {`SL_RQ_CNT_W{1'b0}};
+      retry_pick_reg  <= 1'b0;
+    end else begin
+      retry_count_reg <= retry_count_reg + {{(`SL_RQ_CNT_W - 1) {1'b0}}, dec_valid & dec_retry}
+                       - {{(`SL_RQ_CNT_W - 1) {1'b0}}, rd_issue & retry_pick_reg};
+      retry_pick_reg <= retry_wait;
+    end
+  end
+
   assign fwd_done_vec = fwd_done ? ({{(N - 1) {1'b0}}, 1'b1} << fwd_done_idx) : {N{1'b0}};
   assign fwd_done_port = port_reg[fwd_done_idx*`SL_PORT_W+:`SL_PORT_W];
   assign fwd_done_slot = slot_reg[fwd_done_idx*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W];
@@ -246,7 +267,7 @@ module sl_sched_rq (
       wire                  free_now = rd_issue & (rd_issue_idx == i);
 
       assign wait_vec[i] = valid_reg[i] & (state == ST_WAIT);
-      assign needs_rd[i] = wait_vec[i] & ~bank_block[bank];
+      assign needs_rd[i] = wait_vec[i] & ~bank_block[bank] & (retried_reg[i] | ~retry_wait);
       assign urgent[i] = aged_reg[i] | retried_reg[i];
       assign rd_cand[i] = needs_rd[i] & hit_reg[i] & bank_rd_ok[bank];
       assign row_taken[i] = row_live & ((row_live_bank == bank) |

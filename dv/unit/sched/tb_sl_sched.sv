@@ -694,6 +694,61 @@ module tb_sl_sched;
     $display("writes left at the first read: %0d", first_rd_wr_left);
   endtask
 
+  // A read whose first decode is misaddressed while a write drain runs. By the
+  // command choice rules its retry goes ahead of every WR still queued. The
+  // pick is registered, so a WR picked before the decode was seen may still
+  // issue in the cycle after it, and none may issue later until the retry RD.
+  logic [`SL_TAG_W-1:0] retry_tag;
+  bit retry_watch = 0;
+  longint retry_dec_cycle = -1, retry_rd_cycle = -1, last_wr_cycle = -100;
+  int retry_wr_left = -1;
+  int unsigned retry_wr_late = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && retry_watch) begin
+      if (s_dec_valid && s_dec_tag == retry_tag && retry_dec_cycle < 0) begin
+        retry_dec_cycle = cycle;
+        retry_wr_left   = n_writes - n_wr_cmd;
+      end
+      if (m_col_valid && m_col_cmd == `SL_CMD_WR) begin
+        if (retry_dec_cycle >= 0 && retry_rd_cycle < 0 && cycle >= retry_dec_cycle + 2)
+          retry_wr_late++;
+        if (retry_dec_cycle < 0) last_wr_cycle = cycle;
+      end
+      if (m_col_valid && m_col_cmd == `SL_CMD_RD && m_col_tag == retry_tag &&
+          retry_dec_cycle >= 0 && retry_rd_cycle < 0)
+        retry_rd_cycle = cycle;
+    end
+  end
+
+  task automatic t_retry_drain();
+    logic [`SL_FOLD_W-1:0] f = line_of(40, 5, 7);
+    // WR_LOW 0 and high age caps keep the drain going until the queue is empty
+    cfg_sched0 = 32'h0001_001C;
+    cfg_sched1 = 32'h0FFF_0FFF;
+    cfg_sched2 = 32'h0000_0FFF;
+    lat_min = 36;
+    lat_span = 0;
+    ue_once_line = f;
+    insert(0, 0, f, 0, 0);
+    step();
+    while (!(m_col_valid && m_col_cmd == `SL_CMD_RD)) step();
+    retry_tag   = m_col_tag;
+    retry_watch = 1;
+    for (int i = 0; i < 30; i++)
+      insert(1, 4, line_of(((i % 8) << 2) | ((i / 8) % 4), 1, i), FULL, rand_line());
+    drain_all();
+    check(retry_dec_cycle >= 0, "first decode of the read not seen");
+    check(retry_rd_cycle > retry_dec_cycle, "retry RD not issued");
+    check(retry_wr_left > 0, "no write left at the decode");
+    check(retry_dec_cycle - last_wr_cycle <= 8, "no drain running at the decode");
+    check(retry_wr_late == 0, $sformatf(
+          "%0d WRs issued after the decode and before the retry RD", retry_wr_late));
+    check(n_bad == 1 && n_slverr == 0, "retry outcome");
+    $display("retry: decode at %0d, RD at %0d, writes left %0d, late WRs %0d", retry_dec_cycle,
+             retry_rd_cycle, retry_wr_left, retry_wr_late);
+  endtask
+
   task automatic t_random(int n, int wr_pct, int miss_pct, bit errs);
     int cur_row[64];
     for (int b = 0; b < 64; b++) cur_row[b] = $urandom_range(0, 7);
@@ -835,6 +890,7 @@ module tb_sl_sched;
       "util_seq":    t_util(1);
       "util_mix":    t_util(0);
       "drain_hold":  t_drain_hold();
+      "retry_drain": t_retry_drain();
       default:       fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
