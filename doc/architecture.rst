@@ -795,12 +795,17 @@ In stage 1 every entry computes its candidate command from its own registered
 bank state and the ``sl_bank`` legality vectors, which in cycle *t* already
 give the legality of a command in cycle *t + 1* (RD or WR on a row hit, ACT on
 a closed bank, PRE on a conflict). Stage 1 then chooses one category for each
-slot, by class and by the drain state that cycle *t + 1* will have. In a drain
-the column slot takes WRs, then merge reads, then retries and the reads that
-hold writes. Outside a drain it takes retries and aged reads, then streaming
-reads, then best-effort reads, then merge reads. The row slot takes the rows
-of writes first in a drain, and otherwise those of retries and aged reads,
-streaming reads, best-effort reads and then writes. Inside the chosen
+slot, by class and by the drain state that cycle *t + 1* will have. While a
+retry is pending, both slots offer only the commands of retried reads (ACT,
+PRE and RD), in or out of a drain, and the write queue offers nothing; only
+forced maintenance on the retry's banks goes ahead of it. Otherwise, in a
+drain the column slot takes WRs, then merge reads, then the reads that hold
+writes. Outside a drain it takes aged reads, then streaming reads, then
+best-effort reads, then merge reads. The row slot takes the rows of writes
+first in a drain, and otherwise those of aged reads, streaming reads,
+best-effort reads and then writes. Maintenance offers (victim refresh and
+refresh or RFM that is not forced) still take the row slot ahead of a retry's
+ACT or PRE. Inside the chosen
 category, each queue uses its age matrix to find the oldest candidate of every
 group of eight entries, and whether an older candidate sits in another group.
 The fields of each group's winner and the one-hot winning group are
