@@ -499,6 +499,7 @@ module sl_bank (
   wire [`SL_NUM_BANKS-1:0] wr_ok_next;
   wire [`SL_NUM_BANKS-1:0] pre_ok_next;
   wire [`SL_NUM_BANKS-1:0] idle_next;
+  wire [`SL_NUM_BANKS-1:0] act_hot_next;
 
   genvar b;
   generate
@@ -590,6 +591,8 @@ module sl_bank (
           open_reg[b] <= open_next;
         end
       end
+
+      assign act_hot_next[b] = act_hit;
     end
   endgenerate
 
@@ -644,22 +647,29 @@ module sl_bank (
   assign group_ref_ok = group_ref_ok_reg;
   assign rank_ref_ok  = rank_ref_ok_reg;
 
-  // Activate counters, one increment a cycle a register after the ACT
-  reg [`SL_CNT_W-1:0] act_count_reg[0:`SL_NUM_BANKS-1];
-  reg [`SL_CNT_W-1:0] cnt_act_reg;
-  integer c;
-  wire count_valid = last_act_reg;
-  wire [`SL_BANK_W-1:0] count_bank = {last_row_rank_reg, last_row_bg_reg, last_row_ba_reg};
+  // Activate counters
+  // The bank select of an ACT is decoded in its own cycle and registered, and
+  // every bank increments its own counter a cycle later. This keeps the bank
+  // decode and the 32-bit carry out of one cycle, and an ACT is still counted
+  // in time for a read two cycles after it.
+  reg     [`SL_NUM_BANKS-1:0] act_hot_reg;
+  reg     [    `SL_CNT_W-1:0] act_count_reg[0:`SL_NUM_BANKS-1];
+  reg     [    `SL_CNT_W-1:0] cnt_act_reg;
+  integer                     c;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      act_hot_reg <= {`SL_NUM_BANKS{1'b0}};
       for (c = 0; c < `SL_NUM_BANKS; c = c + 1) begin
         act_count_reg[c] <= {`SL_CNT_W{1'b0}};
       end
       cnt_act_reg <= {`SL_CNT_W{1'b0}};
     end else begin
-      if (count_valid) begin
-        act_count_reg[count_bank] <= act_count_reg[count_bank] + 1'b1;
+      act_hot_reg <= act_hot_next;
+      for (c = 0; c < `SL_NUM_BANKS; c = c + 1) begin
+        if (act_hot_reg[c]) begin
+          act_count_reg[c] <= act_count_reg[c] + 1'b1;
+        end
       end
       cnt_act_reg <= act_count_reg[cnt_idx];
     end

@@ -128,6 +128,7 @@ module sl_port_rd #(
   reg                        sp_fixed_reg;
   reg  [           LM_W-1:0] sp_lmask_reg;
   wire                       sp_done;
+  wire                       sp_load;
   wire [`SL_LINE_ADDR_W-1:0] sp_line_inc;
   wire [`SL_LINE_ADDR_W-1:0] sp_line_next;
 
@@ -330,8 +331,13 @@ module sl_port_rd #(
   assign s1_lines_m1 = s1_fixed_reg ? s1_len_reg :
       s1_wrap_reg ? {{(LINES_W - LM_W) {1'b0}}, s1_lmask} : s1_line_diff;
 
+  // A burst still under check moves only into an idle splitter, which takes
+  // the verdict as its active flag. This keeps the firewall compares off the
+  // move and load enables. A burst known to be illegal can pass a busy splitter.
   assign desc_room = (d_count_reg != BURSTS[BURST_IDX_W:0]);
-  assign s1_move = s1_valid_reg && desc_room && (!s1_legal || !sp_active_reg || sp_done);
+  assign s1_move = s1_valid_reg && desc_room &&
+      ((!s1_fresh_reg && !s1_legal_reg) || !sp_active_reg || sp_done);
+  assign sp_load = s1_move && (s1_fresh_reg || s1_legal_reg);
 
   // -------------------------------------------------------------------------
   // Line splitter
@@ -361,7 +367,7 @@ module sl_port_rd #(
   end
 
   always @(posedge clk) begin
-    if (s1_move && s1_legal) begin
+    if (sp_load) begin
       sp_line_reg  <= s1_addr_reg[`SL_AXI_ADDR_W-1:`SL_LINE_OFS_W];
       sp_left_reg  <= s1_lines_m1;
       sp_wrap_reg  <= s1_wrap_reg;
