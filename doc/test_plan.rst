@@ -38,6 +38,30 @@ Top-level tests
    * - ``top_wrw_full``, ``top_wrw_partial``, ``top_deadlock``,
        ``top_partial_after_full``, ``top_drain_read``, ``top_poison``
      - the same-line cases of the design review and of the ordering models
+   * - ``top_order_stale_forward_retired_entry``,
+       ``top_order_retry_sees_old_data``
+     - a read admitted after two WRs to its line is never matched to the
+       retired older entry, and a write behind a read whose first decode is
+       uncorrectable lands only after the retry, which returns the old line
+   * - ``top_poison_cleared_by_coalesced_halves``,
+       ``top_poison_merge_overtaken``
+     - a merge read that decodes uncorrectable poisons nothing when coalesced
+       writes cover the whole line by the time it decodes
+   * - ``top_pick_act_after_act``, ``top_pick_retry_after_rd``
+     - no two ACTs to one rank and no two column commands in consecutive
+       cycles, with partial writes opening banks as a drain starts and with a
+       retry next to an RD of another bank group
+   * - ``top_pick_drain_partial_writes``,
+       ``top_pick_drain_low_watermark_start``
+     - aged partial writes with no reads complete through their merge reads,
+       and an aged write among reads to another row of its bank completes with
+       a low watermark of 1 and 8 (the cycles from the age cap to its WR are
+       printed)
+   * - ``top_pick_drain_aged_read_first``,
+       ``top_pick_partial_write_under_reads``
+     - an aged read issues its RD before writes that reach ``WR_HIGH`` start a
+       drain, and an aged partial write gets its WR while reads to another row
+       of its bank keep arriving
    * - ``top_r_stall``
      - a stalled R channel on one port while the others complete
    * - ``top_reset_*``
@@ -51,6 +75,63 @@ Top-level tests
    * - ``top_share``, ``top_share_one_sc``
      - delivered shares over every 20,000-cycle window, also with one port
        confined to one subchannel
+
+Ordering-model counterexamples
+------------------------------
+
+Every counterexample of the ordering models is a top-level test. Where an
+older test already drives the same stimulus and checks the same outcome, it
+is named here instead of a new one. The new tests use lines of one bank on
+subchannel 0. A read whose address handshake follows the B of a write is
+admitted after it, so their data is checked exactly, line by line. Reads
+that the port rules let go either way are checked against both orders, and
+the device model's command trace shows which one the design took. An
+uncorrectable read is made by corrupting two devices of the line for its next
+RD only, because a line rewritten by a WR must read clean.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counterexample
+     - Covering test
+   * - ``order_stale_forward_retired_entry``
+     - ``top_order_stale_forward_retired_entry``
+   * - ``order_write_read_write``
+     - ``top_wrw_full``, ``top_wrw_partial``
+   * - ``order_partial_behind_matched_write``
+     - ``top_partial_after_full``
+   * - ``order_retry_sees_old_data``
+     - ``top_order_retry_sees_old_data``
+   * - ``scrub_write_during_scrub_read``
+     - planned
+   * - ``scrub_write_after_scrub_decode``
+     - planned
+   * - ``poison_forward_slverr``
+     - ``top_poison``
+   * - ``poison_cleared_by_coalesced_halves``
+     - ``top_poison_cleared_by_coalesced_halves``
+   * - ``poison_merge_overtaken``
+     - ``top_poison_merge_overtaken``
+   * - ``pick_ref_after_command``
+     - planned
+   * - ``pick_refresh_pre_beside_hit``
+     - planned
+   * - ``pick_act_after_act``
+     - ``top_pick_act_after_act``
+   * - ``pick_retry_after_rd``
+     - ``top_pick_retry_after_rd``
+   * - ``pick_drain_held_writes``
+     - ``top_deadlock``
+   * - ``pick_drain_partial_writes``
+     - ``top_pick_drain_partial_writes``
+   * - ``pick_drain_low_watermark_start``
+     - ``top_pick_drain_low_watermark_start``
+   * - ``pick_refresh_holds_hits``
+     - planned
+   * - ``pick_drain_aged_read_first``
+     - ``top_pick_drain_aged_read_first``
+   * - ``pick_partial_write_under_reads``
+     - ``top_pick_partial_write_under_reads``
 
 Planned tests
 -------------
@@ -85,3 +166,23 @@ row-hammer control and reliability). They are written when the unit lands.
      - one retry into the same slot, SLVERR on the line, one log record
    * - Self-refresh entry and exit under traffic
      - tXS is honoured after SRX and the debit restarts at zero
+   * - ``scrub_write_during_scrub_read``: one device of a line corrupted, the
+       scrubber reading it, and a host write to the line while the scrub read
+       is in flight
+     - the host write waits for the scrub decode, the write-back is dropped
+       and counted in ``SCRUB_WB_DROPS``, and later reads return the host data
+   * - ``scrub_write_after_scrub_decode``: as above, with the host write
+       arriving in the cycles just after the scrub decode
+     - the write-back is ordered before the host write or coalesced under it,
+       and later reads return the host data
+   * - ``pick_ref_after_command``: a forced refresh due while the banks of the
+       rank are being precharged or one was just activated
+     - exactly one REF, no command in the cycle after it, and no REF in the
+       cycle after any command to its rank
+   * - ``pick_refresh_pre_beside_hit``: a read hit on an open bank and a forced
+       refresh due in the same cycle
+     - the RD and the PRE to that bank never leave in one cycle
+   * - ``pick_refresh_holds_hits``: reads to the open row of a bank keep
+       arriving when a forced refresh becomes due
+     - no RD and no ACT to the rank from the cycle the refresh is forced until
+       its REF, which issues once the banks are closed

@@ -82,7 +82,22 @@ module sl_tb_ddr5_model #(
     bit ab;
     int addr;
   } log_t;
-  log_t command_log[$];
+  log_t command_log  [$];
+
+  // Command trace with bank and line, for the directed tests
+  bit   trace_on = 0;
+  typedef struct {
+    int t;
+    int cmd;
+    int cs;
+    int bank;
+    int addr;
+    bit [30:0] fold;
+  } trace_t;
+  trace_t trace[$];
+
+  // Corruption applied to the next RD of a line only
+  image_t corrupt_once[bit [30:0]];
 
   // Storage of raw line images keyed by fold address
   image_t storage[bit [30:0]];
@@ -220,8 +235,15 @@ module sl_tb_ddr5_model #(
     corrupt_xor[fold] = x;
   endfunction
 
+  function automatic void corrupt_next_read(bit [30:0] fold, int device, bit [63:0] pattern);
+    image_t x = corrupt_once.exists(fold) ? corrupt_once[fold] : '0;
+    for (int b = 0; b < 16; b++) x[40*b+4*device+:4] ^= pattern[4*b+:4];
+    corrupt_once[fold] = x;
+  endfunction
+
   function automatic void clear_faults();
     corrupt_xor.delete();
+    corrupt_once.delete();
     kill_device   = -1;
     misroute_mask = 0;
   endfunction
@@ -413,6 +435,10 @@ module sl_tb_ddr5_model #(
     entry.due = t + read_latency;
     entry.image = line_image(source);
     if (corrupt_xor.exists(fold)) entry.image ^= corrupt_xor[fold];
+    if (corrupt_once.exists(fold)) begin
+      entry.image ^= corrupt_once[fold];
+      corrupt_once.delete(fold);
+    end
     if (kill_device >= 0)
       for (int beat = 0; beat < 16; beat++)
       entry.image[40*beat+4*kill_device+:4] = kill_all_ones ? 4'hF : 4'($urandom);
@@ -457,6 +483,7 @@ module sl_tb_ddr5_model #(
                                       int payload, int t);
     command_count[cmd]++;
     if (log_on) command_log.push_back('{t, cmd, cs, payload, ab, addr});
+    if (trace_on) trace.push_back('{t, cmd, cs, bg * 4 + ba, addr, '0});
     check(cs != 0, "slot 0 command with no chip select");
     check(!(cmd inside {`SL_CMD_RD, `SL_CMD_WR, `SL_CMD_NOP}), $sformatf(
           "command %0d on slot 0", cmd));
@@ -513,6 +540,10 @@ module sl_tb_ddr5_model #(
     check(addr < 128 && !ab && payload == 0, $sformatf(
           "column command fields addr 0x%0h ab %0d payload 0x%0h", addr, ab, payload));
     rank = cs[1] ? 1 : 0;
+    if (trace_on) begin
+      int b = rank * 32 + bg * 4 + ba;
+      trace.push_back('{t, cmd, cs, bg * 4 + ba, addr, make_fold(b, bank_row[b], addr[6:0])});
+    end
     if (cmd == `SL_CMD_RD) do_read(rank, bg, ba, addr[6:0], t);
     else if (cmd == `SL_CMD_WR) do_write(rank, bg, ba, addr[6:0], t);
   endfunction

@@ -131,6 +131,8 @@ package sl_tb_pkg;
     bit got_decerr;
     int beats_seen;
     int latency = -1;
+    bit [255:0] rdata[$];
+    bit [1:0] rresp_beats[$];
 
     function new(int port = 0, bit write = 0, bit [39:0] addr = 0, int len = 0, int size = 5,
                  int burst = 1, bit [7:0] id = 0);
@@ -557,6 +559,8 @@ package sl_tb_pkg;
       bit [39:0] f, l;
       bit [33:0] line;
       fault_e fault;
+      b.rdata.push_back(rdata);
+      b.rresp_beats.push_back(rresp);
       if (n == 0) begin
         b.got_decerr = (rresp == 2'b11);
         check(b.got_decerr ? b.may_decerr : b.may_okay, $sformatf(

@@ -1276,6 +1276,550 @@ function automatic void use_alternate_map();
   model.map.hash_ba[0] = 18'h0_1000;
 endfunction
 
+// ---------------------------------------------------------------------------
+// Ordering-model counterexamples
+
+// Line image after a write of one line over an older image
+function automatic bit [511:0] merged_line(bit [511:0] old, sl_tb_burst w);
+  bit [63:0] masks[bit [33:0]];
+  bit [511:0] datas[bit [33:0]];
+  bit [511:0] value = old;
+  model.write_lines(w, masks, datas);
+  foreach (masks[line])
+  for (int o = 0; o < 64; o++) if (masks[line][o]) value[8*o+:8] = datas[line][8*o+:8];
+  return value;
+endfunction
+
+// A full-line read (two 32-byte beats) against one image and response
+function automatic bit line_read_is(sl_tb_burst r, bit [511:0] expected, bit [1:0] resp);
+  if (r.rdata.size() != 2 || r.rresp_beats.size() != 2) return 0;
+  for (int n = 0; n < 2; n++) begin
+    if (r.rresp_beats[n] != resp) return 0;
+    if (resp == 2'b00 && r.rdata[n] != expected[256*n+:256]) return 0;
+  end
+  return 1;
+endfunction
+
+function automatic string line_read_text(sl_tb_burst r);
+  string text = "";
+  foreach (r.rdata[n])
+  text = {text, $sformatf(" beat %0d resp %0d data %064h", n, r.rresp_beats[n], r.rdata[n])};
+  return text;
+endfunction
+
+function automatic void check_line_read(sl_tb_burst r, bit [511:0] expected, bit [1:0] resp,
+                                        string what);
+  check(line_read_is(r, expected, resp), $sformatf(
+        "%s: %s returned%s, expected resp %0d data %0128h",
+        what,
+        r.describe(),
+        line_read_text(
+            r
+        ),
+        resp,
+        expected
+        ));
+endfunction
+
+function automatic bit [30:0] fold_of(bit [39:0] addr);
+  return model.map.fold(addr[39:6]);
+endfunction
+
+// Two devices of a line corrupted so that the decode is uncorrectable. The corruption is
+// applied to the next RD of the line only, because a line rewritten by a WR must read clean.
+localparam int sl_tb_bad_device0 = 1;
+localparam int sl_tb_bad_device1 = 6;
+
+function automatic void check_double_fault_is_ue(bit [30:0] fold);
+  image_t  error_image = '0;
+  decode_t outcome;
+  for (int b = 0; b < 16; b++) begin
+    error_image[40*b+4*sl_tb_bad_device0+:4] = sl_tb_poison_pattern0[4*b+:4];
+    error_image[40*b+4*sl_tb_bad_device1+:4] = sl_tb_poison_pattern1[4*b+:4];
+  end
+  outcome = decode_line(encode_line('0, fold) ^ error_image, fold);
+  check(outcome.result == DEC_UE, "double-device corruption is not uncorrectable");
+endfunction
+
+function automatic void corrupt_first_read(bit [30:0] fold);
+  check_double_fault_is_ue(fold);
+  u_ddr0.corrupt_next_read(fold, sl_tb_bad_device0, sl_tb_poison_pattern0);
+  u_ddr0.corrupt_next_read(fold, sl_tb_bad_device1, sl_tb_poison_pattern1);
+endfunction
+
+// Column commands of subchannel 0 to one line since a trace position
+function automatic int column_count(int from, int cmd, bit [30:0] fold);
+  int n = 0;
+  for (int i = from; i < u_ddr0.trace.size(); i++)
+  if (u_ddr0.trace[i].cmd == cmd && u_ddr0.trace[i].fold == fold) n++;
+  return n;
+endfunction
+
+function automatic int column_time(int from, int cmd, bit [30:0] fold, int nth);
+  int n = 0;
+  for (int i = from; i < u_ddr0.trace.size(); i++)
+  if (u_ddr0.trace[i].cmd == cmd && u_ddr0.trace[i].fold == fold) begin
+    if (n == nth) return u_ddr0.trace[i].t;
+    n++;
+  end
+  return -1;
+endfunction
+
+task automatic wait_columns(int from, int cmd, bit [30:0] fold, int count, int limit);
+  int waited = 0;
+  while (column_count(
+      from, cmd, fold
+  ) < count && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+endtask
+
+task automatic wait_accepted(sl_tb_burst b);
+  while (b.t_accept < 0 && !b.dropped) @(posedge clk);
+endtask
+
+// The stage 2 spacing rules on the traced command stream of subchannel 0
+function automatic void check_bus_spacing();
+  int pairs = 0;
+  for (int i = 1; i < u_ddr0.trace.size(); i++) begin
+    for (int j = i - 1; j >= 0 && u_ddr0.trace[j].t >= u_ddr0.trace[i].t - 1; j--) begin
+      bit column_i = u_ddr0.trace[i].cmd inside {`SL_CMD_RD, `SL_CMD_WR};
+      bit column_j = u_ddr0.trace[j].cmd inside {`SL_CMD_RD, `SL_CMD_WR};
+      if (u_ddr0.trace[j].t != u_ddr0.trace[i].t - 1) continue;
+      pairs++;
+      check(
+          !(column_i && column_j), $sformatf(
+          "column commands in consecutive cycles %0d and %0d", u_ddr0.trace[j].t, u_ddr0.trace[i].t
+          ));
+      check(
+          !(u_ddr0.trace[i].cmd == `SL_CMD_ACT && u_ddr0.trace[j].cmd == `SL_CMD_ACT &&
+              (u_ddr0.trace[i].cs & u_ddr0.trace[j].cs) != 0),
+          $sformatf(
+          "ACTs to one rank in consecutive cycles %0d and %0d", u_ddr0.trace[j].t, u_ddr0.trace[i].t
+          ));
+    end
+  end
+  $display("[tb] %0d commands traced, %0d pairs in consecutive cycles", u_ddr0.trace.size(), pairs);
+endfunction
+
+// R2 admitted after two WRs must not be matched to the retired first write
+task automatic test_order_stale_forward_retired_entry();
+  int forward_first = 0;
+  int reached = 0;
+  apply_reset();
+  boot();
+  u_ddr0.trace_on = 1;
+  for (int round = 0; round < 8; round++) begin
+    bit [39:0] x = address_at(0, 0, 2, 1, 300 + round, 5);
+    bit [30:0] fold = fold_of(x);
+    int from = u_ddr0.trace.size();
+    sl_tb_burst w1, w2, r1, r2;
+
+    // Return path kept busy by four other ports reading the same subchannel
+    fork
+      for (int p = 1; p <= 4; p++)
+      fork
+        automatic int port = p;
+        for (int i = 0; i < 24; i++)
+        void'(read_burst(port, address_at(0, 1, i % 8, port - 1, 200 + round, 8 * (i / 8)), 7));
+      join_none
+    join
+    repeat (20) @(posedge clk);
+
+    w1 = write_burst(0, x, 1);
+    wait_done(w1);
+    r1 = read_burst(0, x, 1);
+    wait_accepted(r1);
+    repeat (4) @(posedge clk);
+    w2 = write_burst(0, x, 1);
+    wait_done(w2);
+    wait_columns(from, `SL_CMD_WR, fold, 2, 4000);
+    if (column_count(from, `SL_CMD_WR, fold) == 2 && !r1.done) reached++;
+    r2 = read_burst(5, x, 1);
+    wait_done(r1);
+    wait_done(r2);
+
+    if (line_read_is(r1, merged_line(0, w1), 0)) forward_first++;
+    else check_line_read(r1, merged_line(0, w2), 0, "R1 after W1's B");
+    check_line_read(r2, merged_line(0, w2), 0, "R2 after W2's B");
+    $display("[tb] round %0d: %0d WRs to X before R2", round, column_count(from, `SL_CMD_WR, fold));
+    wait_idle();
+  end
+  $display(
+      "[tb] R1 returned W1 in %0d of 8 rounds, R2 sent after both WRs with R1 not yet returned in %0d",
+      forward_first, reached);
+  check(forward_first > 0, "R1 never admitted ahead of W2, the case was not reached");
+endtask
+
+// A write admitted behind a read with a bad first decode lands after the retry
+task automatic test_order_retry_sees_old_data();
+  int reached = 0;
+  apply_reset();
+  boot();
+  u_ddr0.trace_on = 1;
+  for (int round = 0; round < 8; round++) begin
+    bit [39:0] x = address_at(0, 0, 3, 2, 400 + round, 9);
+    bit [30:0] fold = fold_of(x);
+    int from;
+    int first_rd, second_rd, first_wr;
+    sl_tb_burst w0, w1, r1, r3;
+
+    w0 = write_burst(0, x, 1);
+    wait_done(w0);
+    wait_dram_idle();
+    from = u_ddr0.trace.size();
+    corrupt_first_read(fold);
+    r1 = read_burst(0, x, 1);
+    wait_accepted(r1);
+    repeat (round % 4) @(posedge clk);
+    w1 = write_burst(1, x, 1);
+    wait_done(r1);
+    wait_done(w1);
+    wait_dram_idle();
+
+    first_rd  = column_time(from, `SL_CMD_RD, fold, 0);
+    second_rd = column_time(from, `SL_CMD_RD, fold, 1);
+    first_wr  = column_time(from, `SL_CMD_WR, fold, 0);
+    $display("[tb] round %0d: RD at %0d and %0d, WR at %0d", round, first_rd, second_rd, first_wr);
+    check(first_wr >= 0, "W1 never issued its WR");
+    if (first_rd >= 0 && first_rd < first_wr) begin
+      reached++;
+      check(second_rd >= 0 && second_rd < first_wr, $sformatf(
+            "W1's WR at %0d before R1's retry RD at %0d", first_wr, second_rd));
+      check_line_read(r1, merged_line(0, w0), 0, "R1 retried ahead of W1");
+    end else check_line_read(r1, merged_line(0, w1), 0, "R1 ordered after W1");
+    u_ddr0.clear_faults();
+
+    r3 = read_burst(2, x, 1);
+    wait_done(r3);
+    check_line_read(r3, merged_line(0, w1), 0, "read after W1");
+  end
+  $display("[tb] R1 went to the DRAM ahead of W1's WR in %0d of 8 rounds", reached);
+  check(reached > 0, "no round put R1's RD ahead of W1's WR");
+endtask
+
+// Two halves coalesced over an uncorrectable line leave it clean
+task automatic test_poison_cleared_by_coalesced_halves();
+  apply_reset();
+  boot();
+  u_ddr0.trace_on = 1;
+  for (int round = 0; round < 4; round++) begin
+    bit [39:0] x = address_at(0, 0, 4, 0, 500 + round, 11);
+    bit [30:0] fold = fold_of(x);
+    int from;
+    int poisoned;
+    bit [511:0] expected;
+    sl_tb_burst w0, p1, p2, r1, r2;
+
+    w0 = write_burst(0, x, 1);
+    wait_done(w0);
+    wait_dram_idle();
+    from = u_ddr0.trace.size();
+    poisoned = u_ddr0.poisoned_writes;
+    corrupt_first_read(fold);
+
+    p1 = write_burst(0, x, 0, 5);
+    p2 = write_burst(0, x + 32, 0, 5);
+    expected = merged_line(merged_line(0, p1), p2);
+    wait_done(p1);
+    wait_done(p2);
+    r1 = read_burst(0, x, 1);
+    wait_done(r1);
+    check_line_read(r1, expected, 0, "read after both halves");
+    wait_dram_idle();
+    $display("[tb] round %0d: %0d RD and %0d WR to X", round, column_count(from, `SL_CMD_RD, fold),
+             column_count(from, `SL_CMD_WR, fold));
+    check(
+        column_count(from, `SL_CMD_WR, fold) == 1, $sformatf(
+        "%0d WRs to X, expected the halves coalesced into one", column_count(from, `SL_CMD_WR, fold)
+        ));
+    check(u_ddr0.poisoned_writes == poisoned && !u_ddr0.stored_poison.exists(fold),
+          "line written with the poison pattern");
+    u_ddr0.clear_faults();
+
+    r2 = read_burst(1, x, 1);
+    wait_done(r2);
+    check_line_read(r2, expected, 0, "read from the DRAM");
+  end
+endtask
+
+// A full write coalesced while the merge read is in flight clears the poison
+task automatic test_poison_merge_overtaken();
+  apply_reset();
+  boot();
+  u_ddr0.trace_on = 1;
+  for (int round = 0; round < 4; round++) begin
+    bit [39:0] x = address_at(0, 0, 5, 1, 600 + round, 13);
+    bit [30:0] fold = fold_of(x);
+    int from;
+    int poisoned;
+    sl_tb_burst w0, p, f, r1, r2;
+
+    w0 = write_burst(0, x, 1);
+    wait_done(w0);
+    wait_dram_idle();
+    from = u_ddr0.trace.size();
+    poisoned = u_ddr0.poisoned_writes;
+    corrupt_first_read(fold);
+
+    p = write_burst(0, x + 8, 0, 3);
+    wait_columns(from, `SL_CMD_RD, fold, 1, 4000);
+    check(column_count(from, `SL_CMD_RD, fold) == 1, "no merge read for the partial write");
+    repeat (round) @(posedge clk);
+    f = write_burst(1, x, 1);
+    wait_done(p);
+    wait_done(f);
+    r1 = read_burst(2, x, 1);
+    wait_done(r1);
+    check_line_read(r1, merged_line(0, f), 0, "read after the full write");
+    wait_dram_idle();
+    $display("[tb] round %0d: %0d RD and %0d WR to X, %0d poisoned", round, column_count(
+             from, `SL_CMD_RD, fold), column_count(from, `SL_CMD_WR, fold),
+             u_ddr0.poisoned_writes - poisoned);
+    check(!u_ddr0.stored_poison.exists(fold), "line left with the poison pattern");
+    u_ddr0.clear_faults();
+
+    r2 = read_burst(3, x, 1);
+    wait_done(r2);
+    check_line_read(r2, merged_line(0, f), 0, "read from the DRAM");
+  end
+endtask
+
+// A full and a partial write to closed banks of one rank as a drain starts
+task automatic test_pick_act_after_act();
+  sl_tb_burst w[$];
+  bit [39:0] where[$];
+  apply_reset();
+  boot();
+  u_ddr0.trace_on = 1;
+  for (int round = 0; round < 32; round++) begin
+    bit [39:0] a = address_at(0, 0, round % 8, 0, 700 + round, round % 16);
+    bit [39:0] b = address_at(0, 0, (round + 1) % 8, 1, 700 + round, round % 16);
+    if (round % 2) begin
+      w.push_back(write_burst(1, b, 0, 3));
+      w.push_back(write_burst(0, a, 1));
+      where.push_back(b);
+      where.push_back(a);
+    end else begin
+      w.push_back(write_burst(0, a, 1));
+      w.push_back(write_burst(1, b, 0, 3));
+      where.push_back(a);
+      where.push_back(b);
+    end
+    if (round % 4 == 3) wait_dram_idle();
+    else wait_idle();
+  end
+  check_bus_spacing();
+  foreach (w[i]) begin
+    sl_tb_burst r = read_burst(2, where[i], 1);
+    wait_done(r);
+    check_line_read(r, merged_line(0, w[i]), 0, "read back");
+  end
+endtask
+
+// A read retry next to an RD of another bank
+task automatic test_pick_retry_after_rd();
+  apply_reset();
+  boot();
+  u_ddr0.trace_on = 1;
+  for (int round = 0; round < 16; round++) begin
+    bit [39:0] a = address_at(0, 0, round % 8, 0, 800 + round, 3);
+    bit [39:0] b = address_at(0, 0, (round + 1) % 8, 0, 800 + round, 4);
+    int from;
+    sl_tb_burst wa, wb, ra, rb;
+    wa = write_burst(0, a, 1);
+    wb = write_burst(0, b, 1);
+    wait_done(wb);
+    wait_dram_idle();
+    from = u_ddr0.trace.size();
+    corrupt_first_read(fold_of(a));
+    ra = read_burst(0, a, 1);
+    rb = read_burst(1, b, 1);
+    wait_done(ra);
+    wait_done(rb);
+    check(column_count(from, `SL_CMD_RD, fold_of(a)) == 2, $sformatf(
+          "%0d RDs for the read with a bad first decode, expected 2",
+          column_count(
+              from, `SL_CMD_RD, fold_of(a)
+          )
+          ));
+    check_line_read(ra, merged_line(0, wa), 0, "retried read");
+    check_line_read(rb, merged_line(0, wb), 0, "read of the other bank");
+  end
+  check_bus_spacing();
+endtask
+
+// Scheduler settings written before the controller is enabled
+task automatic boot_with_schedule(bit [31:0] cfg0, bit [31:0] cfg2,
+                                  bit [31:0] cfg1 = `SL_SCHED_CFG1_RESET);
+  boot(0);
+  csr_write(`SL_CSR_SCHED_CFG0, cfg0);
+  csr_write(`SL_CSR_SCHED_CFG1, cfg1);
+  csr_write(`SL_CSR_SCHED_CFG2, cfg2);
+  csr_write(`SL_CSR_CTRL, 32'h1);
+  u_ddr0.start_refresh_check(refresh_gap());
+  u_ddr1.start_refresh_check(refresh_gap());
+endtask
+
+// Two aged partial writes to two rows of one bank with no reads
+task automatic test_pick_drain_partial_writes();
+  bit [31:0] cfg0 = `SL_SCHED_CFG0_RESET;
+  apply_reset();
+  boot_with_schedule(cfg0, 32'd4);
+  u_ddr0.trace_on = 1;
+  for (int round = 0; round < 8; round++) begin
+    bit [39:0] a = address_at(0, 0, 6, round % 4, 1000 + round, 20);
+    bit [39:0] b = address_at(0, 0, 6, round % 4, 1100 + round, 21);
+    int from = u_ddr0.trace.size();
+    longint start = cycle;
+    sl_tb_burst pa, pb, ra, rb;
+    pa = write_burst(0, a + 16, 0, 3);
+    pb = write_burst(1, b + 40, 0, 2);
+    wait_columns(from, `SL_CMD_WR, fold_of(a), 1, 3000);
+    wait_columns(from, `SL_CMD_WR, fold_of(b), 1, 3000);
+    $display("[tb] round %0d: WRs at %0d and %0d, %0d cycles after the writes", round, column_time(
+             from, `SL_CMD_WR, fold_of(a), 0), column_time(from, `SL_CMD_WR, fold_of(b), 0),
+             cycle - start);
+    check(column_count(from, `SL_CMD_RD, fold_of(a)) == 1 && column_count(
+          from, `SL_CMD_RD, fold_of(b)) == 1, "merge reads missing");
+    check(column_count(from, `SL_CMD_WR, fold_of(a)) == 1 && column_count(
+          from, `SL_CMD_WR, fold_of(b)) == 1, $sformatf(
+          "WRs of the partial writes missing %0d cycles after admission", cycle - start));
+    check(column_time(from, `SL_CMD_RD, fold_of(a), 0) < column_time(from, `SL_CMD_WR, fold_of(a), 0
+          ) && column_time(from, `SL_CMD_RD, fold_of(b), 0) < column_time(
+          from, `SL_CMD_WR, fold_of(b), 0), "WR ahead of its merge read");
+    wait_idle();
+    ra = read_burst(2, a, 1);
+    rb = read_burst(2, b, 1);
+    wait_done(rb);
+    check_line_read(ra, merged_line(0, pa), 0, "read back");
+    check_line_read(rb, merged_line(0, pb), 0, "read back");
+  end
+  check_bus_spacing();
+endtask
+
+// One aged write behind reads to another row of its bank, low watermark 1 and 8
+task automatic test_pick_drain_low_watermark_start();
+  int write_cap = 16;
+  apply_reset();
+  boot_with_schedule(32'h0004_0118, write_cap);
+  u_ddr0.trace_on = 1;
+  for (int round = 0; round < 8; round++) begin
+    bit [39:0] x = address_at(0, 0, 7, 3, 900, round);
+    int from = u_ddr0.trace.size();
+    int wr_time;
+    sl_tb_burst w, r;
+    sl_tb_burst reads[$];
+    if (round == 4) begin
+      wait_dram_idle();
+      csr_write(`SL_CSR_CTRL, 32'h0);
+      csr_write(`SL_CSR_SCHED_CFG0, `SL_SCHED_CFG0_RESET);
+      csr_write(`SL_CSR_CTRL, 32'h1);
+    end
+    w = write_burst(0, x, 1);
+    for (int i = 0; i < 24; i++)
+    reads.push_back(read_burst(1 + i % 2, address_at(0, 0, 7, 3, 901 + round, i), 1));
+    wait_accepted(w);
+    wait_columns(from, `SL_CMD_WR, fold_of(x), 1, 20000);
+    wr_time = column_time(from, `SL_CMD_WR, fold_of(x), 0);
+    check(wr_time >= 0, "aged write never issued its WR");
+    $display("[tb] round %0d (low watermark %0d): WR %0d cycles after the age cap", round,
+             round < 4 ? 1 : 8, wr_time - (w.t_accept + write_cap));
+    foreach (reads[i]) wait_done(reads[i]);
+    foreach (reads[i]) check_line_read(reads[i], 0, 0, "read of the other row");
+    wait_done(w);
+    r = read_burst(3, x, 1);
+    wait_done(r);
+    check_line_read(r, merged_line(0, w), 0, "read of the aged write");
+  end
+  check_bus_spacing();
+endtask
+
+// An aged read to another row of the bank goes ahead of writes reaching the high watermark
+task automatic test_pick_drain_aged_read_first();
+  apply_reset();
+  boot_with_schedule(`SL_SCHED_CFG0_RESET, `SL_SCHED_CFG2_RESET, 32'h0008_000F);
+  u_ddr0.trace_on = 1;
+  for (int round = 0; round < 6; round++) begin
+    bit [39:0] y = address_at(0, 0, 2, 3, 1300 + round, 40);
+    int from;
+    int rd_time;
+    int first_wr = -1;
+    sl_tb_burst opener, r;
+    sl_tb_burst w[$];
+    opener = read_burst(0, address_at(0, 0, 2, 3, 1200 + round, 0), 1);
+    wait_done(opener);
+    from = u_ddr0.trace.size();
+    r = read_burst(1, y, 1);
+    for (int i = 0; i < 28; i++)
+    w.push_back(write_burst(2 + i % 3, address_at(0, 0, 2, 3, 1200 + round, 1 + i), 1));
+    wait_done(r);
+    foreach (w[i]) wait_done(w[i]);
+    wait_dram_idle();
+    rd_time = column_time(from, `SL_CMD_RD, fold_of(y), 0);
+    for (int i = from; i < u_ddr0.trace.size(); i++)
+    if (u_ddr0.trace[i].cmd == `SL_CMD_WR) begin
+      first_wr = u_ddr0.trace[i].t;
+      break;
+    end
+    $display("[tb] round %0d: aged read RD at %0d, first WR at %0d", round, rd_time, first_wr);
+    check(rd_time >= 0 && first_wr >= 0 && rd_time < first_wr, $sformatf(
+          "WR at %0d ahead of the aged read's RD at %0d", first_wr, rd_time));
+    check_line_read(r, 0, 0, "aged read");
+  end
+  check_bus_spacing();
+endtask
+
+// An aged partial write under continuous reads to another row of its bank
+task automatic test_pick_partial_write_under_reads();
+  int write_cap = 16;
+  int stream_cycles = 20000;
+  apply_reset();
+  boot_with_schedule(`SL_SCHED_CFG0_RESET, write_cap);
+  u_ddr0.trace_on = 1;
+  for (int round = 0; round < 2; round++) begin
+    bit [39:0] y = address_at(0, 0, 4, 2, 1500 + round, 60);
+    int from = u_ddr0.trace.size();
+    int wr_time;
+    bit streaming = 1;
+    sl_tb_burst p, r;
+    fork
+      for (int q = 0; q < 2; q++)
+      fork
+        automatic int port = 1 + q;
+        automatic int column = 0;
+        while (streaming) begin
+          while (port_outstanding(port) >= 8) @(posedge clk);
+          void'(read_burst(port, address_at(0, 0, 4, 2, 1400 + round, column), 1));
+          column = (column + 1) % 64;
+        end
+      join_none
+    join
+    repeat (200) @(posedge clk);
+    p = write_burst(0, y + 8, 0, 3);
+    wait_accepted(p);
+    wait_columns(from, `SL_CMD_WR, fold_of(y), 1, stream_cycles);
+    streaming = 0;
+    wr_time   = column_time(from, `SL_CMD_WR, fold_of(y), 0);
+    if (wr_time >= 0)
+      $display(
+          "[tb] round %0d: partial write's WR %0d cycles after its admission",
+          round,
+          wr_time - p.t_accept
+      );
+    check(wr_time >= 0, $sformatf(
+          "aged partial write has no WR after %0d cycles of reads to another row of its bank",
+          stream_cycles
+          ));
+    wait_idle();
+    wait_dram_idle();
+    r = read_burst(3, y, 1);
+    wait_done(r);
+    check_line_read(r, merged_line(0, p), 0, "read of the partial write");
+  end
+endtask
+
 task automatic run_test(string name);
   if ($test$plusargs("MAP_ALT")) use_alternate_map();
   case (name)
@@ -1301,6 +1845,16 @@ task automatic run_test(string name);
     "util_mix": test_util_mix();
     "share": test_share(0);
     "share_one_sc": test_share(1);
+    "order_stale_forward_retired_entry": test_order_stale_forward_retired_entry();
+    "order_retry_sees_old_data": test_order_retry_sees_old_data();
+    "poison_cleared_by_coalesced_halves": test_poison_cleared_by_coalesced_halves();
+    "poison_merge_overtaken": test_poison_merge_overtaken();
+    "pick_act_after_act": test_pick_act_after_act();
+    "pick_retry_after_rd": test_pick_retry_after_rd();
+    "pick_drain_partial_writes": test_pick_drain_partial_writes();
+    "pick_drain_low_watermark_start": test_pick_drain_low_watermark_start();
+    "pick_drain_aged_read_first": test_pick_drain_aged_read_first();
+    "pick_partial_write_under_reads": test_pick_partial_write_under_reads();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
