@@ -749,6 +749,59 @@ module tb_sl_sched;
              retry_rd_cycle, retry_wr_left, retry_wr_late);
   endtask
 
+  // A partial write to row y of a bank under a stream of reads to row x of the
+  // same bank that keeps the read queue full. The reads age after BE_CAP, and
+  // with WR_MIN_BURST at zero every drain ends again on an aged read. WR_CAP is
+  // longer than a full read queue takes at T_CCD_L, so every read older than
+  // the write has issued by the time the write passes WR_CAP. Its RMW RD then
+  // ranks first among the aged reads, and its WR must follow within WR_CAP plus
+  // two row cycles (to row y for the merge read, and back after the reads
+  // reopened row x), the merge read return and the registered pick ahead of
+  // each of the six commands.
+  bit rmw_watch = 0;
+  logic [`SL_FOLD_W-1:0] rmw_line;
+  longint rmw_wr_cycle = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && rmw_watch && rmw_wr_cycle < 0 && m_col_valid && m_col_cmd == `SL_CMD_WR &&
+        m_col_fold == rmw_line)
+      rmw_wr_cycle = cycle;
+  end
+
+  task automatic t_rmw_aged();
+    localparam int WR_CAP = 400;
+    localparam int BE_CAP = 16;
+    localparam int BANK = 9;
+    localparam int PICK = 2;
+    int bound = WR_CAP + 1 + 6 * PICK + 2 * (T_RTP + T_RP + T_RCD) + lat_min + lat_span + 1 + 3;
+    longint admitted;
+    int i = 0;
+    cfg_sched0 = 32'h0000_0818;
+    cfg_sched1 = (BE_CAP << 16) | BE_CAP;
+    cfg_sched2 = WR_CAP;
+    rmw_line   = line_of(BANK, 30, 5);
+
+    // open row x and fill the read queue
+    for (i = 0; i < `SL_RQ_DEPTH; i++) insert(0, i % 4, line_of(BANK, 10, i % 128), 0, 0);
+
+    rmw_watch = 1;
+    insert(1, 4, rmw_line, LOW8, rand_line());
+    admitted = cycle;
+    while (rmw_wr_cycle < 0 && cycle < admitted + 4 * bound) begin
+      insert(0, i % 4, line_of(BANK, 10, i % 128), 0, 0);
+      i++;
+    end
+    drain_all();
+    check(rmw_wr_cycle >= 0, $sformatf("no WR of the partial write in %0d cycles", 4 * bound));
+    check(rmw_wr_cycle - admitted <= bound, $sformatf(
+          "WR of the partial write %0d cycles after admission, bound %0d",
+          rmw_wr_cycle - admitted,
+          bound
+          ));
+    $display("partial write: WR %0d cycles after admission, bound %0d, %0d reads",
+             rmw_wr_cycle - admitted, bound, i);
+  endtask
+
   task automatic t_random(int n, int wr_pct, int miss_pct, bit errs);
     int cur_row[64];
     for (int b = 0; b < 64; b++) cur_row[b] = $urandom_range(0, 7);
@@ -891,6 +944,7 @@ module tb_sl_sched;
       "util_mix":    t_util(0);
       "drain_hold":  t_drain_hold();
       "retry_drain": t_retry_drain();
+      "rmw_aged":    t_rmw_aged();
       default:       fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
