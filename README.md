@@ -168,6 +168,7 @@ KNOWN without failing it.
 | Five double-device patterns miscorrect | two devices wrong in a single codeword can alias a single-symbol error; the measured detection is 99.2%, above the 90% target |
 | Three of the 26 mutants in the table survive their tests | M16 is proved equivalent by eqy (`make mutants-prove`); M12 and M28 are waived with their reasons in `dv/mutants/waived.list` (a select value the specification leaves undefined, and a one-cycle reset value that no legal command can read). Two rows left the table because their lines are gone; the remaining four of the 30 are drawn when the refresh, row-hammer and reliability units land |
 | A retry does not yet go ahead of maintenance that is not forced | the specification puts a pending retry ahead of every request but forced maintenance on its banks; the scheduler still lets a victim refresh or a non-forced refresh take the row slot first. Neither is issued in this release, because their units are not built |
+| The scrub write-back waits one or more cycles | the specification inserts it in the cycle of the scrub decode, ahead of that cycle's grant; the scheduler holds it in a one-line register and inserts it in the next cycle with no write insert, dropping it if a host write to the line is queued or arrives first. The line still ends with the host data, but the drop counts differ. Only the scheduler's unit bench exercises it, because the scrubber is not built |
 | Bound checkers are not loaded in the top-level testbench | they run in every unit testbench |
 | Line and branch coverage, formal proofs | not yet run. Every unit bench builds and runs under Verilator; the top-level bench passes Verilator's lint with `--timing` and ran under Verilator in an earlier state, but its full build of the current state was not completed, and CI does not run Verilator simulations |
 | Timing margin at 400 MHz is thin | synthesis's layout estimate meets 2.5 ns with 22 ps to spare; before repair the map decode into the arbiter's grant is at -144 ps and the scheduler's column pick at -4 ps (table above). Place and route, the fast corner, hold and the equivalence check have not been run |
