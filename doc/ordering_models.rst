@@ -101,7 +101,9 @@ Stage 1 reads that state and the queues and picks one row command (ACT, PRE or
 REF) and one column command (RD, RMW RD or WR). Stage 2 issues the picks of the
 previous cycle after its drop rules. Each pick names its entry by queue
 position, and positions are renumbered when an older entry leaves. A pick
-whose entry has left is kept, so that issuing it is caught.
+whose entry has left is kept, so that issuing it is caught. Banks and rows
+are scalarsets, so the verifier explores only once the states that differ just
+by the naming of banks or rows.
 
 Stage 2 drops a pick in these cases:
 
@@ -111,20 +113,28 @@ Stage 2 drops a pick in these cases:
 * A row command targets the bank of the column command that issues in the
   same cycle. For REF this is any column command.
 * A column pick follows a column command issued in the previous cycle, or an
-  ACT pick follows an ACT issued in the previous cycle. This rule is new (see
-  Findings).
+  ACT pick follows an ACT issued in the previous cycle (see Findings).
 
 Stage 1 offers a PRE to a bank only if no entry served in the current direction
 hits its open row, or if the entry that wants the PRE is past its age cap. The
-age cap is a flag that the environment sets and that stays set.
+age cap of a read or a write is a flag that the environment may set at any
+time and that stays set.
 
 Write batching uses ``HIGH_WATERMARK`` = 2, ``LOW_WATERMARK`` = 1 and
 ``WR_MIN_BURST`` = 1 over issuable writes, which are full or merged writes not
-held by a read of their line. A drain starts when the issuable writes reach the
-high watermark, when no read is pending, or when a write is past its age cap.
-It ends when the issuable writes fall to the low watermark or none is left, or
-on an aged read once the drain has issued ``WR_MIN_BURST`` WRs. During a drain
-stage 1 serves WRs, reads that hold a write, RMW RDs and retries.
+held by a read of their line. A drain needs at least one issuable write. It
+starts when the issuable writes reach the high watermark or no read is
+pending, but neither of these starts it while an aged read is pending. A write
+past its age cap starts it in any case. The drain ends when the issuable
+writes fall to the low watermark or none is left, or on an aged read once it
+has issued ``WR_MIN_BURST`` WRs. During a drain stage 1 serves WRs, reads that
+hold a write, RMW RDs and retries.
+
+A forced refresh becomes due once per run, at a point the environment
+chooses. From the next cycle stage 1 offers no column command, retries
+included, and no ACT. It offers a PRE to every open bank whatever its row
+hits, starting with a bank that the environment chooses with the refresh, and
+offers the REF once every bank is closed.
 
 RDs decode in the cycle after they issue. The environment picks whether the
 first decode of a read is uncorrectable, and a retry then takes top priority.
@@ -145,11 +155,48 @@ the registered state is stalest. The model fails on any of these:
   in flight, a command for an entry that has left, a WR before its merge, or
   a WR still held by its read.
 
-For progress we count the cycles with neither a column command nor a REF while
-work is queued and every entry is past its age cap. That count must stay below
-``STALL_LIMIT`` = 10. Arrivals are bounded and every column command moves an
-entry on, so this bound means that every entry issues, held writes included,
-once all entries have aged. The worst case the model reaches is 9 cycles.
+Progress is checked with three counts of cycles. Each runs while a request
+waits and restarts from zero when the command named in the table issues. A
+run fails when a count reaches its limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - count
+     - runs while
+     - restarted by
+     - limit
+     - worst case
+   * - ``read_wait``
+     - an aged read has an RD to issue
+     - any RD
+     - 39
+     - 38
+   * - ``write_wait``
+     - an aged write is queued
+     - any WR or RMW RD
+     - 37
+     - 36
+   * - ``refresh_wait``
+     - a refresh is forced
+     - the REF
+     - 7
+     - 6
+
+Arrivals are bounded and every entry reaches its age cap in the end, so these
+bounds mean that every request issues, held writes included. Each limit is the
+worst case plus one, so a change that lengthens a wait fails the run. The
+counts are in model cycles with every spacing at two cycles, so they are not
+latencies of the real timing. With both the read and the write count the
+model has about 14 million states and takes more than five minutes, so the
+script runs it twice, once with each (``CHECK_READ_WAIT`` and
+``CHECK_WRITE_WAIT``). The refresh count is kept in both runs.
+
+The counts replace an earlier one of the cycles without a column command or
+REF while every entry was aged. That count could not see an aged read wait
+behind a write that had not aged, which is the case the new drain rule is
+about. With column commands held during a forced refresh, its worst case
+would also have risen from 9 to 13 cycles.
 
 The model leaves out a second rank, same-bank refresh, RFM, self-refresh and
 victim refresh, and the streaming class with its separate age cap. It also
@@ -159,8 +206,11 @@ order are checked by the same-line model. With every spacing at two cycles,
 every command older than the previous cycle is legal by the issue cycle, so
 the legality vectors would pass every candidate. An earlier version that let
 the environment block a bank's legality in any cycle exceeded the time limit
-and added only delay. All requests share one age cap, so the oldest entry of a
-queue that has not aged is always the next one to age.
+and added only delay. All requests of a queue share one age cap, so the
+oldest entry of a queue that has not aged is always the next one to age. The
+two queues age independently, so the model does not know that ``WR_CAP`` is
+longer than ``BE_CAP``, or that a write admitted after a read has aged cannot
+age before that read issues.
 
 Results
 -------
@@ -181,19 +231,25 @@ Times vary by about a tenth between runs.
      - 307,649
      - 23 s
      - no error, all 14 covers reached, liveness proved
-   * - ``pick.m``
-     - 98 bits
-     - 5,073,805
-     - 97 s
-     - no error, all 12 covers reached
+   * - ``pick.m``, read wait
+     - 112 bits
+     - 3,898,150
+     - 70 s
+     - no error, all 15 covers reached
+   * - ``pick.m``, write wait
+     - 112 bits
+     - 5,516,652
+     - 100 s
+     - no error, all 15 covers reached
 
 The covers include the case of the rule on RMW ordering (a partial write
 merging over the data of an older write that a matched read keeps
 allocated), a poison cleared by a coalesced write, a scrub write-back
 inserted and dropped, a write held behind a read, the design review's
 deadlock arrangement (reads of two lines each holding a write to their line),
-a REF, an aged read ending a drain, and a run in which every request is
-served.
+a REF, a retry waiting for a forced refresh, an aged read ending a drain, an
+aged read holding off a drain at the high watermark, an aged write starting
+a drain beside an aged read, and a run in which every request is served.
 
 .. list-table:: Switch runs (each must fail)
    :header-rows: 1
@@ -233,21 +289,26 @@ served.
    * - pick
      - ``DROP_PREVIOUS_HIT``
      - command in the cycle after REF
-     - 4,492
+     - 1,312
    * - pick
      - ``DROP_SAME_CYCLE``
      - row and column command to one bank in one cycle
-     - 20,512
+     - 28,000
    * - pick
      - ``DROP_BUS_REPEAT``
      - ACTs in consecutive cycles (``tRRD_S``)
-     - 12,115
+     - 3,974
    * - pick
      - ``DRAIN_ISSUABLE_ONLY``
-     - no column command or REF for too long
-     - 4,274,581
+     - no RD for too long while an aged read waits
+     - 5,401,708
+   * - pick
+     - ``REFRESH_HOLDS_COLUMNS``
+     - no REF for too long while a refresh is forced
+     - 373,939
 
-The whole script takes a little over four minutes.
+The switch runs of the pick model use the read-wait run. The whole script
+takes about six and a half minutes.
 
 Findings
 --------
@@ -276,11 +337,62 @@ could never have issued, so the drop costs no bandwidth.
 We also observed one case that needs no change. A drain started by the age
 cap or by an empty read queue can start at or below the low watermark. In that
 case it ends again in the next cycle, before its first WR, and stage 1 then
-changes direction every cycle. The model reaches this case in about a million transitions.
-The worst stall with every entry aged is 9 cycles whether or not the
-low-watermark end also waits for ``WR_MIN_BURST`` WRs, so the rule stays as
-written. At full size the flapping costs turnaround time, and the drain
-should be watched in the bandwidth tests.
+changes direction every cycle. Both runs reach this case. The worst waits stay
+at 38, 36 and 6 cycles if the low-watermark end also waits for
+``WR_MIN_BURST`` WRs, and also if it applies only while a read is pending and
+no write is aged, so the rule stays as written. At full size the flapping
+costs turnaround time, and the drain should be watched in the bandwidth tests.
+
+Two scheduler rules changed after these checks, the drain start and the
+forced refresh. The model now follows them, with these results.
+
+Holding column commands during a forced refresh is what bounds the refresh.
+With ``REFRESH_HOLDS_COLUMNS`` cleared, two reads to the open row of a bank
+are queued when the refresh becomes due. Stage 1 offers their RDs beside the
+PRE of that bank, and each RD that issues drops the PRE in its own cycle and
+in the next. The REF waits 7 cycles in this trace and 17 in the worst case,
+against 6 with the rule. Every further row hit adds two cycles, so a stream
+of hits could hold the refresh off for good. The rule costs the other requests
+little. Their worst waits rose from 34 to 38 cycles for reads and from 33 to
+36 for writes.
+
+Removing the new drain start condition gives no counterexample. Without it the
+worst waits stay at 38, 36 and 6 cycles (one run with both counts, about 14
+million states). A write may age at any time in the model, so every drain that
+the old condition starts beside an aged read can also start under the new
+one, either from a drain that began a cycle before the read aged or from a
+write that ages at that point. A counterexample would need the age order of
+the real caps. The condition therefore has no rule switch, and the top-level
+test ``pick_drain_aged_read_first`` checks it instead.
+
+The worst read wait of 38 cycles has an aged read R to row y of bank A behind
+two partial writes to row x of the same bank and a forced refresh. Each
+partial write issues its RMW RD on the open row x. That column command drops
+the PRE that R needs in the same cycle, because stage 2 gives the bank to the
+column pick. The write then ages and starts a drain, which reopens row x for
+its WR after R has opened row y. The refresh closes both banks between the
+two writes.
+
+The worst write wait of 36 cycles points to a gap in the rules. An aged
+partial write P to row y of bank B waits behind a forced refresh and two
+reads to row x of B, each of which needs an RD and, after an uncorrectable
+decode, a retry. P starts no drain, because it is not issuable before its
+merge. Its RMW RD and the row commands for it keep the lowest class whatever
+P's age, so after each PRE for P the next read's ACT goes first and reopens
+row x. With three reads per run the worst write wait grows to 48 cycles. For
+a further check we ran both counts once more with unbounded read arrivals.
+The read wait stays at 38 cycles, but P never issues. A read to row x arrives
+every 12 cycles, the cycle of PRE for P, then ACT, RD and retry for the read
+repeats, and the write wait reaches 60. The specification
+states that every request has a bound, and an aged partial write with no
+issuable write beside it has none in the model. The scheduler's drain differs
+here: it counts a partial write that waits for its merge as drain work, and a
+drain offers merge reads, so a write past ``WR_CAP`` starts a drain that issues
+its RMW RD and then its WR. The top-level test
+``top_pick_partial_write_under_reads`` and the scheduler test
+``sched_rmw_aged`` show the write completing under a continuous read stream.
+The model keeps the narrower drain rule, so this finding stands for the model
+and not for the design.
 
 Decisions
 ---------
@@ -336,7 +448,11 @@ The rules left these points open. The models use the following.
        Entries of the other direction or held writes do not count.
    * - drain start
      - Needs at least one issuable write. Otherwise the end condition would
-       hold at once.
+       hold at once. An aged read holds off the starts at the high watermark
+       and on an empty read side, but not the start of an aged write.
+   * - write age
+     - A flag that may be set at any time, oldest write first, and stays
+       set. It has no order against the age flags of reads.
    * - read pending
      - A read with a command still to issue (queued or waiting for its
        retry). Reads in flight do not count.
@@ -345,10 +461,12 @@ The rules left these points open. The models use the following.
        RDs, each oldest first. Row commands use the same order, after forced
        refresh work.
    * - forced refresh
-     - Stage 1 offers PRE to open banks whatever their row hits, stops
-       offering ACT, and offers REF once every bank is closed. An ACT picked
-       before the refresh became due may still issue. The REF picked beside
-       it is then dropped by the rank rule.
+     - From the first cycle whose stage 1 sees the refresh, no column command
+       (retries included) and no ACT is offered. Stage 1 offers PRE to open
+       banks whatever their row hits, in either order, and REF once every
+       bank is closed. A column or ACT pick made in the cycle before may
+       still issue. A PRE or REF picked beside it is then dropped by the
+       stage 2 rules.
    * - picks across a change of direction
      - A pick made in one direction may issue in the first cycle of the
        other.
@@ -440,3 +558,19 @@ device model for the reads named.
        low watermark of one or more.
      - Both complete. The test reports the cycles from the age cap to the
        WR.
+   * - ``pick_refresh_holds_hits``
+     - Reads to the open row of bank A keep arriving, and a forced refresh
+       becomes due.
+     - No RD and no ACT to the rank issues after the cycle in which the
+       refresh is forced until its REF, and the REF issues once the banks
+       are closed.
+   * - ``pick_drain_aged_read_first``
+     - An aged read to row y of bank A, then writes to row x of bank A that
+       reach ``WR_HIGH`` issuable writes, with no write past ``WR_CAP``.
+     - No WR issues before the read's RD. A drain starts only after it, or
+       once a write passes ``WR_CAP``.
+   * - ``pick_partial_write_under_reads``
+     - A partial write to row y of bank A that passes ``WR_CAP`` with no
+       other write queued, under continuous reads to row x of bank A.
+     - The partial write's WR issues within the cycle watchdog (the design
+       passes; see Findings for the model's narrower drain rule).

@@ -14,9 +14,15 @@ const
   LOW_WATERMARK: 1;
   WR_MIN_BURST: 1;
 
-  -- Cycles without a column command or REF that the scheduler may spend
-  -- while every queued entry is past its age cap.
-  STALL_LIMIT: 10;
+  -- Wait counts, in cycles, at which the run fails
+  READ_WAIT_LIMIT: 39;
+  WRITE_WAIT_LIMIT: 37;
+  REFRESH_WAIT_LIMIT: 7;
+
+  -- The read wait and the write wait are bounded in separate runs, because
+  -- the two counts together give too many states.
+  CHECK_READ_WAIT: true;
+  CHECK_WRITE_WAIT: false;
 
   -- Rule switches. The run script clears one at a time and expects the
   -- named failure.
@@ -24,10 +30,11 @@ const
   DROP_SAME_CYCLE: true;
   DROP_BUS_REPEAT: true;
   DRAIN_ISSUABLE_ONLY: true;
+  REFRESH_HOLDS_COLUMNS: true;
 
 type
-  bank_t: 0 .. BANKS - 1;
-  row_t: 0 .. ROWS - 1;
+  bank_t: scalarset(BANKS);
+  row_t: scalarset(ROWS);
   slot_t: 0 .. SLOTS;
   class_t: 0 .. 7;
 
@@ -82,14 +89,18 @@ var
   drain: boolean;
   burst: 0 .. WR_MIN_BURST;
 
+  -- forced refresh, and the bank it closes first
   refresh_due: boolean;
+  refresh_first: bank_t;
 
   -- environment budget
   reads_left: 0 .. READS_PER_RUN;
   writes_left: 0 .. WRITES_PER_RUN;
   refreshes_left: 0 .. REFRESHES_PER_RUN;
 
-  stall: 0 .. STALL_LIMIT;
+  read_wait: 0 .. READ_WAIT_LIMIT;
+  write_wait: 0 .. WRITE_WAIT_LIMIT;
+  refresh_wait: 0 .. REFRESH_WAIT_LIMIT;
 
 -- Entry classes
 
@@ -139,6 +150,13 @@ begin
   return exists i: 0 .. READ_ENTRIES - 1 do
     i < read_count & reads[i].aged
     & (reads[i].state = R_QUEUED | reads[i].state = R_RETRY)
+  end;
+end;
+
+function aged_write_queued(): boolean;
+begin
+  return exists j: 0 .. WRITE_ENTRIES - 1 do
+    j < write_count & writes[j].aged
   end;
 end;
 
@@ -231,22 +249,24 @@ begin
   col_class := 7;
   row_class := 7;
 
-  -- column command
-  for i: 0 .. READ_ENTRIES - 1 do
-    if i < read_count then
-      if read_wants(i) & hit(reads[i].bank, reads[i].row) then
-        offer(col, col_class, RD, reads[i].bank, reads[i].row, i,
-              read_class(i));
+  -- column command, none while a REF is forced
+  if !(REFRESH_HOLDS_COLUMNS & refresh_due) then
+    for i: 0 .. READ_ENTRIES - 1 do
+      if i < read_count then
+        if read_wants(i) & hit(reads[i].bank, reads[i].row) then
+          offer(col, col_class, RD, reads[i].bank, reads[i].row, i,
+                read_class(i));
+        end;
       end;
     end;
-  end;
-  for j: 0 .. WRITE_ENTRIES - 1 do
-    if j < write_count then
-      if hit(writes[j].bank, writes[j].row) then
-        if wr_wants(j) then
-          offer(col, col_class, WR, writes[j].bank, writes[j].row, j, 2);
-        elsif rmw_wants(j) then
-          offer(col, col_class, RMW, writes[j].bank, writes[j].row, j, 4);
+    for j: 0 .. WRITE_ENTRIES - 1 do
+      if j < write_count then
+        if hit(writes[j].bank, writes[j].row) then
+          if wr_wants(j) then
+            offer(col, col_class, WR, writes[j].bank, writes[j].row, j, 2);
+          elsif rmw_wants(j) then
+            offer(col, col_class, RMW, writes[j].bank, writes[j].row, j, 4);
+          end;
         end;
       end;
     end;
@@ -257,11 +277,14 @@ begin
     if forall k: bank_t do !bank_open[k] end then
       row.cmd := REF;
     else
-      for k: bank_t do
-        if bank_open[k] & row.cmd = NONE then
-          row.cmd := PRE;
-          row.bank := k;
-          row.entry := SLOTS;
+      row.cmd := PRE;
+      row.entry := SLOTS;
+      if bank_open[refresh_first] then
+        row.bank := refresh_first;
+      else
+        -- with two banks, only one can still be open
+        for k: bank_t do
+          if bank_open[k] then row.bank := k; end;
         end;
       end;
     end;
@@ -437,16 +460,20 @@ begin
   drain := false;
   burst := 0;
   refresh_due := false;
+  undefine refresh_first;
   reads_left := READS_PER_RUN;
   writes_left := WRITES_PER_RUN;
   refreshes_left := REFRESHES_PER_RUN;
-  stall := 0;
+  read_wait := 0;
+  write_wait := 0;
+  refresh_wait := 0;
 end;
 
 -- Environment
 -- Arrivals, age caps and a forced refresh take effect between cycles, so
--- stage 1 sees them in the next cycle. All requests share one age cap, so
--- within a queue the oldest entry that has not aged is the next to age.
+-- stage 1 sees them in the next cycle. All requests of a queue share one age
+-- cap, so the oldest entry that has not aged is the next to age. A forced
+-- refresh also chooses the open bank it closes first.
 
 ruleset kind: arrival_t; bank: bank_t; row: row_t do
   rule "arrive"
@@ -511,12 +538,15 @@ begin
   end;
 end;
 
-rule "forced refresh due"
-  !refresh_due & refreshes_left > 0
-==>
-begin
-  refresh_due := true;
-  refreshes_left := refreshes_left - 1;
+ruleset b: bank_t do
+  rule "forced refresh due"
+    !refresh_due & refreshes_left > 0
+  ==>
+  begin
+    refresh_due := true;
+    refresh_first := b;
+    refreshes_left := refreshes_left - 1;
+  end;
 end;
 
 -- One controller cycle. The environment chooses the outcome of a decode.
@@ -533,27 +563,20 @@ ruleset fault: boolean do
       col: pick_t;
       decoding: array [0 .. READ_ENTRIES - 1] of boolean;
       merging: array [0 .. WRITE_ENTRIES - 1] of boolean;
-      work: boolean;
-      all_aged: boolean;
+      refresh_waiting: boolean;
+      read_waiting: boolean;
+      write_waiting: boolean;
+      ready: boolean;
+      full: boolean;
       n: slot_t;
       i: slot_t;
   begin
     -- stage 1 on the state at the start of the cycle
     stage1(next_col, next_row);
 
-    work := exists k: 0 .. READ_ENTRIES - 1 do
-              k < read_count
-              & (reads[k].state = R_QUEUED | reads[k].state = R_RETRY)
-            end
-          | exists k: 0 .. WRITE_ENTRIES - 1 do
-              k < write_count & writes[k].state != W_MERGING
-            end;
-    all_aged := forall k: 0 .. READ_ENTRIES - 1 do
-                  k >= read_count | reads[k].aged
-                end
-              & forall k: 0 .. WRITE_ENTRIES - 1 do
-                  k >= write_count | writes[k].aged
-                end;
+    read_waiting := CHECK_READ_WAIT & aged_read_pending();
+    write_waiting := CHECK_WRITE_WAIT & aged_write_queued();
+    refresh_waiting := refresh_due;
 
     -- stage 2 on the picks of the previous cycle
     col := col_pick;
@@ -594,6 +617,7 @@ ruleset fault: boolean do
     case REF:
       cover "REF issued" true;
       refresh_due := false;
+      undefine refresh_first;
     else
     end;
     switch col.cmd
@@ -646,29 +670,45 @@ ruleset fault: boolean do
     end;
 
     -- progress
-    -- Arrivals are bounded and every column command moves an entry on, so
-    -- a bound on these stalls means every entry issues once all have aged.
-    if (work | refresh_due) & all_aged & col.cmd = NONE & row.cmd != REF then
-      stall := stall + 1;
-      assert stall < STALL_LIMIT "no column command or REF for too long with every entry past its age cap";
+    -- Arrivals are bounded and every entry ages in the end, so these bounds
+    -- mean that every request issues.
+    if read_waiting & col.cmd != RD then
+      read_wait := read_wait + 1;
+      assert read_wait < READ_WAIT_LIMIT "no RD for too long while an aged read waits";
     else
-      stall := 0;
+      read_wait := 0;
+    end;
+    if write_waiting & col.cmd != WR & col.cmd != RMW then
+      write_wait := write_wait + 1;
+      assert write_wait < WRITE_WAIT_LIMIT "no WR or RMW RD for too long while an aged write waits";
+    else
+      write_wait := 0;
+    end;
+    if refresh_waiting & row.cmd != REF then
+      refresh_wait := refresh_wait + 1;
+      assert refresh_wait < REFRESH_WAIT_LIMIT "no REF for too long while a refresh is forced";
+    else
+      refresh_wait := 0;
     end;
 
     -- write batching
     if !drain then
       if DRAIN_ISSUABLE_ONLY then
-        drain := issuable_count() > 0
-               & (issuable_count() >= HIGH_WATERMARK | !read_pending()
-                  | exists k: 0 .. WRITE_ENTRIES - 1 do
-                      k < write_count & writes[k].aged
-                    end);
+        ready := issuable_count() > 0;
+        full := issuable_count() >= HIGH_WATERMARK;
       else
-        drain := write_count >= HIGH_WATERMARK
-               | (write_count > 0 & !read_pending())
-               | exists k: 0 .. WRITE_ENTRIES - 1 do
-                   k < write_count & writes[k].aged
-                 end;
+        ready := write_count > 0;
+        full := write_count >= HIGH_WATERMARK;
+      end;
+      -- An aged read holds off every start but that of an aged write.
+      drain := ready
+             & ((full | !read_pending()) & !aged_read_pending()
+                | aged_write_queued());
+      if ready & full & !drain then
+        cover "aged read holds off a drain at the high watermark" true;
+      end;
+      if drain & aged_read_pending() then
+        cover "aged write starts a drain beside an aged read" true;
       end;
     elsif DRAIN_ISSUABLE_ONLY then
       if issuable_count() = 0 then
@@ -707,6 +747,12 @@ cover "write held behind a read"
 
 cover "drain running"
   drain;
+
+cover "retry waits for a forced refresh"
+  refresh_due
+  & exists i: 0 .. READ_ENTRIES - 1 do
+      i < read_count & reads[i].state = R_RETRY
+    end;
 
 cover "reads of two lines each hold a write to their line"
   read_count = 2 & write_count = 2 & held(0) & held(1)

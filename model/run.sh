@@ -27,7 +27,8 @@ same_line POISON_ONLY_IF_TAKEN a write-buffer entry is poisoned exactly when it 
 pick DROP_PREVIOUS_HIT command in the cycle after REF
 pick DROP_SAME_CYCLE row and column command to one bank in one cycle
 pick DROP_BUS_REPEAT ACTs in consecutive cycles (tRRD_S)
-pick DRAIN_ISSUABLE_ONLY no column command or REF for too long
+pick DRAIN_ISSUABLE_ONLY no RD for too long while an aged read waits
+pick REFRESH_HOLDS_COLUMNS no REF for too long while a refresh is forced
 "
 
 fail() {
@@ -35,17 +36,23 @@ fail() {
   status=1
 }
 
-# check MODEL [SWITCH EXPECTED-FAILURE]
+# check NAME MODEL EXPECTED-FAILURE [CONSTANT=VALUE ...]
+# An empty EXPECTED-FAILURE means that the run must find no error.
 check() {
-  local model=$1 switch=${2:-} expect=${3:-}
-  local name=$model source=$root/model/$model.m
-  if [ -n "$switch" ]; then
-    name="${model}_without_$switch"
-    sed "s/^  $switch: true;/  $switch: false;/" "$source" > "$out/$name.m"
-    if ! grep -q "^  $switch: false;" "$out/$name.m"; then
-      fail "$name" "no switch $switch in the model"
-      return
-    fi
+  local name=$1 model=$2 expect=$3
+  shift 3
+  local source=$root/model/$model.m setting constant value
+  if [ $# -gt 0 ]; then
+    cp "$source" "$out/$name.m"
+    for setting in "$@"; do
+      constant=${setting%%=*}
+      value=${setting#*=}
+      sed -i "s/^  $constant: .*;/  $constant: $value;/" "$out/$name.m"
+      if ! grep -q "^  $constant: $value;" "$out/$name.m"; then
+        fail "$name" "no constant $constant in the model"
+        return
+      fi
+    done
     source=$out/$name.m
   fi
 
@@ -74,7 +81,7 @@ check() {
 
   if [ "$rc" -eq 124 ]; then
     fail "$name" "ran past $limit s"
-  elif [ -z "$switch" ]; then
+  elif [ -z "$expect" ]; then
     if [ "$rc" -eq 0 ] && grep -q "No error found" "$out/$name.log"; then
       echo "$name: no error found, $states states, $seconds s"
     else
@@ -87,10 +94,11 @@ check() {
   fi
 }
 
-check same_line
-check pick
+check same_line same_line ""
+check pick pick ""
+check pick_write_wait pick "" CHECK_READ_WAIT=false CHECK_WRITE_WAIT=true
 while read -r model switch expect; do
-  [ -n "$model" ] && check "$model" "$switch" "$expect"
+  [ -n "$model" ] && check "${model}_without_$switch" "$model" "$expect" "$switch=false"
 done <<< "$counterexamples"
 
 exit $status
