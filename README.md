@@ -117,7 +117,7 @@ requirement's figure is the target; none was changed to fit a result.
 | Worst streaming latency, AR to first R beat | at most 192 cycles with refresh and mitigation active | 145 cycles over 8,888 requests, without refresh or mitigation (not built); the test fails on its refresh check | `make test-top` (`top_stream_latency`) |
 | Slot-frame and weight shares against the formula, unit level | within 5% | ratio 0.999 to 1.0002 | `make test-qos` |
 | Same-line protocol model | no error, no deadlock | 307,649 states, no error, liveness proved | `make model` |
-| Pick pipeline model | no error, bounded progress | 5,073,805 states, no error | `make model` |
+| Pick pipeline model | no error, bounded progress | 3,898,150 states, no error; with write ageing 5,516,652 states, no error | `make model` |
 
 The utilization and latency figures use the DDR5-3200 timing set of the
 register reset values and the device model's read latency of 8 cycles.
