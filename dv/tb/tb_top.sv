@@ -294,7 +294,12 @@ module tb_top;
     $finish;
   endfunction
 
+  `include "sl_tb_common.svh"
   `include "sl_tb_tests.svh"
+  `include "sl_tb_tests_load.svh"
+  `include "sl_tb_tests_refresh.svh"
+  `include "sl_tb_tests_row_hammer.svh"
+  `include "sl_tb_tests_reliability.svh"
 
   initial begin
     model = new();
