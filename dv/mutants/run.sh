@@ -10,11 +10,11 @@ table=dv/mutants/mutants.tsv
 units=dv/mutants/units.list
 waived=dv/mutants/waived.list
 equivalent=dv/mutants/equivalent.list
-out=build/mutants
+out=${MUTANT_OUT:-build/mutants}
 mkdir -p "$out"
 jobs=${JOBS:-$(nproc)}
 
-enabled=$(grep -v '^#' "$units" | awk 'NF {print $1}')
+enabled=${MUTANT_UNITS:-$(grep -v '^#' "$units" | awk 'NF {print $1}')}
 
 run_mutant() {
   local id=$1 unit=$2 path=$3 line=$4 old=$5 new=$6 test=$7
