@@ -16,6 +16,9 @@ rtl/sl_qos.v
 rtl/sl_qos_bucket.v
 rtl/sl_qos_occ.v
 rtl/sl_qos_wrr.v
+rtl/sl_ras.v
+rtl/sl_ras_log.v
+rtl/sl_ras_scrub.v
 rtl/sl_ram_1r1w.v
 rtl/sl_rtn_xbar.v
 rtl/sl_sched.v

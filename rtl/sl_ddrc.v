@@ -354,6 +354,35 @@ module sl_ddrc #(
   wire [       `SL_NUM_PORTS*`SL_LINE_W-1:0] rtn_data;
   wire [   `SL_NUM_PORTS*`SL_AXI_RESP_W-1:0] rtn_resp;
 
+  // Reliability
+  wire [                     `SL_NUM_SC-1:0] err_valid;
+  wire [       `SL_NUM_SC*`SL_ECC_RES_W-1:0] err_type;
+  wire [          `SL_NUM_SC*`SL_PORT_W-1:0] err_port;
+  wire [                     `SL_NUM_SC-1:0] err_retry;
+  wire [          `SL_NUM_SC*`SL_FOLD_W-1:0] err_fold;
+  wire [      `SL_NUM_SC*`SL_ERR_SYND_W-1:0] err_synd;
+  wire [                     `SL_NUM_SC-1:0] scrub_done;
+  wire [                     `SL_NUM_SC-1:0] swb_drop;
+  wire                                       scrub_valid;
+  wire                                       scrub_ready;
+  wire                                       scrub_sc;
+  wire [                     `SL_BANK_W-1:0] scrub_bank;
+  wire [                      `SL_ROW_W-1:0] scrub_row;
+  wire [                      `SL_COL_W-1:0] scrub_col;
+  wire                                       ev_ce;
+  wire                                       ev_ue;
+  wire                                       ev_misaddr;
+  wire                                       ev_log_ovf;
+  wire                                       ev_scrub_pass;
+  wire                                       ev_swb_drop;
+  wire [               `SL_ERRLOG_CNT_W-1:0] log_count;
+  wire                                       log_ovf;
+  wire [                 `SL_APB_DATA_W-1:0] log_info;
+  wire [                 `SL_APB_DATA_W-1:0] log_addr;
+  wire [                 `SL_APB_DATA_W-1:0] log_synd;
+  wire                                       log_pop;
+  wire                                       log_ovf_clr;
+
   // Register file outputs
   wire                                       ctrl_enable;
   wire                                       ctrl_sr_req;
@@ -1040,12 +1069,12 @@ module sl_ddrc #(
       .s_req_slot      (map_req_slot),
       .s_req_mask      (map_req_mask),
       .s_req_data      (map_req_data),
-      .s_scrub_valid   (1'b0),
-      .s_scrub_ready   (),
-      .s_scrub_sc      (1'b0),
-      .s_scrub_bank    ({`SL_BANK_W{1'b0}}),
-      .s_scrub_row     ({`SL_ROW_W{1'b0}}),
-      .s_scrub_col     ({`SL_COL_W{1'b0}}),
+      .s_scrub_valid   (scrub_valid),
+      .s_scrub_ready   (scrub_ready),
+      .s_scrub_sc      (scrub_sc),
+      .s_scrub_bank    (scrub_bank),
+      .s_scrub_row     (scrub_row),
+      .s_scrub_col     (scrub_col),
       .m_ins_valid     (ins_valid),
       .m_ins_write     (ins_write),
       .m_ins_port      (ins_port),
@@ -1175,14 +1204,14 @@ module sl_ddrc #(
           .m_rtn_slot      (sc_rtn_slot[sc*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
           .m_rtn_data      (sc_rtn_data[sc*`SL_LINE_W+:`SL_LINE_W]),
           .m_rtn_resp      (sc_rtn_resp[sc*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
-          .m_err_valid     (),
-          .m_err_type      (),
-          .m_err_port      (),
-          .m_err_retry     (),
-          .m_err_fold      (),
-          .m_err_synd      (),
-          .m_scrub_done    (),
-          .m_swb_drop      (),
+          .m_err_valid     (err_valid[sc]),
+          .m_err_type      (err_type[sc*`SL_ECC_RES_W+:`SL_ECC_RES_W]),
+          .m_err_port      (err_port[sc*`SL_PORT_W+:`SL_PORT_W]),
+          .m_err_retry     (err_retry[sc]),
+          .m_err_fold      (err_fold[sc*`SL_FOLD_W+:`SL_FOLD_W]),
+          .m_err_synd      (err_synd[sc*`SL_ERR_SYND_W+:`SL_ERR_SYND_W]),
+          .m_scrub_done    (scrub_done[sc]),
+          .m_swb_drop      (swb_drop[sc]),
           .s_ref_valid     (1'b0),
           .s_ref_cmd       (`SL_CMD_NOP),
           .s_ref_ab        (1'b0),
@@ -1363,6 +1392,42 @@ module sl_ddrc #(
       .sync_out(frame_sync_q)
   );
 
+  // Reliability unit
+  sl_ras u_ras (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_err_valid       (err_valid),
+      .s_err_type        (err_type),
+      .s_err_port        (err_port),
+      .s_err_retry       (err_retry),
+      .s_err_fold        (err_fold),
+      .s_err_synd        (err_synd),
+      .s_scrub_done      (scrub_done),
+      .s_swb_drop        (swb_drop),
+      .m_scrub_valid     (scrub_valid),
+      .m_scrub_ready     (scrub_ready),
+      .m_scrub_sc        (scrub_sc),
+      .m_scrub_bank      (scrub_bank),
+      .m_scrub_row       (scrub_row),
+      .m_scrub_col       (scrub_col),
+      .ev_ce             (ev_ce),
+      .ev_ue             (ev_ue),
+      .ev_misaddr        (ev_misaddr),
+      .ev_log_ovf        (ev_log_ovf),
+      .ev_scrub_pass     (ev_scrub_pass),
+      .ev_swb_drop       (ev_swb_drop),
+      .log_count         (log_count),
+      .log_ovf           (log_ovf),
+      .log_info          (log_info),
+      .log_addr          (log_addr),
+      .log_synd          (log_synd),
+      .log_pop           (log_pop),
+      .log_ovf_clr       (log_ovf_clr),
+      .cfg_ras           (cfg_ras),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .cfg_map_cfg       (cfg_map_cfg)
+  );
+
   // Register file
   sl_csr u_csr (
       .clk               (clk),
@@ -1410,22 +1475,22 @@ module sl_ddrc #(
       .init_done         (init_done),
       .sr_active         ({`SL_NUM_SC{1'b0}}),
       .sched_idle        (sched_idle),
-      .ev_ce             (1'b0),
-      .ev_ue             (1'b0),
-      .ev_misaddr        (1'b0),
-      .ev_log_ovf        (1'b0),
+      .ev_ce             (ev_ce),
+      .ev_ue             (ev_ue),
+      .ev_misaddr        (ev_misaddr),
+      .ev_log_ovf        (ev_log_ovf),
       .ev_rd_unexp       (ev_rd_unexp),
-      .ev_scrub_pass     (1'b0),
-      .ev_swb_drop       (1'b0),
+      .ev_scrub_pass     (ev_scrub_pass),
+      .ev_swb_drop       (ev_swb_drop),
       .ev_decerr         (ev_decerr),
       .irq               (irq),
-      .log_count         ({`SL_ERRLOG_CNT_W{1'b0}}),
-      .log_ovf           (1'b0),
-      .log_info          ({`SL_APB_DATA_W{1'b0}}),
-      .log_addr          ({`SL_APB_DATA_W{1'b0}}),
-      .log_synd          ({`SL_APB_DATA_W{1'b0}}),
-      .log_pop           (),
-      .log_ovf_clr       (),
+      .log_count         (log_count),
+      .log_ovf           (log_ovf),
+      .log_info          (log_info),
+      .log_addr          (log_addr),
+      .log_synd          (log_synd),
+      .log_pop           (log_pop),
+      .log_ovf_clr       (log_ovf_clr),
       .port_rd_bytes     (port_rd_bytes),
       .port_wr_bytes     (port_wr_bytes),
       .port_worst_lat    (port_worst_lat),
