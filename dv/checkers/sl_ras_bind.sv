@@ -1,0 +1,31 @@
+// Bind of the reliability unit checker
+bind sl_ras sl_ras_chk #(
+    .QCNT_W(QCNT_W),
+    .OUT_W (`SL_RQ_CNT_W + 2),
+    .DROP_W(DROP_W)
+) u_sl_ras_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_err_valid  (s_err_valid),
+    .s_err_type   (s_err_type),
+    .s_scrub_done (s_scrub_done),
+    .s_swb_drop   (s_swb_drop),
+    .m_scrub_valid(m_scrub_valid),
+    .m_scrub_ready(m_scrub_ready),
+    .m_scrub_sc   (m_scrub_sc),
+    .m_scrub_bank (m_scrub_bank),
+    .m_scrub_row  (m_scrub_row),
+    .m_scrub_col  (m_scrub_col),
+    .ev_ce        (ev_ce),
+    .ev_ue        (ev_ue),
+    .ev_misaddr   (ev_misaddr),
+    .ev_log_ovf   (ev_log_ovf),
+    .log_count    (log_count),
+    .log_ovf      (log_ovf),
+    .log_pop      (log_pop),
+    .queue_count  (q_count_reg),
+    .queue_pop    (q_pop),
+    .scrub_out    (u_scrub.out_reg),
+    .scrub_en     (u_scrub.en_reg),
+    .drop_count   (drop_count_reg)
+);
