@@ -1784,16 +1784,43 @@ it cannot come from a real address.
 Reliability (sl_ras)
 --------------------
 
-``sl_ras`` is not yet in RTL. It collects the decode events of both
-subchannels, turns them into one event pulse per cycle for the register file
-(a two-entry queue per subchannel absorbs the case where both report at once),
-and pushes each event into the 8-record error log. The log head is shown to
-the register file, which pops it on ``ERRLOG_POP``. The patrol scrubber is a
-counter over the mapped space (row, rank, bank group, bank, column,
-subchannel), paced by ``SCRUB_INTERVAL`` from each grant, which offers one
-read at a time to the arbiter. It counts scrub completions to find the end of
-a pass. The retry and the scrub write-back happen in the scheduler, which owns
-the entries.
+``sl_ras`` collects the decode events of both subchannels, turns them into
+one event pulse per cycle for the register file and keeps the 8-record error
+log. It also holds the patrol scrubber. The retry and the scrub write-back
+happen in the scheduler, which owns the entries, and the unit only counts
+what the scheduler reports.
+
+Each scheduler reports a decode event at most every second cycle, because a
+line takes two data cycles, but the two subchannels can report in the same
+cycle. We put both into one four-entry queue, subchannel 0 first, and take
+one event out per cycle. At most two entries are ever in use, and the bound
+checker asserts that the queue never overflows. The event that leaves the
+queue drives ``ev_ce``, ``ev_ue`` or ``ev_misaddr`` from a register and enters
+the log at the same clock edge, so the pulse and the new ``log_count`` appear
+in the same cycle, two or three cycles after ``m_err_valid``. Dropped
+write-backs go through a small counter in the same way, because both
+schedulers can drop one in the same cycle and ``ev_swb_drop`` carries one.
+
+The log is a circular buffer of flops (7 bits of type, requester, subchannel
+and retry, 31 bits of fold address and 32 bits of syndrome per record). The
+head is read through an 8-to-1 multiplexer and forced to zero when the log is
+empty. ``log_pop`` and ``log_ovf_clr`` come registered from the register file.
+A pop is taken before a push in the same cycle, and a push that still finds no
+room pulses ``ev_log_ovf`` and sets ``OVF``.
+
+The scrubber keeps the line it offers in registers: the subchannel, column,
+bank and bank group as one 13-bit counter, then a rank bit and an 18-bit row.
+The rank bit is stepped only when ``RANK_EN`` is 1, and the row wraps under a
+mask built from ``ROW_BITS``, so the pass length never needs a multiply or a
+divide. ``SCRUB_INTERVAL`` minus one, the row mask and ``SCRUB_EN`` are
+registered off the register file, and the unit acts on them one cycle late. A
+grant loads a 24-bit down-counter with the interval, and the next offer rises
+when it runs out. A second counter holds the scrub reads granted and not yet
+completed (at most the two read queues, 128 entries). After the last line of
+a pass is granted, the scrubber waits for that counter to reach zero and then
+pulses ``ev_scrub_pass`` two cycles after the last ``s_scrub_done``. A rising
+``SCRUB_EN`` restarts the walk at line 0 and raises the offer two cycles after
+the register changes, and a low ``SCRUB_EN`` drops the offer.
 
 .. list-table:: Ports of ``sl_ras``
    :header-rows: 1
@@ -1811,10 +1838,6 @@ the entries.
      - in
      - 1
      - Synchronous reset, active low
-   * - ``ctrl_enable``
-     - in
-     - 1
-     - ``CTRL.ENABLE``
    * - ``s_err_valid``
      - in
      - 2

@@ -2614,6 +2614,11 @@ increments ``ERR_CNT_CE``, ``ERR_CNT_UE`` or ``ERR_CNT_MISADDR``, sets the
 matching ``IRQ_STATUS`` bit and is pushed into the error log. A forwarded read
 has no decode and no event.
 
+Events are counted and logged in the order of their decodes. When both
+subchannels decode in the same cycle, both events are counted and logged,
+subchannel 0 first. An event reaches the counters, ``IRQ_STATUS`` and the log
+at most six cycles after its decode.
+
 Retry
 ~~~~~
 
@@ -2641,6 +2646,12 @@ it. An event that finds the log full is dropped from the log (it is still
 counted), sets ``ERRLOG_STATUS.OVF`` and sets ``IRQ_STATUS.LOG_OVF``. ``OVF``
 is cleared by writing 1 to it.
 
+A pop and an event that reach the log in the same cycle are both taken, the
+pop first. An event that meets a pop of a full log is therefore kept, and a
+pop of an empty log removes nothing, not even the record that arrives with it.
+If a record is dropped in the cycle in which ``OVF`` is cleared, ``OVF`` stays
+set.
+
 Patrol scrubber
 ~~~~~~~~~~~~~~~
 
@@ -2651,6 +2662,15 @@ pass walks a counter whose fields are, from the most significant, the row
 (``ROW_BITS`` bits), the rank (when ``RANK_EN`` is 1), the bank group, the
 bank, the column and the subchannel. A pass therefore has
 ``2^(RANGE_BITS - 6)`` reads, alternating between the subchannels.
+
+Read *i* of a pass (counting from 0) goes to subchannel ``i[0]``, column
+``i[7:1]``, bank ``i[9:8]``, bank group ``i[12:10]``, and then rank ``i[13]``
+and row ``i >> 14`` with ``RANK_EN`` 1, or rank 0 and row ``i >> 13`` with
+``RANK_EN`` 0. With the reset map, read 1 is subchannel 1 column 0 of bank 0
+in bank group 0 of rank 0, read 2 is subchannel 0 column 1, and read 8192 is
+the first read of rank 1. A read granted in cycle *t* is followed by the next
+offer in cycle ``t + SCRUB_INTERVAL``. The scrubber keeps its offer until it
+is granted, so while ``CTRL.ENABLE`` is 0 it waits at its current line.
 
 A scrub read returns no data to any port. Its decode has these results:
 
@@ -2666,8 +2686,22 @@ A scrub read returns no data to any port. Its decode has these results:
 
 When the read of the last line of a pass has completed,
 ``IRQ_STATUS.SCRUB_PASS`` is set and the next pass starts at the first line.
+The scrubber offers nothing after the last line is granted until every scrub
+read granted so far has completed (decoded, or finished against an open host
+write). ``SCRUB_PASS`` is set then, and the first line of the next pass is
+offered at once, or ``SCRUB_INTERVAL`` cycles after the last grant if that is
+later.
+
 Clearing ``SCRUB_EN`` stops new reads, and setting it starts a new pass at the
-first line.
+first line. A read that was offered but not yet granted is withdrawn, though
+it can still be granted up to the cycle after the register changes. Reads
+already granted complete and report their events as usual. The abandoned pass
+sets no ``SCRUB_PASS``. After ``SCRUB_EN`` is set, the first read is offered two
+cycles after the register changes, without waiting for ``SCRUB_INTERVAL``. The
+pass that follows a restart ends only when the reads of the abandoned pass
+have completed too. The scrubber reads ``MAP_CFG`` as it walks, so after a
+change of the map software clears and sets ``SCRUB_EN`` to scrub the new map
+from its first line.
 
 DFI-style interface
 -------------------

@@ -186,3 +186,48 @@ row-hammer control and reliability). They are written when the unit lands.
        arriving when a forced refresh becomes due
      - no RD and no ACT to the rank from the cycle the refresh is forced until
        its REF, which issues once the banks are closed
+
+Reliability unit tests
+----------------------
+
+The testbench ``dv/unit/ras/tb_sl_ras.sv`` drives ``sl_ras`` alone and plays
+the schedulers, the arbiter and the register file around it. Its model keeps
+the expected events in decode order, the eight-record log with the pop taken
+before the push, and the scrub line as the bits of a read index, so the walk
+is checked line by line against the rule of the specification rather than
+against the unit's own field counters. Each of these tests is in
+``dv/unit/ras/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``ras_events_*``
+     - random decode events on both subchannels, also in one cycle, with
+       random pops and ``OVF`` clears, the log filling and overflowing, every
+       pulse, count, head record and overflow flag
+   * - ``ras_max_rate``
+     - both subchannels reporting every second cycle, in and out of phase
+   * - ``ras_log_full``
+     - a full log, an overflow from both subchannels at once, a pop and an
+       ``OVF`` clear in each cycle around a push, and a pop of an empty log in
+       the cycle its first record arrives
+   * - ``ras_drops``
+     - dropped write-backs from both subchannels, each counted once
+   * - ``ras_scrub_small``, ``ras_scrub_ranks``
+     - whole passes over maps of 8,192 to 65,536 lines with and without the
+       rank, every line offered once and in order, the request held until its
+       grant, and ``SCRUB_PASS`` after the last completion
+   * - ``ras_pace``
+     - the offer exactly ``SCRUB_INTERVAL`` cycles after each grant (2, 37,
+       1,000 and 65,536), and whole passes at 40 whose completions come back
+       before the interval runs out
+   * - ``ras_toggle_*``
+     - ``SCRUB_EN`` cleared and set at random points, also after the last
+       grant of a pass while its completions are pending
+   * - ``ras_reset``
+     - reset in the middle of a scrub pass with events and drops in flight,
+       then a whole pass
+   * - ``ras_mixed_*``
+     - events, drops, scrub passes and restarts together
