@@ -1,0 +1,21 @@
+// Bind of the refresh request checker
+bind sl_ref sl_ref_chk u_sl_ref_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .m_ref_valid(m_ref_valid),
+    .m_ref_cmd  (m_ref_cmd),
+    .m_ref_ab   (m_ref_ab),
+    .m_ref_rank (m_ref_rank),
+    .m_ref_ba   (m_ref_ba),
+    .m_ref_force(m_ref_force),
+    .m_ref_done (m_ref_done),
+    .sb_mode    (sb_mode),
+    .fit        (fit),
+    .debit0     (debit_reg[0]),
+    .debit1     (debit_reg[1]),
+    .floor_level(floor_reg),
+    .sr_state0  (sr_state_reg[0]),
+    .sr_state1  (sr_state_reg[1]),
+    .rank_used  (rank_used),
+    .sr_active  (sr_active)
+);

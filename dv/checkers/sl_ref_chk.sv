@@ -1,0 +1,118 @@
+// Refresh request checker
+`include "sl_defs.vh"
+
+module sl_ref_chk (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     m_ref_valid,
+    input logic [`SL_DFI_CMD_W-1:0] m_ref_cmd,
+    input logic                     m_ref_ab,
+    input logic [   `SL_RANK_W-1:0] m_ref_rank,
+    input logic [     `SL_BA_W-1:0] m_ref_ba,
+    input logic                     m_ref_force,
+    input logic                     m_ref_done,
+    input logic                     sb_mode,
+    input logic                     fit,
+    input logic [  `SL_DEBIT_W-1:0] debit0,
+    input logic [  `SL_DEBIT_W-1:0] debit1,
+    input logic [  `SL_DEBIT_W-1:0] floor_level,
+    input logic [              1:0] sr_state0,
+    input logic [              1:0] sr_state1,
+    input logic [`SL_NUM_RANKS-1:0] rank_used,
+    input logic                     sr_active
+);
+
+  localparam logic [1:0] SR_RUN = 2'd0;
+  localparam logic [1:0] SR_IN = 2'd1;
+  localparam logic [1:0] SR_EXIT = 2'd2;
+
+  wire  [                                1:0] rank_state = m_ref_rank ? sr_state1 : sr_state0;
+  wire                                        forced_ab = (m_ref_cmd == `SL_CMD_REF) && m_ref_ab;
+
+  // Values of the previous cycle, compared only once reset was high in that cycle
+  logic                                       rst_n_prev;
+  logic                                       valid_prev;
+  logic                                       fit_prev;
+  logic [`SL_DFI_CMD_W+`SL_RANK_W+`SL_BA_W:0] fields_prev;
+  wire  [`SL_DFI_CMD_W+`SL_RANK_W+`SL_BA_W:0] fields = {m_ref_cmd, m_ref_ab, m_ref_rank, m_ref_ba};
+  always_ff @(posedge clk) begin
+    rst_n_prev  <= rst_n;
+    valid_prev  <= m_ref_valid;
+    fit_prev    <= fit;
+    fields_prev <= fields;
+  end
+
+  // Handshake
+  a_fields_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_prev && valid_prev |-> fields == fields_prev);
+  a_force_no_fall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ref_valid && m_ref_force && !m_ref_done |=> !m_ref_valid || m_ref_force);
+  a_forced_stays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ref_valid && m_ref_force && !m_ref_done && !forced_ab |=> m_ref_valid);
+  a_forced_ab_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ref_valid && m_ref_force && !m_ref_done && forced_ab |=> m_ref_valid || (sb_mode && !fit_prev));
+  a_gap_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) m_ref_done |=> !m_ref_valid);
+  a_done_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_prev && m_ref_done |-> valid_prev);
+
+  // Request contents
+  a_cmd_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ref_valid |-> (m_ref_cmd == `SL_CMD_REF) || (m_ref_cmd == `SL_CMD_SRE) ||
+      (m_ref_cmd == `SL_CMD_SRX));
+  a_sr_forced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ref_valid && (m_ref_cmd != `SL_CMD_REF) |-> m_ref_force && !m_ref_ab && (m_ref_ba == 0));
+  a_ab_no_ba :
+  assert property (@(posedge clk) disable iff (!rst_n) m_ref_valid && m_ref_ab |-> m_ref_ba == 0);
+  a_ab_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_prev && m_ref_valid && forced_ab && sb_mode && !valid_prev |-> fit_prev);
+
+  // Self-refresh state
+  a_ref_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ref_valid && (m_ref_cmd == `SL_CMD_REF) |-> rank_state == SR_RUN);
+  a_sre_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ref_valid && (m_ref_cmd == `SL_CMD_SRE) |-> rank_state == SR_RUN);
+  a_srx_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ref_valid && (m_ref_cmd == `SL_CMD_SRX) |-> rank_state == SR_IN);
+  logic signed [`SL_DEBIT_W-1:0] d0, d1, d0_prev, d1_prev, floor_prev;
+  logic [1:0] state0_prev, state1_prev;
+  logic all_in_prev;
+  assign d0 = debit0;
+  assign d1 = debit1;
+  always_ff @(posedge clk) begin
+    d0_prev     <= debit0;
+    d1_prev     <= debit1;
+    floor_prev  <= floor_level;
+    state0_prev <= sr_state0;
+    state1_prev <= sr_state1;
+    all_in_prev <= (sr_state0 == SR_IN) && (!rank_used[1] || (sr_state1 == SR_IN));
+  end
+
+  a_sr_active :
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n_prev || (sr_active == all_in_prev));
+
+  // The debit moves by one at a time, a payment never takes it below the
+  // floor, and it jumps only when refresh restarts after self-refresh
+  a_debit0_fall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_prev && (state0_prev != SR_EXIT) && (d0 < d0_prev) |-> (d0 == d0_prev - 1) && (d0 >= floor_prev));
+  a_debit1_fall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_prev && (state1_prev != SR_EXIT) && (d1 < d1_prev) |-> (d1 == d1_prev - 1) && (d1 >= floor_prev));
+  a_debit0_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_prev && (state0_prev != SR_EXIT) && (d0 > d0_prev) |-> d0 == d0_prev + 1);
+  a_debit1_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_prev && (state1_prev != SR_EXIT) && (d1 > d1_prev) |-> d1 == d1_prev + 1);
+
+endmodule

@@ -1,0 +1,707 @@
+// Unit testbench for sl_ref: a debit and window model from the specification and a scheduler stand-in
+`timescale 1ns / 1ps
+`include "sl_defs.vh"
+
+module tb_sl_ref;
+
+  localparam int NR = `SL_NUM_RANKS;
+  localparam int NBA = 4;
+  localparam int WATCHDOG = 2000000;
+  localparam int NEVER = -1000000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.25 clk = ~clk;
+
+  // DUT
+  logic ctrl_enable, ctrl_sr_req, frame_sync;
+  logic ref_valid, ref_ab, ref_force, ref_done;
+  logic [`SL_DFI_CMD_W-1:0] ref_cmd;
+  logic [`SL_RANK_W-1:0] ref_rank;
+  logic [`SL_BA_W-1:0] ref_ba;
+  logic [`SL_NUM_SB-1:0] rfm_pend, ref_soon;
+  logic [31:0] ref_cfg, ref_window, tim4, tim5, tim6, map_cfg;
+  logic sr_active;
+
+  sl_ref dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctrl_enable   (ctrl_enable),
+      .ctrl_sr_req   (ctrl_sr_req),
+      .frame_sync    (frame_sync),
+      .m_ref_valid   (ref_valid),
+      .m_ref_cmd     (ref_cmd),
+      .m_ref_ab      (ref_ab),
+      .m_ref_rank    (ref_rank),
+      .m_ref_ba      (ref_ba),
+      .m_ref_force   (ref_force),
+      .m_ref_done    (ref_done),
+      .rfm_pend      (rfm_pend),
+      .ref_soon      (ref_soon),
+      .cfg_ref_cfg   (ref_cfg),
+      .cfg_ref_window(ref_window),
+      .cfg_tim4      (tim4),
+      .cfg_tim5      (tim5),
+      .cfg_tim6      (tim6),
+      .cfg_map_cfg   (map_cfg),
+      .sr_active     (sr_active)
+  );
+
+  // Settings of the current phase
+  int refi, rfc1, txs, rfmsb, win_len, cap, pullin;
+  bit ref_en, sb_mode, rank1_used;
+
+  // Scheduler stand-in knobs: per-cycle chance of taking a postponable request
+  // (a streaming read may hold it back) and the longest bank-close time
+  int take_pct, close_max;
+
+  // Model state, written from the interface specification
+  typedef enum int {
+    RUN,
+    SELF,
+    EXITING
+  } sr_e;
+  int now;
+  int debit[NR];
+  int timer[NR];
+  bit round_done[NR][NBA];
+  sr_e sr_state[NR];
+  int exit_at[NR];
+  int frame_edge_at;
+  int window_end;
+  bit frame_prev;
+
+  // Refresh accounting for the guarantee of the Frame window section
+  int run_cycles[NR];
+  int ticks[NR];
+  int refreshes[NR][NBA];
+  int cap_seen;
+
+  // Stand-in state
+  bit busy;
+  int issue_at;
+  logic [`SL_DFI_CMD_W+3:0] taken_fields;
+  logic [`SL_DFI_CMD_W+3:0] prev_fields;
+  bit prev_valid, prev_force;
+
+  // Liveness bookkeeping
+  int cap_since[NR];
+  int rfm_since[`SL_NUM_SB];
+  int sr_req_since;
+  int sr_clear_since;
+
+  // Registered outputs as the model expects them next cycle
+  bit all_in_prev_model;
+  bit soon_prev_model[`SL_NUM_SB];
+  bit ref_soon_prev[`SL_NUM_SB];
+  bit rfm_pend_prev[`SL_NUM_SB];
+  bit ref_done_prev;
+  logic [`SL_DFI_CMD_W+3:0] done_fields;
+
+  int checks = 0;
+  int errors = 0;
+  int n_refab = 0, n_refsb = 0, n_sre = 0, n_srx = 0, n_forced = 0, n_withdraw = 0;
+  int n_window_ab = 0, n_rfm_first = 0, n_resets = 0;
+  string test_name;
+  bit trace;
+
+  task automatic fail(string message);
+    errors++;
+    if (errors < 20) $display("%0t ERROR cycle %0d: %s", $time, now, message);
+  endtask
+
+  task automatic check(bit ok, string message);
+    checks++;
+    if (!ok) fail(message);
+  endtask
+
+  function automatic bit used(int r);
+    return (r == 0) || rank1_used;
+  endfunction
+
+  function automatic int cap_eff();
+    return (cap == 0) ? 1 : cap;
+  endfunction
+
+  function automatic bit refreshing(int r);
+    return used(r) && ref_en && ctrl_enable && (sr_state[r] == RUN);
+  endfunction
+
+  // Window cycles left for an issue in cycle t: the window opened by the edge
+  // in cycle e covers cycles e+1 to e+LEN, and an issue in t needs t + RFC1 at
+  // or before e + LEN + 1
+  function automatic bit refab_fits(int t);
+    return (frame_edge_at != NEVER) && (t > frame_edge_at) && (t + rfc1 <= window_end);
+  endfunction
+
+  function automatic int window_left(int t);
+    return (frame_edge_at == NEVER || t > window_end - 1) ? 0 : window_end - t;
+  endfunction
+
+  function automatic bit soon(int r, int b);
+    bit tick_soon = (refi - 1 - timer[r]) <= rfmsb;
+    return refreshing(r) && sb_mode && !round_done[r][b] &&
+        ((debit[r] >= cap_eff()) || ((debit[r] == cap_eff() - 1) && tick_soon));
+  endfunction
+
+  task automatic drive_cfg();
+    ref_cfg    = 32'($urandom) & 32'hFFFF_F00C;
+    ref_cfg[0] = ref_en;
+    ref_cfg[1] = sb_mode;
+    ref_cfg[7:4] = 4'(cap);
+    ref_cfg[11:8] = 4'(pullin);
+    ref_window = {16'($urandom), 16'(win_len)};
+    tim4 = {8'(rfmsb), 24'($urandom)};
+    tim5 = {16'(txs), 16'(rfc1)};
+    tim6 = {16'($urandom), 16'(refi)};
+    map_cfg = 32'($urandom);
+    map_cfg[8] = rank1_used;
+  endtask
+
+  task automatic model_reset();
+    for (int r = 0; r < NR; r++) begin
+      debit[r] = 0;
+      timer[r] = 0;
+      sr_state[r] = RUN;
+      exit_at[r] = NEVER;
+      run_cycles[r] = 0;
+      ticks[r] = 0;
+      cap_since[r] = NEVER;
+      for (int b = 0; b < NBA; b++) begin
+        round_done[r][b] = 1'b0;
+        refreshes[r][b] = 0;
+      end
+    end
+    for (int g = 0; g < `SL_NUM_SB; g++) rfm_since[g] = NEVER;
+    frame_edge_at = NEVER;
+    window_end = NEVER;
+    frame_prev = 1'b0;
+    busy = 1'b0;
+    prev_valid = 1'b0;
+    prev_force = 1'b0;
+    cap_seen = cap_eff();
+    sr_req_since = NEVER;
+    sr_clear_since = NEVER;
+    all_in_prev_model = 1'b0;
+    ref_done_prev = 1'b0;
+    for (int g = 0; g < `SL_NUM_SB; g++) begin
+      soon_prev_model[g] = 1'b0;
+      ref_soon_prev[g] = 1'b0;
+      rfm_pend_prev[g] = 1'b0;
+    end
+  endtask
+
+  // Model: advance by the events of the current cycle, whose inputs are set
+  task automatic model_cycle();
+    bit refr[NR];
+    bit pay[NR];
+    for (int rr = 0; rr < NR; rr++) begin
+      refr[rr] = refreshing(rr);
+      pay[rr]  = 1'b0;
+    end
+
+    // What the registered outputs will show next cycle
+    begin
+      bit all_in = 1'b1;
+      for (int rr = 0; rr < NR; rr++) if (used(rr) && sr_state[rr] != SELF) all_in = 1'b0;
+      all_in_prev_model = all_in;
+    end
+    for (int g = 0; g < `SL_NUM_SB; g++) soon_prev_model[g] = soon(g / NBA, g % NBA);
+
+    // The issued command
+    if (ref_done) begin
+      logic [`SL_DFI_CMD_W-1:0] c = done_fields[`SL_DFI_CMD_W+3:4];
+      bit ab = done_fields[3];
+      int rk = done_fields[2];
+      int ba = done_fields[1:0];
+      if (c == `SL_CMD_REF && ab) begin
+        n_refab++;
+        if (refab_fits(now)) n_window_ab++;
+        check(!sb_mode || refab_fits(now), $sformatf(
+              "REFab issued in cycle %0d outside its window (end %0d, RFC1 %0d)", now,
+              window_end, rfc1));
+        for (int b = 0; b < NBA; b++) refreshes[rk][b]++;
+        pay[rk] = 1'b1;
+      end else if (c == `SL_CMD_REF) begin
+        n_refsb++;
+        refreshes[rk][ba]++;
+        if (rfm_pend[rk*NBA+ba]) n_rfm_first++;
+        round_done[rk][ba] = 1'b1;
+        if (round_done[rk][0] && round_done[rk][1] && round_done[rk][2] && round_done[rk][3]) begin
+          for (int b = 0; b < NBA; b++) round_done[rk][b] = 1'b0;
+          pay[rk] = 1'b1;
+        end
+      end else if (c == `SL_CMD_SRE) begin
+        n_sre++;
+        sr_state[rk] = SELF;
+      end else if (c == `SL_CMD_SRX) begin
+        n_srx++;
+        sr_state[rk] = EXITING;
+        exit_at[rk] = now + ((txs < 2) ? 2 : txs);
+      end
+    end
+
+    // Timers and debit: a payment never takes the debit below -PULLIN, and a
+    // tick adds one up to 15
+    for (int rr = 0; rr < NR; rr++) begin
+      if (pay[rr] && debit[rr] > -pullin) debit[rr]--;
+      if (refr[rr]) begin
+        run_cycles[rr]++;
+        if (timer[rr] >= refi - 1) begin
+          timer[rr] = 0;
+          ticks[rr]++;
+          if (debit[rr] < 15) debit[rr]++;
+        end else begin
+          timer[rr]++;
+        end
+      end
+      if (sr_state[rr] == EXITING && now + 1 >= exit_at[rr]) begin
+        sr_state[rr] = RUN;
+        debit[rr] = 0;
+        timer[rr] = 0;
+        ticks[rr] = 0;
+        run_cycles[rr] = 0;
+        for (int b = 0; b < NBA; b++) begin
+          round_done[rr][b] = 1'b0;
+          refreshes[rr][b] = 0;
+        end
+      end
+    end
+
+    // Frame window
+    if (frame_sync && !frame_prev) begin
+      frame_edge_at = now;
+      window_end = now + win_len + 1;
+    end
+    frame_prev = frame_sync;
+    for (int g = 0; g < `SL_NUM_SB; g++) begin
+      ref_soon_prev[g] = ref_soon[g];
+      rfm_pend_prev[g] = rfm_pend[g];
+    end
+    prev_valid = ref_valid;
+    prev_force = ref_force;
+    prev_fields = {ref_cmd, ref_ab, ref_rank, ref_ba};
+    ref_done_prev = ref_done;
+  endtask
+
+  // One cycle: the model takes the current cycle, then the outputs of the
+  // next cycle are checked and the stand-in sets that cycle's done
+  task automatic step();
+    logic [`SL_DFI_CMD_W+3:0] fields;
+    int r;
+    if (rst_n) model_cycle();
+    @(posedge clk);
+    #0.1;
+    now++;
+    ref_done = 1'b0;
+    if (!rst_n) return;
+    fields = {ref_cmd, ref_ab, ref_rank, ref_ba};
+    if (trace)
+      $display("%0d v%b c%0d ab%b r%0d ba%0d f%b done%b busy%b soon%b pend%b debit %0d %0d round %b%b%b%b %b%b%b%b",
+               now, ref_valid, ref_cmd, ref_ab, ref_rank, ref_ba, ref_force, ref_done_prev, busy,
+               ref_soon, rfm_pend, debit[0], debit[1], round_done[0][3], round_done[0][2],
+               round_done[0][1], round_done[0][0], round_done[1][3], round_done[1][2],
+               round_done[1][1], round_done[1][0]);
+
+    // Outputs against the model
+    for (int rr = 0; rr < NR; rr++) begin
+      check($signed(dut.debit_reg[rr]) == debit[rr], $sformatf(
+            "rank %0d debit %0d, model %0d", rr, $signed(dut.debit_reg[rr]), debit[rr]));
+      check(debit[rr] <= cap_seen + 1, $sformatf(
+            "rank %0d debit %0d above the cap %0d plus one", rr, debit[rr], cap_seen));
+      for (int b = 0; b < NBA; b++) begin
+        check(refreshes[rr][b] >= ticks[rr] - cap_seen - 1, $sformatf(
+              "rank %0d ba %0d has %0d refreshes after %0d intervals", rr, b, refreshes[rr][b],
+              ticks[rr]));
+      end
+    end
+    check(sr_active == all_in_prev_model, $sformatf("sr_active %b, model %b", sr_active,
+                                                    all_in_prev_model));
+    for (int g = 0; g < `SL_NUM_SB; g++) begin
+      check(ref_soon[g] == soon_prev_model[g], $sformatf("ref_soon[%0d] %b, model %b", g,
+                                                         ref_soon[g], soon_prev_model[g]));
+    end
+
+    // Requests against the rules
+    if (ref_valid) begin
+      r = ref_rank;
+      if (ref_cmd == `SL_CMD_REF) begin
+        check(refreshing(r) || ref_force, "postponable refresh of a rank that does not refresh");
+        check(sr_state[r] == RUN, "refresh of a rank in self-refresh");
+        if (!ref_ab) begin
+          check(sb_mode || ref_force, "REFsb with SB_MODE 0");
+          check(!round_done[r][ref_ba], $sformatf("REFsb of ba %0d already done in the round",
+                                                  ref_ba));
+          check(ref_force || debit[r] >= 1, "postponable REFsb with a debit below 1");
+        end else if (!ref_force) begin
+          check(debit[r] > -pullin, "REFab pulled in below the floor");
+          check(!sb_mode || refab_fits(now + 1), "postponable REFab that no longer fits");
+        end
+        if (ref_force && (!prev_valid || !prev_force)) begin
+          int g = r * NBA + ref_ba;
+          bit rfm_case = !ref_ab && rfm_pend_prev[g] && ref_soon_prev[g];
+          n_forced++;
+          check(debit[r] >= cap_eff() || rfm_case || (prev_valid && prev_force),
+                "forced refresh below the cap");
+          if (sb_mode && !ref_ab && !rfm_case)
+            check(window_left(now) < rfc1 + 2, "forced REFsb while a REFab fits in the window");
+          if (sb_mode && ref_ab)
+            check(refab_fits(now + 1), "forced REFab that does not fit in the window");
+        end
+      end else if (ref_cmd == `SL_CMD_SRE) begin
+        check(used(r) && sr_state[r] == RUN, "SRE of a rank not running");
+      end else begin
+        check(ref_cmd == `SL_CMD_SRX && sr_state[r] == SELF, "SRX of a rank not in self-refresh");
+      end
+    end
+    if (prev_valid && !ref_valid && !ref_done_prev) n_withdraw++;
+
+    // Liveness: a forced refresh shows within a few cycles of the cap
+    for (int rr = 0; rr < NR; rr++) begin
+      if (refreshing(rr) && debit[rr] >= cap_eff() && !ctrl_sr_req) begin
+        if (cap_since[rr] == NEVER) cap_since[rr] = now;
+        if (ref_valid && ref_force && ref_rank == rr) cap_since[rr] = now;
+        check(now - cap_since[rr] < 3 * (close_max + 8), $sformatf(
+              "rank %0d at the cap for %0d cycles without a forced refresh", rr,
+              now - cap_since[rr]));
+      end else begin
+        cap_since[rr] = NEVER;
+      end
+    end
+    for (int g = 0; g < `SL_NUM_SB; g++) begin
+      if (rfm_pend[g] && ref_soon[g] && !ctrl_sr_req && refreshing(g / NBA)) begin
+        if (rfm_since[g] == NEVER) rfm_since[g] = now;
+        check(now - rfm_since[g] < 4 * (close_max + 8), $sformatf(
+              "REFsb of group %0d not forced while an RFMsb waits", g));
+      end else begin
+        rfm_since[g] = NEVER;
+      end
+    end
+    if (ctrl_sr_req && ctrl_enable) begin
+      bit all_in = 1'b1;
+      for (int rr = 0; rr < NR; rr++) if (used(rr) && sr_state[rr] != SELF) all_in = 1'b0;
+      if (sr_req_since == NEVER) sr_req_since = now;
+      check(all_in || (now - sr_req_since < 6 * (close_max + 8) + 2 * txs),
+            "self-refresh entry stalls");
+    end else begin
+      sr_req_since = NEVER;
+    end
+
+    // Scheduler stand-in: it takes a request, closes banks for a while and
+    // issues in cycle t only if the request was valid in cycle t - 1; a
+    // request that is withdrawn before it issues is given up
+    if (busy) begin
+      check(!prev_valid || !ref_valid || fields == taken_fields, "request changed while valid");
+      if (now >= issue_at && prev_valid && prev_fields == taken_fields && ctrl_enable) begin
+        ref_done = 1'b1;
+        done_fields = taken_fields;
+        busy = 1'b0;
+      end else if (!ref_valid) begin
+        busy = 1'b0;
+      end
+    end else if (ref_valid && (ref_force || $urandom_range(0, 99) < take_pct)) begin
+      busy = 1'b1;
+      taken_fields = fields;
+      issue_at = now + 3 + $urandom_range(0, close_max);
+    end
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic do_reset(int cycles);
+    rst_n = 1'b0;
+    ref_done = 1'b0;
+    n_resets++;
+    repeat (cycles) step();
+    model_reset();
+    rst_n = 1'b1;
+  endtask
+
+  // Phase settings
+  task automatic set_phase(int refi_v, int rfc1_v, int len_v, int cap_v, int pullin_v, bit sb_v,
+                           bit rank1_v);
+    refi = refi_v;
+    rfc1 = rfc1_v;
+    win_len = len_v;
+    cap = cap_v;
+    pullin = pullin_v;
+    sb_mode = sb_v;
+    rank1_used = rank1_v;
+    ref_en = 1'b1;
+    if (cap_eff() > cap_seen) cap_seen = cap_eff();
+    drive_cfg();
+  endtask
+
+  // Configuration changes are made with ENABLE low, as software does
+  task automatic reconfigure(int refi_v, int rfc1_v, int len_v, int cap_v, int pullin_v, bit sb_v,
+                             bit rank1_v);
+    ctrl_enable = 1'b0;
+    run(3 + close_max + 4);
+    set_phase(refi_v, rfc1_v, len_v, cap_v, pullin_v, sb_v, rank1_v);
+    run(3);
+    ctrl_enable = 1'b1;
+  endtask
+
+  task automatic frame_pulse(int high_cycles);
+    frame_sync = 1'b1;
+    run(high_cycles);
+    frame_sync = 1'b0;
+  endtask
+
+  // rfm_pend as sl_rh drives it: raised now and then, cleared once a
+  // refresh has covered the group
+  task automatic rfm_traffic(int cycles, int per_mille);
+    repeat (cycles) begin
+      for (int g = 0; g < `SL_NUM_SB; g++) begin
+        if (!rfm_pend[g] && $urandom_range(0, 999) < per_mille) rfm_pend[g] = 1'b1;
+        else if (rfm_pend[g] && ref_done && ref_cmd == `SL_CMD_REF && ref_rank == g / NBA &&
+                 (ref_ab || ref_ba == g % NBA))
+          rfm_pend[g] = 1'b0;
+        else if (rfm_pend[g] && !ref_soon[g] && $urandom_range(0, 99) < 2) rfm_pend[g] = 1'b0;
+      end
+      step();
+    end
+  endtask
+
+  // Tests
+  task automatic test_debit();
+    // No window for several intervals: postponable rounds, forced at the cap
+    take_pct = 2;
+    set_phase(120, 30, 300, 3, 2, 1'b1, 1'b1);
+    run(120 * 30);
+    take_pct = 60;
+    run(120 * 10);
+    take_pct = 0;
+    run(120 * 10);
+  endtask
+
+  task automatic test_window();
+    take_pct = 30;
+    set_phase(150, 40, 400, 4, 4, 1'b1, 1'b1);
+    run(600);
+    repeat (6) begin
+      frame_pulse($urandom_range(1, 20));
+      run($urandom_range(100, 900));
+    end
+    // Edges inside a window restart it
+    repeat (4) begin
+      frame_pulse(2);
+      run($urandom_range(50, 300));
+    end
+    // Windows that barely fit one REFab, and ones that fit none
+    reconfigure(150, 40, 43, 4, 4, 1'b1, 1'b1);
+    repeat (6) begin
+      frame_pulse(1);
+      run($urandom_range(60, 400));
+    end
+    reconfigure(150, 40, 30, 4, 4, 1'b1, 1'b1);
+    repeat (4) begin
+      frame_pulse(1);
+      run(200);
+    end
+  endtask
+
+  task automatic test_cap_frame();
+    // The debit reaches the cap just as a frame starts
+    take_pct = 0;
+    set_phase(100, 25, 300, 2, 2, 1'b1, 1'b1);
+    for (int k = 0; k < 6; k++) begin
+      int wait_cycles = 0;
+      while (debit[0] < cap_eff() - 1 || timer[0] < refi - 2 - k % 3) begin
+        step();
+        wait_cycles++;
+        if (wait_cycles > 4000) break;
+      end
+      frame_sync = 1'b1;
+      run(2);
+      frame_sync = 1'b0;
+      run(350);
+      if (k == 3) reconfigure(100, 25, 20, 2, 2, 1'b1, 1'b1);
+    end
+  endtask
+
+  task automatic test_sb0();
+    take_pct = 20;
+    set_phase(110, 30, 250, 3, 3, 1'b0, 1'b1);
+    run(3000);
+    repeat (5) begin
+      frame_pulse(3);
+      run($urandom_range(100, 600));
+    end
+    take_pct = 0;
+    run(1500);
+  endtask
+
+  task automatic test_sr();
+    take_pct = 25;
+    set_phase(130, 30, 300, 3, 2, 1'b1, 1'b1);
+    run(900);
+    repeat (3) begin
+      ctrl_sr_req = 1'b1;
+      run($urandom_range(200, 800));
+      check(sr_active == 1'b1, "SR_ACTIVE low after self-refresh entry");
+      ctrl_sr_req = 1'b0;
+      run($urandom_range(150, 600));
+      check(sr_active == 1'b0, "SR_ACTIVE high after self-refresh exit");
+    end
+    // One rank in use
+    reconfigure(130, 30, 300, 3, 2, 1'b1, 1'b0);
+    ctrl_sr_req = 1'b1;
+    run(300);
+    check(sr_active == 1'b1, "SR_ACTIVE low with one rank in use");
+    ctrl_sr_req = 1'b0;
+    run(600);
+    // Short requests that end before the SRE
+    ctrl_sr_req = 1'b1;
+    run(2);
+    ctrl_sr_req = 1'b0;
+    run(500);
+  endtask
+
+  task automatic test_rfm();
+    take_pct = 3;
+    set_phase(300, 25, 300, 3, 2, 1'b1, 1'b1);
+    rfm_traffic(20000, 8);
+    rfm_pend = '0;
+    run(200);
+  endtask
+
+  task automatic test_reset();
+    take_pct = 30;
+    close_max = 30;
+    set_phase(300, 30, 400, 2, 2, 1'b1, 1'b1);
+    // In the middle of a REFab
+    run(400);
+    frame_pulse(1);
+    begin
+      int guard = 0;
+      while (!(busy && ref_cmd == `SL_CMD_REF && ref_ab) && guard < 2000) begin
+        step();
+        guard++;
+      end
+    end
+    run(2);
+    do_reset(1);
+    check(ref_valid == 1'b0, "request after reset");
+    run(700);
+    // In the middle of a forced REFsb round
+    take_pct = 0;
+    begin
+      int guard = 0;
+      while (!(ref_valid && ref_force && !ref_ab && round_done[ref_rank][0] +
+                round_done[ref_rank][1] + round_done[ref_rank][2] + round_done[ref_rank][3] >= 1)
+             && guard < 5000) begin
+        step();
+        guard++;
+      end
+    end
+    do_reset(2);
+    set_phase(300, 30, 400, 2, 2, 1'b1, 1'b1);
+    run(900);
+    // In the middle of self-refresh
+    take_pct = 30;
+    ctrl_sr_req = 1'b1;
+    run(400);
+    do_reset(3);
+    run(100);
+    ctrl_sr_req = 1'b0;
+    run(900);
+  endtask
+
+  task automatic test_random();
+    repeat (12) begin
+      int refi_v = $urandom_range(40, 300);
+      int rfc1_v = $urandom_range(5, 60);
+      int len_v = $urandom_range(0, 3) == 0 ? $urandom_range(0, 80) : $urandom_range(80, 900);
+      int cap_v = $urandom_range(0, 8);
+      int pullin_v = $urandom_range(0, 6);
+      bit sb_v = $urandom_range(0, 3) != 0;
+      bit r1 = $urandom_range(0, 3) != 0;
+      // The stand-in must be able to keep up: a forced round fits in a few intervals
+      close_max = $urandom_range(3, 40);
+      if (refi_v < 6 * (close_max + 6)) close_max = refi_v / 6 - 6;
+      if (close_max < 0) close_max = 0;
+      take_pct = $urandom_range(0, 60);
+      reconfigure(refi_v, rfc1_v, len_v, cap_v, pullin_v, sb_v, r1);
+      repeat ($urandom_range(5, 25)) begin
+        int what = $urandom_range(0, 9);
+        if (what < 4) begin
+          frame_pulse($urandom_range(1, 5));
+        end else if (what == 4) begin
+          ctrl_sr_req = ~ctrl_sr_req;
+        end else if (what == 5 && $urandom_range(0, 3) == 0) begin
+          do_reset($urandom_range(1, 3));
+          set_phase(refi_v, rfc1_v, len_v, cap_v, pullin_v, sb_v, r1);
+        end else if (what == 6) begin
+          ctrl_enable = 1'b0;
+          run($urandom_range(1, 200));
+          ctrl_enable = 1'b1;
+        end else if (what == 7) begin
+          ref_en = 1'b0;
+          drive_cfg();
+          run($urandom_range(1, 300));
+          ref_en = 1'b1;
+          drive_cfg();
+        end
+        rfm_traffic($urandom_range(50, 800), 3);
+      end
+      ctrl_sr_req = 1'b0;
+      rfm_pend = '0;
+      run(200);
+    end
+  endtask
+
+  initial begin
+    int cycles;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    trace = $test$plusargs("TRACE");
+    now = 0;
+    ctrl_enable = 1'b0;
+    ctrl_sr_req = 1'b0;
+    frame_sync = 1'b0;
+    ref_done = 1'b0;
+    rfm_pend = '0;
+    close_max = 12;
+    take_pct = 20;
+    txs = 20;
+    rfmsb = 12;
+    set_phase(1560, 118, 2000, 4, 4, 1'b1, 1'b1);
+    model_reset();
+    repeat (3) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    run(2);
+    ctrl_enable = 1'b1;
+
+    case (test_name)
+      "debit": test_debit();
+      "window": test_window();
+      "cap_frame": test_cap_frame();
+      "sb0": test_sb0();
+      "sr": test_sr();
+      "rfm": test_rfm();
+      "reset": test_reset();
+      default: test_random();
+    endcase
+
+    $display("refab=%0d (in window %0d) refsb=%0d sre=%0d srx=%0d forced=%0d withdrawn=%0d resets=%0d",
+             n_refab, n_window_ab, n_refsb, n_sre, n_srx, n_forced, n_withdraw, n_resets);
+    check(n_refab + n_refsb > 0, "no refresh issued");
+    if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
+    else begin
+      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+      $error("test failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG * 2.5);
+    $display("TEST FAILED errors=%0d checks=%0d (watchdog)", errors + 1, checks);
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,342 @@
+// Refresh and self-refresh requests of one subchannel
+//
+// Each rank keeps a signed debit that its own tREFI timer raises and every
+// REFab or completed round of four REFsb pays back. We offer one request at a
+// time to the scheduler: self-refresh entry and exit, forced refresh at the
+// debit cap, REFab pulled in while a frame window still has tRFC1 left, and
+// postponable REFsb (or REFab with SB_MODE 0) while the debit is positive.
+// A request keeps its fields while it is valid, and a change of mind always
+// passes through one cycle with valid low, so a done always belongs to the
+// fields on the port.
+
+`include "sl_defs.vh"
+
+module sl_ref (
+    input wire clk,
+    input wire rst_n,
+    input wire ctrl_enable,
+    input wire ctrl_sr_req,
+    input wire frame_sync,
+
+    // Request towards the scheduler
+    output wire                     m_ref_valid,
+    output wire [`SL_DFI_CMD_W-1:0] m_ref_cmd,
+    output wire                     m_ref_ab,
+    output wire [   `SL_RANK_W-1:0] m_ref_rank,
+    output wire [     `SL_BA_W-1:0] m_ref_ba,
+    output wire                     m_ref_force,
+    input  wire                     m_ref_done,
+
+    // Row-hammer handshake, per {rank, ba}
+    input  wire [`SL_NUM_SB-1:0] rfm_pend,
+    output wire [`SL_NUM_SB-1:0] ref_soon,
+
+    // Configuration
+    input wire [`SL_APB_DATA_W-1:0] cfg_ref_cfg,
+    input wire [`SL_APB_DATA_W-1:0] cfg_ref_window,
+    input wire [`SL_APB_DATA_W-1:0] cfg_tim4,
+    input wire [`SL_APB_DATA_W-1:0] cfg_tim5,
+    input wire [`SL_APB_DATA_W-1:0] cfg_tim6,
+    input wire [`SL_APB_DATA_W-1:0] cfg_map_cfg,
+
+    output wire sr_active
+);
+
+  localparam NR = `SL_NUM_RANKS;
+  localparam NBA = 1 << `SL_BA_W;
+  localparam DW = `SL_DEBIT_W;
+  localparam TW = `SL_T_LONG_W;
+
+  localparam [1:0] SR_RUN = 2'd0;
+  localparam [1:0] SR_IN = 2'd1;
+  localparam [1:0] SR_EXIT = 2'd2;
+
+  localparam signed [DW-1:0] DEBIT_ONE = 1;
+  localparam [TW:0] FIT_LEAD = 2;
+  localparam [TW-1:0] EXIT_LAST = 2;
+  localparam signed [DW-1:0] DEBIT_TOP = {1'b0, {(DW - 1) {1'b1}}};
+
+  // Configuration fields
+  wire                ref_en = cfg_ref_cfg[`SL_REF_CFG_EN];
+  wire                sb_mode = cfg_ref_cfg[`SL_REF_CFG_SB_MODE];
+  wire       [   3:0] debit_cap = cfg_ref_cfg[`SL_REF_CFG_DEBIT_CAP];
+  wire       [   3:0] pullin = cfg_ref_cfg[`SL_REF_CFG_PULLIN];
+  wire       [TW-1:0] window_len = cfg_ref_window[`SL_REF_WINDOW_LEN];
+  wire       [TW-1:0] refi = cfg_tim6[`SL_TIM6_REFI];
+  wire       [TW-1:0] rfc1 = cfg_tim5[`SL_TIM5_RFC1];
+  wire       [TW-1:0] txs = cfg_tim5[`SL_TIM5_XS];
+  wire       [TW-1:0] rfmsb = {{(TW - `SL_T_W) {1'b0}}, cfg_tim4[`SL_TIM4_RFMSB]};
+  wire       [NR-1:0] rank_used = {cfg_map_cfg[`SL_MAP_CFG_RANK_EN], 1'b1};
+
+  // Derived thresholds, registered off the compare paths
+  reg signed [DW-1:0] cap_reg;
+  reg signed [DW-1:0] cap_less1_reg;
+  reg signed [DW-1:0] floor_reg;
+  reg        [TW-1:0] refi_last_reg;
+  reg        [TW-1:0] soon_from_reg;
+  reg        [  TW:0] fit_from_reg;
+  reg                 len_fits_reg;
+
+  // These follow the configuration every cycle, reset included, so they hold
+  // valid values from the first cycle after reset and need no reset value.
+  always @(posedge clk) begin
+    // DEBIT_CAP 0 counts as 1
+    cap_reg       <= (debit_cap == 4'd0) ? DEBIT_ONE : $signed({1'b0, debit_cap});
+    cap_less1_reg <= (debit_cap == 4'd0) ? {DW{1'b0}} : $signed({1'b0, debit_cap - 4'd1});
+    floor_reg     <= -$signed({1'b0, pullin});
+    refi_last_reg <= (refi == {TW{1'b0}}) ? {TW{1'b0}} : refi - 1'b1;
+    soon_from_reg <= (refi > rfmsb) ? refi - rfmsb - 1'b1 : {TW{1'b0}};
+    fit_from_reg  <= {1'b0, rfc1} + FIT_LEAD + 1'b1;
+    len_fits_reg  <= ({1'b0, window_len} >= ({1'b0, rfc1} + FIT_LEAD));
+  end
+
+  // Frame window
+  //
+  // The window counts its cycles left down from LEN. A REFab may be offered
+  // in cycle x only when it still fits if issued two cycles later, because the
+  // request register and the scheduler's offer register each add one cycle.
+  reg           frame_prev_reg;
+  reg  [TW-1:0] window_left_reg;
+  reg           fit_reg;
+  wire          frame_edge = frame_sync & ~frame_prev_reg;
+  wire          fit = frame_edge ? len_fits_reg : fit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_prev_reg  <= 1'b0;
+      window_left_reg <= {TW{1'b0}};
+      fit_reg         <= 1'b0;
+    end else begin
+      frame_prev_reg <= frame_sync;
+      if (frame_edge) begin
+        window_left_reg <= window_len;
+        fit_reg         <= len_fits_reg;
+      end else begin
+        if (window_left_reg != {TW{1'b0}}) window_left_reg <= window_left_reg - 1'b1;
+        fit_reg <= ({1'b0, window_left_reg} >= fit_from_reg);
+      end
+    end
+  end
+
+  // Rank state
+  reg signed [   DW-1:0] debit_reg     [0:NR-1];
+  reg        [   TW-1:0] interval_reg  [0:NR-1];
+  reg        [  NBA-1:0] round_reg     [0:NR-1];
+  reg        [      1:0] sr_state_reg  [0:NR-1];
+  reg        [   TW-1:0] exit_wait_reg [0:NR-1];
+
+  // Request register
+  reg                    req_valid_reg;
+  reg        [      3:0] req_cmd_reg;
+  reg                    req_ab_reg;
+  reg        [      0:0] req_rank_reg;
+  reg        [      1:0] req_ba_reg;
+  reg                    req_force_reg;
+  reg                    last_rank_reg;
+  reg        [2*NBA-1:0] ref_soon_reg;
+  reg                    sr_active_reg;
+
+  // Per-rank view
+  reg        [   NR-1:0] refreshing;
+  reg        [   NR-1:0] at_cap;
+  reg        [   NR-1:0] tick;
+  reg        [   NR-1:0] pay;
+  reg        [  NBA-1:0] soon_set      [0:NR-1];
+  reg        [  NBA-1:0] rfm_set       [0:NR-1];
+  reg        [      1:0] sb_ba         [0:NR-1];
+
+  // What each rank wants now
+  reg        [   NR-1:0] want_valid;
+  reg        [   NR-1:0] want_force;
+  reg        [   NR-1:0] want_ab;
+  reg        [      3:0] want_cmd      [0:NR-1];
+  reg        [      1:0] want_ba       [0:NR-1];
+
+  integer                r;
+  integer                b;
+
+  always @* begin
+    for (r = 0; r < NR; r = r + 1) begin
+      refreshing[r] = rank_used[r] & ref_en & ctrl_enable & (sr_state_reg[r] == SR_RUN);
+      at_cap[r] = (debit_reg[r] >= cap_reg);
+      tick[r] = refreshing[r] & (interval_reg[r] >= refi_last_reg);
+
+      // Groups whose REFsb could be forced within tRFMsb
+      for (b = 0; b < NBA; b = b + 1) begin
+        soon_set[r][b] = refreshing[r] & sb_mode & ~round_reg[r][b] &
+                         (at_cap[r] | ((debit_reg[r] == cap_less1_reg) &
+                                       (interval_reg[r] >= soon_from_reg)));
+        // ref_soon_reg is a cycle behind the round, so a REFsb done in the
+        // previous cycle is masked here
+        rfm_set[r][b] = ref_soon_reg[r*NBA+b] & rfm_pend[r*NBA+b] & ~round_reg[r][b];
+      end
+
+      // Next REFsb of the round, a group with an RFMsb waiting first
+      sb_ba[r] = 2'd0;
+      for (b = NBA - 1; b >= 0; b = b - 1) begin
+        if (~round_reg[r][b]) sb_ba[r] = b[1:0];
+      end
+      if (|rfm_set[r]) begin
+        for (b = NBA - 1; b >= 0; b = b - 1) begin
+          if (rfm_set[r][b]) sb_ba[r] = b[1:0];
+        end
+      end
+
+      // Request of the rank
+      want_valid[r] = 1'b1;
+      want_force[r] = 1'b1;
+      want_ab[r]    = 1'b0;
+      want_cmd[r]   = `SL_CMD_REF;
+      want_ba[r]    = 2'd0;
+      if (ctrl_enable && (sr_state_reg[r] == SR_IN) && !ctrl_sr_req) begin
+        want_cmd[r] = `SL_CMD_SRX;
+      end else if (ctrl_enable && (sr_state_reg[r] == SR_RUN) && rank_used[r] && ctrl_sr_req) begin
+        want_cmd[r] = `SL_CMD_SRE;
+      end else if (refreshing[r] && at_cap[r]) begin
+        want_ab[r] = ~sb_mode | fit;
+        want_ba[r] = want_ab[r] ? 2'd0 : sb_ba[r];
+      end else if (refreshing[r] && sb_mode && |rfm_set[r]) begin
+        want_ba[r] = sb_ba[r];
+      end else if (refreshing[r] && fit && (debit_reg[r] > floor_reg)) begin
+        want_force[r] = 1'b0;
+        want_ab[r]    = 1'b1;
+      end else if (refreshing[r] && (debit_reg[r] >= DEBIT_ONE)) begin
+        want_force[r] = 1'b0;
+        want_ab[r]    = ~sb_mode;
+        want_ba[r]    = sb_mode ? sb_ba[r] : 2'd0;
+      end else begin
+        want_valid[r] = 1'b0;
+        want_force[r] = 1'b0;
+      end
+    end
+  end
+
+  // Request choice
+  //
+  // A forced request stays until it is done. The one exception is a forced
+  // REFab that no longer fits in its window, which gives way to the forced
+  // REFsb of the round. A postponable request stays while its rank still wants
+  // exactly it and no other rank has a forced request.
+  wire cur_rank = req_rank_reg[0];
+  wire other_forced = want_valid[~cur_rank] & want_force[~cur_rank];
+  wire       cur_match = want_valid[cur_rank] & (want_cmd[cur_rank] == req_cmd_reg) &
+                         (want_ab[cur_rank] == req_ab_reg) & (want_ba[cur_rank] == req_ba_reg);
+  wire forced_ab_late = (req_cmd_reg == `SL_CMD_REF) & req_ab_reg & sb_mode & ~fit;
+  wire       keep = req_force_reg ? ~forced_ab_late : (cur_match & (want_force[cur_rank] | ~other_forced));
+  wire prefer = ~last_rank_reg;
+  wire any_forced = |(want_valid & want_force);
+  wire       pick = any_forced ? ((want_valid[prefer] & want_force[prefer]) ? prefer : ~prefer) :
+                                 (want_valid[prefer] ? prefer : ~prefer);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_reg <= 1'b0;
+      req_cmd_reg   <= `SL_CMD_NOP;
+      req_ab_reg    <= 1'b0;
+      req_rank_reg  <= 1'b0;
+      req_ba_reg    <= 2'd0;
+      req_force_reg <= 1'b0;
+      last_rank_reg <= 1'b1;
+    end else if (m_ref_done) begin
+      req_valid_reg <= 1'b0;
+      req_force_reg <= 1'b0;
+      last_rank_reg <= req_rank_reg[0];
+    end else if (req_valid_reg) begin
+      if (!keep) begin
+        req_valid_reg <= 1'b0;
+        req_force_reg <= 1'b0;
+      end else if (want_force[cur_rank] && cur_match) begin
+        req_force_reg <= 1'b1;
+      end
+    end else if (|want_valid) begin
+      req_valid_reg <= 1'b1;
+      req_cmd_reg   <= want_cmd[pick];
+      req_ab_reg    <= want_ab[pick];
+      req_rank_reg  <= pick;
+      req_ba_reg    <= want_ba[pick];
+      req_force_reg <= want_force[pick];
+    end
+  end
+
+  // Debit, timer, round and self-refresh state per rank
+  always @* begin
+    for (r = 0; r < NR; r = r + 1) begin
+      pay[r] = 1'b0;
+      if (m_ref_done && (req_rank_reg == r[0]) && (req_cmd_reg == `SL_CMD_REF)) begin
+        pay[r] = req_ab_reg | (&(round_reg[r] | (4'b0001 << req_ba_reg)));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (r = 0; r < NR; r = r + 1) begin
+      if (!rst_n) begin
+        debit_reg[r]     <= {DW{1'b0}};
+        interval_reg[r]  <= {TW{1'b0}};
+        round_reg[r]     <= {NBA{1'b0}};
+        sr_state_reg[r]  <= SR_RUN;
+        exit_wait_reg[r] <= {TW{1'b0}};
+      end else if (sr_state_reg[r] == SR_EXIT) begin
+        // Refresh restarts afresh tXS cycles after the SRX, or two cycles after it
+        // when XS is below 2
+        if (exit_wait_reg[r] <= EXIT_LAST) begin
+          sr_state_reg[r] <= SR_RUN;
+          debit_reg[r]    <= {DW{1'b0}};
+          interval_reg[r] <= {TW{1'b0}};
+          round_reg[r]    <= {NBA{1'b0}};
+        end else begin
+          exit_wait_reg[r] <= exit_wait_reg[r] - 1'b1;
+        end
+      end else begin
+        if (tick[r]) begin
+          interval_reg[r] <= {TW{1'b0}};
+        end else if (refreshing[r]) begin
+          interval_reg[r] <= interval_reg[r] + 1'b1;
+        end
+
+        // A payment at the floor is lost, a tick at the top too
+        if (tick[r] && (!pay[r] || (debit_reg[r] <= floor_reg)) && (debit_reg[r] != DEBIT_TOP)) begin
+          debit_reg[r] <= debit_reg[r] + DEBIT_ONE;
+        end else if (pay[r] && !tick[r] && (debit_reg[r] > floor_reg)) begin
+          debit_reg[r] <= debit_reg[r] - DEBIT_ONE;
+        end
+
+        if (m_ref_done && (req_rank_reg == r[0])) begin
+          if ((req_cmd_reg == `SL_CMD_REF) && !req_ab_reg) begin
+            round_reg[r] <= pay[r] ? {NBA{1'b0}} : (round_reg[r] | (4'b0001 << req_ba_reg));
+          end
+          if (req_cmd_reg == `SL_CMD_SRE) sr_state_reg[r] <= SR_IN;
+          if (req_cmd_reg == `SL_CMD_SRX) begin
+            sr_state_reg[r]  <= SR_EXIT;
+            exit_wait_reg[r] <= txs;
+          end
+        end
+      end
+    end
+  end
+
+  // Outputs
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_soon_reg  <= {2 * NBA{1'b0}};
+      sr_active_reg <= 1'b0;
+    end else begin
+      ref_soon_reg <= {soon_set[1], soon_set[0]};
+      sr_active_reg <= ((sr_state_reg[0] == SR_IN) | ~rank_used[0]) &
+                       ((sr_state_reg[1] == SR_IN) | ~rank_used[1]);
+    end
+  end
+
+  assign m_ref_valid = req_valid_reg;
+  assign m_ref_cmd   = req_cmd_reg;
+  assign m_ref_ab    = req_ab_reg;
+  assign m_ref_rank  = req_rank_reg;
+  assign m_ref_ba    = req_ba_reg;
+  assign m_ref_force = req_force_reg;
+  assign ref_soon    = ref_soon_reg;
+  assign sr_active   = sr_active_reg;
+
+  wire unused_cfg = &{1'b0, cfg_ref_cfg[31:12], cfg_ref_cfg[3:2], cfg_ref_window[31:16],
+                      cfg_tim4[23:0], cfg_tim6[31:16], cfg_map_cfg[31:9], cfg_map_cfg[7:0]};
+
+endmodule
