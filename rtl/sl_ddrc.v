@@ -415,6 +415,7 @@ module sl_ddrc #(
   wire                                       init_busy;
   wire                                       init_done;
   wire [                     `SL_NUM_SC-1:0] sched_idle;
+  wire [                     `SL_NUM_SC-1:0] sr_active;
   wire [                     `SL_NUM_SC-1:0] ev_rd_unexp;
   wire [                  `SL_NUM_PORTS-1:0] ev_decerr;
   wire [        `SL_NUM_PORTS*`SL_CNT_W-1:0] port_rd_bytes;
@@ -1112,6 +1113,18 @@ module sl_ddrc #(
       wire [ `SL_NUM_BANKS-1:0] bank_pre_ok;
       wire [    `SL_NUM_SB-1:0] group_ref_ok;
       wire [ `SL_NUM_RANKS-1:0] rank_ref_ok;
+      wire                      ref_valid;
+      wire [ `SL_DFI_CMD_W-1:0] ref_cmd;
+      wire                      ref_ab;
+      wire [    `SL_RANK_W-1:0] ref_rank;
+      wire [      `SL_BA_W-1:0] ref_ba;
+      wire                      ref_force;
+      wire                      ref_done;
+      // Read by row-hammer control once it is in
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [    `SL_NUM_SB-1:0] ref_soon;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [    `SL_NUM_SB-1:0] rfm_pend;
       wire                      row_valid;
       wire [ `SL_DFI_CMD_W-1:0] row_cmd;
       wire [    `SL_RANK_W-1:0] row_rank;
@@ -1212,13 +1225,13 @@ module sl_ddrc #(
           .m_err_synd      (err_synd[sc*`SL_ERR_SYND_W+:`SL_ERR_SYND_W]),
           .m_scrub_done    (scrub_done[sc]),
           .m_swb_drop      (swb_drop[sc]),
-          .s_ref_valid     (1'b0),
-          .s_ref_cmd       (`SL_CMD_NOP),
-          .s_ref_ab        (1'b0),
-          .s_ref_rank      ({`SL_RANK_W{1'b0}}),
-          .s_ref_ba        ({`SL_BA_W{1'b0}}),
-          .s_ref_force     (1'b0),
-          .s_ref_done      (),
+          .s_ref_valid     (ref_valid),
+          .s_ref_cmd       (ref_cmd),
+          .s_ref_ab        (ref_ab),
+          .s_ref_rank      (ref_rank),
+          .s_ref_ba        (ref_ba),
+          .s_ref_force     (ref_force),
+          .s_ref_done      (ref_done),
           .s_rfm_valid     (1'b0),
           .s_rfm_rank      ({`SL_RANK_W{1'b0}}),
           .s_rfm_ba        ({`SL_BA_W{1'b0}}),
@@ -1267,6 +1280,33 @@ module sl_ddrc #(
           .cfg_tim5    (cfg_tim[5*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
           .cnt_idx     (bank_cnt_idx),
           .cnt_act     (bank_act_cnt[sc*`SL_CNT_W+:`SL_CNT_W])
+      );
+
+      // Row-hammer control is not yet in, so no RFMsb waits
+      assign rfm_pend = {`SL_NUM_SB{1'b0}};
+
+      sl_ref u_ref (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .ctrl_enable   (ctrl_enable),
+          .ctrl_sr_req   (ctrl_sr_req),
+          .frame_sync    (frame_sync_q),
+          .m_ref_valid   (ref_valid),
+          .m_ref_cmd     (ref_cmd),
+          .m_ref_ab      (ref_ab),
+          .m_ref_rank    (ref_rank),
+          .m_ref_ba      (ref_ba),
+          .m_ref_force   (ref_force),
+          .m_ref_done    (ref_done),
+          .rfm_pend      (rfm_pend),
+          .ref_soon      (ref_soon),
+          .cfg_ref_cfg   (cfg_ref_cfg),
+          .cfg_ref_window(cfg_ref_window),
+          .cfg_tim4      (cfg_tim[4*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
+          .cfg_tim5      (cfg_tim[5*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
+          .cfg_tim6      (cfg_tim[6*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
+          .cfg_map_cfg   (cfg_map_cfg),
+          .sr_active     (sr_active[sc])
       );
 
       sl_ecc u_ecc (
@@ -1473,7 +1513,7 @@ module sl_ddrc #(
       .phy_ready         (phy_ready),
       .init_busy         (init_busy),
       .init_done         (init_done),
-      .sr_active         ({`SL_NUM_SC{1'b0}}),
+      .sr_active         (sr_active),
       .sched_idle        (sched_idle),
       .ev_ce             (ev_ce),
       .ev_ue             (ev_ue),
