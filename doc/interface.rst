@@ -2058,6 +2058,13 @@ Outcomes on one bank or resource
        REFsb lowers them. Before an RFMsb starts, if the REFsb of that bank
        group could become forced before the RFMsb ends, the REFsb is issued
        first in its place.
+   * - Forced refresh of one rank against a postponable refresh of the other
+     - The forced refresh goes first. The postponable one is asked for again
+       after it.
+   * - ``CTRL.SR_REQ`` set while a refresh of the rank is pending
+     - A refresh that is already forced issues first, then the SRE. A
+       postponable refresh is dropped, because self-refresh refreshes the
+       rank.
    * - Victim refresh against requests to the aggressor row
      - ACTs to the aggressor row are held until both victim rows have been
        activated and precharged. Requests to other rows of the bank are not
@@ -2218,17 +2225,29 @@ Refresh
 
 Refresh runs in each subchannel for every rank in use (rank 0, and rank 1 when
 ``MAP_CFG.RANK_EN`` is 1) while ``REF_CFG.EN`` and ``CTRL.ENABLE`` are 1 and the
-rank is not in self-refresh.
+rank is not in self-refresh. One request is handed to the scheduler at a time,
+so refreshes of the two ranks of a subchannel follow each other. Which rank
+goes first when both have one pending is free.
 
 Debit
 ~~~~~
 
-Each rank has a signed refresh debit (5 bits, -16 to 15), 0 after reset. A
-timer adds 1 to the debit of every refreshing rank every ``TIM6.REFI`` cycles,
-saturating at 15. One unit of refresh is either one REFab of the rank or one
-round of four REFsb, one to each bank address 0 to 3 in any order. A REFab,
-and the fourth REFsb of a round, take 1 from the debit. The debit never goes
-below ``-PULLIN``.
+Each rank has a signed refresh debit (5 bits, -16 to 15), 0 after reset, and
+its own interval timer. The timer counts the cycles in which the rank
+refreshes and adds 1 to the debit in every ``TIM6.REFI``-th of them (``REFI``
+0 counts as 1), saturating at 15. While refresh stops, the timer holds its
+count and the debit holds its value. One unit of refresh is either one REFab
+of the rank or one round of four REFsb, one to each bank address 0 to 3 in
+any order. A REFab, and the fourth REFsb of a round, take 1 from the debit. A
+REFab leaves the round in progress as it is.
+
+The debit never goes below ``-PULLIN``. A payment that finds the debit at or
+below that floor is lost. When a payment and a timer step fall in the same
+cycle, the payment is taken first, so the debit stays where it was unless it
+sat at the floor, in which case it rises by 1. ``DEBIT_CAP`` 0 counts as 1.
+``REF_CFG`` and ``REF_WINDOW`` can be written at any time. A new value acts
+from the second cycle after the write's access cycle at the latest, and a new
+``LEN`` from the next ``frame_sync`` edge.
 
 Inside a frame
 ~~~~~~~~~~~~~~
@@ -2244,6 +2263,9 @@ the rank, for tRFCsb.
 With ``SB_MODE = 0`` the same rules apply with one REFab per unit in place of
 a round.
 
+Clearing ``REF_CFG.EN`` (or ``CTRL.ENABLE``) stops new refresh requests, but a
+refresh that is already forced still issues once the scheduler runs.
+
 Frame window
 ~~~~~~~~~~~~
 
@@ -2255,9 +2277,22 @@ before the end of the window, and like any non-forced refresh it waits while a
 streaming read to the rank is queued. A REFab is never issued outside a window
 unless ``SB_MODE`` is 0.
 
-If a rank's debit is at the cap when a window opens, its forced refresh is
-made as a REFab if that REFab fits in the window, and otherwise as the forced
-REFsb of its round.
+Seen on the DFI, the window starts three cycles after the first rising edge
+of ``clk`` that samples ``frame_sync`` high (two synchronizer stages and the
+edge detection). With that edge in cycle *k*, the window covers cycles ``k +
+3`` to ``k + LEN + 2``, and a REFab appears on the DFI only in a cycle *d*
+with ``d + RFC1 <= k + LEN + 3``. With the reset values (``LEN`` 2000,
+``RFC1`` 118) the last REFab of a window can appear in cycle ``k + 1885``. The
+refresh unit asks for a REFab only while it still fits when issued two cycles
+later, so a window shorter than ``RFC1 + 2`` cycles never gets one.
+
+If a rank's debit is at the cap while a window is open and a REFab still fits,
+its forced refresh is made as a REFab, and otherwise as the forced REFsb of
+its round. This covers a debit that is at the cap when the window opens, and
+one that reaches the cap later in the window. A forced REFsb that was already
+requested when the window opened issues first. A forced REFab that has not
+issued by the time it no longer fits is dropped, and the forced REFsb of the
+round takes its place.
 
 The testbench's device model can check refresh this way. Let *T* be the
 cycles during which refresh has been running for a rank. Counting a REFab of
@@ -2275,6 +2310,17 @@ is in self-refresh. When ``SR_REQ`` is cleared, SRX is issued to each rank in
 self-refresh and ``SR_ACTIVE`` clears. After tXS the rank accepts commands,
 its debit restarts at 0 and its REFsb round starts afresh. Self-refresh needs
 ``CTRL.ENABLE`` = 1, because no command is issued while it is 0.
+
+SRE and SRX are forced requests. A forced refresh already requested for the
+rank issues before the SRE, and postponable ones are dropped. An SRE that was
+requested before ``SR_REQ`` cleared still issues, and the SRX follows it.
+Self-refresh does not depend on ``REF_CFG.EN``. In cycles seen on the DFI:
+
+* ``SR_ACTIVE`` rises in the cycle after the last SRE of the subchannel and
+  clears in the cycle after its first SRX.
+* The rank's timer and debit restart from 0, with an empty round, ``XS``
+  cycles after its SRX (``XS`` 0 counts as 1). *T* of the device model
+  restarts there too.
 
 Row-hammer control
 ------------------
