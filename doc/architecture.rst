@@ -1402,23 +1402,71 @@ cycle of latency for ``BANK_ACT``. A read whose index is presented in cycle
 Refresh (sl_ref)
 ----------------
 
-``sl_ref`` is not yet in RTL. It keeps a signed debit per rank, adds one every
-tREFI, and pays it back with a REFab or with a round of four REFsb (one per
-bank address). Inside a frame it asks for postponable REFsb while the debit is
-positive and marks them forced at ``DEBIT_CAP``. A rising edge of the
-synchronized ``frame_sync`` opens a window of ``REF_WINDOW.LEN`` cycles, in
-which it asks for REFab down to ``-PULLIN``, but only while the window still
-has ``tRFC1`` cycles left, so the scheduler can issue the request at any cycle
-in which it is valid. A request that is not forced may be withdrawn, and the
-scheduler issues only a request that is valid in the issue cycle. Self-refresh
-entry and exit are forced SRE and SRX requests on the same port.
+``sl_ref`` decides when each rank of its subchannel is refreshed and hands
+the scheduler one request at a time on ``m_ref_*``. Per rank it keeps a
+signed debit, a 16-bit interval timer, the four done bits of the REFsb round
+and a self-refresh state (running, in self-refresh, waiting for tXS after
+SRX). The timer counts only the cycles in which the rank refreshes and adds
+one to the debit when it reaches ``REFI - 1``. A REFab, or the REFsb that
+completes a round, takes one back. The debit is compared with the cap and the
+floor on its own 5 bits, and the thresholds that need an add (``REFI - 1``,
+``REFI - RFMSB - 1``, ``RFC1 + 3``) are worked out from the registers one
+cycle earlier, so no compare has an adder in front of it.
+
+Every cycle each rank works out the one request it wants, in this order:
+SRX when ``SR_REQ`` has cleared, SRE when it is set, a forced refresh at the
+cap (REFab if the window still fits one, else the next REFsb of the round),
+a forced REFsb for an RFMsb that waits on a group that is due soon, a REFab
+pulled into a window, and a postponable REFsb (REFab with ``SB_MODE = 0``)
+while the debit is positive. The next REFsb of the round is the lowest bank
+address not yet done, except that a group with a waiting RFMsb goes first.
+The request register then takes the wanted request of one rank, forced ones
+first and otherwise the rank that was not served last.
+
+The scheduler latches a request and may take a while to close its banks, so
+the request on the port must mean the same thing until it is done. We keep
+the fields unchanged while ``m_ref_valid`` is high and drop valid for one
+cycle, with the old fields, before anything else is offered. The force bit
+may rise on the same request, for example when a postponable REFsb reaches
+the cap. A postponable request is dropped when its rank no longer wants
+exactly it or the other rank has a forced one. A forced request stays until
+``m_ref_done``, except a forced REFab whose window no longer fits it, which is
+dropped and replaced by the forced REFsb of the round. The scheduler gives up
+a request in any cycle in which valid is low and issues only in a cycle that
+follows one with valid high, so ``m_ref_done`` always belongs to the fields on
+the port. After a done, valid stays low for one cycle while the debit and the
+round take the command in.
+
+The window is a 16-bit down-counter loaded with ``REF_WINDOW.LEN`` on a
+rising edge of the synchronized ``frame_sync``. An offer in cycle *c* allows
+an issue in cycle *c + 1*, and the offer of cycle *c* is decided in cycle
+*c - 1*, so the fit flag asks for ``RFC1 + 2`` cycles left in the window in
+the cycle of the decision. It is registered from the counter (``left >= RFC1
++ 3`` one cycle ahead), and in the cycle of the edge itself it is taken from a
+registered ``LEN >= RFC1 + 2``. That is what lets a debit that is at the cap
+as the window opens get its REFab.
 
 ``ref_soon`` and ``rfm_pend`` implement the rule that keeps an RFMsb and a
-forced REFsb from stacking. ``ref_soon[g]`` is high when the REFsb of group
-``g = {rank, ba}`` is still to do in this round and the debit will reach the
-cap within tRFMsb. When ``sl_rh`` has an RFMsb waiting for that group
-(``rfm_pend[g]``), ``sl_ref`` offers the REFsb as forced instead, and ``sl_rh``
-holds its RFMsb until the REFsb has lowered the activation counts.
+forced REFsb from stacking. ``ref_soon[g]`` is registered and high when the
+REFsb of group ``g = {rank, ba}`` is still to do in this round, ``SB_MODE`` is
+1, and the debit is at the cap or one below it with the next timer step at
+most ``RFMSB`` cycles away. When ``sl_rh`` has an RFMsb waiting for that group
+(``rfm_pend[g]``), ``sl_ref`` offers the REFsb as forced instead, and
+``sl_rh`` holds its RFMsb until the REFsb has lowered the activation counts.
+``ref_soon`` lags the round by a cycle, so the round's own done bits mask it
+in that use.
+
+Self-refresh entry is a forced SRE per rank in use. The scheduler closes the
+rank's banks before it issues it. SRX follows when ``SR_REQ`` clears, and the
+rank waits ``XS`` cycles after the SRX reaches the DFI before its debit,
+timer and round restart from zero. ``sr_active`` is registered and goes to
+``STATUS.SR_ACTIVE`` of the subchannel.
+
+The bound checker ``sl_ref_chk`` asserts the handshake (fields steady while
+valid, force never falls, forced requests stay, one idle cycle after a done,
+a done only after a valid cycle), the contents of a request against the
+self-refresh state, ``sr_active`` against that state, and that the debit moves
+by one step at a time and a payment never takes it below the floor.
 
 .. list-table:: Ports of ``sl_ref``
    :header-rows: 1
