@@ -231,3 +231,53 @@ against the unit's own field counters. Each of these tests is in
        then a whole pass
    * - ``ras_mixed_*``
      - events, drops, scrub passes and restarts together
+
+Refresh unit tests
+------------------
+
+The testbench ``dv/unit/ref/tb_sl_ref.sv`` drives ``sl_ref`` alone. A
+scheduler stand-in takes a request, takes forced ones at once and postponable
+ones only now and then (as a queued streaming read would hold them back),
+closes banks for a random time and issues only in a cycle that follows one
+with valid high, giving a request up when it is withdrawn. The model keeps
+each rank's debit, timer, round and self-refresh state from the
+specification, compares the debit every cycle, and checks each request
+against the rules: REFsb only for bank addresses still to do and only with a
+positive debit or when forced, REFab only above the floor and inside the
+window with ``t + RFC1`` at or before its end, a forced REFsb only when no
+REFab fits, the guarantee ``floor(T / REFI) - DEBIT_CAP - 1`` for every
+``{rank, ba}``, ``ref_soon`` and ``SR_ACTIVE`` cycle by cycle, and that a
+rank at the cap or a group with a waiting RFMsb gets its forced refresh
+within a bounded time. Each of these tests is in ``dv/unit/ref/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``ref_debit_s1``
+     - no window for many intervals, postponable rounds that the stand-in
+       rarely takes, forced rounds at the cap, then a fast and a stalled
+       stand-in
+   * - ``ref_window_*``
+     - windows with edges inside them, long windows that pull every rank down
+       to the floor, a window that barely fits one REFab and one too short
+       for any
+   * - ``ref_cap_frame_s1``
+     - the debit reaching the cap in the cycles around a frame edge, with a
+       window that fits a REFab and one that does not
+   * - ``ref_sb0_s1``
+     - ``SB_MODE`` 0: REFab only, inside and outside windows, and at the cap
+   * - ``ref_sr_s1``
+     - self-refresh entry and exit of both ranks and of one rank in use, and
+       an ``SR_REQ`` pulse that ends before the SRE
+   * - ``ref_rfm_s1``
+     - RFMsb requests raised at random against groups whose REFsb is due
+       soon, each answered by a forced REFsb of that group
+   * - ``ref_reset_s1``
+     - reset in the middle of a REFab, of a forced REFsb round and of
+       self-refresh
+   * - ``ref_random_*``
+     - random timing sets, caps, floors, window lengths, modes, rank maps and
+       stand-in speeds with edges, ``SR_REQ`` toggles, resets, ``ENABLE``
+       and ``REF_CFG.EN`` drops and RFMsb requests
