@@ -53,7 +53,7 @@ module sl_ref (
 
   localparam signed [DW-1:0] DEBIT_ONE = 1;
   localparam [TW:0] FIT_LEAD = 2;
-  localparam [TW-1:0] EXIT_LAST = 2;
+  localparam [TW-1:0] EXIT_LAST = 1;
   localparam signed [DW-1:0] DEBIT_TOP = {1'b0, {(DW - 1) {1'b1}}};
 
   // Configuration fields
@@ -277,8 +277,8 @@ module sl_ref (
         sr_state_reg[r]  <= SR_RUN;
         exit_wait_reg[r] <= {TW{1'b0}};
       end else if (sr_state_reg[r] == SR_EXIT) begin
-        // Refresh restarts afresh tXS cycles after the SRX, or two cycles after it
-        // when XS is below 2
+        // Refresh restarts afresh once tXS has passed after the SRX reached
+        // the DFI, one cycle after its done
         if (exit_wait_reg[r] <= EXIT_LAST) begin
           sr_state_reg[r] <= SR_RUN;
           debit_reg[r]    <= {DW{1'b0}};

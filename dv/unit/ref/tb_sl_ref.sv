@@ -237,7 +237,9 @@ module tb_sl_ref;
       end else if (c == `SL_CMD_SRX) begin
         n_srx++;
         sr_state[rk] = EXITING;
-        exit_at[rk] = now + ((txs < 2) ? 2 : txs);
+        // The SRX is on the DFI one cycle after its done, and the rank refreshes
+        // again once tXS has passed from there
+        exit_at[rk] = now + 1 + ((txs < 1) ? 1 : txs);
       end
     end
 
@@ -624,6 +626,8 @@ module tb_sl_ref;
       if (refi_v < 6 * (close_max + 6)) close_max = refi_v / 6 - 6;
       if (close_max < 0) close_max = 0;
       take_pct = $urandom_range(0, 60);
+      txs = $urandom_range(0, 40);
+      rfmsb = $urandom_range(0, 60);
       reconfigure(refi_v, rfc1_v, len_v, cap_v, pullin_v, sb_v, r1);
       repeat ($urandom_range(5, 25)) begin
         int what = $urandom_range(0, 9);
