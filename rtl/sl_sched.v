@@ -686,6 +686,7 @@ module sl_sched (
       .group_ref_ok (group_ref_ok),
       .rank_ref_ok  (rank_ref_ok),
       .stream_bank  (rq_stream_bank),
+      .retry_wait   (retry_wait),
       .block        (maint_block),
       .cmd_valid    (maint_valid),
       .cmd          (maint_cmd),

@@ -4,7 +4,9 @@
 // which serializes maintenance on every bank. While an operation is active it
 // blocks queue commands to its banks, precharges the open ones and then issues
 // its own command. A request that is not forced first waits until no
-// streaming read to its banks is queued.
+// streaming read to its banks is queued, and it steps aside while a read
+// retry waits: it starts no new step, lifts its block and closes its banks
+// again once the retry's RD has issued.
 
 `include "sl_defs.vh"
 
@@ -37,6 +39,7 @@ module sl_sched_maint (
     input wire [   `SL_NUM_SB-1:0] group_ref_ok,
     input wire [`SL_NUM_RANKS-1:0] rank_ref_ok,
     input wire [`SL_NUM_BANKS-1:0] stream_bank,
+    input wire                     retry_wait,
 
     // Command towards stage 2
     output wire [`SL_NUM_BANKS-1:0] block,
@@ -70,6 +73,7 @@ module sl_sched_maint (
   reg     [    `SL_ROW_W-1:0] vr_row_reg;
   reg     [`SL_NUM_BANKS-1:0] area_reg;
   reg     [`SL_NUM_RANKS-1:0] self_refresh_reg;
+  reg                         force_reg;
 
   reg     [`SL_NUM_BANKS-1:0] ref_area;
   reg     [`SL_NUM_BANKS-1:0] rfm_area;
@@ -83,6 +87,7 @@ module sl_sched_maint (
   wire                        rfm_go;
   wire                        ref_ready;
   wire                        rank_op;
+  wire                        yield;
 
   integer                     b;
 
@@ -102,8 +107,12 @@ module sl_sched_maint (
   end
 
   assign vr_area = {{(`SL_NUM_BANKS - 1) {1'b0}}, 1'b1} << s_vr_bank;
-  assign ref_go = s_ref_valid & (s_ref_force | ~|(ref_area & stream_bank));
-  assign rfm_go = s_rfm_valid & (s_rfm_force | ~|(rfm_area & stream_bank));
+  assign ref_go = s_ref_valid & (s_ref_force | (~retry_wait & ~|(ref_area & stream_bank)));
+  assign rfm_go = s_rfm_valid & (s_rfm_force | (~retry_wait & ~|(rfm_area & stream_bank)));
+
+  // A waiting retry goes ahead of every operation that is not forced. The
+  // queues offer only retries meanwhile, so lifting the block frees nothing else.
+  assign yield = retry_wait & ~force_reg;
 
   // Open banks of the area, lowest first
   assign close_set = area_reg & bank_open & bank_pre_ok;
@@ -161,6 +170,7 @@ module sl_sched_maint (
       end
       default: ;
     endcase
+    if (yield) cmd_valid = 1'b0;
   end
 
   assign cmd_rank_wide = (state_reg == ST_ISSUE) & rank_op;
@@ -177,6 +187,7 @@ module sl_sched_maint (
       vr_row_reg       <= {`SL_ROW_W{1'b0}};
       area_reg         <= {`SL_NUM_BANKS{1'b0}};
       self_refresh_reg <= {`SL_NUM_RANKS{1'b0}};
+      force_reg        <= 1'b0;
     end else begin
       case (state_reg)
         ST_IDLE: begin
@@ -188,6 +199,7 @@ module sl_sched_maint (
             rank_reg   <= s_ref_rank;
             ba_reg     <= s_ref_ba;
             area_reg   <= ref_area;
+            force_reg  <= s_ref_force;
           end else if (rfm_go) begin
             state_reg  <= ST_CLOSE;
             source_reg <= SRC_RFM;
@@ -196,21 +208,25 @@ module sl_sched_maint (
             rank_reg   <= s_rfm_rank;
             ba_reg     <= s_rfm_ba;
             area_reg   <= rfm_area;
-          end else if (s_vr_valid && !s_ref_valid && !s_rfm_valid) begin
+            force_reg  <= s_rfm_force;
+          end else if (s_vr_valid && !s_ref_valid && !s_rfm_valid && !retry_wait) begin
             state_reg   <= ST_CLOSE;
             source_reg  <= SRC_VR;
             vr_bank_reg <= s_vr_bank;
             vr_row_reg  <= s_vr_row;
             area_reg    <= vr_area;
+            force_reg   <= 1'b0;
           end
         end
         ST_CLOSE: begin
-          if (~|(area_reg & bank_open) && !(cmd_valid && cmd_taken)) begin
+          if (~|(area_reg & bank_open) && !(cmd_valid && cmd_taken) && !yield) begin
             state_reg <= (source_reg == SRC_VR) ? ST_VR_ACT : ST_ISSUE;
           end
         end
         ST_ISSUE: begin
-          if (cmd_taken) begin
+          if (yield && !cmd_taken) begin
+            state_reg <= ST_CLOSE;
+          end else if (cmd_taken) begin
             state_reg <= ST_IDLE;
             area_reg  <= {`SL_NUM_BANKS{1'b0}};
             if (op_reg == `SL_CMD_SRE) self_refresh_reg[rank_reg] <= 1'b1;
@@ -219,6 +235,7 @@ module sl_sched_maint (
         end
         ST_VR_ACT: begin
           if (cmd_taken) state_reg <= ST_VR_PRE;
+          else if (yield) state_reg <= ST_CLOSE;
         end
         ST_VR_PRE: begin
           if (cmd_taken) begin
@@ -228,10 +245,16 @@ module sl_sched_maint (
         end
         default: state_reg <= ST_IDLE;
       endcase
+
+      // A request may become forced while it runs
+      if (state_reg != ST_IDLE) begin
+        if ((source_reg == SRC_REF) && s_ref_valid && s_ref_force) force_reg <= 1'b1;
+        if ((source_reg == SRC_RFM) && s_rfm_valid && s_rfm_force) force_reg <= 1'b1;
+      end
     end
   end
 
-  assign block      = area_reg | sr_area;
+  assign block      = (area_reg & {`SL_NUM_BANKS{~yield}}) | sr_area;
   assign busy       = (state_reg != ST_IDLE);
   assign s_ref_done = (state_reg == ST_ISSUE) & (source_reg == SRC_REF) & cmd_taken;
   assign s_rfm_done = (state_reg == ST_ISSUE) & (source_reg == SRC_RFM) & cmd_taken;

@@ -674,7 +674,39 @@ module tb_sl_sched;
     insert(0, 2, g, 0, 0);
     drain_all();
     check(n_swb_drop == 1 && n_wb_alloc == 1, "write-back not inserted");
+    // writes to other lines in every cycle around the decode keep the write-back
+    // waiting, and a host write to its line then drops it
+    ce_scrub_line = f;
+    lat_min = 40;
+    lat_span = 0;
+    sw_watch = 1;
+    sw_line = f;
+    insert(0, `SL_REQ_SCRUB, f, 0, 0);
+    for (int i = 0; i < 200 && !(sw_dec >= 0 && cycle > sw_dec + 3); i++)
+      insert(1, 4, line_of(20 + i % 8, 2, i % 64), FULL, rand_line());
+    insert(1, 5, f, LOW8, rand_line());
+    drain_all();
+    insert(0, 3, f, 0, 0);
+    drain_all();
+    check(sw_dec >= 0, "scrub decode not seen");
+    check(n_swb_drop == 2 && n_wb_alloc == 1,
+          "write-back not dropped by a host write inserted while it waited");
   endtask
+
+  bit sw_watch = 0;
+  logic [`SL_FOLD_W-1:0] sw_line;
+  logic [`SL_TAG_W-1:0] sw_tag;
+  longint sw_rd = -1, sw_dec = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && sw_watch) begin
+      if (sw_rd < 0 && m_col_valid && m_col_cmd == `SL_CMD_RD && m_col_fold == sw_line) begin
+        sw_rd  = cycle;
+        sw_tag = m_col_tag;
+      end
+      if (sw_rd >= 0 && sw_dec < 0 && s_dec_valid && s_dec_tag == sw_tag) sw_dec = cycle;
+    end
+  end
 
   // A drain started with no read waiting goes on down to WR_LOW when reads arrive,
   // because none of them is aged
@@ -800,6 +832,134 @@ module tb_sl_sched;
           ));
     $display("partial write: WR %0d cycles after admission, bound %0d, %0d reads",
              rmw_wr_cycle - admitted, bound, i);
+  endtask
+
+  // A read whose first decode is misaddressed, with a victim refresh or a
+  // refresh of its bank requested just before or after that decode. A second
+  // read opens another row of the bank meanwhile, so the retry needs a PRE and
+  // an ACT. The retry's commands go ahead of maintenance that is not forced: no
+  // REF and no victim ACT may issue from the second cycle after the decode
+  // until the retry RD. A forced refresh goes first, so its REF comes before
+  // the retry RD.
+  bit rm_watch = 0;
+  logic [`SL_FOLD_W-1:0] rm_line;
+  logic [`SL_TAG_W-1:0] rm_tag;
+  int rm_bank;
+  logic [`SL_ROW_W-1:0] rm_vr_row;
+  longint rm_rd = -1, rm_dec = -1, rm_retry_rd = -1, rm_ref = -1;
+  int unsigned rm_late = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rm_watch) begin
+      if (m_col_valid && m_col_cmd == `SL_CMD_RD && m_col_fold == rm_line) begin
+        if (rm_rd < 0) begin
+          rm_rd  = cycle;
+          rm_tag = m_col_tag;
+        end else if (rm_dec >= 0 && rm_retry_rd < 0) begin
+          rm_retry_rd = cycle;
+        end
+      end
+      if (rm_rd >= 0 && rm_dec < 0 && s_dec_valid && s_dec_tag == rm_tag) rm_dec = cycle;
+      if (m_row_valid && m_row_cmd == `SL_CMD_REF && rm_ref < 0) rm_ref = cycle;
+      if (rm_dec >= 0 && rm_retry_rd < 0 && cycle >= rm_dec + 2 && m_row_valid &&
+          (m_row_cmd == `SL_CMD_REF ||
+           (m_row_cmd == `SL_CMD_ACT && {m_row_rank, m_row_bg, m_row_ba} == rm_bank &&
+            m_row_row == rm_vr_row)))
+        rm_late++;
+    end
+  end
+
+  task automatic rm_request(int kind);
+    int n = 0;
+    if (kind == 0) begin
+      s_vr_valid <= 1;
+      s_vr_bank  <= rm_bank;
+      s_vr_row   <= rm_vr_row;
+      do begin
+        @(posedge clk);
+        n++;
+      end while (!s_vr_done && n < 2000);
+      s_vr_valid <= 0;
+    end else begin
+      s_ref_valid <= 1;
+      s_ref_cmd   <= `SL_CMD_REF;
+      s_ref_ab    <= 0;
+      s_ref_rank  <= rm_bank >> 5;
+      s_ref_ba    <= rm_bank & 3;
+      s_ref_force <= (kind == 2);
+      do begin
+        @(posedge clk);
+        n++;
+      end while (!s_ref_done && n < 2000);
+      s_ref_valid <= 0;
+      s_ref_force <= 0;
+    end
+    check(n < 2000, $sformatf("maintenance request of kind %0d not done", kind));
+  endtask
+
+  task automatic t_retry_maint();
+    // kind 0 victim refresh, 1 refresh not forced, 2 forced refresh
+    int offsets[6] = '{-1, 2, 8, 12, 15, 18};
+    lat_min  = 20;
+    lat_span = 0;
+    for (int c = 0; c < 18; c++) begin
+      int kind = c % 3;
+      int offset = offsets[c/3];
+      int n = 0;
+      rm_bank      = 4 * c + 1;
+      rm_line      = line_of(rm_bank, 5, c);
+      rm_vr_row    = 77;
+      rm_rd        = -1;
+      rm_dec       = -1;
+      rm_retry_rd  = -1;
+      rm_ref       = -1;
+      rm_late      = 0;
+      ue_once_line = rm_line;
+      rm_watch     = 1;
+      insert(0, 0, rm_line, 0, 0);
+      step();
+      while (rm_rd < 0 && n < 1000) begin
+        step();
+        n++;
+      end
+      insert(0, 1, line_of(rm_bank, 9, c), 0, 0);
+      // a negative offset asks in the cycle after the decode
+      if (offset < 0) begin
+        while (rm_dec < 0 && n < 1000) begin
+          step();
+          n++;
+        end
+      end else begin
+        wait_cycles(offset);
+      end
+      rm_request(kind);
+      while (rm_retry_rd < 0 && n < 2000) begin
+        step();
+        n++;
+      end
+      drain_all();
+      rm_watch = 0;
+      check(rm_dec >= 0 && rm_retry_rd > rm_dec, $sformatf("case %0d: retry RD not seen", c));
+      if (kind == 2) begin
+        check(rm_ref >= 0 && rm_ref < rm_retry_rd, $sformatf(
+              "case %0d: forced REF at %0d not ahead of the retry RD at %0d", c, rm_ref, rm_retry_rd
+              ));
+      end else begin
+        check(rm_late == 0, $sformatf(
+              "case %0d (kind %0d, offset %0d): %0d maintenance commands between the decode at %0d and the retry RD at %0d",
+              c,
+              kind,
+              offset,
+              rm_late,
+              rm_dec,
+              rm_retry_rd
+              ));
+      end
+      $display(
+          "retry and maintenance case %0d kind %0d offset %0d: RD %0d, decode %0d, retry RD %0d, REF %0d",
+          c, kind, offset, rm_rd, rm_dec, rm_retry_rd, rm_ref);
+    end
+    check(n_bad == 18 && n_slverr == 0, "retry outcomes");
   endtask
 
   task automatic t_random(int n, int wr_pct, int miss_pct, bit errs);
@@ -945,6 +1105,7 @@ module tb_sl_sched;
       "drain_hold":  t_drain_hold();
       "retry_drain": t_retry_drain();
       "rmw_aged":    t_rmw_aged();
+      "retry_maint": t_retry_maint();
       default:       fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
