@@ -7,8 +7,15 @@ set io_min 50
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Data ports, with separate maximum and minimum delays
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n frame_sync}]]
+# Data ports, with separate maximum and minimum delays. The list is built by
+# name so that it reads the same in every timer, some of which have no
+# collection commands.
+set data_inputs {}
+foreach port [all_inputs] {
+  if {[lsearch -exact {clk rst_n frame_sync} [get_full_name $port]] < 0} {
+    lappend data_inputs $port
+  }
+}
 set_input_delay -max $io_max -clock clk $data_inputs
 set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
@@ -17,7 +24,11 @@ set_output_delay -min $io_min -clock clk [all_outputs]
 # The reset tree is not buffered before placement, so only data pins are timed
 set_false_path -from [get_ports rst_n]
 
-# frame_sync is asynchronous and enters through the synchronizer
-set_false_path -from [get_ports frame_sync]
+# frame_sync is asynchronous and enters through the synchronizer. A unit
+# synthesized alone has no such port.
+set frame_sync [get_ports -quiet frame_sync]
+if {[llength $frame_sync] > 0} {
+  set_false_path -from $frame_sync
+}
 
 set_load 5 [all_outputs]
