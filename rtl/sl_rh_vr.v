@@ -1,0 +1,169 @@
+// Victim refresh: aggressor holds and the request towards the scheduler
+//
+// Each bank holds at most one aggressor row, whose ACTs stay held until both
+// of its victims are done. The lowest bank with an aggressor is served next,
+// one victim row per request (row - 1, then row + 1), and a victim outside
+// the rows in use is skipped. The finish is reported to the tracker and to
+// the mitigation counters.
+
+`include "sl_defs.vh"
+
+module sl_rh_vr (
+    input wire clk,
+    input wire rst_n,
+
+    // New aggressor from the tracker
+    input wire                  trig_valid,
+    input wire [`SL_BANK_W-1:0] trig_bank,
+    input wire [ `SL_ROW_W-1:0] trig_row,
+
+    // Highest row in use
+    input wire [`SL_ROW_W-1:0] row_top,
+
+    // Victim refresh request, one victim row at a time
+    output reg                   m_vr_valid,
+    output reg  [`SL_BANK_W-1:0] m_vr_bank,
+    output reg  [ `SL_ROW_W-1:0] m_vr_row,
+    input  wire                  m_vr_done,
+
+    // Aggressor rows held
+    output wire [          `SL_NUM_BANKS-1:0] agg_valid,
+    output wire [`SL_NUM_BANKS*`SL_ROW_W-1:0] agg_row,
+
+    // Finished victim refresh
+    output wire                  fin_valid,
+    output wire [`SL_BANK_W-1:0] fin_bank
+);
+
+  localparam NB = `SL_NUM_BANKS;
+  localparam RW = `SL_ROW_W;
+  localparam BW = `SL_BANK_W;
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_LOAD = 2'd1;
+  localparam [1:0] ST_LOW = 2'd2;
+  localparam [1:0] ST_HIGH = 2'd3;
+
+  reg  [      1:0] state_reg;
+  reg  [   NB-1:0] agg_valid_reg;
+  reg  [NB*RW-1:0] agg_row_reg;
+  reg  [   RW-1:0] aggressor_reg;
+  reg  [   RW-1:0] high_row_reg;
+  reg              high_ok_reg;
+
+  // Lowest bank with an aggressor
+  wire [   NB-1:0] pick_hot;
+  wire [   BW-1:0] pick_bank;
+  wire [   RW-1:0] pick_row;
+
+  genvar n;
+  genvar j;
+  generate
+    for (n = 0; n < NB; n = n + 1) begin : g_lowest
+      localparam [NB-1:0] BELOW = ({{(NB - 1) {1'b0}}, 1'b1} << n) - 1'b1;
+      assign pick_hot[n] = agg_valid_reg[n] & ~|(agg_valid_reg & BELOW);
+    end
+
+    for (j = 0; j < BW; j = j + 1) begin : g_bank_bit
+      wire [NB-1:0] has_bit;
+      for (n = 0; n < NB; n = n + 1) begin : g_index
+        localparam [31:0] INDEX = n;
+        assign has_bit[n] = INDEX[j];
+      end
+      assign pick_bank[j] = |(pick_hot & has_bit);
+    end
+
+    for (j = 0; j < RW; j = j + 1) begin : g_row_bit
+      wire [NB-1:0] row_bit;
+      for (n = 0; n < NB; n = n + 1) begin : g_index
+        assign row_bit[n] = agg_row_reg[n*RW+j];
+      end
+      assign pick_row[j] = |(pick_hot & row_bit);
+    end
+  endgenerate
+
+  // Victim rows of the loaded aggressor
+  wire low_ok = |aggressor_reg;
+  wire high_ok = aggressor_reg < row_top;
+  wire [RW-1:0] low_row = aggressor_reg - 1'b1;
+  wire [RW-1:0] high_row = aggressor_reg + 1'b1;
+
+  wire finish_load = (state_reg == ST_LOAD) & ~low_ok & ~high_ok;
+  wire finish_done = m_vr_done & (((state_reg == ST_LOW) & ~high_ok_reg) | (state_reg == ST_HIGH));
+  wire finish = finish_load | finish_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg     <= ST_IDLE;
+      aggressor_reg <= {RW{1'b0}};
+      high_row_reg  <= {RW{1'b0}};
+      high_ok_reg   <= 1'b0;
+      m_vr_valid    <= 1'b0;
+      m_vr_bank     <= {BW{1'b0}};
+      m_vr_row      <= {RW{1'b0}};
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          if (|agg_valid_reg) begin
+            state_reg     <= ST_LOAD;
+            m_vr_bank     <= pick_bank;
+            aggressor_reg <= pick_row;
+          end
+        end
+        ST_LOAD: begin
+          high_row_reg <= high_row;
+          high_ok_reg  <= high_ok;
+          if (low_ok) begin
+            state_reg  <= ST_LOW;
+            m_vr_valid <= 1'b1;
+            m_vr_row   <= low_row;
+          end else if (high_ok) begin
+            state_reg  <= ST_HIGH;
+            m_vr_valid <= 1'b1;
+            m_vr_row   <= high_row;
+          end else begin
+            state_reg <= ST_IDLE;
+          end
+        end
+        ST_LOW: begin
+          if (m_vr_done) begin
+            if (high_ok_reg) begin
+              state_reg <= ST_HIGH;
+              m_vr_row  <= high_row_reg;
+            end else begin
+              state_reg  <= ST_IDLE;
+              m_vr_valid <= 1'b0;
+            end
+          end
+        end
+        default: begin
+          if (m_vr_done) begin
+            state_reg  <= ST_IDLE;
+            m_vr_valid <= 1'b0;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Aggressor holds: set by the tracker, released when the bank's victim
+  // refresh finishes. The tracker never triggers a bank that is still held.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      agg_valid_reg <= {NB{1'b0}};
+      agg_row_reg   <= {NB * RW{1'b0}};
+    end else begin
+      if (finish) agg_valid_reg[m_vr_bank] <= 1'b0;
+      if (trig_valid) begin
+        agg_valid_reg[trig_bank]      <= 1'b1;
+        agg_row_reg[trig_bank*RW+:RW] <= trig_row;
+      end
+    end
+  end
+
+  assign agg_valid = agg_valid_reg;
+  assign agg_row   = agg_row_reg;
+  assign fin_valid = finish;
+  assign fin_bank  = m_vr_bank;
+
+endmodule
