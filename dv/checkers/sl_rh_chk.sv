@@ -1,0 +1,173 @@
+// Row-hammer control checker: victim refresh handshake, aggressor holds and count ranges
+`include "sl_defs.vh"
+
+module sl_rh_chk (
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               s_row_valid,
+    input logic [                          `SL_DFI_CMD_W-1:0] s_row_cmd,
+    input logic [                             `SL_BANK_W-1:0] s_row_bank,
+    input logic [                              `SL_ROW_W-1:0] s_row_row,
+    input logic                                               m_rfm_valid,
+    input logic [                             `SL_RANK_W-1:0] m_rfm_rank,
+    input logic [                               `SL_BA_W-1:0] m_rfm_ba,
+    input logic                                               m_rfm_force,
+    input logic                                               m_vr_valid,
+    input logic [                             `SL_BANK_W-1:0] m_vr_bank,
+    input logic [                              `SL_ROW_W-1:0] m_vr_row,
+    input logic                                               m_vr_done,
+    input logic [                          `SL_NUM_BANKS-1:0] rh_act_hold,
+    input logic [                          `SL_NUM_BANKS-1:0] rh_agg_valid,
+    input logic [                `SL_NUM_BANKS*`SL_ROW_W-1:0] rh_agg_row,
+    input logic                                               mit_charge,
+    input logic [                             `SL_NUM_SB-1:0] ref_soon,
+    input logic [                              `SL_ROW_W-1:0] row_top,
+    input logic                                               cfg_en,
+    input logic [                              `SL_RAA_W-1:0] cfg_imt,
+    input logic [                              `SL_RAA_W-1:0] cfg_mmt,
+    input logic [                `SL_NUM_BANKS*`SL_RAA_W-1:0] act_count,
+    input logic                                               fin_valid,
+    input logic                                               trig_valid,
+    input logic [                             `SL_BANK_W-1:0] trig_bank,
+    input logic                                               tracker_check,
+    input logic [`SL_MG_ENTRIES*(`SL_ROW_W+`SL_MG_CNT_W)-1:0] tracker_word,
+    input logic [                           `SL_MG_CNT_W-1:0] tracker_thresh
+);
+
+  localparam int NB = `SL_NUM_BANKS;
+  localparam int NG = `SL_NUM_SB;
+  localparam int RW = `SL_ROW_W;
+  localparam int CW = `SL_RAA_W;
+  localparam int KW = `SL_MG_CNT_W;
+  localparam int EW = RW + KW;
+
+  // Protocol of the issue bus: an ACT needs a PRE before the next ACT to its
+  // bank, so two ACTs to one bank are at least two cycles apart
+  a_act_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_row_valid && (s_row_cmd == `SL_CMD_ACT) |=>
+      !(s_row_valid && (s_row_cmd == `SL_CMD_ACT) && (s_row_bank == $past(
+      s_row_bank
+  ))));
+
+  // Held ACTs are never issued. The victim ACTs of a victim refresh are not
+  // held by the count, because the RFM that would release them waits behind
+  // the victim refresh in the scheduler.
+  a_act_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_row_valid && (s_row_cmd == `SL_CMD_ACT) && rh_act_hold[s_row_bank] |->
+      m_vr_valid && (m_vr_bank == s_row_bank) && (m_vr_row == s_row_row));
+  a_agg_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_row_valid && (s_row_cmd == `SL_CMD_ACT) |->
+      !(rh_agg_valid[s_row_bank] && (rh_agg_row[s_row_bank*RW+:RW] == s_row_row)));
+
+  // Victim refresh request: stable until done, only for a held aggressor,
+  // and always a neighbour of it
+  a_vr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_vr_valid && !m_vr_done |=> m_vr_valid && $stable(
+      m_vr_bank
+  ) && $stable(
+      m_vr_row
+  ));
+  a_vr_done_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) m_vr_done |-> m_vr_valid);
+  a_vr_held :
+  assert property (@(posedge clk) disable iff (!rst_n) m_vr_valid |-> rh_agg_valid[m_vr_bank]);
+  a_vr_neighbour :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_vr_valid |-> ((m_vr_row + 1'b1) == rh_agg_row[m_vr_bank*RW+:RW]) ||
+                     (m_vr_row == (rh_agg_row[m_vr_bank*RW+:RW] + 1'b1)));
+
+  // One victim refresh per bank: no new aggressor while the bank holds one
+  a_one_per_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) trig_valid |-> !rh_agg_valid[trig_bank]);
+
+  // A charge follows every finished victim refresh and nothing else
+  a_charge :
+  assert property (@(posedge clk) disable iff (!rst_n) mit_charge == $past(fin_valid));
+
+  // RFM request: a count of the group at the threshold, never while the
+  // refresh unit warned about the group in the cycle before
+  logic [NG-1:0] group_need;
+  logic [NG-1:0] group_force;
+  always_comb begin
+    group_need  = '0;
+    group_force = '0;
+    for (int b = 0; b < NB; b++) begin
+      if (act_count[b*CW+:CW] >= cfg_imt) group_need[{b[5], b[1:0]}] = 1'b1;
+      if (act_count[b*CW+:CW] >= cfg_mmt) group_force[{b[5], b[1:0]}] = 1'b1;
+    end
+  end
+
+  a_rfm_need :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rfm_valid && cfg_en && (cfg_imt != 0) |-> group_need[{
+    m_rfm_rank, m_rfm_ba
+  }]);
+  a_rfm_force :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rfm_valid && m_rfm_force && cfg_en |-> group_force[{
+    m_rfm_rank, m_rfm_ba
+  }]);
+  logic [NG-1:0] soon_q;
+  always_ff @(posedge clk) soon_q <= ref_soon;
+
+  a_rfm_soon :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rfm_valid |-> !soon_q[{
+    m_rfm_rank, m_rfm_ba
+  }]);
+
+  // Tracker: a bank that is free after the update keeps every count below
+  // the threshold
+  logic word_over;
+  always_comb begin
+    word_over = 1'b0;
+    for (int i = 0; i < `SL_MG_ENTRIES; i++) begin
+      if ((tracker_word[i*EW+:KW] != 0) && (tracker_word[i*EW+:KW] >= tracker_thresh))
+        word_over = 1'b1;
+    end
+  end
+
+  a_tracker_below :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracker_check && !trig_valid && (tracker_thresh != 0) |-> !word_over);
+
+  // Per bank: the hold matches the count, and the aggressor held with a stable row until
+  // all of its victims are done
+  genvar n;
+  generate
+    for (n = 0; n < NB; n = n + 1) begin : g_bank
+      logic [1:0] dones;
+      logic [RW-1:0] row;
+      logic [1:0] victims;
+      assign row = rh_agg_row[n*RW+:RW];
+      assign victims = {1'b0, row != 0} + {1'b0, row < row_top};
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !rh_agg_valid[n]) dones <= 2'd0;
+        else if (m_vr_done && (m_vr_bank == n)) dones <= dones + 2'd1;
+      end
+
+      a_hold_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rh_act_hold[n] |-> act_count[n*CW+:CW] >= cfg_mmt);
+      a_agg_row_stable :
+      assert property (@(posedge clk) disable iff (!rst_n) rh_agg_valid[n] && $past(
+          rh_agg_valid[n]
+      ) |-> $stable(
+          row
+      ));
+      a_agg_until_done :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          rh_agg_valid[n]
+      ) |-> $past(
+          dones + (m_vr_done && (m_vr_bank == n))
+      ) == $past(
+          victims
+      ));
+    end
+  endgenerate
+
+endmodule
