@@ -1,15 +1,18 @@
 // Address map of one port
 //
-// One register holds the line request on its way from the port to the arbiter.
-// The decode is applied at the register output with the map CSRs in force: each
-// mapped bit picks one line-address bit through its select, bank-group and bank
-// bits are then XORed with the parity of the row under their hash masks.
+// One register holds the line request on its way from the port to the arbiter,
+// together with its decoded fields, so that the arbiter sees the subchannel and
+// bank straight from flops. Each mapped bit picks one line-address bit through
+// its select, and the bank-group and bank bits are then XORed with the parity of
+// the row under their hash masks. While the controller is disabled the held line
+// is decoded again every cycle, so a map written then also reaches it.
 
 `include "sl_defs.vh"
 
 module sl_amap (
     input wire clk,
     input wire rst_n,
+    input wire ctrl_enable,
 
     // Line requests from the port
     input  wire                       s_req_valid,
@@ -56,8 +59,15 @@ module sl_amap (
   reg     [ `SL_RTN_SLOT_W-1:0] slot_reg;
   reg     [     `SL_MASK_W-1:0] mask_reg;
   reg     [     `SL_LINE_W-1:0] data_reg;
+  reg                           sc_reg;
+  reg     [     `SL_BANK_W-1:0] bank_reg;
+  reg     [      `SL_ROW_W-1:0] row_reg;
+  reg     [      `SL_COL_W-1:0] col_reg;
+  reg                           oor_reg;
 
   wire                          load;
+  wire                          redecode;
+  wire    [`SL_LINE_ADDR_W-1:0] decode_addr;
 
   wire    [     ROW_BITS_W-1:0] row_bits;
   wire                          rank_en;
@@ -73,9 +83,10 @@ module sl_amap (
 
   integer                       i;
 
-  // Request register
+  // Request register. A held line is taken without a new one in its place while
+  // the controller is disabled, because the decoder then serves the held line.
   assign load        = s_req_valid && s_req_ready;
-  assign s_req_ready = rst_n && (!valid_reg || m_req_ready);
+  assign s_req_ready = rst_n && (!valid_reg || (m_req_ready && ctrl_enable));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -95,6 +106,21 @@ module sl_amap (
     end
   end
 
+  // Decoder input. The select does not wait for the grant: with the controller
+  // enabled the map is fixed, so only a new line needs decoding.
+  assign redecode    = valid_reg && !ctrl_enable;
+  assign decode_addr = redecode ? addr_reg : s_req_addr;
+
+  always @(posedge clk) begin
+    if (load || redecode) begin
+      sc_reg   <= picked[`SL_MAP_SEL_SC];
+      bank_reg <= {rank, bg, ba};
+      row_reg  <= row;
+      col_reg  <= col;
+      oor_reg  <= oor;
+    end
+  end
+
   // Bit selection
   assign row_bits  = cfg_map_cfg[`SL_MAP_CFG_ROW_BITS];
   assign rank_en   = cfg_map_cfg[`SL_MAP_CFG_RANK_EN];
@@ -102,7 +128,7 @@ module sl_amap (
 
   always @(*) begin
     for (i = 0; i < `SL_MAP_NUM_SEL; i = i + 1) begin
-      picked[i] = select_bit(addr_reg, cfg_map_sel[i*SEL_FIELD_W+:`SL_MAP_SEL_W]);
+      picked[i] = select_bit(decode_addr, cfg_map_sel[i*SEL_FIELD_W+:`SL_MAP_SEL_W]);
     end
   end
 
@@ -129,7 +155,7 @@ module sl_amap (
   always @(*) begin
     oor = 1'b0;
     for (i = 0; i < `SL_LINE_ADDR_W; i = i + 1) begin
-      if (addr_reg[i] && ($unsigned(i) >= oor_limit)) begin
+      if (decode_addr[i] && ($unsigned(i) >= oor_limit)) begin
         oor = 1'b1;
       end
     end
@@ -145,13 +171,13 @@ module sl_amap (
 
   assign m_req_valid = valid_reg && rst_n;
   assign m_req_write = write_reg;
-  assign m_req_sc    = picked[`SL_MAP_SEL_SC];
-  assign m_req_bank  = {rank, bg, ba};
-  assign m_req_row   = row;
-  assign m_req_col   = col;
+  assign m_req_sc    = sc_reg;
+  assign m_req_bank  = bank_reg;
+  assign m_req_row   = row_reg;
+  assign m_req_col   = col_reg;
   assign m_req_slot  = slot_reg;
   assign m_req_mask  = mask_reg;
   assign m_req_data  = data_reg;
-  assign m_req_oor   = oor;
+  assign m_req_oor   = oor_reg;
 
 endmodule

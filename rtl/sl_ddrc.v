@@ -567,6 +567,7 @@ module sl_ddrc #(
   sl_amap u_amap0 (
       .clk        (clk),
       .rst_n      (rst_n),
+      .ctrl_enable(ctrl_enable),
       .s_req_valid(port_req_valid[0]),
       .s_req_ready(port_req_ready[0]),
       .s_req_write(port_req_write[0]),
@@ -660,6 +661,7 @@ module sl_ddrc #(
   sl_amap u_amap1 (
       .clk        (clk),
       .rst_n      (rst_n),
+      .ctrl_enable(ctrl_enable),
       .s_req_valid(port_req_valid[1]),
       .s_req_ready(port_req_ready[1]),
       .s_req_write(port_req_write[1]),
@@ -753,6 +755,7 @@ module sl_ddrc #(
   sl_amap u_amap2 (
       .clk        (clk),
       .rst_n      (rst_n),
+      .ctrl_enable(ctrl_enable),
       .s_req_valid(port_req_valid[2]),
       .s_req_ready(port_req_ready[2]),
       .s_req_write(port_req_write[2]),
@@ -846,6 +849,7 @@ module sl_ddrc #(
   sl_amap u_amap3 (
       .clk        (clk),
       .rst_n      (rst_n),
+      .ctrl_enable(ctrl_enable),
       .s_req_valid(port_req_valid[3]),
       .s_req_ready(port_req_ready[3]),
       .s_req_write(port_req_write[3]),
@@ -939,6 +943,7 @@ module sl_ddrc #(
   sl_amap u_amap4 (
       .clk        (clk),
       .rst_n      (rst_n),
+      .ctrl_enable(ctrl_enable),
       .s_req_valid(port_req_valid[4]),
       .s_req_ready(port_req_ready[4]),
       .s_req_write(port_req_write[4]),
@@ -1032,6 +1037,7 @@ module sl_ddrc #(
   sl_amap u_amap5 (
       .clk        (clk),
       .rst_n      (rst_n),
+      .ctrl_enable(ctrl_enable),
       .s_req_valid(port_req_valid[5]),
       .s_req_ready(port_req_ready[5]),
       .s_req_write(port_req_write[5]),

@@ -5,6 +5,7 @@
 module sl_amap_chk (
     input wire                      clk,
     input wire                      rst_n,
+    input wire                      ctrl_enable,
     input wire                      s_req_valid,
     input wire                      s_req_ready,
     input wire                      m_req_valid,
@@ -35,8 +36,19 @@ module sl_amap_chk (
 
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n) m_req_valid && !m_req_ready |=> $stable(
-      {m_req_write, m_req_sc, m_req_bank, m_req_row, m_req_col, m_req_slot, m_req_mask, m_req_data}
+      {m_req_write, m_req_slot, m_req_mask, m_req_data}
   ));
+
+  // The decoded fields may follow a map change only while the controller is disabled
+  a_fields_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_req_valid && !m_req_ready && ctrl_enable |=> $stable(
+      {m_req_sc, m_req_bank, m_req_row, m_req_col, m_req_oor}
+  ));
+
+  // A disabled map register holds its line for the decoder
+  a_hold_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) m_req_valid && !ctrl_enable |-> !s_req_ready);
 
   // The port never sends a line outside the mapped range
   a_no_oor :
@@ -44,6 +56,6 @@ module sl_amap_chk (
 
   // Full throughput
   a_ready_when_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) m_req_ready |-> s_req_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) m_req_ready && ctrl_enable |-> s_req_ready);
 
 endmodule

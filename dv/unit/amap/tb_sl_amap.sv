@@ -11,6 +11,7 @@ module tb_sl_amap;
 
   reg                         clk;
   reg                         rst_n;
+  reg                         ctrl_enable;
 
   reg                         s_req_valid;
   wire                        s_req_ready;
@@ -39,6 +40,7 @@ module tb_sl_amap;
   sl_amap dut (
       .clk        (clk),
       .rst_n      (rst_n),
+      .ctrl_enable(ctrl_enable),
       .s_req_valid(s_req_valid),
       .s_req_ready(s_req_ready),
       .s_req_write(s_req_write),
@@ -272,6 +274,36 @@ module tb_sl_amap;
     while (sent.size() != 0) @(negedge clk);
   endtask
 
+  // A map written while the controller is disabled must reach the line held in
+  // the map register. The monitor checks it against the new map.
+  task automatic run_held_remap();
+    @(negedge clk);
+    m_req_ready = 1'b0;
+    s_req_valid = 1'b1;
+    s_req_write = $urandom_range(1, 0);
+    // Without +amap_oor_ok the line must stay in range of every map
+    s_req_addr  = send_oor ? random_addr() : random_addr() & 34'h1FFF;
+    s_req_slot  = 6'($urandom);
+    s_req_mask  = {$urandom, $urandom};
+    for (int i = 0; i < 16; i++) s_req_data[i*32+:32] = $urandom;
+    @(posedge clk);
+    #1;
+    if (!s_req_ready_q) fail("empty map register not ready");
+    sent.push_back('{s_req_write, s_req_addr, s_req_slot, s_req_mask, s_req_data});
+    @(negedge clk);
+    s_req_valid = 1'b0;
+    ctrl_enable = 1'b0;
+    // A register write takes two cycles, so the map changes at the earliest
+    // one cycle after the disable and the enable comes two cycles after it
+    @(negedge clk);
+    new_map();
+    repeat (2) @(negedge clk);
+    ctrl_enable = 1'b1;
+    repeat ($urandom_range(3, 0)) @(negedge clk);
+    m_req_ready = 1'b1;
+    while (sent.size() != 0) @(negedge clk);
+  endtask
+
   // Full rate: one request every cycle with the arbiter always ready
   task automatic run_full_rate();
     @(negedge clk);
@@ -306,6 +338,7 @@ module tb_sl_amap;
     s_req_mask = '0;
     s_req_data = '0;
     m_req_ready = 1'b0;
+    ctrl_enable = 1'b0;
     use_hash = $test$plusargs("hash");
     send_oor = $test$plusargs("amap_oor_ok");
     new_map();
@@ -316,8 +349,14 @@ module tb_sl_amap;
     end
     rst_n = 1'b1;
     for (int m = 0; m < MAPS; m++) begin
+      @(negedge clk);
+      ctrl_enable = 1'b0;
+      @(negedge clk);
       new_map();
+      repeat (2) @(negedge clk);
+      ctrl_enable = 1'b1;
       run_map($urandom_range(100, 20), $urandom_range(100, 30));
+      run_held_remap();
     end
     run_full_rate();
     finish_test(0);
