@@ -1421,7 +1421,11 @@ pulled into a window, and a postponable REFsb (REFab with ``SB_MODE = 0``)
 while the debit is positive. The next REFsb of the round is the lowest bank
 address not yet done, except that a group with a waiting RFMsb goes first.
 The request register then takes the wanted request of one rank, forced ones
-first and otherwise the rank that was not served last.
+first and otherwise the rank that was not served last. A rank gets no
+postponable request for ``RFC1`` cycles after its REFab. It could not take one
+anyway, and the scheduler, which works on one maintenance request at a time,
+would otherwise sit on it for tRFC1 while the other rank and row-hammer
+control wait.
 
 The scheduler latches a request and may take a while to close its banks, so
 the request on the port must mean the same thing until it is done. We keep

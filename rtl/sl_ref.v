@@ -155,11 +155,32 @@ module sl_ref (
   integer                r;
   integer                b;
 
+  // A rank that has just taken a REFab is blocked for tRFC1, so it gets no
+  // postponable request meanwhile. The scheduler works on one maintenance
+  // request at a time, and one that waits out tRFC1 would hold up the other
+  // rank and row-hammer work.
+  reg        [   TW-1:0] rfc_wait_reg  [0:NR-1];
+  reg        [   NR-1:0] rank_free;
+
+  always @(posedge clk) begin
+    for (r = 0; r < NR; r = r + 1) begin
+      if (!rst_n) begin
+        rfc_wait_reg[r] <= {TW{1'b0}};
+      end else if (m_ref_done && (req_rank_reg == r[0]) && (req_cmd_reg == `SL_CMD_REF) &&
+                   req_ab_reg) begin
+        rfc_wait_reg[r] <= rfc1;
+      end else if (rfc_wait_reg[r] != {TW{1'b0}}) begin
+        rfc_wait_reg[r] <= rfc_wait_reg[r] - 1'b1;
+      end
+    end
+  end
+
   always @* begin
     for (r = 0; r < NR; r = r + 1) begin
       refreshing[r] = rank_used[r] & ref_en & ctrl_enable & (sr_state_reg[r] == SR_RUN);
       at_cap[r] = (debit_reg[r] >= cap_reg);
       tick[r] = refreshing[r] & (interval_reg[r] >= refi_last_reg);
+      rank_free[r] = (rfc_wait_reg[r] == {TW{1'b0}});
 
       // Groups whose REFsb could be forced within tRFMsb
       for (b = 0; b < NBA; b = b + 1) begin
@@ -197,10 +218,10 @@ module sl_ref (
         want_ba[r] = want_ab[r] ? 2'd0 : sb_ba[r];
       end else if (refreshing[r] && sb_mode && |rfm_set[r]) begin
         want_ba[r] = sb_ba[r];
-      end else if (refreshing[r] && fit && (debit_reg[r] > floor_reg)) begin
+      end else if (refreshing[r] && rank_free[r] && fit && (debit_reg[r] > floor_reg)) begin
         want_force[r] = 1'b0;
         want_ab[r]    = 1'b1;
-      end else if (refreshing[r] && (debit_reg[r] >= DEBIT_ONE)) begin
+      end else if (refreshing[r] && rank_free[r] && (debit_reg[r] >= DEBIT_ONE)) begin
         want_force[r] = 1'b0;
         want_ab[r]    = ~sb_mode;
         want_ba[r]    = sb_mode ? sb_ba[r] : 2'd0;

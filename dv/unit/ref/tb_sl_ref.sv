@@ -86,6 +86,7 @@ module tb_sl_ref;
 
   // Liveness bookkeeping
   int cap_since[NR];
+  int rfc1_end_at[NR];
   int rfm_since[`SL_NUM_SB];
   int sr_req_since;
   int sr_clear_since;
@@ -167,6 +168,7 @@ module tb_sl_ref;
       run_cycles[r] = 0;
       ticks[r] = 0;
       cap_since[r] = NEVER;
+      rfc1_end_at[r] = NEVER;
       for (int b = 0; b < NBA; b++) begin
         round_done[r][b] = 1'b0;
         refreshes[r][b] = 0;
@@ -222,6 +224,7 @@ module tb_sl_ref;
               window_end, rfc1));
         for (int b = 0; b < NBA; b++) refreshes[rk][b]++;
         pay[rk] = 1'b1;
+        rfc1_end_at[rk] = now + rfc1;
       end else if (c == `SL_CMD_REF) begin
         n_refsb++;
         refreshes[rk][ba]++;
@@ -330,6 +333,11 @@ module tb_sl_ref;
       if (ref_cmd == `SL_CMD_REF) begin
         check(refreshing(r) || ref_force, "postponable refresh of a rank that does not refresh");
         check(sr_state[r] == RUN, "refresh of a rank in self-refresh");
+        // The architecture keeps a rank in tRFC1 of its last REFab free of
+        // postponable requests
+        if (!ref_force && !prev_valid)
+          check(rfc1_end_at[r] == NEVER || now > rfc1_end_at[r],
+                "postponable refresh of a rank still in tRFC1");
         if (!ref_ab) begin
           check(sb_mode || ref_force, "REFsb with SB_MODE 0");
           check(!round_done[r][ref_ba], $sformatf("REFsb of ba %0d already done in the round",
