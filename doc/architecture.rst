@@ -1569,22 +1569,55 @@ by one step at a time and a payment never takes it below the floor.
 Row-hammer control (sl_rh)
 --------------------------
 
-``sl_rh`` is not yet in RTL. It watches the issued row commands. Per bank it
-keeps a 10-bit activation count, which ACTs raise and REF or RFM commands
-covering the bank lower by ``RAA_IMT``. From the counts it asks for RFMsb
-(forced at ``RAA_MMT``, when it also raises ``rh_act_hold`` for the bank).
+``sl_rh`` watches the issued row commands, which it registers on entry like
+``sl_bank``. It has three parts: the activation counts (``sl_rh_raa``), the
+frequent-row tracker (``sl_rh_mg``) and the victim refresh (``sl_rh_vr``).
 
-Per bank it also keeps a 16-entry Misra-Gries table in the frequent-row RAM,
-one 544-bit word per bank (16 entries of an 18-bit row and a 16-bit count).
-Every ACT reads the bank's word, updates it and writes it back. ACTs to one
-bank are at least tRC apart, but tRC is a register, so the pipeline forwards
-the word between back-to-back ACTs to the same bank. When an entry reaches
-``MG_THRESH`` it hands a victim refresh to the scheduler (``m_vr_*``), raises
-``rh_agg_valid`` and ``rh_agg_row`` for the bank so that ACTs to the aggressor
-row are held, and after ``m_vr_done`` it pulses ``mit_charge`` and counts the
-mitigation in ``BANK_MIT``. The tables are cleared once every ``REFW_MULT``
-tREFI. A flop per bank marks its word as stale, so the clear takes one cycle
-and the next ACT to the bank starts from an empty table.
+``sl_rh_raa`` keeps a 10-bit count per bank in flops. In the cycle after the
+command it adds 1 for an ACT or subtracts ``RAA_IMT`` for a REF or RFM that
+covers the bank, and compares the new value with both thresholds, so the hold
+(``rh_act_hold``) and the per-group request flags are registered two cycles
+after the issue. That is early enough, since the next ACT to the bank needs a
+PRE first. The RFMsb request is picked from the flags, forced groups first,
+and groups with ``ref_soon`` set are left out. We drop the request for the
+two cycles after any REF or RFM, because the flags of those cycles do not yet
+include the lowered counts and the scheduler could otherwise take a second
+RFMsb for the same group.
+
+``sl_rh_mg`` keeps a 16-entry Misra-Gries table per bank in the frequent-row
+RAM, one 544-bit word per bank (entry i in bits ``34 i`` up, a 16-bit count
+below an 18-bit row). An ACT passes four stages. In E the word is read. In A
+the word is taken from the RAM or forwarded, and every entry is compared
+with the row and with the threshold, ``M - 1`` and ``M + 1``, so that B only
+selects. In B all sixteen entries are updated at once (the hit count rises,
+or the row takes the lowest free entry, or every count falls), and the lowest
+entry at or above M triggers if the bank has no victim refresh pending. In C
+the word is written back. ACTs to one bank are at least two cycles apart,
+because a PRE has to come in between, so a word is forwarded from C (the op
+two cycles ahead) or from a copy of the last written word (three cycles
+ahead, whose write the RAM read of the same cycle does not see).
+
+The finish of a victim refresh goes down the same pipeline as an op of its
+own, in the slot left by the victim's PRE. It clears the bank's busy flag and
+triggers the next waiting entry, in order with the ACTs around it. When an ACT
+to the bank follows it in the very next cycle, B zeroes the entry that the
+finish just triggered, since that ACT read the word before the finish wrote
+it. A finish right behind an ACT to its own bank waits one cycle instead.
+
+The tables are cleared once per interval by marking every bank stale, so the
+clear takes one cycle and the next op of a stale bank starts from an empty
+table. Ops still in the pipeline at the clear belong to the old interval. Each
+op carries a two-bit epoch, a forwarded word counts only if its epoch matches,
+and only a write of the current epoch takes a bank out of the stale state.
+
+``sl_rh_vr`` holds the aggressor row of each bank (``rh_agg_valid``,
+``rh_agg_row``) from the trigger until the last victim is done. It serves the
+lowest bank with an aggressor and hands over one victim row per request on
+``m_vr_*``, first the row below the aggressor and then the row above it. A
+victim outside the ``2^ROW_BITS`` rows in use is skipped. After the last
+``m_vr_done`` it releases the hold, pulses ``mit_charge`` and reports the
+finish to the tracker. ``BANK_MIT`` counters sit in ``sl_rh`` and count every
+finished victim refresh and every RFM covering the bank.
 
 .. list-table:: Ports of ``sl_rh``
    :header-rows: 1
@@ -1665,11 +1698,11 @@ and the next ACT to the bank starts from an empty table.
    * - ``m_vr_row``
      - out
      - 18
-     - Aggressor row
+     - Victim row to activate and precharge
    * - ``m_vr_done``
      - in
      - 1
-     - Both victims done
+     - That victim is done (with its PRE)
    * - ``rh_act_hold``
      - out
      - 64

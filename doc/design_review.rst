@@ -156,7 +156,11 @@ revised plan. The specification gives the resulting rules in full.
        forced before the RFMsb ends, the REFsb is issued first in its place
        (it lowers the activation count as well). The worst-case table includes
        the QoS and queueing wait.
-     - Not tested. The refresh and row-hammer units are not built.
+     - ``rh_rfm_1`` and ``rh_rfm_2`` check that no RFMsb of a group is
+       presented while the refresh unit reports its REFsb as soon to be
+       forced, and that it is requested again after the REFsb. The forced
+       REFsb in its place is tested with the refresh unit (``ref_rfm_s1``).
+       The latency effect at the top level is not yet tested.
    * - 14
      - A QoS setting that stops all grants (rate or limit 0 on the only active
        port) can never be replaced, because the frame advances only on grants

@@ -2341,7 +2341,20 @@ When a bank's count reaches ``RAA_IMT``, an RFMsb for its ``{rank, ba}`` is
 requested. It is not forced, so it follows the rules of `Outcomes on one bank
 or resource`_. When a count reaches ``RAA_MMT``, ACTs to that bank are held
 and the RFMsb is forced. One RFM request is presented at a time, forced ones
-first and then the lowest ``{rank, ba}``.
+first and then the lowest ``{rank, ba}``. A waiting request is replaced when
+another group becomes forced.
+
+The hold is in place two cycles after the ACT that brings the count to
+``RAA_MMT``, which is before the next ACT to the bank can issue, because a PRE
+must come in between. The hold covers the ACTs of queued requests only. The
+victim ACTs of a victim refresh still issue and are counted, because the RFMsb
+that releases the hold waits behind the victim refresh in the scheduler.
+
+The refresh unit tells row-hammer control, per ``{rank, ba}``, when the REFsb
+of that group could become forced before an RFMsb would end. The RFMsb of that
+group, forced or not, is then not presented, and the refresh unit issues the
+REFsb as forced in its place. The RFMsb is requested again after the REFsb if
+a count of the group is still at ``RAA_IMT`` or above.
 
 Frequent-row tracker
 ~~~~~~~~~~~~~~~~~~~~
@@ -2364,8 +2377,29 @@ triggers when the first one is done. When a victim refresh is done, one
 mitigation charge is posted to the arbiter and consumes the next mitigation
 slot of the frame, and ``BANK_MIT`` of the bank counts it.
 
+The entries of a table are numbered 0 to 15. A new row takes the lowest entry
+with count 0, and when several entries are at or above M, the lowest of them
+triggers first. Counts saturate at 65,535. A waiting entry triggers in the
+cycle in which the last victim of the first one is precharged, before any later
+ACT to the bank is counted. Victim refreshes of different banks are handed to
+the scheduler one at a time, lowest bank first, and each victim row is a
+request of its own. The hold of an aggressor row starts four cycles after the
+ACT that made it an aggressor, so with ``TIM0.RC`` below 4 one more ACT to the
+row can issue before it.
+
 All tables are cleared every ``REFW_MULT x TIM6.REFI`` cycles (tREFW, 32 ms at
-reset). The activation counts are not cleared.
+reset). The interval counts the cycles in which ``CTRL.ENABLE`` is 1. In the
+cycle that completes it every table is emptied, and ACTs from that cycle on
+are counted in the empty tables. The activation counts and a pending victim
+refresh are not affected.
+
+A threshold field of 0 turns its part off. With ``RAA_IMT`` at 0 no RFMsb is
+requested and no ACT is held, with ``RAA_MMT`` at 0 no ACT is held and no RFMsb
+is forced, with ``MG_THRESH`` at 0 no row becomes an aggressor, and with
+``REFW_MULT`` or ``TIM6.REFI`` at 0 the tables are never cleared. While
+``RH_CFG0.EN`` is 0 nothing is counted, no RFMsb or victim refresh is
+requested and no ACT is held. A victim refresh already requested finishes,
+with its charge and its count in ``BANK_MIT``.
 
 Guarantee
 ~~~~~~~~~

@@ -281,3 +281,50 @@ within a bounded time. Each of these tests is in ``dv/unit/ref/tests.list``.
      - random timing sets, caps, floors, window lengths, modes, rank maps and
        stand-in speeds with edges, ``SR_REQ`` toggles, resets, ``ENABLE``
        and ``REF_CFG.EN`` drops and RFMsb requests
+
+Row-hammer unit tests
+---------------------
+
+The testbench ``dv/unit/rh/tb_sl_rh.sv`` drives ``sl_rh`` alone. A scheduler
+stand-in issues ACTs and PREs of host traffic, never an ACT to a held bank or
+to a held aggressor row, and serves the unit's requests like the scheduler:
+it takes an RFMsb or a victim row after a random delay, closes the banks,
+issues the RFM with its done, or the victim ACT and, two to six cycles later,
+its PRE with the done. A refresh stand-in issues REFsb and REFab at random
+and toggles ``ref_soon``. The model keeps the activation counts and the
+sixteen-entry tables from the specification, processes every issued command
+in its cycle, and compares every cycle the holds, the aggressor rows, the RFMsb
+request, ``rfm_pend``, ``mit_charge`` and ``BANK_MIT`` of a random bank. The
+latencies it allows are those of the unit (hold two cycles after the command,
+aggressor four, request three). Each test is in ``dv/unit/rh/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``rh_single``, ``rh_double``
+     - single-sided and double-sided hammering of one bank among random
+       traffic, each victim refresh and its two victim rows
+   * - ``rh_edge_rows``
+     - aggressors at row 0 and at the last row of a 10-bit row map, each with
+       one victim only
+   * - ``rh_rows17``
+     - twenty rows of one bank in turn trigger nothing, then one hot row among
+       them does
+   * - ``rh_b2b``
+     - ACT, PRE and ACT to one bank in consecutive cycles, so the tracker
+       forwards the word two and three cycles apart and an ACT right after
+       a finished victim refresh
+   * - ``rh_rfm_1``, ``rh_rfm_2``
+     - RFMsb requests not forced and forced, held ACTs, REFsb and REFab
+       lowering the counts, and no request while ``ref_soon`` is set
+   * - ``rh_clear``
+     - tables cleared every 161 cycles under hammering
+   * - ``rh_reset``
+     - reset twice in the middle of a victim refresh, then normal operation
+   * - ``rh_disabled``
+     - ``RH_CFG0.EN`` at 0: no count, request or hold
+   * - ``rh_random_*``
+     - random thresholds, clear intervals, row maps, ACT spacing down to two
+       cycles and stand-in delays, with everything above at once

@@ -21,6 +21,10 @@ rtl/sl_ras_log.v
 rtl/sl_ras_scrub.v
 rtl/sl_ram_1r1w.v
 rtl/sl_ref.v
+rtl/sl_rh.v
+rtl/sl_rh_mg.v
+rtl/sl_rh_raa.v
+rtl/sl_rh_vr.v
 rtl/sl_rtn_xbar.v
 rtl/sl_sched.v
 rtl/sl_sched_age_pick.v

@@ -425,6 +425,8 @@ module sl_ddrc #(
   wire [                  `SL_NUM_PORTS-1:0] port_lat_clr;
   wire [                     `SL_BANK_W-1:0] bank_cnt_idx;
   wire [           `SL_NUM_SC*`SL_CNT_W-1:0] bank_act_cnt;
+  wire [           `SL_NUM_SC*`SL_CNT_W-1:0] bank_mit_cnt;
+  wire [                     `SL_NUM_SC-1:0] mit_charge;
 
   // Initialization commands
   wire                                       init_cmd_valid;
@@ -1099,7 +1101,7 @@ module sl_ddrc #(
       .s_wq_free_port  (wq_free_port),
       .s_wq_alloc_valid(wq_alloc_valid),
       .s_wq_alloc_port (wq_alloc_port),
-      .mit_charge      ({`SL_NUM_SC{1'b0}}),
+      .mit_charge      (mit_charge),
       .cfg_qos_cfg     (cfg_qos_cfg),
       .cfg_qos_class   (cfg_qos_class),
       .cfg_qos_slot    (cfg_qos_slot),
@@ -1126,10 +1128,7 @@ module sl_ddrc #(
       wire [      `SL_BA_W-1:0] ref_ba;
       wire                      ref_force;
       wire                      ref_done;
-      // Read by row-hammer control once it is in
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [    `SL_NUM_SB-1:0] ref_soon;
-      /* verilator lint_on UNUSEDSIGNAL */
       wire [    `SL_NUM_SB-1:0] rfm_pend;
       wire                      row_valid;
       wire [ `SL_DFI_CMD_W-1:0] row_cmd;
@@ -1164,6 +1163,21 @@ module sl_ddrc #(
       wire [ `SL_ECC_RES_W-1:0] dec_result;
       wire [`SL_ERR_SYND_W-1:0] dec_synd;
       wire [    `SL_FOLD_W-1:0] dec_fold;
+
+      // Row-hammer control
+      localparam AGG_ROW_W = `SL_NUM_BANKS * `SL_ROW_W;
+      wire                     rfm_valid;
+      wire [   `SL_RANK_W-1:0] rfm_rank;
+      wire [     `SL_BA_W-1:0] rfm_ba;
+      wire                     rfm_force;
+      wire                     rfm_done;
+      wire                     vr_valid;
+      wire [   `SL_BANK_W-1:0] vr_bank;
+      wire [    `SL_ROW_W-1:0] vr_row;
+      wire                     vr_done;
+      wire [`SL_NUM_BANKS-1:0] act_hold;
+      wire [`SL_NUM_BANKS-1:0] agg_valid;
+      wire [    AGG_ROW_W-1:0] agg_row;
 
       sl_sched u_sched (
           .clk             (clk),
@@ -1238,18 +1252,18 @@ module sl_ddrc #(
           .s_ref_ba        (ref_ba),
           .s_ref_force     (ref_force),
           .s_ref_done      (ref_done),
-          .s_rfm_valid     (1'b0),
-          .s_rfm_rank      ({`SL_RANK_W{1'b0}}),
-          .s_rfm_ba        ({`SL_BA_W{1'b0}}),
-          .s_rfm_force     (1'b0),
-          .s_rfm_done      (),
-          .s_vr_valid      (1'b0),
-          .s_vr_bank       ({`SL_BANK_W{1'b0}}),
-          .s_vr_row        ({`SL_ROW_W{1'b0}}),
-          .s_vr_done       (),
-          .rh_act_hold     ({`SL_NUM_BANKS{1'b0}}),
-          .rh_agg_valid    ({`SL_NUM_BANKS{1'b0}}),
-          .rh_agg_row      ({`SL_NUM_BANKS * `SL_ROW_W{1'b0}}),
+          .s_rfm_valid     (rfm_valid),
+          .s_rfm_rank      (rfm_rank),
+          .s_rfm_ba        (rfm_ba),
+          .s_rfm_force     (rfm_force),
+          .s_rfm_done      (rfm_done),
+          .s_vr_valid      (vr_valid),
+          .s_vr_bank       (vr_bank),
+          .s_vr_row        (vr_row),
+          .s_vr_done       (vr_done),
+          .rh_act_hold     (act_hold),
+          .rh_agg_valid    (agg_valid),
+          .rh_agg_row      (agg_row),
           .cfg_sched0      (cfg_sched[0*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
           .cfg_sched1      (cfg_sched[1*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
           .cfg_sched2      (cfg_sched[2*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
@@ -1288,8 +1302,38 @@ module sl_ddrc #(
           .cnt_act     (bank_act_cnt[sc*`SL_CNT_W+:`SL_CNT_W])
       );
 
-      // Row-hammer control is not yet in, so no RFMsb waits
-      assign rfm_pend = {`SL_NUM_SB{1'b0}};
+      sl_rh u_rh (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .ctrl_enable (ctrl_enable),
+          .s_row_valid (row_valid),
+          .s_row_cmd   (row_cmd),
+          .s_row_rank  (row_rank),
+          .s_row_bg    (row_bg),
+          .s_row_ba    (row_ba),
+          .s_row_row   (row_row),
+          .s_row_ab    (row_ab),
+          .m_rfm_valid (rfm_valid),
+          .m_rfm_rank  (rfm_rank),
+          .m_rfm_ba    (rfm_ba),
+          .m_rfm_force (rfm_force),
+          .m_rfm_done  (rfm_done),
+          .m_vr_valid  (vr_valid),
+          .m_vr_bank   (vr_bank),
+          .m_vr_row    (vr_row),
+          .m_vr_done   (vr_done),
+          .rh_act_hold (act_hold),
+          .rh_agg_valid(agg_valid),
+          .rh_agg_row  (agg_row),
+          .mit_charge  (mit_charge[sc]),
+          .rfm_pend    (rfm_pend),
+          .ref_soon    (ref_soon),
+          .cfg_rh      (cfg_rh),
+          .cfg_tim6    (cfg_tim[6*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
+          .cfg_map_cfg (cfg_map_cfg),
+          .cnt_idx     (bank_cnt_idx),
+          .cnt_mit     (bank_mit_cnt[sc*`SL_CNT_W+:`SL_CNT_W])
+      );
 
       sl_ref u_ref (
           .clk           (clk),
@@ -1544,7 +1588,7 @@ module sl_ddrc #(
       .port_lat_clr      (port_lat_clr),
       .bank_cnt_idx      (bank_cnt_idx),
       .bank_act_cnt      (bank_act_cnt),
-      .bank_mit_cnt      ({`SL_NUM_SC * `SL_CNT_W{1'b0}})
+      .bank_mit_cnt      (bank_mit_cnt)
   );
 
 endmodule
