@@ -40,7 +40,10 @@ Reset
 ~~~~~
 
 ``rst_n`` is sampled at the rising edge of ``clk``. One cycle low is enough.
-While ``rst_n`` is low:
+Reset takes effect at the first rising edge that samples ``rst_n`` low, so the
+outputs of the cycle before that edge are still those of normal operation (a
+DFI command issued then can still be seen at the edge). From that edge until
+the first edge that samples ``rst_n`` high:
 
 * every ready output is 0 (``awready``, ``wready``, ``arready`` of every AXI
   port and the APB ``pready``), so no port accepts a transfer;
@@ -1893,26 +1896,35 @@ free within these rules, and a testbench must not depend on more:
   reads past their age cap (``STREAM_CAP`` for streaming-class reads,
   ``BE_CAP`` for best-effort reads), WRs during a drain, other reads, then the
   merge reads of partial writes. Within a class the oldest goes first, and
-  row commands (ACT, PRE) follow the same order as column commands.
+  row commands (ACT, PRE) follow the same order as column commands. A victim
+  refresh, or a refresh or RFM that is not forced, issues no command while a
+  retry waits for its RD, even if it has already closed some of its banks.
 * A PRE is not issued to a bank that still has a queued row hit, unless the
   request that needs the PRE is past its age cap.
 * Writes are batched into drains. A write is issuable unless it is held by an
   older read to its line or is a partial write still waiting for its merge,
   and a read is pending while it has an RD still to issue, a retry included.
-  A drain starts only when some write is issuable, and then when no read is
-  pending, when the issuable writes reach ``WR_HIGH`` and no read past its age
-  cap is pending, or when a write is older than ``WR_CAP``.
+  A drain has work when some write is issuable or some partial write can
+  issue its merge read (its own merge read is not in flight and every older
+  write to its line has issued its WR).
+* A drain starts only when it has work, and then when no read is pending,
+  when the issuable writes reach ``WR_HIGH`` and no read past its age cap is
+  pending, or when a write is older than ``WR_CAP``.
 * During a drain the scheduler issues WRs, retries, maintenance, the reads
   that hold queued writes and the merge reads of partial writes (with their
-  row commands), and other reads wait. A drain ends when the issuable writes
-  fall to ``WR_LOW`` or below, when no queued write can issue, or when a read
-  past its age cap is waiting and the drain has issued at least
-  ``WR_MIN_BURST`` WRs.
+  row commands), and other reads wait. A drain ends when it has no work left,
+  when a read past its age cap is waiting and the drain has issued at least
+  ``WR_MIN_BURST`` WRs, or when the issuable writes fall to ``WR_LOW`` or
+  below while a read is pending and no write is older than ``WR_CAP``.
 
 These rules give every request a bound. A read past its age cap outranks
-everything but retries and maintenance, a write older than ``WR_CAP`` starts a
-drain, and every drain issues at least ``WR_MIN_BURST`` WRs (or all it can)
-before a read ends it.
+everything but retries and maintenance, and every drain issues at least
+``WR_MIN_BURST`` WRs (or all it can) before a read ends it. A write older than
+``WR_CAP`` starts a drain, and the low watermark does not end it. A partial
+write waiting for its merge counts as work, so the drain issues its merge read
+first and then its WR. Without that, an aged partial write with no issuable
+write beside it would start no drain, and a steady stream of reads to another
+row of its bank could keep its merge read waiting for good.
 
 Partial writes
 ~~~~~~~~~~~~~~
@@ -2000,10 +2012,10 @@ scrub reads included.
        with the host data.
    * - Scrub write-back
      - Host write
-     - The write-back is inserted in the cycle of the scrub decode, ahead of
-       that cycle's grant, so a host write granted in the same cycle or later
-       coalesces into it or lands behind it. The line ends with the host
-       data over the corrected line.
+     - The write-back waits for a cycle without a write insert (see `Patrol
+       scrubber`_). A host write to the line inserted while it waits drops it,
+       and one inserted after it coalesces into it or lands behind it. Either
+       way the line ends with the host data.
    * - Host write, open
      - Scrub read
      - The scrub read completes without reading the DRAM and causes no
@@ -2756,12 +2768,17 @@ A scrub read returns no data to any port. Its decode has these results:
 
 * OK: nothing more happens.
 * CE: an event is logged, and with ``SCRUB_WB_EN`` the corrected line is
-  inserted into the write queue as a full-line write in the cycle of the
-  decode. The write-back is dropped, and ``SCRUB_WB_DROPS`` counts it, when an
-  open write to the line is queued or fewer than two write-queue entries
-  are free, counting an insert from the arbiter in the same cycle. The
-  second entry is kept because the arbiter may already have granted a write
-  into it.
+  written back as a full-line write. The scheduler holds it from the decode
+  and inserts it into the write queue in the first cycle with no write insert
+  from the arbiter. The write-back is dropped, and ``SCRUB_WB_DROPS`` counts
+  it, when an open write to the line is queued, when a host write to the line
+  is inserted while it waits, when fewer than two write-queue entries are
+  free, or when the next write-back arrives while it still waits. The second
+  entry is kept because the arbiter may already have granted a write into it.
+  The write-back waits because the write queue takes one insert per cycle, and
+  an insert beside the arbiter's would need a second entry allocation and a
+  second line compare in the same cycle. A host write to the line always wins,
+  so no later read returns the corrected old line over host data.
 * UE or MISADDR: an event is logged, and nothing is written.
 
 When the read of the last line of a pass has completed,
