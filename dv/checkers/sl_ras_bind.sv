@@ -1,4 +1,6 @@
 // Bind of the reliability unit checker
+`include "sl_defs.vh"
+
 bind sl_ras sl_ras_chk #(
     .QCNT_W(QCNT_W),
     .OUT_W (`SL_RQ_CNT_W + 2),
