@@ -9,6 +9,7 @@ rtl/sl_ecc_enc.v
 rtl/sl_init.v
 rtl/sl_phy.v
 rtl/sl_port.v
+rtl/sl_port_burst.v
 rtl/sl_port_fw.v
 rtl/sl_port_rd.v
 rtl/sl_port_wr.v

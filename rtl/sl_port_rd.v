@@ -71,45 +71,30 @@ module sl_port_rd #(
   localparam OUT_IDX_W = 2;
   localparam OUT_CNT_W = 3;
   localparam PTR_W = `SL_RTN_SLOT_W + 1;
-  localparam PAGE_LSB = 12;
   localparam HALF_BIT = 5;
 
   // -------------------------------------------------------------------------
   // Acceptance and check stages
   // -------------------------------------------------------------------------
-  reg                        s0_valid_reg;
-  reg                        s0_fresh_reg;
-  reg                        s0_checked_reg;
-  reg                        s0_legal_reg;
-  reg  [           ID_W-1:0] s0_id_reg;
-  reg  [ `SL_AXI_ADDR_W-1:0] s0_addr_reg;
-  reg  [  `SL_AXI_LEN_W-1:0] s0_len_reg;
-  reg  [ `SL_AXI_SIZE_W-1:0] s0_size_reg;
-  reg  [`SL_AXI_BURST_W-1:0] s0_burst_reg;
-  reg  [   `SL_AXI_ADDR_W:0] s0_hi_reg;
+  wire                       ar_take;
+  wire                       ar_advance;
+  wire                       s1_valid;
+  wire                       s1_fresh;
+  wire                       s1_legal;
+  wire                       s1_legal_held;
+  wire [           ID_W-1:0] s1_id;
+  wire [ `SL_AXI_ADDR_W-1:0] s1_addr;
+  wire [  `SL_AXI_LEN_W-1:0] s1_len;
+  wire [ `SL_AXI_SIZE_W-1:0] s1_size;
+  wire                       s1_wrap;
+  wire                       s1_fixed;
+  // Only the line bits of the highest byte are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   `SL_AXI_ADDR_W:0] s1_hi;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [      `SL_CNT_W-1:0] s0_stamp_reg;
-  wire                       s0_check;
-  wire                       s0_legal;
-  wire                       s0_move;
-
-  reg                        s1_valid_reg;
-  reg                        s1_fresh_reg;
-  reg                        s1_legal_reg;
-  reg  [           ID_W-1:0] s1_id_reg;
-  reg  [ `SL_AXI_ADDR_W-1:0] s1_addr_reg;
-  reg  [  `SL_AXI_LEN_W-1:0] s1_len_reg;
-  reg  [ `SL_AXI_SIZE_W-1:0] s1_size_reg;
-  reg                        s1_wrap_reg;
-  reg                        s1_fixed_reg;
-  reg  [   `SL_AXI_ADDR_W:0] s1_hi_reg;
   reg  [      `SL_CNT_W-1:0] s1_stamp_reg;
 
-  wire [ `SL_AXI_ADDR_W-1:0] ar_size_mask;
-  wire [         SPAN_W-1:0] ar_span_m1;
-  wire [   `SL_AXI_ADDR_W:0] ar_hi;
-  wire                       ar_take;
-
-  wire                       s1_legal;
   // Only the container bits of a WRAP burst are needed here
   /* verilator lint_off UNUSEDSIGNAL */
   wire [         SPAN_W-1:0] s1_span_m1;
@@ -236,108 +221,64 @@ module sl_port_rd #(
   // -------------------------------------------------------------------------
   // AR acceptance and check stages
   // -------------------------------------------------------------------------
-  // The AR is registered as it is taken and its highest byte is added up from
-  // the registers. Ready looks at stage state only, so a second AR waits while
-  // both stages are full.
-  assign s_axi_arready = rst_n && !ar_block && !(s0_valid_reg && s1_valid_reg);
-  assign ar_take = s_axi_arvalid && s_axi_arready;
+  sl_port_burst #(
+      .ID_W(ID_W)
+  ) u_burst (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_axi_id    (s_axi_arid),
+      .s_axi_addr  (s_axi_araddr),
+      .s_axi_len   (s_axi_arlen),
+      .s_axi_size  (s_axi_arsize),
+      .s_axi_burst (s_axi_arburst),
+      .s_axi_valid (s_axi_arvalid),
+      .s_axi_ready (s_axi_arready),
+      .block       (ar_block),
+      .chk_lo_page (chk_lo_page),
+      .chk_hi_addr (chk_hi_addr),
+      .chk_legal   (chk_legal),
+      .take        (ar_take),
+      .advance     (ar_advance),
+      .m_valid     (s1_valid),
+      .m_move      (s1_move),
+      .m_fresh     (s1_fresh),
+      .m_legal     (s1_legal),
+      .m_legal_held(s1_legal_held),
+      .m_id        (s1_id),
+      .m_addr      (s1_addr),
+      .m_len       (s1_len),
+      .m_size      (s1_size),
+      .m_wrap      (s1_wrap),
+      .m_fixed     (s1_fixed),
+      .m_hi        (s1_hi)
+  );
 
-  assign ar_size_mask = ~({`SL_AXI_ADDR_W{1'b1}} << s0_size_reg);
-  assign ar_span_m1 = ({{(SPAN_W - `SL_AXI_LEN_W) {1'b0}}, s0_len_reg} << s0_size_reg) |
-      ar_size_mask[SPAN_W-1:0];
-  assign ar_hi = (s0_burst_reg == `SL_BURST_INCR) ?
-      ({1'b0, s0_addr_reg & ~ar_size_mask} + {{(`SL_AXI_ADDR_W + 1 - SPAN_W) {1'b0}}, ar_span_m1}) :
-      (s0_burst_reg == `SL_BURST_WRAP) ?
-      {1'b0, s0_addr_reg | {{(`SL_AXI_ADDR_W - SPAN_W) {1'b0}}, ar_span_m1}} :
-      {1'b0, s0_addr_reg | ar_size_mask};
-
-  // A burst is checked in the first cycle its highest byte is registered: in
-  // the check stage if it moved on at once, else while it waits in front of it.
-  // The port holds off a commit in the cycle after a take, so the check always
-  // sees the windows in force at the handshake.
-  assign s0_check = s0_valid_reg && !s0_fresh_reg && !s0_checked_reg;
-  assign s0_legal = s0_check ? chk_legal : s0_legal_reg;
-  assign s0_move = s0_valid_reg && (!s1_valid_reg || s1_move);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s0_valid_reg   <= 1'b0;
-      s0_fresh_reg   <= 1'b0;
-      s0_checked_reg <= 1'b0;
-      s1_valid_reg   <= 1'b0;
-      s1_fresh_reg   <= 1'b0;
-    end else begin
-      if (ar_take) begin
-        s0_valid_reg   <= 1'b1;
-        s0_checked_reg <= 1'b0;
-      end else begin
-        if (s0_move) begin
-          s0_valid_reg <= 1'b0;
-        end
-        if (s0_check) begin
-          s0_checked_reg <= 1'b1;
-        end
-      end
-      s0_fresh_reg <= ar_take;
-      if (s0_move) begin
-        s1_valid_reg <= 1'b1;
-      end else if (s1_move) begin
-        s1_valid_reg <= 1'b0;
-      end
-      s1_fresh_reg <= s0_move && s0_fresh_reg;
-    end
-  end
-
+  // Arrival time of the burst, for the latency sample
   always @(posedge clk) begin
     if (ar_take) begin
-      s0_id_reg    <= s_axi_arid;
-      s0_addr_reg  <= s_axi_araddr;
-      s0_len_reg   <= s_axi_arlen;
-      s0_size_reg  <= s_axi_arsize;
-      s0_burst_reg <= s_axi_arburst;
       s0_stamp_reg <= now;
     end
-    if (s0_check) begin
-      s0_legal_reg <= chk_legal;
-    end
-    s0_hi_reg <= ar_hi;
-    if (s0_move) begin
-      s1_id_reg    <= s0_id_reg;
-      s1_addr_reg  <= s0_addr_reg;
-      s1_len_reg   <= s0_len_reg;
-      s1_size_reg  <= s0_size_reg;
-      s1_wrap_reg  <= (s0_burst_reg == `SL_BURST_WRAP);
-      s1_fixed_reg <= (s0_burst_reg == `SL_BURST_FIXED);
-      s1_hi_reg    <= ar_hi;
+    if (ar_advance) begin
       s1_stamp_reg <= s0_stamp_reg;
-      s1_legal_reg <= s0_legal;
-    end else if (s1_fresh_reg) begin
-      // Keep the verdict of the first cycle, a later commit must not change it
-      s1_legal_reg <= chk_legal;
     end
   end
 
-  assign chk_lo_page = s1_fresh_reg ? s1_addr_reg[PAGE_LSB+:`SL_FW_PAGE_W] :
-      s0_addr_reg[PAGE_LSB+:`SL_FW_PAGE_W];
-  assign chk_hi_addr = s1_fresh_reg ? s1_hi_reg : s0_hi_reg;
-  assign s1_legal = s1_fresh_reg ? chk_legal : s1_legal_reg;
-
   // Lines of the burst
-  assign s1_span_m1 = ({{(SPAN_W - `SL_AXI_LEN_W) {1'b0}}, s1_len_reg} << s1_size_reg) |
-      ~({SPAN_W{1'b1}} << s1_size_reg);
+  assign s1_span_m1 = ({{(SPAN_W - `SL_AXI_LEN_W) {1'b0}}, s1_len} << s1_size) |
+      ~({SPAN_W{1'b1}} << s1_size);
   assign s1_lmask = s1_span_m1[`SL_LINE_OFS_W+:LM_W];
   // At most 129 lines, so the low line bits give the count
-  assign s1_line_diff = s1_hi_reg[`SL_LINE_OFS_W+:LINES_W] - s1_addr_reg[`SL_LINE_OFS_W+:LINES_W];
-  assign s1_lines_m1 = s1_fixed_reg ? s1_len_reg :
-      s1_wrap_reg ? {{(LINES_W - LM_W) {1'b0}}, s1_lmask} : s1_line_diff;
+  assign s1_line_diff = s1_hi[`SL_LINE_OFS_W+:LINES_W] - s1_addr[`SL_LINE_OFS_W+:LINES_W];
+  assign s1_lines_m1 = s1_fixed ? s1_len :
+      s1_wrap ? {{(LINES_W - LM_W) {1'b0}}, s1_lmask} : s1_line_diff;
 
   // A burst still under check moves only into an idle splitter, which takes
   // the verdict as its active flag. This keeps the firewall compares off the
   // move and load enables. A burst known to be illegal can pass a busy splitter.
   assign desc_room = (d_count_reg != BURSTS[BURST_IDX_W:0]);
-  assign s1_move = s1_valid_reg && desc_room &&
-      ((!s1_fresh_reg && !s1_legal_reg) || !sp_active_reg || sp_done);
-  assign sp_load = s1_move && (s1_fresh_reg || s1_legal_reg);
+  assign s1_move = s1_valid && desc_room &&
+      ((!s1_fresh && !s1_legal_held) || !sp_active_reg || sp_done);
+  assign sp_load = s1_move && (s1_fresh || s1_legal_held);
 
   // -------------------------------------------------------------------------
   // Line splitter
@@ -368,10 +309,10 @@ module sl_port_rd #(
 
   always @(posedge clk) begin
     if (sp_load) begin
-      sp_line_reg  <= s1_addr_reg[`SL_AXI_ADDR_W-1:`SL_LINE_OFS_W];
+      sp_line_reg  <= s1_addr[`SL_AXI_ADDR_W-1:`SL_LINE_OFS_W];
       sp_left_reg  <= s1_lines_m1;
-      sp_wrap_reg  <= s1_wrap_reg;
-      sp_fixed_reg <= s1_fixed_reg;
+      sp_wrap_reg  <= s1_wrap;
+      sp_fixed_reg <= s1_fixed;
       sp_lmask_reg <= s1_lmask;
     end else if (rd_grant) begin
       sp_line_reg <= sp_line_next;
@@ -466,12 +407,12 @@ module sl_port_rd #(
 
   always @(posedge clk) begin
     if (s1_move) begin
-      d_id_reg[d_wr_ptr_reg]     <= s1_id_reg;
-      d_addr_reg[d_wr_ptr_reg]   <= s1_addr_reg[OFS_W-1:0] & ~(~({OFS_W{1'b1}} << s1_size_reg));
-      d_len_reg[d_wr_ptr_reg]    <= s1_len_reg;
-      d_size_reg[d_wr_ptr_reg]   <= s1_size_reg;
-      d_wrap_reg[d_wr_ptr_reg]   <= s1_wrap_reg;
-      d_fixed_reg[d_wr_ptr_reg]  <= s1_fixed_reg;
+      d_id_reg[d_wr_ptr_reg]     <= s1_id;
+      d_addr_reg[d_wr_ptr_reg]   <= s1_addr[OFS_W-1:0] & ~(~({OFS_W{1'b1}} << s1_size));
+      d_len_reg[d_wr_ptr_reg]    <= s1_len;
+      d_size_reg[d_wr_ptr_reg]   <= s1_size;
+      d_wrap_reg[d_wr_ptr_reg]   <= s1_wrap;
+      d_fixed_reg[d_wr_ptr_reg]  <= s1_fixed;
       d_decerr_reg[d_wr_ptr_reg] <= !s1_legal;
       d_lmask_reg[d_wr_ptr_reg]  <= s1_lmask;
       d_cmask_reg[d_wr_ptr_reg]  <= s1_span_m1[CMASK_W-1:0];

@@ -67,42 +67,24 @@ module sl_port_wr #(
   localparam B_IDX_W = 3;
   localparam B_CNT_W = 4;
   localparam SEQ_W = 16;
-  localparam PAGE_LSB = 12;
   localparam HALF_BIT = 5;
   localparam LANE_W = 5;
   localparam [`SL_AXI_SIZE_W-1:0] LINE_SIZE = `SL_LINE_OFS_W;
 
   // Acceptance and check stages
-  reg                           s0_valid_reg;
-  reg                           s0_fresh_reg;
-  reg                           s0_checked_reg;
-  reg                           s0_legal_reg;
-  reg     [           ID_W-1:0] s0_id_reg;
-  reg     [ `SL_AXI_ADDR_W-1:0] s0_addr_reg;
-  reg     [  `SL_AXI_LEN_W-1:0] s0_len_reg;
-  reg     [ `SL_AXI_SIZE_W-1:0] s0_size_reg;
-  reg     [`SL_AXI_BURST_W-1:0] s0_burst_reg;
-  reg     [   `SL_AXI_ADDR_W:0] s0_hi_reg;
-  wire                          s0_check;
-  wire                          s0_legal;
-  wire                          s0_move;
-
-  reg                           s1_valid_reg;
-  reg                           s1_fresh_reg;
-  reg                           s1_legal_reg;
-  reg     [           ID_W-1:0] s1_id_reg;
-  reg     [ `SL_AXI_ADDR_W-1:0] s1_addr_reg;
-  reg     [  `SL_AXI_LEN_W-1:0] s1_len_reg;
-  reg     [ `SL_AXI_SIZE_W-1:0] s1_size_reg;
-  reg                           s1_wrap_reg;
-  reg                           s1_fixed_reg;
-  reg     [   `SL_AXI_ADDR_W:0] s1_hi_reg;
-
-  wire    [ `SL_AXI_ADDR_W-1:0] aw_size_mask;
-  wire    [         SPAN_W-1:0] aw_span_m1;
-  wire    [   `SL_AXI_ADDR_W:0] aw_hi;
   wire                          aw_take;
+  wire                          aw_advance;
+  wire                          s1_valid;
+  wire                          s1_fresh;
   wire                          s1_legal;
+  wire                          s1_legal_held;
+  wire    [           ID_W-1:0] s1_id;
+  wire    [ `SL_AXI_ADDR_W-1:0] s1_addr;
+  wire    [  `SL_AXI_LEN_W-1:0] s1_len;
+  wire    [ `SL_AXI_SIZE_W-1:0] s1_size;
+  wire                          s1_wrap;
+  wire                          s1_fixed;
+  wire    [   `SL_AXI_ADDR_W:0] s1_hi;
   wire                          s1_move;
   // Only the container bits of a WRAP burst are needed here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -187,87 +169,45 @@ module sl_port_wr #(
   // -------------------------------------------------------------------------
   // AW acceptance and check stages
   // -------------------------------------------------------------------------
-  // As on the read side: the AW is registered as it is taken, its highest byte
-  // is added up in the next cycle and checked in the cycle after
-  assign s_axi_awready = rst_n && !aw_block && !(s0_valid_reg && s1_valid_reg);
-  assign aw_take = s_axi_awvalid && s_axi_awready;
+  sl_port_burst #(
+      .ID_W(ID_W)
+  ) u_burst (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_axi_id    (s_axi_awid),
+      .s_axi_addr  (s_axi_awaddr),
+      .s_axi_len   (s_axi_awlen),
+      .s_axi_size  (s_axi_awsize),
+      .s_axi_burst (s_axi_awburst),
+      .s_axi_valid (s_axi_awvalid),
+      .s_axi_ready (s_axi_awready),
+      .block       (aw_block),
+      .chk_lo_page (chk_lo_page),
+      .chk_hi_addr (chk_hi_addr),
+      .chk_legal   (chk_legal),
+      .take        (aw_take),
+      .advance     (aw_advance),
+      .m_valid     (s1_valid),
+      .m_move      (s1_move),
+      .m_fresh     (s1_fresh),
+      .m_legal     (s1_legal),
+      .m_legal_held(s1_legal_held),
+      .m_id        (s1_id),
+      .m_addr      (s1_addr),
+      .m_len       (s1_len),
+      .m_size      (s1_size),
+      .m_wrap      (s1_wrap),
+      .m_fixed     (s1_fixed),
+      .m_hi        (s1_hi)
+  );
 
-  assign aw_size_mask = ~({`SL_AXI_ADDR_W{1'b1}} << s0_size_reg);
-  assign aw_span_m1 = ({{(SPAN_W - `SL_AXI_LEN_W) {1'b0}}, s0_len_reg} << s0_size_reg) |
-      aw_size_mask[SPAN_W-1:0];
-  assign aw_hi = (s0_burst_reg == `SL_BURST_INCR) ?
-      ({1'b0, s0_addr_reg & ~aw_size_mask} + {{(`SL_AXI_ADDR_W + 1 - SPAN_W) {1'b0}}, aw_span_m1}) :
-      (s0_burst_reg == `SL_BURST_WRAP) ?
-      {1'b0, s0_addr_reg | {{(`SL_AXI_ADDR_W - SPAN_W) {1'b0}}, aw_span_m1}} :
-      {1'b0, s0_addr_reg | aw_size_mask};
+  // Stage signals that only the read side needs
+  wire unused_stage = &{1'b0, aw_take, aw_advance, s1_fresh, s1_legal_held, s1_hi};
 
-  assign s0_check = s0_valid_reg && !s0_fresh_reg && !s0_checked_reg;
-  assign s0_legal = s0_check ? chk_legal : s0_legal_reg;
-  assign s0_move = s0_valid_reg && (!s1_valid_reg || s1_move);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s0_valid_reg   <= 1'b0;
-      s0_fresh_reg   <= 1'b0;
-      s0_checked_reg <= 1'b0;
-      s1_valid_reg   <= 1'b0;
-      s1_fresh_reg   <= 1'b0;
-    end else begin
-      if (aw_take) begin
-        s0_valid_reg   <= 1'b1;
-        s0_checked_reg <= 1'b0;
-      end else begin
-        if (s0_move) begin
-          s0_valid_reg <= 1'b0;
-        end
-        if (s0_check) begin
-          s0_checked_reg <= 1'b1;
-        end
-      end
-      s0_fresh_reg <= aw_take;
-      if (s0_move) begin
-        s1_valid_reg <= 1'b1;
-      end else if (s1_move) begin
-        s1_valid_reg <= 1'b0;
-      end
-      s1_fresh_reg <= s0_move && s0_fresh_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (aw_take) begin
-      s0_id_reg    <= s_axi_awid;
-      s0_addr_reg  <= s_axi_awaddr;
-      s0_len_reg   <= s_axi_awlen;
-      s0_size_reg  <= s_axi_awsize;
-      s0_burst_reg <= s_axi_awburst;
-    end
-    if (s0_check) begin
-      s0_legal_reg <= chk_legal;
-    end
-    s0_hi_reg <= aw_hi;
-    if (s0_move) begin
-      s1_id_reg    <= s0_id_reg;
-      s1_addr_reg  <= s0_addr_reg;
-      s1_len_reg   <= s0_len_reg;
-      s1_size_reg  <= s0_size_reg;
-      s1_wrap_reg  <= (s0_burst_reg == `SL_BURST_WRAP);
-      s1_fixed_reg <= (s0_burst_reg == `SL_BURST_FIXED);
-      s1_hi_reg    <= aw_hi;
-      s1_legal_reg <= s0_legal;
-    end else if (s1_fresh_reg) begin
-      s1_legal_reg <= chk_legal;
-    end
-  end
-
-  assign chk_lo_page = s1_fresh_reg ? s1_addr_reg[PAGE_LSB+:`SL_FW_PAGE_W] :
-      s0_addr_reg[PAGE_LSB+:`SL_FW_PAGE_W];
-  assign chk_hi_addr = s1_fresh_reg ? s1_hi_reg : s0_hi_reg;
-  assign s1_legal = s1_fresh_reg ? chk_legal : s1_legal_reg;
-  assign s1_span_m1 = ({{(SPAN_W - `SL_AXI_LEN_W) {1'b0}}, s1_len_reg} << s1_size_reg) |
-      ~({SPAN_W{1'b1}} << s1_size_reg);
-  assign s1_ofs = s1_addr_reg[OFS_W-1:0] & ({OFS_W{1'b1}} << s1_size_reg);
-  assign s1_move = s1_valid_reg && (!ws_active_reg || (ws_step && ws_last));
+  assign s1_span_m1 = ({{(SPAN_W - `SL_AXI_LEN_W) {1'b0}}, s1_len} << s1_size) |
+      ~({SPAN_W{1'b1}} << s1_size);
+  assign s1_ofs = s1_addr[OFS_W-1:0] & ({OFS_W{1'b1}} << s1_size);
+  assign s1_move = s1_valid && (!ws_active_reg || (ws_step && ws_last));
 
   // -------------------------------------------------------------------------
   // W queue
@@ -369,19 +309,19 @@ module sl_port_wr #(
 
   always @(posedge clk) begin
     if (s1_move) begin
-      ws_id_reg <= s1_id_reg;
-      ws_line_reg <= s1_addr_reg[`SL_AXI_ADDR_W-1:`SL_LINE_OFS_W];
+      ws_id_reg <= s1_id;
+      ws_line_reg <= s1_addr[`SL_AXI_ADDR_W-1:`SL_LINE_OFS_W];
       ws_addr_reg <= s1_ofs;
-      ws_left_reg <= s1_len_reg;
-      ws_size_reg <= s1_size_reg;
-      ws_wrap_reg <= s1_wrap_reg;
-      ws_fixed_reg <= s1_fixed_reg;
+      ws_left_reg <= s1_len;
+      ws_size_reg <= s1_size;
+      ws_wrap_reg <= s1_wrap;
+      ws_fixed_reg <= s1_fixed;
       ws_decerr_reg <= !s1_legal;
       ws_cmask_reg <= s1_span_m1[CMASK_W-1:0];
       ws_lmask_reg <= s1_span_m1[`SL_LINE_OFS_W+:LM_W];
-      ws_cross_reg <= (s1_size_reg <= LINE_SIZE) && (!s1_wrap_reg || s1_span_m1[`SL_LINE_OFS_W]);
-      ws_low_reg <= ~({`SL_LINE_OFS_W{1'b1}} << s1_size_reg);
-      ws_revisit_reg <= s1_wrap_reg && (s1_span_m1[`SL_LINE_OFS_W+:LM_W] != {LM_W{1'b0}}) &&
+      ws_cross_reg <= (s1_size <= LINE_SIZE) && (!s1_wrap || s1_span_m1[`SL_LINE_OFS_W]);
+      ws_low_reg <= ~({`SL_LINE_OFS_W{1'b1}} << s1_size);
+      ws_revisit_reg <= s1_wrap && (s1_span_m1[`SL_LINE_OFS_W+:LM_W] != {LM_W{1'b0}}) &&
           (s1_ofs[`SL_LINE_OFS_W-1:0] != {`SL_LINE_OFS_W{1'b0}});
       ws_head_reg <= 1'b1;
     end else if (ws_step) begin

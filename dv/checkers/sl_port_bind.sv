@@ -6,6 +6,6 @@ bind sl_port sl_port_chk #(
     .*,
     .rbuf_read     (u_rd.ram_rd0 || u_rd.ram_rd1),
     .rbuf_read_slot(u_rd.rw_slot_reg),
-    .rd_check_clash(u_rd.s0_check && u_rd.s1_fresh_reg),
-    .wr_check_clash(u_wr.s0_check && u_wr.s1_fresh_reg)
+    .rd_check_clash(u_rd.u_burst.s0_check && u_rd.u_burst.s1_fresh_reg),
+    .wr_check_clash(u_wr.u_burst.s0_check && u_wr.u_burst.s1_fresh_reg)
 );

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/sl_ram_1r1w.v
+rtl/sl_port_burst.v
 rtl/sl_port_fw.v
 rtl/sl_port_rd.v
 rtl/sl_port_wr.v
