@@ -103,9 +103,9 @@ RD only, because a line rewritten by a WR must read clean.
    * - ``order_retry_sees_old_data``
      - ``top_order_retry_sees_old_data``
    * - ``scrub_write_during_scrub_read``
-     - planned
+     - ``top_scrub_write_during_scrub_read``
    * - ``scrub_write_after_scrub_decode``
-     - planned
+     - ``top_scrub_write_after_scrub_decode``
    * - ``poison_forward_slverr``
      - ``top_poison``
    * - ``poison_cleared_by_coalesced_halves``
@@ -133,6 +133,76 @@ RD only, because a line rewritten by a WR must read clean.
    * - ``pick_partial_write_under_reads``
      - ``top_pick_partial_write_under_reads``
 
+Reliability tests
+-----------------
+
+The reference model sees every line that the device models return on the DFI,
+pairs it with its RD and the fold address of the row open in that bank, and
+decodes it with the testbench's own Reed-Solomon model, which is checked
+against the worked example of the specification at the start of each of
+these tests. Every decode that is not clean is an expected event, with its
+type, subchannel, fold address and syndrome word. The requester is any port
+with a read or a partial write of the line outstanding, or the scrubber once
+it has been enabled, and the retry flag follows from the previous bad decode
+of the line. The model keeps the counters, the eight-record log with its
+overflow flag, and the ``IRQ_STATUS`` bits of the reliability sources. It
+learns ``RAS_CFG``, ``IRQ_MASK``, ``IRQ_STATUS`` clears, ``ERRLOG_POP`` and
+``OVF`` clears from the APB port as they are written. The registers are
+compared once no DRAM read is left in flight, and each log record is
+compared with the model before it is popped. The scrub tests use a map of one
+rank and no row bits, so a pass has 8,192 lines, and load the lines and their
+faults directly into the device models.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``top_ras_log``
+     - CE, UE and MISADDR events from host reads, an intermittent UE whose
+       retry is clean, a solid one that gets SLVERR, the same with
+       ``RETRY_EN`` 0, the log filled past eight records twice, ``OVF`` and
+       ``LOG_OVF``, a write to ``COUNT``, ``ERRLOG_POP`` of a full and an empty
+       log, and every record against the model
+   * - ``top_ras_irq``
+     - ``IRQ_MASK`` gating ``irq``, write-1-to-clear of one bit and of the
+       others, and a clearing write of ``CE`` swept over twelve cycles around
+       the event, which must leave the bit set when the write's access cycle
+       is the event's cycle or earlier (the event cycle is taken as two
+       cycles before ``irq`` rises)
+   * - ``top_ras_stream_retry``
+     - a double-device fault on twelve lines of the four streaming ports
+       under the load of the streaming latency test, with refresh windows of
+       length 0: two RDs and two UE events (the second with ``RETRY`` set) per
+       bad line, SLVERR on that line only, and every other streaming burst
+       within 192 cycles of its AR
+   * - ``top_scrub_kill``
+     - one device corrupted in the stored image of every line on one
+       subchannel and stuck at ones on the other, no host traffic: every line
+       read once in the first pass, one CE event and one write-back per bad
+       line, no ``SCRUB_PASS`` before the last line, two passes, and the
+       device models holding the corrected line everywhere
+   * - ``top_scrub_reset``
+     - reset after about 3,000 reads of a pass, a write, a read and an APB
+       read in the first cycle after it, the reliability registers at their
+       reset values, no scrub read until ``SCRUB_EN`` is set again, and a new
+       pass from the first line
+   * - ``top_scrub_write_during_scrub_read``,
+       ``top_scrub_write_after_scrub_decode``
+     - partial host writes to a corrupted line timed from the scrub read of
+       the line before, each classified from its column commands as held and
+       dropped (two RDs, one WR), coalesced into the write-back (one RD, one
+       WR), behind it (two WRs) or ahead of the scrub read;
+       ``SCRUB_WB_DROPS`` equal to the held rounds, the host bytes over the
+       corrected line on every later read, and at least one round of the
+       test's own case
+   * - ``top_scrub_host_writes``
+     - a failed device on each subchannel, the scrubber running, and two
+       ports writing (full and partial) and reading the lines the scrubber is
+       about to reach, with every later read and a read-back of the whole
+       range checked by the model. ``SCRUB_WB_DROPS`` is printed, not
+       predicted, because it depends on the grant order
+
 Planned tests
 -------------
 
@@ -159,22 +229,8 @@ row-hammer control and reliability). They are written when the unit lands.
        the programmed activation threshold between refreshes of its neighbours
    * - Seventeen rows of one bank activated in turn
      - the tracker guarantee 2N/17 + 2M <= T holds in the device model
-   * - A failed device, the scrubber running, and host writes to the line being
-       scrubbed
-     - every later read returns the host data
-   * - An uncorrectable error on a streaming read, its retry, then poison
-     - one retry into the same slot, SLVERR on the line, one log record
    * - Self-refresh entry and exit under traffic
      - tXS is honoured after SRX and the debit restarts at zero
-   * - ``scrub_write_during_scrub_read``: one device of a line corrupted, the
-       scrubber reading it, and a host write to the line while the scrub read
-       is in flight
-     - the host write waits for the scrub decode, the write-back is dropped
-       and counted in ``SCRUB_WB_DROPS``, and later reads return the host data
-   * - ``scrub_write_after_scrub_decode``: as above, with the host write
-       arriving in the cycles just after the scrub decode
-     - the write-back is ordered before the host write or coalesced under it,
-       and later reads return the host data
    * - ``pick_ref_after_command``: a forced refresh due while the banks of the
        rank are being precharged or one was just activated
      - exactly one REF, no command in the cycle after it, and no REF in the

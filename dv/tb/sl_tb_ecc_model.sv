@@ -23,6 +23,7 @@ package sl_tb_ecc_pkg;
     line_t       data;
     int          position;
     bit [7:0]    cw_mask;
+    bit [31:0]   syndrome;
   } decode_t;
 
   function automatic bit [7:0] gf_mul(bit [7:0] a, bit [7:0] b);
@@ -35,10 +36,20 @@ package sl_tb_ecc_pkg;
     return product;
   endfunction
 
+  // Powers of alpha, filled on first use
+  bit [7:0] alpha_power[255];
+  bit alpha_ready = 0;
+
   function automatic bit [7:0] gf_pow_alpha(int e);
-    bit [7:0] v = 8'h01;
-    for (int i = 0; i < e; i++) v = gf_mul(v, 8'h02);
-    return v;
+    if (!alpha_ready) begin
+      bit [7:0] v = 8'h01;
+      for (int i = 0; i < 255; i++) begin
+        alpha_power[i] = v;
+        v = gf_mul(v, 8'h02);
+      end
+      alpha_ready = 1;
+    end
+    return alpha_power[((e%255)+255)%255];
   endfunction
 
   // Fold address {rank, bg, ba, row, col}
@@ -129,11 +140,13 @@ package sl_tb_ecc_pkg;
     outcome.data = image_data(image);
     outcome.cw_mask = 0;
     outcome.position = 15;
+    outcome.syndrome = 0;
     for (int k = 0; k < CODEWORDS; k++) begin
       codeword_from_image(image, k, fold, c);
       syndromes(c, s1, s2);
       location[k] = -1;
       if (s1 == 0 && s2 == 0) continue;
+      if (outcome.cw_mask == 0) outcome.syndrome[15:0] = {s2, s1};
       outcome.cw_mask[k] = 1;
       location[k] = 99;
       if (s1 != 0)
@@ -158,7 +171,62 @@ package sl_tb_ecc_pkg;
       outcome.position = common;
     end
     if (outcome.result == DEC_UE || outcome.result == DEC_MISADDR) outcome.data = image_data(image);
+    outcome.syndrome[23:16] = outcome.cw_mask;
+    outcome.syndrome[27:24] = outcome.position;
     return outcome;
+  endfunction
+
+  // Error log type of a decode: 1 CE, 2 UE, 3 MISADDR, 0 for a clean line
+  function automatic int log_type(dec_result_e result);
+    case (result)
+      DEC_CE: return 1;
+      DEC_UE: return 2;
+      DEC_MISADDR: return 3;
+      default: return 0;
+    endcase
+  endfunction
+
+  // The worked example of the ECC section, codeword 0 only, against this model
+  function automatic string worked_example_mismatch();
+    bit [30:0] fold = fold_address(1, 3'd5, 2'd2, 18'h12345, 7'h3A);
+    line_t data = 64'hEFCD_AB89_6745_2301;
+    image_t image;
+    image_t bad;
+    decode_t outcome;
+    if (fold != 31'h6C91_A2BA) return $sformatf("fold address 0x%08h", fold);
+    image = encode_line(data, fold);
+    if (image_symbol(image, 0, 8) != 8'hD0 || image_symbol(image, 0, 9) != 8'hA8)
+      return $sformatf(
+          "check symbols %02h %02h", image_symbol(image, 0, 8), image_symbol(image, 0, 9)
+      );
+    if (image[79:0] != 80'hADEC_A864_2080_FDB9_7531)
+      return $sformatf("first beats 0x%020h", image[79:0]);
+
+    // Device 3 XOR 0x5A in codeword 0 only
+    bad = image;
+    set_image_symbol(bad, 0, 3, image_symbol(image, 0, 3) ^ 8'h5A);
+    outcome = decode_line(bad, fold);
+    if (outcome.result != DEC_CE || outcome.syndrome != 32'h0501_308F || outcome.data != data)
+      return $sformatf(
+          "device 3 error gives result %0d syndrome 0x%08h", outcome.result, outcome.syndrome
+      );
+
+    // Row 0x12344 read where 0x12345 was written
+    outcome = decode_line(image, fold_address(1, 3'd5, 2'd2, 18'h12344, 7'h3A));
+    if (outcome.result != DEC_MISADDR || outcome.syndrome[15:0] != 16'h0C98 ||
+        outcome.position != 10)
+      return $sformatf(
+          "misaddressed read gives result %0d syndrome 0x%08h", outcome.result, outcome.syndrome
+      );
+
+    // Poisoned line
+    outcome = decode_line(encode_line(data, fold, 1), fold);
+    if (outcome.result != DEC_UE || outcome.syndrome[15:0] != 16'h241C ||
+        outcome.syndrome[27:24] != 15)
+      return $sformatf(
+          "poisoned line gives result %0d syndrome 0x%08h", outcome.result, outcome.syndrome
+      );
+    return "";
   endfunction
 
   // Valid codeword, poisoned codeword or neither

@@ -234,6 +234,41 @@ package sl_tb_pkg;
     sl_tb_write_record records[$];
   endclass
 
+  // One decode event as the error log should hold it
+  class sl_tb_ras_event;
+    int kind;
+    bit [6:0] requesters;
+    int sc;
+    int retry;
+    bit [30:0] fold;
+    bit [31:0] syndrome;
+    longint t;
+
+    // Register images of the record: ERRLOG_INFO without its requester, ERRLOG_ADDR, ERRLOG_SYND
+    function bit agrees_with(bit [31:0] info, bit [31:0] addr, bit [31:0] synd);
+      if (info[1:0] != kind || info[8] != sc || !requesters[info[6:4]]) return 0;
+      if (retry != 2 && info[9] != retry) return 0;
+      return addr == {1'b0, fold} && synd == syndrome;
+    endfunction
+
+    function string describe();
+      string who = "";
+      for (int p = 0; p < 7; p++) if (requesters[p]) who = {who, $sformatf("%0d", p)};
+      return $sformatf(
+          "%s sc %0d requester {%s} retry %s fold 0x%08h syndrome 0x%08h at cycle %0d",
+          kind == 1 ? "CE" : kind == 2 ? "UE" : "MISADDR",
+          sc,
+          who,
+          retry == 2 ? "0/1" : $sformatf(
+              "%0d", retry
+          ),
+          fold,
+          syndrome,
+          t
+      );
+    endfunction
+  endclass
+
   class sl_tb_ref_model;
     sl_tb_map map;
     fw_set_t fw_current[6];
@@ -263,6 +298,21 @@ package sl_tb_pkg;
     int streaming_worst = 0;
     int streaming_count = 0;
 
+    // Reliability reports, predicted from every DRAM read the DFI returns
+    bit ras_retry_en = 1;
+    bit ras_scrub_seen = 0;
+    bit [7:0] irq_mask = 0;
+    bit [7:0] irq_status = 0;
+    longint err_count[4];
+    longint scrub_wb_drops = 0;
+    bit scrub_wb_drops_known = 1;
+    sl_tb_ras_event ras_events[$];
+    sl_tb_ras_event ras_log[$];
+    bit ras_log_ovf = 0;
+    int retry_pending[bit [31:0]];
+    bit [5:0] partial_writers[bit [33:0]];
+    longint dram_reads[2];
+
     function new();
       map = new();
       for (int p = 0; p < 6; p++) begin
@@ -279,6 +329,111 @@ package sl_tb_pkg;
       clear_counters();
     endfunction
 
+    // Reliability state after a reset of the block
+    function void ras_reset();
+      ras_retry_en = 1;
+      ras_scrub_seen = 0;
+      irq_mask = 0;
+      irq_status = 0;
+      foreach (err_count[i]) err_count[i] = 0;
+      scrub_wb_drops = 0;
+      scrub_wb_drops_known = 1;
+      ras_events.delete();
+      ras_log.delete();
+      ras_log_ovf = 0;
+      retry_pending.delete();
+      partial_writers.delete();
+      dram_reads[0] = 0;
+      dram_reads[1] = 0;
+    endfunction
+
+    // Register writes as the APB port takes them
+    function void register_written(bit [15:0] addr, bit [31:0] data);
+      case (addr)
+        16'h000C: irq_status &= ~data[7:0];
+        16'h0010: irq_mask = data[7:0];
+        16'h0240: begin
+          ras_retry_en = data[0];
+          if (data[1]) ras_scrub_seen = 1;
+        end
+        16'h0260: if (data[8]) ras_log_ovf = 0;
+        16'h0270: if (data[0] && ras_log.size() > 0) void'(ras_log.pop_front());
+        default:  ;
+      endcase
+    endfunction
+
+    // Who may have sent a DRAM read of a line: ports with a read or a partial write of it
+    // outstanding, and the scrubber once it has been enabled
+    function bit [6:0] requesters_of(bit [33:0] line, longint t, output bit [6:0] readers);
+      bit [6:0] who = 0;
+      readers = 0;
+      foreach (reads_outstanding[i]) begin
+        sl_tb_burst b = reads_outstanding[i];
+        bit [39:0] low, high;
+        if (!b.may_okay || b.t_accept > t) continue;
+        b.extent(low, high);
+        if (low[39:6] <= line && high[39:6] >= line) readers[b.port] = 1;
+      end
+      who = readers;
+      if (partial_writers.exists(line)) who[5:0] |= partial_writers[line];
+      if (ras_scrub_seen) who[6] = 1;
+      return who;
+    endfunction
+
+    // Every DRAM read as returned on the DFI, decoded with the independent code model
+    function void dram_decode(int sc, bit [30:0] fold, image_t image, longint t);
+      decode_t outcome = decode_line(image, fold);
+      bit [31:0] key = {sc[0], fold};
+      int kind = log_type(outcome.result);
+      bit [33:0] line;
+      bit [6:0] readers;
+      sl_tb_ras_event e;
+      dram_reads[sc]++;
+      if (kind == 0) begin
+        if (retry_pending.exists(key)) retry_pending.delete(key);
+        return;
+      end
+      e = new();
+      e.kind = kind;
+      e.sc = sc;
+      e.fold = fold;
+      e.syndrome = outcome.syndrome;
+      e.t = t;
+      line = map.line_of(sc, fold[30], fold[29:27], fold[26:25], fold[24:7], fold[6:0]);
+      e.requesters = requesters_of(line, t, readers);
+
+      // A host read with a bad first decode reads once more, merge and scrub reads never do.
+      // When other requesters could have sent the read, the retry flag may be either.
+      e.retry = 0;
+      if (retry_pending.exists(key)) begin
+        e.retry = retry_pending[key];
+        retry_pending.delete(key);
+      end
+      if (e.retry != 1 && readers != 0 && ras_retry_en && kind != 1)
+        retry_pending[key] = (e.retry == 0 && !ras_scrub_seen && !partial_writers.exists(
+            line
+        )) ? 1 : 2;
+
+      err_count[kind]++;
+      irq_status[kind-1] = 1;
+      ras_events.push_back(e);
+      if (ras_log.size() < 8) ras_log.push_back(e);
+      else begin
+        ras_log_ovf   = 1;
+        irq_status[3] = 1;
+      end
+    endfunction
+
+    // Index in the predicted log of the record the block shows, or -1. Two events decoded within
+    // a few cycles of each other (one per subchannel) may enter the log in either order.
+    function int find_log_record(bit [31:0] info, bit [31:0] addr, bit [31:0] synd);
+      for (int i = 0; i < ras_log.size(); i++) begin
+        if (ras_log[i].t > ras_log[0].t + 4) break;
+        if (ras_log[i].agrees_with(info, addr, synd)) return i;
+      end
+      return -1;
+    endfunction
+
     function void clear_counters();
       for (int p = 0; p < 6; p++) begin
         rd_bytes[p] = 0;
@@ -288,6 +443,7 @@ package sl_tb_pkg;
         slverr_beats[p] = 0;
         worst_latency[p] = 0;
       end
+      ras_reset();
     endfunction
 
     function void fail(string message);
@@ -386,6 +542,10 @@ package sl_tb_pkg;
       if (b.burst == 0) fixed_beats(b, t);
       foreach (masks[line]) begin
         sl_tb_write_record r = new();
+        if (masks[line] != '1) begin
+          if (!partial_writers.exists(line)) partial_writers[line] = 0;
+          partial_writers[line][b.port] = 1;
+        end
         r.port = b.port;
         r.seq  = b.seq;
         r.t_aw = t;

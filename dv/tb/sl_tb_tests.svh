@@ -54,8 +54,6 @@ task automatic test_boot();
 
   // Enable, then the refusals that depend on it
   csr_write(`SL_CSR_CTRL, 32'h1);
-  u_ddr0.start_refresh_check(refresh_gap());
-  u_ddr1.start_refresh_check(refresh_gap());
   csr_write(`SL_CSR_TIM0, 32'h0101_0101, 1);
   csr_write(`SL_CSR_MAP_CFG, 32'h0000_0110, 1);
   csr_write(`SL_CSR_INIT_CFG, 32'h1, 1);
@@ -312,6 +310,8 @@ task automatic test_ecc_kill();
   int device1 = $urandom_range(9, 0);
   apply_reset();
   boot();
+  ras_monitor_start();
+  csr_write(`SL_CSR_IRQ_MASK, 32'h1 << `SL_IRQ_CE | 32'h1 << `SL_IRQ_LOG_OVF);
   for (int i = 0; i < 128; i++) void'(write_burst(0, 40'hA_0000 + 128 * i, 3));
   wait_dram_idle();
   u_ddr0.kill_device   = device0;
@@ -325,9 +325,13 @@ task automatic test_ecc_kill();
   join
   wait_idle();
   read_back(2, 40'hA_0000, 256);
+  ras_settle();
   check_ras_counter(`SL_CSR_ERR_CNT_CE, 1, 1, "ERR_CNT_CE");
   check_ras_counter(`SL_CSR_ERR_CNT_UE, 0, 0, "ERR_CNT_UE");
   check_ras_counter(`SL_CSR_ERR_CNT_MISADDR, 0, 0, "ERR_CNT_MISADDR");
+  check_ras_registers("killed devices");
+  pop_log_records("killed devices", 8);
+  check_ras_registers("log drained");
   u_ddr0.clear_faults();
   u_ddr1.clear_faults();
   read_back(3, 40'hA_0000, 256);
@@ -339,6 +343,8 @@ task automatic test_ecc_misroute();
   bit [31:0] data;
   apply_reset();
   boot();
+  ras_monitor_start();
+  csr_write(`SL_CSR_IRQ_MASK, 32'h1 << `SL_IRQ_MISADDR);
   for (int i = 0; i < 64; i++) void'(write_burst(0, 40'hC_0000 + 64 * i, 1));
   wait_dram_idle();
   u_ddr0.misroute_mask = 18'h1;
@@ -348,9 +354,11 @@ task automatic test_ecc_misroute();
     void'(read_burst(1, 40'hC_0000 + 64 * i, 1));
   end
   wait_idle();
+  ras_settle();
   check(model.slverr_beats[1] == 2 * lines_sc0, $sformatf(
         "%0d SLVERR beats, expected %0d", model.slverr_beats[1], 2 * lines_sc0));
   check_ras_counter(`SL_CSR_ERR_CNT_MISADDR, 2 * lines_sc0, 0, "ERR_CNT_MISADDR");
+  check_ras_registers("misaddressed reads");
   csr_read(`SL_CSR_IRQ_STATUS, data);
   check(data[`SL_IRQ_MISADDR], "no MISADDR interrupt");
   csr_read(`SL_CSR_ERRLOG_STATUS, data);
@@ -360,6 +368,7 @@ task automatic test_ecc_misroute();
       data[`SL_ERRLOG_INFO_TYPE] == `SL_ECC_MISADDR && data[`SL_ERRLOG_INFO_SC] == 0 &&
         data[`SL_ERRLOG_INFO_PORT] == 1,
       $sformatf("error log info 0x%08h", data));
+  pop_log_records("misaddressed reads", 8);
   u_ddr0.misroute_mask = 0;
   model.sc_fault[0] = FAULT_NONE;
   read_back(2, 40'hC_0000, 64);
@@ -511,6 +520,8 @@ task automatic test_poison();
   bit [31:0] data;
   apply_reset();
   boot();
+  ras_monitor_start();
+  csr_write(`SL_CSR_IRQ_MASK, 32'h1 << `SL_IRQ_UE);
   for (int i = 0; i < 4; i++) addr[i] = address_at(i % 2, 0, 1, 2, 77, 3 + i);
   for (int i = 0; i < 4; i++) void'(write_burst(0, addr[i], 1));
   wait_dram_idle();
@@ -553,7 +564,10 @@ task automatic test_poison();
   // The poison stays in DRAM until a full write
   for (int i = 0; i < 4; i++) void'(read_burst(3, addr[i], 1));
   wait_idle();
+  ras_settle();
   check_ras_counter(`SL_CSR_ERR_CNT_UE, 4, 1, "ERR_CNT_UE");
+  check_ras_registers("poisoned lines");
+  pop_log_records("poisoned lines", 8);
   for (int i = 0; i < 4; i++) void'(write_burst(4, addr[i], 1));
   wait_idle();
   for (int i = 0; i < 4; i++) void'(read_burst(3, addr[i], 1));
@@ -887,8 +901,6 @@ task automatic boot_with_schedule(bit [31:0] cfg0, bit [31:0] cfg2,
   csr_write(`SL_CSR_SCHED_CFG1, cfg1);
   csr_write(`SL_CSR_SCHED_CFG2, cfg2);
   csr_write(`SL_CSR_CTRL, 32'h1);
-  u_ddr0.start_refresh_check(refresh_gap());
-  u_ddr1.start_refresh_check(refresh_gap());
 endtask
 
 // Two aged partial writes to two rows of one bank with no reads
