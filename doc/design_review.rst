@@ -72,8 +72,11 @@ revised plan. The specification gives the resulting rules in full.
      - The write-back is inserted in the cycle of the scrub decode, ahead of
        that cycle's grant, and is dropped when an open write to X is queued or
        the write queue is full.
-     - ``sched_scrub_wb`` tests the scheduler side only. The reliability
-       unit, which holds the scrubber, is not built.
+     - ``sched_scrub_wb`` on the scheduler alone, and at the top level
+       ``top_scrub_host_writes_s1``, ``top_scrub_host_writes_s2``,
+       ``top_scrub_write_during_scrub_read`` and
+       ``top_scrub_write_after_scrub_decode``, where the reference model
+       checks every later read of the line
    * - 6
      - A host writes 8 bytes of line L and then reads L. The merge read of L is
        uncorrectable, so 56 bytes of the merged line are unknown, and the
@@ -84,9 +87,7 @@ revised plan. The specification gives the resulting rules in full.
        merge. A forward from it answers SLVERR, the encoder writes the poison
        pattern, and it clears only when the union of the coalesced masks
        covers the line.
-     - ``sched_poison_fwd``, ``top_poison`` (its data checks pass, and its
-       checks of the error counters fail because the reliability unit is not
-       built)
+     - ``sched_poison_fwd``, ``top_poison``
    * - 7
      - The streaming latency sum left out the second victim ACT, write recovery
        before a PRE, the RFMsb, and an all-bank refresh pulled in at the end of
