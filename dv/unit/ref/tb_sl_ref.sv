@@ -72,7 +72,6 @@ module tb_sl_ref;
   bit frame_prev;
 
   // Refresh accounting for the guarantee of the Frame window section
-  int run_cycles[NR];
   int ticks[NR];
   int refreshes[NR][NBA];
   int cap_seen;
@@ -89,7 +88,7 @@ module tb_sl_ref;
   int rfc1_end_at[NR];
   int rfm_since[`SL_NUM_SB];
   int sr_req_since;
-  int sr_clear_since;
+  bit check_pullin;
 
   // Registered outputs as the model expects them next cycle
   bit all_in_prev_model;
@@ -102,7 +101,7 @@ module tb_sl_ref;
   int checks = 0;
   int errors = 0;
   int n_refab = 0, n_refsb = 0, n_sre = 0, n_srx = 0, n_forced = 0, n_withdraw = 0;
-  int n_window_ab = 0, n_rfm_first = 0, n_resets = 0;
+  int n_window_ab = 0, n_resets = 0;
   string test_name;
   bit trace;
 
@@ -165,7 +164,6 @@ module tb_sl_ref;
       timer[r] = 0;
       sr_state[r] = RUN;
       exit_at[r] = NEVER;
-      run_cycles[r] = 0;
       ticks[r] = 0;
       cap_since[r] = NEVER;
       rfc1_end_at[r] = NEVER;
@@ -183,7 +181,6 @@ module tb_sl_ref;
     prev_force = 1'b0;
     cap_seen = cap_eff();
     sr_req_since = NEVER;
-    sr_clear_since = NEVER;
     all_in_prev_model = 1'b0;
     ref_done_prev = 1'b0;
     for (int g = 0; g < `SL_NUM_SB; g++) begin
@@ -228,7 +225,6 @@ module tb_sl_ref;
       end else if (c == `SL_CMD_REF) begin
         n_refsb++;
         refreshes[rk][ba]++;
-        if (rfm_pend[rk*NBA+ba]) n_rfm_first++;
         round_done[rk][ba] = 1'b1;
         if (round_done[rk][0] && round_done[rk][1] && round_done[rk][2] && round_done[rk][3]) begin
           for (int b = 0; b < NBA; b++) round_done[rk][b] = 1'b0;
@@ -251,7 +247,6 @@ module tb_sl_ref;
     for (int rr = 0; rr < NR; rr++) begin
       if (pay[rr] && debit[rr] > -pullin) debit[rr]--;
       if (refr[rr]) begin
-        run_cycles[rr]++;
         if (timer[rr] >= refi - 1) begin
           timer[rr] = 0;
           ticks[rr]++;
@@ -265,7 +260,6 @@ module tb_sl_ref;
         debit[rr] = 0;
         timer[rr] = 0;
         ticks[rr] = 0;
-        run_cycles[rr] = 0;
         for (int b = 0; b < NBA; b++) begin
           round_done[rr][b] = 1'b0;
           refreshes[rr][b] = 0;
@@ -397,6 +391,17 @@ module tb_sl_ref;
       sr_req_since = NEVER;
     end
 
+    // A long window with a quick stand-in pulls every rank down to the floor,
+    // give or take one interval step during the window
+    if (check_pullin && now == window_end - 1) begin
+      for (int rr = 0; rr < NR; rr++) begin
+        if (refreshing(rr))
+          check(debit[rr] <= -pullin + 1, $sformatf(
+                "rank %0d debit %0d at the end of a long window, floor %0d", rr, debit[rr],
+                -pullin));
+      end
+    end
+
     // Scheduler stand-in: it takes a request, closes banks for a while and
     // issues in cycle t only if the request was valid in cycle t - 1; a
     // request that is withdrawn before it issues is given up
@@ -511,13 +516,22 @@ module tb_sl_ref;
       frame_pulse(1);
       run(200);
     end
+    // Long windows, a few intervals apart
+    reconfigure(1500, 40, 3000, 4, 4, 1'b1, 1'b1);
+    check_pullin = 1'b1;
+    repeat (3) begin
+      run($urandom_range(1500, 4000));
+      frame_pulse(1);
+      run(3100);
+    end
+    check_pullin = 1'b0;
   endtask
 
   task automatic test_cap_frame();
     // The debit reaches the cap just as a frame starts
     take_pct = 0;
     set_phase(100, 25, 300, 2, 2, 1'b1, 1'b1);
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < 9; k++) begin
       int wait_cycles = 0;
       while (debit[0] < cap_eff() - 1 || timer[0] < refi - 2 - k % 3) begin
         step();
@@ -529,6 +543,12 @@ module tb_sl_ref;
       frame_sync = 1'b0;
       run(350);
       if (k == 3) reconfigure(100, 25, 20, 2, 2, 1'b1, 1'b1);
+      // A window that fits a REFab only if the banks close quickly, so a
+      // forced REFab is often withdrawn for the forced REFsb
+      if (k == 5) begin
+        close_max = 30;
+        reconfigure(300, 25, 30, 2, 2, 1'b1, 1'b1);
+      end
     end
   endtask
 
