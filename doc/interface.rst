@@ -2290,9 +2290,9 @@ streaming read to the rank is queued. A REFab is never issued outside a window
 unless ``SB_MODE`` is 0.
 
 Seen on the DFI, the window starts three cycles after the first rising edge
-of ``clk`` that samples ``frame_sync`` high (two synchronizer stages and the
-edge detection). With that edge in cycle *k*, the window covers cycles ``k +
-3`` to ``k + LEN + 2``, and a REFab appears on the DFI only in a cycle *d*
+of ``clk`` that samples ``frame_sync`` high (the second synchronizer stage,
+the window counter and the DFI command register). With that edge in cycle
+*k*, the window covers cycles ``k + 3`` to ``k + LEN + 2``, and a REFab appears on the DFI only in a cycle *d*
 with ``d + RFC1 <= k + LEN + 3``. With the reset values (``LEN`` 2000,
 ``RFC1`` 118) the last REFab of a window can appear in cycle ``k + 1885``. The
 refresh unit asks for a REFab only while it still fits when issued two cycles

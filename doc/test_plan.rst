@@ -321,7 +321,9 @@ within a bounded time. Each of these tests is in ``dv/unit/ref/tests.list``.
        for any
    * - ``ref_cap_frame_s1``
      - the debit reaching the cap in the cycles around a frame edge, with a
-       window that fits a REFab and one that does not
+       window that fits a REFab, one that does not, and one that fits it only
+       when the banks close quickly, so that the forced REFab is often
+       withdrawn for the forced REFsb
    * - ``ref_sb0_s1``
      - ``SB_MODE`` 0: REFab only, inside and outside windows, and at the cap
    * - ``ref_sr_s1``
