@@ -145,7 +145,7 @@ module tb_sl_ref;
   endfunction
 
   task automatic drive_cfg();
-    ref_cfg    = 32'($urandom) & 32'hFFFF_F00C;
+    ref_cfg    = $urandom & 32'hFFFF_F00C;
     ref_cfg[0] = ref_en;
     ref_cfg[1] = sb_mode;
     ref_cfg[7:4] = 4'(cap);
@@ -154,7 +154,7 @@ module tb_sl_ref;
     tim4 = {8'(rfmsb), 24'($urandom)};
     tim5 = {16'(txs), 16'(rfc1)};
     tim6 = {16'($urandom), 16'(refi)};
-    map_cfg = 32'($urandom);
+    map_cfg = $urandom;
     map_cfg[8] = rank1_used;
   endtask
 
