@@ -92,9 +92,10 @@ module sl_ref (
 
   // Frame window
   //
-  // The window counts its cycles left down from LEN. A REFab may be offered
-  // in cycle x only when it still fits if issued two cycles later, because the
-  // request register and the scheduler's offer register each add one cycle.
+  // The window counts its cycles left down from LEN. A REFab decided in cycle
+  // x is offered from x + 1 and may issue from x + 2, because the request
+  // register and the scheduler's offer register each add a cycle, so the fit
+  // flag asks for RFC1 + 2 cycles left.
   reg           frame_prev_reg;
   reg  [TW-1:0] window_left_reg;
   reg           fit_reg;
@@ -119,48 +120,48 @@ module sl_ref (
   end
 
   // Rank state
-  reg signed [   DW-1:0] debit_reg     [0:NR-1];
-  reg        [   TW-1:0] interval_reg  [0:NR-1];
-  reg        [  NBA-1:0] round_reg     [0:NR-1];
-  reg        [      1:0] sr_state_reg  [0:NR-1];
-  reg        [   TW-1:0] exit_wait_reg [0:NR-1];
+  reg signed [           DW-1:0] debit_reg     [0:NR-1];
+  reg        [           TW-1:0] interval_reg  [0:NR-1];
+  reg        [          NBA-1:0] round_reg     [0:NR-1];
+  reg        [              1:0] sr_state_reg  [0:NR-1];
+  reg        [           TW-1:0] exit_wait_reg [0:NR-1];
 
   // Request register
-  reg                    req_valid_reg;
-  reg        [      3:0] req_cmd_reg;
-  reg                    req_ab_reg;
-  reg        [      0:0] req_rank_reg;
-  reg        [      1:0] req_ba_reg;
-  reg                    req_force_reg;
-  reg                    last_rank_reg;
-  reg        [2*NBA-1:0] ref_soon_reg;
-  reg                    sr_active_reg;
+  reg                            req_valid_reg;
+  reg        [`SL_DFI_CMD_W-1:0] req_cmd_reg;
+  reg                            req_ab_reg;
+  reg        [   `SL_RANK_W-1:0] req_rank_reg;
+  reg        [     `SL_BA_W-1:0] req_ba_reg;
+  reg                            req_force_reg;
+  reg                            last_rank_reg;
+  reg        [        2*NBA-1:0] ref_soon_reg;
+  reg                            sr_active_reg;
 
   // Per-rank view
-  reg        [   NR-1:0] refreshing;
-  reg        [   NR-1:0] at_cap;
-  reg        [   NR-1:0] tick;
-  reg        [   NR-1:0] pay;
-  reg        [  NBA-1:0] soon_set      [0:NR-1];
-  reg        [  NBA-1:0] rfm_set       [0:NR-1];
-  reg        [      1:0] sb_ba         [0:NR-1];
+  reg        [           NR-1:0] refreshing;
+  reg        [           NR-1:0] at_cap;
+  reg        [           NR-1:0] tick;
+  reg        [           NR-1:0] pay;
+  reg        [          NBA-1:0] soon_set      [0:NR-1];
+  reg        [          NBA-1:0] rfm_set       [0:NR-1];
+  reg        [     `SL_BA_W-1:0] sb_ba         [0:NR-1];
 
   // What each rank wants now
-  reg        [   NR-1:0] want_valid;
-  reg        [   NR-1:0] want_force;
-  reg        [   NR-1:0] want_ab;
-  reg        [      3:0] want_cmd      [0:NR-1];
-  reg        [      1:0] want_ba       [0:NR-1];
+  reg        [           NR-1:0] want_valid;
+  reg        [           NR-1:0] want_force;
+  reg        [           NR-1:0] want_ab;
+  reg        [`SL_DFI_CMD_W-1:0] want_cmd      [0:NR-1];
+  reg        [     `SL_BA_W-1:0] want_ba       [0:NR-1];
 
-  integer                r;
-  integer                b;
+  integer                        r;
+  integer                        b;
 
   // A rank that has just taken a REFab is blocked for tRFC1, so it gets no
   // postponable request meanwhile. The scheduler works on one maintenance
   // request at a time, and one that waits out tRFC1 would hold up the other
   // rank and row-hammer work.
-  reg        [   TW-1:0] rfc_wait_reg  [0:NR-1];
-  reg        [   NR-1:0] rank_free;
+  reg        [           TW-1:0] rfc_wait_reg  [0:NR-1];
+  reg        [           NR-1:0] rank_free;
 
   always @(posedge clk) begin
     for (r = 0; r < NR; r = r + 1) begin
@@ -193,13 +194,13 @@ module sl_ref (
       end
 
       // Next REFsb of the round, a group with an RFMsb waiting first
-      sb_ba[r] = 2'd0;
+      sb_ba[r] = {`SL_BA_W{1'b0}};
       for (b = NBA - 1; b >= 0; b = b - 1) begin
-        if (~round_reg[r][b]) sb_ba[r] = b[1:0];
+        if (~round_reg[r][b]) sb_ba[r] = b[`SL_BA_W-1:0];
       end
       if (|rfm_set[r]) begin
         for (b = NBA - 1; b >= 0; b = b - 1) begin
-          if (rfm_set[r][b]) sb_ba[r] = b[1:0];
+          if (rfm_set[r][b]) sb_ba[r] = b[`SL_BA_W-1:0];
         end
       end
 
@@ -208,14 +209,14 @@ module sl_ref (
       want_force[r] = 1'b1;
       want_ab[r]    = 1'b0;
       want_cmd[r]   = `SL_CMD_REF;
-      want_ba[r]    = 2'd0;
+      want_ba[r]    = {`SL_BA_W{1'b0}};
       if (ctrl_enable && (sr_state_reg[r] == SR_IN) && !ctrl_sr_req) begin
         want_cmd[r] = `SL_CMD_SRX;
       end else if (ctrl_enable && (sr_state_reg[r] == SR_RUN) && rank_used[r] && ctrl_sr_req) begin
         want_cmd[r] = `SL_CMD_SRE;
       end else if (refreshing[r] && at_cap[r]) begin
         want_ab[r] = ~sb_mode | fit;
-        want_ba[r] = want_ab[r] ? 2'd0 : sb_ba[r];
+        want_ba[r] = want_ab[r] ? {`SL_BA_W{1'b0}} : sb_ba[r];
       end else if (refreshing[r] && sb_mode && |rfm_set[r]) begin
         want_ba[r] = sb_ba[r];
       end else if (refreshing[r] && rank_free[r] && fit && (debit_reg[r] > floor_reg)) begin
@@ -224,7 +225,7 @@ module sl_ref (
       end else if (refreshing[r] && rank_free[r] && (debit_reg[r] >= DEBIT_ONE)) begin
         want_force[r] = 1'b0;
         want_ab[r]    = ~sb_mode;
-        want_ba[r]    = sb_mode ? sb_ba[r] : 2'd0;
+        want_ba[r]    = sb_mode ? sb_ba[r] : {`SL_BA_W{1'b0}};
       end else begin
         want_valid[r] = 1'b0;
         want_force[r] = 1'b0;
@@ -255,7 +256,7 @@ module sl_ref (
       req_cmd_reg   <= `SL_CMD_NOP;
       req_ab_reg    <= 1'b0;
       req_rank_reg  <= 1'b0;
-      req_ba_reg    <= 2'd0;
+      req_ba_reg    <= {`SL_BA_W{1'b0}};
       req_force_reg <= 1'b0;
       last_rank_reg <= 1'b1;
     end else if (m_ref_done) begin
