@@ -7,6 +7,7 @@ rtl/sl_ecc.v
 rtl/sl_ecc_dec.v
 rtl/sl_ecc_enc.v
 rtl/sl_init.v
+rtl/sl_lowest_one.v
 rtl/sl_phy.v
 rtl/sl_port.v
 rtl/sl_port_burst.v

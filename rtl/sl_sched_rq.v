@@ -165,27 +165,47 @@ module sl_sched_rq (
   genvar i;
 
   // Free entry and forward selection, lowest index first
-  genvar b;
-  generate
-    for (i = 0; i < N; i = i + 1) begin : g_lowest
-      localparam [N-1:0] BELOW = ({{(N - 1) {1'b0}}, 1'b1} << i) - 1'b1;
-      assign free_hot[i] = ~valid_reg[i] & ~|(~valid_reg & BELOW);
-      assign fwd_hot[i]  = fwd_rdy[i] & ~|(fwd_rdy & BELOW);
-    end
+  wire                    free_any;
+  wire [`SL_RQ_IDX_W-1:0] fwd_first_idx;
+  wire                    fwd_any;
+  wire [           N-1:0] fwd_pick_hot;
+  wire                    fwd_pick_any;
 
-    for (b = 0; b < `SL_RQ_IDX_W; b = b + 1) begin : g_encode
-      wire [N-1:0] has_bit;
-      for (i = 0; i < N; i = i + 1) begin : g_index
-        localparam [31:0] INDEX = i;
-        assign has_bit[i] = INDEX[b];
-      end
-      assign free_idx_comb[b] = |(free_hot & has_bit);
-      assign fwd_idx_comb[b]  = |(fwd_pick_reg & has_bit);
-    end
-  endgenerate
+  sl_lowest_one #(
+      .WIDTH  (N),
+      .INDEX_W(`SL_RQ_IDX_W)
+  ) u_free (
+      .vec   (~valid_reg),
+      .onehot(free_hot),
+      .index (free_idx_comb),
+      .valid (free_any)
+  );
+
+  sl_lowest_one #(
+      .WIDTH  (N),
+      .INDEX_W(`SL_RQ_IDX_W)
+  ) u_fwd (
+      .vec   (fwd_rdy),
+      .onehot(fwd_hot),
+      .index (fwd_first_idx),
+      .valid (fwd_any)
+  );
+
+  sl_lowest_one #(
+      .WIDTH  (N),
+      .INDEX_W(`SL_RQ_IDX_W),
+      .ONE_HOT(1)
+  ) u_fwd_idx (
+      .vec   (fwd_pick_reg),
+      .onehot(fwd_pick_hot),
+      .index (fwd_idx_comb),
+      .valid (fwd_pick_any)
+  );
+
+  wire unused_lowest = &{1'b0, fwd_first_idx, fwd_any, fwd_pick_hot, fwd_pick_any};
 
   assign free_idx = free_idx_comb;
-  assign full = &valid_reg;
+  assign full = ~free_any;
   assign empty = ~|valid_reg;
   assign count = count_reg;
   assign ins_take = ins_valid & ~full;
@@ -209,6 +229,7 @@ module sl_sched_rq (
   assign fwd_src   = fwd_src_reg;
   assign fwd_scrub = fwd_scrub_reg;
 
+  genvar b;
   generate
     for (b = 0; b < `SL_WQ_IDX_W; b = b + 1) begin : g_fwd_src
       wire [N-1:0] column;
@@ -234,18 +255,25 @@ module sl_sched_rq (
   // state is a retry. The count keeps this hold off the candidate path, and the
   // scheduler keeps the same count to hold the write queue off.
   reg [`SL_RQ_CNT_W-1:0] retry_count_reg;
-  reg                    retry_pick_reg;
+  reg retry_wait_reg;
+  reg retry_pick_reg;
 
-  assign retry_wait = retry_count_reg != {`SL_RQ_CNT_W{1'b0}};
+  wire [`SL_RQ_CNT_W-1:0] retry_count_next = retry_count_reg +
+      {{(`SL_RQ_CNT_W - 1) {1'b0}}, dec_valid & dec_retry} -
+      {{(`SL_RQ_CNT_W - 1) {1'b0}}, rd_issue & retry_pick_reg};
+
+  // The nonzero test is registered to keep it off the candidate path
+  assign retry_wait = retry_wait_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       retry_count_reg <= {`SL_RQ_CNT_W{1'b0}};
+      retry_wait_reg  <= 1'b0;
       retry_pick_reg  <= 1'b0;
     end else begin
-      retry_count_reg <= retry_count_reg + {{(`SL_RQ_CNT_W - 1) {1'b0}}, dec_valid & dec_retry}
-                       - {{(`SL_RQ_CNT_W - 1) {1'b0}}, rd_issue & retry_pick_reg};
-      retry_pick_reg <= retry_wait;
+      retry_count_reg <= retry_count_next;
+      retry_wait_reg  <= retry_count_next != {`SL_RQ_CNT_W{1'b0}};
+      retry_pick_reg  <= retry_wait;
     end
   end
 

@@ -177,26 +177,44 @@ module sl_sched_wq (
   assign ins_line = {ins_bank, ins_row, ins_col};
   assign ins_w    = ins_valid & ins_write;
 
-  // Lowest free and lowest released entry, and the index encodes
-  genvar b;
-  generate
-    for (i = 0; i < N; i = i + 1) begin : g_lowest
-      localparam [N-1:0] BELOW = ({{(N - 1) {1'b0}}, 1'b1} << i) - 1'b1;
-      assign free_hot[i]   = ~valid_reg[i] & ~|(~valid_reg & BELOW);
-      assign report_hot[i] = release_reg[i] & ~|(release_reg & BELOW);
-    end
+  // Lowest free and lowest released entry, and the open-hit source
+  wire         free_any;
+  wire         release_any;
+  wire [N-1:0] open_hot;
+  wire         open_any;
 
-    for (b = 0; b < `SL_WQ_IDX_W; b = b + 1) begin : g_encode
-      wire [N-1:0] has_bit;
-      for (i = 0; i < N; i = i + 1) begin : g_index
-        localparam [31:0] INDEX = i;
-        assign has_bit[i] = INDEX[b];
-      end
-      assign free_idx_comb[b]   = |(free_hot & has_bit);
-      assign src_comb[b]        = |(open_hit & has_bit);
-      assign report_idx_comb[b] = |(report_hot & has_bit);
-    end
-  endgenerate
+  sl_lowest_one #(
+      .WIDTH  (N),
+      .INDEX_W(`SL_WQ_IDX_W)
+  ) u_free (
+      .vec   (~valid_reg),
+      .onehot(free_hot),
+      .index (free_idx_comb),
+      .valid (free_any)
+  );
+
+  sl_lowest_one #(
+      .WIDTH  (N),
+      .INDEX_W(`SL_WQ_IDX_W)
+  ) u_report (
+      .vec   (release_reg),
+      .onehot(report_hot),
+      .index (report_idx_comb),
+      .valid (release_any)
+  );
+
+  sl_lowest_one #(
+      .WIDTH  (N),
+      .INDEX_W(`SL_WQ_IDX_W),
+      .ONE_HOT(1)
+  ) u_src (
+      .vec   (open_hit),
+      .onehot(open_hot),
+      .index (src_comb),
+      .valid (open_any)
+  );
+
+  wire unused_open_hot = &{1'b0, open_hot};
 
   always @* begin
     issuable_comb = {`SL_WQ_CNT_W{1'b0}};
@@ -218,10 +236,10 @@ module sl_sched_wq (
       assign src_mask[m] = |(open_hit & column);
     end
   endgenerate
-  assign ins_fwd = ins_valid & ~ins_write & (|open_hit);
+  assign ins_fwd = ins_valid & ~ins_write & open_any;
   assign ins_src = src_comb;
   assign ins_coalesce = ins_w & |(open_hit & fwd_zero);
-  assign ins_alloc = ins_w & ~ins_coalesce & ~(&valid_reg);
+  assign ins_alloc = ins_w & ~ins_coalesce & free_any;
   assign ins_widx = ins_coalesce ? src_comb : free_idx_comb;
   assign coal_fill = &(src_mask | ins_mask);
   assign wb_conflict = |(valid_reg & pending_reg & tail_reg & wb_tail_hit);
@@ -234,7 +252,7 @@ module sl_sched_wq (
   assign alloc_vec = alloc_any ? free_hot : {N{1'b0}};
   assign coal_vec = ins_coalesce ? open_hit : {N{1'b0}};
   assign clear_tail = ins_alloc ? tail_hit : (wb_alloc ? (tail_reg & wb_tail_hit) : {N{1'b0}});
-  assign report = ~ins_coalesce & (|release_reg);
+  assign report = ~ins_coalesce & release_any;
   assign report_vec = report ? report_hot : {N{1'b0}};
 
   // Lookups
@@ -307,7 +325,7 @@ module sl_sched_wq (
           pending_reg[i] <= 1'b1;
           merged_reg[i] <= alloc_full;
           rmw_busy_reg[i] <= 1'b0;
-          pred_valid_reg[i] <= ins_alloc & (|open_hit);
+          pred_valid_reg[i] <= ins_alloc & open_any;
           pred_reg[i*`SL_WQ_IDX_W+:`SL_WQ_IDX_W] <= src_comb;
           hold_reg[i*RN+:RN] <= ins_alloc ? ins_hold : {RN{1'b0}};
           tail_reg[i] <= 1'b1;

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/sl_ram_1r1w.v
+rtl/sl_lowest_one.v
 rtl/sl_sched_age_pick.v
 rtl/sl_sched_rq.v
 rtl/sl_sched_wq.v
