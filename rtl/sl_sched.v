@@ -359,20 +359,24 @@ module sl_sched (
   // one waits the read queue offers only retries and the write queue is held
   // off, so every RD issued from a pick made in that state is a retry.
   reg [`SL_RQ_CNT_W-1:0] retry_count_reg;
+  reg retry_wait_reg;
   reg retry_pick_reg;
 
-  wire retry_wait = retry_count_reg != {`SL_RQ_CNT_W{1'b0}};
   wire retry_new = dec_rq & ~rq_dec_final;
   wire retry_issued = rd_issue & retry_pick_reg;
+  wire [`SL_RQ_CNT_W-1:0] retry_count_next = retry_count_reg +
+      {{(`SL_RQ_CNT_W - 1) {1'b0}}, retry_new} - {{(`SL_RQ_CNT_W - 1) {1'b0}}, retry_issued};
+  wire retry_wait = retry_wait_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       retry_count_reg <= {`SL_RQ_CNT_W{1'b0}};
+      retry_wait_reg  <= 1'b0;
       retry_pick_reg  <= 1'b0;
     end else begin
-      retry_count_reg <= retry_count_reg + {{(`SL_RQ_CNT_W - 1) {1'b0}}, retry_new}
-                       - {{(`SL_RQ_CNT_W - 1) {1'b0}}, retry_issued};
-      retry_pick_reg <= retry_wait;
+      retry_count_reg <= retry_count_next;
+      retry_wait_reg  <= retry_count_next != {`SL_RQ_CNT_W{1'b0}};
+      retry_pick_reg  <= retry_wait;
     end
   end
 

@@ -4,6 +4,8 @@
 // whether a candidate of another group is older than it, which names the one
 // winning group. The fields of every group's winner and the one-hot winning
 // group are registered, so the next cycle only selects among a few groups.
+// The enable joins the winning group just ahead of its register, so a late
+// choice between queues stays off the age compare.
 
 `include "sl_defs.vh"
 
@@ -14,6 +16,7 @@ module sl_sched_age_pick #(
 ) (
     input  wire                clk,
     input  wire                rst_n,
+    input  wire                enable,
     input  wire [       N-1:0] cand,
     input  wire [     N*N-1:0] older,
     input  wire [     N*W-1:0] field,
@@ -65,7 +68,7 @@ module sl_sched_age_pick #(
     if (!rst_n) begin
       win_group_reg <= {GROUPS{1'b0}};
     end else begin
-      win_group_reg <= group_win;
+      win_group_reg <= group_win & {GROUPS{enable}};
     end
   end
 

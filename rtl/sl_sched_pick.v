@@ -119,10 +119,10 @@ module sl_sched_pick (
   wire col_write_next = drain_next & any_col_wr;
   wire row_take_wq = any_row_w & (drain_next | ~any_row_class);
 
-  wire [RN-1:0] rq_col_cand = col_take_wq ? {RN{1'b0}} : (drain_next ? rq_col_holder : col_class);
-  wire [WN-1:0] wq_col_cand = ~col_take_wq ? {WN{1'b0}} : (col_write_next ? wq_col_wr : wq_col_rmw);
-  wire [RN-1:0] rq_row_cand = row_take_wq ? {RN{1'b0}} : row_class;
-  wire [WN-1:0] wq_row_cand = row_take_wq ? wq_row : {WN{1'b0}};
+  // The queue choice depends on the OR of every write candidate, so it gates
+  // the registered group winners instead of the candidates.
+  wire [RN-1:0] rq_col_cand = drain_next ? rq_col_holder : col_class;
+  wire [WN-1:0] wq_col_cand = col_write_next ? wq_col_wr : wq_col_rmw;
 
   // Stage 1, entry fields
   reg [RN*COL_W-1:0] rq_col_field;
@@ -164,6 +164,7 @@ module sl_sched_pick (
   ) u_rq_col (
       .clk      (clk),
       .rst_n    (rst_n),
+      .enable   (~col_take_wq),
       .cand     (rq_col_cand),
       .older    (rq_older),
       .field    (rq_col_field),
@@ -178,6 +179,7 @@ module sl_sched_pick (
   ) u_wq_col (
       .clk      (clk),
       .rst_n    (rst_n),
+      .enable   (col_take_wq),
       .cand     (wq_col_cand),
       .older    (wq_older),
       .field    (wq_col_field),
@@ -192,7 +194,8 @@ module sl_sched_pick (
   ) u_rq_row (
       .clk      (clk),
       .rst_n    (rst_n),
-      .cand     (rq_row_cand),
+      .enable   (~row_take_wq),
+      .cand     (row_class),
       .older    (rq_older),
       .field    (rq_row_field),
       .win_group(rq_row_win),
@@ -206,7 +209,8 @@ module sl_sched_pick (
   ) u_wq_row (
       .clk      (clk),
       .rst_n    (rst_n),
-      .cand     (wq_row_cand),
+      .enable   (row_take_wq),
+      .cand     (wq_row),
       .older    (wq_older),
       .field    (wq_row_field),
       .win_group(wq_row_win),
