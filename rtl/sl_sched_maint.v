@@ -88,6 +88,7 @@ module sl_sched_maint (
   wire                        ref_ready;
   wire                        rank_op;
   wire                        yield;
+  wire                        withdrawn;
 
   integer                     b;
 
@@ -114,27 +115,25 @@ module sl_sched_maint (
   // queues offer only retries meanwhile, so lifting the block frees nothing else.
   assign yield = retry_wait & ~force_reg;
 
+  // A refresh request may be withdrawn until it issues. The offer needs it in
+  // its own cycle, so the issue in the next cycle is still within its rules.
+  assign withdrawn = (source_reg == SRC_REF) & ~s_ref_valid &
+                     ((state_reg == ST_CLOSE) | (state_reg == ST_ISSUE));
+
   // Open banks of the area, lowest first
   assign close_set = area_reg & bank_open & bank_pre_ok;
-  genvar i;
-  genvar j;
-  generate
-    for (i = 0; i < `SL_NUM_BANKS; i = i + 1) begin : g_lowest
-      localparam [`SL_NUM_BANKS-1:0] BELOW = ({{(`SL_NUM_BANKS - 1) {1'b0}}, 1'b1} << i) - 1'b1;
-      assign close_hot[i] = close_set[i] & ~|(close_set & BELOW);
-    end
 
-    for (j = 0; j < `SL_BANK_W; j = j + 1) begin : g_encode
-      wire [`SL_NUM_BANKS-1:0] has_bit;
-      for (i = 0; i < `SL_NUM_BANKS; i = i + 1) begin : g_index
-        localparam [31:0] INDEX = i;
-        assign has_bit[i] = INDEX[j];
-      end
-      assign close_bank[j] = |(close_hot & has_bit);
-    end
-  endgenerate
+  sl_lowest_one #(
+      .WIDTH  (`SL_NUM_BANKS),
+      .INDEX_W(`SL_BANK_W)
+  ) u_close (
+      .vec   (close_set),
+      .onehot(close_hot),
+      .index (close_bank),
+      .valid (close_any)
+  );
 
-  assign close_any = |close_set;
+  wire unused_close_hot = &{1'b0, close_hot};
 
   assign rank_op = ab_reg | (op_reg == `SL_CMD_SRE) | (op_reg == `SL_CMD_SRX);
   assign ref_ready = (op_reg == `SL_CMD_SRX) ? 1'b1 :
@@ -170,7 +169,7 @@ module sl_sched_maint (
       end
       default: ;
     endcase
-    if (yield) cmd_valid = 1'b0;
+    if (yield || withdrawn) cmd_valid = 1'b0;
   end
 
   assign cmd_rank_wide = (state_reg == ST_ISSUE) & rank_op;
@@ -209,7 +208,7 @@ module sl_sched_maint (
             ba_reg     <= s_rfm_ba;
             area_reg   <= rfm_area;
             force_reg  <= s_rfm_force;
-          end else if (s_vr_valid && !s_ref_valid && !s_rfm_valid && !retry_wait) begin
+          end else if (s_vr_valid && !retry_wait) begin
             state_reg   <= ST_CLOSE;
             source_reg  <= SRC_VR;
             vr_bank_reg <= s_vr_bank;
@@ -219,18 +218,24 @@ module sl_sched_maint (
           end
         end
         ST_CLOSE: begin
-          if (~|(area_reg & bank_open) && !(cmd_valid && cmd_taken) && !yield) begin
+          if (withdrawn) begin
+            state_reg <= ST_IDLE;
+            area_reg  <= {`SL_NUM_BANKS{1'b0}};
+          end else if (~|(area_reg & bank_open) && !(cmd_valid && cmd_taken) && !yield) begin
             state_reg <= (source_reg == SRC_VR) ? ST_VR_ACT : ST_ISSUE;
           end
         end
         ST_ISSUE: begin
-          if (yield && !cmd_taken) begin
-            state_reg <= ST_CLOSE;
-          end else if (cmd_taken) begin
+          if (cmd_taken) begin
             state_reg <= ST_IDLE;
             area_reg  <= {`SL_NUM_BANKS{1'b0}};
             if (op_reg == `SL_CMD_SRE) self_refresh_reg[rank_reg] <= 1'b1;
             if (op_reg == `SL_CMD_SRX) self_refresh_reg[rank_reg] <= 1'b0;
+          end else if (withdrawn) begin
+            state_reg <= ST_IDLE;
+            area_reg  <= {`SL_NUM_BANKS{1'b0}};
+          end else if (yield) begin
+            state_reg <= ST_CLOSE;
           end
         end
         ST_VR_ACT: begin

@@ -962,6 +962,62 @@ module tb_sl_sched;
     check(n_bad == 18 && n_slverr == 0, "retry outcomes");
   endtask
 
+  // A refresh that is not forced is withdrawn at several points between its
+  // request and its issue (closing the bank, waiting for tRC). No REF may
+  // issue from the second cycle after the withdrawal, and no done may come.
+  bit wd_watch = 0;
+  longint wd_cycle = -1;
+  int unsigned wd_late_ref = 0, wd_done = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && wd_watch) begin
+      if (wd_cycle >= 0 && cycle >= wd_cycle + 2 && m_row_valid && m_row_cmd == `SL_CMD_REF)
+        wd_late_ref++;
+      if (wd_cycle >= 0 && cycle > wd_cycle && s_ref_done) wd_done++;
+    end
+  end
+
+  task automatic t_ref_withdraw();
+    for (int k = 0; k < 16; k++) begin
+      int bank = 2 * k + 1;
+      int n = 0;
+      bit issued;
+      wd_cycle = -1;
+      wd_watch = 1;
+      insert(0, 0, line_of(bank, 3, k), 0, 0);
+      while (!(m_col_valid && m_col_cmd == `SL_CMD_RD) && n < 200) begin
+        step();
+        n++;
+      end
+      s_ref_valid <= 1;
+      s_ref_cmd   <= `SL_CMD_REF;
+      s_ref_ab    <= 0;
+      s_ref_rank  <= bank >> 5;
+      s_ref_ba    <= bank & 3;
+      s_ref_force <= 0;
+      issued = 0;
+      for (int j = 0; j < k && !issued; j++) begin
+        @(posedge clk);
+        issued = s_ref_done;
+      end
+      s_ref_valid <= 0;
+      @(posedge clk);
+      if (!issued && !s_ref_done) wd_cycle = cycle;
+      insert(0, 1, line_of(bank, 4, k), 0, 0);
+      drain_all();
+      wait_cycles(10);
+      wd_watch = 0;
+      if (wd_cycle >= 0) begin
+        check(wd_late_ref == 0, $sformatf("withdrawal after %0d cycles: REF issued after it", k));
+        check(wd_done == 0, $sformatf("withdrawal after %0d cycles: done without a request", k));
+      end
+      $display("refresh withdrawn after %0d cycles: %s", k,
+               wd_cycle >= 0 ? "before its issue" : "issued first");
+      wd_late_ref = 0;
+      wd_done = 0;
+    end
+  endtask
+
   task automatic t_random(int n, int wr_pct, int miss_pct, bit errs);
     int cur_row[64];
     for (int b = 0; b < 64; b++) cur_row[b] = $urandom_range(0, 7);
@@ -1087,26 +1143,27 @@ module tb_sl_sched;
     @(posedge clk);
     ctrl_enable <= 1;
     case (test_name)
-      "basic":       t_basic();
-      "wrw_full":    t_wrw(0);
-      "wrw_partial": t_wrw(1);
-      "deadlock":    t_deadlock();
-      "poison_fwd":  t_poison_fwd();
-      "p_after_w1":  t_p_after_w1();
-      "starve":      t_starve();
-      "retry_clean": t_retry(1);
-      "retry_ue":    t_retry(0);
-      "scrub_wb":    t_scrub_wb();
-      "random":      t_random(4000, 33, 50, 0);
-      "random_err":  t_random(4000, 33, 50, 1);
-      "maint":       t_maint();
-      "util_seq":    t_util(1);
-      "util_mix":    t_util(0);
-      "drain_hold":  t_drain_hold();
-      "retry_drain": t_retry_drain();
-      "rmw_aged":    t_rmw_aged();
-      "retry_maint": t_retry_maint();
-      default:       fail({"unknown test ", test_name});
+      "basic":        t_basic();
+      "wrw_full":     t_wrw(0);
+      "wrw_partial":  t_wrw(1);
+      "deadlock":     t_deadlock();
+      "poison_fwd":   t_poison_fwd();
+      "p_after_w1":   t_p_after_w1();
+      "starve":       t_starve();
+      "retry_clean":  t_retry(1);
+      "retry_ue":     t_retry(0);
+      "scrub_wb":     t_scrub_wb();
+      "random":       t_random(4000, 33, 50, 0);
+      "random_err":   t_random(4000, 33, 50, 1);
+      "maint":        t_maint();
+      "util_seq":     t_util(1);
+      "util_mix":     t_util(0);
+      "drain_hold":   t_drain_hold();
+      "retry_drain":  t_retry_drain();
+      "rmw_aged":     t_rmw_aged();
+      "retry_maint":  t_retry_maint();
+      "ref_withdraw": t_ref_withdraw();
+      default:        fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
           "returns %0d + scrub %0d != reads %0d", n_returned, n_scrub, n_reads));
