@@ -777,12 +777,14 @@ to its line that goes to the DRAM is marked held until that read's final
 decode, and a read matched for forwarding holds nothing. A scrub read that
 finds an open write finishes at once, with no RD and no write-back.
 
-A scrub write-back is inserted in the decode cycle of its read, ahead of the
-arbiter's insert of that cycle. It takes an entry only when at least two are
-free, counting an insert that arrives in the same cycle, because the arbiter
-decides its grants on its own count and a grant made in cycle *t* only
-inserts in cycle *t + 1*. Otherwise the write-back is dropped
-(``m_swb_drop``).
+A scrub write-back waits in a one-line register from the decode of its read
+until a cycle with no write insert, whose entry allocation it would share,
+and no merge decode, which writes the old-data RAM that it needs too. It then
+takes an entry of its own, but only when at least two are free, because the
+arbiter decides its grants on its own count and a grant made in cycle *t*
+only inserts in cycle *t + 1*. While it waits, an open write to its line in the queue or a host
+write to its line at the insert port drops it (``m_swb_drop``), and so does a
+full queue. A second write-back that arrives while one waits is dropped.
 
 Pick pipeline
 ~~~~~~~~~~~~~
@@ -803,16 +805,19 @@ drain the column slot takes WRs, then merge reads, then the reads that hold
 writes. Outside a drain it takes aged reads, then streaming reads, then
 best-effort reads, then merge reads. The row slot takes the rows of writes
 first in a drain, and otherwise those of aged reads, streaming reads,
-best-effort reads and then writes. Maintenance offers (victim refresh and
-refresh or RFM that is not forced) still take the row slot ahead of a retry's
-ACT or PRE. Inside the chosen
-category, each queue uses its age matrix to find the oldest candidate of every
-group of eight entries, and whether an older candidate sits in another group.
-The fields of each group's winner and the one-hot winning group are
-registered. The read queue has eight groups and the write queue four, and
-because the category leaves candidates in one queue only, at most one of the
-twelve group winners of a slot is marked. Maintenance requests are registered
-beside them and take the row slot whenever one is offered.
+best-effort reads and then writes. Inside the chosen category, each queue
+uses its age matrix to find the oldest candidate of every group of eight
+entries, and whether an older candidate sits in another group. The fields of
+each group's winner and the one-hot winning group are registered. The read
+queue has eight groups and the write queue four.
+
+The choice between the two queues depends on the OR of every write
+candidate, and that OR comes late because each candidate first selects its
+bank's legality bit. We therefore run both age picks of a slot on their own
+queue's category and apply the queue choice to the winning groups just ahead
+of their register, which keeps it off the age compare. At most one of the
+twelve registered group winners of a slot is marked. Maintenance requests are
+registered beside them and take the row slot whenever one is offered.
 
 Stage 2 is a one-hot AND-OR select over the twelve registered group winners,
 so no priority chain lies between the pick and the bank timers or the DFI.
@@ -848,16 +853,19 @@ Batching, partial writes and retry
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Writes are sent in drains, with watermarks counted on issuable writes only
-(not held, not waiting for a merge). A drain starts at the high watermark,
+(not held, not waiting for a merge). A partial write whose merge read can
+issue also counts as drain work, which ``sl_sched_wq`` registers as one flag
+beside the issuable count. A drain with work starts at the high watermark,
 when no read is pending, or when a write passes ``WR_CAP``, and only the last
 of these starts it while an aged read waits. Once started, it must issue
-``WR_MIN_BURST`` WRs before an aged read can end it. A partial write first
-issues a merge RD with tag ``rmw = 1``, but only once every older write to its
-line has issued its WR. The decoded line is merged under the mask into the
-buffer, and an uncorrectable merge that takes bytes from the DRAM sets the
-poison bit. A host read whose first decode is UE or MISADDR is re-issued once,
-ahead of every other request, with the same tag and return slot, and every
-write held by it stays held until the retry decodes.
+``WR_MIN_BURST`` WRs before an aged read can end it, and the low watermark
+ends it only while a read is pending and no write has passed ``WR_CAP``. A
+partial write first issues a merge RD with tag ``rmw = 1``, but only once
+every older write to its line has issued its WR. The decoded line is merged
+under the mask into the buffer, and an uncorrectable merge that takes bytes
+from the DRAM sets the poison bit. A host read whose first decode is UE or
+MISADDR is re-issued once, ahead of every other request, with the same tag and
+return slot, and every write held by it stays held until the retry decodes.
 
 Write data and returns
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -879,6 +887,22 @@ Maintenance requests from ``sl_ref`` and ``sl_rh`` arrive as valid and done
 pairs. A forced request stops ACTs and column commands to its banks, closes
 them and issues. A request that is not forced waits while a streaming read to
 its banks is queued and closes a bank only when no queued request hits it.
+
+A victim refresh and a request that is not forced also give way to a waiting
+retry. None of them starts while a retry waits for its RD. One that has
+already started keeps its place but lifts its block and offers nothing until
+the retry's RD has issued. If it had closed its banks or was about to issue,
+it goes back to closing them, because the retry may have opened one. Only
+retries are offered meanwhile, so lifting the block lets nothing else through.
+A request remembers whether it was forced, and one that becomes forced while
+it runs stops giving way.
+
+A refresh request may be withdrawn until it issues. The operation then ends
+without a done pulse and releases its banks. Its command is offered to stage 2
+only in a cycle in which the request is valid, so it issues at most one cycle
+after the last cycle of the request. A new victim refresh waits only
+for a refresh or RFM that can start, not for one held back by a streaming
+read.
 
 .. list-table:: Ports of ``sl_sched``
    :header-rows: 1
@@ -1208,11 +1232,11 @@ its banks is queued and closes a bank only when no queued request hits it.
    * - ``s_vr_row``
      - in
      - 18
-     - Aggressor row
+     - Victim row to activate
    * - ``s_vr_done``
      - out
      - 1
-     - Pulse when both victims are activated and precharged
+     - Pulse when the victim row is activated and precharged
    * - ``rh_act_hold``
      - in
      - 64

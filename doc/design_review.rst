@@ -69,9 +69,10 @@ revised plan. The specification gives the resulting rules in full.
        the scrub read has already decoded. The write-back then replaces the
        host data.
      - high
-     - The write-back is inserted in the cycle of the scrub decode, ahead of
-       that cycle's grant, and is dropped when an open write to X is queued or
-       the write queue is full.
+     - The write-back no longer waits for a grant. The scheduler holds it from
+       the decode and inserts it in the first cycle without a write insert. It
+       is dropped when an open write to X is queued, when a host write to X is
+       inserted while it waits, or when the write queue is nearly full.
      - ``sched_scrub_wb`` on the scheduler alone, and at the top level
        ``top_scrub_host_writes_s1``, ``top_scrub_host_writes_s2``,
        ``top_scrub_write_during_scrub_read`` and
