@@ -144,8 +144,11 @@ these tests. Every decode that is not clean is an expected event, with its
 type, subchannel, fold address and syndrome word. The requester is any port
 with a read or a partial write of the line outstanding, or the scrubber once
 it has been enabled, and the retry flag follows from the previous bad decode
-of the line. The model keeps the counters, the eight-record log with its
-overflow flag, and the ``IRQ_STATUS`` bits of the reliability sources. It
+of the line. Where a partial write of the line or the scrubber could also
+have sent the read, either retry flag is accepted. The model keeps the
+counters, the eight-record log in decode order (subchannel 0 first within a
+cycle) with its overflow flag, and the ``IRQ_STATUS`` bits of the
+reliability sources. It
 learns ``RAS_CFG``, ``IRQ_MASK``, ``IRQ_STATUS`` clears, ``ERRLOG_POP`` and
 ``OVF`` clears from the APB port as they are written. The registers are
 compared once no DRAM read is left in flight, and each log record is

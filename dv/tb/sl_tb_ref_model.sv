@@ -424,13 +424,10 @@ package sl_tb_pkg;
       end
     endfunction
 
-    // Index in the predicted log of the record the block shows, or -1. Two events decoded within
-    // a few cycles of each other (one per subchannel) may enter the log in either order.
+    // Index in the predicted log of the record the block shows, 0 or -1. Events enter the log
+    // in decode order, subchannel 0 first within a cycle, which is the order the model sees them.
     function int find_log_record(bit [31:0] info, bit [31:0] addr, bit [31:0] synd);
-      for (int i = 0; i < ras_log.size(); i++) begin
-        if (ras_log[i].t > ras_log[0].t + 4) break;
-        if (ras_log[i].agrees_with(info, addr, synd)) return i;
-      end
+      if (ras_log.size() > 0 && ras_log[0].agrees_with(info, addr, synd)) return 0;
       return -1;
     endfunction
 

@@ -1063,34 +1063,116 @@ endtask
 
 task automatic run_test(string name);
   if ($test$plusargs("MAP_ALT")) use_alternate_map();
+  // Each test in a fork of its own, so that Verilator makes it a separate coroutine
   case (name)
-    "boot": test_boot();
-    "seq_rw": test_seq_rw();
-    "random": test_random();
-    "firewall": test_firewall();
-    "partial": test_partial();
-    "ecc_kill": test_ecc_kill();
-    "ecc_misroute": test_ecc_misroute();
-    "ecc_double": test_ecc_double();
-    "wrw_full": test_same_line_wrw(0);
-    "wrw_partial": test_same_line_wrw(1);
-    "deadlock": test_same_line_deadlock();
-    "partial_after_full": test_same_line_partial_after_full();
-    "drain_read": test_drain_read();
-    "fixed": test_fixed();
-    "poison": test_poison();
-    "r_stall": test_r_stall();
-    "reset": test_reset();
-    "order_stale_forward_retired_entry": test_order_stale_forward_retired_entry();
-    "order_retry_sees_old_data": test_order_retry_sees_old_data();
-    "poison_cleared_by_coalesced_halves": test_poison_cleared_by_coalesced_halves();
-    "poison_merge_overtaken": test_poison_merge_overtaken();
-    "pick_act_after_act": test_pick_act_after_act();
-    "pick_retry_after_rd": test_pick_retry_after_rd();
-    "pick_drain_partial_writes": test_pick_drain_partial_writes();
-    "pick_drain_low_watermark_start": test_pick_drain_low_watermark_start();
-    "pick_drain_aged_read_first": test_pick_drain_aged_read_first();
-    "pick_partial_write_under_reads": test_pick_partial_write_under_reads();
+    "boot":
+    fork
+      test_boot();
+    join
+    "seq_rw":
+    fork
+      test_seq_rw();
+    join
+    "random":
+    fork
+      test_random();
+    join
+    "firewall":
+    fork
+      test_firewall();
+    join
+    "partial":
+    fork
+      test_partial();
+    join
+    "ecc_kill":
+    fork
+      test_ecc_kill();
+    join
+    "ecc_misroute":
+    fork
+      test_ecc_misroute();
+    join
+    "ecc_double":
+    fork
+      test_ecc_double();
+    join
+    "wrw_full":
+    fork
+      test_same_line_wrw(0);
+    join
+    "wrw_partial":
+    fork
+      test_same_line_wrw(1);
+    join
+    "deadlock":
+    fork
+      test_same_line_deadlock();
+    join
+    "partial_after_full":
+    fork
+      test_same_line_partial_after_full();
+    join
+    "drain_read":
+    fork
+      test_drain_read();
+    join
+    "fixed":
+    fork
+      test_fixed();
+    join
+    "poison":
+    fork
+      test_poison();
+    join
+    "r_stall":
+    fork
+      test_r_stall();
+    join
+    "reset":
+    fork
+      test_reset();
+    join
+    "order_stale_forward_retired_entry":
+    fork
+      test_order_stale_forward_retired_entry();
+    join
+    "order_retry_sees_old_data":
+    fork
+      test_order_retry_sees_old_data();
+    join
+    "poison_cleared_by_coalesced_halves":
+    fork
+      test_poison_cleared_by_coalesced_halves();
+    join
+    "poison_merge_overtaken":
+    fork
+      test_poison_merge_overtaken();
+    join
+    "pick_act_after_act":
+    fork
+      test_pick_act_after_act();
+    join
+    "pick_retry_after_rd":
+    fork
+      test_pick_retry_after_rd();
+    join
+    "pick_drain_partial_writes":
+    fork
+      test_pick_drain_partial_writes();
+    join
+    "pick_drain_low_watermark_start":
+    fork
+      test_pick_drain_low_watermark_start();
+    join
+    "pick_drain_aged_read_first":
+    fork
+      test_pick_drain_aged_read_first();
+    join
+    "pick_partial_write_under_reads":
+    fork
+      test_pick_partial_write_under_reads();
+    join
     default: begin
       bit found;
       run_load_test(name, found);

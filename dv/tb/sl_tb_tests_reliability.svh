@@ -1012,15 +1012,40 @@ endtask
 
 task automatic run_reliability_test(string name, output bit found);
   found = 1;
+  // Each test in a fork of its own, so that Verilator makes it a separate coroutine
   case (name)
-    "ras_log": test_ras_log();
-    "ras_irq": test_ras_irq();
-    "ras_stream_retry": test_ras_stream_retry();
-    "scrub_kill": test_scrub_kill();
-    "scrub_reset": test_scrub_reset();
-    "scrub_write_during_scrub_read": test_scrub_write_during_scrub_read();
-    "scrub_write_after_scrub_decode": test_scrub_write_after_scrub_decode();
-    "scrub_host_writes": test_scrub_host_writes();
+    "ras_log":
+    fork
+      test_ras_log();
+    join
+    "ras_irq":
+    fork
+      test_ras_irq();
+    join
+    "ras_stream_retry":
+    fork
+      test_ras_stream_retry();
+    join
+    "scrub_kill":
+    fork
+      test_scrub_kill();
+    join
+    "scrub_reset":
+    fork
+      test_scrub_reset();
+    join
+    "scrub_write_during_scrub_read":
+    fork
+      test_scrub_write_during_scrub_read();
+    join
+    "scrub_write_after_scrub_decode":
+    fork
+      test_scrub_write_after_scrub_decode();
+    join
+    "scrub_host_writes":
+    fork
+      test_scrub_host_writes();
+    join
     default: found = 0;
   endcase
 endtask
