@@ -41,14 +41,28 @@ module sl_rh_chk (
   localparam int KW = `SL_MG_CNT_W;
   localparam int EW = RW + KW;
 
+  // Previous cycle, registered here rather than through $past
+  logic                  act_q;
+  logic [`SL_BANK_W-1:0] act_bank_q;
+  logic                  vr_wait_q;
+  logic [`SL_BANK_W-1:0] vr_bank_q;
+  logic [ `SL_ROW_W-1:0] vr_row_q;
+  logic                  fin_q;
+
+  always_ff @(posedge clk) begin
+    act_q      <= rst_n && s_row_valid && (s_row_cmd == `SL_CMD_ACT);
+    act_bank_q <= s_row_bank;
+    vr_wait_q  <= rst_n && m_vr_valid && !m_vr_done;
+    vr_bank_q  <= m_vr_bank;
+    vr_row_q   <= m_vr_row;
+    fin_q      <= rst_n && fin_valid;
+  end
+
   // Protocol of the issue bus: an ACT needs a PRE before the next ACT to its
   // bank, so two ACTs to one bank are at least two cycles apart
   a_act_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_row_valid && (s_row_cmd == `SL_CMD_ACT) |=>
-      !(s_row_valid && (s_row_cmd == `SL_CMD_ACT) && (s_row_bank == $past(
-      s_row_bank
-  ))));
+      act_q && s_row_valid && (s_row_cmd == `SL_CMD_ACT) |-> s_row_bank != act_bank_q);
 
   // Held ACTs are never issued. The victim ACTs of a victim refresh are not
   // held by the count, because the RFM that would release them waits behind
@@ -66,11 +80,7 @@ module sl_rh_chk (
   // and always a neighbour of it
   a_vr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_vr_valid && !m_vr_done |=> m_vr_valid && $stable(
-      m_vr_bank
-  ) && $stable(
-      m_vr_row
-  ));
+      vr_wait_q |-> m_vr_valid && (m_vr_bank == vr_bank_q) && (m_vr_row == vr_row_q));
   a_vr_done_valid :
   assert property (@(posedge clk) disable iff (!rst_n) m_vr_done |-> m_vr_valid);
   a_vr_held :
@@ -86,7 +96,7 @@ module sl_rh_chk (
 
   // A charge follows every finished victim refresh and nothing else
   a_charge :
-  assert property (@(posedge clk) disable iff (!rst_n) mit_charge == $past(fin_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) mit_charge == fin_q);
 
   // RFM request: a count of the group at the threshold, never while the
   // refresh unit warned about the group in the cycle before
@@ -142,31 +152,33 @@ module sl_rh_chk (
       logic [1:0] dones;
       logic [RW-1:0] row;
       logic [1:0] victims;
+      logic valid_q;
+      logic [RW-1:0] row_q;
+      logic [1:0] dones_q;
+      logic [1:0] victims_q;
+      logic done_here;
       assign row = rh_agg_row[n*RW+:RW];
       assign victims = {1'b0, row != 0} + {1'b0, row < row_top};
+      assign done_here = m_vr_done && (m_vr_bank == n);
 
       always_ff @(posedge clk) begin
         if (!rst_n || !rh_agg_valid[n]) dones <= 2'd0;
-        else if (m_vr_done && (m_vr_bank == n)) dones <= dones + 2'd1;
+        else if (done_here) dones <= dones + 2'd1;
+        valid_q   <= rst_n && rh_agg_valid[n];
+        row_q     <= row;
+        dones_q   <= dones + {1'b0, done_here};
+        victims_q <= victims;
       end
 
       a_hold_count :
       assert property (@(posedge clk) disable iff (!rst_n)
           rh_act_hold[n] |-> act_count[n*CW+:CW] >= cfg_mmt);
       a_agg_row_stable :
-      assert property (@(posedge clk) disable iff (!rst_n) rh_agg_valid[n] && $past(
-          rh_agg_valid[n]
-      ) |-> $stable(
-          row
-      ));
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rh_agg_valid[n] && valid_q |-> row == row_q);
       a_agg_until_done :
-      assert property (@(posedge clk) disable iff (!rst_n) $fell(
-          rh_agg_valid[n]
-      ) |-> $past(
-          dones + (m_vr_done && (m_vr_bank == n))
-      ) == $past(
-          victims
-      ));
+      assert property (@(posedge clk) disable iff (!rst_n)
+          valid_q && !rh_agg_valid[n] |-> dones_q == victims_q);
     end
   endgenerate
 

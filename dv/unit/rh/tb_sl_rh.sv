@@ -859,6 +859,11 @@ module tb_sl_rh;
       end else begin
         check_outputs(cyc);
       end
+
+      // Twenty rows of one bank in turn trigger nothing on their own
+      if (test_name == "rows17" && cyc == phase_cycle) begin
+        check(triggers_hot == 0, "twenty rows of one bank in turn triggered");
+      end
     end
 
     // Let the last counters settle and compare a few more cycles
@@ -897,15 +902,5 @@ module tb_sl_rh;
     for (int b = 0; b < NB; b++) if (exp_agg_valid[b]) return 1;
     return events.size() != 0;
   endfunction
-
-  // Seventeen rows in turn must not trigger on their own
-  int rows17_triggers_at_phase;
-  initial begin
-    rows17_triggers_at_phase = -1;
-    wait (test_name == "rows17");
-    wait (cyc >= phase_cycle);
-    rows17_triggers_at_phase = triggers_hot;
-    check(triggers_hot == 0, "twenty rows of one bank in turn triggered");
-  end
 
 endmodule
