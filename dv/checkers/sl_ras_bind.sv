@@ -22,6 +22,7 @@ bind sl_ras sl_ras_chk #(
     .ev_ue        (ev_ue),
     .ev_misaddr   (ev_misaddr),
     .ev_log_ovf   (ev_log_ovf),
+    .ev_scrub_pass(ev_scrub_pass),
     .log_count    (log_count),
     .log_ovf      (log_ovf),
     .log_pop      (log_pop),

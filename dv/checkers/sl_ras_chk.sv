@@ -23,6 +23,7 @@ module sl_ras_chk #(
     input logic                                ev_ue,
     input logic                                ev_misaddr,
     input logic                                ev_log_ovf,
+    input logic                                ev_scrub_pass,
     input logic [        `SL_ERRLOG_CNT_W-1:0] log_count,
     input logic                                log_ovf,
     input logic                                log_pop,
@@ -87,6 +88,12 @@ module sl_ras_chk #(
       m_scrub_valid && !m_scrub_ready && scrub_en |=> m_scrub_valid && $stable(
       {m_scrub_sc, m_scrub_bank, m_scrub_row, m_scrub_col}
   ));
+
+  // Nothing offered once the scrubber is off, and a pass ends with every read back
+  a_scrub_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !scrub_en |=> !m_scrub_valid);
+  a_pass_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_scrub_pass |-> $past(scrub_out) == 0);
 
   // Scrub completions only for reads handed out, and no count overflow
   a_scrub_done :
