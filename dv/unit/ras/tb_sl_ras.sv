@@ -190,11 +190,11 @@ module tb_sl_ras;
 
   function automatic record_t random_record(bit sc);
     record_t rec;
-    rec.kind  = $urandom_range(1, 3);
-    rec.port  = $urandom_range(0, 6);
+    rec.kind  = 2'($urandom_range(1, 3));
+    rec.port  = 3'($urandom_range(0, 6));
     rec.sc    = sc;
-    rec.retry = $urandom_range(0, 1);
-    rec.fold  = $urandom;
+    rec.retry = 1'($urandom_range(0, 1));
+    rec.fold  = 31'($urandom);
     rec.synd  = $urandom;
     return rec;
   endfunction
@@ -222,7 +222,7 @@ module tb_sl_ras;
     end
     if (fire[0] && fire[1]) count_both++;
     for (int sc = 0; sc < 2; sc++) begin
-      if (fire[sc]) drive_event(sc, random_record(sc));
+      if (fire[sc]) drive_event(1'(sc), random_record(1'(sc)));
       event_last[sc] = fire[sc];
     end
     log_pop = ($urandom_range(0, 99) < pop_pct);
@@ -400,7 +400,7 @@ module tb_sl_ras;
     cfg_ras[`SL_RAS_CFG_SCRUB_EN] = scrub_en;
     cfg_scrub_interval = interval;
     cfg_map_cfg = '0;
-    cfg_map_cfg[`SL_MAP_CFG_ROW_BITS] = row_bits;
+    cfg_map_cfg[`SL_MAP_CFG_ROW_BITS] = 5'(row_bits);
     cfg_map_cfg[`SL_MAP_CFG_RANK_EN] = rank_en;
   endtask
 
@@ -409,10 +409,10 @@ module tb_sl_ras;
   // -------------------------------------------------------------------------
   task automatic drive_idle();
     err_valid = 0;
-    err_type = $urandom;
-    err_port = $urandom;
-    err_retry = $urandom;
-    err_fold = {$urandom, $urandom};
+    err_type = 4'($urandom);
+    err_port = 6'($urandom);
+    err_retry = 2'($urandom);
+    err_fold = 62'({$urandom, $urandom});
     err_synd = {$urandom, $urandom};
     swb_drop = 0;
     scrub_done = 0;
@@ -530,7 +530,7 @@ module tb_sl_ras;
     clr_pct = 10;
     for (int round = 0; round < 20; round++) begin
       event_max_rate = 1;
-      event_last = (round % 2) ? 2'b01 : 2'b00;
+      event_last = (round % 2 == 1) ? 2'b01 : 2'b00;
       run_cycles(200);
       event_max_rate = 0;
       run_cycles(20);
@@ -552,7 +552,7 @@ module tb_sl_ras;
     clr_pct = 0;
     // Fill with single events, then two in one cycle
     for (int n = 0; n < 6; n++) begin
-      one_event(n % 2, 0, 0);
+      one_event(1'(n % 2), 0, 0);
       step();
     end
     step();
@@ -572,10 +572,10 @@ module tb_sl_ras;
     for (int offset = 0; offset < 5; offset++) begin
       for (int pop = 0; pop < 2; pop++) begin
         step();
-        drive_event(offset % 2, random_record(offset % 2));
+        drive_event(1'(offset % 2), random_record(1'(offset % 2)));
         event_last[offset%2] = 1;
         repeat (offset) step();
-        log_pop = pop;
+        log_pop = 1'(pop);
         log_ovf_clr = 1;
         repeat (8) step();
       end
@@ -695,7 +695,7 @@ module tb_sl_ras;
   // Reset in the middle of a pass, then a whole pass
   task automatic test_reset();
     for (int round = 0; round < 3; round++) begin
-      scrub_config(0, round % 2, round);
+      scrub_config(0, 1'(round % 2), round);
       event_pct = 20;
       pop_pct = 10;
       drop_pct = 10;
