@@ -84,10 +84,11 @@ module sl_qos_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       qos_commit_ack |-> qos_commit_req && ptr_last);
 
-  // Scrub requests hold until accepted
+  // A waiting scrub read keeps its line. It may be withdrawn, because clearing
+  // RAS_CFG.SCRUB_EN drops an offer that was not yet granted.
   a_scrub_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_scrub_valid && !s_scrub_ready |=> s_scrub_valid && $stable(
+      s_scrub_valid && !s_scrub_ready |=> !s_scrub_valid || $stable(
       {s_scrub_sc, s_scrub_bank, s_scrub_row, s_scrub_col}
   ));
 
