@@ -54,9 +54,19 @@ module sl_ras_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s_err_valid[1] |-> s_err_type[`SL_ECC_RES_W+:`SL_ECC_RES_W] != `SL_ECC_OK);
 
+  // A scheduler decodes at most one line every second cycle
+  a_err_spacing0 :
+  assert property (@(posedge clk) disable iff (!rst_n) s_err_valid[0] |=> !s_err_valid[0]);
+  a_err_spacing1 :
+  assert property (@(posedge clk) disable iff (!rst_n) s_err_valid[1] |=> !s_err_valid[1]);
+
   // The event queue never overflows, so no event goes uncounted
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) queue_next <= QUEUE_DEPTH);
+
+  // With one event per subchannel every second cycle, two entries are enough
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 2);
 
   // One event per cycle towards the counters
   a_event_onehot :
