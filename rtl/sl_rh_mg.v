@@ -107,6 +107,7 @@ module sl_rh_mg (
   reg                a_from_c_reg;
   reg                a_from_d_reg;
   reg                a_source_ok_reg;
+  reg                a_behind_fin_reg;
 
   reg                b_valid_reg;
   reg                b_fin_reg;
@@ -116,17 +117,18 @@ module sl_rh_mg (
   reg  [EPOCH_W-1:0] b_epoch_reg;
   reg  [ WORD_W-1:0] b_word_reg;
   reg  [     NE-1:0] b_hit_reg;
-  reg  [     NE-1:0] b_zero_reg;
+  reg  [     NE-1:0] b_free_first_reg;
+  reg                b_hit_any_reg;
+  reg                b_zero_any_reg;
+  reg                b_busy_reg;
   reg  [     NE-1:0] b_ge_now_reg;
   reg  [     NE-1:0] b_ge_inc_reg;
   reg  [     NE-1:0] b_ge_dec_reg;
 
   reg                c_valid_reg;
-  reg                c_fin_reg;
   reg  [     BW-1:0] c_bank_reg;
   reg  [EPOCH_W-1:0] c_epoch_reg;
   reg  [ WORD_W-1:0] c_word_reg;
-  reg  [     NE-1:0] c_trig_reg;
 
   reg  [ WORD_W-1:0] d_word_reg;
 
@@ -167,28 +169,31 @@ module sl_rh_mg (
   wire from_d_next = c_valid_reg & (c_bank_reg == e_bank);
   wire source_ok_next = from_c_next ? (b_epoch_reg == epoch_reg) :
                         from_d_next ? (c_epoch_reg == epoch_reg) : ~stale_reg[e_bank];
+  wire behind_fin_next = a_valid_reg & a_fin_reg & (a_bank_reg == e_bank);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      a_valid_reg     <= 1'b0;
-      a_fin_reg       <= 1'b0;
-      a_en_reg        <= 1'b0;
-      a_bank_reg      <= {BW{1'b0}};
-      a_row_reg       <= {RW{1'b0}};
-      a_epoch_reg     <= {EPOCH_W{1'b0}};
-      a_from_c_reg    <= 1'b0;
-      a_from_d_reg    <= 1'b0;
-      a_source_ok_reg <= 1'b0;
+      a_valid_reg      <= 1'b0;
+      a_fin_reg        <= 1'b0;
+      a_en_reg         <= 1'b0;
+      a_bank_reg       <= {BW{1'b0}};
+      a_row_reg        <= {RW{1'b0}};
+      a_epoch_reg      <= {EPOCH_W{1'b0}};
+      a_from_c_reg     <= 1'b0;
+      a_from_d_reg     <= 1'b0;
+      a_source_ok_reg  <= 1'b0;
+      a_behind_fin_reg <= 1'b0;
     end else begin
-      a_valid_reg     <= e_valid;
-      a_fin_reg       <= e_fin;
-      a_en_reg        <= act_valid | fin_en_reg;
-      a_bank_reg      <= e_bank;
-      a_row_reg       <= act_row;
-      a_epoch_reg     <= epoch_reg;
-      a_from_c_reg    <= from_c_next;
-      a_from_d_reg    <= from_d_next;
-      a_source_ok_reg <= source_ok_next;
+      a_valid_reg      <= e_valid;
+      a_fin_reg        <= e_fin;
+      a_en_reg         <= act_valid | fin_en_reg;
+      a_bank_reg       <= e_bank;
+      a_row_reg        <= act_row;
+      a_epoch_reg      <= epoch_reg;
+      a_from_c_reg     <= from_c_next;
+      a_from_d_reg     <= from_d_next;
+      a_source_ok_reg  <= source_ok_next;
+      a_behind_fin_reg <= behind_fin_next;
     end
   end
 
@@ -208,68 +213,95 @@ module sl_rh_mg (
       .rd_data(ram_rd_data)
   );
 
+  // A finish in stage B triggers the lowest entry at or above the threshold,
+  // which needs only its own registered compares. An ACT right behind it on
+  // the same bank read the word before that write, so that entry is taken as
+  // free in stage A.
+  reg [NE-1:0] fin_trig;
+  reg fin_seen;
+  integer f;
+
+  always @* begin
+    fin_seen = 1'b0;
+    for (f = 0; f < NE; f = f + 1) begin
+      fin_trig[f] = b_en_reg & thresh_on_reg & b_ge_now_reg[f] & ~fin_seen;
+      fin_seen    = fin_seen | b_ge_now_reg[f];
+    end
+  end
+
   // Stage A: entry compares
   wire [WORD_W-1:0] a_word_raw = a_from_c_reg ? c_word_reg : a_from_d_reg ? d_word_reg : ram_rd_data;
-  wire [WORD_W-1:0] a_word = a_source_ok_reg ? a_word_raw : {WORD_W{1'b0}};
+  wire [WORD_W-1:0] a_word_src = a_source_ok_reg ? a_word_raw : {WORD_W{1'b0}};
+  wire [NE-1:0] a_fixed = a_behind_fin_reg ? fin_trig : {NE{1'b0}};
+  reg [WORD_W-1:0] a_word;
   reg [NE-1:0] a_hit;
   reg [NE-1:0] a_zero;
   reg [NE-1:0] a_ge_now;
   reg [NE-1:0] a_ge_inc;
   reg [NE-1:0] a_ge_dec;
+  reg [NE-1:0] a_free_first;
   reg [KW-1:0] a_count;
+  reg a_seen_zero;
   integer i;
 
   always @* begin
+    a_word      = a_word_src;
+    a_seen_zero = 1'b0;
     for (i = 0; i < NE; i = i + 1) begin
-      a_count     = a_word[i*EW+:KW];
-      a_zero[i]   = (a_count == {KW{1'b0}});
-      a_hit[i]    = ~a_zero[i] & (a_word[i*EW+KW+:RW] == a_row_reg);
-      a_ge_now[i] = (a_count >= thresh_reg);
-      a_ge_inc[i] = (a_count >= thresh_less_reg);
-      a_ge_dec[i] = ({1'b0, a_count} >= thresh_more_reg);
+      a_count          = a_fixed[i] ? {KW{1'b0}} : a_word_src[i*EW+:KW];
+      a_word[i*EW+:KW] = a_count;
+      a_zero[i]        = (a_count == {KW{1'b0}});
+      a_hit[i]         = ~a_zero[i] & (a_word_src[i*EW+KW+:RW] == a_row_reg);
+      a_ge_now[i]      = (a_count >= thresh_reg);
+      a_ge_inc[i]      = (a_count >= thresh_less_reg);
+      a_ge_dec[i]      = ({1'b0, a_count} >= thresh_more_reg);
+      a_free_first[i]  = a_zero[i] & ~a_seen_zero;
+      a_seen_zero      = a_seen_zero | a_zero[i];
     end
   end
+
+  // Pending victim refresh of the bank as stage B will see it, after the
+  // update of a finish on the same bank now in stage B
+  wire a_busy = (b_valid_reg & b_fin_reg & (b_bank_reg == a_bank_reg)) ? |fin_trig :
+                busy_reg[a_bank_reg];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      b_valid_reg  <= 1'b0;
-      b_fin_reg    <= 1'b0;
-      b_en_reg     <= 1'b0;
-      b_bank_reg   <= {BW{1'b0}};
-      b_row_reg    <= {RW{1'b0}};
-      b_epoch_reg  <= {EPOCH_W{1'b0}};
-      b_word_reg   <= {WORD_W{1'b0}};
-      b_hit_reg    <= {NE{1'b0}};
-      b_zero_reg   <= {NE{1'b0}};
-      b_ge_now_reg <= {NE{1'b0}};
-      b_ge_inc_reg <= {NE{1'b0}};
-      b_ge_dec_reg <= {NE{1'b0}};
+      b_valid_reg      <= 1'b0;
+      b_fin_reg        <= 1'b0;
+      b_en_reg         <= 1'b0;
+      b_bank_reg       <= {BW{1'b0}};
+      b_row_reg        <= {RW{1'b0}};
+      b_epoch_reg      <= {EPOCH_W{1'b0}};
+      b_word_reg       <= {WORD_W{1'b0}};
+      b_hit_reg        <= {NE{1'b0}};
+      b_free_first_reg <= {NE{1'b0}};
+      b_hit_any_reg    <= 1'b0;
+      b_zero_any_reg   <= 1'b0;
+      b_busy_reg       <= 1'b0;
+      b_ge_now_reg     <= {NE{1'b0}};
+      b_ge_inc_reg     <= {NE{1'b0}};
+      b_ge_dec_reg     <= {NE{1'b0}};
     end else begin
-      b_valid_reg  <= a_valid_reg;
-      b_fin_reg    <= a_fin_reg;
-      b_en_reg     <= a_en_reg;
-      b_bank_reg   <= a_bank_reg;
-      b_row_reg    <= a_row_reg;
-      b_epoch_reg  <= a_epoch_reg;
-      b_word_reg   <= a_word;
-      b_hit_reg    <= a_hit;
-      b_zero_reg   <= a_zero;
-      b_ge_now_reg <= a_ge_now;
-      b_ge_inc_reg <= a_ge_inc;
-      b_ge_dec_reg <= a_ge_dec;
+      b_valid_reg      <= a_valid_reg;
+      b_fin_reg        <= a_fin_reg;
+      b_en_reg         <= a_en_reg;
+      b_bank_reg       <= a_bank_reg;
+      b_row_reg        <= a_row_reg;
+      b_epoch_reg      <= a_epoch_reg;
+      b_word_reg       <= a_word;
+      b_hit_reg        <= a_hit;
+      b_free_first_reg <= a_free_first;
+      b_hit_any_reg    <= |a_hit;
+      b_zero_any_reg   <= |a_zero;
+      b_busy_reg       <= a_busy;
+      b_ge_now_reg     <= a_ge_now;
+      b_ge_inc_reg     <= a_ge_inc;
+      b_ge_dec_reg     <= a_ge_dec;
     end
   end
 
-  // Stage B: update every entry at once and pick the trigger. A finish one
-  // cycle ahead on the same bank zeroed its trigger entry after this word
-  // was read, so that entry is taken as free here.
-  wire [NE-1:0] b_fixed = (c_valid_reg & c_fin_reg & (c_bank_reg == b_bank_reg)) ?
-                          c_trig_reg : {NE{1'b0}};
-  wire [NE-1:0] b_hit = b_hit_reg & ~b_fixed;
-  wire [NE-1:0] b_zero = b_zero_reg | b_fixed;
-  wire b_hit_any = |b_hit;
-  wire b_zero_any = |b_zero;
-  reg [NE-1:0] b_free_first;
+  // Stage B: update every entry at once and pick the trigger
   reg [NE-1:0] b_ge;
   reg [NE-1:0] b_trig;
   reg [WORD_W-1:0] b_word_next;
@@ -277,37 +309,29 @@ module sl_rh_mg (
   reg [KW-1:0] b_count;
   reg [RW-1:0] b_row;
   reg b_seen_ge;
-  reg b_seen_zero;
   wire b_act = b_valid_reg & ~b_fin_reg;
+  wire b_can_trig = b_valid_reg & b_en_reg & thresh_on_reg & (b_fin_reg | ~b_busy_reg);
   integer k;
-  wire b_can_trig = b_valid_reg & b_en_reg & thresh_on_reg & (b_fin_reg | ~busy_reg[b_bank_reg]);
 
   always @* begin
-    b_seen_zero  = 1'b0;
-    b_seen_ge    = 1'b0;
-    b_free_first = {NE{1'b0}};
-    b_ge         = {NE{1'b0}};
-    b_trig       = {NE{1'b0}};
-    b_word_next  = b_word_reg;
-    b_trig_row   = {RW{1'b0}};
+    b_seen_ge   = 1'b0;
+    b_ge        = {NE{1'b0}};
+    b_trig      = {NE{1'b0}};
+    b_word_next = b_word_reg;
+    b_trig_row  = {RW{1'b0}};
     for (k = 0; k < NE; k = k + 1) begin
-      b_free_first[k] = b_zero[k] & ~b_seen_zero;
-      b_seen_zero     = b_seen_zero | b_zero[k];
-    end
-
-    for (k = 0; k < NE; k = k + 1) begin
-      b_count = b_fixed[k] ? {KW{1'b0}} : b_word_reg[k*EW+:KW];
+      b_count = b_word_reg[k*EW+:KW];
       b_row   = b_word_reg[k*EW+KW+:RW];
-      b_ge[k] = b_ge_now_reg[k] & ~b_fixed[k];
+      b_ge[k] = b_ge_now_reg[k];
       if (b_act) begin
-        if (b_hit[k]) begin
+        if (b_hit_reg[k]) begin
           if (b_count != COUNT_MAX) b_count = b_count + 1'b1;
           b_ge[k] = b_ge_inc_reg[k];
-        end else if (!b_hit_any && b_free_first[k]) begin
+        end else if (!b_hit_any_reg && b_free_first_reg[k]) begin
           b_count = {{(KW - 1) {1'b0}}, 1'b1};
           b_row   = b_row_reg;
           b_ge[k] = thresh_one_reg;
-        end else if (!b_hit_any && !b_zero_any) begin
+        end else if (!b_hit_any_reg && !b_zero_any_reg) begin
           b_count = b_count - 1'b1;
           b_ge[k] = b_ge_dec_reg[k];
         end
@@ -342,19 +366,15 @@ module sl_rh_mg (
   always @(posedge clk) begin
     if (!rst_n) begin
       c_valid_reg <= 1'b0;
-      c_fin_reg   <= 1'b0;
       c_bank_reg  <= {BW{1'b0}};
       c_epoch_reg <= {EPOCH_W{1'b0}};
       c_word_reg  <= {WORD_W{1'b0}};
-      c_trig_reg  <= {NE{1'b0}};
       d_word_reg  <= {WORD_W{1'b0}};
     end else begin
       c_valid_reg <= b_valid_reg;
-      c_fin_reg   <= b_fin_reg;
       c_bank_reg  <= b_bank_reg;
       c_epoch_reg <= b_epoch_reg;
       c_word_reg  <= b_word_next;
-      c_trig_reg  <= b_trig;
       d_word_reg  <= c_word_reg;
     end
   end

@@ -26,6 +26,8 @@ bind sl_rh sl_rh_chk u_rh_chk (
     .act_count     (u_raa.count_reg),
     .fin_valid     (fin_valid),
     .trig_valid    (trig_valid),
+    .fin_waiting   (u_mg.fin_pend_reg),
+    .fin_taken     (u_mg.fin_go),
     .trig_bank     (trig_bank),
     .tracker_check (u_mg.b_can_trig),
     .tracker_word  (u_mg.b_word_next),

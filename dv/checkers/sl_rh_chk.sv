@@ -28,6 +28,8 @@ module sl_rh_chk (
     input logic [                `SL_NUM_BANKS*`SL_RAA_W-1:0] act_count,
     input logic                                               fin_valid,
     input logic                                               trig_valid,
+    input logic                                               fin_waiting,
+    input logic                                               fin_taken,
     input logic [                             `SL_BANK_W-1:0] trig_bank,
     input logic                                               tracker_check,
     input logic [`SL_MG_ENTRIES*(`SL_ROW_W+`SL_MG_CNT_W)-1:0] tracker_word,
@@ -89,6 +91,11 @@ module sl_rh_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_vr_valid |-> ((m_vr_row + 1'b1) == rh_agg_row[m_vr_bank*RW+:RW]) ||
                      (m_vr_row == (rh_agg_row[m_vr_bank*RW+:RW] + 1'b1)));
+
+  // A finish waits at most until the next one, which needs another victim
+  // ACT and PRE
+  a_fin_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_valid && fin_waiting |-> fin_taken);
 
   // One victim refresh per bank: no new aggressor while the bank holds one
   a_one_per_bank :
