@@ -1,6 +1,10 @@
-# Synthesis of sl_ddrc at the ASAP7 slow corner (RVT), RAMs as kit macros.
-# Usage: gatesyn tools/syn.tcl OUT_DIR
+# Synthesis of sl_ddrc, or of one of its units, at the ASAP7 slow corner (RVT), RAMs as kit macros.
+# Usage: gatesyn tools/syn.tcl OUT_DIR [TOP]
 set out [lindex $argv 0]
+set top sl_ddrc
+if {[llength $argv] > 1} { set top [lindex $argv 1] }
+set threads 4
+if {[info exists ::env(SYN_THREADS)]} { set threads $::env(SYN_THREADS) }
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 file mkdir $out
 
@@ -17,28 +21,142 @@ foreach lib {
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 set files {}
-foreach line [split [read [open rtl/sl_ddrc.f]] "\n"] {
+set channel [open rtl/sl_ddrc.f]
+foreach line [split [read $channel] "\n"] {
   set line [string trim $line]
   if {[string match "rtl/*.v" $line]} { lappend files $line }
 }
-read_rtl -top sl_ddrc -include rtl -define SL_RAM_MACROS=1 {*}$files
+close $channel
+
+# Units of the block: label, instance pattern, module
+set units {
+  port  u_port*           sl_port
+  amap  u_amap*           sl_amap
+  qos   u_qos*            sl_qos
+  sched g_sc*u_sched*     sl_sched
+  bank  g_sc*u_bank*      sl_bank
+  ecc   g_sc*u_ecc*       sl_ecc
+  phy   g_sc*u_phy*       sl_phy
+  init  u_init*           sl_init
+  csr   u_csr*            sl_csr
+  xbar  u_rtn_xbar*       sl_rtn_xbar
+  ref   g_sc*u_ref*       sl_ref
+  rh    g_sc*u_rh*        sl_rh
+  ras   u_ras*            sl_ras
+}
+set present {}
+foreach {label pattern module} $units {
+  if {[lsearch -exact $files rtl/$module.v] >= 0} { lappend present $label $pattern $module }
+}
+# Every module keeps its hierarchy only to group the cells, which are
+# optimised over the borders as in a flat run
+set_keep_hierarchy -all -across
+
+read_rtl -top $top -include rtl -define SL_RAM_MACROS=1 {*}$files
 read_sdc syn/sl_ddrc.sdc
-set_thread_count 8
+set_thread_count $threads
 synthesize
 report_results
 report_cell_usage > $out/cells.rpt
 report_checks -path_count 40 -format end > $out/endpoints.rpt
 report_checks -path_count 10 > $out/paths.rpt
+write_netlist $out/$top.syn.v
 
-# Worst register endpoint inside each unit
-file delete -force $out/units.rpt
-foreach {unit pattern} {
-  port u_port* amap u_amap* qos u_qos* sched g_sc*u_sched* bank g_sc*u_bank*
-  ecc g_sc*u_ecc* phy g_sc*u_phy* init u_init* csr u_csr* xbar u_rtn_xbar*
-} {
-  set label [open $out/units.rpt a]
-  puts $label "UNIT $unit"
-  close $label
-  report_checks -path_count 1 -format end -to [get_pins -hierarchical $pattern/D] >> $out/units.rpt
+proc module_total {module} {
+  upvar #0 own own children children
+  lassign [dict get $own $module] cells registers area
+  foreach child [dict get $children $module] {
+    lassign [module_total [lindex $child 1]] child_cells child_registers child_area
+    incr cells $child_cells
+    incr registers $child_registers
+    set area [expr {$area + $child_area}]
+  }
+  return [list $cells $registers $area]
 }
-write_netlist $out/sl_ddrc.syn.v
+
+# Reports by unit, for the whole block only
+if {$top eq "sl_ddrc"} {
+  # Worst register endpoint inside each unit
+  file delete -force $out/units.rpt
+  foreach {label pattern module} $present {
+    set report [open $out/units.rpt a]
+    puts $report "UNIT $label"
+    close $report
+    report_checks -path_count 1 -format end -to [get_pins -hierarchical $pattern/D] >> $out/units.rpt
+  }
+
+  # Cells, registers and area by unit, read back from the hierarchical netlist
+  set cell_area [dict create]
+  foreach cell [get_lib_cells */*] {
+    dict set cell_area [get_name $cell] [get_property $cell area]
+  }
+  set register_types [dict create]
+  foreach cell [all_registers -cells] {
+    if {![get_property $cell is_macro]} {
+      dict set register_types [get_property $cell ref_name] 1
+    }
+  }
+
+  set own [dict create]
+  set children [dict create]
+  set module ""
+  set channel [open $out/$top.syn.v]
+  while {[gets $channel line] >= 0} {
+    if {[regexp {^module\s+\\?(\S+)\s*\(} $line -> name]} {
+      set module $name
+      dict set own $module [list 0 0 0.0]
+      dict set children $module {}
+    } elseif {$module ne "" && [regexp {^\s+\\?(\S+)\s+\\?(\S+)\s*\($} $line -> type instance]} {
+      if {[dict exists $cell_area $type]} {
+        lassign [dict get $own $module] cells registers area
+        incr cells
+        if {[dict exists $register_types $type]} { incr registers }
+        set area [expr {$area + [dict get $cell_area $type]}]
+        dict set own $module [list $cells $registers $area]
+      } else {
+        dict lappend children $module [list $instance $type]
+      }
+    }
+  }
+  close $channel
+
+  set report [open $out/units_area.rpt w]
+  puts $report [format "%-8s %9s %10s %10s %12s" Unit Instances Cells Registers Area]
+  foreach {label pattern module} $present {
+    set sum [list 0 0 0 0.0]
+    foreach child [dict get $children $top] {
+      lassign $child instance type
+      if {[string match $pattern $instance]} {
+        lassign [module_total $type] cells registers area
+        lassign $sum count all_cells all_registers all_area
+        set sum [list [incr count] [incr all_cells $cells] [incr all_registers $registers] \
+            [expr {$all_area + $area}]]
+      }
+    }
+    lassign $sum count cells registers area
+    if {$count == 0} { error "no instance of $module matches $pattern" }
+    puts $report [format "%-8s %9d %10d %10d %12.1f" $label $count $cells $registers $area]
+  }
+  lassign [module_total $top] cells registers area
+  lassign [dict get $own $top] top_cells top_registers top_area
+  puts $report [format "%-8s %9s %10d %10d %12.1f" top - $top_cells $top_registers $top_area]
+  puts $report [format "%-8s %9s %10d %10d %12.1f" total - $cells $registers $area]
+  close $report
+
+  # Register groups of over 4,096 bits, which belong behind the RAM wrapper
+  set groups [dict create]
+  foreach cell [all_registers -cells] {
+    if {[get_property $cell is_macro]} { continue }
+    set name [get_full_name $cell]
+    regsub {\$.*$} $name {} name
+    regsub {(\[[0-9]+\])+$} $name {} name
+    dict incr groups $name
+  }
+  set report [open $out/storage.rpt w]
+  puts $report "Register groups of over 4096 bits outside the RAM macros"
+  dict for {name bits} $groups {
+    if {$bits > 4096} { puts $report [format "%8d %s" $bits $name] }
+  }
+  close $report
+  report_memories > $out/memories.rpt
+}
