@@ -1611,12 +1611,13 @@ RFMsb for the same group.
 ``sl_rh_mg`` keeps a 16-entry Misra-Gries table per bank in the frequent-row
 RAM, one 544-bit word per bank (entry i in bits ``34 i`` up, a 16-bit count
 below an 18-bit row). An ACT passes four stages. In E the word is read. In A
-the word is taken from the RAM or forwarded, and every entry is compared
-with the row and with the threshold, ``M - 1`` and ``M + 1``, so that B only
-selects. In B all sixteen entries are updated at once (the hit count rises,
-or the row takes the lowest free entry, or every count falls), and the lowest
-entry at or above M triggers if the bank has no victim refresh pending. In C
-the word is written back. ACTs to one bank are at least two cycles apart,
+the word is taken from the RAM or forwarded, every entry is compared with the
+row and with the threshold, ``M - 1`` and ``M + 1``, and the lowest free entry
+and the bank's busy flag are looked up, so that B only selects. In B all
+sixteen entries are updated at once (the hit count rises, or the row takes
+the lowest free entry, or every count falls), and the lowest entry at or
+above M triggers if the bank has no victim refresh pending. In C the word is
+written back. ACTs to one bank are at least two cycles apart,
 because a PRE has to come in between, so a word is forwarded from C (the op
 two cycles ahead) or from a copy of the last written word (three cycles
 ahead, whose write the RAM read of the same cycle does not see).
@@ -1624,9 +1625,10 @@ ahead, whose write the RAM read of the same cycle does not see).
 The finish of a victim refresh goes down the same pipeline as an op of its
 own, in the slot left by the victim's PRE. It clears the bank's busy flag and
 triggers the next waiting entry, in order with the ACTs around it. When an ACT
-to the bank follows it in the very next cycle, B zeroes the entry that the
-finish just triggered, since that ACT read the word before the finish wrote
-it. A finish right behind an ACT to its own bank waits one cycle instead.
+to the bank follows it in the very next cycle, that ACT read the word before
+the finish wrote it, so A zeroes the entry that the finish triggers. The
+finish's own pick needs only its registered compares, so this costs A little.
+A finish right behind an ACT to its own bank waits one cycle instead.
 
 The tables are cleared once per interval by marking every bank stale, so the
 clear takes one cycle and the next op of a stale bank starts from an empty
