@@ -8,7 +8,7 @@ bit [31:0] tim_value[7] = '{
     `SL_TIM3_RESET,
     `SL_TIM4_RESET,
     `SL_TIM5_RESET,
-    32'h0000_FFFF
+    `SL_TIM6_RESET
 };
 int read_latency = 8;
 bit [31:0] ref_cfg = `SL_REF_CFG_RESET;
@@ -38,14 +38,18 @@ init_step_t init_table[$] = '{
 };
 
 // Frame boundary pulses, a few cycles wide because the input is asynchronous
+task automatic frame_pulse(int high_cycles = 4);
+  frame_sync <= 1;
+  u_ddr0.frame_edge();
+  u_ddr1.frame_edge();
+  repeat (high_cycles) @(posedge clk);
+  frame_sync <= 0;
+endtask
+
 initial begin
   forever begin
     @(posedge clk);
-    if (frame_period > 0 && rst_n && cycle % frame_period == 0) begin
-      frame_sync <= 1;
-      repeat (4) @(posedge clk);
-      frame_sync <= 0;
-    end
+    if (frame_period > 0 && rst_n && cycle % frame_period == 0) frame_pulse();
   end
 end
 
@@ -56,6 +60,10 @@ task automatic csr_write(bit [15:0] addr, bit [31:0] data, bit expect_error = 0)
   bit error;
   @(posedge clk);
   u_apb.write(addr, data, error);
+  if (!error) begin
+    u_ddr0.register_write(addr, data);
+    u_ddr1.register_write(addr, data);
+  end
   check(error == expect_error, $sformatf(
         "APB write 0x%04h = 0x%08h: pslverr %0d, expected %0d", addr, data, error, expect_error));
   check(u_apb.last_waits == 0, $sformatf(
@@ -128,9 +136,9 @@ task automatic write_init_table();
   csr_write(`SL_CSR_INIT_CFG, init_table.size());
 endtask
 
+// The device models start their refresh rule with CTRL.ENABLE, so the gap is no longer used
 function automatic int refresh_gap();
-  int cap = ref_cfg[`SL_REF_CFG_DEBIT_CAP];
-  return (cap + 2) * tim_value[6][15:0] + tim_value[5][15:0];
+  return 0;
 endfunction
 
 task automatic configure_models();
@@ -142,8 +150,6 @@ task automatic configure_models();
   u_ddr1.read_latency = read_latency;
   u_ddr0.row_bits = model.map.row_bits;
   u_ddr1.row_bits = model.map.row_bits;
-  u_ddr0.hammer_threshold = 4 * rh_cfg1[`SL_RH_CFG1_MG_THRESH];
-  u_ddr1.hammer_threshold = 4 * rh_cfg1[`SL_RH_CFG1_MG_THRESH];
   u_ddr0.ranks_used = model.map.rank_en ? 2'b11 : 2'b01;
   u_ddr1.ranks_used = model.map.rank_en ? 2'b11 : 2'b01;
 endtask
@@ -169,11 +175,7 @@ task automatic boot(bit enable = 1);
   csr_poll(`SL_CSR_STATUS, 32'h3, 32'h1);
   u_ddr0.log_on = 0;
   u_ddr1.log_on = 0;
-  if (enable) begin
-    csr_write(`SL_CSR_CTRL, 32'h1);
-    u_ddr0.start_refresh_check(refresh_gap());
-    u_ddr1.start_refresh_check(refresh_gap());
-  end
+  if (enable) csr_write(`SL_CSR_CTRL, 32'h1);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -557,3 +559,89 @@ function automatic void check_bus_spacing();
   end
   $display("[tb] %0d commands traced, %0d pairs in consecutive cycles", u_ddr0.trace.size(), pairs);
 endfunction
+
+// ---------------------------------------------------------------------------
+// Maintenance seen by the device models
+
+function automatic void report_maintenance();
+  if ($test$plusargs("MAINT_LOG"))
+    foreach (u_ddr0.maint_log[i])
+    $display("[tb] ddr0 cycle %0d: cmd %0d rank %0d ab %0d ba %0d", u_ddr0.maint_log[i].t,
+             u_ddr0.maint_log[i].cmd, u_ddr0.maint_log[i].rank, u_ddr0.maint_log[i].ab,
+             u_ddr0.maint_log[i].ba);
+  for (int sc = 0; sc < 2; sc++) begin
+    int ref_ab = sc ? u_ddr1.ref_ab_count : u_ddr0.ref_ab_count;
+    int ref_sb = sc ? u_ddr1.ref_sb_count : u_ddr0.ref_sb_count;
+    int rfm_sb = sc ? u_ddr1.rfm_sb_count : u_ddr0.rfm_sb_count;
+    int victims = 0;
+    int margin = sc ? u_ddr1.refresh_worst_margin : u_ddr0.refresh_worst_margin;
+    for (int b = 0; b < 64; b++)
+    victims += sc ? u_ddr1.victim_refreshes[b] : u_ddr0.victim_refreshes[b];
+    $display("[tb] ddr%0d: %0d REFab, %0d REFsb, %0d RFMsb, %0d victim refreshes, %0d SRE, %0d SRX, smallest refresh margin %0d",
+             sc, ref_ab, ref_sb, rfm_sb, victims, sc ? u_ddr1.sre_count : u_ddr0.sre_count,
+             sc ? u_ddr1.srx_count : u_ddr0.srx_count, margin);
+  end
+endfunction
+
+// Maintenance commands of one subchannel since a log position (ab or rank -1: any)
+function automatic int maint_count(int sc, int from, int cmd, int ab = -1, int rank = -1);
+  return sc ? u_ddr1.maint_count(from, cmd, ab, rank) : u_ddr0.maint_count(from, cmd, ab, rank);
+endfunction
+
+// BANK_ACT and BANK_MIT of every bank against the commands the device models saw
+task automatic check_bank_counters();
+  bit [31:0] data;
+  repeat (200) @(posedge clk);
+  for (int i = 0; i < 128; i++) begin
+    int sc = i / 64;
+    int b = i % 64;
+    int acts = sc ? u_ddr1.act_count[b] : u_ddr0.act_count[b];
+    int mits = sc ? u_ddr1.rfm_count[b] + u_ddr1.victim_refreshes[b] :
+        u_ddr0.rfm_count[b] + u_ddr0.victim_refreshes[b];
+    csr_read(`SL_CSR_BANK_ACT0 + 4 * i, data);
+    check(data == 32'(acts), $sformatf("BANK_ACT[%0d] %0d, the DFI carried %0d ACTs", i, data, acts));
+    csr_read(`SL_CSR_BANK_MIT0 + 4 * i, data);
+    check(data == 32'(mits), $sformatf(
+          "BANK_MIT[%0d] %0d, the DFI carried %0d RFMs and victim refreshes", i, data, mits));
+  end
+endtask
+
+// Reset in mid-operation, then an AXI write, an AXI read and an APB read in the first cycle after
+// it. The BFMs leave reset one cycle early so that their first valid lands in that cycle.
+task automatic reset_with_first_access(output sl_tb_burst w, output sl_tb_burst r,
+                                       input bit [39:0] where);
+  bit [31:0] data;
+  bit error;
+  @(posedge clk);
+  rst_n <= 0;
+  bfm_rst_n <= 0;
+  u_ddr0.controller_reset();
+  u_ddr1.controller_reset();
+  repeat (20) @(posedge clk);
+  model.fw_reset();
+  model.clear_counters();
+  w = new(0, 1, where, 1, 5, 1, 8'h31);
+  w.fill_random();
+  r = new(1, 0, where + 40'h1000, 1, 5, 1, 8'h32);
+  submit(w);
+  submit(r);
+  bfm_rst_n <= 1;
+  @(posedge clk);
+  rst_n <= 1;
+  u_apb.read(`SL_CSR_ID, data, error);
+  check(data == `SL_ID_VALUE && !error, $sformatf(
+        "first-cycle APB read 0x%08h pslverr %0d", data, error));
+  check(w.t_issue == r.t_issue && w.t_issue > 0, "AXI requests not presented together");
+endtask
+
+// The first-cycle requests are served once the controller is enabled again
+task automatic serve_first_access(sl_tb_burst w, sl_tb_burst r);
+  repeat (50) @(posedge clk);
+  check(!w.done && !r.done, "AXI request served while the controller is disabled");
+  boot();
+  wait_done(w);
+  wait_done(r);
+  check(w.resp == 0 && r.resp == 0, "first-cycle requests not served OKAY");
+  void'(read_burst(2, w.addr, 1));
+  wait_idle();
+endtask

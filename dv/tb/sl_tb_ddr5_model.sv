@@ -44,15 +44,72 @@ module sl_tb_ddr5_model #(
   int read_latency = 8;
   int row_bits = 16;
 
-  // Refresh interval check
-  int refresh_gap_max = 100000;
-  bit refresh_check_on = 0;
+  // Refresh and row-hammer settings, kept up to date by register_write
+  bit ctrl_enable = 0;
+  bit ref_enable = 1;
+  bit sb_mode = 1;
+  int debit_cap = 4;
+  int window_len = 2000;
+  bit rh_enable = 1;
+  int raa_imt = 32;
+  int raa_mmt = 96;
+  int mg_thresh = 1024;
+  int refw_mult = 8192;
+  bit [31:0] tim_written[7];
+
+  // Refresh interval rule, per rank and bank address
+  bit refresh_check_on = 1;
   bit [1:0] ranks_used = 2'b11;
+  longint refresh_time[2];
+  int refresh_done[2][4];
+  int refresh_worst_margin = 1 << 30;
+  longint refresh_resume[2];
+  longint frame_edges[$];
+  int frame_lengths[$];
 
   // Row-hammer tracking
+  bit hammer_check_on = 1;
+  bit rfm_refreshes_victims = 0;
+  int hammer_extra = 0;
   int hammer_threshold = 0;
   int hammer_max = 0;
   string hammer_max_where = "";
+  longint hammer_time = 0;
+  int bank_acts_since_reset[NUM_BANKS];
+
+  // Frequent-row tables as specified, fed with the ACTs seen on the DFI. Exact only until the
+  // first table clear can have happened, because its phase is not visible.
+  int mg_row[NUM_BANKS][16];
+  int mg_count[NUM_BANKS][16];
+  int mg_pending_row[NUM_BANKS];
+  int mg_triggers[NUM_BANKS];
+  int mg_done[NUM_BANKS];
+
+  // Rolling activation counts as specified
+  int raa_count[NUM_BANKS];
+
+  // Maintenance seen on the DFI
+  int act_count[NUM_BANKS];
+  int rfm_count[NUM_BANKS];
+  int victim_refreshes[NUM_BANKS];
+  int victim_acts = 0;
+  int ref_ab_count = 0;
+  int ref_sb_count = 0;
+  int rfm_sb_count = 0;
+  int rfm_ab_count = 0;
+  int sre_count = 0;
+  int srx_count = 0;
+  int columns_since_act[NUM_BANKS];
+  int empty_act_row[NUM_BANKS];
+  typedef struct {
+    longint t;
+    int cmd;
+    int rank;
+    bit ab;
+    int ba;
+  } maint_t;
+  maint_t maint_log[$];
+  bit maint_print = 0;
 
   // Fault injection
   int kill_device = -1;
@@ -122,7 +179,6 @@ module sl_tb_ddr5_model #(
   int last_col[2];
   int last_rd_any;
   int last_col_any;
-  int last_ref[2][4];
   int refresh_pointer[NUM_BANKS];
 
   // Row activations seen by each victim row since its last refresh
@@ -163,6 +219,12 @@ module sl_tb_ddr5_model #(
       bank_wr[b] = NEVER;
       bank_block[b] = NEVER;
       refresh_pointer[b] = 0;
+      act_count[b] = 0;
+      rfm_count[b] = 0;
+      victim_refreshes[b] = 0;
+      columns_since_act[b] = 0;
+      empty_act_row[b] = -10;
+      bank_acts_since_reset[b] = 0;
     end
     for (int r = 0; r < 2; r++) begin
       rank_block[r] = NEVER;
@@ -174,7 +236,7 @@ module sl_tb_ddr5_model #(
         rd_bg[r][g]  = NEVER;
         wr_bg[r][g]  = NEVER;
       end
-      for (int a = 0; a < 4; a++) last_ref[r][a] = 0;
+      restart_refresh_rule(r);
     end
     last_rd_any  = NEVER;
     last_col_any = NEVER;
@@ -182,6 +244,8 @@ module sl_tb_ddr5_model #(
 
   initial begin
     reset_state();
+    tracker_clear();
+    maint_print = $test$plusargs("MAINT_PRINT");
     rddata = '0;
     rddata_valid = 0;
     foreach (command_count[i]) command_count[i] = 0;
@@ -213,20 +277,196 @@ module sl_tb_ddr5_model #(
     t_rfc1 = tim5[15:0];
     t_xs = tim5[31:16];
     t_refi = tim6[15:0];
+    tim_written = '{tim0, tim1, tim2, tim3, tim4, tim5, tim6};
   endfunction
 
-  // Refresh check restarts, for example after boot
-  function automatic void start_refresh_check(int gap);
-    refresh_gap_max  = gap;
-    refresh_check_on = 1;
-    for (int r = 0; r < 2; r++) for (int a = 0; a < 4; a++) last_ref[r][a] = cycle;
+  function automatic void restart_refresh_rule(int rank);
+    refresh_time[rank] = 0;
+    refresh_resume[rank] = 0;
+    for (int a = 0; a < 4; a++) refresh_done[rank][a] = 0;
   endfunction
 
-  // The controller was reset: its write data will never come
+  // Restart of the refresh count of both ranks, for example after boot
+  function automatic void start_refresh_check(int gap = 0);
+    for (int r = 0; r < 2; r++) restart_refresh_rule(r);
+  endfunction
+
+  // Every successful APB write of the testbench, so that the checks follow the programmed values
+  function automatic void register_write(bit [15:0] addr, bit [31:0] data);
+    if (addr >= `SL_CSR_TIM0 && addr <= `SL_CSR_TIM6) begin
+      tim_written[(addr-`SL_CSR_TIM0)/4] = data;
+      set_timing(tim_written[0], tim_written[1], tim_written[2], tim_written[3], tim_written[4],
+                 tim_written[5], tim_written[6]);
+    end
+    case (addr)
+      `SL_CSR_CTRL: ctrl_enable = data[`SL_CTRL_ENABLE];
+      `SL_CSR_REF_CFG: begin
+        ref_enable = data[`SL_REF_CFG_EN];
+        sb_mode = data[`SL_REF_CFG_SB_MODE];
+        debit_cap = (data[`SL_REF_CFG_DEBIT_CAP] == 0) ? 1 : data[`SL_REF_CFG_DEBIT_CAP];
+      end
+      `SL_CSR_REF_WINDOW: window_len = data[`SL_REF_WINDOW_LEN];
+      `SL_CSR_RH_CFG0: begin
+        rh_enable = data[`SL_RH_CFG0_EN];
+        raa_imt = data[`SL_RH_CFG0_RAA_IMT];
+        raa_mmt = data[`SL_RH_CFG0_RAA_MMT];
+      end
+      `SL_CSR_RH_CFG1: begin
+        mg_thresh = data[`SL_RH_CFG1_MG_THRESH];
+        refw_mult = data[`SL_RH_CFG1_REFW_MULT];
+      end
+      `SL_CSR_MAP_CFG: begin
+        row_bits   = data[4:0];
+        ranks_used = data[8] ? 2'b11 : 2'b01;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // The controller was reset: its write data will never come, its registers and its refresh
+  // debit start again, and its tracker forgets every row
   function automatic void controller_reset();
     write_queue.delete();
     reset_grace = 3;
-    refresh_check_on = 0;
+    ctrl_enable = 0;
+    ref_enable = 1;
+    sb_mode = 1;
+    debit_cap = 4;
+    window_len = 2000;
+    rh_enable = 1;
+    raa_imt = 32;
+    raa_mmt = 96;
+    mg_thresh = 1024;
+    refw_mult = 8192;
+    hammer_time = 0;
+    frame_edges.delete();
+    frame_lengths.delete();
+    for (int r = 0; r < 2; r++) restart_refresh_rule(r);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_acts_since_reset[b] = 0;
+      act_count[b] = 0;
+      rfm_count[b] = 0;
+      victim_refreshes[b] = 0;
+      empty_act_row[b] = -10;
+    end
+    victim_count.delete();
+    tracker_clear();
+  endfunction
+
+  function automatic int maint_count(int from, int cmd, int ab = -1, int rank = -1);
+    int n = 0;
+    for (int i = from; i < maint_log.size(); i++)
+    if (maint_log[i].cmd == cmd && (ab < 0 || maint_log[i].ab == ab) &&
+        (rank < 0 || maint_log[i].rank == rank))
+      n++;
+    return n;
+  endfunction
+
+  // Called in the cycle that drives frame_sync high, so the first clock edge sampling it high is
+  // the next one. A new LEN takes effect at the next edge.
+  function automatic void frame_edge();
+    frame_edges.push_back(cycle + 1);
+    frame_lengths.push_back(window_len);
+    if (frame_edges.size() > 8) begin
+      void'(frame_edges.pop_front());
+      void'(frame_lengths.pop_front());
+    end
+  endfunction
+
+  // With the edge sampled in cycle k the window covers DFI cycles k + 3 to k + LEN + 2, and a REFab
+  // in cycle d must end by then (d + RFC1 <= k + LEN + 3). A later edge restarts the window.
+  function automatic bit refab_fits(int t);
+    for (int i = frame_edges.size() - 1; i >= 0; i--)
+    if (frame_edges[i] + 3 <= t) return t + t_rfc1 <= frame_edges[i] + frame_lengths[i] + 3;
+    return 0;
+  endfunction
+
+  function automatic string frame_text();
+    string text = "";
+    foreach (frame_edges[i]) text = {text, $sformatf(" %0d+%0d", frame_edges[i], frame_lengths[i])};
+    return text;
+  endfunction
+
+  // The tables are emptied in every cycle that completes REFW_MULT x REFI cycles with ENABLE set,
+  // counted from reset. The testbench sees ENABLE a cycle or two late, so an ACT right at a clear
+  // can land on the wrong side.
+  function automatic bit tracker_exact();
+    return rh_enable;
+  endfunction
+
+  function automatic void tracker_clear();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int i = 0; i < 16; i++) begin
+        mg_row[b][i] = -1;
+        mg_count[b][i] = 0;
+      end
+      mg_pending_row[b] = -1;
+      mg_triggers[b] = 0;
+      mg_done[b] = 0;
+      raa_count[b] = 0;
+    end
+  endfunction
+
+  function automatic void tracker_trigger(int b, int i);
+    mg_pending_row[b] = mg_row[b][i];
+    mg_count[b][i] = 0;
+    mg_triggers[b]++;
+  endfunction
+
+  function automatic void tracker_act(int b, int row);
+    int entry = -1;
+    if (!rh_enable) return;
+    // Victim ACTs are not held, so they may pass RAA_MMT
+    if (raa_mmt > 0 && raa_imt > 0 && !(mg_pending_row[b] >= 0 && (row == mg_pending_row[b] - 1 ||
+                                                                  row == mg_pending_row[b] + 1)))
+      check(raa_count[b] < raa_mmt, $sformatf(
+            "ACT to %s with its activation count at RAA_MMT %0d", bank_name(b), raa_mmt));
+    if (raa_count[b] < 1023) raa_count[b]++;
+    check(row != mg_pending_row[b], $sformatf(
+          "ACT to aggressor row 0x%0h of %s before its victim refresh is done", row, bank_name(b)));
+    for (int i = 0; i < 16 && entry < 0; i++) if (mg_row[b][i] == row) entry = i;
+    for (int i = 0; i < 16 && entry < 0; i++)
+    if (mg_count[b][i] == 0) begin
+      entry = i;
+      mg_row[b][i] = row;
+    end
+    if (entry < 0) begin
+      for (int i = 0; i < 16; i++) mg_count[b][i]--;
+      return;
+    end
+    if (mg_count[b][entry] < 65535) mg_count[b][entry]++;
+    if (mg_count[b][entry] == mg_thresh) begin
+      if (mg_pending_row[b] < 0) tracker_trigger(b, entry);
+    end
+  endfunction
+
+  function automatic void tracker_victims_done(int b, int aggressor);
+    if (!rh_enable) return;
+    mg_done[b]++;
+    if (tracker_exact())
+      check(aggressor == mg_pending_row[b], $sformatf(
+            "victim refresh around row 0x%0h of %s, the tracker expects row 0x%0h",
+            aggressor,
+            bank_name(
+                b
+            ),
+            mg_pending_row[b]
+            ));
+    mg_pending_row[b] = -1;
+    for (int i = 0; i < 16; i++)
+    if (mg_thresh > 0 && mg_count[b][i] >= mg_thresh) begin
+      tracker_trigger(b, i);
+      break;
+    end
+  endfunction
+
+  // Neighbour activations a row may see under the tracker guarantee, 2N/17 + 2M, plus M - 1
+  // per aggressor for every table clear that can have passed
+  function automatic int hammer_limit(int bank);
+    longint refw = longint'(refw_mult) * t_refi;
+    longint clears = (refw > 0) ? hammer_time / refw : 0;
+    return 2 * mg_thresh + (2 * bank_acts_since_reset[bank] + 16) / 17 +
+        2 * (mg_thresh - 1) * int'(clears) + hammer_extra;
   endfunction
 
   function automatic void corrupt_line(bit [30:0] fold, int device, bit [63:0] pattern);
@@ -270,14 +510,20 @@ module sl_tb_ddr5_model #(
     if (count > hammer_max) begin
       hammer_max = count;
       hammer_max_where = $sformatf("bank %0d row 0x%0h", bank, row);
-      if (hammer_threshold > 0 && count == hammer_threshold + 1)
-        fail($sformatf(
-             "row 0x%0h of bank %0d saw %0d neighbour activations since its refresh",
-             row,
-             bank,
-             count
-             ));
+      hammer_threshold = hammer_limit(bank);
     end
+    if (hammer_check_on && rh_enable && count == hammer_limit(bank) + 1)
+      fail($sformatf(
+           "row 0x%0h of %s saw %0d neighbour activations since its refresh, limit %0d",
+           row,
+           bank_name(
+               bank
+           ),
+           count,
+           hammer_limit(
+               bank
+           )
+           ));
   endfunction
 
   function automatic void refresh_rows(int bank);
@@ -360,6 +606,10 @@ module sl_tb_ddr5_model #(
     bank_row[b] = row;
     bank_act[b] = t;
     act_bg[rank][bg] = t;
+    act_count[b]++;
+    bank_acts_since_reset[b]++;
+    columns_since_act[b] = 0;
+    tracker_act(b, row);
 
     // An activation refreshes its own row and disturbs both neighbours
     if (victim_count.exists(b) && victim_count[b].exists(row)) victim_count[b].delete(row);
@@ -377,6 +627,35 @@ module sl_tb_ddr5_model #(
             "WR-PRE %s %0d < tWR %0d", bank_name(b), t - bank_wr[b], t_wr));
       bank_open[b] = 0;
       bank_pre[b]  = t;
+
+      if (columns_since_act[b] == 0) empty_act(b, bank_row[b]);
+    end
+  endfunction
+
+  // A row opened and closed with no column command. While the tables are exact, only the
+  // victims of the pending aggressor make a victim refresh, because traffic also leaves empty
+  // ACTs (a forced refresh closing a row just opened). After a possible clear, rows v and v + 2
+  // in turn count as one.
+  function automatic void empty_act(int b, int row);
+    int aggressor = mg_pending_row[b];
+    int last_row = (1 << row_bits) - 1;
+    bit complete = 0;
+    victim_acts++;
+    if (tracker_exact()) begin
+      if (aggressor < 0) return;
+      if (row == aggressor - 1) begin
+        if (aggressor == last_row) complete = 1;
+        else empty_act_row[b] = row;
+      end else if (row == aggressor + 1 && (aggressor == 0 || empty_act_row[b] == aggressor - 1))
+        complete = 1;
+    end else if (empty_act_row[b] == row - 2) begin
+      aggressor = row - 1;
+      complete  = 1;
+    end else empty_act_row[b] = row;
+    if (complete) begin
+      victim_refreshes[b]++;
+      empty_act_row[b] = -10;
+      tracker_victims_done(b, aggressor);
     end
   endfunction
 
@@ -425,6 +704,7 @@ module sl_tb_ddr5_model #(
           "ACT-RD %s %0d < tRCD %0d", bank_name(b), t - bank_act[b], t_rcd));
     column_checks(rank, bg, 0, t, "RD");
     bank_rd[b] = t;
+    columns_since_act[b]++;
     rd_bg[rank][bg] = t;
     last_col[rank] = t;
     last_col_any = t;
@@ -454,6 +734,7 @@ module sl_tb_ddr5_model #(
           "ACT-WR %s %0d < tRCD %0d", bank_name(b), t - bank_act[b], t_rcd));
     column_checks(rank, bg, 1, t, "WR");
     bank_wr[b] = t;
+    columns_since_act[b]++;
     wr_bg[rank][bg] = t;
     last_col[rank] = t;
     last_col_any = t;
@@ -465,18 +746,43 @@ module sl_tb_ddr5_model #(
 
   function automatic void do_refresh(int rank, bit ab, int ba, bit is_rfm, int t);
     string what = is_rfm ? (ab ? "RFMab" : "RFMsb") : (ab ? "REFab" : "REFsb");
+    int raa_due = 0;
     check_rank_free(rank, t, what);
     check_banks_idle(rank, ab ? -1 : ba, t, what);
+    maint_log.push_back('{t, is_rfm ? `SL_CMD_RFM : `SL_CMD_REF, rank, ab, ba});
+    if (maint_print) $display("[ddr%0d] cycle %0d: %s rank %0d ba %0d", SC, t, what, rank, ba);
+    if (ctrl_enable && is_rfm) check(!ab, "RFMab issued by the scheduler");
+    if (ctrl_enable && !is_rfm && ab && sb_mode)
+      check(refab_fits(t), $sformatf(
+            "REFab to rank %0d outside a frame window or ending after it, edges and lengths%s",
+            rank,
+            frame_text()
+            ));
+    if (is_rfm && ab) rfm_ab_count++;
+    else if (is_rfm) rfm_sb_count++;
+    else if (ab) ref_ab_count++;
+    else ref_sb_count++;
     if (ab) rank_block[rank] = t + t_rfc1;
     for (int g = 0; g < 8; g++)
     for (int a = 0; a < 4; a++) begin
       int b = rank * 32 + g * 4 + a;
       if (!ab && a != ba) continue;
       if (!ab) bank_block[b] = t + (is_rfm ? t_rfmsb : t_rfcsb);
-      if (is_rfm) mitigate_bank(b);
-      else refresh_rows(b);
+      if (is_rfm) begin
+        rfm_count[b]++;
+        if (rfm_refreshes_victims) mitigate_bank(b);
+      end else refresh_rows(b);
+      if (is_rfm && !ab && ctrl_enable && rh_enable && raa_count[b] > raa_due) raa_due = raa_count[b];
+      raa_count[b] = (raa_count[b] > raa_imt) ? raa_count[b] - raa_imt : 0;
     end
-    if (!is_rfm) for (int a = 0; a < 4; a++) if (ab || a == ba) last_ref[rank][a] = t;
+    if (is_rfm && !ab && ctrl_enable && rh_enable && raa_imt > 0)
+      check(raa_due >= raa_imt, $sformatf(
+            "RFMsb to rank %0d bank address %0d with every activation count below RAA_IMT (%0d)",
+            rank,
+            ba,
+            raa_due
+            ));
+    if (!is_rfm) for (int a = 0; a < 4; a++) if (ab || a == ba) refresh_done[rank][a]++;
   endfunction
 
   function automatic void row_command(int cmd, int cs, int bg, int ba, int addr, bit ab,
@@ -514,12 +820,19 @@ module sl_tb_ddr5_model #(
           check_rank_free(rank, t, "SRE");
           check_banks_idle(rank, -1, t, "SRE");
           rank_sr[rank] = 1;
+          sre_count++;
+          maint_log.push_back('{t, cmd, rank, 0, 0});
         end
         `SL_CMD_SRX: begin
           check(rank_sr[rank], $sformatf("SRX to rank %0d not in self-refresh", rank));
           rank_sr[rank] = 0;
           rank_block[rank] = t + t_xs;
-          for (int a = 0; a < 4; a++) last_ref[rank][a] = t;
+          srx_count++;
+          maint_log.push_back('{t, cmd, rank, 0, 0});
+
+          // The debit and T restart from zero tXS after the SRX
+          restart_refresh_rule(rank);
+          refresh_resume[rank] = t + (t_xs == 0 ? 1 : t_xs);
         end
         `SL_CMD_MRW, `SL_CMD_MPC: begin
           check_rank_free(rank, t, cmd == `SL_CMD_MRW ? "MRW" : "MPC");
@@ -605,6 +918,12 @@ module sl_tb_ddr5_model #(
     else
       column_command(cmd1_cmd, cmd1_cs, cmd1_bg, cmd1_ba, cmd1_addr, cmd1_ab, cmd1_payload, cycle);
 
+    // REF, RFM and SRE never share a cycle with a column command to their rank
+    if (cmd0_valid === 1'b1 && cmd1_valid === 1'b1 &&
+        cmd0_cmd inside {`SL_CMD_REF, `SL_CMD_RFM, `SL_CMD_SRE})
+      check((cmd0_cs & cmd1_cs) == 0, $sformatf(
+            "command %0d beside a column command to rank mask %0d", cmd0_cmd, cmd1_cs));
+
     if (cycle >= 4) check(wrdata_en !== 1'bx, "wrdata_en unknown");
     if (reset_grace > 0) begin
       reset_grace--;
@@ -627,15 +946,40 @@ module sl_tb_ddr5_model #(
       rddata_valid <= 0;
     end
 
-    // Refresh interval per rank and bank index
-    if (refresh_check_on)
-      for (int r = 0; r < 2; r++)
-      for (int a = 0; a < 4; a++)
-      if (ranks_used[r] && !rank_sr[r] && cycle - last_ref[r][a] > refresh_gap_max) begin
-        fail($sformatf(
-             "rank %0d bank %0d not refreshed for %0d cycles", r, a, cycle - last_ref[r][a]));
-        last_ref[r][a] = cycle;
+    // Refresh interval rule. After T cycles of running refresh every bank address of the rank
+    // has had at least floor(T / REFI) - DEBIT_CAP - 1 refreshes.
+    if (ctrl_enable) begin
+      hammer_time++;
+      if (refw_mult > 0 && t_refi > 0 && hammer_time % (longint'(refw_mult) * t_refi) == 0)
+        for (int b = 0; b < NUM_BANKS; b++)
+        for (int i = 0; i < 16; i++) begin
+          mg_row[b][i] = -1;
+          mg_count[b][i] = 0;
+        end
+    end
+    for (int r = 0; r < 2; r++) begin
+      int required;
+      if (!(refresh_check_on && ctrl_enable && ref_enable && ranks_used[r] && !rank_sr[r]) ||
+          cycle < refresh_resume[r])
+        continue;
+      refresh_time[r]++;
+      required = int'(refresh_time[r] / (t_refi == 0 ? 1 : t_refi)) - debit_cap - 1;
+      for (int a = 0; a < 4; a++) begin
+        if (refresh_done[r][a] - required < refresh_worst_margin)
+          refresh_worst_margin = refresh_done[r][a] - required;
+        if (refresh_done[r][a] < required) begin
+          fail($sformatf(
+               "rank %0d bank address %0d: %0d refreshes after %0d cycles of refresh, at least %0d required",
+               r,
+               a,
+               refresh_done[r][a],
+               refresh_time[r],
+               required
+               ));
+          refresh_done[r][a] = required;
+        end
       end
+    end
   end
 
 endmodule

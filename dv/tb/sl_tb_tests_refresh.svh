@@ -1,8 +1,582 @@
 // Refresh and self-refresh tests
 
+bit maint_traffic = 0;
+
+function automatic bit [31:0] ref_cfg_value(bit sb_mode, int debit_cap, int pullin);
+  bit [31:0] value = 0;
+  value[`SL_REF_CFG_EN] = 1;
+  value[`SL_REF_CFG_SB_MODE] = sb_mode;
+  value[`SL_REF_CFG_DEBIT_CAP] = debit_cap;
+  value[`SL_REF_CFG_PULLIN] = pullin;
+  return value;
+endfunction
+
+// Reads that hit one open row, keeping a few of them queued at all times
+task automatic row_hit_reader(int port, int sc, int rank, int bg, int ba, int row,
+                              int max_outstanding = 6, bit streaming = 0);
+  int column = 0;
+  while (maint_traffic) begin
+    sl_tb_burst b;
+    while (maint_traffic && port_outstanding(port) >= max_outstanding) @(posedge clk);
+    if (!maint_traffic) break;
+    b = new(port, 0, address_at(sc, rank, bg, ba, row, column), 1, 5, 1, port);
+    b.streaming = streaming;
+    submit(b);
+    column = (column + 1) % 128;
+    @(posedge clk);
+  end
+endtask
+
+// Single lines on random rows of the banks of one rank, so that banks keep opening and closing
+task automatic row_miss_traffic(int port, int sc, int rank, int write_pct,
+                                int max_outstanding = 8);
+  while (maint_traffic) begin
+    bit [39:0] where;
+    while (maint_traffic && port_outstanding(port) >= max_outstanding) @(posedge clk);
+    if (!maint_traffic) break;
+    where = address_at(sc, rank, $urandom_range(7, 0), $urandom_range(3, 0),
+                       $urandom_range(600, 500), $urandom_range(127, 0));
+    if ($urandom_range(99, 0) < write_pct) void'(write_burst(port, where, 1));
+    else void'(read_burst(port, where, 1));
+    @(posedge clk);
+  end
+endtask
+
+// Random bursts of one port until the traffic flag drops
+task automatic background_traffic(int port, int write_pct, bit [39:0] base, bit [39:0] span,
+                                  int max_outstanding = 6);
+  while (maint_traffic) begin
+    while (maint_traffic && port_outstanding(port) >= max_outstanding) @(posedge clk);
+    if (!maint_traffic) break;
+    submit(random_burst(port, $urandom_range(99, 0) < write_pct, base, span, 7));
+    repeat ($urandom_range(4, 1)) @(posedge clk);
+  end
+endtask
+
+task automatic stop_traffic();
+  maint_traffic = 0;
+  repeat (2) @(posedge clk);
+  wait_idle();
+endtask
+
+// DFI cycle of the first REF of one rank of subchannel 0 after a log position, waiting for it
+task automatic first_refresh(int from, int rank, int ba, output longint t, input int limit = 20000);
+  t = -1;
+  for (int waited = 0; waited < limit && t < 0; waited++) begin
+    for (int i = from; i < u_ddr0.maint_log.size(); i++)
+    if (u_ddr0.maint_log[i].cmd == `SL_CMD_REF && u_ddr0.maint_log[i].rank == rank &&
+        (ba < 0 || (!u_ddr0.maint_log[i].ab && u_ddr0.maint_log[i].ba == ba))) begin
+      t = u_ddr0.maint_log[i].t;
+      break;
+    end
+    if (t < 0) @(posedge clk);
+  end
+  check(t >= 0, $sformatf("no REF to rank %0d within %0d cycles", rank, limit));
+endtask
+
+// Refreshes of one bank address of a rank since a log position, a REFab counting for all four
+function automatic int refreshes_of(int sc, int from, int rank, int ba);
+  int n = 0;
+  int size = sc ? u_ddr1.maint_log.size() : u_ddr0.maint_log.size();
+  for (int i = from; i < size; i++) begin
+    int cmd = sc ? u_ddr1.maint_log[i].cmd : u_ddr0.maint_log[i].cmd;
+    int r = sc ? u_ddr1.maint_log[i].rank : u_ddr0.maint_log[i].rank;
+    bit ab = sc ? u_ddr1.maint_log[i].ab : u_ddr0.maint_log[i].ab;
+    int a = sc ? u_ddr1.maint_log[i].ba : u_ddr0.maint_log[i].ba;
+    if (cmd == `SL_CMD_REF && r == rank && (ab || a == ba)) n++;
+  end
+  return n;
+endfunction
+
+// Every bank address of every rank got one refresh per tick of the debit timer, give or take the
+// one in progress at either end
+function automatic void check_refresh_per_tick(int from0, int from1, int ticks, string what);
+  for (int sc = 0; sc < 2; sc++)
+  for (int rank = 0; rank < 2; rank++)
+  for (int ba = 0; ba < 4; ba++) begin
+    int n = refreshes_of(sc, sc ? from1 : from0, rank, ba);
+    check(n >= ticks - 1 && n <= ticks + 1, $sformatf(
+          "%s: subchannel %0d rank %0d bank address %0d refreshed %0d times in %0d intervals",
+          what,
+          sc,
+          rank,
+          ba,
+          n,
+          ticks
+          ));
+  end
+endfunction
+
+task automatic wait_until(longint t);
+  while (cycle < t) @(posedge clk);
+endtask
+
+// ---------------------------------------------------------------------------
+// Debit at its cap as a frame window opens
+
+// With DEBIT_CAP 1 and PULLIN 0 the refresh of each interval is forced at the timer tick, which
+// the first refresh of an idle controller shows. The frame edges then sweep across the tick.
+task automatic test_ref_cap_frame();
+  int refi = `SL_TIM6_RESET & 16'hFFFF;
+  longint tick;
+  int ticks = 20;
+  ref_cfg = ref_cfg_value(1, 1, 0);
+  ref_window = 400;
+  apply_reset();
+  boot();
+  first_refresh(0, 0, -1, tick);
+
+  maint_traffic = 1;
+  fork
+    background_traffic(5, 50, 40'h40_0000, 40'h2_0000);
+    background_traffic(4, 70, 40'h48_0000, 40'h2_0000);
+  join_none
+
+  for (int phase = 0; phase < 2; phase++) begin
+    int from0, from1, ref_ab;
+    longint base = tick + refi * (phase * (ticks + 2) + 2);
+    if (phase == 1) csr_write(`SL_CSR_REF_WINDOW, 100);
+    wait_until(base - refi / 2);
+    from0 = u_ddr0.maint_log.size();
+    from1 = u_ddr1.maint_log.size();
+    for (int n = 0; n < ticks; n++) begin
+      wait_until(base + refi * n + (n - ticks / 2) - 4);
+      frame_pulse();
+    end
+    wait_until(base + refi * ticks - refi / 2);
+    ref_ab = maint_count(0, from0, `SL_CMD_REF, 1) + maint_count(1, from1, `SL_CMD_REF, 1);
+    $display("[tb] window of %0d cycles swept across %0d ticks: %0d REFab, %0d REFsb",
+             phase ? 100 : 400, ticks, ref_ab, maint_count(0, from0, `SL_CMD_REF, 0) + maint_count(
+             1, from1, `SL_CMD_REF, 0));
+    check_refresh_per_tick(from0, from1, ticks, $sformatf("window of %0d cycles", phase ? 100 : 400
+                           ));
+    if (phase == 0)
+      check(ref_ab > 0, "no forced refresh made as a REFab although the REFab fits the window");
+    else check(ref_ab == 0, "REFab issued although it does not fit the window");
+  end
+  stop_traffic();
+  read_back(5, 40'h40_0000, 512);
+  report_maintenance();
+  check_port_counters();
+endtask
+
+// ---------------------------------------------------------------------------
+// Forced refresh against the pick pipeline (ordering-model counterexamples)
+
+typedef enum {
+  PICK_REF_AFTER_COMMAND,
+  PICK_REFRESH_PRE_BESIDE_HIT,
+  PICK_REFRESH_HOLDS_HITS
+} pick_refresh_case_e;
+
+task automatic test_pick_refresh(pick_refresh_case_e kind);
+  int refi = `SL_TIM6_RESET & 16'hFFFF;
+  int ticks = 20;
+  longint idle_ref[4];
+  longint first_tick;
+  int from_trace;
+  int from_log;
+  int contested = 0;
+  int forced_waits[$];
+  ref_cfg = ref_cfg_value(1, 1, 0);
+  apply_reset();
+  boot();
+
+  // Idle round of rank 0 shows the tick
+  for (int ba = 0; ba < 4; ba++) first_refresh(0, 0, ba, idle_ref[ba]);
+  first_tick = idle_ref[0];
+  for (int ba = 1; ba < 4; ba++) if (idle_ref[ba] < first_tick) first_tick = idle_ref[ba];
+  $display("[tb] idle round of rank 0 at %0d %0d %0d %0d", idle_ref[0], idle_ref[1], idle_ref[2],
+           idle_ref[3]);
+
+  maint_traffic = 1;
+  case (kind)
+    PICK_REF_AFTER_COMMAND:
+    fork
+      row_miss_traffic(4, 0, 0, 30, 12);
+      row_miss_traffic(5, 0, 0, 0, 12);
+      row_miss_traffic(0, 0, 0, 0, 6);
+    join_none
+    PICK_REFRESH_PRE_BESIDE_HIT:
+    for (int g = 0; g < 8; g++)
+    fork
+      automatic int bg = g;
+      row_hit_reader(bg % 4, 0, 0, bg, bg % 4, 300 + bg, 4, 1);
+    join_none
+    default:
+    for (int p = 0; p < 4; p++)
+    fork
+      automatic int port = p;
+      row_hit_reader(port, 0, 0, 0, 0, 321, 6, 1);
+    join_none
+  endcase
+
+  wait_until(first_tick + refi - refi / 2);
+  u_ddr0.trace.delete();
+  u_ddr0.trace_on = 1;
+  from_log = u_ddr0.maint_log.size();
+  wait_until(first_tick + refi * (ticks + 1) - refi / 2);
+  u_ddr0.trace_on = 0;
+  maint_traffic = 0;
+  disable fork;
+  repeat (2) @(posedge clk);
+  wait_idle();
+
+  // Commands around every REF to rank 0
+  for (int i = 0; i < u_ddr0.trace.size(); i++) begin
+    int ref_t;
+    int ba;
+    bit busy = 0;
+    if (u_ddr0.trace[i].cmd != `SL_CMD_REF || !u_ddr0.trace[i].cs[0]) continue;
+    ref_t = u_ddr0.trace[i].t;
+    ba = u_ddr0.trace[i].bank % 4;
+    for (int j = (i > 64 ? i - 64 : 0); j < u_ddr0.trace.size() && j < i + 8; j++) begin
+      int t = u_ddr0.trace[j].t;
+      bit same_rank = u_ddr0.trace[j].cs[0];
+      bit same_banks = same_rank && u_ddr0.trace[j].bank % 4 == ba;
+      if (j == i || !same_rank) continue;
+      check(t != ref_t + 1, $sformatf(
+            "command %0d to rank 0 in the cycle after the REF at %0d", u_ddr0.trace[j].cmd, ref_t));
+      check(t != ref_t - 1, $sformatf(
+            "REF at %0d in the cycle after command %0d to its rank", ref_t, u_ddr0.trace[j].cmd));
+      if (t == ref_t && u_ddr0.trace[j].cmd inside {`SL_CMD_RD, `SL_CMD_WR})
+        fail($sformatf("REF at %0d beside a column command to its rank", ref_t));
+      if (same_banks && t < ref_t && t >= ref_t - 24) busy = 1;
+    end
+    if (busy) contested++;
+  end
+
+  // The RD and the PRE of one bank never share a cycle
+  for (int i = 0; i < u_ddr0.trace.size(); i++)
+  if (u_ddr0.trace[i].cmd == `SL_CMD_PRE)
+    for (int j = (i > 4 ? i - 4 : 0); j < u_ddr0.trace.size() && j < i + 4; j++)
+    if (u_ddr0.trace[j].t == u_ddr0.trace[i].t && u_ddr0.trace[j].cmd inside {`SL_CMD_RD, `SL_CMD_WR})
+      check(!(u_ddr0.trace[j].cs == u_ddr0.trace[i].cs &&
+              u_ddr0.trace[j].bank == u_ddr0.trace[i].bank), $sformatf(
+            "PRE and column command to bank %0d in cycle %0d", u_ddr0.trace[i].bank,
+            u_ddr0.trace[i].t));
+
+  // Hits held from the forced cycle to the REF of the hit bank, which follows its closing PRE
+  if (kind == PICK_REFRESH_HOLDS_HITS)
+    for (int n = 1; n <= ticks; n++) begin
+      longint forced = first_tick + refi * n;
+      longint ref_t = -1;
+      longint last_pre = -1;
+      for (int i = 0; i < u_ddr0.trace.size() && ref_t < 0; i++)
+      if (u_ddr0.trace[i].cmd == `SL_CMD_REF && u_ddr0.trace[i].cs[0] &&
+          u_ddr0.trace[i].bank % 4 == 0 && u_ddr0.trace[i].t >= forced)
+        ref_t = u_ddr0.trace[i].t;
+      check(ref_t >= 0, $sformatf("no REFsb of bank address 0 after the tick at %0d", forced));
+      if (ref_t < 0) continue;
+      forced_waits.push_back(ref_t - forced);
+      for (int i = 0; i < u_ddr0.trace.size(); i++) begin
+        int t = u_ddr0.trace[i].t;
+        if (t < forced - 200) continue;
+        if (t > ref_t) break;
+        if (!u_ddr0.trace[i].cs[0] || u_ddr0.trace[i].bank % 4 != 0) continue;
+        if (t > forced && t < ref_t)
+          check(!(u_ddr0.trace[i].cmd inside {`SL_CMD_RD, `SL_CMD_ACT}), $sformatf(
+                "command %0d to bank %0d at %0d, after the refresh was forced at %0d and before its REF at %0d",
+                u_ddr0.trace[i].cmd,
+                u_ddr0.trace[i].bank,
+                t,
+                forced,
+                ref_t
+                ));
+        if (u_ddr0.trace[i].cmd == `SL_CMD_PRE && t < ref_t) last_pre = t;
+      end
+      check(ref_t - forced <= u_ddr0.t_ras + u_ddr0.t_rp + u_ddr0.t_rtp + 6, $sformatf(
+            "forced REFsb %0d cycles after the tick at %0d", ref_t - forced, forced));
+      check(last_pre < 0 || ref_t - last_pre <= u_ddr0.t_rp + 4, $sformatf(
+            "REFsb at %0d, %0d cycles after the last PRE of its banks", ref_t, ref_t - last_pre));
+    end
+
+  $display("[tb] %0d REFs to rank 0 in %0d intervals, %0d with a command to their banks in the 24 cycles before",
+           maint_count(0, from_log, `SL_CMD_REF, -1, 0), ticks, contested);
+  if (forced_waits.size() > 0) begin
+    int worst = 0;
+    foreach (forced_waits[i]) if (forced_waits[i] > worst) worst = forced_waits[i];
+    $display("[tb] forced REFsb of the hit bank: worst %0d cycles after the idle tick", worst);
+  end
+  check(contested > 0, "no refresh met a command to its banks");
+  report_maintenance();
+  check_port_counters();
+endtask
+
+// ---------------------------------------------------------------------------
+// Frame windows
+
+task automatic test_ref_window();
+  int refi = `SL_TIM6_RESET & 16'hFFFF;
+  int len = 600;
+  int from0, from1;
+  longint first_edge;
+  bit extended = 0;
+  ref_cfg = ref_cfg_value(1, 4, 8);
+  ref_window = len;
+  apply_reset();
+  boot();
+
+  // No window for ten intervals, streaming reads on every bank address of both ranks
+  maint_traffic = 1;
+  for (int p = 0; p < 4; p++)
+  fork
+    automatic int port = p;
+    row_hit_reader(port, 0, port / 2, 2 * (port % 2), 0, 400, 4, 1);
+    row_hit_reader(port, 0, port / 2, 2 * (port % 2) + 1, 1, 400, 4, 1);
+    row_hit_reader(port, 1, port / 2, 2 * (port % 2), 2, 400, 4, 1);
+    row_hit_reader(port, 1, port / 2, 2 * (port % 2) + 1, 3, 400, 4, 1);
+  join_none
+  from0 = u_ddr0.maint_log.size();
+  from1 = u_ddr1.maint_log.size();
+  repeat (10 * refi) @(posedge clk);
+  stop_traffic();
+  disable fork;
+  $display("[tb] ten intervals with no window: %0d REFab, %0d REFsb", maint_count(
+           0, from0, `SL_CMD_REF, 1) + maint_count(1, from1, `SL_CMD_REF, 1), maint_count(
+           0, from0, `SL_CMD_REF, 0) + maint_count(1, from1, `SL_CMD_REF, 0));
+  check(maint_count(0, from0, `SL_CMD_REF, 1) + maint_count(1, from1, `SL_CMD_REF, 1) == 0,
+        "REFab with no frame window");
+  for (int sc = 0; sc < 2; sc++)
+  for (int rank = 0; rank < 2; rank++)
+  check(maint_count(sc, sc ? from1 : from0, `SL_CMD_REF, 0, rank) > 0, $sformatf(
+        "no REFsb on subchannel %0d rank %0d in ten intervals", sc, rank));
+
+  // A second edge inside the window restarts it
+  maint_traffic = 1;
+  fork
+    background_traffic(5, 50, 40'h50_0000, 40'h1_0000);
+  join_none
+  from0 = u_ddr0.maint_log.size();
+  @(posedge clk);
+  first_edge = cycle + 1;
+  frame_pulse();
+  repeat (300) @(posedge clk);
+  frame_pulse();
+  repeat (len + 400) @(posedge clk);
+  for (int i = from0; i < u_ddr0.maint_log.size(); i++)
+  if (u_ddr0.maint_log[i].cmd == `SL_CMD_REF && u_ddr0.maint_log[i].ab &&
+      u_ddr0.maint_log[i].t - 1 + u_ddr0.t_rfc1 > first_edge + len + 10)
+    extended = 1;
+  $display("[tb] restarted window: %0d REFab on subchannel 0", maint_count(
+           0, from0, `SL_CMD_REF, 1));
+  check(extended, "no REFab ran past the end of the first window after the restarting edge");
+
+  // Windows of 600 and 150 cycles, REFab only where it fits
+  from0 = u_ddr0.maint_log.size();
+  from1 = u_ddr1.maint_log.size();
+  for (int f = 0; f < 8; f++) begin
+    if (f == 4) csr_write(`SL_CSR_REF_WINDOW, 150);
+    repeat (2500) @(posedge clk);
+    frame_pulse();
+  end
+  repeat (2500) @(posedge clk);
+  check(maint_count(0, from0, `SL_CMD_REF, 1) + maint_count(1, from1, `SL_CMD_REF, 1) > 0,
+        "no REFab in eight frame windows");
+  stop_traffic();
+  disable fork;
+  read_back(5, 40'h50_0000, 256);
+  report_maintenance();
+  check_port_counters();
+endtask
+
+// ---------------------------------------------------------------------------
+// Self-refresh under traffic
+
+function automatic bit ranks_in_self_refresh(int sc);
+  bit [1:0] used = sc ? u_ddr1.ranks_used : u_ddr0.ranks_used;
+  for (int r = 0; r < 2; r++)
+  if (used[r] && !(sc ? u_ddr1.rank_sr[r] : u_ddr0.rank_sr[r])) return 0;
+  return 1;
+endfunction
+
+task automatic test_self_refresh();
+  bit [31:0] status;
+  int refi = `SL_TIM6_RESET & 16'hFFFF;
+  apply_reset();
+  boot();
+  for (int round = 0; round < 2; round++) begin
+    bit [39:0] base = 40'h60_0000 + 40'h4_0000 * round;
+    sl_tb_burst queued[$];
+    int sre0 = u_ddr0.sre_count + u_ddr1.sre_count;
+    int polls = 0;
+
+    // Data written before entry
+    for (int i = 0; i < 64; i++) void'(write_burst(i % 6, base + 512 * i, 15));
+    maint_traffic = 1;
+    fork
+      background_traffic(4, 60, base + 40'h2_0000, 40'h1_0000);
+      background_traffic(5, 40, base + 40'h3_0000, 40'h1_0000);
+    join_none
+    repeat (500) @(posedge clk);
+
+    // Entry while traffic is still arriving
+    csr_write(`SL_CSR_CTRL, 32'h1 | (32'h1 << `SL_CTRL_SR_REQ));
+    do begin
+      csr_read(`SL_CSR_STATUS, status);
+      polls++;
+      if (status[`SL_STATUS_SR_ACTIVE0])
+        check(ranks_in_self_refresh(0), "SR_ACTIVE0 set before every rank of subchannel 0 got SRE");
+      if (status[`SL_STATUS_SR_ACTIVE1])
+        check(ranks_in_self_refresh(1), "SR_ACTIVE1 set before every rank of subchannel 1 got SRE");
+    end while ((!status[`SL_STATUS_SR_ACTIVE0] || !status[`SL_STATUS_SR_ACTIVE1]) && polls < 4000);
+    check(status[`SL_STATUS_SR_ACTIVE0] && status[`SL_STATUS_SR_ACTIVE1], $sformatf(
+          "SR_ACTIVE not set after SR_REQ, STATUS 0x%08h", status));
+    check(u_ddr0.sre_count + u_ddr1.sre_count - sre0 == 4, $sformatf(
+          "%0d SRE for four ranks", u_ddr0.sre_count + u_ddr1.sre_count - sre0));
+
+    // Requests queued during self-refresh, then three intervals in it
+    for (int i = 0; i < 16; i++) queued.push_back(read_burst(i % 4, base + 512 * i, 15));
+    for (int i = 0; i < 8; i++)
+    queued.push_back(write_burst(i % 4, base + 40'h1_0000 + 512 * i, 7));
+    repeat (3 * refi) @(posedge clk);
+    csr_read(`SL_CSR_STATUS, status);
+    check(status[`SL_STATUS_SR_ACTIVE0] && status[`SL_STATUS_SR_ACTIVE1], $sformatf(
+          "SR_ACTIVE cleared during self-refresh, STATUS 0x%08h", status));
+    check(ranks_in_self_refresh(0) && ranks_in_self_refresh(1), "a rank left self-refresh");
+
+    // Exit
+    csr_write(`SL_CSR_CTRL, 32'h1);
+    polls = 0;
+    do begin
+      csr_read(`SL_CSR_STATUS, status);
+      polls++;
+    end while ((status[`SL_STATUS_SR_ACTIVE0] || status[`SL_STATUS_SR_ACTIVE1]) && polls < 4000);
+    check(!status[`SL_STATUS_SR_ACTIVE0] && !status[`SL_STATUS_SR_ACTIVE1], $sformatf(
+          "SR_ACTIVE still set after SR_REQ was cleared, STATUS 0x%08h", status));
+    check(!ranks_in_self_refresh(0) && !ranks_in_self_refresh(1),
+          "SR_ACTIVE cleared before the first SRX of its subchannel");
+    repeat (20) @(posedge clk);
+    check(u_ddr0.srx_count + u_ddr1.srx_count == u_ddr0.sre_count + u_ddr1.sre_count,
+          "SRX count differs from SRE count");
+    foreach (queued[i]) wait_done(queued[i]);
+    repeat (2000) @(posedge clk);
+    stop_traffic();
+    disable fork;
+    read_back(0, base, 512);
+  end
+  report_maintenance();
+  check_port_counters();
+endtask
+
+// ---------------------------------------------------------------------------
+// All-bank refresh only, under random traffic
+
+task automatic test_ref_sb_mode0();
+  int refi = `SL_TIM6_RESET & 16'hFFFF;
+  int from0, from1;
+  ref_cfg = ref_cfg_value(0, 4, 4);
+  frame_period = 7000;
+  apply_reset();
+  boot();
+  from0 = u_ddr0.maint_log.size();
+  from1 = u_ddr1.maint_log.size();
+  for (int p = 0; p < 6; p++) set_backpressure(p, 70 + 5 * p, p);
+  maint_traffic = 1;
+  fork
+    background_traffic(0, 50, 40'h0, 40'h1_0000);
+    background_traffic(1, 50, 40'h0, 40'h1_0000);
+    background_traffic(2, 40, 40'h8000, 40'h1_0000);
+    background_traffic(3, 40, 40'h10_0000, 40'h4_0000);
+    background_traffic(4, 70, 40'h0, 40'h20_0000);
+    background_traffic(5, 50, 40'h4000, 40'h1000);
+  join_none
+  repeat (12 * refi) @(posedge clk);
+  stop_traffic();
+  disable fork;
+  for (int p = 0; p < 6; p++) set_backpressure(p, 100, 0);
+  read_back(0, 40'h0, 1024);
+  check(maint_count(0, from0, `SL_CMD_REF, 0) + maint_count(1, from1, `SL_CMD_REF, 0) == 0,
+        "REFsb with SB_MODE 0");
+  for (int sc = 0; sc < 2; sc++)
+  for (int rank = 0; rank < 2; rank++)
+  check(maint_count(sc, sc ? from1 : from0, `SL_CMD_REF, 1, rank) > 0, $sformatf(
+        "no REFab on subchannel %0d rank %0d", sc, rank));
+  report_maintenance();
+  check_port_counters();
+endtask
+
+// ---------------------------------------------------------------------------
+// Reset during refresh
+
+typedef enum {
+  RESET_IN_REFAB,
+  RESET_IN_ROUND,
+  RESET_IN_SELF_REFRESH
+} refresh_reset_e;
+
+task automatic test_ref_reset(refresh_reset_e kind);
+  sl_tb_burst w, r;
+  bit [31:0] status;
+  int from;
+  longint t;
+  case (kind)
+    RESET_IN_REFAB: ref_cfg = ref_cfg_value(0, 4, 4);
+    RESET_IN_ROUND: ref_cfg = ref_cfg_value(1, 1, 0);
+    default: ;
+  endcase
+  apply_reset();
+  boot();
+  maint_traffic = 1;
+  fork
+    background_traffic(0, 50, 40'h80_0000, 40'h1_0000);
+    background_traffic(5, 50, 40'h88_0000, 40'h1_0000);
+  join_none
+  repeat (1000) @(posedge clk);
+  from = u_ddr0.maint_log.size();
+
+  case (kind)
+    RESET_IN_REFAB: begin
+      first_refresh(from, 0, -1, t);
+      wait_until(t + 30);
+      check(u_ddr0.maint_log[from].ab, "first refresh with SB_MODE 0 is not a REFab");
+      $display("[tb] reset 30 cycles into the REFab at %0d", t);
+    end
+    RESET_IN_ROUND: begin
+      first_refresh(from, 0, -1, t);
+      wait_until(t + 1);
+      $display("[tb] reset with %0d REFsb of the forced round issued on subchannel 0",
+               maint_count(0, from, `SL_CMD_REF, 0));
+    end
+    default: begin
+      csr_write(`SL_CSR_CTRL, 32'h1 | (32'h1 << `SL_CTRL_SR_REQ));
+      csr_poll(`SL_CSR_STATUS, 32'h3 << `SL_STATUS_SR_ACTIVE0, 32'h3 << `SL_STATUS_SR_ACTIVE0);
+      repeat (100) @(posedge clk);
+
+      // The ranks stay in self-refresh over the reset, so the init table leaves it first
+      init_table.push_front('{`SL_CMD_SRX, 3, 0, 0, u_ddr0.t_xs + 8});
+      $display("[tb] reset in self-refresh");
+    end
+  endcase
+
+  maint_traffic = 0;
+  disable fork;
+  reset_with_first_access(w, r, 40'h90_0000);
+  serve_first_access(w, r);
+  maint_traffic = 1;
+  fork
+    background_traffic(1, 50, 40'h90_0000, 40'h8000);
+  join_none
+  repeat (4000) @(posedge clk);
+  stop_traffic();
+  disable fork;
+  report_maintenance();
+  check_port_counters();
+endtask
+
 task automatic run_refresh_test(string name, output bit found);
   found = 1;
   case (name)
+    "ref_cap_frame": fork test_ref_cap_frame(); join
+    "pick_ref_after_command": fork test_pick_refresh(PICK_REF_AFTER_COMMAND); join
+    "pick_refresh_pre_beside_hit": fork test_pick_refresh(PICK_REFRESH_PRE_BESIDE_HIT); join
+    "pick_refresh_holds_hits": fork test_pick_refresh(PICK_REFRESH_HOLDS_HITS); join
+    "ref_window": fork test_ref_window(); join
+    "self_refresh": fork test_self_refresh(); join
+    "ref_sb_mode0": fork test_ref_sb_mode0(); join
+    "ref_reset_refab": fork test_ref_reset(RESET_IN_REFAB); join
+    "ref_reset_round": fork test_ref_reset(RESET_IN_ROUND); join
+    "ref_reset_self_refresh": fork test_ref_reset(RESET_IN_SELF_REFRESH); join
     default: found = 0;
   endcase
 endtask
