@@ -96,7 +96,8 @@ Ports (sl_port)
 ---------------
 
 Each port has a read side and a write side that share one line-request output.
-Each side takes its bursts through two check stages. The first registers the
+Each side takes its bursts through two check stages, built from one module
+(``sl_port_burst``) that both sides instantiate. The first registers the
 AR (or AW) payload at the handshake. In the next cycle the highest byte
 address is added up from those registers, and in the cycle after that the
 burst is checked against the working windows and ``MAP_CFG``. This gives the
@@ -412,12 +413,23 @@ stamp and the current cycle, subtracts them in the next cycle and updates
 Address map (sl_amap)
 ---------------------
 
-The map is one register stage between the port and the arbiter. It holds the
-line request as it came from the port, and the decode is combinational at its
-output: 32 six-bit selects pick line bits, then the bank-group and bank bits
-are XORed with the parity of the row ANDed with the hash masks. Because the
-decode is applied at the output, the map CSRs in force are always the current
-ones, which is safe because they change only while the controller is disabled.
+The map is one register stage between the port and the arbiter. It decodes
+the line address on its way into the register and keeps the subchannel, bank,
+row, column and out-of-range flag beside the request, so the arbiter's
+eligibility and grant start from flops. The decode picks line bits with the 32
+six-bit selects, then XORs the bank-group and bank bits with the parity of the
+row ANDed with the hash masks.
+
+The map CSRs change only while ``CTRL.ENABLE`` is 0, and a new map must also
+reach a request that is already held in the register. While the controller is
+disabled the register therefore decodes its own held address again every
+cycle, and it takes no new request until the held one has left. The arbiter
+grants nothing while disabled, so in practice the request stays. A map write
+reaches the decoded fields one cycle later, and the register write that sets
+``CTRL.ENABLE`` again completes at least two cycles after it, so the first
+grant always sees the new map. With the controller enabled only the incoming
+request is decoded, and the decoder's input select does not wait for the
+grant.
 ``m_req_oor`` flags a line with an address bit at or above ``RANGE_BITS - 6``.
 The port never sends such a line, and a bound assertion checks that.
 
@@ -437,6 +449,10 @@ The port never sends such a line, and a bound assertion checks that.
      - in
      - 1
      - Synchronous reset, active low
+   * - ``ctrl_enable``
+     - in
+     - 1
+     - ``CTRL.ENABLE``, while 0 the held request is decoded again every cycle
    * - ``s_req_valid``
      - in
      - 1
