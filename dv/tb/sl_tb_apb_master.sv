@@ -19,11 +19,15 @@ module sl_tb_apb_master (
     input  logic                      pslverr
 );
 
-  // Wait states of the last transfer
+  // Wait states and access cycle of the last transfer
   int last_waits = 0;
+  longint last_access_cycle = 0;
   int transfers = 0;
   int timeout = 1000;
   bit timed_out = 0;
+
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
 
   initial begin
     psel = 0;
@@ -50,6 +54,7 @@ module sl_tb_apb_master (
     last_waits = 0;
     forever begin
       @(posedge clk);
+      last_access_cycle = cycle;
       if (pready) break;
       last_waits++;
       if (last_waits > timeout) begin

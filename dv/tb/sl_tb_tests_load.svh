@@ -1,12 +1,23 @@
 // Load tests: streaming latency, data-bus utilization and bandwidth shares
 
 // Streaming ports at a fixed rate, host and write-back ports saturating
-// The four streaming ports share one sequential stream, burst by burst
+// The four streaming ports share one sequential stream, burst by burst. The engines stream only
+// inside a frame, so a source holds its bursts from each frame_sync pulse until the refresh
+// window that the pulse opens has closed (the inter-frame gap).
+function automatic bit in_frame_gap();
+  if (frame_period <= 0) return 0;
+  return cycle % frame_period < ref_window[`SL_REF_WINDOW_LEN] + 8;
+endfunction
+
+sl_tb_burst stream_bursts[$];
+
 task automatic stream_source(int port, bit [39:0] base, int period, int bursts);
   for (int i = 0; i < bursts; i++) begin
     sl_tb_burst b = new(port, 0, base + 256 * (4 * i + port), 7, 5, 1, port);
     b.streaming = 1;
+    while (in_frame_gap()) @(posedge clk);
     submit(b);
+    stream_bursts.push_back(b);
     repeat (period) @(posedge clk);
   end
 endtask
@@ -30,14 +41,56 @@ task automatic row_miss_source(int port, int bursts, int write_pct, int miss_pct
   end
 endtask
 
+// Streaming bursts over 192 cycles, with the worst few and where they were accepted
+function automatic void report_stream_misses();
+  sl_tb_burst late[$];
+  foreach (stream_bursts[i]) if (stream_bursts[i].latency > 192) late.push_back(stream_bursts[i]);
+  late.rsort(b) with (b.latency);
+  $display("[tb] %0d of %0d streaming bursts over 192 cycles", late.size(), stream_bursts.size());
+  for (int i = 0; i < late.size() && i < 8; i++)
+  $display(
+      "[tb]   %0d cycles: %s accepted in cycle %0d",
+      late[i].latency,
+      late[i].describe(),
+      late[i].t_accept
+  );
+endfunction
+
+// Row-hammer thresholds low enough for the load to reach them, from plusargs
+function automatic void program_stream_maintenance();
+  int raa_imt = 8;
+  int raa_mmt = 24;
+  int mg_thresh = 8;
+  int refw_mult = 4;
+  int debit_cap = 2;
+  void'($value$plusargs("RAA_IMT=%d", raa_imt));
+  void'($value$plusargs("RAA_MMT=%d", raa_mmt));
+  void'($value$plusargs("MG_THRESH=%d", mg_thresh));
+  void'($value$plusargs("REFW_MULT=%d", refw_mult));
+  void'($value$plusargs("DEBIT_CAP=%d", debit_cap));
+  tim_value[6] = `SL_TIM6_RESET;
+  ref_cfg = `SL_REF_CFG_RESET;
+  ref_cfg[`SL_REF_CFG_DEBIT_CAP] = debit_cap;
+  ref_window = `SL_REF_WINDOW_RESET;
+  rh_cfg0 = `SL_RH_CFG0_RESET;
+  rh_cfg0[`SL_RH_CFG0_RAA_IMT] = raa_imt;
+  rh_cfg0[`SL_RH_CFG0_RAA_MMT] = raa_mmt;
+  rh_cfg1 = 0;
+  rh_cfg1[`SL_RH_CFG1_MG_THRESH] = mg_thresh;
+  rh_cfg1[`SL_RH_CFG1_REFW_MULT] = refw_mult;
+  frame_period = 20000;
+endfunction
+
 task automatic test_stream_latency();
   int cycles = 60000;
   int period = 27;
+  int counts[4];
+  string names[4] = '{"REFab", "REFsb", "RFMsb", "victim refreshes"};
   void'($value$plusargs("CYCLES=%d", cycles));
-  tim_value[6] = `SL_TIM6_RESET;
-  frame_period = 20000;
-  ref_window   = 2000;
+  program_stream_maintenance();
   apply_reset();
+  u_maint0.clear();
+  u_maint1.clear();
   boot();
   fork
     stream_source(0, 40'h100_0000, period, cycles / period);
@@ -54,6 +107,17 @@ task automatic test_stream_latency();
   check(model.streaming_count > 0, "no streaming request measured");
   check(model.streaming_worst <= 192, $sformatf(
         "streaming latency %0d cycles exceeds 192", model.streaming_worst));
+  report_stream_misses();
+
+  // Maintenance that stood in the way of the stream
+  counts[0] = u_maint0.ref_ab_count + u_maint1.ref_ab_count;
+  counts[1] = u_maint0.ref_sb_count + u_maint1.ref_sb_count;
+  counts[2] = u_maint0.rfm_sb_count + u_maint1.rfm_sb_count;
+  counts[3] = u_maint0.victim_count + u_maint1.victim_count;
+  for (int i = 0; i < 4; i++) begin
+    $display("[tb] %0d %s during the run", counts[i], names[i]);
+    check(counts[i] > 0, $sformatf("no %s during the streaming run", names[i]));
+  end
   check_port_counters();
 endtask
 
@@ -135,31 +199,43 @@ endtask
 
 // Best-effort shares: every queue limit in proportion to the weight, the read limits of one
 // queue summing to the best-effort read cap, guarantees below the limits. A non-zero rate_total
-// also splits that many bucket tokens per cycle (1/256 line) in proportion to the weights.
-task automatic program_shares(int weight[6], int rate_total = 0);
+// also splits that many bucket tokens per cycle (1/256 line) in proportion to the weights. The
+// read and write limits are shared out among the ports of reader_mask and writer_mask.
+task automatic write_share_shadows(int weight[6], int rate_total = 0, bit [5:0] reader_mask = '1,
+                                   bit [5:0] writer_mask = '1);
   int read_cap = 48;
   int write_entries = 32;
   int weight_sum = 0;
-  foreach (weight[p]) weight_sum += weight[p];
+  int reader_sum = 0;
+  int writer_sum = 0;
+  foreach (weight[p]) begin
+    weight_sum += weight[p];
+    if (reader_mask[p]) reader_sum += weight[p];
+    if (writer_mask[p]) writer_sum += weight[p];
+  end
   csr_write(`SL_CSR_QOS_CFG, {8'd0, 8'd1, 1'b0, 7'(read_cap), 1'b0, 7'd64});
   csr_write(`SL_CSR_QOS_CLASS, 32'h0);
   for (int i = 0; i < 8; i++) csr_write(`SL_CSR_QOS_SLOT0 + 4 * i, 32'h0);
   for (int p = 0; p < 6; p++) begin
     bit [31:0] value = 0;
     value[`SL_QOS_PORT_WEIGHT]   = weight[p];
-    value[`SL_QOS_PORT_RQ_LIMIT] = weight[p] * read_cap / weight_sum;
-    value[`SL_QOS_PORT_WQ_LIMIT] = weight[p] * write_entries / weight_sum;
+    value[`SL_QOS_PORT_RQ_LIMIT] = reader_mask[p] ? weight[p] * read_cap / reader_sum : 2;
+    value[`SL_QOS_PORT_WQ_LIMIT] = writer_mask[p] ? weight[p] * write_entries / writer_sum : 2;
     value[`SL_QOS_PORT_RQ_GUAR]  = 2;
     value[`SL_QOS_PORT_WQ_GUAR]  = 2;
     csr_write(`SL_CSR_QOS_PORT0 + 4 * p, value);
   end
-  if (rate_total > 0)
-    for (int p = 0; p < 6; p++) begin
-      bit [31:0] value = 0;
-      value[`SL_QOS_BUCKET_RATE]  = weight[p] * rate_total / weight_sum;
-      value[`SL_QOS_BUCKET_BURST] = 2;
-      csr_write(`SL_CSR_QOS_BUCKET0 + 4 * p, value);
-    end
+  for (int p = 0; p < 6; p++) begin
+    bit [31:0] value = 0;
+    value[`SL_QOS_BUCKET_RATE]  = rate_total > 0 ? weight[p] * rate_total / weight_sum : 256;
+    value[`SL_QOS_BUCKET_BURST] = rate_total > 0 ? 2 : 16;
+    csr_write(`SL_CSR_QOS_BUCKET0 + 4 * p, value);
+  end
+endtask
+
+task automatic program_shares(int weight[6], int rate_total = 0, bit [5:0] reader_mask = '1,
+                              bit [5:0] writer_mask = '1);
+  write_share_shadows(weight, rate_total, reader_mask, writer_mask);
   csr_write(`SL_CSR_QOS_COMMIT, 32'h1);
   csr_poll(`SL_CSR_STATUS, 32'h1 << `SL_STATUS_QOS_PENDING, 32'h0);
 endtask
@@ -213,14 +289,337 @@ task automatic test_share(bit one_subchannel);
   wait_idle();
 endtask
 
+// Saturating full-line writes, and a mix of full-line reads and writes on one region
+task automatic saturating_writer(int port, bit [39:0] base);
+  forever begin
+    while (port_outstanding(port) >= 16) @(posedge clk);
+    void'(write_burst(port, base + 256 * $urandom_range(16383, 0), 7));
+  end
+endtask
+
+task automatic saturating_mixer(int port, bit [39:0] base, int write_pct);
+  forever begin
+    bit [39:0] addr = base + 256 * $urandom_range(16383, 0);
+    while (port_outstanding(port) >= 16) @(posedge clk);
+    if ($urandom_range(99, 0) < write_pct) void'(write_burst(port, addr, 7));
+    else void'(read_burst(port, addr, 7));
+  end
+endtask
+
+function automatic longint delivered_bytes(int port);
+  return model.rd_bytes[port] + model.wr_bytes[port];
+endfunction
+
+function automatic longint total_bytes();
+  longint total = 0;
+  for (int p = 0; p < 6; p++) total += delivered_bytes(p);
+  return total;
+endfunction
+
+// Delivered share of every port over 20,000-cycle windows taken every 1,000 cycles. A window that
+// ends before commit_start is held to weight_before, one that starts after commit_end to
+// weight_after, and one that spans the commit is only reported.
+longint share_commit_start = 64'h7FFF_FFFF_FFFF_FFFF;
+longint share_commit_end = 64'h7FFF_FFFF_FFFF_FFFF;
+
+task automatic check_sliding_shares(int weight_before[6], int weight_after[6], int span);
+  int window = 20000;
+  int step = 1000;
+  int per_window = window / step;
+  longint history[6][$];
+  longint stamp[$];
+  real low[2][6];
+  real high[2][6];
+  int checked[2];
+  int spanning = 0;
+  longint history_total_start;
+  for (int k = 0; k < 2; k++) begin
+    checked[k] = 0;
+    for (int p = 0; p < 6; p++) begin
+      low[k][p]  = 1.0;
+      high[k][p] = 0.0;
+    end
+  end
+
+  history_total_start = total_bytes();
+  for (int n = 0; n <= span / step; n++) begin
+    if (n > 0) repeat (step) @(posedge clk);
+    stamp.push_back(cycle);
+    for (int p = 0; p < 6; p++) history[p].push_back(delivered_bytes(p));
+    if (n >= per_window) begin
+      longint delta[6];
+      longint total = 0;
+      longint first = stamp[n-per_window];
+      int set;
+      int weight_sum = 0;
+      if (cycle <= share_commit_start) set = 0;
+      else if (first >= share_commit_end) set = 1;
+      else begin
+        spanning++;
+        continue;
+      end
+      for (int p = 0; p < 6; p++) begin
+        delta[p] = history[p][n] - history[p][n-per_window];
+        total += delta[p];
+        weight_sum += set ? weight_after[p] : weight_before[p];
+      end
+      checked[set]++;
+      for (int p = 0; p < 6; p++) begin
+        real share = real'(set ? weight_after[p] : weight_before[p]) / real'(weight_sum);
+        real got = (total > 0) ? real'(delta[p]) / real'(total) : 0.0;
+        if (got < low[set][p]) low[set][p] = got;
+        if (got > high[set][p]) high[set][p] = got;
+        check(got >= share * 0.95 && got <= share * 1.05, $sformatf(
+              "window %0d to %0d port %0d delivered share %0.3f outside %0.3f +-5%%",
+              first,
+              cycle,
+              p,
+              got,
+              share
+              ));
+      end
+    end
+  end
+
+  for (int k = 0; k < 2; k++) begin
+    int weight_sum = 0;
+    if (checked[k] == 0) continue;
+    foreach (weight_before[p]) weight_sum += k ? weight_after[p] : weight_before[p];
+    for (int p = 0; p < 6; p++)
+    $display(
+        "[tb] %s port %0d: share %0.3f to %0.3f against %0.3f over %0d windows",
+        k ? "after commit," : "",
+        p,
+        low[k][p],
+        high[k][p],
+        real'(k ? weight_after[p] : weight_before[p]) / real'(weight_sum),
+        checked[k]
+    );
+  end
+  $display(
+      "[tb] %0d windows checked, %0d spanning the commit not checked, %0.3f lines per cycle delivered",
+      checked[0] + checked[1], spanning,
+      real'(total_bytes() - history_total_start) / 64.0 / real'(cycle - stamp[0]));
+  check(checked[0] + checked[1] >= 81, "fewer than 81 windows checked");
+endtask
+
+// Bucket tokens per cycle shared out by the weights, 0 for queue limits alone
+function automatic int share_rate_total(int rate_default);
+  int rate_total = rate_default;
+  void'($value$plusargs("RATE_TOTAL=%d", rate_total));
+  return rate_total;
+endfunction
+
+// Write drains start at a lower watermark, because the writers' queue limits keep fewer writes
+// queued per subchannel than the reset WR_HIGH of 24, and only the write age cap would start them
+task automatic program_mixed_watermarks();
+  int high = 8;
+  int low = 2;
+  bit [31:0] value = `SL_SCHED_CFG0_RESET;
+  void'($value$plusargs("WR_HIGH=%d", high));
+  void'($value$plusargs("WR_LOW=%d", low));
+  value[`SL_SCHED_WR_HIGH] = high;
+  value[`SL_SCHED_WR_LOW]  = low;
+  csr_write(`SL_CSR_SCHED_CFG0, value);
+endtask
+
+// Six saturated ports: four readers, a write-back port writing and a host port mixing
+task automatic start_mixed_saturation();
+  for (int p = 0; p < 6; p++)
+  fork
+    automatic int port = p;
+    if (port == 4) saturating_writer(port, 40'h100_0000 * (port + 1));
+    else if (port == 5) saturating_mixer(port, 40'h100_0000 * (port + 1), 50);
+    else saturating_reader(port, 40'h100_0000 * (port + 1));
+  join_none
+endtask
+
+task automatic test_share_mix();
+  int weight[6] = '{8, 8, 4, 4, 4, 4};
+  int cycles = 100000;
+  void'($value$plusargs("CYCLES=%d", cycles));
+  apply_reset();
+  boot();
+  program_shares(weight, share_rate_total(96), 6'b101111, 6'b110000);
+  program_mixed_watermarks();
+  start_mixed_saturation();
+  repeat (4000) @(posedge clk);
+  check_sliding_shares(weight, weight, cycles);
+  disable fork;
+  wait_idle();
+  check_port_counters();
+endtask
+
+// New shares written to the shadows and committed in the middle of saturated traffic
+task automatic commit_shares_at(int weight[6], int rate_total, int delay);
+  repeat (delay) @(posedge clk);
+  write_share_shadows(weight, rate_total, 6'b101111, 6'b110000);
+  csr_write(`SL_CSR_QOS_COMMIT, 32'h1);
+  share_commit_start = u_apb.last_access_cycle;
+  csr_poll(`SL_CSR_STATUS, 32'h1 << `SL_STATUS_QOS_PENDING, 32'h0);
+  share_commit_end = u_apb.last_access_cycle;
+  $display("[tb] QoS commit written in cycle %0d, seen done in cycle %0d", share_commit_start,
+           share_commit_end);
+  check(share_commit_end - share_commit_start <= 64 + 8, $sformatf(
+        "QoS commit still pending %0d cycles after its write", share_commit_end - share_commit_start
+        ));
+endtask
+
+task automatic test_share_commit();
+  int weight_before[6] = '{8, 8, 4, 4, 4, 4};
+  int weight_after[6] = '{4, 4, 8, 8, 4, 4};
+  int cycles = 120000;
+  int rate_total = share_rate_total(96);
+  void'($value$plusargs("CYCLES=%d", cycles));
+  apply_reset();
+  boot();
+  program_shares(weight_before, rate_total, 6'b101111, 6'b110000);
+  program_mixed_watermarks();
+  start_mixed_saturation();
+  repeat (4000) @(posedge clk);
+  fork
+    commit_shares_at(weight_after, rate_total, cycles / 2);
+    check_sliding_shares(weight_before, weight_after, cycles);
+  join
+  disable fork;
+  wait_idle();
+  check_port_counters();
+endtask
+
+// Firewall commits of random window sets under saturated random traffic. The port accepts no
+// address in the cycle after the FW_COMMIT access cycle, so a burst accepted in that access cycle
+// or earlier is judged on the old set and every later one on the new set, with no cycle in doubt.
+function automatic bit port_address_handshake(int port);
+  case (port)
+    0: return s_axi0_arvalid && s_axi0_arready || s_axi0_awvalid && s_axi0_awready;
+    1: return s_axi1_arvalid && s_axi1_arready || s_axi1_awvalid && s_axi1_awready;
+    2: return s_axi2_arvalid && s_axi2_arready || s_axi2_awvalid && s_axi2_awready;
+    3: return s_axi3_arvalid && s_axi3_arready || s_axi3_awvalid && s_axi3_awready;
+    4: return s_axi4_arvalid && s_axi4_arready || s_axi4_awvalid && s_axi4_awready;
+    default: return s_axi5_arvalid && s_axi5_arready || s_axi5_awvalid && s_axi5_awready;
+  endcase
+endfunction
+
+function automatic fw_set_t random_windows(bit [39:0] base, bit [39:0] span);
+  fw_set_t windows;
+  int pages = span >> 12;
+  for (int w = 0; w < 4; w++) begin
+    int first = $urandom_range(pages - 1, 0);
+    int last = first + $urandom_range(pages / 2, 0);
+    bit [1:0] enables = $urandom_range(3, 0);
+    if (w == 0) enables = 2'b11;
+    if ($urandom_range(3, 0) == 0) enables = 2'b00;
+    windows.base[w]  = {enables, 2'b00, 28'(base[39:12] + first)};
+    windows.limit[w] = {4'h0, 28'(base[39:12] + last)};
+  end
+  return windows;
+endfunction
+
+task automatic commit_firewall_exact(int port, fw_set_t windows);
+  longint access;
+  bit [31:0] data;
+  for (int w = 0; w < 4; w++) begin
+    csr_write(fw_base_address(port, w), windows.base[w]);
+    csr_write(fw_base_address(port, w) + 4, windows.limit[w]);
+  end
+  csr_write(`SL_CSR_FW_COMMIT, 32'h1 << port);
+  access = u_apb.last_access_cycle;
+  model.fw_commit_started(port, windows, access + 1);
+  model.fw_commit_seen(port, access);
+  @(posedge clk);
+  check(!port_address_handshake(port), $sformatf(
+        "port %0d took an address in the cycle after its FW_COMMIT write", port));
+  csr_read(`SL_CSR_STATUS, data);
+  check(data[8+port] == 0, $sformatf(
+        "FW_PENDING of port %0d still set %0d cycles after the commit write",
+        port,
+        u_apb.last_access_cycle - access
+        ));
+endtask
+
+task automatic test_fw_commit_load();
+  int bursts = 1500;
+  int commits = 0;
+  bit traffic_done = 0;
+  void'($value$plusargs("BURSTS=%d", bursts));
+  apply_reset();
+  boot();
+  csr_write(`SL_CSR_IRQ_MASK, 32'h1 << `SL_IRQ_DECERR);
+  fork
+    begin
+      fork
+        random_traffic(0, bursts, 40, 40'h0, 40'h4_0000, 12, 15);
+        random_traffic(1, bursts, 40, 40'h4_0000, 40'h4_0000, 12, 15);
+        random_traffic(2, bursts, 40, 40'h8_0000, 40'h4_0000, 12, 15);
+        random_traffic(3, bursts, 40, 40'hC_0000, 40'h4_0000, 12, 15);
+        random_traffic(4, bursts, 70, 40'h10_0000, 40'h4_0000, 12, 15);
+        random_traffic(5, bursts, 50, 40'h0, 40'h14_0000, 12, 15);
+      join
+      traffic_done = 1;
+    end
+    while (!traffic_done) begin
+      int port = $urandom_range(5, 0);
+      bit [39:0] base = (port == 5) ? 40'h0 : 40'h4_0000 * port;
+      bit [39:0] span = (port == 5) ? 40'h14_0000 : 40'h4_0000;
+      repeat ($urandom_range(400, 50)) @(posedge clk);
+      if (traffic_done) break;
+      commit_firewall_exact(port, random_windows(base, span));
+      commits++;
+    end
+  join
+  wait_idle();
+  begin
+    int decerr_total = 0;
+    int bursts_total = 0;
+    for (int p = 0; p < 6; p++) begin
+      decerr_total += model.decerr_bursts[p];
+      bursts_total += model.bursts_done[p];
+    end
+    $display("[tb] %0d firewall commits under saturated traffic, %0d of %0d bursts DECERR",
+             commits, decerr_total, bursts_total);
+    check(decerr_total > 0 && decerr_total < bursts_total, "no mix of DECERR and legal bursts");
+  end
+  check(commits >= 10, $sformatf("only %0d firewall commits", commits));
+  check_port_counters();
+endtask
+
+// Each test runs in a fork of its own, so that Verilator makes it a separate coroutine. Without
+// the fork every test is inlined into one function that the C++ compiler cannot finish.
 task automatic run_load_test(string name, output bit found);
   found = 1;
   case (name)
-    "stream_latency": test_stream_latency();
-    "util_seq": test_util_seq();
-    "util_mix": test_util_mix();
-    "share": test_share(0);
-    "share_one_sc": test_share(1);
+    "stream_latency":
+    fork
+      test_stream_latency();
+    join
+    "util_seq":
+    fork
+      test_util_seq();
+    join
+    "util_mix":
+    fork
+      test_util_mix();
+    join
+    "share":
+    fork
+      test_share(0);
+    join
+    "share_one_sc":
+    fork
+      test_share(1);
+    join
+    "share_mix":
+    fork
+      test_share_mix();
+    join
+    "share_commit":
+    fork
+      test_share_commit();
+    join
+    "fw_commit_load":
+    fork
+      test_fw_commit_load();
+    join
     default: found = 0;
   endcase
 endtask

@@ -137,6 +137,23 @@
       .rddata_valid(m_dfi``n``_rddata_valid) \
   );
 
+`define SL_TB_MAINT_MONITOR(n) \
+  sl_tb_maint_monitor u_maint``n ( \
+      .clk(clk), \
+      .cmd0_valid(m_dfi``n``_cmd0_valid), \
+      .cmd0_cmd(m_dfi``n``_cmd0_cmd), \
+      .cmd0_cs(m_dfi``n``_cmd0_cs), \
+      .cmd0_bg(m_dfi``n``_cmd0_bg), \
+      .cmd0_ba(m_dfi``n``_cmd0_ba), \
+      .cmd0_addr(m_dfi``n``_cmd0_addr), \
+      .cmd0_ab(m_dfi``n``_cmd0_ab), \
+      .cmd1_valid(m_dfi``n``_cmd1_valid), \
+      .cmd1_cmd(m_dfi``n``_cmd1_cmd), \
+      .cmd1_cs(m_dfi``n``_cmd1_cs), \
+      .cmd1_bg(m_dfi``n``_cmd1_bg), \
+      .cmd1_ba(m_dfi``n``_cmd1_ba) \
+  );
+
 module tb_top;
 
   import sl_tb_pkg::*;
@@ -174,7 +191,16 @@ module tb_top;
   logic s_apb_pready;
   logic s_apb_pslverr;
 
-  sl_ddrc dut (.*);
+  // The controller takes its reset from a copy made at the falling edge. It samples the same
+  // value at every rising edge, and the bound checkers, whose disable iff sees the current value
+  // of rst_n, no longer race a reset released by the tests at a rising edge.
+  logic dut_rst_n = 0;
+  always @(negedge clk) dut_rst_n <= rst_n;
+
+  sl_ddrc dut (
+      .*,
+      .rst_n(dut_rst_n)
+  );
 
   `SL_TB_AXI_MASTER(0)
   `SL_TB_AXI_MASTER(1)
@@ -184,6 +210,8 @@ module tb_top;
   `SL_TB_AXI_MASTER(5)
   `SL_TB_DDR5(0)
   `SL_TB_DDR5(1)
+  `SL_TB_MAINT_MONITOR(0)
+  `SL_TB_MAINT_MONITOR(1)
 
   sl_tb_apb_master u_apb (
       .clk(clk),
@@ -216,11 +244,11 @@ module tb_top;
     if (!condition) fail(message);
   endfunction
 
-  // Ready and valid outputs stay low while reset is asserted
-  bit powered_up = 0;
+  // Ready and valid outputs stay low while reset is asserted. At the first edge that samples
+  // rst_n low they are still those of the cycle before, so that edge is not checked.
+  bit rst_n_sampled = 1;
   always @(posedge clk) begin
-    if (!rst_n && !powered_up) powered_up = 1;
-    else if (!rst_n) begin
+    if (!rst_n && !rst_n_sampled) begin
       check(
           1'b0 === (s_axi0_awready || s_axi0_wready || s_axi0_arready || s_axi0_bvalid ||
               s_axi0_rvalid || s_axi1_awready || s_axi1_wready || s_axi1_arready ||
@@ -236,6 +264,7 @@ module tb_top;
               m_dfi1_cmd0_valid || m_dfi1_cmd1_valid || m_dfi1_wrdata_en),
           "DFI valid high during reset");
     end
+    rst_n_sampled = rst_n;
   end
 
   // Watchdog
@@ -281,6 +310,11 @@ module tb_top;
              u_ddr1.command_count[`SL_CMD_WR], u_ddr1.command_count[`SL_CMD_PRE],
              u_ddr1.command_count[`SL_CMD_REF], u_ddr1.command_count[`SL_CMD_RFM],
              u_ddr1.hammer_max, u_ddr1.hammer_max_where, u_ddr1.hammer_threshold);
+    $display(
+        "[tb] maintenance: REFab %0d/%0d REFsb %0d/%0d RFMab %0d/%0d RFMsb %0d/%0d victim refreshes %0d/%0d",
+        u_maint0.ref_ab_count, u_maint1.ref_ab_count, u_maint0.ref_sb_count, u_maint1.ref_sb_count,
+        u_maint0.rfm_ab_count, u_maint1.rfm_ab_count, u_maint0.rfm_sb_count, u_maint1.rfm_sb_count,
+        u_maint0.victim_count, u_maint1.victim_count);
     if (u_apb.timed_out) fail("APB transfer never completed");
     total_errors = errors + model.errors + u_ddr0.errors + u_ddr1.errors;
     total_checks = checks + model.checks + u_ddr0.checks + u_ddr1.checks;
