@@ -113,9 +113,9 @@ RD only, because a line rewritten by a WR must read clean.
    * - ``poison_merge_overtaken``
      - ``top_poison_merge_overtaken``
    * - ``pick_ref_after_command``
-     - planned
+     - ``top_pick_ref_after_command``
    * - ``pick_refresh_pre_beside_hit``
-     - planned
+     - ``top_pick_refresh_pre_beside_hit``
    * - ``pick_act_after_act``
      - ``top_pick_act_after_act``
    * - ``pick_retry_after_rd``
@@ -127,7 +127,7 @@ RD only, because a line rewritten by a WR must read clean.
    * - ``pick_drain_low_watermark_start``
      - ``top_pick_drain_low_watermark_start``
    * - ``pick_refresh_holds_hits``
-     - planned
+     - ``top_pick_refresh_holds_hits``
    * - ``pick_drain_aged_read_first``
      - ``top_pick_drain_aged_read_first``
    * - ``pick_partial_write_under_reads``
@@ -206,45 +206,112 @@ faults directly into the device models.
        range checked by the model. ``SCRUB_WB_DROPS`` is printed, not
        predicted, because it depends on the grant order
 
-Planned tests
--------------
+Refresh and row-hammer tests
+----------------------------
 
-These cases belong to units that are specified but not yet built (refresh,
-row-hammer control and reliability). They are written when the unit lands.
+Refresh runs in every top-level test at the reset ``TIM6.REFI`` of 1,560
+cycles, and the device model checks the maintenance rules of the
+specification in every test. It learns the registers from the testbench's APB
+writes. For each rank it counts the cycles T in which refresh runs
+(``CTRL.ENABLE`` and ``REF_CFG.EN`` set, the rank in use and not in
+self-refresh, restarting tXS after an SRX) and requires at any time at least
+``floor(T / REFI) - DEBIT_CAP - 1`` refreshes of every ``{rank, ba}``, a REFab
+counting for all four. With ``SB_MODE`` 1 a REFab must start inside the
+window of the latest ``frame_sync`` edge and end by its close, and no RFMab is
+ever issued.
+
+For row-hammer control the model keeps the activation count of every bank and
+a sixteen-entry frequent-row table per bank as the specification describes
+them, fed with the ACTs on the DFI and emptied every ``REFW_MULT x REFI``
+enabled cycles. It fails an ACT to a bank whose count is at ``RAA_MMT`` (victim
+ACTs excepted), an RFMsb whose banks are all below ``RAA_IMT``, an ACT to an
+aggressor row before both of its victims have been activated and precharged,
+and a victim refresh that the tables do not expect. A victim refresh is seen
+as an ACT and a PRE with no column command between them, on the rows next to
+the expected aggressor. The model also counts the neighbour activations of
+every row since its last refresh or activation, and fails when one passes
+``2N/17 + 2M`` (N the ACTs to the bank since reset, M the programmed
+``MG_THRESH``) plus ``2(M - 1)`` for each table clear. An RFM refreshes no row
+in the model, so this bound rests on the tables alone.
+
+Each test prints the REFab, REFsb, RFMsb and victim refreshes that the device
+models saw, and fails if the event it is about never happened. ``DEBIT_CAP``
+1 with ``PULLIN`` 0 forces the refresh of every interval at the timer tick,
+whose cycle the first refresh of an idle controller shows. The hammer tests
+program ``MG_THRESH`` 16 (8 in ``top_rh_reset``, 32 in
+``top_rh_table_clear``), so that victim refreshes happen within a few hundred
+ACTs.
 
 .. list-table::
    :header-rows: 1
 
-   * - Case
-     - Expected outcome
-   * - Refresh debit at its cap just as a frame starts
-     - the forced refresh issues, and the frame window's all-bank refresh is
-       issued only if its tRFC1 ends before the window closes
-   * - An RFMsb on a bank whose REFsb could become forced before the RFMsb ends
-     - the REFsb is issued first in its place, and the streaming latency stays
-       within the worst-case table
-   * - Refresh management due on a bank holding streaming row hits
-     - non-forced maintenance waits while a streaming read to the bank is
-       queued; forced maintenance stops column commands to the bank first
-   * - Host hammering two rows of one bank with an empty slot table and with no
-       mitigation slot
-     - victim refreshes issue without waiting for a slot, and no row passes
-       the programmed activation threshold between refreshes of its neighbours
-   * - Seventeen rows of one bank activated in turn
-     - the tracker guarantee 2N/17 + 2M <= T holds in the device model
-   * - Self-refresh entry and exit under traffic
-     - tXS is honoured after SRX and the debit restarts at zero
-   * - ``pick_ref_after_command``: a forced refresh due while the banks of the
-       rank are being precharged or one was just activated
-     - exactly one REF, no command in the cycle after it, and no REF in the
-       cycle after any command to its rank
-   * - ``pick_refresh_pre_beside_hit``: a read hit on an open bank and a forced
-       refresh due in the same cycle
-     - the RD and the PRE to that bank never leave in one cycle
-   * - ``pick_refresh_holds_hits``: reads to the open row of a bank keep
-       arriving when a forced refresh becomes due
-     - no RD and no ACT to the rank from the cycle the refresh is forced until
-       its REF, which issues once the banks are closed
+   * - Test
+     - What it checks
+   * - ``top_ref_cap_frame``
+     - refresh debit at its cap just as a frame starts: with ``DEBIT_CAP`` 1,
+       twenty frame edges placed one cycle later each across the tick, with a
+       window of 400 cycles and then of 100 cycles. Every bank address gets
+       one refresh per interval, some forced refreshes become REFab in the
+       long windows and none in the short ones
+   * - ``top_ref_window``
+     - ten intervals without a window under streaming reads on every bank
+       address (REFsb only, forced at the cap), an edge inside a window after
+       which a REFab ends past the first window's close, then windows of 600
+       and 150 cycles
+   * - ``top_pick_ref_after_command``
+     - a forced refresh at every tick while host reads and writes open and
+       close the banks of the rank: no command to the rank in the cycle after
+       a REF, no REF in the cycle after a command to its rank, and one
+       refresh of every bank address per interval
+   * - ``top_pick_refresh_pre_beside_hit``
+     - a forced refresh at every tick while streaming reads hit open rows of
+       eight banks: a PRE and a column command to one bank never share a cycle
+   * - ``top_pick_refresh_holds_hits``
+     - a forced refresh at every tick while streaming reads keep hitting one
+       open bank: no RD and no ACT to its banks from the tick until the REFsb,
+       which follows the closing PRE within tRP and a few cycles
+   * - ``top_self_refresh``
+     - two rounds of ``SR_REQ`` under traffic from every port, with requests
+       queued during self-refresh: one SRE per rank, ``SR_ACTIVE`` only while
+       every rank of the subchannel is in self-refresh, no command to a rank
+       in self-refresh, tXS after the SRX, queued requests served after the
+       exit and the data written before the entry read back
+   * - ``top_ref_sb_mode0_*``
+     - ``SB_MODE`` 0 under random traffic from six ports with back-pressure
+       and frame edges: REFab only, at least one per rank
+   * - ``top_ref_reset_refab``, ``top_ref_reset_round``,
+       ``top_ref_reset_self_refresh``
+     - reset 30 cycles into a REFab, one cycle after the first REFsb of a
+       forced round, and during self-refresh (the init table then starts with
+       an SRX), each followed by an AXI write, an AXI read and an APB read in
+       the first cycle after reset
+   * - ``top_rh_single``, ``top_rh_double``
+     - two rows far apart, and the two rows on either side of a victim, read
+       in turn: RFMsb and victim refreshes as the tables expect, and
+       ``BANK_ACT`` and ``BANK_MIT`` of every bank equal to the ACTs, RFMs and
+       victim refreshes on the DFI
+   * - ``top_rh_many_rows``
+     - twenty rows of one bank in turn, the tracker's worst case, which
+       triggers no victim refresh and keeps every row within the bound, then
+       one row between each of seventeen others
+   * - ``top_rh_stream_rfm``
+     - refresh management due on a bank holding streaming row hits: host reads
+       to other rows of the bank while four streaming ports hit it, RFMsb
+       issued and every streaming read within 192 cycles
+   * - ``top_rh_rfm_ref_stack``
+     - the same load with ``DEBIT_CAP`` 1: no RFMsb starts when the tick that
+       forces the REFsb of its banks falls before it ends, and every streaming
+       read within 192 cycles
+   * - ``top_rh_no_slot``
+     - victim refreshes with every slot free and with a one-slot frame owned
+       by an idle streaming port, the host port the only requester, then the
+       reset slot table: the victim refreshes complete and nothing hangs
+   * - ``top_rh_table_clear``
+     - ``REFW_MULT`` 8: four bursts of 20 ACTs per row, more than tREFW apart,
+       trigger nothing, and 70 ACTs per row within one tREFW trigger
+   * - ``top_rh_reset``
+     - reset two cycles after a victim ACT, then the first-cycle accesses and
+       more hammering
 
 Reliability unit tests
 ----------------------
