@@ -173,6 +173,14 @@ faults directly into the device models.
        the event, which must leave the bit set when the write's access cycle
        is the event's cycle or earlier (the event cycle is taken as two
        cycles before ``irq`` rises)
+   * - ``top_ras_log_race``
+     - an ``OVF`` clear and an ``ERRLOG_POP`` swept over twelve cycles around
+       a record reaching the full log. Both act in the cycle after their
+       access cycle and the arrival cycle is not visible, so the test checks
+       that each sweep changes its outcome exactly once, and that the two
+       same-cycle rules (a drop keeps ``OVF`` set, the pop goes first) put
+       the last clear that leaves ``OVF`` set and the last pop that keeps the
+       record at the same cycle
    * - ``top_ras_stream_retry``
      - a double-device fault on twelve lines of the four streaming ports
        under the load of the streaming latency test, with refresh windows of
@@ -180,11 +188,14 @@ faults directly into the device models.
        bad line, SLVERR on that line only, and every other streaming burst
        within 192 cycles of its AR
    * - ``top_scrub_kill``
-     - one device corrupted in the stored image of every line on one
-       subchannel and stuck at ones on the other, no host traffic: every line
-       read once in the first pass, one CE event and one write-back per bad
-       line, no ``SCRUB_PASS`` before the last line, two passes, and the
-       device models holding the corrected line everywhere
+     - one device of every stored line changed, by a random pattern on one
+       subchannel and to all ones on the other, and a second device on four
+       lines, with no host traffic. A pass with ``SCRUB_WB_EN`` 0 gives one
+       event per bad line and writes nothing, and no read follows the clear of
+       ``SCRUB_EN``. Two passes with the write-back on start at the first
+       line, read every line once, raise no ``SCRUB_PASS`` before the last
+       line, write back every correctable line once and never retry the
+       uncorrectable ones, and leave the corrected line in the device models
    * - ``top_scrub_reset``
      - reset after about 3,000 reads of a pass, a write, a read and an APB
        read in the first cycle after it, the reliability registers at their

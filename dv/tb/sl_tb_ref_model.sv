@@ -312,6 +312,7 @@ package sl_tb_pkg;
     int retry_pending[bit [31:0]];
     bit [5:0] partial_writers[bit [33:0]];
     longint dram_reads[2];
+    longint rd_unexpected = 0;
 
     function new();
       map = new();
@@ -345,6 +346,13 @@ package sl_tb_pkg;
       partial_writers.delete();
       dram_reads[0] = 0;
       dram_reads[1] = 0;
+      rd_unexpected = 0;
+    endfunction
+
+    // A cycle of read data that no RD of the block's current life asked for
+    function void unexpected_read_data();
+      rd_unexpected++;
+      irq_status[5] = 1;
     endfunction
 
     // Register writes as the APB port takes them

@@ -47,7 +47,11 @@ function automatic void ras_dfi_observe(
     if (ras_trace_on) ras_columns.push_back('{cycle, sc, cmd1_cmd == `SL_CMD_WR, fold});
   end
 
-  // Read data in two halves, in RD order
+  // Read data in two halves, in RD order. Data for an RD issued before the last reset, or for
+  // none at all, is unexpected to the block.
+  if (rddata_valid === 1'b1 && rst_n && (ras_read_fold[sc].size() == 0 ||
+                                         ras_read_epoch[sc][0] != ras_epoch))
+    model.unexpected_read_data();
   if (rddata_valid === 1'b1) begin
     if (!ras_half[sc]) begin
       ras_first_half[sc] = rddata;
@@ -120,6 +124,10 @@ task automatic check_ras_registers(string where, bit pass_known = 0);
           "%s: SCRUB_WB_DROPS %0d, expected %0d", where, data, model.scrub_wb_drops));
   else $display("[tb] %s: SCRUB_WB_DROPS %0d, not predicted", where, data);
 
+  csr_read(`SL_CSR_RD_UNEXP_CNT, data);
+  check(data == 32'(model.rd_unexpected), $sformatf(
+        "%s: RD_UNEXP_CNT %0d, expected %0d", where, data, model.rd_unexpected));
+
   csr_read(`SL_CSR_ERRLOG_STATUS, data);
   check(
       data[`SL_ERRLOG_STATUS_COUNT] == model.ras_log.size() &&
@@ -138,6 +146,12 @@ task automatic check_ras_registers(string where, bit pass_known = 0);
         where,
         status,
         model.irq_status[3:0]
+        ));
+  check(status[`SL_IRQ_RD_UNEXP] == model.irq_status[`SL_IRQ_RD_UNEXP], $sformatf(
+        "%s: IRQ_STATUS.RD_UNEXP %0d, expected %0d",
+        where,
+        status[`SL_IRQ_RD_UNEXP],
+        model.irq_status[`SL_IRQ_RD_UNEXP]
         ));
   if (pass_known)
     check(status[`SL_IRQ_SCRUB_PASS] == model.irq_status[`SL_IRQ_SCRUB_PASS], $sformatf(
@@ -547,6 +561,157 @@ task automatic test_ras_irq();
   u_ddr0.clear_faults();
 endtask
 
+// One CE read of a line, with an APB write started a set number of cycles after its RD. Gives
+// the write's access cycle and the cycle two before irq rose (-1 if it did not).
+task automatic timed_write_after_read(bit [39:0] x, int port, int delay, bit [15:0] addr,
+                                      bit [31:0] value, output longint rd_cycle,
+                                      output longint access, output longint event_cycle);
+  int from = ras_columns.size();
+  bit error;
+  sl_tb_burst r;
+  ras_irq_rise = -1;
+  ras_apb_write_cycle.delete();
+  r = read_burst(port, x, 1);
+  wait_line_read(from, x[39:6], 2000);
+  rd_cycle = line_column_time(from, x[39:6], 0, 0);
+  while (cycle < rd_cycle + delay) @(posedge clk);
+  u_apb.write(addr, value, error);
+  wait_done(r);
+  ras_settle();
+  access = ras_apb_write_cycle.exists(addr) ? ras_apb_write_cycle[addr] : -1;
+  event_cycle = ras_irq_rise >= 0 ? ras_irq_rise - 2 : -1;
+endtask
+
+// An OVF clear and an ERRLOG_POP swept across the arrival of a record at the full log. The
+// arrival cycle is not visible, but both same-cycle rules put the last action cycle that keeps OVF
+// set and the last one that keeps the record at that same cycle. Both actions take place in the
+// cycle after the write's access cycle.
+task automatic test_ras_log_race();
+  bit [39:0] x;
+  bit [31:0] data;
+  longint rd_cycle, access, event_cycle;
+  int irq_offset = -1;
+  int access_offset = 2;
+  int last_set = -100;
+  int first_clear = 100;
+  int last_kept = -100;
+  int first_dropped = 100;
+  bit ordered = 1;
+  apply_reset();
+  boot();
+  ras_monitor_start();
+  x = address_at(0, 1, 6, 2, 120, 33);
+  void'(write_burst(0, x, 1));
+  wait_dram_idle();
+  corrupt_reads(x, 3, 64'h5A5A_1234_8765_0F0F);
+  csr_write(`SL_CSR_IRQ_MASK, 32'h1 << `SL_IRQ_LOG_OVF);
+  for (int i = 0; i < 8; i++) begin
+    sl_tb_burst r = read_burst(1, x, 1);
+    wait_done(r);
+  end
+  ras_settle();
+  check_ras_registers("full log");
+
+  // Where the drop lies, from LOG_OVF raising irq, with a write that changes nothing
+  timed_write_after_read(x, 1, 60, `SL_CSR_IRQ_MASK, 32'h1 << `SL_IRQ_LOG_OVF, rd_cycle, access,
+                         event_cycle);
+  check(event_cycle >= 0, "no LOG_OVF interrupt from a record that met the full log");
+  if (event_cycle >= 0) irq_offset = event_cycle - rd_cycle;
+  access_offset = access - (rd_cycle + 60);
+  check_ras_registers("drop");
+
+  // OVF cleared around the drop
+  for (int trial = 0; trial < 12 && irq_offset >= 0; trial++) begin
+    int delay = irq_offset - access_offset + trial - 9;
+    int action;
+    if (delay < 3) delay = 3;
+    csr_write(`SL_CSR_ERRLOG_STATUS, 32'h1 << `SL_ERRLOG_STATUS_OVF);
+    repeat (4) @(posedge clk);
+    timed_write_after_read(x, 1, delay, `SL_CSR_ERRLOG_STATUS, 32'h1 << `SL_ERRLOG_STATUS_OVF,
+                           rd_cycle, access, event_cycle);
+    action = access + 1 - rd_cycle;
+    csr_read(`SL_CSR_ERRLOG_STATUS, data);
+    $display("[tb] OVF clear %0d cycles after the RD: ERRLOG_STATUS 0x%03h", action, data);
+    check(data[`SL_ERRLOG_STATUS_COUNT] == 8, $sformatf(
+          "OVF trial %0d: count %0d", trial, data[`SL_ERRLOG_STATUS_COUNT]));
+    if (data[`SL_ERRLOG_STATUS_OVF]) begin
+      if (action > first_clear) ordered = 0;
+      if (action > last_set) last_set = action;
+    end else begin
+      if (action <= last_set) ordered = 0;
+      if (action < first_clear) first_clear = action;
+    end
+  end
+  check(ordered && last_set > -100 && first_clear == last_set + 1, $sformatf(
+        "OVF after a clear acting up to %0d cycles after the RD, cleared from %0d: not one step",
+        last_set,
+        first_clear
+        ));
+
+  // A pop around the arrival of the record
+  for (int trial = 0; trial < 12 && irq_offset >= 0; trial++) begin
+    int delay = irq_offset - access_offset + trial - 9;
+    int action;
+    bit kept;
+    if (delay < 3) delay = 3;
+    csr_write(`SL_CSR_IRQ_STATUS, 32'h1 << `SL_IRQ_LOG_OVF);
+    csr_write(`SL_CSR_ERRLOG_STATUS, 32'h1 << `SL_ERRLOG_STATUS_OVF);
+    csr_read(`SL_CSR_ERRLOG_STATUS, data);
+    if (data[`SL_ERRLOG_STATUS_COUNT] < 8) begin
+      sl_tb_burst r = read_burst(1, x, 1);
+      wait_done(r);
+      ras_settle();
+    end
+    repeat (4) @(posedge clk);
+    timed_write_after_read(x, 1, delay, `SL_CSR_ERRLOG_POP, 32'h1, rd_cycle, access, event_cycle);
+    action = access + 1 - rd_cycle;
+    csr_read(`SL_CSR_ERRLOG_STATUS, data);
+    $display("[tb] pop %0d cycles after the RD: ERRLOG_STATUS 0x%03h, LOG_OVF %0s", action, data,
+             event_cycle >= 0 ? "raised" : "not raised");
+    kept = (data[`SL_ERRLOG_STATUS_COUNT] == 8);
+    check(
+        kept ? !data[`SL_ERRLOG_STATUS_OVF] && event_cycle < 0 :
+          data[`SL_ERRLOG_STATUS_COUNT] == 7 && data[`SL_ERRLOG_STATUS_OVF] && event_cycle >= 0,
+        $sformatf(
+        "pop trial %0d: ERRLOG_STATUS 0x%08h with LOG_OVF %0s",
+        trial,
+        data,
+        event_cycle >= 0 ? "raised" : "not raised"
+        ));
+    if (kept) begin
+      if (action > first_dropped) ordered = 0;
+      if (action > last_kept) last_kept = action;
+    end else begin
+      if (action <= last_kept) ordered = 0;
+      if (action < first_dropped) first_dropped = action;
+    end
+  end
+  check(ordered && last_kept > -100 && first_dropped == last_kept + 1, $sformatf(
+        "record kept for pops acting up to %0d cycles after the RD, dropped from %0d: not one step",
+        last_kept,
+        first_dropped
+        ));
+  $display("[tb] OVF kept by clears up to %0d cycles after the RD, record kept by pops up to %0d",
+           last_set, last_kept);
+  check(last_set == last_kept, $sformatf(
+        "the same-cycle rules disagree: OVF stays set up to %0d, a pop keeps the record up to %0d",
+        last_set,
+        last_kept
+        ));
+
+  // Empty the log and compare everything else with the model
+  csr_write(`SL_CSR_ERRLOG_STATUS, 32'h1 << `SL_ERRLOG_STATUS_OVF);
+  for (int i = 0; i < 9; i++) csr_write(`SL_CSR_ERRLOG_POP, 32'h1);
+  csr_write(`SL_CSR_IRQ_STATUS, 32'h1 << `SL_IRQ_LOG_OVF);
+  ras_settle();
+  model.ras_log.delete();
+  model.ras_log_ovf = 0;
+  model.irq_status[`SL_IRQ_LOG_OVF] = 0;
+  check_ras_registers("after the sweeps");
+  u_ddr0.clear_faults();
+  u_ddr1.clear_faults();
+endtask
+
 // Streaming reads with a double-device fault on some lines: UE, the retry, then SLVERR
 sl_tb_burst ras_stream_bursts[$];
 
@@ -639,15 +804,37 @@ task automatic test_ras_stream_retry();
   model.line_fault.delete();
 endtask
 
-// A killed device under a scrub pass with no host traffic: every line rewritten corrected
+// A killed device under scrub passes with no host traffic: first with the write-back off, then
+// on, when every line must be rewritten corrected. A few lines also have a second bad device.
+function automatic bit every_line_read_once(int from, int count);
+  bit seen  [bit [31:0]];
+  int n = 0;
+  for (int i = from; i < ras_columns.size() && n < count; i++) begin
+    if (ras_columns[i].write) continue;
+    n++;
+    if (seen.exists({ras_columns[i].sc[0], ras_columns[i].fold})) return 0;
+    seen[{ras_columns[i].sc[0], ras_columns[i].fold}] = 1;
+  end
+  for (int i = 0; i < count; i++) if (!seen.exists({i[0], scrub_fold(i)})) return 0;
+  return 1;
+endfunction
+
+function automatic int writes_since(int from);
+  int n = 0;
+  for (int i = from; i < ras_columns.size(); i++) if (ras_columns[i].write) n++;
+  return n;
+endfunction
+
 task automatic test_scrub_kill();
   int device[2];
-  int corrupted = 0;
+  int bad_kind[ScrubLines];
+  int corrected = 0;
+  int uncorrectable = 0;
   int from;
-  int passes = 0;
-  int writes;
+  int reads;
+  int expected[3];
   bit [31:0] data;
-  bit [31:0] seen[bit [31:0]];
+  int double_fault[4] = '{100, 1001, 4000, 7777};
   use_scrub_map();
   apply_reset();
   boot();
@@ -662,70 +849,117 @@ task automatic test_scrub_kill();
     decode_t outcome;
     preload_line(line, random_line());
     corrupt_store(line, device[i%2], {$urandom, $urandom}, i % 2);
+    if (i inside {double_fault}) begin
+      corrupt_store(line, (device[i%2] + 5) % 10, 64'hF0F0_F0F0_F0F0_F0F0);
+      model.line_fault[line] = FAULT_SLVERR;
+    end
     outcome = decode_line(stored_image(line), model.map.fold(line));
-    check(outcome.result inside {DEC_OK, DEC_CE}, $sformatf(
-          "preloaded line 0x%0h decodes %0d", line, outcome.result));
-    if (outcome.result == DEC_CE) corrupted++;
+    bad_kind[i] = log_type(outcome.result);
+    if (outcome.result == DEC_CE) corrected++;
+    else if (outcome.result != DEC_OK) uncorrectable++;
   end
-  $display("[tb] %0d of %0d lines stored with a bad device", corrupted, ScrubLines);
+  $display("[tb] %0d of %0d lines correctable, %0d uncorrectable", corrected, ScrubLines,
+           uncorrectable);
+  check(uncorrectable == 4, $sformatf("%0d uncorrectable lines, expected 4", uncorrectable));
 
+  // One pass with the write-back off: events only, nothing written
+  from = ras_columns.size();
+  csr_write(`SL_CSR_SCRUB_INTERVAL, 4);
+  csr_write(`SL_CSR_RAS_CFG, 32'h1 << `SL_RAS_CFG_RETRY_EN | 32'h1 << `SL_RAS_CFG_SCRUB_EN);
+  csr_poll(`SL_CSR_IRQ_STATUS, 32'h1 << `SL_IRQ_SCRUB_PASS, 32'h1 << `SL_IRQ_SCRUB_PASS,
+           4 * 4 * ScrubLines);
+  csr_write(`SL_CSR_RAS_CFG, 32'h1 << `SL_RAS_CFG_RETRY_EN);
+  ras_settle(200);
+  reads = reads_since(from);
+  repeat (300) @(posedge clk);
+  check(reads_since(from) == reads, "scrub reads after SCRUB_EN was cleared");
+  check(reads >= ScrubLines && every_line_read_once(from, ScrubLines), $sformatf(
+        "%0d reads in the pass with the write-back off, not every line once", reads));
+  check(writes_since(from) == 0, $sformatf("%0d writes with SCRUB_WB_EN 0", writes_since(from)));
+  for (int i = from; i < ras_columns.size(); i++)
+    if (ras_columns[i].write)
+      $display(
+          "[tb] WR of fold 0x%08h on subchannel %0d at cycle %0d with SCRUB_WB_EN 0",
+          ras_columns[i].fold,
+          ras_columns[i].sc,
+          ras_columns[i].t
+      );
+
+  // Reads past the end of the pass are the first lines of the next one
+  foreach (expected[k]) expected[k] = 0;
+  for (int i = 0; i < reads; i++)
+    if (bad_kind[i%ScrubLines] > 0) expected[bad_kind[i%ScrubLines]-1]++;
+  check(
+      model.err_count[1] == expected[0] && model.err_count[2] == expected[1] &&
+          model.err_count[3] == expected[2],
+      $sformatf(
+      "%0d CE, %0d UE and %0d MISADDR decodes in %0d reads, expected %0d, %0d and %0d",
+      model.err_count[1],
+      model.err_count[2],
+      model.err_count[3],
+      reads,
+      expected[0],
+      expected[1],
+      expected[2]
+      ));
+  model.irq_status[`SL_IRQ_SCRUB_PASS] = 1;
+  check_ras_registers("pass with the write-back off", 1);
+  csr_write(`SL_CSR_IRQ_STATUS, 32'hFF);
+  model.irq_status[`SL_IRQ_SCRUB_PASS] = 0;
+  check_ras_registers("interrupts cleared", 1);
+
+  // Write-back on, a new pass from the first line
   from = ras_columns.size();
   scrub_start(8);
-
-  // First pass: no pass interrupt before its last line
+  wait_reads(from, 1, 200);
+  check(reads_since(from) > 0 && ras_columns[from].fold == scrub_fold(0
+        ) && ras_columns[from].sc == 0, "scrub restart does not begin at the first line");
   wait_reads(from, ScrubLines - 16, 12 * 8 * ScrubLines);
   csr_read(`SL_CSR_IRQ_STATUS, data);
   check(!data[`SL_IRQ_SCRUB_PASS], "SCRUB_PASS set before the last line of the pass");
   csr_poll(`SL_CSR_IRQ_STATUS, 32'h1 << `SL_IRQ_SCRUB_PASS, 32'h1 << `SL_IRQ_SCRUB_PASS, 4000);
-  passes++;
   repeat (3) @(posedge clk);
   check(irq === 1'b1, "irq low with SCRUB_PASS pending and unmasked");
   csr_write(`SL_CSR_IRQ_STATUS, 32'h1 << `SL_IRQ_SCRUB_PASS);
+  check(every_line_read_once(from, ScrubLines), "not every line read once in the pass");
 
-  // Every line read exactly once in the first pass
-  for (int i = from, n = 0; i < ras_columns.size() && n < ScrubLines; i++) begin
-    if (ras_columns[i].write) continue;
-    n++;
-    if (seen.exists({ras_columns[i].sc[0], ras_columns[i].fold}))
-      fail($sformatf(
-           "fold 0x%08h of subchannel %0d read twice in the first pass",
-           ras_columns[i].fold,
-           ras_columns[i].sc
-           ));
-    seen[{ras_columns[i].sc[0], ras_columns[i].fold}] = 1;
-  end
-  for (int i = 0; i < ScrubLines; i++)
-    check(seen.exists({i[0], scrub_fold(i)}), $sformatf(
-          "scrub index %0d (fold 0x%08h) not read in the first pass", i, scrub_fold(i)));
-
-  // Second pass reads clean lines only, so it writes nothing back
+  // The second pass finds only the uncorrectable lines and writes nothing back
   csr_poll(`SL_CSR_IRQ_STATUS, 32'h1 << `SL_IRQ_SCRUB_PASS, 32'h1 << `SL_IRQ_SCRUB_PASS,
            4 * 8 * ScrubLines);
-  passes++;
   scrub_stop();
   wait_dram_idle();
-  ras_settle();
-  writes = 0;
-  for (int i = from; i < ras_columns.size(); i++) if (ras_columns[i].write) writes++;
-  $display("[tb] %0d scrub passes, %0d write-backs, %0d CE events", passes, writes,
-           model.err_count[1]);
-  check(model.err_count[1] == corrupted, $sformatf(
-        "%0d CE decodes, expected one per bad line (%0d)", model.err_count[1], corrupted));
-  check(writes == corrupted, $sformatf(
-        "%0d write-backs, expected one per bad line (%0d)", writes, corrupted));
+  ras_settle(200);
+  $display("[tb] %0d reads and %0d write-backs with the write-back on, %0d CE and %0d UE events",
+           reads_since(from), writes_since(from), model.err_count[1], model.err_count[2]);
+  check(writes_since(from) == corrected, $sformatf(
+        "%0d write-backs, expected one per correctable line (%0d)", writes_since(from), corrected));
+  check(model.err_count[1] == expected[0] + corrected, $sformatf(
+        "%0d CE decodes, expected %0d", model.err_count[1], expected[0] + corrected));
+  for (int i = 0; i < model.ras_log.size(); i++)
+    check(model.ras_log[i].requesters == 7'h40 && model.ras_log[i].retry == 0, $sformatf(
+          "predicted record %0d is %s", i, model.ras_log[i].describe()));
+  foreach (double_fault[k])
+    check(line_columns(0, scrub_line(double_fault[k]), 0) == reads_since(0) / ScrubLines, $sformatf(
+          "uncorrectable scrub line %0d read %0d times",
+          double_fault[k],
+          line_columns(
+              0, scrub_line(double_fault[k]), 0
+          )
+          ));
   model.irq_status[`SL_IRQ_SCRUB_PASS] = 1;
   check_ras_registers("two scrub passes", 1);
-  for (int i = 0; i < model.ras_log.size(); i++)
-    check(model.ras_log[i].requesters == 7'h40 && model.ras_log[i].kind == 1, $sformatf(
-          "predicted record %0d is %s", i, model.ras_log[i].describe()));
   pop_log_records("scrub", 8);
 
-  // The device model holds the corrected line everywhere
+  // The device model holds the corrected line wherever the code could correct it
   for (int i = 0; i < ScrubLines; i++) begin
     bit [33:0] line = scrub_line(i);
-    image_t expected = encode_line(model.settled_line(line), model.map.fold(line));
-    check(stored_image(line) == expected, $sformatf(
-          "scrub index %0d (line 0x%0h) not rewritten with the corrected data", i, line));
+    image_t expected_image = encode_line(model.settled_line(line), model.map.fold(line));
+    if (i inside {double_fault})
+      check(stored_image(line) != expected_image, $sformatf(
+            "uncorrectable scrub index %0d was written", i));
+    else
+      check(stored_image(line) == expected_image, $sformatf(
+            "scrub index %0d (line 0x%0h) not rewritten with the corrected data", i, line));
   end
   read_back(2, {scrub_line(0), 6'd0}, 64);
 endtask
@@ -1021,6 +1255,10 @@ task automatic run_reliability_test(string name, output bit found);
     "ras_irq":
     fork
       test_ras_irq();
+    join
+    "ras_log_race":
+    fork
+      test_ras_log_race();
     join
     "ras_stream_retry":
     fork
