@@ -60,9 +60,10 @@ revised plan. The specification gives the resulting rules in full.
        need no queue entry and wait for no slot. A mitigation charge is posted
        afterwards and consumes the next mitigation slot. Only ACTs to the
        aggressor row are held.
-     - ``sched_maint`` tests the scheduler side only. The row-hammer unit is
-       not built, so the tracker, the charge and the mitigation slot are not
-       tested.
+     - ``sched_maint`` for the scheduler side, and ``top_rh_no_slot``, in
+       which the host port alone hammers one bank with every slot free, then
+       with a one-slot frame owned by an idle port, then with the reset slot
+       table.
    * - 5
      - A scrub read of X decodes correctable and its write-back waits for a
        grant. A host write to X is admitted meanwhile and is not held, because
@@ -100,9 +101,12 @@ revised plan. The specification gives the resulting rules in full.
        REFsb before the RFMsb, and maintenance that is not forced deferred while
        a streaming read to the bank is queued. The specification keeps the
        worst-case sum as a table.
-     - ``top_stream_latency``. Its latency check passes (145 cycles, without
-       refresh or mitigation), and its refresh check fails because the
-       refresh unit is not built.
+     - ``top_stream_latency`` for the load of the requirements (a known
+       issue, see the list). ``top_rh_stream_rfm`` and
+       ``top_rh_rfm_ref_stack`` keep streaming reads on a bank that gets
+       RFMsb and forced REFsb within 192 cycles, and ``top_ref_cap_frame``
+       and ``top_ref_window`` check that a REFab is issued only inside a
+       window and only if it ends before the window closes.
    * - 8
      - A 16-entry frequent-row table undercounts by up to N/17. At about 650k
        ACTs per bank per 32 ms, 17 rows activated in turn stay at counts of 0
@@ -112,7 +116,11 @@ revised plan. The specification gives the resulting rules in full.
      - The tables are cleared once per refresh window, and the guarantee is
        stated as 2N/17 + 2M <= T. The testbench programs values that meet it,
        and the specification lists what a 16-entry table cannot protect.
-     - Not tested. The row-hammer unit is not built.
+     - The device model checks 2N/17 + 2M against the neighbour activations
+       of every row in every top-level test. ``top_rh_many_rows`` activates
+       twenty rows of one bank in turn, then one row between seventeen
+       others, and ``top_rh_table_clear`` checks the clear at the refresh
+       window.
    * - 9
      - Both subchannels finish a line for the same port in the same cycle. The
        port's return buffer takes one line per cycle and decoded DRAM data
@@ -162,7 +170,9 @@ revised plan. The specification gives the resulting rules in full.
        presented while the refresh unit reports its REFsb as soon to be
        forced, and that it is requested again after the REFsb. The forced
        REFsb in its place is tested with the refresh unit (``ref_rfm_s1``).
-       The latency effect at the top level is not yet tested.
+       At the top level, ``top_rh_rfm_ref_stack`` checks that no RFMsb
+       starts when the tick that forces the REFsb of its banks falls before
+       it ends, and the streaming latency of that load.
    * - 14
      - A QoS setting that stops all grants (rate or limit 0 on the only active
        port) can never be replaced, because the frame advances only on grants
