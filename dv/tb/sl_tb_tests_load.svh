@@ -56,11 +56,11 @@ function automatic void report_stream_misses();
   );
 endfunction
 
-// Row-hammer thresholds low enough for the load to reach them, from plusargs
+// Refresh with a low debit cap, and a tracker threshold low enough for the load to reach it
 function automatic void program_stream_maintenance();
-  int raa_imt = 8;
-  int raa_mmt = 24;
-  int mg_thresh = 8;
+  int raa_imt = 32;
+  int raa_mmt = 96;
+  int mg_thresh = 16;
   int refw_mult = 4;
   int debit_cap = 2;
   void'($value$plusargs("RAA_IMT=%d", raa_imt));
