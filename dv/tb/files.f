@@ -31,5 +31,4 @@ dv/tb/sl_tb_ref_model.sv
 dv/tb/sl_tb_axi_master.sv
 dv/tb/sl_tb_apb_master.sv
 dv/tb/sl_tb_ddr5_model.sv
-dv/tb/sl_tb_maint_monitor.sv
 dv/tb/tb_top.sv

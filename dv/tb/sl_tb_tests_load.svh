@@ -89,8 +89,6 @@ task automatic test_stream_latency();
   void'($value$plusargs("CYCLES=%d", cycles));
   program_stream_maintenance();
   apply_reset();
-  u_maint0.clear();
-  u_maint1.clear();
   boot();
   fork
     stream_source(0, 40'h100_0000, period, cycles / period);
@@ -110,14 +108,16 @@ task automatic test_stream_latency();
   report_stream_misses();
 
   // Maintenance that stood in the way of the stream
-  counts[0] = u_maint0.ref_ab_count + u_maint1.ref_ab_count;
-  counts[1] = u_maint0.ref_sb_count + u_maint1.ref_sb_count;
-  counts[2] = u_maint0.rfm_sb_count + u_maint1.rfm_sb_count;
-  counts[3] = u_maint0.victim_count + u_maint1.victim_count;
+  counts[0] = u_ddr0.ref_ab_count + u_ddr1.ref_ab_count;
+  counts[1] = u_ddr0.ref_sb_count + u_ddr1.ref_sb_count;
+  counts[2] = u_ddr0.rfm_sb_count + u_ddr1.rfm_sb_count;
+  counts[3] = u_ddr0.victim_refreshes.sum() + u_ddr1.victim_refreshes.sum();
   for (int i = 0; i < 4; i++) begin
     $display("[tb] %0d %s during the run", counts[i], names[i]);
     check(counts[i] > 0, $sformatf("no %s during the streaming run", names[i]));
   end
+  report_maintenance();
+  check_bank_counters();
   check_port_counters();
 endtask
 

@@ -137,23 +137,6 @@
       .rddata_valid(m_dfi``n``_rddata_valid) \
   );
 
-`define SL_TB_MAINT_MONITOR(n) \
-  sl_tb_maint_monitor u_maint``n ( \
-      .clk(clk), \
-      .cmd0_valid(m_dfi``n``_cmd0_valid), \
-      .cmd0_cmd(m_dfi``n``_cmd0_cmd), \
-      .cmd0_cs(m_dfi``n``_cmd0_cs), \
-      .cmd0_bg(m_dfi``n``_cmd0_bg), \
-      .cmd0_ba(m_dfi``n``_cmd0_ba), \
-      .cmd0_addr(m_dfi``n``_cmd0_addr), \
-      .cmd0_ab(m_dfi``n``_cmd0_ab), \
-      .cmd1_valid(m_dfi``n``_cmd1_valid), \
-      .cmd1_cmd(m_dfi``n``_cmd1_cmd), \
-      .cmd1_cs(m_dfi``n``_cmd1_cs), \
-      .cmd1_bg(m_dfi``n``_cmd1_bg), \
-      .cmd1_ba(m_dfi``n``_cmd1_ba) \
-  );
-
 module tb_top;
 
   import sl_tb_pkg::*;
@@ -210,8 +193,6 @@ module tb_top;
   `SL_TB_AXI_MASTER(5)
   `SL_TB_DDR5(0)
   `SL_TB_DDR5(1)
-  `SL_TB_MAINT_MONITOR(0)
-  `SL_TB_MAINT_MONITOR(1)
 
   sl_tb_apb_master u_apb (
       .clk(clk),
@@ -310,11 +291,6 @@ module tb_top;
              u_ddr1.command_count[`SL_CMD_WR], u_ddr1.command_count[`SL_CMD_PRE],
              u_ddr1.command_count[`SL_CMD_REF], u_ddr1.command_count[`SL_CMD_RFM],
              u_ddr1.hammer_max, u_ddr1.hammer_max_where, u_ddr1.hammer_threshold);
-    $display(
-        "[tb] maintenance: REFab %0d/%0d REFsb %0d/%0d RFMab %0d/%0d RFMsb %0d/%0d victim refreshes %0d/%0d",
-        u_maint0.ref_ab_count, u_maint1.ref_ab_count, u_maint0.ref_sb_count, u_maint1.ref_sb_count,
-        u_maint0.rfm_ab_count, u_maint1.rfm_ab_count, u_maint0.rfm_sb_count, u_maint1.rfm_sb_count,
-        u_maint0.victim_count, u_maint1.victim_count);
     if (u_apb.timed_out) fail("APB transfer never completed");
     total_errors = errors + model.errors + u_ddr0.errors + u_ddr1.errors;
     total_checks = checks + model.checks + u_ddr0.checks + u_ddr1.checks;
