@@ -778,7 +778,15 @@ task automatic test_ras_stream_retry();
       if (b.latency > worst_bad) worst_bad = b.latency;
       check(b.rresp_beats.size() == 8 && b.rresp_beats[2] == 2'b10 && b.rresp_beats[3] == 2'b10,
             $sformatf("%s: bad line not answered SLVERR", b.describe()));
-    end else if (b.latency > worst_other) worst_other = b.latency;
+      $display("[tb] burst with a bad line: %s, AR at %0d, latency %0d", b.describe(), b.t_accept,
+               b.latency);
+    end else begin
+      if (b.latency > worst_other) worst_other = b.latency;
+      if (b.latency > 192)
+        $display(
+            "[tb] slow burst: %s, AR at %0d, latency %0d", b.describe(), b.t_accept, b.latency
+        );
+    end
   end
   $display("[tb] %0d streaming bursts, %0d with a bad line (worst latency %0d), others worst %0d",
            ras_stream_bursts.size(), bad_bursts, worst_bad, worst_other);
