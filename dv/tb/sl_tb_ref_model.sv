@@ -247,6 +247,7 @@ package sl_tb_pkg;
     // Register images of the record: ERRLOG_INFO without its requester, ERRLOG_ADDR, ERRLOG_SYND
     function bit agrees_with(bit [31:0] info, bit [31:0] addr, bit [31:0] synd);
       if (info[1:0] != kind || info[8] != sc || !requesters[info[6:4]]) return 0;
+      if ((info & ~32'h0000_0373) != 0) return 0;
       if (retry != 2 && info[9] != retry) return 0;
       return addr == {1'b0, fold} && synd == syndrome;
     endfunction

@@ -379,6 +379,7 @@ task automatic test_ecc_double();
   int detected = 0;
   apply_reset();
   boot();
+  ras_monitor_start();
   for (int i = 0; i < 128; i++) void'(write_burst(0, 40'hE_0000 + 64 * i, 1));
   wait_dram_idle();
   for (int i = 0; i < 128; i++) begin
@@ -410,6 +411,9 @@ task automatic test_ecc_double();
   $display("[tb] double-device reads %0d, returned OKAY with wrong data %0d", model.either_reads,
            model.either_misses);
   check(model.either_misses * 10 <= 256, "more than 10% of double-device reads miscorrected");
+  ras_settle();
+  check_ras_registers("double-device reads");
+  pop_log_records("double-device reads", 8);
   u_ddr0.clear_faults();
   u_ddr1.clear_faults();
   model.line_fault.delete();

@@ -451,6 +451,34 @@ task automatic test_ras_log();
   check_ras_registers("misaddressed reads");
   pop_log_records("misaddressed", 8);
 
+  // Scrub reads misaddressed on subchannel 0: events of requester 6, never retried or written
+  begin
+    int from = ras_columns.size();
+    int previous = model.err_count[3];
+    int reads_sc0 = 0;
+    u_ddr0.misroute_mask = 18'h1;
+    scrub_start(4);
+    wait_reads(from, 64, 4000);
+    scrub_stop();
+    wait_dram_idle();
+    ras_settle();
+    u_ddr0.misroute_mask = 0;
+    for (int i = from; i < ras_columns.size(); i++)
+    if (!ras_columns[i].write && ras_columns[i].sc == 0) reads_sc0++;
+    check(reads_sc0 >= 32 && model.err_count[3] == previous + reads_sc0 && writes_since(from) == 0,
+          $sformatf(
+          "%0d scrub reads on subchannel 0, %0d MISADDR events and %0d writes",
+          reads_sc0,
+          model.err_count[3] - previous,
+          writes_since(
+              from
+          )
+          ));
+    check(every_line_read_once(from, reads_since(from)), "a scrub read repeated");
+    check_ras_registers("misaddressed scrub reads");
+    pop_log_records("misaddressed scrub reads", 8);
+  end
+
   // Clear every source, then the mask alone keeps irq low
   csr_write(`SL_CSR_IRQ_STATUS, 32'hFF);
   csr_write(`SL_CSR_ERRLOG_STATUS, 32'h1 << `SL_ERRLOG_STATUS_OVF);
