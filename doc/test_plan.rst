@@ -67,14 +67,43 @@ Top-level tests
    * - ``top_reset_*``
      - reset in mid-traffic, then an AXI write, an AXI read and an APB read in
        the first cycle after reset
-   * - ``top_stream_latency``
-     - worst AR-to-first-R latency of the streaming class under the load of the
-       requirements, and the refresh interval
+   * - ``top_stream_latency``, ``top_stream_latency_s2``,
+       ``top_stream_latency_s3``
+     - AR-to-first-R latency of every streaming burst under the load of the
+       requirements (four streaming ports at 60% of peak, the host and
+       write-back ports saturating with 50% row misses), with refresh and
+       row-hammer control active: frame windows every 20,000 cycles, during
+       which the streaming ports are idle as in an inter-frame gap, REFsb
+       rounds with ``DEBIT_CAP`` 2, and ``MG_THRESH`` 16 with ``REFW_MULT`` 4
+       so that victim refreshes happen. The REFab, REFsb, RFMsb and victim
+       refreshes seen on the DFI are printed, and the test fails if any of
+       them is missing. The slowest bursts are printed with their AR cycle
    * - ``top_util_seq``, ``top_util_mix``
      - data-bus utilization for sequential streaming reads and a 2:1 random mix
    * - ``top_share``, ``top_share_one_sc``
      - delivered shares over every 20,000-cycle window, also with one port
        confined to one subchannel
+   * - ``top_share_mix``
+     - six saturated best-effort ports, four reading, the write-back port
+       writing and the host port mixing reads and writes. Read limits are
+       shared among the readers and write limits among the two writers, the
+       bucket rates sum to 96 (0.375 lines per cycle) in proportion to the
+       weights 8, 8, 4, 4, 4, 4, and ``WR_HIGH`` is 8. Every port's read and
+       written bytes stay within 5% of its share over each 20,000-cycle
+       window, with windows taken every 1,000 cycles over 100,000 cycles
+   * - ``top_share_commit``
+     - the same load, with new weights (4, 4, 8, 8, 4, 4) committed in the
+       middle of the run. Windows that end before the ``QOS_COMMIT`` write are
+       held to the old shares, windows that start after ``QOS_PENDING`` reads
+       0 to the new ones, and the commit must land within one frame
+   * - ``top_fw_commit_load_*``
+     - firewall commits of random window sets on random ports every 50 to 400
+       cycles while all six ports run random reads and writes. A burst whose
+       address handshake is in the ``FW_COMMIT`` access cycle or earlier is
+       judged on the old set and every later one on the new set, the port
+       takes no address in the cycle after the commit write, and
+       ``FW_PENDING`` reads 0 at the next read. DECERR counters are compared
+       at the end
 
 Ordering-model counterexamples
 ------------------------------
@@ -166,7 +195,9 @@ faults directly into the device models.
        retry is clean, a solid one that gets SLVERR, the same with
        ``RETRY_EN`` 0, the log filled past eight records twice, ``OVF`` and
        ``LOG_OVF``, a write to ``COUNT``, ``ERRLOG_POP`` of a full and an empty
-       log, and every record against the model
+       log, and every record against the model. Scrub reads misaddressed on
+       one subchannel give one event each as requester 6, with no retry and
+       no write
    * - ``top_ras_irq``
      - ``IRQ_MASK`` gating ``irq``, write-1-to-clear of one bit and of the
        others, and a clearing write of ``CE`` swept over twelve cycles around
