@@ -325,13 +325,13 @@ module sl_ddrc #(
 
   // Arbiter to schedulers
   wire [                     `SL_NUM_SC-1:0] ins_valid;
-  wire                                       ins_write;
-  wire [                     `SL_PORT_W-1:0] ins_port;
-  wire                                       ins_stream;
-  wire [                     `SL_BANK_W-1:0] ins_bank;
-  wire [                      `SL_ROW_W-1:0] ins_row;
-  wire [                      `SL_COL_W-1:0] ins_col;
-  wire [                 `SL_RTN_SLOT_W-1:0] ins_slot;
+  wire [                     `SL_NUM_SC-1:0] ins_write;
+  wire [          `SL_NUM_SC*`SL_PORT_W-1:0] ins_port;
+  wire [                     `SL_NUM_SC-1:0] ins_stream;
+  wire [          `SL_NUM_SC*`SL_BANK_W-1:0] ins_bank;
+  wire [           `SL_NUM_SC*`SL_ROW_W-1:0] ins_row;
+  wire [           `SL_NUM_SC*`SL_COL_W-1:0] ins_col;
+  wire [      `SL_NUM_SC*`SL_RTN_SLOT_W-1:0] ins_slot;
   wire [                     `SL_MASK_W-1:0] ins_mask;
   wire [                     `SL_LINE_W-1:0] ins_data;
   wire [                  `SL_NUM_PORTS-1:0] wr_admit;
@@ -1184,13 +1184,13 @@ module sl_ddrc #(
           .rst_n           (rst_n),
           .ctrl_enable     (ctrl_enable),
           .s_ins_valid     (ins_valid[sc]),
-          .s_ins_write     (ins_write),
-          .s_ins_port      (ins_port),
-          .s_ins_stream    (ins_stream),
-          .s_ins_bank      (ins_bank),
-          .s_ins_row       (ins_row),
-          .s_ins_col       (ins_col),
-          .s_ins_slot      (ins_slot),
+          .s_ins_write     (ins_write[sc]),
+          .s_ins_port      (ins_port[sc*`SL_PORT_W+:`SL_PORT_W]),
+          .s_ins_stream    (ins_stream[sc]),
+          .s_ins_bank      (ins_bank[sc*`SL_BANK_W+:`SL_BANK_W]),
+          .s_ins_row       (ins_row[sc*`SL_ROW_W+:`SL_ROW_W]),
+          .s_ins_col       (ins_col[sc*`SL_COL_W+:`SL_COL_W]),
+          .s_ins_slot      (ins_slot[sc*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
           .s_ins_mask      (ins_mask),
           .s_ins_data      (ins_data),
           .m_rq_free_valid (rq_free_valid[sc*2+:2]),

@@ -36,17 +36,18 @@ module sl_qos (
     input  wire [ `SL_ROW_W-1:0] s_scrub_row,
     input  wire [ `SL_COL_W-1:0] s_scrub_col,
 
-    // Queue insert, registered, one subchannel per cycle
-    output wire [    `SL_NUM_SC-1:0] m_ins_valid,
-    output wire                      m_ins_write,
-    output wire [    `SL_PORT_W-1:0] m_ins_port,
-    output wire                      m_ins_stream,
-    output wire [    `SL_BANK_W-1:0] m_ins_bank,
-    output wire [     `SL_ROW_W-1:0] m_ins_row,
-    output wire [     `SL_COL_W-1:0] m_ins_col,
-    output wire [`SL_RTN_SLOT_W-1:0] m_ins_slot,
-    output wire [    `SL_MASK_W-1:0] m_ins_mask,
-    output wire [    `SL_LINE_W-1:0] m_ins_data,
+    // Queue insert, registered, one subchannel per cycle. The request fields
+    // come in one copy per subchannel, the line data once.
+    output wire [               `SL_NUM_SC-1:0] m_ins_valid,
+    output wire [               `SL_NUM_SC-1:0] m_ins_write,
+    output wire [    `SL_NUM_SC*`SL_PORT_W-1:0] m_ins_port,
+    output wire [               `SL_NUM_SC-1:0] m_ins_stream,
+    output wire [    `SL_NUM_SC*`SL_BANK_W-1:0] m_ins_bank,
+    output wire [     `SL_NUM_SC*`SL_ROW_W-1:0] m_ins_row,
+    output wire [     `SL_NUM_SC*`SL_COL_W-1:0] m_ins_col,
+    output wire [`SL_NUM_SC*`SL_RTN_SLOT_W-1:0] m_ins_slot,
+    output wire [               `SL_MASK_W-1:0] m_ins_mask,
+    output wire [               `SL_LINE_W-1:0] m_ins_data,
 
     // Write admission per port
     output wire [`SL_NUM_PORTS-1:0] wr_admit,
@@ -97,128 +98,128 @@ module sl_qos (
   localparam [IW-1:0] RESET_LAST = (RESET_LEN == 7'd0 || RESET_LEN > 7'd64) ? 6'd63 : RESET_LEN[IW-1:0] - 6'd1;
   localparam [7:0] MIT_MAX = 8'hFF;
 
-  integer                      p;
-  integer                      k;
+  integer                          p;
+  integer                          k;
 
   // Committed QoS set
-  reg     [            IW-1:0] frame_last_reg;
-  reg     [               6:0] be_cap_reg;
-  reg     [            WW-1:0] scrub_weight_reg;
-  reg     [            NP-1:0] class_reg;
-  reg     [  `SL_SLOTS*SW-1:0] slot_reg;
-  reg     [         NP*WW-1:0] weight_reg;
-  reg     [        NP*RCW-1:0] rq_limit_reg;
-  reg     [        NP*WCW-1:0] wq_limit_reg;
-  reg     [         NP*GW-1:0] rq_guar_reg;
-  reg     [         NP*GW-1:0] wq_guar_reg;
-  reg     [         NP*RW-1:0] rate_reg;
-  reg     [         NP*BW-1:0] burst_reg;
+  reg     [                IW-1:0] frame_last_reg;
+  reg     [                   6:0] be_cap_reg;
+  reg     [                WW-1:0] scrub_weight_reg;
+  reg     [                NP-1:0] class_reg;
+  reg     [      `SL_SLOTS*SW-1:0] slot_reg;
+  reg     [             NP*WW-1:0] weight_reg;
+  reg     [            NP*RCW-1:0] rq_limit_reg;
+  reg     [            NP*WCW-1:0] wq_limit_reg;
+  reg     [             NP*GW-1:0] rq_guar_reg;
+  reg     [             NP*GW-1:0] wq_guar_reg;
+  reg     [             NP*RW-1:0] rate_reg;
+  reg     [             NP*BW-1:0] burst_reg;
 
   // Register-file fields
-  reg     [            IW-1:0] cfg_frame_last;
-  reg     [         NP*WW-1:0] cfg_weight;
-  reg     [        NP*RCW-1:0] cfg_rq_limit;
-  reg     [        NP*WCW-1:0] cfg_wq_limit;
-  reg     [         NP*GW-1:0] cfg_rq_guar;
-  reg     [         NP*GW-1:0] cfg_wq_guar;
-  reg     [         NP*RW-1:0] cfg_rate;
-  reg     [         NP*BW-1:0] cfg_burst;
+  reg     [                IW-1:0] cfg_frame_last;
+  reg     [             NP*WW-1:0] cfg_weight;
+  reg     [            NP*RCW-1:0] cfg_rq_limit;
+  reg     [            NP*WCW-1:0] cfg_wq_limit;
+  reg     [             NP*GW-1:0] cfg_rq_guar;
+  reg     [             NP*GW-1:0] cfg_wq_guar;
+  reg     [             NP*RW-1:0] cfg_rate;
+  reg     [             NP*BW-1:0] cfg_burst;
   // Only the QoS fields of each register word are read
   /* verilator lint_off UNUSEDSIGNAL */
-  reg     [            DW-1:0] word;
+  reg     [                DW-1:0] word;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [               6:0] cfg_len;
-  wire    [            NP-1:0] cfg_class;
-  wire    [               6:0] cfg_be_cap;
-  wire    [            WW-1:0] cfg_scrub_weight;
+  wire    [                   6:0] cfg_len;
+  wire    [                NP-1:0] cfg_class;
+  wire    [                   6:0] cfg_be_cap;
+  wire    [                WW-1:0] cfg_scrub_weight;
 
   // Slot frame
-  reg     [            IW-1:0] ptr_reg;
-  reg     [            NP-1:0] stream_owner_reg;
-  reg                          mit_owner_reg;
-  reg     [               7:0] mit_count_reg;
-  wire                         ptr_last;
-  wire    [            IW-1:0] ptr_inc;
-  wire    [            SW-1:0] code_next_slot;
-  wire                         commit_now;
-  wire                         advance;
-  wire                         charge;
-  wire    [               9:0] mit_sum;
+  reg     [                IW-1:0] ptr_reg;
+  reg     [                NP-1:0] stream_owner_reg;
+  reg                              mit_owner_reg;
+  reg     [                   7:0] mit_count_reg;
+  wire                             ptr_last;
+  wire    [                IW-1:0] ptr_inc;
+  wire    [                SW-1:0] code_next_slot;
+  wire                             commit_now;
+  wire                             advance;
+  wire                             charge;
+  wire    [                   9:0] mit_sum;
 
   // Settings in force next cycle
-  wire    [            NP-1:0] class_next;
-  wire    [               6:0] be_cap_next;
-  wire    [        NP*RCW-1:0] rq_limit_next;
-  wire    [        NP*WCW-1:0] wq_limit_next;
-  wire    [         NP*GW-1:0] rq_guar_next;
-  wire    [         NP*GW-1:0] wq_guar_next;
-  wire    [            NR-1:0] capped;
-  wire    [            NR-1:0] capped_next;
+  wire    [                NP-1:0] class_next;
+  wire    [                   6:0] be_cap_next;
+  wire    [            NP*RCW-1:0] rq_limit_next;
+  wire    [            NP*WCW-1:0] wq_limit_next;
+  wire    [             NP*GW-1:0] rq_guar_next;
+  wire    [             NP*GW-1:0] wq_guar_next;
+  wire    [                NR-1:0] capped;
+  wire    [                NR-1:0] capped_next;
 
   // Requests of all seven requesters
-  wire    [            NR-1:0] req_valid;
-  wire    [            NR-1:0] req_write;
-  wire    [            NR-1:0] req_sc;
-  wire    [            NP-1:0] tokens_ok;
-  wire    [     NP*(BW+8)-1:0] bucket_level;
+  wire    [                NR-1:0] req_valid;
+  wire    [                NR-1:0] req_write;
+  wire    [                NR-1:0] req_sc;
+  wire    [                NP-1:0] tokens_ok;
+  wire    [         NP*(BW+8)-1:0] bucket_level;
 
   // Queue state
-  wire    [        NSC*NR-1:0] room_rq;
-  wire    [        NSC*NR-1:0] room_wq;
-  wire    [    NSC*NR*RCW-1:0] rq_occupancy;
-  wire    [    NSC*NR*WCW-1:0] wq_occupancy;
-  wire    [       NSC*RCW-1:0] rq_total;
-  wire    [       NSC*WCW-1:0] wq_total;
-  reg     [        NSC*NR-1:0] grant_rq;
-  reg     [        NSC*NR-1:0] grant_wq;
+  wire    [            NSC*NR-1:0] room_rq;
+  wire    [            NSC*NR-1:0] room_wq;
+  wire    [        NSC*NR*RCW-1:0] rq_occupancy;
+  wire    [        NSC*NR*WCW-1:0] wq_occupancy;
+  wire    [           NSC*RCW-1:0] rq_total;
+  wire    [           NSC*WCW-1:0] wq_total;
+  reg     [            NSC*NR-1:0] grant_rq;
+  reg     [            NSC*NR-1:0] grant_wq;
 
   // Port entries over both subchannels, for the limits
-  reg     [           HRW-1:0] rd_held_reg      [0:NP-1];
-  reg     [           HWW-1:0] wr_held_reg      [0:NP-1];
-  reg     [            NP-1:0] rd_under_reg;
-  reg     [            NP-1:0] wr_under_reg;
-  reg     [           HRW-1:0] rd_held_after    [0:NP-1];
-  reg     [           HWW-1:0] wr_held_after    [0:NP-1];
-  reg     [               2:0] rd_freed;
-  reg     [               1:0] wr_freed;
-  reg     [               1:0] wr_alloc;
-  reg     [            NP-1:0] rd_keep;
-  reg     [            NP-1:0] rd_take;
-  reg     [            NP-1:0] wr_keep;
-  reg     [            NP-1:0] wr_take;
-  wire    [            NP-1:0] grant_rd;
-  wire    [            NP-1:0] grant_wr;
-  wire    [        NP*HRW-1:0] rd_held;
-  wire    [        NP*HWW-1:0] wr_held;
+  reg     [               HRW-1:0] rd_held_reg      [0:NP-1];
+  reg     [               HWW-1:0] wr_held_reg      [0:NP-1];
+  reg     [                NP-1:0] rd_under_reg;
+  reg     [                NP-1:0] wr_under_reg;
+  reg     [               HRW-1:0] rd_held_after    [0:NP-1];
+  reg     [               HWW-1:0] wr_held_after    [0:NP-1];
+  reg     [                   2:0] rd_freed;
+  reg     [                   1:0] wr_freed;
+  reg     [                   1:0] wr_alloc;
+  reg     [                NP-1:0] rd_keep;
+  reg     [                NP-1:0] rd_take;
+  reg     [                NP-1:0] wr_keep;
+  reg     [                NP-1:0] wr_take;
+  wire    [                NP-1:0] grant_rd;
+  wire    [                NP-1:0] grant_wr;
+  wire    [            NP*HRW-1:0] rd_held;
+  wire    [            NP*HWW-1:0] wr_held;
 
   // Decision
-  wire                         active;
-  reg     [            NR-1:0] eligible;
-  wire    [            NR-1:0] owner_hit;
-  wire                         wrr_take;
-  wire    [            NR-1:0] wrr_pick;
-  wire    [            NR-1:0] grant;
-  wire    [         NR*WW-1:0] credit;
+  wire                             active;
+  reg     [                NR-1:0] eligible;
+  wire    [                NR-1:0] owner_hit;
+  wire                             wrr_take;
+  wire    [                NR-1:0] wrr_pick;
+  wire    [                NR-1:0] grant;
+  wire    [             NR*WW-1:0] credit;
 
   // Insert register
-  reg     [           NSC-1:0] ins_valid_reg;
-  reg                          ins_write_reg;
-  reg     [            PW-1:0] ins_port_reg;
-  reg                          ins_stream_reg;
-  reg     [    `SL_BANK_W-1:0] ins_bank_reg;
-  reg     [     `SL_ROW_W-1:0] ins_row_reg;
-  reg     [     `SL_COL_W-1:0] ins_col_reg;
-  reg     [`SL_RTN_SLOT_W-1:0] ins_slot_reg;
-  reg     [    `SL_MASK_W-1:0] ins_mask_reg;
-  reg     [    `SL_LINE_W-1:0] ins_data_reg;
-  reg     [           NSC-1:0] ins_valid_next;
-  reg     [            PW-1:0] ins_port_next;
-  reg     [    `SL_BANK_W-1:0] ins_bank_next;
-  reg     [     `SL_ROW_W-1:0] ins_row_next;
-  reg     [     `SL_COL_W-1:0] ins_col_next;
-  reg     [`SL_RTN_SLOT_W-1:0] ins_slot_next;
-  reg     [    `SL_MASK_W-1:0] ins_mask_next;
-  reg     [    `SL_LINE_W-1:0] ins_data_next;
+  reg     [               NSC-1:0] ins_valid_reg;
+  reg     [               NSC-1:0] ins_write_reg;
+  reg     [            NSC*PW-1:0] ins_port_reg;
+  reg     [               NSC-1:0] ins_stream_reg;
+  reg     [    NSC*`SL_BANK_W-1:0] ins_bank_reg;
+  reg     [     NSC*`SL_ROW_W-1:0] ins_row_reg;
+  reg     [     NSC*`SL_COL_W-1:0] ins_col_reg;
+  reg     [NSC*`SL_RTN_SLOT_W-1:0] ins_slot_reg;
+  reg     [        `SL_MASK_W-1:0] ins_mask_reg;
+  reg     [        `SL_LINE_W-1:0] ins_data_reg;
+  reg     [               NSC-1:0] ins_valid_next;
+  reg     [                PW-1:0] ins_port_next;
+  reg     [        `SL_BANK_W-1:0] ins_bank_next;
+  reg     [         `SL_ROW_W-1:0] ins_row_next;
+  reg     [         `SL_COL_W-1:0] ins_col_next;
+  reg     [    `SL_RTN_SLOT_W-1:0] ins_slot_next;
+  reg     [        `SL_MASK_W-1:0] ins_mask_next;
+  reg     [        `SL_LINE_W-1:0] ins_data_next;
 
   // Owner of a slot code: {mitigation, streaming port one-hot}; a code naming a
   // best-effort port, or any code above 7, is a free slot
@@ -537,26 +538,31 @@ module sl_qos (
     end
   end
 
+  // The fields are copied per subchannel to halve the fan-out into each scheduler's
+  // queue compares. A copy loads only with a grant into its own subchannel, so that
+  // synthesis does not merge the two.
   always @(posedge clk) begin
     if (!rst_n) begin
       ins_valid_reg <= {NSC{1'b0}};
-      ins_write_reg <= 1'b0;
-      ins_port_reg <= {PW{1'b0}};
-      ins_stream_reg <= 1'b0;
-      ins_bank_reg <= {`SL_BANK_W{1'b0}};
-      ins_row_reg <= {`SL_ROW_W{1'b0}};
-      ins_col_reg <= {`SL_COL_W{1'b0}};
-      ins_slot_reg <= {`SL_RTN_SLOT_W{1'b0}};
+      ins_write_reg <= {NSC{1'b0}};
+      ins_port_reg <= {(NSC * PW) {1'b0}};
+      ins_stream_reg <= {NSC{1'b0}};
+      ins_bank_reg <= {(NSC * `SL_BANK_W) {1'b0}};
+      ins_row_reg <= {(NSC * `SL_ROW_W) {1'b0}};
+      ins_col_reg <= {(NSC * `SL_COL_W) {1'b0}};
+      ins_slot_reg <= {(NSC * `SL_RTN_SLOT_W) {1'b0}};
     end else begin
       ins_valid_reg <= ins_valid_next;
-      if (|grant) begin
-        ins_write_reg <= |(grant & req_write);
-        ins_port_reg <= ins_port_next;
-        ins_stream_reg <= |(grant[NP-1:0] & class_reg);
-        ins_bank_reg <= ins_bank_next;
-        ins_row_reg <= ins_row_next;
-        ins_col_reg <= ins_col_next;
-        ins_slot_reg <= ins_slot_next;
+      for (k = 0; k < NSC; k = k + 1) begin
+        if (ins_valid_next[k]) begin
+          ins_write_reg[k] <= |(grant & req_write);
+          ins_port_reg[k*PW+:PW] <= ins_port_next;
+          ins_stream_reg[k] <= |(grant[NP-1:0] & class_reg);
+          ins_bank_reg[k*`SL_BANK_W+:`SL_BANK_W] <= ins_bank_next;
+          ins_row_reg[k*`SL_ROW_W+:`SL_ROW_W] <= ins_row_next;
+          ins_col_reg[k*`SL_COL_W+:`SL_COL_W] <= ins_col_next;
+          ins_slot_reg[k*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W] <= ins_slot_next;
+        end
       end
     end
   end

@@ -36,13 +36,13 @@ module tb_sl_qos;
   logic [                   `SL_ROW_W-1:0] s_scrub_row;
   logic [                   `SL_COL_W-1:0] s_scrub_col;
   logic [                  `SL_NUM_SC-1:0] m_ins_valid;
-  logic                                    m_ins_write;
-  logic [                  `SL_PORT_W-1:0] m_ins_port;
-  logic                                    m_ins_stream;
-  logic [                  `SL_BANK_W-1:0] m_ins_bank;
-  logic [                   `SL_ROW_W-1:0] m_ins_row;
-  logic [                   `SL_COL_W-1:0] m_ins_col;
-  logic [              `SL_RTN_SLOT_W-1:0] m_ins_slot;
+  logic [                  `SL_NUM_SC-1:0] m_ins_write;
+  logic [       `SL_NUM_SC*`SL_PORT_W-1:0] m_ins_port;
+  logic [                  `SL_NUM_SC-1:0] m_ins_stream;
+  logic [       `SL_NUM_SC*`SL_BANK_W-1:0] m_ins_bank;
+  logic [        `SL_NUM_SC*`SL_ROW_W-1:0] m_ins_row;
+  logic [        `SL_NUM_SC*`SL_COL_W-1:0] m_ins_col;
+  logic [   `SL_NUM_SC*`SL_RTN_SLOT_W-1:0] m_ins_slot;
   logic [                  `SL_MASK_W-1:0] m_ins_mask;
   logic [                  `SL_LINE_W-1:0] m_ins_data;
   logic [               `SL_NUM_PORTS-1:0] wr_admit;
@@ -441,22 +441,35 @@ module tb_sl_qos;
   endtask
 
   // Insert of the previous cycle's grant into the scheduler queues
+  // The request fields come in one copy per subchannel, read on the valid one
   task automatic take_insert;
     int q;
+    bit ins_write, ins_stream;
+    bit [`SL_PORT_W-1:0] ins_port;
+    bit [`SL_BANK_W-1:0] ins_bank;
+    bit [`SL_ROW_W-1:0] ins_row;
+    bit [`SL_COL_W-1:0] ins_col;
+    bit [`SL_RTN_SLOT_W-1:0] ins_slot;
     check(m_ins_valid == (exp_ins ? (2'b01 << exp_sc) : 2'b00), $sformatf(
           "m_ins_valid %b, expected %0d on subchannel %0d", m_ins_valid, exp_ins, exp_sc));
     if (!exp_ins || m_ins_valid == 2'b00) return;
-    check({m_ins_write, m_ins_port, m_ins_stream} == {exp_write, 3'(exp_port), exp_stream},
-          $sformatf(
+    ins_write = m_ins_write[exp_sc];
+    ins_port = m_ins_port[exp_sc*`SL_PORT_W+:`SL_PORT_W];
+    ins_stream = m_ins_stream[exp_sc];
+    ins_bank = m_ins_bank[exp_sc*`SL_BANK_W+:`SL_BANK_W];
+    ins_row = m_ins_row[exp_sc*`SL_ROW_W+:`SL_ROW_W];
+    ins_col = m_ins_col[exp_sc*`SL_COL_W+:`SL_COL_W];
+    ins_slot = m_ins_slot[exp_sc*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W];
+    check({ins_write, ins_port, ins_stream} == {exp_write, 3'(exp_port), exp_stream}, $sformatf(
           "insert write/port/stream %0d/%0d/%0d, expected %0d/%0d/%0d",
-          m_ins_write,
-          m_ins_port,
-          m_ins_stream,
+          ins_write,
+          ins_port,
+          ins_stream,
           exp_write,
           exp_port,
           exp_stream
           ));
-    check({m_ins_bank, m_ins_row, m_ins_col, m_ins_slot} == {exp_bank, exp_row, exp_col, exp_slot},
+    check({ins_bank, ins_row, ins_col, ins_slot} == {exp_bank, exp_row, exp_col, exp_slot},
           "insert address or return slot differs from the granted request");
     check(m_ins_mask == exp_mask && m_ins_data == exp_data,
           "insert mask or data differs from the granted request");
