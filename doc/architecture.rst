@@ -552,6 +552,11 @@ picks by weighted round robin. The grant raises ``s_req_ready`` of that port
 subchannel in the next cycle. A write grant also pulses ``wr_admit`` of its
 port.
 
+The request fields of the insert register are kept in one copy per
+subchannel, and a copy loads only with a grant into its own subchannel. Each
+copy then drives the queue compares of one scheduler only, which halves the
+fan-out that synthesis sees before layout buffers it.
+
 The arbiter keeps, per subchannel, per requester and per queue, the number of
 entries in use. A grant adds one, each release reported by the scheduler
 (``s_rq_free_*``, ``s_wq_free_*``) takes one off, and a scrub write-back
@@ -676,32 +681,32 @@ mitigation slots.
      - Insert into the queue of subchannel 0 or 1, one cycle after the grant
    * - ``m_ins_write``
      - out
-     - 1
-     - Write line
+     - 2 x 1
+     - Write line, one copy per subchannel (subchannel k in bit k)
    * - ``m_ins_port``
      - out
-     - 3
-     - Requester 0 to 6
+     - 2 x 3
+     - Requester 0 to 6, per subchannel
    * - ``m_ins_stream``
      - out
-     - 1
-     - Streaming class
+     - 2 x 1
+     - Streaming class, per subchannel
    * - ``m_ins_bank``
      - out
-     - 6
-     - Bank index
+     - 2 x 6
+     - Bank index, per subchannel
    * - ``m_ins_row``
      - out
-     - 18
-     - Row
+     - 2 x 18
+     - Row, per subchannel
    * - ``m_ins_col``
      - out
-     - 7
-     - Column
+     - 2 x 7
+     - Column, per subchannel
    * - ``m_ins_slot``
      - out
-     - 6
-     - Return slot
+     - 2 x 6
+     - Return slot, per subchannel
    * - ``m_ins_mask``
      - out
      - 64
