@@ -2389,9 +2389,10 @@ triggers when the first one is done. When a victim refresh is done, one
 mitigation charge is posted to the arbiter and consumes the next mitigation
 slot of the frame, and ``BANK_MIT`` of the bank counts it.
 
-The entries of a table are numbered 0 to 15. A new row takes the lowest entry
-with count 0, and when several entries are at or above M, the lowest of them
-triggers first. Counts saturate at 65,535. A waiting entry triggers in the
+The entries of a table are numbered 0 to 15. An entry with count 0 is empty,
+whatever row it held before, so a row is in the table only with a count of 1
+or more. A new row takes the lowest entry with count 0, and when several
+entries are at or above M, the lowest of them triggers first. Counts saturate at 65,535. A waiting entry triggers in the
 cycle in which the last victim of the first one is precharged, before any later
 ACT to the bank is counted. Victim refreshes of different banks are handed to
 the scheduler one at a time, lowest bank first, and each victim row is a
