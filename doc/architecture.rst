@@ -1460,7 +1460,8 @@ cycle earlier, so no compare has an adder in front of it.
 
 Every cycle each rank works out the one request it wants, in this order:
 SRX when ``SR_REQ`` has cleared, SRE when it is set, a forced refresh at the
-cap (REFab if the window still fits one, else the next REFsb of the round),
+cap (a REFab with ``SB_MODE = 0`` or while the window still fits one, else
+the next REFsb of the round),
 a forced REFsb for an RFMsb that waits on a group that is due soon, a REFab
 pulled into a window, and a postponable REFsb (REFab with ``SB_MODE = 0``)
 while the debit is positive. The next REFsb of the round is the lowest bank
