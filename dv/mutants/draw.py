@@ -66,7 +66,8 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--seed", required=True)
     parser.add_argument("--unit", action="append", required=True,
-                        help="UNIT:COUNT:TEST:FILE[,FILE...]")
+                        help="UNIT:COUNT:TEST:FILE[,FILE...], COUNT either N (half data, "
+                             "rounded down) or C+D (control and data lines)")
     args = parser.parse_args()
 
     with open(args.table) as handle:
@@ -83,8 +84,13 @@ def main():
             pool += [c for c in candidates(path) if (c[0], str(c[1])) not in taken]
         control = [c for c in pool if c[3] == "control"]
         data = [c for c in pool if c[3] == "data"]
-        half = int(count) // 2
-        picks = shuf(control, int(count) - half, args.seed + unit + "c") + shuf(data, half, args.seed + unit + "d")
+        if "+" in count:
+            control_count, data_count = (int(n) for n in count.split("+"))
+        else:
+            data_count = int(count) // 2
+            control_count = int(count) - data_count
+        picks = (shuf(control, control_count, args.seed + unit + "c") +
+                 shuf(data, data_count, args.seed + unit + "d"))
         for path, number, name, kind in picks:
             with open(path) as handle:
                 line = handle.readlines()[number - 1].rstrip("\n")
