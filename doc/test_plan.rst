@@ -495,6 +495,9 @@ aggressor four, request three). Each test is in ``dv/unit/rh/tests.list``.
      - reset twice in the middle of a victim refresh, then normal operation
    * - ``rh_disabled``
      - ``RH_CFG0.EN`` at 0: no count, request or hold
+   * - ``rh_toggle``
+     - ``RH_CFG0.EN`` switched off and on at random under traffic, with
+       victim refreshes finishing while it is off
    * - ``rh_random_*``
      - random thresholds, clear intervals, row maps, ACT spacing down to two
        cycles and stand-in delays, with everything above at once

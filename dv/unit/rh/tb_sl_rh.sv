@@ -784,6 +784,7 @@ module tb_sl_rh;
   // Main loop
   // ------------------------------------------------------------------
   int resets_done;
+  int toggles;
   int watchdog;
 
   initial begin
@@ -815,6 +816,7 @@ module tb_sl_rh;
     holds_seen = 0;
     rows17_pick = 0;
     resets_done = 0;
+    toggles = 0;
     model_reset();
     stand_in_reset();
     cyc = 0;
@@ -828,6 +830,13 @@ module tb_sl_rh;
     // the outputs of the next cycle at the following falling edge
     while (run_cyc < cycles || (maint_state != M_IDLE) || m_vr_valid || pending_agg()) begin
       if (run_cyc >= cycles) act_pct = 0;
+
+      // Row-hammer control switched off and on under traffic
+      if (test_name == "toggle" && $urandom_range(0, 599) == 0) begin
+        en = !en;
+        apply_settings();
+        toggles++;
+      end
       drive_cycle(vr_final, vr_bank);
       rfm_done_hist[hist(cyc)] = m_rfm_done;
       model_command(cyc, s_row_valid, s_row_cmd, {s_row_rank, s_row_bg, s_row_ba}, s_row_row,
@@ -887,6 +896,7 @@ module tb_sl_rh;
       "rows17": check(triggers_hot > 0, "no trigger from the hot row");
       "rfm": check(forced_rfms > 0 && rfms > forced_rfms, "both forced and normal RFMs");
       "disabled": check(triggers == 0 && rfms == 0, "no activity while disabled");
+      "toggle": check(toggles > 4 && triggers > 0 && rfms > 0, "toggles, triggers and RFMs");
       default: check(triggers > 0 && rfms > 0, "triggers and RFMs");
     endcase
 
