@@ -24,34 +24,34 @@ module tb_sl_rh;
   always #1.25 clk = ~clk;
 
   // Design under test
-  logic                                    ctrl_enable;
-  logic                                    s_row_valid;
-  logic [               `SL_DFI_CMD_W-1:0] s_row_cmd;
-  logic [                  `SL_RANK_W-1:0] s_row_rank;
-  logic [                    `SL_BG_W-1:0] s_row_bg;
-  logic [                    `SL_BA_W-1:0] s_row_ba;
-  logic [                   `SL_ROW_W-1:0] s_row_row;
-  logic                                    s_row_ab;
-  logic                                    m_rfm_valid;
-  logic [                  `SL_RANK_W-1:0] m_rfm_rank;
-  logic [                    `SL_BA_W-1:0] m_rfm_ba;
-  logic                                    m_rfm_force;
-  logic                                    m_rfm_done;
-  logic                                    m_vr_valid;
-  logic [                  `SL_BANK_W-1:0] m_vr_bank;
-  logic [                   `SL_ROW_W-1:0] m_vr_row;
-  logic                                    m_vr_done;
-  logic [               `SL_NUM_BANKS-1:0] rh_act_hold;
-  logic [               `SL_NUM_BANKS-1:0] rh_agg_valid;
-  logic [     `SL_NUM_BANKS*`SL_ROW_W-1:0] rh_agg_row;
-  logic                                    mit_charge;
-  logic [                  `SL_NUM_SB-1:0] rfm_pend;
-  logic [                  `SL_NUM_SB-1:0] ref_soon;
-  logic [            2*`SL_APB_DATA_W-1:0] cfg_rh;
-  logic [              `SL_APB_DATA_W-1:0] cfg_tim6;
-  logic [              `SL_APB_DATA_W-1:0] cfg_map_cfg;
-  logic [                  `SL_BANK_W-1:0] cnt_idx;
-  logic [                   `SL_CNT_W-1:0] cnt_mit;
+  logic                               ctrl_enable;
+  logic                               s_row_valid;
+  logic [          `SL_DFI_CMD_W-1:0] s_row_cmd;
+  logic [             `SL_RANK_W-1:0] s_row_rank;
+  logic [               `SL_BG_W-1:0] s_row_bg;
+  logic [               `SL_BA_W-1:0] s_row_ba;
+  logic [              `SL_ROW_W-1:0] s_row_row;
+  logic                               s_row_ab;
+  logic                               m_rfm_valid;
+  logic [             `SL_RANK_W-1:0] m_rfm_rank;
+  logic [               `SL_BA_W-1:0] m_rfm_ba;
+  logic                               m_rfm_force;
+  logic                               m_rfm_done;
+  logic                               m_vr_valid;
+  logic [             `SL_BANK_W-1:0] m_vr_bank;
+  logic [              `SL_ROW_W-1:0] m_vr_row;
+  logic                               m_vr_done;
+  logic [          `SL_NUM_BANKS-1:0] rh_act_hold;
+  logic [          `SL_NUM_BANKS-1:0] rh_agg_valid;
+  logic [`SL_NUM_BANKS*`SL_ROW_W-1:0] rh_agg_row;
+  logic                               mit_charge;
+  logic [             `SL_NUM_SB-1:0] rfm_pend;
+  logic [             `SL_NUM_SB-1:0] ref_soon;
+  logic [       2*`SL_APB_DATA_W-1:0] cfg_rh;
+  logic [         `SL_APB_DATA_W-1:0] cfg_tim6;
+  logic [         `SL_APB_DATA_W-1:0] cfg_map_cfg;
+  logic [             `SL_BANK_W-1:0] cnt_idx;
+  logic [              `SL_CNT_W-1:0] cnt_mit;
 
   sl_rh dut (
       .clk         (clk),
@@ -295,13 +295,13 @@ module tb_sl_rh;
 
   // Flags of the activation counts as registered in cycle t
   function automatic bit hold_at(int t, int b);
-    return en_hist[hist(t - 1)] && imt != 0 && mmt != 0 && cnt_hist[hist(t - 2)][b] >= mmt;
+    return en_hist[hist(t-1)] && imt != 0 && mmt != 0 && cnt_hist[hist(t-2)][b] >= mmt;
   endfunction
 
   function automatic bit need_at(int t, int g);
     bit need = 0;
     for (int b = 0; b < NB; b++) begin
-      if (group_of(b) == g && en_hist[hist(t - 1)] && imt != 0 && cnt_hist[hist(t - 2)][b] >= imt)
+      if (group_of(b) == g && en_hist[hist(t-1)] && imt != 0 && cnt_hist[hist(t-2)][b] >= imt)
         need = 1;
       if (group_of(b) == g && hold_at(t, b)) need = 1;
     end
@@ -345,8 +345,8 @@ module tb_sl_rh;
 
     // Holds
     for (int b = 0; b < NB; b++) begin
-      check(rh_act_hold[b] == hold_at(t, b), $sformatf("rh_act_hold[%0d] = %0d, expected %0d", b,
-                                                        rh_act_hold[b], hold_at(t, b)));
+      check(rh_act_hold[b] == hold_at(t, b), $sformatf(
+            "rh_act_hold[%0d] = %0d, expected %0d", b, rh_act_hold[b], hold_at(t, b)));
       check(rh_agg_valid[b] == exp_agg_valid[b], $sformatf(
             "rh_agg_valid[%0d] = %0d, expected %0d", b, rh_agg_valid[b], exp_agg_valid[b]));
       if (exp_agg_valid[b]) begin
@@ -360,17 +360,17 @@ module tb_sl_rh;
     // Refresh-management request
     for (int g = 0; g < NG; g++) begin
       pend[g] = need_at(t, g);
-      eligible[g] = need_at(t - 1, g) & ~soon_hist[hist(t - 1)][g];
-      eligible_forced[g] = force_at(t - 1, g) & ~soon_hist[hist(t - 1)][g];
+      eligible[g] = need_at(t - 1, g) & ~soon_hist[hist(t-1)][g];
+      eligible_forced[g] = force_at(t - 1, g) & ~soon_hist[hist(t-1)][g];
     end
     check(rfm_pend == pend, $sformatf("rfm_pend = %b, expected %b", rfm_pend, pend));
     pick_set = (eligible_forced != 0) ? eligible_forced : eligible;
     pick = 0;
     for (int g = NG - 1; g >= 0; g--) if (pick_set[g]) pick = g;
-    exp_valid = (eligible != 0) && !lower_hist[hist(t - 1)] && !lower_hist[hist(t - 2)] &&
-        !rfm_done_hist[hist(t - 1)];
-    check(m_rfm_valid == exp_valid, $sformatf("m_rfm_valid = %0d, expected %0d", m_rfm_valid,
-                                               exp_valid));
+    exp_valid = (eligible != 0) && !lower_hist[hist(t-1)] && !lower_hist[hist(t-2)] &&
+        !rfm_done_hist[hist(t-1)];
+    check(m_rfm_valid == exp_valid, $sformatf(
+          "m_rfm_valid = %0d, expected %0d", m_rfm_valid, exp_valid));
     if (exp_valid && m_rfm_valid) begin
       check({m_rfm_rank, m_rfm_ba} == pick, $sformatf(
             "RFM request for group %0d, expected %0d", {m_rfm_rank, m_rfm_ba}, pick));
@@ -384,8 +384,8 @@ module tb_sl_rh;
       exp_valid = (charge_due[0] == t);
       void'(charge_due.pop_front());
     end
-    check(mit_charge == exp_valid, $sformatf("mit_charge = %0d, expected %0d", mit_charge,
-                                              exp_valid));
+    check(mit_charge == exp_valid, $sformatf("mit_charge = %0d, expected %0d", mit_charge, exp_valid
+          ));
     check(cnt_mit == exp_mit[cnt_idx][31:0], $sformatf(
           "BANK_MIT[%0d] = %0d, expected %0d", cnt_idx, cnt_mit, exp_mit[cnt_idx]));
   endtask
@@ -393,7 +393,7 @@ module tb_sl_rh;
   // ------------------------------------------------------------------
   // Scheduler and refresh stand-ins
   // ------------------------------------------------------------------
-  bit is_open[NB];
+  bit is_open [NB];
   int open_row[NB];
   int last_act[NB];
   int last_pre[NB];
@@ -498,7 +498,7 @@ module tb_sl_rh;
 
     // Requests seen long enough
     rfm_seen = m_rfm_valid ? rfm_seen + 1 : 0;
-    vr_seen  = m_vr_valid ? vr_seen + 1 : 0;
+    vr_seen = m_vr_valid ? vr_seen + 1 : 0;
     if (ref_rate != 0 && !ref_want && $urandom_range(0, ref_rate - 1) == 0) begin
       ref_want = 1;
       ref_rank = $urandom_range(0, 1);
@@ -509,11 +509,11 @@ module tb_sl_rh;
     // Vr request contents: the first step is row - 1, or row + 1 when row is 0
     if (m_vr_valid && !vr_prev_valid) begin
       int lowest = -1;
-      for (int k = NB - 1; k >= 0; k--) if (agg_hist[hist(cyc - 2)][k]) lowest = k;
-      check(m_vr_bank == lowest, $sformatf("victim refresh of bank %0d, expected lowest bank %0d",
-                                           m_vr_bank, lowest));
-      check(exp_agg_valid[m_vr_bank], $sformatf("victim refresh of bank %0d with no aggressor",
-                                                m_vr_bank));
+      for (int k = NB - 1; k >= 0; k--) if (agg_hist[hist(cyc-2)][k]) lowest = k;
+      check(m_vr_bank == lowest, $sformatf(
+            "victim refresh of bank %0d, expected lowest bank %0d", m_vr_bank, lowest));
+      check(exp_agg_valid[m_vr_bank], $sformatf(
+            "victim refresh of bank %0d with no aggressor", m_vr_bank));
       r = exp_agg_row[m_vr_bank];
       check(m_vr_row == ((r != 0) ? r - 1 : r + 1), $sformatf(
             "first victim row %0d of aggressor %0d", m_vr_row, r));
@@ -527,8 +527,13 @@ module tb_sl_rh;
         check(!m_vr_valid, "victim refresh request after the last victim");
       end else begin
         check(m_vr_valid && m_vr_bank == done_bank && m_vr_row == done_aggressor + 1, $sformatf(
-              "second victim: valid %0d bank %0d row %0d, expected bank %0d row %0d", m_vr_valid,
-              m_vr_bank, m_vr_row, done_bank, done_aggressor + 1));
+              "second victim: valid %0d bank %0d row %0d, expected bank %0d row %0d",
+              m_vr_valid,
+              m_vr_bank,
+              m_vr_row,
+              done_bank,
+              done_aggressor + 1
+              ));
       end
     end
 
@@ -632,7 +637,11 @@ module tb_sl_rh;
     // Host traffic in the free row slot
     if (!sent && $urandom_range(0, 99) < act_pct) begin
       bit choose_hot = (test_name != "random" && test_name != "rfm" && test_name != "disabled") ?
-          ($urandom_range(0, 99) < 70) : ($urandom_range(0, 99) < 30);
+          ($urandom_range(
+          0, 99
+      ) < 70) : ($urandom_range(
+          0, 99
+      ) < 30);
       b = choose_hot ? hot_bank : $urandom_range(0, NB - 1);
       if (test_name == "b2b") b = hot_bank;
       if (is_open[b]) begin
@@ -645,8 +654,11 @@ module tb_sl_rh;
           sent = 1;
         end
       end else begin
-        r = host_row(b, (test_name == "rows17" || test_name == "b2b") ? rows17_pick :
-                        $urandom_range(0, 1 << 20));
+        r = host_row(
+            b,
+            (test_name == "rows17" || test_name == "b2b") ? rows17_pick : $urandom_range(
+                0, 1 << 20)
+        );
         if (act_allowed(b, r)) begin
           s_row_valid = 1;
           s_row_cmd = `SL_CMD_ACT;
@@ -676,7 +688,7 @@ module tb_sl_rh;
 
     // Refresh unit's early warnings
     if (soon_rate != 0 && $urandom_range(0, soon_rate - 1) == 0) begin
-      ref_soon[$urandom_range(0, NG - 1)] ^= 1'b1;
+      ref_soon[$urandom_range(0, NG-1)] ^= 1'b1;
     end
     cnt_idx = $urandom_range(0, NB - 1);
     if ($urandom_range(0, 3) == 0) cnt_idx = hot_bank;
@@ -722,7 +734,7 @@ module tb_sl_rh;
       "double": thresh = 9;
       "edge": begin
         row_bits = 10;
-        thresh = 5;
+        thresh   = 5;
       end
       "rows17": thresh = 2;
       "b2b": begin
@@ -794,8 +806,9 @@ module tb_sl_rh;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     choose_settings();
     apply_settings();
-    $display("test %s: en %0d imt %0d mmt %0d thresh %0d refi %0d refw_mult %0d rc %0d bank %0d row %0d",
-             test_name, en, imt, mmt, thresh, refi, refw_mult, rc, hot_bank, hot_row);
+    $display(
+        "test %s: en %0d imt %0d mmt %0d thresh %0d refi %0d refw_mult %0d rc %0d bank %0d row %0d",
+        test_name, en, imt, mmt, thresh, refi, refw_mult, rc, hot_bank, hot_row);
     ctrl_enable = 1;
     s_row_valid = 0;
     s_row_cmd = `SL_CMD_NOP;
@@ -860,8 +873,10 @@ module tb_sl_rh;
         m_vr_done = 0;
         m_rfm_done = 0;
         repeat (3) @(negedge clk);
-        check(!m_vr_valid && !m_rfm_valid && rh_agg_valid == '0 && rh_act_hold == '0 &&
-              !mit_charge && rfm_pend == '0 && cnt_mit == 0, "outputs idle in reset");
+        check(
+            !m_vr_valid && !m_rfm_valid && rh_agg_valid == '0 && rh_act_hold == '0 &&
+              !mit_charge && rfm_pend == '0 && cnt_mit == 0,
+            "outputs idle in reset");
         rst_n = 1;
         model_reset();
         stand_in_reset();
@@ -878,8 +893,8 @@ module tb_sl_rh;
     // Let the last counters settle and compare a few more cycles
     for (int k = 0; k < 8; k++) begin
       s_row_valid = 0;
-      m_vr_done   = 0;
-      m_rfm_done  = 0;
+      m_vr_done = 0;
+      m_rfm_done = 0;
       rfm_done_hist[hist(cyc)] = 0;
       model_command(cyc, 0, 0, 0, 0, 0, 0, 0);
       cyc++;
@@ -887,12 +902,14 @@ module tb_sl_rh;
       check_outputs(cyc);
     end
 
-    $display("triggers %0d (hot bank %0d), victim refreshes finished %0d, RFMs %0d (forced %0d), hold cycles %0d",
-             triggers, triggers_hot, finishes, rfms, forced_rfms, holds_seen);
+    $display(
+        "triggers %0d (hot bank %0d), victim refreshes finished %0d, RFMs %0d (forced %0d), hold cycles %0d",
+        triggers, triggers_hot, finishes, rfms, forced_rfms, holds_seen);
 
     // The stimulus must have reached what the test is about
     case (test_name)
-      "single", "double", "edge", "b2b", "clear", "reset": check(triggers_hot > 2, "too few triggers");
+      "single", "double", "edge", "b2b", "clear", "reset":
+      check(triggers_hot > 2, "too few triggers");
       "rows17": check(triggers_hot > 0, "no trigger from the hot row");
       "rfm": check(forced_rfms > 0 && rfms > forced_rfms, "both forced and normal RFMs");
       "disabled": check(triggers == 0 && rfms == 0, "no activity while disabled");
