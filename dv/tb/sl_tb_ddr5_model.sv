@@ -424,7 +424,8 @@ module sl_tb_ddr5_model #(
     if (raa_count[b] < 1023) raa_count[b]++;
     check(row != mg_pending_row[b], $sformatf(
           "ACT to aggressor row 0x%0h of %s before its victim refresh is done", row, bank_name(b)));
-    for (int i = 0; i < 16 && entry < 0; i++) if (mg_row[b][i] == row) entry = i;
+    // An entry with count 0 is empty whatever row it held
+    for (int i = 0; i < 16 && entry < 0; i++) if (mg_count[b][i] != 0 && mg_row[b][i] == row) entry = i;
     for (int i = 0; i < 16 && entry < 0; i++)
     if (mg_count[b][i] == 0) begin
       entry = i;
@@ -435,8 +436,16 @@ module sl_tb_ddr5_model #(
       return;
     end
     if (mg_count[b][entry] < 65535) mg_count[b][entry]++;
-    if (mg_count[b][entry] == mg_thresh) begin
-      if (mg_pending_row[b] < 0) tracker_trigger(b, entry);
+    tracker_next(b);
+  endfunction
+
+  // With no victim refresh pending, the lowest entry at or above M triggers
+  function automatic void tracker_next(int b);
+    if (mg_pending_row[b] >= 0 || mg_thresh == 0) return;
+    for (int i = 0; i < 16; i++)
+    if (mg_count[b][i] >= mg_thresh) begin
+      tracker_trigger(b, i);
+      break;
     end
   endfunction
 
@@ -453,11 +462,7 @@ module sl_tb_ddr5_model #(
             mg_pending_row[b]
             ));
     mg_pending_row[b] = -1;
-    for (int i = 0; i < 16; i++)
-    if (mg_thresh > 0 && mg_count[b][i] >= mg_thresh) begin
-      tracker_trigger(b, i);
-      break;
-    end
+    tracker_next(b);
   endfunction
 
   // Neighbour activations a row may see under the tracker guarantee, 2N/17 + 2M, plus M - 1
