@@ -209,20 +209,36 @@ module tb_top;
       .pslverr(s_apb_pslverr)
   );
 
-  // Testbench checks and totals
-  int errors = 0;
-  int checks = 0;
+  // Testbench checks and totals. The counts live in a class because Verilator copies a module
+  // function into every call site, and a class method is compiled once; with thousands of
+  // checks the copies alone made the C++ too large to compile in reasonable time.
+  class sl_tb_tally;
+    static int errors = 0;
+    static int checks = 0;
+    static longint cycle = 0;
+
+    static function void fail(string message);
+      errors++;
+      if (errors <= 40) $error("[tb] cycle %0d: %s", cycle, message);
+    endfunction
+
+    static function void check(bit condition, string message);
+      checks++;
+      if (!condition) fail(message);
+    endfunction
+  endclass
+
+  always @(cycle) sl_tb_tally::cycle = cycle;
+
   longint watchdog_limit = 400000;
-  string test_name;
+  string  test_name;
 
   function automatic void fail(string message);
-    errors++;
-    if (errors <= 40) $error("[tb] cycle %0d: %s", cycle, message);
+    sl_tb_tally::fail(message);
   endfunction
 
   function automatic void check(bit condition, string message);
-    checks++;
-    if (!condition) fail(message);
+    sl_tb_tally::check(condition, message);
   endfunction
 
   // Ready and valid outputs stay low while reset is asserted. At the first edge that samples
@@ -292,9 +308,9 @@ module tb_top;
              u_ddr1.command_count[`SL_CMD_REF], u_ddr1.command_count[`SL_CMD_RFM],
              u_ddr1.hammer_max, u_ddr1.hammer_max_where, u_ddr1.hammer_threshold);
     if (u_apb.timed_out) fail("APB transfer never completed");
-    total_errors = errors + model.errors + u_ddr0.errors + u_ddr1.errors;
-    total_checks = checks + model.checks + u_ddr0.checks + u_ddr1.checks;
-    $display("[tb] checks: tb %0d model %0d ddr0 %0d ddr1 %0d", checks, model.checks,
+    total_errors = sl_tb_tally::errors + model.errors + u_ddr0.errors + u_ddr1.errors;
+    total_checks = sl_tb_tally::checks + model.checks + u_ddr0.checks + u_ddr1.checks;
+    $display("[tb] checks: tb %0d model %0d ddr0 %0d ddr1 %0d", sl_tb_tally::checks, model.checks,
              u_ddr0.checks, u_ddr1.checks);
     if (total_errors == 0 && total_checks > 0) $display("TEST PASSED checks=%0d", total_checks);
     else begin
