@@ -136,11 +136,6 @@ task automatic write_init_table();
   csr_write(`SL_CSR_INIT_CFG, init_table.size());
 endtask
 
-// The device models start their refresh rule with CTRL.ENABLE, so the gap is no longer used
-function automatic int refresh_gap();
-  return 0;
-endfunction
-
 task automatic configure_models();
   u_ddr0.set_timing(tim_value[0], tim_value[1], tim_value[2], tim_value[3], tim_value[4],
                     tim_value[5], tim_value[6]);

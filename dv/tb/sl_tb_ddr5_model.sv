@@ -286,11 +286,6 @@ module sl_tb_ddr5_model #(
     for (int a = 0; a < 4; a++) refresh_done[rank][a] = 0;
   endfunction
 
-  // Restart of the refresh count of both ranks, for example after boot
-  function automatic void start_refresh_check(int gap = 0);
-    for (int r = 0; r < 2; r++) restart_refresh_rule(r);
-  endfunction
-
   // Every successful APB write of the testbench, so that the checks follow the programmed values
   function automatic void register_write(bit [15:0] addr, bit [31:0] data);
     if (addr >= `SL_CSR_TIM0 && addr <= `SL_CSR_TIM6) begin
