@@ -89,6 +89,8 @@ module tb_sl_ref;
   int rfm_since[`SL_NUM_SB];
   int sr_req_since;
   bit check_pullin;
+  // With a tiny REFI no scheduler keeps up, so only the exact model checks run
+  bit overload;
 
   // Registered outputs as the model expects them next cycle
   bit all_in_prev_model;
@@ -306,12 +308,14 @@ module tb_sl_ref;
     for (int rr = 0; rr < NR; rr++) begin
       check($signed(dut.debit_reg[rr]) == debit[rr], $sformatf(
             "rank %0d debit %0d, model %0d", rr, $signed(dut.debit_reg[rr]), debit[rr]));
-      check(debit[rr] <= cap_seen + 1, $sformatf(
-            "rank %0d debit %0d above the cap %0d plus one", rr, debit[rr], cap_seen));
-      for (int b = 0; b < NBA; b++) begin
-        check(refreshes[rr][b] >= ticks[rr] - cap_seen - 1, $sformatf(
-              "rank %0d ba %0d has %0d refreshes after %0d intervals", rr, b, refreshes[rr][b],
-              ticks[rr]));
+      if (!overload) begin
+        check(debit[rr] <= cap_seen + 1, $sformatf(
+              "rank %0d debit %0d above the cap %0d plus one", rr, debit[rr], cap_seen));
+        for (int b = 0; b < NBA; b++) begin
+          check(refreshes[rr][b] >= ticks[rr] - cap_seen - 1, $sformatf(
+                "rank %0d ba %0d has %0d refreshes after %0d intervals", rr, b,
+                refreshes[rr][b], ticks[rr]));
+        end
       end
     end
     check(sr_active == all_in_prev_model, $sformatf("sr_active %b, model %b", sr_active,
@@ -362,7 +366,7 @@ module tb_sl_ref;
 
     // Liveness: a forced refresh shows within a few cycles of the cap
     for (int rr = 0; rr < NR; rr++) begin
-      if (refreshing(rr) && debit[rr] >= cap_eff() && !ctrl_sr_req) begin
+      if (refreshing(rr) && debit[rr] >= cap_eff() && !ctrl_sr_req && !overload) begin
         if (cap_since[rr] == NEVER) cap_since[rr] = now;
         if (ref_valid && ref_force && ref_rank == rr) cap_since[rr] = now;
         check(now - cap_since[rr] < 3 * (close_max + 8), $sformatf(
@@ -373,7 +377,7 @@ module tb_sl_ref;
       end
     end
     for (int g = 0; g < `SL_NUM_SB; g++) begin
-      if (rfm_pend[g] && ref_soon[g] && !ctrl_sr_req && refreshing(g / NBA)) begin
+      if (rfm_pend[g] && ref_soon[g] && !ctrl_sr_req && refreshing(g / NBA) && !overload) begin
         if (rfm_since[g] == NEVER) rfm_since[g] = now;
         check(now - rfm_since[g] < 4 * (close_max + 8), $sformatf(
               "REFsb of group %0d not forced while an RFMsb waits", g));
@@ -640,6 +644,28 @@ module tb_sl_ref;
     run(900);
   endtask
 
+  task automatic test_overload();
+    // REFI 0 and 1 step the debit every cycle up to 15, and a REFI below
+    // tRFMsb keeps every group due soon
+    overload = 1'b1;
+    take_pct = 40;
+    rfmsb = 20;
+    reconfigure(0, 10, 100, 6, 3, 1'b1, 1'b1);
+    rfm_traffic(600, 20);
+    reconfigure(1, 10, 100, 15, 3, 1'b0, 1'b1);
+    run(600);
+    reconfigure(5, 10, 100, 4, 3, 1'b1, 1'b1);
+    repeat (3) begin
+      frame_pulse(1);
+      rfm_traffic(300, 20);
+    end
+    rfm_pend = '0;
+    // Back to a rate the stand-in can serve: the debit drains to the cap
+    reconfigure(400, 10, 100, 4, 3, 1'b1, 1'b1);
+    run(3000);
+    check(debit[0] <= cap_eff() && debit[1] <= cap_eff(), "debit not drained after the overload");
+  endtask
+
   task automatic test_random();
     repeat (12) begin
       int refi_v = $urandom_range(40, 300);
@@ -715,6 +741,7 @@ module tb_sl_ref;
       "sr": test_sr();
       "rfm": test_rfm();
       "reset": test_reset();
+      "overload": test_overload();
       default: test_random();
     endcase
 
