@@ -447,6 +447,10 @@ within a bounded time. Each of these tests is in ``dv/unit/ref/tests.list``.
    * - ``ref_reset_s1``
      - reset in the middle of a REFab, of a forced REFsb round and of
        self-refresh
+   * - ``ref_overload_s1``
+     - ``REFI`` 0, 1 and 5, faster than any scheduler serves: the debit
+       saturating at 15 cycle by cycle, every group due soon while ``REFI`` is
+       below tRFMsb, and the debit draining back to the cap afterwards
    * - ``ref_random_*``
      - random timing sets, caps, floors, window lengths, modes, rank maps and
        stand-in speeds with edges, ``SR_REQ`` toggles, resets, ``ENABLE``
