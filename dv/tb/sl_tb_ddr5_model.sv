@@ -110,6 +110,7 @@ module sl_tb_ddr5_model #(
   } maint_t;
   maint_t maint_log[$];
   bit maint_print = 0;
+  int tracker_print_bank = -1;
 
   // Fault injection
   int kill_device = -1;
@@ -246,6 +247,8 @@ module sl_tb_ddr5_model #(
     reset_state();
     tracker_clear();
     maint_print = $test$plusargs("MAINT_PRINT");
+    if ($value$plusargs("TRACKER_BANK=%d", tracker_print_bank) && tracker_print_bank / NUM_BANKS != SC)
+      tracker_print_bank = -1;
     rddata = '0;
     rddata_valid = 0;
     foreach (command_count[i]) command_count[i] = 0;
@@ -403,6 +406,9 @@ module sl_tb_ddr5_model #(
   endfunction
 
   function automatic void tracker_trigger(int b, int i);
+    if (b == tracker_print_bank % NUM_BANKS)
+      $display("[ddr%0d] cycle %0d: %s aggressor row 0x%0h from entry %0d", SC, cycle, bank_name(b),
+               mg_row[b][i], i);
     mg_pending_row[b] = mg_row[b][i];
     mg_count[b][i] = 0;
     mg_triggers[b]++;
@@ -427,10 +433,16 @@ module sl_tb_ddr5_model #(
       mg_row[b][i] = row;
     end
     if (entry < 0) begin
+      if (b == tracker_print_bank % NUM_BANKS)
+        $display("[ddr%0d] cycle %0d: %s ACT row 0x%0h, every count falls", SC, cycle, bank_name(b),
+                 row);
       for (int i = 0; i < 16; i++) mg_count[b][i]--;
       return;
     end
     if (mg_count[b][entry] < 65535) mg_count[b][entry]++;
+    if (b == tracker_print_bank % NUM_BANKS)
+      $display("[ddr%0d] cycle %0d: %s ACT row 0x%0h entry %0d count %0d", SC, cycle, bank_name(b),
+               row, entry, mg_count[b][entry]);
     tracker_next(b);
   endfunction
 
@@ -446,6 +458,9 @@ module sl_tb_ddr5_model #(
 
   function automatic void tracker_victims_done(int b, int aggressor);
     if (!rh_enable) return;
+    if (b == tracker_print_bank % NUM_BANKS)
+      $display("[ddr%0d] cycle %0d: %s victim refresh of row 0x%0h done", SC, cycle, bank_name(b),
+               aggressor);
     mg_done[b]++;
     if (tracker_exact())
       check(aggressor == mg_pending_row[b], $sformatf(
