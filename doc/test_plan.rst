@@ -497,6 +497,9 @@ aggressor four, request three). Each test is in ``dv/unit/rh/tests.list``.
      - tables cleared every 161 cycles under hammering
    * - ``rh_reset``
      - reset twice in the middle of a victim refresh, then normal operation
+   * - ``rh_saturate``
+     - ``RAA_IMT`` at 1023 with no hold and a slow RFMsb, so the count of the
+       hot bank stays at 1023 under further ACTs until the RFMsb
    * - ``rh_disabled``
      - ``RH_CFG0.EN`` at 0: no count, request or hold
    * - ``rh_toggle``

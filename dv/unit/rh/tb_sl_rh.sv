@@ -153,6 +153,7 @@ module tb_sl_rh;
   int charge_due[$];
 
   int triggers;
+  int saturated;
   int triggers_hot;
   int finishes;
   int rfms;
@@ -260,6 +261,7 @@ module tb_sl_rh;
     if (valid && en) begin
       if (cmd == `SL_CMD_ACT) begin
         if (count[bank] < COUNT_MAX) count[bank]++;
+        else saturated++;
         mg_act(bank, row, now);
       end else if (cmd == `SL_CMD_REF || cmd == `SL_CMD_RFM) begin
         for (int b = 0; b < NB; b++) begin
@@ -765,6 +767,13 @@ module tb_sl_rh;
         refi = 31;
         refw_mult = 11;
       end
+      "saturate": begin
+        imt = 1023;
+        mmt = 0;
+        thresh = 0;
+        rfm_delay_max = 300;
+        act_pct = 90;
+      end
       "disabled": begin
         en = 0;
         imt = 3;
@@ -822,6 +831,7 @@ module tb_sl_rh;
     ref_soon = '0;
     cnt_idx = 0;
     triggers = 0;
+    saturated = 0;
     triggers_hot = 0;
     finishes = 0;
     rfms = 0;
@@ -913,6 +923,7 @@ module tb_sl_rh;
       "rows17": check(triggers_hot > 0, "no trigger from the hot row");
       "rfm": check(forced_rfms > 0 && rfms > forced_rfms, "both forced and normal RFMs");
       "disabled": check(triggers == 0 && rfms == 0, "no activity while disabled");
+      "saturate": check(rfms > 2 && saturated > 20, "counts held at 1023");
       "toggle": check(toggles > 4 && triggers > 0 && rfms > 0, "toggles, triggers and RFMs");
       default: check(triggers > 0 && rfms > 0, "triggers and RFMs");
     endcase
