@@ -2368,6 +2368,9 @@ group, forced or not, is then not presented, and the refresh unit issues the
 REFsb as forced in its place. The RFMsb is requested again after the REFsb if
 a count of the group is still at ``RAA_IMT`` or above.
 
+An RFMsb or a victim refresh of a rank in self-refresh waits until the rank
+has left it. No ACT issues meanwhile, so the counts do not change.
+
 Frequent-row tracker
 ~~~~~~~~~~~~~~~~~~~~
 
