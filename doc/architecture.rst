@@ -1639,10 +1639,10 @@ and the bank's busy flag are looked up, so that B only selects. In B all
 sixteen entries are updated at once (the hit count rises, or the row takes
 the lowest free entry, or every count falls), and the lowest entry at or
 above M triggers if the bank has no victim refresh pending. In C the word is
-written back. ACTs to one bank are at least two cycles apart,
-because a PRE has to come in between, so a word is forwarded from C (the op
-two cycles ahead) or from a copy of the last written word (three cycles
-ahead, whose write the RAM read of the same cycle does not see).
+written back. ACTs to one bank are at least two cycles apart, because a PRE
+has to come in between, so a word is forwarded from C (the op two cycles
+ahead) or from a copy of the last written word (three cycles ahead, whose
+write the RAM read of the same cycle does not see).
 
 The finish of a victim refresh goes down the same pipeline as an op of its
 own, in the slot left by the victim's PRE. It clears the bank's busy flag and
