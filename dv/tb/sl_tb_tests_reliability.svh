@@ -22,6 +22,7 @@ bit ras_half[2];
 bit [319:0] ras_first_half[2];
 int ras_epoch = 0;
 longint ras_irq_rise = -1;
+longint ras_irq_fall = -1;
 longint ras_apb_write_cycle[bit [15:0]];
 bit ras_irq_last = 0;
 bit ras_in_reset = 0;
@@ -81,6 +82,7 @@ always @(posedge clk) begin
   end
 
   if (irq === 1'b1 && !ras_irq_last && ras_irq_rise < 0) ras_irq_rise = cycle;
+  if (irq === 1'b0 && ras_irq_last && ras_irq_fall < 0) ras_irq_fall = cycle;
   ras_irq_last = (irq === 1'b1);
 
   ras_dfi_observe(0, m_dfi0_cmd0_valid, m_dfi0_cmd0_cmd, m_dfi0_cmd0_cs, m_dfi0_cmd0_bg,
@@ -515,20 +517,38 @@ task automatic test_ras_irq();
   ras_settle();
   check_ras_registers("CE with the mask off");
   check(irq === 1'b0, "irq high with IRQ_MASK 0");
+  // irq is registered: it follows a mask or status write two cycles after the access cycle
+  ras_irq_rise = -1;
+  ras_apb_write_cycle.delete();
   csr_write(`SL_CSR_IRQ_MASK, 32'h1 << `SL_IRQ_CE);
   repeat (3) @(posedge clk);
-  check(irq === 1'b1, "irq low with CE pending and unmasked");
+  check(irq === 1'b1 && ras_irq_rise == ras_apb_write_cycle[`SL_CSR_IRQ_MASK] + 2, $sformatf(
+        "irq rose in cycle %0d after the IRQ_MASK write in cycle %0d, expected two cycles later",
+        ras_irq_rise,
+        ras_apb_write_cycle[`SL_CSR_IRQ_MASK]
+        ));
   csr_write(`SL_CSR_IRQ_STATUS, ~(32'h1 << `SL_IRQ_CE));
   repeat (3) @(posedge clk);
   check_ras_registers("W1C of the other bits");
+  ras_irq_fall = -1;
   csr_write(`SL_CSR_IRQ_MASK, 32'h0);
   repeat (3) @(posedge clk);
-  check(irq === 1'b0, "irq high after the mask was cleared");
+  check(irq === 1'b0 && ras_irq_fall == ras_apb_write_cycle[`SL_CSR_IRQ_MASK] + 2, $sformatf(
+        "irq fell in cycle %0d after the IRQ_MASK clear in cycle %0d, expected two cycles later",
+        ras_irq_fall,
+        ras_apb_write_cycle[`SL_CSR_IRQ_MASK]
+        ));
   csr_write(`SL_CSR_IRQ_MASK, 32'h1 << `SL_IRQ_CE);
+  repeat (3) @(posedge clk);
+  ras_irq_fall = -1;
   csr_write(`SL_CSR_IRQ_STATUS, 32'h1 << `SL_IRQ_CE);
   repeat (3) @(posedge clk);
   check_ras_registers("CE cleared");
-  check(irq === 1'b0, "irq high after CE was cleared");
+  check(irq === 1'b0 && ras_irq_fall == ras_apb_write_cycle[`SL_CSR_IRQ_STATUS] + 2, $sformatf(
+        "irq fell in cycle %0d after the CE clear in cycle %0d, expected two cycles later",
+        ras_irq_fall,
+        ras_apb_write_cycle[`SL_CSR_IRQ_STATUS]
+        ));
 
   // A clearing write swept across the event. The event cycle t is two cycles before irq rises,
   // and the bit must end set exactly when the write's access cycle a is t or earlier.
