@@ -1,4 +1,6 @@
 // Checker binding of row-hammer control
+`include "sl_defs.vh"
+
 bind sl_rh sl_rh_chk u_rh_chk (
     .clk           (clk),
     .rst_n         (rst_n),
