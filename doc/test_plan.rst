@@ -202,10 +202,9 @@ faults directly into the device models.
      - ``IRQ_MASK`` gating ``irq``, write-1-to-clear of one bit and of the
        others, ``irq`` changing exactly two cycles after the access cycle of a
        mask or status write, and a clearing write of ``CE`` swept over twelve
-       cycles around
-       the event, which must leave the bit set when the write's access cycle
-       is the event's cycle or earlier (the event cycle is taken as two
-       cycles before ``irq`` rises)
+       cycles around the event, which must leave the bit set when the write's
+       access cycle is the event's cycle or earlier (the event cycle is taken
+       as two cycles before ``irq`` rises)
    * - ``top_ras_log_race``
      - an ``OVF`` clear and an ``ERRLOG_POP`` swept over twelve cycles around
        a record reaching the full log. Both act in the cycle after their
