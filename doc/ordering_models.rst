@@ -58,8 +58,10 @@ The model implements these rules:
   decoded line, and an uncorrectable merge sets the poison bit.
 * An uncorrectable read is retried once into the same slot. An uncorrectable
   retry returns SLVERR.
-* A correctable scrub read inserts a write-back at its decode. The write-back
-  is dropped if a write to the line is queued or the write queue is full.
+* A correctable scrub read leaves a write-back waiting in the scheduler,
+  unless a write to the line is queued at the decode. A host write admitted
+  while it waits drops it. Otherwise it is inserted in a later step, or
+  dropped there if the write queue is full.
 * A poisoned entry is written to DRAM with the poison pattern.
 
 The checks are as follows:
@@ -82,8 +84,8 @@ The checks are as follows:
   complete from every reachable state.
 
 The model leaves out a second line. A write queue filled by other lines is
-instead a nondeterministic choice at the scrub decode, which is the only
-place where it changes the outcome. It also leaves out the second
+instead a nondeterministic choice at the write-back's insertion, which is the
+only place where it changes the outcome. It also leaves out the second
 subchannel, the return buffers and the order of R beats, B responses, the
 priority of the retry (every interleaving is explored, which includes top
 priority), faults that persist in DRAM, and misaddressed reads. A persistent
@@ -122,13 +124,15 @@ time and that stays set.
 
 Write batching uses ``HIGH_WATERMARK`` = 2, ``LOW_WATERMARK`` = 1 and
 ``WR_MIN_BURST`` = 1 over issuable writes, which are full or merged writes not
-held by a read of their line. A drain needs at least one issuable write. It
-starts when the issuable writes reach the high watermark or no read is
-pending, but neither of these starts it while an aged read is pending. A write
-past its age cap starts it in any case. The drain ends when the issuable
-writes fall to the low watermark or none is left, or on an aged read once it
-has issued ``WR_MIN_BURST`` WRs. During a drain stage 1 serves WRs, reads that
-hold a write, RMW RDs and retries.
+held by a read of their line. A drain needs work, which is an issuable write
+or a partial write waiting to issue its RMW RD. It starts when the issuable
+writes reach the high watermark or no read is pending, but neither of these
+starts it while an aged read is pending. A write past its age cap starts it
+in any case. The drain ends when no work is left, on an aged read once it has
+issued ``WR_MIN_BURST`` WRs, or when the issuable writes fall to the low
+watermark while a read is pending and no write is past its age cap. During a
+drain stage 1 serves WRs, reads that hold a write, RMW RDs and retries. This
+is the scheduler's rule.
 
 A forced refresh becomes due once per run, at a point the environment
 chooses. From the next cycle stage 1 offers no column command, retries
@@ -170,13 +174,13 @@ run fails when a count reaches its limit.
    * - ``read_wait``
      - an aged read has an RD to issue
      - any RD
-     - 39
-     - 38
+     - 45
+     - 44
    * - ``write_wait``
      - an aged write is queued
      - any WR or RMW RD
-     - 37
-     - 36
+     - 34
+     - 33
    * - ``refresh_wait``
      - a refresh is forced
      - the REF
@@ -215,8 +219,14 @@ age before that read issues.
 Results
 -------
 
-These are the results of one run of ``bash model/run.sh`` on one thread.
-Times vary by about a tenth between runs.
+These are the results of one run of ``bash model/run.sh`` on one thread, on a
+machine shared with other jobs at a load of about 50 on 8 cores. The times are
+processor seconds, measured with ``/usr/bin/time`` in separate runs of each
+model, because the wall-clock time of that run was three to four times longer.
+The script limits wall-clock time to five minutes, and under that load two of
+its runs (``pick.m`` with the read wait and the switch run of
+``DRAIN_ISSUABLE_ONLY``) passed the limit and were reported as failures. Each
+needs under two minutes of processor time, so the models were not cut down.
 
 .. list-table::
    :header-rows: 1
@@ -228,25 +238,25 @@ Times vary by about a tenth between runs.
      - verdict
    * - ``same_line.m``
      - 323 bits
-     - 307,649
-     - 23 s
-     - no error, all 14 covers reached, liveness proved
+     - 330,729
+     - 30 s
+     - no error, all 15 covers reached, liveness proved
    * - ``pick.m``, read wait
      - 112 bits
-     - 3,898,150
-     - 70 s
+     - 5,160,850
+     - 110 s
      - no error, all 15 covers reached
    * - ``pick.m``, write wait
      - 112 bits
-     - 5,516,652
-     - 100 s
+     - 4,640,290
+     - 101 s
      - no error, all 15 covers reached
 
 The covers include the case of the rule on RMW ordering (a partial write
 merging over the data of an older write that a matched read keeps
 allocated), a poison cleared by a coalesced write, a scrub write-back
-inserted and dropped, a write held behind a read, the design review's
-deadlock arrangement (reads of two lines each holding a write to their line),
+inserted, dropped behind a queued write and dropped by a later host write,
+a write held behind a read, the design review's deadlock arrangement (reads of two lines each holding a write to their line),
 a REF, a retry waiting for a forced refresh, an aged read ending a drain, an
 aged read holding off a drain at the high watermark, an aged write starting
 a drain beside an aged read, and a run in which every request is served.
@@ -265,15 +275,15 @@ a drain beside an aged read, and a run in which every request is served.
    * - same-line
      - ``RMW_AFTER_OLDER_WR``
      - read returned data other than the last write admitted before it
-     - 13,602
+     - 13,165
    * - same-line
      - ``FREE_READ_AT_DECODE``
      - scrub write-back carries stale data
-     - 3,059
+     - 8,004
    * - same-line
-     - ``SCRUB_INSERT_AT_DECODE``
-     - read returned data other than the last write admitted before it
-     - 18,644
+     - ``SCRUB_DROP_ON_HOST_WRITE``
+     - scrub write-back carries stale data
+     - 8,195
    * - same-line
      - ``POISON_CLEAR_BY_UNION``
      - a write-buffer entry is poisoned exactly when it holds unknown data
@@ -281,7 +291,7 @@ a drain beside an aged read, and a run in which every request is served.
    * - same-line
      - ``POISON_ON_FORWARD``
      - read returned data other than the last write admitted before it
-     - 2,470
+     - 2,459
    * - same-line
      - ``POISON_ONLY_IF_TAKEN``
      - a write-buffer entry is poisoned exactly when it holds unknown data
@@ -293,22 +303,22 @@ a drain beside an aged read, and a run in which every request is served.
    * - pick
      - ``DROP_SAME_CYCLE``
      - row and column command to one bank in one cycle
-     - 28,000
+     - 30,470
    * - pick
      - ``DROP_BUS_REPEAT``
      - ACTs in consecutive cycles (``tRRD_S``)
-     - 3,974
+     - 4,043
    * - pick
      - ``DRAIN_ISSUABLE_ONLY``
      - no RD for too long while an aged read waits
-     - 5,401,708
+     - 5,480,590
    * - pick
      - ``REFRESH_HOLDS_COLUMNS``
      - no REF for too long while a refresh is forced
-     - 373,939
+     - 462,498
 
 The switch runs of the pick model use the read-wait run. The whole script
-takes about six and a half minutes.
+took 417 s of processor time.
 
 Findings
 --------
@@ -334,14 +344,15 @@ cycle, and an ACT pick after an ACT to the same rank in the previous cycle.
 Because ``tCCD_S`` and ``tRRD_S`` are both at least two cycles, these picks
 could never have issued, so the drop costs no bandwidth.
 
-We also observed one case that needs no change. A drain started by the age
-cap or by an empty read queue can start at or below the low watermark. In that
-case it ends again in the next cycle, before its first WR, and stage 1 then
-changes direction every cycle. Both runs reach this case. The worst waits stay
-at 38, 36 and 6 cycles if the low-watermark end also waits for
-``WR_MIN_BURST`` WRs, and also if it applies only while a read is pending and
-no write is aged, so the rule stays as written. At full size the flapping
-costs turnaround time, and the drain should be watched in the bandwidth tests.
+We also observed one case that needs no change. A drain started by an empty
+read queue can start at or below the low watermark. When a read arrives, it
+ends again in the next cycle, before its first WR, and stage 1 then changes
+direction every cycle. Both runs reach this case. Under the drain rule as
+first written, the worst waits did not change when the low-watermark end also
+waited for ``WR_MIN_BURST`` WRs. A drain started by the write age cap no
+longer ends this way, because the low watermark does not end a drain while a
+write is aged. At full size the flapping costs turnaround time, and the drain
+should be watched in the bandwidth tests.
 
 Two scheduler rules changed after these checks, the drain start and the
 forced refresh. The model now follows them, with these results.
@@ -356,43 +367,51 @@ of hits could hold the refresh off for good. The rule costs the other requests
 little. Their worst waits rose from 34 to 38 cycles for reads and from 33 to
 36 for writes.
 
-Removing the new drain start condition gives no counterexample. Without it the
-worst waits stay at 38, 36 and 6 cycles (one run with both counts, about 14
-million states). A write may age at any time in the model, so every drain that
+Under the drain rule as first written, removing the new drain start condition
+gave no counterexample. Without it the worst waits stayed at 38, 36 and 6
+cycles (one run with both counts, about 14 million states). We did not repeat
+this run with the current drain rule. A write may age at any time in the model, so every drain that
 the old condition starts beside an aged read can also start under the new
 one, either from a drain that began a cycle before the read aged or from a
 write that ages at that point. A counterexample would need the age order of
 the real caps. The condition therefore has no rule switch, and the top-level
 test ``pick_drain_aged_read_first`` checks it instead.
 
-The worst read wait of 38 cycles has an aged read R to row y of bank A behind
-two partial writes to row x of the same bank and a forced refresh. Each
-partial write issues its RMW RD on the open row x. That column command drops
-the PRE that R needs in the same cycle, because stage 2 gives the bank to the
-column pick. The write then ages and starts a drain, which reopens row x for
-its WR after R has opened row y. The refresh closes both banks between the
-two writes.
+The drain rule as first written left a gap, which the write count showed. An
+aged partial write P to row y of bank B waited behind a forced refresh and two
+reads to row x of B, each of which needed an RD and, after an uncorrectable
+decode, a retry. P started no drain, because it is not issuable before its
+merge, and its RMW RD and the row commands for it kept the lowest class
+whatever P's age. After each PRE for P the next read's ACT went first and
+reopened row x. The worst write wait was 36 cycles, 48 with three reads per
+run, and with unbounded read arrivals P never issued: a read to row x arrived
+every 12 cycles and the cycle of PRE for P, then ACT, RD and retry for the
+read repeated. The scheduler had a wider rule from the start. It counts a
+partial write that can issue its RMW RD as drain work, and the low watermark
+ends a drain only while a read is pending and no write is aged, so a write
+past ``WR_CAP`` starts a drain that issues its RMW RD and then its WR. The
+specification and the model now state that rule.
 
-The worst write wait of 36 cycles points to a gap in the rules. An aged
-partial write P to row y of bank B waits behind a forced refresh and two
-reads to row x of B, each of which needs an RD and, after an uncorrectable
-decode, a retry. P starts no drain, because it is not issuable before its
-merge. Its RMW RD and the row commands for it keep the lowest class whatever
-P's age, so after each PRE for P the next read's ACT goes first and reopens
-row x. With three reads per run the worst write wait grows to 48 cycles. For
-a further check we ran both counts once more with unbounded read arrivals.
-The read wait stays at 38 cycles, but P never issues. A read to row x arrives
-every 12 cycles, the cycle of PRE for P, then ACT, RD and retry for the read
-repeats, and the write wait reaches 60. The specification
-states that every request has a bound, and an aged partial write with no
-issuable write beside it has none in the model. The scheduler's drain differs
-here: it counts a partial write that waits for its merge as drain work, and a
-drain offers merge reads, so a write past ``WR_CAP`` starts a drain that issues
-its RMW RD and then its WR. The top-level test
-``top_pick_partial_write_under_reads`` and the scheduler test
-``sched_rmw_aged`` show the write completing under a continuous read stream.
-The model keeps the narrower drain rule, so this finding stands for the model
-and not for the design.
+With it the worst write wait falls to 33 cycles. We ran the write count once
+more with unbounded read arrivals (``READS_UNBOUNDED``, outside the script,
+where the cover of a fully served run cannot be reached). It explored
+14,621,973 states without an error, and the worst write wait was 54 cycles,
+so an aged partial write now has a bound however many reads arrive. That run
+has about three times the states of the others and stays out of the script.
+
+The worst read wait rises from 38 to 44 cycles. An aged read R to row x of
+bank A waits while a partial write P to row y of A ages and starts a drain.
+The drain takes A from R for P's PRE, ACT and RMW RD, and a forced refresh
+closes both banks on the way. While P's merge read is in flight P is no
+drain work, so the drain ends for one cycle, and stage 1 picks R's PRE in that
+cycle. The PRE issues after the merge has made P issuable and the drain has
+started again, so the drain has to reopen row y for P's WR. A second partial
+write to row y then repeats the pattern before R's ACT and RD. Counting a
+write whose merge read is in flight as drain work would remove the one-cycle
+break, but the scheduler ends its drain the same way, so the model keeps it.
+The top-level test ``top_pick_partial_write_under_reads`` and the scheduler
+test ``sched_rmw_aged`` show a partial write completing under a continuous
+read stream.
 
 Decisions
 ---------
@@ -447,9 +466,10 @@ The rules left these points open. The models use the following.
      - An entry served in the current direction that hits the open row.
        Entries of the other direction or held writes do not count.
    * - drain start
-     - Needs at least one issuable write. Otherwise the end condition would
-       hold at once. An aged read holds off the starts at the high watermark
-       and on an empty read side, but not the start of an aged write.
+     - Needs drain work, an issuable write or a partial write that can issue
+       its RMW RD. Otherwise the end condition would hold at once. An aged
+       read holds off the starts at the high watermark and on an empty read
+       side, but not the start of an aged write.
    * - write age
      - A flag that may be set at any time, oldest write first, and stays
        set. It has no order against the age flags of reads.
@@ -513,8 +533,9 @@ device model for the reads named.
    * - ``scrub_write_after_scrub_decode``
      - As above, but the host write arrives in the cycles just after the
        scrub decode.
-     - The write-back is ordered before the host write or coalesced under
-       it. Later reads return the host data.
+     - A host write inserted while the write-back waits drops it, and one
+       inserted after it coalesces into it or lands behind it. Later reads
+       return the host data.
    * - ``poison_forward_slverr``
      - X uncorrectable in DRAM, partial write P to X, then read of X. After
        P's WR, another read of X.
@@ -572,5 +593,4 @@ device model for the reads named.
    * - ``pick_partial_write_under_reads``
      - A partial write to row y of bank A that passes ``WR_CAP`` with no
        other write queued, under continuous reads to row x of bank A.
-     - The partial write's WR issues within the cycle watchdog (the design
-       passes; see Findings for the model's narrower drain rule).
+     - The partial write's WR issues within the cycle watchdog.

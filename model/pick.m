@@ -15,14 +15,18 @@ const
   WR_MIN_BURST: 1;
 
   -- Wait counts, in cycles, at which the run fails
-  READ_WAIT_LIMIT: 39;
-  WRITE_WAIT_LIMIT: 37;
+  READ_WAIT_LIMIT: 45;
+  WRITE_WAIT_LIMIT: 34;
   REFRESH_WAIT_LIMIT: 7;
 
   -- The read wait and the write wait are bounded in separate runs, because
   -- the two counts together give too many states.
   CHECK_READ_WAIT: true;
   CHECK_WRITE_WAIT: false;
+
+  -- Reads keep arriving for good when set, for a run outside the script
+  -- (the cover of a fully served run is then never reached).
+  READS_UNBOUNDED: false;
 
   -- Rule switches. The run script clears one at a time and expects the
   -- named failure.
@@ -151,6 +155,16 @@ begin
     i < read_count & reads[i].aged
     & (reads[i].state = R_QUEUED | reads[i].state = R_RETRY)
   end;
+end;
+
+-- A write that waits only for its merge read is drain work too, so an aged
+-- partial write starts a drain that issues its RMW RD.
+function drain_work(): boolean;
+begin
+  return issuable_count() > 0
+       | exists j: 0 .. WRITE_ENTRIES - 1 do
+           j < write_count & writes[j].state = W_RMW_WAIT
+         end;
 end;
 
 function aged_write_queued(): boolean;
@@ -490,7 +504,7 @@ ruleset kind: arrival_t; bank: bank_t; row: row_t do
       reads[read_count].row := row;
       reads[read_count].aged := false;
       read_count := read_count + 1;
-      reads_left := reads_left - 1;
+      if !READS_UNBOUNDED then reads_left := reads_left - 1; end;
     else
       if kind = WRITE_FULL then
         writes[write_count].state := W_READY;
@@ -694,7 +708,7 @@ ruleset fault: boolean do
     -- write batching
     if !drain then
       if DRAIN_ISSUABLE_ONLY then
-        ready := issuable_count() > 0;
+        ready := drain_work();
         full := issuable_count() >= HIGH_WATERMARK;
       else
         ready := write_count > 0;
@@ -711,12 +725,15 @@ ruleset fault: boolean do
         cover "aged write starts a drain beside an aged read" true;
       end;
     elsif DRAIN_ISSUABLE_ONLY then
-      if issuable_count() = 0 then
+      -- The low watermark ends a drain only while a read is pending and no
+      -- write is aged.
+      if !drain_work() then
         drain := false;
       elsif burst >= WR_MIN_BURST & aged_read_pending() then
         cover "aged read ends a drain" true;
         drain := false;
-      elsif issuable_count() <= LOW_WATERMARK then
+      elsif issuable_count() <= LOW_WATERMARK & read_pending()
+            & !aged_write_queued() then
         if burst = 0 then
           cover "drain ends at the low watermark before its first WR" true;
         end;

@@ -20,7 +20,7 @@ counterexamples="
 same_line COALESCE_GUARD read returned data other than the last write admitted before it
 same_line RMW_AFTER_OLDER_WR read returned data other than the last write admitted before it
 same_line FREE_READ_AT_DECODE scrub write-back carries stale data
-same_line SCRUB_INSERT_AT_DECODE read returned data other than the last write admitted before it
+same_line SCRUB_DROP_ON_HOST_WRITE scrub write-back carries stale data
 same_line POISON_CLEAR_BY_UNION a write-buffer entry is poisoned exactly when it holds unknown data
 same_line POISON_ON_FORWARD read returned data other than the last write admitted before it
 same_line POISON_ONLY_IF_TAKEN a write-buffer entry is poisoned exactly when it holds unknown data

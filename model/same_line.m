@@ -18,7 +18,7 @@ const
   COALESCE_GUARD: true;
   RMW_AFTER_OLDER_WR: true;
   FREE_READ_AT_DECODE: true;
-  SCRUB_INSERT_AT_DECODE: true;
+  SCRUB_DROP_ON_HOST_WRITE: true;
   POISON_CLEAR_BY_UNION: true;
   POISON_ON_FORWARD: true;
   POISON_ONLY_IF_TAKEN: true;
@@ -78,7 +78,7 @@ var
   returns: array [0 .. RETURN_DEPTH - 1] of return_t;
   return_count: 0 .. RETURN_DEPTH;
 
-  -- late scrub write-back, used only with SCRUB_INSERT_AT_DECODE false
+  -- scrub write-back waiting for a cycle without a write insert
   writeback_waiting: boolean;
   writeback_data: line_t;
 
@@ -238,8 +238,9 @@ end;
 procedure insert_writeback(data: line_t; others_full: boolean);
 var s: seq_t;
 begin
+  -- An open write here can only come with the drop rule cleared
   if youngest_open() != 0 then
-    cover "scrub write-back dropped behind a queued write" true;
+    writeback_waiting := false;
   elsif others_full | write_count() = WRITE_ENTRIES then
     cover "scrub write-back dropped on a full write queue" true;
   else
@@ -280,6 +281,12 @@ procedure admit_write(op: op_t);
 var s: seq_t;
     y: count_t;
 begin
+  -- A host write admitted first wins over a waiting write-back.
+  if SCRUB_DROP_ON_HOST_WRITE & writeback_waiting then
+    cover "scrub write-back dropped by a later host write" true;
+    writeback_waiting := false;
+    undefine writeback_data;
+  end;
   admitted := admitted + 1;
   s := admitted;
   for g: group_t do
@@ -379,21 +386,17 @@ begin
   end;
 end;
 
-rule "scrub write-back grant"
-  writeback_waiting & write_count() < WRITE_ENTRIES
-==>
-var s: seq_t;
-begin
-  admitted := admitted + 1;
-  s := admitted;
-  request[s].kind := SCRUB_WRITE;
-  request[s].state := W_QUEUED;
-  request[s].data := writeback_data;
-  for g: group_t do request[s].mask[g] := true; end;
-  request[s].merged := true;
-  request[s].poison := false;
-  writeback_waiting := false;
-  undefine writeback_data;
+-- The write-back enters in a later cycle with no write insert. A queue
+-- filled by other lines is a choice made here.
+ruleset others_full: boolean do
+  rule "scrub write-back insert"
+    writeback_waiting
+  ==>
+  begin
+    insert_writeback(writeback_data, others_full);
+    writeback_waiting := false;
+    undefine writeback_data;
+  end;
 end;
 
 -- Scheduler
@@ -474,7 +477,7 @@ end;
 -- Decoder and error handling, in DRAM return order
 -- A stored poison pattern decodes as uncorrectable whatever the fault.
 
-ruleset fault: fault_t; others_full: boolean do
+ruleset fault: fault_t do
   rule "decode"
     return_count > 0
   ==>
@@ -506,9 +509,9 @@ ruleset fault: fault_t; others_full: boolean do
       if request[owner].kind = SCRUB_READ then
         release(owner);
         if !bad & fault = CORRECTABLE then
-          if SCRUB_INSERT_AT_DECODE then
-            insert_writeback(data, others_full);
-          elsif youngest_open() = 0 & !others_full then
+          if youngest_open() != 0 then
+            cover "scrub write-back dropped behind a queued write" true;
+          else
             writeback_waiting := true;
             writeback_data := data;
           end;
