@@ -117,7 +117,7 @@ endtask
 // With DEBIT_CAP 1 and PULLIN 0 the refresh of each interval is forced at the timer tick, which
 // the first refresh of an idle controller shows. The frame edges then sweep across the tick.
 task automatic test_ref_cap_frame();
-  int refi = `SL_TIM6_RESET & 16'hFFFF;
+  int refi = tim_value[6][15:0];
   longint tick;
   int ticks = 20;
   ref_cfg = ref_cfg_value(1, 1, 0);
@@ -170,12 +170,12 @@ typedef enum {
 } pick_refresh_case_e;
 
 task automatic test_pick_refresh(pick_refresh_case_e kind);
-  int refi = `SL_TIM6_RESET & 16'hFFFF;
+  int refi = tim_value[6][15:0];
   int ticks = 20;
   longint idle_ref[4];
   longint first_tick;
-  int from_trace;
   int from_log;
+  int from1;
   int contested = 0;
   int forced_waits[$];
   ref_cfg = ref_cfg_value(1, 1, 0);
@@ -215,7 +215,9 @@ task automatic test_pick_refresh(pick_refresh_case_e kind);
   u_ddr0.trace.delete();
   u_ddr0.trace_on = 1;
   from_log = u_ddr0.maint_log.size();
+  from1 = u_ddr1.maint_log.size();
   wait_until(first_tick + refi * (ticks + 1) - refi / 2);
+  check_refresh_per_tick(from_log, from1, ticks, "forced refresh at every tick");
   u_ddr0.trace_on = 0;
   maint_traffic = 0;
   disable fork;
@@ -307,7 +309,7 @@ endtask
 // Frame windows
 
 task automatic test_ref_window();
-  int refi = `SL_TIM6_RESET & 16'hFFFF;
+  int refi = tim_value[6][15:0];
   int len = 600;
   int from0, from1;
   longint first_edge;
@@ -392,7 +394,7 @@ endfunction
 
 task automatic test_self_refresh();
   bit [31:0] status;
-  int refi = `SL_TIM6_RESET & 16'hFFFF;
+  int refi = tim_value[6][15:0];
   apply_reset();
   boot();
   for (int round = 0; round < 2; round++) begin
@@ -463,7 +465,7 @@ endtask
 // All-bank refresh only, under random traffic
 
 task automatic test_ref_sb_mode0();
-  int refi = `SL_TIM6_RESET & 16'hFFFF;
+  int refi = tim_value[6][15:0];
   int from0, from1;
   ref_cfg = ref_cfg_value(0, 4, 4);
   frame_period = 7000;

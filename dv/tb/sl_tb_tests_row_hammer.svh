@@ -173,7 +173,7 @@ endtask
 // thresholds keep their reset values, on which the latency budget relies.
 task automatic test_rh_rfm_ref_stack();
   int cycles = 80000;
-  int refi = `SL_TIM6_RESET & 16'hFFFF;
+  int refi = tim_value[6][15:0];
   int b = bank_index(0, 0, 0);
   int from;
   longint closest = 1 << 30;
@@ -274,7 +274,7 @@ endtask
 // M = 32, however the clears fall. 70 ACTs in less than tREFW span at most two table periods,
 // so one of them holds at least 35 and triggers.
 task automatic test_rh_table_clear();
-  int refi = `SL_TIM6_RESET & 16'hFFFF;
+  int refi = tim_value[6][15:0];
   int refw = 8 * refi;
   int rows[$] = '{1300, 1400};
   int b = bank_index(0, 5, 3);
