@@ -138,10 +138,12 @@ module sl_qos (
   reg     [                NP-1:0] stream_owner_reg;
   reg                              mit_owner_reg;
   reg     [                   7:0] mit_count_reg;
+  reg                              ptr_last_reg;
   wire                             ptr_last;
   wire    [                IW-1:0] ptr_inc;
   wire    [                SW-1:0] code_next_slot;
   wire                             commit_now;
+  wire                             commit_occ;
   wire                             advance;
   wire                             charge;
   wire    [                   9:0] mit_sum;
@@ -261,6 +263,11 @@ module sl_qos (
   assign ptr_last   = ptr_reg == frame_last_reg;
   assign commit_now = qos_commit_req & ptr_last;
 
+  // The settings that feed the queue flags switch on a commit of their own, taken
+  // from a flop copy of ptr_last. It carries a smaller fan-out than commit_now, so
+  // the late commit request reaches the flag sums sooner.
+  assign commit_occ = qos_commit_req & ptr_last_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       frame_last_reg <= RESET_LAST;
@@ -293,12 +300,12 @@ module sl_qos (
 
   assign qos_commit_ack = commit_now;
 
-  assign class_next = commit_now ? cfg_class : class_reg;
-  assign be_cap_next = commit_now ? cfg_be_cap : be_cap_reg;
+  assign class_next = commit_occ ? cfg_class : class_reg;
+  assign be_cap_next = commit_occ ? cfg_be_cap : be_cap_reg;
   assign rq_limit_next = commit_now ? cfg_rq_limit : rq_limit_reg;
   assign wq_limit_next = commit_now ? cfg_wq_limit : wq_limit_reg;
-  assign rq_guar_next = commit_now ? cfg_rq_guar : rq_guar_reg;
-  assign wq_guar_next = commit_now ? cfg_wq_guar : wq_guar_reg;
+  assign rq_guar_next = commit_occ ? cfg_rq_guar : rq_guar_reg;
+  assign wq_guar_next = commit_occ ? cfg_wq_guar : wq_guar_reg;
 
   // Best-effort ports and the scrubber are held to the read cap
   assign capped = {1'b1, ~class_reg};
@@ -491,14 +498,17 @@ module sl_qos (
   always @(posedge clk) begin
     if (!rst_n) begin
       ptr_reg <= {IW{1'b0}};
+      ptr_last_reg <= RESET_LAST == {IW{1'b0}};
       {mit_owner_reg, stream_owner_reg} <= owner_decode(SLOT_RESET[SW-1:0], CLASS_RESET[NP-1:0]);
       mit_count_reg <= 8'd0;
     end else begin
       if (commit_now) begin
         ptr_reg <= {IW{1'b0}};
+        ptr_last_reg <= cfg_frame_last == {IW{1'b0}};
         {mit_owner_reg, stream_owner_reg} <= owner_decode(cfg_qos_slot[SW-1:0], cfg_class);
       end else if (advance) begin
         ptr_reg <= ptr_inc;
+        ptr_last_reg <= ptr_inc == frame_last_reg;
         {mit_owner_reg, stream_owner_reg} <= owner_decode(code_next_slot, class_reg);
       end
       mit_count_reg <= (mit_sum > {2'b00, MIT_MAX}) ? MIT_MAX : mit_sum[7:0];

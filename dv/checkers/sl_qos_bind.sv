@@ -34,5 +34,6 @@ bind sl_qos sl_qos_chk u_sl_qos_chk (
     .rd_held       (rd_held),
     .wr_held       (wr_held),
     .qos_commit_req(qos_commit_req),
-    .qos_commit_ack(qos_commit_ack)
+    .qos_commit_ack(qos_commit_ack),
+    .ptr_last_copy (ptr_last_reg)
 );

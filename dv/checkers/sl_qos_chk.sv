@@ -41,7 +41,8 @@ module sl_qos_chk (
     input wire [`SL_NUM_PORTS*(`SL_WQ_CNT_W+1)-1:0] wr_held,
 
     input wire qos_commit_req,
-    input wire qos_commit_ack
+    input wire qos_commit_ack,
+    input wire ptr_last_copy
 );
 
   localparam NP = `SL_NUM_PORTS;
@@ -83,6 +84,10 @@ module sl_qos_chk (
   a_commit_at_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
       qos_commit_ack |-> qos_commit_req && ptr_last);
+
+  // The flop copy of the last-slot flag that times the queue settings
+  a_ptr_last_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) ptr_last_copy == ptr_last);
 
   // A waiting scrub read keeps its line. It may be withdrawn, because clearing
   // RAS_CFG.SCRUB_EN drops an offer that was not yet granted.
