@@ -575,7 +575,10 @@ each queue.
 
 The room, limit and read-cap flags are registered, prepared in the cycle
 before for both outcomes of that cycle's grant, so the late grant only selects
-one of them. The scrubber has no bucket, no limit and no guarantee, and its
+one of them. The guarantees and the read cap that these flags use switch on a
+commit signal of their own, built from a flop copy of the last-slot flag, so
+the late ``qos_commit_req`` drives only those selects and not the whole
+committed set. The scrubber has no bucket, no limit and no guarantee, and its
 reads count towards the best-effort read cap.
 
 Configuration comes from the register file's shadows. The commit lands in the
