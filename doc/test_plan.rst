@@ -356,6 +356,50 @@ ACTs.
      - reset two cycles after a victim ACT, then the first-cycle accesses and
        more hammering
 
+Scheduler unit tests
+--------------------
+
+The testbench ``dv/unit/sched/tb_sl_sched.sv`` drives one ``sl_sched`` alone.
+It keeps its own bank timers and legality vectors, a DRAM with an abstracted
+decoder that can return CE, UE or MISADDR per read, and a reference memory in
+admission order that predicts every returned line and response. The bound
+checker runs in every test. Each test is in ``dv/unit/sched/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``sched_basic``, ``sched_random_s*``, ``sched_random_err_s*``
+     - mixed reads, full and partial writes and scrub reads with row misses,
+       with and without decode faults, every line, response, release and
+       event
+   * - ``sched_wrw_*``, ``sched_p_after_w1``, ``sched_poison_fwd``,
+       ``sched_deadlock``
+     - the same-line cases of the design review
+   * - ``sched_drain_hold``, ``sched_starve``, ``sched_rmw_aged``
+     - the drain end at ``WR_LOW``, reads and writes under their age caps,
+       and an aged partial write completing under a read stream to its bank
+   * - ``sched_retry_clean``, ``sched_retry_ue``, ``sched_retry_drain``
+     - one retry into the same slot, and no WR between a bad decode and the
+       retry's RD during a drain
+   * - ``sched_retry_maint``
+     - no REF and no victim ACT between a bad decode and the retry's RD for
+       maintenance that is not forced, requested before or after the decode,
+       and a forced refresh ahead of the retry
+   * - ``sched_maint``, ``sched_maint_s2``
+     - refresh, RFM and victim refresh requests beside random traffic, each
+       completed
+   * - ``sched_ref_withdraw``, ``sched_ref_stream``
+     - a refresh request withdrawn 0 to 15 cycles after it is made issues no
+       REF and no done, and a forced REFsb issues within 40 cycles under a
+       column stream to the other banks of its rank
+   * - ``sched_scrub_wb``
+     - a scrub write-back dropped behind a queued host write, inserted, and
+       dropped by a host write to its line inserted while it waits
+   * - ``sched_util_seq``, ``sched_util_mix``
+     - data-bus utilization with full queues (printed)
+
 Reliability unit tests
 ----------------------
 
