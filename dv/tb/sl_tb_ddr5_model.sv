@@ -837,6 +837,7 @@ module sl_tb_ddr5_model #(
           rank_sr[rank] = 1;
           sre_count++;
           maint_log.push_back('{t, cmd, rank, 0, 0});
+          if (maint_print) $display("[ddr%0d] cycle %0d: SRE rank %0d", SC, t, rank);
         end
         `SL_CMD_SRX: begin
           check(rank_sr[rank], $sformatf("SRX to rank %0d not in self-refresh", rank));
@@ -844,6 +845,7 @@ module sl_tb_ddr5_model #(
           rank_block[rank] = t + t_xs;
           srx_count++;
           maint_log.push_back('{t, cmd, rank, 0, 0});
+          if (maint_print) $display("[ddr%0d] cycle %0d: SRX rank %0d", SC, t, rank);
 
           // The debit and T restart from zero tXS after the SRX
           restart_refresh_rule(rank);

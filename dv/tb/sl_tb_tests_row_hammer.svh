@@ -302,6 +302,59 @@ task automatic test_rh_table_clear();
 endtask
 
 // ---------------------------------------------------------------------------
+// Self-refresh with refresh management pending
+
+// Streaming hits on bank A keep its RFMsb waiting while host reads of two other rows push its
+// activation count past RAA_IMT (4 here) and trigger victim refreshes. SR_REQ comes as soon as the
+// device model sees an RFMsb due (rounds 0 and 1) or a victim refresh pending (round 2), and the
+// RFMsb or victim refresh waits until the rank has left self-refresh.
+task automatic test_rh_self_refresh();
+  int b = bank_index(0, 4, 1);
+  int rows[$] = '{1800, 1900};
+  bit [31:0] cfg0 = `SL_RH_CFG0_RESET;
+  cfg0[`SL_RH_CFG0_RAA_IMT] = 4;
+  rh_cfg0 = cfg0;
+  rh_cfg1 = rh_cfg1_value(16);
+  apply_reset();
+  boot();
+  for (int round = 0; round < 3; round++) begin
+    int sre = u_ddr0.sre_count + u_ddr1.sre_count;
+    bit due = 0;
+    maint_traffic = 1;
+    for (int p = 0; p < 4; p++)
+    fork
+      automatic int port = p;
+      stream_hits(port, 0, 0, 4, 1, 1700, 27, 4);
+    join_none
+    fork
+      hammer_rows(5, 0, 0, 4, 1, rows, 100000);
+    join_none
+    repeat (1000) @(posedge clk);
+    for (int waited = 0; waited < 30000 && !due; waited++) begin
+      @(posedge clk);
+      due = (round < 2) ? u_ddr0.raa_count[b] >= 4 : u_ddr0.mg_pending_row[b] >= 0;
+    end
+    check(due, $sformatf("round %0d: no %s on the bank", round, round < 2 ? "RFMsb due" :
+                         "victim refresh pending"));
+    $display("[tb] round %0d: SR_REQ at %0d, activation count %0d, pending aggressor 0x%0h", round,
+             cycle, u_ddr0.raa_count[b], u_ddr0.mg_pending_row[b]);
+    csr_write(`SL_CSR_CTRL, 32'h1 | (32'h1 << `SL_CTRL_SR_REQ));
+    csr_poll(`SL_CSR_STATUS, 32'h3 << `SL_STATUS_SR_ACTIVE0, 32'h3 << `SL_STATUS_SR_ACTIVE0);
+    check(u_ddr0.sre_count + u_ddr1.sre_count - sre == 4, "not one SRE per rank");
+    repeat (2000) @(posedge clk);
+    csr_write(`SL_CSR_CTRL, 32'h1);
+    csr_poll(`SL_CSR_STATUS, 32'h3 << `SL_STATUS_SR_ACTIVE0, 32'h0);
+    repeat (2000) @(posedge clk);
+    check(u_ddr0.srx_count + u_ddr1.srx_count == u_ddr0.sre_count + u_ddr1.sre_count,
+          "SRX count differs from SRE count");
+    maint_traffic = 0;
+    disable fork;
+    wait_idle();
+  end
+  finish_hammer(b);
+endtask
+
+// ---------------------------------------------------------------------------
 // Reset during a victim refresh
 
 task automatic test_rh_reset();
@@ -349,6 +402,7 @@ task automatic run_row_hammer_test(string name, output bit found);
     "rh_no_slot": fork test_rh_no_slot(); join
     "rh_table_clear": fork test_rh_table_clear(); join
     "rh_reset": fork test_rh_reset(); join
+    "rh_self_refresh": fork test_rh_self_refresh(); join
     default: found = 0;
   endcase
 endtask
