@@ -2353,8 +2353,9 @@ When a bank's count reaches ``RAA_IMT``, an RFMsb for its ``{rank, ba}`` is
 requested. It is not forced, so it follows the rules of `Outcomes on one bank
 or resource`_. When a count reaches ``RAA_MMT``, ACTs to that bank are held
 and the RFMsb is forced. One RFM request is presented at a time, forced ones
-first and then the lowest ``{rank, ba}``. A waiting request is replaced when
-another group becomes forced.
+first and then the lowest ``{rank, ba}``. The choice is made again in every
+cycle, so a request that the scheduler has not yet taken can be replaced by
+that of another group.
 
 The hold is in place two cycles after the ACT that brings the count to
 ``RAA_MMT``, which is before the next ACT to the bank can issue, because a PRE
