@@ -315,6 +315,9 @@ task automatic test_rh_self_refresh();
   cfg0[`SL_RH_CFG0_RAA_IMT] = 4;
   rh_cfg0 = cfg0;
   rh_cfg1 = rh_cfg1_value(16);
+
+  // Three rounds take about 25,000 cycles, so a hang ends the test early
+  watchdog_limit = 80000;
   apply_reset();
   boot();
   for (int round = 0; round < 3; round++) begin
@@ -339,11 +342,11 @@ task automatic test_rh_self_refresh();
     $display("[tb] round %0d: SR_REQ at %0d, activation count %0d, pending aggressor 0x%0h", round,
              cycle, u_ddr0.raa_count[b], u_ddr0.mg_pending_row[b]);
     csr_write(`SL_CSR_CTRL, 32'h1 | (32'h1 << `SL_CTRL_SR_REQ));
-    csr_poll(`SL_CSR_STATUS, 32'h3 << `SL_STATUS_SR_ACTIVE0, 32'h3 << `SL_STATUS_SR_ACTIVE0);
+    csr_poll(`SL_CSR_STATUS, 32'h3 << `SL_STATUS_SR_ACTIVE0, 32'h3 << `SL_STATUS_SR_ACTIVE0, 2000);
     check(u_ddr0.sre_count + u_ddr1.sre_count - sre == 4, "not one SRE per rank");
     repeat (2000) @(posedge clk);
     csr_write(`SL_CSR_CTRL, 32'h1);
-    csr_poll(`SL_CSR_STATUS, 32'h3 << `SL_STATUS_SR_ACTIVE0, 32'h0);
+    csr_poll(`SL_CSR_STATUS, 32'h3 << `SL_STATUS_SR_ACTIVE0, 32'h0, 2000);
     repeat (2000) @(posedge clk);
     check(u_ddr0.srx_count + u_ddr1.srx_count == u_ddr0.sre_count + u_ddr1.sre_count,
           "SRX count differs from SRE count");
