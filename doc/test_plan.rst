@@ -290,7 +290,7 @@ ACTs.
 
    * - Test
      - What it checks
-   * - ``top_ref_cap_frame``
+   * - ``top_ref_cap_frame``, ``top_ref_cap_frame_s2``
      - refresh debit at its cap just as a frame starts: with ``DEBIT_CAP`` 1,
        twenty frame edges placed one cycle later each across the tick, with a
        window of 400 cycles and then of 100 cycles. Every bank address gets
@@ -301,7 +301,7 @@ ACTs.
        address (REFsb only, forced at the cap), an edge inside a window after
        which a REFab ends past the first window's close, then windows of 600
        and 150 cycles
-   * - ``top_pick_ref_after_command``
+   * - ``top_pick_ref_after_command``, ``top_pick_ref_after_command_s2``
      - a forced refresh at every tick while host reads and writes open and
        close the banks of the rank: no command to the rank in the cycle after
        a REF, no REF in the cycle after a command to its rank, and one
@@ -313,7 +313,7 @@ ACTs.
      - a forced refresh at every tick while streaming reads keep hitting one
        open bank: no RD and no ACT to its banks from the tick until the REFsb,
        which follows the closing PRE within tRP and a few cycles
-   * - ``top_self_refresh``
+   * - ``top_self_refresh``, ``top_self_refresh_s2``
      - two rounds of ``SR_REQ`` under traffic from every port, with requests
        queued during self-refresh: one SRE per rank, ``SR_ACTIVE`` only while
        every rank of the subchannel is in self-refresh, no command to a rank
@@ -337,11 +337,11 @@ ACTs.
      - twenty rows of one bank in turn, the tracker's worst case, which
        triggers no victim refresh and keeps every row within the bound, then
        one row between each of seventeen others
-   * - ``top_rh_stream_rfm``
+   * - ``top_rh_stream_rfm``, ``top_rh_stream_rfm_s2``
      - refresh management due on a bank holding streaming row hits: host reads
        to other rows of the bank while four streaming ports hit it, RFMsb
        issued and every streaming read within 192 cycles
-   * - ``top_rh_rfm_ref_stack``
+   * - ``top_rh_rfm_ref_stack``, ``top_rh_rfm_ref_stack_s2``
      - the same load with ``DEBIT_CAP`` 1: no RFMsb starts when the tick that
        forces the REFsb of its banks falls before it ends, and every streaming
        read within 192 cycles
@@ -355,6 +355,10 @@ ACTs.
    * - ``top_rh_reset``
      - reset two cycles after a victim ACT, then the first-cycle accesses and
        more hammering
+   * - ``top_rh_self_refresh``
+     - ``SR_REQ`` while an RFMsb of the hit bank is due (``RAA_IMT`` 4) and
+       while a victim refresh is pending, three rounds: one SRE and one SRX per
+       rank, and the streaming and host reads completed after the exit
 
 Scheduler unit tests
 --------------------
