@@ -235,6 +235,7 @@ module sl_sched (
   wire [     `SL_ROW_W-1:0] maint_row;
   wire                      maint_ab;
   wire                      maint_rank_wide;
+  wire                      maint_force;
   wire                      maint_taken;
   wire                      maint_busy;
 
@@ -367,6 +368,7 @@ module sl_sched (
   wire [`SL_RQ_CNT_W-1:0] retry_count_next = retry_count_reg +
       {{(`SL_RQ_CNT_W - 1) {1'b0}}, retry_new} - {{(`SL_RQ_CNT_W - 1) {1'b0}}, retry_issued};
   wire retry_wait = retry_wait_reg;
+  wire retry_wait_next = retry_count_next != {`SL_RQ_CNT_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -375,14 +377,10 @@ module sl_sched (
       retry_pick_reg  <= 1'b0;
     end else begin
       retry_count_reg <= retry_count_next;
-      retry_wait_reg  <= retry_count_next != {`SL_RQ_CNT_W{1'b0}};
+      retry_wait_reg  <= retry_wait_next;
       retry_pick_reg  <= retry_wait;
     end
   end
-
-  // The hold enters the write queue with the maintenance block, ahead of its
-  // bank select, to keep it off the pick path
-  wire [`SL_NUM_BANKS-1:0] wq_block = maint_block | {`SL_NUM_BANKS{retry_wait}};
 
   // Scrub write-back, held until the insert port and the old-data RAM are free
   reg wb_valid_reg;
@@ -586,7 +584,8 @@ module sl_sched (
       .bank_rd_ok      (bank_rd_ok),
       .bank_wr_ok      (bank_wr_ok),
       .bank_pre_ok     (bank_pre_ok),
-      .bank_block      (wq_block),
+      .bank_block      (maint_block),
+      .hold            (retry_wait),
       .bank_hit        (rq_hit_bank | wq_hit_bank),
       .col_wr          (wq_col_wr),
       .col_rmw         (wq_col_rmw),
@@ -666,40 +665,42 @@ module sl_sched (
   );
 
   sl_sched_maint u_maint (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_ref_valid  (s_ref_valid),
-      .s_ref_cmd    (s_ref_cmd),
-      .s_ref_ab     (s_ref_ab),
-      .s_ref_rank   (s_ref_rank),
-      .s_ref_ba     (s_ref_ba),
-      .s_ref_force  (s_ref_force),
-      .s_ref_done   (s_ref_done),
-      .s_rfm_valid  (s_rfm_valid),
-      .s_rfm_rank   (s_rfm_rank),
-      .s_rfm_ba     (s_rfm_ba),
-      .s_rfm_force  (s_rfm_force),
-      .s_rfm_done   (s_rfm_done),
-      .s_vr_valid   (s_vr_valid),
-      .s_vr_bank    (s_vr_bank),
-      .s_vr_row     (s_vr_row),
-      .s_vr_done    (s_vr_done),
-      .bank_open    (open_valid_reg),
-      .bank_act_ok  (bank_act_ok),
-      .bank_pre_ok  (bank_pre_ok),
-      .group_ref_ok (group_ref_ok),
-      .rank_ref_ok  (rank_ref_ok),
-      .stream_bank  (rq_stream_bank),
-      .retry_wait   (retry_wait),
-      .block        (maint_block),
-      .cmd_valid    (maint_valid),
-      .cmd          (maint_cmd),
-      .cmd_bank     (maint_bank),
-      .cmd_row      (maint_row),
-      .cmd_ab       (maint_ab),
-      .cmd_rank_wide(maint_rank_wide),
-      .cmd_taken    (maint_taken),
-      .busy         (maint_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_ref_valid    (s_ref_valid),
+      .s_ref_cmd      (s_ref_cmd),
+      .s_ref_ab       (s_ref_ab),
+      .s_ref_rank     (s_ref_rank),
+      .s_ref_ba       (s_ref_ba),
+      .s_ref_force    (s_ref_force),
+      .s_ref_done     (s_ref_done),
+      .s_rfm_valid    (s_rfm_valid),
+      .s_rfm_rank     (s_rfm_rank),
+      .s_rfm_ba       (s_rfm_ba),
+      .s_rfm_force    (s_rfm_force),
+      .s_rfm_done     (s_rfm_done),
+      .s_vr_valid     (s_vr_valid),
+      .s_vr_bank      (s_vr_bank),
+      .s_vr_row       (s_vr_row),
+      .s_vr_done      (s_vr_done),
+      .bank_open      (open_valid_reg),
+      .bank_act_ok    (bank_act_ok),
+      .bank_pre_ok    (bank_pre_ok),
+      .group_ref_ok   (group_ref_ok),
+      .rank_ref_ok    (rank_ref_ok),
+      .stream_bank    (rq_stream_bank),
+      .retry_wait     (retry_wait),
+      .retry_wait_next(retry_wait_next),
+      .block          (maint_block),
+      .cmd_valid      (maint_valid),
+      .cmd            (maint_cmd),
+      .cmd_bank       (maint_bank),
+      .cmd_row        (maint_row),
+      .cmd_ab         (maint_ab),
+      .cmd_rank_wide  (maint_rank_wide),
+      .cmd_force      (maint_force),
+      .cmd_taken      (maint_taken),
+      .busy           (maint_busy)
   );
 
   sl_sched_pick u_pick (
@@ -738,6 +739,7 @@ module sl_sched (
       .maint_row      (maint_row),
       .maint_ab       (maint_ab),
       .maint_rank_wide(maint_rank_wide),
+      .maint_force    (maint_force),
       .maint_taken    (maint_taken),
       .row_valid      (row_valid),
       .row_cmd        (row_cmd),

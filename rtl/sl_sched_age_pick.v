@@ -5,19 +5,24 @@
 // winning group. The fields of every group's winner and the one-hot winning
 // group are registered, so the next cycle only selects among a few groups.
 // The enable joins the winning group just ahead of its register, so a late
-// choice between queues stays off the age compare.
+// choice between queues stays off the age compare. With ALT set a second
+// candidate vector is picked beside the first, and use_alt chooses between
+// the two results at the register for the same reason.
 
 `include "sl_defs.vh"
 
 module sl_sched_age_pick #(
     parameter N      = 64,
     parameter GROUPS = 8,
-    parameter W      = 8
+    parameter W      = 8,
+    parameter ALT    = 0
 ) (
     input  wire                clk,
     input  wire                rst_n,
     input  wire                enable,
     input  wire [       N-1:0] cand,
+    input  wire [       N-1:0] cand_alt,
+    input  wire                use_alt,
     input  wire [     N*N-1:0] older,
     input  wire [     N*W-1:0] field,
     output wire [  GROUPS-1:0] win_group,
@@ -25,42 +30,60 @@ module sl_sched_age_pick #(
 );
 
   localparam SIZE = N / GROUPS;
+  localparam COPIES = (ALT != 0) ? 2 : 1;
 
-  reg  [  GROUPS-1:0] win_group_reg;
-  reg  [GROUPS*W-1:0] win_field_reg;
+  reg  [         GROUPS-1:0] win_group_reg;
+  reg  [       GROUPS*W-1:0] win_field_reg;
 
-  wire [       N-1:0] local_win;
-  wire [       N-1:0] outside_beaten;
-  wire [  GROUPS-1:0] group_win;
-  wire [GROUPS*W-1:0] group_field;
+  wire [  COPIES*GROUPS-1:0] copy_win;
+  wire [COPIES*GROUPS*W-1:0] copy_field;
+  wire [         GROUPS-1:0] group_win;
+  wire [       GROUPS*W-1:0] group_field;
 
+  genvar c;
   genvar i;
   genvar g;
   genvar e;
   genvar m;
 
-  // Per entry
   generate
-    for (i = 0; i < N; i = i + 1) begin : g_entry
-      localparam [N-1:0] GROUP_MASK = {{(N - SIZE) {1'b0}}, {SIZE{1'b1}}} << ((i / SIZE) * SIZE);
-      wire [N-1:0] older_cand = cand & older[i*N+:N];
-      assign local_win[i]      = cand[i] & ~|(older_cand & GROUP_MASK);
-      assign outside_beaten[i] = |(older_cand & ~GROUP_MASK);
-    end
+    for (c = 0; c < COPIES; c = c + 1) begin : g_copy
+      wire [N-1:0] pick_cand = (c == 0) ? cand : cand_alt;
+      wire [N-1:0] local_win;
+      wire [N-1:0] outside_beaten;
 
-    // Per group, winner fields by a one-hot AND-OR
-    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
-      wire [SIZE-1:0] member_win = local_win[g*SIZE+:SIZE];
-
-      for (e = 0; e < W; e = e + 1) begin : g_bit
-        wire [SIZE-1:0] column;
-        for (m = 0; m < SIZE; m = m + 1) begin : g_member
-          assign column[m] = field[(g*SIZE+m)*W+e];
-        end
-        assign group_field[g*W+e] = |(member_win & column);
+      // Per entry
+      for (i = 0; i < N; i = i + 1) begin : g_entry
+        localparam [N-1:0] GROUP_MASK = {{(N - SIZE) {1'b0}}, {SIZE{1'b1}}} << ((i / SIZE) * SIZE);
+        wire [N-1:0] older_cand = pick_cand & older[i*N+:N];
+        assign local_win[i]      = pick_cand[i] & ~|(older_cand & GROUP_MASK);
+        assign outside_beaten[i] = |(older_cand & ~GROUP_MASK);
       end
 
-      assign group_win[g] = |member_win & ~|(member_win & outside_beaten[g*SIZE+:SIZE]);
+      // Per group, winner fields by a one-hot AND-OR
+      for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+        wire [SIZE-1:0] member_win = local_win[g*SIZE+:SIZE];
+
+        for (e = 0; e < W; e = e + 1) begin : g_bit
+          wire [SIZE-1:0] column;
+          for (m = 0; m < SIZE; m = m + 1) begin : g_member
+            assign column[m] = field[(g*SIZE+m)*W+e];
+          end
+          assign copy_field[(c*GROUPS+g)*W+e] = |(member_win & column);
+        end
+
+        assign copy_win[c*GROUPS+g] = |member_win & ~|(member_win & outside_beaten[g*SIZE+:SIZE]);
+      end
+    end
+
+    // Choice between the two picks
+    if (ALT != 0) begin : g_alt
+      assign group_win   = use_alt ? copy_win[GROUPS+:GROUPS] : copy_win[0+:GROUPS];
+      assign group_field = use_alt ? copy_field[GROUPS*W+:GROUPS*W] : copy_field[0+:GROUPS*W];
+    end else begin : g_single
+      wire unused_alt = &{1'b0, cand_alt, use_alt};
+      assign group_win   = copy_win;
+      assign group_field = copy_field;
     end
   endgenerate
 

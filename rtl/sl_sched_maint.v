@@ -40,6 +40,7 @@ module sl_sched_maint (
     input wire [`SL_NUM_RANKS-1:0] rank_ref_ok,
     input wire [`SL_NUM_BANKS-1:0] stream_bank,
     input wire                     retry_wait,
+    input wire                     retry_wait_next,
 
     // Command towards stage 2
     output wire [`SL_NUM_BANKS-1:0] block,
@@ -49,6 +50,7 @@ module sl_sched_maint (
     output reg  [    `SL_ROW_W-1:0] cmd_row,
     output reg                      cmd_ab,
     output wire                     cmd_rank_wide,
+    output wire                     cmd_force,
     input  wire                     cmd_taken,
     output wire                     busy
 );
@@ -74,10 +76,14 @@ module sl_sched_maint (
   reg     [`SL_NUM_BANKS-1:0] area_reg;
   reg     [`SL_NUM_RANKS-1:0] self_refresh_reg;
   reg                         force_reg;
+  reg     [`SL_NUM_BANKS-1:0] block_reg;
+  reg     [`SL_NUM_BANKS-1:0] area_next;
+  reg                         force_next;
+  reg     [`SL_NUM_RANKS-1:0] self_refresh_next;
+  reg     [`SL_NUM_BANKS-1:0] block_next;
 
   reg     [`SL_NUM_BANKS-1:0] ref_area;
   reg     [`SL_NUM_BANKS-1:0] rfm_area;
-  reg     [`SL_NUM_BANKS-1:0] sr_area;
   wire    [`SL_NUM_BANKS-1:0] close_hot;
   wire    [   `SL_BANK_W-1:0] close_bank;
   wire                        close_any;
@@ -85,31 +91,41 @@ module sl_sched_maint (
   wire    [`SL_NUM_BANKS-1:0] close_set;
   wire                        ref_go;
   wire                        rfm_go;
+  wire                        vr_go;
+  wire                        take_ref;
+  wire                        take_rfm;
+  wire                        take_vr;
   wire                        ref_ready;
   wire                        rank_op;
   wire                        yield;
   wire                        withdrawn;
 
   integer                     b;
+  integer                     k;
 
   // Banks touched by each request
   always @* begin
     ref_area = {`SL_NUM_BANKS{1'b0}};
     rfm_area = {`SL_NUM_BANKS{1'b0}};
-    sr_area  = {`SL_NUM_BANKS{1'b0}};
     for (b = 0; b < `SL_NUM_BANKS; b = b + 1) begin
       if ((b[`SL_BANK_RANK] == s_ref_rank) &&
           (s_ref_ab || (s_ref_cmd == `SL_CMD_SRE) || (b[1:0] == s_ref_ba))) begin
         ref_area[b] = (s_ref_cmd != `SL_CMD_SRX);
       end
       if ((b[`SL_BANK_RANK] == s_rfm_rank) && (b[1:0] == s_rfm_ba)) rfm_area[b] = 1'b1;
-      if (self_refresh_reg[b[`SL_BANK_RANK]]) sr_area[b] = 1'b1;
     end
   end
 
   assign vr_area = {{(`SL_NUM_BANKS - 1) {1'b0}}, 1'b1} << s_vr_bank;
   assign ref_go = s_ref_valid & (s_ref_force | (~retry_wait & ~|(ref_area & stream_bank)));
   assign rfm_go = s_rfm_valid & (s_rfm_force | (~retry_wait & ~|(rfm_area & stream_bank)));
+  assign vr_go = s_vr_valid & ~retry_wait;
+
+  // Forced work first, then a victim refresh, whose aggressor row may hold
+  // streaming reads, then refresh and RFM that can still be postponed
+  assign take_ref = ref_go & (s_ref_force | ~(rfm_go & s_rfm_force) & ~vr_go);
+  assign take_rfm = rfm_go & ~take_ref & (s_rfm_force | ~vr_go);
+  assign take_vr = vr_go & ~take_ref & ~take_rfm;
 
   // A waiting retry goes ahead of every operation that is not forced. The
   // queues offer only retries meanwhile, so lifting the block frees nothing else.
@@ -176,64 +192,48 @@ module sl_sched_maint (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg        <= ST_IDLE;
-      source_reg       <= SRC_REF;
-      op_reg           <= `SL_CMD_NOP;
-      ab_reg           <= 1'b0;
-      rank_reg         <= {`SL_RANK_W{1'b0}};
-      ba_reg           <= {`SL_BA_W{1'b0}};
-      vr_bank_reg      <= {`SL_BANK_W{1'b0}};
-      vr_row_reg       <= {`SL_ROW_W{1'b0}};
-      area_reg         <= {`SL_NUM_BANKS{1'b0}};
-      self_refresh_reg <= {`SL_NUM_RANKS{1'b0}};
-      force_reg        <= 1'b0;
+      state_reg   <= ST_IDLE;
+      source_reg  <= SRC_REF;
+      op_reg      <= `SL_CMD_NOP;
+      ab_reg      <= 1'b0;
+      rank_reg    <= {`SL_RANK_W{1'b0}};
+      ba_reg      <= {`SL_BA_W{1'b0}};
+      vr_bank_reg <= {`SL_BANK_W{1'b0}};
+      vr_row_reg  <= {`SL_ROW_W{1'b0}};
     end else begin
       case (state_reg)
         ST_IDLE: begin
-          if (ref_go) begin
+          if (take_ref) begin
             state_reg  <= ST_CLOSE;
             source_reg <= SRC_REF;
             op_reg     <= s_ref_cmd;
             ab_reg     <= s_ref_ab & (s_ref_cmd != `SL_CMD_SRE) & (s_ref_cmd != `SL_CMD_SRX);
             rank_reg   <= s_ref_rank;
             ba_reg     <= s_ref_ba;
-            area_reg   <= ref_area;
-            force_reg  <= s_ref_force;
-          end else if (rfm_go) begin
+          end else if (take_rfm) begin
             state_reg  <= ST_CLOSE;
             source_reg <= SRC_RFM;
             op_reg     <= `SL_CMD_RFM;
             ab_reg     <= 1'b0;
             rank_reg   <= s_rfm_rank;
             ba_reg     <= s_rfm_ba;
-            area_reg   <= rfm_area;
-            force_reg  <= s_rfm_force;
-          end else if (s_vr_valid && !retry_wait) begin
+          end else if (take_vr) begin
             state_reg   <= ST_CLOSE;
             source_reg  <= SRC_VR;
             vr_bank_reg <= s_vr_bank;
             vr_row_reg  <= s_vr_row;
-            area_reg    <= vr_area;
-            force_reg   <= 1'b0;
           end
         end
         ST_CLOSE: begin
           if (withdrawn) begin
             state_reg <= ST_IDLE;
-            area_reg  <= {`SL_NUM_BANKS{1'b0}};
           end else if (~|(area_reg & bank_open) && !(cmd_valid && cmd_taken) && !yield) begin
             state_reg <= (source_reg == SRC_VR) ? ST_VR_ACT : ST_ISSUE;
           end
         end
         ST_ISSUE: begin
-          if (cmd_taken) begin
+          if (cmd_taken || withdrawn) begin
             state_reg <= ST_IDLE;
-            area_reg  <= {`SL_NUM_BANKS{1'b0}};
-            if (op_reg == `SL_CMD_SRE) self_refresh_reg[rank_reg] <= 1'b1;
-            if (op_reg == `SL_CMD_SRX) self_refresh_reg[rank_reg] <= 1'b0;
-          end else if (withdrawn) begin
-            state_reg <= ST_IDLE;
-            area_reg  <= {`SL_NUM_BANKS{1'b0}};
           end else if (yield) begin
             state_reg <= ST_CLOSE;
           end
@@ -243,23 +243,75 @@ module sl_sched_maint (
           else if (yield) state_reg <= ST_CLOSE;
         end
         ST_VR_PRE: begin
-          if (cmd_taken) begin
-            state_reg <= ST_IDLE;
-            area_reg  <= {`SL_NUM_BANKS{1'b0}};
-          end
+          if (cmd_taken) state_reg <= ST_IDLE;
         end
         default: state_reg <= ST_IDLE;
       endcase
-
-      // A request may become forced while it runs
-      if (state_reg != ST_IDLE) begin
-        if ((source_reg == SRC_REF) && s_ref_valid && s_ref_force) force_reg <= 1'b1;
-        if ((source_reg == SRC_RFM) && s_rfm_valid && s_rfm_force) force_reg <= 1'b1;
-      end
     end
   end
 
-  assign block      = (area_reg & {`SL_NUM_BANKS{~yield}}) | sr_area;
+  // Blocked area, forced flag and self-refresh state
+  always @* begin
+    area_next = area_reg;
+    force_next = force_reg;
+    self_refresh_next = self_refresh_reg;
+    case (state_reg)
+      ST_IDLE: begin
+        if (take_ref) begin
+          area_next  = ref_area;
+          force_next = s_ref_force;
+        end else if (take_rfm) begin
+          area_next  = rfm_area;
+          force_next = s_rfm_force;
+        end else if (take_vr) begin
+          area_next  = vr_area;
+          force_next = 1'b0;
+        end
+      end
+      ST_CLOSE: begin
+        if (withdrawn) area_next = {`SL_NUM_BANKS{1'b0}};
+      end
+      ST_ISSUE: begin
+        if (cmd_taken || withdrawn) area_next = {`SL_NUM_BANKS{1'b0}};
+        if (cmd_taken && (op_reg == `SL_CMD_SRE)) self_refresh_next[rank_reg] = 1'b1;
+        if (cmd_taken && (op_reg == `SL_CMD_SRX)) self_refresh_next[rank_reg] = 1'b0;
+      end
+      ST_VR_PRE: begin
+        if (cmd_taken) area_next = {`SL_NUM_BANKS{1'b0}};
+      end
+      default: ;
+    endcase
+
+    // A request may become forced while it runs
+    if (state_reg != ST_IDLE) begin
+      if ((source_reg == SRC_REF) && s_ref_valid && s_ref_force) force_next = 1'b1;
+      if ((source_reg == SRC_RFM) && s_rfm_valid && s_rfm_force) force_next = 1'b1;
+    end
+
+    for (k = 0; k < `SL_NUM_BANKS; k = k + 1) begin
+      block_next[k] = (area_next[k] & ~(retry_wait_next & ~force_next)) |
+                      self_refresh_next[k[`SL_BANK_RANK]];
+    end
+  end
+
+  // The block is registered from next-state values, because the retry wait
+  // that lifts it would otherwise fan out ahead of every queue's bank select
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      area_reg         <= {`SL_NUM_BANKS{1'b0}};
+      force_reg        <= 1'b0;
+      self_refresh_reg <= {`SL_NUM_RANKS{1'b0}};
+      block_reg        <= {`SL_NUM_BANKS{1'b0}};
+    end else begin
+      area_reg         <= area_next;
+      force_reg        <= force_next;
+      self_refresh_reg <= self_refresh_next;
+      block_reg        <= block_next;
+    end
+  end
+
+  assign block      = block_reg;
+  assign cmd_force  = force_reg;
   assign busy       = (state_reg != ST_IDLE);
   assign s_ref_done = (state_reg == ST_ISSUE) & (source_reg == SRC_REF) & cmd_taken;
   assign s_rfm_done = (state_reg == ST_ISSUE) & (source_reg == SRC_RFM) & cmd_taken;

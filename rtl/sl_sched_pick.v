@@ -53,6 +53,7 @@ module sl_sched_pick (
     input  wire [    `SL_ROW_W-1:0] maint_row,
     input  wire                     maint_ab,
     input  wire                     maint_rank_wide,
+    input  wire                     maint_force,
     output wire                     maint_taken,
 
     // Issued row command
@@ -119,10 +120,10 @@ module sl_sched_pick (
   wire col_write_next = drain_next & any_col_wr;
   wire row_take_wq = any_row_w & (drain_next | ~any_row_class);
 
-  // The queue choice depends on the OR of every write candidate, so it gates
-  // the registered group winners instead of the candidates.
+  // The queue choice and the choice between WR and merge read depend on the OR
+  // of every write candidate, so they act on the picks at their register
+  // instead of on the candidates.
   wire [RN-1:0] rq_col_cand = drain_next ? rq_col_holder : col_class;
-  wire [WN-1:0] wq_col_cand = col_write_next ? wq_col_wr : wq_col_rmw;
 
   // Stage 1, entry fields
   reg [RN*COL_W-1:0] rq_col_field;
@@ -166,6 +167,8 @@ module sl_sched_pick (
       .rst_n    (rst_n),
       .enable   (~col_take_wq),
       .cand     (rq_col_cand),
+      .cand_alt ({RN{1'b0}}),
+      .use_alt  (1'b0),
       .older    (rq_older),
       .field    (rq_col_field),
       .win_group(rq_col_win),
@@ -175,12 +178,15 @@ module sl_sched_pick (
   sl_sched_age_pick #(
       .N     (WN),
       .GROUPS(WG),
-      .W     (COL_W)
+      .W     (COL_W),
+      .ALT   (1)
   ) u_wq_col (
       .clk      (clk),
       .rst_n    (rst_n),
       .enable   (col_take_wq),
-      .cand     (wq_col_cand),
+      .cand     (wq_col_rmw),
+      .cand_alt (wq_col_wr),
+      .use_alt  (col_write_next),
       .older    (wq_older),
       .field    (wq_col_field),
       .win_group(wq_col_win),
@@ -196,6 +202,8 @@ module sl_sched_pick (
       .rst_n    (rst_n),
       .enable   (~row_take_wq),
       .cand     (row_class),
+      .cand_alt ({RN{1'b0}}),
+      .use_alt  (1'b0),
       .older    (rq_older),
       .field    (rq_row_field),
       .win_group(rq_row_win),
@@ -211,6 +219,8 @@ module sl_sched_pick (
       .rst_n    (rst_n),
       .enable   (row_take_wq),
       .cand     (wq_row),
+      .cand_alt ({WN{1'b0}}),
+      .use_alt  (1'b0),
       .older    (wq_older),
       .field    (wq_row_field),
       .win_group(wq_row_win),
@@ -296,6 +306,7 @@ module sl_sched_pick (
   wire          row_pick = |row_slot_win;
 
   wire          col_go;
+  wire          col_rank_hold;
   wire          row_queue_act;
   wire          agg_match;
   wire          queue_row_ok;
@@ -307,7 +318,7 @@ module sl_sched_pick (
   wire [BW-1:0] row_bank_out;
 
   // Column command
-  assign col_go = ctrl_enable & (~col_write | wr_room) & ~prev_col_valid_reg &
+  assign col_go = ctrl_enable & (~col_write | wr_room) & ~prev_col_valid_reg & ~col_rank_hold &
                   |(col_slot_win & col_slot_ok);
 
   // Row command from the queues
@@ -323,7 +334,14 @@ module sl_sched_pick (
   reg [`SL_ROW_W-1:0] moffer_row_reg;
   reg moffer_ab_reg;
   reg moffer_wide_reg;
+  reg moffer_force_reg;
   wire moffer_bank_cmd = (moffer_cmd_reg == `SL_CMD_ACT) | (moffer_cmd_reg == `SL_CMD_PRE);
+
+  // A forced REF, RFM or SRE needs a cycle with no column command to its rank
+  // in it or before it. A column stream to the other banks of the rank, one
+  // every tCCD_S, would otherwise never leave one, so its columns wait.
+  assign col_rank_hold = moffer_valid_reg & ~moffer_bank_cmd & moffer_force_reg &
+                         (col_bank_sel[`SL_BANK_RANK] == moffer_bank_reg[`SL_BANK_RANK]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -333,6 +351,7 @@ module sl_sched_pick (
       moffer_row_reg   <= {`SL_ROW_W{1'b0}};
       moffer_ab_reg    <= 1'b0;
       moffer_wide_reg  <= 1'b0;
+      moffer_force_reg <= 1'b0;
     end else begin
       moffer_valid_reg <= maint_valid & ~maint_go;
       moffer_cmd_reg   <= maint_cmd;
@@ -340,6 +359,7 @@ module sl_sched_pick (
       moffer_row_reg   <= maint_row;
       moffer_ab_reg    <= maint_ab;
       moffer_wide_reg  <= maint_rank_wide;
+      moffer_force_reg <= maint_force;
     end
   end
 

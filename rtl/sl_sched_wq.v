@@ -92,6 +92,7 @@ module sl_sched_wq (
     input wire [`SL_NUM_BANKS-1:0] bank_wr_ok,
     input wire [`SL_NUM_BANKS-1:0] bank_pre_ok,
     input wire [`SL_NUM_BANKS-1:0] bank_block,
+    input wire                     hold,
     input wire [`SL_NUM_BANKS-1:0] bank_hit,
 
     // Candidates
@@ -291,9 +292,11 @@ module sl_sched_wq (
                             ~pred_valid_reg[i] & ~|hold_reg[i*RN+:RN];
       assign rmw_ready[i] = valid_reg[i] & pending_reg[i] & ~merged_reg[i] & ~rmw_busy_reg[i] &
                             ~pred_valid_reg[i];
-      assign needs_row[i] = ((issuable[i] & (drain | aged_reg[i])) | rmw_ready[i]) & ~bank_block[bank];
-      assign col_wr[i] = issuable[i] & hit_reg[i] & bank_wr_ok[bank] & ~bank_block[bank];
-      assign col_rmw[i] = rmw_ready[i] & hit_reg[i] & bank_rd_ok[bank] & ~bank_block[bank];
+      // The hold joins after the bank select, beside it rather than ahead of it
+      assign needs_row[i] = ((issuable[i] & (drain | aged_reg[i])) | rmw_ready[i]) &
+                            ~bank_block[bank] & ~hold;
+      assign col_wr[i] = issuable[i] & hit_reg[i] & bank_wr_ok[bank] & ~bank_block[bank] & ~hold;
+      assign col_rmw[i] = rmw_ready[i] & hit_reg[i] & bank_rd_ok[bank] & ~bank_block[bank] & ~hold;
       assign row_taken[i] = row_live & ((row_live_bank == bank) |
                             (row_live_act & ~open_reg[i] &
                              (row_live_bank[`SL_BANK_RANK] == bank[`SL_BANK_RANK])));
