@@ -1018,6 +1018,44 @@ module tb_sl_sched;
     end
   endtask
 
+  // A forced REFsb of rank 0 while sequential reads to the other banks of rank
+  // 0 keep a column command on every second cycle. The REF must find its cycle
+  // soon after it is requested, not when the stream ends.
+  longint rs_req = -1, rs_done = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && rs_req >= 0 && rs_done < 0 && s_ref_done) rs_done = cycle;
+  end
+
+  task automatic t_ref_stream();
+    rtn_ready_pct = 100;
+    for (int i = 0; i < 3000; i++) begin
+      if (i == 600) begin
+        s_ref_valid <= 1;
+        s_ref_cmd   <= `SL_CMD_REF;
+        s_ref_ab    <= 0;
+        s_ref_rank  <= 0;
+        s_ref_ba    <= 1;
+        s_ref_force <= 1;
+        rs_req = cycle;
+      end
+      if (rs_done >= 0) begin
+        s_ref_valid <= 0;
+        s_ref_force <= 0;
+      end
+      insert(0, i % 4, line_of((i % 8) << 2, 1, (i / 8) % 128), 0, 0, 1);
+    end
+    s_ref_valid <= 0;
+    s_ref_force <= 0;
+    drain_all();
+    check(rs_done >= 0, "forced REFsb never issued");
+    check(rs_done - rs_req <= 40, $sformatf(
+          "forced REFsb issued %0d cycles after its request under a column stream", rs_done - rs_req
+          ));
+    $display("forced REFsb under a column stream: done %0d cycles after the request",
+             rs_done - rs_req);
+  endtask
+
   task automatic t_random(int n, int wr_pct, int miss_pct, bit errs);
     int cur_row[64];
     for (int b = 0; b < 64; b++) cur_row[b] = $urandom_range(0, 7);
@@ -1163,6 +1201,7 @@ module tb_sl_sched;
       "rmw_aged":     t_rmw_aged();
       "retry_maint":  t_retry_maint();
       "ref_withdraw": t_ref_withdraw();
+      "ref_stream":   t_ref_stream();
       default:        fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
