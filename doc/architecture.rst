@@ -858,6 +858,11 @@ dropping:
   its rank, for a rank-wide command), compared with the column command that
   actually issues after its own drops.
 
+A forced REF, RFM or SRE offer also holds back the column pick when it goes
+to the offer's rank. The command needs a cycle with no column command to its
+rank, neither in that cycle nor in the one before, and a column stream to the
+other banks of the rank at ``CCD_S`` would otherwise never leave one.
+
 These checks run for every group winner in parallel with the select. Stage 2
 also checks the current ``rh_act_hold`` and aggressor row for an ACT, while
 stage 1 sees the hold one cycle late. A held ACT is therefore never issued,
@@ -924,9 +929,11 @@ it runs stops giving way.
 A refresh request may be withdrawn until it issues. The operation then ends
 without a done pulse and releases its banks. Its command is offered to stage 2
 only in a cycle in which the request is valid, so it issues at most one cycle
-after the last cycle of the request. A new victim refresh waits only
-for a refresh or RFM that can start, not for one held back by a streaming
-read.
+after the last cycle of the request. A new operation is chosen in this
+order: a forced refresh, a forced RFM, a victim refresh, and then a refresh or
+RFM that is not forced and not held back by a streaming read. The victim
+refresh goes ahead of postponable work because ACTs to its aggressor row,
+which is often a streaming row, are held until it is done.
 
 .. list-table:: Ports of ``sl_sched``
    :header-rows: 1

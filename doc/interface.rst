@@ -1891,7 +1891,8 @@ free within these rules, and a testbench must not depend on more:
   forced, no column command and no ACT is issued to its banks, and each of them
   that is open is precharged whatever its row hits. The REF or RFM issues once
   they are closed. A read retry to one of those banks waits for it too, its
-  ACT included.
+  ACT included. While the forced REF or RFM is ready to issue, no column
+  command goes to any bank of its rank.
 * Among requests the priority is, from highest: a read retry, victim refresh,
   reads past their age cap (``STREAM_CAP`` for streaming-class reads,
   ``BE_CAP`` for best-effort reads), WRs during a drain, other reads, then the
