@@ -144,6 +144,7 @@ module sl_ref (
   reg        [           NR-1:0] pay;
   reg        [          NBA-1:0] soon_set      [0:NR-1];
   reg        [          NBA-1:0] rfm_set       [0:NR-1];
+  reg        [          NBA-1:0] pend_set      [0:NR-1];
   reg        [     `SL_BA_W-1:0] sb_ba         [0:NR-1];
 
   // What each rank wants now
@@ -191,12 +192,20 @@ module sl_ref (
         // ref_soon_reg is a cycle behind the round, so a REFsb done in the
         // previous cycle is masked here
         rfm_set[r][b] = ref_soon_reg[r*NBA+b] & rfm_pend[r*NBA+b] & ~round_reg[r][b];
+        pend_set[r][b] = rfm_pend[r*NBA+b] & ~round_reg[r][b];
       end
 
-      // Next REFsb of the round, a group with an RFMsb waiting first
+      // Next REFsb of the round. A group with an RFMsb waiting goes first,
+      // because its REFsb lowers the activation counts and may make the RFMsb
+      // unnecessary, and one whose REFsb is due soon goes before that.
       sb_ba[r] = {`SL_BA_W{1'b0}};
       for (b = NBA - 1; b >= 0; b = b - 1) begin
         if (~round_reg[r][b]) sb_ba[r] = b[`SL_BA_W-1:0];
+      end
+      if (|pend_set[r]) begin
+        for (b = NBA - 1; b >= 0; b = b - 1) begin
+          if (pend_set[r][b]) sb_ba[r] = b[`SL_BA_W-1:0];
+        end
       end
       if (|rfm_set[r]) begin
         for (b = NBA - 1; b >= 0; b = b - 1) begin

@@ -338,6 +338,14 @@ module tb_sl_ref;
                 "postponable refresh of a rank still in tRFC1");
         if (!ref_ab) begin
           check(sb_mode || ref_force, "REFsb with SB_MODE 0");
+          // The architecture offers the REFsb of a group with an RFMsb waiting first
+          if (!prev_valid) begin
+            bit other_pend = 1'b0;
+            for (int b = 0; b < NBA; b++)
+              if (rfm_pend_prev[r*NBA+b] && !round_done[r][b]) other_pend = 1'b1;
+            check(!other_pend || rfm_pend_prev[r*NBA+ref_ba],
+                  "REFsb of a group without a waiting RFMsb offered ahead of one with");
+          end
           check(!round_done[r][ref_ba], $sformatf("REFsb of ba %0d already done in the round",
                                                   ref_ba));
           check(ref_force || debit[r] >= 1, "postponable REFsb with a debit below 1");
