@@ -39,68 +39,39 @@ module sl_tb_apb_master (
     pprot = 0;
   end
 
-  // Request of the calling task, served by the process below
-  bit request_valid = 0;
-  bit request_write;
-  bit [15:0] request_addr;
-  bit [31:0] request_data;
-  bit [3:0] request_strb;
-  bit [31:0] response_data;
-  bit response_slverr;
-  event response_done;
-
-  // The calls only hand their transfer over and wait. Verilator copies a task into every call
-  // site, so the bus sequence is kept in one process, which keeps the timing of a direct call:
-  // the setup phase starts in the cycle after the call's edge.
+  // Setup phase in the cycle after the call's edge, then access until pready
   task automatic transfer(input bit write, input bit [15:0] addr, input bit [31:0] data,
                           input bit [3:0] strb, output bit [31:0] rdata, output bit slverr);
-    while (request_valid) @(response_done);
-    request_write = write;
-    request_addr  = addr;
-    request_data  = data;
-    request_strb  = strb;
-    request_valid = 1;
-    @(response_done);
-    rdata  = response_data;
-    slverr = response_slverr;
-  endtask
-
-  // Setup phase, then access until pready
-  initial
+    psel <= 1;
+    penable <= 0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= write ? data : $urandom;
+    pstrb <= write ? strb : 4'h0;
+    pprot <= $urandom;
+    @(posedge clk);
+    penable <= 1;
+    last_waits = 0;
     forever begin
-      wait (request_valid);
-      psel <= 1;
-      penable <= 0;
-      pwrite <= request_write;
-      paddr <= request_addr;
-      pwdata <= request_write ? request_data : $urandom;
-      pstrb <= request_write ? request_strb : 4'h0;
-      pprot <= $urandom;
       @(posedge clk);
-      penable <= 1;
-      last_waits = 0;
-      forever begin
-        @(posedge clk);
-        last_access_cycle = cycle;
-        if (pready) break;
-        last_waits++;
-        if (last_waits > timeout) begin
-          timed_out = 1;
-          break;
-        end
+      last_access_cycle = cycle;
+      if (pready) break;
+      last_waits++;
+      if (last_waits > timeout) begin
+        timed_out = 1;
+        break;
       end
-      response_data   = prdata;
-      response_slverr = pslverr;
-      psel <= 0;
-      penable <= 0;
-      pwrite <= 0;
-      paddr <= 0;
-      pwdata <= 0;
-      pstrb <= 0;
-      transfers++;
-      request_valid = 0;
-      ->response_done;
     end
+    rdata  = prdata;
+    slverr = pslverr;
+    psel <= 0;
+    penable <= 0;
+    pwrite <= 0;
+    paddr <= 0;
+    pwdata <= 0;
+    pstrb <= 0;
+    transfers++;
+  endtask
 
   task automatic write(input bit [15:0] addr, input bit [31:0] data, output bit slverr,
                        input bit [3:0] strb = 4'hF);
