@@ -58,8 +58,11 @@ module sl_rh_raa (
   reg     [   NG-1:0] need_next;
   reg     [   NG-1:0] force_next;
 
-  wire                imt_on;
-  wire                mmt_on;
+  reg                 en_reg;
+  reg                 imt_on_reg;
+  reg                 mmt_on_reg;
+  reg     [   CW-1:0] imt_reg;
+  reg     [   CW-1:0] mmt_reg;
   wire                is_act;
   wire                is_lower;
   reg     [   CW-1:0] count;
@@ -67,9 +70,24 @@ module sl_rh_raa (
 
   integer             b;
 
-  // A threshold of 0 turns its check off
-  assign imt_on   = |cfg_imt;
-  assign mmt_on   = |cfg_mmt;
+  // Settings are registered here, because each bit fans out to every bank's
+  // compare. A threshold of 0 turns its check off.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      en_reg     <= 1'b0;
+      imt_on_reg <= 1'b0;
+      mmt_on_reg <= 1'b0;
+      imt_reg    <= {CW{1'b0}};
+      mmt_reg    <= {CW{1'b0}};
+    end else begin
+      en_reg     <= cfg_en;
+      imt_on_reg <= |cfg_imt;
+      mmt_on_reg <= |cfg_mmt;
+      imt_reg    <= cfg_imt;
+      mmt_reg    <= cfg_mmt;
+    end
+  end
+
   assign is_act   = cmd_valid & cmd_en & (cmd == `SL_CMD_ACT);
   assign is_lower = cmd_valid & cmd_en & ((cmd == `SL_CMD_REF) | (cmd == `SL_CMD_RFM));
 
@@ -86,11 +104,11 @@ module sl_rh_raa (
         if (count != COUNT_MAX) updated = count + 1'b1;
       end else if (is_lower && (cmd_bank[`SL_BANK_RANK] == b[`SL_BANK_RANK]) &&
                    (cmd_ab || (cmd_bank[`SL_BANK_BA] == b[`SL_BANK_BA]))) begin
-        updated = (count > cfg_imt) ? count - cfg_imt : {CW{1'b0}};
+        updated = (count > imt_reg) ? count - imt_reg : {CW{1'b0}};
       end
       count_next[b*CW+:CW] = updated;
-      hold_next[b] = cfg_en & imt_on & mmt_on & (updated >= cfg_mmt);
-      if (cfg_en && imt_on && (updated >= cfg_imt)) begin
+      hold_next[b] = en_reg & imt_on_reg & mmt_on_reg & (updated >= mmt_reg);
+      if (en_reg && imt_on_reg && (updated >= imt_reg)) begin
         need_next[{b[`SL_BANK_RANK], b[`SL_BANK_BA]}] = 1'b1;
       end
       if (hold_next[b]) force_next[{b[`SL_BANK_RANK], b[`SL_BANK_BA]}] = 1'b1;

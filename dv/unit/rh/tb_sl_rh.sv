@@ -297,13 +297,13 @@ module tb_sl_rh;
 
   // Flags of the activation counts as registered in cycle t
   function automatic bit hold_at(int t, int b);
-    return en_hist[hist(t-1)] && imt != 0 && mmt != 0 && cnt_hist[hist(t-2)][b] >= mmt;
+    return en_hist[hist(t-2)] && imt != 0 && mmt != 0 && cnt_hist[hist(t-2)][b] >= mmt;
   endfunction
 
   function automatic bit need_at(int t, int g);
     bit need = 0;
     for (int b = 0; b < NB; b++) begin
-      if (group_of(b) == g && en_hist[hist(t-1)] && imt != 0 && cnt_hist[hist(t-2)][b] >= imt)
+      if (group_of(b) == g && en_hist[hist(t-2)] && imt != 0 && cnt_hist[hist(t-2)][b] >= imt)
         need = 1;
       if (group_of(b) == g && hold_at(t, b)) need = 1;
     end
