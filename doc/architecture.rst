@@ -1634,7 +1634,9 @@ command it adds 1 for an ACT or subtracts ``RAA_IMT`` for a REF or RFM that
 covers the bank, and compares the new value with both thresholds, so the hold
 (``rh_act_hold``) and the per-group request flags are registered two cycles
 after the issue. That is early enough, since the next ACT to the bank needs a
-PRE first. The RFMsb request is picked from the flags, forced groups first,
+PRE first. The thresholds and ``RH_CFG0.EN`` are registered inside the unit
+before they reach the 64 compares, so a register write takes effect a cycle
+later. The RFMsb request is picked from the flags, forced groups first,
 and groups with ``ref_soon`` set are left out. We drop the request for the
 two cycles after any REF or RFM, because the flags of those cycles do not yet
 include the lowered counts and the scheduler could otherwise take a second
