@@ -115,12 +115,17 @@ endtask
 // Debit at its cap as a frame window opens
 
 // With DEBIT_CAP 1 and PULLIN 0 the refresh of each interval is forced at the timer tick, which
-// the first refresh of an idle controller shows. The frame edges then sweep across the tick.
-task automatic test_ref_cap_frame();
+// the first refresh of an idle controller shows. The frame edges then sweep across the tick. With
+// streaming set, the reset DEBIT_CAP 4 is kept and streaming reads on every bank address of both
+// ranks hold the postponable refresh back, so the debit climbs to the cap and stays there, and
+// each tick forces a refresh as before. REFab pulled in through gaps of the streams leave credit
+// for later intervals, so there the count per interval is left to the device model's rule.
+task automatic test_ref_cap_frame(bit streaming);
   int refi = tim_value[6][15:0];
   longint tick;
   int ticks = 20;
-  ref_cfg = ref_cfg_value(1, 1, 0);
+  int warmup = streaming ? 7 : 2;
+  ref_cfg = streaming ? `SL_REF_CFG_RESET : ref_cfg_value(1, 1, 0);
   ref_window = 400;
   apply_reset();
   boot();
@@ -131,10 +136,23 @@ task automatic test_ref_cap_frame();
     background_traffic(5, 50, 40'h40_0000, 40'h2_0000);
     background_traffic(4, 70, 40'h48_0000, 40'h2_0000);
   join_none
+  if (streaming)
+    for (int p = 0; p < 4; p++)
+    fork
+      automatic int port = p;
+      row_hit_reader(port, 0, port / 2, 2 * (port % 2), 0, 400, 4, 1);
+      row_hit_reader(port, 0, port / 2, 2 * (port % 2) + 1, 1, 400, 4, 1);
+      row_hit_reader(port, 1, port / 2, 2 * (port % 2), 2, 400, 4, 1);
+      row_hit_reader(port, 1, port / 2, 2 * (port % 2) + 1, 3, 400, 4, 1);
+      row_hit_reader(port, 0, 1 - port / 2, 4 + 2 * (port % 2), 2, 400, 4, 1);
+      row_hit_reader(port, 0, 1 - port / 2, 5 + 2 * (port % 2), 3, 400, 4, 1);
+      row_hit_reader(port, 1, 1 - port / 2, 4 + 2 * (port % 2), 0, 400, 4, 1);
+      row_hit_reader(port, 1, 1 - port / 2, 5 + 2 * (port % 2), 1, 400, 4, 1);
+    join_none
 
   for (int phase = 0; phase < 2; phase++) begin
     int from0, from1, ref_ab;
-    longint base = tick + refi * (phase * (ticks + 2) + 2);
+    longint base = tick + refi * (phase * (ticks + 2) + warmup);
     if (phase == 1) csr_write(`SL_CSR_REF_WINDOW, 100);
     wait_until(base - refi / 2);
     from0 = u_ddr0.maint_log.size();
@@ -148,8 +166,9 @@ task automatic test_ref_cap_frame();
     $display("[tb] window of %0d cycles swept across %0d ticks: %0d REFab, %0d REFsb",
              phase ? 100 : 400, ticks, ref_ab, maint_count(0, from0, `SL_CMD_REF, 0) + maint_count(
              1, from1, `SL_CMD_REF, 0));
-    check_refresh_per_tick(from0, from1, ticks, $sformatf("window of %0d cycles", phase ? 100 : 400
-                           ));
+    if (!streaming)
+      check_refresh_per_tick(from0, from1, ticks, $sformatf(
+                             "window of %0d cycles", phase ? 100 : 400));
     if (phase == 0)
       check(ref_ab > 0, "no forced refresh made as a REFab although the REFab fits the window");
     else check(ref_ab == 0, "REFab issued although it does not fit the window");
@@ -569,7 +588,8 @@ endtask
 task automatic run_refresh_test(string name, output bit found);
   found = 1;
   case (name)
-    "ref_cap_frame": fork test_ref_cap_frame(); join
+    "ref_cap_frame": fork test_ref_cap_frame(0); join
+    "ref_cap_frame_streaming": fork test_ref_cap_frame(1); join
     "pick_ref_after_command": fork test_pick_refresh(PICK_REF_AFTER_COMMAND); join
     "pick_refresh_pre_beside_hit": fork test_pick_refresh(PICK_REFRESH_PRE_BESIDE_HIT); join
     "pick_refresh_holds_hits": fork test_pick_refresh(PICK_REFRESH_HOLDS_HITS); join
