@@ -296,6 +296,11 @@ ACTs.
        window of 400 cycles and then of 100 cycles. Every bank address gets
        one refresh per interval, some forced refreshes become REFab in the
        long windows and none in the short ones
+   * - ``top_ref_cap_frame_streaming``, ``top_ref_cap_frame_streaming_s2``
+     - the same sweep at the reset ``DEBIT_CAP`` of 4, with streaming reads
+       on every bank address of both ranks holding the postponable refresh
+       back so that the debit sits at the cap: REFab in the long windows and
+       none in the short ones
    * - ``top_ref_window``
      - ten intervals without a window under streaming reads on every bank
        address (REFsb only, forced at the cap), an edge inside a window after
