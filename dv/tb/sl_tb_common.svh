@@ -561,9 +561,14 @@ endfunction
 function automatic void report_maintenance();
   if ($test$plusargs("MAINT_LOG"))
     foreach (u_ddr0.maint_log[i])
-    $display("[tb] ddr0 cycle %0d: cmd %0d rank %0d ab %0d ba %0d", u_ddr0.maint_log[i].t,
-             u_ddr0.maint_log[i].cmd, u_ddr0.maint_log[i].rank, u_ddr0.maint_log[i].ab,
-             u_ddr0.maint_log[i].ba);
+    $display(
+        "[tb] ddr0 cycle %0d: cmd %0d rank %0d ab %0d ba %0d",
+        u_ddr0.maint_log[i].t,
+        u_ddr0.maint_log[i].cmd,
+        u_ddr0.maint_log[i].rank,
+        u_ddr0.maint_log[i].ab,
+        u_ddr0.maint_log[i].ba
+    );
   for (int sc = 0; sc < 2; sc++) begin
     int ref_ab = sc ? u_ddr1.ref_ab_count : u_ddr0.ref_ab_count;
     int ref_sb = sc ? u_ddr1.ref_sb_count : u_ddr0.ref_sb_count;
@@ -572,9 +577,10 @@ function automatic void report_maintenance();
     int margin = sc ? u_ddr1.refresh_worst_margin : u_ddr0.refresh_worst_margin;
     for (int b = 0; b < 64; b++)
     victims += sc ? u_ddr1.victim_refreshes[b] : u_ddr0.victim_refreshes[b];
-    $display("[tb] ddr%0d: %0d REFab, %0d REFsb, %0d RFMsb, %0d victim refreshes, %0d SRE, %0d SRX, smallest refresh margin %0d",
-             sc, ref_ab, ref_sb, rfm_sb, victims, sc ? u_ddr1.sre_count : u_ddr0.sre_count,
-             sc ? u_ddr1.srx_count : u_ddr0.srx_count, margin);
+    $display(
+        "[tb] ddr%0d: %0d REFab, %0d REFsb, %0d RFMsb, %0d victim refreshes, %0d SRE, %0d SRX, smallest refresh margin %0d",
+        sc, ref_ab, ref_sb, rfm_sb, victims, sc ? u_ddr1.sre_count : u_ddr0.sre_count,
+        sc ? u_ddr1.srx_count : u_ddr0.srx_count, margin);
   end
 endfunction
 
@@ -594,7 +600,8 @@ task automatic check_bank_counters();
     int mits = sc ? u_ddr1.rfm_count[b] + u_ddr1.victim_refreshes[b] :
         u_ddr0.rfm_count[b] + u_ddr0.victim_refreshes[b];
     csr_read(`SL_CSR_BANK_ACT0 + 4 * i, data);
-    check(data == 32'(acts), $sformatf("BANK_ACT[%0d] %0d, the DFI carried %0d ACTs", i, data, acts));
+    check(data == 32'(acts), $sformatf("BANK_ACT[%0d] %0d, the DFI carried %0d ACTs", i, data, acts
+          ));
     csr_read(`SL_CSR_BANK_MIT0 + 4 * i, data);
     check(data == 32'(mits), $sformatf(
           "BANK_MIT[%0d] %0d, the DFI carried %0d RFMs and victim refreshes", i, data, mits));

@@ -247,7 +247,9 @@ module sl_tb_ddr5_model #(
     reset_state();
     tracker_clear();
     maint_print = $test$plusargs("MAINT_PRINT");
-    if ($value$plusargs("TRACKER_BANK=%d", tracker_print_bank) && tracker_print_bank / NUM_BANKS != SC)
+    if ($value$plusargs(
+            "TRACKER_BANK=%d", tracker_print_bank
+        ) && tracker_print_bank / NUM_BANKS != SC)
       tracker_print_bank = -1;
     rddata = '0;
     rddata_valid = 0;
@@ -284,7 +286,7 @@ module sl_tb_ddr5_model #(
   endfunction
 
   function automatic void restart_refresh_rule(int rank);
-    refresh_time[rank] = 0;
+    refresh_time[rank]   = 0;
     refresh_resume[rank] = 0;
     for (int a = 0; a < 4; a++) refresh_done[rank][a] = 0;
   endfunction
@@ -306,8 +308,8 @@ module sl_tb_ddr5_model #(
       `SL_CSR_REF_WINDOW: window_len = data[`SL_REF_WINDOW_LEN];
       `SL_CSR_RH_CFG0: begin
         rh_enable = data[`SL_RH_CFG0_EN];
-        raa_imt = data[`SL_RH_CFG0_RAA_IMT];
-        raa_mmt = data[`SL_RH_CFG0_RAA_MMT];
+        raa_imt   = data[`SL_RH_CFG0_RAA_IMT];
+        raa_mmt   = data[`SL_RH_CFG0_RAA_MMT];
       end
       `SL_CSR_RH_CFG1: begin
         mg_thresh = data[`SL_RH_CFG1_MG_THRESH];
@@ -395,7 +397,7 @@ module sl_tb_ddr5_model #(
   function automatic void tracker_clear();
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int i = 0; i < 16; i++) begin
-        mg_row[b][i] = -1;
+        mg_row[b][i]   = -1;
         mg_count[b][i] = 0;
       end
       mg_pending_row[b] = -1;
@@ -407,8 +409,16 @@ module sl_tb_ddr5_model #(
 
   function automatic void tracker_trigger(int b, int i);
     if (b == tracker_print_bank % NUM_BANKS)
-      $display("[ddr%0d] cycle %0d: %s aggressor row 0x%0h from entry %0d", SC, cycle, bank_name(b),
-               mg_row[b][i], i);
+      $display(
+          "[ddr%0d] cycle %0d: %s aggressor row 0x%0h from entry %0d",
+          SC,
+          cycle,
+          bank_name(
+              b
+          ),
+          mg_row[b][i],
+          i
+      );
     mg_pending_row[b] = mg_row[b][i];
     mg_count[b][i] = 0;
     mg_triggers[b]++;
@@ -426,7 +436,8 @@ module sl_tb_ddr5_model #(
     check(row != mg_pending_row[b], $sformatf(
           "ACT to aggressor row 0x%0h of %s before its victim refresh is done", row, bank_name(b)));
     // An entry with count 0 is empty whatever row it held
-    for (int i = 0; i < 16 && entry < 0; i++) if (mg_count[b][i] != 0 && mg_row[b][i] == row) entry = i;
+    for (int i = 0; i < 16 && entry < 0; i++)
+    if (mg_count[b][i] != 0 && mg_row[b][i] == row) entry = i;
     for (int i = 0; i < 16 && entry < 0; i++)
     if (mg_count[b][i] == 0) begin
       entry = i;
@@ -434,15 +445,25 @@ module sl_tb_ddr5_model #(
     end
     if (entry < 0) begin
       if (b == tracker_print_bank % NUM_BANKS)
-        $display("[ddr%0d] cycle %0d: %s ACT row 0x%0h, every count falls", SC, cycle, bank_name(b),
-                 row);
+        $display(
+            "[ddr%0d] cycle %0d: %s ACT row 0x%0h, every count falls", SC, cycle, bank_name(b), row
+        );
       for (int i = 0; i < 16; i++) mg_count[b][i]--;
       return;
     end
     if (mg_count[b][entry] < 65535) mg_count[b][entry]++;
     if (b == tracker_print_bank % NUM_BANKS)
-      $display("[ddr%0d] cycle %0d: %s ACT row 0x%0h entry %0d count %0d", SC, cycle, bank_name(b),
-               row, entry, mg_count[b][entry]);
+      $display(
+          "[ddr%0d] cycle %0d: %s ACT row 0x%0h entry %0d count %0d",
+          SC,
+          cycle,
+          bank_name(
+              b
+          ),
+          row,
+          entry,
+          mg_count[b][entry]
+      );
     tracker_next(b);
   endfunction
 
@@ -459,8 +480,15 @@ module sl_tb_ddr5_model #(
   function automatic void tracker_victims_done(int b, int aggressor);
     if (!rh_enable) return;
     if (b == tracker_print_bank % NUM_BANKS)
-      $display("[ddr%0d] cycle %0d: %s victim refresh of row 0x%0h done", SC, cycle, bank_name(b),
-               aggressor);
+      $display(
+          "[ddr%0d] cycle %0d: %s victim refresh of row 0x%0h done",
+          SC,
+          cycle,
+          bank_name(
+              b
+          ),
+          aggressor
+      );
     mg_done[b]++;
     if (tracker_exact())
       check(aggressor == mg_pending_row[b], $sformatf(
@@ -787,7 +815,8 @@ module sl_tb_ddr5_model #(
         rfm_count[b]++;
         if (rfm_refreshes_victims) mitigate_bank(b);
       end else refresh_rows(b);
-      if (is_rfm && !ab && ctrl_enable && rh_enable && raa_count[b] > raa_due) raa_due = raa_count[b];
+      if (is_rfm && !ab && ctrl_enable && rh_enable && raa_count[b] > raa_due)
+        raa_due = raa_count[b];
       raa_count[b] = (raa_count[b] > raa_imt) ? raa_count[b] - raa_imt : 0;
     end
     if (is_rfm && !ab && ctrl_enable && rh_enable && raa_imt > 0)
@@ -970,7 +999,7 @@ module sl_tb_ddr5_model #(
       if (refw_mult > 0 && t_refi > 0 && hammer_time % (longint'(refw_mult) * t_refi) == 0)
         for (int b = 0; b < NUM_BANKS; b++)
         for (int i = 0; i < 16; i++) begin
-          mg_row[b][i] = -1;
+          mg_row[b][i]   = -1;
           mg_count[b][i] = 0;
         end
     end

@@ -28,14 +28,26 @@ task automatic row_hit_reader(int port, int sc, int rank, int bg, int ba, int ro
 endtask
 
 // Single lines on random rows of the banks of one rank, so that banks keep opening and closing
-task automatic row_miss_traffic(int port, int sc, int rank, int write_pct,
-                                int max_outstanding = 8);
+task automatic row_miss_traffic(int port, int sc, int rank, int write_pct, int max_outstanding = 8);
   while (maint_traffic) begin
     bit [39:0] where;
     while (maint_traffic && port_outstanding(port) >= max_outstanding) @(posedge clk);
     if (!maint_traffic) break;
-    where = address_at(sc, rank, $urandom_range(7, 0), $urandom_range(3, 0),
-                       $urandom_range(600, 500), $urandom_range(127, 0));
+    where = address_at(
+        sc,
+        rank,
+        $urandom_range(
+            7, 0
+        ),
+        $urandom_range(
+            3, 0
+        ),
+        $urandom_range(
+            600, 500
+        ),
+        $urandom_range(
+            127, 0)
+    );
     if ($urandom_range(99, 0) < write_pct) void'(write_burst(port, where, 1));
     else void'(read_burst(port, where, 1));
     @(posedge clk);
@@ -238,7 +250,7 @@ task automatic test_pick_refresh(pick_refresh_case_e kind);
   wait_until(first_tick + refi * (ticks + 1) - refi / 2);
   check_refresh_per_tick(from_log, from1, ticks, "forced refresh at every tick");
   u_ddr0.trace_on = 0;
-  maint_traffic = 0;
+  maint_traffic   = 0;
   disable fork;
   repeat (2) @(posedge clk);
   wait_idle();
@@ -269,13 +281,17 @@ task automatic test_pick_refresh(pick_refresh_case_e kind);
 
   // The RD and the PRE of one bank never share a cycle
   for (int i = 0; i < u_ddr0.trace.size(); i++)
-  if (u_ddr0.trace[i].cmd == `SL_CMD_PRE)
-    for (int j = (i > 4 ? i - 4 : 0); j < u_ddr0.trace.size() && j < i + 4; j++)
-    if (u_ddr0.trace[j].t == u_ddr0.trace[i].t && u_ddr0.trace[j].cmd inside {`SL_CMD_RD, `SL_CMD_WR})
-      check(!(u_ddr0.trace[j].cs == u_ddr0.trace[i].cs &&
-              u_ddr0.trace[j].bank == u_ddr0.trace[i].bank), $sformatf(
-            "PRE and column command to bank %0d in cycle %0d", u_ddr0.trace[i].bank,
-            u_ddr0.trace[i].t));
+    if (u_ddr0.trace[i].cmd == `SL_CMD_PRE)
+      for (int j = (i > 4 ? i - 4 : 0); j < u_ddr0.trace.size() && j < i + 4; j++)
+        if (u_ddr0.trace[j].t == u_ddr0.trace[i].t && u_ddr0.trace[j].cmd inside {`SL_CMD_RD, `SL_CMD_WR})
+          check(
+              !(u_ddr0.trace[j].cs == u_ddr0.trace[i].cs &&
+              u_ddr0.trace[j].bank == u_ddr0.trace[i].bank),
+              $sformatf(
+              "PRE and column command to bank %0d in cycle %0d",
+              u_ddr0.trace[i].bank,
+              u_ddr0.trace[i].t
+              ));
 
   // Hits held from the forced cycle to the REF of the hit bank, which follows its closing PRE
   if (kind == PICK_REFRESH_HOLDS_HITS)
@@ -312,8 +328,9 @@ task automatic test_pick_refresh(pick_refresh_case_e kind);
             "REFsb at %0d, %0d cycles after the last PRE of its banks", ref_t, ref_t - last_pre));
     end
 
-  $display("[tb] %0d REFs to rank 0 in %0d intervals, %0d with a command to their banks in the 24 cycles before",
-           maint_count(0, from_log, `SL_CMD_REF, -1, 0), ticks, contested);
+  $display(
+      "[tb] %0d REFs to rank 0 in %0d intervals, %0d with a command to their banks in the 24 cycles before",
+      maint_count(0, from_log, `SL_CMD_REF, -1, 0), ticks, contested);
   if (forced_waits.size() > 0) begin
     int worst = 0;
     foreach (forced_waits[i]) if (forced_waits[i] > worst) worst = forced_waits[i];
@@ -359,9 +376,9 @@ task automatic test_ref_window();
   check(maint_count(0, from0, `SL_CMD_REF, 1) + maint_count(1, from1, `SL_CMD_REF, 1) == 0,
         "REFab with no frame window");
   for (int sc = 0; sc < 2; sc++)
-  for (int rank = 0; rank < 2; rank++)
-  check(maint_count(sc, sc ? from1 : from0, `SL_CMD_REF, 0, rank) > 0, $sformatf(
-        "no REFsb on subchannel %0d rank %0d in ten intervals", sc, rank));
+    for (int rank = 0; rank < 2; rank++)
+      check(maint_count(sc, sc ? from1 : from0, `SL_CMD_REF, 0, rank) > 0, $sformatf(
+            "no REFsb on subchannel %0d rank %0d in ten intervals", sc, rank));
 
   // A second edge inside the window restarts it
   maint_traffic = 1;
@@ -376,11 +393,11 @@ task automatic test_ref_window();
   frame_pulse();
   repeat (len + 400) @(posedge clk);
   for (int i = from0; i < u_ddr0.maint_log.size(); i++)
-  if (u_ddr0.maint_log[i].cmd == `SL_CMD_REF && u_ddr0.maint_log[i].ab &&
+    if (u_ddr0.maint_log[i].cmd == `SL_CMD_REF && u_ddr0.maint_log[i].ab &&
       u_ddr0.maint_log[i].t - 1 + u_ddr0.t_rfc1 > first_edge + len + 10)
-    extended = 1;
-  $display("[tb] restarted window: %0d REFab on subchannel 0", maint_count(
-           0, from0, `SL_CMD_REF, 1));
+      extended = 1;
+  $display("[tb] restarted window: %0d REFab on subchannel 0", maint_count(0, from0, `SL_CMD_REF, 1
+           ));
   check(extended, "no REFab ran past the end of the first window after the restarting edge");
 
   // Windows of 600 and 150 cycles, REFab only where it fits
@@ -510,9 +527,9 @@ task automatic test_ref_sb_mode0();
   check(maint_count(0, from0, `SL_CMD_REF, 0) + maint_count(1, from1, `SL_CMD_REF, 0) == 0,
         "REFsb with SB_MODE 0");
   for (int sc = 0; sc < 2; sc++)
-  for (int rank = 0; rank < 2; rank++)
-  check(maint_count(sc, sc ? from1 : from0, `SL_CMD_REF, 1, rank) > 0, $sformatf(
-        "no REFab on subchannel %0d rank %0d", sc, rank));
+    for (int rank = 0; rank < 2; rank++)
+      check(maint_count(sc, sc ? from1 : from0, `SL_CMD_REF, 1, rank) > 0, $sformatf(
+            "no REFab on subchannel %0d rank %0d", sc, rank));
   report_maintenance();
   check_port_counters();
 endtask
@@ -556,8 +573,8 @@ task automatic test_ref_reset(refresh_reset_e kind);
     RESET_IN_ROUND: begin
       first_refresh(from, 0, -1, t);
       wait_until(t + 1);
-      $display("[tb] reset with %0d REFsb of the forced round issued on subchannel 0",
-               maint_count(0, from, `SL_CMD_REF, 0));
+      $display("[tb] reset with %0d REFsb of the forced round issued on subchannel 0", maint_count(
+               0, from, `SL_CMD_REF, 0));
     end
     default: begin
       csr_write(`SL_CSR_CTRL, 32'h1 | (32'h1 << `SL_CTRL_SR_REQ));
@@ -588,17 +605,50 @@ endtask
 task automatic run_refresh_test(string name, output bit found);
   found = 1;
   case (name)
-    "ref_cap_frame": fork test_ref_cap_frame(0); join
-    "ref_cap_frame_streaming": fork test_ref_cap_frame(1); join
-    "pick_ref_after_command": fork test_pick_refresh(PICK_REF_AFTER_COMMAND); join
-    "pick_refresh_pre_beside_hit": fork test_pick_refresh(PICK_REFRESH_PRE_BESIDE_HIT); join
-    "pick_refresh_holds_hits": fork test_pick_refresh(PICK_REFRESH_HOLDS_HITS); join
-    "ref_window": fork test_ref_window(); join
-    "self_refresh": fork test_self_refresh(); join
-    "ref_sb_mode0": fork test_ref_sb_mode0(); join
-    "ref_reset_refab": fork test_ref_reset(RESET_IN_REFAB); join
-    "ref_reset_round": fork test_ref_reset(RESET_IN_ROUND); join
-    "ref_reset_self_refresh": fork test_ref_reset(RESET_IN_SELF_REFRESH); join
+    "ref_cap_frame":
+    fork
+      test_ref_cap_frame(0);
+    join
+    "ref_cap_frame_streaming":
+    fork
+      test_ref_cap_frame(1);
+    join
+    "pick_ref_after_command":
+    fork
+      test_pick_refresh(PICK_REF_AFTER_COMMAND);
+    join
+    "pick_refresh_pre_beside_hit":
+    fork
+      test_pick_refresh(PICK_REFRESH_PRE_BESIDE_HIT);
+    join
+    "pick_refresh_holds_hits":
+    fork
+      test_pick_refresh(PICK_REFRESH_HOLDS_HITS);
+    join
+    "ref_window":
+    fork
+      test_ref_window();
+    join
+    "self_refresh":
+    fork
+      test_self_refresh();
+    join
+    "ref_sb_mode0":
+    fork
+      test_ref_sb_mode0();
+    join
+    "ref_reset_refab":
+    fork
+      test_ref_reset(RESET_IN_REFAB);
+    join
+    "ref_reset_round":
+    fork
+      test_ref_reset(RESET_IN_ROUND);
+    join
+    "ref_reset_self_refresh":
+    fork
+      test_ref_reset(RESET_IN_SELF_REFRESH);
+    join
     default: found = 0;
   endcase
 endtask

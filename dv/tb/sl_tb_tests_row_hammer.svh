@@ -28,19 +28,24 @@ function automatic void check_tracker(int sc);
     int triggers = sc ? u_ddr1.mg_triggers[b] : u_ddr0.mg_triggers[b];
     int seen = sc ? u_ddr1.victim_refreshes[b] : u_ddr0.victim_refreshes[b];
     check(triggers == seen, $sformatf(
-          "subchannel %0d bank %0d: %0d victim refreshes, the tracker expects %0d", sc, b, seen,
-          triggers));
+          "subchannel %0d bank %0d: %0d victim refreshes, the tracker expects %0d",
+          sc,
+          b,
+          seen,
+          triggers
+          ));
   end
 endfunction
 
 function automatic void report_bank(string what, int sc, int b);
-  $display("[tb] %s: subchannel %0d bank %0d: %0d ACTs, %0d RFMsb, %0d victim refreshes (tracker %0d), hammer max %0d of %0d",
-           what, sc, b, sc ? u_ddr1.act_count[b] : u_ddr0.act_count[b],
-           sc ? u_ddr1.rfm_count[b] : u_ddr0.rfm_count[b],
-           sc ? u_ddr1.victim_refreshes[b] : u_ddr0.victim_refreshes[b],
-           sc ? u_ddr1.mg_triggers[b] : u_ddr0.mg_triggers[b],
-           sc ? u_ddr1.hammer_max : u_ddr0.hammer_max,
-           sc ? u_ddr1.hammer_threshold : u_ddr0.hammer_threshold);
+  $display(
+      "[tb] %s: subchannel %0d bank %0d: %0d ACTs, %0d RFMsb, %0d victim refreshes (tracker %0d), hammer max %0d of %0d",
+      what, sc, b, sc ? u_ddr1.act_count[b] : u_ddr0.act_count[b],
+      sc ? u_ddr1.rfm_count[b] : u_ddr0.rfm_count[b],
+      sc ? u_ddr1.victim_refreshes[b] : u_ddr0.victim_refreshes[b],
+      sc ? u_ddr1.mg_triggers[b] : u_ddr0.mg_triggers[b],
+      sc ? u_ddr1.hammer_max : u_ddr0.hammer_max,
+      sc ? u_ddr1.hammer_threshold : u_ddr0.hammer_threshold);
 endfunction
 
 // Mitigation seen on one bank of subchannel 0 and its counters
@@ -49,7 +54,8 @@ task automatic finish_hammer(int b, bit expect_victims = 1, bit exact_tracker = 
   repeat (500) @(posedge clk);
   report_bank("hammered bank", 0, b);
   check(u_ddr0.rfm_count[b] > 0, "no RFMsb covered the hammered bank");
-  if (expect_victims) check(u_ddr0.victim_refreshes[b] > 0, "no victim refresh on the hammered bank");
+  if (expect_victims)
+    check(u_ddr0.victim_refreshes[b] > 0, "no victim refresh on the hammered bank");
   if (exact_tracker) begin
     check_tracker(0);
     check_tracker(1);
@@ -257,8 +263,8 @@ task automatic test_rh_no_slot();
   program_slots(32'h1, 1);
   earlier = u_ddr0.victim_refreshes[b];
   hammer_rows(5, 0, 0, 3, 1, rows, 300);
-  $display("[tb] one slot of an idle port: %0d victim refreshes", u_ddr0.victim_refreshes[b] -
-           earlier);
+  $display("[tb] one slot of an idle port: %0d victim refreshes",
+           u_ddr0.victim_refreshes[b] - earlier);
   check(u_ddr0.victim_refreshes[b] > earlier, "no victim refresh with one slot of an idle port");
 
   // Back to the reset table, whose mitigation slots take the charges still pending
@@ -291,7 +297,8 @@ task automatic test_rh_table_clear();
            u_ddr0.victim_refreshes[b]);
   check(u_ddr0.victim_refreshes[b] == 0, $sformatf(
         "%0d victim refreshes although no row reached M between table clears",
-        u_ddr0.victim_refreshes[b]));
+        u_ddr0.victim_refreshes[b]
+        ));
 
   start = cycle;
   hammer_rows(5, 0, 0, 5, 3, rows, 140);
@@ -337,8 +344,9 @@ task automatic test_rh_self_refresh();
       @(posedge clk);
       due = (round < 2) ? u_ddr0.raa_count[b] >= 4 : u_ddr0.mg_pending_row[b] >= 0;
     end
-    check(due, $sformatf("round %0d: no %s on the bank", round, round < 2 ? "RFMsb due" :
-                         "victim refresh pending"));
+    check(due, $sformatf(
+          "round %0d: no %s on the bank", round, round < 2 ? "RFMsb due" : "victim refresh pending"
+          ));
     $display("[tb] round %0d: SR_REQ at %0d, activation count %0d, pending aggressor 0x%0h", round,
              cycle, u_ddr0.raa_count[b], u_ddr0.mg_pending_row[b]);
     csr_write(`SL_CSR_CTRL, 32'h1 | (32'h1 << `SL_CTRL_SR_REQ));
@@ -397,15 +405,42 @@ endtask
 task automatic run_row_hammer_test(string name, output bit found);
   found = 1;
   case (name)
-    "rh_single": fork test_rh_pattern(HAMMER_SINGLE); join
-    "rh_double": fork test_rh_pattern(HAMMER_DOUBLE); join
-    "rh_many_rows": fork test_rh_pattern(HAMMER_MANY); join
-    "rh_stream_rfm": fork test_rh_stream_rfm(); join
-    "rh_rfm_ref_stack": fork test_rh_rfm_ref_stack(); join
-    "rh_no_slot": fork test_rh_no_slot(); join
-    "rh_table_clear": fork test_rh_table_clear(); join
-    "rh_reset": fork test_rh_reset(); join
-    "rh_self_refresh": fork test_rh_self_refresh(); join
+    "rh_single":
+    fork
+      test_rh_pattern(HAMMER_SINGLE);
+    join
+    "rh_double":
+    fork
+      test_rh_pattern(HAMMER_DOUBLE);
+    join
+    "rh_many_rows":
+    fork
+      test_rh_pattern(HAMMER_MANY);
+    join
+    "rh_stream_rfm":
+    fork
+      test_rh_stream_rfm();
+    join
+    "rh_rfm_ref_stack":
+    fork
+      test_rh_rfm_ref_stack();
+    join
+    "rh_no_slot":
+    fork
+      test_rh_no_slot();
+    join
+    "rh_table_clear":
+    fork
+      test_rh_table_clear();
+    join
+    "rh_reset":
+    fork
+      test_rh_reset();
+    join
+    "rh_self_refresh":
+    fork
+      test_rh_self_refresh();
+    join
     default: found = 0;
   endcase
 endtask
