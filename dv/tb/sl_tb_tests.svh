@@ -520,8 +520,9 @@ endtask
 
 // A partial write over an uncorrectable line poisons it
 task automatic test_poison();
-  bit [39:0] addr [4];
+  bit [39:0] addr[4];
   bit [31:0] data;
+  int from;
   apply_reset();
   boot();
   ras_monitor_start();
@@ -552,13 +553,23 @@ task automatic test_poison();
     end
   end
 
-  // Partial write, then reads that forward or meet the merge
+  // Partial write, then reads that forward or meet the merge. A line is read once by its merge
+  // read, which is never retried, and twice more if the host read was admitted first.
+  from = ras_columns.size();
   for (int i = 0; i < 4; i++) begin
     void'(write_burst(i < 2 ? 0 : 5, addr[i] + 8, 0, 3, 1, 100));
     void'(read_burst(i < 2 ? 0 : 2, addr[i], 1));
   end
   wait_idle();
   repeat (2000) @(posedge clk);
+  for (int i = 0; i < 4; i++)
+    check(line_columns(from, addr[i][39:6], 0) inside {1, 3}, $sformatf(
+          "line 0x%0h read %0d times by a partial write and a read",
+          addr[i][39:6],
+          line_columns(
+              from, addr[i][39:6], 0
+          )
+          ));
   u_ddr0.clear_faults();
   u_ddr1.clear_faults();
   model.line_fault.delete();
