@@ -947,15 +947,16 @@ module sl_tb_ddr5_model #(
   always @(posedge clk) begin
     cycle <= cycle + 1;
 
-    // Outputs are unknown until the controller has seen its first reset edge
-    if (cmd0_valid === 1'bx && cmd1_valid === 1'bx && cycle < 4) begin
+    // The controller is in reset from time 0, but its outputs are unknown, or random in a
+    // two-state simulator, until its first reset edge. The first four edges are not checked.
+    if (cycle < 4) begin
     end else if (cmd0_valid !== 1'b1)
       check(
           cmd0_valid === 1'b0 &&
             {cmd0_cmd, cmd0_cs, cmd0_bg, cmd0_ba, cmd0_addr, cmd0_ab, cmd0_payload} === '0,
           "slot 0 unknown or fields not zero while idle");
     else row_command(cmd0_cmd, cmd0_cs, cmd0_bg, cmd0_ba, cmd0_addr, cmd0_ab, cmd0_payload, cycle);
-    if (cmd1_valid === 1'bx && cycle < 4) begin
+    if (cycle < 4) begin
     end else if (cmd1_valid !== 1'b1)
       check(
           cmd1_valid === 1'b0 &&
@@ -965,7 +966,7 @@ module sl_tb_ddr5_model #(
       column_command(cmd1_cmd, cmd1_cs, cmd1_bg, cmd1_ba, cmd1_addr, cmd1_ab, cmd1_payload, cycle);
 
     // REF, RFM and SRE never share a cycle with a column command to their rank
-    if (cmd0_valid === 1'b1 && cmd1_valid === 1'b1 &&
+    if (cycle >= 4 && cmd0_valid === 1'b1 && cmd1_valid === 1'b1 &&
         cmd0_cmd inside {`SL_CMD_REF, `SL_CMD_RFM, `SL_CMD_SRE})
       check((cmd0_cs & cmd1_cs) == 0, $sformatf(
             "command %0d beside a column command to rank mask %0d", cmd0_cmd, cmd1_cs));
@@ -974,7 +975,7 @@ module sl_tb_ddr5_model #(
     if (reset_grace > 0) begin
       reset_grace--;
       write_queue.delete();
-    end else write_data(cycle);
+    end else if (cycle >= 4) write_data(cycle);
     if (wrdata_en) wr_busy_cycles++;
     if (rddata_valid) rd_busy_cycles++;
     if (wrdata_en || rddata_valid) busy_cycles++;
