@@ -1,8 +1,14 @@
 # Synthesis of sl_ddrc, or of one of its units, at the ASAP7 slow corner (RVT), RAMs as kit macros.
-# Usage: gatesyn tools/syn.tcl OUT_DIR [TOP]
+# Usage: gatesyn tools/syn.tcl OUT_DIR [TOP [flat|grouped]]
+# The flat pass gives timing and the reports by endpoint. The grouped pass keeps
+# every module, optimised across the borders, only to count cells by unit: it
+# cannot restructure fan-out over a border, so its slacks are not used.
 set out [lindex $argv 0]
 set top sl_ddrc
 if {[llength $argv] > 1} { set top [lindex $argv 1] }
+set mode flat
+if {[llength $argv] > 2} { set mode [lindex $argv 2] }
+if {$mode ni {flat grouped}} { error "unknown pass $mode" }
 set threads 4
 if {[info exists ::env(SYN_THREADS)]} { set threads $::env(SYN_THREADS) }
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -48,19 +54,21 @@ set present {}
 foreach {label pattern module} $units {
   if {[lsearch -exact $files rtl/$module.v] >= 0} { lappend present $label $pattern $module }
 }
-# Every module keeps its hierarchy only to group the cells, which are
-# optimised over the borders as in a flat run
-set_keep_hierarchy -all -across
+if {$mode eq "grouped"} { set_keep_hierarchy -all -across }
 
 read_rtl -top $top -include rtl -define SL_RAM_MACROS=1 {*}$files
 read_sdc syn/sl_ddrc.sdc
 set_thread_count $threads
 synthesize
 report_results
-report_cell_usage > $out/cells.rpt
-report_checks -path_count 40 -format end > $out/endpoints.rpt
-report_checks -path_count 10 > $out/paths.rpt
-write_netlist $out/$top.syn.v
+if {$mode eq "flat"} {
+  report_cell_usage > $out/cells.rpt
+  report_checks -path_count 40 -format end > $out/endpoints.rpt
+  report_checks -path_count 10 > $out/paths.rpt
+  write_netlist $out/$top.syn.v
+} else {
+  write_netlist $out/$top.grouped.v
+}
 
 proc module_total {module} {
   upvar #0 own own children children
@@ -75,7 +83,7 @@ proc module_total {module} {
 }
 
 # Reports by unit, for the whole block only
-if {$top eq "sl_ddrc"} {
+if {$top eq "sl_ddrc" && $mode eq "flat"} {
   # Worst register endpoint inside each unit
   file delete -force $out/units.rpt
   foreach {label pattern module} $present {
@@ -85,6 +93,24 @@ if {$top eq "sl_ddrc"} {
     report_checks -path_count 1 -format end -to [get_pins -hierarchical $pattern/D] >> $out/units.rpt
   }
 
+  # Register groups of over 4,096 bits, which belong behind the RAM wrapper
+  set groups [dict create]
+  foreach cell [all_registers -cells] {
+    if {[get_property $cell is_macro]} { continue }
+    set name [get_full_name $cell]
+    regsub {\$.*$} $name {} name
+    regsub {(\[[0-9]+\])+$} $name {} name
+    dict incr groups $name
+  }
+  set report [open $out/storage.rpt w]
+  puts $report "Register groups of over 4096 bits outside the RAM macros"
+  dict for {name bits} $groups {
+    if {$bits > 4096} { puts $report [format "%8d %s" $bits $name] }
+  }
+  close $report
+  report_memories > $out/memories.rpt
+}
+if {$top eq "sl_ddrc" && $mode eq "grouped"} {
   # Cells, registers and area by unit, read back from the hierarchical netlist
   set cell_area [dict create]
   foreach cell [get_lib_cells */*] {
@@ -100,7 +126,7 @@ if {$top eq "sl_ddrc"} {
   set own [dict create]
   set children [dict create]
   set module ""
-  set channel [open $out/$top.syn.v]
+  set channel [open $out/$top.grouped.v]
   while {[gets $channel line] >= 0} {
     if {[regexp {^module\s+\\?(\S+)\s*\(} $line -> name]} {
       set module $name
@@ -142,21 +168,4 @@ if {$top eq "sl_ddrc"} {
   puts $report [format "%-8s %9s %10d %10d %12.1f" top - $top_cells $top_registers $top_area]
   puts $report [format "%-8s %9s %10d %10d %12.1f" total - $cells $registers $area]
   close $report
-
-  # Register groups of over 4,096 bits, which belong behind the RAM wrapper
-  set groups [dict create]
-  foreach cell [all_registers -cells] {
-    if {[get_property $cell is_macro]} { continue }
-    set name [get_full_name $cell]
-    regsub {\$.*$} $name {} name
-    regsub {(\[[0-9]+\])+$} $name {} name
-    dict incr groups $name
-  }
-  set report [open $out/storage.rpt w]
-  puts $report "Register groups of over 4096 bits outside the RAM macros"
-  dict for {name bits} $groups {
-    if {$bits > 4096} { puts $report [format "%8d %s" $bits $name] }
-  }
-  close $report
-  report_memories > $out/memories.rpt
 }
