@@ -819,6 +819,10 @@ module sl_tb_ddr5_model #(
         raa_due = raa_count[b];
       raa_count[b] = (raa_count[b] > raa_imt) ? raa_count[b] - raa_imt : 0;
     end
+    if (maint_print && is_rfm)
+      $display(
+          "[ddr%0d] cycle %0d: highest activation count of the RFMsb's banks %0d", SC, t, raa_due
+      );
     if (is_rfm && !ab && ctrl_enable && rh_enable && raa_imt > 0)
       check(raa_due >= raa_imt, $sformatf(
             "RFMsb to rank %0d bank address %0d with every activation count below RAA_IMT (%0d)",

@@ -110,6 +110,29 @@ endtask
 // ---------------------------------------------------------------------------
 // Refresh management against streaming row hits
 
+sl_tb_burst hit_stream_bursts[$];
+
+// The slowest streaming read and the maintenance of subchannel 0 during its wait
+function automatic void report_slowest_stream();
+  sl_tb_burst worst;
+  foreach (hit_stream_bursts[i])
+  if (hit_stream_bursts[i].latency >= 0 && (worst == null || hit_stream_bursts[i].latency > worst.latency))
+    worst = hit_stream_bursts[i];
+  if (worst == null) return;
+  $display("[tb] slowest streaming read: %s, AR at %0d, first R at %0d", worst.describe(),
+           worst.t_accept, worst.t_first_valid);
+  foreach (u_ddr0.maint_log[i])
+  if (u_ddr0.maint_log[i].t >= worst.t_accept - 60 && u_ddr0.maint_log[i].t <= worst.t_first_valid)
+    $display(
+        "[tb]   cycle %0d: command %0d rank %0d ab %0d ba %0d",
+        u_ddr0.maint_log[i].t,
+        u_ddr0.maint_log[i].cmd,
+        u_ddr0.maint_log[i].rank,
+        u_ddr0.maint_log[i].ab,
+        u_ddr0.maint_log[i].ba
+    );
+endfunction
+
 task automatic stream_hits(int port, int sc, int rank, int bg, int ba, int row, int period,
                            int max_outstanding);
   int column = 4 * port;
@@ -120,6 +143,7 @@ task automatic stream_hits(int port, int sc, int rank, int bg, int ba, int row, 
     b = new(port, 0, address_at(sc, rank, bg, ba, row, column), 1, 5, 1, port);
     b.streaming = 1;
     submit(b);
+    hit_stream_bursts.push_back(b);
     column = (column + 1) % 128;
     repeat (period) @(posedge clk);
   end
@@ -164,6 +188,7 @@ task automatic test_rh_stream_rfm();
   disable fork;
   $display("[tb] streaming requests %0d, worst AR-to-first-R latency %0d cycles (target 192)",
            model.streaming_count, model.streaming_worst);
+  report_slowest_stream();
   $display("[tb] bank address 0 of rank 0: %0d RFMsb, %0d REFsb", u_ddr0.maint_count(
            from, `SL_CMD_RFM, 0, 0), u_ddr0.maint_count(from, `SL_CMD_REF, 0, 0));
   check(model.streaming_count > 0, "no streaming request measured");
@@ -223,6 +248,7 @@ task automatic test_rh_rfm_ref_stack();
   end
   $display("[tb] streaming requests %0d, worst AR-to-first-R latency %0d cycles (target 192)",
            model.streaming_count, model.streaming_worst);
+  report_slowest_stream();
   $display("[tb] rank 0: %0d RFMsb, the closest %0d cycles before a tick, %0d REFsb",
            u_ddr0.maint_count(from, `SL_CMD_RFM, 0, 0), closest, u_ddr0.maint_count(
            from, `SL_CMD_REF, 0, 0));
