@@ -107,6 +107,7 @@ module sl_tb_ddr5_model #(
     int rank;
     bit ab;
     int ba;
+    int count;
   } maint_t;
   maint_t maint_log[$];
   bit maint_print = 0;
@@ -792,7 +793,7 @@ module sl_tb_ddr5_model #(
     int raa_due = 0;
     check_rank_free(rank, t, what);
     check_banks_idle(rank, ab ? -1 : ba, t, what);
-    maint_log.push_back('{t, is_rfm ? `SL_CMD_RFM : `SL_CMD_REF, rank, ab, ba});
+    maint_log.push_back('{t, is_rfm ? `SL_CMD_RFM : `SL_CMD_REF, rank, ab, ba, 0});
     if (maint_print) $display("[ddr%0d] cycle %0d: %s rank %0d ba %0d", SC, t, what, rank, ba);
     if (ctrl_enable && is_rfm) check(!ab, "RFMab issued by the scheduler");
     if (ctrl_enable && !is_rfm && ab && sb_mode)
@@ -819,6 +820,7 @@ module sl_tb_ddr5_model #(
         raa_due = raa_count[b];
       raa_count[b] = (raa_count[b] > raa_imt) ? raa_count[b] - raa_imt : 0;
     end
+    if (is_rfm) maint_log[$].count = raa_due;
     if (maint_print && is_rfm)
       $display(
           "[ddr%0d] cycle %0d: highest activation count of the RFMsb's banks %0d", SC, t, raa_due
@@ -869,7 +871,7 @@ module sl_tb_ddr5_model #(
           check_banks_idle(rank, -1, t, "SRE");
           rank_sr[rank] = 1;
           sre_count++;
-          maint_log.push_back('{t, cmd, rank, 0, 0});
+          maint_log.push_back('{t, cmd, rank, 0, 0, 0});
           if (maint_print) $display("[ddr%0d] cycle %0d: SRE rank %0d", SC, t, rank);
         end
         `SL_CMD_SRX: begin
@@ -877,7 +879,7 @@ module sl_tb_ddr5_model #(
           rank_sr[rank] = 0;
           rank_block[rank] = t + t_xs;
           srx_count++;
-          maint_log.push_back('{t, cmd, rank, 0, 0});
+          maint_log.push_back('{t, cmd, rank, 0, 0, 0});
           if (maint_print) $display("[ddr%0d] cycle %0d: SRX rank %0d", SC, t, rank);
 
           // The debit and T restart from zero tXS after the SRX

@@ -133,6 +133,48 @@ function automatic void report_slowest_stream();
     );
 endfunction
 
+// An RFMsb that is not forced (its banks below RAA_MMT) waits while a streaming read to one of its
+// banks is queued. A read counts as queued from 14 cycles after its AR (queue entry plus the wait
+// for its port's slot) until three cycles before its RD on the DFI, and the RFMsb was chosen two
+// cycles before its own DFI cycle.
+function automatic int rfm_beside_streams(int rank, int ba);
+  int n = 0;
+  longint rd_time[bit [30:0]][$];
+  foreach (u_ddr0.trace[i])
+  if (u_ddr0.trace[i].cmd == `SL_CMD_RD) rd_time[u_ddr0.trace[i].fold].push_back(u_ddr0.trace[i].t);
+  foreach (hit_stream_bursts[j]) begin
+    sl_tb_burst b = hit_stream_bursts[j];
+    bit [30:0] fold = fold_of(b.addr);
+    longint rd = -1;
+    if (!rd_time.exists(fold)) continue;
+    foreach (rd_time[fold][k])
+    if (rd_time[fold][k] > b.t_accept) begin
+      rd = rd_time[fold][k];
+      break;
+    end
+    if (rd < 0) continue;
+    foreach (u_ddr0.maint_log[i]) begin
+      longint t = u_ddr0.maint_log[i].t;
+      if (u_ddr0.maint_log[i].cmd != `SL_CMD_RFM || u_ddr0.maint_log[i].rank != rank ||
+          u_ddr0.maint_log[i].ba != ba || u_ddr0.maint_log[i].count >= u_ddr0.raa_mmt)
+        continue;
+      if (b.t_accept + 14 <= t - 2 && t - 2 <= rd - 3) begin
+        n++;
+        if (n <= 5)
+          $display(
+              "[tb] RFMsb at %0d (activation count %0d) while %s waits, AR at %0d, RD at %0d",
+              t,
+              u_ddr0.maint_log[i].count,
+              b.describe(),
+              b.t_accept,
+              rd
+          );
+      end
+    end
+  end
+  return n;
+endfunction
+
 task automatic stream_hits(int port, int sc, int rank, int bg, int ba, int row, int period,
                            int max_outstanding);
   int column = 4 * port;
@@ -173,6 +215,7 @@ task automatic test_rh_stream_rfm();
   apply_reset();
   boot();
   from = u_ddr0.maint_log.size();
+  u_ddr0.trace_on = 1;
   maint_traffic = 1;
   for (int p = 0; p < 4; p++)
   fork
@@ -189,6 +232,8 @@ task automatic test_rh_stream_rfm();
   $display("[tb] streaming requests %0d, worst AR-to-first-R latency %0d cycles (target 192)",
            model.streaming_count, model.streaming_worst);
   report_slowest_stream();
+  check(rfm_beside_streams(0, 0) == 0,
+        "RFMsb that is not forced issued while a streaming read to its banks was queued");
   $display("[tb] bank address 0 of rank 0: %0d RFMsb, %0d REFsb", u_ddr0.maint_count(
            from, `SL_CMD_RFM, 0, 0), u_ddr0.maint_count(from, `SL_CMD_REF, 0, 0));
   check(model.streaming_count > 0, "no streaming request measured");
@@ -219,6 +264,7 @@ task automatic test_rh_rfm_ref_stack();
   for (int ba = 1; ba < 4; ba++) if (idle_ref[ba] < first_tick) first_tick = idle_ref[ba];
 
   from = u_ddr0.maint_log.size();
+  u_ddr0.trace_on = 1;
   maint_traffic = 1;
   for (int p = 0; p < 4; p++)
   fork
@@ -249,6 +295,8 @@ task automatic test_rh_rfm_ref_stack();
   $display("[tb] streaming requests %0d, worst AR-to-first-R latency %0d cycles (target 192)",
            model.streaming_count, model.streaming_worst);
   report_slowest_stream();
+  check(rfm_beside_streams(0, 0) == 0,
+        "RFMsb that is not forced issued while a streaming read to its banks was queued");
   $display("[tb] rank 0: %0d RFMsb, the closest %0d cycles before a tick, %0d REFsb",
            u_ddr0.maint_count(from, `SL_CMD_RFM, 0, 0), closest, u_ddr0.maint_count(
            from, `SL_CMD_REF, 0, 0));
