@@ -103,10 +103,11 @@ revised plan. The specification gives the resulting rules in full.
        worst-case sum as a table.
      - ``top_stream_latency`` for the load of the requirements (a known
        issue, see the list). ``top_rh_stream_rfm`` and
-       ``top_rh_rfm_ref_stack`` check that streaming reads on a bank that
-       gets RFMsb and forced REFsb stay within 192 cycles (at seed 2 an RFMsb
-       that is not forced still stacks with the next forced REFsb, a known
-       issue), and ``top_ref_cap_frame``
+       ``top_rh_rfm_ref_stack`` check that an RFMsb that is not forced waits
+       while a streaming read to its banks is queued, and that streaming
+       reads on a bank with RFMsb and forced REFsb stay within 192 cycles.
+       Both fail the first check, and at seed 2 such an RFMsb stacks with the
+       next forced REFsb to 198 cycles (known issues). ``top_ref_cap_frame``
        and ``top_ref_window`` check that a REFab is issued only inside a
        window and only if it ends before the window closes.
    * - 8
