@@ -345,7 +345,8 @@ ACTs.
    * - ``top_rh_stream_rfm``, ``top_rh_stream_rfm_s2``
      - refresh management due on a bank holding streaming row hits: host reads
        to other rows of the bank while four streaming ports hit it, RFMsb
-       issued and every streaming read within 192 cycles
+       issued, none that is not forced while a streaming read to its banks
+       waits for its RD, and every streaming read within 192 cycles
    * - ``top_rh_rfm_ref_stack``, ``top_rh_rfm_ref_stack_s2``
      - the same load with ``DEBIT_CAP`` 1: no RFMsb starts when the tick that
        forces the REFsb of its banks falls before it ends, and every streaming
