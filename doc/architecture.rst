@@ -933,7 +933,10 @@ after the last cycle of the request. A new operation is chosen in this
 order: a forced refresh, a forced RFM, a victim refresh, and then a refresh or
 RFM that is not forced and not held back by a streaming read. The victim
 refresh goes ahead of postponable work because ACTs to its aggressor row,
-which is often a streaming row, are held until it is done.
+which is often a streaming row, are held until it is done. An RFM or a victim
+refresh of a rank in self-refresh does not start until the rank has left it,
+so it cannot hold the serialized maintenance while another rank waits for its
+SRE.
 
 .. list-table:: Ports of ``sl_sched``
    :header-rows: 1

@@ -118,8 +118,10 @@ module sl_sched_maint (
 
   assign vr_area = {{(`SL_NUM_BANKS - 1) {1'b0}}, 1'b1} << s_vr_bank;
   assign ref_go = s_ref_valid & (s_ref_force | (~retry_wait & ~|(ref_area & stream_bank)));
-  assign rfm_go = s_rfm_valid & (s_rfm_force | (~retry_wait & ~|(rfm_area & stream_bank)));
-  assign vr_go = s_vr_valid & ~retry_wait;
+  // An RFM or a victim refresh of a rank in self-refresh waits until it has left it
+  assign rfm_go = s_rfm_valid & ~self_refresh_reg[s_rfm_rank] &
+                  (s_rfm_force | (~retry_wait & ~|(rfm_area & stream_bank)));
+  assign vr_go = s_vr_valid & ~retry_wait & ~self_refresh_reg[s_vr_bank[`SL_BANK_RANK]];
 
   // Forced work first, then a victim refresh, whose aggressor row may hold
   // streaming reads, then refresh and RFM that can still be postponed

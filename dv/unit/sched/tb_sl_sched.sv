@@ -222,6 +222,9 @@ module tb_sl_sched;
             act_t[r*32+g*4+m_row_ba] = max2(act_t[r*32+g*4+m_row_ba], t + T_RFCSB);
           end
         end
+        `SL_CMD_SRE: check(legal_ref_rank(r, t), "SRE illegal");
+        `SL_CMD_SRX:
+        for (int x = r * 32; x < r * 32 + 32; x++) act_t[x] = max2(act_t[x], t + T_RFC1);
         default: fail($sformatf("unexpected row command %0d", m_row_cmd));
       endcase
     end
@@ -1056,6 +1059,80 @@ module tb_sl_sched;
              rs_done - rs_req);
   endtask
 
+  // Rank 1 enters self-refresh, then an RFMsb and a victim refresh of rank 1
+  // are requested. They must wait until the SRX, while the SRE of rank 0 still
+  // goes through the serialized maintenance.
+  bit sr_watch = 0;
+  bit sr_in[2];
+  int unsigned sr_bad = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && sr_watch && m_row_valid) begin
+      if (sr_in[m_row_rank] && m_row_cmd != `SL_CMD_SRX) sr_bad++;
+      if (m_row_cmd == `SL_CMD_SRE) sr_in[m_row_rank] = 1;
+      if (m_row_cmd == `SL_CMD_SRX) sr_in[m_row_rank] = 0;
+    end
+  end
+
+  task automatic sr_ref(int cmd, int rank, output int cycles);
+    s_ref_valid <= 1;
+    s_ref_cmd   <= cmd;
+    s_ref_ab    <= 0;
+    s_ref_rank  <= rank;
+    s_ref_ba    <= 0;
+    s_ref_force <= 1;
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+    end while (!s_ref_done && cycles < 2000);
+    s_ref_valid <= 0;
+    s_ref_force <= 0;
+    @(posedge clk);
+  endtask
+
+  task automatic t_sr_maint();
+    int n;
+    int unsigned rfm_done = 0, vr_done = 0;
+    sr_watch = 1;
+    sr_ref(`SL_CMD_SRE, 1, n);
+    check(n < 2000, "SRE of rank 1 not issued");
+    s_rfm_valid <= 1;
+    s_rfm_rank  <= 1;
+    s_rfm_ba    <= 2;
+    s_rfm_force <= 1;
+    s_vr_valid  <= 1;
+    s_vr_bank   <= 32 + 5;
+    s_vr_row    <= 150;
+    wait_cycles(20);
+    sr_ref(`SL_CMD_SRE, 0, n);
+    check(n < 200, $sformatf("SRE of rank 0 took %0d cycles behind maintenance of rank 1", n));
+    sr_ref(`SL_CMD_SRX, 0, n);
+    check(n < 200, "SRX of rank 0 not issued");
+    wait_cycles(20);
+    sr_ref(`SL_CMD_SRX, 1, n);
+    check(n < 200, "SRX of rank 1 not issued");
+    n = 0;
+    while ((s_rfm_valid || s_vr_valid) && n < 2000) begin
+      @(posedge clk);
+      if (s_rfm_done) begin
+        s_rfm_valid <= 0;
+        s_rfm_force <= 0;
+        rfm_done++;
+      end
+      if (s_vr_done) begin
+        s_vr_valid <= 0;
+        vr_done++;
+      end
+      n++;
+    end
+    drain_all();
+    sr_watch = 0;
+    check(rfm_done == 1 && vr_done == 1,
+          "RFMsb and victim refresh of rank 1 not done after its SRX");
+    check(sr_bad == 0, $sformatf("%0d commands to a rank in self-refresh", sr_bad));
+  endtask
+
   task automatic t_random(int n, int wr_pct, int miss_pct, bit errs);
     int cur_row[64];
     for (int b = 0; b < 64; b++) cur_row[b] = $urandom_range(0, 7);
@@ -1202,6 +1279,7 @@ module tb_sl_sched;
       "retry_maint":  t_retry_maint();
       "ref_withdraw": t_ref_withdraw();
       "ref_stream":   t_ref_stream();
+      "sr_maint":     t_sr_maint();
       default:        fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
