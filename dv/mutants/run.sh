@@ -14,7 +14,7 @@ out=${MUTANT_OUT:-build/mutants}
 mkdir -p "$out"
 jobs=${JOBS:-$(nproc)}
 
-enabled=${MUTANT_UNITS:-$(grep -v '^#' "$units" | awk 'NF {print $1}')}
+enabled=$(echo ${MUTANT_UNITS:-$(grep -v '^#' "$units" | awk 'NF {print $1}')} | tr ' ' '\n')
 
 run_mutant() {
   local id=$1 unit=$2 path=$3 line=$4 old=$5 new=$6 test=$7
