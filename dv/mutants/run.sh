@@ -75,4 +75,4 @@ tail -n +2 "$table" | while IFS=$'\t' read -r id unit path line kind op old new 
   if echo "$enabled" | grep -qx "$unit"; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$path" "$line" "$old" "$new" "$test"
   fi
-done | xargs -0 -n 7 -P "$jobs" bash -c 'run_mutant "$@"' _ | sort
+done | xargs -0 -r -n 7 -P "$jobs" bash -c 'run_mutant "$@"' _ | sort
