@@ -75,6 +75,7 @@ module sl_tb_ddr5_model #(
   int hammer_max = 0;
   string hammer_max_where = "";
   longint hammer_time = 0;
+  bit ctrl_enable_late = 0;
   int bank_acts_since_reset[NUM_BANKS];
 
   // Frequent-row tables as specified, fed with the ACTs seen on the DFI. Exact only until the
@@ -340,6 +341,7 @@ module sl_tb_ddr5_model #(
     mg_thresh = 1024;
     refw_mult = 8192;
     hammer_time = 0;
+    ctrl_enable_late = 0;
     frame_edges.delete();
     frame_lengths.delete();
     for (int r = 0; r < 2; r++) restart_refresh_rule(r);
@@ -1001,7 +1003,8 @@ module sl_tb_ddr5_model #(
 
     // Refresh interval rule. After T cycles of running refresh every bank address of the rank
     // has had at least floor(T / REFI) - DEBIT_CAP - 1 refreshes.
-    if (ctrl_enable) begin
+    // CTRL.ENABLE reaches the tracker's clear counter one cycle after the testbench notes the write
+    if (ctrl_enable_late) begin
       hammer_time++;
       if (refw_mult > 0 && t_refi > 0 && hammer_time % (longint'(refw_mult) * t_refi) == 0)
         for (int b = 0; b < NUM_BANKS; b++)
@@ -1010,6 +1013,7 @@ module sl_tb_ddr5_model #(
           mg_count[b][i] = 0;
         end
     end
+    ctrl_enable_late = ctrl_enable;
     for (int r = 0; r < 2; r++) begin
       int required;
       if (!(refresh_check_on && ctrl_enable && ref_enable && ranks_used[r] && !rank_sr[r]) ||
