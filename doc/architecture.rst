@@ -915,7 +915,9 @@ Decode events, scrub completions and write-back drops go to ``sl_ras``.
 Maintenance requests from ``sl_ref`` and ``sl_rh`` arrive as valid and done
 pairs. A forced request stops ACTs and column commands to its banks, closes
 them and issues. A request that is not forced waits while a streaming read to
-its banks is queued and closes a bank only when no queued request hits it.
+its banks is queued and closes a bank only when no queued request hits it. If
+a streaming read to its banks is queued after it has started, it gives up its
+banks and starts again once none is queued.
 
 A victim refresh and a request that is not forced also give way to a waiting
 retry. None of them starts while a retry waits for its RD. One that has

@@ -99,6 +99,7 @@ module sl_sched_maint (
   wire                        rank_op;
   wire                        yield;
   wire                        withdrawn;
+  wire                        abandon;
 
   integer                     b;
   integer                     k;
@@ -137,6 +138,11 @@ module sl_sched_maint (
   // its own cycle, so the issue in the next cycle is still within its rules.
   assign withdrawn = (source_reg == SRC_REF) & ~s_ref_valid &
                      ((state_reg == ST_CLOSE) | (state_reg == ST_ISSUE));
+
+  // A refresh or RFM that is not forced also gives up when a streaming read to
+  // its banks is queued after it started. It starts again once none is queued.
+  assign abandon = withdrawn | (~force_reg & (source_reg != SRC_VR) & |(area_reg & stream_bank) &
+                                ((state_reg == ST_CLOSE) | (state_reg == ST_ISSUE)));
 
   // Open banks of the area, lowest first
   assign close_set = area_reg & bank_open & bank_pre_ok;
@@ -187,7 +193,7 @@ module sl_sched_maint (
       end
       default: ;
     endcase
-    if (yield || withdrawn) cmd_valid = 1'b0;
+    if (yield || abandon) cmd_valid = 1'b0;
   end
 
   assign cmd_rank_wide = (state_reg == ST_ISSUE) & rank_op;
@@ -227,14 +233,14 @@ module sl_sched_maint (
           end
         end
         ST_CLOSE: begin
-          if (withdrawn) begin
+          if (abandon) begin
             state_reg <= ST_IDLE;
           end else if (~|(area_reg & bank_open) && !(cmd_valid && cmd_taken) && !yield) begin
             state_reg <= (source_reg == SRC_VR) ? ST_VR_ACT : ST_ISSUE;
           end
         end
         ST_ISSUE: begin
-          if (cmd_taken || withdrawn) begin
+          if (cmd_taken || abandon) begin
             state_reg <= ST_IDLE;
           end else if (yield) begin
             state_reg <= ST_CLOSE;
@@ -271,10 +277,10 @@ module sl_sched_maint (
         end
       end
       ST_CLOSE: begin
-        if (withdrawn) area_next = {`SL_NUM_BANKS{1'b0}};
+        if (abandon) area_next = {`SL_NUM_BANKS{1'b0}};
       end
       ST_ISSUE: begin
-        if (cmd_taken || withdrawn) area_next = {`SL_NUM_BANKS{1'b0}};
+        if (cmd_taken || abandon) area_next = {`SL_NUM_BANKS{1'b0}};
         if (cmd_taken && (op_reg == `SL_CMD_SRE)) self_refresh_next[rank_reg] = 1'b1;
         if (cmd_taken && (op_reg == `SL_CMD_SRX)) self_refresh_next[rank_reg] = 1'b0;
       end
