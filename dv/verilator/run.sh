@@ -18,13 +18,11 @@ if [ ! -x "$binary" ]; then
   exit 1
 fi
 
-# Registers start at zero unless VERILATOR_RESET is 2 (random from the seed). The device
-# models tell the controller's outputs before its first reset edge only by X, which Verilator
-# does not have, so a random start fails their idle checks in the first cycles. A $error no
+# Registers start random from the seed (VERILATOR_RESET 0 starts them at zero). A $error no
 # longer stops the run, so the testbench counts its own errors, and a failed bound assertion
 # is found in the log.
 log=$(mktemp)
-"$binary" +verilator+seed+"$seed" +verilator+rand+reset+"${VERILATOR_RESET:-0}" \
+"$binary" +verilator+seed+"$seed" +verilator+rand+reset+"${VERILATOR_RESET:-2}" \
   +verilator+error+limit+100000 \
   "${args[@]}" 2>&1 | tee "$log"
 status=${PIPESTATUS[0]}
