@@ -234,23 +234,39 @@ module sl_sched_pick (
     else col_write_reg <= col_write_next;
   end
 
+  // Maintenance offer, registered like the queue picks
+  reg moffer_valid_reg;
+  reg [`SL_DFI_CMD_W-1:0] moffer_cmd_reg;
+  reg [BW-1:0] moffer_bank_reg;
+  reg [`SL_ROW_W-1:0] moffer_row_reg;
+  reg moffer_ab_reg;
+  reg moffer_wide_reg;
+  reg moffer_force_reg;
+  wire moffer_bank_cmd = (moffer_cmd_reg == `SL_CMD_ACT) | (moffer_cmd_reg == `SL_CMD_PRE);
+
+  // A forced REF, RFM or SRE needs a cycle with no column command to its rank
+  // in it or before it. A column stream to the other banks of the rank, one
+  // every tCCD_S, would otherwise never leave one, so its columns wait. The
+  // rank compare runs per slot beside the select.
+  wire col_rank_hold = moffer_valid_reg & ~moffer_bank_cmd & moffer_force_reg;
+
   // Previous-cycle commands
-  reg                    prev_row_valid_reg;
-  reg  [         BW-1:0] prev_row_bank_reg;
-  reg                    prev_row_wide_reg;
-  reg                    prev_row_act_reg;
-  reg                    prev_col_valid_reg;
-  reg  [         BW-1:0] prev_col_bank_reg;
+  reg prev_row_valid_reg;
+  reg [BW-1:0] prev_row_bank_reg;
+  reg prev_row_wide_reg;
+  reg prev_row_act_reg;
+  reg prev_col_valid_reg;
+  reg [BW-1:0] prev_col_bank_reg;
 
   // Stage 2, per slot checks in parallel with the field select
-  wire [      SLOTS-1:0] col_slot_win = {wq_col_win, rq_col_win};
-  wire [      SLOTS-1:0] row_slot_win = {wq_row_win, rq_row_win};
+  wire [SLOTS-1:0] col_slot_win = {wq_col_win, rq_col_win};
+  wire [SLOTS-1:0] row_slot_win = {wq_row_win, rq_row_win};
   wire [SLOTS*COL_W-1:0] col_slot_field = {wq_col_group, rq_col_group};
   wire [SLOTS*ROW_W-1:0] row_slot_field = {wq_row_group, rq_row_group};
-  wire [      SLOTS-1:0] col_slot_ok;
-  wire [      SLOTS-1:0] row_slot_ok;
-  wire [      COL_W-1:0] col_sel;
-  wire [      ROW_W-1:0] row_sel;
+  wire [SLOTS-1:0] col_slot_ok;
+  wire [SLOTS-1:0] row_slot_ok;
+  wire [COL_W-1:0] col_sel;
+  wire [ROW_W-1:0] row_sel;
 
   genvar s;
   genvar b;
@@ -263,6 +279,7 @@ module sl_sched_pick (
       wire prev_row_rank = prev_row_bank_reg[`SL_BANK_RANK] == row_slot_bank[`SL_BANK_RANK];
 
       assign col_slot_ok[s] = ~bank_block[col_slot_bank] &
+          ~(col_rank_hold & (moffer_bank_reg[`SL_BANK_RANK] == col_slot_bank[`SL_BANK_RANK])) &
           ~(prev_row_valid_reg & ((prev_row_bank_reg == col_slot_bank) |
             (prev_row_wide_reg &
              (prev_row_bank_reg[`SL_BANK_RANK] == col_slot_bank[`SL_BANK_RANK]))));
@@ -306,7 +323,6 @@ module sl_sched_pick (
   wire          row_pick = |row_slot_win;
 
   wire          col_go;
-  wire          col_rank_hold;
   wire          row_queue_act;
   wire          agg_match;
   wire          queue_row_ok;
@@ -318,7 +334,7 @@ module sl_sched_pick (
   wire [BW-1:0] row_bank_out;
 
   // Column command
-  assign col_go = ctrl_enable & (~col_write | wr_room) & ~prev_col_valid_reg & ~col_rank_hold &
+  assign col_go = ctrl_enable & (~col_write | wr_room) & ~prev_col_valid_reg &
                   |(col_slot_win & col_slot_ok);
 
   // Row command from the queues
@@ -328,20 +344,6 @@ module sl_sched_pick (
                          ~(col_go & (col_bank_sel == row_bank_sel));
 
   // Maintenance offers are registered like the queue picks and have the row slot
-  reg moffer_valid_reg;
-  reg [`SL_DFI_CMD_W-1:0] moffer_cmd_reg;
-  reg [BW-1:0] moffer_bank_reg;
-  reg [`SL_ROW_W-1:0] moffer_row_reg;
-  reg moffer_ab_reg;
-  reg moffer_wide_reg;
-  reg moffer_force_reg;
-  wire moffer_bank_cmd = (moffer_cmd_reg == `SL_CMD_ACT) | (moffer_cmd_reg == `SL_CMD_PRE);
-
-  // A forced REF, RFM or SRE needs a cycle with no column command to its rank
-  // in it or before it. A column stream to the other banks of the rank, one
-  // every tCCD_S, would otherwise never leave one, so its columns wait.
-  assign col_rank_hold = moffer_valid_reg & ~moffer_bank_cmd & moffer_force_reg &
-                         (col_bank_sel[`SL_BANK_RANK] == moffer_bank_reg[`SL_BANK_RANK]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
