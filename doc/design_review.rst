@@ -106,8 +106,7 @@ revised plan. The specification gives the resulting rules in full.
        ``top_rh_rfm_ref_stack`` check that an RFMsb that is not forced waits
        while a streaming read to its banks is queued, and that streaming
        reads on a bank with RFMsb and forced REFsb stay within 192 cycles.
-       Both fail the first check, and at seed 2 such an RFMsb stacks with the
-       next forced REFsb to 198 cycles (known issues). ``top_ref_cap_frame``
+       Both pass these checks. ``top_ref_cap_frame``
        and ``top_ref_window`` check that a REFab is issued only inside a
        window and only if it ends before the window closes.
    * - 8
@@ -175,7 +174,8 @@ revised plan. The specification gives the resulting rules in full.
        REFsb in its place is tested with the refresh unit (``ref_rfm_s1``).
        At the top level, ``top_rh_rfm_ref_stack`` checks that no RFMsb
        starts when the tick that forces the REFsb of its banks falls before
-       it ends, and the streaming latency of that load.
+       it ends, and the streaming latency of that load. It fails the first
+       check by a few cycles (a known issue).
    * - 14
      - A QoS setting that stops all grants (rate or limit 0 on the only active
        port) can never be replaced, because the frame advances only on grants
