@@ -54,6 +54,12 @@ module sl_ref (
   localparam signed [DW-1:0] DEBIT_ONE = 1;
   localparam [TW:0] FIT_LEAD = 2;
   localparam [TW-1:0] EXIT_LAST = 1;
+
+  // ref_soon looks this many cycles beyond tRFMsb. An RFMsb that sl_rh offers
+  // just before ref_soon rises still passes our output register, the one in
+  // sl_rh, the scheduler's latch and offer registers and the closing of its
+  // banks (WL, tWR and tRP after a last WR) before it starts.
+  localparam [TW-1:0] SOON_LEAD = 40;
   localparam signed [DW-1:0] DEBIT_TOP = {1'b0, {(DW - 1) {1'b1}}};
 
   // Configuration fields
@@ -85,7 +91,7 @@ module sl_ref (
     cap_less1_reg <= (debit_cap == 4'd0) ? {DW{1'b0}} : $signed({1'b0, debit_cap - 4'd1});
     floor_reg     <= -$signed({1'b0, pullin});
     refi_last_reg <= (refi == {TW{1'b0}}) ? {TW{1'b0}} : refi - 1'b1;
-    soon_from_reg <= (refi > rfmsb) ? refi - rfmsb - 1'b1 : {TW{1'b0}};
+    soon_from_reg <= (refi > rfmsb + SOON_LEAD) ? refi - rfmsb - SOON_LEAD - 1'b1 : {TW{1'b0}};
     fit_from_reg  <= {1'b0, rfc1} + FIT_LEAD + 1'b1;
     len_fits_reg  <= ({1'b0, window_len} >= ({1'b0, rfc1} + FIT_LEAD));
   end

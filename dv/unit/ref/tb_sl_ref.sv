@@ -8,6 +8,8 @@ module tb_sl_ref;
   localparam int NBA = 4;
   localparam int WATCHDOG = 2000000;
   localparam int NEVER = -1000000;
+  // Look-ahead of ref_soon beyond tRFMsb, as the architecture gives it
+  localparam int SOON_LEAD = 40;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -141,7 +143,7 @@ module tb_sl_ref;
   endfunction
 
   function automatic bit soon(int r, int b);
-    bit tick_soon = (refi - 1 - timer[r]) <= rfmsb;
+    bit tick_soon = (refi - 1 - timer[r]) <= rfmsb + SOON_LEAD;
     return refreshing(r) && sb_mode && !round_done[r][b] &&
         ((debit[r] >= cap_eff()) || ((debit[r] == cap_eff() - 1) && tick_soon));
   endfunction
