@@ -1470,7 +1470,7 @@ SRX). The timer counts only the cycles in which the rank refreshes and adds
 one to the debit when it reaches ``REFI - 1``. A REFab, or the REFsb that
 completes a round, takes one back. The debit is compared with the cap and the
 floor on its own 5 bits, and the thresholds that need an add (``REFI - 1``,
-``REFI - RFMSB - 1``, ``RFC1 + 3``) are worked out from the registers one
+``REFI - RFMSB - 41``, ``RFC1 + 3``) are worked out from the registers one
 cycle earlier, so no compare has an adder in front of it.
 
 Every cycle each rank works out the one request it wants, in this order:
@@ -1515,7 +1515,10 @@ as the window opens get its REFab.
 forced REFsb from stacking. ``ref_soon[g]`` is registered and high when the
 REFsb of group ``g = {rank, ba}`` is still to do in this round, ``SB_MODE`` is
 1, and the debit is at the cap or one below it with the next timer step at
-most ``RFMSB`` cycles away. When ``sl_rh`` has an RFMsb waiting for that group
+most ``RFMSB + 40`` cycles away. The 40 cycles cover what an RFMsb offered
+just before ``ref_soon`` rises still passes before it starts: our output
+register, the one in ``sl_rh``, the scheduler's latch and offer registers and
+the closing of its banks after a last WR (WL, tWR, tRP). When ``sl_rh`` has an RFMsb waiting for that group
 (``rfm_pend[g]``), ``sl_ref`` offers the REFsb as forced instead, and
 ``sl_rh`` holds its RFMsb until the REFsb has lowered the activation counts.
 ``ref_soon`` lags the round by a cycle, so the round's own done bits mask it
