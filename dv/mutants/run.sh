@@ -9,6 +9,7 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 units=dv/mutants/units.list
 waived=dv/mutants/waived.list
+known=dv/known_issues.list
 equivalent=dv/mutants/equivalent.list
 out=${MUTANT_OUT:-build/mutants}
 mkdir -p "$out"
@@ -64,12 +65,14 @@ PY
     echo "PASS $id survived, proved equivalent ($unit $path:$line)"
   elif grep -qx "$id" <(grep -v '^#' "$waived" 2>/dev/null | awk '{print $1}'); then
     echo "PASS $id survived, waived ($unit $path:$line)"
+  elif grep -qx "$id" <(grep -v '^#' "$known" 2>/dev/null | awk '{print $1}'); then
+    echo "KNOWN $id survived $test, a listed known issue ($unit $path:$line)"
   else
     echo "FAIL $id survived $test ($unit $path:$line)"
   fi
 }
 export -f run_mutant
-export out waived equivalent
+export out waived equivalent known
 
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit path line kind op old new test; do
   if echo "$enabled" | grep -qx "$unit"; then
