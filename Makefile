@@ -48,12 +48,14 @@ test-unit:
 test-top:
 	SIM="$(SIM)" bash dv/run_tests.sh $(TOP_LIST)
 
-# Selected top-level tests under Verilator, after its build
+# Selected top-level tests under Verilator, after its build (VL_LIST picks the list)
+VL_LIST ?= dv/tests/top_verilator.list
+
 .PHONY: test-top-verilator
 test-top-verilator:
 	VERILATOR_OUT=$(BUILD)/verilator bash dv/verilator/build.sh
 	VERILATOR_OUT=$(BUILD)/verilator SIM="bash dv/verilator/run.sh" \
-	  TEST_OUT=$(BUILD)/verilator/test bash dv/run_tests.sh dv/tests/top_verilator.list
+	  TEST_OUT=$(BUILD)/verilator/test bash dv/run_tests.sh $(VL_LIST)
 
 test-%:
 	SIM="$(SIM)" bash dv/run_tests.sh dv/unit/$*/tests.list

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # The CI sequence: lint, elaboration, register header check, ECC vector check,
-# every simulation test and the mutants. Ends with "N passed, N failed".
+# every simulation test, one test under Verilator and the mutants. Ends with
+# "N passed, N failed".
 set -u
 cd "$(dirname "$0")/.."
 mkdir -p build/ci
@@ -44,6 +45,10 @@ if ! grep -qE '^(PASS|FAIL)' build/ci/tests.log; then
   failed=$((failed + 1))
 fi
 count_results build/ci/tests.log tests
+
+# One top-level test on the Verilator build, so that build keeps working
+grep -E '^vl_top_boot ' dv/tests/top_verilator.list > build/ci/verilator.list
+step verilator-top-boot make -s test-top-verilator VL_LIST=build/ci/verilator.list
 
 make -s mutants > build/ci/mutants.log 2>&1
 mut_rc=$?

@@ -55,4 +55,8 @@ while read -r verdict name rest; do
   fi
 done < <(sort -k2 "$out/results.txt")
 echo "tests: $passed passed, $failed failed, $knownfail known issues"
+if [ $((passed + failed + knownfail)) -eq 0 ]; then
+  echo "no test ran"
+  exit 1
+fi
 [ "$failed" -eq 0 ]
