@@ -2819,10 +2819,8 @@ Top level (sl_ddrc)
 -------------------
 
 ``sl_ddrc`` instantiates the units and wires them as in the overview. Its
-ports are the top-level ports of the interface specification. Until
-``sl_ref``, ``sl_rh`` and ``sl_ras`` are in, the top ties their inputs on the
-scheduler, the arbiter and the register file to 0 and leaves their outputs
-open. When they land, these connections are made:
+ports are the top-level ports of the interface specification. The maintenance
+and reliability units are connected like this:
 
 * ``sl_ref`` of each subchannel drives ``s_ref_*`` of its scheduler and takes
   ``s_ref_done`` back. It gets the synchronized ``frame_sync``, and its
@@ -2832,7 +2830,7 @@ open. When they land, these connections are made:
   of its scheduler, ``mit_charge[sc]`` of the arbiter and
   ``bank_mit_cnt[sc]`` of the register file (indexed by ``bank_cnt_idx``).
 * ``sl_rh`` and ``sl_ref`` of one subchannel are joined by ``rfm_pend`` and
-  ``ref_soon``, which are new wires in the top.
+  ``ref_soon``.
 * ``sl_ras`` takes ``m_err_*``, ``m_scrub_done`` and ``m_swb_drop`` of both
   schedulers, drives ``s_scrub_*`` of the arbiter, and drives the ``ev_*``
   pulses and the ``log_*`` head of the register file, taking ``log_pop`` and

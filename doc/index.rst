@@ -11,5 +11,4 @@ The documents are:
 - ``ordering_models.rst``, the Murphi models of the same-line protocol and of
   the pick pipeline.
 - ``design_review.rst``, the review findings, their fixes and covering tests.
-- ``test_plan.rst``, the top-level tests and the tests planned for units not
-  yet built.
+- ``test_plan.rst``, the unit and top-level tests and what each covers.
