@@ -1915,8 +1915,14 @@ free within these rules, and a testbench must not depend on more:
   that hold queued writes and the merge reads of partial writes (with their
   row commands), and other reads wait. A drain ends when it has no work left,
   when a read past its age cap is waiting and the drain has issued at least
-  ``WR_MIN_BURST`` WRs, or when the issuable writes fall to ``WR_LOW`` or
-  below while a read is pending and no write is older than ``WR_CAP``.
+  ``WR_MIN_BURST`` WRs, when a read past its age cap is waiting and the
+  subchannel has issued no command for 32 cycles of the drain, or when the
+  issuable writes fall to ``WR_LOW`` or below while a read is pending and no
+  write is older than ``WR_CAP``. The 32-cycle rule is needed because a drain
+  WR whose bank still holds a queued read hit gets no PRE (see above), while
+  that read waits for the drain, so such a drain can have nothing to issue.
+  32 cycles is above the longest gap between two commands of a drain that can
+  go on at the reset timing (``WR + RP + RCD``, 31 cycles).
 
 These rules give every request a bound. A read past its age cap outranks
 everything but retries and maintenance, and every drain issues at least

@@ -327,11 +327,21 @@ module sl_sched (
   reg drain_reg;
   reg [`SL_WQ_CNT_W-1:0] burst_reg;
 
+  // A drain write whose bank holds queued read hits gets no PRE, and those reads
+  // wait for the drain, so such a drain can sit with nothing to issue. An aged
+  // read ends a drain that has issued no command for DRAIN_IDLE_MAX cycles, short
+  // of its minimum burst. The limit sits above the longest gap a working drain
+  // has between two commands at the reset timing (WR + RP + RCD, 31 cycles).
+  localparam DRAIN_IDLE_W = 6;
+  localparam [DRAIN_IDLE_W-1:0] DRAIN_IDLE_MAX = 32;
+  reg [DRAIN_IDLE_W-1:0] drain_idle_reg;
+  wire drain_stuck = drain_idle_reg == DRAIN_IDLE_MAX;
+
   // An aged read keeps a drain from starting unless a write is past its own cap
   wire drain_start = wq_work & ((((wq_issuable >= wr_high) | ~rq_read_pending) & ~rq_aged_pending) |
                                 wq_aged_write);
   wire drain_stop  = ~wq_work | ((wq_issuable <= wr_low) & rq_read_pending & ~wq_aged_write) |
-                     (rq_aged_pending & (burst_reg >= wr_min));
+                     (rq_aged_pending & ((burst_reg >= wr_min) | drain_stuck));
 
   // The pick chooses its categories a cycle ahead, by the drain state it will meet
   wire drain_next = drain_reg ? ~drain_stop : drain_start;
@@ -346,6 +356,16 @@ module sl_sched (
     end else begin
       drain_reg <= ~drain_stop;
       if (wr_issue && (burst_reg != {`SL_WQ_CNT_W{1'b1}})) burst_reg <= burst_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_idle_reg <= {DRAIN_IDLE_W{1'b0}};
+    end else if (!drain_reg || row_valid || col_valid) begin
+      drain_idle_reg <= {DRAIN_IDLE_W{1'b0}};
+    end else if (!drain_stuck) begin
+      drain_idle_reg <= drain_idle_reg + 1'b1;
     end
   end
 
