@@ -14,6 +14,9 @@ flatten
 opt -full
 opt_clean -purge
 
-[strategy simple]
-use sat
-depth 5
+# The sat strategy proved equal a mutant that changes an observable reset
+# value, so the proof runs each partition through the formal engine instead
+[strategy sby]
+use sby
+depth 6
+engine smtbmc yices
