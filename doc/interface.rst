@@ -3200,6 +3200,11 @@ exceeds 192 cycles in these cases:
 * Timing values, ``WR_MIN_BURST``, a slot table with longer gaps between the
   port's own slots, or a device and PHY read latency above the values used in
   the table. Each adds its increase to the sum.
+* ``RAA_IMT`` and ``RAA_MMT`` well below their reset values. The table counts
+  one forced RFMsb in front of the read, which holds because an RFMsb lowers
+  the count by ``RAA_IMT`` and the next one needs that many ACTs again. With
+  small thresholds RFMsb commands on the read's bank group follow each other
+  closely enough to stack with the other terms.
 * A drain whose WRs to bank X have to open their own rows. Each such WR adds
   up to ``WR + RP + RCD`` (31 cycles) to the drain term. The requirement's
   load has 50% row misses and therefore such writes, so for that load the
