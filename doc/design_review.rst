@@ -101,8 +101,9 @@ revised plan. The specification gives the resulting rules in full.
        REFsb before the RFMsb, and maintenance that is not forced deferred while
        a streaming read to the bank is queued. The specification keeps the
        worst-case sum as a table.
-     - ``top_stream_latency`` for the load of the requirements (a known
-       issue, see the list). ``top_rh_stream_rfm`` and
+     - ``top_stream_latency`` on three seeds for the load of the
+       requirements, with the number of each maintenance command printed.
+       ``top_rh_stream_rfm`` and
        ``top_rh_rfm_ref_stack`` check that an RFMsb that is not forced waits
        while a streaming read to its banks is queued, and that streaming
        reads on a bank with RFMsb and forced REFsb stay within 192 cycles.
@@ -174,8 +175,7 @@ revised plan. The specification gives the resulting rules in full.
        REFsb in its place is tested with the refresh unit (``ref_rfm_s1``).
        At the top level, ``top_rh_rfm_ref_stack`` checks that no RFMsb
        starts when the tick that forces the REFsb of its banks falls before
-       it ends, and the streaming latency of that load. It fails the first
-       check by a few cycles (a known issue).
+       it ends, and the streaming latency of that load, on two seeds.
    * - 14
      - A QoS setting that stops all grants (rate or limit 0 on the only active
        port) can never be replaced, because the frame advances only on grants
