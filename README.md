@@ -15,34 +15,39 @@ projection data while a write-back port and a host port share the same DIMMs.
  |   firewall windows, 64-line read-return buffer         |      | registers |
  +----+---------------------------------------------------+      | counters  |
       | line requests                        ^ returned lines     |  irq      |
- +----v---------------+                      |                    +-----------+
- | sl_amap x6         |               +------+-------+
- | bit select, hashing|               | sl_rtn_xbar  |
- +----+---------------+               +------^-------+
-      |                                      |
- +----v-----------------------------------+  |
- | sl_qos: one grant per cycle, slot      |  |
- | frame, WRR, buckets, reservations      |  |
- +----+------------------------+----------+  |
-      | subchannel 0           | subchannel 1|
- +----v-----------+      +-----v----------+  |
- | sl_sched       |      | sl_sched       |--+  decoded lines, forwards
- | RQ 64, WQ 32,  |<---->| ...            |
+ +----v---------------+                      |                    +-----^-----+
+ | sl_amap x6         |               +------+-------+                  | events, log
+ | decode into flops  |               | sl_rtn_xbar  |            +-----+-----+
+ +----+---------------+               +------^-------+            |  sl_ras   |
+      |                                      |                    | error log |
+ +----v-----------------------------------+  |                    | scrubber  |
+ | sl_qos: one grant per cycle, slot      |<-+-- scrub reads -----+--^--------+
+ | frame, WRR, buckets, reservations      |  |                       |
+ +----+------------------------+----------+  |                       |
+      | subchannel 0           | subchannel 1|                       |
+ +----v-----------+      +-----v----------+  |                       |
+ | sl_sched       |      | sl_sched       |--+  decoded lines        |
+ | RQ 64, WQ 32,  |      | ...            |---- decode events -----+
  | two-stage pick |      +----------------+
- +--+--------+----+        (same per subchannel)
-    |        |
- +--v-----+ +v--------+  +-----------+
- | sl_bank| | sl_ecc  |  | sl_init   |
- | timers | | RS enc, |  | init table|
- +--------+ | RS dec  |  +-----+-----+
-            +--+------+        |
-               |               |
-            +--v---------------v--+
-            | sl_phy: DFI slots,  |
-            | write/read data     |
-            +----------+----------+
-                       |
-                  m_dfi0_* / m_dfi1_*
+ +-+-----+----^---+        (same per subchannel)
+   |     |    |  refresh, RFM and victim refresh requests
+   |     |  +-+--------+    +------------+
+   |     |  | sl_ref   |<-->| sl_rh      |
+   |     |  | debit,   |    | counts,    |<-- issued row commands
+   |     |  | windows  |    | tracker    |
+   |     |  +----------+    +------------+
+ +-v-----+-+ +---------+  +-----------+
+ | sl_bank | | sl_ecc  |  | sl_init   |
+ | timers  | | RS enc, |  | init table|
+ +---------+ | RS dec  |  +-----+-----+
+             +--+------+        |
+                |               |
+             +--v---------------v--+
+             | sl_phy: DFI slots,  |
+             | write/read data     |
+             +----------+----------+
+                        |
+                   m_dfi0_* / m_dfi1_*
 ```
 
 ## Features
@@ -68,21 +73,29 @@ projection data while a write-back port and a host port share the same DIMMs.
 - x4 chipkill Reed-Solomon code over GF(2^8), eight codewords per line with 8 data,
   2 check and 5 virtual address symbols; any single failed device is corrected and
   an error located on an address symbol is reported as a misaddressed access.
+- Refresh per rank with a signed debit: REFab pulled in inside the window that a
+  `frame_sync` edge opens (only when it ends before the window closes), postponable
+  same-bank refresh rounds inside a frame that wait for queued streaming reads, forced
+  refresh at the debit cap, an all-bank mode, and self-refresh entry and exit.
+- Row-hammer control per bank: a 10-bit activation count that asks for RFMsb at
+  `RAA_IMT` and holds ACTs and forces it at `RAA_MMT`, and a 16-entry Misra-Gries
+  table per bank (in the RAM wrapper, read and written back once per ACT) that hands
+  victim refreshes of both neighbours to the scheduler at mitigation priority and
+  charges each one to a mitigation slot of the arbiter's frame.
+- Reliability unit: CE, UE and misaddressed counters, an 8-record error log with
+  address and syndrome, interrupts with mask and write-one-to-clear status, and a
+  CSR-paced patrol scrubber over both subchannels that writes corrected lines back.
 - CSR-programmed initialization sequencer and an APB4 register file with a C header
-  (`sw/sl_ddrc_regs.h`).
-
-The refresh unit, row-hammer control and the reliability unit (error log, patrol
-scrub) are specified in the interface document but are not yet in the RTL. Their
-inputs to the scheduler, arbiter and register file are tied to their idle values
-at the top, so this release issues no refresh: see Known issues.
+  (`sw/sl_ddrc_regs.h`), per-port bandwidth and worst-latency counters and per-bank
+  activate and mitigation counters.
 
 ## Layout
 
 | folder | content |
 | --- | --- |
 | `rtl/` | the design, `sl_defs.vh` with every shared width, encoding and register field, `sl_ddrc.f` file list, `lint.vlt` lint waivers |
-| `dv/` | bound checkers, unit testbenches (`dv/unit/*`), the top-level testbench (`dv/tb`), test lists, ECC vector generator, mutant table and scripts |
-| `doc/` | interface specification, architecture, ordering models, design review |
+| `dv/` | bound checkers, unit testbenches (`dv/unit/*`), the top-level testbench (`dv/tb`), test lists (`dv/tests`), the Verilator build of the top-level testbench (`dv/verilator`), ECC vector generator, mutant table and scripts |
+| `doc/` | interface specification, architecture, ordering models, design review, test plan |
 | `model/` | Murphi models of the same-line protocol and the pick pipeline |
 | `syn/` | timing constraints |
 | `sw/` | C register header |
@@ -92,86 +105,103 @@ at the top, so this release issues no refresh: see Known issues.
 
 The test command is `make ci`. It runs lint (Verilator `-Wall`, slang, Verible
 formatting), the elaboration check (no latch, loop, undriven or multiply driven net),
-the register-header check, the ECC vector check, every unit and top-level test, and
-the mutants of the units whose own tests pass, and ends with one line
-`N passed, N failed`. `.ci/run` installs what it needs and calls it.
+the register-header check, the ECC vector check, every unit and top-level test with
+every unit checker bound, one top-level test on the Verilator build, and the mutants
+of the units whose own tests pass, and ends with one line `N passed, N failed`.
+`.ci/run` installs what it needs and calls it.
 
 Other targets: `make lint`, `make elab`, `make test`, `make test-<unit>`,
-`make test-top`, `make mutants`, `make mutants-prove` (eqy), `make model` (needs the Debian package `rumur`),
-`make syn`.
+`make test-top`, `make test-top-verilator` (four top-level tests on the Verilator
+build), `make mutants`, `make mutants-prove` (eqy), `make model` (needs the Debian
+package `rumur`), `make syn`.
 
 ## Measured results
 
-Every figure below was measured by the make target named beside it. The
-requirement's figure is the target; none was changed to fit a result.
+Every figure below was measured by the make target named beside it, on the
+design as committed. The requirement's figure is the target; none was changed
+to fit a result.
 
 | figure | target | measured | make target (test) |
 | --- | --- | --- | --- |
 | Single-device faults corrected | 100% | 210 of 210 (all ten devices, random and all-bits) | `make test-ecc` (`ecc_vectors_s1`) |
 | Single-symbol address mismatches flagged | 100% | 80 of 80 | `make test-ecc` |
 | Double-device faults detected | at least 90% | 640 of 645 (99.2%), 5 miscorrected and printed, none returned OKAY | `make test-ecc` |
-| Sequential streaming reads, data-bus utilization | at least 85% | 100.0% | `make test-top` (`top_util_seq`) |
-| 2:1 random read/write mix, data-bus utilization | at least 55% | 68.0% | `make test-top` (`top_util_mix`) |
-| Delivered share per port, every 20,000-cycle window, six saturated ports | within 5% | 0.250 to 0.253 against 0.250, 0.123 to 0.126 against 0.125 | `make test-top` (`top_share`) |
-| Same, one port on a single subchannel, with token-bucket rates | within 5% | 0.249 to 0.250 against 0.250 | `make test-top` (`top_share_one_sc`) |
-| Worst streaming latency, AR to first R beat | at most 192 cycles with refresh and mitigation active | 145 cycles over 8,888 requests, without refresh or mitigation (not built); the test fails on its refresh check | `make test-top` (`top_stream_latency`) |
+| Sequential streaming reads, data-bus utilization, refresh running | at least 85% | 99.1% | `make test-top` (`top_util_seq`) |
+| 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 66.2% | `make test-top` (`top_util_mix`) |
+| Worst streaming latency, AR to first R beat, four streaming ports at 60% of peak, ports 4 and 5 saturating random traffic at 50% row misses, refresh and mitigation active | at most 192 cycles on every request | 176, 181 and 176 cycles on three seeds, 8,888 requests each; per run 60 to 61 REFab, 447 to 448 REFsb, 33 to 36 RFMsb and 228 to 290 victim refreshes | `make test-top` (`top_stream_latency`, `_s2`, `_s3`) |
+| Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 177 cycles; the failing bursts 78 | `make test-top` (`top_ras_stream_retry`) |
+| Streaming reads on a bank due for RFMsb | at most 192 cycles | 92 cycles | `make test-top` (`top_rh_stream_rfm`) |
+| Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
+| Same, with new shares committed mid-run, from the first whole window after the commit | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 40 windows after the commit | `make test-top` (`top_share_commit`) |
+| Delivered share, six saturated readers | within 5% | 0.250 to 0.253 against 0.250, 0.123 to 0.126 against 0.125 | `make test-top` (`top_share`) |
+| Same, one port on a single subchannel, with token-bucket rates | within 5% | 0.242 to 0.254 against 0.250 | `make test-top` (`top_share_one_sc`) |
+| Firewall commits between bursts of saturated traffic | DECERR exactly by the window set in force | 46 commits, 6,727 of 9,000 bursts DECERR, every response as predicted | `make test-top` (`top_fw_commit_load_s1`) |
 | Slot-frame and weight shares against the formula, unit level | within 5% | ratio 0.999 to 1.0002 | `make test-qos` |
-| Same-line protocol model | no error, no deadlock | 307,649 states, no error, liveness proved | `make model` |
-| Pick pipeline model | no error, bounded progress | 3,898,150 states, no error; with write ageing 5,516,652 states, no error | `make model` |
+| Same-line protocol model | no error, no deadlock | 330,729 states, no error, 20 s; each of its seven rule switches cleared alone gives its counterexample | `make model` |
+| Pick pipeline model | no error, bounded progress | 5,160,850 states, no error, 88 s; with write ageing 4,640,290 states, no error, 90 s; each of its five rule switches cleared alone gives its counterexample | `make model` |
 
 The utilization and latency figures use the DDR5-3200 timing set of the
-register reset values and the device model's read latency of 8 cycles.
+register reset values and the device model's read latency of 8 cycles. The
+streaming test programs `DEBIT_CAP` 2, `MG_THRESH` 16 and `REFW_MULT` 4 so
+that forced refresh, RFMsb and victim refreshes occur within its 60,000 cycles.
 
 ### Synthesis
 
 `make syn` synthesizes the whole design at the ASAP7 slow corner (RVT, SS) with a
 2.5 ns clock, 30% of the period as input and output delay on every data port, and
-the RAMs mapped onto the kit's 64 x 64 register-file macros.
+the RAMs mapped onto the kit's 64 x 64 register-file macros. Its figures move by
+up to about 200 ps between runs and design states, so each is given with the run
+it came from (`SYN_THREADS=3 make syn` on the committed design).
 
 | figure | value |
 | --- | --- |
-| cells | 572,978 |
-| registers | 113,874 |
-| area | 98,254 um2 |
-| clock met by synthesis's layout estimate (wires, clock tree, port buffers) | yes, 22 ps to spare |
-| worst setup slack before repair (ideal clock, fan-out wires) | -144 ps |
+| cells | 691,336 |
+| registers | 130,635 |
+| area | 118,635 um2 |
+| clock met by synthesis's layout estimate (wires, clock tree, port buffers) | yes, 123 ps to spare |
+| worst setup slack before repair (ideal clock, fan-out wires) | +33.6 ps, total negative slack 0 |
+| register groups of over 4,096 bits outside the RAM wrapper | none |
 
-Worst register endpoint of each unit before repair (`build/syn/units.rpt`):
+By unit (cells, registers and area from the grouped pass in
+`build/syn/units_area.rpt`, worst register endpoint before repair from the flat
+pass in `build/syn/units.rpt`):
 
-| unit | slack | path |
-| --- | --- | --- |
-| sl_qos | -144 ps | address map decode at the map register's output, through the grant, into the insert register (`u_amapN.addr_reg` to `u_qos.ins_row_reg`) |
-| sl_sched | -4 ps | write-queue bank into the read-queue column pick |
-| sl_port | +177 ps | map output into the write side's admission sequence |
-| sl_amap | +221 ps | |
-| sl_csr | +420 ps | |
-| sl_bank | +642 ps | |
-| sl_phy | +840 ps | |
-| sl_ecc | +861 ps | |
-| sl_init | +941 ps | |
-| sl_rtn_xbar | +1772 ps | |
+| unit | instances | cells | registers | area (um2) | worst endpoint |
+| --- | --- | --- | --- | --- | --- |
+| sl_port | 6 | 163,683 | 45,456 | 35,914 | +286 ps |
+| sl_amap | 6 | 13,636 | 3,900 | 2,448 | +230 ps |
+| sl_qos | 1 | 9,221 | 1,797 | 1,359 | +34 ps |
+| sl_sched | 2 | 278,446 | 41,122 | 45,932 | +56 ps |
+| sl_bank | 2 | 63,768 | 10,376 | 8,059 | +48 ps |
+| sl_ecc | 2 | 21,611 | 3,978 | 3,232 | +962 ps |
+| sl_phy | 2 | 13,271 | 4,600 | 2,148 | +326 ps |
+| sl_init | 1 | 976 | 56 | 127 | +1142 ps |
+| sl_csr | 1 | 16,709 | 4,088 | 2,482 | +370 ps |
+| sl_rtn_xbar | 1 | 2,112 | 1,047 | 432 | +1786 ps |
+| sl_ref | 2 | 2,248 | 354 | 285 | +266 ps |
+| sl_rh | 2 | 64,164 | 12,472 | 12,844 | +423 ps |
+| sl_ras | 1 | 2,697 | 933 | 456 | +473 ps |
+| top level wiring | - | 28,918 | 0 | 1,707 | - |
 
-No place and route, equivalence check or netlist simulation has been run yet
+No place and route, equivalence check or netlist simulation has been run
 (`make pnr` does not exist in this release).
 
 ## Known issues
 
-Tests listed in `dv/known_issues.list` still run in CI and are reported as
-KNOWN without failing it.
+Tests and mutants listed in `dv/known_issues.list` still run in CI and are
+reported as KNOWN without failing it.
 
 | issue | reason |
 | --- | --- |
-| No refresh, refresh management, victim refresh or self-refresh is issued | the refresh unit `sl_ref` and row-hammer control `sl_rh` are specified but not built; the scheduler's interfaces for them are built and unit-tested, and tied idle at the top. DRAM contents are therefore not retained over time. `top_stream_latency` fails on the device model's refresh check |
-| No error log, error counters, error interrupts or patrol scrub | the reliability unit `sl_ras` is not built; corrected data, SLVERR, retry and poison work. `top_ecc_kill_s1`, `top_ecc_kill_s2`, `top_ecc_misroute` and `top_poison` fail on their counter checks only |
-| Streaming latency under refresh and mitigation is not measured | depends on the two units above; the worst-case table in the interface specification sums to 192 cycles only with `STREAM_CAP` at 15 (its reset value) and drain writes that hit their rows; with the requirement's 50% row misses each drain write that opens its own row adds up to 31 cycles, so the bound is not shown for that load |
-| Shares with a port confined to one subchannel | hold only with token-bucket rates programmed as the interface specification describes; with queue limits alone that port gets about 0.19 against 0.25 |
+| Timing margin at 400 MHz is thin | the committed design meets 2.5 ns before repair with 33.6 ps to spare in one `make syn` run, but the same script gave -71.6 ps on an earlier state of the scheduler (its read-queue row class select, an OR of 64 late candidates ahead of the age pick), and figures move by up to about 200 ps between runs. Place and route adds wire delay that the estimate does not see, and the fast corner and hold are not checked |
+| Two of the 30 mutants survive with neither a killing test nor a proof | M29 and M31 each change the reset value of a field that is read only together with its valid bit (the refresh request's rank, the registered all-bank flag of row-hammer control), so no test at the ports can see them. eqy cannot prove them: its partitions take the valid bit as a free input, and the two waivers allowed are taken by M12 and M28. Both are in `dv/known_issues.list`. M16 is proved equivalent (`make mutants-prove`) |
+| eqy's sat strategy is not sound for reset values here | it proved equal a mutant that makes an output valid during reset, so `make mutants-prove` runs each partition through the formal engine instead (`dv/mutants/eqy/sl_qos.eqy`) |
+| The streaming bound of 192 cycles is measured, not shown | the worst-case table in the interface specification sums to 192 only with `STREAM_CAP` at 15, drain writes that hit their rows and the reset RFM thresholds. The requirement's load (50% row misses, refresh and mitigation active) meets it on three seeds (table above), with as little as one cycle to spare. With `RAA_IMT` 8 and `RAA_MMT` 16 the same load measured 221 cycles in a run outside the test list |
+| A forced refresh at the debit cap is not counted by the streaming test | the test counts REFab, REFsb, RFMsb and victim refreshes on the DFI, but a forced REFsb looks the same there as a postponable one. `DEBIT_CAP` 2 makes it likely, and the refresh tests (`top_ref_cap_frame*`) force it on purpose |
+| A drain that cannot issue waits 32 cycles for an aged read | a drain write whose bank holds queued read hits gets no PRE, and those reads wait for the drain, so the drain is ended by an aged read after 32 idle cycles. The pick model (`make model`) does not model that PRE rule and so does not cover this case |
+| Shares with a port confined to one subchannel | hold only with token-bucket rates programmed as the interface specification describes; with queue limits alone that port gets about 0.19 against 0.25. The mixed-traffic share tests also use bucket rates in proportion to the weights |
 | Five double-device patterns miscorrect | two devices wrong in a single codeword can alias a single-symbol error; the measured detection is 99.2%, above the 90% target |
-| Three of the 26 mutants in the table survive their tests | M16 is proved equivalent by eqy (`make mutants-prove`); M12 and M28 are waived with their reasons in `dv/mutants/waived.list` (a select value the specification leaves undefined, and a one-cycle reset value that no legal command can read). Two rows left the table because their lines are gone; the remaining four of the 30 are drawn when the refresh, row-hammer and reliability units land |
-| A retry does not yet go ahead of maintenance that is not forced | the specification puts a pending retry ahead of every request but forced maintenance on its banks; the scheduler still lets a victim refresh or a non-forced refresh take the row slot first. Neither is issued in this release, because their units are not built |
-| The scrub write-back waits one or more cycles | the specification inserts it in the cycle of the scrub decode, ahead of that cycle's grant; the scheduler holds it in a one-line register and inserts it in the next cycle with no write insert, dropping it if a host write to the line is queued or arrives first. The line still ends with the host data, but the drop counts differ. Only the scheduler's unit bench exercises it, because the scrubber is not built |
-| Bound checkers are not loaded in the top-level testbench | they run in every unit testbench |
-| Line and branch coverage, formal proofs | not yet run. Every unit bench builds and runs under Verilator; the top-level bench passes Verilator's lint with `--timing` and ran under Verilator in an earlier state, but its full build of the current state was not completed, and CI does not run Verilator simulations |
-| Timing margin at 400 MHz is thin | synthesis's layout estimate meets 2.5 ns with 22 ps to spare; before repair the map decode into the arbiter's grant is at -144 ps and the scheduler's column pick at -4 ps (table above). Place and route, the fast corner, hold and the equivalence check have not been run |
+| Line and branch coverage, formal proofs, place and route | not run. The top-level testbench builds and runs under Verilator (`make test-top-verilator`, four tests, about 8 minutes on two jobs, most of it the C++ compile), which is what coverage will be measured on. Place and route, the fast corner, hold, the equivalence check and netlist simulation have not been run |
 
 Thresholds of real DDR5 parts that a 16-entry frequent-row table cannot protect
 at full activate rate are listed in the interface specification, section
