@@ -184,6 +184,18 @@ revised plan. The specification gives the resulting rules in full.
      - While a commit is pending, the slot pointer advances every cycle even
        when no requester is eligible.
      - ``qos_rate0_1``, ``qos_rate0_2``
+   * - 15
+     - A drain starts with writes whose banks are open on rows that queued
+       streaming reads still hit. Those writes need a PRE, which is not
+       offered while the hits are queued, and the hits are reads, which wait
+       for the drain. With fewer than ``WR_MIN_BURST`` WRs issued, the aged
+       reads cannot end the drain, and the subchannel issues nothing for about
+       250 cycles (seen under the streaming load with retries).
+     - high
+     - An aged read also ends a drain that has issued no command for 32
+       cycles, above the longest gap of a working drain at the reset timing.
+     - ``top_ras_stream_retry``, which measured 426 cycles before the fix,
+       and ``top_stream_latency`` on three seeds
 
 No fault was shown in the ECC detection figures, the utilization targets, the
 command-bus rate, or the 400 MHz timing of the Reed-Solomon locator, the CAM
