@@ -55,24 +55,23 @@ module sl_rh_vr (
   wire [   NB-1:0] pick_hot;
   wire [   BW-1:0] pick_bank;
   wire [   RW-1:0] pick_row;
+  wire             pick_any;
 
   genvar n;
   genvar j;
+
+  // Lowest waiting bank
+  sl_lowest_one #(
+      .WIDTH  (NB),
+      .INDEX_W(BW)
+  ) u_pick (
+      .vec   (agg_valid_reg),
+      .onehot(pick_hot),
+      .index (pick_bank),
+      .valid (pick_any)
+  );
+
   generate
-    for (n = 0; n < NB; n = n + 1) begin : g_lowest
-      localparam [NB-1:0] BELOW = ({{(NB - 1) {1'b0}}, 1'b1} << n) - 1'b1;
-      assign pick_hot[n] = agg_valid_reg[n] & ~|(agg_valid_reg & BELOW);
-    end
-
-    for (j = 0; j < BW; j = j + 1) begin : g_bank_bit
-      wire [NB-1:0] has_bit;
-      for (n = 0; n < NB; n = n + 1) begin : g_index
-        localparam [31:0] INDEX = n;
-        assign has_bit[n] = INDEX[j];
-      end
-      assign pick_bank[j] = |(pick_hot & has_bit);
-    end
-
     for (j = 0; j < RW; j = j + 1) begin : g_row_bit
       wire [NB-1:0] row_bit;
       for (n = 0; n < NB; n = n + 1) begin : g_index
@@ -104,7 +103,7 @@ module sl_rh_vr (
     end else begin
       case (state_reg)
         ST_IDLE: begin
-          if (|agg_valid_reg) begin
+          if (pick_any) begin
             state_reg     <= ST_LOAD;
             m_vr_bank     <= pick_bank;
             aggressor_reg <= pick_row;

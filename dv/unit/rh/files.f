@@ -2,6 +2,7 @@
 rtl/sl_ram_1r1w.v
 rtl/sl_rh_raa.v
 rtl/sl_rh_mg.v
+rtl/sl_lowest_one.v
 rtl/sl_rh_vr.v
 rtl/sl_rh.v
 dv/checkers/sl_rh_chk.sv
