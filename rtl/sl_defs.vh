@@ -37,8 +37,12 @@
 `define SL_HALF_MASK_W 32
 
 // Return buffer
+`ifndef SL_RTN_DEPTH
 `define SL_RTN_DEPTH 64
+`endif
+`ifndef SL_RTN_SLOT_W
 `define SL_RTN_SLOT_W 6
+`endif
 
 // DRAM geometry of one subchannel
 `define SL_NUM_SC 2
@@ -69,16 +73,32 @@
 `define SL_FOLD_RANK 30
 
 // Queues
+`ifndef SL_RQ_DEPTH
 `define SL_RQ_DEPTH 64
+`endif
+`ifndef SL_RQ_IDX_W
 `define SL_RQ_IDX_W 6
+`endif
+`ifndef SL_RQ_CNT_W
 `define SL_RQ_CNT_W 7
+`endif
+`ifndef SL_WQ_DEPTH
 `define SL_WQ_DEPTH 32
+`endif
+`ifndef SL_WQ_IDX_W
 `define SL_WQ_IDX_W 5
+`endif
+`ifndef SL_WQ_CNT_W
 `define SL_WQ_CNT_W 6
+`endif
 
 // Read tag {rmw, index}: rmw=1 names a write-queue entry
+`ifndef SL_TAG_W
 `define SL_TAG_W 7
+`endif
+`ifndef SL_TAG_RMW
 `define SL_TAG_RMW 6
+`endif
 
 // DFI-style port
 `define SL_DFI_DATA_W 320
