@@ -10,7 +10,7 @@ TOP_LIST   := $(wildcard dv/tests/top.list)
 PYTHON     ?= python3
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top \
-        test-regs test-ecc-vectors test-sim model mutants-prove syn mutants ci clean
+        test-regs test-ecc-vectors test-sim model mutants-prove syn mutants formal ci clean
 
 all: lint elab test
 
@@ -86,6 +86,10 @@ mutants:
 # Equivalence proofs of the surviving mutants listed as equivalent, outside CI
 mutants-prove:
 	bash dv/mutants/prove.sh
+
+# Proofs of dv/formal, outside CI
+formal:
+	bash dv/formal/run.sh
 
 # Everything CI runs, ending with the pass/fail count
 ci:
