@@ -24,9 +24,9 @@ step() {
 count_results() {
   local log=$1
   local p f
-  p=$(grep -c '^PASS' "$log")
+  p=$(grep -c -E '^(PASS|PROVED)' "$log")
   f=$(grep -c '^FAIL' "$log")
-  grep -E '^(FAIL|KNOWN)' "$log" | sed 's/^/      /'
+  grep -E '^(FAIL|KNOWN|PROVED)' "$log" | sed 's/^/      /'
   passed=$((passed + p))
   failed=$((failed + f))
   echo "$2: $p passed, $f failed, $(grep -c '^KNOWN' "$log") known issues"
@@ -52,7 +52,7 @@ step verilator-top-boot make -s test-top-verilator VL_LIST=build/ci/verilator.li
 
 make -s mutants > build/ci/mutants.log 2>&1
 mut_rc=$?
-if ! grep -qE '^(PASS|FAIL)' build/ci/mutants.log; then
+if ! grep -qE '^(PASS|FAIL|PROVED)' build/ci/mutants.log; then
   echo "FAIL  mutants (none ran, build/ci/mutants.log)"
   tail -n 20 build/ci/mutants.log | sed 's/^/      /'
   failed=$((failed + 1))

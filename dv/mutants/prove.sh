@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Proves the mutants of dv/mutants/equivalent.list equal to the product with eqy.
+# Proves the mutants of dv/mutants/equivalent.list equal to the product with eqy,
+# and those of dv/mutants/miter.list unobservable with their miters (miter.sh).
 # Each is applied to a copy of its unit's files, never to the product files.
 set -u
 cd "$(dirname "$0")/../.."
@@ -35,5 +36,8 @@ PY
     echo "FAIL $id not proved ($dir/eqy.log)"
     status=1
   fi
+done
+for id in $(grep -v '^#' dv/mutants/miter.list | awk 'NF {print $1}'); do
+  bash dv/mutants/miter.sh "$id" || status=1
 done
 exit $status

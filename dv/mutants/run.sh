@@ -11,6 +11,7 @@ units=dv/mutants/units.list
 waived=dv/mutants/waived.list
 known=dv/known_issues.list
 equivalent=dv/mutants/equivalent.list
+miters=dv/mutants/miter.list
 out=${MUTANT_OUT:-build/mutants}
 mkdir -p "$out"
 jobs=${JOBS:-$(nproc)}
@@ -61,6 +62,13 @@ PY
     echo "FAIL $id build-error (not a kill) $unit $path:$line"
   elif [ $rc -ne 0 ] || ! grep -qE 'TEST PASSED checks=[1-9]' "$dir/sim.log" || grep -q 'TEST FAILED' "$dir/sim.log"; then
     echo "PASS $id killed by $test ($unit $path:$line)"
+  elif grep -qx "$id" <(grep -v '^#' "$miters" 2>/dev/null | awk '{print $1}'); then
+    local proof
+    proof=$(MITER_OUT="$out/miter" bash dv/mutants/miter.sh "$id")
+    case "$proof" in
+      PROVED*) echo "PROVED $id survived $test, proved unobservable by its miter ($unit $path:$line)" ;;
+      *) echo "FAIL $id survived $test, $proof" ;;
+    esac
   elif grep -qx "$id" <(grep -v '^#' "$equivalent" 2>/dev/null | awk '{print $1}'); then
     echo "PASS $id survived, proved equivalent ($unit $path:$line)"
   elif grep -qx "$id" <(grep -v '^#' "$waived" 2>/dev/null | awk '{print $1}'); then
@@ -72,7 +80,7 @@ PY
   fi
 }
 export -f run_mutant
-export out waived equivalent known
+export out waived equivalent known miters
 
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit path line kind op old new test; do
   if echo "$enabled" | grep -qx "$unit"; then
