@@ -6,6 +6,11 @@ bind sl_port sl_port_chk #(
     .*,
     .rbuf_read     (u_rd.ram_rd0 || u_rd.ram_rd1),
     .rbuf_read_slot(u_rd.rw_slot_reg),
+    .rbuf_free     (u_rd.free_now),
+    .rbuf_free_ptr (u_rd.free_ptr_reg),
+    .rbuf_used     (u_rd.used),
+    .rd_line_ready (u_rd.sp_active_reg),
+    .rd_want       (u_rd.rd_want),
     .rd_check_clash(u_rd.u_burst.s0_check && u_rd.u_burst.s1_fresh_reg),
     .wr_check_clash(u_wr.u_burst.s0_check && u_wr.u_burst.s1_fresh_reg)
 );

@@ -5,56 +5,63 @@
 module sl_port_chk #(
     parameter ID_W = `SL_AXI_ID_W
 ) (
-    input wire                       clk,
-    input wire                       rst_n,
+    input wire                         clk,
+    input wire                         rst_n,
     // AXI
-    input wire [           ID_W-1:0] s_axi_awid,
-    input wire [ `SL_AXI_ADDR_W-1:0] s_axi_awaddr,
-    input wire [  `SL_AXI_LEN_W-1:0] s_axi_awlen,
-    input wire [ `SL_AXI_SIZE_W-1:0] s_axi_awsize,
-    input wire [`SL_AXI_BURST_W-1:0] s_axi_awburst,
-    input wire                       s_axi_awvalid,
-    input wire                       s_axi_awready,
-    input wire [ `SL_AXI_DATA_W-1:0] s_axi_wdata,
-    input wire [ `SL_AXI_STRB_W-1:0] s_axi_wstrb,
-    input wire                       s_axi_wlast,
-    input wire                       s_axi_wvalid,
-    input wire                       s_axi_wready,
-    input wire [           ID_W-1:0] s_axi_bid,
-    input wire [ `SL_AXI_RESP_W-1:0] s_axi_bresp,
-    input wire                       s_axi_bvalid,
-    input wire                       s_axi_bready,
-    input wire [           ID_W-1:0] s_axi_arid,
-    input wire [ `SL_AXI_ADDR_W-1:0] s_axi_araddr,
-    input wire [  `SL_AXI_LEN_W-1:0] s_axi_arlen,
-    input wire [ `SL_AXI_SIZE_W-1:0] s_axi_arsize,
-    input wire [`SL_AXI_BURST_W-1:0] s_axi_arburst,
-    input wire                       s_axi_arvalid,
-    input wire                       s_axi_arready,
-    input wire [           ID_W-1:0] s_axi_rid,
-    input wire [ `SL_AXI_DATA_W-1:0] s_axi_rdata,
-    input wire [ `SL_AXI_RESP_W-1:0] s_axi_rresp,
-    input wire                       s_axi_rlast,
-    input wire                       s_axi_rvalid,
-    input wire                       s_axi_rready,
+    input wire [             ID_W-1:0] s_axi_awid,
+    input wire [   `SL_AXI_ADDR_W-1:0] s_axi_awaddr,
+    input wire [    `SL_AXI_LEN_W-1:0] s_axi_awlen,
+    input wire [   `SL_AXI_SIZE_W-1:0] s_axi_awsize,
+    input wire [  `SL_AXI_BURST_W-1:0] s_axi_awburst,
+    input wire                         s_axi_awvalid,
+    input wire                         s_axi_awready,
+    input wire [   `SL_AXI_DATA_W-1:0] s_axi_wdata,
+    input wire [   `SL_AXI_STRB_W-1:0] s_axi_wstrb,
+    input wire                         s_axi_wlast,
+    input wire                         s_axi_wvalid,
+    input wire                         s_axi_wready,
+    input wire [             ID_W-1:0] s_axi_bid,
+    input wire [   `SL_AXI_RESP_W-1:0] s_axi_bresp,
+    input wire                         s_axi_bvalid,
+    input wire                         s_axi_bready,
+    input wire [             ID_W-1:0] s_axi_arid,
+    input wire [   `SL_AXI_ADDR_W-1:0] s_axi_araddr,
+    input wire [    `SL_AXI_LEN_W-1:0] s_axi_arlen,
+    input wire [   `SL_AXI_SIZE_W-1:0] s_axi_arsize,
+    input wire [  `SL_AXI_BURST_W-1:0] s_axi_arburst,
+    input wire                         s_axi_arvalid,
+    input wire                         s_axi_arready,
+    input wire [             ID_W-1:0] s_axi_rid,
+    input wire [   `SL_AXI_DATA_W-1:0] s_axi_rdata,
+    input wire [   `SL_AXI_RESP_W-1:0] s_axi_rresp,
+    input wire                         s_axi_rlast,
+    input wire                         s_axi_rvalid,
+    input wire                         s_axi_rready,
     // Line requests and returns
-    input wire                       m_req_valid,
-    input wire                       m_req_ready,
-    input wire                       m_req_write,
-    input wire [`SL_LINE_ADDR_W-1:0] m_req_addr,
-    input wire [ `SL_RTN_SLOT_W-1:0] m_req_slot,
-    input wire [     `SL_MASK_W-1:0] m_req_mask,
-    input wire [     `SL_LINE_W-1:0] m_req_data,
-    input wire                       s_rtn_valid,
-    input wire [ `SL_RTN_SLOT_W-1:0] s_rtn_slot,
-    input wire [ `SL_APB_DATA_W-1:0] cfg_map_cfg,
-    input wire                       fw_commit_ack,
+    input wire                         m_req_valid,
+    input wire                         m_req_ready,
+    input wire                         m_req_write,
+    input wire [  `SL_LINE_ADDR_W-1:0] m_req_addr,
+    input wire [   `SL_RTN_SLOT_W-1:0] m_req_slot,
+    input wire [       `SL_MASK_W-1:0] m_req_mask,
+    input wire [       `SL_LINE_W-1:0] m_req_data,
+    input wire                         s_rtn_valid,
+    input wire [   `SL_RTN_SLOT_W-1:0] s_rtn_slot,
+    input wire [   `SL_APB_DATA_W-1:0] cfg_map_cfg,
+    input wire [`SL_FW_WINDOWS*32-1:0] cfg_fw_base,
+    input wire [`SL_FW_WINDOWS*32-1:0] cfg_fw_limit,
+    input wire                         fw_commit_ack,
     // Firewall check requests of the two stages of each side
-    input wire                       rd_check_clash,
-    input wire                       wr_check_clash,
-    // Return buffer reads, from inside the read side
-    input wire                       rbuf_read,
-    input wire [ `SL_RTN_SLOT_W-1:0] rbuf_read_slot
+    input wire                         rd_check_clash,
+    input wire                         wr_check_clash,
+    // Return buffer reads, frees and occupancy, from inside the read side
+    input wire                         rbuf_read,
+    input wire [   `SL_RTN_SLOT_W-1:0] rbuf_read_slot,
+    input wire                         rbuf_free,
+    input wire [     `SL_RTN_SLOT_W:0] rbuf_free_ptr,
+    input wire [     `SL_RTN_SLOT_W:0] rbuf_used,
+    input wire                         rd_line_ready,
+    input wire                         rd_want
 );
 
   // No ready or valid in reset
@@ -130,9 +137,11 @@ module sl_port_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_req_valid && m_req_write |-> m_req_mask != '0);
 
+  wire [`SL_RTN_SLOT_W-1:0] rbuf_free_slot = rbuf_free_ptr[`SL_RTN_SLOT_W-1:0];
+
   // Return slots: allocated by a read request, written once, read only once written
-  bit [`SL_RTN_DEPTH-1:0] awaiting;
-  bit [`SL_RTN_DEPTH-1:0] landed;
+  bit  [ `SL_RTN_DEPTH-1:0] awaiting;
+  bit  [ `SL_RTN_DEPTH-1:0] landed;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -154,6 +163,16 @@ module sl_port_chk #(
         assert (!awaiting[m_req_slot])
         else $error("slot %0d allocated twice", m_req_slot);
       end
+      if (m_req_valid && m_req_ready && !m_req_write) begin
+        a_slot_unused :
+        assert (!landed[m_req_slot])
+        else $error("slot %0d allocated while its line is still held", m_req_slot);
+      end
+      if (rbuf_free) begin
+        a_free_landed :
+        assert (landed[rbuf_free_slot])
+        else $error("slot %0d freed before its line arrived", rbuf_free_slot);
+      end
       for (int s = 0; s < `SL_RTN_DEPTH; s++) begin
         if (m_req_valid && m_req_ready && !m_req_write && m_req_slot == s) begin
           awaiting[s] <= 1'b1;
@@ -161,7 +180,163 @@ module sl_port_chk #(
         end else if (s_rtn_valid && s_rtn_slot == s) begin
           awaiting[s] <= 1'b0;
           landed[s]   <= 1'b1;
+        end else if (rbuf_free && rbuf_free_slot == s) begin
+          landed[s] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // The return buffer never holds more lines than it has, and a line ready in
+  // the splitter is offered whenever the port's own buffer has room, whatever R
+  // ready does
+  a_rbuf_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rbuf_used <= `SL_RTN_DEPTH);
+  a_rd_own_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_line_ready && (rbuf_used < `SL_RTN_DEPTH) |-> rd_want);
+
+  // Reference firewall verdict: our own working windows, loaded at reset and
+  // in every commit cycle, and MAP_CFG of the cycle after the handshake
+  localparam HI_W = `SL_AXI_ADDR_W + 1;
+  localparam [31:0] BASE0_RESET = `SL_FW_BASE0_RESET;
+  localparam [31:0] LIMIT0_RESET = `SL_FW_LIMIT0_RESET;
+
+  bit [`SL_FW_WINDOWS*32-1:0] model_base;
+  bit [`SL_FW_WINDOWS*32-1:0] model_limit;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_base  <= {{(`SL_FW_WINDOWS - 1) * 32{1'b0}}, BASE0_RESET};
+      model_limit <= {{(`SL_FW_WINDOWS - 1) * 32{1'b0}}, LIMIT0_RESET};
+    end else if (fw_commit_ack) begin
+      model_base  <= cfg_fw_base;
+      model_limit <= cfg_fw_limit;
+    end
+  end
+
+  function automatic bit [HI_W-1:0] burst_hi(
+      input bit [`SL_AXI_ADDR_W-1:0] addr, input bit [`SL_AXI_LEN_W-1:0] len,
+      input bit [`SL_AXI_SIZE_W-1:0] size, input bit [`SL_AXI_BURST_W-1:0] burst);
+    bit [HI_W-1:0] beat_bytes = 1 << size;
+    bit [HI_W-1:0] container = (HI_W'(len) + 1) << size;
+    bit [HI_W-1:0] aligned = HI_W'(addr) & ~(beat_bytes - 1);
+    if (burst == `SL_BURST_INCR) return aligned + container - 1;
+    if (burst == `SL_BURST_WRAP) return (HI_W'(addr) & ~(container - 1)) + container - 1;
+    return aligned + beat_bytes - 1;
+  endfunction
+
+  function automatic bit window_hit(input bit [`SL_AXI_ADDR_W-1:0] addr,
+                                    input bit [`SL_AXI_LEN_W-1:0] len,
+                                    input bit [`SL_AXI_SIZE_W-1:0] size,
+                                    input bit [`SL_AXI_BURST_W-1:0] burst, input int enable_bit);
+    bit [HI_W-1:0] container = (HI_W'(len) + 1) << size;
+    bit [HI_W-1:0] lo = (burst == `SL_BURST_WRAP) ? (HI_W'(addr) & ~(container - 1)) : HI_W'(addr);
+    bit [HI_W-1:0] hi = burst_hi(addr, len, size, burst);
+    for (int w = 0; w < `SL_FW_WINDOWS; w++) begin
+      bit [HI_W-13:0] base = HI_W'(model_base[w*32+:`SL_FW_PAGE_W]);
+      bit [HI_W-13:0] limit = HI_W'(model_limit[w*32+:`SL_FW_PAGE_W]);
+      if (model_base[w*32+enable_bit] && base <= lo[HI_W-1:12] && lo[HI_W-1:12] <= limit &&
+          base <= hi[HI_W-1:12] && hi[HI_W-1:12] <= limit)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  wire [6:0] range_bits = 7'd19 + {6'd0, cfg_map_cfg[`SL_MAP_CFG_RANK_EN]} +
+      {2'd0, cfg_map_cfg[`SL_MAP_CFG_ROW_BITS]};
+
+  // Expected R bursts in AR order and B responses in AW order
+  localparam EXP_DEPTH = 32;
+
+  bit [ID_W-1:0] r_exp_id[EXP_DEPTH];
+  bit [`SL_AXI_LEN_W-1:0] r_exp_len[EXP_DEPTH];
+  bit r_exp_decerr[EXP_DEPTH];
+  int r_exp_wr, r_exp_rd, r_beat;
+  bit r_judge;
+  int r_judge_idx;
+  bit [HI_W-1:0] r_judge_hi;
+  bit r_judge_window;
+
+  bit [ID_W-1:0] b_exp_id[EXP_DEPTH];
+  bit b_exp_decerr[EXP_DEPTH];
+  int b_exp_wr, b_exp_rd;
+  bit b_judge;
+  int b_judge_idx;
+  bit [HI_W-1:0] b_judge_hi;
+  bit b_judge_window;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_exp_wr <= 0;
+      r_exp_rd <= 0;
+      r_beat   <= 0;
+      r_judge  <= 1'b0;
+      b_exp_wr <= 0;
+      b_exp_rd <= 0;
+      b_judge  <= 1'b0;
+    end else begin
+      // Verdicts, with MAP_CFG one cycle after the handshake
+      r_judge <= 1'b0;
+      b_judge <= 1'b0;
+      if (r_judge) begin
+        r_exp_decerr[r_judge_idx] <= !(r_judge_window && ((r_judge_hi >> range_bits) == 0));
+      end
+      if (b_judge) begin
+        b_exp_decerr[b_judge_idx] <= !(b_judge_window && ((b_judge_hi >> range_bits) == 0));
+      end
+
+      if (s_axi_arvalid && s_axi_arready) begin
+        r_exp_id[r_exp_wr%EXP_DEPTH] <= s_axi_arid;
+        r_exp_len[r_exp_wr%EXP_DEPTH] <= s_axi_arlen;
+        r_judge <= 1'b1;
+        r_judge_idx <= r_exp_wr % EXP_DEPTH;
+        r_judge_hi <= burst_hi(s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst);
+        r_judge_window <= window_hit(
+            s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, `SL_FW_BASE_RE
+        );
+        r_exp_wr <= r_exp_wr + 1;
+      end
+      if (s_axi_awvalid && s_axi_awready) begin
+        b_exp_id[b_exp_wr%EXP_DEPTH] <= s_axi_awid;
+        b_judge <= 1'b1;
+        b_judge_idx <= b_exp_wr % EXP_DEPTH;
+        b_judge_hi <= burst_hi(s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst);
+        b_judge_window <= window_hit(
+            s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst, `SL_FW_BASE_WE
+        );
+        b_exp_wr <= b_exp_wr + 1;
+      end
+
+      if (s_axi_rvalid && s_axi_rready) begin
+        a_r_expected :
+        assert (r_exp_rd != r_exp_wr)
+        else $error("R beat with no AR in flight");
+        a_r_order :
+        assert (s_axi_rid == r_exp_id[r_exp_rd%EXP_DEPTH] &&
+                s_axi_rlast == (r_beat == r_exp_len[r_exp_rd%EXP_DEPTH]))
+        else $error("R beat %0d out of AR order (rid %0h)", r_beat, s_axi_rid);
+        a_r_decerr :
+        assert ((s_axi_rresp == `SL_RESP_DECERR) == r_exp_decerr[r_exp_rd%EXP_DEPTH])
+        else $error("R beat with rresp %0d against the firewall verdict", s_axi_rresp);
+        if (s_axi_rlast) begin
+          r_exp_rd <= r_exp_rd + 1;
+          r_beat   <= 0;
+        end else begin
+          r_beat <= r_beat + 1;
+        end
+      end
+      if (s_axi_bvalid && s_axi_bready) begin
+        a_b_expected :
+        assert (b_exp_rd != b_exp_wr)
+        else $error("B with no AW in flight");
+        a_b_order :
+        assert (s_axi_bid == b_exp_id[b_exp_rd%EXP_DEPTH])
+        else $error("B out of AW order (bid %0h)", s_axi_bid);
+        a_b_decerr :
+        assert ((s_axi_bresp == `SL_RESP_DECERR) == b_exp_decerr[b_exp_rd%EXP_DEPTH])
+        else $error("B with bresp %0d against the firewall verdict", s_axi_bresp);
+        b_exp_rd <= b_exp_rd + 1;
       end
     end
   end
