@@ -1,43 +1,63 @@
 // Bound assertions of the subchannel scheduler
 module sl_sched_chk (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     ctrl_enable,
-    input logic                     m_row_valid,
-    input logic [`SL_DFI_CMD_W-1:0] m_row_cmd,
-    input logic [   `SL_RANK_W-1:0] m_row_rank,
-    input logic [     `SL_BG_W-1:0] m_row_bg,
-    input logic [     `SL_BA_W-1:0] m_row_ba,
-    input logic                     m_row_ab,
-    input logic                     m_col_valid,
-    input logic [`SL_DFI_CMD_W-1:0] m_col_cmd,
-    input logic [   `SL_RANK_W-1:0] m_col_rank,
-    input logic [     `SL_BG_W-1:0] m_col_bg,
-    input logic [     `SL_BA_W-1:0] m_col_ba,
-    input logic [`SL_NUM_BANKS-1:0] bank_act_ok,
-    input logic [`SL_NUM_BANKS-1:0] bank_rd_ok,
-    input logic [`SL_NUM_BANKS-1:0] bank_wr_ok,
-    input logic [`SL_NUM_BANKS-1:0] bank_pre_ok,
-    input logic [   `SL_NUM_SB-1:0] group_ref_ok,
-    input logic [`SL_NUM_RANKS-1:0] rank_ref_ok,
-    input logic [ `SL_RQ_CNT_W-1:0] rq_count,
-    input logic [ `SL_WQ_CNT_W-1:0] wq_count,
-    input logic [ `SL_RQ_DEPTH-1:0] rq_valid,
-    input logic [ `SL_RQ_DEPTH-1:0] rq_free_vec,
-    input logic [ `SL_WQ_DEPTH-1:0] wq_valid,
-    input logic                     rtn_overflow,
-    input logic                     m_rtn_valid,
-    input logic                     m_rtn_ready,
-    input logic                     dec_rq,
-    input logic                     rq_dec_expected,
-    input logic                     dec_rmw,
-    input logic                     wq_rmw_expected,
-    input logic [ `SL_RQ_DEPTH-1:0] rq_retried,
-    input logic [ `SL_WQ_DEPTH-1:0] wq_rmw_busy,
-    input logic [ `SL_WQ_DEPTH-1:0] wq_open_hit,
-    input logic                     moffer_valid,
-    input logic [   `SL_BANK_W-1:0] moffer_bank,
-    input logic                     moffer_wide
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 ctrl_enable,
+    input logic                                 m_row_valid,
+    input logic [            `SL_DFI_CMD_W-1:0] m_row_cmd,
+    input logic [               `SL_RANK_W-1:0] m_row_rank,
+    input logic [                 `SL_BG_W-1:0] m_row_bg,
+    input logic [                 `SL_BA_W-1:0] m_row_ba,
+    input logic                                 m_row_ab,
+    input logic                                 m_col_valid,
+    input logic [            `SL_DFI_CMD_W-1:0] m_col_cmd,
+    input logic [               `SL_RANK_W-1:0] m_col_rank,
+    input logic [                 `SL_BG_W-1:0] m_col_bg,
+    input logic [                 `SL_BA_W-1:0] m_col_ba,
+    input logic [            `SL_NUM_BANKS-1:0] bank_act_ok,
+    input logic [            `SL_NUM_BANKS-1:0] bank_rd_ok,
+    input logic [            `SL_NUM_BANKS-1:0] bank_wr_ok,
+    input logic [            `SL_NUM_BANKS-1:0] bank_pre_ok,
+    input logic [               `SL_NUM_SB-1:0] group_ref_ok,
+    input logic [            `SL_NUM_RANKS-1:0] rank_ref_ok,
+    input logic [             `SL_RQ_CNT_W-1:0] rq_count,
+    input logic [             `SL_WQ_CNT_W-1:0] wq_count,
+    input logic [             `SL_RQ_DEPTH-1:0] rq_valid,
+    input logic [             `SL_RQ_DEPTH-1:0] rq_free_vec,
+    input logic [             `SL_WQ_DEPTH-1:0] wq_valid,
+    input logic                                 rtn_overflow,
+    input logic                                 m_rtn_valid,
+    input logic                                 m_rtn_ready,
+    input logic                                 dec_rq,
+    input logic                                 rq_dec_expected,
+    input logic                                 dec_rmw,
+    input logic                                 wq_rmw_expected,
+    input logic [             `SL_RQ_DEPTH-1:0] rq_retried,
+    input logic [             `SL_WQ_DEPTH-1:0] wq_rmw_busy,
+    input logic [             `SL_WQ_DEPTH-1:0] wq_open_hit,
+    input logic                                 moffer_valid,
+    input logic [               `SL_BANK_W-1:0] moffer_bank,
+    input logic                                 moffer_wide,
+    // Request tracking: inserts, returns, issues and write entries
+    input logic                                 s_ins_valid,
+    input logic                                 s_ins_write,
+    input logic [               `SL_PORT_W-1:0] s_ins_port,
+    input logic [           `SL_RTN_SLOT_W-1:0] s_ins_slot,
+    input logic [               `SL_BANK_W-1:0] s_ins_bank,
+    input logic [                `SL_ROW_W-1:0] s_ins_row,
+    input logic [                `SL_COL_W-1:0] s_ins_col,
+    input logic [               `SL_PORT_W-1:0] m_rtn_port,
+    input logic [           `SL_RTN_SLOT_W-1:0] m_rtn_slot,
+    input logic [                `SL_TAG_W-1:0] m_col_tag,
+    input logic                                 idle,
+    input logic [             `SL_RQ_IDX_W-1:0] rq_ins_idx,
+    input logic                                 wq_ins_fwd,
+    input logic [             `SL_WQ_IDX_W-1:0] wq_ins_src,
+    input logic [             `SL_WQ_DEPTH-1:0] wq_pending,
+    input logic [  `SL_WQ_DEPTH*`SL_BANK_W-1:0] wq_bank,
+    input logic [   `SL_WQ_DEPTH*`SL_ROW_W-1:0] wq_row,
+    input logic [   `SL_WQ_DEPTH*`SL_COL_W-1:0] wq_col,
+    input logic [`SL_WQ_DEPTH*`SL_WQ_DEPTH-1:0] wq_older
 );
 
   wire [`SL_BANK_W-1:0] row_bank = {m_row_rank, m_row_bg, m_row_ba};
@@ -146,5 +166,84 @@ module sl_sched_chk (
       rst_n
   ) |-> rq_retried == '0 && wq_rmw_busy == '0 && !moffer_valid && moffer_bank == '0 &&
       !moffer_wide);
+
+  // Requests are neither lost nor duplicated: a host read returns exactly once
+  // for its port and slot, and nothing is left in flight when the scheduler
+  // reports idle. Every WR belongs to a pending write entry.
+  localparam HOST_PORTS = `SL_NUM_PORTS;
+  localparam RN = `SL_RQ_DEPTH;
+  localparam WN = `SL_WQ_DEPTH;
+
+  bit [`SL_RTN_DEPTH-1:0] rd_in_flight[HOST_PORTS];
+  int rd_in_flight_count;
+
+  wire ins_host_read = s_ins_valid && !s_ins_write && (s_ins_port < HOST_PORTS);
+  wire rtn_take = m_rtn_valid && m_rtn_ready;
+  wire col_wr = m_col_valid && (m_col_cmd == `SL_CMD_WR);
+  wire col_rd = m_col_valid && (m_col_cmd == `SL_CMD_RD) && !m_col_tag[`SL_TAG_RMW];
+  wire [`SL_WQ_IDX_W-1:0] col_widx = m_col_tag[`SL_WQ_IDX_W-1:0];
+  wire [`SL_RQ_IDX_W-1:0] col_ridx = m_col_tag[`SL_RQ_IDX_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < HOST_PORTS; p++) rd_in_flight[p] <= '0;
+      rd_in_flight_count <= 0;
+    end else begin
+      if (rtn_take) begin
+        a_rtn_once :
+        assert (m_rtn_port < HOST_PORTS && rd_in_flight[m_rtn_port][m_rtn_slot])
+        else $error("return for port %0d slot %0d with no read in flight", m_rtn_port, m_rtn_slot);
+      end
+      if (col_wr) begin
+        a_wr_pending :
+        assert (wq_valid[col_widx] && wq_pending[col_widx])
+        else $error("WR for write entry %0d that holds no pending write", col_widx);
+      end
+      a_idle_empty :
+      assert (!idle || rd_in_flight_count == 0)
+      else $error("idle with %0d host reads not returned", rd_in_flight_count);
+      if (ins_host_read) rd_in_flight[s_ins_port][s_ins_slot] <= 1'b1;
+      if (rtn_take && m_rtn_port < HOST_PORTS) rd_in_flight[m_rtn_port][m_rtn_slot] <= 1'b0;
+      rd_in_flight_count <= rd_in_flight_count + int'(ins_host_read) - int'(rtn_take);
+    end
+  end
+
+  // Same-line order: a read that meets pending writes to its line is forwarded
+  // from the youngest of them, and a read that goes to the DRAM issues its RD
+  // only after every write pending on its line at its insert has issued its WR
+  wire [`SL_FOLD_W-1:0] ins_line = {s_ins_bank, s_ins_row, s_ins_col};
+  bit [WN-1:0] line_pending;
+  bit [WN-1:0] rd_waits_on[RN];
+
+  always_comb begin
+    for (int w = 0; w < WN; w++) begin
+      line_pending[w] = wq_valid[w] && wq_pending[w] &&
+          ({wq_bank[w*`SL_BANK_W+:`SL_BANK_W], wq_row[w*`SL_ROW_W+:`SL_ROW_W],
+            wq_col[w*`SL_COL_W+:`SL_COL_W]} == ins_line);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < RN; r++) rd_waits_on[r] <= '0;
+    end else begin
+      if (s_ins_valid && !s_ins_write && line_pending != '0) begin
+        a_fwd_pending :
+        assert (wq_ins_fwd && line_pending[wq_ins_src] &&
+                ((wq_older[wq_ins_src*WN+:WN] | ~line_pending) & ~(WN'(1) << wq_ins_src)) ==
+                ~(WN'(1) << wq_ins_src))
+        else $error("read with a pending write to its line not forwarded from the youngest");
+      end
+      if (col_rd) begin
+        a_rd_after_wr :
+        assert (rd_waits_on[col_ridx] == '0)
+        else $error("RD of read entry %0d ahead of a WR to its line", col_ridx);
+      end
+      for (int r = 0; r < RN; r++) begin
+        if (col_wr) rd_waits_on[r][col_widx] <= 1'b0;
+      end
+      if (s_ins_valid && !s_ins_write) rd_waits_on[rq_ins_idx] <= wq_ins_fwd ? '0 : line_pending;
+    end
+  end
 
 endmodule
