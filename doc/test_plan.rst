@@ -563,3 +563,100 @@ aggressor four, request three). Each test is in ``dv/unit/rh/tests.list``.
    * - ``rh_random_*``
      - random thresholds, clear intervals, row maps, ACT spacing down to two
        cycles and stand-in delays, with everything above at once
+
+Formal proofs
+-------------
+
+``make formal`` runs every proof below ``dv/formal`` with SymbiYosys and prints
+one PASS or FAIL line per proof. A proof passes only when the engine closes it
+by k-induction or PDR. A bounded run, a time-out or a missing tool fails. Each
+wrapper ``dv/formal/UNIT/NAME.sv`` drives the unit with free inputs, keeps
+its own shadow state and asserts the property, and its ``NAME.sby`` states
+the reduced sizes it uses in its first line. The same properties run as
+concurrent assertions in the bound checkers in every simulation.
+
+Port and scheduler proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The port proofs follow one symbolic burst (an AR or AW handshake chosen by a
+free input) or one symbolic return slot. Their wrappers also assert the
+invariants that make the induction go through: where the chosen burst sits
+among the bursts in flight, that the working firewall windows equal the
+model's copy, and how the return-buffer pointers, the pending frees and the
+WRAP walker relate. The firewall verdict is computed by a reference model of
+the windows and of the address range (``port_fw_model.sv``), written from the
+specification rather than from the RTL.
+
+The scheduler proofs drive ``sl_sched`` with reads and writes to two banks, two
+rows and two columns, keep to the arbiter's queue credits, and return every
+RD's decode in issue order. Refresh, RFM and victim refresh are tied off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 22 12 16
+
+   * - Proof
+     - Property
+     - Sizes
+     - Engine, k
+     - Result
+   * - ``port/port_border``
+     - B responses leave in AW order with their own ID, and B is DECERR
+       exactly when the burst is outside every enabled write window or out of
+       range
+     - return buffer 16, ID 2 bits, read side idle
+     - smtbmc bitwuzla, k = 8
+     - proved
+   * - ``port/port_rorder``
+     - R bursts leave in AR order with their own ID and length, whatever the
+       order in which lines return, and every beat is DECERR exactly when the
+       burst is outside every enabled read window or out of range
+     - return buffer 16, ID 2 bits, write side idle
+     - smtbmc bitwuzla, k = 8
+     - proved
+   * - ``port/port_rready``
+     - two copies of the port that differ only in R ready make the same line
+       requests and the same AR, AW, W and B handshakes until the return
+       buffer or the burst records of one of them fill up
+     - return buffer 16, ID 1 bit, two copies
+     - smtbmc bitwuzla, k = 4
+     - proved
+   * - ``port/port_rbuf``
+     - a read line request takes only a free return slot, a slot is read and
+       freed only after its line has landed, and the buffer never holds more
+       than 16 lines
+     - return buffer 16, ID 1 bit, write side idle
+     - smtbmc bitwuzla, k = 8
+     - proved
+   * - ``sched/sched_token``
+     - a host read returns exactly once for its port and slot, nothing is in
+       flight when the scheduler reports idle, and a write stays in a pending
+       entry of its line until that entry's WR
+     - read queue 8, write queue 4, tag 4 bits
+     - smtbmc yices, k = 6
+     - not closed (known issue)
+   * - ``sched/sched_order``
+     - a read that arrives while a write to its line is queued is forwarded
+       from that write or a younger entry of the line, or its RD issues after
+       the write's WR
+     - read queue 8, write queue 4, tag 4 bits
+     - smtbmc yices, k = 6
+     - not closed (known issue)
+   * - ``sched/sched_agecap``
+     - a streaming read past ``STREAM_CAP`` issues its RD within 55 cycles
+       (the drain, write recovery, precharge and RCD terms of the worst case
+       in the streaming-latency section of the interface specification), with
+       every command legal and the reset configuration
+     - read queue 8, write queue 4, tag 4 bits
+     - smtbmc yices, k = 6
+     - not closed (known issue)
+
+Each port proof closes in under two minutes (``make formal``: 59 s for
+``port_border``, 54 s for ``port_rorder``, 30 s for ``port_rready``, 35 s
+for ``port_rbuf``). The
+return buffer is proved at 16 lines, not 8, because a WRAP burst can hold 8
+lines. At 8 lines the induction counterexample starts the walker's next burst
+on a slot whose free is still pending, which cannot happen when the buffer is
+larger than one WRAP burst. We did not check with a bounded run whether that
+state is reachable at 8 lines. The scheduler proofs are open, and the depth
+their bounded runs reached is given in ``dv/known_issues.list``.
