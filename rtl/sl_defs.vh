@@ -40,14 +40,20 @@
 `define SL_RTN_DEPTH 64
 `define SL_RTN_SLOT_W 6
 
-// DRAM geometry of one subchannel
+// DRAM geometry of one subchannel; proofs can set fewer bank groups
 `define SL_NUM_SC 2
 `define SL_RANK_W 1
 `define SL_NUM_RANKS 2
+`ifndef SL_BG_W
 `define SL_BG_W 3
+`endif
 `define SL_BA_W 2
+`ifndef SL_BANK_W
 `define SL_BANK_W 6
+`endif
+`ifndef SL_NUM_BANKS
 `define SL_NUM_BANKS 64
+`endif
 `define SL_SB_W 3
 `define SL_NUM_SB 8
 `define SL_ROW_W 18
@@ -57,8 +63,12 @@
 
 // Bank index {rank, bg, ba}; same-bank group index {rank, ba}
 `define SL_BANK_BA 1:0
+`ifndef SL_BANK_BG
 `define SL_BANK_BG 4:2
+`endif
+`ifndef SL_BANK_RANK
 `define SL_BANK_RANK 5
+`endif
 
 // Fold address {rank, bg, ba, row, col}, also the error-log address layout
 `define SL_FOLD_W 31
@@ -114,9 +124,13 @@
 // Error-log record
 `define SL_ERR_SYND_W 32
 
-// Timing fields
+// Timing fields; the counter widths can be set smaller for proofs
+`ifndef SL_T_W
 `define SL_T_W 8
+`endif
+`ifndef SL_T_LONG_W
 `define SL_T_LONG_W 16
+`endif
 `define SL_AGE_W 12
 
 // QoS
@@ -333,7 +347,9 @@
 `define SL_RH_CFG1_REFW_MULT 31:16
 `define SL_RH_CFG1_RESET 32'h2000_0400
 `define SL_RAA_W 10
+`ifndef SL_MG_ENTRIES
 `define SL_MG_ENTRIES 16
+`endif
 `define SL_MG_CNT_W 16
 
 // ECC and RAS
