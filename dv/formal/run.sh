@@ -9,7 +9,7 @@ set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
 out=${FORMAL_OUT:-build/formal}
-jobs=${FORMAL_JOBS:-3}
+jobs=${FORMAL_JOBS:-2}
 budget=${FORMAL_BUDGET:-600}
 only=${FORMAL_ONLY:-.}
 mkdir -p "$out"
