@@ -9,5 +9,8 @@ bind sl_ecc sl_ecc_chk u_sl_ecc_chk (
     .s_rd_half    (s_rd_half),
     .m_dec_valid  (m_dec_valid),
     .m_dec_result (m_dec_result),
-    .m_dec_synd   (m_dec_synd)
+    .m_dec_synd   (m_dec_synd),
+    .m_dec_data   (m_dec_data),
+    .line_valid   (u_dec.line_valid_reg),
+    .line_raw     (u_dec.slot_data_reg)
 );

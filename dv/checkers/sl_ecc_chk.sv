@@ -11,7 +11,10 @@ module sl_ecc_chk (
     input wire                      s_rd_half,
     input wire                      m_dec_valid,
     input wire [ `SL_ECC_RES_W-1:0] m_dec_result,
-    input wire [`SL_ERR_SYND_W-1:0] m_dec_synd
+    input wire [`SL_ERR_SYND_W-1:0] m_dec_synd,
+    input wire [    `SL_LINE_W-1:0] m_dec_data,
+    input wire                      line_valid,
+    input wire [    `SL_LINE_W-1:0] line_raw
 );
 
   localparam DEC_LATENCY = 3;
@@ -65,5 +68,36 @@ module sl_ecc_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_dec_valid |-> ((m_dec_synd[23:16] == 8'd0) == (m_dec_result == `SL_ECC_OK)))
   else $error("sl_ecc: codeword mask disagrees with the result");
+
+  // Data against the raw line of the decision stage: a misaddressed or
+  // uncorrectable line comes back unchanged, a corrected one differs only in
+  // the data symbols of its located device
+  reg [`SL_LINE_W-1:0] raw_reg;
+
+  always @(posedge clk) begin
+    if (line_valid) raw_reg <= line_raw;
+  end
+
+  wire [`SL_LINE_W-1:0] changed = m_dec_data ^ raw_reg;
+  reg  [`SL_LINE_W-1:0] device_lanes;
+
+  always @(*) begin : p_device_lanes
+    integer cw;
+    device_lanes = {`SL_LINE_W{1'b0}};
+    for (cw = 0; cw < `SL_CW_PER_LINE; cw = cw + 1) begin
+      if (m_dec_synd[27:24] >= 4'd2 && m_dec_synd[27:24] < 4'd10)
+        device_lanes[cw*64+8*(m_dec_synd[27:24]-4'd2)+:8] = 8'hFF;
+    end
+  end
+
+  a_dec_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dec_valid && m_dec_result != `SL_ECC_CE |-> changed == {`SL_LINE_W{1'b0}})
+  else $error("sl_ecc: a line that is not corrected comes back changed");
+
+  a_dec_one_device :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dec_valid && m_dec_result == `SL_ECC_CE |-> (changed & ~device_lanes) == {`SL_LINE_W{1'b0}})
+  else $error("sl_ecc: a corrected line changes symbols outside its located device");
 
 endmodule

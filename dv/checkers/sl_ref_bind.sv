@@ -17,5 +17,7 @@ bind sl_ref sl_ref_chk u_sl_ref_chk (
     .sr_state0  (sr_state_reg[0]),
     .sr_state1  (sr_state_reg[1]),
     .rank_used  (rank_used),
-    .sr_active  (sr_active)
+    .sr_active  (sr_active),
+    .cap_level  (cap_reg),
+    .refreshing (refreshing)
 );

@@ -19,7 +19,9 @@ module sl_ref_chk (
     input logic [              1:0] sr_state0,
     input logic [              1:0] sr_state1,
     input logic [`SL_NUM_RANKS-1:0] rank_used,
-    input logic                     sr_active
+    input logic                     sr_active,
+    input logic [  `SL_DEBIT_W-1:0] cap_level,
+    input logic [`SL_NUM_RANKS-1:0] refreshing
 );
 
   localparam logic [1:0] SR_RUN = 2'd0;
@@ -114,5 +116,44 @@ module sl_ref_chk (
   a_debit1_rise :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n_prev && (state1_prev != SR_EXIT) && (d1 > d1_prev) |-> d1 == d1_prev + 1);
+
+  // At the cap the request is forced: a rank that refreshes with its debit at
+  // the cap for three cycles without a done has had a forced request offered
+  // in one of the last two. The one gap is the cycle in which a forced REFab
+  // that no longer fits gives way to the forced REFsb.
+  logic signed [`SL_DEBIT_W-1:0] cap_signed;
+  logic [1:0] at_cap;
+  logic [1:0] at_cap_q;
+  logic [1:0] at_cap_qq;
+  logic done_q;
+  logic done_qq;
+  logic forced_q;
+  logic [1:0] age;
+  assign cap_signed = cap_level;
+  assign at_cap = refreshing & {d1 >= cap_signed, d0 >= cap_signed};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      at_cap_q  <= 2'b00;
+      at_cap_qq <= 2'b00;
+      done_q    <= 1'b0;
+      done_qq   <= 1'b0;
+      forced_q  <= 1'b0;
+      age       <= 2'd0;
+    end else begin
+      at_cap_q  <= at_cap;
+      at_cap_qq <= at_cap_q;
+      done_q    <= m_ref_done;
+      done_qq   <= done_q;
+      forced_q  <= m_ref_valid && m_ref_force;
+      if (age != 2'd3) age <= age + 2'd1;
+    end
+  end
+
+  a_forced_at_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (age == 2'd3) && |(at_cap & at_cap_q & at_cap_qq) && !done_q && !done_qq |->
+      (m_ref_valid && m_ref_force) || forced_q)
+  else $error("sl_ref: a rank at its debit cap has no forced request");
 
 endmodule

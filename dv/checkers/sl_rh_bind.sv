@@ -33,5 +33,8 @@ bind sl_rh sl_rh_chk u_rh_chk (
     .trig_bank     (trig_bank),
     .tracker_check (u_mg.b_can_trig),
     .tracker_word  (u_mg.b_word_next),
-    .tracker_thresh(u_mg.thresh_reg)
+    .tracker_thresh(u_mg.thresh_reg),
+    .m_rfm_done    (m_rfm_done),
+    .checks_on     (u_raa.en_reg && u_raa.imt_on_reg && u_raa.mmt_on_reg),
+    .mmt_level     (u_raa.mmt_reg)
 );

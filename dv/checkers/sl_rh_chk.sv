@@ -33,7 +33,10 @@ module sl_rh_chk (
     input logic [                             `SL_BANK_W-1:0] trig_bank,
     input logic                                               tracker_check,
     input logic [`SL_MG_ENTRIES*(`SL_ROW_W+`SL_MG_CNT_W)-1:0] tracker_word,
-    input logic [                           `SL_MG_CNT_W-1:0] tracker_thresh
+    input logic [                           `SL_MG_CNT_W-1:0] tracker_thresh,
+    input logic                                               m_rfm_done,
+    input logic                                               checks_on,
+    input logic [                              `SL_RAA_W-1:0] mmt_level
 );
 
   localparam int NB = `SL_NUM_BANKS;
@@ -150,6 +153,57 @@ module sl_rh_chk (
   a_tracker_below :
   assert property (@(posedge clk) disable iff (!rst_n)
       tracker_check && !trig_valid && (tracker_thresh != 0) |-> !word_over);
+
+  // Every count at or above the MMT holds its bank's ACTs in the same cycle,
+  // and a group at the MMT that the refresh unit did not warn about gets the
+  // forced RFM a cycle later, unless a REF, RFM or done of the last two
+  // cycles holds requests off
+  logic [NB-1:0] at_mmt;
+  logic [NG-1:0] group_at_mmt;
+  always_comb begin
+    group_at_mmt = '0;
+    for (int b = 0; b < NB; b++) begin
+      at_mmt[b] = checks_on && (act_count[b*CW+:CW] >= mmt_level);
+      if (at_mmt[b]) group_at_mmt[{b[`SL_BANK_RANK], b[`SL_BANK_BA]}] = 1'b1;
+    end
+  end
+
+  logic [NG-1:0] group_at_mmt_q;
+  logic forced_q;
+  logic lower_q;
+  logic blocked_q;
+  logic lower_now;
+  logic checks_on_q;
+  logic [CW-1:0] mmt_q;
+  assign lower_now = s_row_valid && (s_row_cmd == `SL_CMD_REF || s_row_cmd == `SL_CMD_RFM);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      forced_q  <= 1'b0;
+      lower_q   <= 1'b0;
+      blocked_q <= 1'b1;
+    end else begin
+      forced_q  <= |(group_at_mmt & ~ref_soon);
+      lower_q   <= lower_now;
+      blocked_q <= lower_now || lower_q || m_rfm_done;
+    end
+    group_at_mmt_q <= group_at_mmt;
+    checks_on_q    <= checks_on;
+    mmt_q          <= mmt_level;
+  end
+
+  // The holds follow a new setting one cycle later
+  logic settled;
+  assign settled = (checks_on == checks_on_q) && (mmt_level == mmt_q);
+  logic settled_q;
+  always_ff @(posedge clk) settled_q <= settled;
+
+  a_count_held :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> rh_act_hold == at_mmt);
+  a_rfm_forced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      forced_q && !blocked_q && settled && settled_q |->
+      m_rfm_valid && m_rfm_force && group_at_mmt_q[{m_rfm_rank, m_rfm_ba}]);
 
   // Per bank: the hold matches the count, and the aggressor held with a stable row until
   // all of its victims are done
