@@ -9,7 +9,7 @@ module sl_ref_miter (
     input wire                      ctrl_sr_req,
     input wire                      frame_sync,
     input wire                      m_ref_done,
-    input wire [   `SL_NUM_SB-1:0] rfm_pend,
+    input wire [    `SL_NUM_SB-1:0] rfm_pend,
     input wire [`SL_APB_DATA_W-1:0] cfg_ref_cfg,
     input wire [`SL_APB_DATA_W-1:0] cfg_ref_window,
     input wire [`SL_APB_DATA_W-1:0] cfg_tim4,
@@ -23,7 +23,7 @@ module sl_ref_miter (
 
   always @(posedge clk) started_reg <= 1'b1;
 
-  wire rst_n = started_reg & rst_in;
+  wire                     rst_n = started_reg & rst_in;
 
   wire                     gold_valid;
   wire [`SL_DFI_CMD_W-1:0] gold_cmd;

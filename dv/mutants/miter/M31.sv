@@ -3,23 +3,23 @@
 `include "sl_defs.vh"
 
 module sl_rh_miter (
-    input wire                                clk,
-    input wire                                rst_in,
-    input wire                                ctrl_enable,
-    input wire                                s_row_valid,
-    input wire [             `SL_DFI_CMD_W-1:0] s_row_cmd,
-    input wire [                `SL_RANK_W-1:0] s_row_rank,
-    input wire [                  `SL_BG_W-1:0] s_row_bg,
-    input wire [                  `SL_BA_W-1:0] s_row_ba,
-    input wire [                 `SL_ROW_W-1:0] s_row_row,
-    input wire                                s_row_ab,
-    input wire                                m_rfm_done,
-    input wire                                m_vr_done,
-    input wire [                `SL_NUM_SB-1:0] ref_soon,
-    input wire [          2*`SL_APB_DATA_W-1:0] cfg_rh,
-    input wire [            `SL_APB_DATA_W-1:0] cfg_tim6,
-    input wire [            `SL_APB_DATA_W-1:0] cfg_map_cfg,
-    input wire [                `SL_BANK_W-1:0] cnt_idx
+    input wire                        clk,
+    input wire                        rst_in,
+    input wire                        ctrl_enable,
+    input wire                        s_row_valid,
+    input wire [   `SL_DFI_CMD_W-1:0] s_row_cmd,
+    input wire [      `SL_RANK_W-1:0] s_row_rank,
+    input wire [        `SL_BG_W-1:0] s_row_bg,
+    input wire [        `SL_BA_W-1:0] s_row_ba,
+    input wire [       `SL_ROW_W-1:0] s_row_row,
+    input wire                        s_row_ab,
+    input wire                        m_rfm_done,
+    input wire                        m_vr_done,
+    input wire [      `SL_NUM_SB-1:0] ref_soon,
+    input wire [2*`SL_APB_DATA_W-1:0] cfg_rh,
+    input wire [  `SL_APB_DATA_W-1:0] cfg_tim6,
+    input wire [  `SL_APB_DATA_W-1:0] cfg_map_cfg,
+    input wire [      `SL_BANK_W-1:0] cnt_idx
 );
 
   localparam NB = `SL_NUM_BANKS;
@@ -32,31 +32,31 @@ module sl_rh_miter (
 
   wire rst_n = started_reg & rst_in;
 
-  wire  gold_m_rfm_valid;
+  wire gold_m_rfm_valid;
   wire [`SL_RANK_W-1:0] gold_m_rfm_rank;
   wire [`SL_BA_W-1:0] gold_m_rfm_ba;
-  wire  gold_m_rfm_force;
-  wire  gold_m_vr_valid;
+  wire gold_m_rfm_force;
+  wire gold_m_vr_valid;
   wire [`SL_BANK_W-1:0] gold_m_vr_bank;
   wire [`SL_ROW_W-1:0] gold_m_vr_row;
   wire [`SL_NUM_BANKS-1:0] gold_rh_act_hold;
   wire [`SL_NUM_BANKS-1:0] gold_rh_agg_valid;
   wire [`SL_NUM_BANKS*`SL_ROW_W-1:0] gold_rh_agg_row;
-  wire  gold_mit_charge;
+  wire gold_mit_charge;
   wire [`SL_NUM_SB-1:0] gold_rfm_pend;
   wire [`SL_CNT_W-1:0] gold_cnt_mit;
 
-  wire  mutant_m_rfm_valid;
+  wire mutant_m_rfm_valid;
   wire [`SL_RANK_W-1:0] mutant_m_rfm_rank;
   wire [`SL_BA_W-1:0] mutant_m_rfm_ba;
-  wire  mutant_m_rfm_force;
-  wire  mutant_m_vr_valid;
+  wire mutant_m_rfm_force;
+  wire mutant_m_vr_valid;
   wire [`SL_BANK_W-1:0] mutant_m_vr_bank;
   wire [`SL_ROW_W-1:0] mutant_m_vr_row;
   wire [`SL_NUM_BANKS-1:0] mutant_rh_act_hold;
   wire [`SL_NUM_BANKS-1:0] mutant_rh_agg_valid;
   wire [`SL_NUM_BANKS*`SL_ROW_W-1:0] mutant_rh_agg_row;
-  wire  mutant_mit_charge;
+  wire mutant_mit_charge;
   wire [`SL_NUM_SB-1:0] mutant_rfm_pend;
   wire [`SL_CNT_W-1:0] mutant_cnt_mit;
 
