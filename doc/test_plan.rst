@@ -563,3 +563,184 @@ aggressor four, request three). Each test is in ``dv/unit/rh/tests.list``.
    * - ``rh_random_*``
      - random thresholds, clear intervals, row maps, ACT spacing down to two
        cycles and stand-in delays, with everything above at once
+
+Formal proofs
+-------------
+
+The rules that the tests only sample are proved with SymbiYosys on the RTL
+(``make formal``). Each proof is a wrapper ``dv/formal/UNIT/NAME.sv`` around
+one unit and a ``NAME.sby`` beside it. The wrapper holds the properties and the
+shadow state they need, because the proof front end takes only immediate
+assertions and a clocked ``assert property`` of one expression. Settings that
+the proof leaves symbolic are registers with an unknown first value that hold
+it, and everything else at the unit's inputs is free unless an assumption of
+the wrapper names it. ``dv/formal/run.sh`` runs every ``.sby`` below
+``dv/formal``, two at a time within 600 seconds each (``FORMAL_JOBS``,
+``FORMAL_BUDGET``), and passes a proof only when sby ends in PASS in prove
+mode. A bounded result, a time-out or a missing tool is a failure. The same
+properties are concurrent assertions in the bound checkers, where they run in
+every simulation.
+
+Some proofs run at reduced sizes, set on the ``read_slang`` line of the
+``.sby`` through the guarded macros of ``rtl/sl_defs.vh``. The logic of those
+units is written for any width and count, so the reduced build has the same
+structure with fewer copies and shorter counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - What it shows
+     - Sizes
+     - Engine
+   * - ``ecc/ecc_syndrome``
+     - A line with symbolic data, fold address and a read gap of 0 or 1
+       cycle before each half, written by the encoder and read back clean,
+       with one failed device (any value per codeword) or with one wrong
+       virtual symbol, gives in every codeword the syndromes of the error
+       alone.
+     - full
+     - smtbmc yices, k = 11, after abc collapses the check to BDDs
+   * - ``ecc/ecc_decode``
+     - With those syndromes in the syndrome registers, the locator finds the
+       position of every codeword with a non-zero syndrome, and with those in
+       the slot registers the decision and correction logic give the result,
+       the reported position and the corrected symbols.
+     - full
+     - smtbmc bitwuzla, k = 1
+   * - ``ecc/ecc_pipeline``
+     - With the syndrome, locator and decision logic cut and set to the
+       values the two proofs above show: a clean line returns OK, a failed
+       device is corrected and the data returned with its position and
+       codeword mask, a wrong virtual symbol is MISADDR with nothing
+       corrected, the encoder's output register holds its lanes, and the
+       result leaves exactly three cycles after the second half with its tag
+       and fold address.
+     - full
+     - smtbmc bitwuzla, k = 11
+   * - ``ref/ref_forced``
+     - A rank that refreshes with its debit at the cap for three cycles
+       without a done has had a forced request offered in one of the last
+       two (the gap is a forced REFab that no longer fits giving way to the
+       forced REFsb).
+     - 8-bit timers
+     - smtbmc yices, k = 8
+   * - ``ref/ref_cap``
+     - The debit never passes its cap while the scheduler answers every
+       forced request within a symbolic latency that tREFI covers eight
+       times.
+     - 8-bit timers
+     - abc pdr
+   * - ``rh/rh_raa``
+     - Against a shadow count per bank kept from the issue bus: the ACTs of a
+       bank are held exactly while its count is at or above ``RAA_MMT``, and
+       a group at the MMT gets the forced RFM unless ``ref_soon``, a REF, RFM
+       or done of the last two cycles holds requests off.
+     - full
+     - smtbmc bitwuzla, k = 4
+   * - ``bank/bank_timing``
+     - Every ACT, RD, WR, PRE, REF and RFM to a symbolic bank that the
+       legality vectors allow keeps tRCD, tRP, tRAS, tRC, tCCD_S/L,
+       tCCD_L_WR, tRRD_S/L, tFAW, tWTR_S/L, tRTP, tWR, tRFC1, tXS, tRFCsb and
+       tRFMsb against the shadow age of every earlier command. Commands to
+       the other banks are free. A spacing to the command of the previous
+       cycle is the scheduler's and is assumed.
+     - 3-bit counters, 16 banks
+     - smtbmc yices, k = 12
+   * - ``qos/qos_commit``
+     - The slot table, weights, classes, scrub weight and frame length in
+       force are those of the last acknowledged commit, a commit is
+       acknowledged only at the last slot of the frame, the queue flags
+       switch with it, and a streaming slot whose owner is eligible goes to
+       that owner, so best effort gets it only when the owner is not.
+     - full
+     - smtbmc yices, k = 3
+
+The results below are those of one ``make formal`` run with two proofs at a
+time on a machine shared with other jobs, so the times are only a guide.
+``ref_cap`` is not decided and is listed in ``dv/known_issues.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Time (s)
+   * - ``bank/bank_timing``
+     - proved, k = 12
+     - 57
+   * - ``ecc/ecc_syndrome``
+     - proved, k = 11
+     - 80
+   * - ``ecc/ecc_decode``
+     - proved, k = 1
+     - 83
+   * - ``ecc/ecc_pipeline``
+     - proved, k = 11
+     - 221
+   * - ``qos/qos_commit``
+     - proved, k = 3
+     - 11
+   * - ``ref/ref_forced``
+     - proved, k = 8
+     - 2
+   * - ``ref/ref_cap``
+     - not decided: PDR reached frame 45 without an invariant or a
+       counterexample
+     - 600 (time-out)
+   * - ``rh/rh_raa``
+     - proved, k = 4
+     - 89
+
+The ECC proofs are split into three stages, because the check symbols cancel
+only through long chains of exclusive-ors that the SAT solvers behind smtbmc
+do not get through in time. In ``ecc_syndrome`` the check of the syndromes on
+the read port is one combinational cone from the symbolic line to the
+comparison, and abc collapses it to BDDs before the proof, which cancels the
+data and address terms exactly. ``ecc_decode`` checks the locator and the
+decision and correction logic, each as an implication over its own
+registers. ``ecc_pipeline`` cuts those three blocks of logic, gives them the
+values the stage proofs show in the cycles where their inputs are valid, and
+follows the registers to the outputs.
+
+The bank proof tracks one symbolic bank with its rank, bank group and
+same-bank group, so it holds for every bank. Its shadow keeps, per kind of
+command, the cycles since the last one that constrains the target, and the
+last five ACTs of the rank for tFAW. A legality vector shown in cycle *t*
+counts the commands up to *t-1* and rules a command in *t+1*, so a spacing to
+the command of the previous cycle, and for tFAW an ACT of the previous cycle,
+is the scheduler's to keep and is assumed. Nothing issues in the cycle after
+reset, where every vector was 0, and no refresh reaches a rank in
+self-refresh, where the rank vector stands for SRX.
+
+Mutant miters
+~~~~~~~~~~~~~
+
+A mutant that survives its test and cannot be killed by a test at the
+unit's ports is proved unobservable by a miter (``dv/mutants/miter/ID.sv``
+and ``ID.sby``, listed in ``dv/mutants/miter.list``). ``dv/mutants/miter.sh``
+copies the unit's files to ``build/``, applies the mutant to the copy and
+renames its module, and the miter drives both with the same inputs and
+asserts that every output is equal whenever its valid bit is set. The lemma
+that closes the induction is the state of both copies being equal, with the
+mutated register allowed to differ only where its valid bit is low. Both
+copies start from the same state. ``make mutants-prove`` runs the miters with
+the eqy proof, and the mutant run of ``make ci`` reports a survivor whose
+miter passes as PROVED.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Change
+     - Sizes
+     - Engine
+   * - M29
+     - reset value of ``req_rank_reg`` in ``sl_ref``. The scheduler answers
+       only a request offered in the cycle before, which is assumed.
+     - full
+     - smtbmc yices, k = 4, 6 s (``dv/mutants/miter.sh M29``)
+   * - M31
+     - reset value of ``e_ab_reg`` in ``sl_rh``
+     - 16 banks, tracker tables of 2 entries
+     - smtbmc bitwuzla, k = 3, 41 s (``dv/mutants/miter.sh M31``)
