@@ -35,5 +35,8 @@ bind sl_qos sl_qos_chk u_sl_qos_chk (
     .wr_held       (wr_held),
     .qos_commit_req(qos_commit_req),
     .qos_commit_ack(qos_commit_ack),
-    .ptr_last_copy (ptr_last_reg)
+    .ptr_last_copy (ptr_last_reg),
+    .stream_owner  (stream_owner_reg),
+    .eligible      (eligible),
+    .qos_set       ({slot_reg, weight_reg, class_reg, frame_last_reg, scrub_weight_reg})
 );

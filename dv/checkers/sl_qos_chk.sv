@@ -42,7 +42,10 @@ module sl_qos_chk (
 
     input wire qos_commit_req,
     input wire qos_commit_ack,
-    input wire ptr_last_copy
+    input wire ptr_last_copy,
+    input wire [`SL_NUM_PORTS-1:0] stream_owner,
+    input wire [`SL_NUM_REQ-1:0] eligible,
+    input wire [`SL_SLOTS*`SL_SLOT_OWNER_W+`SL_NUM_PORTS*`SL_WEIGHT_W+`SL_NUM_PORTS+`SL_SLOT_IDX_W+`SL_WEIGHT_W-1:0] qos_set
 );
 
   localparam NP = `SL_NUM_PORTS;
@@ -88,6 +91,16 @@ module sl_qos_chk (
   // The flop copy of the last-slot flag that times the queue settings
   a_ptr_last_copy :
   assert property (@(posedge clk) disable iff (!rst_n) ptr_last_copy == ptr_last);
+
+  // The slot table, weights, classes, frame length and scrub weight in force
+  // change only with an acknowledged commit
+  a_set_on_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) !qos_commit_ack |=> $stable(qos_set));
+
+  // A streaming slot whose owner is eligible goes to that owner
+  a_stream_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |(stream_owner & eligible[NP-1:0]) |-> grant == {1'b0, stream_owner & eligible[NP-1:0]});
 
   // A waiting scrub read keeps its line. It may be withdrawn, because clearing
   // RAS_CFG.SCRUB_EN drops an offer that was not yet granted.
