@@ -577,22 +577,42 @@ it, and everything else at the unit's inputs is free unless an assumption of
 the wrapper names it. ``dv/formal/run.sh`` runs every ``.sby`` below
 ``dv/formal``, two at a time within 600 seconds each (``FORMAL_JOBS``,
 ``FORMAL_BUDGET``), and passes a proof only when sby ends in PASS in prove
-mode. A bounded result, a time-out or a missing tool is a failure. The same
-properties are concurrent assertions in the bound checkers, where they run in
-every simulation.
+mode. A bounded result, a time-out or a missing tool is a failure.
+
+The properties of the ECC, refresh, row-hammer and QoS proofs are also
+concurrent assertions in those units' bound checkers, so they run in every
+simulation. Two are not: the debit bound of ``ref_cap``, which needs the
+scheduler's latency as an assumption, and the bank timing rules, which the
+device model of the top-level testbench checks instead of the bank checker.
 
 Some proofs run at reduced sizes, set on the ``read_slang`` line of the
 ``.sby`` through the guarded macros of ``rtl/sl_defs.vh``. The logic of those
 units is written for any width and count, so the reduced build has the same
 structure with fewer copies and shorter counters.
 
+ECC, refresh, row-hammer, bank and QoS proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 .. list-table::
    :header-rows: 1
 
    * - Proof
-     - What it shows
+     - Property
      - Sizes
      - Engine
+     - k or depth
+     - Result
+   * - ``bank/bank_timing``
+     - Every ACT, RD, WR, PRE, REF and RFM to a symbolic bank that the
+       legality vectors allow keeps tRCD, tRP, tRAS, tRC, tCCD_S/L,
+       tCCD_L_WR, tRRD_S/L, tFAW, tWTR_S/L, tRTP, tWR, tRFC1, tXS, tRFCsb and
+       tRFMsb against the shadow age of every earlier command. Commands to
+       the other banks are free. A spacing to the command of the previous
+       cycle is the scheduler's and is assumed.
+     - 3-bit counters, 16 banks
+     - smtbmc yices
+     - k = 12
+     - proved, 57 s
    * - ``ecc/ecc_syndrome``
      - A line with symbolic data, fold address and a read gap of 0 or 1
        cycle before each half, written by the encoder and read back clean,
@@ -600,14 +620,18 @@ structure with fewer copies and shorter counters.
        virtual symbol, gives in every codeword the syndromes of the error
        alone.
      - full
-     - smtbmc yices, k = 11, after abc collapses the check to BDDs
+     - smtbmc yices after abc collapses the check to BDDs
+     - k = 11
+     - proved, 80 s
    * - ``ecc/ecc_decode``
      - With those syndromes in the syndrome registers, the locator finds the
        position of every codeword with a non-zero syndrome, and with those in
        the slot registers the decision and correction logic give the result,
        the reported position and the corrected symbols.
      - full
-     - smtbmc bitwuzla, k = 1
+     - smtbmc bitwuzla
+     - k = 1
+     - proved, 83 s
    * - ``ecc/ecc_pipeline``
      - With the syndrome, locator and decision logic cut and set to the
        values the two proofs above show: a clean line returns OK, a failed
@@ -617,36 +641,9 @@ structure with fewer copies and shorter counters.
        result leaves exactly three cycles after the second half with its tag
        and fold address.
      - full
-     - smtbmc bitwuzla, k = 11
-   * - ``ref/ref_forced``
-     - A rank that refreshes with its debit at the cap for three cycles
-       without a done has had a forced request offered in one of the last
-       two (the gap is a forced REFab that no longer fits giving way to the
-       forced REFsb).
-     - 8-bit timers
-     - smtbmc yices, k = 8
-   * - ``ref/ref_cap``
-     - The debit never passes its cap while the scheduler answers every
-       forced request within a symbolic latency that tREFI covers eight
-       times.
-     - 8-bit timers
-     - abc pdr
-   * - ``rh/rh_raa``
-     - Against a shadow count per bank kept from the issue bus: the ACTs of a
-       bank are held exactly while its count is at or above ``RAA_MMT``, and
-       a group at the MMT gets the forced RFM unless ``ref_soon``, a REF, RFM
-       or done of the last two cycles holds requests off.
-     - full
-     - smtbmc bitwuzla, k = 4
-   * - ``bank/bank_timing``
-     - Every ACT, RD, WR, PRE, REF and RFM to a symbolic bank that the
-       legality vectors allow keeps tRCD, tRP, tRAS, tRC, tCCD_S/L,
-       tCCD_L_WR, tRRD_S/L, tFAW, tWTR_S/L, tRTP, tWR, tRFC1, tXS, tRFCsb and
-       tRFMsb against the shadow age of every earlier command. Commands to
-       the other banks are free. A spacing to the command of the previous
-       cycle is the scheduler's and is assumed.
-     - 3-bit counters, 16 banks
-     - smtbmc yices, k = 12
+     - smtbmc bitwuzla
+     - k = 11
+     - proved, 221 s
    * - ``qos/qos_commit``
      - The slot table, weights, classes, scrub weight and frame length in
        force are those of the last acknowledged commit, a commit is
@@ -654,43 +651,39 @@ structure with fewer copies and shorter counters.
        switch with it, and a streaming slot whose owner is eligible goes to
        that owner, so best effort gets it only when the owner is not.
      - full
-     - smtbmc yices, k = 3
-
-The results below are those of one ``make formal`` run with two proofs at a
-time on a machine shared with other jobs, so the times are only a guide.
-``ref_cap`` is not decided and is listed in ``dv/known_issues.list``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Proof
-     - Result
-     - Time (s)
-   * - ``bank/bank_timing``
-     - proved, k = 12
-     - 57
-   * - ``ecc/ecc_syndrome``
-     - proved, k = 11
-     - 80
-   * - ``ecc/ecc_decode``
-     - proved, k = 1
-     - 83
-   * - ``ecc/ecc_pipeline``
-     - proved, k = 11
-     - 221
-   * - ``qos/qos_commit``
-     - proved, k = 3
-     - 11
+     - smtbmc yices
+     - k = 3
+     - proved, 11 s
    * - ``ref/ref_forced``
-     - proved, k = 8
-     - 2
+     - A rank that refreshes with its debit at the cap for three cycles
+       without a done has had a forced request offered in one of the last
+       two (the gap is a forced REFab that no longer fits giving way to the
+       forced REFsb).
+     - 8-bit timers
+     - smtbmc yices
+     - k = 8
+     - proved, 2 s
    * - ``ref/ref_cap``
-     - not decided: PDR reached frame 45 without an invariant or a
-       counterexample
-     - 600 (time-out)
+     - The debit never passes its cap while the scheduler answers every
+       forced request within a symbolic latency that tREFI covers eight
+       times.
+     - 8-bit timers
+     - abc pdr
+     - frame 45
+     - not decided in 600 s
    * - ``rh/rh_raa``
-     - proved, k = 4
-     - 89
+     - Against a shadow count per bank kept from the issue bus: the ACTs of a
+       bank are held exactly while its count is at or above ``RAA_MMT``, and
+       a group at the MMT gets the forced RFM unless ``ref_soon``, a REF, RFM
+       or done of the last two cycles holds requests off.
+     - full
+     - smtbmc bitwuzla
+     - k = 4
+     - proved, 89 s
+
+The results are those of one ``make formal`` run with two proofs at a time
+on a machine shared with other jobs, so the times are only a guide.
+``ref_cap`` is not decided and is listed in ``dv/known_issues.list``.
 
 The ECC proofs are split into three stages, because the check symbols cancel
 only through long chains of exclusive-ors that the SAT solvers behind smtbmc
