@@ -567,96 +567,270 @@ aggressor four, request three). Each test is in ``dv/unit/rh/tests.list``.
 Formal proofs
 -------------
 
-``make formal`` runs every proof below ``dv/formal`` with SymbiYosys and prints
-one PASS or FAIL line per proof. A proof passes only when the engine closes it
-by k-induction or PDR. A bounded run, a time-out or a missing tool fails. Each
-wrapper ``dv/formal/UNIT/NAME.sv`` drives the unit with free inputs, keeps
-its own shadow state and asserts the property, and its ``NAME.sby`` states
-the reduced sizes it uses in its first line. The same properties run as
-concurrent assertions in the bound checkers in every simulation.
+The rules that the tests only sample are proved with SymbiYosys on the RTL
+(``make formal``). Each proof is a wrapper ``dv/formal/UNIT/NAME.sv`` around
+one unit and a ``NAME.sby`` beside it. The wrapper holds the properties and the
+shadow state they need, because the proof front end takes only immediate
+assertions and a clocked ``assert property`` of one expression. Settings that
+the proof leaves symbolic are registers with an unknown first value that hold
+it, and everything else at the unit's inputs is free unless an assumption of
+the wrapper names it. ``dv/formal/run.sh`` runs every ``.sby`` below
+``dv/formal``, two at a time within 600 seconds each (``FORMAL_JOBS``,
+``FORMAL_BUDGET``), and passes a proof only when sby ends in PASS in prove
+mode. A bounded result, a time-out or a missing tool is a failure.
+
+The properties of the ECC, refresh, row-hammer and QoS proofs are also
+concurrent assertions in those units' bound checkers, so they run in every
+simulation. Two are not: the debit bound of ``ref_cap``, which needs the
+scheduler's latency as an assumption, and the bank timing rules, which the
+device model of the top-level testbench checks instead of the bank checker.
+
+Some proofs run at reduced sizes, set on the ``read_slang`` line of the
+``.sby`` through the guarded macros of ``rtl/sl_defs.vh``. The logic of those
+units is written for any width and count, so the reduced build has the same
+structure with fewer copies and shorter counters.
 
 Port and scheduler proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The port proofs follow one symbolic burst (an AR or AW handshake chosen by a
-free input) or one symbolic return slot. Their wrappers also assert the
-invariants that make the induction go through: where the chosen burst sits
-among the bursts in flight, that the working firewall windows equal the
-model's copy, and how the return-buffer pointers, the pending frees and the
-WRAP walker relate. The firewall verdict is computed by a reference model of
-the windows and of the address range (``port_fw_model.sv``), written from the
-specification rather than from the RTL.
+The port proofs follow one burst (the AR or AW handshake that a free input
+picks) or one symbolic return slot. Their wrappers also assert the invariants
+that let the induction close: where the chosen burst sits among the bursts in
+flight, that the working firewall windows equal the model's copy, and how the
+return-buffer pointers, the pending frees and the WRAP walker relate. The
+firewall verdict comes from a reference model of the windows and the address
+range (``dv/formal/port/port_fw_model.sv``) written from the specification.
+The return buffer is proved at 16 lines, not 8, because a WRAP burst can hold
+8 lines. At 8 lines the induction counterexample starts the walker's next
+burst on a slot whose free is still pending, which cannot happen when the
+buffer is larger than one WRAP burst. We did not check with a bounded run
+whether that state is reachable at 8 lines.
 
 The scheduler proofs drive ``sl_sched`` with reads and writes to two banks, two
-rows and two columns, keep to the arbiter's queue credits, and return every
+rows and two columns, keep to the arbiter's queue credits and return every
 RD's decode in issue order. Refresh, RFM and victim refresh are tied off.
+These three proofs are open and listed in ``dv/known_issues.list`` with the
+depth their bounded runs reached.
+
+The bound checkers ``sl_port_chk`` and ``sl_sched_chk`` carry the same rules in
+every simulation, in the form one run can check: R and B order with ID, length
+and firewall verdict, slot allocation, fill and free, a line request offered
+whenever the port's own buffer has room, reads returned once and none left at
+idle, WRs only of pending entries and the same-line order. The age-cap bound
+is not in the checker, because in simulation the DRAM timing and maintenance
+add to the wait that the 55 cycles leave out.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 34 22 12 16
 
    * - Proof
      - Property
      - Sizes
-     - Engine, k
+     - Engine
+     - k or depth
      - Result
    * - ``port/port_border``
      - B responses leave in AW order with their own ID, and B is DECERR
        exactly when the burst is outside every enabled write window or out of
-       range
+       range.
      - return buffer 16, ID 2 bits, read side idle
-     - smtbmc bitwuzla, k = 8
-     - proved
+     - smtbmc bitwuzla
+     - k = 8
+     - proved, 59 s
    * - ``port/port_rorder``
      - R bursts leave in AR order with their own ID and length, whatever the
        order in which lines return, and every beat is DECERR exactly when the
-       burst is outside every enabled read window or out of range
+       burst is outside every enabled read window or out of range.
      - return buffer 16, ID 2 bits, write side idle
-     - smtbmc bitwuzla, k = 8
-     - proved
+     - smtbmc bitwuzla
+     - k = 8
+     - proved, 54 s
    * - ``port/port_rready``
-     - two copies of the port that differ only in R ready make the same line
+     - Two copies of the port that differ only in R ready make the same line
        requests and the same AR, AW, W and B handshakes until the return
-       buffer or the burst records of one of them fill up
+       buffer or the burst records of one of them fill up.
      - return buffer 16, ID 1 bit, two copies
-     - smtbmc bitwuzla, k = 4
-     - proved
+     - smtbmc bitwuzla
+     - k = 4
+     - proved, 30 s
    * - ``port/port_rbuf``
-     - a read line request takes only a free return slot, a slot is read and
+     - A read line request takes only a free return slot, a slot is read and
        freed only after its line has landed, and the buffer never holds more
-       than 16 lines
+       than its lines.
      - return buffer 16, ID 1 bit, write side idle
-     - smtbmc bitwuzla, k = 8
-     - proved
+     - smtbmc bitwuzla
+     - k = 8
+     - proved, 35 s
    * - ``sched/sched_token``
-     - a host read returns exactly once for its port and slot, nothing is in
+     - A host read returns exactly once for its port and slot, nothing is in
        flight when the scheduler reports idle, and a write stays in a pending
-       entry of its line until that entry's WR
+       entry of its line until that entry's WR.
      - read queue 8, write queue 4, tag 4 bits
-     - smtbmc yices, k = 6
-     - not closed (known issue)
+     - smtbmc yices
+     - k = 6; bounded run to frame 9
+     - open (known issue)
    * - ``sched/sched_order``
-     - a read that arrives while a write to its line is queued is forwarded
+     - A read that arrives while a write to its line is queued is forwarded
        from that write or a younger entry of the line, or its RD issues after
-       the write's WR
+       the write's WR.
      - read queue 8, write queue 4, tag 4 bits
-     - smtbmc yices, k = 6
-     - not closed (known issue)
+     - smtbmc yices
+     - k = 6; bounded run to frame 12
+     - open (known issue)
    * - ``sched/sched_agecap``
-     - a streaming read past ``STREAM_CAP`` issues its RD within 55 cycles
-       (the drain, write recovery, precharge and RCD terms of the worst case
-       in the streaming-latency section of the interface specification), with
-       every command legal and the reset configuration
+     - A streaming read past ``STREAM_CAP`` issues its RD within 55 cycles,
+       the drain, write recovery, precharge and RCD terms of the worst case
+       in the streaming-latency section of the interface specification, with
+       every command legal and the reset configuration.
      - read queue 8, write queue 4, tag 4 bits
-     - smtbmc yices, k = 6
-     - not closed (known issue)
+     - smtbmc yices
+     - k = 6; bounded run to frame 35
+     - open (known issue)
 
-Each port proof closes in under two minutes (``make formal``: 59 s for
-``port_border``, 54 s for ``port_rorder``, 30 s for ``port_rready``, 35 s
-for ``port_rbuf``). The
-return buffer is proved at 16 lines, not 8, because a WRAP burst can hold 8
-lines. At 8 lines the induction counterexample starts the walker's next burst
-on a slot whose free is still pending, which cannot happen when the buffer is
-larger than one WRAP burst. We did not check with a bounded run whether that
-state is reachable at 8 lines. The scheduler proofs are open, and the depth
-their bounded runs reached is given in ``dv/known_issues.list``.
+ECC, refresh, row-hammer, bank and QoS proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Sizes
+     - Engine
+     - k or depth
+     - Result
+   * - ``bank/bank_timing``
+     - Every ACT, RD, WR, PRE, REF and RFM to a symbolic bank that the
+       legality vectors allow keeps tRCD, tRP, tRAS, tRC, tCCD_S/L,
+       tCCD_L_WR, tRRD_S/L, tFAW, tWTR_S/L, tRTP, tWR, tRFC1, tXS, tRFCsb and
+       tRFMsb against the shadow age of every earlier command. Commands to
+       the other banks are free. A spacing to the command of the previous
+       cycle is the scheduler's and is assumed.
+     - 3-bit counters, 16 banks
+     - smtbmc yices
+     - k = 12
+     - proved, 57 s
+   * - ``ecc/ecc_syndrome``
+     - A line with symbolic data, fold address and a read gap of 0 or 1
+       cycle before each half, written by the encoder and read back clean,
+       with one failed device (any value per codeword) or with one wrong
+       virtual symbol, gives in every codeword the syndromes of the error
+       alone.
+     - full
+     - smtbmc yices after abc collapses the check to BDDs
+     - k = 11
+     - proved, 80 s
+   * - ``ecc/ecc_decode``
+     - With those syndromes in the syndrome registers, the locator finds the
+       position of every codeword with a non-zero syndrome, and with those in
+       the slot registers the decision and correction logic give the result,
+       the reported position and the corrected symbols.
+     - full
+     - smtbmc bitwuzla
+     - k = 1
+     - proved, 83 s
+   * - ``ecc/ecc_pipeline``
+     - With the syndrome, locator and decision logic cut and set to the
+       values the two proofs above show: a clean line returns OK, a failed
+       device is corrected and the data returned with its position and
+       codeword mask, a wrong virtual symbol is MISADDR with nothing
+       corrected, the encoder's output register holds its lanes, and the
+       result leaves exactly three cycles after the second half with its tag
+       and fold address.
+     - full
+     - smtbmc bitwuzla
+     - k = 11
+     - proved, 221 s
+   * - ``qos/qos_commit``
+     - The slot table, weights, classes, scrub weight and frame length in
+       force are those of the last acknowledged commit, a commit is
+       acknowledged only at the last slot of the frame, the queue flags
+       switch with it, and a streaming slot whose owner is eligible goes to
+       that owner, so best effort gets it only when the owner is not.
+     - full
+     - smtbmc yices
+     - k = 3
+     - proved, 11 s
+   * - ``ref/ref_forced``
+     - A rank that refreshes with its debit at the cap for three cycles
+       without a done has had a forced request offered in one of the last
+       two (the gap is a forced REFab that no longer fits giving way to the
+       forced REFsb).
+     - 8-bit timers
+     - smtbmc yices
+     - k = 8
+     - proved, 2 s
+   * - ``ref/ref_cap``
+     - The debit never passes its cap while the scheduler answers every
+       forced request within a symbolic latency that tREFI covers eight
+       times.
+     - 8-bit timers
+     - abc pdr
+     - frame 45
+     - not decided in 600 s
+   * - ``rh/rh_raa``
+     - Against a shadow count per bank kept from the issue bus: the ACTs of a
+       bank are held exactly while its count is at or above ``RAA_MMT``, and
+       a group at the MMT gets the forced RFM unless ``ref_soon``, a REF, RFM
+       or done of the last two cycles holds requests off.
+     - full
+     - smtbmc bitwuzla
+     - k = 4
+     - proved, 89 s
+
+The results are those of one ``make formal`` run with two proofs at a time
+on a machine shared with other jobs, so the times are only a guide.
+``ref_cap`` is not decided and is listed in ``dv/known_issues.list``.
+
+The ECC proofs are split into three stages, because the check symbols cancel
+only through long chains of exclusive-ors that the SAT solvers behind smtbmc
+do not get through in time. In ``ecc_syndrome`` the check of the syndromes on
+the read port is one combinational cone from the symbolic line to the
+comparison, and abc collapses it to BDDs before the proof, which cancels the
+data and address terms exactly. ``ecc_decode`` checks the locator and the
+decision and correction logic, each as an implication over its own
+registers. ``ecc_pipeline`` cuts those three blocks of logic, gives them the
+values the stage proofs show in the cycles where their inputs are valid, and
+follows the registers to the outputs.
+
+The bank proof tracks one symbolic bank with its rank, bank group and
+same-bank group, so it holds for every bank. Its shadow keeps, per kind of
+command, the cycles since the last one that constrains the target, and the
+last five ACTs of the rank for tFAW. A legality vector shown in cycle *t*
+counts the commands up to *t-1* and rules a command in *t+1*, so a spacing to
+the command of the previous cycle, and for tFAW an ACT of the previous cycle,
+is the scheduler's to keep and is assumed. Nothing issues in the cycle after
+reset, where every vector was 0, and no refresh reaches a rank in
+self-refresh, where the rank vector stands for SRX.
+
+Mutant miters
+~~~~~~~~~~~~~
+
+A mutant that survives its test and cannot be killed by a test at the
+unit's ports is proved unobservable by a miter (``dv/mutants/miter/ID.sv``
+and ``ID.sby``, listed in ``dv/mutants/miter.list``). ``dv/mutants/miter.sh``
+copies the unit's files to ``build/``, applies the mutant to the copy and
+renames its module, and the miter drives both with the same inputs and
+asserts that every output is equal whenever its valid bit is set. The lemma
+that closes the induction is the state of both copies being equal, with the
+mutated register allowed to differ only where its valid bit is low. Both
+copies start from the same state. ``make mutants-prove`` runs the miters with
+the eqy proof, and the mutant run of ``make ci`` reports a survivor whose
+miter passes as PROVED.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Change
+     - Sizes
+     - Engine
+   * - M29
+     - reset value of ``req_rank_reg`` in ``sl_ref``. The scheduler answers
+       only a request offered in the cycle before, which is assumed.
+     - full
+     - smtbmc yices, k = 4, 6 s (``dv/mutants/miter.sh M29``)
+   * - M31
+     - reset value of ``e_ab_reg`` in ``sl_rh``
+     - 16 banks, tracker tables of 2 entries
+     - smtbmc bitwuzla, k = 3, 41 s (``dv/mutants/miter.sh M31``)
