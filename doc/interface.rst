@@ -2398,7 +2398,10 @@ been activated and precharged. One victim refresh per bank is pending at a
 time. Another entry of the bank that reaches M meanwhile keeps its count and
 triggers when the first one is done. When a victim refresh is done, one
 mitigation charge is posted to the arbiter and consumes the next mitigation
-slot of the frame, and ``BANK_MIT`` of the bank counts it.
+slot of the frame, and ``BANK_MIT`` of the bank counts it. With ``ROW_BITS`` 0
+both victims of row 0 are outside the rows. That victim refresh issues no
+command but is done at once, so it releases the aggressor row, posts its
+mitigation charge and is counted in ``BANK_MIT``.
 
 The entries of a table are numbered 0 to 15. An entry with count 0 is empty,
 whatever row it held before, so a row is in the table only with a count of 1
