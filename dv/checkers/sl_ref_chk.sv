@@ -115,4 +115,20 @@ module sl_ref_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n_prev && (state1_prev != SR_EXIT) && (d1 > d1_prev) |-> d1 == d1_prev + 1);
 
+  // Forced refreshes served, counted for the top-level testbench. A request is counted at its
+  // done when it was forced in the cycle before, so a forced REFab dropped at the window's end is
+  // not counted. The counts run across resets.
+  logic force_prev;
+  always_ff @(posedge clk) force_prev <= m_ref_force;
+
+  wire forced_done = rst_n && rst_n_prev && m_ref_done && valid_prev && force_prev &&
+      (fields_prev[`SL_DFI_CMD_W+`SL_RANK_W+`SL_BA_W:`SL_RANK_W+`SL_BA_W+1] == `SL_CMD_REF);
+  wire done_ab = fields_prev[`SL_RANK_W+`SL_BA_W];
+  int unsigned forced_refab_count = 0;
+  int unsigned forced_refsb_count = 0;
+  always @(posedge clk) begin
+    if (forced_done && done_ab) forced_refab_count <= forced_refab_count + 1;
+    if (forced_done && !done_ab) forced_refsb_count <= forced_refsb_count + 1;
+  end
+
 endmodule
