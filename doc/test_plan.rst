@@ -67,17 +67,22 @@ Top-level tests
    * - ``top_reset_*``
      - reset in mid-traffic, then an AXI write, an AXI read and an APB read in
        the first cycle after reset
-   * - ``top_stream_latency``, ``top_stream_latency_s2``,
-       ``top_stream_latency_s3``
+   * - ``top_stream_latency``, ``top_stream_latency_s2`` to ``_s5``
      - AR-to-first-R latency of every streaming burst under the load of the
        requirements (four streaming ports at 60% of peak, the host and
        write-back ports saturating with 50% row misses), with refresh and
        row-hammer control active: frame windows every 20,000 cycles, during
        which the streaming ports are idle as in an inter-frame gap, REFsb
-       rounds with ``DEBIT_CAP`` 2, and ``MG_THRESH`` 16 with ``REFW_MULT`` 4
-       so that victim refreshes happen. The REFab, REFsb, RFMsb and victim
-       refreshes seen on the DFI are printed, and the test fails if any of
-       them is missing. The slowest bursts are printed with their AR cycle
+       rounds with ``DEBIT_CAP`` 2 in one frame and 1 in the next, so that
+       forced refreshes happen, and ``MG_THRESH`` 16 with ``REFW_MULT`` 4 so
+       that victim refreshes happen. Ports 4 and 5 each run a read and a write
+       source that keep two bursts waiting on their address channel whatever
+       is outstanding, so only the block holds them back. The test prints the
+       fraction of cycles with AR or AW valid on each of them and fails below
+       90%. The REFab, REFsb, RFMsb and victim refreshes seen on the DFI and
+       the forced refreshes served (counted by the refresh units' bound
+       checkers) are printed, and the test fails if any of them is missing.
+       The slowest bursts are printed with their AR cycle
    * - ``top_util_seq``, ``top_util_mix``
      - data-bus utilization for sequential streaming reads and a 2:1 random mix
    * - ``top_share``, ``top_share_one_sc``
@@ -91,6 +96,12 @@ Top-level tests
        weights 8, 8, 4, 4, 4, 4, and ``WR_HIGH`` is 8. Every port's read and
        written bytes stay within 5% of its share over each 20,000-cycle
        window, with windows taken every 1,000 cycles over 100,000 cycles
+   * - ``top_share_mix_weights``, ``top_share_mix_weights_one_sc``
+     - the load of ``top_share_mix`` with every bucket at ``RATE`` 256, so
+       that the weights and queue limits alone set the shares, held to the
+       same 5% over the same windows; in the second test reader port 0 sends
+       all of its lines to subchannel 0. The lowest and highest share of every
+       port are printed
    * - ``top_share_commit``
      - the same load, with new weights (4, 4, 8, 8, 4, 4) committed in the
        middle of the run. Windows that end before the ``QOS_COMMIT`` write are

@@ -109,6 +109,15 @@ module sl_tb_axi_master #(
     return aw_queue.size() + b_expect.size();
   endfunction
 
+  // Bursts submitted and not yet accepted on the address channel
+  function automatic int waiting_reads();
+    return ar_queue.size();
+  endfunction
+
+  function automatic int waiting_writes();
+    return aw_queue.size();
+  endfunction
+
   // Everything in flight is lost at a controller reset
   function automatic void flush();
     foreach (b_expect[i]) begin

@@ -236,6 +236,29 @@ function automatic int port_outstanding(int port);
   endcase
 endfunction
 
+function automatic int port_waiting(int port, bit write);
+  case (port)
+    0: return write ? u_axi0.waiting_writes() : u_axi0.waiting_reads();
+    1: return write ? u_axi1.waiting_writes() : u_axi1.waiting_reads();
+    2: return write ? u_axi2.waiting_writes() : u_axi2.waiting_reads();
+    3: return write ? u_axi3.waiting_writes() : u_axi3.waiting_reads();
+    4: return write ? u_axi4.waiting_writes() : u_axi4.waiting_reads();
+    default: return write ? u_axi5.waiting_writes() : u_axi5.waiting_reads();
+  endcase
+endfunction
+
+// Address valid of one port's read or write channel in the current cycle
+function automatic bit port_address_valid(int port, bit write);
+  case (port)
+    0: return write ? s_axi0_awvalid : s_axi0_arvalid;
+    1: return write ? s_axi1_awvalid : s_axi1_arvalid;
+    2: return write ? s_axi2_awvalid : s_axi2_arvalid;
+    3: return write ? s_axi3_awvalid : s_axi3_arvalid;
+    4: return write ? s_axi4_awvalid : s_axi4_arvalid;
+    default: return write ? s_axi5_awvalid : s_axi5_arvalid;
+  endcase
+endfunction
+
 task automatic wait_done(sl_tb_burst b);
   while (!b.done && !b.dropped) @(posedge clk);
 endtask

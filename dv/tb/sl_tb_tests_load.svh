@@ -41,6 +41,89 @@ task automatic row_miss_source(int port, int bursts, int write_pct, int miss_pct
   end
 endtask
 
+// Random single-line bursts of one direction at miss_pct row misses, offered as fast as the port
+// takes them. Two bursts always wait on the address channel, whatever is outstanding, so the
+// port's own limits and the queue limits are the only brake.
+task automatic row_miss_stream(int port, bit write, int miss_pct);
+  int sc = 0, rank = 0, bg = 0, ba = 0, row = 100, col = 0;
+  forever begin
+    while (port_waiting(port, write) >= 2) @(posedge clk);
+    if ($urandom_range(99, 0) < miss_pct) begin
+      sc   = $urandom_range(1, 0);
+      rank = $urandom_range(1, 0);
+      bg   = $urandom_range(7, 0);
+      ba   = $urandom_range(3, 0);
+      row  = $urandom_range(4000, 200);
+      col  = $urandom_range(127, 0);
+    end else col = (col + 1) % 128;
+    if (write) void'(write_burst(port, address_at(sc, rank, bg, ba, row, col), 1));
+    else void'(read_burst(port, address_at(sc, rank, bg, ba, row, col), 1));
+  end
+endtask
+
+// Cycles with AR valid, AW valid and either of them, and address handshakes, per port
+longint address_valid_cycles[6][3];
+longint address_handshakes[6][2];
+longint address_measured_cycles;
+
+function automatic bit port_address_ready(int port, bit write);
+  case (port)
+    0: return write ? s_axi0_awready : s_axi0_arready;
+    1: return write ? s_axi1_awready : s_axi1_arready;
+    2: return write ? s_axi2_awready : s_axi2_arready;
+    3: return write ? s_axi3_awready : s_axi3_arready;
+    4: return write ? s_axi4_awready : s_axi4_arready;
+    default: return write ? s_axi5_awready : s_axi5_arready;
+  endcase
+endfunction
+
+task automatic count_address_valid();
+  address_measured_cycles = 0;
+  for (int p = 0; p < 6; p++) begin
+    for (int k = 0; k < 3; k++) address_valid_cycles[p][k] = 0;
+    for (int k = 0; k < 2; k++) address_handshakes[p][k] = 0;
+  end
+  forever begin
+    @(posedge clk);
+    address_measured_cycles++;
+    for (int p = 0; p < 6; p++) begin
+      bit read_valid = port_address_valid(p, 0);
+      bit write_valid = port_address_valid(p, 1);
+      if (read_valid) address_valid_cycles[p][0]++;
+      if (write_valid) address_valid_cycles[p][1]++;
+      if (read_valid || write_valid) address_valid_cycles[p][2]++;
+      if (read_valid && port_address_ready(p, 0)) address_handshakes[p][0]++;
+      if (write_valid && port_address_ready(p, 1)) address_handshakes[p][1]++;
+    end
+  end
+endtask
+
+// A saturating port has an address waiting in at least 90% of the measured cycles
+function automatic void check_saturation(int port);
+  real cycles = real'(address_measured_cycles);
+  real read_fraction = real'(address_valid_cycles[port][0]) / cycles;
+  real write_fraction = real'(address_valid_cycles[port][1]) / cycles;
+  real either_fraction = real'(address_valid_cycles[port][2]) / cycles;
+  $display(
+      "[tb] port %0d: AR valid %0.1f%%, AW valid %0.1f%%, AR or AW valid %0.1f%% of %0d cycles, %0d reads and %0d writes accepted",
+      port, 100.0 * read_fraction, 100.0 * write_fraction, 100.0 * either_fraction,
+      address_measured_cycles, address_handshakes[port][0], address_handshakes[port][1]);
+  check(address_measured_cycles > 0 && either_fraction >= 0.90, $sformatf(
+        "port %0d had an address waiting in only %0.1f%% of the cycles, so it did not saturate",
+        port,
+        100.0 * either_fraction
+        ));
+endfunction
+
+// Forced refreshes served, counted by the refresh units' bound checkers
+function automatic int forced_refreshes(bit all_bank);
+  if (all_bank)
+    return dut.g_sc[0].u_ref.u_sl_ref_chk.forced_refab_count +
+        dut.g_sc[1].u_ref.u_sl_ref_chk.forced_refab_count;
+  return dut.g_sc[0].u_ref.u_sl_ref_chk.forced_refsb_count +
+      dut.g_sc[1].u_ref.u_sl_ref_chk.forced_refsb_count;
+endfunction
+
 // Streaming bursts over 192 cycles, with the worst few and where they were accepted
 function automatic void report_stream_misses();
   sl_tb_burst late[$];
@@ -81,24 +164,53 @@ function automatic void program_stream_maintenance();
   frame_period = 20000;
 endfunction
 
+// DEBIT_CAP alternates by frame between its programmed value and 1. At the cap of 2 the REFsb
+// rounds are postponable and the stream rarely holds them long enough to force one, while at 1
+// every round is forced at its timer tick. The cap is lowered only once the window has closed,
+// when the pulled-in REFab have taken the debit to the floor, so that the device model's refresh
+// bound, which follows the cap at once, never drops below the refreshes already done.
+task automatic alternate_debit_cap();
+  bit [31:0] value = ref_cfg;
+  int frame = 0;
+  forever begin
+    while (cycle % frame_period != ref_window[`SL_REF_WINDOW_LEN] + 100) @(posedge clk);
+    value[`SL_REF_CFG_DEBIT_CAP] = frame % 2 ? 1 : ref_cfg[`SL_REF_CFG_DEBIT_CAP];
+    csr_write(`SL_CSR_REF_CFG, value);
+    frame++;
+    @(posedge clk);
+  end
+endtask
+
 task automatic test_stream_latency();
   int cycles = 60000;
   int period = 27;
-  int counts[4];
-  string names[4] = '{"REFab", "REFsb", "RFMsb", "victim refreshes"};
+  int counts[5];
+  int forced_before[2];
+  string names[5] = '{"REFab", "REFsb", "RFMsb", "victim refreshes", "forced refreshes"};
   void'($value$plusargs("CYCLES=%d", cycles));
   program_stream_maintenance();
   apply_reset();
   boot();
+  for (int k = 0; k < 2; k++) forced_before[k] = forced_refreshes(k);
   fork
-    stream_source(0, 40'h100_0000, period, cycles / period);
-    stream_source(1, 40'h100_0000, period, cycles / period);
-    stream_source(2, 40'h100_0000, period, cycles / period);
-    stream_source(3, 40'h100_0000, period, cycles / period);
-    row_miss_source(4, cycles / 3, 70, 50);
-    row_miss_source(5, cycles / 3, 30, 50);
+    begin
+      fork
+        stream_source(0, 40'h100_0000, period, cycles / period);
+        stream_source(1, 40'h100_0000, period, cycles / period);
+        stream_source(2, 40'h100_0000, period, cycles / period);
+        stream_source(3, 40'h100_0000, period, cycles / period);
+      join
+    end
+    row_miss_stream(4, 1, 50);
+    row_miss_stream(4, 0, 50);
+    row_miss_stream(5, 1, 50);
+    row_miss_stream(5, 0, 50);
+    count_address_valid();
+    alternate_debit_cap();
   join_any
   disable fork;
+  check_saturation(4);
+  check_saturation(5);
   wait_idle();
   $display("[tb] streaming requests %0d, worst AR-to-first-R latency %0d cycles (target 192)",
            model.streaming_count, model.streaming_worst);
@@ -112,10 +224,13 @@ task automatic test_stream_latency();
   counts[1] = u_ddr0.ref_sb_count + u_ddr1.ref_sb_count;
   counts[2] = u_ddr0.rfm_sb_count + u_ddr1.rfm_sb_count;
   counts[3] = u_ddr0.victim_refreshes.sum() + u_ddr1.victim_refreshes.sum();
-  for (int i = 0; i < 4; i++) begin
+  counts[4] = forced_refreshes(1) - forced_before[1] + forced_refreshes(0) - forced_before[0];
+  for (int i = 0; i < 5; i++) begin
     $display("[tb] %0d %s during the run", counts[i], names[i]);
     check(counts[i] > 0, $sformatf("no %s during the streaming run", names[i]));
   end
+  $display("[tb] forced refreshes: %0d REFab, %0d REFsb", forced_refreshes(1) - forced_before[1],
+           forced_refreshes(0) - forced_before[0]);
   report_maintenance();
   check_bank_counters();
   check_port_counters();
@@ -424,11 +539,12 @@ task automatic program_mixed_watermarks();
 endtask
 
 // Six saturated ports: four readers, a write-back port writing and a host port mixing
-task automatic start_mixed_saturation();
+task automatic start_mixed_saturation(bit one_subchannel = 0);
   for (int p = 0; p < 6; p++)
   fork
     automatic int port = p;
-    if (port == 4) saturating_writer(port, 40'h100_0000 * (port + 1));
+    if (one_subchannel && port == 0) one_subchannel_reader(port, 0);
+    else if (port == 4) saturating_writer(port, 40'h100_0000 * (port + 1));
     else if (port == 5) saturating_mixer(port, 40'h100_0000 * (port + 1), 50);
     else saturating_reader(port, 40'h100_0000 * (port + 1));
   join_none
@@ -443,6 +559,25 @@ task automatic test_share_mix();
   program_shares(weight, share_rate_total(96), 6'b101111, 6'b110000);
   program_mixed_watermarks();
   start_mixed_saturation();
+  repeat (4000) @(posedge clk);
+  check_sliding_shares(weight, weight, cycles);
+  disable fork;
+  wait_idle();
+  check_port_counters();
+endtask
+
+// The same mixed load with every bucket at RATE 256, which never limits, so that only the weights
+// and the queue limits set the shares. With one_subchannel, reader port 0 sends all of its lines
+// to subchannel 0.
+task automatic test_share_mix_weights(bit one_subchannel);
+  int weight[6] = '{8, 8, 4, 4, 4, 4};
+  int cycles = 100000;
+  void'($value$plusargs("CYCLES=%d", cycles));
+  apply_reset();
+  boot();
+  program_shares(weight, 0, 6'b101111, 6'b110000);
+  program_mixed_watermarks();
+  start_mixed_saturation(one_subchannel);
   repeat (4000) @(posedge clk);
   check_sliding_shares(weight, weight, cycles);
   disable fork;
@@ -611,6 +746,14 @@ task automatic run_load_test(string name, output bit found);
     "share_mix":
     fork
       test_share_mix();
+    join
+    "share_mix_weights":
+    fork
+      test_share_mix_weights(0);
+    join
+    "share_mix_weights_one_sc":
+    fork
+      test_share_mix_weights(1);
     join
     "share_commit":
     fork
