@@ -230,6 +230,16 @@ faults directly into the device models.
        length 0: two RDs and two UE events (the second with ``RETRY`` set) per
        bad line, SLVERR on that line only, and every other streaming burst
        within 192 cycles of its AR
+   * - ``top_retry_hold_refresh``
+     - 800 fresh lines of bank address 1 read with two devices corrupted for
+       their first RD, each followed by a write to the line from another
+       port, while streaming row hits hold back the postponable REFsb of that
+       bank address until it is forced at a ``DEBIT_CAP`` of 2 and
+       best-effort reads keep the other bank addresses busy. Every line is
+       retried and returns its old data, and the write's WR follows the retry
+       RD. Where the REFsb of the line's banks falls between its two RDs, RDs
+       to other banks issue between the REFsb and the retry RD, and the retry
+       RD follows the REFsb within tRFCsb + tRCD + 16 cycles
    * - ``top_scrub_kill``
      - one device of every stored line changed, by a random pattern on one
        subchannel and to all ones on the other, and a second device on four
@@ -338,6 +348,16 @@ ACTs.
    * - ``top_ref_sb_mode0_*``
      - ``SB_MODE`` 0 under random traffic from six ports with back-pressure
        and frame edges: REFab only, at least one per rank
+   * - ``top_refresh_closes_hits``
+     - best-effort reads that keep hitting one open row of a bank with bank
+       address 2, at the reset ``DEBIT_CAP`` with ``PULLIN`` 0: the
+       postponable REFsb of that bank address issues within tRAS + tRP and
+       10 cycles of the tick or of the refresh before it in the round, no RD
+       or ACT reaches its banks between the closing PRE and the REF, and the
+       hits open their row again tRFCsb after it. In the second half a
+       streaming read to another bank of that bank address is accepted 20
+       cycles before each tick, and a REFsb that follows one in the interval
+       before (so that it is not forced) issues only after its RD
    * - ``top_ref_reset_refab``, ``top_ref_reset_round``,
        ``top_ref_reset_self_refresh``
      - reset 30 cycles into a REFab, one cycle after the first REFsb of a

@@ -602,6 +602,158 @@ task automatic test_ref_reset(refresh_reset_e kind);
   check_port_counters();
 endtask
 
+// ---------------------------------------------------------------------------
+// Postponable refresh against queued row hits
+
+// Best-effort reads keep hitting one open row of a bank with bank address 2, and nothing streams
+// to that bank address in the first half. The postponable REFsb of bank address 2 must close the
+// bank whatever its queued hits, so it issues within tRAS + tRP and a few cycles of the refresh
+// before it in the round (or of the tick), and no RD or ACT reaches its banks between the PRE
+// that closes the hit bank and the REF. In the second half a streaming read to another bank of
+// that bank address is accepted 20 cycles before each tick, and the REFsb must wait for its RD
+// when it is not forced.
+function automatic int trace_time_after(int cmd, int rank, int ba, longint after);
+  foreach (u_ddr0.trace[i])
+  if (u_ddr0.trace[i].t > after && u_ddr0.trace[i].cmd == cmd && u_ddr0.trace[i].cs[rank] &&
+      (ba < 0 || u_ddr0.trace[i].bank % 4 == ba))
+    return u_ddr0.trace[i].t;
+  return -1;
+endfunction
+
+task automatic test_refresh_closes_hits();
+  int refi = tim_value[6][15:0];
+  int ticks = 16;
+  longint idle_ref[4];
+  longint first_tick;
+  int hit_bank = 1 * 4 + 2;
+  longint previous_ref = -1;
+  int quick = 0;
+  int waited_for_stream = 0;
+  int worst = 0;
+  sl_tb_burst streams[$];
+  ref_cfg = ref_cfg_value(1, 4, 0);
+  rh_cfg0 = 0;
+  apply_reset();
+  boot();
+
+  // Idle round of rank 0 shows the tick
+  for (int ba = 0; ba < 4; ba++) first_refresh(0, 0, ba, idle_ref[ba]);
+  first_tick = idle_ref[0];
+  for (int ba = 1; ba < 4; ba++) if (idle_ref[ba] < first_tick) first_tick = idle_ref[ba];
+
+  maint_traffic = 1;
+  fork
+    row_hit_reader(4, 0, 0, 1, 2, 123, 8);
+    row_hit_reader(5, 0, 0, 1, 2, 123, 8);
+  join_none
+  u_ddr0.trace.delete();
+  u_ddr0.trace_on = 1;
+
+  for (int n = 1; n <= ticks; n++) begin
+    longint tick = first_tick + refi * n;
+    longint round_start = tick;
+    int ref_t;
+    int last_pre = -1;
+    sl_tb_burst stream;
+    bit with_stream = n > ticks / 2;
+    wait_until(tick - 20);
+    if (with_stream) begin
+      stream = new(0, 0, address_at(0, 0, 5, 2, 800 + n, n), 1, 5, 1, 0);
+      stream.streaming = 1;
+      submit(stream);
+      streams.push_back(stream);
+    end
+    wait_until(tick + refi / 2);
+
+    // The REFsb of bank address 2 of rank 0 in this interval, and the refresh before it
+    ref_t = trace_time_after(`SL_CMD_REF, 0, 2, tick - 8);
+    check(ref_t >= 0 && ref_t < tick + refi / 2, $sformatf(
+          "no REFsb of rank 0 bank address 2 within half an interval of the tick at %0d", tick));
+    if (ref_t < 0) continue;
+    foreach (u_ddr0.trace[i])
+    if (u_ddr0.trace[i].t >= tick - 8 && u_ddr0.trace[i].t < ref_t &&
+        u_ddr0.trace[i].cmd == `SL_CMD_REF)
+      round_start = u_ddr0.trace[i].t;
+    foreach (u_ddr0.trace[i])
+    if (u_ddr0.trace[i].t < ref_t && u_ddr0.trace[i].t > tick - 40 && u_ddr0.trace[i].cs[0] &&
+        u_ddr0.trace[i].bank == hit_bank && u_ddr0.trace[i].cmd == `SL_CMD_PRE)
+      last_pre = u_ddr0.trace[i].t;
+    if (last_pre >= 0)
+      foreach (u_ddr0.trace[i])
+      if (u_ddr0.trace[i].t > last_pre && u_ddr0.trace[i].t < ref_t && u_ddr0.trace[i].cs[0] &&
+          u_ddr0.trace[i].bank % 4 == 2)
+        check(!(u_ddr0.trace[i].cmd inside {`SL_CMD_RD, `SL_CMD_ACT}), $sformatf(
+              "command %0d to bank %0d at %0d, between the PRE at %0d and the REFsb at %0d",
+              u_ddr0.trace[i].cmd,
+              u_ddr0.trace[i].bank,
+              u_ddr0.trace[i].t,
+              last_pre,
+              ref_t
+              ));
+
+    if (!with_stream) begin
+      int wait_cycles = ref_t - round_start;
+      $display("[tb] tick %0d: REFsb of bank address 2 at %0d, %0d cycles after %0d", tick, ref_t,
+               wait_cycles, round_start);
+      if (wait_cycles > worst) worst = wait_cycles;
+      check(wait_cycles <= u_ddr0.t_ras + u_ddr0.t_rp + 10, $sformatf(
+            "postponable REFsb at %0d, %0d cycles after %0d with only row hits queued",
+            ref_t,
+            wait_cycles,
+            round_start
+            ));
+      if (last_pre >= 0) quick++;
+    end else if (previous_ref < tick - refi - 8) begin
+      // Without the REFsb of the interval before, the debit can be at the cap, and a forced
+      // REFsb does not wait for streaming reads
+      $display(
+          "[tb] tick %0d: REFsb of bank address 2 at %0d, none in the interval before, so not checked against the streaming read",
+          tick, ref_t);
+    end else begin
+      int stream_rd = -1;
+      wait_done(stream);
+      foreach (u_ddr0.trace[i])
+      if (u_ddr0.trace[i].t > tick - 20 && u_ddr0.trace[i].cmd == `SL_CMD_RD &&
+          u_ddr0.trace[i].fold == fold_of(
+              stream.addr
+          )) begin
+        stream_rd = u_ddr0.trace[i].t;
+        break;
+      end
+      $display("[tb] tick %0d: streaming read accepted at %0d, its RD at %0d, REFsb at %0d", tick,
+               stream.t_accept, stream_rd, ref_t);
+      check(stream_rd >= 0 && ref_t > stream_rd, $sformatf(
+            "REFsb of bank address 2 at %0d ahead of the RD at %0d of a streaming read queued before the tick",
+            ref_t,
+            stream_rd
+            ));
+      if (stream_rd >= 0 && ref_t > stream_rd) waited_for_stream++;
+    end
+
+    previous_ref = ref_t;
+
+    // The hits open their row again after the REFsb
+    begin
+      int act_t = trace_time_after(`SL_CMD_ACT, 0, 2, ref_t);
+      check(act_t < 0 || act_t >= ref_t + u_ddr0.t_rfcsb, $sformatf(
+            "ACT to bank address 2 at %0d, %0d cycles after its REFsb", act_t, act_t - ref_t));
+    end
+  end
+
+  maint_traffic = 0;
+  disable fork;
+  u_ddr0.trace_on = 0;
+  repeat (2) @(posedge clk);
+  wait_idle();
+  $display(
+      "[tb] %0d REFsb closed the hit bank within tRAS + tRP + 10 (worst %0d cycles), %0d waited for a streaming RD",
+      quick, worst, waited_for_stream);
+  check(quick > 0, "no REFsb had to close the bank of the row hits");
+  check(waited_for_stream > 0, "no REFsb waited for a streaming read");
+  report_maintenance();
+  check_port_counters();
+endtask
+
 task automatic run_refresh_test(string name, output bit found);
   found = 1;
   case (name)
@@ -636,6 +788,10 @@ task automatic run_refresh_test(string name, output bit found);
     "ref_sb_mode0":
     fork
       test_ref_sb_mode0();
+    join
+    "refresh_closes_hits":
+    fork
+      test_refresh_closes_hits();
     join
     "ref_reset_refab":
     fork

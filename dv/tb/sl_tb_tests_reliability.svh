@@ -1300,6 +1300,135 @@ task automatic test_scrub_host_writes();
   u_ddr1.clear_faults();
 endtask
 
+// ---------------------------------------------------------------------------
+// Retry waiting for a forced refresh of its bank
+
+// Single-line reads of rank 0 of subchannel 0 on bank addresses 0, 2 and 3
+task automatic other_bank_reader(int port);
+  int choices[3] = '{0, 2, 3};
+  while (maint_traffic) begin
+    while (maint_traffic && port_outstanding(port) >= 8) @(posedge clk);
+    if (!maint_traffic) break;
+    void'(read_burst(
+        port,
+        address_at(
+            0,
+            0,
+            $urandom_range(
+                7, 0
+            ),
+            choices[$urandom_range(
+                2, 0
+            )],
+            $urandom_range(
+                520, 500
+            ),
+            $urandom_range(
+                127, 0)
+        ),
+        1
+    ));
+    @(posedge clk);
+  end
+endtask
+
+typedef struct {
+  bit [30:0]  fold;
+  int from;
+  sl_tb_burst r;
+  sl_tb_burst w;
+} retry_round_t;
+
+// Streaming row hits on a bank of bank address 1 hold back the postponable REFsb of that bank
+// address, so that it is forced at the debit cap of 2 in most intervals. Fresh lines of other banks
+// of bank address 1 are read with two devices corrupted for their first RD, so each is retried,
+// and a write to the line from another port follows each read. Best-effort reads keep the banks
+// of bank addresses 0, 2 and 3 busy. Where the REFsb of bank address 1 falls between the two RDs
+// of a line, the retry waits for it, and reads to the other banks must go on meanwhile.
+task automatic test_retry_hold_refresh();
+  int lines_count = 800;
+  int held = 0;
+  int worst = 0;
+  retry_round_t rounds[$];
+  void'($value$plusargs("LINES=%d", lines_count));
+  ref_cfg = ref_cfg_value(1, 2, 0);
+  rh_cfg0 = 0;
+  apply_reset();
+  boot();
+  ras_monitor_start();
+  ras_trace_on = 0;
+  u_ddr0.trace_on = 1;
+  maint_traffic = 1;
+  fork
+    row_hit_reader(0, 0, 0, 0, 1, 321, 4, 1);
+    row_hit_reader(1, 0, 0, 0, 1, 321, 4, 1);
+    other_bank_reader(5);
+  join_none
+
+  for (int i = 0; i < lines_count; i++) begin
+    retry_round_t round;
+    bit [39:0] x = address_at(0, 0, 1 + i % 7, 1, 700 + i, i % 128);
+    round.fold = fold_of(x);
+    round.from = u_ddr0.trace.size();
+    corrupt_first_read(round.fold);
+    round.r = read_burst(4, x, 1);
+    wait_accepted(round.r);
+    round.w = write_burst(2, x, 1);
+    rounds.push_back(round);
+    repeat ($urandom_range(30, 10)) @(posedge clk);
+  end
+  wait_idle(6'b010100);
+  maint_traffic = 0;
+  disable fork;
+  repeat (2) @(posedge clk);
+  wait_dram_idle();
+  u_ddr0.trace_on = 0;
+
+  foreach (rounds[k]) begin
+    int rd1 = column_time(rounds[k].from, `SL_CMD_RD, rounds[k].fold, 0);
+    int rd2 = column_time(rounds[k].from, `SL_CMD_RD, rounds[k].fold, 1);
+    int wr = column_time(rounds[k].from, `SL_CMD_WR, rounds[k].fold, 0);
+    int ref_t = -1;
+    int others = 0;
+    check(rd1 >= 0 && rd2 > rd1, $sformatf(
+          "line %0d: RDs at %0d and %0d, expected a first RD and its retry", k, rd1, rd2));
+    check(wr > rd2, $sformatf(
+          "line %0d: the write's WR at %0d is not after the retry RD at %0d", k, wr, rd2));
+    check_line_read(rounds[k].r, '0, 0, $sformatf("retried read of line %0d", k));
+    if (rd1 < 0 || rd2 <= rd1) continue;
+    for (int i = rounds[k].from; i < u_ddr0.trace.size() && u_ddr0.trace[i].t < rd2; i++)
+    if (u_ddr0.trace[i].t > rd1 && u_ddr0.trace[i].cmd == `SL_CMD_REF && u_ddr0.trace[i].cs[0] &&
+        u_ddr0.trace[i].bank % 4 == 1)
+      ref_t = u_ddr0.trace[i].t;
+    if (ref_t < 0) continue;
+    held++;
+    for (int i = rounds[k].from; i < u_ddr0.trace.size() && u_ddr0.trace[i].t < rd2; i++)
+    if (u_ddr0.trace[i].t > ref_t && u_ddr0.trace[i].cmd == `SL_CMD_RD &&
+        !(u_ddr0.trace[i].cs[0] && u_ddr0.trace[i].bank % 4 == 1))
+      others++;
+    $display(
+        "[tb] line %0d: RD at %0d, REFsb of its banks at %0d, retry RD at %0d, %0d other RDs between",
+        k, rd1, ref_t, rd2, others);
+    if (rd2 - ref_t > worst) worst = rd2 - ref_t;
+    check(others > 0, $sformatf(
+          "line %0d: no RD to another bank between the REFsb at %0d and the retry RD at %0d",
+          k,
+          ref_t,
+          rd2
+          ));
+    check(rd2 - ref_t <= u_ddr0.t_rfcsb + u_ddr0.t_rcd + 16, $sformatf(
+          "line %0d: retry RD at %0d, %0d cycles after the REFsb of its banks", k, rd2, rd2 - ref_t
+          ));
+  end
+  $display("[tb] %0d of %0d retries waited for a REFsb of their banks, the longest %0d cycles",
+           held, rounds.size(), worst);
+  check(held > 0, "no retry waited for a REFsb of its banks");
+  ras_settle();
+  check_ras_registers("retry hold");
+  report_maintenance();
+  check_port_counters();
+endtask
+
 task automatic run_reliability_test(string name, output bit found);
   found = 1;
   // Each test in a fork of its own, so that Verilator makes it a separate coroutine
@@ -1319,6 +1448,10 @@ task automatic run_reliability_test(string name, output bit found);
     "ras_stream_retry":
     fork
       test_ras_stream_retry();
+    join
+    "retry_hold_refresh":
+    fork
+      test_retry_hold_refresh();
     join
     "scrub_kill":
     fork
