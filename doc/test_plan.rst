@@ -594,3 +594,41 @@ aggressor four, request three). Each test is in ``dv/unit/rh/tests.list``.
    * - ``rh_random_*``
      - random thresholds, clear intervals, row maps, ACT spacing down to two
        cycles and stand-in delays, with everything above at once
+
+Soak test
+---------
+
+``top_soak`` runs every feature at once under constrained-random traffic,
+checked by the reference model, the device models and every bound checker.
+``make soak`` runs it on the first ``SOAK_SEEDS`` seeds (20 by default) of
+``dv/tests/soak.list``, and three of them are also in ``dv/tests/top.list``.
+Each seed picks its settings and its order of events.
+
+* Six ports of random bursts (INCR, WRAP and FIXED, narrow and partial) over
+  64 rows of both ranks, with back-pressure, most bursts keeping the port's
+  previous ID. Two hammer readers alternate between two rows of one bank of
+  each subchannel, rows that nothing else writes.
+* Refresh with frame windows of 200 to 2,500 cycles every 6,000 to 20,000
+  cycles, ``DEBIT_CAP`` 1 or 2, ``PULLIN`` 0 to 4, and ``SB_MODE`` 0 in one
+  seed in five. Row-hammer control with ``RAA_IMT`` 12 to 32, ``RAA_MMT``
+  three times that, ``MG_THRESH`` 16 to 40 and ``REFW_MULT`` 4 to 8. The
+  device model holds every row to ``2N/17 + 2M``, the rule of the
+  specification.
+* The patrol scrubber with write-back, at an interval of 20 to 200 cycles,
+  and a random ``IRQ_MASK``.
+* One control event at a time, 300 to 2,500 cycles apart, the first four
+  one of each kind: a firewall commit on a random port (window 0 opens the
+  whole range in 85% of them), a QoS commit of random weights and rates or of
+  the reset settings, a self-refresh entry and exit, and a change of the fault
+  mode of one subchannel. A subchannel is in one mode at a time: clean, a
+  killed device, single-device faults on 32 lines with double-device faults
+  on hammer lines for their next read (which the retry reads clean), or a
+  misroute of row bit 0, which is taken out again after 1,000 to 4,000
+  cycles. Faults change only with the traffic held and the block idle, where
+  the reliability registers and the error log are compared with the model.
+* One reset under traffic once past the middle of the run, followed by boot.
+
+At the end every hammer line and 256 random lines are read back, and the
+reliability registers, the bank counters and the port counters are compared.
+The test fails if a kind of control event, a reset, a victim refresh or an
+RFMsb never happened.

@@ -326,6 +326,7 @@ module tb_top;
   `include "sl_tb_tests_refresh.svh"
   `include "sl_tb_tests_row_hammer.svh"
   `include "sl_tb_tests_reliability.svh"
+  `include "sl_tb_tests_soak.svh"
 
   initial begin
     model = new();
