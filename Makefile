@@ -51,12 +51,13 @@ test-top:
 # Soak test on the first SOAK_SEEDS seeds of its own list, outside CI
 SOAK_LIST  := dv/tests/soak.list
 SOAK_SEEDS ?= 20
+SOAK_TIMEOUT ?= 3600
 
 .PHONY: soak
 soak:
 	mkdir -p $(BUILD)/soak
 	grep -v '^#' $(SOAK_LIST) | awk 'NF' | head -n $(SOAK_SEEDS) > $(BUILD)/soak/seeds.list
-	SIM="$(SIM)" TEST_OUT=$(BUILD)/soak bash dv/run_tests.sh $(BUILD)/soak/seeds.list
+	SIM="$(SIM)" TEST_OUT=$(BUILD)/soak TEST_TIMEOUT=$(SOAK_TIMEOUT) bash dv/run_tests.sh $(BUILD)/soak/seeds.list
 
 # Selected top-level tests under Verilator, after its build (VL_LIST picks the list)
 VL_LIST ?= dv/tests/top_verilator.list
