@@ -1900,8 +1900,32 @@ free within these rules, and a testbench must not depend on more:
   row commands (ACT, PRE) follow the same order as column commands. A victim
   refresh, or a refresh or RFM that is not forced, issues no command while a
   retry waits for its RD, even if it has already closed some of its banks.
-* A PRE is not issued to a bank that still has a queued row hit, unless the
-  request that needs the PRE is past its age cap.
+* A retry that waits for its RD holds every other read and every write, but
+  only in a cycle that follows one in which the retry could issue a command of
+  its own (its RD, or the ACT or PRE it needs, legal in the timing set and not
+  blocked by maintenance). While it waits for forced maintenance on its bank,
+  for the tRFCsb, tRFC1 or tRFMsb after it, or for another timing of its
+  bank, the other requests are served by the rules of this list, and the
+  hold starts again in the cycle after the retry can issue. For example, a retry to a
+  bank whose forced REFsb has just been requested waits about
+  ``RFCSB + RCD`` cycles, and reads to the banks that the REFsb does not
+  cover keep issuing meanwhile.
+* A PRE for a queued request is not issued to a bank that still has a queued
+  row hit, unless the request that needs the PRE is a retry or is past its age
+  cap.
+* A refresh or RFM that is not forced does not wait for queued row hits. Its
+  only wait is for queued streaming reads to its banks (see below). Once it
+  has started, no ACT and no column command is issued to its banks, and each
+  of them that is open is precharged as soon as PRE is legal, whatever its
+  queued row hits. Those hits then need a new ACT after the REF or RFM. If a
+  streaming read to one of its banks is queued after it started, it releases
+  its banks and starts again once none is queued. A refresh waiting this way
+  is forced when the debit reaches ``DEBIT_CAP``, and an RFMsb when the bank's
+  count reaches ``RAA_MMT``, so neither is postponed without bound. Waiting
+  for row hits would keep the single maintenance operation of the subchannel
+  busy, and a forced REFsb or RFMsb in front of a streaming read could then
+  queue behind it, which the worst case under `Streaming latency`_ does not
+  count.
 * Writes are batched into drains. A write is issuable unless it is held by an
   older read to its line or is a partial write still waiting for its merge,
   and a read is pending while it has an RD still to issue, a retry included.
@@ -2029,9 +2053,9 @@ scrub reads included.
        write-back. The host write rewrites the line with fresh check symbols.
    * - Read with a bad first decode
      - Write
-     - The retry issues ahead of every other request, into the same return
-       slot. The write stays held until the retry has decoded, so the retry
-       reads the same old data. The read returns that data (corrected if
+     - The retry has top priority (see `Command choice`_) and returns into
+       the same return slot. The write stays held until the retry has
+       decoded, so the retry reads the same old data. The read returns that data (corrected if
        needed) or SLVERR, and the write lands afterwards.
    * - Poisoned write entry
      - Read
@@ -2057,8 +2081,8 @@ Outcomes on one bank or resource
        Each port still gets its R beats in its own AR order.
    * - Postponable refresh against a queued streaming read
      - A refresh that is not forced waits while a streaming read to one of its
-       banks is queued. It closes a bank only when no queued request hits the
-       open row.
+       banks is queued. Once it starts, it closes its banks whatever their
+       queued row hits, which then need a new ACT after it.
    * - Forced refresh against a queued streaming read
      - The refresh goes first. From the cycle it is forced, no ACT and no
        column command is issued to its banks. They are precharged as soon as
@@ -2066,8 +2090,8 @@ Outcomes on one bank or resource
        tRFC1), then for its ACT.
    * - RFM against row hits
      - An RFMsb that is not forced waits while a streaming read to one of its
-       banks is queued, and it closes a bank only when no queued request hits
-       the open row. When a bank's activation count reaches ``RAA_MMT``, ACTs to
+       banks is queued. Once it starts, it closes its banks whatever their
+       queued row hits. When a bank's activation count reaches ``RAA_MMT``, ACTs to
        it are held and the RFMsb is forced, which stops column commands to its
        banks as for a forced refresh. The remaining hits then need a new ACT
        after tRFMsb.
@@ -2727,8 +2751,10 @@ Retry
 ~~~~~
 
 A host read whose first decode is UE or MISADDR is read once more when
-``RAS_CFG.RETRY_EN`` is 1. The retry is issued ahead of every other request
-(only forced maintenance on its bank goes first) into the same return slot.
+``RAS_CFG.RETRY_EN`` is 1. The retry is issued into the same return slot, at
+top priority among the requests (only forced maintenance on its bank goes
+first), and it holds the other requests only while it can issue (see
+`Command choice`_).
 If the retry decodes OK or CE, the (corrected) data is returned with OKAY, and
 otherwise every beat of the line gets SLVERR. With ``RETRY_EN = 0`` the first
 bad decode gives SLVERR. A CE on the first decode is returned corrected
