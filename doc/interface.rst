@@ -1900,16 +1900,19 @@ free within these rules, and a testbench must not depend on more:
   row commands (ACT, PRE) follow the same order as column commands. A victim
   refresh, or a refresh or RFM that is not forced, issues no command while a
   retry waits for its RD, even if it has already closed some of its banks.
-* A retry that waits for its RD holds every other read and every write, but
-  only in a cycle that follows one in which the retry could issue a command of
-  its own (its RD, or the ACT or PRE it needs, legal in the timing set and not
-  blocked by maintenance). While it waits for forced maintenance on its bank,
-  for the tRFCsb, tRFC1 or tRFMsb after it, or for another timing of its
-  bank, the other requests are served by the rules of this list, and the
-  hold starts again in the cycle after the retry can issue. For example, a retry to a
-  bank whose forced REFsb has just been requested waits about
-  ``RFCSB + RCD`` cycles, and reads to the banks that the REFsb does not
-  cover keep issuing meanwhile.
+* A retry that waits for its RD holds every other read and every write,
+  except while every waiting retry is in a bank that maintenance blocks (a
+  forced REF or RFM that has started, or self-refresh) or in a bank that has
+  not been ready for an ACT since a REF, RFM, SRE or SRX covering it issued
+  (tRFCsb, tRFC1, tRFMsb or tXS). In those cycles the other requests are
+  served by the rules of this list. The hold starts again at most two cycles
+  after the retry's bank is released, and a pick made before that can still
+  issue. For
+  example, a retry to a bank whose forced REFsb has just been requested waits
+  about ``RFCSB + RCD`` cycles after the REFsb, and reads to the banks that
+  the REFsb does not cover keep issuing meanwhile. Waits for the other
+  timings (``RCD``, ``RP``, a command of another rank) do not lift the hold,
+  because the other requests could then delay the retry without bound.
 * A PRE for a queued request is not issued to a bank that still has a queued
   row hit, unless the request that needs the PRE is a retry or is past its age
   cap.
