@@ -163,14 +163,12 @@ module sl_sched (
   wire [    `SL_PORT_W-1:0] rq_fwd_done_port;
   wire [`SL_RTN_SLOT_W-1:0] rq_fwd_done_slot;
   wire                      rq_fwd_done_scrub;
-  wire [            RN-1:0] rq_col_urgent;
-  wire [            RN-1:0] rq_col_stream;
-  wire [            RN-1:0] rq_col_be;
-  wire [            RN-1:0] rq_col_holder;
-  wire [            RN-1:0] rq_row_urgent;
-  wire [            RN-1:0] rq_row_stream;
-  wire [            RN-1:0] rq_row_be;
-  wire [         RN*RN-1:0] rq_older;
+  wire [            RN-1:0] rq_col_cand;
+  wire [            RN-1:0] rq_drain_keep;
+  wire [            RN-1:0] rq_row_cand;
+  wire [         RN*RN-1:0] rq_beaten_by;
+  wire [            RN-1:0] rq_retried_vec;
+  wire                      rq_retry_paused;
   wire [ RN*`SL_BANK_W-1:0] rq_bank_flat;
   wire [  RN*`SL_ROW_W-1:0] rq_row_flat;
   wire [  RN*`SL_COL_W-1:0] rq_col_flat;
@@ -256,6 +254,7 @@ module sl_sched (
   wire                      rd_issue;
   wire                      wr_issue;
   wire                      rmw_issue;
+  wire                      retry_issue;
   wire [  `SL_RQ_IDX_W-1:0] issue_idx;
   wire                      row_live;
   wire [    `SL_BANK_W-1:0] row_live_bank;
@@ -278,26 +277,73 @@ module sl_sched (
     else now_reg <= now_reg + 1'b1;
   end
 
-  // Open-row table, written by the issued row commands
-  reg [`SL_NUM_BANKS-1:0] open_valid_reg;
-  reg [`SL_NUM_BANKS*`SL_ROW_W-1:0] open_row_reg;
-
-  wire cmd_act = row_valid & (row_cmd == `SL_CMD_ACT);
-  wire cmd_pre = row_valid & (row_cmd == `SL_CMD_PRE);
+  // Issued row command, registered. The queues and the open-row table apply it
+  // in the next cycle together with their own state, so the late issue decision
+  // reaches only these flops.
+  reg last_act_reg;
+  reg last_pre_reg;
+  reg last_maint_reg;
+  reg last_wide_reg;
+  reg [`SL_BANK_W-1:0] last_bank_reg;
+  reg [`SL_ROW_W-1:0] last_row_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      open_valid_reg <= {`SL_NUM_BANKS{1'b0}};
-    end else if (cmd_act) begin
-      open_valid_reg[row_bank] <= 1'b1;
-    end else if (cmd_pre) begin
-      open_valid_reg[row_bank] <= 1'b0;
+      last_act_reg   <= 1'b0;
+      last_pre_reg   <= 1'b0;
+      last_maint_reg <= 1'b0;
+    end else begin
+      last_act_reg   <= row_valid & (row_cmd == `SL_CMD_ACT);
+      last_pre_reg   <= row_valid & (row_cmd == `SL_CMD_PRE);
+      last_maint_reg <= row_valid & (row_cmd != `SL_CMD_ACT) & (row_cmd != `SL_CMD_PRE);
     end
   end
 
   always @(posedge clk) begin
-    if (cmd_act) open_row_reg[row_bank*`SL_ROW_W+:`SL_ROW_W] <= row_row;
+    last_wide_reg <= row_ab | (row_cmd == `SL_CMD_SRE) | (row_cmd == `SL_CMD_SRX);
+    last_bank_reg <= row_bank;
+    last_row_reg  <= row_row;
   end
+
+  // Open-row table, behind the issued row commands by one cycle
+  reg [`SL_NUM_BANKS-1:0] open_valid_reg;
+  reg [`SL_NUM_BANKS*`SL_ROW_W-1:0] open_row_reg;
+  reg [`SL_NUM_BANKS-1:0] open_now;
+
+  always @* begin
+    open_now = open_valid_reg;
+    if (last_act_reg) open_now[last_bank_reg] = 1'b1;
+    if (last_pre_reg) open_now[last_bank_reg] = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) open_valid_reg <= {`SL_NUM_BANKS{1'b0}};
+    else open_valid_reg <= open_now;
+  end
+
+  always @(posedge clk) begin
+    if (last_act_reg) open_row_reg[last_bank_reg*`SL_ROW_W+:`SL_ROW_W] <= last_row_reg;
+  end
+
+  // Banks in their refresh time. A REF, RFM, SRE or SRX marks its banks until
+  // the bank timers first allow an ACT again, which is after tRFCsb, tRFC1,
+  // tRFMsb or tXS.
+  reg [`SL_NUM_BANKS-1:0] refresh_wait_reg;
+
+  genvar bank_index;
+  generate
+    for (bank_index = 0; bank_index < `SL_NUM_BANKS; bank_index = bank_index + 1) begin : g_refresh
+      localparam [`SL_BANK_W-1:0] BANK = bank_index;
+      wire covered = last_maint_reg & (BANK[`SL_BANK_RANK] == last_bank_reg[`SL_BANK_RANK]) &
+                     (last_wide_reg | (BANK[`SL_BANK_BA] == last_bank_reg[`SL_BANK_BA]));
+
+      always @(posedge clk) begin
+        if (!rst_n) refresh_wait_reg[bank_index] <= 1'b0;
+        else if (covered) refresh_wait_reg[bank_index] <= 1'b1;
+        else if (bank_act_ok[bank_index]) refresh_wait_reg[bank_index] <= 1'b0;
+      end
+    end
+  endgenerate
 
   // Bank state of a new entry, including this cycle's row command
   function [1:0] bank_look;
@@ -320,7 +366,14 @@ module sl_sched (
   endfunction
 
   wire [1:0] ins_state = bank_look(
-      s_ins_bank, s_ins_row, cmd_act, cmd_pre, row_bank, row_row, open_valid_reg, open_row_reg
+      s_ins_bank,
+      s_ins_row,
+      last_act_reg,
+      last_pre_reg,
+      last_bank_reg,
+      last_row_reg,
+      open_valid_reg,
+      open_row_reg
   );
 
   // Write drain
@@ -376,29 +429,30 @@ module sl_sched (
   wire dec_host_done = dec_rq & rq_dec_final & ~rq_dec_scrub;
   wire dec_scrub = dec_rq & rq_dec_scrub;
 
-  // Retries waiting for their RD, the same count as the read queue keeps. While
-  // one waits the read queue offers only retries and the write queue is held
-  // off, so every RD issued from a pick made in that state is a retry.
+  // Retries waiting for their RD. The count and its nonzero flag are kept in
+  // flops, so the hold stays off the candidate path. The pick field of a read
+  // entry carries its retried flag, which tells an issued retry.
   reg [`SL_RQ_CNT_W-1:0] retry_count_reg;
   reg retry_wait_reg;
-  reg retry_pick_reg;
 
   wire retry_new = dec_rq & ~rq_dec_final;
-  wire retry_issued = rd_issue & retry_pick_reg;
   wire [`SL_RQ_CNT_W-1:0] retry_count_next = retry_count_reg +
-      {{(`SL_RQ_CNT_W - 1) {1'b0}}, retry_new} - {{(`SL_RQ_CNT_W - 1) {1'b0}}, retry_issued};
+      {{(`SL_RQ_CNT_W - 1) {1'b0}}, retry_new} - {{(`SL_RQ_CNT_W - 1) {1'b0}}, retry_issue};
   wire retry_wait = retry_wait_reg;
   wire retry_wait_next = retry_count_next != {`SL_RQ_CNT_W{1'b0}};
+
+  // A waiting retry holds the other requests unless every waiting retry sits
+  // in a bank that maintenance blocks or that is still in its refresh time.
+  // The other reads and the writes then go on.
+  wire retry_hold = retry_wait & ~rq_retry_paused;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       retry_count_reg <= {`SL_RQ_CNT_W{1'b0}};
       retry_wait_reg  <= 1'b0;
-      retry_pick_reg  <= 1'b0;
     end else begin
       retry_count_reg <= retry_count_next;
       retry_wait_reg  <= retry_wait_next;
-      retry_pick_reg  <= retry_wait;
     end
   end
 
@@ -414,10 +468,10 @@ module sl_sched (
   wire [1:0] wb_state = bank_look(
       wb_line_reg[`SL_FOLD_W-1-:`SL_BANK_W],
       wb_line_reg[`SL_FOLD_ROW],
-      cmd_act,
-      cmd_pre,
-      row_bank,
-      row_row,
+      last_act_reg,
+      last_pre_reg,
+      last_bank_reg,
+      last_row_reg,
       open_valid_reg,
       open_row_reg
   );
@@ -483,14 +537,16 @@ module sl_sched (
       .hold_set        (wq_ins_alloc),
       .rd_issue        (rd_issue),
       .rd_issue_idx    (issue_idx),
-      .cmd_act         (cmd_act),
-      .cmd_pre         (cmd_pre),
-      .cmd_bank        (row_bank),
-      .cmd_row         (row_row),
+      .last_act        (last_act_reg),
+      .last_pre        (last_pre_reg),
+      .last_bank       (last_bank_reg),
+      .last_row        (last_row_reg),
       .dec_valid       (dec_rq),
       .dec_idx         (s_dec_tag[`SL_RQ_IDX_W-1:0]),
       .dec_bad         (dec_bad),
       .retry_en        (retry_en),
+      .retry_hold      (retry_hold),
+      .retry_paused_reg(rq_retry_paused),
       .dec_port        (rq_dec_port),
       .dec_slot        (rq_dec_slot),
       .dec_scrub       (rq_dec_scrub),
@@ -519,15 +575,13 @@ module sl_sched (
       .bank_rd_ok      (bank_rd_ok),
       .bank_pre_ok     (bank_pre_ok),
       .bank_block      (maint_block),
+      .bank_refresh    (refresh_wait_reg),
       .bank_hit        (rq_hit_bank | wq_hit_bank),
-      .col_urgent      (rq_col_urgent),
-      .col_stream      (rq_col_stream),
-      .col_be          (rq_col_be),
-      .col_holder      (rq_col_holder),
-      .row_urgent      (rq_row_urgent),
-      .row_stream      (rq_row_stream),
-      .row_be          (rq_row_be),
-      .older           (rq_older),
+      .col_cand        (rq_col_cand),
+      .drain_keep      (rq_drain_keep),
+      .row_cand        (rq_row_cand),
+      .beaten_by       (rq_beaten_by),
+      .retried_vec     (rq_retried_vec),
       .bank_flat       (rq_bank_flat),
       .row_flat        (rq_row_flat),
       .col_flat        (rq_col_flat),
@@ -572,10 +626,10 @@ module sl_sched (
       .wr_issue_idx    (issue_idx[`SL_WQ_IDX_W-1:0]),
       .rmw_issue       (rmw_issue),
       .rmw_issue_idx   (issue_idx[`SL_WQ_IDX_W-1:0]),
-      .cmd_act         (cmd_act),
-      .cmd_pre         (cmd_pre),
-      .cmd_bank        (row_bank),
-      .cmd_row         (row_row),
+      .last_act        (last_act_reg),
+      .last_pre        (last_pre_reg),
+      .last_bank       (last_bank_reg),
+      .last_row        (last_row_reg),
       .rmw_dec         (dec_rmw),
       .rmw_dec_idx     (s_dec_tag[`SL_WQ_IDX_W-1:0]),
       .rmw_dec_bad     (dec_bad),
@@ -605,7 +659,7 @@ module sl_sched (
       .bank_wr_ok      (bank_wr_ok),
       .bank_pre_ok     (bank_pre_ok),
       .bank_block      (maint_block),
-      .hold            (retry_wait),
+      .hold            (retry_hold),
       .bank_hit        (rq_hit_bank | wq_hit_bank),
       .col_wr          (wq_col_wr),
       .col_rmw         (wq_col_rmw),
@@ -703,7 +757,7 @@ module sl_sched (
       .s_vr_bank      (s_vr_bank),
       .s_vr_row       (s_vr_row),
       .s_vr_done      (s_vr_done),
-      .bank_open      (open_valid_reg),
+      .bank_open      (open_now),
       .bank_act_ok    (bank_act_ok),
       .bank_pre_ok    (bank_pre_ok),
       .group_ref_ok   (group_ref_ok),
@@ -728,14 +782,11 @@ module sl_sched (
       .rst_n          (rst_n),
       .ctrl_enable    (ctrl_enable),
       .drain_next     (drain_next),
-      .rq_col_urgent  (rq_col_urgent),
-      .rq_col_stream  (rq_col_stream),
-      .rq_col_be      (rq_col_be),
-      .rq_col_holder  (rq_col_holder),
-      .rq_row_urgent  (rq_row_urgent),
-      .rq_row_stream  (rq_row_stream),
-      .rq_row_be      (rq_row_be),
-      .rq_older       (rq_older),
+      .rq_col_cand    (rq_col_cand),
+      .rq_drain_keep  (rq_drain_keep),
+      .rq_row_cand    (rq_row_cand),
+      .rq_beaten_by   (rq_beaten_by),
+      .rq_retried     (rq_retried_vec),
       .rq_bank        (rq_bank_flat),
       .rq_row         (rq_row_flat),
       .rq_col         (rq_col_flat),
@@ -778,6 +829,7 @@ module sl_sched (
       .rd_issue       (rd_issue),
       .wr_issue       (wr_issue),
       .rmw_issue      (rmw_issue),
+      .retry_issue    (retry_issue),
       .issue_idx      (issue_idx),
       .row_live       (row_live),
       .row_live_bank  (row_live_bank),

@@ -1,8 +1,8 @@
 // Two-stage command pick
 //
-// Stage 1 chooses the category of the row and of the column command by class
-// and by the drain state of the next cycle, and registers the oldest candidate
-// of that category for every group of entries. Stage 2 selects among the few
+// Stage 1 chooses the queue of the row and of the column command by the drain
+// state of the next cycle, and registers the first candidate in pick order
+// (class, then age) for every group of entries. Stage 2 selects among the few
 // group winners, then drops a pick whose bank or rank saw a command in the
 // previous cycle (its stage 1 state was stale) and a row command aimed at the
 // bank or rank of the column command issued with it.
@@ -16,14 +16,11 @@ module sl_sched_pick (
     input wire drain_next,
 
     // Read queue candidates
-    input wire [             `SL_RQ_DEPTH-1:0] rq_col_urgent,
-    input wire [             `SL_RQ_DEPTH-1:0] rq_col_stream,
-    input wire [             `SL_RQ_DEPTH-1:0] rq_col_be,
-    input wire [             `SL_RQ_DEPTH-1:0] rq_col_holder,
-    input wire [             `SL_RQ_DEPTH-1:0] rq_row_urgent,
-    input wire [             `SL_RQ_DEPTH-1:0] rq_row_stream,
-    input wire [             `SL_RQ_DEPTH-1:0] rq_row_be,
-    input wire [`SL_RQ_DEPTH*`SL_RQ_DEPTH-1:0] rq_older,
+    input wire [             `SL_RQ_DEPTH-1:0] rq_col_cand,
+    input wire [             `SL_RQ_DEPTH-1:0] rq_drain_keep,
+    input wire [             `SL_RQ_DEPTH-1:0] rq_row_cand,
+    input wire [`SL_RQ_DEPTH*`SL_RQ_DEPTH-1:0] rq_beaten_by,
+    input wire [             `SL_RQ_DEPTH-1:0] rq_retried,
     input wire [  `SL_RQ_DEPTH*`SL_BANK_W-1:0] rq_bank,
     input wire [   `SL_RQ_DEPTH*`SL_ROW_W-1:0] rq_row,
     input wire [   `SL_RQ_DEPTH*`SL_COL_W-1:0] rq_col,
@@ -76,6 +73,7 @@ module sl_sched_pick (
     output wire                     rd_issue,
     output wire                     wr_issue,
     output wire                     rmw_issue,
+    output wire                     retry_issue,
     output wire [ `SL_RQ_IDX_W-1:0] issue_idx,
 
     // Row pick of this cycle, kept out of the next cycle's stage 1
@@ -93,37 +91,28 @@ module sl_sched_pick (
   localparam RW = `SL_ROW_W;
   localparam CW = `SL_COL_W;
   localparam IW = `SL_RQ_IDX_W;
-  localparam COL_W = BW + RW + CW + IW;
+  localparam COL_W = BW + RW + CW + IW + 1;
   localparam ROW_W = BW + RW + IW + 1;
 
   integer k;
 
-  // Stage 1, category choice
-  wire any_col_urgent = |rq_col_urgent;
-  wire any_col_stream = |rq_col_stream;
-  wire any_col_be = |rq_col_be;
+  // Stage 1, queue choice. The read classes are ordered by rq_beaten_by, so
+  // only the queue choice needs an OR over the candidates.
+  wire any_col_read = |rq_col_cand;
   wire any_col_wr = |wq_col_wr;
   wire any_col_rmw = |wq_col_rmw;
-  wire any_row_urgent = |rq_row_urgent;
-  wire any_row_stream = |rq_row_stream;
-  wire any_row_be = |rq_row_be;
+  wire any_row_read = |rq_row_cand;
   wire any_row_w = |wq_row;
-  wire any_col_class = any_col_urgent | any_col_stream | any_col_be;
-  wire any_row_class = any_row_urgent | any_row_stream | any_row_be;
 
-  wire [RN-1:0] col_class = any_col_urgent ? rq_col_urgent :
-                            (any_col_stream ? rq_col_stream : rq_col_be);
-  wire [RN-1:0] row_class = any_row_urgent ? rq_row_urgent :
-                            (any_row_stream ? rq_row_stream : rq_row_be);
-
-  wire col_take_wq = drain_next ? (any_col_wr | any_col_rmw) : (~any_col_class & any_col_rmw);
+  wire col_take_wq = drain_next ? (any_col_wr | any_col_rmw) : (~any_col_read & any_col_rmw);
   wire col_write_next = drain_next & any_col_wr;
-  wire row_take_wq = any_row_w & (drain_next | ~any_row_class);
+  wire row_take_wq = any_row_w & (drain_next | ~any_row_read);
 
   // The queue choice and the choice between WR and merge read depend on the OR
   // of every write candidate, so they act on the picks at their register
-  // instead of on the candidates.
-  wire [RN-1:0] rq_col_cand = drain_next ? rq_col_holder : col_class;
+  // instead of on the candidates. In a drain only the reads that hold a write
+  // and the retries stay in the read pick.
+  wire [RN-1:0] rq_col_pick = rq_col_cand & (rq_drain_keep | {RN{~drain_next}});
 
   // Stage 1, entry fields
   reg [RN*COL_W-1:0] rq_col_field;
@@ -134,13 +123,13 @@ module sl_sched_pick (
   always @* begin
     for (k = 0; k < RN; k = k + 1) begin
       rq_col_field[k*COL_W+:COL_W] = {
-        rq_bank[k*BW+:BW], rq_row[k*RW+:RW], rq_col[k*CW+:CW], k[IW-1:0]
+        rq_bank[k*BW+:BW], rq_row[k*RW+:RW], rq_col[k*CW+:CW], k[IW-1:0], rq_retried[k]
       };
       rq_row_field[k*ROW_W+:ROW_W] = {rq_bank[k*BW+:BW], rq_row[k*RW+:RW], k[IW-1:0], rq_open[k]};
     end
     for (k = 0; k < WN; k = k + 1) begin
       wq_col_field[k*COL_W+:COL_W] = {
-        wq_bank[k*BW+:BW], wq_rowaddr[k*RW+:RW], wq_col[k*CW+:CW], k[IW-1:0]
+        wq_bank[k*BW+:BW], wq_rowaddr[k*RW+:RW], wq_col[k*CW+:CW], k[IW-1:0], 1'b0
       };
       wq_row_field[k*ROW_W+:ROW_W] = {
         wq_bank[k*BW+:BW], wq_rowaddr[k*RW+:RW], k[IW-1:0], wq_open[k]
@@ -166,10 +155,10 @@ module sl_sched_pick (
       .clk      (clk),
       .rst_n    (rst_n),
       .enable   (~col_take_wq),
-      .cand     (rq_col_cand),
+      .cand     (rq_col_pick),
       .cand_alt ({RN{1'b0}}),
       .use_alt  (1'b0),
-      .older    (rq_older),
+      .older    (rq_beaten_by),
       .field    (rq_col_field),
       .win_group(rq_col_win),
       .win_field(rq_col_group)
@@ -201,10 +190,10 @@ module sl_sched_pick (
       .clk      (clk),
       .rst_n    (rst_n),
       .enable   (~row_take_wq),
-      .cand     (row_class),
+      .cand     (rq_row_cand),
       .cand_alt ({RN{1'b0}}),
       .use_alt  (1'b0),
-      .older    (rq_older),
+      .older    (rq_beaten_by),
       .field    (rq_row_field),
       .win_group(rq_row_win),
       .win_field(rq_row_group)
@@ -310,9 +299,10 @@ module sl_sched_pick (
 
   // Winner fields
   wire [BW-1:0] col_bank_sel = col_sel[COL_W-1-:BW];
-  wire [RW-1:0] col_row_sel = col_sel[CW+IW+:RW];
-  wire [CW-1:0] col_col_sel = col_sel[IW+:CW];
-  wire [IW-1:0] col_idx = col_sel[IW-1:0];
+  wire [RW-1:0] col_row_sel = col_sel[CW+IW+1+:RW];
+  wire [CW-1:0] col_col_sel = col_sel[IW+1+:CW];
+  wire [IW-1:0] col_idx = col_sel[1+:IW];
+  wire          col_retry_sel = col_sel[0];
   wire [BW-1:0] row_bank_sel = row_sel[ROW_W-1-:BW];
   wire [RW-1:0] row_row_sel = row_sel[IW+1+:RW];
   wire [IW-1:0] row_idx = row_sel[1+:IW];
@@ -419,6 +409,7 @@ module sl_sched_pick (
   assign rd_issue = col_go & ~col_from_wq;
   assign wr_issue = col_go & col_write;
   assign rmw_issue = col_go & col_from_wq & ~col_write;
+  assign retry_issue = col_go & col_retry_sel;
   assign issue_idx = col_idx;
 
   // Stage 1 does not yet see the row command of this cycle in the queue state,

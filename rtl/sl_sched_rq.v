@@ -1,10 +1,11 @@
 // Scheduler read queue
 //
-// Sixty-four read entries in flops with their age matrix. Each entry tracks
-// whether its bank is open and whether the open row is its own, updated from
-// the issued ACT and PRE rather than by a per-cycle row compare. A read that
-// matched a queued write at insertion waits for that write's line and is then
-// forwarded, every other read goes to the DRAM and is freed at its decode.
+// Sixty-four read entries in flops with their age order and the pick order
+// derived from it. Each entry tracks whether its bank is open and whether the
+// open row is its own, from the ACT and PRE of the previous cycle rather than
+// by a per-cycle row compare. A read that matched a queued write at insertion
+// waits for that write's line and is then forwarded, every other read goes to
+// the DRAM and is freed at its decode.
 
 `include "sl_defs.vh"
 
@@ -36,19 +37,21 @@ module sl_sched_rq (
     output wire [`SL_RQ_DEPTH-1:0] cam_hold,
     input  wire                    hold_set,
 
-    // Issued commands
+    // Issued commands, the row command of the previous cycle
     input wire                    rd_issue,
     input wire [`SL_RQ_IDX_W-1:0] rd_issue_idx,
-    input wire                    cmd_act,
-    input wire                    cmd_pre,
-    input wire [  `SL_BANK_W-1:0] cmd_bank,
-    input wire [   `SL_ROW_W-1:0] cmd_row,
+    input wire                    last_act,
+    input wire                    last_pre,
+    input wire [  `SL_BANK_W-1:0] last_bank,
+    input wire [   `SL_ROW_W-1:0] last_row,
 
     // Decode
     input  wire                      dec_valid,
     input  wire [  `SL_RQ_IDX_W-1:0] dec_idx,
     input  wire                      dec_bad,
     input  wire                      retry_en,
+    input  wire                      retry_hold,
+    output reg                       retry_paused_reg,
     output wire [    `SL_PORT_W-1:0] dec_port,
     output wire [`SL_RTN_SLOT_W-1:0] dec_slot,
     output wire                      dec_scrub,
@@ -85,17 +88,15 @@ module sl_sched_rq (
     input wire [`SL_NUM_BANKS-1:0] bank_rd_ok,
     input wire [`SL_NUM_BANKS-1:0] bank_pre_ok,
     input wire [`SL_NUM_BANKS-1:0] bank_block,
+    input wire [`SL_NUM_BANKS-1:0] bank_refresh,
     input wire [`SL_NUM_BANKS-1:0] bank_hit,
 
     // Candidates
-    output wire [             `SL_RQ_DEPTH-1:0] col_urgent,
-    output wire [             `SL_RQ_DEPTH-1:0] col_stream,
-    output wire [             `SL_RQ_DEPTH-1:0] col_be,
-    output wire [             `SL_RQ_DEPTH-1:0] col_holder,
-    output wire [             `SL_RQ_DEPTH-1:0] row_urgent,
-    output wire [             `SL_RQ_DEPTH-1:0] row_stream,
-    output wire [             `SL_RQ_DEPTH-1:0] row_be,
-    output wire [`SL_RQ_DEPTH*`SL_RQ_DEPTH-1:0] older,
+    output wire [             `SL_RQ_DEPTH-1:0] col_cand,
+    output wire [             `SL_RQ_DEPTH-1:0] drain_keep,
+    output wire [             `SL_RQ_DEPTH-1:0] row_cand,
+    output wire [`SL_RQ_DEPTH*`SL_RQ_DEPTH-1:0] beaten_by,
+    output wire [             `SL_RQ_DEPTH-1:0] retried_vec,
     output wire [  `SL_RQ_DEPTH*`SL_BANK_W-1:0] bank_flat,
     output wire [   `SL_RQ_DEPTH*`SL_ROW_W-1:0] row_flat,
     output wire [   `SL_RQ_DEPTH*`SL_COL_W-1:0] col_flat,
@@ -133,13 +134,12 @@ module sl_sched_rq (
   reg     [N*`SL_RTN_SLOT_W-1:0] slot_reg;
   reg     [     N*`SL_AGE_W-1:0] arrival_reg;
   reg     [  N*`SL_WQ_IDX_W-1:0] src_reg;
-  reg     [             N*N-1:0] older_reg;
+  reg     [       N*(N-1)/2-1:0] pair_older_reg;
   reg     [    `SL_RQ_CNT_W-1:0] count_reg;
 
   wire    [               N-1:0] needs_rd;
   wire    [               N-1:0] wait_vec;
   wire    [               N-1:0] rd_cand;
-  wire    [               N-1:0] row_cand;
   wire    [               N-1:0] row_taken;
   wire    [               N-1:0] urgent;
   wire    [               N-1:0] fwd_rdy;
@@ -148,7 +148,9 @@ module sl_sched_rq (
   wire    [               N-1:0] fwd_done_vec;
   wire                           ins_take;
   wire                           dec_retry;
-  wire                           retry_wait;
+  wire    [               N-1:0] retry_going;
+  wire    [               N-1:0] open_now;
+  wire    [               N-1:0] hit_now;
 
   wire    [               N-1:0] free_hot;
   wire    [               N-1:0] fwd_hot;
@@ -250,38 +252,19 @@ module sl_sched_rq (
   assign dec_final = ~dec_retry;
   assign done_vec = (dec_valid & ~dec_retry) ? ({{(N - 1) {1'b0}}, 1'b1} << dec_idx) : {N{1'b0}};
 
-  // Retries waiting for their RD. A waiting retry goes ahead of every other
-  // read, so while one waits only retries are offered and an RD picked in that
-  // state is a retry. The count keeps this hold off the candidate path, and the
-  // scheduler keeps the same count to hold the write queue off.
-  reg [`SL_RQ_CNT_W-1:0] retry_count_reg;
-  reg retry_wait_reg;
-  reg retry_pick_reg;
-
-  wire [`SL_RQ_CNT_W-1:0] retry_count_next = retry_count_reg +
-      {{(`SL_RQ_CNT_W - 1) {1'b0}}, dec_valid & dec_retry} -
-      {{(`SL_RQ_CNT_W - 1) {1'b0}}, rd_issue & retry_pick_reg};
-
-  // The nonzero test is registered to keep it off the candidate path
-  assign retry_wait = retry_wait_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      retry_count_reg <= {`SL_RQ_CNT_W{1'b0}};
-      retry_wait_reg  <= 1'b0;
-      retry_pick_reg  <= 1'b0;
-    end else begin
-      retry_count_reg <= retry_count_next;
-      retry_wait_reg  <= retry_count_next != {`SL_RQ_CNT_W{1'b0}};
-      retry_pick_reg  <= retry_wait;
-    end
-  end
-
   assign fwd_done_vec = fwd_done ? ({{(N - 1) {1'b0}}, 1'b1} << fwd_done_idx) : {N{1'b0}};
   assign fwd_done_port = port_reg[fwd_done_idx*`SL_PORT_W+:`SL_PORT_W];
   assign fwd_done_slot = slot_reg[fwd_done_idx*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W];
   assign fwd_done_scrub = scrub_reg[fwd_done_idx];
   assign free_vec = done_vec | fwd_done_vec;
+
+  // Bank legality with the maintenance block folded in, so that every entry
+  // selects one bit per command by its bank
+  wire [`SL_NUM_BANKS-1:0] bank_col_ok = bank_rd_ok & ~bank_block;
+  wire [`SL_NUM_BANKS-1:0] bank_act_free = bank_act_ok & ~bank_block;
+  wire [`SL_NUM_BANKS-1:0] bank_pre_any = bank_pre_ok & ~bank_block;
+  wire [`SL_NUM_BANKS-1:0] bank_pre_free = bank_pre_ok & ~bank_block & ~bank_hit;
+  wire [`SL_NUM_BANKS-1:0] bank_in_use = ~bank_block & ~bank_refresh;
 
   // Per-entry candidates and compares
   generate
@@ -293,17 +276,24 @@ module sl_sched_rq (
       wire [ `SL_AGE_W-1:0] cap = stream_reg[i] ? stream_cap : be_cap;
       wire [           1:0] state = state_reg[i*2+:2];
       wire                  free_now = rd_issue & (rd_issue_idx == i);
+      wire                  last_here = last_bank == bank;
+
+      // Bank state with the previous cycle's row command applied
+      assign open_now[i] = (last_act & last_here) | (open_reg[i] & ~(last_pre & last_here));
+      assign hit_now[i]  = (last_act & last_here) ? (last_row == row) :
+                           (hit_reg[i] & ~(last_pre & last_here));
 
       assign wait_vec[i] = valid_reg[i] & (state == ST_WAIT);
-      assign needs_rd[i] = wait_vec[i] & ~bank_block[bank] & (retried_reg[i] | ~retry_wait);
+      assign needs_rd[i] = wait_vec[i] & (retried_reg[i] | ~retry_hold);
+      assign retry_going[i] = wait_vec[i] & retried_reg[i] & bank_in_use[bank];
       assign urgent[i] = aged_reg[i] | retried_reg[i];
-      assign rd_cand[i] = needs_rd[i] & hit_reg[i] & bank_rd_ok[bank];
+      assign rd_cand[i] = needs_rd[i] & hit_now[i] & bank_col_ok[bank];
       assign row_taken[i] = row_live & ((row_live_bank == bank) |
-                            (row_live_act & ~open_reg[i] &
+                            (row_live_act & ~open_now[i] &
                              (row_live_bank[`SL_BANK_RANK] == bank[`SL_BANK_RANK])));
-      assign row_cand[i] = needs_rd[i] & ~row_taken[i] & (open_reg[i] ?
-                           (~hit_reg[i] & bank_pre_ok[bank] & (~bank_hit[bank] | urgent[i])) :
-                           (bank_act_ok[bank] & ~agg_block_reg[i]));
+      assign row_cand[i] = needs_rd[i] & ~row_taken[i] & (open_now[i] ?
+                           (~hit_now[i] & (urgent[i] ? bank_pre_any[bank] : bank_pre_free[bank])) :
+                           (bank_act_free[bank] & ~agg_block_reg[i]));
       assign fwd_rdy[i] = valid_reg[i] & (state == ST_FWD) & src_merged_reg[i];
       assign cam_hold[i] = valid_reg[i] & ((state == ST_WAIT) | (state == ST_ISSUED)) &
                            ({bank, row, col} == cam_line);
@@ -321,7 +311,6 @@ module sl_sched_rq (
           open_reg[i]       <= 1'b0;
           agg_block_reg[i]  <= 1'b0;
           src_merged_reg[i] <= 1'b0;
-          older_reg[i*N+:N] <= {N{1'b0}};
         end else if (ins_vec[i]) begin
           valid_reg[i]                               <= 1'b1;
           state_reg[i*2+:2]                          <= ins_fwd ? ST_FWD : ST_WAIT;
@@ -341,7 +330,6 @@ module sl_sched_rq (
           slot_reg[i*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W] <= ins_slot;
           arrival_reg[i*`SL_AGE_W+:`SL_AGE_W]        <= now;
           src_reg[i*`SL_WQ_IDX_W+:`SL_WQ_IDX_W]      <= ins_src;
-          older_reg[i*N+:N]                          <= ~({{(N - 1) {1'b0}}, 1'b1} << i);
         end else begin
           if (free_vec[i]) begin
             valid_reg[i] <= 1'b0;
@@ -357,13 +345,8 @@ module sl_sched_rq (
           if (hold_set & cam_hold[i]) holder_reg[i] <= 1'b1;
           if (valid_reg[i] & (waited >= cap)) aged_reg[i] <= 1'b1;
 
-          if (cmd_act & (cmd_bank == bank)) begin
-            open_reg[i] <= 1'b1;
-            hit_reg[i]  <= (cmd_row == row);
-          end else if (cmd_pre & (cmd_bank == bank)) begin
-            open_reg[i] <= 1'b0;
-            hit_reg[i]  <= 1'b0;
-          end
+          open_reg[i] <= open_now[i];
+          hit_reg[i]  <= hit_now[i];
 
           if (agg_set & (agg_set_idx == i)) begin
             agg_block_reg[i] <= 1'b1;
@@ -373,41 +356,80 @@ module sl_sched_rq (
 
           // The source write stays merged until this read has been forwarded from it
           src_merged_reg[i] <= wq_merged[src_reg[i*`SL_WQ_IDX_W+:`SL_WQ_IDX_W]];
-
-          // a younger entry allocated this cycle
-          older_reg[i*N+:N] <= older_reg[i*N+:N] & ~ins_vec;
         end
       end
     end
   endgenerate
 
-  // Candidate classes
-  assign col_urgent = rd_cand & urgent;
-  assign col_stream = rd_cand & ~urgent & stream_reg;
-  assign col_be     = rd_cand & ~urgent & ~stream_reg;
-  assign col_holder = rd_cand & (holder_reg | retried_reg);
-  assign row_urgent = row_cand & urgent;
-  assign row_stream = row_cand & ~urgent & stream_reg;
-  assign row_be     = row_cand & ~urgent & ~stream_reg;
+  // Age order, one flop per pair of entries. Bit (i, j) with i < j is set when
+  // j is the older of the two, and it is written only by an insert of i or j.
+  genvar j;
+  generate
+    for (i = 0; i < N - 1; i = i + 1) begin : g_pair_row
+      for (j = i + 1; j < N; j = j + 1) begin : g_pair
+        localparam integer P = i * (2 * N - i - 1) / 2 + j - i - 1;
 
-  assign older      = older_reg;
+        always @(posedge clk) begin
+          if (!rst_n) pair_older_reg[P] <= 1'b0;
+          else if (ins_vec[i]) pair_older_reg[P] <= 1'b1;
+          else if (ins_vec[j]) pair_older_reg[P] <= 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  // Pick order. Entry j beats entry i when its class is higher, or when the
+  // class is the same and j is older. The classes are urgent (aged or
+  // retried), streaming and best effort, all from flops, so the age pick
+  // needs no class select on its candidate path.
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_order_row
+      for (j = 0; j < N; j = j + 1) begin : g_order
+        if (i == j) begin : g_self
+          assign beaten_by[i*N+j] = 1'b0;
+        end else begin : g_other
+          localparam integer LO = (i < j) ? i : j;
+          localparam integer HI = (i < j) ? j : i;
+          localparam integer P = LO * (2 * N - LO - 1) / 2 + HI - LO - 1;
+          wire j_older = (i < j) ? pair_older_reg[P] : ~pair_older_reg[P];
+          wire j_higher = (urgent[j] & ~urgent[i]) |
+                          (~urgent[j] & ~urgent[i] & stream_reg[j] & ~stream_reg[i]);
+          wire same = (urgent[j] & urgent[i]) |
+                      (~urgent[j] & ~urgent[i] & (stream_reg[j] == stream_reg[i]));
+          assign beaten_by[i*N+j] = j_higher | (same & j_older);
+        end
+      end
+    end
+  endgenerate
+
+  // Candidates
+  assign col_cand    = rd_cand;
+  assign drain_keep  = holder_reg | retried_reg;
+  assign retried_vec = retried_reg;
   assign bank_flat  = bank_reg;
   assign row_flat   = row_reg;
   assign col_flat   = col_reg;
-  assign open_vec   = open_reg;
+  assign open_vec   = open_now;
 
   // Bank summaries
   always @* begin
     hit_bank_comb    = {`SL_NUM_BANKS{1'b0}};
     stream_bank_comb = {`SL_NUM_BANKS{1'b0}};
     for (k = 0; k < N; k = k + 1) begin
-      if (valid_reg[k] && (state_reg[k*2+:2] == ST_WAIT) && hit_reg[k]) begin
+      if (valid_reg[k] && (state_reg[k*2+:2] == ST_WAIT) && hit_now[k]) begin
         hit_bank_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
       end
       if (valid_reg[k] && (state_reg[k*2+:2] == ST_WAIT) && stream_reg[k]) begin
         stream_bank_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
       end
     end
+  end
+
+  // Every waiting retry sits in a bank that maintenance blocks or that is
+  // still in its refresh time
+  always @(posedge clk) begin
+    if (!rst_n) retry_paused_reg <= 1'b0;
+    else retry_paused_reg <= |(wait_vec & retried_reg) & ~|retry_going;
   end
 
   always @(posedge clk) begin

@@ -47,10 +47,10 @@ module sl_sched_wq (
     input wire [`SL_WQ_IDX_W-1:0] wr_issue_idx,
     input wire                    rmw_issue,
     input wire [`SL_WQ_IDX_W-1:0] rmw_issue_idx,
-    input wire                    cmd_act,
-    input wire                    cmd_pre,
-    input wire [  `SL_BANK_W-1:0] cmd_bank,
-    input wire [   `SL_ROW_W-1:0] cmd_row,
+    input wire                    last_act,
+    input wire                    last_pre,
+    input wire [  `SL_BANK_W-1:0] last_bank,
+    input wire [   `SL_ROW_W-1:0] last_row,
 
     // Read-modify-write decode and read completions
     input  wire                    rmw_dec,
@@ -154,6 +154,8 @@ module sl_sched_wq (
   wire    [             N-1:0] report_vec;
   wire    [             N-1:0] clear_tail;
   wire    [             N-1:0] bank_hit_src;
+  wire    [             N-1:0] open_now;
+  wire    [             N-1:0] hit_now;
   wire    [    `SL_FOLD_W-1:0] ins_line;
   wire                         ins_w;
   wire                         alloc_any;
@@ -269,6 +271,13 @@ module sl_sched_wq (
   assign rmw_dec_port = port_reg[rmw_dec_idx*`SL_PORT_W+:`SL_PORT_W];
   assign rmw_dec_expected = valid_reg[rmw_dec_idx] & rmw_busy_reg[rmw_dec_idx];
 
+  // Bank legality with the maintenance block and the queued-hit flags folded in
+  wire [`SL_NUM_BANKS-1:0] bank_wr_free = bank_wr_ok & ~bank_block;
+  wire [`SL_NUM_BANKS-1:0] bank_rd_free = bank_rd_ok & ~bank_block;
+  wire [`SL_NUM_BANKS-1:0] bank_act_free = bank_act_ok & ~bank_block;
+  wire [`SL_NUM_BANKS-1:0] bank_pre_any = bank_pre_ok & ~bank_block;
+  wire [`SL_NUM_BANKS-1:0] bank_pre_free = bank_pre_ok & ~bank_block & ~bank_hit;
+
   generate
     for (i = 0; i < N; i = i + 1) begin : g_entry
       wire [  `SL_BANK_W-1:0] bank = bank_reg[i*`SL_BANK_W+:`SL_BANK_W];
@@ -282,6 +291,13 @@ module sl_sched_wq (
       wire                    dec_here = rmw_dec & (rmw_dec_idx == i);
       wire                    dec_poison = dec_here & rmw_dec_bad & ~&mask;
 
+      wire                    last_here = last_bank == bank;
+
+      // Bank state with the previous cycle's row command applied
+      assign open_now[i] = (last_act & last_here) | (open_reg[i] & ~(last_pre & last_here));
+      assign hit_now[i]  = (last_act & last_here) ? (last_row == row) :
+                           (hit_reg[i] & ~(last_pre & last_here));
+
       assign line_hit[i] = valid_reg[i] & ~release_reg[i] & ({bank, row, col} == ins_line);
       assign tail_hit[i] = line_hit[i] & tail_reg[i];
       assign open_hit[i] = tail_hit[i] & pending_reg[i];
@@ -293,17 +309,16 @@ module sl_sched_wq (
       assign rmw_ready[i] = valid_reg[i] & pending_reg[i] & ~merged_reg[i] & ~rmw_busy_reg[i] &
                             ~pred_valid_reg[i];
       // The hold joins after the bank select, beside it rather than ahead of it
-      assign needs_row[i] = ((issuable[i] & (drain | aged_reg[i])) | rmw_ready[i]) &
-                            ~bank_block[bank] & ~hold;
-      assign col_wr[i] = issuable[i] & hit_reg[i] & bank_wr_ok[bank] & ~bank_block[bank] & ~hold;
-      assign col_rmw[i] = rmw_ready[i] & hit_reg[i] & bank_rd_ok[bank] & ~bank_block[bank] & ~hold;
+      assign needs_row[i] = ((issuable[i] & (drain | aged_reg[i])) | rmw_ready[i]) & ~hold;
+      assign col_wr[i] = issuable[i] & hit_now[i] & bank_wr_free[bank] & ~hold;
+      assign col_rmw[i] = rmw_ready[i] & hit_now[i] & bank_rd_free[bank] & ~hold;
       assign row_taken[i] = row_live & ((row_live_bank == bank) |
-                            (row_live_act & ~open_reg[i] &
+                            (row_live_act & ~open_now[i] &
                              (row_live_bank[`SL_BANK_RANK] == bank[`SL_BANK_RANK])));
-      assign row_w[i]     = needs_row[i] & ~row_taken[i] & (open_reg[i] ?
-                            (~hit_reg[i] & bank_pre_ok[bank] & (~bank_hit[bank] | aged_reg[i])) :
-                            (bank_act_ok[bank] & ~agg_block_reg[i]));
-      assign bank_hit_src[i] = hit_reg[i] & (rmw_ready[i] | (drain & issuable[i]));
+      assign row_w[i]     = needs_row[i] & ~row_taken[i] & (open_now[i] ?
+                            (~hit_now[i] & (aged_reg[i] ? bank_pre_any[bank] : bank_pre_free[bank])) :
+                            (bank_act_free[bank] & ~agg_block_reg[i]));
+      assign bank_hit_src[i] = hit_now[i] & (rmw_ready[i] | (drain & issuable[i]));
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -385,13 +400,8 @@ module sl_sched_wq (
 
           if (valid_reg[i] & (waited >= wr_cap)) aged_reg[i] <= 1'b1;
 
-          if (cmd_act & (cmd_bank == bank)) begin
-            open_reg[i] <= 1'b1;
-            hit_reg[i]  <= (cmd_row == row);
-          end else if (cmd_pre & (cmd_bank == bank)) begin
-            open_reg[i] <= 1'b0;
-            hit_reg[i]  <= 1'b0;
-          end
+          open_reg[i] <= open_now[i];
+          hit_reg[i]  <= hit_now[i];
 
           if (agg_set & (agg_set_idx == i)) begin
             agg_block_reg[i] <= 1'b1;
@@ -409,7 +419,7 @@ module sl_sched_wq (
   assign bank_flat  = bank_reg;
   assign row_flat   = row_reg;
   assign col_flat   = col_reg;
-  assign open_vec   = open_reg;
+  assign open_vec   = open_now;
   assign merged_vec = merged_reg & valid_reg;
   assign aged_vec   = aged_reg;
 
