@@ -820,20 +820,46 @@ the column command are picked separately.
 In stage 1 every entry computes its candidate command from its own registered
 bank state and the ``sl_bank`` legality vectors, which in cycle *t* already
 give the legality of a command in cycle *t + 1* (RD or WR on a row hit, ACT on
-a closed bank, PRE on a conflict). Stage 1 then chooses one category for each
-slot, by class and by the drain state that cycle *t + 1* will have. While a
-retry is pending, both slots offer only the commands of retried reads (ACT,
-PRE and RD), in or out of a drain, and the write queue offers nothing; only
-forced maintenance on the retry's banks goes ahead of it. Otherwise, in a
-drain the column slot takes WRs, then merge reads, then the reads that hold
-writes. Outside a drain it takes aged reads, then streaming reads, then
-best-effort reads, then merge reads. The row slot takes the rows of writes
-first in a drain, and otherwise those of aged reads, streaming reads,
-best-effort reads and then writes. Inside the chosen category, each queue
-uses its age matrix to find the oldest candidate of every group of eight
-entries, and whether an older candidate sits in another group. The fields of
-each group's winner and the one-hot winning group are registered. The read
-queue has eight groups and the write queue four.
+a closed bank, PRE on a conflict). The maintenance block and the queued-hit
+flags are folded into the legality vectors bank by bank first, so an entry
+selects one bit per command with its bank index.
+
+Stage 1 then picks, for each slot, by the drain state that cycle *t + 1* will
+have. In a drain the column slot takes WRs, then merge reads, then the reads
+that hold writes and the retries. Outside a drain it takes aged and retried
+reads, then streaming reads, then best-effort reads, then merge reads. The
+row slot takes the rows of writes first in a drain, and otherwise those of
+the reads in the same class order and then writes. Each queue uses its age
+matrix to find the winning candidate of every group of eight entries, and
+whether a candidate that beats it sits in another group. The fields of each
+group's winner and the one-hot winning group are registered. The read queue
+has eight groups and the write queue four.
+
+The read queue has no class select in front of its age pick. Choosing the
+class first needs an OR over all 64 candidates, and each candidate is already
+late from its bank select. Instead the class order is folded into the matrix
+that the pick compares against: entry *j* beats entry *i* when its class is
+higher (urgent, that is aged or retried, then streaming, then best effort),
+or when the classes are equal and *j* is older. The class flags and the age
+order are flops, so this matrix settles early and the candidates go straight
+into the compare. The age order itself is kept as one flop per pair of
+entries (2,016 flops), because it is antisymmetric for any two valid
+entries. The write queue keeps its plain age matrix and its choice between
+WR and merge read.
+
+While a retry waits for its RD, both slots offer only the commands of
+retried reads (ACT, PRE and RD), in or out of a drain, and the write queue
+offers nothing. The exception is a retry that cannot move for a long time
+anyway. The scheduler marks the banks of every REF, RFM, SRE and SRX it
+issues until ``sl_bank`` first allows an ACT to them again, and the read
+queue registers whether every waiting retry sits in a bank that is marked or
+blocked by maintenance. In that case the other requests go on, so a forced
+REFsb on a retry's bank no longer stops the reads of the whole subchannel for
+tRFCsb. Shorter waits (tRCD, tRP, a column command of the other rank) keep
+the hold, because a stream of other commands could otherwise keep the
+retry's own command illegal, as a drain of WRs to the other rank would. The
+pick field of a read carries its retried flag, so the retry count drops
+exactly when a retry's RD issues.
 
 The choice between the two queues depends on the OR of every write
 candidate, and that OR comes late because each candidate first selects its
@@ -857,6 +883,14 @@ dropping:
 * a row pick to the bank of the column command issued in the same cycle (to
   its rank, for a rank-wide command), compared with the column command that
   actually issues after its own drops.
+
+The issued row command is registered before the queues see it. Each entry
+keeps its open and hit flags as of the cycle before, and applies the
+registered command in front of its candidate logic, so in cycle *t* its flags
+cover every command up to *t - 1*, as the legality vectors do. The open-row
+table and its lookup for a new entry work the same way. The issue decision
+settles late in stage 2, and this keeps it off the flag updates of all 96
+entries.
 
 A forced REF, RFM or SRE offer also holds back the column pick when it goes
 to the offer's rank. The command needs a cycle with no column command to its
@@ -893,8 +927,7 @@ partial write first issues a merge RD with tag ``rmw = 1``, but only once
 every older write to its line has issued its WR. The decoded line is merged
 under the mask into the buffer, and an uncorrectable merge that takes bytes
 from the DRAM sets the poison bit. A host read whose first decode is UE or
-MISADDR is re-issued once, ahead of every other request, with the same tag and
-return slot, and every write held by it stays held until the retry decodes.
+MISADDR is re-issued once, at top priority, with the same tag and return slot, and every write held by it stays held until the retry decodes.
 
 Write data and returns
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -915,16 +948,18 @@ Decode events, scrub completions and write-back drops go to ``sl_ras``.
 Maintenance requests from ``sl_ref`` and ``sl_rh`` arrive as valid and done
 pairs. A forced request stops ACTs and column commands to its banks, closes
 them and issues. A request that is not forced waits while a streaming read to
-its banks is queued and closes a bank only when no queued request hits it. If
-a streaming read to its banks is queued after it has started, it gives up its
-banks and starts again once none is queued.
+its banks is queued. Once it starts it closes its banks whatever their queued
+row hits, because waiting for them would keep the one maintenance operation
+busy while a forced request, perhaps one that a streaming read waits for,
+queues behind it. If a streaming read to its banks is queued after it has
+started, it gives up its banks and starts again once none is queued.
 
 A victim refresh and a request that is not forced also give way to a waiting
 retry. None of them starts while a retry waits for its RD. One that has
 already started keeps its place but lifts its block and offers nothing until
 the retry's RD has issued. If it had closed its banks or was about to issue,
-it goes back to closing them, because the retry may have opened one. Only
-retries are offered meanwhile, so lifting the block lets nothing else through.
+it goes back to closing them, because the retry, or a read that issued while
+the retry waited for its bank's timing, may have opened one.
 A request remembers whether it was forced, and one that becomes forced while
 it runs stops giving way.
 

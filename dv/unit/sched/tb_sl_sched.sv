@@ -965,6 +965,117 @@ module tb_sl_sched;
     check(n_bad == 18 && n_slverr == 0, "retry outcomes");
   endtask
 
+  // A read whose first decode is misaddressed, with a forced REFsb of its bank
+  // group requested right after its RD, while reads to the banks outside the group
+  // keep arriving. The retry waits for the REFsb and its tRFCsb, and the other
+  // reads must keep issuing meanwhile. Once the retry can issue it goes first,
+  // so its RD must follow the REF by little more than RFCSB + RCD.
+  bit rh_watch = 0;
+  int unsigned rh_other = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rh_watch && rm_ref >= 0 && rm_retry_rd < 0 && m_col_valid &&
+        m_col_cmd == `SL_CMD_RD && m_col_fold != rm_line)
+      rh_other++;
+  end
+
+  task automatic t_retry_hold();
+    int n = 0;
+    rm_bank      = 1;
+    rm_line      = line_of(rm_bank, 5, 3);
+    rm_vr_row    = '1;
+    ue_once_line = rm_line;
+    rm_watch     = 1;
+    rh_watch     = 1;
+    insert(0, 0, rm_line, 0, 0);
+    fork
+      begin
+        while (rm_rd < 0 && n < 1000) begin
+          @(posedge clk);
+          n++;
+        end
+        s_ref_valid <= 1;
+        s_ref_cmd   <= `SL_CMD_REF;
+        s_ref_ab    <= 0;
+        s_ref_rank  <= 0;
+        s_ref_ba    <= 1;
+        s_ref_force <= 1;
+        do begin
+          @(posedge clk);
+          n++;
+        end while (!s_ref_done && n < 2000);
+        s_ref_valid <= 0;
+        s_ref_force <= 0;
+      end
+      begin
+        for (int i = 0; i < 500; i++) begin
+          int bank = (i % 2) ? 32 + (i % 32) : 4 * ((i / 2) % 8) + 2 * ((i / 16) % 2);
+          insert(0, 1 + (i % 3), line_of(bank, 7, (i / 32) % 128), 0, 0);
+        end
+        step();
+      end
+    join
+    drain_all();
+    rm_watch = 0;
+    rh_watch = 0;
+    check(rm_dec >= 0 && rm_ref >= 0, "first decode or forced REFsb not seen");
+    check(rm_retry_rd > rm_ref, $sformatf(
+          "retry RD at %0d not after the REF at %0d", rm_retry_rd, rm_ref));
+    check(rm_retry_rd - rm_ref <= T_RFCSB + T_RCD + 16, $sformatf(
+          "retry RD %0d cycles after the REF", rm_retry_rd - rm_ref));
+    check(rh_other >= 10, $sformatf(
+          "only %0d other RDs issued while the retry waited for the REFsb", rh_other));
+    check(n_bad == 1 && n_slverr == 0, "retry outcome");
+    $display(
+        "retry behind a forced REFsb: decode %0d, REF %0d, retry RD %0d, other RDs meanwhile %0d",
+        rm_dec, rm_ref, rm_retry_rd, rh_other);
+  endtask
+
+  // A refresh that is not forced, requested while best-effort reads keep
+  // hitting open rows of two of its banks. It does not wait for those hits: it
+  // closes the banks as soon as PRE is legal, so it must issue within about
+  // RAS + RP of its request, and the hits reopen their rows after it.
+  task automatic t_ref_hits();
+    longint req = -1, done = -1;
+    int unsigned pre_with_hits = 0;
+    fork
+      begin
+        repeat (60) @(posedge clk);
+        s_ref_valid <= 1;
+        s_ref_cmd   <= `SL_CMD_REF;
+        s_ref_ab    <= 0;
+        s_ref_rank  <= 0;
+        s_ref_ba    <= 2;
+        s_ref_force <= 0;
+        req = cycle;
+        do @(posedge clk); while (!s_ref_done && cycle < req + 2000);
+        done = cycle;
+        s_ref_valid <= 0;
+      end
+      begin
+        for (int i = 0; i < 400; i++)
+        insert(0, 4, line_of((i % 2) ? 6 : 2, 9, (i / 2) % 128), 0, 0);
+        step();
+      end
+      begin
+        while (done < 0) begin
+          @(posedge clk);
+          if (m_row_valid && m_row_cmd == `SL_CMD_PRE && rq_occ > 4 &&
+              ({m_row_rank, m_row_bg, m_row_ba} == 2 || {m_row_rank, m_row_bg, m_row_ba} == 6))
+            pre_with_hits++;
+        end
+      end
+    join
+    drain_all();
+    check(done >= 0 && done < req + 2000, "postponable REFsb not done");
+    check(done - req <= T_RAS + T_RP + 20, $sformatf(
+          "postponable REFsb done %0d cycles after its request, behind queued row hits", done - req
+          ));
+    check(pre_with_hits > 0, "no PRE to a bank with queued row hits");
+    $display("postponable REFsb against row hits: done %0d cycles after the request, %0d PREs",
+             done - req, pre_with_hits);
+  endtask
+
   // A refresh that is not forced is withdrawn at several points between its
   // request and its issue (closing the bank, waiting for tRC). No REF may
   // issue from the second cycle after the withdrawal, and no done may come.
@@ -1280,6 +1391,8 @@ module tb_sl_sched;
       "ref_withdraw": t_ref_withdraw();
       "ref_stream":   t_ref_stream();
       "sr_maint":     t_sr_maint();
+      "retry_hold":   t_retry_hold();
+      "ref_hits":     t_ref_hits();
       default:        fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
