@@ -1,9 +1,10 @@
 // Slamet-DDRC top level: six AXI4 ports, one DDR5 channel of two subchannels
 //
-// The top holds only instances and wiring. Ports feed their maps and the channel
-// arbiter, which inserts one line per cycle into one of the two subchannel
-// schedulers. Each subchannel has its own bank timers, ECC codec and DFI-style
-// port, and decoded lines return to the ports through one crossbar.
+// The top holds the instances, their wiring and the reset pipeline. Ports feed
+// their maps and the channel arbiter, which inserts one line per cycle into one
+// of the two subchannel schedulers. Each subchannel has its own bank timers,
+// ECC codec and DFI-style port, and decoded lines return to the ports through
+// one crossbar.
 
 `include "sl_defs.vh"
 
@@ -460,7 +461,96 @@ module sl_ddrc #(
   wire [      `SL_NUM_SC*`SL_DFI_DATA_W-1:0] dfi_rddata;
   wire [                     `SL_NUM_SC-1:0] dfi_rddata_valid;
 
-  assign m_dfi0_cmd0_valid = dfi_cmd0_valid[0];
+  // Reset pipeline. rst_n is registered once here and then copied once per unit
+  // instance, so that each copy drives the tree of one unit and meets the clock
+  // like any data path. The units therefore enter and leave reset two cycles
+  // after rst_n. To keep the ports closed during those two cycles, every ready
+  // and valid output and irq are held low while either stage is low.
+  reg                                        rst_top_reg;
+  reg  [                  `SL_NUM_PORTS-1:0] rst_port_reg;
+  reg  [                  `SL_NUM_PORTS-1:0] rst_amap_reg;
+  reg                                        rst_qos_reg;
+  reg  [                     `SL_NUM_SC-1:0] rst_sched_reg;
+  reg  [                     `SL_NUM_SC-1:0] rst_bank_reg;
+  reg  [                     `SL_NUM_SC-1:0] rst_rh_reg;
+  reg  [                     `SL_NUM_SC-1:0] rst_ref_reg;
+  reg  [                     `SL_NUM_SC-1:0] rst_ecc_reg;
+  reg  [                     `SL_NUM_SC-1:0] rst_phy_reg;
+  reg                                        rst_xbar_reg;
+  reg                                        rst_init_reg;
+  reg                                        rst_sync_reg;
+  reg                                        rst_ras_reg;
+  reg                                        rst_csr_reg;
+
+  always @(posedge clk) begin
+    rst_top_reg <= rst_n;
+  end
+
+  // Copies kept apart, one per unit instance
+  (* keep *)
+  always @(posedge clk) begin
+    rst_port_reg  <= {`SL_NUM_PORTS{rst_top_reg}};
+    rst_amap_reg  <= {`SL_NUM_PORTS{rst_top_reg}};
+    rst_qos_reg   <= rst_top_reg;
+    rst_sched_reg <= {`SL_NUM_SC{rst_top_reg}};
+    rst_bank_reg  <= {`SL_NUM_SC{rst_top_reg}};
+    rst_rh_reg    <= {`SL_NUM_SC{rst_top_reg}};
+    rst_ref_reg   <= {`SL_NUM_SC{rst_top_reg}};
+    rst_ecc_reg   <= {`SL_NUM_SC{rst_top_reg}};
+    rst_phy_reg   <= {`SL_NUM_SC{rst_top_reg}};
+    rst_xbar_reg  <= rst_top_reg;
+    rst_init_reg  <= rst_top_reg;
+    rst_sync_reg  <= rst_top_reg;
+    rst_ras_reg   <= rst_top_reg;
+    rst_csr_reg   <= rst_top_reg;
+  end
+
+  // Port hold
+  wire [`SL_NUM_PORTS-1:0] port_out_en = {`SL_NUM_PORTS{rst_top_reg}} & rst_port_reg;
+  wire [   `SL_NUM_SC-1:0] phy_out_en = {`SL_NUM_SC{rst_top_reg}} & rst_phy_reg;
+  wire                     csr_out_en = rst_top_reg & rst_csr_reg;
+  wire [`SL_NUM_PORTS-1:0] port_awready;
+  wire [`SL_NUM_PORTS-1:0] port_wready;
+  wire [`SL_NUM_PORTS-1:0] port_bvalid;
+  wire [`SL_NUM_PORTS-1:0] port_arready;
+  wire [`SL_NUM_PORTS-1:0] port_rvalid;
+  wire                     csr_pready;
+  wire                     csr_irq;
+
+  assign s_axi0_awready = port_awready[0] & port_out_en[0];
+  assign s_axi0_wready = port_wready[0] & port_out_en[0];
+  assign s_axi0_bvalid = port_bvalid[0] & port_out_en[0];
+  assign s_axi0_arready = port_arready[0] & port_out_en[0];
+  assign s_axi0_rvalid = port_rvalid[0] & port_out_en[0];
+  assign s_axi1_awready = port_awready[1] & port_out_en[1];
+  assign s_axi1_wready = port_wready[1] & port_out_en[1];
+  assign s_axi1_bvalid = port_bvalid[1] & port_out_en[1];
+  assign s_axi1_arready = port_arready[1] & port_out_en[1];
+  assign s_axi1_rvalid = port_rvalid[1] & port_out_en[1];
+  assign s_axi2_awready = port_awready[2] & port_out_en[2];
+  assign s_axi2_wready = port_wready[2] & port_out_en[2];
+  assign s_axi2_bvalid = port_bvalid[2] & port_out_en[2];
+  assign s_axi2_arready = port_arready[2] & port_out_en[2];
+  assign s_axi2_rvalid = port_rvalid[2] & port_out_en[2];
+  assign s_axi3_awready = port_awready[3] & port_out_en[3];
+  assign s_axi3_wready = port_wready[3] & port_out_en[3];
+  assign s_axi3_bvalid = port_bvalid[3] & port_out_en[3];
+  assign s_axi3_arready = port_arready[3] & port_out_en[3];
+  assign s_axi3_rvalid = port_rvalid[3] & port_out_en[3];
+  assign s_axi4_awready = port_awready[4] & port_out_en[4];
+  assign s_axi4_wready = port_wready[4] & port_out_en[4];
+  assign s_axi4_bvalid = port_bvalid[4] & port_out_en[4];
+  assign s_axi4_arready = port_arready[4] & port_out_en[4];
+  assign s_axi4_rvalid = port_rvalid[4] & port_out_en[4];
+  assign s_axi5_awready = port_awready[5] & port_out_en[5];
+  assign s_axi5_wready = port_wready[5] & port_out_en[5];
+  assign s_axi5_bvalid = port_bvalid[5] & port_out_en[5];
+  assign s_axi5_arready = port_arready[5] & port_out_en[5];
+  assign s_axi5_rvalid = port_rvalid[5] & port_out_en[5];
+  assign s_apb_pready = csr_pready & csr_out_en;
+  assign irq = csr_irq & csr_out_en;
+
+  assign m_dfi0_cmd0_valid = dfi_cmd0_valid[0] & phy_out_en[0];
   assign m_dfi0_cmd0_cmd = dfi_cmd0_cmd[0*`SL_DFI_CMD_W+:`SL_DFI_CMD_W];
   assign m_dfi0_cmd0_cs = dfi_cmd0_cs[0*`SL_DFI_CS_W+:`SL_DFI_CS_W];
   assign m_dfi0_cmd0_bg = dfi_cmd0_bg[0*`SL_BG_W+:`SL_BG_W];
@@ -468,7 +558,7 @@ module sl_ddrc #(
   assign m_dfi0_cmd0_addr = dfi_cmd0_addr[0*`SL_DFI_ADDR_W+:`SL_DFI_ADDR_W];
   assign m_dfi0_cmd0_ab = dfi_cmd0_ab[0];
   assign m_dfi0_cmd0_payload = dfi_cmd0_payload[0*`SL_DFI_PAYLOAD_W+:`SL_DFI_PAYLOAD_W];
-  assign m_dfi0_cmd1_valid = dfi_cmd1_valid[0];
+  assign m_dfi0_cmd1_valid = dfi_cmd1_valid[0] & phy_out_en[0];
   assign m_dfi0_cmd1_cmd = dfi_cmd1_cmd[0*`SL_DFI_CMD_W+:`SL_DFI_CMD_W];
   assign m_dfi0_cmd1_cs = dfi_cmd1_cs[0*`SL_DFI_CS_W+:`SL_DFI_CS_W];
   assign m_dfi0_cmd1_bg = dfi_cmd1_bg[0*`SL_BG_W+:`SL_BG_W];
@@ -477,8 +567,8 @@ module sl_ddrc #(
   assign m_dfi0_cmd1_ab = dfi_cmd1_ab[0];
   assign m_dfi0_cmd1_payload = dfi_cmd1_payload[0*`SL_DFI_PAYLOAD_W+:`SL_DFI_PAYLOAD_W];
   assign m_dfi0_wrdata = dfi_wrdata[0*`SL_DFI_DATA_W+:`SL_DFI_DATA_W];
-  assign m_dfi0_wrdata_en = dfi_wrdata_en[0];
-  assign m_dfi1_cmd0_valid = dfi_cmd0_valid[1];
+  assign m_dfi0_wrdata_en = dfi_wrdata_en[0] & phy_out_en[0];
+  assign m_dfi1_cmd0_valid = dfi_cmd0_valid[1] & phy_out_en[1];
   assign m_dfi1_cmd0_cmd = dfi_cmd0_cmd[1*`SL_DFI_CMD_W+:`SL_DFI_CMD_W];
   assign m_dfi1_cmd0_cs = dfi_cmd0_cs[1*`SL_DFI_CS_W+:`SL_DFI_CS_W];
   assign m_dfi1_cmd0_bg = dfi_cmd0_bg[1*`SL_BG_W+:`SL_BG_W];
@@ -486,7 +576,7 @@ module sl_ddrc #(
   assign m_dfi1_cmd0_addr = dfi_cmd0_addr[1*`SL_DFI_ADDR_W+:`SL_DFI_ADDR_W];
   assign m_dfi1_cmd0_ab = dfi_cmd0_ab[1];
   assign m_dfi1_cmd0_payload = dfi_cmd0_payload[1*`SL_DFI_PAYLOAD_W+:`SL_DFI_PAYLOAD_W];
-  assign m_dfi1_cmd1_valid = dfi_cmd1_valid[1];
+  assign m_dfi1_cmd1_valid = dfi_cmd1_valid[1] & phy_out_en[1];
   assign m_dfi1_cmd1_cmd = dfi_cmd1_cmd[1*`SL_DFI_CMD_W+:`SL_DFI_CMD_W];
   assign m_dfi1_cmd1_cs = dfi_cmd1_cs[1*`SL_DFI_CS_W+:`SL_DFI_CS_W];
   assign m_dfi1_cmd1_bg = dfi_cmd1_bg[1*`SL_BG_W+:`SL_BG_W];
@@ -495,7 +585,7 @@ module sl_ddrc #(
   assign m_dfi1_cmd1_ab = dfi_cmd1_ab[1];
   assign m_dfi1_cmd1_payload = dfi_cmd1_payload[1*`SL_DFI_PAYLOAD_W+:`SL_DFI_PAYLOAD_W];
   assign m_dfi1_wrdata = dfi_wrdata[1*`SL_DFI_DATA_W+:`SL_DFI_DATA_W];
-  assign m_dfi1_wrdata_en = dfi_wrdata_en[1];
+  assign m_dfi1_wrdata_en = dfi_wrdata_en[1] & phy_out_en[1];
   assign dfi_rddata = {m_dfi1_rddata, m_dfi0_rddata};
   assign dfi_rddata_valid = {m_dfi1_rddata_valid, m_dfi0_rddata_valid};
 
@@ -503,7 +593,7 @@ module sl_ddrc #(
       .ID_W(ID_W)
   ) u_port0 (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_port_reg[0]),
       .s_axi_awid   (s_axi0_awid),
       .s_axi_awaddr (s_axi0_awaddr),
       .s_axi_awlen  (s_axi0_awlen),
@@ -514,15 +604,15 @@ module sl_ddrc #(
       .s_axi_awprot (s_axi0_awprot),
       .s_axi_awqos  (s_axi0_awqos),
       .s_axi_awvalid(s_axi0_awvalid),
-      .s_axi_awready(s_axi0_awready),
+      .s_axi_awready(port_awready[0]),
       .s_axi_wdata  (s_axi0_wdata),
       .s_axi_wstrb  (s_axi0_wstrb),
       .s_axi_wlast  (s_axi0_wlast),
       .s_axi_wvalid (s_axi0_wvalid),
-      .s_axi_wready (s_axi0_wready),
+      .s_axi_wready (port_wready[0]),
       .s_axi_bid    (s_axi0_bid),
       .s_axi_bresp  (s_axi0_bresp),
-      .s_axi_bvalid (s_axi0_bvalid),
+      .s_axi_bvalid (port_bvalid[0]),
       .s_axi_bready (s_axi0_bready),
       .s_axi_arid   (s_axi0_arid),
       .s_axi_araddr (s_axi0_araddr),
@@ -534,12 +624,12 @@ module sl_ddrc #(
       .s_axi_arprot (s_axi0_arprot),
       .s_axi_arqos  (s_axi0_arqos),
       .s_axi_arvalid(s_axi0_arvalid),
-      .s_axi_arready(s_axi0_arready),
+      .s_axi_arready(port_arready[0]),
       .s_axi_rid    (s_axi0_rid),
       .s_axi_rdata  (s_axi0_rdata),
       .s_axi_rresp  (s_axi0_rresp),
       .s_axi_rlast  (s_axi0_rlast),
-      .s_axi_rvalid (s_axi0_rvalid),
+      .s_axi_rvalid (port_rvalid[0]),
       .s_axi_rready (s_axi0_rready),
       .m_req_valid  (port_req_valid[0]),
       .m_req_ready  (port_req_ready[0]),
@@ -568,7 +658,7 @@ module sl_ddrc #(
 
   sl_amap u_amap0 (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_amap_reg[0]),
       .ctrl_enable(ctrl_enable),
       .s_req_valid(port_req_valid[0]),
       .s_req_ready(port_req_ready[0]),
@@ -597,7 +687,7 @@ module sl_ddrc #(
       .ID_W(ID_W)
   ) u_port1 (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_port_reg[1]),
       .s_axi_awid   (s_axi1_awid),
       .s_axi_awaddr (s_axi1_awaddr),
       .s_axi_awlen  (s_axi1_awlen),
@@ -608,15 +698,15 @@ module sl_ddrc #(
       .s_axi_awprot (s_axi1_awprot),
       .s_axi_awqos  (s_axi1_awqos),
       .s_axi_awvalid(s_axi1_awvalid),
-      .s_axi_awready(s_axi1_awready),
+      .s_axi_awready(port_awready[1]),
       .s_axi_wdata  (s_axi1_wdata),
       .s_axi_wstrb  (s_axi1_wstrb),
       .s_axi_wlast  (s_axi1_wlast),
       .s_axi_wvalid (s_axi1_wvalid),
-      .s_axi_wready (s_axi1_wready),
+      .s_axi_wready (port_wready[1]),
       .s_axi_bid    (s_axi1_bid),
       .s_axi_bresp  (s_axi1_bresp),
-      .s_axi_bvalid (s_axi1_bvalid),
+      .s_axi_bvalid (port_bvalid[1]),
       .s_axi_bready (s_axi1_bready),
       .s_axi_arid   (s_axi1_arid),
       .s_axi_araddr (s_axi1_araddr),
@@ -628,12 +718,12 @@ module sl_ddrc #(
       .s_axi_arprot (s_axi1_arprot),
       .s_axi_arqos  (s_axi1_arqos),
       .s_axi_arvalid(s_axi1_arvalid),
-      .s_axi_arready(s_axi1_arready),
+      .s_axi_arready(port_arready[1]),
       .s_axi_rid    (s_axi1_rid),
       .s_axi_rdata  (s_axi1_rdata),
       .s_axi_rresp  (s_axi1_rresp),
       .s_axi_rlast  (s_axi1_rlast),
-      .s_axi_rvalid (s_axi1_rvalid),
+      .s_axi_rvalid (port_rvalid[1]),
       .s_axi_rready (s_axi1_rready),
       .m_req_valid  (port_req_valid[1]),
       .m_req_ready  (port_req_ready[1]),
@@ -662,7 +752,7 @@ module sl_ddrc #(
 
   sl_amap u_amap1 (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_amap_reg[1]),
       .ctrl_enable(ctrl_enable),
       .s_req_valid(port_req_valid[1]),
       .s_req_ready(port_req_ready[1]),
@@ -691,7 +781,7 @@ module sl_ddrc #(
       .ID_W(ID_W)
   ) u_port2 (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_port_reg[2]),
       .s_axi_awid   (s_axi2_awid),
       .s_axi_awaddr (s_axi2_awaddr),
       .s_axi_awlen  (s_axi2_awlen),
@@ -702,15 +792,15 @@ module sl_ddrc #(
       .s_axi_awprot (s_axi2_awprot),
       .s_axi_awqos  (s_axi2_awqos),
       .s_axi_awvalid(s_axi2_awvalid),
-      .s_axi_awready(s_axi2_awready),
+      .s_axi_awready(port_awready[2]),
       .s_axi_wdata  (s_axi2_wdata),
       .s_axi_wstrb  (s_axi2_wstrb),
       .s_axi_wlast  (s_axi2_wlast),
       .s_axi_wvalid (s_axi2_wvalid),
-      .s_axi_wready (s_axi2_wready),
+      .s_axi_wready (port_wready[2]),
       .s_axi_bid    (s_axi2_bid),
       .s_axi_bresp  (s_axi2_bresp),
-      .s_axi_bvalid (s_axi2_bvalid),
+      .s_axi_bvalid (port_bvalid[2]),
       .s_axi_bready (s_axi2_bready),
       .s_axi_arid   (s_axi2_arid),
       .s_axi_araddr (s_axi2_araddr),
@@ -722,12 +812,12 @@ module sl_ddrc #(
       .s_axi_arprot (s_axi2_arprot),
       .s_axi_arqos  (s_axi2_arqos),
       .s_axi_arvalid(s_axi2_arvalid),
-      .s_axi_arready(s_axi2_arready),
+      .s_axi_arready(port_arready[2]),
       .s_axi_rid    (s_axi2_rid),
       .s_axi_rdata  (s_axi2_rdata),
       .s_axi_rresp  (s_axi2_rresp),
       .s_axi_rlast  (s_axi2_rlast),
-      .s_axi_rvalid (s_axi2_rvalid),
+      .s_axi_rvalid (port_rvalid[2]),
       .s_axi_rready (s_axi2_rready),
       .m_req_valid  (port_req_valid[2]),
       .m_req_ready  (port_req_ready[2]),
@@ -756,7 +846,7 @@ module sl_ddrc #(
 
   sl_amap u_amap2 (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_amap_reg[2]),
       .ctrl_enable(ctrl_enable),
       .s_req_valid(port_req_valid[2]),
       .s_req_ready(port_req_ready[2]),
@@ -785,7 +875,7 @@ module sl_ddrc #(
       .ID_W(ID_W)
   ) u_port3 (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_port_reg[3]),
       .s_axi_awid   (s_axi3_awid),
       .s_axi_awaddr (s_axi3_awaddr),
       .s_axi_awlen  (s_axi3_awlen),
@@ -796,15 +886,15 @@ module sl_ddrc #(
       .s_axi_awprot (s_axi3_awprot),
       .s_axi_awqos  (s_axi3_awqos),
       .s_axi_awvalid(s_axi3_awvalid),
-      .s_axi_awready(s_axi3_awready),
+      .s_axi_awready(port_awready[3]),
       .s_axi_wdata  (s_axi3_wdata),
       .s_axi_wstrb  (s_axi3_wstrb),
       .s_axi_wlast  (s_axi3_wlast),
       .s_axi_wvalid (s_axi3_wvalid),
-      .s_axi_wready (s_axi3_wready),
+      .s_axi_wready (port_wready[3]),
       .s_axi_bid    (s_axi3_bid),
       .s_axi_bresp  (s_axi3_bresp),
-      .s_axi_bvalid (s_axi3_bvalid),
+      .s_axi_bvalid (port_bvalid[3]),
       .s_axi_bready (s_axi3_bready),
       .s_axi_arid   (s_axi3_arid),
       .s_axi_araddr (s_axi3_araddr),
@@ -816,12 +906,12 @@ module sl_ddrc #(
       .s_axi_arprot (s_axi3_arprot),
       .s_axi_arqos  (s_axi3_arqos),
       .s_axi_arvalid(s_axi3_arvalid),
-      .s_axi_arready(s_axi3_arready),
+      .s_axi_arready(port_arready[3]),
       .s_axi_rid    (s_axi3_rid),
       .s_axi_rdata  (s_axi3_rdata),
       .s_axi_rresp  (s_axi3_rresp),
       .s_axi_rlast  (s_axi3_rlast),
-      .s_axi_rvalid (s_axi3_rvalid),
+      .s_axi_rvalid (port_rvalid[3]),
       .s_axi_rready (s_axi3_rready),
       .m_req_valid  (port_req_valid[3]),
       .m_req_ready  (port_req_ready[3]),
@@ -850,7 +940,7 @@ module sl_ddrc #(
 
   sl_amap u_amap3 (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_amap_reg[3]),
       .ctrl_enable(ctrl_enable),
       .s_req_valid(port_req_valid[3]),
       .s_req_ready(port_req_ready[3]),
@@ -879,7 +969,7 @@ module sl_ddrc #(
       .ID_W(ID_W)
   ) u_port4 (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_port_reg[4]),
       .s_axi_awid   (s_axi4_awid),
       .s_axi_awaddr (s_axi4_awaddr),
       .s_axi_awlen  (s_axi4_awlen),
@@ -890,15 +980,15 @@ module sl_ddrc #(
       .s_axi_awprot (s_axi4_awprot),
       .s_axi_awqos  (s_axi4_awqos),
       .s_axi_awvalid(s_axi4_awvalid),
-      .s_axi_awready(s_axi4_awready),
+      .s_axi_awready(port_awready[4]),
       .s_axi_wdata  (s_axi4_wdata),
       .s_axi_wstrb  (s_axi4_wstrb),
       .s_axi_wlast  (s_axi4_wlast),
       .s_axi_wvalid (s_axi4_wvalid),
-      .s_axi_wready (s_axi4_wready),
+      .s_axi_wready (port_wready[4]),
       .s_axi_bid    (s_axi4_bid),
       .s_axi_bresp  (s_axi4_bresp),
-      .s_axi_bvalid (s_axi4_bvalid),
+      .s_axi_bvalid (port_bvalid[4]),
       .s_axi_bready (s_axi4_bready),
       .s_axi_arid   (s_axi4_arid),
       .s_axi_araddr (s_axi4_araddr),
@@ -910,12 +1000,12 @@ module sl_ddrc #(
       .s_axi_arprot (s_axi4_arprot),
       .s_axi_arqos  (s_axi4_arqos),
       .s_axi_arvalid(s_axi4_arvalid),
-      .s_axi_arready(s_axi4_arready),
+      .s_axi_arready(port_arready[4]),
       .s_axi_rid    (s_axi4_rid),
       .s_axi_rdata  (s_axi4_rdata),
       .s_axi_rresp  (s_axi4_rresp),
       .s_axi_rlast  (s_axi4_rlast),
-      .s_axi_rvalid (s_axi4_rvalid),
+      .s_axi_rvalid (port_rvalid[4]),
       .s_axi_rready (s_axi4_rready),
       .m_req_valid  (port_req_valid[4]),
       .m_req_ready  (port_req_ready[4]),
@@ -944,7 +1034,7 @@ module sl_ddrc #(
 
   sl_amap u_amap4 (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_amap_reg[4]),
       .ctrl_enable(ctrl_enable),
       .s_req_valid(port_req_valid[4]),
       .s_req_ready(port_req_ready[4]),
@@ -973,7 +1063,7 @@ module sl_ddrc #(
       .ID_W(ID_W)
   ) u_port5 (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_port_reg[5]),
       .s_axi_awid   (s_axi5_awid),
       .s_axi_awaddr (s_axi5_awaddr),
       .s_axi_awlen  (s_axi5_awlen),
@@ -984,15 +1074,15 @@ module sl_ddrc #(
       .s_axi_awprot (s_axi5_awprot),
       .s_axi_awqos  (s_axi5_awqos),
       .s_axi_awvalid(s_axi5_awvalid),
-      .s_axi_awready(s_axi5_awready),
+      .s_axi_awready(port_awready[5]),
       .s_axi_wdata  (s_axi5_wdata),
       .s_axi_wstrb  (s_axi5_wstrb),
       .s_axi_wlast  (s_axi5_wlast),
       .s_axi_wvalid (s_axi5_wvalid),
-      .s_axi_wready (s_axi5_wready),
+      .s_axi_wready (port_wready[5]),
       .s_axi_bid    (s_axi5_bid),
       .s_axi_bresp  (s_axi5_bresp),
-      .s_axi_bvalid (s_axi5_bvalid),
+      .s_axi_bvalid (port_bvalid[5]),
       .s_axi_bready (s_axi5_bready),
       .s_axi_arid   (s_axi5_arid),
       .s_axi_araddr (s_axi5_araddr),
@@ -1004,12 +1094,12 @@ module sl_ddrc #(
       .s_axi_arprot (s_axi5_arprot),
       .s_axi_arqos  (s_axi5_arqos),
       .s_axi_arvalid(s_axi5_arvalid),
-      .s_axi_arready(s_axi5_arready),
+      .s_axi_arready(port_arready[5]),
       .s_axi_rid    (s_axi5_rid),
       .s_axi_rdata  (s_axi5_rdata),
       .s_axi_rresp  (s_axi5_rresp),
       .s_axi_rlast  (s_axi5_rlast),
-      .s_axi_rvalid (s_axi5_rvalid),
+      .s_axi_rvalid (port_rvalid[5]),
       .s_axi_rready (s_axi5_rready),
       .m_req_valid  (port_req_valid[5]),
       .m_req_ready  (port_req_ready[5]),
@@ -1038,7 +1128,7 @@ module sl_ddrc #(
 
   sl_amap u_amap5 (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_amap_reg[5]),
       .ctrl_enable(ctrl_enable),
       .s_req_valid(port_req_valid[5]),
       .s_req_ready(port_req_ready[5]),
@@ -1066,7 +1156,7 @@ module sl_ddrc #(
   // Channel arbiter
   sl_qos u_qos (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_qos_reg),
       .ctrl_enable     (ctrl_enable),
       .s_req_valid     (map_req_valid),
       .s_req_ready     (map_req_ready),
@@ -1181,7 +1271,7 @@ module sl_ddrc #(
 
       sl_sched u_sched (
           .clk             (clk),
-          .rst_n           (rst_n),
+          .rst_n           (rst_sched_reg[sc]),
           .ctrl_enable     (ctrl_enable),
           .s_ins_valid     (ins_valid[sc]),
           .s_ins_write     (ins_write[sc]),
@@ -1274,7 +1364,7 @@ module sl_ddrc #(
 
       sl_bank u_bank (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .rst_n       (rst_bank_reg[sc]),
           .s_row_valid (row_valid),
           .s_row_cmd   (row_cmd),
           .s_row_rank  (row_rank),
@@ -1304,7 +1394,7 @@ module sl_ddrc #(
 
       sl_rh u_rh (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .rst_n       (rst_rh_reg[sc]),
           .ctrl_enable (ctrl_enable),
           .s_row_valid (row_valid),
           .s_row_cmd   (row_cmd),
@@ -1337,7 +1427,7 @@ module sl_ddrc #(
 
       sl_ref u_ref (
           .clk           (clk),
-          .rst_n         (rst_n),
+          .rst_n         (rst_ref_reg[sc]),
           .ctrl_enable   (ctrl_enable),
           .ctrl_sr_req   (ctrl_sr_req),
           .frame_sync    (frame_sync_q),
@@ -1361,7 +1451,7 @@ module sl_ddrc #(
 
       sl_ecc u_ecc (
           .clk           (clk),
-          .rst_n         (rst_n),
+          .rst_n         (rst_ecc_reg[sc]),
           .s_wdata_valid (wdata_valid),
           .s_wdata_half  (wdata_half),
           .s_wdata       (wdata),
@@ -1384,7 +1474,7 @@ module sl_ddrc #(
 
       sl_phy u_phy (
           .clk               (clk),
-          .rst_n             (rst_n),
+          .rst_n             (rst_phy_reg[sc]),
           .ctrl_enable       (ctrl_enable),
           .s_row_valid       (row_valid),
           .s_row_cmd         (row_cmd),
@@ -1441,7 +1531,7 @@ module sl_ddrc #(
   // Return crossbar
   sl_rtn_xbar u_rtn_xbar (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_xbar_reg),
       .s_rtn_valid(sc_rtn_valid),
       .s_rtn_ready(sc_rtn_ready),
       .s_rtn_port (sc_rtn_port),
@@ -1457,7 +1547,7 @@ module sl_ddrc #(
   // Initialization sequencer
   sl_init u_init (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_init_reg),
       .ctrl_enable   (ctrl_enable),
       .phy_ready     (phy_ready),
       .init_start    (init_start),
@@ -1477,7 +1567,7 @@ module sl_ddrc #(
   // Frame boundary synchronizer, consumed by refresh
   sl_sync u_frame_sync (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (rst_sync_reg),
       .async_in(frame_sync),
       .sync_out(frame_sync_q)
   );
@@ -1485,7 +1575,7 @@ module sl_ddrc #(
   // Reliability unit
   sl_ras u_ras (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_ras_reg),
       .s_err_valid       (err_valid),
       .s_err_type        (err_type),
       .s_err_port        (err_port),
@@ -1521,7 +1611,7 @@ module sl_ddrc #(
   // Register file
   sl_csr u_csr (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_csr_reg),
       .s_apb_psel        (s_apb_psel),
       .s_apb_penable     (s_apb_penable),
       .s_apb_pwrite      (s_apb_pwrite),
@@ -1530,7 +1620,7 @@ module sl_ddrc #(
       .s_apb_pstrb       (s_apb_pstrb),
       .s_apb_pprot       (s_apb_pprot),
       .s_apb_prdata      (s_apb_prdata),
-      .s_apb_pready      (s_apb_pready),
+      .s_apb_pready      (csr_pready),
       .s_apb_pslverr     (s_apb_pslverr),
       .ctrl_enable       (ctrl_enable),
       .ctrl_sr_req       (ctrl_sr_req),
@@ -1573,7 +1663,7 @@ module sl_ddrc #(
       .ev_scrub_pass     (ev_scrub_pass),
       .ev_swb_drop       (ev_swb_drop),
       .ev_decerr         (ev_decerr),
-      .irq               (irq),
+      .irq               (csr_irq),
       .log_count         (log_count),
       .log_ovf           (log_ovf),
       .log_info          (log_info),
