@@ -1,3 +1,14 @@
 // Address map checker binding
 
-bind sl_amap sl_amap_chk u_sl_amap_chk (.*);
+bind sl_amap sl_rst_view u_rst_view (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rst_n_seen (),
+    .clk_checked()
+);
+
+bind sl_amap sl_amap_chk u_sl_amap_chk (
+    .*,
+    .clk  (u_rst_view.clk_checked),
+    .rst_n(u_rst_view.rst_n_seen)
+);

@@ -1,7 +1,14 @@
 // Bind of the bank timing checker
+bind sl_bank sl_rst_view u_rst_view (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rst_n_seen (),
+    .clk_checked()
+);
+
 bind sl_bank sl_bank_chk u_sl_bank_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
+    .clk         (u_rst_view.clk_checked),
+    .rst_n       (u_rst_view.rst_n_seen),
     .s_row_valid (s_row_valid),
     .s_row_cmd   (s_row_cmd),
     .s_row_rank  (s_row_rank),

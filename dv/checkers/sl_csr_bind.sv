@@ -1,8 +1,15 @@
 // Binds the register file checker into sl_csr
 
+bind sl_csr sl_rst_view u_rst_view (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rst_n_seen (),
+    .clk_checked()
+);
+
 bind sl_csr sl_csr_chk u_sl_csr_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
+    .clk             (u_rst_view.clk_checked),
+    .rst_n           (u_rst_view.rst_n_seen),
     .s_apb_psel      (s_apb_psel),
     .s_apb_penable   (s_apb_penable),
     .s_apb_pwrite    (s_apb_pwrite),

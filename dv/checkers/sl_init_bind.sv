@@ -1,7 +1,14 @@
 // Bind of the initialization sequencer checker
+bind sl_init sl_rst_view u_rst_view (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rst_n_seen (),
+    .clk_checked()
+);
+
 bind sl_init sl_init_chk u_sl_init_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
+    .clk         (u_rst_view.clk_checked),
+    .rst_n       (u_rst_view.rst_n_seen),
     .ctrl_enable (ctrl_enable),
     .phy_ready   (phy_ready),
     .init_start  (init_start),

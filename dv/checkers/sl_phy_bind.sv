@@ -1,10 +1,17 @@
 // Bind of the DFI-style port checker
+bind sl_phy sl_rst_view u_rst_view (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rst_n_seen (),
+    .clk_checked()
+);
+
 bind sl_phy sl_phy_chk #(
     .FIFO_DEPTH(FIFO_DEPTH),
     .CNT_W     (FIFO_CNT_W)
 ) u_sl_phy_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
+    .clk               (u_rst_view.clk_checked),
+    .rst_n             (u_rst_view.rst_n_seen),
     .ctrl_enable       (ctrl_enable),
     .s_row_valid       (s_row_valid),
     .s_init_valid      (s_init_valid),

@@ -1,8 +1,15 @@
 // Binds the arbiter checker into every sl_qos
 
+bind sl_qos sl_rst_view u_rst_view (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rst_n_seen (),
+    .clk_checked()
+);
+
 bind sl_qos sl_qos_chk u_sl_qos_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
+    .clk           (u_rst_view.clk_checked),
+    .rst_n         (u_rst_view.rst_n_seen),
     .ctrl_enable   (ctrl_enable),
     .grant         (grant),
     .tokens_ok     (tokens_ok),

@@ -1,13 +1,20 @@
 // Bind of the reliability unit checker
 `include "sl_defs.vh"
 
+bind sl_ras sl_rst_view u_rst_view (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rst_n_seen (),
+    .clk_checked()
+);
+
 bind sl_ras sl_ras_chk #(
     .QCNT_W(QCNT_W),
     .OUT_W (`SL_RQ_CNT_W + 2),
     .DROP_W(DROP_W)
 ) u_sl_ras_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
+    .clk          (u_rst_view.clk_checked),
+    .rst_n        (u_rst_view.rst_n_seen),
     .s_err_valid  (s_err_valid),
     .s_err_type   (s_err_type),
     .s_scrub_done (s_scrub_done),

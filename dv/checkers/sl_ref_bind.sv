@@ -1,7 +1,14 @@
 // Bind of the refresh request checker
-bind sl_ref sl_ref_chk u_sl_ref_chk (
+bind sl_ref sl_rst_view u_rst_view (
     .clk        (clk),
     .rst_n      (rst_n),
+    .rst_n_seen (),
+    .clk_checked()
+);
+
+bind sl_ref sl_ref_chk u_sl_ref_chk (
+    .clk        (u_rst_view.clk_checked),
+    .rst_n      (u_rst_view.rst_n_seen),
     .m_ref_valid(m_ref_valid),
     .m_ref_cmd  (m_ref_cmd),
     .m_ref_ab   (m_ref_ab),

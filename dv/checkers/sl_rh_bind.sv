@@ -1,9 +1,16 @@
 // Checker binding of row-hammer control
 `include "sl_defs.vh"
 
+bind sl_rh sl_rst_view u_rst_view (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rst_n_seen (),
+    .clk_checked()
+);
+
 bind sl_rh sl_rh_chk u_rh_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
+    .clk           (u_rst_view.clk_checked),
+    .rst_n         (u_rst_view.rst_n_seen),
     .s_row_valid   (s_row_valid),
     .s_row_cmd     (s_row_cmd),
     .s_row_bank    ({s_row_rank, s_row_bg, s_row_ba}),

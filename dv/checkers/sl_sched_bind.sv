@@ -1,7 +1,14 @@
 // Checker binding of the subchannel scheduler
+bind sl_sched sl_rst_view u_rst_view (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rst_n_seen (),
+    .clk_checked()
+);
+
 bind sl_sched sl_sched_chk u_sched_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
+    .clk            (u_rst_view.clk_checked),
+    .rst_n          (u_rst_view.rst_n_seen),
     .ctrl_enable    (ctrl_enable),
     .m_row_valid    (m_row_valid),
     .m_row_cmd      (m_row_cmd),

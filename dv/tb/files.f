@@ -13,6 +13,7 @@ dv/checkers/sl_ref_chk.sv
 dv/checkers/sl_rh_chk.sv
 dv/checkers/sl_rtn_xbar_chk.sv
 dv/checkers/sl_sched_chk.sv
+dv/checkers/sl_rst_view.sv
 dv/checkers/sl_amap_bind.sv
 dv/checkers/sl_bank_bind.sv
 dv/checkers/sl_csr_bind.sv

@@ -6,5 +6,6 @@ rtl/sl_port_rd.v
 rtl/sl_port_wr.v
 rtl/sl_port.v
 dv/checkers/sl_port_chk.sv
+dv/checkers/sl_rst_view.sv
 dv/checkers/sl_port_bind.sv
 dv/unit/port/tb_sl_port.sv
