@@ -39,29 +39,63 @@ occupies the data bus of its subchannel for exactly two cycles.
 Reset
 ~~~~~
 
-``rst_n`` is sampled at the rising edge of ``clk``. One cycle low is enough.
-Reset takes effect at the first rising edge that samples ``rst_n`` low, so the
-outputs of the cycle before that edge are still those of normal operation (a
-DFI command issued then can still be seen at the edge). From that edge until
-the first edge that samples ``rst_n`` high:
+``rst_n`` is sampled at the rising edge of ``clk`` and is timed like any other
+input. One cycle low is enough. Inside the block it passes two registers before
+it reaches the logic: one at the top, then one copy for each unit, each of
+which drives the reset of that unit alone. The logic therefore enters and
+leaves reset two cycles after ``rst_n``. The ready and valid outputs and
+``irq`` are held at 0 from the first register on, so the ports close one edge
+after ``rst_n`` is sampled low and stay closed until the logic has left reset.
+No output depends on ``rst_n`` without a register in between.
 
-* every ready output is 0 (``awready``, ``wready``, ``arready`` of every AXI
-  port and the APB ``pready``), so no port accepts a transfer;
-* every valid output is 0 (``bvalid``, ``rvalid``, every DFI command valid and
-  ``wrdata_en``) and ``irq`` is 0;
-* every queue and buffer is emptied, every counter and state machine returns
-  to idle, and every register returns to its reset value.
+In the table, edge 0 is the first rising edge that samples ``rst_n`` low, and
+edge *L* the last one before ``rst_n`` is sampled high again (*L* = 0 for a
+single low cycle).
+
+.. list-table:: Reset timing
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Edge
+     - Effect
+   * - before edge 0
+     - Normal operation. The outputs of the cycle before edge 0 are those of
+       normal operation (a DFI command issued then can still be seen at edge
+       0).
+   * - edges 0 and 1
+     - The logic still runs at these two edges, but nothing of it reaches the
+       ports. After edge 0 every ready output is 0 (``awready``, ``wready``,
+       ``arready`` of every AXI port and the APB ``pready``), every valid
+       output is 0 (``bvalid``, ``rvalid``, every DFI command valid and
+       ``wrdata_en``) and ``irq`` is 0, so no port accepts a transfer from edge
+       1 on until the last row of this table.
+   * - edges 2 to *L* + 2
+     - The logic is in reset: every queue and buffer is emptied, every
+       counter and state machine returns to idle, and every register returns
+       to its reset value. The other outputs (IDs, data, responses, DFI
+       command fields and write data, ``prdata``, ``pslverr``) show their
+       reset values after edge 2.
+   * - after edge *L* + 2
+     - The ready outputs can be 1 again. Edge *L* + 3, the third edge that
+       samples ``rst_n`` high, is the first at which a port can accept a
+       transfer (an AXI handshake or the end of an APB access).
+
+For example, with ``rst_n`` low at edges 0 to 9, the logic is reset at edges 2
+to 11 and the first transfer can be accepted at edge 12, two edges later than
+the first edge that samples ``rst_n`` high. At power-up no output is defined
+before edge 0, and the ready and valid outputs are 0 from the cycle after it.
 
 Reset drops whatever was in flight. AXI transfers that were accepted before
 reset get no response, and the DRAM contents are undefined afterwards because
 refresh stopped. The testbench must not expect any response or data from
 before the reset.
 
-After ``rst_n`` rises the AXI ports accept bursts, but the arbiter grants
-nothing and the schedulers issue no DRAM command until ``CTRL.ENABLE`` is 1.
-An access in the first cycle after reset is therefore accepted (as far as
-the port has room), waits, and is served once software sets ``CTRL.ENABLE``.
-APB accesses are served from the first cycle after reset.
+After reset the AXI ports accept bursts, but the arbiter grants nothing and
+the schedulers issue no DRAM command until ``CTRL.ENABLE`` is 1. An access
+presented in the first cycle after ``rst_n`` rises therefore waits two cycles
+for its ready, is accepted (as far as the port has room), waits, and is served
+once software sets ``CTRL.ENABLE``. APB accesses are served from edge *L* + 3
+on.
 
 Enable
 ~~~~~~
@@ -3058,8 +3092,8 @@ Errors
      - ``pslverr``, the whole ``CTRL`` write has no effect.
    * - Reset in mid-traffic
      - Everything in flight is dropped, no response is given for it, and the
-       DRAM contents are undefined. Ports are not ready while ``rst_n`` is
-       low.
+       DRAM contents are undefined. Ports are not ready from the first edge
+       that samples ``rst_n`` low until the logic has left reset (Reset).
    * - ``CTRL.ENABLE`` cleared in mid-traffic
      - No new grants or commands. Commands already issued complete, and queued
        requests wait for ``ENABLE``.
