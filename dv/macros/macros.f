@@ -1,0 +1,1 @@
+dv/macros/fakeregfile_64x64.v

@@ -1,0 +1,2 @@
+// Selects the macro build of the RAM wrapper for the files that follow
+`define SL_RAM_MACROS
