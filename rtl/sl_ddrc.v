@@ -506,16 +506,22 @@ module sl_ddrc #(
   end
 
   // Port hold
-  wire [`SL_NUM_PORTS-1:0] port_out_en = {`SL_NUM_PORTS{rst_top_reg}} & rst_port_reg;
-  wire [   `SL_NUM_SC-1:0] phy_out_en = {`SL_NUM_SC{rst_top_reg}} & rst_phy_reg;
-  wire                     csr_out_en = rst_top_reg & rst_csr_reg;
-  wire [`SL_NUM_PORTS-1:0] port_awready;
-  wire [`SL_NUM_PORTS-1:0] port_wready;
-  wire [`SL_NUM_PORTS-1:0] port_bvalid;
-  wire [`SL_NUM_PORTS-1:0] port_arready;
-  wire [`SL_NUM_PORTS-1:0] port_rvalid;
-  wire                     csr_pready;
-  wire                     csr_irq;
+  wire [               `SL_NUM_PORTS-1:0] port_out_en = {`SL_NUM_PORTS{rst_top_reg}} & rst_port_reg;
+  wire [                  `SL_NUM_SC-1:0] phy_out_en = {`SL_NUM_SC{rst_top_reg}} & rst_phy_reg;
+  wire                                    csr_out_en = rst_top_reg & rst_csr_reg;
+  wire [               `SL_NUM_PORTS-1:0] port_awready;
+  wire [               `SL_NUM_PORTS-1:0] port_wready;
+  wire [               `SL_NUM_PORTS-1:0] port_bvalid;
+  wire [               `SL_NUM_PORTS-1:0] port_arready;
+  wire [               `SL_NUM_PORTS-1:0] port_rvalid;
+  wire                                    csr_pready;
+  wire [          `SL_NUM_PORTS*ID_W-1:0] port_bid;
+  wire [`SL_NUM_PORTS*`SL_AXI_RESP_W-1:0] port_bresp;
+  wire [          `SL_NUM_PORTS*ID_W-1:0] port_rid;
+  wire [`SL_NUM_PORTS*`SL_AXI_DATA_W-1:0] port_rdata;
+  wire [`SL_NUM_PORTS*`SL_AXI_RESP_W-1:0] port_rresp;
+  wire [               `SL_NUM_PORTS-1:0] port_rlast;
+  wire                                    csr_irq;
 
   assign s_axi0_awready = port_awready[0] & port_out_en[0];
   assign s_axi0_wready = port_wready[0] & port_out_en[0];
@@ -549,6 +555,45 @@ module sl_ddrc #(
   assign s_axi5_rvalid = port_rvalid[5] & port_out_en[5];
   assign s_apb_pready = csr_pready & csr_out_en;
   assign irq = csr_irq & csr_out_en;
+
+  // Response payloads are 0 while their valid is low, so that no output is
+  // unknown after reset (the port leaves its payload registers unreset)
+  assign s_axi0_bid = port_bid[0*ID_W+:ID_W] & {ID_W{s_axi0_bvalid}};
+  assign s_axi0_bresp = port_bresp[0*`SL_AXI_RESP_W+:`SL_AXI_RESP_W] & {`SL_AXI_RESP_W{s_axi0_bvalid}};
+  assign s_axi0_rid = port_rid[0*ID_W+:ID_W] & {ID_W{s_axi0_rvalid}};
+  assign s_axi0_rdata = port_rdata[0*`SL_AXI_DATA_W+:`SL_AXI_DATA_W] & {`SL_AXI_DATA_W{s_axi0_rvalid}};
+  assign s_axi0_rresp = port_rresp[0*`SL_AXI_RESP_W+:`SL_AXI_RESP_W] & {`SL_AXI_RESP_W{s_axi0_rvalid}};
+  assign s_axi0_rlast = port_rlast[0] & s_axi0_rvalid;
+  assign s_axi1_bid = port_bid[1*ID_W+:ID_W] & {ID_W{s_axi1_bvalid}};
+  assign s_axi1_bresp = port_bresp[1*`SL_AXI_RESP_W+:`SL_AXI_RESP_W] & {`SL_AXI_RESP_W{s_axi1_bvalid}};
+  assign s_axi1_rid = port_rid[1*ID_W+:ID_W] & {ID_W{s_axi1_rvalid}};
+  assign s_axi1_rdata = port_rdata[1*`SL_AXI_DATA_W+:`SL_AXI_DATA_W] & {`SL_AXI_DATA_W{s_axi1_rvalid}};
+  assign s_axi1_rresp = port_rresp[1*`SL_AXI_RESP_W+:`SL_AXI_RESP_W] & {`SL_AXI_RESP_W{s_axi1_rvalid}};
+  assign s_axi1_rlast = port_rlast[1] & s_axi1_rvalid;
+  assign s_axi2_bid = port_bid[2*ID_W+:ID_W] & {ID_W{s_axi2_bvalid}};
+  assign s_axi2_bresp = port_bresp[2*`SL_AXI_RESP_W+:`SL_AXI_RESP_W] & {`SL_AXI_RESP_W{s_axi2_bvalid}};
+  assign s_axi2_rid = port_rid[2*ID_W+:ID_W] & {ID_W{s_axi2_rvalid}};
+  assign s_axi2_rdata = port_rdata[2*`SL_AXI_DATA_W+:`SL_AXI_DATA_W] & {`SL_AXI_DATA_W{s_axi2_rvalid}};
+  assign s_axi2_rresp = port_rresp[2*`SL_AXI_RESP_W+:`SL_AXI_RESP_W] & {`SL_AXI_RESP_W{s_axi2_rvalid}};
+  assign s_axi2_rlast = port_rlast[2] & s_axi2_rvalid;
+  assign s_axi3_bid = port_bid[3*ID_W+:ID_W] & {ID_W{s_axi3_bvalid}};
+  assign s_axi3_bresp = port_bresp[3*`SL_AXI_RESP_W+:`SL_AXI_RESP_W] & {`SL_AXI_RESP_W{s_axi3_bvalid}};
+  assign s_axi3_rid = port_rid[3*ID_W+:ID_W] & {ID_W{s_axi3_rvalid}};
+  assign s_axi3_rdata = port_rdata[3*`SL_AXI_DATA_W+:`SL_AXI_DATA_W] & {`SL_AXI_DATA_W{s_axi3_rvalid}};
+  assign s_axi3_rresp = port_rresp[3*`SL_AXI_RESP_W+:`SL_AXI_RESP_W] & {`SL_AXI_RESP_W{s_axi3_rvalid}};
+  assign s_axi3_rlast = port_rlast[3] & s_axi3_rvalid;
+  assign s_axi4_bid = port_bid[4*ID_W+:ID_W] & {ID_W{s_axi4_bvalid}};
+  assign s_axi4_bresp = port_bresp[4*`SL_AXI_RESP_W+:`SL_AXI_RESP_W] & {`SL_AXI_RESP_W{s_axi4_bvalid}};
+  assign s_axi4_rid = port_rid[4*ID_W+:ID_W] & {ID_W{s_axi4_rvalid}};
+  assign s_axi4_rdata = port_rdata[4*`SL_AXI_DATA_W+:`SL_AXI_DATA_W] & {`SL_AXI_DATA_W{s_axi4_rvalid}};
+  assign s_axi4_rresp = port_rresp[4*`SL_AXI_RESP_W+:`SL_AXI_RESP_W] & {`SL_AXI_RESP_W{s_axi4_rvalid}};
+  assign s_axi4_rlast = port_rlast[4] & s_axi4_rvalid;
+  assign s_axi5_bid = port_bid[5*ID_W+:ID_W] & {ID_W{s_axi5_bvalid}};
+  assign s_axi5_bresp = port_bresp[5*`SL_AXI_RESP_W+:`SL_AXI_RESP_W] & {`SL_AXI_RESP_W{s_axi5_bvalid}};
+  assign s_axi5_rid = port_rid[5*ID_W+:ID_W] & {ID_W{s_axi5_rvalid}};
+  assign s_axi5_rdata = port_rdata[5*`SL_AXI_DATA_W+:`SL_AXI_DATA_W] & {`SL_AXI_DATA_W{s_axi5_rvalid}};
+  assign s_axi5_rresp = port_rresp[5*`SL_AXI_RESP_W+:`SL_AXI_RESP_W] & {`SL_AXI_RESP_W{s_axi5_rvalid}};
+  assign s_axi5_rlast = port_rlast[5] & s_axi5_rvalid;
 
   assign m_dfi0_cmd0_valid = dfi_cmd0_valid[0] & phy_out_en[0];
   assign m_dfi0_cmd0_cmd = dfi_cmd0_cmd[0*`SL_DFI_CMD_W+:`SL_DFI_CMD_W];
@@ -610,8 +655,8 @@ module sl_ddrc #(
       .s_axi_wlast  (s_axi0_wlast),
       .s_axi_wvalid (s_axi0_wvalid),
       .s_axi_wready (port_wready[0]),
-      .s_axi_bid    (s_axi0_bid),
-      .s_axi_bresp  (s_axi0_bresp),
+      .s_axi_bid    (port_bid[0*ID_W+:ID_W]),
+      .s_axi_bresp  (port_bresp[0*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
       .s_axi_bvalid (port_bvalid[0]),
       .s_axi_bready (s_axi0_bready),
       .s_axi_arid   (s_axi0_arid),
@@ -625,10 +670,10 @@ module sl_ddrc #(
       .s_axi_arqos  (s_axi0_arqos),
       .s_axi_arvalid(s_axi0_arvalid),
       .s_axi_arready(port_arready[0]),
-      .s_axi_rid    (s_axi0_rid),
-      .s_axi_rdata  (s_axi0_rdata),
-      .s_axi_rresp  (s_axi0_rresp),
-      .s_axi_rlast  (s_axi0_rlast),
+      .s_axi_rid    (port_rid[0*ID_W+:ID_W]),
+      .s_axi_rdata  (port_rdata[0*`SL_AXI_DATA_W+:`SL_AXI_DATA_W]),
+      .s_axi_rresp  (port_rresp[0*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
+      .s_axi_rlast  (port_rlast[0]),
       .s_axi_rvalid (port_rvalid[0]),
       .s_axi_rready (s_axi0_rready),
       .m_req_valid  (port_req_valid[0]),
@@ -704,8 +749,8 @@ module sl_ddrc #(
       .s_axi_wlast  (s_axi1_wlast),
       .s_axi_wvalid (s_axi1_wvalid),
       .s_axi_wready (port_wready[1]),
-      .s_axi_bid    (s_axi1_bid),
-      .s_axi_bresp  (s_axi1_bresp),
+      .s_axi_bid    (port_bid[1*ID_W+:ID_W]),
+      .s_axi_bresp  (port_bresp[1*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
       .s_axi_bvalid (port_bvalid[1]),
       .s_axi_bready (s_axi1_bready),
       .s_axi_arid   (s_axi1_arid),
@@ -719,10 +764,10 @@ module sl_ddrc #(
       .s_axi_arqos  (s_axi1_arqos),
       .s_axi_arvalid(s_axi1_arvalid),
       .s_axi_arready(port_arready[1]),
-      .s_axi_rid    (s_axi1_rid),
-      .s_axi_rdata  (s_axi1_rdata),
-      .s_axi_rresp  (s_axi1_rresp),
-      .s_axi_rlast  (s_axi1_rlast),
+      .s_axi_rid    (port_rid[1*ID_W+:ID_W]),
+      .s_axi_rdata  (port_rdata[1*`SL_AXI_DATA_W+:`SL_AXI_DATA_W]),
+      .s_axi_rresp  (port_rresp[1*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
+      .s_axi_rlast  (port_rlast[1]),
       .s_axi_rvalid (port_rvalid[1]),
       .s_axi_rready (s_axi1_rready),
       .m_req_valid  (port_req_valid[1]),
@@ -798,8 +843,8 @@ module sl_ddrc #(
       .s_axi_wlast  (s_axi2_wlast),
       .s_axi_wvalid (s_axi2_wvalid),
       .s_axi_wready (port_wready[2]),
-      .s_axi_bid    (s_axi2_bid),
-      .s_axi_bresp  (s_axi2_bresp),
+      .s_axi_bid    (port_bid[2*ID_W+:ID_W]),
+      .s_axi_bresp  (port_bresp[2*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
       .s_axi_bvalid (port_bvalid[2]),
       .s_axi_bready (s_axi2_bready),
       .s_axi_arid   (s_axi2_arid),
@@ -813,10 +858,10 @@ module sl_ddrc #(
       .s_axi_arqos  (s_axi2_arqos),
       .s_axi_arvalid(s_axi2_arvalid),
       .s_axi_arready(port_arready[2]),
-      .s_axi_rid    (s_axi2_rid),
-      .s_axi_rdata  (s_axi2_rdata),
-      .s_axi_rresp  (s_axi2_rresp),
-      .s_axi_rlast  (s_axi2_rlast),
+      .s_axi_rid    (port_rid[2*ID_W+:ID_W]),
+      .s_axi_rdata  (port_rdata[2*`SL_AXI_DATA_W+:`SL_AXI_DATA_W]),
+      .s_axi_rresp  (port_rresp[2*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
+      .s_axi_rlast  (port_rlast[2]),
       .s_axi_rvalid (port_rvalid[2]),
       .s_axi_rready (s_axi2_rready),
       .m_req_valid  (port_req_valid[2]),
@@ -892,8 +937,8 @@ module sl_ddrc #(
       .s_axi_wlast  (s_axi3_wlast),
       .s_axi_wvalid (s_axi3_wvalid),
       .s_axi_wready (port_wready[3]),
-      .s_axi_bid    (s_axi3_bid),
-      .s_axi_bresp  (s_axi3_bresp),
+      .s_axi_bid    (port_bid[3*ID_W+:ID_W]),
+      .s_axi_bresp  (port_bresp[3*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
       .s_axi_bvalid (port_bvalid[3]),
       .s_axi_bready (s_axi3_bready),
       .s_axi_arid   (s_axi3_arid),
@@ -907,10 +952,10 @@ module sl_ddrc #(
       .s_axi_arqos  (s_axi3_arqos),
       .s_axi_arvalid(s_axi3_arvalid),
       .s_axi_arready(port_arready[3]),
-      .s_axi_rid    (s_axi3_rid),
-      .s_axi_rdata  (s_axi3_rdata),
-      .s_axi_rresp  (s_axi3_rresp),
-      .s_axi_rlast  (s_axi3_rlast),
+      .s_axi_rid    (port_rid[3*ID_W+:ID_W]),
+      .s_axi_rdata  (port_rdata[3*`SL_AXI_DATA_W+:`SL_AXI_DATA_W]),
+      .s_axi_rresp  (port_rresp[3*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
+      .s_axi_rlast  (port_rlast[3]),
       .s_axi_rvalid (port_rvalid[3]),
       .s_axi_rready (s_axi3_rready),
       .m_req_valid  (port_req_valid[3]),
@@ -986,8 +1031,8 @@ module sl_ddrc #(
       .s_axi_wlast  (s_axi4_wlast),
       .s_axi_wvalid (s_axi4_wvalid),
       .s_axi_wready (port_wready[4]),
-      .s_axi_bid    (s_axi4_bid),
-      .s_axi_bresp  (s_axi4_bresp),
+      .s_axi_bid    (port_bid[4*ID_W+:ID_W]),
+      .s_axi_bresp  (port_bresp[4*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
       .s_axi_bvalid (port_bvalid[4]),
       .s_axi_bready (s_axi4_bready),
       .s_axi_arid   (s_axi4_arid),
@@ -1001,10 +1046,10 @@ module sl_ddrc #(
       .s_axi_arqos  (s_axi4_arqos),
       .s_axi_arvalid(s_axi4_arvalid),
       .s_axi_arready(port_arready[4]),
-      .s_axi_rid    (s_axi4_rid),
-      .s_axi_rdata  (s_axi4_rdata),
-      .s_axi_rresp  (s_axi4_rresp),
-      .s_axi_rlast  (s_axi4_rlast),
+      .s_axi_rid    (port_rid[4*ID_W+:ID_W]),
+      .s_axi_rdata  (port_rdata[4*`SL_AXI_DATA_W+:`SL_AXI_DATA_W]),
+      .s_axi_rresp  (port_rresp[4*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
+      .s_axi_rlast  (port_rlast[4]),
       .s_axi_rvalid (port_rvalid[4]),
       .s_axi_rready (s_axi4_rready),
       .m_req_valid  (port_req_valid[4]),
@@ -1080,8 +1125,8 @@ module sl_ddrc #(
       .s_axi_wlast  (s_axi5_wlast),
       .s_axi_wvalid (s_axi5_wvalid),
       .s_axi_wready (port_wready[5]),
-      .s_axi_bid    (s_axi5_bid),
-      .s_axi_bresp  (s_axi5_bresp),
+      .s_axi_bid    (port_bid[5*ID_W+:ID_W]),
+      .s_axi_bresp  (port_bresp[5*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
       .s_axi_bvalid (port_bvalid[5]),
       .s_axi_bready (s_axi5_bready),
       .s_axi_arid   (s_axi5_arid),
@@ -1095,10 +1140,10 @@ module sl_ddrc #(
       .s_axi_arqos  (s_axi5_arqos),
       .s_axi_arvalid(s_axi5_arvalid),
       .s_axi_arready(port_arready[5]),
-      .s_axi_rid    (s_axi5_rid),
-      .s_axi_rdata  (s_axi5_rdata),
-      .s_axi_rresp  (s_axi5_rresp),
-      .s_axi_rlast  (s_axi5_rlast),
+      .s_axi_rid    (port_rid[5*ID_W+:ID_W]),
+      .s_axi_rdata  (port_rdata[5*`SL_AXI_DATA_W+:`SL_AXI_DATA_W]),
+      .s_axi_rresp  (port_rresp[5*`SL_AXI_RESP_W+:`SL_AXI_RESP_W]),
+      .s_axi_rlast  (port_rlast[5]),
       .s_axi_rvalid (port_rvalid[5]),
       .s_axi_rready (s_axi5_rready),
       .m_req_valid  (port_req_valid[5]),
