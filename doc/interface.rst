@@ -72,9 +72,10 @@ single low cycle).
    * - edges 2 to *L* + 2
      - The logic is in reset: every queue and buffer is emptied, every
        counter and state machine returns to idle, and every register returns
-       to its reset value. The other outputs (IDs, data, responses, DFI
-       command fields and write data, ``prdata``, ``pslverr``) show their
-       reset values after edge 2.
+       to its reset value. The other outputs show their reset values after
+       edge 2, so no output of the block is unknown from then on. The B and R
+       payloads (``bid``, ``bresp``, ``rid``, ``rdata``, ``rresp``,
+       ``rlast``) are 0 in every cycle in which their valid is 0.
    * - after edge *L* + 2
      - The ready outputs can be 1 again. Edge *L* + 3, the third edge that
        samples ``rst_n`` high, is the first at which a port can accept a
