@@ -657,6 +657,19 @@ task automatic reset_with_first_access(output sl_tb_burst w, output sl_tb_burst 
   check(data == `SL_ID_VALUE && !error, $sformatf(
         "first-cycle APB read 0x%08h pslverr %0d", data, error));
   check(w.t_issue == r.t_issue && w.t_issue > 0, "AXI requests not presented together");
+  check_first_acceptance(w, r);
+endtask
+
+// An access presented in the first cycle after rst_n rises is accepted at the third edge that
+// samples rst_n high, two cycles after it is presented
+task automatic check_first_acceptance(sl_tb_burst w, sl_tb_burst r);
+  wait_accepted(w);
+  wait_accepted(r);
+  check(w.t_accept - w.t_issue == 2 && r.t_accept - r.t_issue == 2, $sformatf(
+        "first-cycle AXI write accepted %0d and read %0d cycles after they were presented, expected 2",
+        w.t_accept - w.t_issue,
+        r.t_accept - r.t_issue
+        ));
 endtask
 
 // The first-cycle requests are served once the controller is enabled again

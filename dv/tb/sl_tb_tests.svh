@@ -646,6 +646,7 @@ task automatic test_reset();
   check(data == `SL_ID_VALUE && !error, $sformatf(
         "first-cycle APB read 0x%08h pslverr %0d", data, error));
   check(w.t_issue == r.t_issue && w.t_issue > 0, "AXI requests not presented together");
+  check_first_acceptance(w, r);
 
   // Nothing may be served before the controller is enabled again
   repeat (50) @(posedge clk);
