@@ -115,13 +115,18 @@ function automatic void check_saturation(int port);
         ));
 endfunction
 
-// Forced refreshes served, counted by the refresh units' bound checkers
+// Forced refreshes served, counted by the refresh units' bound checkers. A build without the
+// checkers (SL_TB_NO_CHECKERS) counts none, so a test that needs them fails there.
 function automatic int forced_refreshes(bit all_bank);
+`ifdef SL_TB_NO_CHECKERS
+  return 0;
+`else
   if (all_bank)
     return dut.g_sc[0].u_ref.u_sl_ref_chk.forced_refab_count +
         dut.g_sc[1].u_ref.u_sl_ref_chk.forced_refab_count;
   return dut.g_sc[0].u_ref.u_sl_ref_chk.forced_refsb_count +
       dut.g_sc[1].u_ref.u_sl_ref_chk.forced_refsb_count;
+`endif
 endfunction
 
 // Streaming bursts over 192 cycles, with the worst few and where they were accepted
@@ -316,6 +321,12 @@ endtask
 // queue summing to the best-effort read cap, guarantees below the limits. A non-zero rate_total
 // also splits that many bucket tokens per cycle (1/256 line) in proportion to the weights. The
 // read and write limits are shared out among the ports of reader_mask and writer_mask.
+// A port's part of the entries, never below the guarantee of 2 that every port keeps here
+function automatic int share_limit(int weight, int entries, int weight_sum);
+  int limit = weight * entries / weight_sum;
+  return limit < 2 ? 2 : limit;
+endfunction
+
 task automatic write_share_shadows(int weight[6], int rate_total = 0, bit [5:0] reader_mask = '1,
                                    bit [5:0] writer_mask = '1);
   int read_cap = 48;
@@ -333,11 +344,13 @@ task automatic write_share_shadows(int weight[6], int rate_total = 0, bit [5:0] 
   for (int i = 0; i < 8; i++) csr_write(`SL_CSR_QOS_SLOT0 + 4 * i, 32'h0);
   for (int p = 0; p < 6; p++) begin
     bit [31:0] value = 0;
-    value[`SL_QOS_PORT_WEIGHT]   = weight[p];
-    value[`SL_QOS_PORT_RQ_LIMIT] = reader_mask[p] ? weight[p] * read_cap / reader_sum : 2;
-    value[`SL_QOS_PORT_WQ_LIMIT] = writer_mask[p] ? weight[p] * write_entries / writer_sum : 2;
-    value[`SL_QOS_PORT_RQ_GUAR]  = 2;
-    value[`SL_QOS_PORT_WQ_GUAR]  = 2;
+    value[`SL_QOS_PORT_WEIGHT] = weight[p];
+    value[`SL_QOS_PORT_RQ_LIMIT] = reader_mask[p] ? share_limit(weight[p], read_cap, reader_sum) :
+        2;
+    value[`SL_QOS_PORT_WQ_LIMIT] = writer_mask[p] ?
+        share_limit(weight[p], write_entries, writer_sum) : 2;
+    value[`SL_QOS_PORT_RQ_GUAR] = 2;
+    value[`SL_QOS_PORT_WQ_GUAR] = 2;
     csr_write(`SL_CSR_QOS_PORT0 + 4 * p, value);
   end
   for (int p = 0; p < 6; p++) begin
