@@ -131,6 +131,7 @@ module sl_tb_ddr5_model #(
   int poisoned_writes = 0;
   bit quiet = 0;
   int reset_grace = 0;
+  int field_grace = 0;
 
   // Command log, enabled for the init sequence check
   bit log_on = 0;
@@ -330,6 +331,7 @@ module sl_tb_ddr5_model #(
   function automatic void controller_reset();
     write_queue.delete();
     reset_grace = 3;
+    field_grace = 4;
     ctrl_enable = 0;
     ref_enable = 1;
     sb_mode = 1;
@@ -957,18 +959,21 @@ module sl_tb_ddr5_model #(
 
     // The controller is in reset from time 0, but its outputs are unknown, or random in a
     // two-state simulator, until its first reset edge. The first four edges are not checked.
+    // After a reset edge the fields keep their old values until the logic itself is reset two
+    // edges later, so they are left out for four edges after the model's reset.
+    if (field_grace > 0) field_grace--;
     if (cycle < 4) begin
     end else if (cmd0_valid !== 1'b1)
       check(
-          cmd0_valid === 1'b0 &&
-            {cmd0_cmd, cmd0_cs, cmd0_bg, cmd0_ba, cmd0_addr, cmd0_ab, cmd0_payload} === '0,
+          cmd0_valid === 1'b0 && (field_grace > 0 ||
+            {cmd0_cmd, cmd0_cs, cmd0_bg, cmd0_ba, cmd0_addr, cmd0_ab, cmd0_payload} === '0),
           "slot 0 unknown or fields not zero while idle");
     else row_command(cmd0_cmd, cmd0_cs, cmd0_bg, cmd0_ba, cmd0_addr, cmd0_ab, cmd0_payload, cycle);
     if (cycle < 4) begin
     end else if (cmd1_valid !== 1'b1)
       check(
-          cmd1_valid === 1'b0 &&
-            {cmd1_cmd, cmd1_cs, cmd1_bg, cmd1_ba, cmd1_addr, cmd1_ab, cmd1_payload} === '0,
+          cmd1_valid === 1'b0 && (field_grace > 0 ||
+            {cmd1_cmd, cmd1_cs, cmd1_bg, cmd1_ba, cmd1_addr, cmd1_ab, cmd1_payload} === '0),
           "slot 1 unknown or fields not zero while idle");
     else
       column_command(cmd1_cmd, cmd1_cs, cmd1_bg, cmd1_ba, cmd1_addr, cmd1_ab, cmd1_payload, cycle);
