@@ -1348,6 +1348,7 @@ typedef struct {
 task automatic test_retry_hold_refresh();
   int lines_count = 800;
   int held = 0;
+  int compared = 0;
   int worst = 0;
   retry_round_t rounds[$];
   void'($value$plusargs("LINES=%d", lines_count));
@@ -1390,6 +1391,7 @@ task automatic test_retry_hold_refresh();
     int wr = column_time(rounds[k].from, `SL_CMD_WR, rounds[k].fold, 0);
     int ref_t = -1;
     int others = 0;
+    bit other_refresh = 0;
     check(rd1 >= 0 && rd2 > rd1, $sformatf(
           "line %0d: RDs at %0d and %0d, expected a first RD and its retry", k, rd1, rd2));
     check(wr > rd2, $sformatf(
@@ -1402,14 +1404,23 @@ task automatic test_retry_hold_refresh();
       ref_t = u_ddr0.trace[i].t;
     if (ref_t < 0) continue;
     held++;
-    for (int i = rounds[k].from; i < u_ddr0.trace.size() && u_ddr0.trace[i].t < rd2; i++)
-    if (u_ddr0.trace[i].t > ref_t && u_ddr0.trace[i].cmd == `SL_CMD_RD &&
-        !(u_ddr0.trace[i].cs[0] && u_ddr0.trace[i].bank % 4 == 1))
-      others++;
+    for (int i = 0; i < u_ddr0.trace.size() && u_ddr0.trace[i].t < rd2; i++) begin
+      if (u_ddr0.trace[i].t <= ref_t - u_ddr0.t_rfcsb) continue;
+      if (u_ddr0.trace[i].t > ref_t && u_ddr0.trace[i].cmd == `SL_CMD_RD &&
+          !(u_ddr0.trace[i].cs[0] && u_ddr0.trace[i].bank % 4 == 1))
+        others++;
+      if (u_ddr0.trace[i].cmd == `SL_CMD_REF && u_ddr0.trace[i].cs[0] &&
+          u_ddr0.trace[i].bank % 4 != 1)
+        other_refresh = 1;
+    end
     $display(
-        "[tb] line %0d: RD at %0d, REFsb of its banks at %0d, retry RD at %0d, %0d other RDs between",
-        k, rd1, ref_t, rd2, others);
+        "[tb] line %0d: RD at %0d, REFsb of its banks at %0d, retry RD at %0d, %0d other RDs between%s",
+        k, rd1, ref_t, rd2, others, other_refresh ? ", another REFsb of rank 0 beside it" : "");
     if (rd2 - ref_t > worst) worst = rd2 - ref_t;
+
+    // The other bank addresses of rank 0, the only other reads, may be refreshing too
+    if (other_refresh) continue;
+    compared++;
     check(others > 0, $sformatf(
           "line %0d: no RD to another bank between the REFsb at %0d and the retry RD at %0d",
           k,
@@ -1420,9 +1431,10 @@ task automatic test_retry_hold_refresh();
           "line %0d: retry RD at %0d, %0d cycles after the REFsb of its banks", k, rd2, rd2 - ref_t
           ));
   end
-  $display("[tb] %0d of %0d retries waited for a REFsb of their banks, the longest %0d cycles",
-           held, rounds.size(), worst);
-  check(held > 0, "no retry waited for a REFsb of its banks");
+  $display(
+      "[tb] %0d of %0d retries waited for a REFsb of their banks, the longest %0d cycles, %0d with no other refresh of rank 0 beside it",
+      held, rounds.size(), worst, compared);
+  check(compared > 0, "no retry waited for a REFsb of its banks alone");
   ras_settle();
   check_ras_registers("retry hold");
   report_maintenance();
