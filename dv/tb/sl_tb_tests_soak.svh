@@ -3,7 +3,8 @@
 // The random traffic uses rows 0 to 63 of both ranks. The hammer readers use rows 200 to 202 and
 // 300 to 302 of one bank per subchannel, which nothing writes, so that a line there can be given a
 // double-device fault for its next read only: the retry then reads it clean and the model expects
-// OKAY. Each subchannel is in one fault mode at a time, changed only while the block is idle,
+// OKAY. After the reset every row moves up by 64, because the DRAM contents are undefined after a
+// reset (posted writes still queued are lost) and the lines written before it are never read again. Each subchannel is in one fault mode at a time, changed only while the block is idle,
 // because two faulty devices on one line can be miscorrected, and because a partial write poisons
 // its line only when its merge read meets the misroute.
 typedef enum int {
@@ -14,6 +15,7 @@ typedef enum int {
 } soak_fault_e;
 
 localparam int SoakRows = 64;
+int soak_row_base = 0;
 
 bit soak_pause = 0;
 bit soak_stop = 0;
@@ -36,7 +38,17 @@ int soak_forced_before[2];
 // A 4 KB page of the random traffic (one column of every bank of one row and rank)
 function automatic bit [39:0] soak_page();
   bit [39:0] line = address_at(
-      0, $urandom_range(1, 0), 0, 0, $urandom_range(SoakRows - 1, 0), $urandom_range(127, 0)
+      0,
+      $urandom_range(
+          1, 0
+      ),
+      0,
+      0,
+      soak_row_base + $urandom_range(
+          SoakRows - 1, 0
+      ),
+      $urandom_range(
+          127, 0)
   );
   return line & ~40'hFFF;
 endfunction
@@ -50,7 +62,7 @@ endfunction
 task automatic soak_traffic(int port, int write_pct, int max_outstanding);
   while (!soak_stop) begin
     sl_tb_burst b;
-    if (soak_pause || port_outstanding(port) >= max_outstanding) begin
+    if (soak_pause || !bfm_rst_n || port_outstanding(port) >= max_outstanding) begin
       @(posedge clk);
       continue;
     end
@@ -63,8 +75,8 @@ endtask
 
 // Single-line reads that alternate between two rows of one bank, so every read opens its row
 function automatic bit [39:0] soak_hammer_line(int sc, int k, int col);
-  if (sc == 0) return address_at(0, 0, 1, 2, 200 + 2 * (k % 2), col);
-  return address_at(1, 1, 6, 1, 300 + 2 * (k % 2), col);
+  if (sc == 0) return address_at(0, 0, 1, 2, soak_row_base + 200 + 2 * (k % 2), col);
+  return address_at(1, 1, 6, 1, soak_row_base + 300 + 2 * (k % 2), col);
 endfunction
 
 task automatic soak_hammer(int port, int sc);
@@ -72,7 +84,7 @@ task automatic soak_hammer(int port, int sc);
   int k = 0;
   while (!soak_stop) begin
     while (mine.size() > 0 && (mine[0].done || mine[0].dropped)) void'(mine.pop_front());
-    if (soak_pause || mine.size() >= 2) begin
+    if (soak_pause || !bfm_rst_n || mine.size() >= 2) begin
       @(posedge clk);
       continue;
     end
@@ -129,7 +141,9 @@ endtask
 // Window 0 opens the whole range in most commits, so that DECERR comes in spells
 task automatic soak_fw_commit();
   int port = $urandom_range(5, 0);
-  fw_set_t windows = random_windows(40'h0, address_at(0, 1, 0, 0, SoakRows - 1, 127) + 40'h1000);
+  fw_set_t windows = random_windows(
+      40'h0, address_at(0, 1, 0, 0, 2 * SoakRows - 1, 127) + 40'h1000
+  );
   if ($urandom_range(99, 0) < 85) begin
     windows.base[0]  = {2'b11, 30'h0};
     windows.limit[0] = 32'h0FFF_FFFF;
@@ -228,7 +242,7 @@ function automatic void soak_set_fault(int sc, soak_fault_e mode);
               3, 0
           ),
           $urandom_range(
-              SoakRows - 1, 0
+              soak_row_base + SoakRows - 1, soak_row_base
           ),
           $urandom_range(
               127, 0)
@@ -285,6 +299,7 @@ task automatic soak_reset();
   @(posedge clk);
   rst_n <= 0;
   bfm_rst_n <= 0;
+  soak_row_base = SoakRows;
   @(posedge clk);
   @(negedge clk);
   u_ddr0.controller_reset();
