@@ -237,9 +237,10 @@ faults directly into the device models.
        bank address until it is forced at a ``DEBIT_CAP`` of 2 and
        best-effort reads keep the other bank addresses busy. Every line is
        retried and returns its old data, and the write's WR follows the retry
-       RD. Where the REFsb of the line's banks falls between its two RDs, RDs
-       to other banks issue between the REFsb and the retry RD, and the retry
-       RD follows the REFsb within tRFCsb + tRCD + 16 cycles
+       RD. Where the REFsb of the line's banks falls between its two RDs, the
+       retry RD follows the REFsb within tRFCsb + tRCD + 16 cycles, and,
+       unless another REFsb of the rank stands beside it, RDs to other banks
+       issue between the REFsb and the retry RD
    * - ``top_scrub_kill``
      - one device of every stored line changed, by a random pattern on one
        subchannel and to all ones on the other, and a second device on four
