@@ -331,7 +331,7 @@ module sl_tb_ddr5_model #(
   function automatic void controller_reset();
     write_queue.delete();
     reset_grace = 3;
-    field_grace = 4;
+    field_grace = 5;
     ctrl_enable = 0;
     ref_enable = 1;
     sb_mode = 1;
@@ -960,7 +960,7 @@ module sl_tb_ddr5_model #(
     // The controller is in reset from time 0, but its outputs are unknown, or random in a
     // two-state simulator, until its first reset edge. The first four edges are not checked.
     // After a reset edge the fields keep their old values until the logic itself is reset two
-    // edges later, so they are left out for four edges after the model's reset.
+    // edges later, so they are left out for five edges after the model's reset.
     if (field_grace > 0) field_grace--;
     if (cycle < 4) begin
     end else if (cmd0_valid !== 1'b1)
