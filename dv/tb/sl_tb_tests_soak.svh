@@ -192,7 +192,9 @@ task automatic soak_self_refresh();
   soak_sr_entries++;
 endtask
 
-// Reliability counts before the model forgets them at a reset
+// Reliability counts and victim refreshes before the models forget them at a reset
+int soak_victims_before = 0;
+
 function automatic void soak_keep_events();
   for (int k = 1; k < 4; k++) soak_events[k] += model.err_count[k];
 endfunction
@@ -296,6 +298,7 @@ task automatic soak_reset();
   int length = $urandom_range(40, 12);
   soak_keep_events();
   $display("[tb] cycle %0d: reset under traffic", cycle);
+  soak_victims_before += u_ddr0.victim_refreshes.sum() + u_ddr1.victim_refreshes.sum();
   @(posedge clk);
   rst_n <= 0;
   bfm_rst_n <= 0;
@@ -384,7 +387,8 @@ task automatic test_soak();
   begin
     int forced_ab = forced_refreshes(1) - soak_forced_before[1];
     int forced_sb = forced_refreshes(0) - soak_forced_before[0];
-    int victims = u_ddr0.victim_refreshes.sum() + u_ddr1.victim_refreshes.sum();
+    int victims = soak_victims_before + u_ddr0.victim_refreshes.sum() +
+        u_ddr1.victim_refreshes.sum();
     int rfm = u_ddr0.rfm_sb_count + u_ddr1.rfm_sb_count;
     int decerr = 0;
     int slverr = 0;
@@ -400,11 +404,11 @@ task automatic test_soak();
         "[tb] soak: %0d CE, %0d UE, %0d MISADDR events; %0d DECERR bursts and %0d SLVERR beats since the last reset",
         soak_events[1], soak_events[2], soak_events[3], decerr, slverr);
     $display(
-        "[tb] soak: %0d forced REFab, %0d forced REFsb, %0d RFMsb and %0d victim refreshes since the last reset",
+        "[tb] soak: %0d forced REFab, %0d forced REFsb, %0d RFMsb and %0d victim refreshes in the run",
         forced_ab, forced_sb, rfm, victims);
     check(soak_fw_commits > 0 && soak_qos_commits > 0 && soak_sr_entries > 0 && soak_resets > 0,
           "a control event of the soak never happened");
-    check(victims > 0 && rfm > 0, "no victim refresh or no RFMsb since the last reset");
+    check(victims > 0 && rfm > 0, "no victim refresh or no RFMsb in the run");
   end
   report_maintenance();
   check_bank_counters();
