@@ -892,8 +892,8 @@ table and its lookup for a new entry work the same way. The issue decision
 settles late in stage 2, and this keeps it off the flag updates of all 96
 entries.
 
-A forced REF, RFM or SRE offer also holds back the column pick when it goes
-to the offer's rank. The command needs a cycle with no column command to its
+A REF, RFM, SRE or SRX offer, forced or not, also holds back the column pick
+when it goes to the offer's rank. The command needs a cycle with no column command to its
 rank, neither in that cycle nor in the one before, and a column stream to the
 other banks of the rank at ``CCD_S`` would otherwise never leave one.
 

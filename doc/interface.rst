@@ -1920,15 +1920,17 @@ free within these rules, and a testbench must not depend on more:
   only wait is for queued streaming reads to its banks (see below). Once it
   has started, no ACT and no column command is issued to its banks, and each
   of them that is open is precharged as soon as PRE is legal, whatever its
-  queued row hits. Those hits then need a new ACT after the REF or RFM. If a
-  streaming read to one of its banks is queued after it started, it releases
-  its banks and starts again once none is queued. A refresh waiting this way
-  is forced when the debit reaches ``DEBIT_CAP``, and an RFMsb when the bank's
-  count reaches ``RAA_MMT``, so neither is postponed without bound. Waiting
-  for row hits would keep the single maintenance operation of the subchannel
-  busy, and a forced REFsb or RFMsb in front of a streaming read could then
-  queue behind it, which the worst case under `Streaming latency`_ does not
-  count.
+  queued row hits. Those hits then need a new ACT after the REF or RFM. While
+  it is ready to issue, no column command goes to any bank of its rank, as for
+  a forced one, so a column stream to the other banks of the rank cannot hold
+  it off. If a streaming read to one of its banks is queued after it started,
+  it releases its banks and starts again once none is queued. A refresh
+  waiting this way is forced when the debit reaches ``DEBIT_CAP``, and an
+  RFMsb when the bank's count reaches ``RAA_MMT``, so neither is postponed
+  without bound. Waiting for row hits would keep the single maintenance
+  operation of the subchannel busy, and a forced REFsb or RFMsb in front of a
+  streaming read could then queue behind it, which the worst case under
+  `Streaming latency`_ does not count.
 * Writes are batched into drains. A write is issuable unless it is held by an
   older read to its line or is a partial write still waiting for its merge,
   and a read is pending while it has an RD still to issue, a retry included.

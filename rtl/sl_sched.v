@@ -233,7 +233,6 @@ module sl_sched (
   wire [     `SL_ROW_W-1:0] maint_row;
   wire                      maint_ab;
   wire                      maint_rank_wide;
-  wire                      maint_force;
   wire                      maint_taken;
   wire                      maint_busy;
 
@@ -772,7 +771,6 @@ module sl_sched (
       .cmd_row        (maint_row),
       .cmd_ab         (maint_ab),
       .cmd_rank_wide  (maint_rank_wide),
-      .cmd_force      (maint_force),
       .cmd_taken      (maint_taken),
       .busy           (maint_busy)
   );
@@ -810,7 +808,6 @@ module sl_sched (
       .maint_row      (maint_row),
       .maint_ab       (maint_ab),
       .maint_rank_wide(maint_rank_wide),
-      .maint_force    (maint_force),
       .maint_taken    (maint_taken),
       .row_valid      (row_valid),
       .row_cmd        (row_cmd),

@@ -50,7 +50,6 @@ module sl_sched_maint (
     output reg  [    `SL_ROW_W-1:0] cmd_row,
     output reg                      cmd_ab,
     output wire                     cmd_rank_wide,
-    output wire                     cmd_force,
     input  wire                     cmd_taken,
     output wire                     busy
 );
@@ -319,7 +318,6 @@ module sl_sched_maint (
   end
 
   assign block      = block_reg;
-  assign cmd_force  = force_reg;
   assign busy       = (state_reg != ST_IDLE);
   assign s_ref_done = (state_reg == ST_ISSUE) & (source_reg == SRC_REF) & cmd_taken;
   assign s_rfm_done = (state_reg == ST_ISSUE) & (source_reg == SRC_RFM) & cmd_taken;

@@ -50,7 +50,6 @@ module sl_sched_pick (
     input  wire [    `SL_ROW_W-1:0] maint_row,
     input  wire                     maint_ab,
     input  wire                     maint_rank_wide,
-    input  wire                     maint_force,
     output wire                     maint_taken,
 
     // Issued row command
@@ -230,14 +229,14 @@ module sl_sched_pick (
   reg [`SL_ROW_W-1:0] moffer_row_reg;
   reg moffer_ab_reg;
   reg moffer_wide_reg;
-  reg moffer_force_reg;
   wire moffer_bank_cmd = (moffer_cmd_reg == `SL_CMD_ACT) | (moffer_cmd_reg == `SL_CMD_PRE);
 
-  // A forced REF, RFM or SRE needs a cycle with no column command to its rank
-  // in it or before it. A column stream to the other banks of the rank, one
-  // every tCCD_S, would otherwise never leave one, so its columns wait. The
-  // rank compare runs per slot beside the select.
-  wire col_rank_hold = moffer_valid_reg & ~moffer_bank_cmd & moffer_force_reg;
+  // A REF, RFM or SRE, forced or not, needs a cycle with no column command to
+  // its rank in it or before it. A column stream to the other banks of the
+  // rank, one every tCCD_S, would otherwise never leave one, so its columns
+  // wait for the one or two cycles the offer takes. The rank compare runs per
+  // slot beside the select.
+  wire col_rank_hold = moffer_valid_reg & ~moffer_bank_cmd;
 
   // Previous-cycle commands
   reg prev_row_valid_reg;
@@ -343,7 +342,6 @@ module sl_sched_pick (
       moffer_row_reg   <= {`SL_ROW_W{1'b0}};
       moffer_ab_reg    <= 1'b0;
       moffer_wide_reg  <= 1'b0;
-      moffer_force_reg <= 1'b0;
     end else begin
       moffer_valid_reg <= maint_valid & ~maint_go;
       moffer_cmd_reg   <= maint_cmd;
@@ -351,7 +349,6 @@ module sl_sched_pick (
       moffer_row_reg   <= maint_row;
       moffer_ab_reg    <= maint_ab;
       moffer_wide_reg  <= maint_rank_wide;
-      moffer_force_reg <= maint_force;
     end
   end
 

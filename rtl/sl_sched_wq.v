@@ -149,7 +149,6 @@ module sl_sched_wq (
   wire    [             N-1:0] rmw_ready;
   wire    [             N-1:0] needs_row;
   wire    [             N-1:0] row_taken;
-  wire    [             N-1:0] alloc_vec;
   wire    [             N-1:0] coal_vec;
   wire    [             N-1:0] report_vec;
   wire    [             N-1:0] clear_tail;
@@ -251,8 +250,7 @@ module sl_sched_wq (
   assign empty = ~|valid_reg;
 
   assign alloc_any = ins_alloc | wb_alloc;
-  assign alloc_full = ins_alloc ? (&ins_mask) : 1'b1;
-  assign alloc_vec = alloc_any ? free_hot : {N{1'b0}};
+  assign alloc_full = ins_w ? (&ins_mask) : 1'b1;
   assign coal_vec = ins_coalesce ? open_hit : {N{1'b0}};
   assign clear_tail = ins_alloc ? tail_hit : (wb_alloc ? (tail_reg & wb_tail_hit) : {N{1'b0}});
   assign report = ~ins_coalesce & release_any;
@@ -338,28 +336,32 @@ module sl_sched_wq (
           open_reg[i]                                 <= 1'b0;
           agg_block_reg[i]                            <= 1'b0;
           older_reg[i*N+:N]                           <= {N{1'b0}};
-        end else if (alloc_vec[i]) begin
-          valid_reg[i] <= 1'b1;
+        end else if (free_hot[i]) begin
+          // The lowest free entry takes the fields of the write at the insert
+          // port (or of the scrub write-back) in every cycle, whether or not it
+          // is allocated, because only its valid bit waits for the line
+          // compare. Nothing reads the fields of an entry that is not valid.
+          valid_reg[i] <= alloc_any;
           pending_reg[i] <= 1'b1;
           merged_reg[i] <= alloc_full;
           rmw_busy_reg[i] <= 1'b0;
-          pred_valid_reg[i] <= ins_alloc & open_any;
+          pred_valid_reg[i] <= ins_w & open_any;
           pred_reg[i*`SL_WQ_IDX_W+:`SL_WQ_IDX_W] <= src_comb;
-          hold_reg[i*RN+:RN] <= ins_alloc ? ins_hold : {RN{1'b0}};
+          hold_reg[i*RN+:RN] <= ins_w ? ins_hold : {RN{1'b0}};
           tail_reg[i] <= 1'b1;
           poison_reg[i] <= 1'b0;
-          mask_reg[i*`SL_MASK_W+:`SL_MASK_W] <= ins_alloc ? ins_mask : {`SL_MASK_W{1'b0}};
-          port_reg[i*`SL_PORT_W+:`SL_PORT_W] <= ins_alloc ? ins_port : `SL_REQ_SCRUB;
-          bank_reg[i*`SL_BANK_W+:`SL_BANK_W]    <= ins_alloc ? ins_bank : wb_line[`SL_FOLD_W-1-:`SL_BANK_W];
-          row_reg[i*`SL_ROW_W+:`SL_ROW_W] <= ins_alloc ? ins_row : wb_line[`SL_FOLD_ROW];
-          col_reg[i*`SL_COL_W+:`SL_COL_W] <= ins_alloc ? ins_col : wb_line[`SL_FOLD_COL];
+          mask_reg[i*`SL_MASK_W+:`SL_MASK_W] <= ins_w ? ins_mask : {`SL_MASK_W{1'b0}};
+          port_reg[i*`SL_PORT_W+:`SL_PORT_W] <= ins_w ? ins_port : `SL_REQ_SCRUB;
+          bank_reg[i*`SL_BANK_W+:`SL_BANK_W] <= ins_w ? ins_bank : wb_line[`SL_FOLD_W-1-:`SL_BANK_W];
+          row_reg[i*`SL_ROW_W+:`SL_ROW_W] <= ins_w ? ins_row : wb_line[`SL_FOLD_ROW];
+          col_reg[i*`SL_COL_W+:`SL_COL_W] <= ins_w ? ins_col : wb_line[`SL_FOLD_COL];
           arrival_reg[i*`SL_AGE_W+:`SL_AGE_W] <= now;
           aged_reg[i] <= 1'b0;
           fwd_count_reg[i*`SL_RQ_CNT_W+:`SL_RQ_CNT_W] <= {`SL_RQ_CNT_W{1'b0}};
           data_done_reg[i] <= 1'b0;
           release_reg[i] <= 1'b0;
-          hit_reg[i] <= ins_alloc ? ins_hit : wb_hit;
-          open_reg[i] <= ins_alloc ? ins_open : wb_open;
+          hit_reg[i] <= ins_w ? ins_hit : wb_hit;
+          open_reg[i] <= ins_w ? ins_open : wb_open;
           agg_block_reg[i] <= 1'b0;
           older_reg[i*N+:N] <= ~({{(N - 1) {1'b0}}, 1'b1} << i);
         end else begin
@@ -409,7 +411,7 @@ module sl_sched_wq (
             agg_block_reg[i] <= 1'b0;
           end
 
-          older_reg[i*N+:N] <= older_reg[i*N+:N] & ~alloc_vec;
+          older_reg[i*N+:N] <= older_reg[i*N+:N] & ~free_hot;
         end
       end
     end

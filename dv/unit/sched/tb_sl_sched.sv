@@ -1032,10 +1032,12 @@ module tb_sl_sched;
   endtask
 
   // A refresh that is not forced, requested while best-effort reads keep
-  // hitting open rows of two of its banks. It does not wait for those hits: it
-  // closes the banks as soon as PRE is legal, so it must issue within about
-  // RAS + RP of its request, and the hits reopen their rows after it.
-  task automatic t_ref_hits();
+  // hitting open rows of two banks of bank address 2. With bank address 2 it
+  // does not wait for those hits: it closes the banks as soon as PRE is legal,
+  // so it must issue within about RAS + RP of its request, and the hits reopen
+  // their rows after it. With bank address 0 its banks are idle, and the RD
+  // stream to the other banks of the rank must leave it a cycle soon.
+  task automatic t_ref_hits(int ba);
     longint req = -1, done = -1;
     int unsigned pre_with_hits = 0;
     fork
@@ -1045,7 +1047,7 @@ module tb_sl_sched;
         s_ref_cmd   <= `SL_CMD_REF;
         s_ref_ab    <= 0;
         s_ref_rank  <= 0;
-        s_ref_ba    <= 2;
+        s_ref_ba    <= ba;
         s_ref_force <= 0;
         req = cycle;
         do @(posedge clk); while (!s_ref_done && cycle < req + 2000);
@@ -1071,7 +1073,10 @@ module tb_sl_sched;
     check(done - req <= T_RAS + T_RP + 20, $sformatf(
           "postponable REFsb done %0d cycles after its request, behind queued row hits", done - req
           ));
-    check(pre_with_hits > 0, "no PRE to a bank with queued row hits");
+    if (ba == 2) check(pre_with_hits > 0, "no PRE to a bank with queued row hits");
+    else
+      check(done - req <= 12, $sformatf(
+            "REFsb beside an RD stream done after %0d cycles", done - req));
     $display("postponable REFsb against row hits: done %0d cycles after the request, %0d PREs",
              done - req, pre_with_hits);
   endtask
@@ -1369,31 +1374,32 @@ module tb_sl_sched;
     @(posedge clk);
     ctrl_enable <= 1;
     case (test_name)
-      "basic":        t_basic();
-      "wrw_full":     t_wrw(0);
-      "wrw_partial":  t_wrw(1);
-      "deadlock":     t_deadlock();
-      "poison_fwd":   t_poison_fwd();
-      "p_after_w1":   t_p_after_w1();
-      "starve":       t_starve();
-      "retry_clean":  t_retry(1);
-      "retry_ue":     t_retry(0);
-      "scrub_wb":     t_scrub_wb();
-      "random":       t_random(4000, 33, 50, 0);
-      "random_err":   t_random(4000, 33, 50, 1);
-      "maint":        t_maint();
-      "util_seq":     t_util(1);
-      "util_mix":     t_util(0);
-      "drain_hold":   t_drain_hold();
-      "retry_drain":  t_retry_drain();
-      "rmw_aged":     t_rmw_aged();
-      "retry_maint":  t_retry_maint();
-      "ref_withdraw": t_ref_withdraw();
-      "ref_stream":   t_ref_stream();
-      "sr_maint":     t_sr_maint();
-      "retry_hold":   t_retry_hold();
-      "ref_hits":     t_ref_hits();
-      default:        fail({"unknown test ", test_name});
+      "basic":           t_basic();
+      "wrw_full":        t_wrw(0);
+      "wrw_partial":     t_wrw(1);
+      "deadlock":        t_deadlock();
+      "poison_fwd":      t_poison_fwd();
+      "p_after_w1":      t_p_after_w1();
+      "starve":          t_starve();
+      "retry_clean":     t_retry(1);
+      "retry_ue":        t_retry(0);
+      "scrub_wb":        t_scrub_wb();
+      "random":          t_random(4000, 33, 50, 0);
+      "random_err":      t_random(4000, 33, 50, 1);
+      "maint":           t_maint();
+      "util_seq":        t_util(1);
+      "util_mix":        t_util(0);
+      "drain_hold":      t_drain_hold();
+      "retry_drain":     t_retry_drain();
+      "rmw_aged":        t_rmw_aged();
+      "retry_maint":     t_retry_maint();
+      "ref_withdraw":    t_ref_withdraw();
+      "ref_stream":      t_ref_stream();
+      "sr_maint":        t_sr_maint();
+      "retry_hold":      t_retry_hold();
+      "ref_hits":        t_ref_hits(2);
+      "ref_beside_hits": t_ref_hits(0);
+      default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
           "returns %0d + scrub %0d != reads %0d", n_returned, n_scrub, n_reads));
