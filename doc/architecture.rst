@@ -883,6 +883,11 @@ dropping:
 * a row pick to the bank of the column command issued in the same cycle (to
   its rank, for a rank-wide command), compared with the column command that
   actually issues after its own drops.
+* any pick to a rank in which the maintenance block covers a bank it did not
+  cover in the cycle before. Stage 1 saw the old block, and comparing the
+  rank alone keeps a per-bank select of the block out of stage 2, which
+  feeds the bank timers. Such a pick costs one cycle, and only when a block
+  grows.
 
 The issued row command is registered before the queues see it. Each entry
 keeps its open and hit flags as of the cycle before, and applies the

@@ -227,6 +227,7 @@ module sl_sched (
   wire                      rtn_empty;
 
   wire [ `SL_NUM_BANKS-1:0] maint_block;
+  wire [ `SL_NUM_RANKS-1:0] maint_block_rise;
   wire                      maint_valid;
   wire [ `SL_DFI_CMD_W-1:0] maint_cmd;
   wire [    `SL_BANK_W-1:0] maint_bank;
@@ -765,6 +766,7 @@ module sl_sched (
       .retry_wait     (retry_wait),
       .retry_wait_next(retry_wait_next),
       .block          (maint_block),
+      .block_rise_reg (maint_block_rise),
       .cmd_valid      (maint_valid),
       .cmd            (maint_cmd),
       .cmd_bank       (maint_bank),
@@ -797,7 +799,7 @@ module sl_sched (
       .wq_rowaddr     (wq_row_flat),
       .wq_col         (wq_col_flat),
       .wq_open        (wq_open_vec),
-      .bank_block     (maint_block),
+      .block_rise     (maint_block_rise),
       .rh_act_hold    (rh_act_hold),
       .rh_agg_valid   (rh_agg_valid),
       .rh_agg_row     (rh_agg_row),

@@ -44,6 +44,7 @@ module sl_sched_maint (
 
     // Command towards stage 2
     output wire [`SL_NUM_BANKS-1:0] block,
+    output reg  [`SL_NUM_RANKS-1:0] block_rise_reg,
     output reg                      cmd_valid,
     output reg  [`SL_DFI_CMD_W-1:0] cmd,
     output reg  [   `SL_BANK_W-1:0] cmd_bank,
@@ -302,7 +303,23 @@ module sl_sched_maint (
   end
 
   // The block is registered from next-state values, because the retry wait
-  // that lifts it would otherwise fan out ahead of every queue's bank select
+  // that lifts it would otherwise fan out ahead of every queue's bank select.
+  // A rank whose block grows is flagged for a cycle, so that stage 2 drops the
+  // picks that stage 1 made before the block, without a per-bank select.
+  localparam BANKS_PER_RANK = `SL_NUM_BANKS / `SL_NUM_RANKS;
+  integer r;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      block_rise_reg <= {`SL_NUM_RANKS{1'b0}};
+    end else begin
+      for (r = 0; r < `SL_NUM_RANKS; r = r + 1) begin
+        block_rise_reg[r] <= |(block_next[r*BANKS_PER_RANK+:BANKS_PER_RANK] &
+                               ~block_reg[r*BANKS_PER_RANK+:BANKS_PER_RANK]);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       area_reg         <= {`SL_NUM_BANKS{1'b0}};

@@ -37,7 +37,7 @@ module sl_sched_pick (
     input wire [             `SL_WQ_DEPTH-1:0] wq_open,
 
     // Blocks in this cycle
-    input wire [          `SL_NUM_BANKS-1:0] bank_block,
+    input wire [          `SL_NUM_RANKS-1:0] block_rise,
     input wire [          `SL_NUM_BANKS-1:0] rh_act_hold,
     input wire [          `SL_NUM_BANKS-1:0] rh_agg_valid,
     input wire [`SL_NUM_BANKS*`SL_ROW_W-1:0] rh_agg_row,
@@ -266,14 +266,14 @@ module sl_sched_pick (
       wire prev_row_same = prev_row_bank_reg == row_slot_bank;
       wire prev_row_rank = prev_row_bank_reg[`SL_BANK_RANK] == row_slot_bank[`SL_BANK_RANK];
 
-      assign col_slot_ok[s] = ~bank_block[col_slot_bank] &
+      assign col_slot_ok[s] = ~block_rise[col_slot_bank[`SL_BANK_RANK]] &
           ~(col_rank_hold & (moffer_bank_reg[`SL_BANK_RANK] == col_slot_bank[`SL_BANK_RANK])) &
           ~(prev_row_valid_reg & ((prev_row_bank_reg == col_slot_bank) |
             (prev_row_wide_reg &
              (prev_row_bank_reg[`SL_BANK_RANK] == col_slot_bank[`SL_BANK_RANK]))));
 
       assign row_slot_ok[s] = ~(row_slot_act & rh_act_hold[row_slot_bank]) &
-          ~bank_block[row_slot_bank] &
+          ~block_rise[row_slot_bank[`SL_BANK_RANK]] &
           ~(prev_row_valid_reg & (prev_row_same |
             ((prev_row_wide_reg | (prev_row_act_reg & row_slot_act)) & prev_row_rank))) &
           ~(prev_col_valid_reg & (prev_col_bank_reg == row_slot_bank));
