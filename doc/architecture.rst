@@ -927,12 +927,18 @@ beside the issuable count. A drain with work starts at the high watermark,
 when no read is pending, or when a write passes ``WR_CAP``, and only the last
 of these starts it while an aged read waits. Once started, it must issue
 ``WR_MIN_BURST`` WRs before an aged read can end it, and the low watermark
-ends it only while a read is pending and no write has passed ``WR_CAP``. A
-partial write first issues a merge RD with tag ``rmw = 1``, but only once
+ends it only while a read is pending and no write has passed ``WR_CAP``.
+When a drain ends, the read queue marks the streaming reads that wait, and
+a write past ``WR_CAP`` starts no new drain until every
+marked read has issued its RD. Under a saturating write load some write is
+always past ``WR_CAP``, and without the mark a drain would start again a
+cycle or two after the last one, so a group of streaming reads would be
+served one or two per drain. A partial write first issues a merge RD with tag ``rmw = 1``, but only once
 every older write to its line has issued its WR. The decoded line is merged
 under the mask into the buffer, and an uncorrectable merge that takes bytes
 from the DRAM sets the poison bit. A host read whose first decode is UE or
-MISADDR is re-issued once, at top priority, with the same tag and return slot, and every write held by it stays held until the retry decodes.
+MISADDR is re-issued once, at top priority, with the same tag and return
+slot, and every write held by it stays held until the retry decodes.
 
 Write data and returns
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -1937,9 +1937,13 @@ free within these rules, and a testbench must not depend on more:
   A drain has work when some write is issuable or some partial write can
   issue its merge read (its own merge read is not in flight and every older
   write to its line has issued its WR).
-* A drain starts only when it has work, and then when no read is pending,
-  when the issuable writes reach ``WR_HIGH`` and no read past its age cap is
-  pending, or when a write is older than ``WR_CAP``.
+* A drain starts only when it has work, and then when no read is pending, when
+  the issuable writes reach ``WR_HIGH`` and no read past its age cap is
+  pending, or when a write is older than ``WR_CAP``. A write older than
+  ``WR_CAP`` starts no drain while a streaming-class read that was waiting
+  when the previous drain ended still has its RD to issue. Under a steady
+  write load writes pass ``WR_CAP`` all the time, and drains would otherwise
+  follow each other with only a read or two between them.
 * During a drain the scheduler issues WRs, retries, maintenance, the reads
   that hold queued writes and the merge reads of partial writes (with their
   row commands), and other reads wait. A drain ends when it has no work left,
@@ -3170,7 +3174,9 @@ priority. The next pair on the bank needs M more ACTs to one row.
 A streaming read becomes top priority among requests (below retries and
 maintenance) once it reaches ``STREAM_CAP``. Before that it can wait behind
 row hits and older requests. After it, it can still wait for a drain to
-finish its minimum burst, because reads are not issued during a drain. The
+finish its minimum burst, because reads are not issued during a drain. Only
+one drain stands in front of it, because the streaming reads waiting when a
+drain ends issue before a write past ``WR_CAP`` can start the next one. The
 worst case puts every event after the age cap, on the read's own bank.
 
 .. list-table:: Worst case at reset values

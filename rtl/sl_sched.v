@@ -177,6 +177,7 @@ module sl_sched (
   wire [ `SL_NUM_BANKS-1:0] rq_stream_bank;
   wire                      rq_read_pending;
   wire                      rq_aged_pending;
+  wire                      rq_after_drain;
   wire [  `SL_RQ_CNT_W-1:0] rq_count;
 
   wire                      wq_ins_fwd;
@@ -390,9 +391,12 @@ module sl_sched (
   reg [DRAIN_IDLE_W-1:0] drain_idle_reg;
   wire drain_stuck = drain_idle_reg == DRAIN_IDLE_MAX;
 
-  // An aged read keeps a drain from starting unless a write is past its own cap
+  // An aged read keeps a drain from starting unless a write is past its own
+  // cap. Such a write waits too while the streaming reads left over from the
+  // previous drain have not issued, or under a steady write load drains would
+  // follow each other with a read or two between them.
   wire drain_start = wq_work & ((((wq_issuable >= wr_high) | ~rq_read_pending) & ~rq_aged_pending) |
-                                wq_aged_write);
+                                (wq_aged_write & ~rq_after_drain));
   wire drain_stop  = ~wq_work | ((wq_issuable <= wr_low) & rq_read_pending & ~wq_aged_write) |
                      (rq_aged_pending & ((burst_reg >= wr_min) | drain_stuck));
 
@@ -590,6 +594,8 @@ module sl_sched (
       .stream_bank_reg (rq_stream_bank),
       .read_pending_reg(rq_read_pending),
       .aged_pending_reg(rq_aged_pending),
+      .drain_end       (drain_reg & drain_stop),
+      .after_drain_reg (rq_after_drain),
       .count           (rq_count)
   );
 

@@ -105,6 +105,8 @@ module sl_sched_rq (
     output reg  [            `SL_NUM_BANKS-1:0] stream_bank_reg,
     output reg                                  read_pending_reg,
     output reg                                  aged_pending_reg,
+    input  wire                                 drain_end,
+    output reg                                  after_drain_reg,
     output wire [             `SL_RQ_CNT_W-1:0] count
 );
 
@@ -422,6 +424,22 @@ module sl_sched_rq (
       if (valid_reg[k] && (state_reg[k*2+:2] == ST_WAIT) && stream_reg[k]) begin
         stream_bank_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
       end
+    end
+  end
+
+  // Reads served between two drains. The streaming reads that wait when a
+  // drain ends are marked, and they leave the mark with their RD.
+  reg [N-1:0] after_drain_vec_reg;
+  wire [N-1:0] after_drain_next = drain_end ? (wait_vec & stream_reg) :
+                                              (after_drain_vec_reg & wait_vec);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      after_drain_vec_reg <= {N{1'b0}};
+      after_drain_reg     <= 1'b0;
+    end else begin
+      after_drain_vec_reg <= after_drain_next;
+      after_drain_reg     <= |after_drain_next;
     end
   end
 

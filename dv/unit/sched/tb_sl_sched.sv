@@ -1081,6 +1081,53 @@ module tb_sl_sched;
              done - req, pre_with_hits);
   endtask
 
+  // Writes that pass WR_CAP all the time, and groups of eight streaming reads.
+  // Every drain ends on the aged reads after WR_MIN_BURST WRs, and the reads
+  // that wait at its end must all issue before an aged write starts the next
+  // drain. A streaming read then waits for at most one drain after its age
+  // cap, so its RD comes within STREAM_CAP + WR_MIN_BURST x (WR + RP + RCD)
+  // of its insert, plus the RDs of its own group and the RCD of its row.
+  longint dr_insert[logic [`SL_FOLD_W-1:0]];
+  longint dr_worst = 0;
+  bit dr_watch = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dr_watch && m_col_valid && m_col_cmd == `SL_CMD_RD && dr_insert.exists(
+            m_col_fold
+        )) begin
+      if (cycle - dr_insert[m_col_fold] > dr_worst) dr_worst = cycle - dr_insert[m_col_fold];
+      dr_insert.delete(m_col_fold);
+    end
+  end
+
+  task automatic t_drain_reads();
+    int bound = 15 + 4 * (T_WR + T_RP + T_RCD) + 8 * T_CCD_L + T_RCD;
+    cfg_sched1 = 32'h0190_000F;
+    cfg_sched2 = 32'h0000_0040;
+    rtn_ready_pct = 100;
+    dr_watch = 1;
+    for (int i = 0; i < 2400; i++) begin
+      if (i % 40 < 8) begin
+        logic [`SL_FOLD_W-1:0] f = line_of(4 * (i % 8), 1 + (i / 40) % 4, (i / 40) % 128);
+        insert(0, i % 4, f, 0, 0, 1);
+        dr_insert[f] = cycle;
+      end else begin
+        insert(1, 4 + (i % 2), line_of(
+               32 + $urandom_range(0, 31), $urandom_range(0, 63), $urandom_range(0, 127)), FULL,
+               rand_line());
+      end
+    end
+    drain_all(50000);
+    dr_watch = 0;
+    check(dr_insert.size() == 0, "streaming reads without an RD");
+    check(
+        dr_worst <= bound, $sformatf(
+        "streaming read waited %0d cycles for its RD under aged writes, bound %0d", dr_worst, bound
+        ));
+    $display("streaming reads under aged writes: worst insert to RD %0d cycles, bound %0d",
+             dr_worst, bound);
+  endtask
+
   // A refresh that is not forced is withdrawn at several points between its
   // request and its issue (closing the bank, waiting for tRC). No REF may
   // issue from the second cycle after the withdrawal, and no done may come.
@@ -1399,6 +1446,7 @@ module tb_sl_sched;
       "retry_hold":      t_retry_hold();
       "ref_hits":        t_ref_hits(2);
       "ref_beside_hits": t_ref_hits(0);
+      "drain_reads":     t_drain_reads();
       default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
