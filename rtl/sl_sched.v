@@ -346,7 +346,7 @@ module sl_sched (
     end
   endgenerate
 
-  // Bank state of a new entry, including this cycle's row command
+  // Bank state of a new entry, including the previous cycle's row command
   function [1:0] bank_look;
     input [`SL_BANK_W-1:0] bank;
     input [`SL_ROW_W-1:0] row;
