@@ -883,6 +883,11 @@ dropping:
 * a row pick to the bank of the column command issued in the same cycle (to
   its rank, for a rank-wide command), compared with the column command that
   actually issues after its own drops.
+* any pick to a rank in which the maintenance block covers a bank it did not
+  cover in the cycle before. Stage 1 saw the old block, and comparing the
+  rank alone keeps a per-bank select of the block out of stage 2, which
+  feeds the bank timers. Such a pick costs one cycle, and only when a block
+  grows.
 
 The issued row command is registered before the queues see it. Each entry
 keeps its open and hit flags as of the cycle before, and applies the
@@ -892,8 +897,8 @@ table and its lookup for a new entry work the same way. The issue decision
 settles late in stage 2, and this keeps it off the flag updates of all 96
 entries.
 
-A forced REF, RFM or SRE offer also holds back the column pick when it goes
-to the offer's rank. The command needs a cycle with no column command to its
+A REF, RFM, SRE or SRX offer, forced or not, also holds back the column pick
+when it goes to the offer's rank. The command needs a cycle with no column command to its
 rank, neither in that cycle nor in the one before, and a column stream to the
 other banks of the rank at ``CCD_S`` would otherwise never leave one.
 
@@ -922,12 +927,18 @@ beside the issuable count. A drain with work starts at the high watermark,
 when no read is pending, or when a write passes ``WR_CAP``, and only the last
 of these starts it while an aged read waits. Once started, it must issue
 ``WR_MIN_BURST`` WRs before an aged read can end it, and the low watermark
-ends it only while a read is pending and no write has passed ``WR_CAP``. A
-partial write first issues a merge RD with tag ``rmw = 1``, but only once
+ends it only while a read is pending and no write has passed ``WR_CAP``.
+When a drain ends, the read queue marks the streaming reads that wait, and
+a write past ``WR_CAP`` starts no new drain until every
+marked read has issued its RD. Under a saturating write load some write is
+always past ``WR_CAP``, and without the mark a drain would start again a
+cycle or two after the last one, so a group of streaming reads would be
+served one or two per drain. A partial write first issues a merge RD with tag ``rmw = 1``, but only once
 every older write to its line has issued its WR. The decoded line is merged
 under the mask into the buffer, and an uncorrectable merge that takes bytes
 from the DRAM sets the poison bit. A host read whose first decode is UE or
-MISADDR is re-issued once, at top priority, with the same tag and return slot, and every write held by it stays held until the retry decodes.
+MISADDR is re-issued once, at top priority, with the same tag and return
+slot, and every write held by it stays held until the retry decodes.
 
 Write data and returns
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -177,6 +177,7 @@ module sl_sched (
   wire [ `SL_NUM_BANKS-1:0] rq_stream_bank;
   wire                      rq_read_pending;
   wire                      rq_aged_pending;
+  wire                      rq_after_drain;
   wire [  `SL_RQ_CNT_W-1:0] rq_count;
 
   wire                      wq_ins_fwd;
@@ -227,13 +228,13 @@ module sl_sched (
   wire                      rtn_empty;
 
   wire [ `SL_NUM_BANKS-1:0] maint_block;
+  wire [ `SL_NUM_RANKS-1:0] maint_block_rise;
   wire                      maint_valid;
   wire [ `SL_DFI_CMD_W-1:0] maint_cmd;
   wire [    `SL_BANK_W-1:0] maint_bank;
   wire [     `SL_ROW_W-1:0] maint_row;
   wire                      maint_ab;
   wire                      maint_rank_wide;
-  wire                      maint_force;
   wire                      maint_taken;
   wire                      maint_busy;
 
@@ -345,7 +346,7 @@ module sl_sched (
     end
   endgenerate
 
-  // Bank state of a new entry, including this cycle's row command
+  // Bank state of a new entry, including the previous cycle's row command
   function [1:0] bank_look;
     input [`SL_BANK_W-1:0] bank;
     input [`SL_ROW_W-1:0] row;
@@ -390,9 +391,12 @@ module sl_sched (
   reg [DRAIN_IDLE_W-1:0] drain_idle_reg;
   wire drain_stuck = drain_idle_reg == DRAIN_IDLE_MAX;
 
-  // An aged read keeps a drain from starting unless a write is past its own cap
+  // An aged read keeps a drain from starting unless a write is past its own
+  // cap. Such a write waits too while the streaming reads left over from the
+  // previous drain have not issued, or under a steady write load drains would
+  // follow each other with a read or two between them.
   wire drain_start = wq_work & ((((wq_issuable >= wr_high) | ~rq_read_pending) & ~rq_aged_pending) |
-                                wq_aged_write);
+                                (wq_aged_write & ~rq_after_drain));
   wire drain_stop  = ~wq_work | ((wq_issuable <= wr_low) & rq_read_pending & ~wq_aged_write) |
                      (rq_aged_pending & ((burst_reg >= wr_min) | drain_stuck));
 
@@ -590,6 +594,8 @@ module sl_sched (
       .stream_bank_reg (rq_stream_bank),
       .read_pending_reg(rq_read_pending),
       .aged_pending_reg(rq_aged_pending),
+      .drain_end       (drain_reg & drain_stop),
+      .after_drain_reg (rq_after_drain),
       .count           (rq_count)
   );
 
@@ -766,13 +772,13 @@ module sl_sched (
       .retry_wait     (retry_wait),
       .retry_wait_next(retry_wait_next),
       .block          (maint_block),
+      .block_rise_reg (maint_block_rise),
       .cmd_valid      (maint_valid),
       .cmd            (maint_cmd),
       .cmd_bank       (maint_bank),
       .cmd_row        (maint_row),
       .cmd_ab         (maint_ab),
       .cmd_rank_wide  (maint_rank_wide),
-      .cmd_force      (maint_force),
       .cmd_taken      (maint_taken),
       .busy           (maint_busy)
   );
@@ -799,7 +805,7 @@ module sl_sched (
       .wq_rowaddr     (wq_row_flat),
       .wq_col         (wq_col_flat),
       .wq_open        (wq_open_vec),
-      .bank_block     (maint_block),
+      .block_rise     (maint_block_rise),
       .rh_act_hold    (rh_act_hold),
       .rh_agg_valid   (rh_agg_valid),
       .rh_agg_row     (rh_agg_row),
@@ -810,7 +816,6 @@ module sl_sched (
       .maint_row      (maint_row),
       .maint_ab       (maint_ab),
       .maint_rank_wide(maint_rank_wide),
-      .maint_force    (maint_force),
       .maint_taken    (maint_taken),
       .row_valid      (row_valid),
       .row_cmd        (row_cmd),
