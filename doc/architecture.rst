@@ -1330,6 +1330,15 @@ write to the timing set takes effect here one cycle after the register file
 holds it. This is safe because the timing set only changes while the
 controller is disabled.
 
+The refresh vectors need every bank of a rank or group to be idle (closed,
+past tRP and clear of same-bank refresh), which is a wide AND. We take that
+AND over the counters and the open flags alone, and the command of the cycle
+only chooses which summary holds after it. An ACT makes its rank and group
+busy. A PRE to all banks leaves them idle if tRP allows it, and a single PRE
+does so only if its bank was the one open bank, found by comparing its
+address with the index of the sole open bank. A refresh or SRX applies its
+own block. The AND trees therefore never wait for the command.
+
 The vectors are 0 in reset and valid from the second cycle after reset. "Closed
 for tRP" before a refresh or SRE counts from the last PRE that covered the
 bank, single or all-bank. An RD followed by a WR to another rank is held for

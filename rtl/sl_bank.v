@@ -207,7 +207,6 @@ module sl_bank (
   wire                    block_wtr_l = load_wtr_l != {`SL_T_W{1'b0}};
   wire                    block_rtp = load_rtp != {`SL_T_W{1'b0}};
   wire                    block_wr = load_wr != {`SL_T_W{1'b0}};
-  wire                    block_faw = load_faw != {`SL_T_W{1'b0}};
   wire                    block_rtw = load_rtw != {`SL_T_W{1'b0}};
   wire                    block_rtr = load_rtr != {`SL_T_W{1'b0}};
   wire                    block_rfcsb = load_rfcsb != {`SL_T_W{1'b0}};
@@ -308,7 +307,7 @@ module sl_bank (
 
   // Rank state
   wire [`SL_NUM_RANKS-1:0] rank_free;
-  wire [`SL_NUM_RANKS-1:0] rank_block_free;
+  wire [`SL_NUM_RANKS-1:0] rank_count_free;
   wire [`SL_NUM_RANKS-1:0] rank_sr_next;
   wire [`SL_NUM_RANKS-1:0] faw_free;
   reg  [`SL_NUM_RANKS-1:0] sr_reg;
@@ -334,11 +333,12 @@ module sl_bank (
           .rst_n     (rst_n),
           .load      (block_load),
           .load_value(block_value),
-          .block     (block_now),
-          .free_next (rank_block_free[r])
+          .free_next (rank_count_free[r])
       );
 
-      // Four-activate window, the slot at the pointer holds the fourth-last ACT
+      // Four-activate window, the slot at the pointer holds the fourth-last ACT.
+      // An ACT of this cycle moves the window on by one slot, and the slot it
+      // takes is not read again until three more ACTs.
       for (k = 0; k < NUM_FAW; k = k + 1) begin : g_faw
         sl_bank_cnt #(
             .W(`SL_T_W)
@@ -347,7 +347,6 @@ module sl_bank (
             .rst_n     (rst_n),
             .load      (faw_last && (faw_last_reg == k)),
             .load_value(load_faw),
-            .block     (faw_act && (faw_ptr_reg == k) && block_faw),
             .free_next (faw_slot_free[k])
         );
       end
@@ -375,12 +374,14 @@ module sl_bank (
         end
       end
 
-      assign rank_free[r] = rank_block_free[r] && !rank_sr_next[r];
+      assign rank_free[r] = rank_count_free[r] && !block_now && !rank_sr_next[r];
     end
   endgenerate
 
   // Same-bank refresh groups {rank, ba}
   wire [`SL_NUM_SB-1:0] group_free;
+  wire [`SL_NUM_SB-1:0] group_rank_free;
+  wire [`SL_NUM_SB-1:0] group_count_free;
 
   genvar g;
   generate
@@ -389,6 +390,8 @@ module sl_bank (
       wire group_hit = row_rank_hot[group_id[`SL_BA_W]] && row_ba_hot[group_id[`SL_BA_W-1:0]];
       wire last_hit = (last_row_rank_reg == group_id[`SL_BA_W]) &&
           (last_row_ba_reg == group_id[`SL_BA_W-1:0]);
+      wire block_now = group_hit && !s_row_ab &&
+          ((row_ref && block_rfcsb) || (row_rfm && block_rfmsb));
 
       sl_bank_cnt #(
           .W(`SL_T_W)
@@ -397,9 +400,11 @@ module sl_bank (
           .rst_n(rst_n),
           .load(last_refresh && !last_ab_reg && last_hit),
           .load_value(last_ref_reg ? load_rfcsb : load_rfmsb),
-          .block(group_hit && !s_row_ab && ((row_ref && block_rfcsb) || (row_rfm && block_rfmsb))),
-          .free_next(group_free[g])
+          .free_next(group_count_free[g])
       );
+
+      assign group_free[g] = group_count_free[g] && !block_now;
+      assign group_rank_free[g] = group_free[g] && rank_free[group_id[`SL_BA_W]];
     end
   endgenerate
 
@@ -420,6 +425,9 @@ module sl_bank (
       wire last_row_bg_hit = last_row_bg_reg == bg_id[`SL_BG_W-1:0];
       wire last_col_rank_hit = last_col_rank_reg == bg_id[`SL_BG_W];
       wire last_col_bg_hit = last_col_bg_reg == bg_id[`SL_BG_W-1:0];
+      wire act_count_free;
+      wire rd_count_free;
+      wire wr_count_free;
       reg rd_block;
       reg wr_block;
       reg [`SL_T_W-1:0] rd_value;
@@ -460,8 +468,7 @@ module sl_bank (
           .rst_n     (rst_n),
           .load      (last_act_reg && last_row_rank_hit),
           .load_value(last_row_bg_hit ? load_rrd_l : load_rrd_s),
-          .block     (row_act && row_rank_hit && (row_bg_hit ? block_rrd_l : block_rrd_s)),
-          .free_next (act_bg_free[j])
+          .free_next (act_count_free)
       );
 
       sl_bank_cnt #(
@@ -471,8 +478,7 @@ module sl_bank (
           .rst_n     (rst_n),
           .load      (last_col),
           .load_value(rd_value),
-          .block     (col_any && rd_block),
-          .free_next (rd_bg_free[j])
+          .free_next (rd_count_free)
       );
 
       sl_bank_cnt #(
@@ -482,9 +488,16 @@ module sl_bank (
           .rst_n     (rst_n),
           .load      (last_col),
           .load_value(wr_value),
-          .block     (col_any && wr_block),
-          .free_next (wr_bg_free[j])
+          .free_next (wr_count_free)
       );
+
+      // The rank terms are taken in here so that they fan out to eight groups
+      // rather than to every bank of the rank
+      assign act_bg_free[j] = act_count_free &&
+          !(row_act && row_rank_hit && (row_bg_hit ? block_rrd_l : block_rrd_s)) &&
+          faw_free[bg_id[`SL_BG_W]] && rank_free[bg_id[`SL_BG_W]];
+      assign rd_bg_free[j] = rd_count_free && !(col_any && rd_block) && rank_free[bg_id[`SL_BG_W]];
+      assign wr_bg_free[j] = wr_count_free && !(col_any && wr_block) && rank_free[bg_id[`SL_BG_W]];
     end
   endgenerate
 
@@ -498,7 +511,7 @@ module sl_bank (
   wire [`SL_NUM_BANKS-1:0] rd_ok_next;
   wire [`SL_NUM_BANKS-1:0] wr_ok_next;
   wire [`SL_NUM_BANKS-1:0] pre_ok_next;
-  wire [`SL_NUM_BANKS-1:0] idle_next;
+  wire [`SL_NUM_BANKS-1:0] ready_base;
   wire [`SL_NUM_BANKS-1:0] act_hot_next;
 
   genvar b;
@@ -522,12 +535,13 @@ module sl_bank (
           (last_col_bg_reg == bank_id[`SL_BANK_BG]) && (last_col_ba_reg == bank_id[`SL_BANK_BA]);
       wire last_act = last_act_reg && last_row_bank_hit;
       wire last_pre = last_pre_reg && (last_row_bank_hit || (last_row_rank_hit && last_ab_reg));
+      wire act_count_free;
+      wire rcd_count_free;
+      wire pre_count_free;
+      wire closed_count_free;
       wire act_free;
       wire rcd_free;
       wire pre_free;
-      wire closed_free;
-      wire open_next = (open_reg[b] || act_hit) && !pre_hit;
-      wire bank_free = rank_free[rank_id] && group_free[group_index];
 
       // Earliest ACT: tRC after ACT, tRP after PRE
       sl_bank_cnt #(
@@ -537,8 +551,7 @@ module sl_bank (
           .rst_n     (rst_n),
           .load      (last_act || last_pre),
           .load_value(last_act ? load_rc : load_rp),
-          .block     ((act_hit && block_rc) || (pre_hit && block_rp)),
-          .free_next (act_free)
+          .free_next (act_count_free)
       );
 
       // Earliest RD and WR after ACT
@@ -549,8 +562,7 @@ module sl_bank (
           .rst_n     (rst_n),
           .load      (last_act),
           .load_value(load_rcd),
-          .block     (act_hit && block_rcd),
-          .free_next (rcd_free)
+          .free_next (rcd_count_free)
       );
 
       // Earliest PRE: tRAS after ACT, tRTP after RD, tWR after WR
@@ -561,9 +573,7 @@ module sl_bank (
           .rst_n(rst_n),
           .load(last_act || (last_col && last_col_bank_hit)),
           .load_value(last_act ? load_ras : (last_rd_reg ? load_rtp : load_wr)),
-          .block     ((act_hit && block_ras) ||
-                      (col_bank_hit && ((col_rd && block_rtp) || (col_wr && block_wr)))),
-          .free_next(pre_free)
+          .free_next(pre_count_free)
       );
 
       // Closed for tRP, for refresh and self-refresh entry
@@ -574,21 +584,27 @@ module sl_bank (
           .rst_n     (rst_n),
           .load      (last_pre),
           .load_value(load_rp),
-          .block     (pre_hit && block_rp),
-          .free_next (closed_free)
+          .free_next (closed_count_free)
       );
 
-      assign act_ok_next[b] = act_free && act_bg_free[bg_index] && faw_free[rank_id] && bank_free;
-      assign rd_ok_next[b]  = rcd_free && rd_bg_free[bg_index] && bank_free;
-      assign wr_ok_next[b]  = rcd_free && wr_bg_free[bg_index] && bank_free;
-      assign pre_ok_next[b] = pre_free && bank_free;
-      assign idle_next[b]   = !open_next && closed_free && group_free[group_index];
+      assign act_free = act_count_free && !((act_hit && block_rc) || (pre_hit && block_rp));
+      assign rcd_free = rcd_count_free && !(act_hit && block_rcd);
+      assign pre_free = pre_count_free && !((act_hit && block_ras) ||
+          (col_bank_hit && ((col_rd && block_rtp) || (col_wr && block_wr))));
+
+      assign act_ok_next[b] = act_free && act_bg_free[bg_index] && group_free[group_index];
+      assign rd_ok_next[b] = rcd_free && rd_bg_free[bg_index] && group_free[group_index];
+      assign wr_ok_next[b] = rcd_free && wr_bg_free[bg_index] && group_free[group_index];
+      assign pre_ok_next[b] = pre_free && group_rank_free[group_index];
+
+      // Ready for a refresh once closed, up to the previous cycle's commands
+      assign ready_base[b] = closed_count_free && group_count_free[group_index];
 
       always @(posedge clk) begin
         if (!rst_n) begin
           open_reg[b] <= 1'b0;
         end else begin
-          open_reg[b] <= open_next;
+          open_reg[b] <= (open_reg[b] || act_hit) && !pre_hit;
         end
       end
 
@@ -596,31 +612,123 @@ module sl_bank (
     end
   endgenerate
 
-  // Refresh legality
-  reg     [   `SL_NUM_SB-1:0] group_ref_ok_reg;
-  reg     [`SL_NUM_RANKS-1:0] rank_ref_ok_reg;
-  reg     [   `SL_NUM_SB-1:0] group_ref_ok_next;
-  reg     [`SL_NUM_RANKS-1:0] rank_ref_ok_next;
-  integer                     n;
-  integer                     m;
+  // Refresh legality. A bank is idle when it is closed, tRP has passed and no
+  // same-bank refresh blocks it. The idle summaries over a rank and over a group
+  // are worked out from registers, and the row command of this cycle only picks
+  // the summary that holds after it: an ACT leaves its bank open, a PRE idles
+  // its bank if tRP is short enough, and a refresh or SRX blocks its banks.
+  wire [`SL_NUM_BANKS-1:0] idle_base = ready_base & ~open_reg;
+  reg [`SL_NUM_SB-1:0] group_ref_ok_reg;
+  reg [`SL_NUM_RANKS-1:0] rank_ref_ok_reg;
+  reg [`SL_NUM_SB-1:0] group_ref_ok_next;
+  reg [`SL_NUM_RANKS-1:0] rank_ref_ok_next;
 
-  // While a rank is in self-refresh, its rank_ref_ok means SRX is allowed
-  always @(*) begin
-    for (n = 0; n < `SL_NUM_SB; n = n + 1) begin
-      group_ref_ok_next[n] = rank_free[n>>`SL_BA_W];
-      for (m = 0; m < NUM_BG; m = m + 1) begin
-        group_ref_ok_next[n] = group_ref_ok_next[n] &&
-            idle_next[((n >> `SL_BA_W) << (`SL_BG_W + `SL_BA_W)) | (m << `SL_BA_W) |
-            (n & ((1 << `SL_BA_W) - 1))];
+  generate
+    for (r = 0; r < `SL_NUM_RANKS; r = r + 1) begin : g_rank_ref
+      wire [BANKS_PER_RANK-1:0] open = open_reg[r*BANKS_PER_RANK+:BANKS_PER_RANK];
+      wire rank_hit = row_rank_hot[r];
+      wire all_idle = &idle_base[r*BANKS_PER_RANK+:BANKS_PER_RANK];
+      wire all_ready = &ready_base[r*BANKS_PER_RANK+:BANKS_PER_RANK];
+      wire base_free = rank_count_free[r] && !sr_reg[r];
+      reg [`SL_BG_W+`SL_BA_W-1:0] sole;
+      reg [BANKS_PER_RANK-1:0] sole_hot;
+      integer n;
+
+      // A single PRE idles the rank only if its bank is the one open bank
+      always @(*) begin
+        sole = {(`SL_BG_W + `SL_BA_W) {1'b0}};
+        for (n = 0; n < BANKS_PER_RANK; n = n + 1) begin
+          if (open[n]) sole = sole | n[`SL_BG_W+`SL_BA_W-1:0];
+        end
+        sole_hot = {BANKS_PER_RANK{1'b0}};
+        sole_hot[sole] = 1'b1;
+      end
+
+      wire none_open = ~|open;
+      wire one_open = open == sole_hot;
+      wire pre_sole = (s_row_bg == sole[`SL_BG_W+`SL_BA_W-1:`SL_BA_W]) &&
+          (s_row_ba == sole[`SL_BA_W-1:0]);
+
+      // While a rank is in self-refresh, its rank_ref_ok means SRX is allowed
+      always @(*) begin
+        rank_ref_ok_next[r] = sr_reg[r] || (base_free && all_idle);
+        if (rank_hit) begin
+          if (row_act) begin
+            rank_ref_ok_next[r] = sr_reg[r];
+          end else if (row_pre) begin
+            rank_ref_ok_next[r] = sr_reg[r] || (base_free && all_ready && !block_rp &&
+                (s_row_ab || none_open || (one_open && pre_sole)));
+          end else if (row_refresh && s_row_ab) begin
+            rank_ref_ok_next[r] = sr_reg[r] || (base_free && all_idle && !block_rfc1);
+          end else if (row_ref) begin
+            rank_ref_ok_next[r] = sr_reg[r] || (base_free && all_idle && !block_rfcsb);
+          end else if (row_rfm) begin
+            rank_ref_ok_next[r] = sr_reg[r] || (base_free && all_idle && !block_rfmsb);
+          end else if (row_sre) begin
+            rank_ref_ok_next[r] = 1'b1;
+          end else if (row_srx) begin
+            rank_ref_ok_next[r] = rank_count_free[r] && all_idle && !block_xs;
+          end
+        end
       end
     end
-    for (n = 0; n < `SL_NUM_RANKS; n = n + 1) begin
-      rank_ref_ok_next[n] = rank_free[n] && (&idle_next[n*BANKS_PER_RANK+:BANKS_PER_RANK]);
-      if (rank_sr_next[n]) begin
-        rank_ref_ok_next[n] = 1'b1;
+
+    for (g = 0; g < `SL_NUM_SB; g = g + 1) begin : g_group_ref
+      wire [`SL_RANK_W+`SL_BA_W-1:0] group_id = g;
+      wire rank_id = group_id[`SL_BA_W];
+      wire rank_hit = row_rank_hot[rank_id];
+      wire group_hit = row_ba_hot[group_id[`SL_BA_W-1:0]];
+      wire base_free = rank_count_free[rank_id] && !sr_reg[rank_id];
+      reg [NUM_BG-1:0] open;
+      reg [NUM_BG-1:0] idle;
+      reg [NUM_BG-1:0] ready;
+      reg [`SL_BG_W-1:0] sole;
+      reg [NUM_BG-1:0] sole_hot;
+      reg [`SL_BANK_W-1:0] bank_index;
+      integer n;
+
+      always @(*) begin
+        sole = {`SL_BG_W{1'b0}};
+        for (n = 0; n < NUM_BG; n = n + 1) begin
+          bank_index = {rank_id, n[`SL_BG_W-1:0], group_id[`SL_BA_W-1:0]};
+          open[n] = open_reg[bank_index];
+          idle[n] = idle_base[bank_index];
+          ready[n] = ready_base[bank_index];
+          if (open[n]) sole = sole | n[`SL_BG_W-1:0];
+        end
+        sole_hot = {NUM_BG{1'b0}};
+        sole_hot[sole] = 1'b1;
+      end
+
+      wire all_idle = &idle;
+      wire all_ready = &ready;
+      wire none_open = ~|open;
+      wire one_open = open == sole_hot;
+      wire pre_sole = s_row_bg == sole;
+
+      always @(*) begin
+        group_ref_ok_next[g] = base_free && all_idle;
+        if (rank_hit) begin
+          if (row_act) begin
+            group_ref_ok_next[g] = base_free && all_idle && !group_hit;
+          end else if (row_pre && (s_row_ab || group_hit)) begin
+            group_ref_ok_next[g] = base_free && all_ready && !block_rp &&
+                (s_row_ab || none_open || (one_open && pre_sole));
+          end else if (row_refresh && s_row_ab) begin
+            group_ref_ok_next[g] = base_free && all_idle && !block_rfc1;
+          end else if (row_ref && group_hit) begin
+            group_ref_ok_next[g] = base_free && all_idle && !block_rfcsb;
+          end else if (row_rfm && group_hit) begin
+            group_ref_ok_next[g] = base_free && all_idle && !block_rfmsb;
+          end else if (row_sre) begin
+            group_ref_ok_next[g] = 1'b0;
+          end else if (row_srx) begin
+            group_ref_ok_next[g] = rank_count_free[rank_id] && all_idle && !block_xs;
+          end
+        end
       end
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
