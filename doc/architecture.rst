@@ -573,13 +573,23 @@ bottleneck its share of the bandwidth would drop to about half. Guarantees
 and the best-effort read cap stay per queue, because they protect room in
 each queue.
 
-The room, limit and read-cap flags are registered, prepared in the cycle
-before for both outcomes of that cycle's grant, so the late grant only selects
-one of them. The guarantees and the read cap that these flags use switch on a
-commit signal of their own, built from a flop copy of the last-slot flag, so
-the late ``qos_commit_req`` drives only those selects and not the whole
-committed set. The scrubber has no bucket, no limit and no guarantee, and its
-reads count towards the best-effort read cap.
+The grant path starts from registers and ends in one round-robin pick. Every
+term of the eligibility is kept in a register, prepared in the cycle before
+from the counts after that cycle's releases. The limit, read-cap and bucket
+flags are registered for both outcomes of that cycle's grant, and the grant
+only selects one of them. The room takes one sum per requester of the free
+entries beyond the other ports' unused guarantees, registered before the
+grant, and beside it one bit for the grant of that cycle, which takes an entry
+off unless it went to another port that still held some of its guarantee.
+The room is then a sign and zero test of that register, picked by that bit,
+so the adders never sit between a grant and the next one. The round robin
+makes its three picks (eligible with credit, eligible with weight, all
+eligible) side by side, and whether any credit or weight is left only selects
+one of them. The guarantees and the read cap switch on a commit signal of
+their own, built from a flop copy of the last-slot flag, so the late
+``qos_commit_req`` drives only those selects and not the whole committed set.
+The scrubber has no bucket, no limit and no guarantee, and its reads count
+towards the best-effort read cap.
 
 Configuration comes from the register file's shadows. The commit lands in the
 cycle in which the slot pointer is at the last slot while ``qos_commit_req``

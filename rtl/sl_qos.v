@@ -437,8 +437,8 @@ module sl_qos (
       wr_under_reg <= {NP{PORT_RESET[`SL_QOS_PORT_WQ_LIMIT] != 6'd0}};
     end else begin
       for (p = 0; p < NP; p = p + 1) begin
-        rd_held_reg[p] <= rd_held_after[p] + {{(HRW - 1) {1'b0}}, grant_rd[p]};
-        wr_held_reg[p] <= wr_held_after[p] + {{(HWW - 1) {1'b0}}, grant_wr[p]};
+        rd_held_reg[p] <= grant_rd[p] ? rd_held_after[p] + 1'b1 : rd_held_after[p];
+        wr_held_reg[p] <= grant_wr[p] ? wr_held_after[p] + 1'b1 : wr_held_after[p];
       end
       rd_under_reg <= (grant_rd & rd_take) | (~grant_rd & rd_keep);
       wr_under_reg <= (grant_wr & wr_take) | (~grant_wr & wr_keep);

@@ -18,6 +18,7 @@ module sl_qos_bucket #(
   localparam [LEVEL_W-1:0] RESET_LEVEL = {(RESET_BURST == 0) ? 8'd1 : RESET_BURST, 8'h00};
 
   reg  [LEVEL_W-1:0] level_reg;
+  reg                tokens_ok_reg;
   wire [LEVEL_W-1:0] cap;
   wire [  LEVEL_W:0] fill;
   wire [  LEVEL_W:0] fill_take;
@@ -36,12 +37,15 @@ module sl_qos_bucket #(
   always @(posedge clk) begin
     if (!rst_n) begin
       level_reg <= RESET_LEVEL;
+      tokens_ok_reg <= |RESET_LEVEL[LEVEL_W-1:8];
     end else begin
       level_reg <= grant ? level_take : level_keep;
+      tokens_ok_reg <= grant ? |level_take[LEVEL_W-1:8] : |level_keep[LEVEL_W-1:8];
     end
   end
 
-  assign tokens_ok = |level_reg[LEVEL_W-1:8];
+  // At least one whole line, kept in its own register for the grant
+  assign tokens_ok = tokens_ok_reg;
   assign level = level_reg;
 
 endmodule

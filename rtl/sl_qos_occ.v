@@ -1,11 +1,12 @@
 // Occupancy of one subchannel queue per requester, with its room and read-cap flags
 //
 // We count the entries each requester holds in one read or write queue: +1 per grant,
-// -1 per free, +1 per entry the scheduler allocated itself. The flags the grant reads
-// (room left after the other ports' unused guarantees, best-effort read cap) come from
-// registers, and their next values are prepared for both outcomes of the grant so that
-// the late grant only selects one of them. The per-port limits span both subchannels and
-// are kept in sl_qos.
+// -1 per free, +1 per entry the scheduler allocated itself. A requester has room when a
+// free entry is left beyond the other ports' unused guarantees, or any free entry while
+// it is below its own guarantee. The sums behind the room are taken in the cycle before
+// the grant reads them and registered per requester, beside the one-bit effect of the
+// late grant, so the room is a compare away from the registers. The per-port limits span
+// both subchannels and are kept in sl_qos.
 
 `include "sl_defs.vh"
 
@@ -48,36 +49,48 @@ module sl_qos_occ #(
   localparam [SUM_W-1:0] DEPTH_SUM = DEPTH;
   localparam [CNT_W:0] DEPTH_CNT = DEPTH;
   localparam [SUM_W-1:0] RESET_SLACK = DEPTH - NP * RESET_GUAR;
+  localparam [SUM_W-1:0] RESET_PLUS = RESET_SLACK + {{(SUM_W - GW) {1'b0}}, RESET_GUAR};
 
-  integer             r;
-  integer             k;
+  integer r;
+  integer k;
 
   // Registered state
-  reg     [CNT_W-1:0] occ_reg         [0:NR-1];
-  reg     [   GW-1:0] reserve_reg     [0:NP-1];
-  reg     [CNT_W-1:0] total_reg;
-  reg     [SUM_W-1:0] slack_reg;
-  reg                 free_reg;
-  reg                 under_cap_reg;
+  reg [CNT_W-1:0] occ_reg[0:NR-1];
+  reg [CNT_W-1:0] total_reg;
+  reg [SUM_W-1:0] plus_reg[0:NR-1];
+  reg [NR-1:0] lost_reg;
+  reg [NR-1:0] reserve_reg;
+  reg free_reg;
+  reg under_cap_reg;
 
   // After this cycle's frees and allocations
-  reg     [CNT_W-1:0] occ_after       [0:NR-1];
-  reg     [CNT_W-1:0] total_after;
+  reg [CNT_W-1:0] occ_after[0:NR-1];
+  reg [CNT_W-1:0] total_after;
 
-  // Flags for both grant outcomes
-  reg     [   GW-1:0] reserve_keep    [0:NP-1];
-  reg     [   GW-1:0] reserve_take    [0:NP-1];
-  reg     [   NP-1:0] reserve_nonzero;
-  reg     [SUM_W-1:0] reserve_sum;
-  reg     [SUM_W-1:0] capped_sum;
-  reg     [SUM_W-1:0] slack_keep;
+  // Guarantees still unused, and the sums behind the room
+  reg [GW-1:0] guar;
+  reg [GW-1:0] reserve_keep[0:NP-1];
+  reg [NP-1:0] reserve_nonzero;
+  reg [NP-1:0] reserve_above_one;
+  reg [SUM_W-1:0] reserve_sum;
+  reg [SUM_W-1:0] capped_sum;
+  reg [SUM_W-1:0] plus_keep[0:NR-1];
+  reg free_keep;
+  reg free_take;
+  reg under_keep;
+  reg under_take;
 
-  reg     [   GW-1:0] guar;
-  reg     [SUM_W-1:0] slack_plus;
+  // Grant outcome
+  wire grant_any;
+  wire grant_reserve;
+  wire grant_capped;
+  reg [NR-1:0] space_lost;
+  reg [NR-1:0] reserve_next;
 
-  wire                grant_any;
-  wire                grant_reserve;
-  wire                grant_capped;
+  // Room from the registers
+  reg [SUM_W-1:0] plus_now;
+  reg [NR-1:0] space_keep;
+  reg [NR-1:0] space_less;
 
   // Frees and allocations
   always @* begin
@@ -97,10 +110,9 @@ module sl_qos_occ #(
     end
   end
 
-  // Reserve and cap for both grant outcomes
+  // Unused guarantees and read-cap count, before the grant
   always @* begin
-    reserve_sum = {SUM_W{1'b0}};
-    capped_sum  = {SUM_W{1'b0}};
+    capped_sum = {SUM_W{1'b0}};
     for (r = 0; r < NP; r = r + 1) begin
       guar = guar_next[r*GW+:GW];
       if (occ_after[r] < {{(CNT_W - GW) {1'b0}}, guar}) begin
@@ -108,56 +120,81 @@ module sl_qos_occ #(
       end else begin
         reserve_keep[r] = {GW{1'b0}};
       end
-      reserve_nonzero[r] = |reserve_keep[r];
-      reserve_take[r] = reserve_nonzero[r] ? reserve_keep[r] - 1'b1 : {GW{1'b0}};
-      reserve_sum = reserve_sum + {{(SUM_W - GW) {1'b0}}, reserve_keep[r]};
+      reserve_nonzero[r]   = |reserve_keep[r];
+      reserve_above_one[r] = |reserve_keep[r][GW-1:1];
     end
     for (r = 0; r < NR; r = r + 1) begin
       if (capped_next[r]) capped_sum = capped_sum + {{(SUM_W - CNT_W) {1'b0}}, occ_after[r]};
     end
-    slack_keep = DEPTH_SUM - {{(SUM_W - CNT_W) {1'b0}}, total_after} - reserve_sum;
+    free_keep  = {1'b0, total_after} < DEPTH_CNT;
+    free_take  = {1'b0, total_after} + 1'b1 < DEPTH_CNT;
+    under_keep = capped_sum < {{(SUM_W - 7) {1'b0}}, cap_next};
+    under_take = capped_sum + 1'b1 < {{(SUM_W - 7) {1'b0}}, cap_next};
   end
 
+  // Free entries beyond the other ports' unused guarantees, signed, one sum per
+  // requester so that none waits for another. The scrubber has no guarantee.
+  always @* begin
+    for (r = 0; r < NR; r = r + 1) begin
+      reserve_sum = {SUM_W{1'b0}};
+      for (k = 0; k < NP; k = k + 1) begin
+        if (k != r) reserve_sum = reserve_sum + {{(SUM_W - GW) {1'b0}}, reserve_keep[k]};
+      end
+      plus_keep[r] = DEPTH_SUM - {{(SUM_W - CNT_W) {1'b0}}, total_after} - reserve_sum;
+    end
+  end
+
+  // A grant takes one entry off the room of a requester, unless it goes to another
+  // port that still had some of its guarantee left
   assign grant_any = |grant;
   assign grant_reserve = |(grant[NP-1:0] & reserve_nonzero);
   assign grant_capped = |(grant & capped_next);
 
+  always @* begin
+    for (r = 0; r < NR; r = r + 1) begin
+      space_lost[r] = grant[r] || (grant_any && !grant_reserve);
+    end
+    for (r = 0; r < NP; r = r + 1) begin
+      reserve_next[r] = grant[r] ? reserve_above_one[r] : reserve_nonzero[r];
+    end
+    reserve_next[NR-1] = 1'b0;
+  end
+
   // State update
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (r = 0; r < NR; r = r + 1) occ_reg[r] <= {CNT_W{1'b0}};
-      for (r = 0; r < NP; r = r + 1) reserve_reg[r] <= RESET_GUAR;
+      for (r = 0; r < NR; r = r + 1) begin
+        occ_reg[r]  <= {CNT_W{1'b0}};
+        plus_reg[r] <= (r == NR - 1) ? RESET_SLACK : RESET_PLUS;
+      end
       total_reg <= {CNT_W{1'b0}};
-      slack_reg <= RESET_SLACK;
+      lost_reg <= {NR{1'b0}};
+      reserve_reg <= {1'b0, {NP{RESET_GUAR != 3'd0}}};
       free_reg <= 1'b1;
       under_cap_reg <= RESET_CAP != 7'd0;
     end else begin
-      for (r = 0; r < NR; r = r + 1) occ_reg[r] <= occ_after[r] + {{(CNT_W - 1) {1'b0}}, grant[r]};
-      for (r = 0; r < NP; r = r + 1) reserve_reg[r] <= grant[r] ? reserve_take[r] : reserve_keep[r];
-      total_reg <= total_after + {{(CNT_W - 1) {1'b0}}, grant_any};
-      slack_reg <= slack_keep - {{(SUM_W - 1) {1'b0}}, grant_any & ~grant_reserve};
-      if (grant_any) begin
-        free_reg <= {1'b0, total_after} + 1'b1 < DEPTH_CNT;
-      end else begin
-        free_reg <= {1'b0, total_after} < DEPTH_CNT;
+      for (r = 0; r < NR; r = r + 1) begin
+        occ_reg[r]  <= grant[r] ? occ_after[r] + 1'b1 : occ_after[r];
+        plus_reg[r] <= plus_keep[r];
       end
-      if (grant_capped) begin
-        under_cap_reg <= capped_sum + 1'b1 < {{(SUM_W - 7) {1'b0}}, cap_next};
-      end else begin
-        under_cap_reg <= capped_sum < {{(SUM_W - 7) {1'b0}}, cap_next};
-      end
+      total_reg <= grant_any ? total_after + 1'b1 : total_after;
+      lost_reg <= space_lost;
+      reserve_reg <= reserve_next;
+      free_reg <= grant_any ? free_take : free_keep;
+      under_cap_reg <= grant_capped ? under_take : under_keep;
     end
   end
 
-  // Room for each requester: a free entry beyond the other ports' unused guarantees,
-  // or any free entry while below its own guarantee
+  // Room for each requester: above 0 after the grant's entry, or any free entry while
+  // below its own guarantee, and held to the read cap where it applies
   always @* begin
-    for (r = 0; r < NP; r = r + 1) begin
-      slack_plus = slack_reg + {{(SUM_W - GW) {1'b0}}, reserve_reg[r]};
+    for (r = 0; r < NR; r = r + 1) begin
+      plus_now = plus_reg[r];
+      space_keep[r] = !plus_now[SUM_W-1] && |plus_now;
+      space_less[r] = !plus_now[SUM_W-1] && |plus_now[SUM_W-1:1];
       room_ok[r] = (!capped[r] | under_cap_reg) &
-          ((!slack_plus[SUM_W-1] && |slack_plus) || (|reserve_reg[r] && free_reg));
+          ((lost_reg[r] ? space_less[r] : space_keep[r]) | (reserve_reg[r] & free_reg));
     end
-    room_ok[NR-1] = (!capped[NR-1] | under_cap_reg) & !slack_reg[SUM_W-1] & |slack_reg;
   end
 
   genvar g;

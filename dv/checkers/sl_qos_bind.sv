@@ -35,5 +35,10 @@ bind sl_qos sl_qos_chk u_sl_qos_chk (
     .wr_held       (wr_held),
     .qos_commit_req(qos_commit_req),
     .qos_commit_ack(qos_commit_ack),
-    .ptr_last_copy (ptr_last_reg)
+    .ptr_last_copy (ptr_last_reg),
+    .bucket_level  (bucket_level),
+    .credit        (credit),
+    .weight        ({scrub_weight_reg, weight_reg}),
+    .has_credit    (u_wrr.has_credit_reg),
+    .has_weight    (u_wrr.has_weight_reg)
 );

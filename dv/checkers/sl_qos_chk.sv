@@ -42,7 +42,14 @@ module sl_qos_chk (
 
     input wire qos_commit_req,
     input wire qos_commit_ack,
-    input wire ptr_last_copy
+    input wire ptr_last_copy,
+
+    // Registered copies of the grant terms, and what they copy
+    input wire [`SL_NUM_PORTS*(`SL_BURST_TOK_W+8)-1:0] bucket_level,
+    input wire [`SL_NUM_REQ*`SL_WEIGHT_W-1:0] credit,
+    input wire [`SL_NUM_REQ*`SL_WEIGHT_W-1:0] weight,
+    input wire [`SL_NUM_REQ-1:0] has_credit,
+    input wire [`SL_NUM_REQ-1:0] has_weight
 );
 
   localparam NP = `SL_NUM_PORTS;
@@ -101,7 +108,21 @@ module sl_qos_chk (
   genvar sc;
   genvar r;
   generate
+    for (r = 0; r < NR; r = r + 1) begin : g_flags
+      a_has_credit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          has_credit[r] == |credit[r*`SL_WEIGHT_W+:`SL_WEIGHT_W]);
+
+      a_has_weight :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          has_weight[r] == |weight[r*`SL_WEIGHT_W+:`SL_WEIGHT_W]);
+    end
+
     for (p = 0; p < NP; p = p + 1) begin : g_port
+      a_tokens_copy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tokens_ok[p] == |bucket_level[p*(`SL_BURST_TOK_W+8)+8+:`SL_BURST_TOK_W]);
+
       // Requests hold until accepted
       a_req_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
