@@ -573,13 +573,28 @@ bottleneck its share of the bandwidth would drop to about half. Guarantees
 and the best-effort read cap stay per queue, because they protect room in
 each queue.
 
-The room, limit and read-cap flags are registered, prepared in the cycle
-before for both outcomes of that cycle's grant, so the late grant only selects
-one of them. The guarantees and the read cap that these flags use switch on a
-commit signal of their own, built from a flop copy of the last-slot flag, so
-the late ``qos_commit_req`` drives only those selects and not the whole
-committed set. The scrubber has no bucket, no limit and no guarantee, and its
-reads count towards the best-effort read cap.
+The grant path starts from registers and ends in one round-robin pick. Every
+term of the eligibility is kept in a register, prepared in the cycle before
+from the counts after that cycle's releases. The limit, read-cap and bucket
+flags are registered for both outcomes of that cycle's grant, and the grant
+only selects one of them. The room takes one sum per requester of the free
+entries beyond the other ports' unused guarantees, registered before the
+grant, and beside it one bit for the grant of that cycle, which takes an entry
+off unless it went to another port that still held some of its guarantee.
+The room is then a sign and zero test of that register, picked by that bit,
+so the adders never sit between a grant and the next one. The round robin
+makes its three picks (eligible with credit, eligible with weight, all
+eligible) side by side, and whether any credit or weight is left only selects
+one of them. A port that waits at its limit with credit left holds the round
+open. We take that flag from the registered limit flags and port counts, so it
+only adds a select after the picks. Without the hold, a port whose lines take
+longer (all on one subchannel, or reads beside a writer whose entries leave
+the queue sooner) loses its unused credit at every reload and falls well
+below its weight. The guarantees and the read cap switch on a commit signal of
+their own, built from a flop copy of the last-slot flag, so the late
+``qos_commit_req`` drives only those selects and not the whole committed set.
+The scrubber has no bucket, no limit and no guarantee, and its reads count
+towards the best-effort read cap.
 
 Configuration comes from the register file's shadows. The commit lands in the
 cycle in which the slot pointer is at the last slot while ``qos_commit_req``
@@ -1375,6 +1390,15 @@ load values are worked out from the timing registers and registered too, so a
 write to the timing set takes effect here one cycle after the register file
 holds it. This is safe because the timing set only changes while the
 controller is disabled.
+
+The refresh vectors need every bank of a rank or group to be idle (closed,
+past tRP and clear of same-bank refresh), which is a wide AND. We take that
+AND over the counters and the open flags alone, and the command of the cycle
+only chooses which summary holds after it. An ACT makes its rank and group
+busy. A PRE to all banks leaves them idle if tRP allows it, and a single PRE
+does so only if its bank was the one open bank, found by comparing its
+address with the index of the sole open bank. A refresh or SRX applies its
+own block. The AND trees therefore never wait for the command.
 
 The vectors are 0 in reset and valid from the second cycle after reset. "Closed
 for tRP" before a refresh or SRE counts from the last PRE that covered the
