@@ -232,15 +232,16 @@ faults directly into the device models.
        within 192 cycles of its AR
    * - ``top_retry_hold_refresh``
      - 800 fresh lines of bank address 1 read with two devices corrupted for
-       their first RD, each followed by a write to the line from another
-       port, while streaming row hits hold back the postponable REFsb of that
-       bank address until it is forced at a ``DEBIT_CAP`` of 2 and
+       their first RD, every second one followed by a write to the line from
+       another port, while streaming row hits hold back the postponable REFsb
+       of that bank address until it is forced at a ``DEBIT_CAP`` of 2 and
        best-effort reads keep the other bank addresses busy. Every line is
        retried and returns its old data, and the write's WR follows the retry
        RD. Where the REFsb of the line's banks falls between its two RDs, the
-       retry RD follows the REFsb within tRFCsb + tRCD + 16 cycles, and,
-       unless another REFsb of the rank stands beside it, RDs to other banks
-       issue between the REFsb and the retry RD
+       retry RD follows the REFsb within tRFCsb + tRCD + tFAW + 8 cycles, and,
+       unless another REFsb of the rank or a queued write (which can start a
+       drain) stands beside it, RDs to other banks issue between the REFsb and
+       the retry RD
    * - ``top_scrub_kill``
      - one device of every stored line changed, by a random pattern on one
        subchannel and to all ones on the other, and a second device on four

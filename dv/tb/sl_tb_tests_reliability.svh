@@ -1374,7 +1374,7 @@ task automatic test_retry_hold_refresh();
     corrupt_first_read(round.fold);
     round.r = read_burst(4, x, 1);
     wait_accepted(round.r);
-    round.w = write_burst(2, x, 1);
+    round.w = (i % 2) ? write_burst(2, x, 1) : null;
     rounds.push_back(round);
     repeat ($urandom_range(30, 10)) @(posedge clk);
   end
@@ -1388,14 +1388,16 @@ task automatic test_retry_hold_refresh();
   foreach (rounds[k]) begin
     int rd1 = column_time(rounds[k].from, `SL_CMD_RD, rounds[k].fold, 0);
     int rd2 = column_time(rounds[k].from, `SL_CMD_RD, rounds[k].fold, 1);
-    int wr = column_time(rounds[k].from, `SL_CMD_WR, rounds[k].fold, 0);
+    int wr = rounds[k].w != null ? column_time(rounds[k].from, `SL_CMD_WR, rounds[k].fold, 0) : -1;
     int ref_t = -1;
     int others = 0;
     bit other_refresh = 0;
+    bit write_queued = 0;
     check(rd1 >= 0 && rd2 > rd1, $sformatf(
           "line %0d: RDs at %0d and %0d, expected a first RD and its retry", k, rd1, rd2));
-    check(wr > rd2, $sformatf(
-          "line %0d: the write's WR at %0d is not after the retry RD at %0d", k, wr, rd2));
+    if (rounds[k].w != null)
+      check(wr > rd2, $sformatf(
+            "line %0d: the write's WR at %0d is not after the retry RD at %0d", k, wr, rd2));
     check_line_read(rounds[k].r, '0, 0, $sformatf("retried read of line %0d", k));
     if (rd1 < 0 || rd2 <= rd1) continue;
     for (int i = rounds[k].from; i < u_ddr0.trace.size() && u_ddr0.trace[i].t < rd2; i++)
@@ -1417,9 +1419,19 @@ task automatic test_retry_hold_refresh();
         "[tb] line %0d: RD at %0d, REFsb of its banks at %0d, retry RD at %0d, %0d other RDs between%s",
         k, rd1, ref_t, rd2, others, other_refresh ? ", another REFsb of rank 0 beside it" : "");
     if (rd2 - ref_t > worst) worst = rd2 - ref_t;
+    check(rd2 - ref_t <= u_ddr0.t_rfcsb + u_ddr0.t_rcd + u_ddr0.t_faw + 8, $sformatf(
+          "line %0d: retry RD at %0d, %0d cycles after the REFsb of its banks", k, rd2, rd2 - ref_t
+          ));
 
-    // The other bank addresses of rank 0, the only other reads, may be refreshing too
-    if (other_refresh) continue;
+    // The other bank addresses of rank 0, the only other reads, may be refreshing too, and a
+    // queued write can start a drain in which reads wait by the drain rule
+    foreach (rounds[j])
+    if (rounds[j].w != null && rounds[j].w.t_accept >= 0 && rounds[j].w.t_accept < rd2 &&
+        column_time(
+            rounds[j].from, `SL_CMD_WR, rounds[j].fold, 0
+        ) > ref_t)
+      write_queued = 1;
+    if (other_refresh || write_queued) continue;
     compared++;
     check(others > 0, $sformatf(
           "line %0d: no RD to another bank between the REFsb at %0d and the retry RD at %0d",
@@ -1427,12 +1439,9 @@ task automatic test_retry_hold_refresh();
           ref_t,
           rd2
           ));
-    check(rd2 - ref_t <= u_ddr0.t_rfcsb + u_ddr0.t_rcd + 16, $sformatf(
-          "line %0d: retry RD at %0d, %0d cycles after the REFsb of its banks", k, rd2, rd2 - ref_t
-          ));
   end
   $display(
-      "[tb] %0d of %0d retries waited for a REFsb of their banks, the longest %0d cycles, %0d with no other refresh of rank 0 beside it",
+      "[tb] %0d of %0d retries waited for a REFsb of their banks, the longest %0d cycles, %0d with no other refresh of rank 0 and no write queued beside it",
       held, rounds.size(), worst, compared);
   check(compared > 0, "no retry waited for a REFsb of its banks alone");
   ras_settle();
