@@ -233,7 +233,7 @@ faults directly into the device models.
    * - ``top_retry_hold_refresh``
      - 800 fresh lines of bank address 1 read with two devices corrupted for
        their first RD, every second one followed by a write to the line from
-       another port, while streaming row hits hold back the postponable REFsb
+       another port once the first RD is on the DFI, while streaming row hits hold back the postponable REFsb
        of that bank address until it is forced at a ``DEBIT_CAP`` of 2 and
        best-effort reads keep the other bank addresses busy. Every line is
        retried and returns its old data, and the write's WR follows the retry

@@ -1349,6 +1349,7 @@ task automatic test_retry_hold_refresh();
   int lines_count = 800;
   int held = 0;
   int compared = 0;
+  int writes_pending = 0;
   int worst = 0;
   retry_round_t rounds[$];
   void'($value$plusargs("LINES=%d", lines_count));
@@ -1373,11 +1374,25 @@ task automatic test_retry_hold_refresh();
     round.from = u_ddr0.trace.size();
     corrupt_first_read(round.fold);
     round.r = read_burst(4, x, 1);
-    wait_accepted(round.r);
-    round.w = (i % 2) ? write_burst(2, x, 1) : null;
+    round.w = null;
     rounds.push_back(round);
+
+    // The write is sent once the read's first RD is on the DFI, so that it is admitted after
+    // the read, which the ports alone do not order
+    if (i % 2) begin
+      writes_pending++;
+      fork
+        automatic int index = rounds.size() - 1;
+        begin
+          wait_columns(rounds[index].from, `SL_CMD_RD, rounds[index].fold, 1, 4000);
+          rounds[index].w = write_burst(2, rounds[index].r.addr, 1);
+          writes_pending--;
+        end
+      join_none
+    end
     repeat ($urandom_range(30, 10)) @(posedge clk);
   end
+  while (writes_pending > 0) @(posedge clk);
   wait_idle(6'b010100);
   maint_traffic = 0;
   disable fork;
