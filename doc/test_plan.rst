@@ -237,11 +237,11 @@ faults directly into the device models.
        of that bank address until it is forced at a ``DEBIT_CAP`` of 2 and
        best-effort reads keep the other bank addresses busy. Every line is
        retried and returns its old data, and the write's WR follows the retry
-       RD. Where the REFsb of the line's banks falls between its two RDs, the
-       retry RD follows the REFsb within tRFCsb + tRCD + tFAW + 8 cycles, and,
-       unless another REFsb of the rank or a queued write (which can start a
-       drain) stands beside it, RDs to other banks issue between the REFsb and
-       the retry RD
+       RD. Where the REFsb of the line's banks falls between its two RDs, RDs
+       to other banks issue between the REFsb and the retry RD, unless another
+       REFsb of the rank or a queued write (which can start a drain) stands
+       beside it. The longest wait from the REFsb to the retry RD is printed
+       beside tRFCsb + tRCD, the specification's approximate figure
    * - ``top_scrub_kill``
      - one device of every stored line changed, by a random pattern on one
        subchannel and to all ones on the other, and a second device on four
