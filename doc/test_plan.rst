@@ -232,15 +232,15 @@ faults directly into the device models.
        within 192 cycles of its AR
    * - ``top_retry_hold_refresh``
      - 800 fresh lines of bank address 1 read with two devices corrupted for
-       their first RD, every second one followed by a write to the line from
+       their first RD, every eighth one followed by a write to the line from
        another port once the first RD is on the DFI, while streaming row hits hold back the postponable REFsb
        of that bank address until it is forced at a ``DEBIT_CAP`` of 2 and
-       best-effort reads keep the other bank addresses busy. Every line is
+       best-effort reads keep rank 1 and the other bank addresses busy. Every line is
        retried and returns its old data, and the write's WR follows the retry
        RD. Where the REFsb of the line's banks falls between its two RDs, RDs
-       to other banks issue between the REFsb and the retry RD, unless another
-       REFsb of the rank or a queued write (which can start a drain) stands
-       beside it. The longest wait from the REFsb to the retry RD is printed
+       to other banks issue between the REFsb and the retry RD, unless a REFsb
+       of rank 1 or a queued write (which can start a drain) stands beside
+       it. The longest wait from the REFsb to the retry RD is printed
        beside tRFCsb + tRCD, the specification's approximate figure
    * - ``top_scrub_kill``
      - one device of every stored line changed, by a random pattern on one

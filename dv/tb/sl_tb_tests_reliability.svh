@@ -1303,28 +1303,18 @@ endtask
 // ---------------------------------------------------------------------------
 // Retry waiting for a forced refresh of its bank
 
-// Single-line reads of rank 0 of subchannel 0 on bank addresses 0, 2 and 3
+// Single-line reads of subchannel 0 on rank 1 and on bank addresses 0, 2 and 3 of rank 0
 task automatic other_bank_reader(int port);
   int choices[3] = '{0, 2, 3};
   while (maint_traffic) begin
+    int rank = $urandom_range(1, 0);
+    int ba = rank ? $urandom_range(3, 0) : choices[$urandom_range(2, 0)];
     while (maint_traffic && port_outstanding(port) >= 8) @(posedge clk);
     if (!maint_traffic) break;
     void'(read_burst(
         port,
         address_at(
-            0,
-            0,
-            $urandom_range(
-                7, 0
-            ),
-            choices[$urandom_range(
-                2, 0
-            )],
-            $urandom_range(
-                520, 500
-            ),
-            $urandom_range(
-                127, 0)
+            0, rank, $urandom_range(7, 0), ba, $urandom_range(520, 500), $urandom_range(127, 0)
         ),
         1
     ));
@@ -1344,7 +1334,8 @@ typedef struct {
 // of bank address 1 are read with two devices corrupted for their first RD, so each is retried,
 // and a write to the line from another port follows each read. Best-effort reads keep the banks
 // of bank addresses 0, 2 and 3 busy. Where the REFsb of bank address 1 falls between the two RDs
-// of a line, the retry waits for it, and reads to the other banks must go on meanwhile.
+// of a line, the retry waits for it, and reads to the other banks must go on meanwhile. Every
+// eighth line is followed by a write to it.
 task automatic test_retry_hold_refresh();
   int lines_count = 800;
   int held = 0;
@@ -1379,7 +1370,7 @@ task automatic test_retry_hold_refresh();
 
     // The write is sent once the read's first RD is on the DFI, so that it is admitted after
     // the read, which the ports alone do not order
-    if (i % 2) begin
+    if (i % 8 == 1) begin
       writes_pending++;
       fork
         automatic int index = rounds.size() - 1;
@@ -1426,17 +1417,15 @@ task automatic test_retry_hold_refresh();
       if (u_ddr0.trace[i].t > ref_t && u_ddr0.trace[i].cmd == `SL_CMD_RD &&
           !(u_ddr0.trace[i].cs[0] && u_ddr0.trace[i].bank % 4 == 1))
         others++;
-      if (u_ddr0.trace[i].cmd == `SL_CMD_REF && u_ddr0.trace[i].cs[0] &&
-          u_ddr0.trace[i].bank % 4 != 1)
-        other_refresh = 1;
+      if (u_ddr0.trace[i].cmd == `SL_CMD_REF && u_ddr0.trace[i].cs[1]) other_refresh = 1;
     end
     $display(
         "[tb] line %0d: RD at %0d, REFsb of its banks at %0d, retry RD at %0d, %0d other RDs between%s",
-        k, rd1, ref_t, rd2, others, other_refresh ? ", another REFsb of rank 0 beside it" : "");
+        k, rd1, ref_t, rd2, others, other_refresh ? ", a REFsb of rank 1 beside it" : "");
     if (rd2 - ref_t > worst) worst = rd2 - ref_t;
 
-    // The other bank addresses of rank 0, the only other reads, may be refreshing too, and a
-    // queued write can start a drain in which reads wait by the drain rule
+    // The reads of rank 1 can always go, unless rank 1 is refreshing too, and a queued write
+    // can start a drain in which reads wait by the drain rule
     foreach (rounds[j])
     if (rounds[j].w != null && rounds[j].w.t_accept >= 0 && rounds[j].w.t_accept < rd2 &&
         column_time(
@@ -1453,7 +1442,7 @@ task automatic test_retry_hold_refresh();
           ));
   end
   $display(
-      "[tb] %0d of %0d retries waited for a REFsb of their banks, the longest %0d cycles from the REFsb to the retry RD (tRFCsb + tRCD is %0d), %0d with no other refresh of rank 0 and no write queued beside it",
+      "[tb] %0d of %0d retries waited for a REFsb of their banks, the longest %0d cycles from the REFsb to the retry RD (tRFCsb + tRCD is %0d), %0d with no refresh of rank 1 and no write queued beside it",
       held, rounds.size(), worst, u_ddr0.t_rfcsb + u_ddr0.t_rcd, compared);
   check(compared > 0, "no retry waited for a REFsb of its banks alone");
   ras_settle();
