@@ -240,7 +240,7 @@ faults directly into the device models.
        RD. Where the REFsb of the line's banks falls between its two RDs, RDs
        to other banks issue between the REFsb and the retry RD, unless a REFsb
        of rank 1 or a queued write (which can start a drain) stands beside
-       it. The longest wait from the REFsb to the retry RD is printed
+       it, and at least one such retry sees them. The longest wait from the REFsb to the retry RD is printed
        beside tRFCsb + tRCD, the specification's approximate figure
    * - ``top_scrub_kill``
      - one device of every stored line changed, by a random pattern on one

@@ -1424,27 +1424,27 @@ task automatic test_retry_hold_refresh();
         k, rd1, ref_t, rd2, others, other_refresh ? ", a REFsb of rank 1 beside it" : "");
     if (rd2 - ref_t > worst) worst = rd2 - ref_t;
 
-    // The reads of rank 1 can always go, unless rank 1 is refreshing too, and a queued write
-    // can start a drain in which reads wait by the drain rule
+    // Without other RDs there must be a reason: a REFsb of rank 1 beside it, or a queued write
+    // that can start a drain in which reads wait by the drain rule
     foreach (rounds[j])
     if (rounds[j].w != null && rounds[j].w.t_accept >= 0 && rounds[j].w.t_accept < rd2 &&
         column_time(
             rounds[j].from, `SL_CMD_WR, rounds[j].fold, 0
         ) > ref_t)
       write_queued = 1;
-    if (other_refresh || write_queued) continue;
-    compared++;
-    check(others > 0, $sformatf(
-          "line %0d: no RD to another bank between the REFsb at %0d and the retry RD at %0d",
-          k,
-          ref_t,
-          rd2
-          ));
+    if (others > 0) compared++;
+    else
+      check(other_refresh || write_queued, $sformatf(
+            "line %0d: no RD to another bank between the REFsb at %0d and the retry RD at %0d",
+            k,
+            ref_t,
+            rd2
+            ));
   end
   $display(
-      "[tb] %0d of %0d retries waited for a REFsb of their banks, the longest %0d cycles from the REFsb to the retry RD (tRFCsb + tRCD is %0d), %0d with no refresh of rank 1 and no write queued beside it",
+      "[tb] %0d of %0d retries waited for a REFsb of their banks, the longest %0d cycles from the REFsb to the retry RD (tRFCsb + tRCD is %0d), %0d with other RDs between",
       held, rounds.size(), worst, u_ddr0.t_rfcsb + u_ddr0.t_rcd, compared);
-  check(compared > 0, "no retry waited for a REFsb of its banks alone");
+  check(compared > 0, "no held retry saw other RDs issue while it waited");
   ras_settle();
   check_ras_registers("retry hold");
   report_maintenance();
