@@ -39,29 +39,64 @@ occupies the data bus of its subchannel for exactly two cycles.
 Reset
 ~~~~~
 
-``rst_n`` is sampled at the rising edge of ``clk``. One cycle low is enough.
-Reset takes effect at the first rising edge that samples ``rst_n`` low, so the
-outputs of the cycle before that edge are still those of normal operation (a
-DFI command issued then can still be seen at the edge). From that edge until
-the first edge that samples ``rst_n`` high:
+``rst_n`` is sampled at the rising edge of ``clk`` and is timed like any other
+input. One cycle low is enough. Inside the block it passes two registers before
+it reaches the logic: one at the top, then one copy for each unit, each of
+which drives the reset of that unit alone. The logic therefore enters and
+leaves reset two cycles after ``rst_n``. The ready and valid outputs and
+``irq`` are held at 0 from the first register on, so the ports close one edge
+after ``rst_n`` is sampled low and stay closed until the logic has left reset.
+No output depends on ``rst_n`` without a register in between.
 
-* every ready output is 0 (``awready``, ``wready``, ``arready`` of every AXI
-  port and the APB ``pready``), so no port accepts a transfer;
-* every valid output is 0 (``bvalid``, ``rvalid``, every DFI command valid and
-  ``wrdata_en``) and ``irq`` is 0;
-* every queue and buffer is emptied, every counter and state machine returns
-  to idle, and every register returns to its reset value.
+In the table, edge 0 is the first rising edge that samples ``rst_n`` low, and
+edge *L* the last one before ``rst_n`` is sampled high again (*L* = 0 for a
+single low cycle).
+
+.. list-table:: Reset timing
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Edge
+     - Effect
+   * - before edge 0
+     - Normal operation. The outputs of the cycle before edge 0 are those of
+       normal operation (a DFI command issued then can still be seen at edge
+       0).
+   * - edges 0 and 1
+     - The logic still runs at these two edges, but nothing of it reaches the
+       ports. After edge 0 every ready output is 0 (``awready``, ``wready``,
+       ``arready`` of every AXI port and the APB ``pready``), every valid
+       output is 0 (``bvalid``, ``rvalid``, every DFI command valid and
+       ``wrdata_en``) and ``irq`` is 0, so no port accepts a transfer from edge
+       1 on until the last row of this table.
+   * - edges 2 to *L* + 2
+     - The logic is in reset: every queue and buffer is emptied, every
+       counter and state machine returns to idle, and every register returns
+       to its reset value. The other outputs show their reset values after
+       edge 2, so no output of the block is unknown from then on. The B and R
+       payloads (``bid``, ``bresp``, ``rid``, ``rdata``, ``rresp``,
+       ``rlast``) are 0 in every cycle in which their valid is 0.
+   * - after edge *L* + 2
+     - The ready outputs can be 1 again. Edge *L* + 3, the third edge that
+       samples ``rst_n`` high, is the first at which a port can accept a
+       transfer (an AXI handshake or the end of an APB access).
+
+For example, with ``rst_n`` low at edges 0 to 9, the logic is reset at edges 2
+to 11 and the first transfer can be accepted at edge 12, two edges later than
+the first edge that samples ``rst_n`` high. At power-up no output is defined
+before edge 0, and the ready and valid outputs are 0 from the cycle after it.
 
 Reset drops whatever was in flight. AXI transfers that were accepted before
 reset get no response, and the DRAM contents are undefined afterwards because
 refresh stopped. The testbench must not expect any response or data from
 before the reset.
 
-After ``rst_n`` rises the AXI ports accept bursts, but the arbiter grants
-nothing and the schedulers issue no DRAM command until ``CTRL.ENABLE`` is 1.
-An access in the first cycle after reset is therefore accepted (as far as
-the port has room), waits, and is served once software sets ``CTRL.ENABLE``.
-APB accesses are served from the first cycle after reset.
+After reset the AXI ports accept bursts, but the arbiter grants nothing and
+the schedulers issue no DRAM command until ``CTRL.ENABLE`` is 1. An access
+presented in the first cycle after ``rst_n`` rises therefore waits two cycles
+for its ready, is accepted (as far as the port has room), waits, and is served
+once software sets ``CTRL.ENABLE``. APB accesses are served from edge *L* + 3
+on.
 
 Enable
 ~~~~~~
@@ -1732,8 +1767,20 @@ Weighted round robin
 Each requester has a credit that is loaded with its weight. A round-robin
 grant spends one credit of the requester granted. The grant goes round robin
 among the eligible requesters that have credit. When no eligible requester
-has credit, all credits are reloaded. A requester with weight 0 is served
-only when no eligible requester has a non-zero weight.
+has credit, the round ends and all credits are reloaded. A requester with
+weight 0 is served only when no eligible requester has a non-zero weight.
+
+A round is held open while a port that still has credit waits at its own
+limit: its entries in the read queues of both subchannels are at
+``RQ_LIMIT``, or those in the write queues at ``WQ_LIMIT``, with at least one
+entry outstanding, and its bucket level is at least 256. This holds whether
+or not the port has a request up. While the round is held, the round robin
+grants nothing, so the ports that have spent their credit wait. Slot owners
+and mitigation charges still take their slots. The round goes on as soon as
+the port drops below its limit, and it ends after at most 1023 cycles of
+waiting in a row, so that a port that never gets its entries back cannot
+stop the others. A port that waits only for room in a queue, or for its
+bucket, does not hold a round.
 
 Token buckets
 ~~~~~~~~~~~~~
@@ -1796,9 +1843,13 @@ streaming port then gets ``(8 + 32/6) / 64 = 0.208`` and ports 4 and 5 get
 
 When the DRAM rather than the arbiter is the bottleneck, the queues fill and
 only the ports with room are eligible. A port's delivered bandwidth is then
-the number of lines it keeps outstanding divided by their latency, and the
-latency is common to all ports. The delivered shares follow the weights and
-slots only if all of these hold:
+the number of lines it keeps outstanding divided by their latency. Because a
+port that waits at its limit holds each round of the round robin open (see
+`Weighted round robin`_), a saturated port still gets its weight's worth of
+every round when its lines take longer than those of the others, for example
+a reader beside a writer whose entries leave the write queue sooner. The
+others then wait, and the channel delivers less in total. The delivered
+shares follow the weights and slots only if all of these hold:
 
 * each port's ``RQ_LIMIT`` (``WQ_LIMIT`` for writers) is proportional to its
   share from the formula above;
@@ -1818,15 +1869,14 @@ saturate the channel with random reads get shares of 0.25 for ports 0 and 1
 and 0.125 for each of ports 2 to 5. Every delivered share must then be within
 5% of its value over every window of 20,000 cycles.
 
-The latency is common to all ports only while the two subchannels hold about
-as many entries each. When the DRAM limits both subchannels and one port's
-lines all map to one of them, that subchannel holds more entries and serves
-each of them later, so the port gets less than its share. In the example above
-with port 0's lines all on subchannel 0, subchannel 0 holds 12 + 18 = 30
-entries and subchannel 1 holds 18. Each subchannel then serves its entries in
-proportion, and the shares come to about 0.19 for port 0, 0.27 for port 1 and
-0.13 for each of ports 2 to 5. Limits alone cannot correct this, because port
-0's share would need subchannel 1 to stay partly idle.
+When the DRAM limits both subchannels and one port's lines all map to one of
+them, that subchannel holds more entries and serves each of them later. The
+held rounds make up for this only while the port waits at its limit. Such a
+port often has no request up while it is below its limit, and then it does
+not hold the round, so it still gets less than its share. In the example
+above with port 0's lines all on subchannel 0, subchannel 0 holds 12 + 18 =
+30 entries and subchannel 1 holds 18. Limits and held rounds alone do not
+correct this.
 
 The token buckets correct it. Software keeps the limits above, sets each
 port's ``RATE`` in proportion to its share and sets ``BURST`` to 2. The sum of
@@ -1900,17 +1950,50 @@ free within these rules, and a testbench must not depend on more:
   row commands (ACT, PRE) follow the same order as column commands. A victim
   refresh, or a refresh or RFM that is not forced, issues no command while a
   retry waits for its RD, even if it has already closed some of its banks.
-* A PRE is not issued to a bank that still has a queued row hit, unless the
-  request that needs the PRE is past its age cap.
+* A retry that waits for its RD holds every other read and every write,
+  except while every waiting retry is in a bank that maintenance blocks (a
+  forced REF or RFM that has started, or self-refresh) or in a bank that has
+  not been ready for an ACT since a REF, RFM, SRE or SRX covering it issued
+  (tRFCsb, tRFC1, tRFMsb or tXS). In those cycles the other requests are
+  served by the rules of this list. The hold starts again at most two cycles
+  after the retry's bank is released, and a pick made before that can still
+  issue. For
+  example, a retry to a bank whose forced REFsb has just been requested waits
+  about ``RFCSB + RCD`` cycles after the REFsb, and reads to the banks that
+  the REFsb does not cover keep issuing meanwhile. Waits for the other
+  timings (``RCD``, ``RP``, a command of another rank) do not lift the hold,
+  because the other requests could then delay the retry without bound.
+* A PRE for a queued request is not issued to a bank that still has a queued
+  row hit, unless the request that needs the PRE is a retry or is past its age
+  cap.
+* A refresh or RFM that is not forced does not wait for queued row hits. Its
+  only wait is for queued streaming reads to its banks (see below). Once it
+  has started, no ACT and no column command is issued to its banks, and each
+  of them that is open is precharged as soon as PRE is legal, whatever its
+  queued row hits. Those hits then need a new ACT after the REF or RFM. While
+  it is ready to issue, no column command goes to any bank of its rank, as for
+  a forced one, so a column stream to the other banks of the rank cannot hold
+  it off. If a streaming read to one of its banks is queued after it started,
+  it releases its banks and starts again once none is queued. A refresh
+  waiting this way is forced when the debit reaches ``DEBIT_CAP``, and an
+  RFMsb when the bank's count reaches ``RAA_MMT``, so neither is postponed
+  without bound. Waiting for row hits would keep the single maintenance
+  operation of the subchannel busy, and a forced REFsb or RFMsb in front of a
+  streaming read could then queue behind it, which the worst case under
+  `Streaming latency`_ does not count.
 * Writes are batched into drains. A write is issuable unless it is held by an
   older read to its line or is a partial write still waiting for its merge,
   and a read is pending while it has an RD still to issue, a retry included.
   A drain has work when some write is issuable or some partial write can
   issue its merge read (its own merge read is not in flight and every older
   write to its line has issued its WR).
-* A drain starts only when it has work, and then when no read is pending,
-  when the issuable writes reach ``WR_HIGH`` and no read past its age cap is
-  pending, or when a write is older than ``WR_CAP``.
+* A drain starts only when it has work, and then when no read is pending, when
+  the issuable writes reach ``WR_HIGH`` and no read past its age cap is
+  pending, or when a write is older than ``WR_CAP``. A write older than
+  ``WR_CAP`` starts no drain while a streaming-class read that was waiting
+  when the previous drain ended still has its RD to issue. Under a steady
+  write load writes pass ``WR_CAP`` all the time, and drains would otherwise
+  follow each other with only a read or two between them.
 * During a drain the scheduler issues WRs, retries, maintenance, the reads
   that hold queued writes and the merge reads of partial writes (with their
   row commands), and other reads wait. A drain ends when it has no work left,
@@ -2029,9 +2112,9 @@ scrub reads included.
        write-back. The host write rewrites the line with fresh check symbols.
    * - Read with a bad first decode
      - Write
-     - The retry issues ahead of every other request, into the same return
-       slot. The write stays held until the retry has decoded, so the retry
-       reads the same old data. The read returns that data (corrected if
+     - The retry has top priority (see `Command choice`_) and returns into
+       the same return slot. The write stays held until the retry has
+       decoded, so the retry reads the same old data. The read returns that data (corrected if
        needed) or SLVERR, and the write lands afterwards.
    * - Poisoned write entry
      - Read
@@ -2057,8 +2140,8 @@ Outcomes on one bank or resource
        Each port still gets its R beats in its own AR order.
    * - Postponable refresh against a queued streaming read
      - A refresh that is not forced waits while a streaming read to one of its
-       banks is queued. It closes a bank only when no queued request hits the
-       open row.
+       banks is queued. Once it starts, it closes its banks whatever their
+       queued row hits, which then need a new ACT after it.
    * - Forced refresh against a queued streaming read
      - The refresh goes first. From the cycle it is forced, no ACT and no
        column command is issued to its banks. They are precharged as soon as
@@ -2066,8 +2149,8 @@ Outcomes on one bank or resource
        tRFC1), then for its ACT.
    * - RFM against row hits
      - An RFMsb that is not forced waits while a streaming read to one of its
-       banks is queued, and it closes a bank only when no queued request hits
-       the open row. When a bank's activation count reaches ``RAA_MMT``, ACTs to
+       banks is queued. Once it starts, it closes its banks whatever their
+       queued row hits. When a bank's activation count reaches ``RAA_MMT``, ACTs to
        it are held and the RFMsb is forced, which stops column commands to its
        banks as for a forced refresh. The remaining hits then need a new ACT
        after tRFMsb.
@@ -2730,8 +2813,10 @@ Retry
 ~~~~~
 
 A host read whose first decode is UE or MISADDR is read once more when
-``RAS_CFG.RETRY_EN`` is 1. The retry is issued ahead of every other request
-(only forced maintenance on its bank goes first) into the same return slot.
+``RAS_CFG.RETRY_EN`` is 1. The retry is issued into the same return slot, at
+top priority among the requests (only forced maintenance on its bank goes
+first), and it holds the other requests only while it can issue (see
+`Command choice`_).
 If the retry decodes OK or CE, the (corrected) data is returned with OKAY, and
 otherwise every beat of the line gets SLVERR. With ``RETRY_EN = 0`` the first
 bad decode gives SLVERR. A CE on the first decode is returned corrected
@@ -3061,8 +3146,8 @@ Errors
      - ``pslverr``, the whole ``CTRL`` write has no effect.
    * - Reset in mid-traffic
      - Everything in flight is dropped, no response is given for it, and the
-       DRAM contents are undefined. Ports are not ready while ``rst_n`` is
-       low.
+       DRAM contents are undefined. Ports are not ready from the first edge
+       that samples ``rst_n`` low until the logic has left reset (Reset).
    * - ``CTRL.ENABLE`` cleared in mid-traffic
      - No new grants or commands. Commands already issued complete, and queued
        requests wait for ``ENABLE``.
@@ -3142,7 +3227,9 @@ priority. The next pair on the bank needs M more ACTs to one row.
 A streaming read becomes top priority among requests (below retries and
 maintenance) once it reaches ``STREAM_CAP``. Before that it can wait behind
 row hits and older requests. After it, it can still wait for a drain to
-finish its minimum burst, because reads are not issued during a drain. The
+finish its minimum burst, because reads are not issued during a drain. Only
+one drain stands in front of it, because the streaming reads waiting when a
+drain ends issue before a write past ``WR_CAP`` can start the next one. The
 worst case puts every event after the age cap, on the read's own bank.
 
 .. list-table:: Worst case at reset values

@@ -67,17 +67,22 @@ Top-level tests
    * - ``top_reset_*``
      - reset in mid-traffic, then an AXI write, an AXI read and an APB read in
        the first cycle after reset
-   * - ``top_stream_latency``, ``top_stream_latency_s2``,
-       ``top_stream_latency_s3``
+   * - ``top_stream_latency``, ``top_stream_latency_s2`` to ``_s5``
      - AR-to-first-R latency of every streaming burst under the load of the
        requirements (four streaming ports at 60% of peak, the host and
        write-back ports saturating with 50% row misses), with refresh and
        row-hammer control active: frame windows every 20,000 cycles, during
        which the streaming ports are idle as in an inter-frame gap, REFsb
-       rounds with ``DEBIT_CAP`` 2, and ``MG_THRESH`` 16 with ``REFW_MULT`` 4
-       so that victim refreshes happen. The REFab, REFsb, RFMsb and victim
-       refreshes seen on the DFI are printed, and the test fails if any of
-       them is missing. The slowest bursts are printed with their AR cycle
+       rounds with ``DEBIT_CAP`` 2 in one frame and 1 in the next, so that
+       forced refreshes happen, and ``MG_THRESH`` 16 with ``REFW_MULT`` 4 so
+       that victim refreshes happen. Ports 4 and 5 each run a read and a write
+       source that keep two bursts waiting on their address channel whatever
+       is outstanding, so only the block holds them back. The test prints the
+       fraction of cycles with AR or AW valid on each of them and fails below
+       90%. The REFab, REFsb, RFMsb and victim refreshes seen on the DFI and
+       the forced refreshes served (counted by the refresh units' bound
+       checkers) are printed, and the test fails if any of them is missing.
+       The slowest bursts are printed with their AR cycle
    * - ``top_util_seq``, ``top_util_mix``
      - data-bus utilization for sequential streaming reads and a 2:1 random mix
    * - ``top_share``, ``top_share_one_sc``
@@ -91,6 +96,12 @@ Top-level tests
        weights 8, 8, 4, 4, 4, 4, and ``WR_HIGH`` is 8. Every port's read and
        written bytes stay within 5% of its share over each 20,000-cycle
        window, with windows taken every 1,000 cycles over 100,000 cycles
+   * - ``top_share_mix_weights``, ``top_share_mix_weights_one_sc``
+     - the load of ``top_share_mix`` with every bucket at ``RATE`` 256, so
+       that the weights and queue limits alone set the shares, held to the
+       same 5% over the same windows; in the second test reader port 0 sends
+       all of its lines to subchannel 0. The lowest and highest share of every
+       port are printed
    * - ``top_share_commit``
      - the same load, with new weights (4, 4, 8, 8, 4, 4) committed in the
        middle of the run. Windows that end before the ``QOS_COMMIT`` write are
@@ -219,6 +230,18 @@ faults directly into the device models.
        length 0: two RDs and two UE events (the second with ``RETRY`` set) per
        bad line, SLVERR on that line only, and every other streaming burst
        within 192 cycles of its AR
+   * - ``top_retry_hold_refresh``
+     - 800 fresh lines of bank address 1 read with two devices corrupted for
+       their first RD, every eighth one followed by a write to the line from
+       another port once the first RD is on the DFI, while streaming row hits hold back the postponable REFsb
+       of that bank address until it is forced at a ``DEBIT_CAP`` of 2 and
+       best-effort reads keep rank 1 and the other bank addresses busy. Every line is
+       retried and returns its old data, and the write's WR follows the retry
+       RD. Where the REFsb of the line's banks falls between its two RDs, RDs
+       to other banks issue between the REFsb and the retry RD, unless a REFsb
+       of rank 1 or a queued write (which can start a drain) stands beside
+       it, and at least one such retry sees them. The longest wait from the REFsb to the retry RD is printed
+       beside tRFCsb + tRCD, the specification's approximate figure
    * - ``top_scrub_kill``
      - one device of every stored line changed, by a random pattern on one
        subchannel and to all ones on the other, and a second device on four
@@ -327,6 +350,16 @@ ACTs.
    * - ``top_ref_sb_mode0_*``
      - ``SB_MODE`` 0 under random traffic from six ports with back-pressure
        and frame edges: REFab only, at least one per rank
+   * - ``top_refresh_closes_hits``
+     - best-effort reads that keep hitting one open row of a bank with bank
+       address 2, at the reset ``DEBIT_CAP`` with ``PULLIN`` 0: the
+       postponable REFsb of that bank address issues within tRAS + tRP and
+       10 cycles of the tick or of the refresh before it in the round, no RD
+       or ACT reaches its banks between the closing PRE and the REF, and the
+       hits open their row again tRFCsb after it. In the second half a
+       streaming read to another bank of that bank address is accepted 20
+       cycles before each tick, and a REFsb that follows one in the interval
+       before (so that it is not forced) issues only after its RD
    * - ``top_ref_reset_refab``, ``top_ref_reset_round``,
        ``top_ref_reset_self_refresh``
      - reset 30 cycles into a REFab, one cycle after the first REFsb of a
@@ -563,6 +596,44 @@ aggressor four, request three). Each test is in ``dv/unit/rh/tests.list``.
    * - ``rh_random_*``
      - random thresholds, clear intervals, row maps, ACT spacing down to two
        cycles and stand-in delays, with everything above at once
+
+Soak test
+---------
+
+``top_soak`` runs every feature at once under constrained-random traffic,
+checked by the reference model, the device models and every bound checker.
+``make soak`` runs it on the first ``SOAK_SEEDS`` seeds (20 by default) of
+``dv/tests/soak.list``, and three of them are also in ``dv/tests/top.list``.
+Each seed picks its settings and its order of events.
+
+* Six ports of random bursts (INCR, WRAP and FIXED, narrow and partial) over
+  64 rows of both ranks, with back-pressure, most bursts keeping the port's
+  previous ID. Two hammer readers alternate between two rows of one bank of
+  each subchannel, rows that nothing else writes.
+* Refresh with frame windows of 200 to 2,500 cycles every 6,000 to 20,000
+  cycles, ``DEBIT_CAP`` 1 or 2, ``PULLIN`` 0 to 4, and ``SB_MODE`` 0 in one
+  seed in five. Row-hammer control with ``RAA_IMT`` 12 to 32, ``RAA_MMT``
+  three times that, ``MG_THRESH`` 16 to 40 and ``REFW_MULT`` 4 to 8. The
+  device model holds every row to ``2N/17 + 2M``, the rule of the
+  specification.
+* The patrol scrubber with write-back, at an interval of 20 to 200 cycles,
+  and a random ``IRQ_MASK``.
+* One control event at a time, 300 to 2,500 cycles apart, the first four
+  one of each kind: a firewall commit on a random port (window 0 opens the
+  whole range in 85% of them), a QoS commit of random weights and rates or of
+  the reset settings, a self-refresh entry and exit, and a change of the fault
+  mode of one subchannel. A subchannel is in one mode at a time: clean, a
+  killed device, single-device faults on 32 lines with double-device faults
+  on hammer lines for their next read (which the retry reads clean), or a
+  misroute of row bit 0, which is taken out again after 1,000 to 4,000
+  cycles. Faults change only with the traffic held and the block idle, where
+  the reliability registers and the error log are compared with the model.
+* One reset under traffic once past the middle of the run, followed by boot.
+
+At the end every hammer line and 256 random lines are read back, and the
+reliability registers, the bank counters and the port counters are compared.
+The test fails if a kind of control event, a reset, a victim refresh or an
+RFMsb never happened.
 
 Formal proofs
 -------------

@@ -1,8 +1,8 @@
 // Two-stage command pick
 //
-// Stage 1 chooses the category of the row and of the column command by class
-// and by the drain state of the next cycle, and registers the oldest candidate
-// of that category for every group of entries. Stage 2 selects among the few
+// Stage 1 chooses the queue of the row and of the column command by the drain
+// state of the next cycle, and registers the first candidate in pick order
+// (class, then age) for every group of entries. Stage 2 selects among the few
 // group winners, then drops a pick whose bank or rank saw a command in the
 // previous cycle (its stage 1 state was stale) and a row command aimed at the
 // bank or rank of the column command issued with it.
@@ -16,14 +16,11 @@ module sl_sched_pick (
     input wire drain_next,
 
     // Read queue candidates
-    input wire [             `SL_RQ_DEPTH-1:0] rq_col_urgent,
-    input wire [             `SL_RQ_DEPTH-1:0] rq_col_stream,
-    input wire [             `SL_RQ_DEPTH-1:0] rq_col_be,
-    input wire [             `SL_RQ_DEPTH-1:0] rq_col_holder,
-    input wire [             `SL_RQ_DEPTH-1:0] rq_row_urgent,
-    input wire [             `SL_RQ_DEPTH-1:0] rq_row_stream,
-    input wire [             `SL_RQ_DEPTH-1:0] rq_row_be,
-    input wire [`SL_RQ_DEPTH*`SL_RQ_DEPTH-1:0] rq_older,
+    input wire [             `SL_RQ_DEPTH-1:0] rq_col_cand,
+    input wire [             `SL_RQ_DEPTH-1:0] rq_drain_keep,
+    input wire [             `SL_RQ_DEPTH-1:0] rq_row_cand,
+    input wire [`SL_RQ_DEPTH*`SL_RQ_DEPTH-1:0] rq_beaten_by,
+    input wire [             `SL_RQ_DEPTH-1:0] rq_retried,
     input wire [  `SL_RQ_DEPTH*`SL_BANK_W-1:0] rq_bank,
     input wire [   `SL_RQ_DEPTH*`SL_ROW_W-1:0] rq_row,
     input wire [   `SL_RQ_DEPTH*`SL_COL_W-1:0] rq_col,
@@ -40,7 +37,7 @@ module sl_sched_pick (
     input wire [             `SL_WQ_DEPTH-1:0] wq_open,
 
     // Blocks in this cycle
-    input wire [          `SL_NUM_BANKS-1:0] bank_block,
+    input wire [          `SL_NUM_RANKS-1:0] block_rise,
     input wire [          `SL_NUM_BANKS-1:0] rh_act_hold,
     input wire [          `SL_NUM_BANKS-1:0] rh_agg_valid,
     input wire [`SL_NUM_BANKS*`SL_ROW_W-1:0] rh_agg_row,
@@ -53,7 +50,6 @@ module sl_sched_pick (
     input  wire [    `SL_ROW_W-1:0] maint_row,
     input  wire                     maint_ab,
     input  wire                     maint_rank_wide,
-    input  wire                     maint_force,
     output wire                     maint_taken,
 
     // Issued row command
@@ -76,6 +72,7 @@ module sl_sched_pick (
     output wire                     rd_issue,
     output wire                     wr_issue,
     output wire                     rmw_issue,
+    output wire                     retry_issue,
     output wire [ `SL_RQ_IDX_W-1:0] issue_idx,
 
     // Row pick of this cycle, kept out of the next cycle's stage 1
@@ -93,37 +90,28 @@ module sl_sched_pick (
   localparam RW = `SL_ROW_W;
   localparam CW = `SL_COL_W;
   localparam IW = `SL_RQ_IDX_W;
-  localparam COL_W = BW + RW + CW + IW;
+  localparam COL_W = BW + RW + CW + IW + 1;
   localparam ROW_W = BW + RW + IW + 1;
 
   integer k;
 
-  // Stage 1, category choice
-  wire any_col_urgent = |rq_col_urgent;
-  wire any_col_stream = |rq_col_stream;
-  wire any_col_be = |rq_col_be;
+  // Stage 1, queue choice. The read classes are ordered by rq_beaten_by, so
+  // only the queue choice needs an OR over the candidates.
+  wire any_col_read = |rq_col_cand;
   wire any_col_wr = |wq_col_wr;
   wire any_col_rmw = |wq_col_rmw;
-  wire any_row_urgent = |rq_row_urgent;
-  wire any_row_stream = |rq_row_stream;
-  wire any_row_be = |rq_row_be;
+  wire any_row_read = |rq_row_cand;
   wire any_row_w = |wq_row;
-  wire any_col_class = any_col_urgent | any_col_stream | any_col_be;
-  wire any_row_class = any_row_urgent | any_row_stream | any_row_be;
 
-  wire [RN-1:0] col_class = any_col_urgent ? rq_col_urgent :
-                            (any_col_stream ? rq_col_stream : rq_col_be);
-  wire [RN-1:0] row_class = any_row_urgent ? rq_row_urgent :
-                            (any_row_stream ? rq_row_stream : rq_row_be);
-
-  wire col_take_wq = drain_next ? (any_col_wr | any_col_rmw) : (~any_col_class & any_col_rmw);
+  wire col_take_wq = drain_next ? (any_col_wr | any_col_rmw) : (~any_col_read & any_col_rmw);
   wire col_write_next = drain_next & any_col_wr;
-  wire row_take_wq = any_row_w & (drain_next | ~any_row_class);
+  wire row_take_wq = any_row_w & (drain_next | ~any_row_read);
 
   // The queue choice and the choice between WR and merge read depend on the OR
   // of every write candidate, so they act on the picks at their register
-  // instead of on the candidates.
-  wire [RN-1:0] rq_col_cand = drain_next ? rq_col_holder : col_class;
+  // instead of on the candidates. In a drain only the reads that hold a write
+  // and the retries stay in the read pick.
+  wire [RN-1:0] rq_col_pick = rq_col_cand & (rq_drain_keep | {RN{~drain_next}});
 
   // Stage 1, entry fields
   reg [RN*COL_W-1:0] rq_col_field;
@@ -134,13 +122,13 @@ module sl_sched_pick (
   always @* begin
     for (k = 0; k < RN; k = k + 1) begin
       rq_col_field[k*COL_W+:COL_W] = {
-        rq_bank[k*BW+:BW], rq_row[k*RW+:RW], rq_col[k*CW+:CW], k[IW-1:0]
+        rq_bank[k*BW+:BW], rq_row[k*RW+:RW], rq_col[k*CW+:CW], k[IW-1:0], rq_retried[k]
       };
       rq_row_field[k*ROW_W+:ROW_W] = {rq_bank[k*BW+:BW], rq_row[k*RW+:RW], k[IW-1:0], rq_open[k]};
     end
     for (k = 0; k < WN; k = k + 1) begin
       wq_col_field[k*COL_W+:COL_W] = {
-        wq_bank[k*BW+:BW], wq_rowaddr[k*RW+:RW], wq_col[k*CW+:CW], k[IW-1:0]
+        wq_bank[k*BW+:BW], wq_rowaddr[k*RW+:RW], wq_col[k*CW+:CW], k[IW-1:0], 1'b0
       };
       wq_row_field[k*ROW_W+:ROW_W] = {
         wq_bank[k*BW+:BW], wq_rowaddr[k*RW+:RW], k[IW-1:0], wq_open[k]
@@ -166,10 +154,10 @@ module sl_sched_pick (
       .clk      (clk),
       .rst_n    (rst_n),
       .enable   (~col_take_wq),
-      .cand     (rq_col_cand),
+      .cand     (rq_col_pick),
       .cand_alt ({RN{1'b0}}),
       .use_alt  (1'b0),
-      .older    (rq_older),
+      .older    (rq_beaten_by),
       .field    (rq_col_field),
       .win_group(rq_col_win),
       .win_field(rq_col_group)
@@ -201,10 +189,10 @@ module sl_sched_pick (
       .clk      (clk),
       .rst_n    (rst_n),
       .enable   (~row_take_wq),
-      .cand     (row_class),
+      .cand     (rq_row_cand),
       .cand_alt ({RN{1'b0}}),
       .use_alt  (1'b0),
-      .older    (rq_older),
+      .older    (rq_beaten_by),
       .field    (rq_row_field),
       .win_group(rq_row_win),
       .win_field(rq_row_group)
@@ -241,14 +229,14 @@ module sl_sched_pick (
   reg [`SL_ROW_W-1:0] moffer_row_reg;
   reg moffer_ab_reg;
   reg moffer_wide_reg;
-  reg moffer_force_reg;
   wire moffer_bank_cmd = (moffer_cmd_reg == `SL_CMD_ACT) | (moffer_cmd_reg == `SL_CMD_PRE);
 
-  // A forced REF, RFM or SRE needs a cycle with no column command to its rank
-  // in it or before it. A column stream to the other banks of the rank, one
-  // every tCCD_S, would otherwise never leave one, so its columns wait. The
-  // rank compare runs per slot beside the select.
-  wire col_rank_hold = moffer_valid_reg & ~moffer_bank_cmd & moffer_force_reg;
+  // A REF, RFM or SRE, forced or not, needs a cycle with no column command to
+  // its rank in it or before it. A column stream to the other banks of the
+  // rank, one every tCCD_S, would otherwise never leave one, so its columns
+  // wait for the one or two cycles the offer takes. The rank compare runs per
+  // slot beside the select.
+  wire col_rank_hold = moffer_valid_reg & ~moffer_bank_cmd;
 
   // Previous-cycle commands
   reg prev_row_valid_reg;
@@ -278,14 +266,14 @@ module sl_sched_pick (
       wire prev_row_same = prev_row_bank_reg == row_slot_bank;
       wire prev_row_rank = prev_row_bank_reg[`SL_BANK_RANK] == row_slot_bank[`SL_BANK_RANK];
 
-      assign col_slot_ok[s] = ~bank_block[col_slot_bank] &
+      assign col_slot_ok[s] = ~block_rise[col_slot_bank[`SL_BANK_RANK]] &
           ~(col_rank_hold & (moffer_bank_reg[`SL_BANK_RANK] == col_slot_bank[`SL_BANK_RANK])) &
           ~(prev_row_valid_reg & ((prev_row_bank_reg == col_slot_bank) |
             (prev_row_wide_reg &
              (prev_row_bank_reg[`SL_BANK_RANK] == col_slot_bank[`SL_BANK_RANK]))));
 
       assign row_slot_ok[s] = ~(row_slot_act & rh_act_hold[row_slot_bank]) &
-          ~bank_block[row_slot_bank] &
+          ~block_rise[row_slot_bank[`SL_BANK_RANK]] &
           ~(prev_row_valid_reg & (prev_row_same |
             ((prev_row_wide_reg | (prev_row_act_reg & row_slot_act)) & prev_row_rank))) &
           ~(prev_col_valid_reg & (prev_col_bank_reg == row_slot_bank));
@@ -310,9 +298,10 @@ module sl_sched_pick (
 
   // Winner fields
   wire [BW-1:0] col_bank_sel = col_sel[COL_W-1-:BW];
-  wire [RW-1:0] col_row_sel = col_sel[CW+IW+:RW];
-  wire [CW-1:0] col_col_sel = col_sel[IW+:CW];
-  wire [IW-1:0] col_idx = col_sel[IW-1:0];
+  wire [RW-1:0] col_row_sel = col_sel[CW+IW+1+:RW];
+  wire [CW-1:0] col_col_sel = col_sel[IW+1+:CW];
+  wire [IW-1:0] col_idx = col_sel[1+:IW];
+  wire          col_retry_sel = col_sel[0];
   wire [BW-1:0] row_bank_sel = row_sel[ROW_W-1-:BW];
   wire [RW-1:0] row_row_sel = row_sel[IW+1+:RW];
   wire [IW-1:0] row_idx = row_sel[1+:IW];
@@ -353,7 +342,6 @@ module sl_sched_pick (
       moffer_row_reg   <= {`SL_ROW_W{1'b0}};
       moffer_ab_reg    <= 1'b0;
       moffer_wide_reg  <= 1'b0;
-      moffer_force_reg <= 1'b0;
     end else begin
       moffer_valid_reg <= maint_valid & ~maint_go;
       moffer_cmd_reg   <= maint_cmd;
@@ -361,7 +349,6 @@ module sl_sched_pick (
       moffer_row_reg   <= maint_row;
       moffer_ab_reg    <= maint_ab;
       moffer_wide_reg  <= maint_rank_wide;
-      moffer_force_reg <= maint_force;
     end
   end
 
@@ -419,6 +406,7 @@ module sl_sched_pick (
   assign rd_issue = col_go & ~col_from_wq;
   assign wr_issue = col_go & col_write;
   assign rmw_issue = col_go & col_from_wq & ~col_write;
+  assign retry_issue = col_go & col_retry_sel;
   assign issue_idx = col_idx;
 
   // Stage 1 does not yet see the row command of this cycle in the queue state,

@@ -47,10 +47,10 @@ module sl_sched_wq (
     input wire [`SL_WQ_IDX_W-1:0] wr_issue_idx,
     input wire                    rmw_issue,
     input wire [`SL_WQ_IDX_W-1:0] rmw_issue_idx,
-    input wire                    cmd_act,
-    input wire                    cmd_pre,
-    input wire [  `SL_BANK_W-1:0] cmd_bank,
-    input wire [   `SL_ROW_W-1:0] cmd_row,
+    input wire                    last_act,
+    input wire                    last_pre,
+    input wire [  `SL_BANK_W-1:0] last_bank,
+    input wire [   `SL_ROW_W-1:0] last_row,
 
     // Read-modify-write decode and read completions
     input  wire                    rmw_dec,
@@ -149,11 +149,12 @@ module sl_sched_wq (
   wire    [             N-1:0] rmw_ready;
   wire    [             N-1:0] needs_row;
   wire    [             N-1:0] row_taken;
-  wire    [             N-1:0] alloc_vec;
   wire    [             N-1:0] coal_vec;
   wire    [             N-1:0] report_vec;
   wire    [             N-1:0] clear_tail;
   wire    [             N-1:0] bank_hit_src;
+  wire    [             N-1:0] open_now;
+  wire    [             N-1:0] hit_now;
   wire    [    `SL_FOLD_W-1:0] ins_line;
   wire                         ins_w;
   wire                         alloc_any;
@@ -249,8 +250,7 @@ module sl_sched_wq (
   assign empty = ~|valid_reg;
 
   assign alloc_any = ins_alloc | wb_alloc;
-  assign alloc_full = ins_alloc ? (&ins_mask) : 1'b1;
-  assign alloc_vec = alloc_any ? free_hot : {N{1'b0}};
+  assign alloc_full = ins_w ? (&ins_mask) : 1'b1;
   assign coal_vec = ins_coalesce ? open_hit : {N{1'b0}};
   assign clear_tail = ins_alloc ? tail_hit : (wb_alloc ? (tail_reg & wb_tail_hit) : {N{1'b0}});
   assign report = ~ins_coalesce & release_any;
@@ -269,6 +269,13 @@ module sl_sched_wq (
   assign rmw_dec_port = port_reg[rmw_dec_idx*`SL_PORT_W+:`SL_PORT_W];
   assign rmw_dec_expected = valid_reg[rmw_dec_idx] & rmw_busy_reg[rmw_dec_idx];
 
+  // Bank legality with the maintenance block and the queued-hit flags folded in
+  wire [`SL_NUM_BANKS-1:0] bank_wr_free = bank_wr_ok & ~bank_block;
+  wire [`SL_NUM_BANKS-1:0] bank_rd_free = bank_rd_ok & ~bank_block;
+  wire [`SL_NUM_BANKS-1:0] bank_act_free = bank_act_ok & ~bank_block;
+  wire [`SL_NUM_BANKS-1:0] bank_pre_any = bank_pre_ok & ~bank_block;
+  wire [`SL_NUM_BANKS-1:0] bank_pre_free = bank_pre_ok & ~bank_block & ~bank_hit;
+
   generate
     for (i = 0; i < N; i = i + 1) begin : g_entry
       wire [  `SL_BANK_W-1:0] bank = bank_reg[i*`SL_BANK_W+:`SL_BANK_W];
@@ -282,6 +289,13 @@ module sl_sched_wq (
       wire                    dec_here = rmw_dec & (rmw_dec_idx == i);
       wire                    dec_poison = dec_here & rmw_dec_bad & ~&mask;
 
+      wire                    last_here = last_bank == bank;
+
+      // Bank state with the previous cycle's row command applied
+      assign open_now[i] = (last_act & last_here) | (open_reg[i] & ~(last_pre & last_here));
+      assign hit_now[i]  = (last_act & last_here) ? (last_row == row) :
+                           (hit_reg[i] & ~(last_pre & last_here));
+
       assign line_hit[i] = valid_reg[i] & ~release_reg[i] & ({bank, row, col} == ins_line);
       assign tail_hit[i] = line_hit[i] & tail_reg[i];
       assign open_hit[i] = tail_hit[i] & pending_reg[i];
@@ -293,17 +307,16 @@ module sl_sched_wq (
       assign rmw_ready[i] = valid_reg[i] & pending_reg[i] & ~merged_reg[i] & ~rmw_busy_reg[i] &
                             ~pred_valid_reg[i];
       // The hold joins after the bank select, beside it rather than ahead of it
-      assign needs_row[i] = ((issuable[i] & (drain | aged_reg[i])) | rmw_ready[i]) &
-                            ~bank_block[bank] & ~hold;
-      assign col_wr[i] = issuable[i] & hit_reg[i] & bank_wr_ok[bank] & ~bank_block[bank] & ~hold;
-      assign col_rmw[i] = rmw_ready[i] & hit_reg[i] & bank_rd_ok[bank] & ~bank_block[bank] & ~hold;
+      assign needs_row[i] = ((issuable[i] & (drain | aged_reg[i])) | rmw_ready[i]) & ~hold;
+      assign col_wr[i] = issuable[i] & hit_now[i] & bank_wr_free[bank] & ~hold;
+      assign col_rmw[i] = rmw_ready[i] & hit_now[i] & bank_rd_free[bank] & ~hold;
       assign row_taken[i] = row_live & ((row_live_bank == bank) |
-                            (row_live_act & ~open_reg[i] &
+                            (row_live_act & ~open_now[i] &
                              (row_live_bank[`SL_BANK_RANK] == bank[`SL_BANK_RANK])));
-      assign row_w[i]     = needs_row[i] & ~row_taken[i] & (open_reg[i] ?
-                            (~hit_reg[i] & bank_pre_ok[bank] & (~bank_hit[bank] | aged_reg[i])) :
-                            (bank_act_ok[bank] & ~agg_block_reg[i]));
-      assign bank_hit_src[i] = hit_reg[i] & (rmw_ready[i] | (drain & issuable[i]));
+      assign row_w[i]     = needs_row[i] & ~row_taken[i] & (open_now[i] ?
+                            (~hit_now[i] & (aged_reg[i] ? bank_pre_any[bank] : bank_pre_free[bank])) :
+                            (bank_act_free[bank] & ~agg_block_reg[i]));
+      assign bank_hit_src[i] = hit_now[i] & (rmw_ready[i] | (drain & issuable[i]));
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -323,28 +336,32 @@ module sl_sched_wq (
           open_reg[i]                                 <= 1'b0;
           agg_block_reg[i]                            <= 1'b0;
           older_reg[i*N+:N]                           <= {N{1'b0}};
-        end else if (alloc_vec[i]) begin
-          valid_reg[i] <= 1'b1;
+        end else if (free_hot[i]) begin
+          // The lowest free entry takes the fields of the write at the insert
+          // port (or of the scrub write-back) in every cycle, whether or not it
+          // is allocated, because only its valid bit waits for the line
+          // compare. Nothing reads the fields of an entry that is not valid.
+          valid_reg[i] <= alloc_any;
           pending_reg[i] <= 1'b1;
           merged_reg[i] <= alloc_full;
           rmw_busy_reg[i] <= 1'b0;
-          pred_valid_reg[i] <= ins_alloc & open_any;
+          pred_valid_reg[i] <= ins_w & open_any;
           pred_reg[i*`SL_WQ_IDX_W+:`SL_WQ_IDX_W] <= src_comb;
-          hold_reg[i*RN+:RN] <= ins_alloc ? ins_hold : {RN{1'b0}};
+          hold_reg[i*RN+:RN] <= ins_w ? ins_hold : {RN{1'b0}};
           tail_reg[i] <= 1'b1;
           poison_reg[i] <= 1'b0;
-          mask_reg[i*`SL_MASK_W+:`SL_MASK_W] <= ins_alloc ? ins_mask : {`SL_MASK_W{1'b0}};
-          port_reg[i*`SL_PORT_W+:`SL_PORT_W] <= ins_alloc ? ins_port : `SL_REQ_SCRUB;
-          bank_reg[i*`SL_BANK_W+:`SL_BANK_W]    <= ins_alloc ? ins_bank : wb_line[`SL_FOLD_W-1-:`SL_BANK_W];
-          row_reg[i*`SL_ROW_W+:`SL_ROW_W] <= ins_alloc ? ins_row : wb_line[`SL_FOLD_ROW];
-          col_reg[i*`SL_COL_W+:`SL_COL_W] <= ins_alloc ? ins_col : wb_line[`SL_FOLD_COL];
+          mask_reg[i*`SL_MASK_W+:`SL_MASK_W] <= ins_w ? ins_mask : {`SL_MASK_W{1'b0}};
+          port_reg[i*`SL_PORT_W+:`SL_PORT_W] <= ins_w ? ins_port : `SL_REQ_SCRUB;
+          bank_reg[i*`SL_BANK_W+:`SL_BANK_W] <= ins_w ? ins_bank : wb_line[`SL_FOLD_W-1-:`SL_BANK_W];
+          row_reg[i*`SL_ROW_W+:`SL_ROW_W] <= ins_w ? ins_row : wb_line[`SL_FOLD_ROW];
+          col_reg[i*`SL_COL_W+:`SL_COL_W] <= ins_w ? ins_col : wb_line[`SL_FOLD_COL];
           arrival_reg[i*`SL_AGE_W+:`SL_AGE_W] <= now;
           aged_reg[i] <= 1'b0;
           fwd_count_reg[i*`SL_RQ_CNT_W+:`SL_RQ_CNT_W] <= {`SL_RQ_CNT_W{1'b0}};
           data_done_reg[i] <= 1'b0;
           release_reg[i] <= 1'b0;
-          hit_reg[i] <= ins_alloc ? ins_hit : wb_hit;
-          open_reg[i] <= ins_alloc ? ins_open : wb_open;
+          hit_reg[i] <= ins_w ? ins_hit : wb_hit;
+          open_reg[i] <= ins_w ? ins_open : wb_open;
           agg_block_reg[i] <= 1'b0;
           older_reg[i*N+:N] <= ~({{(N - 1) {1'b0}}, 1'b1} << i);
         end else begin
@@ -385,13 +402,8 @@ module sl_sched_wq (
 
           if (valid_reg[i] & (waited >= wr_cap)) aged_reg[i] <= 1'b1;
 
-          if (cmd_act & (cmd_bank == bank)) begin
-            open_reg[i] <= 1'b1;
-            hit_reg[i]  <= (cmd_row == row);
-          end else if (cmd_pre & (cmd_bank == bank)) begin
-            open_reg[i] <= 1'b0;
-            hit_reg[i]  <= 1'b0;
-          end
+          open_reg[i] <= open_now[i];
+          hit_reg[i]  <= hit_now[i];
 
           if (agg_set & (agg_set_idx == i)) begin
             agg_block_reg[i] <= 1'b1;
@@ -399,7 +411,7 @@ module sl_sched_wq (
             agg_block_reg[i] <= 1'b0;
           end
 
-          older_reg[i*N+:N] <= older_reg[i*N+:N] & ~alloc_vec;
+          older_reg[i*N+:N] <= older_reg[i*N+:N] & ~free_hot;
         end
       end
     end
@@ -409,7 +421,7 @@ module sl_sched_wq (
   assign bank_flat  = bank_reg;
   assign row_flat   = row_reg;
   assign col_flat   = col_reg;
-  assign open_vec   = open_reg;
+  assign open_vec   = open_now;
   assign merged_vec = merged_reg & valid_reg;
   assign aged_vec   = aged_reg;
 

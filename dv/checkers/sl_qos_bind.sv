@@ -1,8 +1,15 @@
 // Binds the arbiter checker into every sl_qos
 
+bind sl_qos sl_rst_view u_rst_view (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rst_n_seen (),
+    .clk_checked()
+);
+
 bind sl_qos sl_qos_chk u_sl_qos_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
+    .clk           (u_rst_view.clk_checked),
+    .rst_n         (u_rst_view.rst_n_seen),
     .ctrl_enable   (ctrl_enable),
     .grant         (grant),
     .tokens_ok     (tokens_ok),
@@ -38,5 +45,10 @@ bind sl_qos sl_qos_chk u_sl_qos_chk (
     .ptr_last_copy (ptr_last_reg),
     .stream_owner  (stream_owner_reg),
     .eligible      (eligible),
-    .qos_set       ({slot_reg, weight_reg, class_reg, frame_last_reg, scrub_weight_reg})
+    .qos_set       ({slot_reg, weight_reg, class_reg, frame_last_reg, scrub_weight_reg}),
+    .bucket_level  (bucket_level),
+    .credit        (credit),
+    .weight        ({scrub_weight_reg, weight_reg}),
+    .has_credit    (u_wrr.has_credit_reg),
+    .has_weight    (u_wrr.has_weight_reg)
 );

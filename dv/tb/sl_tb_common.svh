@@ -236,6 +236,29 @@ function automatic int port_outstanding(int port);
   endcase
 endfunction
 
+function automatic int port_waiting(int port, bit write);
+  case (port)
+    0: return write ? u_axi0.waiting_writes() : u_axi0.waiting_reads();
+    1: return write ? u_axi1.waiting_writes() : u_axi1.waiting_reads();
+    2: return write ? u_axi2.waiting_writes() : u_axi2.waiting_reads();
+    3: return write ? u_axi3.waiting_writes() : u_axi3.waiting_reads();
+    4: return write ? u_axi4.waiting_writes() : u_axi4.waiting_reads();
+    default: return write ? u_axi5.waiting_writes() : u_axi5.waiting_reads();
+  endcase
+endfunction
+
+// Address valid of one port's read or write channel in the current cycle
+function automatic bit port_address_valid(int port, bit write);
+  case (port)
+    0: return write ? s_axi0_awvalid : s_axi0_arvalid;
+    1: return write ? s_axi1_awvalid : s_axi1_arvalid;
+    2: return write ? s_axi2_awvalid : s_axi2_arvalid;
+    3: return write ? s_axi3_awvalid : s_axi3_arvalid;
+    4: return write ? s_axi4_awvalid : s_axi4_arvalid;
+    default: return write ? s_axi5_awvalid : s_axi5_arvalid;
+  endcase
+endfunction
+
 task automatic wait_done(sl_tb_burst b);
   while (!b.done && !b.dropped) @(posedge clk);
 endtask
@@ -634,6 +657,19 @@ task automatic reset_with_first_access(output sl_tb_burst w, output sl_tb_burst 
   check(data == `SL_ID_VALUE && !error, $sformatf(
         "first-cycle APB read 0x%08h pslverr %0d", data, error));
   check(w.t_issue == r.t_issue && w.t_issue > 0, "AXI requests not presented together");
+  check_first_acceptance(w, r);
+endtask
+
+// An access presented in the first cycle after rst_n rises is accepted at the third edge that
+// samples rst_n high, two cycles after it is presented
+task automatic check_first_acceptance(sl_tb_burst w, sl_tb_burst r);
+  wait_accepted(w);
+  wait_accepted(r);
+  check(w.t_accept - w.t_issue == 2 && r.t_accept - r.t_issue == 2, $sformatf(
+        "first-cycle AXI write accepted %0d and read %0d cycles after they were presented, expected 2",
+        w.t_accept - w.t_issue,
+        r.t_accept - r.t_issue
+        ));
 endtask
 
 // The first-cycle requests are served once the controller is enabled again

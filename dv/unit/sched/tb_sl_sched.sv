@@ -965,6 +965,169 @@ module tb_sl_sched;
     check(n_bad == 18 && n_slverr == 0, "retry outcomes");
   endtask
 
+  // A read whose first decode is misaddressed, with a forced REFsb of its bank
+  // group requested right after its RD, while reads to the banks outside the group
+  // keep arriving. The retry waits for the REFsb and its tRFCsb, and the other
+  // reads must keep issuing meanwhile. Once the retry can issue it goes first,
+  // so its RD must follow the REF by little more than RFCSB + RCD.
+  bit rh_watch = 0;
+  int unsigned rh_other = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rh_watch && rm_ref >= 0 && rm_retry_rd < 0 && m_col_valid &&
+        m_col_cmd == `SL_CMD_RD && m_col_fold != rm_line)
+      rh_other++;
+  end
+
+  task automatic t_retry_hold();
+    int n = 0;
+    rm_bank      = 1;
+    rm_line      = line_of(rm_bank, 5, 3);
+    rm_vr_row    = '1;
+    ue_once_line = rm_line;
+    rm_watch     = 1;
+    rh_watch     = 1;
+    insert(0, 0, rm_line, 0, 0);
+    fork
+      begin
+        while (rm_rd < 0 && n < 1000) begin
+          @(posedge clk);
+          n++;
+        end
+        s_ref_valid <= 1;
+        s_ref_cmd   <= `SL_CMD_REF;
+        s_ref_ab    <= 0;
+        s_ref_rank  <= 0;
+        s_ref_ba    <= 1;
+        s_ref_force <= 1;
+        do begin
+          @(posedge clk);
+          n++;
+        end while (!s_ref_done && n < 2000);
+        s_ref_valid <= 0;
+        s_ref_force <= 0;
+      end
+      begin
+        for (int i = 0; i < 500; i++) begin
+          int bank = (i % 2) ? 32 + (i % 32) : 4 * ((i / 2) % 8) + 2 * ((i / 16) % 2);
+          insert(0, 1 + (i % 3), line_of(bank, 7, (i / 32) % 128), 0, 0);
+        end
+        step();
+      end
+    join
+    drain_all();
+    rm_watch = 0;
+    rh_watch = 0;
+    check(rm_dec >= 0 && rm_ref >= 0, "first decode or forced REFsb not seen");
+    check(rm_retry_rd > rm_ref, $sformatf(
+          "retry RD at %0d not after the REF at %0d", rm_retry_rd, rm_ref));
+    check(rm_retry_rd - rm_ref <= T_RFCSB + T_RCD + 16, $sformatf(
+          "retry RD %0d cycles after the REF", rm_retry_rd - rm_ref));
+    check(rh_other >= 10, $sformatf(
+          "only %0d other RDs issued while the retry waited for the REFsb", rh_other));
+    check(n_bad == 1 && n_slverr == 0, "retry outcome");
+    $display(
+        "retry behind a forced REFsb: decode %0d, REF %0d, retry RD %0d, other RDs meanwhile %0d",
+        rm_dec, rm_ref, rm_retry_rd, rh_other);
+  endtask
+
+  // A refresh that is not forced, requested while best-effort reads keep
+  // hitting open rows of two banks of bank address 2. With bank address 2 it
+  // does not wait for those hits: it closes the banks as soon as PRE is legal,
+  // so it must issue within about RAS + RP of its request, and the hits reopen
+  // their rows after it. With bank address 0 its banks are idle, and the RD
+  // stream to the other banks of the rank must leave it a cycle soon.
+  task automatic t_ref_hits(int ba);
+    longint req = -1, done = -1;
+    int unsigned pre_with_hits = 0;
+    fork
+      begin
+        repeat (60) @(posedge clk);
+        s_ref_valid <= 1;
+        s_ref_cmd   <= `SL_CMD_REF;
+        s_ref_ab    <= 0;
+        s_ref_rank  <= 0;
+        s_ref_ba    <= ba;
+        s_ref_force <= 0;
+        req = cycle;
+        do @(posedge clk); while (!s_ref_done && cycle < req + 2000);
+        done = cycle;
+        s_ref_valid <= 0;
+      end
+      begin
+        for (int i = 0; i < 400; i++)
+        insert(0, 4, line_of((i % 2) ? 6 : 2, 9, (i / 2) % 128), 0, 0);
+        step();
+      end
+      begin
+        while (done < 0) begin
+          @(posedge clk);
+          if (m_row_valid && m_row_cmd == `SL_CMD_PRE && rq_occ > 4 &&
+              ({m_row_rank, m_row_bg, m_row_ba} == 2 || {m_row_rank, m_row_bg, m_row_ba} == 6))
+            pre_with_hits++;
+        end
+      end
+    join
+    drain_all();
+    check(done >= 0 && done < req + 2000, "postponable REFsb not done");
+    check(done - req <= T_RAS + T_RP + 20, $sformatf(
+          "postponable REFsb done %0d cycles after its request, behind queued row hits", done - req
+          ));
+    if (ba == 2) check(pre_with_hits > 0, "no PRE to a bank with queued row hits");
+    else
+      check(done - req <= 12, $sformatf(
+            "REFsb beside an RD stream done after %0d cycles", done - req));
+    $display("postponable REFsb against row hits: done %0d cycles after the request, %0d PREs",
+             done - req, pre_with_hits);
+  endtask
+
+  // Writes that pass WR_CAP all the time, and groups of eight streaming reads.
+  // Every drain ends on the aged reads after WR_MIN_BURST WRs, and the reads
+  // that wait at its end must all issue before an aged write starts the next
+  // drain. A streaming read then waits for at most one drain after its age
+  // cap, so its RD comes within STREAM_CAP + WR_MIN_BURST x (WR + RP + RCD)
+  // of its insert, plus the RDs of its own group and the RCD of its row.
+  longint dr_insert[logic [`SL_FOLD_W-1:0]];
+  longint dr_worst = 0;
+  bit dr_watch = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dr_watch && m_col_valid && m_col_cmd == `SL_CMD_RD && dr_insert.exists(
+            m_col_fold
+        )) begin
+      if (cycle - dr_insert[m_col_fold] > dr_worst) dr_worst = cycle - dr_insert[m_col_fold];
+      dr_insert.delete(m_col_fold);
+    end
+  end
+
+  task automatic t_drain_reads();
+    int bound = 15 + 4 * (T_WR + T_RP + T_RCD) + 8 * T_CCD_L + T_RCD;
+    cfg_sched1 = 32'h0190_000F;
+    cfg_sched2 = 32'h0000_0040;
+    rtn_ready_pct = 100;
+    dr_watch = 1;
+    for (int i = 0; i < 2400; i++) begin
+      if (i % 40 < 8) begin
+        logic [`SL_FOLD_W-1:0] f = line_of(4 * (i % 8), 1 + (i / 40) % 4, (i / 40) % 128);
+        insert(0, i % 4, f, 0, 0, 1);
+        dr_insert[f] = cycle;
+      end else begin
+        insert(1, 4 + (i % 2), line_of(
+               32 + $urandom_range(0, 31), $urandom_range(0, 63), $urandom_range(0, 127)), FULL,
+               rand_line());
+      end
+    end
+    drain_all(50000);
+    dr_watch = 0;
+    check(dr_insert.size() == 0, "streaming reads without an RD");
+    check(
+        dr_worst <= bound, $sformatf(
+        "streaming read waited %0d cycles for its RD under aged writes, bound %0d", dr_worst, bound
+        ));
+    $display("streaming reads under aged writes: worst insert to RD %0d cycles, bound %0d",
+             dr_worst, bound);
+  endtask
+
   // A refresh that is not forced is withdrawn at several points between its
   // request and its issue (closing the bank, waiting for tRC). No REF may
   // issue from the second cycle after the withdrawal, and no done may come.
@@ -1258,29 +1421,33 @@ module tb_sl_sched;
     @(posedge clk);
     ctrl_enable <= 1;
     case (test_name)
-      "basic":        t_basic();
-      "wrw_full":     t_wrw(0);
-      "wrw_partial":  t_wrw(1);
-      "deadlock":     t_deadlock();
-      "poison_fwd":   t_poison_fwd();
-      "p_after_w1":   t_p_after_w1();
-      "starve":       t_starve();
-      "retry_clean":  t_retry(1);
-      "retry_ue":     t_retry(0);
-      "scrub_wb":     t_scrub_wb();
-      "random":       t_random(4000, 33, 50, 0);
-      "random_err":   t_random(4000, 33, 50, 1);
-      "maint":        t_maint();
-      "util_seq":     t_util(1);
-      "util_mix":     t_util(0);
-      "drain_hold":   t_drain_hold();
-      "retry_drain":  t_retry_drain();
-      "rmw_aged":     t_rmw_aged();
-      "retry_maint":  t_retry_maint();
-      "ref_withdraw": t_ref_withdraw();
-      "ref_stream":   t_ref_stream();
-      "sr_maint":     t_sr_maint();
-      default:        fail({"unknown test ", test_name});
+      "basic":           t_basic();
+      "wrw_full":        t_wrw(0);
+      "wrw_partial":     t_wrw(1);
+      "deadlock":        t_deadlock();
+      "poison_fwd":      t_poison_fwd();
+      "p_after_w1":      t_p_after_w1();
+      "starve":          t_starve();
+      "retry_clean":     t_retry(1);
+      "retry_ue":        t_retry(0);
+      "scrub_wb":        t_scrub_wb();
+      "random":          t_random(4000, 33, 50, 0);
+      "random_err":      t_random(4000, 33, 50, 1);
+      "maint":           t_maint();
+      "util_seq":        t_util(1);
+      "util_mix":        t_util(0);
+      "drain_hold":      t_drain_hold();
+      "retry_drain":     t_retry_drain();
+      "rmw_aged":        t_rmw_aged();
+      "retry_maint":     t_retry_maint();
+      "ref_withdraw":    t_ref_withdraw();
+      "ref_stream":      t_ref_stream();
+      "sr_maint":        t_sr_maint();
+      "retry_hold":      t_retry_hold();
+      "ref_hits":        t_ref_hits(2);
+      "ref_beside_hits": t_ref_hits(0);
+      "drain_reads":     t_drain_reads();
+      default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
           "returns %0d + scrub %0d != reads %0d", n_returned, n_scrub, n_reads));
