@@ -10,7 +10,7 @@ TOP_LIST   := $(wildcard dv/tests/top.list)
 PYTHON     ?= python3
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top \
-        test-regs test-ecc-vectors test-sim model mutants-prove syn mutants ci clean
+        test-regs test-ecc-vectors test-sim model mutants-prove syn pnr mutants ci clean
 
 all: lint elab test
 
@@ -78,6 +78,22 @@ model:
 # Synthesis at the slow corner
 syn:
 	bash tools/syn.sh $(BUILD)/syn
+
+# Layout unit by unit at WC and BC (UNIT=sl_qos for one), then the table of figures
+PNR_UNITS := sl_init sl_amap sl_rtn_xbar sl_csr sl_phy sl_ecc sl_ref sl_ras sl_qos \
+             sl_rh sl_bank sl_port sl_sched
+UNIT      ?=
+
+pnr:
+	@status=0; units="$(if $(UNIT),$(UNIT),$(PNR_UNITS))"; start=$$(date +%s); \
+	for unit in $$units; do \
+	  bash tools/pnr.sh $$unit $(BUILD)/pnr/$$unit || status=1; \
+	done; \
+	echo "layout figures (ps, um2, mW, s)"; header=--header; \
+	for unit in $$units; do \
+	  $(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$$unit $$unit $$header || status=1; header=; \
+	done; \
+	echo "total $$(($$(date +%s) - start)) s"; exit $$status
 
 # Mutants of the units whose tests pass
 mutants:

@@ -5,14 +5,15 @@ set io_max [expr {0.30 * $clock_period}]
 set io_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Data ports, with separate maximum and minimum delays. The list is built by
 # name so that it reads the same in every timer, some of which have no
-# collection commands.
+# collection commands. A unit laid out alone has the same clock and reset.
 set data_inputs {}
 foreach port [all_inputs] {
-  if {[lsearch -exact {clk rst_n frame_sync} [get_full_name $port]] < 0} {
+  if {[get_full_name $port] ne "clk"} {
     lappend data_inputs $port
   }
 }
@@ -21,11 +22,15 @@ set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
-# The reset tree is not buffered before placement, so only data pins are timed
-set_false_path -from [get_ports rst_n]
+# The reset tree is only built at placement, so before that we leave rst_n
+# untimed. The layout flow reads this file with the technology LEF named
+# (TECH_LEF), and there rst_n is timed like any other input.
+if {![info exists ::env(TECH_LEF)]} {
+  set_false_path -from [get_ports rst_n]
+}
 
 # frame_sync is asynchronous and enters through the synchronizer. A unit
-# synthesized alone has no such port.
+# laid out alone has no such port.
 set frame_sync [get_ports -quiet frame_sync]
 if {[llength $frame_sync] > 0} {
   set_false_path -from $frame_sync

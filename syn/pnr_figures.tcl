@@ -1,0 +1,33 @@
+# Figures of the finished layout by corner, for syn/pnr_report.py
+
+set figures [open $::env(REPORTS_DIR)/6_figures.rpt w]
+puts $figures "setup_wns_WC [worst_slack -max -corner WC]"
+puts $figures "setup_tns_WC [total_negative_slack -max -corner WC]"
+puts $figures "hold_wns_BC [worst_slack -min -corner BC]"
+puts $figures "hold_tns_BC [total_negative_slack -min -corner BC]"
+puts $figures "setup_wns_BC [worst_slack -max -corner BC]"
+puts $figures "hold_wns_WC [worst_slack -min -corner WC]"
+
+set block [ord::get_db_block]
+set instances 0
+set macros 0
+foreach instance [$block getInsts] {
+  set master [$instance getMaster]
+  if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP"} { continue }
+  incr instances
+  if {[$master isBlock]} { incr macros }
+}
+puts $figures "instances $instances"
+puts $figures "macros $macros"
+
+# Signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} { continue }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} { incr unrouted }
+}
+puts $figures "unrouted_nets $unrouted"
+close $figures
+
+report_power -corner WC > $::env(REPORTS_DIR)/6_power_WC.rpt
