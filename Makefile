@@ -10,7 +10,7 @@ TOP_LIST   := $(wildcard dv/tests/top.list)
 PYTHON     ?= python3
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top \
-        test-regs test-ecc-vectors test-sim model mutants-prove syn pnr mutants ci clean
+        test-regs test-ecc-vectors test-sim model mutants-prove syn pnr pnr-table mutants ci clean
 
 all: lint elab test
 
@@ -84,16 +84,23 @@ PNR_UNITS := sl_init sl_amap sl_rtn_xbar sl_csr sl_phy sl_ecc sl_ref sl_ras sl_q
              sl_rh sl_bank sl_port sl_sched
 UNIT      ?=
 
+PNR_SELECT = $(if $(UNIT),$(UNIT),$(PNR_UNITS))
+
 pnr:
-	@status=0; units="$(if $(UNIT),$(UNIT),$(PNR_UNITS))"; start=$$(date +%s); \
-	for unit in $$units; do \
+	@status=0; start=$$(date +%s); \
+	for unit in $(PNR_SELECT); do \
 	  bash tools/pnr.sh $$unit $(BUILD)/pnr/$$unit || status=1; \
 	done; \
-	echo "layout figures (ps, um2, mW, s)"; header=--header; \
-	for unit in $$units; do \
+	$(MAKE) -s pnr-table || status=1; \
+	echo "make pnr took $$(($$(date +%s) - start)) s"; exit $$status
+
+# The table alone, from the layouts already in build/pnr
+pnr-table:
+	@status=0; header=--header; \
+	echo "layout figures (ps, um2, mW, s)"; \
+	for unit in $(PNR_SELECT); do \
 	  $(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$$unit $$unit $$header || status=1; header=; \
-	done; \
-	echo "total $$(($$(date +%s) - start)) s"; exit $$status
+	done; exit $$status
 
 # Mutants of the units whose tests pass
 mutants:
