@@ -20,7 +20,8 @@ if ! SYN_THREADS=${SYN_THREADS:-2} bash tools/syn.sh "$out/syn" "$unit" > "$out/
 fi
 synthesized=$(date +%s)
 
-# The flow takes the netlist and constraints as its own synthesis results
+# The flow takes the netlist and constraints as its own synthesis results.
+# pnr_align.tcl has the port clock clk_io follow the tree's latency.
 mkdir -p "$results"
 cp "$out/syn/$unit.syn.v" "$results/1_2_yosys.v"
 cp syn/sl_ddrc.sdc "$results/1_2_yosys.sdc"
@@ -32,6 +33,7 @@ make -C "$out" -f "$FLOW_HOME/Makefile" \
   WORK_HOME="$out" \
   OPENROAD_EXE="$(command -v "${PNR:-laypnr}")" \
   NUM_CORES="${PNR_CORES:-4}" \
+  POST_SYNTH_TCL="$repo/tools/pnr_align.tcl" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
   > "$out/flow.log" 2>&1 || status=$?
 finished=$(date +%s)
