@@ -5,8 +5,14 @@ set io_max [expr {0.30 * $clock_period}]
 set io_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# Port delays refer to the clock at the registers of the neighbouring units,
+# whose tree is as long as ours. In layout this virtual clock takes the
+# latency of the tree once it is built, so that an input is not checked for
+# hold against a capture edge the whole tree later.
+create_clock -name clk_io -period $clock_period
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_io}]
+set_clock_uncertainty -hold 20 [get_clocks {clk clk_io}]
 
 # Data ports, with separate maximum and minimum delays. The list is built by
 # name so that it reads the same in every timer, some of which have no
@@ -17,10 +23,10 @@ foreach port [all_inputs] {
     lappend data_inputs $port
   }
 }
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $io_min -clock clk $data_inputs
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $io_min -clock clk [all_outputs]
+set_input_delay -max $io_max -clock clk_io $data_inputs
+set_input_delay -min $io_min -clock clk_io $data_inputs
+set_output_delay -max $io_max -clock clk_io [all_outputs]
+set_output_delay -min $io_min -clock clk_io [all_outputs]
 
 # The reset tree is only built at placement, so before that we leave rst_n
 # untimed. The layout flow reads this file with the technology LEF named
