@@ -10,7 +10,8 @@ TOP_LIST   := $(wildcard dv/tests/top.list)
 PYTHON     ?= python3
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top \
-        test-regs test-ecc-vectors test-sim model mutants-prove syn mutants ci clean
+        test-regs test-ecc-vectors test-sim model mutants-prove syn mutants ci clean \
+        eqcheck test-netlist
 
 all: lint elab test
 
@@ -78,6 +79,16 @@ model:
 # Synthesis at the slow corner
 syn:
 	bash tools/syn.sh $(BUILD)/syn
+
+# Equivalence of every unit's netlist with its RTL, and of the top's own logic
+# with the units as black boxes, outside CI (one line per unit)
+eqcheck:
+	bash tools/eqcheck.sh $(BUILD)/eq
+
+# Boot and one traffic test on the netlist of make syn, from unknown state,
+# outside CI; fails when the netlist is missing
+test-netlist:
+	SIM="$(SIM)" bash tools/netlist_sim.sh $(BUILD)/syn/$(TOP).syn.v
 
 # Mutants of the units whose tests pass
 mutants:
