@@ -2,8 +2,8 @@
 # Runs synthesis (tools/syn.tcl) into the given folder and prints the summary.
 # Usage: tools/syn.sh [OUT_DIR] [TOP]; SYN_THREADS sets the thread count (4).
 # For the whole block a second, grouped pass in OUT_DIR/grouped counts the
-# cells, registers and area by unit.
-set -eu
+# cells, registers and area by unit. The summary is also kept in OUT_DIR/report.txt.
+set -euo pipefail
 out=${1:-build/syn}
 top=${2:-sl_ddrc}
 mkdir -p "$out"
@@ -29,15 +29,25 @@ run_pass() {
   fi
 }
 
-run_pass "$out" flat
-echo "worst endpoints:"
-head -n 30 "$out/endpoints.rpt"
+run_pass "$out" flat | tee "$out/report.txt"
+{
+  echo "worst endpoints:"
+  head -n 30 "$out/endpoints.rpt"
+  if [ "$top" = sl_ddrc ]; then
+    echo "ten worst endpoints by unit:"
+    cat "$out/worst.rpt"
+    echo "worst endpoint per unit:"
+    grep -E "^(UNIT|Endpoint)" "$out/units.rpt"
+    echo "register bits per unit (flat pass):"
+    cat "$out/registers.rpt"
+    cat "$out/storage.rpt"
+  fi
+} | tee -a "$out/report.txt"
 if [ "$top" = sl_ddrc ]; then
-  echo "worst endpoint per unit:"
-  grep -E "^(UNIT|Endpoint)" "$out/units.rpt"
-  cat "$out/storage.rpt"
   run_pass "$out/grouped" grouped
   cp "$out/grouped/units_area.rpt" "$out/units_area.rpt"
-  echo "cells, registers and area per unit (grouped pass):"
-  cat "$out/units_area.rpt"
+  {
+    echo "cells, registers and area per unit (grouped pass):"
+    cat "$out/units_area.rpt"
+  } | tee -a "$out/report.txt"
 fi

@@ -1,14 +1,18 @@
 # Synthesis of sl_ddrc, or of one of its units, at the ASAP7 slow corner (RVT), RAMs as kit macros.
-# Usage: gatesyn tools/syn.tcl OUT_DIR [TOP [flat|grouped]]
+# Usage: gatesyn tools/syn.tcl OUT_DIR [TOP [flat|grouped|wiring]]
 # The flat pass gives timing and the reports by endpoint. The grouped pass keeps
 # every module, optimised across the borders, only to count cells by unit: it
-# cannot restructure fan-out over a border, so its slacks are not used.
+# cannot restructure fan-out over a border, so its slacks are not used. The
+# wiring pass builds the top with every unit left as a black box, for the
+# equivalence check of the top's own logic. SYN_STAGES names a folder for the
+# inner stages that guide the equivalence checker, SYN_REFERENCE a file for the
+# reference it proves the netlist against.
 set out [lindex $argv 0]
 set top sl_ddrc
 if {[llength $argv] > 1} { set top [lindex $argv 1] }
 set mode flat
 if {[llength $argv] > 2} { set mode [lindex $argv 2] }
-if {$mode ni {flat grouped}} { error "unknown pass $mode" }
+if {$mode ni {flat grouped wiring}} { error "unknown pass $mode" }
 set threads 4
 if {[info exists ::env(SYN_THREADS)]} { set threads $::env(SYN_THREADS) }
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -55,13 +59,27 @@ foreach {label pattern module} $units {
   if {[lsearch -exact $files rtl/$module.v] >= 0} { lappend present $label $pattern $module }
 }
 if {$mode eq "grouped"} { set_keep_hierarchy -all -across }
+set boxes {}
+if {$mode eq "wiring"} {
+  foreach {label pattern module} $present { lappend boxes -blackbox $module }
+  lappend boxes -boxes_by_parameters
+}
+set stages {}
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
+  set stages [list -stages $::env(SYN_STAGES)]
+}
 
-read_rtl -top $top -include rtl -define SL_RAM_MACROS=1 {*}$files
+read_rtl -top $top -include rtl -define SL_RAM_MACROS=1 {*}$boxes {*}$files
 read_sdc syn/sl_ddrc.sdc
 set_thread_count $threads
-synthesize
+synthesize {*}$stages
 report_results
-if {$mode eq "flat"} {
+if {[info exists ::env(SYN_REFERENCE)] && $::env(SYN_REFERENCE) ne ""} {
+  write_reference -findings $::env(SYN_REFERENCE).findings $::env(SYN_REFERENCE)
+}
+if {$mode eq "wiring"} {
+  write_netlist $out/$top.syn.v
+} elseif {$mode eq "flat"} {
   report_cell_usage > $out/cells.rpt
   report_checks -path_count 40 -format end > $out/endpoints.rpt
   report_checks -path_count 10 > $out/paths.rpt
@@ -92,6 +110,47 @@ if {$top eq "sl_ddrc" && $mode eq "flat"} {
     close $report
     report_checks -path_count 1 -format end -to [get_pins -hierarchical $pattern/D] >> $out/units.rpt
   }
+
+  # Ten worst endpoints, each with the unit that holds it
+  proc unit_of {name} {
+    upvar #0 present present
+    foreach {label pattern module} $present {
+      if {[string match $pattern $name]} { return $module }
+    }
+    if {[string match {*/D} $name] || [string match {*/*} $name]} { return top }
+    return output
+  }
+  set report [open $out/worst.rpt w]
+  puts $report [format "%10s  %-12s %s" Slack Unit Endpoint]
+  set count 0
+  set channel [open $out/endpoints.rpt]
+  while {[gets $channel line] >= 0 && $count < 10} {
+    if {[regexp {^Endpoint (\S+), slack (\S+),} $line -> endpoint slack]} {
+      puts $report [format "%10.1f  %-12s %s" $slack [unit_of $endpoint] $endpoint]
+      incr count
+    }
+  }
+  close $channel
+  close $report
+  if {$count < 10} { error "endpoints.rpt holds $count endpoints, not 10" }
+
+  # Register bits by unit in the flat netlist
+  set unit_registers [dict create]
+  foreach {label pattern module} $present { dict set unit_registers $module 0 }
+  dict set unit_registers top 0
+  foreach cell [all_registers -cells] {
+    if {[get_property $cell is_macro]} { continue }
+    dict incr unit_registers [unit_of [get_full_name $cell]/D]
+  }
+  set report [open $out/registers.rpt w]
+  puts $report [format "%-12s %10s" Unit Registers]
+  set total 0
+  dict for {module bits} $unit_registers {
+    puts $report [format "%-12s %10d" $module $bits]
+    incr total $bits
+  }
+  puts $report [format "%-12s %10d" total $total]
+  close $report
 
   # Register groups of over 4,096 bits, which belong behind the RAM wrapper
   set groups [dict create]
