@@ -85,8 +85,8 @@ syn:
 eqcheck:
 	bash tools/eqcheck.sh $(BUILD)/eq
 
-# Boot and one traffic test on the netlist of make syn, from unknown state,
-# outside CI; fails when the netlist is missing
+# Boot, sequential and random traffic and a mid-traffic reset on the netlist of
+# make syn, from unknown state, outside CI; fails when the netlist is missing
 test-netlist:
 	SIM="$(SIM)" bash tools/netlist_sim.sh $(BUILD)/syn/$(TOP).syn.v
 
