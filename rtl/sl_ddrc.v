@@ -465,7 +465,8 @@ module sl_ddrc #(
   // instance, so that each copy drives the tree of one unit and meets the clock
   // like any data path. The units therefore enter and leave reset two cycles
   // after rst_n. To keep the ports closed during those two cycles, every ready
-  // and valid output and irq are held low while either stage is low.
+  // and valid output, irq and every DFI field are held low while either stage
+  // is low.
   reg                                        rst_top_reg;
   reg  [                  `SL_NUM_PORTS-1:0] rst_port_reg;
   reg  [                  `SL_NUM_PORTS-1:0] rst_amap_reg;
