@@ -1,6 +1,6 @@
 // Slamet-DDRC top level: six AXI4 ports, one DDR5 channel of two subchannels
 //
-// The top holds the instances, their wiring and the reset pipeline. Ports feed
+// The top holds the instances, their wiring and the reset registers. Ports feed
 // their maps and the channel arbiter, which inserts one line per cycle into one
 // of the two subchannel schedulers. Each subchannel has its own bank timers,
 // ECC codec and DFI-style port, and decoded lines return to the ports through
@@ -461,13 +461,12 @@ module sl_ddrc #(
   wire [      `SL_NUM_SC*`SL_DFI_DATA_W-1:0] dfi_rddata;
   wire [                     `SL_NUM_SC-1:0] dfi_rddata_valid;
 
-  // Reset pipeline. rst_n is registered once here and then copied once per unit
-  // instance, so that each copy drives the tree of one unit and meets the clock
-  // like any data path. The units therefore enter and leave reset two cycles
-  // after rst_n. To keep the ports closed during those two cycles, every ready
-  // and valid output, irq and every DFI field are held low while either stage
-  // is low.
-  reg                                        rst_top_reg;
+  // Reset registers. rst_n is registered once per unit instance, so that each
+  // copy drives the tree of one unit and meets the clock like any data path.
+  // The units therefore enter and leave reset one cycle after rst_n. To keep
+  // the ports closed in the cycle that follows the first edge that samples
+  // rst_n low, every ready and valid output, irq and every DFI field are held
+  // low while the driving unit's copy is low.
   reg  [                  `SL_NUM_PORTS-1:0] rst_port_reg;
   reg  [                  `SL_NUM_PORTS-1:0] rst_amap_reg;
   reg                                        rst_qos_reg;
@@ -483,33 +482,29 @@ module sl_ddrc #(
   reg                                        rst_ras_reg;
   reg                                        rst_csr_reg;
 
-  always @(posedge clk) begin
-    rst_top_reg <= rst_n;
-  end
-
   // Copies kept apart, one per unit instance
   (* keep *)
   always @(posedge clk) begin
-    rst_port_reg  <= {`SL_NUM_PORTS{rst_top_reg}};
-    rst_amap_reg  <= {`SL_NUM_PORTS{rst_top_reg}};
-    rst_qos_reg   <= rst_top_reg;
-    rst_sched_reg <= {`SL_NUM_SC{rst_top_reg}};
-    rst_bank_reg  <= {`SL_NUM_SC{rst_top_reg}};
-    rst_rh_reg    <= {`SL_NUM_SC{rst_top_reg}};
-    rst_ref_reg   <= {`SL_NUM_SC{rst_top_reg}};
-    rst_ecc_reg   <= {`SL_NUM_SC{rst_top_reg}};
-    rst_phy_reg   <= {`SL_NUM_SC{rst_top_reg}};
-    rst_xbar_reg  <= rst_top_reg;
-    rst_init_reg  <= rst_top_reg;
-    rst_sync_reg  <= rst_top_reg;
-    rst_ras_reg   <= rst_top_reg;
-    rst_csr_reg   <= rst_top_reg;
+    rst_port_reg  <= {`SL_NUM_PORTS{rst_n}};
+    rst_amap_reg  <= {`SL_NUM_PORTS{rst_n}};
+    rst_qos_reg   <= rst_n;
+    rst_sched_reg <= {`SL_NUM_SC{rst_n}};
+    rst_bank_reg  <= {`SL_NUM_SC{rst_n}};
+    rst_rh_reg    <= {`SL_NUM_SC{rst_n}};
+    rst_ref_reg   <= {`SL_NUM_SC{rst_n}};
+    rst_ecc_reg   <= {`SL_NUM_SC{rst_n}};
+    rst_phy_reg   <= {`SL_NUM_SC{rst_n}};
+    rst_xbar_reg  <= rst_n;
+    rst_init_reg  <= rst_n;
+    rst_sync_reg  <= rst_n;
+    rst_ras_reg   <= rst_n;
+    rst_csr_reg   <= rst_n;
   end
 
   // Port hold
-  wire [               `SL_NUM_PORTS-1:0] port_out_en = {`SL_NUM_PORTS{rst_top_reg}} & rst_port_reg;
-  wire [                  `SL_NUM_SC-1:0] phy_out_en = {`SL_NUM_SC{rst_top_reg}} & rst_phy_reg;
-  wire                                    csr_out_en = rst_top_reg & rst_csr_reg;
+  wire [               `SL_NUM_PORTS-1:0] port_out_en = rst_port_reg;
+  wire [                  `SL_NUM_SC-1:0] phy_out_en = rst_phy_reg;
+  wire                                    csr_out_en = rst_csr_reg;
   wire [               `SL_NUM_PORTS-1:0] port_awready;
   wire [               `SL_NUM_PORTS-1:0] port_wready;
   wire [               `SL_NUM_PORTS-1:0] port_bvalid;
