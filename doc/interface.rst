@@ -40,13 +40,12 @@ Reset
 ~~~~~
 
 ``rst_n`` is sampled at the rising edge of ``clk`` and is timed like any other
-input. One cycle low is enough. Inside the block it passes two registers before
-it reaches the logic: one at the top, then one copy for each unit, each of
-which drives the reset of that unit alone. The logic therefore enters and
-leaves reset two cycles after ``rst_n``. The ready and valid outputs and
-``irq`` are held at 0 from the first register on, so the ports close one edge
-after ``rst_n`` is sampled low and stay closed until the logic has left reset.
-No output depends on ``rst_n`` without a register in between.
+input. One cycle low is enough. Inside the block it drives only one register
+for each unit, each of which drives the reset of that unit alone, so the logic
+enters and leaves reset one cycle after ``rst_n``. The ready and valid outputs,
+``irq`` and the DFI fields are held at 0 by the same registers, so the ports
+close one edge after ``rst_n`` is sampled low and stay closed until the logic
+has left reset. No output depends on ``rst_n`` without a register in between.
 
 In the table, edge 0 is the first rising edge that samples ``rst_n`` low, and
 edge *L* the last one before ``rst_n`` is sampled high again (*L* = 0 for a
@@ -62,29 +61,30 @@ single low cycle).
      - Normal operation. The outputs of the cycle before edge 0 are those of
        normal operation (a DFI command issued then can still be seen at edge
        0).
-   * - edges 0 and 1
-     - The logic still runs at these two edges, but nothing of it reaches the
-       ports. After edge 0 every ready output is 0 (``awready``, ``wready``,
+   * - edge 0
+     - The logic still runs at this edge, but nothing of it reaches the ports.
+       After edge 0 every ready output is 0 (``awready``, ``wready``,
        ``arready`` of every AXI port and the APB ``pready``), every valid
        output is 0 (``bvalid``, ``rvalid``, every DFI command valid and
-       ``wrdata_en``) and ``irq`` is 0, so no port accepts a transfer from edge
-       1 on until the last row of this table.
-   * - edges 2 to *L* + 2
+       ``wrdata_en``), every DFI field and ``wrdata`` are 0 and ``irq`` is 0,
+       so no port accepts a transfer from edge 1 on until the last row of this
+       table.
+   * - edges 1 to *L* + 1
      - The logic is in reset: every queue and buffer is emptied, every
        counter and state machine returns to idle, and every register returns
        to its reset value. The other outputs show their reset values after
-       edge 2, so no output of the block is unknown from then on. The B and R
+       edge 1, so no output of the block is unknown from then on. The B and R
        payloads (``bid``, ``bresp``, ``rid``, ``rdata``, ``rresp``,
        ``rlast``) are 0 in every cycle in which their valid is 0.
-   * - after edge *L* + 2
-     - The ready outputs can be 1 again. Edge *L* + 3, the third edge that
+   * - after edge *L* + 1
+     - The ready outputs can be 1 again. Edge *L* + 2, the second edge that
        samples ``rst_n`` high, is the first at which a port can accept a
        transfer (an AXI handshake or the end of an APB access).
 
-For example, with ``rst_n`` low at edges 0 to 9, the logic is reset at edges 2
-to 11 and the first transfer can be accepted at edge 12, two edges later than
+For example, with ``rst_n`` low at edges 0 to 9, the logic is reset at edges 1
+to 10 and the first transfer can be accepted at edge 11, one edge later than
 the first edge that samples ``rst_n`` high. At power-up no output is defined
-before edge 0, and the ready and valid outputs are 0 from the cycle after it.
+before edge 0, and every ready and valid output is 0 from the cycle after it.
 
 Reset drops whatever was in flight. AXI transfers that were accepted before
 reset get no response, and the DRAM contents are undefined afterwards because
@@ -93,9 +93,9 @@ before the reset.
 
 After reset the AXI ports accept bursts, but the arbiter grants nothing and
 the schedulers issue no DRAM command until ``CTRL.ENABLE`` is 1. An access
-presented in the first cycle after ``rst_n`` rises therefore waits two cycles
+presented in the first cycle after ``rst_n`` rises therefore waits one cycle
 for its ready, is accepted (as far as the port has room), waits, and is served
-once software sets ``CTRL.ENABLE``. APB accesses are served from edge *L* + 3
+once software sets ``CTRL.ENABLE``. APB accesses are served from edge *L* + 2
 on.
 
 Enable
