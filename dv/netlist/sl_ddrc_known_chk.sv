@@ -10,16 +10,18 @@ module sl_ddrc_known_chk #(
     input wire [CTRL_W-1:0] controls
 );
 
-  // The block is reset at the third edge that samples rst_n low, so every
-  // output has its reset value from then until reset ends. Outside reset the
-  // ready and valid outputs and irq are never unknown.
+  // The logic is reset from the edge after the first one that samples rst_n
+  // low, so every output has its reset value from then until reset ends. Once
+  // reset has taken effect the ready and valid outputs and irq are never
+  // unknown.
   int low_edges = 0;
+  bit reset_done = 0;
   int checks = 0;
   int errors = 0;
 
   always @(posedge clk) begin
     if (rst_n === 1'b0) begin
-      if (low_edges >= 3) begin
+      if (low_edges >= 2) begin
         checks++;
         if ($isunknown(outputs)) begin
           errors++;
@@ -28,15 +30,15 @@ module sl_ddrc_known_chk #(
       end
       low_edges++;
     end else begin
-      if (low_edges >= 3) begin
+      if (low_edges >= 2) reset_done = 1;
+      if (reset_done) begin
         checks++;
         if ($isunknown(controls)) begin
           errors++;
           if (errors <= 10) $error("[known] ready, valid or irq unknown: %b", controls);
         end
       end
-      if (rst_n !== 1'b1) low_edges = 0;
-      else if (low_edges > 0 && low_edges < 3) low_edges = 0;
+      low_edges = 0;
     end
   end
 
