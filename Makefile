@@ -10,7 +10,8 @@ TOP_LIST   := $(wildcard dv/tests/top.list)
 PYTHON     ?= python3
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top \
-        test-regs test-ecc-vectors test-sim model mutants-prove syn pnr pnr-table mutants formal ci clean
+        test-regs test-ecc-vectors test-sim model mutants-prove syn pnr pnr-table mutants formal ci clean \
+        eqcheck test-netlist
 
 all: lint elab test
 
@@ -112,6 +113,16 @@ pnr-table:
 	for unit in $(PNR_SELECT); do \
 	  $(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$$unit $$unit $$header || status=1; header=; \
 	done; exit $$status
+
+# Equivalence of every unit's netlist with its RTL, and of the top's own logic
+# with the units as black boxes, outside CI (one line per unit)
+eqcheck:
+	bash tools/eqcheck.sh $(BUILD)/eq
+
+# Boot, sequential and random traffic and a mid-traffic reset on the netlist of
+# make syn, from unknown state, outside CI; fails when the netlist is missing
+test-netlist:
+	SIM="$(SIM)" bash tools/netlist_sim.sh $(BUILD)/syn/$(TOP).syn.v
 
 # Mutants of the units whose tests pass
 mutants:
