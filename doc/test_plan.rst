@@ -404,6 +404,18 @@ checker runs in every test. Each test is in ``dv/unit/sched/tests.list``.
      - a refresh request withdrawn 0 to 15 cycles after it is made issues no
        REF and no done, and a forced REFsb issues within 40 cycles under a
        column stream to the other banks of its rank
+   * - ``sched_retry_hold``
+     - reads to banks outside a forced REFsb keep issuing while a retry waits
+       for that REFsb and its tRFCsb, and the retry's RD follows the REF
+       within ``RFCSB + RCD + 16`` cycles
+   * - ``sched_ref_hits``, ``sched_ref_beside_hits``
+     - a refresh that is not forced closes banks with queued row hits within
+       ``RAS + RP + 20`` cycles of its request, and one whose banks are idle
+       issues within 12 cycles beside an RD stream to its rank
+   * - ``sched_drain_reads``
+     - streaming reads under writes past ``WR_CAP`` reach their RD within
+       ``STREAM_CAP + WR_MIN_BURST x (WR + RP + RCD) + 8 x CCD_L + RCD``
+       cycles of their insert
    * - ``sched_scrub_wb``
      - a scrub write-back dropped behind a queued host write, inserted, and
        dropped by a host write to its line inserted while it waits
