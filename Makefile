@@ -51,11 +51,17 @@ test-top:
 # Selected top-level tests under Verilator, after its build (VL_LIST picks the list)
 VL_LIST ?= dv/tests/top_verilator.list
 
-.PHONY: test-top-verilator
+.PHONY: test-top-verilator coverage
 test-top-verilator:
 	VERILATOR_OUT=$(BUILD)/verilator bash dv/verilator/build.sh
 	VERILATOR_OUT=$(BUILD)/verilator SIM="bash dv/verilator/run.sh" \
 	  TEST_OUT=$(BUILD)/verilator/test bash dv/run_tests.sh $(VL_LIST)
+
+# Line, branch and functional coverage of the RTL over COV_LIST on one Verilator build
+COV_LIST ?= dv/tests/top.list
+
+coverage:
+	COVERAGE_OUT=$(BUILD)/coverage bash dv/coverage/run.sh $(COV_LIST)
 
 test-%:
 	SIM="$(SIM)" bash dv/run_tests.sh dv/unit/$*/tests.list

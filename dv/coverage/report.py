@@ -1,0 +1,219 @@
+#!/usr/bin/env python3
+"""Line, branch and functional coverage of the RTL from a merged Verilator coverage file."""
+
+import argparse
+import collections
+import re
+import sys
+
+UNITS = [
+    ("sl_port", r"sl_port.*"),
+    ("sl_amap", r"sl_amap"),
+    ("sl_qos", r"sl_qos.*"),
+    ("sl_sched", r"sl_sched.*"),
+    ("sl_bank", r"sl_bank.*"),
+    ("sl_ecc", r"sl_ecc.*"),
+    ("sl_phy", r"sl_phy"),
+    ("sl_init", r"sl_init"),
+    ("sl_csr", r"sl_csr"),
+    ("sl_rtn_xbar", r"sl_rtn_xbar"),
+    ("sl_ref", r"sl_ref"),
+    ("sl_rh", r"sl_rh.*"),
+    ("sl_ras", r"sl_ras.*"),
+    ("sl_ram_1r1w", r"sl_ram_1r1w"),
+    ("sl_sync", r"sl_sync"),
+    ("sl_lowest_one", r"sl_lowest_one"),
+    ("sl_ddrc", r"sl_ddrc"),
+]
+LINE_TARGET = 95.0
+BRANCH_TARGET = 90.0
+BRANCH_ARMS = {"if", "else", "elsif", "case"}
+
+
+def unit_of(path):
+    match = re.search(r"(?:^|/)rtl/([A-Za-z0-9_]+)\.v$", path)
+    if not match:
+        return None
+    for unit, pattern in UNITS:
+        if re.fullmatch(pattern, match.group(1)):
+            return unit
+    return None
+
+
+def parse_point(text):
+    fields = {}
+    for item in text.split("\x01")[1:]:
+        key, _, value = item.partition("\x02")
+        fields[key] = value
+    return fields
+
+
+def line_set(spec, first):
+    lines = set()
+    for part in (spec or str(first)).split(","):
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def read_points(path):
+    points = []
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="latin-1") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            match = pattern.match(text)
+            if not match:
+                sys.exit(f"{path}:{number}: unparsed coverage line")
+            points.append((parse_point(match.group(1)), int(match.group(2))))
+    return points
+
+
+def read_waivers(path):
+    waivers = {}
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 2)
+            if len(parts) < 3 or parts[0] not in ("line", "branch", "bin"):
+                sys.exit(f"{path}:{number}: expected 'line|branch|bin WHERE REASON'")
+            waivers[(parts[0], parts[1])] = [parts[2], number, False]
+    return waivers
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("coverage")
+    parser.add_argument("--waivers", required=True)
+    parser.add_argument("--rtl", required=True, help="file list of the RTL")
+    parser.add_argument("--detail", action="store_true", help="list every line and branch not hit")
+    args = parser.parse_args()
+
+    # Units whose files hold no procedural block and no conditional have no points to count
+    procedural = collections.defaultdict(bool)
+    with open(args.rtl, encoding="utf-8") as handle:
+        for text in handle:
+            source = text.strip()
+            if source.endswith(".v") and unit_of(source):
+                with open(source, encoding="utf-8") as rtl:
+                    body = rtl.read()
+                procedural[unit_of(source)] |= bool(re.search(r"\balways\b|\?", body))
+
+    points = read_points(args.coverage)
+    waivers = read_waivers(args.waivers)
+    lines = collections.defaultdict(int)
+    branches = collections.defaultdict(int)
+    bins = collections.defaultdict(int)
+    for fields, count in points:
+        kind = fields.get("page", "").split("/")[0]
+        if kind == "v_covergroup":
+            bins[fields["h"]] += count
+            continue
+        if kind not in ("v_line", "v_branch"):
+            continue
+        source = re.sub(r"^.*?(rtl/)", r"\1", fields["f"])
+        if unit_of(source) is None:
+            continue
+        first = int(fields["l"])
+        if kind == "v_line":
+            for line in line_set(fields.get("S"), first):
+                lines[(source, line)] = max(lines[(source, line)], count)
+        if kind == "v_branch" or fields.get("o") in BRANCH_ARMS:
+            where = f"{source}:{first}:{fields.get('o')}:{fields.get('n', '0')}"
+            branches[where] += count
+
+    failed = []
+    totals = collections.defaultdict(lambda: [0, 0, 0, 0, 0, 0])
+    misses = []
+    for (source, line), count in sorted(lines.items()):
+        unit = unit_of(source)
+        waiver = waivers.get(("line", f"{source}:{line}"))
+        total = totals[unit]
+        if waiver:
+            waiver[2] = True
+            total[2] += 1
+            if count:
+                failed.append(f"stale waiver, line hit {count} times: line {source}:{line}")
+            continue
+        total[0] += 1
+        total[1] += count > 0
+        if not count:
+            misses.append(f"line   {source}:{line}")
+    for where, count in sorted(branches.items()):
+        source = where.split(":")[0]
+        unit = unit_of(source)
+        waiver = waivers.get(("branch", where))
+        total = totals[unit]
+        if waiver:
+            waiver[2] = True
+            total[5] += 1
+            if count:
+                failed.append(f"stale waiver, branch hit {count} times: branch {where}")
+            continue
+        total[3] += 1
+        total[4] += count > 0
+        if not count:
+            misses.append(f"branch {where}")
+
+    print("Line and branch coverage of the RTL (waived points left out of the figures)")
+    print(f"{'unit':14} {'lines':>13} {'%':>6} {'waived':>6}  {'branches':>13} {'%':>6} {'waived':>6}")
+    for unit, _ in UNITS:
+        total = totals.get(unit)
+        if total is None or total[0] + total[2] == 0:
+            if procedural[unit]:
+                failed.append(f"no coverage points for unit {unit}")
+                print(f"{unit:14} no coverage points")
+            else:
+                print(f"{unit:14} no procedural code, nothing to count")
+            continue
+        line_pct = 100.0 * total[1] / total[0] if total[0] else 100.0
+        branch_pct = 100.0 * total[4] / total[3] if total[3] else 100.0
+        print(f"{unit:14} {total[1]:>6}/{total[0]:<6} {line_pct:6.1f} {total[2]:>6}  "
+              f"{total[4]:>6}/{total[3]:<6} {branch_pct:6.1f} {total[5]:>6}")
+        if line_pct < LINE_TARGET:
+            failed.append(f"{unit}: line coverage {line_pct:.1f}% below {LINE_TARGET}%")
+        if branch_pct < BRANCH_TARGET:
+            failed.append(f"{unit}: branch coverage {branch_pct:.1f}% below {BRANCH_TARGET}%")
+
+    print()
+    print("Functional coverage bins (count, waiver)")
+    if not bins:
+        failed.append("no functional coverage bins in the coverage file")
+    for name, count in sorted(bins.items()):
+        waiver = waivers.get(("bin", name))
+        note = ""
+        if waiver:
+            waiver[2] = True
+            note = f"  waived: {waiver[0]}"
+            if count:
+                failed.append(f"stale waiver, bin hit {count} times: bin {name}")
+        elif not count:
+            failed.append(f"bin not hit: {name}")
+        print(f"{count:>10}  {name}{note}")
+
+    for (kind, where), (reason, number, used) in sorted(waivers.items(), key=lambda w: w[1][1]):
+        if not used:
+            failed.append(f"stale waiver, no such point: {kind} {where} (waiver line {number})")
+
+    if args.detail and misses:
+        print()
+        print("Not hit and not waived")
+        for miss in misses:
+            print(f"  {miss}")
+
+    print()
+    if failed:
+        for message in failed:
+            print(f"FAIL {message}")
+        print(f"coverage: {len(failed)} failures")
+        return 1
+    print("coverage: every unit at target, every bin hit or waived")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

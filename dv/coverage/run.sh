@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# Line, branch and functional coverage of the RTL over the top-level tests.
+#
+# Usage: dv/coverage/run.sh [LIST...]   (from the repository root; default dv/tests/top.list)
+# COVERAGE_OUT names the build folder (default build/coverage), JOBS the parallel tests,
+# VERILATOR_JOBS the C++ compile jobs. COVERAGE_SKIP_BUILD=1 reuses the last build.
+set -u
+out=${COVERAGE_OUT:-build/coverage}
+lists=("$@")
+[ ${#lists[@]} -eq 0 ] && lists=(dv/tests/top.list)
+start=$(date +%s)
+
+if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
+  VERILATOR_OUT="$out" VERILATOR_EXTRA="--coverage-line --coverage-user dv/coverage/coverage.vlt" \
+    bash dv/verilator/build.sh || exit 1
+fi
+built=$(date +%s)
+
+# One coverage file per test
+rm -rf "$out/dat"
+mkdir -p "$out/dat"
+VERILATOR_OUT="$out" COVERAGE_DAT="$out/dat" SIM="bash dv/coverage/sim.sh" TEST_OUT="$out/test" \
+  bash dv/run_tests.sh "${lists[@]}"
+tests_status=$?
+ran=$(date +%s)
+
+dat_count=$(find "$out/dat" -name '*.dat' | wc -l)
+test_count=$(grep -hv '^\s*#' "${lists[@]}" | awk 'NF' | wc -l)
+if [ "$dat_count" -ne "$test_count" ]; then
+  echo "coverage files: $dat_count for $test_count tests"
+  tests_status=1
+fi
+
+verilator_coverage --write "$out/merged.dat" "$out"/dat/*.dat > "$out/merge.log" 2>&1 || {
+  cat "$out/merge.log"
+  echo "merge failed"
+  exit 1
+}
+rm -rf "$out/annotated"
+verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" > /dev/null 2>&1
+
+python3 dv/coverage/report.py "$out/merged.dat" --waivers dv/coverage/waivers.txt --rtl rtl/sl_ddrc.f \
+  --detail > "$out/report.txt"
+report_status=$?
+cat "$out/report.txt"
+echo "coverage wall time: $((built - start)) s build, $((ran - built)) s tests, $(($(date +%s) - ran)) s merge and report"
+[ $tests_status -eq 0 ] && [ $report_status -eq 0 ]

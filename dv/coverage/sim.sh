@@ -1,0 +1,16 @@
+#!/usr/bin/env bash
+# Runs one test on the coverage build and keeps its coverage file, named after the test's
+# plusargs and seed, in COVERAGE_DAT.
+set -u
+name=""
+seed=1
+previous=""
+for arg in "$@"; do
+  case "$arg" in
+    +*) name="${name}_${arg#+}" ;;
+  esac
+  [ "$previous" = --seed ] && seed=$arg
+  previous=$arg
+done
+name=$(echo "s${seed}${name}" | tr -c 'A-Za-z0-9_=\n' '_' | tr '=' '_')
+exec bash dv/verilator/run.sh "$@" +verilator+coverage+file+"${COVERAGE_DAT:?}/${name}.dat"
