@@ -26,9 +26,16 @@ dv/checkers/sl_ref_bind.sv
 dv/checkers/sl_rh_bind.sv
 dv/checkers/sl_rtn_xbar_bind.sv
 dv/checkers/sl_sched_bind.sv
+dv/checkers/sl_port_cov.sv
+dv/checkers/sl_qos_cov.sv
+dv/checkers/sl_ref_cov.sv
+dv/checkers/sl_rh_cov.sv
+dv/checkers/sl_sched_cov.sv
 dv/tb/sl_tb_ecc_model.sv
 dv/tb/sl_tb_ref_model.sv
 dv/tb/sl_tb_axi_master.sv
 dv/tb/sl_tb_apb_master.sv
 dv/tb/sl_tb_ddr5_model.sv
+dv/tb/sl_tb_dfi_cov.sv
+dv/tb/sl_tb_axi_cov.sv
 dv/tb/tb_top.sv

@@ -209,6 +209,40 @@ module tb_top;
       .pslverr(s_apb_pslverr)
   );
 
+  // Functional coverage at the ports
+  sl_tb_dfi_cov #(
+      .SC(0)
+  ) u_dfi0_cov (
+      .clk       (clk),
+      .cmd0_valid(m_dfi0_cmd0_valid),
+      .cmd0_cmd  (m_dfi0_cmd0_cmd),
+      .cmd0_cs   (m_dfi0_cmd0_cs),
+      .cmd0_ab   (m_dfi0_cmd0_ab),
+      .cmd1_valid(m_dfi0_cmd1_valid),
+      .cmd1_cmd  (m_dfi0_cmd1_cmd),
+      .cmd1_cs   (m_dfi0_cmd1_cs)
+  );
+
+  sl_tb_dfi_cov #(
+      .SC(1)
+  ) u_dfi1_cov (
+      .clk       (clk),
+      .cmd0_valid(m_dfi1_cmd0_valid),
+      .cmd0_cmd  (m_dfi1_cmd0_cmd),
+      .cmd0_cs   (m_dfi1_cmd0_cs),
+      .cmd0_ab   (m_dfi1_cmd0_ab),
+      .cmd1_valid(m_dfi1_cmd1_valid),
+      .cmd1_cmd  (m_dfi1_cmd1_cmd),
+      .cmd1_cs   (m_dfi1_cmd1_cs)
+  );
+
+  sl_tb_axi_cov u_axi_cov (
+      .clk   (clk),
+      .rst_n (dut_rst_n),
+      .rvalid({s_axi5_rvalid, s_axi4_rvalid, s_axi3_rvalid, s_axi2_rvalid, s_axi1_rvalid, s_axi0_rvalid}),
+      .rready({s_axi5_rready, s_axi4_rready, s_axi3_rready, s_axi2_rready, s_axi1_rready, s_axi0_rready})
+  );
+
   // Testbench checks and totals. The counts live in a class because Verilator copies a module
   // function into every call site, and a class method is compiled once; with thousands of
   // checks the copies alone made the C++ too large to compile in reasonable time.
