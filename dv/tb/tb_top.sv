@@ -360,13 +360,18 @@ module tb_top;
   `include "sl_tb_tests_refresh.svh"
   `include "sl_tb_tests_row_hammer.svh"
   `include "sl_tb_tests_reliability.svh"
+  `include "sl_tb_tests_cover.svh"
 
   initial begin
     model = new();
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "boot";
     void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
     $display("[tb] test %s", test_name);
-    run_test(test_name);
+    if (test_name.substr(0, 5) == "cover_") begin
+      bit found;
+      run_cover_test(test_name, found);
+      if (!found) fail($sformatf("unknown test %s", test_name));
+    end else run_test(test_name);
     finish_test();
   end
 
