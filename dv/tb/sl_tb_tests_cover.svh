@@ -73,6 +73,73 @@ task automatic test_cover_rh_edge_rows();
   finish_hammer(b);
 endtask
 
+// Init steps aimed at one rank each, checked on the DFI against the table
+task automatic test_cover_init_ranks();
+  init_table[2].ranks = 1;
+  init_table[3].ranks = 2;
+  init_table[5].ranks = 1;
+  apply_reset();
+  boot(0);
+  for (int sc = 0; sc < 2; sc++) begin
+    int index = 0;
+    check_init_log(sc, index);
+  end
+  csr_write(`SL_CSR_CTRL, 32'h1);
+  begin
+    sl_tb_burst w = write_burst(5, 40'h2000, 1);
+    wait_done(w);
+    void'(read_burst(5, 40'h2000, 1));
+    wait_idle();
+  end
+  check_port_counters(6'h20);
+endtask
+
+// Reads and writes past the range of the map on every port answer DECERR
+task automatic test_cover_decerr_ports();
+  bit [39:0] top;
+  apply_reset();
+  boot();
+  top = 40'h1 << model.map.range_bits();
+  for (int p = 0; p < 6; p++) begin
+    sl_tb_burst w = write_burst(p, top + 128 * p, 1);
+    sl_tb_burst r = read_burst(p, top + 128 * p, 1);
+    wait_done(w);
+    wait_done(r);
+    check(w.resp == 3, $sformatf("port %0d: write past the map answered %0d", p, w.resp));
+    check(r.got_decerr, $sformatf("port %0d: read past the map without DECERR", p));
+  end
+  wait_idle();
+  check_port_counters();
+endtask
+
+function automatic void set_r_stall(int port, bit stall);
+  case (port)
+    0: u_axi0.r_stall = stall;
+    1: u_axi1.r_stall = stall;
+    2: u_axi2.r_stall = stall;
+    3: u_axi3.r_stall = stall;
+    4: u_axi4.r_stall = stall;
+    default: u_axi5.r_stall = stall;
+  endcase
+endfunction
+
+// Each port in turn holds its R channel while another port reads and writes
+task automatic test_cover_r_stall_ports();
+  apply_reset();
+  boot();
+  for (int p = 0; p < 6; p++) begin
+    int other = (p + 1) % 6;
+    set_r_stall(p, 1);
+    for (int i = 0; i < 8; i++) void'(read_burst(p, 40'h4_0000 + 40'h1000 * p + 256 * i, 3));
+    random_traffic(other, 40, 50, 40'h6_0000, 40'h4000);
+    wait_idle(6'h1 << other);
+    check(!port_idle(p), $sformatf("port %0d finished its reads with R stalled", p));
+    set_r_stall(p, 0);
+    wait_idle();
+  end
+  check_port_counters();
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1;
   case (name)
@@ -83,6 +150,18 @@ task automatic run_cover_test(string name, output bit found);
     "cover_rh_edge_rows":
     fork
       test_cover_rh_edge_rows();
+    join
+    "cover_init_ranks":
+    fork
+      test_cover_init_ranks();
+    join
+    "cover_decerr_ports":
+    fork
+      test_cover_decerr_ports();
+    join
+    "cover_r_stall_ports":
+    fork
+      test_cover_r_stall_ports();
     join
     default: found = 0;
   endcase
