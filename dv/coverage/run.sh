@@ -4,6 +4,8 @@
 # Usage: dv/coverage/run.sh [LIST...]   (from the repository root; default dv/tests/top.list)
 # COVERAGE_OUT names the build folder (default build/coverage), JOBS the parallel tests,
 # VERILATOR_JOBS the C++ compile jobs. COVERAGE_SKIP_BUILD=1 reuses the last build.
+# COVERAGE_UNITS names the unit benches (dv/unit/NAME) that are built and run as well, for
+# the lines that the top level cannot reach.
 set -u
 out=${COVERAGE_OUT:-build/coverage}
 lists=("$@")
@@ -14,6 +16,16 @@ if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
   VERILATOR_OUT="$out" VERILATOR_EXTRA="--coverage-line --coverage-user dv/coverage/coverage.vlt" \
     bash dv/verilator/build.sh || exit 1
 fi
+
+# Unit benches, each on a build of its own
+units=${COVERAGE_UNITS-}
+for unit in $units; do
+  if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
+    VERILATOR_OUT="$out/unit_$unit" VERILATOR_FILES="dv/unit/$unit/files.f" \
+      VERILATOR_TOP="tb_sl_$unit" VERILATOR_EXTRA="--coverage-line dv/coverage/coverage.vlt" \
+      bash dv/verilator/build.sh || exit 1
+  fi
+done
 built=$(date +%s)
 
 # One coverage file per test
@@ -22,6 +34,11 @@ mkdir -p "$out/dat"
 VERILATOR_OUT="$out" COVERAGE_DAT="$out/dat" SIM="bash dv/coverage/sim.sh" TEST_OUT="$out/test" \
   bash dv/run_tests.sh "${lists[@]}"
 tests_status=$?
+for unit in $units; do
+  VERILATOR_OUT="$out/unit_$unit" COVERAGE_DAT="$out/dat" SIM="bash dv/coverage/sim.sh" \
+    TEST_OUT="$out/test_$unit" bash dv/run_tests.sh "dv/unit/$unit/tests.list" || tests_status=1
+  lists+=("dv/unit/$unit/tests.list")
+done
 ran=$(date +%s)
 
 dat_count=$(find "$out/dat" -name '*.dat' | wc -l)

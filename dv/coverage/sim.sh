@@ -4,13 +4,15 @@
 set -u
 name=""
 seed=1
+top=""
 previous=""
 for arg in "$@"; do
   case "$arg" in
     +*) name="${name}_${arg#+}" ;;
   esac
   [ "$previous" = --seed ] && seed=$arg
+  [ "$previous" = --top ] && top=$arg
   previous=$arg
 done
-name=$(echo "s${seed}${name}" | tr -c 'A-Za-z0-9_=\n' '_' | tr '=' '_')
+name=$(echo "${top}_s${seed}${name}" | tr -c 'A-Za-z0-9_=\n' '_' | tr '=' '_')
 exec bash dv/verilator/run.sh "$@" +verilator+coverage+file+"${COVERAGE_DAT:?}/${name}.dat"

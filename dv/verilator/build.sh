@@ -1,13 +1,16 @@
 #!/usr/bin/env bash
-# Builds the top-level testbench under Verilator (timing mode, assertions on).
+# Builds the top-level testbench, or a unit bench, under Verilator (timing mode, assertions on).
 #
 # Usage: dv/verilator/build.sh   (from the repository root)
-# VERILATOR_OUT names the build folder (default build/verilator), VERILATOR_JOBS the C++
+# VERILATOR_FILES and VERILATOR_TOP name the bench (default dv/tb/files.f and tb_top),
+# VERILATOR_OUT the build folder (default build/verilator), VERILATOR_JOBS the C++
 # compile jobs (default 2), VERILATOR_OPT the C++ optimization (default -O0) and
 # VERILATOR_EXTRA adds options, for example the coverage ones.
 set -eu
 out=${VERILATOR_OUT:-build/verilator}
 jobs=${VERILATOR_JOBS:-2}
+files=${VERILATOR_FILES:-dv/tb/files.f}
+top=${VERILATOR_TOP:-tb_top}
 mkdir -p "$out"
 start=$(date +%s)
 
@@ -17,7 +20,7 @@ verilator --main --exe --timing --assert \
   -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
   --unroll-count 4 --unroll-stmts 200 \
-  -f dv/tb/files.f --top-module tb_top -Mdir "$out/obj" -o Vtb_top \
+  -f "$files" --top-module "$top" -Mdir "$out/obj" -o "V$top" \
   ${VERILATOR_EXTRA:-} > "$out/build.log" 2>&1 || {
   tail -n 40 "$out/build.log"
   echo "Verilator failed ($out/build.log)"
@@ -31,7 +34,7 @@ verilated=$(date +%s)
 # of C++, so it is compiled without optimization by default (VERILATOR_OPT): the compile time
 # dominates for the few tests that run on this build.
 opt=${VERILATOR_OPT:--O0}
-make -C "$out/obj" -f Vtb_top.mk -j "$jobs" OPT_FAST="$opt" OPT_SLOW=-O0 OPT_GLOBAL="$opt" \
+make -C "$out/obj" -f "V$top.mk" -j "$jobs" OPT_FAST="$opt" OPT_SLOW=-O0 OPT_GLOBAL="$opt" \
   >> "$out/build.log" 2>&1 || {
   tail -n 40 "$out/build.log"
   echo "C++ compile failed ($out/build.log)"

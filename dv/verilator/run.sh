@@ -3,16 +3,18 @@
 # dv/run_tests.sh gives: -f FILES --top TOP --seed N [+plusarg ...]
 set -u
 out=${VERILATOR_OUT:-build/verilator}
-binary="$out/obj/Vtb_top"
+top=tb_top
 seed=1
 args=()
 while [ $# -gt 0 ]; do
   case "$1" in
-    -f | --top) shift 2 ;;
+    -f) shift 2 ;;
+    --top) top=$2; shift 2 ;;
     --seed) seed=$2; shift 2 ;;
     *) args+=("$1"); shift ;;
   esac
 done
+binary="$out/obj/V$top"
 if [ ! -x "$binary" ]; then
   echo "no Verilator build at $binary (run dv/verilator/build.sh)"
   exit 1
