@@ -57,11 +57,13 @@ test-top-verilator:
 	VERILATOR_OUT=$(BUILD)/verilator SIM="bash dv/verilator/run.sh" \
 	  TEST_OUT=$(BUILD)/verilator/test bash dv/run_tests.sh $(VL_LIST)
 
-# Line, branch and functional coverage of the RTL over COV_LIST on one Verilator build
-COV_LIST ?= dv/tests/top.list
+# Line, branch and functional coverage of the RTL over COV_LIST on one Verilator build, with
+# the unit benches of COV_UNITS on builds of their own
+COV_LIST  ?= dv/tests/top.list
+COV_UNITS ?= amap bank csr ecc init phy port qos ras ref rh sched xbar
 
 coverage:
-	COVERAGE_OUT=$(BUILD)/coverage bash dv/coverage/run.sh $(COV_LIST)
+	COVERAGE_OUT=$(BUILD)/coverage COVERAGE_UNITS="$(COV_UNITS)" bash dv/coverage/run.sh $(COV_LIST)
 
 test-%:
 	SIM="$(SIM)" bash dv/run_tests.sh dv/unit/$*/tests.list
