@@ -140,6 +140,25 @@ task automatic test_cover_r_stall_ports();
   check_port_counters();
 endtask
 
+// The widest map, 18 row bits, with lines on the highest rows of both subchannels
+task automatic test_cover_map_all_rows();
+  int rows[4] = '{18'h3FFFF, 18'h20001, 18'h1FFFF, 0};
+  sl_tb_burst w[8];
+  sl_tb_burst r[8];
+  model.map.row_bits = 18;
+  apply_reset();
+  boot();
+  for (int i = 0; i < 8; i++) w[i] = write_burst(5, address_at(i % 2, i / 4, 3, 1, rows[i%4], 9), 1);
+  for (int i = 0; i < 8; i++) wait_done(w[i]);
+  for (int i = 0; i < 8; i++) r[i] = read_burst(4, address_at(i % 2, i / 4, 3, 1, rows[i%4], 9), 1);
+  for (int i = 0; i < 8; i++) begin
+    wait_done(r[i]);
+    check_line_read(r[i], merged_line(0, w[i]), 0, $sformatf("row 0x%05h", rows[i%4]));
+  end
+  wait_idle();
+  check_port_counters();
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1;
   case (name)
@@ -162,6 +181,10 @@ task automatic run_cover_test(string name, output bit found);
     "cover_r_stall_ports":
     fork
       test_cover_r_stall_ports();
+    join
+    "cover_map_all_rows":
+    fork
+      test_cover_map_all_rows();
     join
     default: found = 0;
   endcase
