@@ -61,7 +61,28 @@ module sl_port_cov (
   } port_event_e;
 
   covergroup cg_port with function sample (port_event_e event_kind, int port_index);
-    cp_event: coverpoint event_kind;
+    cp_event: coverpoint event_kind {
+      bins ar_incr = {AR_INCR};
+      bins ar_wrap = {AR_WRAP};
+      bins ar_fixed = {AR_FIXED};
+      bins ar_len_1 = {AR_LEN_1};
+      bins ar_len_2_to_15 = {AR_LEN_2_TO_15};
+      bins ar_len_16_or_more = {AR_LEN_16_OR_MORE};
+      bins ar_narrow = {AR_NARROW};
+      bins ar_decerr = {AR_DECERR};
+      bins aw_incr = {AW_INCR};
+      bins aw_wrap = {AW_WRAP};
+      bins aw_fixed = {AW_FIXED};
+      bins aw_len_1 = {AW_LEN_1};
+      bins aw_len_2_to_15 = {AW_LEN_2_TO_15};
+      bins aw_len_16_or_more = {AW_LEN_16_OR_MORE};
+      bins aw_narrow = {AW_NARROW};
+      bins aw_decerr = {AW_DECERR};
+      bins fw_commit_backpressured = {FW_COMMIT_BACKPRESSURED};
+      bins line_ahead_of_1 = {LINE_AHEAD_OF_1};
+      bins line_ahead_of_2_to_3 = {LINE_AHEAD_OF_2_TO_3};
+      bins line_ahead_of_4_or_more = {LINE_AHEAD_OF_4_OR_MORE};
+    }
     cp_port: coverpoint port_index {bins port[] = {[0 : 5]};}
     x_event_port: cross cp_event, cp_port;
   endgroup

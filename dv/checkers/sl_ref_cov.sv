@@ -35,7 +35,16 @@ module sl_ref_cov (
   } ref_event_e;
 
   covergroup cg_ref with function sample (ref_event_e event_kind, int subchannel);
-    cp_event: coverpoint event_kind;
+    cp_event: coverpoint event_kind {
+      bins forced_refab_at_cap = {FORCED_REFAB_AT_CAP};
+      bins forced_refsb_at_cap = {FORCED_REFSB_AT_CAP};
+      bins refsb_ahead_of_rfm = {REFSB_AHEAD_OF_RFM};
+      bins window_refab = {WINDOW_REFAB};
+      bins pulled_in_refab = {PULLED_IN_REFAB};
+      bins postponed_refsb = {POSTPONED_REFSB};
+      bins postponed_refab = {POSTPONED_REFAB};
+      bins cap_at_frame_start = {CAP_AT_FRAME_START};
+    }
     cp_sc: coverpoint subchannel {bins sc0 = {0}; bins sc1 = {1};}
     x_event_sc: cross cp_event, cp_sc;
   endgroup

@@ -34,7 +34,14 @@ module sl_rh_cov (
   } rh_event_e;
 
   covergroup cg_rh with function sample (rh_event_e event_kind, int subchannel);
-    cp_event: coverpoint event_kind;
+    cp_event: coverpoint event_kind {
+      bins rfmsb_at_imt = {RFMSB_AT_IMT};
+      bins rfmsb_at_mmt = {RFMSB_AT_MMT};
+      bins victim_row_below = {VICTIM_ROW_BELOW};
+      bins victim_row_above = {VICTIM_ROW_ABOVE};
+      bins aggressor_first_row = {AGGRESSOR_FIRST_ROW};
+      bins aggressor_last_row = {AGGRESSOR_LAST_ROW};
+    }
     cp_sc: coverpoint subchannel {bins sc0 = {0}; bins sc1 = {1};}
     x_event_sc: cross cp_event, cp_sc;
   endgroup

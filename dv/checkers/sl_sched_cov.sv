@@ -71,7 +71,27 @@ module sl_sched_cov (
   } sched_event_e;
 
   covergroup cg_sched with function sample (sched_event_e event_kind, int subchannel);
-    cp_event: coverpoint event_kind;
+    cp_event: coverpoint event_kind {
+      bins rq_full = {RQ_FULL};
+      bins wq_full = {WQ_FULL};
+      bins drain_high_watermark = {DRAIN_HIGH_WATERMARK};
+      bins drain_end_low_watermark = {DRAIN_END_LOW_WATERMARK};
+      bins drain_end_aged_read = {DRAIN_END_AGED_READ};
+      bins aged_stream_read = {AGED_STREAM_READ};
+      bins aged_best_effort_read = {AGED_BEST_EFFORT_READ};
+      bins aged_write = {AGED_WRITE};
+      bins read_row_hit = {READ_ROW_HIT};
+      bins read_row_miss = {READ_ROW_MISS};
+      bins read_row_conflict = {READ_ROW_CONFLICT};
+      bins write_row_hit = {WRITE_ROW_HIT};
+      bins write_row_miss = {WRITE_ROW_MISS};
+      bins write_row_conflict = {WRITE_ROW_CONFLICT};
+      bins forward_while_draining = {FORWARD_WHILE_DRAINING};
+      bins rfm_on_stream_hits = {RFM_ON_STREAM_HITS};
+      bins stream_ue_first_read = {STREAM_UE_FIRST_READ};
+      bins stream_ue_retry = {STREAM_UE_RETRY};
+      bins poison_write = {POISON_WRITE};
+    }
     cp_sc: coverpoint subchannel {bins sc0 = {0}; bins sc1 = {1};}
     x_event_sc: cross cp_event, cp_sc;
   endgroup
@@ -100,8 +120,24 @@ module sl_sched_cov (
   } ecc_source_e;
 
   covergroup cg_ecc with function sample (ecc_outcome_e outcome, ecc_source_e source);
-    cp_outcome: coverpoint outcome;
-    cp_source: coverpoint source;
+    cp_outcome: coverpoint outcome {
+      bins clean = {CLEAN};
+      bins ce_device0 = {CE_DEVICE0};
+      bins ce_device1 = {CE_DEVICE1};
+      bins ce_device2 = {CE_DEVICE2};
+      bins ce_device3 = {CE_DEVICE3};
+      bins ce_device4 = {CE_DEVICE4};
+      bins ce_device5 = {CE_DEVICE5};
+      bins ce_device6 = {CE_DEVICE6};
+      bins ce_device7 = {CE_DEVICE7};
+      bins ce_device8 = {CE_DEVICE8};
+      bins ce_device9 = {CE_DEVICE9};
+      bins misaddressed = {MISADDRESSED};
+      bins uncorrectable = {UNCORRECTABLE};
+    }
+    cp_source: coverpoint source {
+      bins host_read = {HOST_READ}; bins retry = {RETRY}; bins scrub = {SCRUB};
+    }
     x_outcome_source: cross cp_outcome, cp_source;
   endgroup
 
