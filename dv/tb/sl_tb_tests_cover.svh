@@ -159,6 +159,25 @@ task automatic test_cover_map_all_rows();
   check_port_counters();
 endtask
 
+// Reads and writes in turn to two rows of one bank, so that writes also meet held aggressors
+task automatic test_cover_rh_write_rows();
+  int rows[2];
+  int b = bank_index(0, 1, 2);
+  rows = '{0, (1 << model.map.row_bits) - 1};
+  rh_cfg1 = rh_cfg1_value(16);
+  apply_reset();
+  boot();
+  for (int i = 0; i < 600; i++) begin
+    bit [39:0] addr = address_at(0, 0, 1, 2, rows[i%2], i % 128);
+    while (port_outstanding(5) >= 2) @(posedge clk);
+    if (i % 3 == 2) void'(write_burst(5, addr, 1));
+    else void'(read_burst(5, addr, 1));
+    @(posedge clk);
+  end
+  wait_idle(6'h20);
+  finish_hammer(b);
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1;
   case (name)
@@ -185,6 +204,10 @@ task automatic run_cover_test(string name, output bit found);
     "cover_map_all_rows":
     fork
       test_cover_map_all_rows();
+    join
+    "cover_rh_write_rows":
+    fork
+      test_cover_rh_write_rows();
     join
     default: found = 0;
   endcase
