@@ -1,4 +1,7 @@
 // Functional coverage of an AXI port
+
+`include "sl_defs.vh"
+
 module sl_port_cov (
     input logic                       clk,
     input logic                       rst_n,

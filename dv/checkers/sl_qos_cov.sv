@@ -1,4 +1,7 @@
 // Functional coverage of the channel arbiter
+
+`include "sl_defs.vh"
+
 module sl_qos_cov (
     input logic                     clk,
     input logic                     rst_n,

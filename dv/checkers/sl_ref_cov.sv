@@ -1,4 +1,7 @@
 // Functional coverage of refresh
+
+`include "sl_defs.vh"
+
 module sl_ref_cov (
     input logic                            clk,
     input logic                            rst_n,

@@ -1,4 +1,7 @@
 // Functional coverage of row-hammer control
+
+`include "sl_defs.vh"
+
 module sl_rh_cov (
     input logic                 clk,
     input logic                 rst_n,

@@ -1,4 +1,7 @@
 // Functional coverage of the subchannel scheduler
+
+`include "sl_defs.vh"
+
 module sl_sched_cov (
     input logic                               clk,
     input logic                               rst_n,

@@ -1,4 +1,7 @@
 // Functional coverage of R-channel stalls across the six ports
+
+`include "sl_defs.vh"
+
 module sl_tb_axi_cov (
     input logic                     clk,
     input logic                     rst_n,

@@ -1,4 +1,7 @@
 // Functional coverage of the commands on one subchannel's DFI port
+
+`include "sl_defs.vh"
+
 module sl_tb_dfi_cov #(
     parameter int SC = 0
 ) (
