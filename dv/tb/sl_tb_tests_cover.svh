@@ -178,6 +178,38 @@ task automatic test_cover_rh_write_rows();
   finish_hammer(b);
 endtask
 
+// One row per bank and a tracker threshold of 1, so that every aggressor has no victim to refresh
+task automatic test_cover_rh_no_victims();
+  sl_tb_burst w[8];
+  sl_tb_burst r[8];
+  use_scrub_map();
+  rh_cfg1 = rh_cfg1_value(1);
+  apply_reset();
+  boot();
+  for (int i = 0; i < 8; i++) w[i] = write_burst(5, address_at(i % 2, 0, i, i % 4, 0, 3 * i), 1);
+  for (int i = 0; i < 8; i++) wait_done(w[i]);
+  for (int i = 0; i < 8; i++) r[i] = read_burst(4, address_at(i % 2, 0, i, i % 4, 0, 3 * i), 1);
+  for (int i = 0; i < 8; i++) begin
+    wait_done(r[i]);
+    check_line_read(r[i], merged_line(0, w[i]), 0, $sformatf("line %0d", i));
+  end
+  wait_dram_idle();
+  repeat (500) @(posedge clk);
+  // Row 0 is the only row, so both victims fall outside and no victim ACT reaches the DFI
+  for (int b = 0; b < 64; b++) begin
+    check(u_ddr0.victim_refreshes[b] == 0 && u_ddr1.victim_refreshes[b] == 0, $sformatf(
+          "bank %0d: a victim refresh with no row to refresh", b));
+  end
+  for (int i = 0; i < 8; i++) begin
+    int b = bank_index(0, i, i % 4);
+    int triggers = (i % 2) ? u_ddr1.mg_triggers[b] : u_ddr0.mg_triggers[b];
+    check(triggers >= 1, $sformatf("subchannel %0d bank %0d: row 0 never became an aggressor",
+                                   i % 2, b));
+  end
+  check_bank_counters();
+  check_port_counters();
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1;
   case (name)
@@ -208,6 +240,10 @@ task automatic run_cover_test(string name, output bit found);
     "cover_rh_write_rows":
     fork
       test_cover_rh_write_rows();
+    join
+    "cover_rh_no_victims":
+    fork
+      test_cover_rh_no_victims();
     join
     default: found = 0;
   endcase
