@@ -119,7 +119,10 @@ def main():
         if unit_of(source) is None:
             continue
         first = int(fields["l"])
-        if kind == "v_line":
+        # Statement lines are those of the blocks and of the if, else and case arms, which
+        # Verilator gives as line points or as branch points; a conditional operator is a branch
+        # point only.
+        if kind == "v_line" or fields.get("o") in BRANCH_ARMS:
             for line in line_set(fields.get("S"), first):
                 lines[(source, line)] = max(lines[(source, line)], count)
         if kind == "v_branch" or fields.get("o") in BRANCH_ARMS:
