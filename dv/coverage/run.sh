@@ -8,6 +8,8 @@
 # the lines that the top level cannot reach.
 set -u
 out=${COVERAGE_OUT:-build/coverage}
+# The coverage build runs several times slower than the normal one
+export TEST_TIMEOUT=${TEST_TIMEOUT:-3600}
 lists=("$@")
 [ ${#lists[@]} -eq 0 ] && lists=(dv/tests/top.list)
 start=$(date +%s)
