@@ -36,7 +36,8 @@ module sl_port_cov (
     string path;
     path = $sformatf("%m");
     for (int i = 0; i + 6 < path.len(); i++) begin
-      if (path.substr(i, i + 5) == "u_port") port = path[i+6] - "0";
+      if (path.substr(i, i + 5) == "u_port" && path[i+6] inside {["0" : "5"]})
+        port = path[i+6] - "0";
     end
   end
 
