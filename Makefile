@@ -63,11 +63,19 @@ soak:
 # Selected top-level tests under Verilator, after its build (VL_LIST picks the list)
 VL_LIST ?= dv/tests/top_verilator.list
 
-.PHONY: test-top-verilator
+.PHONY: test-top-verilator coverage
 test-top-verilator:
 	VERILATOR_OUT=$(BUILD)/verilator bash dv/verilator/build.sh
 	VERILATOR_OUT=$(BUILD)/verilator SIM="bash dv/verilator/run.sh" \
 	  TEST_OUT=$(BUILD)/verilator/test bash dv/run_tests.sh $(VL_LIST)
+
+# Line, branch and functional coverage of the RTL over COV_LIST on one Verilator build, with
+# the unit benches of COV_UNITS on builds of their own
+COV_LIST  ?= dv/tests/top.list
+COV_UNITS ?= amap bank csr ecc init phy port qos ras ref rh sched xbar
+
+coverage:
+	COVERAGE_OUT=$(BUILD)/coverage COVERAGE_UNITS="$(COV_UNITS)" bash dv/coverage/run.sh $(COV_LIST)
 
 test-%:
 	SIM="$(SIM)" bash dv/run_tests.sh dv/unit/$*/tests.list
