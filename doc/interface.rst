@@ -1725,8 +1725,6 @@ advances and wraps after slot ``FRAME_LEN - 1``. With no eligible requester
 and no charge the pointer stays where it is, except while a QoS commit is
 pending. Then it advances every cycle, so the frame always wraps and the
 commit lands. The frame therefore advances per admitted line, not per cycle.
-It also advances in a cycle in which the round robin holds its round (see
-`Weighted round robin`_).
 
 Weighted round robin
 ~~~~~~~~~~~~~~~~~~~~
@@ -1743,9 +1741,7 @@ limit: its entries in the read queues of both subchannels are at
 entry outstanding, and its bucket level is at least 256. This holds whether
 or not the port has a request up. While the round is held, the round robin
 grants nothing, so the ports that have spent their credit wait. Slot owners
-and mitigation charges still take their slots, and a slot that the round
-robin would have granted goes by unused, so that the slot pointer keeps
-moving and the streaming slots keep their pace. The round goes on as soon as
+and mitigation charges still take their slots. The round goes on as soon as
 the port drops below its limit, and it ends after at most 1023 cycles of
 waiting in a row, so that a port that never gets its entries back cannot
 stop the others. A port that waits only for room in a queue, or for its

@@ -200,7 +200,6 @@ module sl_qos (
   reg     [                NR-1:0] blocked;
   wire    [                NR-1:0] owner_hit;
   wire                             wrr_take;
-  wire                             wrr_hold;
   wire    [                NR-1:0] wrr_pick;
   wire    [                NR-1:0] grant;
   wire    [             NR*WW-1:0] credit;
@@ -498,16 +497,13 @@ module sl_qos (
       .blocked    (blocked),
       .take       (wrr_take),
       .pick       (wrr_pick),
-      .hold       (wrr_hold),
       .credit     (credit)
   );
 
   // Frame pointer. While a commit is pending the pointer moves every cycle, even with no
-  // eligible requester, so that the frame wraps and the commit lands. A slot in which the
-  // round robin holds its round goes by unused, so that the streaming slots keep their
-  // pace. The owner of the next slot is looked up from the registered pointer and kept
-  // decoded in a register.
-  assign advance = |grant | charge | qos_commit_req | wrr_hold;
+  // eligible requester, so that the frame wraps and the commit lands. The owner of the next
+  // slot is looked up from the registered pointer and kept decoded in a register.
+  assign advance = |grant | charge | qos_commit_req;
   assign ptr_inc = ptr_last ? {IW{1'b0}} : ptr_reg + 1'b1;
   assign code_next_slot = slot_reg[ptr_inc*SW+:SW];
   assign mit_sum = {2'b00, mit_count_reg} + {9'd0, mit_charge[0]} + {9'd0, mit_charge[1]} -

@@ -27,7 +27,6 @@ module sl_qos_wrr #(
     input  wire [`SL_NUM_REQ-1:0] blocked,
     input  wire                   take,
     output wire [`SL_NUM_REQ-1:0] pick,
-    output wire                   hold,
 
     output wire [`SL_NUM_REQ*`SL_WEIGHT_W-1:0] credit
 );
@@ -80,7 +79,6 @@ module sl_qos_wrr #(
   assign waiting = reload & |(blocked & has_credit_reg) & (hold_count_reg != HOLD_MAX);
   assign pick = !reload ? pick_credit :
       (waiting ? {NR{1'b0}} : (|with_weight ? pick_weight : pick_any));
-  assign hold = take & waiting;
 
   // Credit after a pick, from the credit held or from a reload
   always @* begin

@@ -636,7 +636,7 @@ module tb_sl_qos;
       commit_pending = 0;
       commit_done = cycle;
       commits_done++;
-    end else if (g >= 0 || d_charge || d_wait || commit_pending) begin
+    end else if (g >= 0 || d_charge || commit_pending) begin
       m_ptr = (m_ptr == frame_last(1)) ? 0 : m_ptr + 1;
     end
   endtask
