@@ -36,7 +36,7 @@ module sl_qos_wrr #(
   localparam HW = 10;
 
   // A round is held open for at most this many cycles of waiting in a row, because a
-  // port's entries can stay in a stalled queue for long
+  // port can wait for good (a limit of 0).
   localparam [HW-1:0] HOLD_MAX = 10'd1023;
 
   integer          r;
