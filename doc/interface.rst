@@ -1732,20 +1732,8 @@ Weighted round robin
 Each requester has a credit that is loaded with its weight. A round-robin
 grant spends one credit of the requester granted. The grant goes round robin
 among the eligible requesters that have credit. When no eligible requester
-has credit, the round ends and all credits are reloaded. A requester with
-weight 0 is served only when no eligible requester has a non-zero weight.
-
-A round is held open while a port that still has credit waits at its own
-limit: its entries in the read queues of both subchannels are at
-``RQ_LIMIT``, or those in the write queues at ``WQ_LIMIT``, with at least one
-entry outstanding, and its bucket level is at least 256. This holds whether
-or not the port has a request up. While the round is held, the round robin
-grants nothing, so the ports that have spent their credit wait. Slot owners
-and mitigation charges still take their slots. The round goes on as soon as
-the port drops below its limit, and it ends after at most 1023 cycles of
-waiting in a row, so that a port that never gets its entries back cannot
-stop the others. A port that waits only for room in a queue, or for its
-bucket, does not hold a round.
+has credit, all credits are reloaded. A requester with weight 0 is served
+only when no eligible requester has a non-zero weight.
 
 Token buckets
 ~~~~~~~~~~~~~
@@ -1808,13 +1796,9 @@ streaming port then gets ``(8 + 32/6) / 64 = 0.208`` and ports 4 and 5 get
 
 When the DRAM rather than the arbiter is the bottleneck, the queues fill and
 only the ports with room are eligible. A port's delivered bandwidth is then
-the number of lines it keeps outstanding divided by their latency. Because a
-port that waits at its limit holds each round of the round robin open (see
-`Weighted round robin`_), a saturated port still gets its weight's worth of
-every round when its lines take longer than those of the others, for example
-a reader beside a writer whose entries leave the write queue sooner. The
-others then wait, and the channel delivers less in total. The delivered
-shares follow the weights and slots only if all of these hold:
+the number of lines it keeps outstanding divided by their latency, and the
+latency is common to all ports. The delivered shares follow the weights and
+slots only if all of these hold:
 
 * each port's ``RQ_LIMIT`` (``WQ_LIMIT`` for writers) is proportional to its
   share from the formula above;
@@ -1834,14 +1818,15 @@ saturate the channel with random reads get shares of 0.25 for ports 0 and 1
 and 0.125 for each of ports 2 to 5. Every delivered share must then be within
 5% of its value over every window of 20,000 cycles.
 
-When the DRAM limits both subchannels and one port's lines all map to one of
-them, that subchannel holds more entries and serves each of them later. The
-held rounds make up for this only while the port waits at its limit. Such a
-port often has no request up while it is below its limit, and then it does
-not hold the round, so it still gets less than its share. In the example
-above with port 0's lines all on subchannel 0, subchannel 0 holds 12 + 18 =
-30 entries and subchannel 1 holds 18. Limits and held rounds alone do not
-correct this.
+The latency is common to all ports only while the two subchannels hold about
+as many entries each. When the DRAM limits both subchannels and one port's
+lines all map to one of them, that subchannel holds more entries and serves
+each of them later, so the port gets less than its share. In the example above
+with port 0's lines all on subchannel 0, subchannel 0 holds 12 + 18 = 30
+entries and subchannel 1 holds 18. Each subchannel then serves its entries in
+proportion, and the shares come to about 0.19 for port 0, 0.27 for port 1 and
+0.13 for each of ports 2 to 5. Limits alone cannot correct this, because port
+0's share would need subchannel 1 to stay partly idle.
 
 The token buckets correct it. Software keeps the limits above, sets each
 port's ``RATE`` in proportion to its share and sets ``BURST`` to 2. The sum of

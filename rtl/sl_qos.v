@@ -197,7 +197,6 @@ module sl_qos (
   // Decision
   wire                             active;
   reg     [                NR-1:0] eligible;
-  reg     [                NR-1:0] blocked;
   wire    [                NR-1:0] owner_hit;
   wire                             wrr_take;
   wire    [                NR-1:0] wrr_pick;
@@ -466,18 +465,6 @@ module sl_qos (
     end
   end
 
-  // A port at its own read or write limit keeps a round of the round robin open until
-  // its entries come back, whether or not it has a request up at that moment. A port
-  // that its bucket stops does not, nor one that only waits for room in a queue, which
-  // may be stalled for long.
-  always @* begin
-    blocked = {NR{1'b0}};
-    for (p = 0; p < NP; p = p + 1) begin
-      blocked[p] = active & tokens_ok[p] & ((~rd_under_reg[p] & |rd_held_reg[p]) |
-          (~wr_under_reg[p] & |wr_held_reg[p]));
-    end
-  end
-
   // Slot owner first, then a mitigation charge, then the round robin
   assign owner_hit = {1'b0, stream_owner_reg} & eligible;
   assign charge = active & mit_owner_reg & |mit_count_reg & ~|owner_hit;
@@ -494,7 +481,6 @@ module sl_qos (
       .weight_next({cfg_scrub_weight, cfg_weight}),
       .commit     (commit_now),
       .eligible   (eligible),
-      .blocked    (blocked),
       .take       (wrr_take),
       .pick       (wrr_pick),
       .credit     (credit)

@@ -2,12 +2,10 @@
 //
 // Every requester holds a credit loaded from its weight. A pick goes round robin over the
 // eligible requesters that still have credit and spends one. When no eligible requester
-// has credit, the round ends: every credit is reloaded in the same cycle and the pick goes
-// over those with a non-zero weight, and only when there is none of those over all
-// eligible requesters. The round is held open, with no pick, while a port with credit
-// left waits at its limit, so that a port whose lines take longer still gets its
-// weight's worth of every round. The three round-robin picks are made side by side and
-// the late eligibility only selects one of them.
+// has credit, every credit is reloaded in the same cycle and the pick goes over those with
+// a non-zero weight, and only when there is none of those over all eligible requesters.
+// The three round-robin picks are made side by side and the late eligibility only selects
+// one of them, and the "has credit" and "has weight" flags are kept in registers.
 
 `include "sl_defs.vh"
 
@@ -24,7 +22,6 @@ module sl_qos_wrr #(
     input wire                                commit,
 
     input  wire [`SL_NUM_REQ-1:0] eligible,
-    input  wire [`SL_NUM_REQ-1:0] blocked,
     input  wire                   take,
     output wire [`SL_NUM_REQ-1:0] pick,
 
@@ -33,11 +30,6 @@ module sl_qos_wrr #(
 
   localparam NR = `SL_NUM_REQ;
   localparam WW = `SL_WEIGHT_W;
-  localparam HW = 10;
-
-  // A round is held open for at most this many cycles of waiting in a row, because a
-  // port can wait for good (a limit of 0).
-  localparam [HW-1:0] HOLD_MAX = 10'd1023;
 
   integer          r;
 
@@ -45,7 +37,6 @@ module sl_qos_wrr #(
   reg     [NR-1:0] has_credit_reg;
   reg     [NR-1:0] has_weight_reg;
   reg     [NR-1:0] above_reg;
-  reg     [HW-1:0] hold_count_reg;
 
   reg     [WW-1:0] spent           [0:NR-1];
   reg     [NR-1:0] spent_nonzero;
@@ -56,7 +47,6 @@ module sl_qos_wrr #(
   wire    [NR-1:0] pick_weight;
   wire    [NR-1:0] pick_any;
   wire             reload;
-  wire             waiting;
 
   // Round robin: lowest candidate above the last pick, else lowest candidate
   function [NR-1:0] round_robin;
@@ -76,9 +66,7 @@ module sl_qos_wrr #(
   assign pick_credit = round_robin(with_credit, above_reg);
   assign pick_weight = round_robin(with_weight, above_reg);
   assign pick_any = round_robin(eligible, above_reg);
-  assign waiting = reload & |(blocked & has_credit_reg) & (hold_count_reg != HOLD_MAX);
-  assign pick = !reload ? pick_credit :
-      (waiting ? {NR{1'b0}} : (|with_weight ? pick_weight : pick_any));
+  assign pick = !reload ? pick_credit : (|with_weight ? pick_weight : pick_any);
 
   // Credit after a pick, from the credit held or from a reload
   always @* begin
@@ -102,7 +90,6 @@ module sl_qos_wrr #(
       has_credit_reg <= {RESET_SCRUB_WEIGHT != 0, {(NR - 1) {RESET_PORT_WEIGHT != 0}}};
       has_weight_reg <= {RESET_SCRUB_WEIGHT != 0, {(NR - 1) {RESET_PORT_WEIGHT != 0}}};
       above_reg <= {NR{1'b0}};
-      hold_count_reg <= {HW{1'b0}};
     end else begin
       if (commit) begin
         for (r = 0; r < NR; r = r + 1) credit_reg[r] <= weight_next[r*WW+:WW];
@@ -113,11 +100,6 @@ module sl_qos_wrr #(
         has_credit_reg <= spent_nonzero;
       end
       if (take && |pick) above_reg <= ~(pick | (pick - 1'b1));
-      if (commit || (take && !waiting)) begin
-        hold_count_reg <= {HW{1'b0}};
-      end else if (take) begin
-        hold_count_reg <= hold_count_reg + 1'b1;
-      end
     end
   end
 

@@ -10,7 +10,6 @@ module tb_sl_qos;
   localparam int NSC = `SL_NUM_SC;
   localparam int NQ = 4;
   localparam int WINDOW = 20000;
-  localparam int HOLD_MAX = 1023;
   localparam int MAX_ERRORS_SHOWN = 20;
 
   // Queue index: 0 and 1 are the read queues, 2 and 3 the write queues of subchannel 0 and 1
@@ -214,7 +213,6 @@ module tb_sl_qos;
   int m_ptr;
   int m_mit;
   int m_credit[NR];
-  int m_hold;
   int m_last_pick;
   int m_level[NP];
   int m_occ[NR][NQ];
@@ -248,7 +246,6 @@ module tb_sl_qos;
     m_ptr = 0;
     m_mit = 0;
     for (int r = 0; r < NR; r++) m_credit[r] = weight_of(1, r);
-    m_hold = 0;
     m_last_pick = NR - 1;
     for (int p = 0; p < NP; p++) m_level[p] = bucket_cap(p);
     for (int r = 0; r < NR; r++) for (int q = 0; q < NQ; q++) m_occ[r][q] = 0;
@@ -289,15 +286,6 @@ module tb_sl_qos;
     return count;
   endfunction
 
-  function automatic bit at_limit(input int p);
-    int reads;
-    int writes;
-    reads  = m_occ[p][0] + m_occ[p][1];
-    writes = m_occ[p][2] + m_occ[p][3];
-    return (reads > 0 && reads >= set_rq_limit[1][p]) ||
-        (writes > 0 && writes >= set_wq_limit[1][p]);
-  endfunction
-
   function automatic bit model_eligible(input int r);
     int q;
     if (!ctrl_enable || !req_valid[r]) return 0;
@@ -317,15 +305,12 @@ module tb_sl_qos;
   bit d_charge;
   bit d_wrr;
   bit d_reload;
-  bit d_take;
-  bit d_wait;
 
   task automatic model_decide;
     bit elig[NR];
     bit cand[NR];
     bit any_credit;
     bit any_weight;
-    bit any_held;
     int owner;
     for (int r = 0; r < NR; r++) elig[r] = model_eligible(r);
     owner = set_slot[1][m_ptr];
@@ -333,8 +318,6 @@ module tb_sl_qos;
     d_charge = 0;
     d_wrr = 0;
     d_reload = 0;
-    d_take = 0;
-    d_wait = 0;
     if (owner >= 1 && owner <= NP && set_class[1][owner-1] && elig[owner-1]) begin
       d_grant = owner - 1;
       return;
@@ -343,20 +326,11 @@ module tb_sl_qos;
       d_charge = 1;
       return;
     end
-    d_take = 1;
     any_credit = 0;
     any_weight = 0;
-    any_held = 0;
     for (int r = 0; r < NR; r++) begin
       if (elig[r] && m_credit[r] > 0) any_credit = 1;
       if (elig[r] && weight_of(1, r) > 0) any_weight = 1;
-      // A port at its own read or write limit, with tokens, keeps the round open
-      if (r < NP && ctrl_enable && m_credit[r] > 0 && m_level[r] >= 256 && at_limit(r))
-        any_held = 1;
-    end
-    if (!any_credit && any_held && m_hold < HOLD_MAX) begin
-      d_wait = 1;
-      return;
     end
     for (int r = 0; r < NR; r++) begin
       if (any_credit) cand[r] = elig[r] && m_credit[r] > 0;
@@ -616,7 +590,6 @@ module tb_sl_qos;
     end
 
     // Round robin
-    if (d_take) m_hold = d_wait ? m_hold + 1 : 0;
     if (d_wrr) begin
       if (d_reload) for (int r = 0; r < NR; r++) m_credit[r] = weight_of(1, r);
       if (m_credit[g] > 0) m_credit[g]--;
@@ -631,7 +604,6 @@ module tb_sl_qos;
     if (commit) begin
       copy_set();
       for (int r = 0; r < NR; r++) m_credit[r] = weight_of(1, r);
-      m_hold = 0;
       m_ptr = 0;
       commit_pending = 0;
       commit_done = cycle;
@@ -828,54 +800,6 @@ module tb_sl_qos;
         end
       end
 
-      "hold": begin
-        // Port 0 at its read limit of 2 with its entries stuck in the stalled read queue of
-        // subchannel 0, ports 1 to 5 reading from subchannel 1, all best effort so that no
-        // slot bypasses the round robin. Every round is held open for
-        // the longest wait and then ends, and the stall's release lets the rounds run again.
-        if (phase == 0 && cycle == 20) begin
-          ctrl_enable = 1;
-          set_reset_values(0);
-          set_class[0] = 6'b000000;
-          set_rq_limit[0][0] = 2;
-          drive_cfg();
-          start_commit();
-          phase = 1;
-        end else if (phase == 1 && !commit_pending) begin
-          set_traffic(100, 0);
-          active_pct[NR-1] = 0;
-          sc_mode[0] = 1;
-          for (int p = 1; p < NP; p++) sc_mode[p] = 2;
-          q_stall[0] = 1;
-          phase = 2;
-          phase_cycle = cycle;
-        end else if (phase == 2 && cycle == phase_cycle + 200) begin
-          check(grants_total[0] == 2, $sformatf("port 0 took %0d grants at a limit of 2",
-                                                grants_total[0]));
-          mark = grants_total[1] + grants_total[2] + grants_total[3] + grants_total[4] +
-              grants_total[5];
-          phase = 3;
-          phase_cycle = cycle;
-        end else if (phase == 3 && cycle == phase_cycle + 4 * (HOLD_MAX + 1)) begin
-          count_a = grants_total[1] + grants_total[2] + grants_total[3] + grants_total[4] +
-              grants_total[5] - mark;
-          check(count_a > 0 && count_a <= 5 * 6, $sformatf(
-                "ports 1 to 5 took %0d grants in four held rounds", count_a));
-          q_stall[0] = 0;
-          for (int i = 0; i < q_due[0].size(); i++) q_due[0][i] = cycle;
-          mark = grants_total[1] + grants_total[2] + grants_total[3] + grants_total[4] +
-              grants_total[5];
-          phase = 4;
-          phase_cycle = cycle;
-        end else if (phase == 4 && cycle == phase_cycle + 1000) begin
-          count_a = grants_total[1] + grants_total[2] + grants_total[3] + grants_total[4] +
-              grants_total[5] - mark;
-          check(count_a > 200, $sformatf(
-                "ports 1 to 5 took only %0d grants in 1000 cycles after the release", count_a));
-          phase = 99;
-        end
-      end
-
       "rate0": begin
         // Port 2 alone, its rate set to 0 and later restored by a commit
         if (phase == 0 && cycle == 20) begin
@@ -1053,7 +977,6 @@ module tb_sl_qos;
                           "zero_weights"})
       max_cycles = 64000;
     if (test_name == "rate0") max_cycles = 2000;
-    if (test_name == "hold") max_cycles = 7000;
     if (test_name == "full_queue") max_cycles = 4000;
     $display("test %s, %0d cycles at most", test_name, max_cycles);
 
