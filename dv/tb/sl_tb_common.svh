@@ -660,13 +660,13 @@ task automatic reset_with_first_access(output sl_tb_burst w, output sl_tb_burst 
   check_first_acceptance(w, r);
 endtask
 
-// An access presented in the first cycle after rst_n rises is accepted at the third edge that
-// samples rst_n high, two cycles after it is presented
+// An access presented in the first cycle after rst_n rises waits one cycle for its ready and is
+// accepted at the second edge that samples rst_n high
 task automatic check_first_acceptance(sl_tb_burst w, sl_tb_burst r);
   wait_accepted(w);
   wait_accepted(r);
-  check(w.t_accept - w.t_issue == 2 && r.t_accept - r.t_issue == 2, $sformatf(
-        "first-cycle AXI write accepted %0d and read %0d cycles after they were presented, expected 2",
+  check(w.t_accept - w.t_issue == 1 && r.t_accept - r.t_issue == 1, $sformatf(
+        "first-cycle AXI write accepted %0d and read %0d cycles after they were presented, expected 1",
         w.t_accept - w.t_issue,
         r.t_accept - r.t_issue
         ));

@@ -276,8 +276,8 @@ module tb_top;
   endfunction
 
   // Ready and valid outputs stay low from the edge after the first one that samples rst_n low
-  // until the logic has left reset, two edges after the first one that samples it high. At the
-  // first low edge they are still those of the cycle before, so that edge is not checked.
+  // until the logic has left reset, at the first edge that samples it high. At the first low
+  // edge they are still those of the cycle before, so that edge is not checked.
   bit rst_n_sampled = 1;
   bit reset_seen = 0;
   int edges_high = 0;
@@ -286,7 +286,7 @@ module tb_top;
       reset_seen = 1;
       edges_high = 0;
     end else if (reset_seen && edges_high < 3) edges_high++;
-    if (!rst_n && !rst_n_sampled || rst_n && reset_seen && edges_high <= 2) begin
+    if (!rst_n && !rst_n_sampled || rst_n && reset_seen && edges_high <= 1) begin
       check(
           1'b0 === (s_axi0_awready || s_axi0_wready || s_axi0_arready || s_axi0_bvalid ||
               s_axi0_rvalid || s_axi1_awready || s_axi1_wready || s_axi1_arready ||
