@@ -206,7 +206,22 @@ task automatic test_cover_rh_no_victims();
     check(triggers >= 1, $sformatf("subchannel %0d bank %0d: row 0 never became an aggressor",
                                    i % 2, b));
   end
-  check_bank_counters();
+  // A victim refresh with both victims outside the rows is done at once and counted in BANK_MIT
+  repeat (200) @(posedge clk);
+  for (int i = 0; i < 128; i++) begin
+    bit [31:0] data;
+    int sc = i / 64;
+    int b = i % 64;
+    int acts = sc ? u_ddr1.act_count[b] : u_ddr0.act_count[b];
+    int mits = sc ? u_ddr1.rfm_count[b] + u_ddr1.mg_triggers[b] :
+        u_ddr0.rfm_count[b] + u_ddr0.mg_triggers[b];
+    csr_read(`SL_CSR_BANK_ACT0 + 4 * i, data);
+    check(data == 32'(acts), $sformatf("BANK_ACT[%0d] %0d, the DFI carried %0d ACTs", i, data, acts
+          ));
+    csr_read(`SL_CSR_BANK_MIT0 + 4 * i, data);
+    check(data == 32'(mits), $sformatf("BANK_MIT[%0d] %0d, expected %0d RFMs and aggressors", i,
+                                       data, mits));
+  end
   check_port_counters();
 endtask
 
