@@ -50,9 +50,11 @@ if ! grep -qE '^(PASS|FAIL)' build/ci/tests.log; then
 fi
 count_results build/ci/tests.log tests
 
-# One top-level test on the Verilator build, so that build keeps working
-grep -E '^vl_top_boot ' dv/tests/top_verilator.list > build/ci/verilator.list
-step verilator-top-boot make -s test-top-verilator VL_LIST=build/ci/verilator.list
+# A part of the coverage run: the coverage build of the top-level testbench and the tests of
+# dv/tests/coverage_ci.list on it, figures printed. The whole list is make coverage.
+step coverage-part make -s coverage COV_LIST=dv/tests/coverage_ci.list COV_UNITS= COVERAGE_PART=1 \
+  VERILATOR_JOBS="$(nproc)"
+sed -n '/^Line and branch/,/^coverage:/p' build/ci/coverage-part.log | grep -v '^ *[0-9]*  ' | sed 's/^/      /'
 
 # A proof listed as a known issue (formal:UNIT/NAME) is reported as KNOWN
 wait "$formal_pid"

@@ -91,6 +91,8 @@ def main():
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--rtl", required=True, help="file list of the RTL")
     parser.add_argument("--detail", action="store_true", help="list every line and branch not hit")
+    parser.add_argument("--part", action="store_true",
+                        help="a part of the test list: report the figures, judge only the data")
     args = parser.parse_args()
 
     # Units whose files hold no procedural block and no conditional have no points to count
@@ -207,6 +209,12 @@ def main():
         print("Not hit and not waived")
         for miss in misses:
             print(f"  {miss}")
+
+    # Targets, bins and stale waivers are judged on the whole list only
+    if args.part:
+        failed = [message for message in failed if message.startswith("no ")]
+        print()
+        print("coverage of a part of the test list: targets, bins and waivers not judged")
 
     print()
     if failed:

@@ -5,7 +5,8 @@
 # COVERAGE_OUT names the build folder (default build/coverage), JOBS the parallel tests,
 # VERILATOR_JOBS the C++ compile jobs. COVERAGE_SKIP_BUILD=1 reuses the last build.
 # COVERAGE_UNITS names the unit benches (dv/unit/NAME) that are built and run as well, for
-# the lines that the top level cannot reach.
+# the lines that the top level cannot reach. COVERAGE_PART=1 marks a part of the list: the
+# figures are printed, but the targets, bins and waivers are judged on the whole list only.
 set -u
 out=${COVERAGE_OUT:-build/coverage}
 # The coverage build runs several times slower than the normal one
@@ -58,8 +59,10 @@ verilator_coverage --write "$out/merged.dat" "$out"/dat/*.dat > "$out/merge.log"
 rm -rf "$out/annotated"
 verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" > /dev/null 2>&1
 
+part=""
+[ "${COVERAGE_PART:-0}" = 1 ] && part=--part
 python3 dv/coverage/report.py "$out/merged.dat" --waivers dv/coverage/waivers.txt --rtl rtl/sl_ddrc.f \
-  --detail > "$out/report.txt"
+  --detail $part > "$out/report.txt"
 report_status=$?
 cat "$out/report.txt"
 echo "coverage wall time: $((built - start)) s build, $((ran - built)) s tests, $(($(date +%s) - ran)) s merge and report"
