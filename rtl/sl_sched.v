@@ -169,6 +169,7 @@ module sl_sched (
   wire [         RN*RN-1:0] rq_beaten_by;
   wire [            RN-1:0] rq_retried_vec;
   wire                      rq_retry_paused;
+  wire                      rq_retry_agg;
   wire [ RN*`SL_BANK_W-1:0] rq_bank_flat;
   wire [  RN*`SL_ROW_W-1:0] rq_row_flat;
   wire [  RN*`SL_COL_W-1:0] rq_col_flat;
@@ -551,6 +552,7 @@ module sl_sched (
       .retry_en        (retry_en),
       .retry_hold      (retry_hold),
       .retry_paused_reg(rq_retry_paused),
+      .retry_agg_reg   (rq_retry_agg),
       .dec_port        (rq_dec_port),
       .dec_slot        (rq_dec_slot),
       .dec_scrub       (rq_dec_scrub),
@@ -771,6 +773,7 @@ module sl_sched (
       .stream_bank    (rq_stream_bank),
       .retry_wait     (retry_wait),
       .retry_wait_next(retry_wait_next),
+      .retry_agg      (rq_retry_agg),
       .block          (maint_block),
       .block_rise_reg (maint_block_rise),
       .cmd_valid      (maint_valid),

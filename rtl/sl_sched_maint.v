@@ -6,7 +6,9 @@
 // its own command. A request that is not forced first waits until no
 // streaming read to its banks is queued, and it steps aside while a read
 // retry waits: it starts no new step, lifts its block and closes its banks
-// again once the retry's RD has issued.
+// again once the retry's RD has issued. A victim refresh instead runs as if
+// forced while a waiting retry needs an aggressor row, which only the victim
+// refresh releases.
 
 `include "sl_defs.vh"
 
@@ -41,6 +43,7 @@ module sl_sched_maint (
     input wire [`SL_NUM_BANKS-1:0] stream_bank,
     input wire                     retry_wait,
     input wire                     retry_wait_next,
+    input wire                     retry_agg,
 
     // Command towards stage 2
     output wire [`SL_NUM_BANKS-1:0] block,
@@ -122,7 +125,8 @@ module sl_sched_maint (
   // An RFM or a victim refresh of a rank in self-refresh waits until it has left it
   assign rfm_go = s_rfm_valid & ~self_refresh_reg[s_rfm_rank] &
                   (s_rfm_force | (~retry_wait & ~|(rfm_area & stream_bank)));
-  assign vr_go = s_vr_valid & ~retry_wait & ~self_refresh_reg[s_vr_bank[`SL_BANK_RANK]];
+  assign vr_go = s_vr_valid & (~retry_wait | retry_agg) &
+                 ~self_refresh_reg[s_vr_bank[`SL_BANK_RANK]];
 
   // Forced work first, then a victim refresh, whose aggressor row may hold
   // streaming reads, then refresh and RFM that can still be postponed
@@ -193,7 +197,9 @@ module sl_sched_maint (
       end
       default: ;
     endcase
-    if (yield || abandon) cmd_valid = 1'b0;
+
+    // The victim row, once opened, is closed even while a retry waits
+    if ((yield && (state_reg != ST_VR_PRE)) || abandon) cmd_valid = 1'b0;
   end
 
   assign cmd_rank_wide = (state_reg == ST_ISSUE) & rank_op;
@@ -273,7 +279,7 @@ module sl_sched_maint (
           force_next = s_rfm_force;
         end else if (take_vr) begin
           area_next  = vr_area;
-          force_next = 1'b0;
+          force_next = retry_agg;
         end
       end
       ST_CLOSE: begin
@@ -294,6 +300,7 @@ module sl_sched_maint (
     if (state_reg != ST_IDLE) begin
       if ((source_reg == SRC_REF) && s_ref_valid && s_ref_force) force_next = 1'b1;
       if ((source_reg == SRC_RFM) && s_rfm_valid && s_rfm_force) force_next = 1'b1;
+      if ((source_reg == SRC_VR) && retry_agg) force_next = 1'b1;
     end
 
     for (k = 0; k < `SL_NUM_BANKS; k = k + 1) begin

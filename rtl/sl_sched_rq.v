@@ -52,6 +52,7 @@ module sl_sched_rq (
     input  wire                      retry_en,
     input  wire                      retry_hold,
     output reg                       retry_paused_reg,
+    output reg                       retry_agg_reg,
     output wire [    `SL_PORT_W-1:0] dec_port,
     output wire [`SL_RTN_SLOT_W-1:0] dec_slot,
     output wire                      dec_scrub,
@@ -448,6 +449,12 @@ module sl_sched_rq (
   always @(posedge clk) begin
     if (!rst_n) retry_paused_reg <= 1'b0;
     else retry_paused_reg <= |(wait_vec & retried_reg) & ~|retry_going;
+  end
+
+  // A waiting retry whose ACT waits for a victim refresh
+  always @(posedge clk) begin
+    if (!rst_n) retry_agg_reg <= 1'b0;
+    else retry_agg_reg <= |(wait_vec & retried_reg & agg_block_reg);
   end
 
   always @(posedge clk) begin

@@ -965,6 +965,67 @@ module tb_sl_sched;
     check(n_bad == 18 && n_slverr == 0, "retry outcomes");
   endtask
 
+  // A read whose first decode is misaddressed while its row is an aggressor
+  // row with a victim refresh of its bank pending. The retry's ACT waits for
+  // the victim refresh, so the victim refresh must run although a retry waits,
+  // and a victim row it has opened must be closed. The request comes before
+  // or after the decode, so the retry meets every step of the victim refresh.
+  task automatic t_retry_agg();
+    int offsets[8] = '{-1, 1, 3, 6, 10, 14, 18, 24};
+    for (int c = 0; c < 8; c++) begin
+      int n = 0;
+      longint vr_done = -1;
+      rm_bank      = 4 * c + 2;
+      rm_line      = line_of(rm_bank, 5, c);
+      rm_vr_row    = 6;
+      rm_rd        = -1;
+      rm_dec       = -1;
+      rm_retry_rd  = -1;
+      rm_ref       = -1;
+      ue_once_line = rm_line;
+      rm_watch     = 1;
+      insert(0, 0, rm_line, 0, 0);
+      step();
+      while (rm_rd < 0 && n < 1000) begin
+        step();
+        n++;
+      end
+      insert(0, 1, line_of(rm_bank, 9, c), 0, 0);
+      if (offsets[c] < 0) begin
+        while (rm_dec < 0 && n < 1000) begin
+          step();
+          n++;
+        end
+      end else begin
+        wait_cycles(offsets[c]);
+      end
+
+      rh_agg_row[rm_bank*`SL_ROW_W+:`SL_ROW_W] <= 5;
+      rh_agg_valid[rm_bank] <= 1;
+      s_vr_valid <= 1;
+      s_vr_bank <= rm_bank;
+      s_vr_row <= rm_vr_row;
+      while ((vr_done < 0 || rm_retry_rd < 0) && n < 3000) begin
+        @(posedge clk);
+        n++;
+        if (s_vr_done && vr_done < 0) begin
+          vr_done = cycle;
+          s_vr_valid <= 0;
+          rh_agg_valid[rm_bank] <= 0;
+        end
+      end
+      s_vr_valid <= 0;
+      rh_agg_valid[rm_bank] <= 0;
+      drain_all();
+      rm_watch = 0;
+      check(vr_done >= 0, $sformatf("case %0d: victim refresh not done", c));
+      check(rm_dec >= 0 && rm_retry_rd > rm_dec, $sformatf("case %0d: retry RD not seen", c));
+      $display("retry of an aggressor row case %0d offset %0d: RD %0d, decode %0d, victim refresh done %0d, retry RD %0d",
+               c, offsets[c], rm_rd, rm_dec, vr_done, rm_retry_rd);
+    end
+    check(n_bad == 8 && n_slverr == 0, "retry outcomes");
+  endtask
+
   // A read whose first decode is misaddressed, with a forced REFsb of its bank
   // group requested right after its RD, while reads to the banks outside the group
   // keep arriving. The retry waits for the REFsb and its tRFCsb, and the other
@@ -1444,6 +1505,7 @@ module tb_sl_sched;
       "ref_stream":      t_ref_stream();
       "sr_maint":        t_sr_maint();
       "retry_hold":      t_retry_hold();
+      "retry_agg":       t_retry_agg();
       "ref_hits":        t_ref_hits(2);
       "ref_beside_hits": t_ref_hits(0);
       "drain_reads":     t_drain_reads();
