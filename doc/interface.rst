@@ -2878,9 +2878,9 @@ A scrub read returns no data to any port. Its decode has these results:
   and inserts it into the write queue in the first cycle with no write insert
   from the arbiter. The write-back is dropped, and ``SCRUB_WB_DROPS`` counts
   it, when an open write to the line is queued, when a host write to the line
-  is inserted while it waits, or when fewer than two write-queue entries are
-  free. The second entry is kept because the arbiter may already have granted
-  a write into it. A write-back that arrives while another one still waits is
+  is inserted while it waits, or when fewer than three write-queue entries are
+  free. Two entries are kept because the arbiter counts the write-back one
+  cycle late, so two of its grants can still be inserted after it. A write-back that arrives while another one still waits is
   dropped and counted the same way.
   The write-back waits because the write queue takes one insert per cycle, and
   an insert beside the arbiter's would need a second entry allocation and a

@@ -468,7 +468,9 @@ module sl_sched (
 
   wire wb_new = dec_scrub & (s_dec_result == `SL_ECC_CE) & wb_en;
   wire wb_kill = wb_valid_reg & (wq_wb_conflict | (ins_wr & (ins_line == wb_line_reg)));
-  wire wb_full = wb_valid_reg & ~wb_kill & ((WN - wq_count) < 2);
+  // The arbiter sees the allocation a cycle late through m_wq_alloc_valid, so
+  // two of its grants can still land after it. Three free entries cover both.
+  wire wb_full = wb_valid_reg & ~wb_kill & ((WN - wq_count) < 3);
   wire wb_alloc = wb_valid_reg & ~wb_kill & ~wb_full & ~ins_wr & ~dec_rmw;
   wire [1:0] wb_state = bank_look(
       wb_line_reg[`SL_FOLD_W-1-:`SL_BANK_W],
