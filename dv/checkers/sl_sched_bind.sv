@@ -63,5 +63,6 @@ bind sl_sched sl_sched_chk u_sched_chk (
     .wq_bank        (wq_bank_flat),
     .wq_row         (wq_row_flat),
     .wq_col         (wq_col_flat),
-    .wq_older       (wq_older)
+    .wq_older       (wq_older),
+    .maint_vr_pre   (u_maint.state_reg == 3'd4)
 );

@@ -57,7 +57,8 @@ module sl_sched_chk (
     input logic [  `SL_WQ_DEPTH*`SL_BANK_W-1:0] wq_bank,
     input logic [   `SL_WQ_DEPTH*`SL_ROW_W-1:0] wq_row,
     input logic [   `SL_WQ_DEPTH*`SL_COL_W-1:0] wq_col,
-    input logic [`SL_WQ_DEPTH*`SL_WQ_DEPTH-1:0] wq_older
+    input logic [`SL_WQ_DEPTH*`SL_WQ_DEPTH-1:0] wq_older,
+    input logic                                 maint_vr_pre
 );
 
   wire [`SL_BANK_W-1:0] row_bank = {m_row_rank, m_row_bg, m_row_ba};
@@ -75,6 +76,19 @@ module sl_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n) wq_count == $countones(wq_valid));
   a_no_free_of_idle :
   assert property (@(posedge clk) disable iff (!rst_n) (rq_free_vec & ~rq_valid) == '0);
+
+  // An open victim row is closed even while a retry waits. The PRE needs
+  // tRAS and a free row slot, far below the bound.
+  localparam int VR_PRE_MAX = 256;
+  int unsigned vr_pre_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n || !maint_vr_pre) vr_pre_cycles <= 0;
+    else if (ctrl_enable) vr_pre_cycles <= vr_pre_cycles + 1;
+  end
+
+  a_vr_pre_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) vr_pre_cycles < VR_PRE_MAX);
 
   // command slots
   a_row_kind :
