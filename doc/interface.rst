@@ -1950,15 +1950,17 @@ free within these rules, and a testbench must not depend on more:
   row commands (ACT, PRE) follow the same order as column commands. A victim
   refresh, or a refresh or RFM that is not forced, issues no command while a
   retry waits for its RD, even if it has already closed some of its banks.
-  There are two exceptions for the victim refresh, because a retry can wait
-  for it. A victim row that it has activated is always precharged. And while
-  a waiting retry needs an ACT to an aggressor row (held until the victim
-  refresh of its bank is done), every victim refresh runs as if forced: it
-  starts, blocks its bank and issues its commands, and the retry's RD follows.
+  There are two exceptions, because a retry can itself wait for maintenance.
+  A victim row that a victim refresh has activated is always precharged. And
+  while a waiting retry needs an ACT that row-hammer control holds (to an
+  aggressor row until the victim refresh of its bank is done, or to a bank at
+  ``RAA_MMT`` until a REF or RFM covers it), every victim refresh, refresh and
+  RFM runs as if forced: it starts, blocks its banks and issues its commands,
+  and the retry's RD follows.
 * A retry that waits for its RD holds every other read and every write,
   except while every waiting retry is in a bank that maintenance blocks (a
-  forced REF or RFM that has started, a victim refresh that runs as if
-  forced, or self-refresh) or in a bank that has
+  forced REF or RFM that has started, an operation that runs as if forced,
+  or self-refresh) or in a bank that has
   not been ready for an ACT since a REF, RFM, SRE or SRX covering it issued
   (tRFCsb, tRFC1, tRFMsb or tXS). In those cycles the other requests are
   served by the rules of this list. The hold starts again at most two cycles

@@ -169,7 +169,7 @@ module sl_sched (
   wire [         RN*RN-1:0] rq_beaten_by;
   wire [            RN-1:0] rq_retried_vec;
   wire                      rq_retry_paused;
-  wire                      rq_retry_agg;
+  wire                      rq_retry_rh;
   wire [ RN*`SL_BANK_W-1:0] rq_bank_flat;
   wire [  RN*`SL_ROW_W-1:0] rq_row_flat;
   wire [  RN*`SL_COL_W-1:0] rq_col_flat;
@@ -554,7 +554,7 @@ module sl_sched (
       .retry_en        (retry_en),
       .retry_hold      (retry_hold),
       .retry_paused_reg(rq_retry_paused),
-      .retry_agg_reg   (rq_retry_agg),
+      .retry_rh_reg    (rq_retry_rh),
       .dec_port        (rq_dec_port),
       .dec_slot        (rq_dec_slot),
       .dec_scrub       (rq_dec_scrub),
@@ -580,6 +580,7 @@ module sl_sched (
       .row_live_bank   (row_live_bank),
       .row_live_act    (row_live_act),
       .bank_act_ok     (bank_act_ok & ~act_hold_reg),
+      .bank_act_held   (act_hold_reg),
       .bank_rd_ok      (bank_rd_ok),
       .bank_pre_ok     (bank_pre_ok),
       .bank_block      (maint_block),
@@ -775,7 +776,7 @@ module sl_sched (
       .stream_bank    (rq_stream_bank),
       .retry_wait     (retry_wait),
       .retry_wait_next(retry_wait_next),
-      .retry_agg      (rq_retry_agg),
+      .retry_rh       (rq_retry_rh),
       .block          (maint_block),
       .block_rise_reg (maint_block_rise),
       .cmd_valid      (maint_valid),

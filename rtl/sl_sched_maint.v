@@ -6,9 +6,9 @@
 // its own command. A request that is not forced first waits until no
 // streaming read to its banks is queued, and it steps aside while a read
 // retry waits: it starts no new step, lifts its block and closes its banks
-// again once the retry's RD has issued. A victim refresh instead runs as if
-// forced while a waiting retry needs an aggressor row, which only the victim
-// refresh releases.
+// again once the retry's RD has issued. Every operation instead runs as if
+// forced while a waiting retry needs an ACT that row-hammer control holds,
+// which only a victim refresh, REF or RFM releases.
 
 `include "sl_defs.vh"
 
@@ -43,7 +43,7 @@ module sl_sched_maint (
     input wire [`SL_NUM_BANKS-1:0] stream_bank,
     input wire                     retry_wait,
     input wire                     retry_wait_next,
-    input wire                     retry_agg,
+    input wire                     retry_rh,
 
     // Command towards stage 2
     output wire [`SL_NUM_BANKS-1:0] block,
@@ -121,11 +121,12 @@ module sl_sched_maint (
   end
 
   assign vr_area = {{(`SL_NUM_BANKS - 1) {1'b0}}, 1'b1} << s_vr_bank;
-  assign ref_go = s_ref_valid & (s_ref_force | (~retry_wait & ~|(ref_area & stream_bank)));
+  assign ref_go = s_ref_valid &
+                  (s_ref_force | ((~retry_wait | retry_rh) & ~|(ref_area & stream_bank)));
   // An RFM or a victim refresh of a rank in self-refresh waits until it has left it
   assign rfm_go = s_rfm_valid & ~self_refresh_reg[s_rfm_rank] &
-                  (s_rfm_force | (~retry_wait & ~|(rfm_area & stream_bank)));
-  assign vr_go = s_vr_valid & (~retry_wait | retry_agg) &
+                  (s_rfm_force | ((~retry_wait | retry_rh) & ~|(rfm_area & stream_bank)));
+  assign vr_go = s_vr_valid & (~retry_wait | retry_rh) &
                  ~self_refresh_reg[s_vr_bank[`SL_BANK_RANK]];
 
   // Forced work first, then a victim refresh, whose aggressor row may hold
@@ -273,13 +274,13 @@ module sl_sched_maint (
       ST_IDLE: begin
         if (take_ref) begin
           area_next  = ref_area;
-          force_next = s_ref_force;
+          force_next = s_ref_force | retry_rh;
         end else if (take_rfm) begin
           area_next  = rfm_area;
-          force_next = s_rfm_force;
+          force_next = s_rfm_force | retry_rh;
         end else if (take_vr) begin
           area_next  = vr_area;
-          force_next = retry_agg;
+          force_next = retry_rh;
         end
       end
       ST_CLOSE: begin
@@ -300,7 +301,7 @@ module sl_sched_maint (
     if (state_reg != ST_IDLE) begin
       if ((source_reg == SRC_REF) && s_ref_valid && s_ref_force) force_next = 1'b1;
       if ((source_reg == SRC_RFM) && s_rfm_valid && s_rfm_force) force_next = 1'b1;
-      if ((source_reg == SRC_VR) && retry_agg) force_next = 1'b1;
+      if (retry_rh) force_next = 1'b1;
     end
 
     for (k = 0; k < `SL_NUM_BANKS; k = k + 1) begin

@@ -52,7 +52,7 @@ module sl_sched_rq (
     input  wire                      retry_en,
     input  wire                      retry_hold,
     output reg                       retry_paused_reg,
-    output reg                       retry_agg_reg,
+    output reg                       retry_rh_reg,
     output wire [    `SL_PORT_W-1:0] dec_port,
     output wire [`SL_RTN_SLOT_W-1:0] dec_slot,
     output wire                      dec_scrub,
@@ -86,6 +86,7 @@ module sl_sched_rq (
 
     // Bank state
     input wire [`SL_NUM_BANKS-1:0] bank_act_ok,
+    input wire [`SL_NUM_BANKS-1:0] bank_act_held,
     input wire [`SL_NUM_BANKS-1:0] bank_rd_ok,
     input wire [`SL_NUM_BANKS-1:0] bank_pre_ok,
     input wire [`SL_NUM_BANKS-1:0] bank_block,
@@ -142,6 +143,7 @@ module sl_sched_rq (
 
   wire    [               N-1:0] needs_rd;
   wire    [               N-1:0] wait_vec;
+  wire    [               N-1:0] act_held;
   wire    [               N-1:0] rd_cand;
   wire    [               N-1:0] row_taken;
   wire    [               N-1:0] urgent;
@@ -287,6 +289,7 @@ module sl_sched_rq (
                            (hit_reg[i] & ~(last_pre & last_here));
 
       assign wait_vec[i] = valid_reg[i] & (state == ST_WAIT);
+      assign act_held[i] = bank_act_held[bank];
       assign needs_rd[i] = wait_vec[i] & (retried_reg[i] | ~retry_hold);
       assign retry_going[i] = wait_vec[i] & retried_reg[i] & bank_in_use[bank];
       assign urgent[i] = aged_reg[i] | retried_reg[i];
@@ -451,10 +454,11 @@ module sl_sched_rq (
     else retry_paused_reg <= |(wait_vec & retried_reg) & ~|retry_going;
   end
 
-  // A waiting retry whose ACT waits for a victim refresh
+  // A waiting retry whose ACT waits for maintenance, for a victim refresh of
+  // its aggressor row or for a REF or RFM that lowers its bank's RAA count
   always @(posedge clk) begin
-    if (!rst_n) retry_agg_reg <= 1'b0;
-    else retry_agg_reg <= |(wait_vec & retried_reg & agg_block_reg);
+    if (!rst_n) retry_rh_reg <= 1'b0;
+    else retry_rh_reg <= |(wait_vec & retried_reg & (agg_block_reg | (act_held & ~open_now)));
   end
 
   always @(posedge clk) begin

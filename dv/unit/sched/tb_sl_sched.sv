@@ -965,12 +965,14 @@ module tb_sl_sched;
     check(n_bad == 18 && n_slverr == 0, "retry outcomes");
   endtask
 
-  // A read whose first decode is misaddressed while its row is an aggressor
-  // row with a victim refresh of its bank pending. The retry's ACT waits for
-  // the victim refresh, so the victim refresh must run although a retry waits,
-  // and a victim row it has opened must be closed. The request comes before
-  // or after the decode, so the retry meets every step of the victim refresh.
-  task automatic t_retry_agg();
+  // A read whose first decode is misaddressed while row-hammer control holds
+  // its ACT: its row is an aggressor row with a victim refresh of its bank
+  // pending, or (raa) its bank is at RAA_MMT with a REFsb that is not forced
+  // pending. The retry's ACT waits for that maintenance, so the maintenance
+  // must run although a retry waits, and a victim row it has opened must be
+  // closed. The request comes before or after the decode, so the retry meets
+  // every step of the maintenance.
+  task automatic t_retry_agg(bit raa);
     int offsets[8] = '{-1, 1, 3, 6, 10, 14, 18, 24};
     for (int c = 0; c < 8; c++) begin
       int n = 0;
@@ -1000,28 +1002,42 @@ module tb_sl_sched;
         wait_cycles(offsets[c]);
       end
 
-      rh_agg_row[rm_bank*`SL_ROW_W+:`SL_ROW_W] <= 5;
-      rh_agg_valid[rm_bank] <= 1;
-      s_vr_valid <= 1;
-      s_vr_bank <= rm_bank;
-      s_vr_row <= rm_vr_row;
+      if (raa) begin
+        rh_act_hold[rm_bank] <= 1;
+        s_ref_valid <= 1;
+        s_ref_cmd <= `SL_CMD_REF;
+        s_ref_ab <= 0;
+        s_ref_rank <= rm_bank >> 5;
+        s_ref_ba <= rm_bank & 3;
+        s_ref_force <= 0;
+      end else begin
+        rh_agg_row[rm_bank*`SL_ROW_W+:`SL_ROW_W] <= 5;
+        rh_agg_valid[rm_bank] <= 1;
+        s_vr_valid <= 1;
+        s_vr_bank <= rm_bank;
+        s_vr_row <= rm_vr_row;
+      end
       while ((vr_done < 0 || rm_retry_rd < 0) && n < 3000) begin
         @(posedge clk);
         n++;
-        if (s_vr_done && vr_done < 0) begin
+        if ((raa ? s_ref_done : s_vr_done) && vr_done < 0) begin
           vr_done = cycle;
           s_vr_valid <= 0;
+          s_ref_valid <= 0;
           rh_agg_valid[rm_bank] <= 0;
+          rh_act_hold[rm_bank] <= 0;
         end
       end
       s_vr_valid <= 0;
+      s_ref_valid <= 0;
       rh_agg_valid[rm_bank] <= 0;
+      rh_act_hold[rm_bank] <= 0;
       drain_all();
       rm_watch = 0;
-      check(vr_done >= 0, $sformatf("case %0d: victim refresh not done", c));
+      check(vr_done >= 0, $sformatf("case %0d: maintenance not done", c));
       check(rm_dec >= 0 && rm_retry_rd > rm_dec, $sformatf("case %0d: retry RD not seen", c));
-      $display("retry of an aggressor row case %0d offset %0d: RD %0d, decode %0d, victim refresh done %0d, retry RD %0d",
-               c, offsets[c], rm_rd, rm_dec, vr_done, rm_retry_rd);
+      $display("retry held by row-hammer control (%s) case %0d offset %0d: RD %0d, decode %0d, maintenance done %0d, retry RD %0d",
+               raa ? "RAA" : "aggressor", c, offsets[c], rm_rd, rm_dec, vr_done, rm_retry_rd);
     end
     check(n_bad == 8 && n_slverr == 0, "retry outcomes");
   endtask
@@ -1505,7 +1521,8 @@ module tb_sl_sched;
       "ref_stream":      t_ref_stream();
       "sr_maint":        t_sr_maint();
       "retry_hold":      t_retry_hold();
-      "retry_agg":       t_retry_agg();
+      "retry_agg":       t_retry_agg(0);
+      "retry_raa":       t_retry_agg(1);
       "ref_hits":        t_ref_hits(2);
       "ref_beside_hits": t_ref_hits(0);
       "drain_reads":     t_drain_reads();
