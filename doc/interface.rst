@@ -1935,9 +1935,17 @@ free within these rules, and a testbench must not depend on more:
   row commands (ACT, PRE) follow the same order as column commands. A victim
   refresh, or a refresh or RFM that is not forced, issues no command while a
   retry waits for its RD, even if it has already closed some of its banks.
+  There are two exceptions, because a retry can itself wait for maintenance.
+  A victim row that a victim refresh has activated is always precharged. And
+  while a waiting retry needs an ACT that row-hammer control holds (to an
+  aggressor row until the victim refresh of its bank is done, or to a bank at
+  ``RAA_MMT`` until a REF or RFM covers it), every victim refresh, refresh and
+  RFM runs as if forced: it starts, blocks its banks and issues its commands,
+  and the retry's RD follows.
 * A retry that waits for its RD holds every other read and every write,
   except while every waiting retry is in a bank that maintenance blocks (a
-  forced REF or RFM that has started, or self-refresh) or in a bank that has
+  forced REF or RFM that has started, an operation that runs as if forced,
+  or self-refresh) or in a bank that has
   not been ready for an ACT since a REF, RFM, SRE or SRX covering it issued
   (tRFCsb, tRFC1, tRFMsb or tXS). In those cycles the other requests are
   served by the rules of this list. The hold starts again at most two cycles
@@ -2857,9 +2865,9 @@ A scrub read returns no data to any port. Its decode has these results:
   and inserts it into the write queue in the first cycle with no write insert
   from the arbiter. The write-back is dropped, and ``SCRUB_WB_DROPS`` counts
   it, when an open write to the line is queued, when a host write to the line
-  is inserted while it waits, or when fewer than two write-queue entries are
-  free. The second entry is kept because the arbiter may already have granted
-  a write into it. A write-back that arrives while another one still waits is
+  is inserted while it waits, or when fewer than three write-queue entries are
+  free. Two entries are kept because the arbiter counts the write-back one
+  cycle late, so two of its grants can still be inserted after it. A write-back that arrives while another one still waits is
   dropped and counted the same way.
   The write-back waits because the write queue takes one insert per cycle, and
   an insert beside the arbiter's would need a second entry allocation and a

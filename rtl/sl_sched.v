@@ -169,6 +169,7 @@ module sl_sched (
   wire [         RN*RN-1:0] rq_beaten_by;
   wire [            RN-1:0] rq_retried_vec;
   wire                      rq_retry_paused;
+  wire                      rq_retry_rh;
   wire [ RN*`SL_BANK_W-1:0] rq_bank_flat;
   wire [  RN*`SL_ROW_W-1:0] rq_row_flat;
   wire [  RN*`SL_COL_W-1:0] rq_col_flat;
@@ -467,7 +468,9 @@ module sl_sched (
 
   wire wb_new = dec_scrub & (s_dec_result == `SL_ECC_CE) & wb_en;
   wire wb_kill = wb_valid_reg & (wq_wb_conflict | (ins_wr & (ins_line == wb_line_reg)));
-  wire wb_full = wb_valid_reg & ~wb_kill & ((WN - wq_count) < 2);
+  // The arbiter sees the allocation a cycle late through m_wq_alloc_valid, so
+  // two of its grants can still land after it. Three free entries cover both.
+  wire wb_full = wb_valid_reg & ~wb_kill & ((WN - wq_count) < 3);
   wire wb_alloc = wb_valid_reg & ~wb_kill & ~wb_full & ~ins_wr & ~dec_rmw;
   wire [1:0] wb_state = bank_look(
       wb_line_reg[`SL_FOLD_W-1-:`SL_BANK_W],
@@ -551,6 +554,7 @@ module sl_sched (
       .retry_en        (retry_en),
       .retry_hold      (retry_hold),
       .retry_paused_reg(rq_retry_paused),
+      .retry_rh_reg    (rq_retry_rh),
       .dec_port        (rq_dec_port),
       .dec_slot        (rq_dec_slot),
       .dec_scrub       (rq_dec_scrub),
@@ -576,6 +580,7 @@ module sl_sched (
       .row_live_bank   (row_live_bank),
       .row_live_act    (row_live_act),
       .bank_act_ok     (bank_act_ok & ~act_hold_reg),
+      .bank_act_held   (act_hold_reg),
       .bank_rd_ok      (bank_rd_ok),
       .bank_pre_ok     (bank_pre_ok),
       .bank_block      (maint_block),
@@ -771,6 +776,7 @@ module sl_sched (
       .stream_bank    (rq_stream_bank),
       .retry_wait     (retry_wait),
       .retry_wait_next(retry_wait_next),
+      .retry_rh       (rq_retry_rh),
       .block          (maint_block),
       .block_rise_reg (maint_block_rise),
       .cmd_valid      (maint_valid),
