@@ -2884,8 +2884,19 @@ Top level (sl_ddrc)
 -------------------
 
 ``sl_ddrc`` instantiates the units and wires them as in the overview. Its
-ports are the top-level ports of the interface specification. The maintenance
-and reliability units are connected like this:
+ports are the top-level ports of the interface specification.
+
+``rst_n`` drives one register per unit instance (``rst_port_reg``,
+``rst_sched_reg`` and so on, 30 in all), and each of those drives the reset of
+its own unit only. A tree of 130,000 synchronous resets from one input pin
+cannot be buffered within a cycle once it is timed like data, while a tree per
+unit can. The copies are kept apart in synthesis so that they are not merged
+back into one net. The same registers gate every ready and valid output, the
+DFI fields and ``irq`` to 0, so the ports close one edge after ``rst_n`` falls,
+which is when the units' reset starts, and open once it has ended. The
+interface specification gives the exact edges.
+
+The maintenance and reliability units are connected like this:
 
 * ``sl_ref`` of each subchannel drives ``s_ref_*`` of its scheduler and takes
   ``s_ref_done`` back. It gets the synchronized ``frame_sync``, and its
