@@ -6,7 +6,9 @@ requests that meet on the same state, full queues, errors and mode changes in
 mid-operation, and the latency and row-hammer budgets. Each row below is a
 fault that a case showed, with its severity, the fix now in the design, and
 the test or run that covers it. Rows 11 to 14 came from a second pass over the
-revised plan. The specification gives the resulting rules in full.
+revised plan, and rows 16 to 22 from the timing closure, the layout and the
+saturating and soak tests of the release. The specification gives the
+resulting rules in full.
 
 .. list-table::
    :header-rows: 1
@@ -196,6 +198,76 @@ revised plan. The specification gives the resulting rules in full.
        cycles, above the longest gap of a working drain at the reset timing.
      - ``top_ras_stream_retry``, which measured 426 cycles before the fix,
        and ``top_stream_latency`` on three seeds
+   * - 16
+     - ``rst_n`` reached about 130,000 registers directly. Once it is timed
+       like a data input from placement on, no buffer tree of that size meets
+       a 2.5 ns cycle.
+     - high
+     - One register per unit instance drives that unit's reset alone, and the
+       same registers hold the ports closed. The logic enters and leaves reset
+       one cycle later, and the first transfer is accepted at the second edge
+       that samples ``rst_n`` high.
+     - ``top_reset_s1``, ``top_reset_s2``, ``top_ref_reset_*``,
+       ``top_rh_reset``, ``top_scrub_reset``, the reset check of the top-level
+       testbench in every test, ``netlist_reset_s1``
+   * - 17
+     - A read retry waiting for a forced REFsb of its bank held every other
+       read, so reads to idle banks waited the whole tRFCsb behind it.
+     - medium
+     - The hold is lifted while every waiting retry sits in a bank blocked by
+       maintenance or still in its refresh time.
+     - ``sched_retry_hold``, ``top_retry_hold_refresh``
+   * - 18
+     - A postponable REFsb of a rank with a steady stream of best-effort RDs
+       never found a cycle free of column commands to the rank, so it ran only
+       when forced at the debit cap.
+     - medium
+     - Every REF, RFM, SRE and SRX offer holds its rank's column pick for the
+       cycles it needs, forced or not. A postponable refresh waits for queued
+       streaming reads to its banks only, not for best-effort row hits.
+     - ``sched_ref_beside_hits``, ``top_refresh_closes_hits``
+   * - 19
+     - With the host and write-back ports keeping AR and AW valid in every
+       cycle, a write past its age cap started a new drain while streaming
+       reads left over from the previous drain still waited (228 to 263
+       cycles).
+     - high
+     - A write past ``WR_CAP`` starts no drain while streaming reads left
+       from the previous drain wait.
+     - ``sched_drain_reads``, ``top_stream_latency`` and ``_s2`` to ``_s5``
+       (two seeds still over 192, listed as known issues)
+   * - 20
+     - A read retry to an aggressor row waits for the bank's victim refresh,
+       while the victim refresh, being postponable, stepped aside for the
+       waiting retry with its victim row open. Nothing moved again and the
+       forced refresh behind it never started (soak seeds 1, 2, 4, 13 and
+       19). A retry whose ACT is held at ``RAA_MMT`` met the same loop with a
+       postponable refresh.
+     - high
+     - A victim refresh, and any refresh or RFM, runs as if forced while a
+       waiting retry needs it to release its ACT, and an opened victim row is
+       always closed.
+     - ``sched_retry_agg``, ``sched_retry_raa``, the scheduler checker's
+       bound on an open victim row, ``top_soak`` seeds
+   * - 21
+     - A scrub write-back was inserted with two write-queue entries free, but
+       the arbiter counts it a cycle late, so two grants in flight could land
+       after it and fill 33 entries.
+     - medium
+     - The write-back needs three free entries.
+     - The arbiter checker's queue total in every test (seen on soak seed 16
+       before the fix, not reproduced on the later testbench)
+   * - 22
+     - With every bucket above what a port can get, the weighted round robin
+       and the queue limits alone let the write-back port take 0.39 to 0.44 of
+       the bytes against 0.125, because a reader at its queue limit loses its
+       turn.
+     - medium
+     - Open. Holding the round for a port stuck at its own limit met the 5%
+       target on this load but moved a REFab outside its frame window in
+       another test, so it is not in the design.
+     - ``top_share_mix_weights``, ``top_share_mix_weights_one_sc`` (known
+       issues)
 
 No fault was shown in the ECC detection figures, the utilization targets, the
 command-bus rate, or the 400 MHz timing of the Reed-Solomon locator, the CAM
