@@ -16,12 +16,14 @@ module sl_rst_view (
   always_latch begin
     if (!clk) begin
       rst_n_seen = (rst_n === 1'b1);
-      if (!$isunknown(rst_n)) known = 1'b1;
+      if (rst_n === 1'b0) known = 1'b1;
     end
   end
 
-  // Before the unit's reset is first known (at power-up, behind the top's reset
-  // registers) its state is unknown, so the checker's clock is held off.
+  // Until the unit's reset has first been asserted (at power-up, behind the
+  // top's reset registers) its state is undefined, so the checker's clock is
+  // held off. A two-state simulator starts that reset at a random value rather
+  // than unknown, which is why we wait for a 0 and not for any known value.
   assign clk_checked = clk & known;
 
 endmodule
