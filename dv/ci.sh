@@ -39,8 +39,9 @@ step elab make -s elab
 step header-check make -s test-regs
 step ecc-vectors make -s test-ecc-vectors
 
-# The proofs run beside the simulations, three at a time
-FORMAL_JOBS=3 make -s formal > build/ci/formal.raw 2>&1 &
+# The proofs run beside the simulations, three at a time, with a budget that
+# allows for the load of the simulations
+FORMAL_JOBS=3 FORMAL_BUDGET=1500 make -s formal > build/ci/formal.raw 2>&1 &
 formal_pid=$!
 
 make -s test-sim > build/ci/tests.log 2>&1
