@@ -222,7 +222,10 @@ def main():
             print(f"FAIL {message}")
         print(f"coverage: {len(failed)} failures")
         return 1
-    print("coverage: every unit at target, every bin hit or waived")
+    if args.part:
+        print("coverage: data complete, figures not judged")
+    else:
+        print("coverage: every unit at target, every bin hit or waived")
     return 0
 
 
