@@ -1,5 +1,7 @@
 # Slamet-DDRC
 
+Release 1.0.
+
 Slamet-DDRC is a six-port DDR5-3200 RDIMM memory controller for one channel of two
 40-bit subchannels, written in Verilog-2005 with SystemVerilog checkers bound to it.
 It runs on one 400 MHz clock (a 1:4 ratio to the 1600 MHz DRAM clock) and talks to
@@ -48,6 +50,8 @@ projection data while a write-back port and a host port share the same DIMMs.
              +----------+----------+
                         |
                    m_dfi0_* / m_dfi1_*
+
+ rst_n -> one register per unit instance (30), each driving that unit's reset
 ```
 
 ## Features
@@ -64,10 +68,11 @@ projection data while a write-back port and a host port share the same DIMMs.
   round robin for best effort, token buckets, per-port queue limits, guaranteed
   entries and a best-effort read cap, all changed through a commit at a frame wrap.
 - Per-subchannel FR-FCFS scheduler with a 64-entry read queue and a 32-entry write
-  queue, a two-stage pick, read/write batching with watermarks, a write age cap,
-  separate streaming and best-effort age caps, same-line forwarding, coalescing,
-  read-modify-write of partial lines with poison, and one retry of an uncorrectable
-  read.
+  queue, a two-stage pick that starts from registered per-entry row and class state,
+  read/write batching with watermarks, a write age cap, separate streaming and
+  best-effort age caps, same-line forwarding, coalescing, read-modify-write of
+  partial lines with poison, and one retry of an uncorrectable read that holds other
+  traffic only while it can itself issue.
 - Per-bank and per-rank timers for the whole DDR5 timing set, every value a CSR in
   controller cycles.
 - x4 chipkill Reed-Solomon code over GF(2^8), eight codewords per line with 8 data,
@@ -75,13 +80,14 @@ projection data while a write-back port and a host port share the same DIMMs.
   an error located on an address symbol is reported as a misaddressed access.
 - Refresh per rank with a signed debit: REFab pulled in inside the window that a
   `frame_sync` edge opens (only when it ends before the window closes), postponable
-  same-bank refresh rounds inside a frame that wait for queued streaming reads, forced
-  refresh at the debit cap, an all-bank mode, and self-refresh entry and exit.
+  same-bank refresh rounds inside a frame that wait for queued streaming reads (not
+  for best-effort row hits), forced refresh at the debit cap, an all-bank mode, and
+  self-refresh entry and exit.
 - Row-hammer control per bank: a 10-bit activation count that asks for RFMsb at
   `RAA_IMT` and holds ACTs and forces it at `RAA_MMT`, and a 16-entry Misra-Gries
-  table per bank (in the RAM wrapper, read and written back once per ACT) that hands
-  victim refreshes of both neighbours to the scheduler at mitigation priority and
-  charges each one to a mitigation slot of the arbiter's frame.
+  table per bank (in the RAM wrapper) that hands victim refreshes of both neighbours
+  to the scheduler at mitigation priority and charges each one to a mitigation slot
+  of the arbiter's frame.
 - Reliability unit: CE, UE and misaddressed counters, an 8-record error log with
   address and syndrome, interrupts with mask and write-one-to-clear status, and a
   CSR-paced patrol scrubber over both subchannels that writes corrected lines back.
@@ -89,37 +95,78 @@ projection data while a write-back port and a host port share the same DIMMs.
   (`sw/sl_ddrc_regs.h`), per-port bandwidth and worst-latency counters and per-bank
   activate and mitigation counters.
 
-## Layout
+## Ports and registers
+
+| port | direction | content |
+| --- | --- | --- |
+| `clk`, `rst_n` | in | 400 MHz clock and synchronous active-low reset; the logic enters and leaves reset one cycle after `rst_n`, and the first transfer is accepted at the second edge that samples `rst_n` high |
+| `s_axi0_*` .. `s_axi5_*` | slave | AXI4, 40-bit address, 256-bit data, 8-bit ID (parameter `ID_W`), all five channels; ports 0 to 3 are streaming after reset |
+| `s_apb_*` | slave | APB4 with `pprot`, `pstrb` and `pslverr`, 32-bit data |
+| `m_dfi0_*`, `m_dfi1_*` | master | per subchannel: a row and a column command slot per cycle, 320-bit write data with its enable, 320-bit read data with its valid |
+| `phy_ready` | in | the PHY is trained and can take commands |
+| `frame_sync` | in, asynchronous | one pulse per image frame, through a two-flop synchronizer |
+| `irq` | out | level, masked per source |
+
+The interface specification (`doc/interface.rst`) defines every port, encoding and
+register, the reset timing, and the outcome wherever two requests meet on one line,
+bank or resource. Register addresses and fields are in `rtl/sl_defs.vh` and the C
+header `sw/sl_ddrc_regs.h`, which `make test-regs` keeps in step.
+
+## Repository
 
 | folder | content |
 | --- | --- |
 | `rtl/` | the design, `sl_defs.vh` with every shared width, encoding and register field, `sl_ddrc.f` file list, `lint.vlt` lint waivers |
-| `dv/` | bound checkers, unit testbenches (`dv/unit/*`), the top-level testbench (`dv/tb`), test lists (`dv/tests`), the Verilator build of the top-level testbench (`dv/verilator`), ECC vector generator, mutant table and scripts |
+| `dv/` | bound checkers (`dv/checkers`), unit testbenches (`dv/unit/*`), the top-level testbench with its reference and device models (`dv/tb`), test lists (`dv/tests`), formal proofs (`dv/formal`), coverage build and waivers (`dv/coverage`, `dv/verilator`), RAM macro model (`dv/macros`), netlist simulation files (`dv/netlist`), ECC vector generator, mutant table and scripts |
 | `doc/` | interface specification, architecture, ordering models, design review, test plan |
 | `model/` | Murphi models of the same-line protocol and the pick pipeline |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, the layout flow's `config.mk`, its figure hook and report script |
 | `sw/` | C register header |
-| `tools/` | the team's tool commands (simulator, synthesis, router, equivalence checker), see `tools/README.rst` |
+| `tools/` | the team's tool commands (simulator, synthesis, router, equivalence checker); `tools/README.rst` gives the versions and which tool runs each step |
 
 ## Building and testing
 
-The test command is `make ci`. It runs lint (Verilator `-Wall`, slang, Verible
-formatting), the elaboration check (no latch, loop, undriven or multiply driven net),
-the register-header check, the ECC vector check, every unit and top-level test with
-every unit checker bound, one top-level test on the Verilator build, and the mutants
-of the units whose own tests pass, and ends with one line `N passed, N failed`.
-`.ci/run` installs what it needs and calls it.
+The test command is `make ci`, which `.ci/run` calls after installing what it needs.
+It runs, and ends with one line `N passed, N failed`:
+
+- lint (Verilator `-Wall`, slang, Verible formatting) and the elaboration check (no
+  latch, loop, undriven or multiply driven net);
+- the register-header check and the ECC vector check;
+- every unit and top-level test under the simulator with every unit checker bound,
+  including three seeds of the soak test;
+- `make formal`, every proof of `dv/formal`, beside the simulations;
+- a part of the coverage run: the Verilator coverage build of the top-level
+  testbench and the eight tests of `dv/tests/coverage_ci.list` on it, with the
+  figures printed but not judged (the targets need the whole list);
+- the 30 mutants, each against its test, with the miter proofs of the two that no
+  test can see.
+
+Tests, proofs and mutants named in `dv/known_issues.list` still run and are reported
+as KNOWN without failing CI. The whole sequence was not timed on the released
+design. Its parts, run separately on this 8-core machine while other jobs were
+running, took about 30 minutes for the simulations (the proofs beside them), 15 to
+25 minutes for the coverage build and its tests, and 15 minutes for the mutants.
+
+Targets outside CI:
+
+| target | what it runs |
+| --- | --- |
+| `make coverage` | the whole top-level list and every unit bench on the coverage build, line, branch and functional coverage by unit against 95% / 90% and every bin, with `dv/coverage/waivers.txt` |
+| `make soak` | the soak test on 20 seeds (`SOAK_SEEDS`) |
+| `make syn` | synthesis of the whole block at the slow corner, with the ten worst endpoints by unit and registers by unit |
+| `make pnr` | layout of every unit through the stock flow (`UNIT=sl_qos` for one), then the table of figures |
+| `make eqcheck` | equivalence of every unit's netlist with its RTL, and of the top's wiring |
+| `make test-netlist` | boot, traffic and reset tests on the synthesized netlist from unknown state |
+| `make mutants-prove` | the equivalence and miter proofs of the surviving mutants |
+| `make model` | the Murphi ordering models (needs the Debian package `rumur`) |
 
 Other targets: `make lint`, `make elab`, `make test`, `make test-<unit>`,
-`make test-top`, `make test-top-verilator` (four top-level tests on the Verilator
-build), `make mutants`, `make mutants-prove` (eqy), `make model` (needs the Debian
-package `rumur`), `make syn`.
+`make test-top`, `make test-top-verilator`, `make mutants`, `make formal`.
 
 ## Measured results
 
-Every figure below was measured by the make target named beside it, on the
-design as committed. The requirement's figure is the target; none was changed
-to fit a result.
+Every figure below was measured by the make target named beside it. The
+requirement's figure is the target; none was changed to fit a result.
 
 | figure | target | measured | make target (test) |
 | --- | --- | --- | --- |
@@ -127,82 +174,206 @@ to fit a result.
 | Single-symbol address mismatches flagged | 100% | 80 of 80 | `make test-ecc` |
 | Double-device faults detected | at least 90% | 640 of 645 (99.2%), 5 miscorrected and printed, none returned OKAY | `make test-ecc` |
 | Sequential streaming reads, data-bus utilization, refresh running | at least 85% | 99.1% | `make test-top` (`top_util_seq`) |
-| 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 66.2% | `make test-top` (`top_util_mix`) |
-| Worst streaming latency, AR to first R beat, four streaming ports at 60% of peak, ports 4 and 5 saturating random traffic at 50% row misses, refresh and mitigation active | at most 192 cycles on every request | 176, 181 and 176 cycles on three seeds, 8,888 requests each; per run 60 to 61 REFab, 447 to 448 REFsb, 33 to 36 RFMsb and 228 to 290 victim refreshes | `make test-top` (`top_stream_latency`, `_s2`, `_s3`) |
-| Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 177 cycles; the failing bursts 78 | `make test-top` (`top_ras_stream_retry`) |
+| 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 66.8% | `make test-top` (`top_util_mix`) |
+| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR and AW valid in 100% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | missed on two of five seeds: 160, 203, 385, 162 and 158 cycles on seeds 1 to 5, 8,888 requests each; per run 60 REFab, about 447 REFsb of which 128 forced, 31 to 44 RFMsb and 256 to 299 victim refreshes (known issue) | `make test-top` (`top_stream_latency`, `_s2` to `_s5`) |
+| Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 100 cycles on the other requests, 85 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
 | Streaming reads on a bank due for RFMsb | at most 192 cycles | 92 cycles | `make test-top` (`top_rh_stream_rfm`) |
-| Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
-| Same, with new shares committed mid-run, from the first whole window after the commit | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 40 windows after the commit | `make test-top` (`top_share_commit`) |
+| Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
+| Same load, every bucket at RATE 256, so that the weights and queue limits alone set the shares | within 5% | missed: writer 0.390 to 0.439 against 0.125, readers 0.142 to 0.163 against 0.250 (known issue) | `make test-top` (`top_share_mix_weights`) |
+| Same, reader port 0 confined to subchannel 0 | within 5% | missed: port 0 0.197 to 0.204 against 0.250 (known issue) | `make test-top` (`top_share_mix_weights_one_sc`) |
+| Same, with new shares committed mid-run, from the first whole window after the commit | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125 | `make test-top` (`top_share_commit`) |
 | Delivered share, six saturated readers | within 5% | 0.250 to 0.253 against 0.250, 0.123 to 0.126 against 0.125 | `make test-top` (`top_share`) |
 | Same, one port on a single subchannel, with token-bucket rates | within 5% | 0.242 to 0.254 against 0.250 | `make test-top` (`top_share_one_sc`) |
-| Firewall commits between bursts of saturated traffic | DECERR exactly by the window set in force | 46 commits, 6,727 of 9,000 bursts DECERR, every response as predicted | `make test-top` (`top_fw_commit_load_s1`) |
-| Slot-frame and weight shares against the formula, unit level | within 5% | ratio 0.999 to 1.0002 | `make test-qos` |
-| Same-line protocol model | no error, no deadlock | 330,729 states, no error, 20 s; each of its seven rule switches cleared alone gives its counterexample | `make model` |
-| Pick pipeline model | no error, bounded progress | 5,160,850 states, no error, 88 s; with write ageing 4,640,290 states, no error, 90 s; each of its five rule switches cleared alone gives its counterexample | `make model` |
+| Firewall commits between bursts of saturated traffic | DECERR exactly by the window set in force | every response as predicted | `make test-top` (`top_fw_commit_load_s1`, `_s2`) |
+| Same-line protocol and pick pipeline models | no error, no deadlock | each rule switch cleared alone gives its counterexample; the full runs passed in the previous release (330,729 and 5,160,850 states) and were not rerun on this one | `make model` |
 
-The utilization and latency figures use the DDR5-3200 timing set of the
-register reset values and the device model's read latency of 8 cycles. The
-streaming test programs `DEBIT_CAP` 2, `MG_THRESH` 16 and `REFW_MULT` 4 so
-that forced refresh, RFMsb and victim refreshes occur within its 60,000 cycles.
+The utilization and latency figures use the DDR5-3200 timing set of the register
+reset values and the device model's read latency of 8 cycles.
 
 ### Synthesis
 
-`make syn` synthesizes the whole design at the ASAP7 slow corner (RVT, SS) with a
-2.5 ns clock, 30% of the period as input and output delay on every data port, and
-the RAMs mapped onto the kit's 64 x 64 register-file macros. Its figures move by
-up to about 200 ps between runs and design states, so each is given with the run
-it came from (`SYN_THREADS=3 make syn` on the committed design).
+`make syn` synthesizes the whole block at the ASAP7 slow corner (RVT, SS) with a
+2.5 ns clock, 30% of the period as input and output delay on every data port
+against a port clock, and the RAMs mapped onto the kit's 64 x 64 register-file
+macros (`make syn` on the committed design):
 
 | figure | value |
 | --- | --- |
-| cells | 691,336 |
-| registers | 130,635 |
-| area | 118,635 um2 |
-| clock met by synthesis's layout estimate (wires, clock tree, port buffers) | yes, 123 ps to spare |
-| worst setup slack before repair (ideal clock, fan-out wires) | +33.6 ps, total negative slack 0 |
+| cells | 703,495 |
+| registers | 127,224 |
+| area | 118,593 um2 |
+| worst setup slack before repair (ideal clock, fan-out wires) | +295.3 ps (`sl_port`), total negative slack 0 |
 | register groups of over 4,096 bits outside the RAM wrapper | none |
 
-By unit (cells, registers and area from the grouped pass in
-`build/syn/units_area.rpt`, worst register endpoint before repair from the flat
-pass in `build/syn/units.rpt`):
+Every register endpoint has at least +150 ps before repair, the target for the
+margin that the layout's wires need. The run on the integration tree just before
+the scheduler's last two changes gave +220.8 ps (in `sl_bank`). The worst
+register endpoint of each unit, and its register bits (flat pass, `worst.rpt`,
+`units.rpt` and `registers.rpt` in `build/syn`):
 
-| unit | instances | cells | registers | area (um2) | worst endpoint |
-| --- | --- | --- | --- | --- | --- |
-| sl_port | 6 | 163,683 | 45,456 | 35,914 | +286 ps |
-| sl_amap | 6 | 13,636 | 3,900 | 2,448 | +230 ps |
-| sl_qos | 1 | 9,221 | 1,797 | 1,359 | +34 ps |
-| sl_sched | 2 | 278,446 | 41,122 | 45,932 | +56 ps |
-| sl_bank | 2 | 63,768 | 10,376 | 8,059 | +48 ps |
-| sl_ecc | 2 | 21,611 | 3,978 | 3,232 | +962 ps |
-| sl_phy | 2 | 13,271 | 4,600 | 2,148 | +326 ps |
-| sl_init | 1 | 976 | 56 | 127 | +1142 ps |
-| sl_csr | 1 | 16,709 | 4,088 | 2,482 | +370 ps |
-| sl_rtn_xbar | 1 | 2,112 | 1,047 | 432 | +1786 ps |
-| sl_ref | 2 | 2,248 | 354 | 285 | +266 ps |
-| sl_rh | 2 | 64,164 | 12,472 | 12,844 | +423 ps |
-| sl_ras | 1 | 2,697 | 933 | 456 | +473 ps |
-| top level wiring | - | 28,918 | 0 | 1,707 | - |
+| unit | instances | registers | worst endpoint |
+| --- | --- | --- | --- |
+| sl_port | 6 | 45,726 | +295 ps |
+| sl_amap | 6 | 3,900 | +716 ps |
+| sl_qos | 1 | 1,972 | +392 ps |
+| sl_sched | 2 | 37,488 | +320 ps |
+| sl_bank | 2 | 10,560 | +463 ps |
+| sl_ecc | 2 | 3,978 | +863 ps |
+| sl_phy | 2 | 4,600 | +616 ps |
+| sl_init | 1 | 56 | +1219 ps |
+| sl_csr | 1 | 4,088 | +435 ps |
+| sl_rtn_xbar | 1 | 1,047 | +1803 ps |
+| sl_ref | 2 | 372 | +637 ps |
+| sl_rh | 2 | 12,472 | +574 ps |
+| sl_ras | 1 | 933 | +634 ps |
+| top level (reset registers) | - | 32 | - |
 
-No place and route, equivalence check or netlist simulation has been run
-(`make pnr` does not exist in this release).
+Synthesis figures move by up to about 200 ps between design states, which is why
+the target asks for +150 ps.
+
+### Layout
+
+`make pnr` lays the block out unit by unit, because the whole block is about
+690,000 cells. Every unit of the top goes through the stock OpenROAD flow on ASAP7
+from the same `syn/config.mk` and `syn/sl_ddrc.sdc`, at the WC corner for setup and
+the BC corner for hold, with each port given 30% of the period. `rst_n` is a false
+path in synthesis only; from placement on it is timed like any data input. The
+top's own logic (the reset registers and the wiring, about 2,600 cells with the
+units as black boxes) is not laid out, and the whole block was not laid out.
+
+| unit | setup WNS at WC (ps) | TNS | hold WNS at BC (ps) | core area (um2) | utilization | instances | macros | power at WC (mW) | router DRC | layout time (s) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| sl_sched | +73.3 | 0 | +8.7 | 45,290 | 57.3% | 174,686 | 16 | 52.3 | 0 | 1,664 |
+| sl_port | +625.0 | 0 | +14.3 | 12,344 | 56.5% | 38,474 | 8 | 23.4 | 0 | 180 |
+| sl_bank | +949.0 | 0 | +12.1 | 8,191 | 53.4% | 34,613 | 0 | 6.74 | 0 | 92 |
+| sl_rh | +646.4 | 0 | +10.2 | 12,750 | 54.0% | 34,927 | 9 | 24.4 | 0 | 206 |
+| sl_qos | +203.2 | 0 | +20.2 | 3,106 | 67.8% | 17,848 | 0 | 3.91 | 0 | 80 |
+| sl_csr | +407.0 | 0 | +15.4 | 5,449 | 57.7% | 24,888 | 0 | 2.53 | 0 | 157 |
+| sl_ecc | +798.6 | 0 | +18.0 | 3,224 | 57.5% | 13,828 | 0 | 2.87 | 0 | 105 |
+| sl_rtn_xbar | +684.9 | 0 | +27.6 | 1,673 | 76.1% | 11,768 | 0 | 0.84 | 0 | 105 |
+| sl_phy | +1107.6 | 0 | +9.2 | 2,147 | 64.2% | 10,168 | 0 | 1.32 | 0 | 101 |
+| sl_amap | +746.0 | 0 | +15.5 | 885 | 65.7% | 5,030 | 0 | 0.53 | 0 | 102 |
+| sl_ras | +688.5 | 0 | +19.6 | 1,071 | 56.2% | 4,280 | 0 | 1.04 | 0 | 84 |
+| sl_ref | +987.2 | 0 | +20.7 | 320 | 56.0% | 1,437 | 0 | 0.17 | 0 | 74 |
+| sl_init | +1228.1 | 0 | +15.7 | 58 | 65.4% | 283 | 0 | 0.03 | 0 | 83 |
+
+Every unit routes with no unrouted net and no router DRC, and meets setup at WC
+and hold at BC. `make pnr` took about 55 minutes for the thirteen units on this
+8-core machine while other jobs ran (`sl_sched` 28.6 minutes of it, 3.1 GB at its
+peak). The rows of `sl_qos` and `sl_bank` were laid out on the released RTL
+(`make pnr UNIT="sl_qos sl_bank"`, 192 s). The `sl_sched` row was laid out on the
+scheduler before its last two changes (the retry rules against victim refresh and
+RFM hold, and the write-back margin), and the other units on the RTL before the
+reset registers were added at the top, which their RTL does not see; a layout of
+the released scheduler was not run. The same scheduler with the timing changes
+but before the last two also met timing (+83.7 ps setup, +13.7 ps hold, no DRC).
+
+Power is the flow's estimate at WC with its default switching activity.
+
+### Equivalence and netlist simulation
+
+`make eqcheck` proves each unit's synthesized netlist equal to its RTL, and the
+top's wiring with every unit as a black box; the RAM macros are compared at their
+pins. Every unit exits 0 (equivalent).
+
+| unit | cells | synthesis (s) | equivalence (s) |
+| --- | --- | --- | --- |
+| sl_amap | 3,372 | 28 | 30 |
+| sl_qos | 11,126 | 8 | 21 |
+| sl_bank | 32,392 | 8 | 14 |
+| sl_ecc | 11,148 | 44 | 91 |
+| sl_phy | 6,960 | 24 | 32 |
+| sl_init | 202 | 4 | 10 |
+| sl_csr | 21,458 | 104 | 186 |
+| sl_rtn_xbar | 6,325 | 31 | 47 |
+| sl_ref | 1,283 | 12 | 17 |
+| sl_rh | 30,254 | 94 | 226 |
+| sl_ras | 3,650 | 18 | 26 |
+| sl_port | 30,454 | 100 | 179 |
+| sl_sched | 137,149 | 746 | 551 |
+| top wiring (29 units as black boxes) | 2,591 | 37 | 42 |
+
+`sl_qos` and `sl_bank` were proved on the released RTL (`bash tools/eqcheck.sh
+build/eq sl_qos sl_bank`). The other rows come from one `make eqcheck` of 52
+minutes on the RTL before the timing changes of the scheduler, the bank timers
+and the arbiter. The RTL of the other units is unchanged since. The `sl_sched` row
+is the previous scheduler: the released scheduler has not been through the
+equivalence checker.
+
+`make test-netlist` runs `netlist_boot`, `netlist_seq_rw`, `netlist_random_s1` and
+`netlist_reset_s1` on the whole block's netlist from `make syn`, with the kit's cell
+models (timing off) and the macro model of `dv/macros`, from unknown state. All four
+pass, and a bound check finds every output of the block known once reset has taken
+effect. The four tests took 12 minutes 42 seconds on a loaded machine, which is why the target stays outside CI. They ran on the netlist of the RTL before the timing changes of the scheduler, the bank timers and the arbiter, and were not repeated on the released RTL.
+
+### Formal proofs
+
+`make formal` runs every proof of `dv/formal` (SymbiYosys, some units at reduced
+sizes given in the test plan). A proof passes only by k-induction or PDR, within
+its time budget (600 s, 1,500 s in CI, where the proofs share the machine with
+the simulations). Each property is also a concurrent assertion of its unit's
+bound checker, except the debit bound of `ref_cap` and the bank timing rules,
+which the device model checks in every top-level test.
+
+| proof | property | result |
+| --- | --- | --- |
+| `port/port_border` | B in AW order with its own ID, DECERR exactly outside every enabled write window | proved, k = 8 |
+| `port/port_rorder` | R in AR order, ID, length and DECERR of reads | proved, k = 8 |
+| `port/port_rready` | R ready does not reach the port's line requests | proved, k = 4 |
+| `port/port_rbuf` | the return buffer never overflows | proved, k = 8 |
+| `bank/bank_timing` | no command before any of its timing parameters allows | proved, k = 12 |
+| `ecc/ecc_syndrome`, `ecc/ecc_decode`, `ecc/ecc_pipeline` | any single-symbol error corrected, any address-symbol error flagged and never corrected, carried to the output | proved, k = 11, 1, 11 |
+| `qos/qos_commit` | shares and slots change only at a frame wrap after a commit; a streaming slot goes to best effort only with no streaming requester eligible | proved, k = 3 |
+| `ref/ref_forced` | at the debit cap the request is forced | proved, k = 8 |
+| `rh/rh_raa` | an activation count never passes the MMT without the bank's ACTs held | proved, k = 4 |
+| `ref/ref_cap` | the debit never passes its cap | open (PDR undecided in 600 s) |
+| `sched/sched_token`, `sched/sched_order`, `sched/sched_agecap` | no request lost or duplicated; no read older than a queued write to its line; an aged request issues within its bound | open: induction fails on unreachable states for want of queue invariants (bounded runs clean to frames 9, 12 and 35), and `sched_order` names a signal that the released scheduler no longer has, so it does not elaborate |
+
+### Coverage
+
+Line and branch coverage by unit was measured on Verilator over 61 of the top-level
+tests and every unit bench, merged by hand from three partial runs, before the last
+scheduler and arbiter changes: every unit at or above 99.3% of lines and 98.2% of
+branches after the 12 waivers of `dv/coverage/waivers.txt`. A complete `make coverage`
+over the whole list has not been run. Of the 228 functional bins (without the
+per-port AXI crosses), 34 had no hit in that partial run. `make coverage` judges both
+on the whole list and fails on every unhit bin that is not waived.
+
+### Mutants
+
+30 one-line faults drawn across every unit (`dv/mutants/mutants.tsv`). 26 are killed
+by their tests, M16 is proved equivalent, M29 and M31 are proved unobservable by a
+miter of their unit and its mutant with the outputs qualified by their valid bits,
+and M12 and M28 are waived with their reasons (`dv/mutants/waived.list`).
+
+## Not run on this release
+
+- The whole block was not laid out; the top's own logic is in no layout.
+- A complete `make coverage` over the whole list (see below).
+- The full runs of `make model` did not finish within five minutes on a loaded
+  machine; each rule switch cleared alone still gives its counterexample.
+- The scheduler's three proofs and `ref_cap` are open.
 
 ## Known issues
 
-Tests and mutants listed in `dv/known_issues.list` still run in CI and are
+Tests, proofs and mutants listed in `dv/known_issues.list` still run in CI and are
 reported as KNOWN without failing it.
 
 | issue | reason |
 | --- | --- |
-| Timing margin at 400 MHz is thin | the committed design meets 2.5 ns before repair with 33.6 ps to spare in one `make syn` run, but the same script gave -71.6 ps on an earlier state of the scheduler (its read-queue row class select, an OR of 64 late candidates ahead of the age pick), and figures move by up to about 200 ps between runs. Place and route adds wire delay that the estimate does not see, and the fast corner and hold are not checked |
-| Two of the 30 mutants survive with neither a killing test nor a proof | M29 and M31 each change the reset value of a field that is read only together with its valid bit (the refresh request's rank, the registered all-bank flag of row-hammer control), so no test at the ports can see them. eqy cannot prove them: its partitions take the valid bit as a free input, and the two waivers allowed are taken by M12 and M28. Both are in `dv/known_issues.list`. M16 is proved equivalent (`make mutants-prove`) |
-| eqy's sat strategy is not sound for reset values here | it proved equal a mutant that makes an output valid during reset, so `make mutants-prove` runs each partition through the formal engine instead (`dv/mutants/eqy/sl_qos.eqy`) |
-| The streaming bound of 192 cycles is measured, not shown | the worst-case table in the interface specification sums to 192 only with `STREAM_CAP` at 15, drain writes that hit their rows and the reset RFM thresholds. The requirement's load (50% row misses, refresh and mitigation active) meets it on three seeds (table above), with as little as one cycle to spare. With `RAA_IMT` 8 and `RAA_MMT` 16 the same load measured 221 cycles in a run outside the test list |
-| A forced refresh at the debit cap is not counted by the streaming test | the test counts REFab, REFsb, RFMsb and victim refreshes on the DFI, but a forced REFsb looks the same there as a postponable one. `DEBIT_CAP` 2 makes it likely, and the refresh tests (`top_ref_cap_frame*`) force it on purpose |
-| A drain that cannot issue waits 32 cycles for an aged read | a drain write whose bank holds queued read hits gets no PRE, and those reads wait for the drain, so the drain is ended by an aged read after 32 idle cycles. The pick model (`make model`) does not model that PRE rule and so does not cover this case |
-| Shares with a port confined to one subchannel | hold only with token-bucket rates programmed as the interface specification describes; with queue limits alone that port gets about 0.19 against 0.25. The mixed-traffic share tests also use bucket rates in proportion to the weights |
+| Streaming latency over 192 cycles on two of five seeds | with ports 4 and 5 keeping AR and AW valid in every cycle, seeds 2 and 3 of `top_stream_latency` measure 203 cycles (one of 8,888 bursts over the limit) and 385 cycles. Two scheduling changes for this load (streaming reads left from a drain before a write past its age cap, refresh offers holding their rank's columns) brought the other three seeds to 158 to 162 cycles, and two more attempts were dropped because they made it worse. The worst-case table in the interface specification sums to 192 only with drain writes that hit their rows |
+| Shares set by the weights alone miss 5% | with every bucket above what a port can get, the writer takes 0.390 to 0.439 of the bytes against 0.125 and a confined reader 0.197 to 0.204 against 0.250 (`top_share_mix_weights`, `_one_sc`). An arbitration that holds the round for a port stuck at its own queue limit met the target on the mixed load but moved a REFab outside its frame window in `top_ref_cap_frame_streaming`, so it is not in the design. With bucket rates in proportion to the weights the shares hold |
+| Four proofs are open | the three scheduler proofs fail their induction on unreachable states for want of queue invariants (bounded runs clean to frames 9, 12 and 35), and `ref_cap` is undecided by PDR within 600 s. They run in CI and are reported as KNOWN |
+| Soak test: four of 20 seeds fail | seed 14 issues a REFab that ends after its frame window; the refresh unit's fit margin of two cycles looks one cycle short since the scheduler registers its row command, not yet confirmed or fixed. Seeds 14, 17, 18 and 20 draw tracker thresholds (32 to 39) that the soak's hammer traffic never reaches, so the test's own check that a victim refresh occurred fails, a gap of the stimulus. The other 16 seeds pass, the three CI seeds (1, 3, 5) among them |
+| Coverage is measured only in part | the last complete figures come from 61 of the top-level tests and every unit bench, merged by hand, before the last scheduler and arbiter changes; 34 functional bins were not hit in that run, and `make coverage` over the whole list has not been run. CI runs the coverage build with eight tests and prints the figures without judging them |
+| The released scheduler has no layout and no equivalence proof | `sl_sched` was laid out and proved equal to its netlist on earlier RTL (see above); the netlist simulation also ran on earlier RTL. The whole block was not laid out, so the top's own logic is in no layout |
+| Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
+| A drain whose writes all wait for refreshed banks holds every read | the drain ends by the usual rules (no issuable write, or an aged read after 32 idle cycles), so reads wait for it; this adds to the latency sum when it happens |
+| Scrub write-back margin not shown by a test | the write-back now needs three free write-queue entries. The overflow to 33 entries was seen once on soak seed 16 before the fix and no longer reproduces with the current testbench, with or without it |
+| `top_scrub_host_writes_s1` differs under Verilator | on the Verilator coverage build it reads `ERR_CNT_CE` 18,642 against 18,643 expected, while it passes under the simulator of the normal run; not yet explained |
 | Five double-device patterns miscorrect | two devices wrong in a single codeword can alias a single-symbol error; the measured detection is 99.2%, above the 90% target |
-| Line and branch coverage, formal proofs, place and route | not run. The top-level testbench builds and runs under Verilator (`make test-top-verilator`, four tests, about 8 minutes on two jobs, most of it the C++ compile), which is what coverage will be measured on. Place and route, the fast corner, hold, the equivalence check and netlist simulation have not been run |
+| The ordering models' full runs | they ran past their five-minute limit on a loaded machine in this release and are not counted as passed |
 
-Thresholds of real DDR5 parts that a 16-entry frequent-row table cannot protect
-at full activate rate are listed in the interface specification, section
-Row-hammer control.
+Thresholds of real DDR5 parts that a 16-entry frequent-row table cannot protect at
+full activate rate are listed in the interface specification, section Row-hammer
+control.
