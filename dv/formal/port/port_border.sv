@@ -3,33 +3,11 @@
 // The read side of the port stays idle.
 
 `include "sl_defs.vh"
+`include "port_env.vh"
 
 module port_border (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [                  1:0] s_axi_awid,
-    input wire [   `SL_AXI_ADDR_W-1:0] s_axi_awaddr,
-    input wire [    `SL_AXI_LEN_W-1:0] s_axi_awlen,
-    input wire [   `SL_AXI_SIZE_W-1:0] s_axi_awsize,
-    input wire [  `SL_AXI_BURST_W-1:0] s_axi_awburst,
-    input wire                         s_axi_awvalid,
-    input wire [   `SL_AXI_STRB_W-1:0] s_axi_wstrb,
-    input wire                         s_axi_wvalid,
-    input wire                         s_axi_bready,
-    input wire [                  1:0] s_axi_arid,
-    input wire [   `SL_AXI_ADDR_W-1:0] s_axi_araddr,
-    input wire [    `SL_AXI_LEN_W-1:0] s_axi_arlen,
-    input wire [   `SL_AXI_SIZE_W-1:0] s_axi_arsize,
-    input wire [  `SL_AXI_BURST_W-1:0] s_axi_arburst,
-    input wire                         s_axi_arvalid,
-    input wire                         m_req_ready,
-    input wire                         wr_admit,
-    input wire [   `SL_APB_DATA_W-1:0] cfg_map_cfg,
-    input wire [`SL_FW_WINDOWS*32-1:0] cfg_fw_base,
-    input wire [`SL_FW_WINDOWS*32-1:0] cfg_fw_limit,
-    input wire                         fw_commit_req,
-    input wire                         pick
+    `SL_PORT_INPUTS(2),
+    input wire pick
 );
 
   localparam OUT_W = 6;
@@ -109,16 +87,7 @@ module port_border (
       .ev_decerr    ()
   );
 
-  // Reset in the first cycle, then run
-  reg first_reg = 1'b1;
-
-  always @(posedge clk) first_reg <= 1'b0;
-
-  always @(*) begin
-    if (first_reg)
-      assume (!rst_n);
-      else assume (rst_n);
-  end
+  `SL_PORT_RESET
 
   // Legal AW bursts and settings, and a line is admitted only after it was sent
   localparam ADM_W = 8;
@@ -127,13 +96,7 @@ module port_border (
   wire req_write = m_req_valid && m_req_ready && m_req_write;
 
   always @(*) begin
-    assume (s_axi_awburst != 2'd3);
-    assume (s_axi_awsize <= 3'd5);
-    if (s_axi_awburst == `SL_BURST_WRAP) begin
-      assume (s_axi_awlen == 8'd1 || s_axi_awlen == 8'd3 || s_axi_awlen == 8'd7 ||
-              s_axi_awlen == 8'd15);
-      assume ((s_axi_awaddr & ~({`SL_AXI_ADDR_W{1'b1}} << s_axi_awsize)) == 0);
-    end
+    `SL_PORT_LEGAL_BURST(aw)
     assume (cfg_map_cfg[`SL_MAP_CFG_ROW_BITS] <= 5'd18);
     if (rst_n && wr_admit) assume (unadmitted_reg != {ADM_W{1'b0}});
   end

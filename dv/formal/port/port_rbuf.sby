@@ -12,6 +12,7 @@ prep -top port_rbuf
 
 [files]
 ../../../rtl/sl_defs.vh
+port_env.vh
 ../../../rtl/sl_port.v
 ../../../rtl/sl_port_rd.v
 ../../../rtl/sl_port_wr.v

@@ -2,36 +2,11 @@
 // The write side of the port stays idle.
 
 `include "sl_defs.vh"
+`include "port_env.vh"
 
 module port_rbuf (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [                  0:0] s_axi_awid,
-    input wire [   `SL_AXI_ADDR_W-1:0] s_axi_awaddr,
-    input wire [    `SL_AXI_LEN_W-1:0] s_axi_awlen,
-    input wire [   `SL_AXI_SIZE_W-1:0] s_axi_awsize,
-    input wire [  `SL_AXI_BURST_W-1:0] s_axi_awburst,
-    input wire                         s_axi_awvalid,
-    input wire [   `SL_AXI_STRB_W-1:0] s_axi_wstrb,
-    input wire                         s_axi_wvalid,
-    input wire                         s_axi_bready,
-    input wire [                  0:0] s_axi_arid,
-    input wire [   `SL_AXI_ADDR_W-1:0] s_axi_araddr,
-    input wire [    `SL_AXI_LEN_W-1:0] s_axi_arlen,
-    input wire [   `SL_AXI_SIZE_W-1:0] s_axi_arsize,
-    input wire [  `SL_AXI_BURST_W-1:0] s_axi_arburst,
-    input wire                         s_axi_arvalid,
-    input wire                         s_axi_rready,
-    input wire                         m_req_ready,
-    input wire                         wr_admit,
-    input wire                         s_rtn_valid,
-    input wire [   `SL_RTN_SLOT_W-1:0] s_rtn_slot,
-    input wire [   `SL_AXI_RESP_W-1:0] s_rtn_resp,
-    input wire [   `SL_APB_DATA_W-1:0] cfg_map_cfg,
-    input wire [`SL_FW_WINDOWS*32-1:0] cfg_fw_base,
-    input wire [`SL_FW_WINDOWS*32-1:0] cfg_fw_limit,
-    input wire                         fw_commit_req
+    `SL_PORT_INPUTS(1),
+    input wire s_axi_rready
 );
 
   localparam FREE = 2'd0;
@@ -109,16 +84,7 @@ module port_rbuf (
       .ev_decerr    ()
   );
 
-  // Reset in the first cycle, then run
-  reg first_reg = 1'b1;
-
-  always @(posedge clk) first_reg <= 1'b0;
-
-  always @(*) begin
-    if (first_reg)
-      assume (!rst_n);
-      else assume (rst_n);
-  end
+  `SL_PORT_RESET
 
   // Symbolic slot, chosen once
   reg [`SL_RTN_SLOT_W-1:0] sel_slot;
@@ -137,13 +103,7 @@ module port_rbuf (
 
   // Legal AR bursts, and lines come back only into slots that wait for one
   always @(*) begin
-    assume (s_axi_arburst != 2'd3);
-    assume (s_axi_arsize <= 3'd5);
-    if (s_axi_arburst == `SL_BURST_WRAP) begin
-      assume (s_axi_arlen == 8'd1 || s_axi_arlen == 8'd3 || s_axi_arlen == 8'd7 ||
-              s_axi_arlen == 8'd15);
-      assume ((s_axi_araddr & ~({`SL_AXI_ADDR_W{1'b1}} << s_axi_arsize)) == 0);
-    end
+    `SL_PORT_LEGAL_BURST(ar)
     if (rst_n && s_rtn_valid) assume (awaiting_reg[s_rtn_slot]);
   end
 

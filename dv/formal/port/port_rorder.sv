@@ -3,37 +3,12 @@
 // range rejects it. The write side of the port stays idle.
 
 `include "sl_defs.vh"
+`include "port_env.vh"
 
 module port_rorder (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [                  1:0] s_axi_awid,
-    input wire [   `SL_AXI_ADDR_W-1:0] s_axi_awaddr,
-    input wire [    `SL_AXI_LEN_W-1:0] s_axi_awlen,
-    input wire [   `SL_AXI_SIZE_W-1:0] s_axi_awsize,
-    input wire [  `SL_AXI_BURST_W-1:0] s_axi_awburst,
-    input wire                         s_axi_awvalid,
-    input wire [   `SL_AXI_STRB_W-1:0] s_axi_wstrb,
-    input wire                         s_axi_wvalid,
-    input wire                         s_axi_bready,
-    input wire [                  1:0] s_axi_arid,
-    input wire [   `SL_AXI_ADDR_W-1:0] s_axi_araddr,
-    input wire [    `SL_AXI_LEN_W-1:0] s_axi_arlen,
-    input wire [   `SL_AXI_SIZE_W-1:0] s_axi_arsize,
-    input wire [  `SL_AXI_BURST_W-1:0] s_axi_arburst,
-    input wire                         s_axi_arvalid,
-    input wire                         s_axi_rready,
-    input wire                         m_req_ready,
-    input wire                         wr_admit,
-    input wire                         s_rtn_valid,
-    input wire [   `SL_RTN_SLOT_W-1:0] s_rtn_slot,
-    input wire [   `SL_AXI_RESP_W-1:0] s_rtn_resp,
-    input wire [   `SL_APB_DATA_W-1:0] cfg_map_cfg,
-    input wire [`SL_FW_WINDOWS*32-1:0] cfg_fw_base,
-    input wire [`SL_FW_WINDOWS*32-1:0] cfg_fw_limit,
-    input wire                         fw_commit_req,
-    input wire                         pick
+    `SL_PORT_INPUTS(2),
+    input wire s_axi_rready,
+    input wire pick
 );
 
   localparam OUT_W = 6;
@@ -115,16 +90,7 @@ module port_rorder (
       .ev_decerr    ()
   );
 
-  // Reset in the first cycle, then run
-  reg first_reg = 1'b1;
-
-  always @(posedge clk) first_reg <= 1'b0;
-
-  always @(*) begin
-    if (first_reg)
-      assume (!rst_n);
-      else assume (rst_n);
-  end
+  `SL_PORT_RESET
 
   // Legal AR bursts and settings, lines come back as OKAY or SLVERR into waiting slots
   reg [`SL_RTN_DEPTH-1:0] awaiting_reg;
@@ -132,13 +98,7 @@ module port_rorder (
   wire req_read = m_req_valid && m_req_ready && !m_req_write;
 
   always @(*) begin
-    assume (s_axi_arburst != 2'd3);
-    assume (s_axi_arsize <= 3'd5);
-    if (s_axi_arburst == `SL_BURST_WRAP) begin
-      assume (s_axi_arlen == 8'd1 || s_axi_arlen == 8'd3 || s_axi_arlen == 8'd7 ||
-              s_axi_arlen == 8'd15);
-      assume ((s_axi_araddr & ~({`SL_AXI_ADDR_W{1'b1}} << s_axi_arsize)) == 0);
-    end
+    `SL_PORT_LEGAL_BURST(ar)
     assume (cfg_map_cfg[`SL_MAP_CFG_ROW_BITS] <= 5'd18);
     if (rst_n && s_rtn_valid) begin
       assume (awaiting_reg[s_rtn_slot]);
