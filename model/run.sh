@@ -5,9 +5,10 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$root/build/model
 limit=300
+threads=${MODEL_THREADS:-$(nproc)}
 status=0
 
-for tool in rumur cc timeout; do
+for tool in rumur cc timeout nproc; do
   if ! command -v "$tool" >/dev/null; then
     echo "model: $tool not found"
     exit 1
@@ -15,32 +16,34 @@ for tool in rumur cc timeout; do
 done
 mkdir -p "$out"
 
-# Each rule switch, cleared alone, must give this failure.
+# Each rule switch, cleared alone, must give this failure. Switch runs take one
+# thread, so the search stays breadth-first and finds the shortest
+# counterexample, because with more threads another failure can come first.
+# A switch whose counterexample lies deep takes every thread (all) instead.
 counterexamples="
-same_line COALESCE_GUARD read returned data other than the last write admitted before it
-same_line RMW_AFTER_OLDER_WR read returned data other than the last write admitted before it
-same_line FREE_READ_AT_DECODE scrub write-back carries stale data
-same_line SCRUB_DROP_ON_HOST_WRITE scrub write-back carries stale data
-same_line POISON_CLEAR_BY_UNION a write-buffer entry is poisoned exactly when it holds unknown data
-same_line POISON_ON_FORWARD read returned data other than the last write admitted before it
-same_line POISON_ONLY_IF_TAKEN a write-buffer entry is poisoned exactly when it holds unknown data
-pick DROP_PREVIOUS_HIT command in the cycle after REF
-pick DROP_SAME_CYCLE row and column command to one bank in one cycle
-pick DROP_BUS_REPEAT ACTs in consecutive cycles (tRRD_S)
-pick DRAIN_ISSUABLE_ONLY no RD for too long while an aged read waits
-pick REFRESH_HOLDS_COLUMNS no REF for too long while a refresh is forced
-"
+same_line COALESCE_GUARD 1 read returned data other than the last write admitted before it
+same_line RMW_AFTER_OLDER_WR 1 read returned data other than the last write admitted before it
+same_line FREE_READ_AT_DECODE 1 scrub write-back carries stale data
+same_line SCRUB_DROP_ON_HOST_WRITE 1 scrub write-back carries stale data
+same_line POISON_CLEAR_BY_UNION 1 a write-buffer entry is poisoned exactly when it holds unknown data
+same_line POISON_ON_FORWARD 1 read returned data other than the last write admitted before it
+same_line POISON_ONLY_IF_TAKEN 1 a write-buffer entry is poisoned exactly when it holds unknown data
+pick DROP_PREVIOUS_HIT 1 command in the cycle after REF
+pick DROP_SAME_CYCLE 1 row and column command to one bank in one cycle
+pick DROP_BUS_REPEAT 1 ACTs in consecutive cycles (tRRD_S)
+pick DRAIN_ISSUABLE_ONLY all no RD for too long while an aged read waits
+pick REFRESH_HOLDS_COLUMNS 1 no REF for too long while a refresh is forced"
 
 fail() {
   echo "$1: FAILED, $2"
   status=1
 }
 
-# check NAME MODEL EXPECTED-FAILURE [CONSTANT=VALUE ...]
+# check NAME MODEL THREADS EXPECTED-FAILURE [CONSTANT=VALUE ...]
 # An empty EXPECTED-FAILURE means that the run must find no error.
 check() {
-  local name=$1 model=$2 expect=$3
-  shift 3
+  local name=$1 model=$2 count=$3 expect=$4
+  shift 4
   local source=$root/model/$model.m setting constant value
   if [ $# -gt 0 ]; then
     cp "$source" "$out/$name.m"
@@ -56,7 +59,7 @@ check() {
     source=$out/$name.m
   fi
 
-  if ! rumur --quiet --threads 1 --deadlock-detection stuck \
+  if ! rumur --quiet --threads "$count" --deadlock-detection stuck \
        --output "$out/$name.c" "$source" > "$out/$name.rumur.log" 2>&1; then
     fail "$name" "rumur could not translate it (see $out/$name.rumur.log)"
     return
@@ -88,17 +91,18 @@ check() {
       fail "$name" "${found:-exit code $rc}"
     fi
   elif [ "$rc" -ne 0 ] && [[ "$found" == *"$expect"* ]]; then
-    echo "$name: counterexample as expected ($expect), $states states"
+    echo "$name: counterexample as expected ($expect), $states states, $seconds s"
   else
     fail "$name" "expected \"$expect\", got \"${found:-exit code $rc}\""
   fi
 }
 
-check same_line same_line ""
-check pick pick ""
-check pick_write_wait pick "" CHECK_READ_WAIT=false CHECK_WRITE_WAIT=true
-while read -r model switch expect; do
-  [ -n "$model" ] && check "${model}_without_$switch" "$model" "$expect" "$switch=false"
+check same_line same_line "$threads" ""
+check pick pick "$threads" ""
+check pick_write_wait pick "$threads" "" CHECK_READ_WAIT=false CHECK_WRITE_WAIT=true
+while read -r model switch count expect; do
+  [ "$count" = all ] && count=$threads
+  [ -n "$model" ] && check "${model}_without_$switch" "$model" "$count" "$expect" "$switch=false"
 done <<< "$counterexamples"
 
 exit $status
