@@ -5,14 +5,23 @@ We model-checked two parts of the scheduler in Murphi before writing their RTL.
 They are the same-line ordering protocol (``model/same_line.m``) and the
 two-stage pick pipeline (``model/pick.m``). ``make model`` runs
 ``model/run.sh``, which translates each model with rumur, compiles the
-verifier with ``cc -O2 -mcx16`` and runs it on one thread under a five-minute
-limit. A model fails the run on any assertion, invariant, deadlock, cover that
-is never reached, or time-out. Build products go to ``build/model/``.
+verifier with ``cc -O2 -mcx16`` and runs it under a five-minute wall-clock
+limit. A full run takes one thread per core (``MODEL_THREADS`` sets another
+count). A model fails the run on any assertion, invariant, deadlock, cover
+that is never reached, or time-out. Build products go to ``build/model/``.
+Both models leave the fields of a free entry or an idle pick undefined, so
+states that differ only in them are stored once.
 
 Each model has a few rule switches, which are constants that are normally true.
 The script also runs every model once per switch with that switch cleared. Each
 such run must stop with a named counterexample. This shows that the rule is
-needed and that the check can fail. Every counterexample we found, including
+needed and that the check can fail. Switch runs take one thread, because the
+search is then breadth-first and stops at the shortest counterexample. With
+more threads another check can fail first (clearing ``RMW_AFTER_OLDER_WR``
+then gave "WR moves the line back to older data" in one run). The
+exception is ``DRAIN_ISSUABLE_ONLY``, whose counterexample lies deep. It
+takes every thread and stops within a few hundred thousand states, where one
+thread needs about 5.5 million. Every counterexample we found, including
 those from the switch runs, is listed as a top-level test at the end.
 
 Same-line model
@@ -219,14 +228,12 @@ age before that read issues.
 Results
 -------
 
-These are the results of one run of ``bash model/run.sh`` on one thread, on a
-machine shared with other jobs at a load of about 50 on 8 cores. The times are
-processor seconds, measured with ``/usr/bin/time`` in separate runs of each
-model, because the wall-clock time of that run was three to four times longer.
-The script limits wall-clock time to five minutes, and under that load two of
-its runs (``pick.m`` with the read wait and the switch run of
-``DRAIN_ISSUABLE_ONLY``) passed the limit and were reported as failures. Each
-needs under two minutes of processor time, so the models were not cut down.
+These are the results of one run of ``make model`` on 8 cores shared with
+other jobs, at a load between 58 and 71. The whole script took 352 s of
+wall-clock time and 330 s of processor time, measured with ``/usr/bin/time``,
+and every run passed. The times in the tables are the wall-clock seconds of
+each verifier as the script reports them, without translation and
+compilation.
 
 .. list-table::
    :header-rows: 1
@@ -239,18 +246,27 @@ needs under two minutes of processor time, so the models were not cut down.
    * - ``same_line.m``
      - 323 bits
      - 330,729
-     - 30 s
+     - 24 s
      - no error, all 15 covers reached, liveness proved
    * - ``pick.m``, read wait
      - 112 bits
      - 5,160,850
-     - 110 s
+     - 101 s
      - no error, all 15 covers reached
    * - ``pick.m``, write wait
      - 112 bits
      - 4,640,290
-     - 101 s
+     - 88 s
      - no error, all 15 covers reached
+
+The full runs used to take one thread each. Under a load that
+rose to about 50, the read-wait run then needed 266 s of wall-clock time for
+96 s of processor time, and in an earlier run at that load it and the
+``DRAIN_ISSUABLE_ONLY`` switch run passed the limit. On 8 threads the
+read-wait run took between 72 and 107 s in four runs at loads of 40 to 70. The
+two of these runs that were timed alone took 92 and 95 s of processor time.
+That leaves the limit about three times the run time, so neither model was
+cut down and each checks all that the sections above describe.
 
 The covers include the case of the rule on RMW ordering (a partial write
 merging over the data of an older write that a matched read keeps
@@ -311,14 +327,16 @@ a drain beside an aged read, and a run in which every request is served.
    * - pick
      - ``DRAIN_ISSUABLE_ONLY``
      - no RD for too long while an aged read waits
-     - 5,480,590
+     - 11,447
    * - pick
      - ``REFRESH_HOLDS_COLUMNS``
      - no REF for too long while a refresh is forced
      - 462,498
 
-The switch runs of the pick model use the read-wait run. The whole script
-took 417 s of processor time.
+The switch runs of the pick model use the read-wait run. Every switch run but
+that of ``DRAIN_ISSUABLE_ONLY`` took at most 6 s. The ``DRAIN_ISSUABLE_ONLY``
+run is on 8 threads, so its count changes from run to run. Seven more runs of
+it stopped between 7,573 and 228,222 states, always with the same failure.
 
 Findings
 --------
