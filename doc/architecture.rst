@@ -1569,12 +1569,15 @@ round take the command in.
 
 The window is a 16-bit down-counter loaded with ``REF_WINDOW.LEN`` on a
 rising edge of the synchronized ``frame_sync``. An offer in cycle *c* allows
-an issue in cycle *c + 1*, and the offer of cycle *c* is decided in cycle
-*c - 1*, so the fit flag asks for ``RFC1 + 2`` cycles left in the window in
-the cycle of the decision. It is registered from the counter (``left >= RFC1
-+ 3`` one cycle ahead), and in the cycle of the edge itself it is taken from a
-registered ``LEN >= RFC1 + 2``. That is what lets a debit that is at the cap
-as the window opens get its REFab.
+an issue on the scheduler's row output in cycle *c + 1*, and the offer of
+cycle *c* is decided in cycle *c - 1*. The row command then passes the DFI
+command register and is sampled by the PHY one edge after that, so a REFab
+on the row output fits while the counter is above ``RFC1``, and the fit flag
+asks for ``RFC1 + 3`` cycles left in the cycle of the decision. It is
+registered from the counter (``left >= RFC1 + 4`` one cycle ahead), and in
+the cycle of the edge itself it is taken from a registered ``LEN >= RFC1 +
+2``, because the counter only loads at the end of that cycle. That is what
+lets a debit that is at the cap as the window opens get its REFab.
 
 ``ref_soon`` and ``rfm_pend`` implement the rule that keeps an RFMsb and a
 forced REFsb from stacking. ``ref_soon[g]`` is registered and high when the

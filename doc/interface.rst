@@ -2372,14 +2372,43 @@ before the end of the window, and like any non-forced refresh it waits while a
 streaming read to the rank is queued. A REFab is never issued outside a window
 unless ``SB_MODE`` is 0.
 
-Seen on the DFI, the window starts three cycles after the first rising edge
-of ``clk`` that samples ``frame_sync`` high (the second synchronizer stage,
-the window counter and the DFI command register). With that edge in cycle
-*k*, the window covers cycles ``k + 3`` to ``k + LEN + 2``, and a REFab appears on the DFI only in a cycle *d*
-with ``d + RFC1 <= k + LEN + 3``. With the reset values (``LEN`` 2000,
-``RFC1`` 118) the last REFab of a window can appear in cycle ``k + 1885``. The
-refresh unit asks for a REFab only while it still fits when issued two cycles
-later, so a window shorter than ``RFC1 + 2`` cycles never gets one.
+Cycles here are numbered by rising edges of ``clk``. Let *k* be the first edge
+that samples ``frame_sync`` high, and say that a DFI command is in cycle *d*
+when the PHY samples it at edge *d*, so the controller drives it from edge
+*d* - 1. The window then covers DFI cycles ``k + 3`` to ``k + LEN + 2``, and a
+REFab is in a DFI cycle *d* only with ``d + RFC1 <= k + LEN + 3``, so that its
+tRFC1 ends inside the window. With the reset values (``LEN`` 2000, ``RFC1``
+118) the last REFab of a window can be in cycle ``k + 1885``.
+
+The rule holds for every latency of the issue path. The window counter holds
+``LEN`` from edge ``k + 2`` (two synchronizer stages and the counter) and
+counts down by one per cycle. A REFab request decided in cycle *x* reaches the
+scheduler from edge ``x + 1``. The scheduler puts it on its row output from
+edge *c* only if the request was still there from edge ``c - 1``, and the DFI
+samples it at ``d = c + 2``. A REFab on the row output is therefore in time
+exactly while the counter is above ``RFC1``. The refresh unit asks for a
+REFab in cycle *x* only while one on the row output from ``x + 2`` would
+still fit, that is while the counter holds at least ``RFC1 + 3``, or in the
+cycle of the synchronized edge while ``LEN`` is at least ``RFC1 + 2``. It
+withdraws the request as soon as this no longer holds, so the last request
+is decided in cycle ``k + LEN - RFC1 - 1`` and the REFab is in DFI cycle
+``k + LEN + 3 - RFC1`` at the latest. A REFab that waits for banks to close,
+for a streaming read or for a read retry falls under the same rule, since
+the scheduler never issues a request that was withdrawn in the cycle before.
+
+With every bank of the rank closed and nothing else in the way, the REFab is
+on the row output four cycles after the decision. The shortest window that
+gets one is then ``RFC1 + 4`` cycles, with the REFab decided in the cycle of
+the synchronized edge and ending in the last cycle of the window. A window of
+``RFC1 + 3`` cycles gets none, and one shorter than ``RFC1 + 2`` cycles never
+gets one whatever the latency. A REFab that misses its window this way is not
+issued. The rank's debit then decides what follows: a forced REFab gives way
+to the forced REFsb round, a rank with a debit of 1 or more requests its
+postponable REFsb round, and one at 0 or below waits for the next window.
+
+When an edge restarts a window, a REFab requested for the old one may still
+be in the first two DFI cycles of the new one. It ends inside the new window
+as long as ``LEN`` is at least ``RFC1 + 1``.
 
 If a rank's debit is at the cap while a window is open and a REFab still fits,
 its forced refresh is made as a REFab, and otherwise as the forced REFsb of

@@ -52,7 +52,7 @@ module sl_ref (
   localparam [1:0] SR_EXIT = 2'd2;
 
   localparam signed [DW-1:0] DEBIT_ONE = 1;
-  localparam [TW:0] FIT_LEAD = 2;
+  localparam [TW:0] FIT_LEAD = 3;
   localparam [TW-1:0] EXIT_LAST = 1;
 
   // ref_soon looks this many cycles beyond tRFMsb. An RFMsb that sl_rh offers
@@ -82,31 +82,36 @@ module sl_ref (
   reg        [TW-1:0] soon_from_reg;
   reg        [  TW:0] fit_from_reg;
   reg                 len_fits_reg;
+  reg                 len_fits_edge_reg;
 
   // These follow the configuration every cycle, reset included, so they hold
   // valid values from the first cycle after reset and need no reset value.
   always @(posedge clk) begin
     // DEBIT_CAP 0 counts as 1
-    cap_reg       <= (debit_cap == 4'd0) ? DEBIT_ONE : $signed({1'b0, debit_cap});
-    cap_less1_reg <= (debit_cap == 4'd0) ? {DW{1'b0}} : $signed({1'b0, debit_cap - 4'd1});
-    floor_reg     <= -$signed({1'b0, pullin});
-    refi_last_reg <= (refi == {TW{1'b0}}) ? {TW{1'b0}} : refi - 1'b1;
-    soon_from_reg <= (refi > rfmsb + SOON_LEAD) ? refi - rfmsb - SOON_LEAD - 1'b1 : {TW{1'b0}};
-    fit_from_reg  <= {1'b0, rfc1} + FIT_LEAD + 1'b1;
-    len_fits_reg  <= ({1'b0, window_len} >= ({1'b0, rfc1} + FIT_LEAD));
+    cap_reg           <= (debit_cap == 4'd0) ? DEBIT_ONE : $signed({1'b0, debit_cap});
+    cap_less1_reg     <= (debit_cap == 4'd0) ? {DW{1'b0}} : $signed({1'b0, debit_cap - 4'd1});
+    floor_reg         <= -$signed({1'b0, pullin});
+    refi_last_reg     <= (refi == {TW{1'b0}}) ? {TW{1'b0}} : refi - 1'b1;
+    soon_from_reg     <= (refi > rfmsb + SOON_LEAD) ? refi - rfmsb - SOON_LEAD - 1'b1 : {TW{1'b0}};
+    fit_from_reg      <= {1'b0, rfc1} + FIT_LEAD + 1'b1;
+    len_fits_reg      <= ({1'b0, window_len} >= ({1'b0, rfc1} + FIT_LEAD));
+    len_fits_edge_reg <= ({1'b0, window_len} + 1'b1 >= ({1'b0, rfc1} + FIT_LEAD));
   end
 
   // Frame window
   //
-  // The window counts its cycles left down from LEN. A REFab decided in cycle
-  // x is offered from x + 1 and may issue from x + 2, because the request
-  // register and the scheduler's offer register each add a cycle, so the fit
-  // flag asks for RFC1 + 2 cycles left.
+  // The window counts its cycles left down from LEN, from the cycle after the
+  // edge. A REFab on the scheduler's row output in cycle c reaches the DFI two
+  // edges later and fits while RFC1 is below the count of cycle c. A request
+  // decided in cycle x leaves the row output in x + 2 at the latest, because
+  // the scheduler only issues what was requested in the cycle before, so the
+  // fit flag asks for RFC1 + 3 cycles left. In the edge cycle the count would
+  // be LEN + 1.
   reg           frame_prev_reg;
   reg  [TW-1:0] window_left_reg;
   reg           fit_reg;
   wire          frame_edge = frame_sync & ~frame_prev_reg;
-  wire          fit = frame_edge ? len_fits_reg : fit_reg;
+  wire          fit = frame_edge ? len_fits_edge_reg : fit_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -26,5 +26,7 @@ bind sl_ref sl_ref_chk u_sl_ref_chk (
     .rank_used  (rank_used),
     .sr_active  (sr_active),
     .cap_level  (cap_reg),
-    .refreshing (refreshing)
+    .refreshing (refreshing),
+    .window_left(window_left_reg),
+    .rfc1       (rfc1)
 );

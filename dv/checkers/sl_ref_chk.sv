@@ -21,7 +21,9 @@ module sl_ref_chk (
     input logic [`SL_NUM_RANKS-1:0] rank_used,
     input logic                     sr_active,
     input logic [  `SL_DEBIT_W-1:0] cap_level,
-    input logic [`SL_NUM_RANKS-1:0] refreshing
+    input logic [`SL_NUM_RANKS-1:0] refreshing,
+    input logic [ `SL_T_LONG_W-1:0] window_left,
+    input logic [ `SL_T_LONG_W-1:0] rfc1
 );
 
   localparam logic [1:0] SR_RUN = 2'd0;
@@ -74,6 +76,14 @@ module sl_ref_chk (
   a_ab_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n_prev && m_ref_valid && forced_ab && sb_mode && !valid_prev |-> fit_prev);
+
+  // Window bound. The done cycle is the one in which the scheduler's row output
+  // carries the command, and the DFI takes it two edges later, so a REFab whose
+  // tRFC1 ends inside the window leaves more than RFC1 cycles on the counter.
+  a_refab_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ref_done && (m_ref_cmd == `SL_CMD_REF) && m_ref_ab && sb_mode |-> window_left > rfc1)
+  else $error("sl_ref: REFab with %0d window cycles left, RFC1 %0d", window_left, rfc1);
 
   // Self-refresh state
   a_ref_running :

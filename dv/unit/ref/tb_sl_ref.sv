@@ -85,6 +85,12 @@ module tb_sl_ref;
   logic [`SL_DFI_CMD_W+3:0] prev_fields;
   bit prev_valid, prev_force;
 
+  // Fit probe: the stand-in holds a REFab until the last cycle in which it
+  // fits (probe_late 0 issues it there, 1 lets it go)
+  bit probe_on, probe_late, probe_held;
+  int probe_at;
+  int n_probe_zero = 0, n_probe_late = 0;
+
   // Liveness bookkeeping
   int cap_since[NR];
   int rfc1_end_at[NR];
@@ -132,8 +138,8 @@ module tb_sl_ref;
   endfunction
 
   // Window cycles left for an issue in cycle t: the window opened by the edge
-  // in cycle e covers cycles e+1 to e+LEN, and an issue in t needs t + RFC1 at
-  // or before e + LEN + 1
+  // in cycle e covers cycles e+1 to e+LEN, and the DFI takes a command two
+  // edges after its done, so an issue in t needs t + RFC1 at or before e + LEN
   function automatic bit refab_fits(int t);
     return (frame_edge_at != NEVER) && (t > frame_edge_at) && (t + rfc1 <= window_end);
   endfunction
@@ -181,6 +187,7 @@ module tb_sl_ref;
     window_end = NEVER;
     frame_prev = 1'b0;
     busy = 1'b0;
+    probe_held = 1'b0;
     prev_valid = 1'b0;
     prev_force = 1'b0;
     cap_seen = cap_eff();
@@ -274,7 +281,7 @@ module tb_sl_ref;
     // Frame window
     if (frame_sync && !frame_prev) begin
       frame_edge_at = now;
-      window_end = now + win_len + 1;
+      window_end = now + win_len;
     end
     frame_prev = frame_sync;
     for (int g = 0; g < `SL_NUM_SB; g++) begin
@@ -419,7 +426,32 @@ module tb_sl_ref;
     // Scheduler stand-in: it takes a request, closes banks for a while and
     // issues in cycle t only if the request was valid in cycle t - 1; a
     // request that is withdrawn before it issues is given up
-    if (busy) begin
+    if (busy && probe_held) begin
+      // Valid in cycle t lets the REFab issue in t + 1, so it must be valid up
+      // to probe_at - 1 and gone in probe_at
+      if (now < probe_at) begin
+        check(ref_valid && fields == taken_fields, $sformatf(
+              "REFab withdrawn in cycle %0d, before its last fitting cycle %0d", now, probe_at));
+      end else begin
+        check(prev_valid && prev_fields == taken_fields, $sformatf(
+              "REFab that fits with no cycle to spare not requested in cycle %0d", now - 1));
+        check(!(ref_valid && fields == taken_fields), $sformatf(
+              "REFab still requested in cycle %0d, when it would end after the window", now));
+        if (probe_late) begin
+          n_probe_late++;
+        end else begin
+          n_probe_zero++;
+          ref_done = 1'b1;
+          done_fields = taken_fields;
+        end
+        busy = 1'b0;
+        probe_held = 1'b0;
+      end
+      if (!ref_valid && now < probe_at) begin
+        busy = 1'b0;
+        probe_held = 1'b0;
+      end
+    end else if (busy) begin
       check(!prev_valid || !ref_valid || fields == taken_fields, "request changed while valid");
       if (now >= issue_at && prev_valid && prev_fields == taken_fields && ctrl_enable) begin
         ref_done = 1'b1;
@@ -428,6 +460,12 @@ module tb_sl_ref;
       end else if (!ref_valid) begin
         busy = 1'b0;
       end
+    end else if (probe_on && ref_valid && ref_cmd == `SL_CMD_REF && ref_ab &&
+                 refab_fits(now + 1)) begin
+      busy = 1'b1;
+      probe_held = 1'b1;
+      taken_fields = fields;
+      probe_at = window_end - rfc1;
     end else if (ref_valid && (ref_force || $urandom_range(0, 99) < take_pct)) begin
       busy = 1'b1;
       taken_fields = fields;
@@ -563,6 +601,69 @@ module tb_sl_ref;
         close_max = 30;
         reconfigure(300, 25, 30, 2, 2, 1'b1, 1'b1);
       end
+    end
+  endtask
+
+  // A REFab held to the last cycle it fits in, then issued there or let go,
+  // for window lengths that put that cycle 2 to 9 cycles after the edge. With
+  // a debit of 0 a missed REFab waits, with 1 the REFsb round follows, and at
+  // the cap it was forced and the forced REFsb round follows.
+  task automatic test_fit();
+    bit seen_sb, seen_forced_sb, seen_any;
+    probe_on = 1'b1;
+    close_max = 0;
+    for (int late = 0; late < 2; late++) begin
+      for (int debit_case = 0; debit_case < 3; debit_case++) begin
+        for (int extra = 2; extra <= 9; extra++) begin
+          int lead = (debit_case == 0) ? 5 : 97 + extra % 3;
+          int zero_before = n_probe_zero;
+          int late_before = n_probe_late;
+          probe_late = late;
+          take_pct = 0;
+          do_reset(2);
+          set_phase((debit_case == 0) ? 2000 : 100, 40, 40 + extra, (debit_case == 2) ? 1 : 4, 4,
+                    1'b1, extra % 2);
+          run(lead);
+          frame_pulse(1);
+          run(extra + 1);
+          seen_sb = 1'b0;
+          seen_forced_sb = 1'b0;
+          seen_any = 1'b0;
+          repeat (40) begin
+            step();
+            if (ref_valid) seen_any = 1'b1;
+            if (ref_valid && ref_cmd == `SL_CMD_REF && !ref_ab) begin
+              seen_sb = 1'b1;
+              if (ref_force) seen_forced_sb = 1'b1;
+            end
+          end
+          if (late) begin
+            check(n_probe_late == late_before + 1, $sformatf(
+                  "REFab in a window of RFC1 + %0d not let go one cycle late", extra));
+            if (debit_case == 1) check(seen_sb, "no REFsb requested after the missed REFab");
+            else if (debit_case == 2)
+              check(seen_forced_sb, "no forced REFsb after the missed forced REFab");
+            else check(!seen_any, "request after a missed REFab with no debit");
+          end else begin
+            check(n_probe_zero == zero_before + 1, $sformatf(
+                  "REFab in a window of RFC1 + %0d not issued with no cycle to spare", extra));
+          end
+          take_pct = 100;
+          run(300);
+        end
+      end
+    end
+    probe_on = 1'b0;
+    // Windows one and two cycles short of the first fitting issue get no REFab
+    take_pct = 100;
+    for (int extra = 0; extra < 2; extra++) begin
+      int refab_before = n_refab;
+      do_reset(2);
+      set_phase(2000, 40, 40 + extra, 4, 4, 1'b1, 1'b1);
+      run(5);
+      frame_pulse(1);
+      run(100);
+      check(n_refab == refab_before, $sformatf("REFab in a window of RFC1 + %0d", extra));
     end
   endtask
 
@@ -746,6 +847,7 @@ module tb_sl_ref;
     case (test_name)
       "debit": test_debit();
       "window": test_window();
+      "fit": test_fit();
       "cap_frame": test_cap_frame();
       "sb0": test_sb0();
       "sr": test_sr();
@@ -757,6 +859,9 @@ module tb_sl_ref;
 
     $display("refab=%0d (in window %0d) refsb=%0d sre=%0d srx=%0d forced=%0d withdrawn=%0d resets=%0d",
              n_refab, n_window_ab, n_refsb, n_sre, n_srx, n_forced, n_withdraw, n_resets);
+    if (test_name == "fit")
+      $display("fit probes: %0d issued with no cycle to spare, %0d let go one cycle late",
+               n_probe_zero, n_probe_late);
     check(n_refab + n_refsb > 0, "no refresh issued");
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
     else begin
