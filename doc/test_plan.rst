@@ -620,8 +620,19 @@ Each seed picks its settings and its order of events.
 
 * Six ports of random bursts (INCR, WRAP and FIXED, narrow and partial) over
   64 rows of both ranks, with back-pressure, most bursts keeping the port's
-  previous ID. Two hammer readers alternate between two rows of one bank of
-  each subchannel, rows that nothing else writes.
+  previous ID. Two hammer readers, on the best-effort ports 4 and 5, read two
+  rows of one bank of each subchannel in turn, rows that nothing else writes.
+  They read in spells a few thousand cycles apart. A spell goes on until each
+  row has had ``M + ceil(N/17) + 2`` ACTs within one table clear interval and
+  the bank at least ``RAA_MMT``, where N counts every ACT to the bank in that
+  interval. By the undercount bound of the tracker's guarantee both rows have
+  then become aggressors, whatever the seed's thresholds. A clear or a reset
+  starts the count again, and a spell that has not finished after three clear
+  intervals, or whose rows a firewall commit shuts out, is cut short. During a
+  spell the hammer port's own random traffic writes only and every random port
+  keeps at most two bursts outstanding, because a full read queue would slow
+  the hammer below the rate that the shortest interval (``REFW_MULT`` 4)
+  needs.
 * Refresh with frame windows of 200 to 2,500 cycles every 6,000 to 20,000
   cycles, ``DEBIT_CAP`` 1 or 2, ``PULLIN`` 0 to 4, and ``SB_MODE`` 0 in one
   seed in five. Row-hammer control with ``RAA_IMT`` 12 to 32, ``RAA_MMT``
@@ -645,7 +656,8 @@ Each seed picks its settings and its order of events.
 At the end every hammer line and 256 random lines are read back, and the
 reliability registers, the bank counters and the port counters are compared.
 The test fails if a kind of control event, a reset, a victim refresh or an
-RFMsb never happened.
+RFMsb never happened. Every spell is printed with its ACT counts and its
+outcome.
 
 Formal proofs
 -------------

@@ -18,6 +18,7 @@ localparam int SoakRows = 64;
 int soak_row_base = 0;
 
 bit soak_pause = 0;
+int soak_spells_active = 0;
 bit soak_stop = 0;
 int soak_last_id[6];
 soak_fault_e soak_fault[2];
@@ -62,11 +63,13 @@ endfunction
 task automatic soak_traffic(int port, int write_pct, int max_outstanding);
   while (!soak_stop) begin
     sl_tb_burst b;
-    if (soak_pause || !bfm_rst_n || port_outstanding(port) >= max_outstanding) begin
+    if (soak_pause || !bfm_rst_n ||
+        port_outstanding(port) >= (soak_spells_active > 0 ? 2 : max_outstanding)) begin
       @(posedge clk);
       continue;
     end
-    b = random_burst(port, $urandom_range(99, 0) < write_pct, soak_page(), 40'h1000, 15);
+    b = random_burst(port, soak_port_hold[port] || $urandom_range(99, 0) < write_pct, soak_page(),
+                     40'h1000, 15);
     b.id = soak_id(port);
     submit(b);
     if ($urandom_range(3, 0) == 0) repeat ($urandom_range(8, 1)) @(posedge clk);
@@ -79,12 +82,116 @@ function automatic bit [39:0] soak_hammer_line(int sc, int k, int col);
   return address_at(1, 1, 6, 1, soak_row_base + 300 + 2 * (k % 2), col);
 endfunction
 
-task automatic soak_hammer(int port, int sc);
+function automatic int soak_hammer_bank(int sc);
+  return sc ? 32 + 6 * 4 + 1 : 1 * 4 + 2;
+endfunction
+
+function automatic int soak_bank_acts(int sc);
+  return sc ? u_ddr1.act_count[soak_hammer_bank(1)] : u_ddr0.act_count[soak_hammer_bank(0)];
+endfunction
+
+// Table clears the device model has counted, from the enabled cycles as the tracker counts them
+function automatic longint soak_table_clears(int sc);
+  longint refw = longint'(rh_cfg1[`SL_RH_CFG1_REFW_MULT]) * tim_value[6][`SL_TIM6_REFI];
+  if (refw == 0) return 0;
+  return (sc ? u_ddr1.hammer_time : u_ddr0.hammer_time) / refw;
+endfunction
+
+// A hammer line inside the port's firewall windows
+function automatic bit soak_line_allowed(int port, bit [39:0] line);
+  return model.window_allows(model.fw_current[port], 0, line, line + 40'h3F);
+endfunction
+
+// First and last column of both hammer rows, to wait for before a spell
+function automatic bit soak_hammer_allowed(int port, int sc);
+  for (int k = 0; k < 2; k++)
+  if (!soak_line_allowed(port, soak_hammer_line(sc, k, 0)) ||
+      !soak_line_allowed(port, soak_hammer_line(sc, k, 127)))
+    return 0;
+  return 1;
+endfunction
+
+// ACTs on the DFI to each of the two hammer rows of a subchannel
+int soak_row_acts[2][2];
+
+function automatic void soak_count_act(int sc, logic valid, logic [`SL_DFI_CMD_W-1:0] cmd,
+                                       logic [`SL_DFI_CS_W-1:0] cs, logic [`SL_BG_W-1:0] bg,
+                                       logic [`SL_BA_W-1:0] ba, logic [`SL_DFI_ADDR_W-1:0] addr);
+  int bank = soak_hammer_bank(sc);
+  if (valid !== 1'b1 || cmd != `SL_CMD_ACT || !cs[bank[5]] || bg != bank[4:2] || ba != bank[1:0])
+    return;
+  for (int k = 0; k < 2; k++)
+  if (addr == soak_row_base + (sc ? 300 : 200) + 2 * k) soak_row_acts[sc][k]++;
+endfunction
+
+// Started from a hammer thread rather than as a static process, because a static process would
+// change the random draws of the test thread and so the settings of every seed
+task automatic soak_act_monitor(int sc);
+  forever begin
+    @(posedge clk);
+    if (sc == 0)
+      soak_count_act(0, m_dfi0_cmd0_valid, m_dfi0_cmd0_cmd, m_dfi0_cmd0_cs, m_dfi0_cmd0_bg,
+                     m_dfi0_cmd0_ba, m_dfi0_cmd0_addr);
+    else
+      soak_count_act(1, m_dfi1_cmd0_valid, m_dfi1_cmd0_cmd, m_dfi1_cmd0_cs, m_dfi1_cmd0_bg,
+                     m_dfi1_cmd0_ba, m_dfi1_cmd0_addr);
+  end
+endtask
+
+// Hammer spells. A 16-entry table undercounts a row by at most N/17, N being the ACTs to its bank
+// since the last table clear, so a row with M + N/17 ACTs in that time has become an aggressor.
+// A spell therefore reads both rows in turn until each has had M + ceil(N/17) + 2 ACTs within one
+// clear interval (the 2 allow for a clear one cycle off the model's), and the bank at least
+// RAA_MMT, so that the forced RFMsb and the hold are reached too. A clear or a reset in the
+// middle starts the count again. During a spell the port's own random traffic writes only,
+// because its reads would return ahead of the hammer's, and every random port keeps at most two
+// bursts outstanding, because a full read queue would hold each hammer read for hundreds of
+// cycles. A spell waits for a firewall that admits the hammer rows and stops when a commit shuts
+// them out. The hammers read through ports 4 and 5, which stay best-effort in every QoS setting
+// of the soak, so that no hammer read is a streaming read that could pass its aggressor's hold.
+bit soak_port_hold[6];
+int soak_spells[2];
+int soak_spells_met[2];
+int soak_spell_restarts[2];
+int soak_spell_acts[2];
+
+task automatic soak_hammer_spell(int port, int sc);
+  int mg_thresh = rh_cfg1[`SL_RH_CFG1_MG_THRESH];
+  int raa_mmt = rh_cfg0[`SL_RH_CFG0_RAA_MMT];
+  longint refw = longint'(rh_cfg1[`SL_RH_CFG1_REFW_MULT]) * tim_value[6][`SL_TIM6_REFI];
+  longint give_up = cycle + 3 * refw;
+  longint clears = -1;
+  int resets = -1;
+  int bank_from = 0;
+  int row_from[2];
+  int need = 0;
+  int acts = 0;
+  string outcome = "cut short";
   sl_tb_burst mine[$];
   int k = 0;
+  soak_port_hold[port] = 1;
+  soak_spells_active++;
+  soak_spells[sc]++;
   while (!soak_stop) begin
     while (mine.size() > 0 && (mine[0].done || mine[0].dropped)) void'(mine.pop_front());
-    if (soak_pause || !bfm_rst_n || mine.size() >= 2) begin
+
+    // Count again from a table clear or a reset
+    if (!bfm_rst_n || clears != soak_table_clears(sc) || resets != soak_resets) begin
+      if (clears >= 0) soak_spell_restarts[sc]++;
+      clears = soak_table_clears(sc);
+      resets = soak_resets;
+      bank_from = soak_bank_acts(sc);
+      foreach (row_from[r]) row_from[r] = soak_row_acts[sc][r];
+    end
+    acts = soak_bank_acts(sc) - bank_from;
+    need = mg_thresh + (acts + 16) / 17 + 2;
+    if (soak_row_acts[sc][0] - row_from[0] >= need && soak_row_acts[sc][1] - row_from[1] >= need &&
+        acts >= raa_mmt) begin
+      outcome = "done";
+      break;
+    end
+    if (cycle >= give_up) break;
+    if (soak_pause || !bfm_rst_n || mine.size() >= 4) begin
       @(posedge clk);
       continue;
     end
@@ -92,11 +199,39 @@ task automatic soak_hammer(int port, int sc);
       sl_tb_burst b = new(
           port, 0, soak_hammer_line(sc, k, $urandom_range(127, 0)), 1, 5, 1, soak_id(port)
       );
+      if (!soak_line_allowed(port, b.addr)) begin
+        outcome = "stopped by the firewall";
+        break;
+      end
       submit(b);
       mine.push_back(b);
     end
     k++;
-    repeat ($urandom_range(24, 0)) @(posedge clk);
+  end
+  soak_port_hold[port] = 0;
+  soak_spells_active--;
+  if (outcome == "done") begin
+    soak_spells_met[sc]++;
+    soak_spell_acts[sc] += acts;
+  end
+  $display(
+      "[tb] cycle %0d: subchannel %0d hammer spell %s, %0d reads, %0d and %0d row ACTs of %0d, %0d bank ACTs",
+      cycle, sc, outcome, k, soak_row_acts[sc][0] - row_from[0],
+      soak_row_acts[sc][1] - row_from[1], need, acts);
+  while (mine.size() > 0 && !soak_stop) begin
+    while (mine.size() > 0 && (mine[0].done || mine[0].dropped)) void'(mine.pop_front());
+    @(posedge clk);
+  end
+endtask
+
+task automatic soak_hammer(int port, int sc);
+  fork
+    soak_act_monitor(sc);
+  join_none
+  while (!soak_stop) begin
+    repeat ($urandom_range(5000, 1000)) @(posedge clk);
+    while (!soak_stop && (!bfm_rst_n || !soak_hammer_allowed(port, sc))) @(posedge clk);
+    if (!soak_stop) soak_hammer_spell(port, sc);
   end
 endtask
 
@@ -345,7 +480,7 @@ task automatic test_soak();
     soak_traffic(3, 30, 12);
     soak_traffic(4, 80, 12);
     soak_traffic(5, 50, 8);
-    soak_hammer(2, 0);
+    soak_hammer(4, 0);
     soak_hammer(5, 1);
   join_none
 
@@ -406,6 +541,10 @@ task automatic test_soak();
     $display(
         "[tb] soak: %0d forced REFab, %0d forced REFsb, %0d RFMsb and %0d victim refreshes in the run",
         forced_ab, forced_sb, rfm, victims);
+    for (int sc = 0; sc < 2; sc++)
+      $display(
+          "[tb] soak: subchannel %0d: %0d hammer spells, %0d done (%0d bank ACTs in them), %0d counts restarted by a clear or reset",
+          sc, soak_spells[sc], soak_spells_met[sc], soak_spell_acts[sc], soak_spell_restarts[sc]);
     check(soak_fw_commits > 0 && soak_qos_commits > 0 && soak_sr_entries > 0 && soak_resets > 0,
           "a control event of the soak never happened");
     check(victims > 0 && rfm > 0, "no victim refresh or no RFMsb in the run");
