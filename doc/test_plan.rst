@@ -271,6 +271,22 @@ faults directly into the device models.
        about to reach, with every later read and a read-back of the whole
        range checked by the model. ``SCRUB_WB_DROPS`` is printed, not
        predicted, because it depends on the grant order
+   * - ``top_scrub_wb_queue_full``
+     - the scrub write-back's margin of free write-queue entries. A killed
+       device on each subchannel makes every scrub read correct, the
+       scrubber offers a read every second cycle over row 0 of rank 0, four
+       ports write full lines to rows 1 to 63 and two ports read there, with
+       ``WR_HIGH`` 32, ``WR_LOW`` 28, ``WR_CAP`` 4,095 and no write-queue
+       guarantee for the reading ports, so both write queues sit at their
+       limit. A watcher bound to each scheduler counts the cycles at 32 and
+       the cycles with fewer than three free entries, and the test fails if
+       either queue is never full. Every WR to row 0 is then a write-back.
+       Each scrubbed line must be read once and end either written back once
+       after its read or counted, so ``SCRUB_WB_DROPS`` must equal the lines
+       read and not written, and both outcomes must occur. The scheduler
+       checker's bound on the queue count catches an overflow, and a read-back
+       of every scrubbed and every host-written line through the killed
+       devices is checked by the model
 
 Refresh and row-hammer tests
 ----------------------------

@@ -1301,6 +1301,180 @@ task automatic test_scrub_host_writes();
 endtask
 
 // ---------------------------------------------------------------------------
+// Scrub write-backs against a full write queue
+
+// Host lines of the margin test, on rows 1 to 63 so that they never meet a scrub line of row 0
+function automatic bit [39:0] margin_host_line();
+  return address_at($urandom_range(1, 0), $urandom_range(1, 0), $urandom_range(7, 0),
+                    $urandom_range(3, 0), $urandom_range(63, 1), $urandom_range(127, 0));
+endfunction
+
+function automatic bit scrub_fold_row0(bit [30:0] fold);
+  return fold[30] == 0 && fold[24:7] == 0;
+endfunction
+
+// A killed device on each subchannel, so every scrub read corrects, and four writer ports that
+// keep both write queues at their limit, while two reader ports keep reads pending so that a
+// drain starts only at WR_HIGH 32 and ends at WR_LOW 28. The scrubber offers a read every second
+// cycle. The scrubber walks row 0 of rank 0, which
+// no host request touches, so every WR to a line there is a write-back and every write-back is
+// dropped only for want of free entries or behind another waiting write-back. Each line of the
+// walk is read once, and must end either written back once with its data or counted in
+// SCRUB_WB_DROPS.
+task automatic test_scrub_wb_queue_full();
+  int scrub_target = 4000;
+  int from;
+  bit running = 1;
+  sl_tb_burst host_writes[$];
+  int scrub_reads = 0;
+  int written_back = 0;
+  int not_written = 0;
+  int scrub_ce = 0;
+  int index_of[bit [31:0]];
+  int reads_of[ScrubLines];
+  int writes_of[ScrubLines];
+  longint read_at[ScrubLines];
+  longint full_before[string];
+  longint tight_before[string];
+  bit [31:0] sched_cfg0 = `SL_SCHED_CFG0_RESET;
+  bit [31:0] drops;
+
+  apply_reset();
+  boot(0);
+  sched_cfg0[`SL_SCHED_WR_HIGH] = `SL_WQ_DEPTH;
+  sched_cfg0[`SL_SCHED_WR_LOW] = `SL_WQ_DEPTH - 4;
+  csr_write(`SL_CSR_SCHED_CFG0, sched_cfg0);
+  csr_write(`SL_CSR_SCHED_CFG2, 32'hFFF);
+  // The reader ports keep no write entries, which would otherwise stay free
+  for (int p = 0; p < 2; p++) begin
+    bit [31:0] port_cfg = `SL_QOS_PORT_RESET;
+    port_cfg[`SL_QOS_PORT_WQ_GUAR] = 0;
+    csr_write(`SL_CSR_QOS_PORT0 + 4 * p, port_cfg);
+  end
+  csr_write(`SL_CSR_QOS_COMMIT, 32'h1);
+  csr_write(`SL_CSR_CTRL, 32'h1);
+  csr_poll(`SL_CSR_STATUS, 32'h1 << `SL_STATUS_QOS_PENDING, 32'h0);
+  ras_monitor_start();
+  for (int i = 0; i < ScrubLines; i++) begin
+    preload_line(scrub_line(i), random_line());
+    index_of[{i[0], scrub_fold(i)}] = i;
+  end
+  u_ddr0.kill_device = $urandom_range(9, 0);
+  u_ddr0.kill_all_ones = 0;
+  u_ddr1.kill_device = $urandom_range(9, 0);
+  u_ddr1.kill_all_ones = 1;
+  foreach (sl_tb_wq_pkg::full_cycles[path]) begin
+    full_before[path]  = sl_tb_wq_pkg::full_cycles[path];
+    tight_before[path] = sl_tb_wq_pkg::tight_cycles[path];
+  end
+
+  // Writers first, so the queues are full when the scrubber starts
+  from = ras_columns.size();
+  fork
+    for (int q = 0; q < 6; q++)
+    fork
+      automatic int port = q;
+      while (running) begin
+        if (port_outstanding(port) >= (port < 2 ? 8 : 16)) begin
+          @(posedge clk);
+          continue;
+        end
+        if (port < 2) void'(read_burst(port, margin_host_line(), 1));
+        else host_writes.push_back(write_burst(port, margin_host_line(), 1));
+      end
+    join_none
+  join
+  repeat (400) @(posedge clk);
+  scrub_start(2);
+  while (scrub_reads < scrub_target && cycle < 400 * scrub_target) begin
+    repeat (100) @(posedge clk);
+    scrub_reads = 0;
+    for (int i = from; i < ras_columns.size(); i++)
+      if (!ras_columns[i].write && scrub_fold_row0(ras_columns[i].fold)) scrub_reads++;
+  end
+  scrub_stop();
+  running = 0;
+  wait_idle();
+  wait_dram_idle();
+  ras_settle(200);
+
+  // Every scrubbed line once, then written back once after its read or counted as dropped
+  foreach (reads_of[i]) begin
+    reads_of[i]  = 0;
+    writes_of[i] = 0;
+    read_at[i]   = -1;
+  end
+  for (int i = from; i < ras_columns.size(); i++) begin
+    bit [31:0] key = {ras_columns[i].sc[0], ras_columns[i].fold};
+    int index;
+    if (!scrub_fold_row0(ras_columns[i].fold)) continue;
+    if (!index_of.exists(key)) begin
+      fail($sformatf("%s of fold 0x%08h on subchannel %0d outside the scrubbed lines",
+                     ras_columns[i].write ? "WR" : "RD", ras_columns[i].fold, ras_columns[i].sc));
+      continue;
+    end
+    index = index_of[key];
+    if (ras_columns[i].write) begin
+      writes_of[index]++;
+      check(read_at[index] >= 0 && ras_columns[i].t > read_at[index], $sformatf(
+            "write-back of scrub index %0d at cycle %0d before its read", index, ras_columns[i].t));
+    end else begin
+      reads_of[index]++;
+      read_at[index] = ras_columns[i].t;
+    end
+  end
+  scrub_reads = 0;
+  foreach (reads_of[i]) begin
+    check(reads_of[i] <= 1, $sformatf("scrub index %0d read %0d times", i, reads_of[i]));
+    check(writes_of[i] <= reads_of[i], $sformatf(
+          "scrub index %0d written %0d times after %0d reads", i, writes_of[i], reads_of[i]));
+    scrub_reads += reads_of[i];
+    written_back += writes_of[i];
+    if (reads_of[i] > writes_of[i]) not_written++;
+  end
+  foreach (model.ras_events[k])
+    if (model.ras_events[k].kind == 1 && scrub_fold_row0(model.ras_events[k].fold)) scrub_ce++;
+  check(scrub_ce == scrub_reads, $sformatf(
+        "%0d CE events on scrubbed lines for %0d scrub reads through a killed device", scrub_ce,
+        scrub_reads));
+
+  csr_read(`SL_CSR_SCRUB_WB_DROPS, drops);
+  $display("[tb] %0d scrub reads, all CE: %0d written back, %0d not written, SCRUB_WB_DROPS %0d",
+           scrub_reads, written_back, not_written, drops);
+  foreach (sl_tb_wq_pkg::full_cycles[path])
+    $display("[tb] %s: peak %0d of %0d entries, %0d cycles full, %0d cycles with fewer than 3 free",
+             path, sl_tb_wq_pkg::peak[path], `SL_WQ_DEPTH,
+             sl_tb_wq_pkg::full_cycles[path] - full_before[path],
+             sl_tb_wq_pkg::tight_cycles[path] - tight_before[path]);
+  check(sl_tb_wq_pkg::full_cycles.size() == 2, $sformatf(
+        "%0d write-queue watchers, expected 2", sl_tb_wq_pkg::full_cycles.size()));
+  foreach (sl_tb_wq_pkg::full_cycles[path])
+    check(sl_tb_wq_pkg::full_cycles[path] > full_before[path], {path, ": write queue never full"});
+  check(scrub_reads >= scrub_target, $sformatf("%0d scrub reads, expected %0d", scrub_reads,
+                                               scrub_target));
+  check(written_back > 0 && not_written > 0, "write-backs not both inserted and dropped");
+  model.scrub_wb_drops = not_written;
+  model.scrub_wb_drops_known = 1;
+  check_ras_registers("write queue held full");
+
+  // Every scrubbed line and every host line read back through the killed devices
+  for (int i = 0; i < ScrubLines; i++) begin
+    if (reads_of[i] == 0) continue;
+    while (port_outstanding(i % 4) >= 8) @(posedge clk);
+    void'(read_burst(i % 4, {scrub_line(i), 6'd0}, 1));
+  end
+  foreach (host_writes[k]) begin
+    while (port_outstanding(4 + k % 2) >= 8) @(posedge clk);
+    void'(read_burst(4 + k % 2, host_writes[k].addr, 1));
+  end
+  wait_idle();
+  ras_settle();
+  check_ras_registers("read back");
+  u_ddr0.clear_faults();
+  u_ddr1.clear_faults();
+endtask
+
+// ---------------------------------------------------------------------------
 // Retry waiting for a forced refresh of its bank
 
 // Single-line reads of subchannel 0 on rank 1 and on bank addresses 0, 2 and 3 of rank 0
@@ -1494,6 +1668,10 @@ task automatic run_reliability_test(string name, output bit found);
     "scrub_host_writes":
     fork
       test_scrub_host_writes();
+    join
+    "scrub_wb_queue_full":
+    fork
+      test_scrub_wb_queue_full();
     join
     default: found = 0;
   endcase
