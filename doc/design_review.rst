@@ -256,7 +256,9 @@ resulting rules in full.
      - medium
      - The write-back needs three free entries.
      - The arbiter checker's queue total in every test (seen on soak seed 16
-       before the fix, not reproduced on the later testbench)
+       before the fix, not reproduced on the later testbench), and
+       ``top_scrub_wb_queue_full``, which holds both write queues full while
+       corrected lines are due for write-back
    * - 22
      - With every bucket above what a port can get, the weighted round robin
        and the queue limits alone let the write-back port take 0.39 to 0.44 of
