@@ -271,6 +271,22 @@ faults directly into the device models.
        about to reach, with every later read and a read-back of the whole
        range checked by the model. ``SCRUB_WB_DROPS`` is printed, not
        predicted, because it depends on the grant order
+   * - ``top_scrub_wb_queue_full``
+     - the scrub write-back's margin of free write-queue entries. A killed
+       device on each subchannel makes every scrub read correct, the
+       scrubber offers a read every second cycle over row 0 of rank 0, four
+       ports write full lines to rows 1 to 63 and two ports read there, with
+       ``WR_HIGH`` 32, ``WR_LOW`` 28, ``WR_CAP`` 4,095 and no write-queue
+       guarantee for the reading ports, so both write queues sit at their
+       limit. A watcher bound to each scheduler counts the cycles at 32 and
+       the cycles with fewer than three free entries, and the test fails if
+       either queue is never full. Every WR to row 0 is then a write-back.
+       Each scrubbed line must be read once and end either written back once
+       after its read or counted, so ``SCRUB_WB_DROPS`` must equal the lines
+       read and not written, and both outcomes must occur. The scheduler
+       checker's bound on the queue count catches an overflow, and a read-back
+       of every scrubbed and every host-written line through the killed
+       devices is checked by the model
 
 Refresh and row-hammer tests
 ----------------------------
@@ -620,8 +636,19 @@ Each seed picks its settings and its order of events.
 
 * Six ports of random bursts (INCR, WRAP and FIXED, narrow and partial) over
   64 rows of both ranks, with back-pressure, most bursts keeping the port's
-  previous ID. Two hammer readers alternate between two rows of one bank of
-  each subchannel, rows that nothing else writes.
+  previous ID. Two hammer readers, on the best-effort ports 4 and 5, read two
+  rows of one bank of each subchannel in turn, rows that nothing else writes.
+  They read in spells a few thousand cycles apart. A spell goes on until each
+  row has had ``M + ceil(N/17) + 2`` ACTs within one table clear interval and
+  the bank at least ``RAA_MMT``, where N counts every ACT to the bank in that
+  interval. By the undercount bound of the tracker's guarantee both rows have
+  then become aggressors, whatever the seed's thresholds. A clear or a reset
+  starts the count again, and a spell that has not finished after three clear
+  intervals, or whose rows a firewall commit shuts out, is cut short. During a
+  spell the hammer port's own random traffic writes only and every random port
+  keeps at most two bursts outstanding, because a full read queue would slow
+  the hammer below the rate that the shortest interval (``REFW_MULT`` 4)
+  needs.
 * Refresh with frame windows of 200 to 2,500 cycles every 6,000 to 20,000
   cycles, ``DEBIT_CAP`` 1 or 2, ``PULLIN`` 0 to 4, and ``SB_MODE`` 0 in one
   seed in five. Row-hammer control with ``RAA_IMT`` 12 to 32, ``RAA_MMT``
@@ -645,7 +672,8 @@ Each seed picks its settings and its order of events.
 At the end every hammer line and 256 random lines are read back, and the
 reliability registers, the bank counters and the port counters are compared.
 The test fails if a kind of control event, a reset, a victim refresh or an
-RFMsb never happened.
+RFMsb never happened. Every spell is printed with its ACT counts and its
+outcome.
 
 Formal proofs
 -------------
