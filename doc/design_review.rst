@@ -7,8 +7,10 @@ mid-operation, and the latency and row-hammer budgets. Each row below is a
 fault that a case showed, with its severity, the fix now in the design, and
 the test or run that covers it. Rows 11 to 14 came from a second pass over the
 revised plan, and rows 16 to 22 from the timing closure, the layout and the
-saturating and soak tests of the release. The specification gives the
-resulting rules in full.
+saturating and soak tests of the release. Rows 23 to 30 came from a trace of
+the worst streaming requests of ``top_stream_latency`` seeds 2 and 3, with the
+host and write-back ports saturating, and from recomputing the worst case for
+that load. The specification gives the resulting rules in full.
 
 .. list-table::
    :header-rows: 1
@@ -268,6 +270,85 @@ resulting rules in full.
        another test, so it is not in the design.
      - ``top_share_mix_weights``, ``top_share_mix_weights_one_sc`` (known
        issues)
+   * - 23
+     - The streams read row 16 of every bank in turn, so with ``MG_THRESH``
+       16 all banks of rank 0 make row 16 an aggressor within about 100
+       cycles. Victim refreshes run one at a time (about 40 cycles a pair),
+       and ACTs to an aggressor row were held until its own pair was done.
+       Seed 3: a streaming read to bank 20 of subchannel 1 (inserted in
+       cycle 11536) waited 309 cycles after its bank closed, behind the pairs
+       of six other banks and four REFsb, then 38 for its own pair, 6 for tRCD and 22 to its first
+       beat (385 cycles for the next burst of the port, which waits in R
+       order). Seed 2: the same on bank 24 behind three pairs and two REFsb
+       (146 cycles), 203 cycles in all. The worst-case table had no term for
+       pairs of other banks.
+     - high
+     - The ACT of an urgent streaming read is not held by an aggressor row.
+       The tracker guarantee gains a term for the ACTs this lets through,
+       at most one per tRC of the victim refresh's wait.
+     - ``sched_urgent_agg``, ``top_stream_latency`` seeds 1 to 5
+   * - 24
+     - A drain in front of an aged streaming read issued ``WR_MIN_BURST``
+       WRs before ending, and at 50% row misses each could need its own
+       ``WR + RP + RCD`` (31 cycles), about 100 cycles more than the table.
+     - high
+     - A drain ends in the cycle after an urgent streaming read appears,
+       whatever it has issued, and none starts while one waits.
+       ``WR_MIN_BURST`` applies to best-effort reads past ``BE_CAP`` only.
+     - ``sched_drain_urgent`` (drain with half its writes issued)
+   * - 25
+     - A drain whose writes all waited on banks blocked by a REFsb, or in
+       tRFCsb, issued nothing and held every read until its 32-cycle idle
+       limit.
+     - medium
+     - A drain has work only while some write can go on. Writes in blocked or
+       refreshing banks, in banks with an urgent read, or needing a PRE that
+       queued read hits forbid do not count, so such a drain ends at once.
+     - ``sched_drain_blocked``
+   * - 26
+     - Outside a drain, a row-missing write past ``WR_CAP`` could ACT or PRE
+       the bank of an aged streaming read (a tRAS and tRP, 19 cycles, not in
+       the table).
+     - medium
+     - No write issues a WR, merge RD, ACT or PRE to a bank on which an
+       urgent streaming read waits.
+     - ``sched_urgent_bank``
+   * - 27
+     - An aged streaming read was in one class with best-effort reads past
+       ``BE_CAP``, oldest first. The host's saturating reads at 50% row
+       misses can be past ``BE_CAP`` and older, and each could take a PRE and
+       ACT on the read's bank ahead of it.
+     - medium
+     - Urgent streaming reads rank above best-effort reads past ``BE_CAP``.
+       No RD, ACT or PRE of a request that is neither urgent nor a retry goes
+       to the bank of a waiting urgent read, so row hits of other reads cannot
+       keep its PRE off either.
+     - ``sched_urgent_class``, ``sched_urgent_bank``
+   * - 28
+     - The table assumed the first beat depends only on the request's own
+       first line. R beats leave in AR order, and in seed 2 the late line
+       belonged to the port's previous burst.
+     - low
+     - No change to the design. The specification shows that the last line
+       of the previous burst enters its queue before the next burst's first
+       line at the requirement's load and lists faster bursts among the cases
+       outside the bound.
+     - ``top_stream_latency`` seeds 1 to 5
+   * - 29
+     - The table had no term for the ACT window (tFAW) in front of the
+       read's ACT, the registered hand-over of maintenance commands, or REF
+       offers holding the rank's column pick.
+     - low
+     - Terms added to the table (12 cycles together).
+     - ``sched_urgent_worst`` (the table's case on one bank in the unit
+       testbench)
+   * - 30
+     - The age-cap property of the scheduler checker ran only in the
+       formal wrapper, whose proof is open, so no simulation checked the bound.
+     - medium
+     - A concurrent assertion in the scheduler checker bounds the wait of an
+       urgent streaming read, on in every test.
+     - Every scheduler and top-level test
 
 No fault was shown in the ECC detection figures, the utilization targets, the
 command-bus rate, or the 400 MHz timing of the Reed-Solomon locator, the CAM

@@ -1457,7 +1457,7 @@ cycles since the entry was inserted into its queue.
      - 21:16
      - ``WR_MIN_BURST``
      - 4
-     - WRs a drain issues before an aged read can end it
+     - WRs a drain issues before a best-effort read past ``BE_CAP`` can end it
    * - ``SCHED_CFG1``
      - 11:0
      - ``STREAM_CAP``
@@ -1929,8 +1929,8 @@ free within these rules, and a testbench must not depend on more:
   ACT included. While the forced REF or RFM is ready to issue, no column
   command goes to any bank of its rank.
 * Among requests the priority is, from highest: a read retry, victim refresh,
-  reads past their age cap (``STREAM_CAP`` for streaming-class reads,
-  ``BE_CAP`` for best-effort reads), WRs during a drain, other reads, then the
+  urgent reads (streaming-class reads past ``STREAM_CAP``, see below),
+  best-effort reads past ``BE_CAP``, WRs during a drain, other reads, then the
   merge reads of partial writes. Within a class the oldest goes first, and
   row commands (ACT, PRE) follow the same order as column commands. A victim
   refresh, or a refresh or RFM that is not forced, issues no command while a
@@ -1959,6 +1959,16 @@ free within these rules, and a testbench must not depend on more:
 * A PRE for a queued request is not issued to a bank that still has a queued
   row hit, unless the request that needs the PRE is a retry or is past its age
   cap.
+* A streaming-class read becomes urgent in the cycle after its age reaches
+  ``STREAM_CAP`` and stays urgent until its RD issues. While an urgent read
+  waits on bank X, no WR, merge RD, ACT or PRE is issued to X for a write, and
+  no RD, ACT or PRE is issued to X for a read that is neither urgent nor a
+  retry. A row-missing write therefore opens no row on X, and a stream of row
+  hits to X cannot keep the urgent read's PRE off. These bank rules apply
+  from the second cycle of urgency, so a command picked before can still
+  issue in the first. The ACT of an urgent read is not held by an aggressor
+  row of its bank (see `Frequent-row tracker`_), only by ``RAA_MMT`` and by
+  maintenance that has started.
 * A refresh or RFM that is not forced does not wait for queued row hits. Its
   only wait is for queued streaming reads to its banks (see below). Once it
   has started, no ACT and no column command is issued to its banks, and each
@@ -1977,37 +1987,53 @@ free within these rules, and a testbench must not depend on more:
 * Writes are batched into drains. A write is issuable unless it is held by an
   older read to its line or is a partial write still waiting for its merge,
   and a read is pending while it has an RD still to issue, a retry included.
-  A drain has work when some write is issuable or some partial write can
+  A drain has work when some issuable write, or some partial write that can
   issue its merge read (its own merge read is not in flight and every older
-  write to its line has issued its WR).
-* A drain starts only when it has work, and then when no read is pending, when
-  the issuable writes reach ``WR_HIGH`` and no read past its age cap is
-  pending, or when a write is older than ``WR_CAP``. A write older than
-  ``WR_CAP`` starts no drain while a streaming-class read that was waiting
-  when the previous drain ended still has its RD to issue. Under a steady
-  write load writes pass ``WR_CAP`` all the time, and drains would otherwise
-  follow each other with only a read or two between them.
+  write to its line has issued its WR), can go on. Such a write cannot go on
+  while its bank is blocked by maintenance (a REF, RFM or victim refresh that
+  has started, or self-refresh), while the bank is within tRFCsb, tRFC1,
+  tRFMsb or tXS of a REF, RFM, SRE or SRX covering it, while an urgent read
+  waits on the bank, or while it needs a PRE of a bank with a queued read hit
+  and is not older than ``WR_CAP``. A write that waits on an ACT, WR or PRE
+  timing can go on.
+* A drain starts only when it has work and no urgent read waits, and then
+  when no read is pending, when the issuable writes reach ``WR_HIGH`` and no
+  read past its age cap is pending, or when a write is older than
+  ``WR_CAP``. A write older than ``WR_CAP`` starts no drain while a
+  streaming-class read that was waiting when the previous drain ended still
+  has its RD to issue. Under a steady write load writes pass ``WR_CAP`` all
+  the time, and drains would otherwise follow each other with only a read or
+  two between them.
 * During a drain the scheduler issues WRs, retries, maintenance, the reads
   that hold queued writes and the merge reads of partial writes (with their
-  row commands), and other reads wait. A drain ends when it has no work left,
-  when a read past its age cap is waiting and the drain has issued at least
-  ``WR_MIN_BURST`` WRs, when a read past its age cap is waiting and the
-  subchannel has issued no command for 32 cycles of the drain, or when the
-  issuable writes fall to ``WR_LOW`` or below while a read is pending and no
-  write is older than ``WR_CAP``. The 32-cycle rule is needed because a drain
-  WR whose bank still holds a queued read hit gets no PRE (see above), while
-  that read waits for the drain, so such a drain can have nothing to issue.
-  32 cycles is above the longest gap between two commands of a drain that can
-  go on at the reset timing (``WR + RP + RCD``, 31 cycles).
+  row commands), and other reads wait. A drain ends in the cycle after an
+  urgent read starts waiting, whatever number of WRs it has issued, and a WR
+  picked before can still issue in that cycle. It also ends in the cycle after
+  it has no work left, when a best-effort read past ``BE_CAP`` is waiting and
+  the drain has issued at least ``WR_MIN_BURST`` WRs, or when the issuable
+  writes fall to ``WR_LOW`` or below while a read is pending and no write is
+  older than ``WR_CAP``.
 
-These rules give every request a bound. A read past its age cap outranks
-everything but retries and maintenance, and every drain issues at least
-``WR_MIN_BURST`` WRs (or all it can) before a read ends it. A write older than
-``WR_CAP`` starts a drain, and the low watermark does not end it. A partial
-write waiting for its merge counts as work, so the drain issues its merge read
-first and then its WR. Without that, an aged partial write with no issuable
-write beside it would start no drain, and a steady stream of reads to another
-row of its bank could keep its merge read waiting for good.
+These rules give every request a bound. An urgent read is bounded as shown
+under `Streaming latency`_. A best-effort read past ``BE_CAP`` outranks
+everything but retries, maintenance and urgent reads, and every drain issues
+at least ``WR_MIN_BURST`` WRs (or all it can) before such a read ends it. A
+write older than ``WR_CAP`` starts a drain as soon as no urgent read waits and
+the streaming reads left over from the previous drain have issued, and the low
+watermark does not end that drain. Each urgent read issues within the bound of
+`Streaming latency`_, so the wait of the write is bounded unless streaming
+reads become urgent back to back for good, which needs a streaming load above
+what the subchannel can serve. A partial write waiting for its merge counts
+as work, so the drain issues its merge read first and then its WR. Without
+that, an aged partial write with no issuable write beside it would start no
+drain, and a steady stream of reads to another row of its bank could keep its
+merge read waiting for good.
+
+A drain whose writes cannot go on ends at once instead of holding the reads.
+For example, with every issuable write in the banks of a started REFsb, the
+drain ends in the cycle after the REFsb blocks them, the reads to the other
+banks issue, and a drain starts again once the REFsb has issued and tRFCsb
+has passed.
 
 Partial writes
 ~~~~~~~~~~~~~~
@@ -2162,8 +2188,8 @@ Outcomes on one bank or resource
        rank.
    * - Victim refresh against requests to the aggressor row
      - ACTs to the aggressor row are held until both victim rows have been
-       activated and precharged. Requests to other rows of the bank are not
-       held.
+       activated and precharged, except the ACT of an urgent streaming read.
+       Requests to other rows of the bank are not held.
    * - Firewall commit against an arriving burst
      - The port copies its windows in a cycle in which ``arready`` and
        ``awready`` are low. A burst accepted before that cycle uses the old
@@ -2470,7 +2496,11 @@ set to 0, and a victim refresh is handed to the scheduler at mitigation
 priority: ACT and PRE of row - 1, then ACT and PRE of row + 1, skipping a
 victim outside rows 0 to ``2^ROW_BITS - 1``. It needs no queue entry and waits
 for no QoS slot. ACTs to the aggressor row are held until both victims have
-been activated and precharged. One victim refresh per bank is pending at a
+been activated and precharged, except the ACT of an urgent streaming read
+(see `Command choice`_). Victim refreshes of different banks run one at a
+time, and the stream of the requirements' load brings the same row of every
+bank to M at about the same rate, so a held streaming read would wait for the
+victim refreshes of several other banks. One victim refresh per bank is pending at a
 time. Another entry of the bank that reaches M meanwhile keeps its count and
 triggers when the first one is done. When a victim refresh is done, one
 mitigation charge is posted to the arbiter and consumes the next mitigation
@@ -2517,7 +2547,20 @@ threshold T of its neighbours between refreshes only when
 
    \frac{2N}{17} + 2M \le T
 
-The testbench programs values that meet this relation.
+An urgent streaming read is not held by its aggressor row, so an aggressor
+can take E more ACTs while its victim refresh waits. They are at least
+``TIM0.RC`` apart, so E is at most the wait divided by ``RC``. A victim
+refresh waits for at most one victim refresh of every other bank of the
+subchannel, each two victim rows of about ``2 x RC + RP`` cycles, and for one
+forced REFsb or RFMsb, so at reset values E is below 160. The relation
+including it is
+
+.. math::
+
+   \frac{2N}{17} + 2(M + E) \le T
+
+and with ``M = 1024`` the term is small beside M. The testbench programs
+values that meet this relation.
 
 A worked example at DDR5-3200 rates with the reset values follows. The refresh
 window is ``8192 x 1560 = 12,779,520`` cycles. In each tREFI a bank is blocked
@@ -3199,35 +3242,43 @@ cycle to every sum in this section.
 Events in front of a streaming read
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These rules keep maintenance from stacking in front of a streaming read to
-bank X:
+A streaming read waits among the other reads until it becomes urgent, one
+cycle after its age reaches ``STREAM_CAP``. From then on the rules of
+`Command choice`_ leave it only these events in front, on its bank X:
+
+* the one WR that was picked before the urgency reached the pick, and the
+  write recovery of X that follows it, because a drain ends at once and no
+  write issues a command to X while the read waits;
+* one forced REFsb or forced RFMsb covering X;
+* one victim refresh pair on X;
+* older urgent reads and retries, which share the column slot with it.
+
+Maintenance cannot stack beyond that for these reasons:
 
 * all-bank refresh is issued only inside a frame window and only if its tRFC1
   ends before the window closes, so inside a frame refresh is REFsb;
 * a refresh or RFMsb that is not forced waits while a streaming read to its
   banks is queued;
-* maintenance on one bank is serialized, a due REFsb goes before a pending
-  RFMsb and the activation count is checked again after it;
+* maintenance is serialized, a due REFsb goes before a pending RFMsb and the
+  activation count is checked again after it;
 * before an RFMsb starts, if the REFsb of that bank group could become forced
-  before the RFMsb ends, the REFsb is issued first in its place.
+  before the RFMsb ends, the REFsb is issued first in its place;
+* a forced RFMsb cannot follow a forced REFsb closely, because the REFsb
+  takes ``RAA_IMT`` from the count and ACTs to the bank are at least tRC
+  apart;
+* the read's own ACT is not held by an aggressor row, so the victim
+  refreshes of other banks do not stand in front of it. Only a victim refresh
+  of X that has started before the read's ACT blocks X, and the next pair on
+  X needs M more ACTs to one row.
 
-With these rules at most one forced REFsb or forced RFMsb stands in front of
-the read. A forced RFMsb cannot follow a forced REFsb closely, because the REFsb
-takes ``RAA_IMT`` from the count and ACTs to the bank are at least tRC apart.
-One victim refresh pair can also stand in front, because it has mitigation
-priority. The next pair on the bank needs M more ACTs to one row.
-
-A streaming read becomes top priority among requests (below retries and
-maintenance) once it reaches ``STREAM_CAP``. Before that it can wait behind
-row hits and older requests. After it, it can still wait for a drain to
-finish its minimum burst, because reads are not issued during a drain. Only
-one drain stands in front of it, because the streaming reads waiting when a
-drain ends issue before a write past ``WR_CAP`` can start the next one. The
-worst case puts every event after the age cap, on the read's own bank.
+Maintenance of other banks can run while the read waits, but it does not
+delay it. A victim refresh of another bank in progress when the forced REFsb
+of X is requested delays the REFsb, but then X is not blocked and the read
+issues its own PRE, ACT and RD meanwhile.
 
 .. list-table:: Worst case at reset values
    :header-rows: 1
-   :widths: 50 12 38
+   :widths: 46 10 44
 
    * - Term
      - Cycles
@@ -3243,55 +3294,78 @@ worst case puts every event after the age cap, on the read's own bank.
      - 0
      - The port is below ``RQ_GUAR``, or best-effort reads leave it room under
        ``BE_RD_CAP``
-   * - Wait in the queue until the age cap
-     - 15
-     - ``STREAM_CAP``
-   * - Drain in progress, ``WR_MIN_BURST`` WRs to bank X
-     - 24
-     - ``(WR_MIN_BURST - 1) x CCD_L_WR``, for WRs that hit the open row
-   * - Write recovery and precharge of bank X
+   * - Wait in the queue until urgent
+     - 16
+     - ``STREAM_CAP + 1``
+   * - WR to X picked before the urgency
+     - 1
+     - It issues in the first cycle of urgency at the latest
+   * - Write recovery and precharge of X
      - 25
-     - ``WR + RP``
+     - ``WR + RP``. The drain has ended and no write opens or closes X, so
+       whether the drain's writes hit their rows does not matter
    * - One forced REFsb or RFMsb
      - 52
      - ``RFCSB`` or ``RFMSB``
-   * - Victim refresh pair on bank X
+   * - Victim refresh pair on X
      - 38
      - ``2 x RC``
+   * - Hand-over of the maintenance commands
+     - 2
+     - The victim requests and offers are registered. Most of it overlaps
+       with tRFCsb and tRP
+   * - ACT window
+     - 4
+     - ``FAW - 3 x RRD_S``, four ACTs of other requests just before the
+       read's ACT is legal
    * - ACT to RD of the read
      - 6
      - ``RCD``
+   * - Older urgent reads and refresh offers at the column slot
+     - 6
+     - Two older urgent reads (``2 x CCD_L``) and one REF offer of the rank
+       holding the column pick (2)
    * - RD to first R beat
      - 19
      - Unloaded path, from the PHY command register on
    * - Total
-     - 192
-     - Drain WRs that hit their row
+     - 182
+     -
 
-The reset value of ``STREAM_CAP`` is chosen from this table, so the worst case
-meets 192 cycles at reset settings, with no margin, as long as the drain WRs
-hit their rows. Without the victim pair the total is 154 cycles. The stacking
-rules by themselves (``STREAM_CAP`` 0) give 177 cycles, so the waiting time
-before the age cap has to be bounded too.
+The total stays at or under 192 cycles for every mix of the requirement's
+load: drain writes at 50% row misses, the host port's random reads and
+writes, refresh, RFM and victim refresh. The host's reads cannot pass the
+urgent read, its row hits cannot hold X open, and its writes are stopped
+before they open a row on X. Without the victim pair the total is 144
+cycles.
+
+A port returns R beats in AR order, so the first beat of a burst can also wait
+for the last line of the port's previous burst. At the load of the
+requirement each streaming port sends a burst of four lines every 27 cycles.
+The last line of a burst takes its port slot at most ``3 x 8`` cycles after
+the first, so it enters its queue at most ``6 + 7 + 24 - 27 = 10`` cycles
+after the AR of the next burst, earlier than the 13 cycles the table allows
+for the next burst's first line. The table bounds that line the same way
+from its own entry, and only its two beats are then in front of the next
+burst's first beat.
 
 The bound is therefore a condition on software and on the traffic. The sum
 exceeds 192 cycles in these cases:
 
-* ``STREAM_CAP`` above 15 while victim refreshes can run. With row-hammer
+* ``STREAM_CAP`` above 25 while victim refreshes can run. With row-hammer
   control off (``RH_CFG0.EN`` 0), no victim pair can stand in front of the
-  read and ``STREAM_CAP`` may be up to 53.
-* Timing values, ``WR_MIN_BURST``, a slot table with longer gaps between the
-  port's own slots, or a device and PHY read latency above the values used in
-  the table. Each adds its increase to the sum.
+  read and ``STREAM_CAP`` may be up to 63.
+* Timing values, a slot table with longer gaps between the port's own slots,
+  or a device and PHY read latency above the values used in the table. Each
+  adds its increase to the sum.
 * ``RAA_IMT`` and ``RAA_MMT`` well below their reset values. The table counts
   one forced RFMsb in front of the read, which holds because an RFMsb lowers
   the count by ``RAA_IMT`` and the next one needs that many ACTs again. With
   small thresholds RFMsb commands on the read's bank group follow each other
   closely enough to stack with the other terms.
-* A drain whose WRs to bank X have to open their own rows. Each such WR adds
-  up to ``WR + RP + RCD`` (31 cycles) to the drain term. The requirement's
-  load has 50% row misses and therefore such writes, so for that load the
-  bound of 192 cycles is not shown.
+* A streaming port that sends its bursts closer than the load of the
+  requirement, so that the lines of its earlier bursts still wait in front
+  of the first beat.
 * A read retried after an uncorrectable or misaddressed decode, which adds one
   more read at top priority, about 15 cycles.
 
