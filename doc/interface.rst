@@ -1965,8 +1965,8 @@ free within these rules, and a testbench must not depend on more:
   no RD, ACT or PRE is issued to X for a read that is neither urgent nor a
   retry. A row-missing write therefore opens no row on X, and a stream of row
   hits to X cannot keep the urgent read's PRE off. These bank rules apply
-  from the second cycle of urgency, so a command picked before can still
-  issue in the first. The ACT of an urgent read is not held by an aggressor
+  from the third cycle of urgency, so a command picked before can still
+  issue in the first two. The ACT of an urgent read is not held by an aggressor
   row of its bank (see `Frequent-row tracker`_), only by ``RAA_MMT`` and by
   maintenance that has started.
 * A refresh or RFM that is not forced does not wait for queued row hits. Its
@@ -2006,9 +2006,9 @@ free within these rules, and a testbench must not depend on more:
   two between them.
 * During a drain the scheduler issues WRs, retries, maintenance, the reads
   that hold queued writes and the merge reads of partial writes (with their
-  row commands), and other reads wait. A drain ends in the cycle after an
-  urgent read starts waiting, whatever number of WRs it has issued, and a WR
-  picked before can still issue in that cycle. It also ends in the cycle after
+  row commands), and other reads wait. A drain ends at the third cycle of
+  urgency of a waiting urgent read, whatever number of WRs it has issued, and
+  a WR picked before can still issue in the first two. It also ends in the cycle after
   it has no work left, when a best-effort read past ``BE_CAP`` is waiting and
   the drain has issued at least ``WR_MIN_BURST`` WRs, or when the issuable
   writes fall to ``WR_LOW`` or below while a read is pending and no write is
@@ -3246,8 +3246,8 @@ A streaming read waits among the other reads until it becomes urgent, one
 cycle after its age reaches ``STREAM_CAP``. From then on the rules of
 `Command choice`_ leave it only these events in front, on its bank X:
 
-* the one WR that was picked before the urgency reached the pick, and the
-  write recovery of X that follows it, because a drain ends at once and no
+* a WR that was picked before the urgency reached the pick, and the write
+  recovery of X that follows it, because a drain ends at once and no
   write issues a command to X while the read waits;
 * one forced REFsb or forced RFMsb covering X;
 * one victim refresh pair on X;
@@ -3299,7 +3299,7 @@ issues its own PRE, ACT and RD meanwhile.
      - ``STREAM_CAP + 1``
    * - WR to X picked before the urgency
      - 1
-     - It issues in the first cycle of urgency at the latest
+     - It issues in the second cycle of urgency at the latest
    * - Write recovery and precharge of X
      - 25
      - ``WR + RP``. The drain has ended and no write opens or closes X, so

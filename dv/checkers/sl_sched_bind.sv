@@ -64,5 +64,16 @@ bind sl_sched sl_sched_chk u_sched_chk (
     .wq_row         (wq_row_flat),
     .wq_col         (wq_col_flat),
     .wq_older       (wq_older),
-    .maint_vr_pre   (u_maint.state_reg == 3'd4)
+    .maint_vr_pre   (u_maint.state_reg == 3'd4),
+    .cfg_sched1     (cfg_sched1),
+    .rq_ins_take    (u_rq.ins_take),
+    .s_ins_stream   (s_ins_stream),
+    .retry_wait     (retry_wait_reg),
+    .refresh_wait   (refresh_wait_reg),
+    .maint_wide_busy(u_maint.busy & u_maint.rank_op),
+    .maint_rank     (u_maint.rank_reg),
+    .self_refresh   (u_maint.self_refresh_reg),
+    .row_from_queue (u_pick.row_go),
+    .row_from_wq    (u_pick.row_from_wq),
+    .row_idx        (u_pick.row_idx)
 );

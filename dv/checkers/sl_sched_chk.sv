@@ -58,7 +58,19 @@ module sl_sched_chk (
     input logic [   `SL_WQ_DEPTH*`SL_ROW_W-1:0] wq_row,
     input logic [   `SL_WQ_DEPTH*`SL_COL_W-1:0] wq_col,
     input logic [`SL_WQ_DEPTH*`SL_WQ_DEPTH-1:0] wq_older,
-    input logic                                 maint_vr_pre
+    input logic                                 maint_vr_pre,
+    // Urgent streaming reads
+    input logic [           `SL_APB_DATA_W-1:0] cfg_sched1,
+    input logic                                 rq_ins_take,
+    input logic                                 s_ins_stream,
+    input logic                                 retry_wait,
+    input logic [            `SL_NUM_BANKS-1:0] refresh_wait,
+    input logic                                 maint_wide_busy,
+    input logic [               `SL_RANK_W-1:0] maint_rank,
+    input logic [            `SL_NUM_RANKS-1:0] self_refresh,
+    input logic                                 row_from_queue,
+    input logic                                 row_from_wq,
+    input logic [             `SL_RQ_IDX_W-1:0] row_idx
 );
 
   wire [`SL_BANK_W-1:0] row_bank = {m_row_rank, m_row_bg, m_row_ba};
@@ -257,6 +269,115 @@ module sl_sched_chk (
         if (col_wr) rd_waits_on[r][col_widx] <= 1'b0;
       end
       if (s_ins_valid && !s_ins_write) rd_waits_on[rq_ins_idx] <= wq_ins_fwd ? '0 : line_pending;
+    end
+  end
+
+
+  // Urgent streaming reads. A streaming read is urgent from STREAM_CAP + 1
+  // cycles after its insert until its RD. From the third cycle of urgency its
+  // bank sees no command of a write and none of a read that is neither urgent
+  // nor a retry. The oldest urgent read issues its RD within URGENT_MAX
+  // counted cycles, the worst case of the latency table at reset values from
+  // the first cycle of urgency. Cycles in which the controller is disabled, a
+  // retry waits, or rank-wide maintenance (REFab, self-refresh and their
+  // tRFC1 or tXS) covers the read's rank are not counted, because the table
+  // leaves them out.
+  localparam int URGENT_MAX = 134;
+  localparam int BANKS_PER_RANK = `SL_NUM_BANKS / `SL_NUM_RANKS;
+
+  wire [11:0] stream_cap = cfg_sched1[`SL_SCHED_STREAM_CAP];
+  longint now;
+  longint ur_insert[RN];
+  bit [RN-1:0] ur_stream;
+  bit [RN-1:0] ur_waiting;
+  int unsigned ur_count[RN];
+  int wide_settle[`SL_NUM_RANKS];
+  bit [`SL_NUM_RANKS-1:0] wide_wait;
+  bit [RN-1:0] ur_urgent;
+  bit [RN-1:0] ur_ruled;
+  bit [RN-1:0] ur_oldest;
+  bit [`SL_NUM_BANKS-1:0] ur_bank;
+  bit [`SL_NUM_RANKS-1:0] wide_hold;
+
+  wire row_wide_cmd = m_row_valid && ((m_row_cmd == `SL_CMD_REF && m_row_ab) ||
+                                      m_row_cmd == `SL_CMD_SRE || m_row_cmd == `SL_CMD_SRX);
+
+  always_comb begin
+    ur_bank = '0;
+    for (int r = 0; r < `SL_NUM_RANKS; r++) begin
+      wide_hold[r] = wide_wait[r] || self_refresh[r] || (maint_wide_busy && maint_rank == r);
+    end
+    for (int i = 0; i < RN; i++) begin
+      ur_urgent[i] = ur_waiting[i] && ur_stream[i] && !rq_retried[i] &&
+          (now >= ur_insert[i] + stream_cap + 1);
+      ur_ruled[i] = ur_urgent[i] && (now >= ur_insert[i] + stream_cap + 3);
+      if (ur_ruled[i]) ur_bank[rq_bank_of(i)] = 1'b1;
+    end
+    for (int i = 0; i < RN; i++) begin
+      ur_oldest[i] = ur_urgent[i];
+      for (int j = 0; j < RN; j++) begin
+        if (j != i && ((ur_urgent[j] && ur_insert[j] < ur_insert[i]) ||
+                       (ur_waiting[j] && rq_retried[j])))
+          ur_oldest[i] = 1'b0;
+      end
+    end
+  end
+
+  function automatic int rq_bank_of(int i);
+    return int'(ur_bank_reg[i*`SL_BANK_W+:`SL_BANK_W]);
+  endfunction
+
+  bit [RN*`SL_BANK_W-1:0] ur_bank_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= 0;
+      ur_waiting <= '0;
+      wide_wait <= '0;
+      for (int i = 0; i < RN; i++) ur_count[i] <= 0;
+      for (int r = 0; r < `SL_NUM_RANKS; r++) wide_settle[r] <= 0;
+    end else begin
+      now <= now + 1;
+      for (int r = 0; r < `SL_NUM_RANKS; r++) begin
+        if (row_wide_cmd && m_row_rank == r) begin
+          wide_wait[r]   <= 1'b1;
+          wide_settle[r] <= 3;
+        end else if (wide_settle[r] > 0) begin
+          wide_settle[r] <= wide_settle[r] - 1;
+        end else if (refresh_wait[r*BANKS_PER_RANK+:BANKS_PER_RANK] == '0) begin
+          wide_wait[r] <= 1'b0;
+        end
+      end
+      for (int i = 0; i < RN; i++) begin
+        if (ur_oldest[i] && ctrl_enable && !retry_wait &&
+            !wide_hold[rq_bank_of(i) / BANKS_PER_RANK])
+          ur_count[i] <= ur_count[i] + 1;
+        a_urgent_bound :
+        assert (ur_count[i] <= URGENT_MAX)
+        else $error("urgent streaming read in entry %0d waited %0d counted cycles, bound %0d", i,
+                    ur_count[i], URGENT_MAX);
+      end
+      if (col_rd) ur_waiting[col_ridx] <= 1'b0;
+      if (s_ins_valid && !s_ins_write && rq_ins_take) begin
+        ur_insert[rq_ins_idx] <= now;
+        ur_stream[rq_ins_idx] <= s_ins_stream;
+        ur_waiting[rq_ins_idx] <= !wq_ins_fwd;
+        ur_count[rq_ins_idx] <= 0;
+        ur_bank_reg[rq_ins_idx*`SL_BANK_W+:`SL_BANK_W] <= s_ins_bank;
+      end
+
+      // Commands on the bank of an urgent read
+      if (m_col_valid && ur_bank[col_bank]) begin
+        a_urgent_col :
+        assert (m_col_cmd == `SL_CMD_RD && !m_col_tag[`SL_TAG_RMW] &&
+                (ur_urgent[col_ridx] || rq_retried[col_ridx]))
+        else $error("column command to bank %0d of a waiting urgent read", col_bank);
+      end
+      if (row_from_queue && ur_bank[row_bank]) begin
+        a_urgent_row :
+        assert (!row_from_wq && (ur_urgent[row_idx] || rq_retried[row_idx]))
+        else $error("row command of another request to bank %0d of a waiting urgent read", row_bank);
+      end
     end
   end
 

@@ -353,7 +353,7 @@ module tb_sl_sched;
         res = `SL_ECC_MISADDR;
         ue_once_line = '1;
       end else if (rmw && r.fold == ue_rmw_line) res = `SL_ECC_UE;
-      else if (r.fold == ce_scrub_line) res = `SL_ECC_CE;
+      else if (r.fold == ce_scrub_line || (!rmw && ce_scrub_set.exists(r.fold))) res = `SL_ECC_CE;
       else if (!rmw && retry_bad[r.tag]) res = `SL_ECC_OK;
       else if (!rmw && p < inject_ue_pct) res = (p & 1) ? `SL_ECC_MISADDR : `SL_ECC_UE;
       else if (p >= 100 - inject_ce_pct) res = `SL_ECC_CE;
@@ -1488,6 +1488,377 @@ module tb_sl_sched;
   endtask
 
   // ------------------------------------------------------------------
+  // Urgent streaming reads
+  // ------------------------------------------------------------------
+  // Insert and RD cycles of watched lines. A streaming read is urgent from
+  // STREAM_CAP + 1 cycles after its insert until its RD.
+  bit ur_watch = 0;
+  longint ur_ins[logic [`SL_FOLD_W-1:0]];
+  longint ur_rd[logic [`SL_FOLD_W-1:0]];
+  longint ur_wr_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && ur_watch) begin
+      logic [`SL_FOLD_W-1:0] f = {s_ins_bank, s_ins_row, s_ins_col};
+      if (s_ins_valid && !s_ins_write && !ur_ins.exists(f)) ur_ins[f] = cycle;
+      if (m_col_valid && m_col_cmd == `SL_CMD_RD && !m_col_tag[`SL_TAG_RMW] &&
+          !ur_rd.exists(m_col_fold))
+        ur_rd[m_col_fold] = cycle;
+      if (m_col_valid && m_col_cmd == `SL_CMD_WR) ur_wr_cycles.push_back(cycle);
+    end
+  end
+
+  function automatic int stream_cap();
+    return cfg_sched1[`SL_SCHED_STREAM_CAP];
+  endfunction
+
+  // First cycle of urgency of a watched read, as the monitor counts cycles
+  function automatic longint urgent_at(logic [`SL_FOLD_W-1:0] f);
+    return ur_ins[f] + stream_cap() + 1;
+  endfunction
+
+  task automatic wait_rd(logic [`SL_FOLD_W-1:0] f, int limit = 2000);
+    int n = 0;
+    while (!ur_rd.exists(f) && n < limit) begin
+      step();
+      n++;
+    end
+    check(ur_rd.exists(f), "watched read never issued its RD");
+  endtask
+
+  // Bank rules while an urgent read waits on bank X: from the third cycle of
+  // urgency to its RD, X sees only the urgent read's own PRE, ACT and RD
+  bit ub_watch = 0;
+  int ub_bank = -1;
+  logic [`SL_FOLD_W-1:0] ub_line;
+  int unsigned ub_bad = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ub_watch && ur_ins.exists(ub_line) && !ur_rd.exists(ub_line) &&
+        cycle >= urgent_at(ub_line) + 2) begin
+      if (m_col_valid && {m_col_rank, m_col_bg, m_col_ba} == ub_bank && m_col_fold != ub_line) begin
+        ub_bad++;
+        $display("cycle %0d: %s to the bank of a waiting urgent read", cycle,
+                 m_col_cmd == `SL_CMD_WR ? "WR" : "RD of another request");
+      end
+      if (m_row_valid && m_row_cmd == `SL_CMD_ACT && {m_row_rank, m_row_bg, m_row_ba} == ub_bank &&
+          m_row_row != ub_line[`SL_FOLD_ROW]) begin
+        ub_bad++;
+        $display("cycle %0d: ACT of row %0d on the bank of a waiting urgent read", cycle,
+                 m_row_row);
+      end
+      if (m_row_valid && m_row_cmd == `SL_CMD_PRE && {m_row_rank, m_row_bg, m_row_ba} == ub_bank &&
+          open_row[ub_bank] == ub_line[`SL_FOLD_ROW]) begin
+        ub_bad++;
+        $display("cycle %0d: PRE of the urgent read's own row", cycle);
+      end
+    end
+  end
+
+  // A drain with half of its writes issued, several of them to bank X at row
+  // misses, is ended by a streaming read to X that becomes urgent. WR_MIN_BURST
+  // is above the writes left, so only the urgency can end the drain. Reads to
+  // lines written in the drain, before and after their WR, must return the
+  // new data, which the reference model checks.
+  task automatic t_drain_urgent();
+    localparam int X = 9;
+    logic [`SL_FOLD_W-1:0] r = line_of(X, 40, 3);
+    logic [`SL_FOLD_W-1:0] wl[24];
+    int wr_before;
+    int wr_late = 0;
+    longint u;
+    cfg_sched0 = 32'h0020_0218;
+    cfg_sched1 = 32'h0FFF_000F;
+    cfg_sched2 = 32'h0000_0FFF;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    for (int i = 0; i < 24; i++) begin
+      wl[i] = (i % 3 == 0) ? line_of(X, 10 + i, i) : line_of(16 + (i % 8), 10 + i, i);
+      insert(1, 4, wl[i], FULL, rand_line());
+    end
+    wr_before = 0;
+    while (n_wr_cmd < 10) step();
+    check(n_writes - n_wr_cmd >= 8, "drain finished before the urgent read was inserted");
+    // one line whose WR has issued, one still open, then the streaming read
+    for (int i = 0; i < 24; i++) begin
+      if (ur_wr_cycles.size() > 0 && dram.exists(wl[i])) begin
+        insert(0, 1, wl[i], 0, 0, 1);
+        break;
+      end
+    end
+    insert(0, 2, wl[23], 0, 0, 1);
+    insert(0, 0, r, 0, 0, 1);
+    ub_watch = 1;
+    ub_bank = X;
+    ub_line = r;
+    wait_rd(r);
+    u = urgent_at(r);
+    foreach (ur_wr_cycles[k]) begin
+      if (ur_wr_cycles[k] < u) wr_before++;
+      if (ur_wr_cycles[k] >= u + 2 && ur_wr_cycles[k] < ur_rd[r]) wr_late++;
+    end
+    check(wr_late == 0, $sformatf("%0d WRs issued after the drain should have ended", wr_late));
+    check(ub_bad == 0, "bank rules of the urgent read broken");
+    check(ur_rd[r] - u <= 1 + T_WR + T_RP + T_RCD + 8, $sformatf(
+          "urgent read issued its RD %0d cycles after urgency", ur_rd[r] - u));
+    $display("drain ended by an urgent read: %0d of %0d writes issued at urgency, RD %0d cycles after urgency",
+             wr_before, 24, ur_rd[r] - u);
+    ub_watch = 0;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
+  // Every issuable write sits in the banks of a forced REFsb. The drain has no
+  // write that can go on once the REFsb blocks them, so it ends and reads to
+  // other banks issue during tRFCsb. No read is past a cap, so only the
+  // no-work rule ends the drain.
+  longint db_ref = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && db_ref < 0 && m_row_valid && m_row_cmd == `SL_CMD_REF) db_ref = cycle;
+  end
+
+  task automatic t_drain_blocked();
+    logic [`SL_FOLD_W-1:0] rd_line[8];
+    longint first_rd = -1;
+    cfg_sched0 = 32'h0001_0008;
+    cfg_sched1 = 32'h0FFF_0FFF;
+    cfg_sched2 = 32'h0000_0FFF;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    // writes to rank 0, bank 1 of every bank group, two rows each
+    for (int i = 0; i < 16; i++) insert(1, 4, line_of(((i % 8) << 2) | 1, 30 + i / 8, i), FULL, rand_line());
+    s_ref_valid <= 1;
+    s_ref_cmd   <= `SL_CMD_REF;
+    s_ref_ab    <= 0;
+    s_ref_rank  <= 0;
+    s_ref_ba    <= 1;
+    s_ref_force <= 1;
+    for (int i = 0; i < 8; i++) begin
+      rd_line[i] = line_of((i << 2) | 2, 5, i);
+      insert(0, i % 4, rd_line[i], 0, 0);
+    end
+    while (db_ref < 0) step();
+    s_ref_valid <= 0;
+    s_ref_force <= 0;
+    wait_cycles(T_RFCSB);
+    foreach (rd_line[i]) if (ur_rd.exists(rd_line[i]) && (first_rd < 0 || ur_rd[rd_line[i]] < first_rd))
+      first_rd = ur_rd[rd_line[i]];
+    check(n_wr_cmd < 16, "every write issued before the REFsb blocked them");
+    check(first_rd >= 0 && first_rd < db_ref + T_RFCSB, $sformatf(
+          "reads to other banks waited for the refreshed writes (first RD %0d, REF %0d)", first_rd,
+          db_ref));
+    $display("drain of blocked writes: REF in cycle %0d, first read RD in cycle %0d, %0d WRs before the REF",
+             db_ref, first_rd, n_wr_cmd);
+    drain_all();
+    ur_watch = 0;
+  endtask
+
+  // Bank X is open on row 5 with a steady stream of best-effort hits, and
+  // writes past WR_CAP want another row. A streaming read to a third row must
+  // get the bank from the third cycle of its urgency: no hit, WR or write row
+  // command goes to X until its RD.
+  task automatic t_urgent_bank();
+    localparam int X = 13;
+    logic [`SL_FOLD_W-1:0] r = line_of(X, 7, 100);
+    cfg_sched1 = 32'h0FFF_000F;
+    cfg_sched2 = 32'h0000_0020;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    ub_bank = X;
+    ub_line = r;
+    ub_watch = 1;
+    for (int i = 0; i < 4; i++) insert(1, 4, line_of(X, 9, i), FULL, rand_line());
+    for (int i = 0; i < 200; i++) begin
+      if (i == 40) insert(0, 0, r, 0, 0, 1);
+      else insert(0, 4 + (i % 2), line_of(X, 5, i % 64), 0, 0);
+    end
+    wait_rd(r);
+    check(ub_bad == 0, $sformatf("%0d commands to the bank of a waiting urgent read", ub_bad));
+    check(ur_rd[r] - urgent_at(r) <= 2 + T_RTP + T_RP + T_RCD + 8, $sformatf(
+          "urgent read behind row hits issued its RD %0d cycles after urgency",
+          ur_rd[r] - urgent_at(r)));
+    $display("urgent read behind row hits and aged writes: RD %0d cycles after urgency",
+             ur_rd[r] - urgent_at(r));
+    ub_watch = 0;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
+  // A best-effort read past BE_CAP, older than an urgent streaming read to
+  // another row of the same bank, goes after it
+  task automatic t_urgent_class();
+    localparam int X = 21;
+    logic [`SL_FOLD_W-1:0] be = line_of(X, 3, 1);
+    logic [`SL_FOLD_W-1:0] st = line_of(X, 4, 2);
+    cfg_sched1 = 32'h0014_000F;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    s_ref_valid <= 1;
+    s_ref_cmd   <= `SL_CMD_REF;
+    s_ref_ab    <= 0;
+    s_ref_rank  <= X >> 5;
+    s_ref_ba    <= X & 3;
+    s_ref_force <= 1;
+    while (!s_ref_done) step();
+    s_ref_valid <= 0;
+    s_ref_force <= 0;
+    insert(0, 5, be, 0, 0, 0);
+    wait_cycles(8);
+    insert(0, 0, st, 0, 0, 1);
+    wait_rd(be);
+    wait_rd(st);
+    check(ur_rd[st] < ur_rd[be], "aged best-effort read went ahead of the urgent streaming read");
+    $display("urgent streaming RD in cycle %0d, aged best-effort RD in cycle %0d", ur_rd[st],
+             ur_rd[be]);
+    drain_all();
+    ur_watch = 0;
+  endtask
+
+  // The streaming read's row is an aggressor whose victim refresh has not
+  // been handed over. Once urgent, its ACT issues anyway, while a best-effort
+  // read to the row is held until then.
+  int unsigned ag_early = 0;
+  bit ag_line_set = 0;
+  logic [`SL_FOLD_W-1:0] ag_line;
+
+  always @(posedge clk) begin
+    if (rst_n && ur_watch && m_row_valid && m_row_cmd == `SL_CMD_ACT && rh_agg_valid[m_row_bank_q()] &&
+        m_row_row == rh_agg_row[m_row_bank_q()*`SL_ROW_W+:`SL_ROW_W] && ag_line_set &&
+        cycle < urgent_at(ag_line))
+      ag_early++;
+  end
+
+  function automatic int m_row_bank_q();
+    return {m_row_rank, m_row_bg, m_row_ba};
+  endfunction
+
+  task automatic t_urgent_agg();
+    localparam int X = 42;
+    logic [`SL_FOLD_W-1:0] be = line_of(X, 16, 5);
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    rh_agg_valid[X] <= 1;
+    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= 16;
+    ag_line = line_of(X, 16, 6);
+    ag_line_set = 1;
+    wait_cycles(2);
+    insert(0, 5, be, 0, 0, 0);
+    insert(0, 0, ag_line, 0, 0, 1);
+    wait_rd(ag_line, 400);
+    check(ag_early == 0, "ACT to the aggressor row before the streaming read was urgent");
+    check(ur_rd[ag_line] - urgent_at(ag_line) <= 2 + T_RCD + 6, $sformatf(
+          "urgent read to a held aggressor row issued its RD %0d cycles after urgency",
+          ur_rd[ag_line] - urgent_at(ag_line)));
+    $display("urgent read to a held aggressor row: RD %0d cycles after urgency",
+             ur_rd[ag_line] - urgent_at(ag_line));
+    wait_cycles(100);
+    rh_agg_valid[X] <= 0;
+    ag_line_set = 0;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
+  // The worst case of the latency table on one bank: a drain WR to X just
+  // before the urgency, a forced REFsb of X's banks and a victim refresh pair
+  // of X requested at the urgency, and four ACTs to other banks in front
+  task automatic t_urgent_worst();
+    localparam int X = 6;
+    logic [`SL_FOLD_W-1:0] r = line_of(X, 50, 1);
+    int bound = 1 + T_WR + T_RP + T_RFCSB + 2 * T_RC + 2 + (T_FAW - 3 * T_RRD_S) + T_RCD + 6;
+    longint u;
+    cfg_sched0 = 32'h0020_0008;
+    cfg_sched2 = 32'h0000_0FFF;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    for (int i = 0; i < 24; i++) insert(1, 4, line_of((i % 2) ? X : (i % 8) << 2, 60 + i, i), FULL, rand_line());
+    while (n_wr_cmd < 4) step();
+    insert(0, 0, r, 0, 0, 1);
+    while (cycle < urgent_at(r) - 1) step();
+    fork
+      begin
+        s_ref_valid <= 1;
+        s_ref_cmd   <= `SL_CMD_REF;
+        s_ref_ab    <= 0;
+        s_ref_rank  <= X >> 5;
+        s_ref_ba    <= X & 3;
+        s_ref_force <= 1;
+        do @(posedge clk); while (!s_ref_done);
+        s_ref_valid <= 0;
+        s_ref_force <= 0;
+      end
+      begin
+        for (int v = 0; v < 2; v++) begin
+          s_vr_valid <= 1;
+          s_vr_bank  <= X;
+          s_vr_row   <= v ? 51 : 49;
+          do @(posedge clk); while (!s_vr_done);
+          s_vr_valid <= 0;
+          @(posedge clk);
+        end
+      end
+    join_none
+    wait_rd(r);
+    u = urgent_at(r);
+    check(ur_rd[r] - u <= bound, $sformatf(
+          "worst case on one bank: RD %0d cycles after urgency, table bound %0d", ur_rd[r] - u,
+          bound));
+    $display("worst case on one bank: RD %0d cycles after urgency, table bound %0d at this timing",
+             ur_rd[r] - u, bound);
+    wait fork;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
+  // Scrub write-backs due while the write queue is kept at its limit by an
+  // arbiter that counts the write-back a cycle late. Every corrected scrub
+  // line is either inserted or counted as dropped, and the queue never holds
+  // more than its 32 entries (the checker's bound and the occupancy check).
+  bit ce_scrub_set[logic [`SL_FOLD_W-1:0]];
+  int unsigned n_ce_scrub = 0;
+  int wq_peak = 0, wb_free_min = 99;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (s_dec_valid && !s_dec_tag[`SL_TAG_RMW] && s_dec_result == `SL_ECC_CE &&
+          ce_scrub_set.exists(s_dec_fold))
+        n_ce_scrub++;
+      if (dut.wq_count > wq_peak) wq_peak = dut.wq_count;
+      if (dut.wb_alloc && (32 - dut.wq_count) < wb_free_min) wb_free_min = 32 - dut.wq_count;
+    end
+  end
+
+  task automatic t_swb_margin();
+    int n_scrub_issued = 0;
+    cfg_sched0 = 32'h0004_181E;
+    rtn_ready_pct = 100;
+    for (int i = 0; i < 4000; i++) begin
+      int pick = $urandom_range(0, 99);
+      if (pick < 12 && n_scrub_issued < 120) begin
+        logic [`SL_FOLD_W-1:0] f = line_of($urandom_range(0, 63), 200 + n_scrub_issued, n_scrub_issued % 128);
+        ce_scrub_set[f] = 1;
+        insert(0, `SL_REQ_SCRUB, f, 0, 0);
+        n_scrub_issued++;
+      end else if (pick < ((i % 300) < 150 ? 85 : 30)) begin
+        insert(1, 4 + (i % 2), line_of($urandom_range(0, 63), $urandom_range(0, 3), $urandom_range(0, 127)), FULL,
+               rand_line());
+      end else begin
+        insert(0, i % 4, line_of($urandom_range(0, 63), $urandom_range(0, 3), $urandom_range(0, 127)), 0, 0);
+      end
+    end
+    drain_all(50000);
+    check(n_ce_scrub > 0, "no corrected scrub line");
+    check(n_wb_alloc + n_swb_drop == n_ce_scrub, $sformatf(
+          "%0d corrected scrub lines but %0d write-backs inserted and %0d dropped", n_ce_scrub,
+          n_wb_alloc, n_swb_drop));
+    check(wq_peak == 32, $sformatf("write queue peaked at %0d, not at its limit", wq_peak));
+    check(n_wb_alloc > 0 && wb_free_min <= 3, $sformatf(
+          "no write-back inserted with the queue near its limit (fewest free %0d)", wb_free_min));
+    $display("scrub write-backs with a full write queue: %0d corrected, %0d inserted (fewest free at insert %0d), %0d dropped, queue peak %0d",
+             n_ce_scrub, n_wb_alloc, wb_free_min, n_swb_drop, wq_peak);
+  endtask
+
+  // ------------------------------------------------------------------
   // Main
   // ------------------------------------------------------------------
   initial begin
@@ -1526,6 +1897,13 @@ module tb_sl_sched;
       "ref_hits":        t_ref_hits(2);
       "ref_beside_hits": t_ref_hits(0);
       "drain_reads":     t_drain_reads();
+      "drain_urgent":    t_drain_urgent();
+      "drain_blocked":   t_drain_blocked();
+      "urgent_bank":     t_urgent_bank();
+      "urgent_class":    t_urgent_class();
+      "urgent_agg":      t_urgent_agg();
+      "urgent_worst":    t_urgent_worst();
+      "swb_margin":      t_swb_margin();
       default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
