@@ -178,6 +178,10 @@ module sl_sched (
   wire [ `SL_NUM_BANKS-1:0] rq_stream_bank;
   wire                      rq_read_pending;
   wire                      rq_aged_pending;
+  wire                      rq_urgent_pending;
+  wire                      rq_be_aged_pending;
+  wire [ `SL_NUM_BANKS-1:0] rq_urgent_bank;
+  wire [            RN-1:0] rq_exempt_vec;
   wire                      rq_after_drain;
   wire [  `SL_RQ_CNT_W-1:0] rq_count;
 
@@ -382,24 +386,41 @@ module sl_sched (
   reg drain_reg;
   reg [`SL_WQ_CNT_W-1:0] burst_reg;
 
-  // A drain write whose bank holds queued read hits gets no PRE, and those reads
-  // wait for the drain, so such a drain can sit with nothing to issue. An aged
-  // read ends a drain that has issued no command for DRAIN_IDLE_MAX cycles, short
-  // of its minimum burst. The limit sits above the longest gap a working drain
-  // has between two commands at the reset timing (WR + RP + RCD, 31 cycles).
-  localparam DRAIN_IDLE_W = 6;
-  localparam [DRAIN_IDLE_W-1:0] DRAIN_IDLE_MAX = 32;
-  reg [DRAIN_IDLE_W-1:0] drain_idle_reg;
-  wire drain_stuck = drain_idle_reg == DRAIN_IDLE_MAX;
+  // A write past WR_CAP that has seen no WR for another WR_CAP cycles is
+  // starved. Urgent streaming reads would otherwise be able to cut every
+  // drain before its first WR for as long as they keep coming.
+  reg [`SL_AGE_W-1:0] starve_count_reg;
+  reg starve_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      starve_count_reg <= {`SL_AGE_W{1'b0}};
+      starve_reg       <= 1'b0;
+    end else if (wr_issue || !wq_aged_write) begin
+      starve_count_reg <= {`SL_AGE_W{1'b0}};
+      starve_reg       <= 1'b0;
+    end else if (!starve_reg) begin
+      starve_count_reg <= starve_count_reg + 1'b1;
+      starve_reg       <= starve_count_reg >= wr_cap;
+    end
+  end
 
   // An aged read keeps a drain from starting unless a write is past its own
   // cap. Such a write waits too while the streaming reads left over from the
   // previous drain have not issued, or under a steady write load drains would
-  // follow each other with a read or two between them.
-  wire drain_start = wq_work & ((((wq_issuable >= wr_high) | ~rq_read_pending) & ~rq_aged_pending) |
-                                (wq_aged_write & ~rq_after_drain));
-  wire drain_stop  = ~wq_work | ((wq_issuable <= wr_low) & rq_read_pending & ~wq_aged_write) |
-                     (rq_aged_pending & ((burst_reg >= wr_min) | drain_stuck));
+  // follow each other with a read or two between them. An urgent streaming
+  // read ends a drain at once and keeps any from starting, unless a write is
+  // starved, whose drain then issues one WR first. Work counts only the
+  // writes that can go on, so a drain whose writes wait on maintenance ends
+  // instead of holding the reads.
+  wire urgent_stop = rq_urgent_pending & ~(starve_reg & (burst_reg == {`SL_WQ_CNT_W{1'b0}}));
+  wire drain_start = wq_work &
+                     ((~rq_urgent_pending & ((wq_issuable >= wr_high) | ~rq_read_pending) &
+                       ~rq_aged_pending) |
+                      (wq_aged_write & ~rq_after_drain & (~rq_urgent_pending | starve_reg)));
+  wire drain_stop  = ~wq_work | urgent_stop |
+                     ((wq_issuable <= wr_low) & rq_read_pending & ~wq_aged_write) |
+                     (rq_be_aged_pending & (burst_reg >= wr_min));
 
   // The pick chooses its categories a cycle ahead, by the drain state it will meet
   wire drain_next = drain_reg ? ~drain_stop : drain_start;
@@ -414,16 +435,6 @@ module sl_sched (
     end else begin
       drain_reg <= ~drain_stop;
       if (wr_issue && (burst_reg != {`SL_WQ_CNT_W{1'b1}})) burst_reg <= burst_reg + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      drain_idle_reg <= {DRAIN_IDLE_W{1'b0}};
-    end else if (!drain_reg || row_valid || col_valid) begin
-      drain_idle_reg <= {DRAIN_IDLE_W{1'b0}};
-    end else if (!drain_stuck) begin
-      drain_idle_reg <= drain_idle_reg + 1'b1;
     end
   end
 
@@ -460,6 +471,12 @@ module sl_sched (
       retry_wait_reg  <= retry_wait_next;
     end
   end
+
+  // A victim refresh of a bank on which an urgent streaming read waits does
+  // not start before that read's RD, because it would stand in front of it
+  // with a second pair behind. The urgent read is not held by the aggressor.
+  // A waiting retry may need the victim refresh, so it lifts the wait.
+  wire vr_offer = s_vr_valid & (~rq_urgent_bank[s_vr_bank] | retry_wait);
 
   // Scrub write-back, held until the insert port and the old-data RAM are free
   reg wb_valid_reg;
@@ -520,88 +537,92 @@ module sl_sched (
   end
 
   sl_sched_rq u_rq (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .now             (now_reg),
-      .stream_cap      (stream_cap),
-      .be_cap          (be_cap),
-      .ins_valid       (ins_read),
-      .ins_port        (s_ins_port),
-      .ins_stream      (s_ins_stream),
-      .ins_bank        (s_ins_bank),
-      .ins_row         (s_ins_row),
-      .ins_col         (s_ins_col),
-      .ins_slot        (s_ins_slot),
-      .ins_fwd         (wq_ins_fwd),
-      .ins_src         (wq_ins_src),
-      .ins_open        (ins_state[1]),
-      .ins_hit         (ins_state[0]),
-      .free_idx        (rq_free_idx),
-      .full            (rq_full),
-      .empty           (rq_empty),
-      .cam_line        (ins_line),
-      .cam_hold        (rq_cam_hold),
-      .hold_set        (wq_ins_alloc),
-      .rd_issue        (rd_issue),
-      .rd_issue_idx    (issue_idx),
-      .last_act        (last_act_reg),
-      .last_pre        (last_pre_reg),
-      .last_bank       (last_bank_reg),
-      .last_row        (last_row_reg),
-      .dec_valid       (dec_rq),
-      .dec_idx         (s_dec_tag[`SL_RQ_IDX_W-1:0]),
-      .dec_bad         (dec_bad),
-      .retry_en        (retry_en),
-      .retry_hold      (retry_hold),
-      .retry_paused_reg(rq_retry_paused),
-      .retry_rh_reg    (rq_retry_rh),
-      .dec_port        (rq_dec_port),
-      .dec_slot        (rq_dec_slot),
-      .dec_scrub       (rq_dec_scrub),
-      .dec_retried     (rq_dec_retried),
-      .dec_final       (rq_dec_final),
-      .dec_expected    (rq_dec_expected),
-      .done_vec        (rq_done_vec),
-      .wq_merged       (wq_merged_vec),
-      .fwd_ready       (rq_fwd_ready),
-      .fwd_idx         (rq_fwd_idx),
-      .fwd_src         (rq_fwd_src),
-      .fwd_scrub       (rq_fwd_scrub),
-      .fwd_launch      (fwd_launch),
-      .fwd_done        (fwd_go_reg),
-      .fwd_done_idx    (fwd_go_idx_reg),
-      .fwd_done_port   (rq_fwd_done_port),
-      .fwd_done_slot   (rq_fwd_done_slot),
-      .fwd_done_scrub  (rq_fwd_done_scrub),
-      .agg_set         (agg_rq),
-      .agg_set_idx     (agg_idx),
-      .rh_agg_valid    (rh_agg_valid),
-      .row_live        (row_live),
-      .row_live_bank   (row_live_bank),
-      .row_live_act    (row_live_act),
-      .bank_act_ok     (bank_act_ok & ~act_hold_reg),
-      .bank_act_held   (act_hold_reg),
-      .bank_rd_ok      (bank_rd_ok),
-      .bank_pre_ok     (bank_pre_ok),
-      .bank_block      (maint_block),
-      .bank_refresh    (refresh_wait_reg),
-      .bank_hit        (rq_hit_bank | wq_hit_bank),
-      .col_cand        (rq_col_cand),
-      .drain_keep      (rq_drain_keep),
-      .row_cand        (rq_row_cand),
-      .beaten_by       (rq_beaten_by),
-      .retried_vec     (rq_retried_vec),
-      .bank_flat       (rq_bank_flat),
-      .row_flat        (rq_row_flat),
-      .col_flat        (rq_col_flat),
-      .open_vec        (rq_open_vec),
-      .hit_bank_reg    (rq_hit_bank),
-      .stream_bank_reg (rq_stream_bank),
-      .read_pending_reg(rq_read_pending),
-      .aged_pending_reg(rq_aged_pending),
-      .drain_end       (drain_reg & drain_stop),
-      .after_drain_reg (rq_after_drain),
-      .count           (rq_count)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .now                (now_reg),
+      .stream_cap         (stream_cap),
+      .be_cap             (be_cap),
+      .ins_valid          (ins_read),
+      .ins_port           (s_ins_port),
+      .ins_stream         (s_ins_stream),
+      .ins_bank           (s_ins_bank),
+      .ins_row            (s_ins_row),
+      .ins_col            (s_ins_col),
+      .ins_slot           (s_ins_slot),
+      .ins_fwd            (wq_ins_fwd),
+      .ins_src            (wq_ins_src),
+      .ins_open           (ins_state[1]),
+      .ins_hit            (ins_state[0]),
+      .free_idx           (rq_free_idx),
+      .full               (rq_full),
+      .empty              (rq_empty),
+      .cam_line           (ins_line),
+      .cam_hold           (rq_cam_hold),
+      .hold_set           (wq_ins_alloc),
+      .rd_issue           (rd_issue),
+      .rd_issue_idx       (issue_idx),
+      .last_act           (last_act_reg),
+      .last_pre           (last_pre_reg),
+      .last_bank          (last_bank_reg),
+      .last_row           (last_row_reg),
+      .dec_valid          (dec_rq),
+      .dec_idx            (s_dec_tag[`SL_RQ_IDX_W-1:0]),
+      .dec_bad            (dec_bad),
+      .retry_en           (retry_en),
+      .retry_hold         (retry_hold),
+      .retry_paused_reg   (rq_retry_paused),
+      .retry_rh_reg       (rq_retry_rh),
+      .dec_port           (rq_dec_port),
+      .dec_slot           (rq_dec_slot),
+      .dec_scrub          (rq_dec_scrub),
+      .dec_retried        (rq_dec_retried),
+      .dec_final          (rq_dec_final),
+      .dec_expected       (rq_dec_expected),
+      .done_vec           (rq_done_vec),
+      .wq_merged          (wq_merged_vec),
+      .fwd_ready          (rq_fwd_ready),
+      .fwd_idx            (rq_fwd_idx),
+      .fwd_src            (rq_fwd_src),
+      .fwd_scrub          (rq_fwd_scrub),
+      .fwd_launch         (fwd_launch),
+      .fwd_done           (fwd_go_reg),
+      .fwd_done_idx       (fwd_go_idx_reg),
+      .fwd_done_port      (rq_fwd_done_port),
+      .fwd_done_slot      (rq_fwd_done_slot),
+      .fwd_done_scrub     (rq_fwd_done_scrub),
+      .agg_set            (agg_rq),
+      .agg_set_idx        (agg_idx),
+      .rh_agg_valid       (rh_agg_valid),
+      .row_live           (row_live),
+      .row_live_bank      (row_live_bank),
+      .row_live_act       (row_live_act),
+      .bank_act_ok        (bank_act_ok & ~act_hold_reg),
+      .bank_act_held      (act_hold_reg),
+      .bank_rd_ok         (bank_rd_ok),
+      .bank_pre_ok        (bank_pre_ok),
+      .bank_block         (maint_block),
+      .bank_refresh       (refresh_wait_reg),
+      .bank_hit           (rq_hit_bank | wq_hit_bank),
+      .col_cand           (rq_col_cand),
+      .drain_keep         (rq_drain_keep),
+      .row_cand           (rq_row_cand),
+      .beaten_by          (rq_beaten_by),
+      .retried_vec        (rq_retried_vec),
+      .bank_flat          (rq_bank_flat),
+      .row_flat           (rq_row_flat),
+      .col_flat           (rq_col_flat),
+      .open_vec           (rq_open_vec),
+      .exempt_vec         (rq_exempt_vec),
+      .hit_bank_reg       (rq_hit_bank),
+      .stream_bank_reg    (rq_stream_bank),
+      .read_pending_reg   (rq_read_pending),
+      .aged_pending_reg   (rq_aged_pending),
+      .urgent_pending_reg (rq_urgent_pending),
+      .be_aged_pending_reg(rq_be_aged_pending),
+      .urgent_bank_reg    (rq_urgent_bank),
+      .drain_end          (drain_reg & drain_stop),
+      .after_drain_reg    (rq_after_drain),
+      .count              (rq_count)
   );
 
   sl_sched_wq u_wq (
@@ -670,6 +691,8 @@ module sl_sched (
       .bank_wr_ok      (bank_wr_ok),
       .bank_pre_ok     (bank_pre_ok),
       .bank_block      (maint_block),
+      .bank_refresh    (refresh_wait_reg),
+      .bank_urgent     (rq_urgent_bank),
       .hold            (retry_hold),
       .bank_hit        (rq_hit_bank | wq_hit_bank),
       .col_wr          (wq_col_wr),
@@ -764,7 +787,7 @@ module sl_sched (
       .s_rfm_ba       (s_rfm_ba),
       .s_rfm_force    (s_rfm_force),
       .s_rfm_done     (s_rfm_done),
-      .s_vr_valid     (s_vr_valid),
+      .s_vr_valid     (vr_offer),
       .s_vr_bank      (s_vr_bank),
       .s_vr_row       (s_vr_row),
       .s_vr_done      (s_vr_done),
@@ -803,6 +826,7 @@ module sl_sched (
       .rq_row         (rq_row_flat),
       .rq_col         (rq_col_flat),
       .rq_open        (rq_open_vec),
+      .rq_exempt      (rq_exempt_vec),
       .wq_col_wr      (wq_col_wr),
       .wq_col_rmw     (wq_col_rmw),
       .wq_row         (wq_row),

@@ -25,6 +25,7 @@ module sl_sched_pick (
     input wire [   `SL_RQ_DEPTH*`SL_ROW_W-1:0] rq_row,
     input wire [   `SL_RQ_DEPTH*`SL_COL_W-1:0] rq_col,
     input wire [             `SL_RQ_DEPTH-1:0] rq_open,
+    input wire [             `SL_RQ_DEPTH-1:0] rq_exempt,
 
     // Write queue candidates
     input wire [             `SL_WQ_DEPTH-1:0] wq_col_wr,
@@ -91,7 +92,7 @@ module sl_sched_pick (
   localparam CW = `SL_COL_W;
   localparam IW = `SL_RQ_IDX_W;
   localparam COL_W = BW + RW + CW + IW + 1;
-  localparam ROW_W = BW + RW + IW + 1;
+  localparam ROW_W = BW + RW + IW + 2;
 
   integer k;
 
@@ -124,14 +125,16 @@ module sl_sched_pick (
       rq_col_field[k*COL_W+:COL_W] = {
         rq_bank[k*BW+:BW], rq_row[k*RW+:RW], rq_col[k*CW+:CW], k[IW-1:0], rq_retried[k]
       };
-      rq_row_field[k*ROW_W+:ROW_W] = {rq_bank[k*BW+:BW], rq_row[k*RW+:RW], k[IW-1:0], rq_open[k]};
+      rq_row_field[k*ROW_W+:ROW_W] = {
+        rq_bank[k*BW+:BW], rq_row[k*RW+:RW], k[IW-1:0], rq_exempt[k], rq_open[k]
+      };
     end
     for (k = 0; k < WN; k = k + 1) begin
       wq_col_field[k*COL_W+:COL_W] = {
         wq_bank[k*BW+:BW], wq_rowaddr[k*RW+:RW], wq_col[k*CW+:CW], k[IW-1:0], 1'b0
       };
       wq_row_field[k*ROW_W+:ROW_W] = {
-        wq_bank[k*BW+:BW], wq_rowaddr[k*RW+:RW], k[IW-1:0], wq_open[k]
+        wq_bank[k*BW+:BW], wq_rowaddr[k*RW+:RW], k[IW-1:0], 1'b0, wq_open[k]
       };
     end
   end
@@ -303,8 +306,9 @@ module sl_sched_pick (
   wire [IW-1:0] col_idx = col_sel[1+:IW];
   wire          col_retry_sel = col_sel[0];
   wire [BW-1:0] row_bank_sel = row_sel[ROW_W-1-:BW];
-  wire [RW-1:0] row_row_sel = row_sel[IW+1+:RW];
-  wire [IW-1:0] row_idx = row_sel[1+:IW];
+  wire [RW-1:0] row_row_sel = row_sel[IW+2+:RW];
+  wire [IW-1:0] row_idx = row_sel[2+:IW];
+  wire          row_exempt_sel = row_sel[1];
   wire          row_open_sel = row_sel[0];
   wire          col_from_wq = |wq_col_win;
   wire          row_from_wq = |wq_row_win;
@@ -318,6 +322,8 @@ module sl_sched_pick (
   wire          maint_ok;
   wire          row_go;
   wire          maint_go;
+  wire          maint_pre_other;
+  wire          urgent_act;
   wire          col_rank_hit;
   wire          row_wide;
   wire [BW-1:0] row_bank_out;
@@ -328,7 +334,9 @@ module sl_sched_pick (
 
   // Row command from the queues
   assign row_queue_act = ~row_open_sel;
-  assign agg_match = rh_agg_valid[row_bank_sel] & (rh_agg_row[row_bank_sel*RW+:RW] == row_row_sel);
+  // An urgent streaming read passes the aggressor hold of its row
+  assign agg_match = rh_agg_valid[row_bank_sel] & (rh_agg_row[row_bank_sel*RW+:RW] == row_row_sel) &
+                     ~row_exempt_sel;
   assign queue_row_ok  = |(row_slot_win & row_slot_ok) & ~(row_queue_act & agg_match) &
                          ~(col_go & (col_bank_sel == row_bank_sel));
 
@@ -362,8 +370,14 @@ module sl_sched_pick (
                         (~col_rank_hit &
                          ~(prev_col_valid_reg & (prev_col_bank_reg[`SL_BANK_RANK] == moffer_bank_reg[`SL_BANK_RANK])) &
                          ~(prev_row_valid_reg & (prev_row_bank_reg[`SL_BANK_RANK] == moffer_bank_reg[`SL_BANK_RANK])));
-  assign maint_go = ctrl_enable & moffer_valid_reg & maint_ok;
-  assign row_go = ctrl_enable & ~moffer_valid_reg & queue_row_ok;
+  // The ACT of an urgent streaming read goes ahead of a maintenance PRE to
+  // another bank. A forced operation closing eight banks would otherwise
+  // take the row slot for eight cycles just as the read's ACT is legal.
+  assign maint_pre_other = moffer_valid_reg & (moffer_cmd_reg == `SL_CMD_PRE) &
+                           (moffer_bank_reg != row_bank_sel);
+  assign urgent_act = row_pick & row_exempt_sel & row_queue_act & maint_pre_other;
+  assign maint_go = ctrl_enable & moffer_valid_reg & maint_ok & ~(urgent_act & queue_row_ok);
+  assign row_go = ctrl_enable & (~moffer_valid_reg | urgent_act) & queue_row_ok;
   assign maint_taken = maint_go;
 
   assign row_wide = maint_go & moffer_wide_reg;
@@ -414,7 +428,7 @@ module sl_sched_pick (
   // queues keep out of stage 1 what this row pick makes illegal next cycle (its
   // bank, and for an ACT every ACT to its rank), from registered state alone. A
   // pick that is dropped anyway only costs those entries one cycle.
-  assign row_live = row_pick & ~moffer_valid_reg;
+  assign row_live = row_pick & (~moffer_valid_reg | urgent_act);
   assign row_live_bank = row_bank_sel;
   assign row_live_act = row_queue_act;
 

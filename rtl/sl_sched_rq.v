@@ -103,10 +103,14 @@ module sl_sched_rq (
     output wire [   `SL_RQ_DEPTH*`SL_ROW_W-1:0] row_flat,
     output wire [   `SL_RQ_DEPTH*`SL_COL_W-1:0] col_flat,
     output wire [             `SL_RQ_DEPTH-1:0] open_vec,
+    output wire [             `SL_RQ_DEPTH-1:0] exempt_vec,
     output reg  [            `SL_NUM_BANKS-1:0] hit_bank_reg,
     output reg  [            `SL_NUM_BANKS-1:0] stream_bank_reg,
     output reg                                  read_pending_reg,
     output reg                                  aged_pending_reg,
+    output reg                                  urgent_pending_reg,
+    output reg                                  be_aged_pending_reg,
+    output reg  [            `SL_NUM_BANKS-1:0] urgent_bank_reg,
     input  wire                                 drain_end,
     output reg                                  after_drain_reg,
     output wire [             `SL_RQ_CNT_W-1:0] count
@@ -147,6 +151,8 @@ module sl_sched_rq (
   wire    [               N-1:0] rd_cand;
   wire    [               N-1:0] row_taken;
   wire    [               N-1:0] urgent;
+  wire    [               N-1:0] top;
+  wire    [               N-1:0] aged_stream;
   wire    [               N-1:0] fwd_rdy;
   wire    [               N-1:0] ins_vec;
   wire    [               N-1:0] free_vec;
@@ -167,6 +173,7 @@ module sl_sched_rq (
   wire    [    `SL_RQ_IDX_W-1:0] fwd_idx_comb;
   reg     [   `SL_NUM_BANKS-1:0] hit_bank_comb;
   reg     [   `SL_NUM_BANKS-1:0] stream_bank_comb;
+  reg     [   `SL_NUM_BANKS-1:0] urgent_bank_comb;
 
   integer                        k;
   genvar i;
@@ -271,6 +278,10 @@ module sl_sched_rq (
   wire [`SL_NUM_BANKS-1:0] bank_pre_free = bank_pre_ok & ~bank_block & ~bank_hit;
   wire [`SL_NUM_BANKS-1:0] bank_in_use = ~bank_block & ~bank_refresh;
 
+  // The bank of a waiting urgent streaming read takes no command of a read
+  // that is neither urgent nor a retry
+  wire [`SL_NUM_BANKS-1:0] bank_low_ok = ~urgent_bank_reg;
+
   // Per-entry candidates and compares
   generate
     for (i = 0; i < N; i = i + 1) begin : g_entry
@@ -293,13 +304,18 @@ module sl_sched_rq (
       assign needs_rd[i] = wait_vec[i] & (retried_reg[i] | ~retry_hold);
       assign retry_going[i] = wait_vec[i] & retried_reg[i] & bank_in_use[bank];
       assign urgent[i] = aged_reg[i] | retried_reg[i];
-      assign rd_cand[i] = needs_rd[i] & hit_now[i] & bank_col_ok[bank];
+      assign aged_stream[i] = aged_reg[i] & stream_reg[i];
+      assign top[i] = aged_stream[i] | retried_reg[i];
+      assign rd_cand[i] = needs_rd[i] & hit_now[i] & bank_col_ok[bank] &
+                          (top[i] | bank_low_ok[bank]);
       assign row_taken[i] = row_live & ((row_live_bank == bank) |
                             (row_live_act & ~open_now[i] &
                              (row_live_bank[`SL_BANK_RANK] == bank[`SL_BANK_RANK])));
-      assign row_cand[i] = needs_rd[i] & ~row_taken[i] & (open_now[i] ?
+      // An urgent streaming read is not held by an aggressor row
+      assign row_cand[i] = needs_rd[i] & ~row_taken[i] & (top[i] | bank_low_ok[bank]) &
+                           (open_now[i] ?
                            (~hit_now[i] & (urgent[i] ? bank_pre_any[bank] : bank_pre_free[bank])) :
-                           (bank_act_free[bank] & ~agg_block_reg[i]));
+                           (bank_act_free[bank] & (~agg_block_reg[i] | aged_stream[i])));
       assign fwd_rdy[i] = valid_reg[i] & (state == ST_FWD) & src_merged_reg[i];
       assign cam_hold[i] = valid_reg[i] & ((state == ST_WAIT) | (state == ST_ISSUED)) &
                            ({bank, row, col} == cam_line);
@@ -385,9 +401,18 @@ module sl_sched_rq (
   endgenerate
 
   // Pick order. Entry j beats entry i when its class is higher, or when the
-  // class is the same and j is older. The classes are urgent (aged or
-  // retried), streaming and best effort, all from flops, so the age pick
-  // needs no class select on its candidate path.
+  // class is the same and j is older. The classes are, from the highest,
+  // urgent streaming reads and retries, best-effort reads past their cap,
+  // streaming and best effort, all from flops, so the age pick needs no
+  // class select on its candidate path.
+  wire [2*N-1:0] level;
+
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_level
+      assign level[2*i+:2] = top[i] ? 2'd3 : (aged_reg[i] ? 2'd2 : (stream_reg[i] ? 2'd1 : 2'd0));
+    end
+  endgenerate
+
   generate
     for (i = 0; i < N; i = i + 1) begin : g_order_row
       for (j = 0; j < N; j = j + 1) begin : g_order
@@ -398,10 +423,8 @@ module sl_sched_rq (
           localparam integer HI = (i < j) ? j : i;
           localparam integer P = LO * (2 * N - LO - 1) / 2 + HI - LO - 1;
           wire j_older = (i < j) ? pair_older_reg[P] : ~pair_older_reg[P];
-          wire j_higher = (urgent[j] & ~urgent[i]) |
-                          (~urgent[j] & ~urgent[i] & stream_reg[j] & ~stream_reg[i]);
-          wire same = (urgent[j] & urgent[i]) |
-                      (~urgent[j] & ~urgent[i] & (stream_reg[j] == stream_reg[i]));
+          wire j_higher = level[2*j+:2] > level[2*i+:2];
+          wire same = level[2*j+:2] == level[2*i+:2];
           assign beaten_by[i*N+j] = j_higher | (same & j_older);
         end
       end
@@ -416,17 +439,22 @@ module sl_sched_rq (
   assign row_flat   = row_reg;
   assign col_flat   = col_reg;
   assign open_vec   = open_now;
+  assign exempt_vec = aged_stream;
 
   // Bank summaries
   always @* begin
     hit_bank_comb    = {`SL_NUM_BANKS{1'b0}};
     stream_bank_comb = {`SL_NUM_BANKS{1'b0}};
+    urgent_bank_comb = {`SL_NUM_BANKS{1'b0}};
     for (k = 0; k < N; k = k + 1) begin
       if (valid_reg[k] && (state_reg[k*2+:2] == ST_WAIT) && hit_now[k]) begin
         hit_bank_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
       end
       if (valid_reg[k] && (state_reg[k*2+:2] == ST_WAIT) && stream_reg[k]) begin
         stream_bank_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
+      end
+      if (valid_reg[k] && (state_reg[k*2+:2] == ST_WAIT) && aged_stream[k] && !retried_reg[k]) begin
+        urgent_bank_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
       end
     end
   end
@@ -463,16 +491,22 @@ module sl_sched_rq (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      hit_bank_reg     <= {`SL_NUM_BANKS{1'b0}};
-      stream_bank_reg  <= {`SL_NUM_BANKS{1'b0}};
-      read_pending_reg <= 1'b0;
-      aged_pending_reg <= 1'b0;
-      count_reg        <= {`SL_RQ_CNT_W{1'b0}};
+      hit_bank_reg        <= {`SL_NUM_BANKS{1'b0}};
+      stream_bank_reg     <= {`SL_NUM_BANKS{1'b0}};
+      urgent_bank_reg     <= {`SL_NUM_BANKS{1'b0}};
+      read_pending_reg    <= 1'b0;
+      aged_pending_reg    <= 1'b0;
+      urgent_pending_reg  <= 1'b0;
+      be_aged_pending_reg <= 1'b0;
+      count_reg           <= {`SL_RQ_CNT_W{1'b0}};
     end else begin
       hit_bank_reg <= hit_bank_comb;
       stream_bank_reg <= stream_bank_comb;
+      urgent_bank_reg <= urgent_bank_comb;
       read_pending_reg <= |wait_vec;
       aged_pending_reg <= |(wait_vec & aged_reg);
+      urgent_pending_reg <= |(wait_vec & aged_stream & ~retried_reg);
+      be_aged_pending_reg <= |(wait_vec & aged_reg & ~stream_reg);
       count_reg        <= count_reg + {{(`SL_RQ_CNT_W - 1) {1'b0}}, ins_take}
                         - {{(`SL_RQ_CNT_W - 1) {1'b0}}, done_vec != 0}
                         - {{(`SL_RQ_CNT_W - 1) {1'b0}}, fwd_done_vec != 0};

@@ -92,6 +92,8 @@ module sl_sched_wq (
     input wire [`SL_NUM_BANKS-1:0] bank_wr_ok,
     input wire [`SL_NUM_BANKS-1:0] bank_pre_ok,
     input wire [`SL_NUM_BANKS-1:0] bank_block,
+    input wire [`SL_NUM_BANKS-1:0] bank_refresh,
+    input wire [`SL_NUM_BANKS-1:0] bank_urgent,
     input wire                     hold,
     input wire [`SL_NUM_BANKS-1:0] bank_hit,
 
@@ -147,6 +149,7 @@ module sl_sched_wq (
   wire    [             N-1:0] wb_tail_hit;
   wire    [             N-1:0] issuable;
   wire    [             N-1:0] rmw_ready;
+  wire    [             N-1:0] live;
   wire    [             N-1:0] needs_row;
   wire    [             N-1:0] row_taken;
   wire    [             N-1:0] coal_vec;
@@ -269,12 +272,19 @@ module sl_sched_wq (
   assign rmw_dec_port = port_reg[rmw_dec_idx*`SL_PORT_W+:`SL_PORT_W];
   assign rmw_dec_expected = valid_reg[rmw_dec_idx] & rmw_busy_reg[rmw_dec_idx];
 
-  // Bank legality with the maintenance block and the queued-hit flags folded in
-  wire [`SL_NUM_BANKS-1:0] bank_wr_free = bank_wr_ok & ~bank_block;
-  wire [`SL_NUM_BANKS-1:0] bank_rd_free = bank_rd_ok & ~bank_block;
-  wire [`SL_NUM_BANKS-1:0] bank_act_free = bank_act_ok & ~bank_block;
-  wire [`SL_NUM_BANKS-1:0] bank_pre_any = bank_pre_ok & ~bank_block;
-  wire [`SL_NUM_BANKS-1:0] bank_pre_free = bank_pre_ok & ~bank_block & ~bank_hit;
+  // Bank legality with the maintenance block, the banks of urgent reads and
+  // the queued-hit flags folded in
+  wire [`SL_NUM_BANKS-1:0] bank_off = bank_block | bank_urgent;
+  wire [`SL_NUM_BANKS-1:0] bank_wr_free = bank_wr_ok & ~bank_off;
+  wire [`SL_NUM_BANKS-1:0] bank_rd_free = bank_rd_ok & ~bank_off;
+  wire [`SL_NUM_BANKS-1:0] bank_act_free = bank_act_ok & ~bank_off;
+  wire [`SL_NUM_BANKS-1:0] bank_pre_any = bank_pre_ok & ~bank_off;
+  wire [`SL_NUM_BANKS-1:0] bank_pre_free = bank_pre_ok & ~bank_off & ~bank_hit;
+
+  // A write can go on unless its bank is blocked, in its refresh time or held
+  // by an urgent read, or it needs a PRE that queued hits forbid. Timing
+  // waits do not count, so a drain waiting on them keeps going.
+  wire [`SL_NUM_BANKS-1:0] bank_stuck = bank_off | bank_refresh;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_entry
@@ -317,6 +327,8 @@ module sl_sched_wq (
                             (~hit_now[i] & (aged_reg[i] ? bank_pre_any[bank] : bank_pre_free[bank])) :
                             (bank_act_free[bank] & ~agg_block_reg[i]));
       assign bank_hit_src[i] = hit_now[i] & (rmw_ready[i] | (drain & issuable[i]));
+      assign live[i] = (issuable[i] | rmw_ready[i]) & ~bank_stuck[bank] &
+                       (hit_now[i] | ~open_now[i] | aged_reg[i] | ~bank_hit[bank]);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -345,7 +357,8 @@ module sl_sched_wq (
           pending_reg[i] <= 1'b1;
           merged_reg[i] <= alloc_full;
           rmw_busy_reg[i] <= 1'b0;
-          pred_valid_reg[i] <= ins_w & open_any;
+          // The source's WR in this very cycle already releases the new write
+          pred_valid_reg[i] <= ins_w & open_any & ~(wr_issue & (wr_issue_idx == src_comb));
           pred_reg[i*`SL_WQ_IDX_W+:`SL_WQ_IDX_W] <= src_comb;
           hold_reg[i*RN+:RN] <= ins_w ? ins_hold : {RN{1'b0}};
           tail_reg[i] <= 1'b1;
@@ -440,7 +453,7 @@ module sl_sched_wq (
       free_port_reg <= ins_coalesce ? ins_port : port_reg[report_idx_comb*`SL_PORT_W+:`SL_PORT_W];
       hit_bank_reg <= hit_bank_comb;
       issuable_reg <= issuable_comb;
-      work_reg <= |(issuable | rmw_ready);
+      work_reg <= |live;
       aged_write_reg <= |(valid_reg & pending_reg & aged_reg);
       count_reg      <= count_reg + {{(`SL_WQ_CNT_W - 1) {1'b0}}, alloc_any}
                       - {{(`SL_WQ_CNT_W - 1) {1'b0}}, report};
