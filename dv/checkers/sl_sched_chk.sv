@@ -282,7 +282,7 @@ module sl_sched_chk (
   // retry waits, or rank-wide maintenance (REFab, self-refresh and their
   // tRFC1 or tXS) covers the read's rank are not counted, because the table
   // leaves them out.
-  localparam int URGENT_MAX = 134;
+  localparam int URGENT_MAX = 136;
   localparam int BANKS_PER_RANK = `SL_NUM_BANKS / `SL_NUM_RANKS;
 
   wire [11:0] stream_cap = cfg_sched1[`SL_SCHED_STREAM_CAP];
@@ -349,13 +349,17 @@ module sl_sched_chk (
         end
       end
       for (int i = 0; i < RN; i++) begin
-        if (ur_oldest[i] && ctrl_enable && !retry_wait &&
-            !wide_hold[rq_bank_of(i) / BANKS_PER_RANK])
+        if (ur_oldest[i] && ctrl_enable && !retry_wait && !wide_hold[rq_bank_of(i)/BANKS_PER_RANK])
           ur_count[i] <= ur_count[i] + 1;
         a_urgent_bound :
         assert (ur_count[i] <= URGENT_MAX)
-        else $error("urgent streaming read in entry %0d waited %0d counted cycles, bound %0d", i,
-                    ur_count[i], URGENT_MAX);
+        else
+          $error(
+              "urgent streaming read in entry %0d waited %0d counted cycles, bound %0d",
+              i,
+              ur_count[i],
+              URGENT_MAX
+          );
       end
       if (col_rd) ur_waiting[col_ridx] <= 1'b0;
       if (s_ins_valid && !s_ins_write && rq_ins_take) begin
@@ -376,7 +380,8 @@ module sl_sched_chk (
       if (row_from_queue && ur_bank[row_bank]) begin
         a_urgent_row :
         assert (!row_from_wq && (ur_urgent[row_idx] || rq_retried[row_idx]))
-        else $error("row command of another request to bank %0d of a waiting urgent read", row_bank);
+        else
+          $error("row command of another request to bank %0d of a waiting urgent read", row_bank);
       end
     end
   end

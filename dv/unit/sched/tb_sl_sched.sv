@@ -1499,7 +1499,8 @@ module tb_sl_sched;
 
   always @(posedge clk) begin
     if (rst_n && ur_watch) begin
-      logic [`SL_FOLD_W-1:0] f = {s_ins_bank, s_ins_row, s_ins_col};
+      logic [`SL_FOLD_W-1:0] f;
+      f = {s_ins_bank, s_ins_row, s_ins_col};
       if (s_ins_valid && !s_ins_write && !ur_ins.exists(f)) ur_ins[f] = cycle;
       if (m_col_valid && m_col_cmd == `SL_CMD_RD && !m_col_tag[`SL_TAG_RMW] &&
           !ur_rd.exists(m_col_fold))
@@ -1581,7 +1582,7 @@ module tb_sl_sched;
     check(n_writes - n_wr_cmd >= 8, "drain finished before the urgent read was inserted");
     // one line whose WR has issued, one still open, then the streaming read
     for (int i = 0; i < 24; i++) begin
-      if (ur_wr_cycles.size() > 0 && dram.exists(wl[i])) begin
+      if (i % 3 != 0 && dram.exists(wl[i])) begin
         insert(0, 1, wl[i], 0, 0, 1);
         break;
       end
@@ -1760,8 +1761,8 @@ module tb_sl_sched;
   endtask
 
   // The worst case of the latency table on one bank: a drain WR to X just
-  // before the urgency, a forced REFsb of X's banks and a victim refresh pair
-  // of X requested at the urgency, and four ACTs to other banks in front
+  // before the urgency, a victim refresh of X that starts just before it, and
+  // a forced REFsb of X's banks requested at the urgency
   task automatic t_urgent_worst();
     localparam int X = 6;
     logic [`SL_FOLD_W-1:0] r = line_of(X, 50, 1);
@@ -1774,9 +1775,10 @@ module tb_sl_sched;
     for (int i = 0; i < 24; i++) insert(1, 4, line_of((i % 2) ? X : (i % 8) << 2, 60 + i, i), FULL, rand_line());
     while (n_wr_cmd < 4) step();
     insert(0, 0, r, 0, 0, 1);
-    while (cycle < urgent_at(r) - 1) step();
+    while (cycle < urgent_at(r) - 8) step();
     fork
       begin
+        repeat (7) @(posedge clk);
         s_ref_valid <= 1;
         s_ref_cmd   <= `SL_CMD_REF;
         s_ref_ab    <= 0;
@@ -1858,6 +1860,122 @@ module tb_sl_sched;
              n_ce_scrub, n_wb_alloc, wb_free_min, n_swb_drop, wq_peak);
   endtask
 
+  // A partial write to line B lands in the cycle in which the open write to B,
+  // which a forwarded read keeps from coalescing, issues its WR. The new
+  // write must not wait on that WR as its predecessor. Each trial shifts the
+  // insert by one cycle, and the cycles in which insert and WR meet are counted.
+  int unsigned ps_meet = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.wq_ins_alloc && dut.wr_issue && dut.u_wq.open_any &&
+        dut.issue_idx[`SL_WQ_IDX_W-1:0] == dut.wq_ins_src)
+      ps_meet++;
+  end
+
+  task automatic t_pred_same_cycle();
+    cfg_sched0 = 32'h0001_0001;
+    rtn_ready_pct = 100;
+    for (int k = 0; k < 24; k++) begin
+      logic [`SL_FOLD_W-1:0] a = line_of(1 + 4 * (k % 8), 2 * k, 1);
+      logic [`SL_FOLD_W-1:0] b = line_of(1 + 4 * (k % 8), 2 * k, 0);
+      insert(1, 4, a, ~LOW8, rand_line());
+      insert(1, 4, b, FULL, rand_line());
+      insert(0, 1, line_of(1 + 4 * (k % 8), 2 * k + 1, 0), 0, 0);
+      wait_cycles(k);
+      insert(0, 0, b, 0, 0);
+      insert(1, 5, b, LOW8, rand_line());
+      insert(0, 2, b, 0, 0);
+      drain_all(2000);
+    end
+    check(ps_meet > 0, "no insert met the WR of its line's open write");
+    $display("partial write inserted in the cycle of its predecessor's WR: %0d times", ps_meet);
+  endtask
+
+  // A streaming read to the line of an open partial write waits for its merge
+  // and is forwarded. It never becomes urgent, so it holds neither the merge
+  // read nor the drains, and it returns the merged line.
+  task automatic t_urgent_merge();
+    localparam int X = 17;
+    logic [`SL_FOLD_W-1:0] l = line_of(X, 12, 3);
+    cfg_sched0 = 32'h0004_0818;
+    rtn_ready_pct = 100;
+    for (int i = 0; i < 6; i++) insert(0, 5, line_of(X, 2, i), 0, 0);
+    insert(1, 4, l, LOW8, rand_line());
+    insert(0, 0, l, 0, 0, 1);
+    for (int i = 0; i < 60; i++) insert(0, 4 + (i % 2), line_of(X, 2, 8 + i), 0, 0);
+    drain_all(3000);
+    check(n_returned == n_reads, "reads not all returned");
+  endtask
+
+  // A victim refresh of X requested while an urgent streaming read waits on X
+  // starts only after the read's RD
+  longint vw_act = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && vw_act < 0 && m_row_valid && m_row_cmd == `SL_CMD_ACT &&
+        {m_row_rank, m_row_bg, m_row_ba} == 29 && m_row_row == 77)
+      vw_act = cycle;
+  end
+
+  task automatic t_urgent_vr();
+    localparam int X = 29;
+    logic [`SL_FOLD_W-1:0] r = line_of(X, 40, 9);
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    s_ref_valid <= 1;
+    s_ref_cmd   <= `SL_CMD_REF;
+    s_ref_ab    <= 0;
+    s_ref_rank  <= X >> 5;
+    s_ref_ba    <= X & 3;
+    s_ref_force <= 1;
+    while (!s_ref_done) step();
+    s_ref_valid <= 0;
+    s_ref_force <= 0;
+    insert(0, 0, r, 0, 0, 1);
+    while (cycle < urgent_at(r) + 1) step();
+    s_vr_valid <= 1;
+    s_vr_bank  <= X;
+    s_vr_row   <= 77;
+    wait_rd(r);
+    while (!s_vr_done) step();
+    s_vr_valid <= 0;
+    check(vw_act > ur_rd[r], $sformatf(
+          "victim ACT in cycle %0d ahead of the urgent read's RD in cycle %0d", vw_act, ur_rd[r]));
+    drain_all();
+    ur_watch = 0;
+  endtask
+
+  // Streaming reads that become urgent within a few cycles keep cutting the
+  // drains. A write past WR_CAP still sees a WR at least every WR_CAP cycles
+  // plus a drain start.
+  longint sv_gap = 0, sv_last = -1;
+  bit sv_watch = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && sv_watch) begin
+      if (m_col_valid && m_col_cmd == `SL_CMD_WR) sv_last = cycle;
+      else if (dut.wq_aged_write && sv_last >= 0 && cycle - sv_last > sv_gap) sv_gap = cycle - sv_last;
+      if (dut.wq_aged_write && sv_last < 0) sv_last = cycle;
+    end
+  end
+
+  task automatic t_urgent_starve();
+    localparam int CAP = 64;
+    cfg_sched1 = 32'h0FFF_0002;
+    cfg_sched2 = CAP;
+    rtn_ready_pct = 100;
+    sv_watch = 1;
+    for (int i = 0; i < 3000; i++) begin
+      if (i % 6 == 0) insert(1, 4, line_of(32 + (i % 16), 3 + (i / 96) % 4, i % 128), FULL, rand_line());
+      else insert(0, i % 4, line_of($urandom_range(0, 31), $urandom_range(0, 7), $urandom_range(0, 127)), 0, 0, 1);
+    end
+    sv_watch = 0;
+    drain_all(50000);
+    check(sv_gap <= 2 * CAP + 100, $sformatf(
+          "aged writes saw no WR for %0d cycles under urgent reads", sv_gap));
+    $display("longest gap between WRs with a write past WR_CAP: %0d cycles (WR_CAP %0d)", sv_gap, CAP);
+  endtask
+
   // ------------------------------------------------------------------
   // Main
   // ------------------------------------------------------------------
@@ -1904,6 +2022,10 @@ module tb_sl_sched;
       "urgent_agg":      t_urgent_agg();
       "urgent_worst":    t_urgent_worst();
       "swb_margin":      t_swb_margin();
+      "pred_same_cycle": t_pred_same_cycle();
+      "urgent_merge":    t_urgent_merge();
+      "urgent_vr":       t_urgent_vr();
+      "urgent_starve":   t_urgent_starve();
       default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
