@@ -836,8 +836,9 @@ selects one bit per command with its bank index.
 
 Stage 1 then picks, for each slot, by the drain state that cycle *t + 1* will
 have. In a drain the column slot takes WRs, then merge reads, then the reads
-that hold writes and the retries. Outside a drain it takes aged and retried
-reads, then streaming reads, then best-effort reads, then merge reads. The
+that hold writes and the retries. Outside a drain it takes urgent streaming
+reads and retries, then best-effort reads past ``BE_CAP``, then streaming
+reads, then best-effort reads, then merge reads. The
 row slot takes the rows of writes first in a drain, and otherwise those of
 the reads in the same class order and then writes. Each queue uses its age
 matrix to find the winning candidate of every group of eight entries, and
@@ -849,8 +850,10 @@ The read queue has no class select in front of its age pick. Choosing the
 class first needs an OR over all 64 candidates, and each candidate is already
 late from its bank select. Instead the class order is folded into the matrix
 that the pick compares against: entry *j* beats entry *i* when its class is
-higher (urgent, that is aged or retried, then streaming, then best effort),
-or when the classes are equal and *j* is older. The class flags and the age
+higher, or when the classes are equal and *j* is older. Each entry keeps a
+two-bit class from its flags (3 for an urgent streaming read or a retry, 2
+for a best-effort read past its cap, 1 for streaming, 0 for best effort), so
+every pair compares two bits. The class flags and the age
 order are flops, so this matrix settles early and the candidates go straight
 into the compare. The age order itself is kept as one flop per pair of
 entries (2,016 flops), because it is antisymmetric for any two valid
@@ -915,7 +918,12 @@ other banks of the rank at ``CCD_S`` would otherwise never leave one.
 These checks run for every group winner in parallel with the select. Stage 2
 also checks the current ``rh_act_hold`` and aggressor row for an ACT, while
 stage 1 sees the hold one cycle late. A held ACT is therefore never issued,
-and a hold that clears costs its bank one cycle.
+and a hold that clears costs its bank one cycle. The row field of a read
+carries an exempt bit, set for an urgent streaming read, which skips the
+aggressor compare. The victim refreshes of a subchannel run one at a time,
+and the streams can turn the same row of many banks into aggressors
+together, so holding an urgent read for its own pair would put the pairs of
+other banks in front of it too.
 
 To use the row slot in every cycle, stage 1 leaves out of its row candidates
 every entry in the bank of the row pick that stage 2 holds in the current
@@ -931,13 +939,32 @@ Batching, partial writes and retry
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Writes are sent in drains, with watermarks counted on issuable writes only
-(not held, not waiting for a merge). A partial write whose merge read can
-issue also counts as drain work, which ``sl_sched_wq`` registers as one flag
-beside the issuable count. A drain with work starts at the high watermark,
-when no read is pending, or when a write passes ``WR_CAP``, and only the last
-of these starts it while an aged read waits. Once started, it must issue
-``WR_MIN_BURST`` WRs before an aged read can end it, and the low watermark
-ends it only while a read is pending and no write has passed ``WR_CAP``.
+(not held, not waiting for a merge). ``sl_sched_wq`` registers beside the
+issuable count one flag of drain work, which is set while some issuable
+write, or some partial write whose merge read can issue, can go on. A write
+cannot go on while its bank is blocked by maintenance, still within the
+refresh time that the scheduler marks after a REF, RFM, SRE or SRX, holds
+an urgent streaming read, or needs a PRE that the queued hits of the bank
+forbid. Waits for ordinary timings do not count. A drain whose writes all
+wait on a REFsb therefore ends in a cycle or two, and the reads to the other
+banks go on.
+
+A drain with work starts at the high watermark, when no read is pending, or
+when a write passes ``WR_CAP``, and only the last of these starts it while an
+aged read waits. None starts while an urgent streaming read waits, and one
+in progress ends as soon as the read queue's registered urgent flag is set,
+whatever it has issued. A best-effort read past ``BE_CAP`` ends it after
+``WR_MIN_BURST`` WRs, and the low watermark ends it only while a read is
+pending and no write has passed ``WR_CAP``.
+
+The read queue also registers a vector of the banks with a waiting urgent
+streaming read. The write queue folds it into its legality vectors, so no
+WR, merge read, ACT or PRE of a write goes to such a bank, and the read
+queue folds it into those of every entry that is neither urgent nor a
+retry. The vector is registered from the entries' aged flags, so the rules
+act from the third cycle of urgency, and a WR picked before that can still
+issue.
+
 When a drain ends, the read queue marks the streaming reads that wait, and
 a write past ``WR_CAP`` starts no new drain until every
 marked read has issued its RD. Under a saturating write load some write is
@@ -991,7 +1018,8 @@ after the last cycle of the request. A new operation is chosen in this
 order: a forced refresh, a forced RFM, a victim refresh, and then a refresh or
 RFM that is not forced and not held back by a streaming read. The victim
 refresh goes ahead of postponable work because ACTs to its aggressor row,
-which is often a streaming row, are held until it is done. An RFM or a victim
+which is often a streaming row, are held until it is done (except those of
+urgent streaming reads). An RFM or a victim
 refresh of a rank in self-refresh does not start until the rank has left it,
 so it cannot hold the serialized maintenance while another rank waits for its
 SRE.

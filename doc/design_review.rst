@@ -10,7 +10,9 @@ revised plan, and rows 16 to 22 from the timing closure, the layout and the
 saturating and soak tests of the release. Rows 23 to 30 came from a trace of
 the worst streaming requests of ``top_stream_latency`` seeds 2 and 3, with the
 host and write-back ports saturating, and from recomputing the worst case for
-that load. The specification gives the resulting rules in full.
+that load. Rows 31 to 39 came from a review of the revised rules and table by a
+reviewer who had no part in them. The specification gives the resulting rules
+in full.
 
 .. list-table::
    :header-rows: 1
@@ -339,7 +341,7 @@ that load. The specification gives the resulting rules in full.
        read's ACT, the registered hand-over of maintenance commands, or REF
        offers holding the rank's column pick.
      - low
-     - Terms added to the table (12 cycles together).
+     - Terms added to the table (8 cycles together).
      - ``sched_urgent_worst`` (the table's case on one bank in the unit
        testbench)
    * - 30
@@ -349,6 +351,82 @@ that load. The specification gives the resulting rules in full.
      - A concurrent assertion in the scheduler checker bounds the wait of an
        urgent streaming read, on in every test.
      - Every scheduler and top-level test
+   * - 31
+     - A streaming read to the line of an open partial write waits for the
+       merge and is forwarded, so it never issues an RD. As first written it
+       was urgent "until its RD", which kept writes off its bank, so the
+       merge read never issued and no drain started again.
+     - high
+     - Only a read that waits for its own RD can be urgent. A read matched to
+       an open write is listed among the cases outside the bound.
+     - ``sched_urgent_merge``
+   * - 32
+     - Streaming reads entering every three or four cycles and ageing during
+       each drain end every drain before its first WR (RTW after the last RD
+       is 8 cycles), so no WR issues while the load lasts.
+     - high
+     - A write is starved once a write has been past ``WR_CAP`` with no WR
+       for a further ``WR_CAP`` cycles. A starved write starts a drain
+       whatever the urgent reads, and that drain issues one WR before an
+       urgent read ends it. Its cost is listed outside the bound.
+     - ``sched_urgent_starve``
+   * - 33
+     - Two urgent reads to different rows of bank X: the younger one waits
+       for the older one's ACT, tRAS and PRE, about 19 cycles more than the
+       table.
+     - high
+     - Open. Listed among the cases outside the bound. The streams of the
+       requirement's load read the same rows together and meet it only at
+       row boundaries.
+     - ``top_stream_latency`` seeds 1 to 5 (measured, not shown)
+   * - 34
+     - A second aggressor of bank X triggers when the first pair is done and
+       takes X again at victim priority, so two pairs stand in front.
+     - high
+     - A victim refresh of X does not start while an urgent read waits on X,
+       unless a retry waits.
+     - ``sched_urgent_vr``, ``sched_urgent_worst``
+   * - 35
+     - The added term E of the tracker guarantee is not bounded: victim
+       refreshes go lowest bank first and re-trigger, so a high bank can wait
+       for many pairs while urgent reads activate its aggressor.
+     - high
+     - Open (known issue). A bound needs a cap on the ACTs that pass the hold
+       per pending victim refresh and an oldest-first hand-over in row-hammer
+       control. The device model of the testbench and the row-hammer checker
+       still flag every ACT to a held aggressor row.
+     - None yet
+   * - 36
+     - The specification said a forced REF or RFM blocks its banks from the
+       cycle it is forced, yet counted no wait for a victim refresh of
+       another bank in progress (28 cycles more).
+     - high
+     - The specification now says what the design does: a forced operation
+       blocks its banks once it has become the maintenance operation, so the
+       read issues its own commands while it waits.
+     - ``sched_urgent_worst``
+   * - 37
+     - A forced REFab inside a frame window stands in front of a streaming
+       read queued in the window (tRFC1, 118 cycles).
+     - medium
+     - Listed among the cases outside the bound.
+     - None
+   * - 38
+     - The table missed a line of the port's previous burst still waiting
+       for its grant (5), eight maintenance PREs of a forced operation ahead
+       of the read's ACT (4), older urgent reads on the other rank (RTR, 2)
+       and the return crossbar (1): 194 cycles.
+     - medium
+     - The ACT of an urgent read goes ahead of a maintenance PRE to another
+       bank, and the other three terms are in the table, which sums to 190.
+     - ``top_stream_latency`` seeds 1 to 5
+   * - 39
+     - The cost of a retry in the list of cases outside the bound was given
+       as about 15 cycles.
+     - low
+     - The list gives the hold of a retry (up to ``WR + RP + RCD``) and the
+       16 cycles of a streaming read's own retry.
+     - ``top_ras_stream_retry``
 
 No fault was shown in the ECC detection figures, the utilization targets, the
 command-bus rate, or the 400 MHz timing of the Reed-Solomon locator, the CAM

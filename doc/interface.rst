@@ -1922,9 +1922,11 @@ Command choice
 The order in which the scheduler serves the requests of one subchannel is
 free within these rules, and a testbench must not depend on more:
 
-* Forced refresh and forced RFM go first. From the cycle a REF or RFM is
-  forced, no column command and no ACT is issued to its banks, and each of them
-  that is open is precharged whatever its row hits. The REF or RFM issues once
+* Forced refresh and forced RFM go first. Maintenance runs one operation at a
+  time in each subchannel, and a forced REF or RFM becomes that operation as
+  soon as the one in progress has ended. From then on no column command and
+  no ACT is issued to its banks, and each of them that is open is precharged
+  whatever its row hits. The REF or RFM issues once
   they are closed. A read retry to one of those banks waits for it too, its
   ACT included. While the forced REF or RFM is ready to issue, no column
   command goes to any bank of its rank.
@@ -1959,8 +1961,10 @@ free within these rules, and a testbench must not depend on more:
 * A PRE for a queued request is not issued to a bank that still has a queued
   row hit, unless the request that needs the PRE is a retry or is past its age
   cap.
-* A streaming-class read becomes urgent in the cycle after its age reaches
-  ``STREAM_CAP`` and stays urgent until its RD issues. While an urgent read
+* A streaming-class read that waits for its RD becomes urgent in the cycle
+  after its age reaches ``STREAM_CAP`` and stays urgent until its RD issues.
+  A read matched to an open write (forwarded, or waiting for a partial
+  write's merge) issues no RD and is never urgent. While an urgent read
   waits on bank X, no WR, merge RD, ACT or PRE is issued to X for a write, and
   no RD, ACT or PRE is issued to X for a read that is neither urgent nor a
   retry. A row-missing write therefore opens no row on X, and a stream of row
@@ -1968,7 +1972,9 @@ free within these rules, and a testbench must not depend on more:
   from the third cycle of urgency, so a command picked before can still
   issue in the first two. The ACT of an urgent read is not held by an aggressor
   row of its bank (see `Frequent-row tracker`_), only by ``RAA_MMT`` and by
-  maintenance that has started.
+  maintenance that has started. A victim refresh of X does not start while
+  an urgent read waits on X, unless a retry waits, and the ACT of an urgent
+  read goes ahead of a maintenance PRE to another bank.
 * A refresh or RFM that is not forced does not wait for queued row hits. Its
   only wait is for queued streaming reads to its banks (see below). Once it
   has started, no ACT and no column command is issued to its banks, and each
@@ -1996,19 +2002,22 @@ free within these rules, and a testbench must not depend on more:
   waits on the bank, or while it needs a PRE of a bank with a queued read hit
   and is not older than ``WR_CAP``. A write that waits on an ACT, WR or PRE
   timing can go on.
-* A drain starts only when it has work and no urgent read waits, and then
-  when no read is pending, when the issuable writes reach ``WR_HIGH`` and no
-  read past its age cap is pending, or when a write is older than
-  ``WR_CAP``. A write older than ``WR_CAP`` starts no drain while a
-  streaming-class read that was waiting when the previous drain ended still
-  has its RD to issue. Under a steady write load writes pass ``WR_CAP`` all
+* A drain starts only when it has work. With no urgent read waiting it
+  starts when no read is pending, or when the issuable writes reach
+  ``WR_HIGH`` and no read past its age cap is pending. It also starts when a
+  write is older than ``WR_CAP``, but not while a streaming-class read that
+  was waiting when the previous drain ended still has its RD to issue, and
+  not while an urgent read waits unless a write is starved. A write is
+  starved when some write has been older than ``WR_CAP`` and no WR has issued
+  for a further ``WR_CAP`` cycles. Under a steady write load writes pass ``WR_CAP`` all
   the time, and drains would otherwise follow each other with only a read or
   two between them.
 * During a drain the scheduler issues WRs, retries, maintenance, the reads
   that hold queued writes and the merge reads of partial writes (with their
   row commands), and other reads wait. A drain ends at the third cycle of
   urgency of a waiting urgent read, whatever number of WRs it has issued, and
-  a WR picked before can still issue in the first two. It also ends in the cycle after
+  a WR picked before can still issue in the first two. While a write is
+  starved, the drain ends on an urgent read only once it has issued a WR. It also ends in the cycle after
   it has no work left, when a best-effort read past ``BE_CAP`` is waiting and
   the drain has issued at least ``WR_MIN_BURST`` WRs, or when the issuable
   writes fall to ``WR_LOW`` or below while a read is pending and no write is
@@ -2020,10 +2029,11 @@ everything but retries, maintenance and urgent reads, and every drain issues
 at least ``WR_MIN_BURST`` WRs (or all it can) before such a read ends it. A
 write older than ``WR_CAP`` starts a drain as soon as no urgent read waits and
 the streaming reads left over from the previous drain have issued, and the low
-watermark does not end that drain. Each urgent read issues within the bound of
-`Streaming latency`_, so the wait of the write is bounded unless streaming
-reads become urgent back to back for good, which needs a streaming load above
-what the subchannel can serve. A partial write waiting for its merge counts
+watermark does not end that drain. If urgent reads keep cutting drains before
+their first WR, the write becomes starved after another ``WR_CAP`` cycles and
+the next drain issues a WR whatever the urgent reads. While writes are past
+``WR_CAP``, a WR therefore issues at least once in every ``WR_CAP`` cycles
+plus one drain start. A partial write waiting for its merge counts
 as work, so the drain issues its merge read first and then its WR. Without
 that, an aged partial write with no issuable write beside it would start no
 drain, and a steady stream of reads to another row of its bank could keep its
@@ -2549,18 +2559,21 @@ threshold T of its neighbours between refreshes only when
 
 An urgent streaming read is not held by its aggressor row, so an aggressor
 can take E more ACTs while its victim refresh waits. They are at least
-``TIM0.RC`` apart, so E is at most the wait divided by ``RC``. A victim
-refresh waits for at most one victim refresh of every other bank of the
-subchannel, each two victim rows of about ``2 x RC + RP`` cycles, and for one
-forced REFsb or RFMsb, so at reset values E is below 160. The relation
+``TIM0.RC`` apart, so E is at most the wait divided by ``RC``. The relation
 including it is
 
 .. math::
 
    \frac{2N}{17} + 2(M + E) \le T
 
-and with ``M = 1024`` the term is small beside M. The testbench programs
-values that meet this relation.
+The wait itself has no fixed bound. Victim refreshes are handed over lowest
+bank first, one victim row at a time, forced maintenance goes ahead of them,
+and a bank whose next aggressor triggers presents again at once. A bank with
+a high number can therefore wait for many pairs of lower banks when
+aggressors trigger faster than about one per ``2 x RC + RP`` cycles in the
+subchannel, and E grows with that wait. The relation is therefore shown
+only where the victim refreshes keep up with the aggressors. The testbench
+programs values that meet the relation without E.
 
 A worked example at DDR5-3200 rates with the reset values follows. The refresh
 window is ``8192 x 1560 = 12,779,520`` cycles. In each tREFI a bank is blocked
@@ -3250,7 +3263,7 @@ cycle after its age reaches ``STREAM_CAP``. From then on the rules of
   recovery of X that follows it, because a drain ends at once and no
   write issues a command to X while the read waits;
 * one forced REFsb or forced RFMsb covering X;
-* one victim refresh pair on X;
+* one victim refresh pair on X that started before the read became urgent;
 * older urgent reads and retries, which share the column slot with it.
 
 Maintenance cannot stack beyond that for these reasons:
@@ -3267,14 +3280,17 @@ Maintenance cannot stack beyond that for these reasons:
   takes ``RAA_IMT`` from the count and ACTs to the bank are at least tRC
   apart;
 * the read's own ACT is not held by an aggressor row, so the victim
-  refreshes of other banks do not stand in front of it. Only a victim refresh
-  of X that has started before the read's ACT blocks X, and the next pair on
-  X needs M more ACTs to one row.
+  refreshes of other banks do not stand in front of it;
+* a victim refresh of X does not start while the urgent read waits, so only
+  a pair that started before the urgency blocks X, and a second aggressor of
+  X that triggers when that pair is done waits for the read's RD.
 
 Maintenance of other banks can run while the read waits, but it does not
 delay it. A victim refresh of another bank in progress when the forced REFsb
-of X is requested delays the REFsb, but then X is not blocked and the read
-issues its own PRE, ACT and RD meanwhile.
+of X is requested delays the REFsb, but the REFsb blocks X only once it has
+become the maintenance operation, so the read issues its own PRE, ACT and RD
+meanwhile. The PREs with which a forced operation closes other banks do not
+hold the read's ACT either.
 
 .. list-table:: Worst case at reset values
    :header-rows: 1
@@ -3290,6 +3306,11 @@ issues its own PRE, ACT and RD meanwhile.
      - 7
      - Reset slot table, one slot in eight per port, and a slot is used every
        cycle while any requester is eligible
+   * - Line of the port's previous burst still waiting for its grant
+     - 5
+     - The port offers its lines in order. At 4 lines per 27 cycles against
+       4 own slots per 32, the first line of a burst can wait for the last
+       line of the one before (round-robin slots not counted)
    * - Wait for a read-queue entry
      - 0
      - The port is below ``RQ_GUAR``, or best-effort reads leave it room under
@@ -3322,21 +3343,22 @@ issues its own PRE, ACT and RD meanwhile.
      - 6
      - ``RCD``
    * - Older urgent reads and refresh offers at the column slot
-     - 6
-     - Two older urgent reads (``2 x CCD_L``) and one REF offer of the rank
-       holding the column pick (2)
+     - 8
+     - Two older urgent reads, on the other rank at worst (``2 x RTR``), and
+       one REF offer of the rank holding the column pick (2)
    * - RD to first R beat
-     - 19
-     - Unloaded path, from the PHY command register on
+     - 20
+     - Unloaded path, from the PHY command register on, and one cycle of the
+       return crossbar, which alternates between the subchannels
    * - Total
-     - 182
+     - 190
      -
 
 The total stays at or under 192 cycles for every mix of the requirement's
 load: drain writes at 50% row misses, the host port's random reads and
 writes, refresh, RFM and victim refresh. The host's reads cannot pass the
 urgent read, its row hits cannot hold X open, and its writes are stopped
-before they open a row on X. Without the victim pair the total is 144
+before they open a row on X. Without the victim pair the total is 152
 cycles.
 
 A port returns R beats in AR order, so the first beat of a burst can also wait
@@ -3344,7 +3366,7 @@ for the last line of the port's previous burst. At the load of the
 requirement each streaming port sends a burst of four lines every 27 cycles.
 The last line of a burst takes its port slot at most ``3 x 8`` cycles after
 the first, so it enters its queue at most ``6 + 7 + 24 - 27 = 10`` cycles
-after the AR of the next burst, earlier than the 13 cycles the table allows
+after the AR of the next burst, earlier than the 18 cycles the table allows
 for the next burst's first line. The table bounds that line the same way
 from its own entry, and only its two beats are then in front of the next
 burst's first beat.
@@ -3352,9 +3374,21 @@ burst's first beat.
 The bound is therefore a condition on software and on the traffic. The sum
 exceeds 192 cycles in these cases:
 
-* ``STREAM_CAP`` above 25 while victim refreshes can run. With row-hammer
+* ``STREAM_CAP`` above 17 while victim refreshes can run. With row-hammer
   control off (``RH_CFG0.EN`` 0), no victim pair can stand in front of the
-  read and ``STREAM_CAP`` may be up to 63.
+  read and ``STREAM_CAP`` may be up to 55.
+* Urgent reads to different rows of bank X. Each older one to another row
+  adds about ``RC`` (19 cycles), because the rows are opened one after the
+  other. The streams of the requirement's load read the same rows at the
+  same time, so they meet this case only at row boundaries.
+* A forced REFab (tRFC1, 118 cycles) in front of the read. All-bank refresh
+  is made only inside a frame window, so this needs streaming reads queued
+  while a window is open.
+* A starved write (see `Command choice`_), whose drain issues one WR ahead of
+  the urgent read. This adds up to ``RTW + RP + RCD + WTR_L`` (32 cycles) and
+  needs urgent reads to cut every drain for ``WR_CAP`` cycles.
+* A streaming read to a line with an open partial write. It is forwarded
+  after the merge read of that write, which has no urgency.
 * Timing values, a slot table with longer gaps between the port's own slots,
   or a device and PHY read latency above the values used in the table. Each
   adds its increase to the sum.
@@ -3366,8 +3400,11 @@ exceeds 192 cycles in these cases:
 * A streaming port that sends its bursts closer than the load of the
   requirement, so that the lines of its earlier bursts still wait in front
   of the first beat.
-* A read retried after an uncorrectable or misaddressed decode, which adds one
-  more read at top priority, about 15 cycles.
+* A read retried after an uncorrectable or misaddressed decode. A retry holds
+  every other read while it waits for its RD, up to ``WR + RP + RCD`` (31
+  cycles) when its bank has just taken a WR to another row, and a host read
+  with a bad first decode adds one such hold each time. A streaming read's
+  own retry issues at the earliest 16 cycles after its first RD.
 
 The streaming latency test reports the maximum it measures over every
 request.

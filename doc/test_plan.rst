@@ -406,7 +406,11 @@ The testbench ``dv/unit/sched/tb_sl_sched.sv`` drives one ``sl_sched`` alone.
 It keeps its own bank timers and legality vectors, a DRAM with an abstracted
 decoder that can return CE, UE or MISADDR per read, and a reference memory in
 admission order that predicts every returned line and response. The bound
-checker runs in every test. Each test is in ``dv/unit/sched/tests.list``.
+checker runs in every test, including its urgent-read assertions: the oldest
+urgent streaming read issues its RD within 136 counted cycles of its urgency
+(the table's terms after the urgency at reset values), and from the third
+cycle of urgency its bank sees no command of a write and none of a read that
+is neither urgent nor a retry. Each test is in ``dv/unit/sched/tests.list``.
 
 .. list-table::
    :header-rows: 1
@@ -454,6 +458,50 @@ checker runs in every test. Each test is in ``dv/unit/sched/tests.list``.
        dropped by a host write to its line inserted while it waits
    * - ``sched_util_seq``, ``sched_util_mix``
      - data-bus utilization with full queues (printed)
+   * - ``sched_drain_urgent``
+     - a drain with about half of its 24 writes issued, several at row misses
+       on bank X, ended by a streaming read to X that becomes urgent
+       (``WR_MIN_BURST`` above the writes left): no WR from the third cycle of
+       urgency to the read's RD, the RD within ``WR + RP + RCD + 9`` cycles of
+       the urgency, and reads to lines written in the drain, before and after
+       their WR, return the new data
+   * - ``sched_drain_blocked``
+     - a drain whose writes all wait on a forced REFsb and its tRFCsb ends,
+       and reads to the other banks issue before the tRFCsb has passed, with
+       no read past a cap
+   * - ``sched_urgent_bank``
+     - bank X open with a stream of best-effort hits and writes past
+       ``WR_CAP`` for another row: from the third cycle of urgency of a
+       streaming read to a third row, X sees only that read's commands, and
+       its RD follows within ``RTP + RP + RCD + 10`` cycles
+   * - ``sched_urgent_class``
+     - an urgent streaming read issues before an older best-effort read past
+       ``BE_CAP`` to another row of its bank
+   * - ``sched_urgent_agg``
+     - a streaming read to an aggressor row whose victim refresh is not handed
+       over activates the row once urgent and not before, RD within
+       ``RCD + 8`` cycles of the urgency
+   * - ``sched_urgent_vr``, ``sched_urgent_merge``
+     - a victim refresh of X requested while an urgent read waits on X starts
+       after that read's RD, and a streaming read to a line with an open
+       partial write is forwarded after the merge with no hang
+   * - ``sched_urgent_worst``
+     - a WR to X before the urgency, a victim refresh of X starting just
+       before it and a forced REFsb of X at it: the RD within the table's sum
+       at the testbench timing (printed)
+   * - ``sched_urgent_starve``
+     - streaming reads that become urgent two cycles after insert keep
+       cutting drains, and writes past ``WR_CAP`` (64) still see a WR at least
+       every ``2 x WR_CAP + 100`` cycles
+   * - ``sched_swb_margin``
+     - the write queue filled to its 32 entries by an arbiter that counts the
+       write-back a cycle late, while 120 scrub reads decode CE: every
+       corrected line is inserted or counted as dropped, at least one is
+       inserted with three entries free, and the queue never passes 32
+   * - ``sched_pred_same_cycle``
+     - a partial write inserted in the cycle in which the open write to its
+       line (kept from coalescing by a forwarded read) issues its WR does not
+       wait on that WR, and every write completes
 
 Reliability unit tests
 ----------------------
