@@ -1310,6 +1310,7 @@ module sl_ddrc #(
       wire [`SL_NUM_BANKS-1:0] act_hold;
       wire [`SL_NUM_BANKS-1:0] agg_valid;
       wire [    AGG_ROW_W-1:0] agg_row;
+      wire [`SL_NUM_BANKS-1:0] vr_prefer;
 
       sl_sched u_sched (
           .clk             (clk),
@@ -1396,6 +1397,7 @@ module sl_ddrc #(
           .rh_act_hold     (act_hold),
           .rh_agg_valid    (agg_valid),
           .rh_agg_row      (agg_row),
+          .m_vr_prefer     (vr_prefer),
           .cfg_sched0      (cfg_sched[0*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
           .cfg_sched1      (cfg_sched[1*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
           .cfg_sched2      (cfg_sched[2*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
@@ -1457,6 +1459,7 @@ module sl_ddrc #(
           .rh_act_hold (act_hold),
           .rh_agg_valid(agg_valid),
           .rh_agg_row  (agg_row),
+          .vr_prefer   (vr_prefer),
           .mit_charge  (mit_charge[sc]),
           .rfm_pend    (rfm_pend),
           .ref_soon    (ref_soon),

@@ -39,6 +39,7 @@ module sl_rh (
     output wire [          `SL_NUM_BANKS-1:0] rh_act_hold,
     output wire [          `SL_NUM_BANKS-1:0] rh_agg_valid,
     output wire [`SL_NUM_BANKS*`SL_ROW_W-1:0] rh_agg_row,
+    input  wire [          `SL_NUM_BANKS-1:0] vr_prefer,
 
     // Arbiter and refresh unit
     output wire                  mit_charge,
@@ -165,6 +166,7 @@ module sl_rh (
       .trig_bank (trig_bank),
       .trig_row  (trig_row),
       .row_top   (row_top_reg),
+      .prefer    (vr_prefer),
       .m_vr_valid(m_vr_valid),
       .m_vr_bank (m_vr_bank),
       .m_vr_row  (m_vr_row),

@@ -20,6 +20,9 @@ module sl_rh_vr (
     // Highest row in use
     input wire [`SL_ROW_W-1:0] row_top,
 
+    // Banks whose victim refresh an urgent streaming read waits for
+    input wire [`SL_NUM_BANKS-1:0] prefer,
+
     // Victim refresh request, one victim row at a time
     output reg                   m_vr_valid,
     output reg  [`SL_BANK_W-1:0] m_vr_bank,
@@ -60,12 +63,15 @@ module sl_rh_vr (
   genvar n;
   genvar j;
 
-  // Lowest waiting bank
+  // Lowest waiting bank, among those an urgent streaming read waits for if any
+  wire [NB-1:0] prefer_valid = agg_valid_reg & prefer;
+  wire [NB-1:0] pick_vec = |prefer_valid ? prefer_valid : agg_valid_reg;
+
   sl_lowest_one #(
       .WIDTH  (NB),
       .INDEX_W(BW)
   ) u_pick (
-      .vec   (agg_valid_reg),
+      .vec   (pick_vec),
       .onehot(pick_hot),
       .index (pick_bank),
       .valid (pick_any)

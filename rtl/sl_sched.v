@@ -116,6 +116,7 @@ module sl_sched (
     input  wire [          `SL_NUM_BANKS-1:0] rh_act_hold,
     input  wire [          `SL_NUM_BANKS-1:0] rh_agg_valid,
     input  wire [`SL_NUM_BANKS*`SL_ROW_W-1:0] rh_agg_row,
+    output wire [          `SL_NUM_BANKS-1:0] m_vr_prefer,
 
     // Configuration and status
     input  wire [`SL_APB_DATA_W-1:0] cfg_sched0,
@@ -472,11 +473,33 @@ module sl_sched (
     end
   end
 
+  // One ACT to a held aggressor row passes per pending victim refresh of the
+  // bank, taken by an urgent streaming read. The registered issued row
+  // command marks the bank, and the mark clears with the aggressor.
+  reg [`SL_NUM_BANKS-1:0] agg_passed_reg;
+  reg [`SL_NUM_BANKS-1:0] vr_prefer_reg;
+  wire [`SL_ROW_W-1:0] last_agg_row = rh_agg_row[last_bank_reg*`SL_ROW_W+:`SL_ROW_W];
+  wire agg_pass = last_act_reg & rh_agg_valid[last_bank_reg] & (last_agg_row == last_row_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      agg_passed_reg <= {`SL_NUM_BANKS{1'b0}};
+      vr_prefer_reg  <= {`SL_NUM_BANKS{1'b0}};
+    end else begin
+      agg_passed_reg <= (agg_passed_reg & rh_agg_valid) |
+                        ({{(`SL_NUM_BANKS - 1) {1'b0}}, agg_pass} << last_bank_reg);
+      vr_prefer_reg <= rq_urgent_bank & agg_passed_reg;
+    end
+  end
+
   // A victim refresh of a bank on which an urgent streaming read waits does
   // not start before that read's RD, because it would stand in front of it
-  // with a second pair behind. The urgent read is not held by the aggressor.
-  // A waiting retry may need the victim refresh, so it lifts the wait.
-  wire vr_offer = s_vr_valid & (~rq_urgent_bank[s_vr_bank] | retry_wait);
+  // with a second pair behind. Once the bank's pass is used, the urgent read
+  // is held by the aggressor again and its bank's victim refresh is asked for
+  // first. A waiting retry may need the victim refresh, so it lifts the wait.
+  wire vr_offer = s_vr_valid &
+                  (~rq_urgent_bank[s_vr_bank] | agg_passed_reg[s_vr_bank] | retry_wait);
+  assign m_vr_prefer = vr_prefer_reg;
 
   // Scrub write-back, held until the insert port and the old-data RAM are free
   reg wb_valid_reg;
@@ -603,6 +626,7 @@ module sl_sched (
       .bank_block         (maint_block),
       .bank_refresh       (refresh_wait_reg),
       .bank_hit           (rq_hit_bank | wq_hit_bank),
+      .bank_agg_passed    (agg_passed_reg),
       .col_cand           (rq_col_cand),
       .drain_keep         (rq_drain_keep),
       .row_cand           (rq_row_cand),

@@ -92,6 +92,7 @@ module sl_sched_rq (
     input wire [`SL_NUM_BANKS-1:0] bank_block,
     input wire [`SL_NUM_BANKS-1:0] bank_refresh,
     input wire [`SL_NUM_BANKS-1:0] bank_hit,
+    input wire [`SL_NUM_BANKS-1:0] bank_agg_passed,
 
     // Candidates
     output wire [             `SL_RQ_DEPTH-1:0] col_cand,
@@ -153,6 +154,7 @@ module sl_sched_rq (
   wire    [               N-1:0] urgent;
   wire    [               N-1:0] top;
   wire    [               N-1:0] aged_stream;
+  wire    [               N-1:0] exempt;
   wire    [               N-1:0] fwd_rdy;
   wire    [               N-1:0] ins_vec;
   wire    [               N-1:0] free_vec;
@@ -306,6 +308,7 @@ module sl_sched_rq (
       assign urgent[i] = aged_reg[i] | retried_reg[i];
       assign aged_stream[i] = aged_reg[i] & stream_reg[i];
       assign top[i] = aged_stream[i] | retried_reg[i];
+      assign exempt[i] = aged_stream[i] & ~bank_agg_passed[bank];
       assign rd_cand[i] = needs_rd[i] & hit_now[i] & bank_col_ok[bank] &
                           (top[i] | bank_low_ok[bank]);
       assign row_taken[i] = row_live & ((row_live_bank == bank) |
@@ -315,7 +318,7 @@ module sl_sched_rq (
       assign row_cand[i] = needs_rd[i] & ~row_taken[i] & (top[i] | bank_low_ok[bank]) &
                            (open_now[i] ?
                            (~hit_now[i] & (urgent[i] ? bank_pre_any[bank] : bank_pre_free[bank])) :
-                           (bank_act_free[bank] & (~agg_block_reg[i] | aged_stream[i])));
+                           (bank_act_free[bank] & (~agg_block_reg[i] | exempt[i])));
       assign fwd_rdy[i] = valid_reg[i] & (state == ST_FWD) & src_merged_reg[i];
       assign cam_hold[i] = valid_reg[i] & ((state == ST_WAIT) | (state == ST_ISSUED)) &
                            ({bank, row, col} == cam_line);
@@ -439,7 +442,7 @@ module sl_sched_rq (
   assign row_flat   = row_reg;
   assign col_flat   = col_reg;
   assign open_vec   = open_now;
-  assign exempt_vec = aged_stream;
+  assign exempt_vec = exempt;
 
   // Bank summaries
   always @* begin

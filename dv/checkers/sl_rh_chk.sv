@@ -76,10 +76,20 @@ module sl_rh_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       s_row_valid && (s_row_cmd == `SL_CMD_ACT) && rh_act_hold[s_row_bank] |->
       m_vr_valid && (m_vr_bank == s_row_bank) && (m_vr_row == s_row_row));
+
+  // An aggressor row takes at most one ACT while its victim refresh is
+  // pending, which the scheduler gives to an urgent streaming read
+  logic [NB-1:0] agg_passed;
+  wire agg_act = s_row_valid && (s_row_cmd == `SL_CMD_ACT) && rh_agg_valid[s_row_bank] &&
+      (rh_agg_row[s_row_bank*RW+:RW] == s_row_row);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) agg_passed <= '0;
+    else agg_passed <= (agg_passed | (agg_act ? NB'(1) << s_row_bank : '0)) & rh_agg_valid;
+  end
+
   a_agg_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_row_valid && (s_row_cmd == `SL_CMD_ACT) |->
-      !(rh_agg_valid[s_row_bank] && (rh_agg_row[s_row_bank*RW+:RW] == s_row_row)));
+  assert property (@(posedge clk) disable iff (!rst_n) agg_act |-> !agg_passed[s_row_bank]);
 
   // Victim refresh request: stable until done, only for a held aggressor,
   // and always a neighbour of it

@@ -76,6 +76,7 @@ module tb_sl_rh;
       .rh_act_hold (rh_act_hold),
       .rh_agg_valid(rh_agg_valid),
       .rh_agg_row  (rh_agg_row),
+      .vr_prefer   ({`SL_NUM_BANKS{1'b0}}),
       .mit_charge  (mit_charge),
       .rfm_pend    (rfm_pend),
       .ref_soon    (ref_soon),
