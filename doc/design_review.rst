@@ -391,11 +391,12 @@ in full.
        refreshes go lowest bank first and re-trigger, so a high bank can wait
        for many pairs while urgent reads activate its aggressor.
      - high
-     - Open (known issue). A bound needs a cap on the ACTs that pass the hold
-       per pending victim refresh and an oldest-first hand-over in row-hammer
-       control. The device model of the testbench and the row-hammer checker
-       still flag every ACT to a held aggressor row.
-     - None yet
+     - One ACT passes the hold per pending victim refresh of a bank, so the
+       relation becomes ``2N/17 + 2(M + 1) <= T``. A streaming read held after
+       the pass is used asks for its bank's victim refresh, which row-hammer
+       control then hands over before those of other banks. The row-hammer
+       checker allows exactly one such ACT.
+     - ``sched_urgent_agg``, the row-hammer checker in every top-level test
    * - 36
      - The specification said a forced REF or RFM blocks its banks from the
        cycle it is forced, yet counted no wait for a victim refresh of

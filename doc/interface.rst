@@ -1970,11 +1970,13 @@ free within these rules, and a testbench must not depend on more:
   retry. A row-missing write therefore opens no row on X, and a stream of row
   hits to X cannot keep the urgent read's PRE off. These bank rules apply
   from the third cycle of urgency, so a command picked before can still
-  issue in the first two. The ACT of an urgent read is not held by an aggressor
-  row of its bank (see `Frequent-row tracker`_), only by ``RAA_MMT`` and by
-  maintenance that has started. A victim refresh of X does not start while
-  an urgent read waits on X, unless a retry waits, and the ACT of an urgent
-  read goes ahead of a maintenance PRE to another bank.
+  issue in the first two. One ACT per pending victim refresh of X may go to
+  the aggressor row of X, and it is given to an urgent read (see
+  `Frequent-row tracker`_). Until that pass is used, a victim refresh of X
+  does not start while an urgent read waits on X, unless a retry waits.
+  After it, an urgent read to the aggressor row is held again and the victim
+  refresh of X is handed over before those of other banks. The ACT of an
+  urgent read goes ahead of a maintenance PRE to another bank.
 * A refresh or RFM that is not forced does not wait for queued row hits. Its
   only wait is for queued streaming reads to its banks (see below). Once it
   has started, no ACT and no column command is issued to its banks, and each
@@ -2198,7 +2200,8 @@ Outcomes on one bank or resource
        rank.
    * - Victim refresh against requests to the aggressor row
      - ACTs to the aggressor row are held until both victim rows have been
-       activated and precharged, except the ACT of an urgent streaming read.
+       activated and precharged, except one ACT per pending victim refresh,
+       given to an urgent streaming read.
        Requests to other rows of the bank are not held.
    * - Firewall commit against an arriving burst
      - The port copies its windows in a cycle in which ``arready`` and
@@ -2506,11 +2509,14 @@ set to 0, and a victim refresh is handed to the scheduler at mitigation
 priority: ACT and PRE of row - 1, then ACT and PRE of row + 1, skipping a
 victim outside rows 0 to ``2^ROW_BITS - 1``. It needs no queue entry and waits
 for no QoS slot. ACTs to the aggressor row are held until both victims have
-been activated and precharged, except the ACT of an urgent streaming read
-(see `Command choice`_). Victim refreshes of different banks run one at a
-time, and the stream of the requirements' load brings the same row of every
-bank to M at about the same rate, so a held streaming read would wait for the
-victim refreshes of several other banks. One victim refresh per bank is pending at a
+been activated and precharged, except one ACT per pending victim refresh,
+which the scheduler gives to an urgent streaming read (see `Command
+choice`_). Victim refreshes of different banks run one at a time, and the
+stream of the requirements' load brings the same row of every bank to M at
+about the same rate, so a held streaming read would wait for the victim
+refreshes of several other banks. Once a bank's pass is used, a streaming
+read held again by its aggressor asks for that bank's victim refresh, which
+is then handed over before those of the other banks. One victim refresh per bank is pending at a
 time. Another entry of the bank that reaches M meanwhile keeps its count and
 triggers when the first one is done. When a victim refresh is done, one
 mitigation charge is posted to the arbiter and consumes the next mitigation
@@ -2557,23 +2563,16 @@ threshold T of its neighbours between refreshes only when
 
    \frac{2N}{17} + 2M \le T
 
-An urgent streaming read is not held by its aggressor row, so an aggressor
-can take E more ACTs while its victim refresh waits. They are at least
-``TIM0.RC`` apart, so E is at most the wait divided by ``RC``. The relation
-including it is
+An aggressor row can take one more ACT while its victim refresh is pending,
+the pass given to an urgent streaming read, so each neighbour reaches at most
+M + 1 + N/17 activations before its victim refresh. The relation is
 
 .. math::
 
-   \frac{2N}{17} + 2(M + E) \le T
+   \frac{2N}{17} + 2(M + 1) \le T
 
-The wait itself has no fixed bound. Victim refreshes are handed over lowest
-bank first, one victim row at a time, forced maintenance goes ahead of them,
-and a bank whose next aggressor triggers presents again at once. A bank with
-a high number can therefore wait for many pairs of lower banks when
-aggressors trigger faster than about one per ``2 x RC + RP`` cycles in the
-subchannel, and E grows with that wait. The relation is therefore shown
-only where the victim refreshes keep up with the aggressors. The testbench
-programs values that meet the relation without E.
+The testbench
+programs values that meet this relation.
 
 A worked example at DDR5-3200 rates with the reset values follows. The refresh
 window is ``8192 x 1560 = 12,779,520`` cycles. In each tREFI a bank is blocked
@@ -3172,8 +3171,9 @@ Errors
        of the line get SLVERR until a full line is written.
    * - Scrub read uncorrectable or misaddressed
      - Event, no write-back.
-   * - Scrub write-back with an open write to the line queued, or fewer than
-       two free write-queue entries
+   * - Scrub write-back with an open write to the line queued, a host write
+       to the line inserted while it waits, fewer than three free write-queue
+       entries, or another write-back still waiting
      - Dropped, ``SCRUB_WB_DROPS`` + 1.
    * - Error log full
      - Record dropped, event still counted, ``ERRLOG_STATUS.OVF`` and
@@ -3279,8 +3279,10 @@ Maintenance cannot stack beyond that for these reasons:
 * a forced RFMsb cannot follow a forced REFsb closely, because the REFsb
   takes ``RAA_IMT`` from the count and ACTs to the bank are at least tRC
   apart;
-* the read's own ACT is not held by an aggressor row, so the victim
-  refreshes of other banks do not stand in front of it;
+* the read's own ACT passes the aggressor hold of X once per pending victim
+  refresh, so the victim refreshes of other banks do not stand in front of
+  it. A second urgent read held after that pass is used waits for the pair
+  of X, which is handed over first (see the list of cases below);
 * a victim refresh of X does not start while the urgent read waits, so only
   a pair that started before the urgency blocks X, and a second aggressor of
   X that triggers when that pair is done waits for the read's RD.
@@ -3389,6 +3391,9 @@ exceeds 192 cycles in these cases:
   needs urgent reads to cut every drain for ``WR_CAP`` cycles.
 * A streaming read to a line with an open partial write. It is forwarded
   after the merge read of that write, which has no urgency.
+* A second urgent read to the aggressor row of X while the same victim
+  refresh is still pending, after the first has used the pass. It waits for
+  a victim row of another bank in progress and for the pair of X.
 * Timing values, a slot table with longer gaps between the port's own slots,
   or a device and PHY read latency above the values used in the table. Each
   adds its increase to the sum.

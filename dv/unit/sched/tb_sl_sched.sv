@@ -71,6 +71,7 @@ module tb_sl_sched;
   wire s_ref_done, s_rfm_done, s_vr_done;
   logic [`SL_NUM_BANKS-1:0] rh_act_hold = 0, rh_agg_valid = 0;
   logic [`SL_NUM_BANKS*`SL_ROW_W-1:0] rh_agg_row = 0;
+  wire [`SL_NUM_BANKS-1:0] m_vr_prefer;
   logic [31:0] cfg_sched0 = `SL_SCHED_CFG0_RESET;
   logic [31:0] cfg_sched1 = `SL_SCHED_CFG1_RESET;
   logic [31:0] cfg_sched2 = `SL_SCHED_CFG2_RESET;
@@ -1720,6 +1721,17 @@ module tb_sl_sched;
   // been handed over. Once urgent, its ACT issues anyway, while a best-effort
   // read to the row is held until then.
   int unsigned ag_early = 0;
+  int unsigned ag_acts = 0;
+  bit ag_prefer = 0, ag_count_on = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ag_count_on) begin
+      if (m_row_valid && m_row_cmd == `SL_CMD_ACT && {m_row_rank, m_row_bg, m_row_ba} == 42 &&
+          m_row_row == 16)
+        ag_acts++;
+      if (m_vr_prefer[42]) ag_prefer = 1;
+    end
+  end
   bit ag_line_set = 0;
   logic [`SL_FOLD_W-1:0] ag_line;
 
@@ -1753,7 +1765,19 @@ module tb_sl_sched;
           ur_rd[ag_line] - urgent_at(ag_line)));
     $display("urgent read to a held aggressor row: RD %0d cycles after urgency",
              ur_rd[ag_line] - urgent_at(ag_line));
+    // A read to another row closes the aggressor row, then a second streaming
+    // read to it finds the pass used: it is held and asks for the bank's
+    // victim refresh, and the row is not activated again
+    ag_acts = 0;
+    ag_prefer = 0;
+    ag_count_on = 1;
+    insert(0, 5, line_of(X, 30, 1), 0, 0, 0);
+    wait_cycles(40);
+    insert(0, 1, line_of(X, 16, 7), 0, 0, 1);
     wait_cycles(100);
+    check(ag_acts == 0, "second ACT to the aggressor row with the pass used");
+    check(ag_prefer, "no victim refresh asked for by the held urgent read");
+    ag_count_on = 0;
     rh_agg_valid[X] <= 0;
     ag_line_set = 0;
     drain_all();
