@@ -298,6 +298,7 @@ module sl_sched_chk (
   bit [RN-1:0] ur_oldest;
   bit [`SL_NUM_BANKS-1:0] ur_bank;
   bit [`SL_NUM_RANKS-1:0] wide_hold;
+  bit [RN*`SL_BANK_W-1:0] ur_bank_reg;
 
   wire row_wide_cmd = m_row_valid && ((m_row_cmd == `SL_CMD_REF && m_row_ab) ||
                                       m_row_cmd == `SL_CMD_SRE || m_row_cmd == `SL_CMD_SRX);
@@ -327,7 +328,6 @@ module sl_sched_chk (
     return int'(ur_bank_reg[i*`SL_BANK_W+:`SL_BANK_W]);
   endfunction
 
-  bit [RN*`SL_BANK_W-1:0] ur_bank_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
