@@ -175,7 +175,7 @@ requirement's figure is the target; none was changed to fit a result.
 | Double-device faults detected | at least 90% | 640 of 645 (99.2%), 5 miscorrected and printed, none returned OKAY | `make test-ecc` |
 | Sequential streaming reads, data-bus utilization, refresh running | at least 85% | 99.1% | `make test-top` (`top_util_seq`) |
 | 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 66.8% | `make test-top` (`top_util_mix`) |
-| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR and AW valid in 100% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | missed on two of five seeds: 160, 203, 385, 162 and 158 cycles on seeds 1 to 5, 8,888 requests each; per run 60 REFab, about 447 REFsb of which 128 forced, 31 to 44 RFMsb and 256 to 299 victim refreshes (known issue) | `make test-top` (`top_stream_latency`, `_s2` to `_s5`) |
+| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR and AW valid in 100% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 130, 184, 177 and 138 cycles on seeds 1, 2, 4 and 5, 8,888 requests each; seed 3 did not finish within the run's wall-clock limit on a loaded machine (159 cycles on the scheduler before its last change). Every seed fails on the device model's earlier aggressor rule, and seed 4 also on the scheduler's urgent-read bound (known issues) | `make test-top` (`top_stream_latency`, `_s2` to `_s5`) |
 | Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 100 cycles on the other requests, 85 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
 | Streaming reads on a bank due for RFMsb | at most 192 cycles | 92 cycles | `make test-top` (`top_rh_stream_rfm`) |
 | Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
@@ -361,15 +361,15 @@ reported as KNOWN without failing it.
 
 | issue | reason |
 | --- | --- |
-| Streaming latency over 192 cycles on two of five seeds | with ports 4 and 5 keeping AR and AW valid in every cycle, seeds 2 and 3 of `top_stream_latency` measure 203 cycles (one of 8,888 bursts over the limit) and 385 cycles. Two scheduling changes for this load (streaming reads left from a drain before a write past its age cap, refresh offers holding their rank's columns) brought the other three seeds to 158 to 162 cycles, and two more attempts were dropped because they made it worse. The worst-case table in the interface specification sums to 192 only with drain writes that hit their rows |
+| Streaming latency tests fail on the device model's aggressor rule | the specification now lets one ACT per pending victim refresh go to an aggressor row for an urgent streaming read, because victim refreshes of all banks run one at a time and a held read waited for those of up to six other banks (203 and 385 cycles on seeds 2 and 3 before the change). The device model of the testbench still flags every such ACT, so `top_stream_latency` and `_s2` to `_s5` fail although their latency is within 192 cycles |
+| Scheduler urgent-read bound fired once on seed 4 | in subchannel 0 near cycle 30,220 an urgent streaming read waited 150 counted cycles against the checker's 136; the request's end-to-end latency stayed within 177 cycles. The event was not traced |
+| Streaming latency cases outside the worst-case table | the table (190 cycles, interface specification, Streaming latency) leaves out urgent reads to different rows of one bank, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, and a second urgent read to an aggressor row after the bank's single pass; each is listed there with its cost |
 | Shares set by the weights alone miss 5% | with every bucket above what a port can get, the writer takes 0.390 to 0.439 of the bytes against 0.125 and a confined reader 0.197 to 0.204 against 0.250 (`top_share_mix_weights`, `_one_sc`). An arbitration that holds the round for a port stuck at its own queue limit met the target on the mixed load but moved a REFab outside its frame window in `top_ref_cap_frame_streaming`, so it is not in the design. With bucket rates in proportion to the weights the shares hold |
 | Four proofs are open | the three scheduler proofs fail their induction on unreachable states for want of queue invariants (bounded runs clean to frames 9, 12 and 35), and `ref_cap` is undecided by PDR within 600 s. They run in CI and are reported as KNOWN |
 | Soak test: four of 20 seeds fail | seed 14 issues a REFab that ends after its frame window; the refresh unit's fit margin of two cycles looks one cycle short since the scheduler registers its row command, not yet confirmed or fixed. Seeds 14, 17, 18 and 20 draw tracker thresholds (32 to 39) that the soak's hammer traffic never reaches, so the test's own check that a victim refresh occurred fails, a gap of the stimulus. The other 16 seeds pass, the three CI seeds (1, 3, 5) among them |
 | Coverage is measured only in part | the last complete figures come from 61 of the top-level tests and every unit bench, merged by hand, before the last scheduler and arbiter changes; 34 functional bins were not hit in that run, and `make coverage` over the whole list has not been run. CI runs the coverage build with eight tests and prints the figures without judging them |
 | The released scheduler has no layout and no equivalence proof | `sl_sched` was laid out and proved equal to its netlist on earlier RTL (see above); the netlist simulation also ran on earlier RTL. The whole block was not laid out, so the top's own logic is in no layout |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
-| A drain whose writes all wait for refreshed banks holds every read | the drain ends by the usual rules (no issuable write, or an aged read after 32 idle cycles), so reads wait for it; this adds to the latency sum when it happens |
-| Scrub write-back margin not shown by a test | the write-back now needs three free write-queue entries. The overflow to 33 entries was seen once on soak seed 16 before the fix and no longer reproduces with the current testbench, with or without it |
 | `top_scrub_host_writes_s1` differs under Verilator | on the Verilator coverage build it reads `ERR_CNT_CE` 18,642 against 18,643 expected, while it passes under the simulator of the normal run; not yet explained |
 | Five double-device patterns miscorrect | two devices wrong in a single codeword can alias a single-symbol error; the measured detection is 99.2%, above the 90% target |
 | The ordering models' full runs | they ran past their five-minute limit on a loaded machine in this release and are not counted as passed |
