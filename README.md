@@ -174,7 +174,7 @@ requirement's figure is the target; none was changed to fit a result.
 | Single-symbol address mismatches flagged | 100% | 80 of 80 | `make test-ecc` |
 | Double-device faults detected | at least 90% | 640 of 645 (99.2%), 5 miscorrected and printed, none returned OKAY | `make test-ecc` |
 | Sequential streaming reads, data-bus utilization, refresh running | at least 85% | 99.1% | `make test-top` (`top_util_seq`) |
-| 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 66.8% | `make test-top` (`top_util_mix`) |
+| 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 65.9% | `make test-top` (`top_util_mix`) |
 | Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR and AW valid in 100% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 130, 184, 177 and 138 cycles on seeds 1, 2, 4 and 5, 8,888 requests each; seed 3 did not finish within the run's wall-clock limit on a loaded machine (159 cycles on the scheduler before its last change). Every seed fails on the device model's earlier aggressor rule, and seed 4 also on the scheduler's urgent-read bound (known issues) | `make test-top` (`top_stream_latency`, `_s2` to `_s5`) |
 | Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 100 cycles on the other requests, 85 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
 | Streaming reads on a bank due for RFMsb | at most 192 cycles | 92 cycles | `make test-top` (`top_rh_stream_rfm`) |
@@ -361,7 +361,7 @@ reported as KNOWN without failing it.
 
 | issue | reason |
 | --- | --- |
-| Streaming latency tests fail on the device model's aggressor rule | the specification now lets one ACT per pending victim refresh go to an aggressor row for an urgent streaming read, because victim refreshes of all banks run one at a time and a held read waited for those of up to six other banks (203 and 385 cycles on seeds 2 and 3 before the change). The device model of the testbench still flags every such ACT, so `top_stream_latency` and `_s2` to `_s5` fail although their latency is within 192 cycles |
+| Streaming latency tests fail on the device model's aggressor rule | the specification now lets one ACT per pending victim refresh go to an aggressor row for an urgent streaming read, because victim refreshes of all banks run one at a time and a held read waited for those of up to six other banks (203 and 385 cycles on seeds 2 and 3 before the change). The device model of the testbench still flags every such ACT, so `top_stream_latency` and `_s2` to `_s5`, and `top_rh_rfm_ref_stack` and `_s2` (164 cycles), fail although their latency is within 192 cycles |
 | Scheduler urgent-read bound fired once on seed 4 | in subchannel 0 near cycle 30,220 an urgent streaming read waited 150 counted cycles against the checker's 136; the request's end-to-end latency stayed within 177 cycles. The event was not traced |
 | Streaming latency cases outside the worst-case table | the table (190 cycles, interface specification, Streaming latency) leaves out urgent reads to different rows of one bank, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, and a second urgent read to an aggressor row after the bank's single pass; each is listed there with its cost |
 | Shares set by the weights alone miss 5% | with every bucket above what a port can get, the writer takes 0.390 to 0.439 of the bytes against 0.125 and a confined reader 0.197 to 0.204 against 0.250 (`top_share_mix_weights`, `_one_sc`). An arbitration that holds the round for a port stuck at its own queue limit met the target on the mixed load but moved a REFab outside its frame window in `top_ref_cap_frame_streaming`, so it is not in the design. With bucket rates in proportion to the weights the shares hold |
