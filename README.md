@@ -175,7 +175,7 @@ requirement's figure is the target; none was changed to fit a result.
 | Double-device faults detected | at least 90% | 640 of 645 (99.2%), 5 miscorrected and printed, none returned OKAY | `make test-ecc` |
 | Sequential streaming reads, data-bus utilization, refresh running | at least 85% | 99.1% | `make test-top` (`top_util_seq`) |
 | 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 65.9% | `make test-top` (`top_util_mix`) |
-| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR and AW valid in 100% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 130, 184, 177 and 138 cycles on seeds 1, 2, 4 and 5, 8,888 requests each; seed 3 did not finish within the run's wall-clock limit on a loaded machine (159 cycles on the scheduler before its last change). Every seed fails on the device model's earlier aggressor rule, and seed 4 also on the scheduler's urgent-read bound (known issues) | `make test-top` (`top_stream_latency`, `_s2` to `_s5`) |
+| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR and AW valid in 100% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 130, 184, 134, 177 and 138 cycles on seeds 1 to 5, 8,888 requests each (seed 3 run on its own after the list run reached its wall-clock limit). Every seed fails on the device model's earlier aggressor rule, and seed 4 also on the scheduler's urgent-read bound (known issues) | `make test-top` (`top_stream_latency`, `_s2` to `_s5`) |
 | Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 100 cycles on the other requests, 85 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
 | Streaming reads on a bank due for RFMsb | at most 192 cycles | 92 cycles | `make test-top` (`top_rh_stream_rfm`) |
 | Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
