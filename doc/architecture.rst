@@ -585,7 +585,17 @@ The room is then a sign and zero test of that register, picked by that bit,
 so the adders never sit between a grant and the next one. The round robin
 makes its three picks (eligible with credit, eligible with weight, all
 eligible) side by side, and whether any credit or weight is left only selects
-one of them. The guarantees and the read cap switch on a commit signal of
+one of them. A port that waits at its limit with credit left holds the round
+open, and so does one that was eligible in one of the last 8 cycles. We take
+that flag from the registered limit flags, port counts and an 8-deep shift
+register of the port's eligibility, so it only adds a select after the picks.
+Without the hold, a port whose lines take longer (all on one subchannel, or
+reads beside a writer whose entries leave the queue sooner) loses its unused
+credit at every reload and falls well below its weight. A reload also carries
+up to two weights of unused credit into the next round. The refill
+(``weight + min(credit, 2 * weight)``, 10 bits) is computed from registers
+only, so the late reload flag and the pick still just select between
+precomputed values. The guarantees and the read cap switch on a commit signal of
 their own, built from a flop copy of the last-slot flag, so the late
 ``qos_commit_req`` drives only those selects and not the whole committed set.
 The scrubber has no bucket, no limit and no guarantee, and its reads count

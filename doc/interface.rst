@@ -1760,6 +1760,8 @@ advances and wraps after slot ``FRAME_LEN - 1``. With no eligible requester
 and no charge the pointer stays where it is, except while a QoS commit is
 pending. Then it advances every cycle, so the frame always wraps and the
 commit lands. The frame therefore advances per admitted line, not per cycle.
+It also advances in a cycle in which the round robin holds its round (see
+`Weighted round robin`_).
 
 Weighted round robin
 ~~~~~~~~~~~~~~~~~~~~
@@ -1767,8 +1769,36 @@ Weighted round robin
 Each requester has a credit that is loaded with its weight. A round-robin
 grant spends one credit of the requester granted. The grant goes round robin
 among the eligible requesters that have credit. When no eligible requester
-has credit, all credits are reloaded. A requester with weight 0 is served
-only when no eligible requester has a non-zero weight.
+has credit, the round ends and every credit is reloaded with its weight plus
+what is left of it, at most two weights more, so a credit never exceeds three
+times its weight. A requester that could not use its credit in one round, for
+example because it had no request up when the round ended, gets it back in the
+next. A QoS commit loads every credit with the new weight. A requester with
+weight 0 is served only when no eligible requester has a non-zero weight.
+
+A round is held open while a port that still has credit and a bucket level of
+at least 256 waits for its own requests. That is the case in either of these:
+
+* its entries in the read queues of both subchannels are at ``RQ_LIMIT``, or
+  those in the write queues at ``WQ_LIMIT``, with at least one entry
+  outstanding, whether or not the port has a request up;
+* the port was eligible in one of the last 8 cycles, which covers the short
+  gaps between the requests of a port whose bursts are single lines.
+
+While the round is held, the round robin grants nothing, so the ports that
+have spent their credit wait. Slot owners and mitigation charges still take
+their slots, and a slot that the round robin would have granted goes by
+unused, so that the slot pointer keeps moving and the streaming slots keep
+their pace. The round goes on as soon as the port is eligible again, and it
+ends after at most 1023 cycles of waiting in a row, so that a port that never
+gets its entries back cannot stop the others. A port that waits only for room
+in a queue, or for its bucket, does not hold a round. The hold has no effect
+on refresh or on any other maintenance, which the arbiter does not see.
+
+A requester that is eligible and has credit is never held. It is granted
+within 7 successive cycles in which the round robin decides (one for each
+requester), because every other grant in between goes to a requester that
+lies between it and the last one granted in round-robin order.
 
 Token buckets
 ~~~~~~~~~~~~~
@@ -1831,9 +1861,13 @@ streaming port then gets ``(8 + 32/6) / 64 = 0.208`` and ports 4 and 5 get
 
 When the DRAM rather than the arbiter is the bottleneck, the queues fill and
 only the ports with room are eligible. A port's delivered bandwidth is then
-the number of lines it keeps outstanding divided by their latency, and the
-latency is common to all ports. The delivered shares follow the weights and
-slots only if all of these hold:
+the number of lines it keeps outstanding divided by their latency. Because a
+port that waits at its limit holds each round of the round robin open (see
+`Weighted round robin`_), a saturated port still gets its weight's worth of
+every round when its lines take longer than those of the others, for example
+a reader beside a writer whose entries leave the write queue sooner. The
+others then wait, and the channel delivers less in total. The delivered
+shares follow the weights and slots only if all of these hold:
 
 * each port's ``RQ_LIMIT`` (``WQ_LIMIT`` for writers) is proportional to its
   share from the formula above;
@@ -1853,17 +1887,17 @@ saturate the channel with random reads get shares of 0.25 for ports 0 and 1
 and 0.125 for each of ports 2 to 5. Every delivered share must then be within
 5% of its value over every window of 20,000 cycles.
 
-The latency is common to all ports only while the two subchannels hold about
-as many entries each. When the DRAM limits both subchannels and one port's
-lines all map to one of them, that subchannel holds more entries and serves
-each of them later, so the port gets less than its share. In the example above
-with port 0's lines all on subchannel 0, subchannel 0 holds 12 + 18 = 30
-entries and subchannel 1 holds 18. Each subchannel then serves its entries in
-proportion, and the shares come to about 0.19 for port 0, 0.27 for port 1 and
-0.13 for each of ports 2 to 5. Limits alone cannot correct this, because port
-0's share would need subchannel 1 to stay partly idle.
+When the DRAM limits both subchannels and one port's lines all map to one of
+them, that subchannel holds more entries and serves each of them later. In
+the example above with port 0's lines all on subchannel 0, subchannel 0 holds
+12 + 18 = 30 entries and subchannel 1 holds 18. The held rounds and the
+carried credit make up for this: port 0 holds each round while it waits at
+its limit or between its requests, and takes back at the next round what it
+missed at the end of one. The other ports then wait, and the channel delivers
+less than it could.
 
-The token buckets correct it. Software keeps the limits above, sets each
+The token buckets also give the shares, with the channel at a known load.
+Software keeps the limits above, sets each
 port's ``RATE`` in proportion to its share and sets ``BURST`` to 2. The sum of
 the rates, divided by 256, is the channel bandwidth in lines per cycle that
 the ports then get, and the subchannel of the confined port must be able to

@@ -197,11 +197,13 @@ module sl_qos (
   // Decision
   wire                             active;
   reg     [                NR-1:0] eligible;
+  reg     [                NR-1:0] blocked;
   wire    [                NR-1:0] owner_hit;
   wire                             wrr_take;
+  wire                             wrr_hold;
   wire    [                NR-1:0] wrr_pick;
   wire    [                NR-1:0] grant;
-  wire    [             NR*WW-1:0] credit;
+  wire    [         NR*(WW+2)-1:0] credit;
 
   // Insert register
   reg     [               NSC-1:0] ins_valid_reg;
@@ -465,6 +467,36 @@ module sl_qos (
     end
   end
 
+  // A port at its own read or write limit keeps a round of the round robin open until
+  // its entries come back, whether or not it has a request up at that moment. A port
+  // that its bucket stops does not, nor one that only waits for room in a queue, which
+  // may be stalled for long. A port that was eligible in one of the last GAP_CYCLES
+  // cycles also keeps the round open, because a port whose bursts are single lines
+  // drops its request for a few cycles now and then and would lose its credit at the
+  // reloads that fall into those gaps.
+  localparam GAP_CYCLES = 8;
+  reg [NP-1:0] seen_reg[0:GAP_CYCLES-1];
+  reg [NP-1:0] seen_recent;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (k = 0; k < GAP_CYCLES; k = k + 1) seen_reg[k] <= {NP{1'b0}};
+    end else begin
+      seen_reg[0] <= eligible[NP-1:0];
+      for (k = 1; k < GAP_CYCLES; k = k + 1) seen_reg[k] <= seen_reg[k-1];
+    end
+  end
+
+  always @* begin
+    seen_recent = {NP{1'b0}};
+    for (k = 0; k < GAP_CYCLES; k = k + 1) seen_recent = seen_recent | seen_reg[k];
+    blocked = {NR{1'b0}};
+    for (p = 0; p < NP; p = p + 1) begin
+      blocked[p] = active & tokens_ok[p] & ((~rd_under_reg[p] & |rd_held_reg[p]) |
+          (~wr_under_reg[p] & |wr_held_reg[p]) | seen_recent[p]);
+    end
+  end
+
   // Slot owner first, then a mitigation charge, then the round robin
   assign owner_hit = {1'b0, stream_owner_reg} & eligible;
   assign charge = active & mit_owner_reg & |mit_count_reg & ~|owner_hit;
@@ -481,15 +513,19 @@ module sl_qos (
       .weight_next({cfg_scrub_weight, cfg_weight}),
       .commit     (commit_now),
       .eligible   (eligible),
+      .blocked    (blocked),
       .take       (wrr_take),
       .pick       (wrr_pick),
+      .hold       (wrr_hold),
       .credit     (credit)
   );
 
   // Frame pointer. While a commit is pending the pointer moves every cycle, even with no
-  // eligible requester, so that the frame wraps and the commit lands. The owner of the next
-  // slot is looked up from the registered pointer and kept decoded in a register.
-  assign advance = |grant | charge | qos_commit_req;
+  // eligible requester, so that the frame wraps and the commit lands. A slot in which the
+  // round robin holds its round goes by unused, so that the streaming slots keep their
+  // pace. The owner of the next slot is looked up from the registered pointer and kept
+  // decoded in a register.
+  assign advance = |grant | charge | qos_commit_req | wrr_hold;
   assign ptr_inc = ptr_last ? {IW{1'b0}} : ptr_reg + 1'b1;
   assign code_next_slot = slot_reg[ptr_inc*SW+:SW];
   assign mit_sum = {2'b00, mit_count_reg} + {9'd0, mit_charge[0]} + {9'd0, mit_charge[1]} -

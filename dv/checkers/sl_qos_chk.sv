@@ -49,7 +49,7 @@ module sl_qos_chk (
 
     // Registered copies of the grant terms, and what they copy
     input wire [`SL_NUM_PORTS*(`SL_BURST_TOK_W+8)-1:0] bucket_level,
-    input wire [`SL_NUM_REQ*`SL_WEIGHT_W-1:0] credit,
+    input wire [`SL_NUM_REQ*(`SL_WEIGHT_W+2)-1:0] credit,
     input wire [`SL_NUM_REQ*`SL_WEIGHT_W-1:0] weight,
     input wire [`SL_NUM_REQ-1:0] has_credit,
     input wire [`SL_NUM_REQ-1:0] has_weight
@@ -124,7 +124,14 @@ module sl_qos_chk (
     for (r = 0; r < NR; r = r + 1) begin : g_flags
       a_has_credit :
       assert property (@(posedge clk) disable iff (!rst_n)
-          has_credit[r] == |credit[r*`SL_WEIGHT_W+:`SL_WEIGHT_W]);
+          has_credit[r] == |credit[r*(`SL_WEIGHT_W+2)+:`SL_WEIGHT_W+2]);
+
+      // A reload carries at most two weights of unused credit
+      a_credit_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          credit[r*(`SL_WEIGHT_W+2)+:`SL_WEIGHT_W+2] <=
+          {1'b0, weight[r*`SL_WEIGHT_W+:`SL_WEIGHT_W], 1'b0} +
+          {2'b00, weight[r*`SL_WEIGHT_W+:`SL_WEIGHT_W]});
 
       a_has_weight :
       assert property (@(posedge clk) disable iff (!rst_n)

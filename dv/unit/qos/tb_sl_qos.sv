@@ -10,6 +10,8 @@ module tb_sl_qos;
   localparam int NSC = `SL_NUM_SC;
   localparam int NQ = 4;
   localparam int WINDOW = 20000;
+  localparam int HOLD_MAX = 1023;
+  localparam int GAP_CYCLES = 8;
   localparam int MAX_ERRORS_SHOWN = 20;
 
   // Queue index: 0 and 1 are the read queues, 2 and 3 the write queues of subchannel 0 and 1
@@ -213,6 +215,10 @@ module tb_sl_qos;
   int m_ptr;
   int m_mit;
   int m_credit[NR];
+  int m_hold;
+  // Eligibility of each port in the last GAP_CYCLES cycles, newest first
+  bit m_seen[GAP_CYCLES][NP];
+  bit m_elig[NR];
   int m_last_pick;
   int m_level[NP];
   int m_occ[NR][NQ];
@@ -246,6 +252,8 @@ module tb_sl_qos;
     m_ptr = 0;
     m_mit = 0;
     for (int r = 0; r < NR; r++) m_credit[r] = weight_of(1, r);
+    m_hold = 0;
+    for (int i = 0; i < GAP_CYCLES; i++) for (int p = 0; p < NP; p++) m_seen[i][p] = 0;
     m_last_pick = NR - 1;
     for (int p = 0; p < NP; p++) m_level[p] = bucket_cap(p);
     for (int r = 0; r < NR; r++) for (int q = 0; q < NQ; q++) m_occ[r][q] = 0;
@@ -286,6 +294,15 @@ module tb_sl_qos;
     return count;
   endfunction
 
+  function automatic bit at_limit(input int p);
+    int reads;
+    int writes;
+    reads  = m_occ[p][0] + m_occ[p][1];
+    writes = m_occ[p][2] + m_occ[p][3];
+    return (reads > 0 && reads >= set_rq_limit[1][p]) ||
+        (writes > 0 && writes >= set_wq_limit[1][p]);
+  endfunction
+
   function automatic bit model_eligible(input int r);
     int q;
     if (!ctrl_enable || !req_valid[r]) return 0;
@@ -305,19 +322,30 @@ module tb_sl_qos;
   bit d_charge;
   bit d_wrr;
   bit d_reload;
+  bit d_take;
+  bit d_wait;
+
+  function automatic bit seen_recent(input int p);
+    for (int i = 0; i < GAP_CYCLES; i++) if (m_seen[i][p]) return 1;
+    return 0;
+  endfunction
 
   task automatic model_decide;
     bit elig[NR];
     bit cand[NR];
     bit any_credit;
     bit any_weight;
+    bit any_held;
     int owner;
     for (int r = 0; r < NR; r++) elig[r] = model_eligible(r);
+    for (int r = 0; r < NR; r++) m_elig[r] = elig[r];
     owner = set_slot[1][m_ptr];
     d_grant = -1;
     d_charge = 0;
     d_wrr = 0;
     d_reload = 0;
+    d_take = 0;
+    d_wait = 0;
     if (owner >= 1 && owner <= NP && set_class[1][owner-1] && elig[owner-1]) begin
       d_grant = owner - 1;
       return;
@@ -326,11 +354,22 @@ module tb_sl_qos;
       d_charge = 1;
       return;
     end
+    d_take = 1;
     any_credit = 0;
     any_weight = 0;
+    any_held = 0;
     for (int r = 0; r < NR; r++) begin
       if (elig[r] && m_credit[r] > 0) any_credit = 1;
       if (elig[r] && weight_of(1, r) > 0) any_weight = 1;
+      // A port at its own read or write limit, or eligible in one of the last
+      // GAP_CYCLES cycles, keeps the round open while it has tokens and credit
+      if (r < NP && ctrl_enable && m_credit[r] > 0 && m_level[r] >= 256 &&
+          (at_limit(r) || seen_recent(r)))
+        any_held = 1;
+    end
+    if (!any_credit && any_held && m_hold < HOLD_MAX) begin
+      d_wait = 1;
+      return;
     end
     for (int r = 0; r < NR; r++) begin
       if (any_credit) cand[r] = elig[r] && m_credit[r] > 0;
@@ -590,11 +629,19 @@ module tb_sl_qos;
     end
 
     // Round robin
+    if (d_take) m_hold = d_wait ? m_hold + 1 : 0;
     if (d_wrr) begin
-      if (d_reload) for (int r = 0; r < NR; r++) m_credit[r] = weight_of(1, r);
+      // A reload carries what is left of each credit, at most two weights
+      if (d_reload)
+        for (int r = 0; r < NR; r++)
+        m_credit[r] = weight_of(1, r) + ((m_credit[r] > 2 * weight_of(1, r)) ?
+            2 * weight_of(1, r) : m_credit[r]);
       if (m_credit[g] > 0) m_credit[g]--;
       m_last_pick = g;
     end
+
+    for (int i = GAP_CYCLES - 1; i > 0; i--) m_seen[i] = m_seen[i-1];
+    for (int p = 0; p < NP; p++) m_seen[0][p] = m_elig[p];
 
     // Charges
     m_mit = m_mit + mit_charge[0] + mit_charge[1] - d_charge;
@@ -604,11 +651,12 @@ module tb_sl_qos;
     if (commit) begin
       copy_set();
       for (int r = 0; r < NR; r++) m_credit[r] = weight_of(1, r);
+      m_hold = 0;
       m_ptr = 0;
       commit_pending = 0;
       commit_done = cycle;
       commits_done++;
-    end else if (g >= 0 || d_charge || commit_pending) begin
+    end else if (g >= 0 || d_charge || d_wait || commit_pending) begin
       m_ptr = (m_ptr == frame_last(1)) ? 0 : m_ptr + 1;
     end
   endtask
@@ -800,6 +848,54 @@ module tb_sl_qos;
         end
       end
 
+      "hold": begin
+        // Port 0 at its read limit of 2 with its entries stuck in the stalled read queue of
+        // subchannel 0, ports 1 to 5 reading from subchannel 1, all best effort so that no
+        // slot bypasses the round robin. Every round is held open for
+        // the longest wait and then ends, and the stall's release lets the rounds run again.
+        if (phase == 0 && cycle == 20) begin
+          ctrl_enable = 1;
+          set_reset_values(0);
+          set_class[0] = 6'b000000;
+          set_rq_limit[0][0] = 2;
+          drive_cfg();
+          start_commit();
+          phase = 1;
+        end else if (phase == 1 && !commit_pending) begin
+          set_traffic(100, 0);
+          active_pct[NR-1] = 0;
+          sc_mode[0] = 1;
+          for (int p = 1; p < NP; p++) sc_mode[p] = 2;
+          q_stall[0] = 1;
+          phase = 2;
+          phase_cycle = cycle;
+        end else if (phase == 2 && cycle == phase_cycle + 200) begin
+          check(grants_total[0] == 2, $sformatf("port 0 took %0d grants at a limit of 2",
+                                                grants_total[0]));
+          mark = grants_total[1] + grants_total[2] + grants_total[3] + grants_total[4] +
+              grants_total[5];
+          phase = 3;
+          phase_cycle = cycle;
+        end else if (phase == 3 && cycle == phase_cycle + 4 * (HOLD_MAX + 1)) begin
+          count_a = grants_total[1] + grants_total[2] + grants_total[3] + grants_total[4] +
+              grants_total[5] - mark;
+          check(count_a > 0 && count_a <= 5 * 6, $sformatf(
+                "ports 1 to 5 took %0d grants in four held rounds", count_a));
+          q_stall[0] = 0;
+          for (int i = 0; i < q_due[0].size(); i++) q_due[0][i] = cycle;
+          mark = grants_total[1] + grants_total[2] + grants_total[3] + grants_total[4] +
+              grants_total[5];
+          phase = 4;
+          phase_cycle = cycle;
+        end else if (phase == 4 && cycle == phase_cycle + 1000) begin
+          count_a = grants_total[1] + grants_total[2] + grants_total[3] + grants_total[4] +
+              grants_total[5] - mark;
+          check(count_a > 200, $sformatf(
+                "ports 1 to 5 took only %0d grants in 1000 cycles after the release", count_a));
+          phase = 99;
+        end
+      end
+
       "rate0": begin
         // Port 2 alone, its rate set to 0 and later restored by a commit
         if (phase == 0 && cycle == 20) begin
@@ -977,6 +1073,7 @@ module tb_sl_qos;
                           "zero_weights"})
       max_cycles = 64000;
     if (test_name == "rate0") max_cycles = 2000;
+    if (test_name == "hold") max_cycles = 7000;
     if (test_name == "full_queue") max_cycles = 4000;
     $display("test %s, %0d cycles at most", test_name, max_cycles);
 
