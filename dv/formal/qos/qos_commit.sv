@@ -184,4 +184,66 @@ module sl_qos_fv (
   assert property (@(posedge clk) !started_reg ||
       ({dut.mit_owner_reg, dut.stream_owner_reg} == {mit_owner, stream_owner}));
 
+  // Round robin. A requester with credit left that is eligible in NR
+  // successive cycles in which the round robin decides is granted in one of
+  // them. The count of decisions it has lost plus its distance from the last
+  // pick never passes NR - 1, since every other pick lands between the two.
+  localparam NR = `SL_NUM_REQ;
+  localparam [3:0] LOST_MAX = NR - 1;
+
+  wire [NR-1:0] granted = {s_scrub_ready, s_req_ready};
+  wire [NR-1:0] candidate = dut.eligible & dut.u_wrr.has_credit_reg;
+  wire [NR-1:0] below = ~dut.u_wrr.above_reg;
+  reg  [4*NR-1:0] lost_reg;
+  reg  [     3:0] below_count;
+  reg  [4*NR-1:0] distance;
+
+  always @(*) begin : p_distance
+    integer r;
+    below_count = 4'd0;
+    for (r = 0; r < NR; r = r + 1) below_count = below_count + {3'd0, below[r]};
+    for (r = 0; r < NR; r = r + 1) begin
+      distance[4*r+:4] = (r[3:0] >= below_count) ? r[3:0] - below_count :
+          r[3:0] + NR - below_count;
+    end
+  end
+
+  always @(posedge clk) begin : p_lost
+    integer r;
+    for (r = 0; r < NR; r = r + 1) begin
+      if (!rst_n) lost_reg[4*r+:4] <= 4'd0;
+      else if (dut.wrr_take)
+        lost_reg[4*r+:4] <= (candidate[r] && !granted[r]) ? lost_reg[4*r+:4] + 4'd1 : 4'd0;
+    end
+  end
+
+  // The last pick is kept as the mask of the requesters above it
+  a_rr_pointer :
+  assert property (@(posedge clk) !started_reg ||
+      (below[0] && ((below & (below + 1'b1)) == {NR{1'b0}})));
+
+  genvar g;
+  generate
+    for (g = 0; g < NR; g = g + 1) begin : g_bound
+      a_granted_within :
+      assert property (@(posedge clk) !started_reg || ({1'b0, lost_reg[4*g+:4]} + {1'b0, distance[4*g+:4]} <= {1'b0, LOST_MAX}));
+    end
+  endgenerate
+
+  // A held round ends after at most HOLD_MAX decisions in a row, and a
+  // requester with credit that is eligible is never held
+  localparam [10:0] HOLD_MAX = 11'd1023;
+  reg [10:0] held_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || qos_commit_ack) held_reg <= 11'd0;
+    else if (dut.wrr_take) held_reg <= dut.u_wrr.waiting ? held_reg + 11'd1 : 11'd0;
+  end
+
+  a_hold_count :
+  assert property (@(posedge clk) !started_reg ||
+      (held_reg == {1'b0, dut.u_wrr.hold_count_reg} && held_reg <= HOLD_MAX));
+  a_hold_no_candidate :
+  assert property (@(posedge clk) !started_reg || !dut.u_wrr.waiting || !(|candidate));
+
 endmodule
