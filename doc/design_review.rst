@@ -6,7 +6,7 @@ requests that meet on the same state, full queues, errors and mode changes in
 mid-operation, and the latency and row-hammer budgets. Each row below is a
 fault that a case showed, with its severity, the fix now in the design, and
 the test or run that covers it. Rows 11 to 14 came from a second pass over the
-revised plan, and rows 16 to 22 from the timing closure, the layout and the
+revised plan, and rows 16 to 23 from the timing closure, the layout and the
 saturating and soak tests of the release. The specification gives the
 resulting rules in full.
 
@@ -261,13 +261,32 @@ resulting rules in full.
      - With every bucket above what a port can get, the weighted round robin
        and the queue limits alone let the write-back port take 0.39 to 0.44 of
        the bytes against 0.125, because a reader at its queue limit loses its
-       turn.
+       turn. A reader confined to one subchannel whose bursts are single lines
+       got about 0.20 against 0.25, because it often had no request up when a
+       round ended.
      - medium
-     - Open. Holding the round for a port stuck at its own limit met the 5%
-       target on this load but moved a REFab outside its frame window in
-       another test, so it is not in the design.
-     - ``top_share_mix_weights``, ``top_share_mix_weights_one_sc`` (known
-       issues)
+     - A round is held open while a port with credit waits at its own limit
+       or was eligible in one of the last 8 cycles, for at most 1023 waiting
+       cycles in a row, and the slots go on meanwhile. A reload carries up to
+       two weights of unused credit into the next round. The hold first moved
+       a REFab outside its frame window, which was the fault of row 23.
+     - ``top_share_mix_weights``, ``top_share_mix_weights_one_sc``,
+       ``qos_hold`` and the unit model of every ``qos_*`` test,
+       ``qos/qos_commit`` and ``qos/qos_rr`` (grant within seven decisions)
+   * - 23
+     - Soak seed 14 issued a REFab whose tRFC1 ended one cycle after its frame
+       window. The refresh unit asked for a REFab while it fitted if issued
+       two cycles after the decision, which counts the request register and
+       the scheduler's offer register but not the DFI command register, so a
+       REFab issued at the last moment ended one cycle late.
+     - medium
+     - The refresh unit asks for ``RFC1 + 3`` cycles left at its decision
+       (``LEN >= RFC1 + 2`` in the edge cycle). The specification gives the
+       rule in DFI cycles and for every latency of the issue path.
+     - ``ref_fit_s1`` (a REFab held to its last fitting cycle and one cycle
+       past it, windows of ``RFC1 + 2`` to ``RFC1 + 9``), the refresh
+       checker's bound on every REFab, ``top_soak_s14``, ``top_ref_window``,
+       ``top_ref_cap_frame_streaming``
 
 No fault was shown in the ECC detection figures, the utilization targets, the
 command-bus rate, or the 400 MHz timing of the Reed-Solomon locator, the CAM

@@ -1,4 +1,4 @@
-// Formal wrapper of sl_qos: committed QoS set and streaming slots
+// Formal wrapper of sl_qos: committed QoS set, streaming slots and the round-robin grant bound
 
 `include "sl_defs.vh"
 
