@@ -586,7 +586,8 @@ so the adders never sit between a grant and the next one. The round robin
 makes its three picks (eligible with credit, eligible with weight, all
 eligible) side by side, and whether any credit or weight is left only selects
 one of them. A port that waits at its limit with credit left holds the round
-open, and so does one that was eligible in one of the last 8 cycles. We take
+open, and so does one that was eligible in one of the last 8 cycles, unless
+a streaming port is eligible. We take
 that flag from the registered limit flags, port counts and an 8-deep shift
 register of the port's eligibility, so it only adds a select after the picks.
 Without the hold, a port whose lines take longer (all on one subchannel, or

@@ -267,12 +267,16 @@ resulting rules in full.
      - medium
      - A round is held open while a port with credit waits at its own limit
        or was eligible in one of the last 8 cycles, for at most 1023 waiting
-       cycles in a row, and the slots go on meanwhile. A reload carries up to
+       cycles in a row, and the slots go on meanwhile. An eligible streaming
+       port ends the hold, because otherwise a streaming port that needs more
+       than its slots waited for the held rounds (687 cycles on
+       ``top_stream_latency_s4``). A reload carries up to
        two weights of unused credit into the next round. The hold first moved
        a REFab outside its frame window, which was the fault of row 23.
      - ``top_share_mix_weights``, ``top_share_mix_weights_one_sc``,
-       ``qos_hold`` and the unit model of every ``qos_*`` test,
-       ``qos/qos_commit`` and ``qos/qos_rr`` (grant within seven decisions)
+       ``top_stream_latency``, ``qos_hold`` and the unit model of every
+       ``qos_*`` test, ``qos/qos_commit`` and ``qos/qos_rr`` (grant within
+       seven decisions)
    * - 23
      - Soak seed 14 issued a REFab whose tRFC1 ended one cycle after its frame
        window. The refresh unit asked for a REFab while it fitted if issued

@@ -514,6 +514,7 @@ module sl_qos (
       .commit     (commit_now),
       .eligible   (eligible),
       .blocked    (blocked),
+      .urgent     ({1'b0, class_reg}),
       .take       (wrr_take),
       .pick       (wrr_pick),
       .hold       (wrr_hold),

@@ -27,6 +27,7 @@ module sl_qos_wrr #(
 
     input  wire [`SL_NUM_REQ-1:0] eligible,
     input  wire [`SL_NUM_REQ-1:0] blocked,
+    input  wire [`SL_NUM_REQ-1:0] urgent,
     input  wire                   take,
     output wire [`SL_NUM_REQ-1:0] pick,
     output wire                   hold,
@@ -82,7 +83,9 @@ module sl_qos_wrr #(
   assign pick_credit = round_robin(with_credit, above_reg);
   assign pick_weight = round_robin(with_weight, above_reg);
   assign pick_any = round_robin(eligible, above_reg);
-  assign waiting = reload & |(blocked & has_credit_reg) & (hold_count_reg != HOLD_MAX);
+  // An eligible streaming port ends the hold, so that no streaming read waits for it
+  assign waiting = reload & |(blocked & has_credit_reg) & ~|(eligible & urgent) &
+      (hold_count_reg != HOLD_MAX);
   assign pick = !reload ? pick_credit :
       (waiting ? {NR{1'b0}} : (|with_weight ? pick_weight : pick_any));
   assign hold = take & waiting;

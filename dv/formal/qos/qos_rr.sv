@@ -9,6 +9,7 @@ module sl_qos_wrr_fv (
     input wire                                commit,
     input wire [             `SL_NUM_REQ-1:0] eligible,
     input wire [             `SL_NUM_REQ-1:0] blocked,
+    input wire [             `SL_NUM_REQ-1:0] urgent,
     input wire                                take
 );
 
@@ -46,6 +47,7 @@ module sl_qos_wrr_fv (
       .commit     (commit),
       .eligible   (eligible),
       .blocked    (blocked),
+      .urgent     (urgent),
       .take       (take),
       .pick       (pick),
       .hold       (hold),
@@ -126,6 +128,8 @@ module sl_qos_wrr_fv (
       (held_reg == {1'b0, dut.hold_count_reg} && held_reg <= HOLD_MAX));
   a_hold_no_candidate :
   assert property (@(posedge clk) !started_reg || !dut.waiting || !(|candidate));
+  a_hold_not_urgent :
+  assert property (@(posedge clk) !started_reg || !dut.waiting || !(|(eligible & urgent)));
   a_hold_no_pick :
   assert property (@(posedge clk) !started_reg || !hold || pick == {NR{1'b0}});
 

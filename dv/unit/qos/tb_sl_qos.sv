@@ -367,6 +367,8 @@ module tb_sl_qos;
           (at_limit(r) || seen_recent(r)))
         any_held = 1;
     end
+    // An eligible streaming port ends the hold
+    for (int r = 0; r < NP; r++) if (elig[r] && set_class[1][r]) any_held = 0;
     if (!any_credit && any_held && m_hold < HOLD_MAX) begin
       d_wait = 1;
       return;
