@@ -179,8 +179,8 @@ requirement's figure is the target; none was changed to fit a result.
 | Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 100 cycles on the other requests, 85 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
 | Streaming reads on a bank due for RFMsb | at most 192 cycles | 92 cycles | `make test-top` (`top_rh_stream_rfm`) |
 | Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
-| Same load, every bucket at RATE 256, so that the weights and queue limits alone set the shares | within 5% | missed: writer 0.390 to 0.439 against 0.125, readers 0.142 to 0.163 against 0.250 (known issue) | `make test-top` (`top_share_mix_weights`) |
-| Same, reader port 0 confined to subchannel 0 | within 5% | missed: port 0 0.197 to 0.204 against 0.250 (known issue) | `make test-top` (`top_share_mix_weights_one_sc`) |
+| Same load, every bucket at RATE 256, so that the weights and queue limits alone set the shares | within 5% | ports 0 and 1 0.249 to 0.251 against 0.250, ports 2 to 5 (two readers, the writer and the host port) 0.124 to 0.126 against 0.125, 81 windows, 0.563 lines per cycle | `make test-top` (`top_share_mix_weights`) |
+| Same, reader port 0 confined to subchannel 0 | within 5% | port 0 0.246 to 0.250 against 0.250, port 1 0.249 to 0.252, ports 2 to 5 0.124 to 0.126 against 0.125, 81 windows, 0.501 lines per cycle | `make test-top` (`top_share_mix_weights_one_sc`) |
 | Same, with new shares committed mid-run, from the first whole window after the commit | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125 | `make test-top` (`top_share_commit`) |
 | Delivered share, six saturated readers | within 5% | 0.250 to 0.253 against 0.250, 0.123 to 0.126 against 0.125 | `make test-top` (`top_share`) |
 | Same, one port on a single subchannel, with token-bucket rates | within 5% | 0.242 to 0.254 against 0.250 | `make test-top` (`top_share_one_sc`) |
@@ -323,7 +323,8 @@ which the device model checks in every top-level test.
 | `port/port_rbuf` | the return buffer never overflows | proved, k = 8 |
 | `bank/bank_timing` | no command before any of its timing parameters allows | proved, k = 12 |
 | `ecc/ecc_syndrome`, `ecc/ecc_decode`, `ecc/ecc_pipeline` | any single-symbol error corrected, any address-symbol error flagged and never corrected, carried to the output | proved, k = 11, 1, 11 |
-| `qos/qos_commit` | shares and slots change only at a frame wrap after a commit; a streaming slot goes to best effort only with no streaming requester eligible | proved, k = 3 |
+| `qos/qos_commit` | shares and slots change only at a frame wrap after a commit; a streaming slot goes to best effort only with no streaming requester eligible; an eligible requester with credit is granted within seven round-robin decisions, and a round is held for at most 1023 | proved, k = 3 |
+| `qos/qos_rr` | the same grant bound on the round robin alone, carried credit at most three weights, no held round while a streaming port is eligible | proved, k = 4 |
 | `ref/ref_forced` | at the debit cap the request is forced | proved, k = 8 |
 | `rh/rh_raa` | an activation count never passes the MMT without the bank's ACTs held | proved, k = 4 |
 | `ref/ref_cap` | the debit never passes its cap | open (PDR undecided in 600 s) |
@@ -362,9 +363,8 @@ reported as KNOWN without failing it.
 | issue | reason |
 | --- | --- |
 | Streaming latency over 192 cycles on two of five seeds | with ports 4 and 5 keeping AR and AW valid in every cycle, seeds 2 and 3 of `top_stream_latency` measure 203 cycles (one of 8,888 bursts over the limit) and 385 cycles. Two scheduling changes for this load (streaming reads left from a drain before a write past its age cap, refresh offers holding their rank's columns) brought the other three seeds to 158 to 162 cycles, and two more attempts were dropped because they made it worse. The worst-case table in the interface specification sums to 192 only with drain writes that hit their rows |
-| Shares set by the weights alone miss 5% | with every bucket above what a port can get, the writer takes 0.390 to 0.439 of the bytes against 0.125 and a confined reader 0.197 to 0.204 against 0.250 (`top_share_mix_weights`, `_one_sc`). An arbitration that holds the round for a port stuck at its own queue limit met the target on the mixed load but moved a REFab outside its frame window in `top_ref_cap_frame_streaming`, so it is not in the design. With bucket rates in proportion to the weights the shares hold |
 | Four proofs are open | the three scheduler proofs fail their induction on unreachable states for want of queue invariants (bounded runs clean to frames 9, 12 and 35), and `ref_cap` is undecided by PDR within 600 s. They run in CI and are reported as KNOWN |
-| Soak test: four of 20 seeds fail | seed 14 issues a REFab that ends after its frame window; the refresh unit's fit margin of two cycles looks one cycle short since the scheduler registers its row command, not yet confirmed or fixed. Seeds 14, 17, 18 and 20 draw tracker thresholds (32 to 39) that the soak's hammer traffic never reaches, so the test's own check that a victim refresh occurred fails, a gap of the stimulus. The other 16 seeds pass, the three CI seeds (1, 3, 5) among them |
+| Soak test: three of 20 seeds fail | seeds 17, 18 and 20 draw tracker thresholds (32 to 39) that the soak's hammer traffic never reaches, so the test's own check that a victim refresh occurred fails, a gap of the stimulus. Seed 14, which drew such a threshold too and issued a REFab that ended one cycle after its frame window, now passes. The other seeds pass, the three CI seeds (1, 3, 5) among them |
 | Coverage is measured only in part | the last complete figures come from 61 of the top-level tests and every unit bench, merged by hand, before the last scheduler and arbiter changes; 34 functional bins were not hit in that run, and `make coverage` over the whole list has not been run. CI runs the coverage build with eight tests and prints the figures without judging them |
 | The released scheduler has no layout and no equivalence proof | `sl_sched` was laid out and proved equal to its netlist on earlier RTL (see above); the netlist simulation also ran on earlier RTL. The whole block was not laid out, so the top's own logic is in no layout |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
