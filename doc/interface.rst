@@ -1792,10 +1792,10 @@ unused, so that the slot pointer keeps moving and the streaming slots keep
 their pace. The round goes on as soon as the port is eligible again, and it
 ends after at most 1023 cycles of waiting in a row, so that a port that never
 gets its entries back cannot stop the others. A port that waits only for room
-in a queue, or for its bucket, does not hold a round. No round is held while
-a port of streaming class is eligible, so that a streaming read never waits
-for a held round. The hold has no effect
-on refresh or on any other maintenance, which the arbiter does not see.
+in a queue holds a round for no longer than those 8 cycles, and one that
+waits for its bucket holds none. No round is held while a port of streaming class is eligible, so that
+a streaming read never waits for a held round. The hold has no effect on
+refresh or on any other maintenance, which the arbiter does not see.
 
 A requester that is eligible and has credit is never held. It is granted
 within 7 successive cycles in which the round robin decides (one for each
