@@ -175,15 +175,15 @@ requirement's figure is the target; none was changed to fit a result.
 | Double-device faults detected | at least 90% | 640 of 645 (99.2%), 5 miscorrected and printed, none returned OKAY | `make test-ecc` |
 | Sequential streaming reads, data-bus utilization, refresh running | at least 85% | 99.1% | `make test-top` (`top_util_seq`) |
 | 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 66.8% | `make test-top` (`top_util_mix`) |
-| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR and AW valid in 100% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | missed on two of five seeds: 160, 203, 385, 162 and 158 cycles on seeds 1 to 5, 8,888 requests each; per run 60 REFab, about 447 REFsb of which 128 forced, 31 to 44 RFMsb and 256 to 299 victim refreshes (known issue) | `make test-top` (`top_stream_latency`, `_s2` to `_s5`) |
+| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR and AW valid in 100% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 160, 134, 163, 151 and 134 cycles on seeds 1 to 5, 8,888 requests each; per run 60 REFab, 448 REFsb of which 128 forced, 14 to 18 RFMsb and 82 to 96 victim refreshes | `make test-top` (`top_stream_latency`, `_s2` to `_s5`) |
 | Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 100 cycles on the other requests, 85 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
 | Streaming reads on a bank due for RFMsb | at most 192 cycles | 92 cycles | `make test-top` (`top_rh_stream_rfm`) |
 | Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
 | Same load, every bucket at RATE 256, so that the weights and queue limits alone set the shares | within 5% | ports 0 and 1 0.249 to 0.251 against 0.250, ports 2 to 5 (two readers, the writer and the host port) 0.124 to 0.126 against 0.125, 81 windows, 0.563 lines per cycle | `make test-top` (`top_share_mix_weights`) |
 | Same, reader port 0 confined to subchannel 0 | within 5% | port 0 0.246 to 0.250 against 0.250, port 1 0.249 to 0.252, ports 2 to 5 0.124 to 0.126 against 0.125, 81 windows, 0.501 lines per cycle | `make test-top` (`top_share_mix_weights_one_sc`) |
 | Same, with new shares committed mid-run, from the first whole window after the commit | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125 | `make test-top` (`top_share_commit`) |
-| Delivered share, six saturated readers | within 5% | 0.250 to 0.253 against 0.250, 0.123 to 0.126 against 0.125 | `make test-top` (`top_share`) |
-| Same, one port on a single subchannel, with token-bucket rates | within 5% | 0.242 to 0.254 against 0.250 | `make test-top` (`top_share_one_sc`) |
+| Delivered share, six saturated readers | within 5% | 0.250 against 0.250, 0.125 against 0.125 (three windows) | `make test-top` (`top_share`) |
+| Same, one port on a single subchannel, with token-bucket rates | within 5% | 0.247 to 0.251 against 0.250, 0.125 to 0.126 against 0.125 (three windows) | `make test-top` (`top_share_one_sc`) |
 | Firewall commits between bursts of saturated traffic | DECERR exactly by the window set in force | every response as predicted | `make test-top` (`top_fw_commit_load_s1`, `_s2`) |
 | Same-line protocol and pick pipeline models | no error, no deadlock | each rule switch cleared alone gives its counterexample; the full runs passed in the previous release (330,729 and 5,160,850 states) and were not rerun on this one | `make model` |
 
@@ -362,9 +362,8 @@ reported as KNOWN without failing it.
 
 | issue | reason |
 | --- | --- |
-| Streaming latency over 192 cycles on two of five seeds | with ports 4 and 5 keeping AR and AW valid in every cycle, seeds 2 and 3 of `top_stream_latency` measure 203 cycles (one of 8,888 bursts over the limit) and 385 cycles. Two scheduling changes for this load (streaming reads left from a drain before a write past its age cap, refresh offers holding their rank's columns) brought the other three seeds to 158 to 162 cycles, and two more attempts were dropped because they made it worse. The worst-case table in the interface specification sums to 192 only with drain writes that hit their rows |
 | Four proofs are open | the three scheduler proofs fail their induction on unreachable states for want of queue invariants (bounded runs clean to frames 9, 12 and 35), and `ref_cap` is undecided by PDR within 600 s. They run in CI and are reported as KNOWN |
-| Soak test: three of 20 seeds fail | seeds 17, 18 and 20 draw tracker thresholds (32 to 39) that the soak's hammer traffic never reaches, so the test's own check that a victim refresh occurred fails, a gap of the stimulus. Seed 14, which drew such a threshold too and issued a REFab that ended one cycle after its frame window, now passes. The other seeds pass, the three CI seeds (1, 3, 5) among them |
+| Soak test: four of 20 seeds fail | seeds 14, 17, 18 and 20 draw tracker thresholds (32 to 39) that the soak's hammer traffic never reaches, so the test's own check that a victim refresh occurred fails, a gap of the stimulus. Seed 14 also issued a REFab that ended one cycle after its frame window; that is fixed and its window check passes. The other 16 seeds pass, the three CI seeds (1, 3, 5) among them |
 | Coverage is measured only in part | the last complete figures come from 61 of the top-level tests and every unit bench, merged by hand, before the last scheduler and arbiter changes; 34 functional bins were not hit in that run, and `make coverage` over the whole list has not been run. CI runs the coverage build with eight tests and prints the figures without judging them |
 | The released scheduler has no layout and no equivalence proof | `sl_sched` was laid out and proved equal to its netlist on earlier RTL (see above); the netlist simulation also ran on earlier RTL. The whole block was not laid out, so the top's own logic is in no layout |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
