@@ -11,8 +11,8 @@ saturating and soak tests of the release. Rows 23 to 30 came from a trace of
 the worst streaming requests of ``top_stream_latency`` seeds 2 and 3, with the
 host and write-back ports saturating, and from recomputing the worst case for
 that load. Rows 31 to 39 came from a review of the revised rules and table by a
-reviewer who had no part in them. The specification gives the resulting rules
-in full.
+reviewer who had no part in them, and row 40 from a soak seed. The
+specification gives the resulting rules in full.
 
 .. list-table::
    :header-rows: 1
@@ -267,13 +267,22 @@ in full.
      - With every bucket above what a port can get, the weighted round robin
        and the queue limits alone let the write-back port take 0.39 to 0.44 of
        the bytes against 0.125, because a reader at its queue limit loses its
-       turn.
+       turn. A reader confined to one subchannel whose bursts are single lines
+       got about 0.20 against 0.25, because it often had no request up when a
+       round ended.
      - medium
-     - Open. Holding the round for a port stuck at its own limit met the 5%
-       target on this load but moved a REFab outside its frame window in
-       another test, so it is not in the design.
-     - ``top_share_mix_weights``, ``top_share_mix_weights_one_sc`` (known
-       issues)
+     - A round is held open while a port with credit waits at its own limit
+       or was eligible in one of the last 8 cycles, for at most 1023 waiting
+       cycles in a row, and the slots go on meanwhile. An eligible streaming
+       port ends the hold, because otherwise a streaming port that needs more
+       than its slots waited for the held rounds (687 cycles on
+       ``top_stream_latency_s4``). A reload carries up to
+       two weights of unused credit into the next round. The hold first moved
+       a REFab outside its frame window, which was the fault of row 40.
+     - ``top_share_mix_weights``, ``top_share_mix_weights_one_sc``,
+       ``top_stream_latency``, ``qos_hold`` and the unit model of every
+       ``qos_*`` test, ``qos/qos_commit`` and ``qos/qos_rr`` (grant within
+       seven decisions)
    * - 23
      - The streams read row 16 of every bank in turn, so with ``MG_THRESH``
        16 all banks of rank 0 make row 16 an aggressor within about 100
@@ -430,6 +439,20 @@ in full.
      - The list gives the hold of a retry (up to ``WR + RP + RCD``) and the
        16 cycles of a streaming read's own retry.
      - ``top_ras_stream_retry``
+   * - 40
+     - Soak seed 14 issued a REFab whose tRFC1 ended one cycle after its frame
+       window. The refresh unit asked for a REFab while it fitted if issued
+       two cycles after the decision, which counts the request register and
+       the scheduler's offer register but not the DFI command register, so a
+       REFab issued at the last moment ended one cycle late.
+     - medium
+     - The refresh unit asks for ``RFC1 + 3`` cycles left at its decision
+       (``LEN >= RFC1 + 2`` in the edge cycle). The specification gives the
+       rule in DFI cycles and for every latency of the issue path.
+     - ``ref_fit_s1`` (a REFab held to its last fitting cycle and one cycle
+       past it, windows of ``RFC1 + 2`` to ``RFC1 + 9``), the refresh
+       checker's bound on every REFab, ``top_soak_s14``, ``top_ref_window``,
+       ``top_ref_cap_frame_streaming``
 
 No fault was shown in the ECC detection figures, the utilization targets, the
 command-bus rate, or the 400 MHz timing of the Reed-Solomon locator, the CAM
