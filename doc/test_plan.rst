@@ -67,7 +67,7 @@ Top-level tests
    * - ``top_reset_*``
      - reset in mid-traffic, then an AXI write, an AXI read and an APB read in
        the first cycle after reset
-   * - ``top_stream_latency``, ``top_stream_latency_s2`` to ``_s5``
+   * - ``top_stream_latency``, ``top_stream_latency_s2`` to ``_s10``
      - AR-to-first-R latency of every streaming burst under the load of the
        requirements (four streaming ports at 60% of peak, the host and
        write-back ports saturating with 50% row misses), with refresh and
