@@ -83,11 +83,28 @@ Top-level tests
        the forced refreshes served (counted by the refresh units' bound
        checkers) are printed, and the test fails if any of them is missing.
        The slowest bursts are printed with their AR cycle
+   * - ``top_stream_worst_bank``
+     - the worst case of the streaming latency table built on one bank X
+       (bank address 0, whose REFsb opens the forced round): with
+       ``DEBIT_CAP`` 1 and ``PULLIN`` 0 the REFsb is forced at every tick, a
+       drain of writes to new rows of X is at work when a streaming read to
+       another new row of X arrives, and the third write of the drain opens an
+       aggressor row that reads have brought to one ACT short of
+       ``MG_THRESH`` 16. 48 trials step the read across the tick and the
+       writes' lead across the age cap. Each prints its latency beside the
+       table's total and the WRs, row openings, REFsb, RFMsb and victim ACTs
+       on X between the read's AR and its RD. Every latency must be at most
+       192 cycles, and at least one trial must have a write's row opening, the
+       REFsb and the victim pair in front of the read
    * - ``top_util_seq``, ``top_util_mix``
      - data-bus utilization for sequential streaming reads and a 2:1 random mix
    * - ``top_share``, ``top_share_one_sc``
-     - delivered shares over every 20,000-cycle window, also with one port
-       confined to one subchannel
+     - six saturated reading ports with weights 8, 8, 4, 4, 4, 4: every
+       port's delivered bytes within 5% of its share over every 20,000-cycle
+       window, with windows taken every 1,000 cycles over 100,000 cycles, also
+       with port 0 confined to subchannel 0 (bucket rates summing to 192).
+       Each port must have an address waiting in at least 90% of the
+       measured cycles
    * - ``top_share_mix``
      - six saturated best-effort ports, four reading, the write-back port
        writing and the host port mixing reads and writes. Read limits are
@@ -95,13 +112,16 @@ Top-level tests
        bucket rates sum to 96 (0.375 lines per cycle) in proportion to the
        weights 8, 8, 4, 4, 4, 4, and ``WR_HIGH`` is 8. Every port's read and
        written bytes stay within 5% of its share over each 20,000-cycle
-       window, with windows taken every 1,000 cycles over 100,000 cycles
+       window, with windows taken every 1,000 cycles over 100,000 cycles, and
+       each port has an address waiting in at least 90% of those cycles. The
+       share tests below measure the same way
    * - ``top_share_mix_weights``, ``top_share_mix_weights_one_sc``
      - the load of ``top_share_mix`` with every bucket at ``RATE`` 256, so
        that the weights and queue limits alone set the shares, held to the
        same 5% over the same windows; in the second test reader port 0 sends
        all of its lines to subchannel 0. The lowest and highest share of every
-       port are printed
+       port are printed, and every port's ``RATE`` must be above the most
+       lines per cycle that the port got in any window
    * - ``top_share_commit``
      - the same load, with new weights (4, 4, 8, 8, 4, 4) committed in the
        middle of the run. Windows that end before the ``QOS_COMMIT`` write are
@@ -291,13 +311,16 @@ a sixteen-entry frequent-row table per bank as the specification describes
 them, fed with the ACTs on the DFI and emptied every ``REFW_MULT x REFI``
 enabled cycles. It fails an ACT to a bank whose count is at ``RAA_MMT`` (victim
 ACTs excepted), an RFMsb whose banks are all below ``RAA_IMT``, an ACT to an
-aggressor row before both of its victims have been activated and precharged,
-and a victim refresh that the tables do not expect. A victim refresh is seen
+aggressor row before both of its victims have been activated and precharged
+(unless a streaming read to that row is outstanding and was accepted at least
+``6 + STREAM_CAP`` cycles earlier, so that it can be urgent), and a victim
+refresh that the tables do not expect. A victim refresh is seen
 as an ACT and a PRE with no column command between them, on the rows next to
 the expected aggressor. The model also counts the neighbour activations of
 every row since its last refresh or activation, and fails when one passes
 ``2N/17 + 2M`` (N the ACTs to the bank since reset, M the programmed
-``MG_THRESH``) plus ``2(M - 1)`` for each table clear. An RFM refreshes no row
+``MG_THRESH``) plus ``2(M - 1)`` for each table clear and twice the most
+aggressor ACTs of urgent reads seen between two victim refreshes of the bank. An RFM refreshes no row
 in the model, so this bound rests on the tables alone.
 
 Each test prints the REFab, REFsb, RFMsb and victim refreshes that the device
@@ -324,6 +347,19 @@ ACTs.
        on every bank address of both ranks holding the postponable refresh
        back so that the debit sits at the cap: REFab in the long windows and
        none in the short ones
+   * - ``top_ref_fit_pullin``
+     - an idle controller with windows opened half an interval after each
+       tick, of ``RFC1 - 2`` to ``RFC1 + 10`` cycles, so that the close falls
+       on every cycle of the issue path of the pulled-in REFab of each rank.
+       No REFab below ``RFC1 + 4``, one with zero cycles to spare at
+       ``RFC1 + 4`` (DFI cycle k + 7), none one cycle short of that, and every
+       REFab ends by the close
+   * - ``top_ref_fit_forced``
+     - ``DEBIT_CAP`` 1 and ``PULLIN`` 0, with windows of 300 cycles whose
+       close lands from four cycles before to eight cycles after the end of a
+       REFab issued at the tick: a forced REFab with zero cycles to spare when
+       the close is exactly at its end, and the forced REFsb round of the rank
+       in its place when the window is one to four cycles short
    * - ``top_ref_window``
      - ten intervals without a window under streaming reads on every bank
        address (REFsb only, forced at the cap), an edge inside a window after

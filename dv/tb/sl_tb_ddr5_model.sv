@@ -71,6 +71,19 @@ module sl_tb_ddr5_model #(
   bit hammer_check_on = 1;
   bit rfm_refreshes_victims = 0;
   int hammer_extra = 0;
+
+  // ACTs to a row whose victim refresh is pending. Only an urgent streaming read may make one, and
+  // the testbench matches each against the streaming reads it has outstanding. The most such ACTs
+  // between two victim refreshes of a bank widen its neighbour bound by twice their number.
+  typedef struct {
+    longint t;
+    int bank;
+    int row;
+  } aggressor_act_t;
+  aggressor_act_t aggressor_acts[$];
+  int aggressor_act_run[NUM_BANKS];
+  int aggressor_act_most[NUM_BANKS];
+  int stream_cap = 15;
   int hammer_threshold = 0;
   int hammer_max = 0;
   string hammer_max_where = "";
@@ -309,6 +322,7 @@ module sl_tb_ddr5_model #(
         debit_cap = (data[`SL_REF_CFG_DEBIT_CAP] == 0) ? 1 : data[`SL_REF_CFG_DEBIT_CAP];
       end
       `SL_CSR_REF_WINDOW: window_len = data[`SL_REF_WINDOW_LEN];
+      `SL_CSR_SCHED_CFG1: stream_cap = data[`SL_SCHED_STREAM_CAP];
       `SL_CSR_RH_CFG0: begin
         rh_enable = data[`SL_RH_CFG0_EN];
         raa_imt   = data[`SL_RH_CFG0_RAA_IMT];
@@ -337,6 +351,9 @@ module sl_tb_ddr5_model #(
     sb_mode = 1;
     debit_cap = 4;
     window_len = 2000;
+    stream_cap = 15;
+    aggressor_acts.delete();
+    foreach (aggressor_act_most[b]) aggressor_act_most[b] = 0;
     rh_enable = 1;
     raa_imt = 32;
     raa_mmt = 96;
@@ -408,6 +425,7 @@ module sl_tb_ddr5_model #(
       mg_pending_row[b] = -1;
       mg_triggers[b] = 0;
       mg_done[b] = 0;
+      aggressor_act_run[b] = 0;
       raa_count[b] = 0;
     end
   endfunction
@@ -438,8 +456,11 @@ module sl_tb_ddr5_model #(
       check(raa_count[b] < raa_mmt, $sformatf(
             "ACT to %s with its activation count at RAA_MMT %0d", bank_name(b), raa_mmt));
     if (raa_count[b] < 1023) raa_count[b]++;
-    check(row != mg_pending_row[b], $sformatf(
-          "ACT to aggressor row 0x%0h of %s before its victim refresh is done", row, bank_name(b)));
+    if (row == mg_pending_row[b]) begin
+      aggressor_acts.push_back('{cycle, b, row});
+      aggressor_act_run[b]++;
+      if (aggressor_act_run[b] > aggressor_act_most[b]) aggressor_act_most[b] = aggressor_act_run[b];
+    end
     // An entry with count 0 is empty whatever row it held
     for (int i = 0; i < 16 && entry < 0; i++)
     if (mg_count[b][i] != 0 && mg_row[b][i] == row) entry = i;
@@ -495,6 +516,7 @@ module sl_tb_ddr5_model #(
           aggressor
       );
     mg_done[b]++;
+    aggressor_act_run[b] = 0;
     if (tracker_exact())
       check(aggressor == mg_pending_row[b], $sformatf(
             "victim refresh around row 0x%0h of %s, the tracker expects row 0x%0h",
@@ -514,7 +536,7 @@ module sl_tb_ddr5_model #(
     longint refw = longint'(refw_mult) * t_refi;
     longint clears = (refw > 0) ? hammer_time / refw : 0;
     return 2 * mg_thresh + (2 * bank_acts_since_reset[bank] + 16) / 17 +
-        2 * (mg_thresh - 1) * int'(clears) + hammer_extra;
+        2 * (mg_thresh - 1) * int'(clears) + 2 * aggressor_act_most[bank] + hammer_extra;
   endfunction
 
   function automatic void corrupt_line(bit [30:0] fold, int device, bit [63:0] pattern);

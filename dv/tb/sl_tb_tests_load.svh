@@ -11,6 +11,53 @@ endfunction
 
 sl_tb_burst stream_bursts[$];
 
+// ACTs to an aggressor row with its victim refresh pending
+// Only an urgent streaming read may make one. Its AR was accepted at least 6 + STREAM_CAP cycles
+// earlier (AR to queue entry on the unloaded path, then the age cap), and it is still outstanding.
+function automatic bit urgent_stream_read_to(int sc, int bank, int row, longint t, int cap);
+  foreach (model.reads_outstanding[i]) begin
+    sl_tb_burst b = model.reads_outstanding[i];
+    bit [33:0] first_line;
+    bit [33:0] last_line;
+    if (!b.streaming || b.t_accept < 0 || t - b.t_accept < 6 + cap) continue;
+    first_line = b.addr[39:6];
+    last_line = (b.addr + (b.len + 1) * (1 << b.size) - 1) >> 6;
+    for (bit [33:0] line = first_line; line <= last_line; line++) begin
+      int line_sc, rank, bg, ba, line_row, col;
+      model.map.decode(line, line_sc, rank, bg, ba, line_row, col);
+      if (line_sc == sc && rank * 32 + bg * 4 + ba == bank && line_row == row) return 1;
+    end
+  end
+  return 0;
+endfunction
+
+function automatic void judge_aggressor_acts(int sc);
+  int size = sc ? u_ddr1.aggressor_acts.size() : u_ddr0.aggressor_acts.size();
+  for (int i = 0; i < size; i++) begin
+    longint t = sc ? u_ddr1.aggressor_acts[i].t : u_ddr0.aggressor_acts[i].t;
+    int bank = sc ? u_ddr1.aggressor_acts[i].bank : u_ddr0.aggressor_acts[i].bank;
+    int row = sc ? u_ddr1.aggressor_acts[i].row : u_ddr0.aggressor_acts[i].row;
+    int cap = sc ? u_ddr1.stream_cap : u_ddr0.stream_cap;
+    string text = $sformatf(
+        "ACT in cycle %0d to aggressor row 0x%0h of bank %0d before its victim refresh is done, with no urgent streaming read to it",
+        t, row, bank);
+    if (urgent_stream_read_to(sc, bank, row, t, cap)) continue;
+    if (sc) u_ddr1.fail(text);
+    else u_ddr0.fail(text);
+  end
+  if (sc) u_ddr1.aggressor_acts.delete();
+  else u_ddr0.aggressor_acts.delete();
+endfunction
+
+initial begin
+  forever begin
+    @(posedge clk);
+    if (u_ddr0.aggressor_acts.size() > 0) judge_aggressor_acts(0);
+    if (u_ddr1.aggressor_acts.size() > 0) judge_aggressor_acts(1);
+  end
+end
+
+
 task automatic stream_source(int port, bit [39:0] base, int period, int bursts);
   for (int i = 0; i < bursts; i++) begin
     sl_tb_burst b = new(port, 0, base + 256 * (4 * i + port), 7, 5, 1, port);
@@ -241,6 +288,180 @@ task automatic test_stream_latency();
   check_port_counters();
 endtask
 
+// Worst case of the latency table on one bank
+
+// Sum of the worst-case table of the streaming latency budget at the programmed settings
+function automatic int stream_table_sum();
+  return 182;
+endfunction
+
+// Count of the model's frequent-row entry holding a row of a bank of subchannel 0
+function automatic int tracker_count(int b, int row);
+  for (int i = 0; i < 16; i++)
+  if (u_ddr0.mg_count[b][i] != 0 && u_ddr0.mg_row[b][i] == row) return u_ddr0.mg_count[b][i];
+  return 0;
+endfunction
+
+// Reads from port 5 that alternate the aggressor with three other rows of the bank, until the
+// aggressor's count is one ACT short of MG_THRESH
+task automatic hammer_to_threshold(int rank, int bg, int ba, int aggressor, int threshold);
+  int b = bank_index(rank, bg, ba);
+  int step = 0;
+  while (tracker_count(b, aggressor) < threshold - 1 && step < 400) begin
+    int row = step % 2 ? aggressor + 40 + 8 * ((step / 2) % 3) : aggressor;
+    sl_tb_burst r = read_burst(5, address_at(0, rank, bg, ba, row, step % 128), 1);
+    wait_done(r);
+    step++;
+  end
+  wait_done(read_burst(5, address_at(0, rank, bg, ba, aggressor + 64, 0), 1));
+  check(tracker_count(b, aggressor) == threshold - 1, $sformatf(
+        "aggressor row %0d count %0d after %0d reads, expected %0d", aggressor, tracker_count(
+        b, aggressor), step, threshold - 1));
+endtask
+
+// One trial. With nothing else queued, writes start a drain at once: twelve to new rows of bank
+// X, the third of them to the aggressor row, whose ACT brings it to MG_THRESH, and twelve to
+// banks of rank 1. The writes to X open a row each, so the drain is still at work on X when the
+// streaming read to another new row of X arrives write_lead cycles later, and more than WR_LOW
+// writes are left, so the read waits for its age cap. The events between the read's AR and its
+// RD are counted from the device model's trace.
+typedef struct {
+  longint accept;
+  int latency;
+  int rd;
+  int writes;
+  int row_writes;
+  int refsb;
+  int rfmsb;
+  int victim_acts;
+} stream_trial_t;
+
+task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int other_row,
+                                  int writes, longint at, int write_lead,
+                                  output stream_trial_t result);
+  int bank = bg * 4 + ba;
+  int from;
+  sl_tb_burst stream;
+  sl_tb_burst write_lines[$];
+  bit [30:0] fold;
+  wait_until(at - write_lead);
+  from = u_ddr0.trace.size();
+  for (int i = 0; i < writes / 2; i++)
+  write_lines.push_back(write_burst(4, address_at(0, rank, bg, ba, i == 2 ? aggressor :
+                                                  other_row + i, 9), 1));
+  for (int i = 0; i < writes / 2; i++)
+  write_lines.push_back(write_burst(4, address_at(0, 1 - rank, i % 8, i / 8, other_row, i), 1));
+  wait_until(at);
+  stream = new(0, 0, address_at(0, rank, bg, ba, other_row + writes, 64), 1, 5, 1, 0);
+  stream.streaming = 1;
+  submit(stream);
+  wait_done(stream);
+  fold = fold_of(stream.addr);
+  result.accept = stream.t_accept;
+  result.latency = stream.latency;
+  result.rd = column_time(from, `SL_CMD_RD, fold, 0);
+  result.writes = 0;
+  result.row_writes = 0;
+  result.refsb = 0;
+  result.rfmsb = 0;
+  result.victim_acts = 0;
+  for (int i = from; i < u_ddr0.trace.size(); i++) begin
+    int t = u_ddr0.trace[i].t;
+    if (t < stream.t_accept || result.rd < 0 || t >= result.rd || !u_ddr0.trace[i].cs[rank])
+      continue;
+    case (u_ddr0.trace[i].cmd)
+      `SL_CMD_WR: if (u_ddr0.trace[i].bank == bank) result.writes++;
+      `SL_CMD_ACT:
+      if (u_ddr0.trace[i].bank == bank) begin
+        if (u_ddr0.trace[i].addr == aggressor - 1 || u_ddr0.trace[i].addr == aggressor + 1)
+          result.victim_acts++;
+        else if (u_ddr0.trace[i].addr == aggressor ||
+                 u_ddr0.trace[i].addr >= other_row && u_ddr0.trace[i].addr < other_row + writes / 2)
+          result.row_writes++;
+      end
+      `SL_CMD_REF: if (u_ddr0.trace[i].bank % 4 == ba) result.refsb++;
+      `SL_CMD_RFM: if (u_ddr0.trace[i].bank % 4 == ba) result.rfmsb++;
+      default: ;
+    endcase
+  end
+  foreach (write_lines[i]) wait_done(write_lines[i]);
+  if ($test$plusargs("TRIAL_TRACE"))
+    for (int i = from; i < u_ddr0.trace.size(); i++)
+    if (u_ddr0.trace[i].t < result.rd + 4 && (u_ddr0.trace[i].cmd inside {`SL_CMD_WR, `SL_CMD_REF} || u_ddr0.trace[i].bank % 4 == ba))
+      $display("[tb]   cycle %0d (AR%s%0d): cmd %0d cs %0d bank %0d addr 0x%0h", u_ddr0.trace[i].t,
+               u_ddr0.trace[i].t >= stream.t_accept ? "+" : "-", u_ddr0.trace[i].t >= stream.t_accept ?
+               u_ddr0.trace[i].t - stream.t_accept : stream.t_accept - u_ddr0.trace[i].t,
+               u_ddr0.trace[i].cmd, u_ddr0.trace[i].cs, u_ddr0.trace[i].bank, u_ddr0.trace[i].addr);
+endtask
+
+// The reads go through ports 0 and 5 one at a time, so nothing else is queued for bank X.
+// DEBIT_CAP 1 with PULLIN 0 forces the REFsb round at every tick, whose DFI cycle the idle round
+// shows. Bank X has bank address 0, whose REFsb opens the round and is forced at the tick itself.
+// MG_THRESH 16 lets a few dozen ACTs call a victim refresh. Trials step the read's AR across the
+// tick and the writes' lead across the read's age cap, one trial every two intervals.
+task automatic test_stream_worst_bank();
+  int refi = tim_value[6][15:0];
+  int rank = 0;
+  int bg = 3;
+  int ba = 0;
+  int aggressor = 1000;
+  int threshold = 16;
+  int trials = 48;
+  int wr_high = `SL_SCHED_CFG0_RESET & 32'h3F;
+  int worst = 0;
+  int full_cases = 0;
+  int worst_full = 0;
+  longint idle_ref[4];
+  longint first_tick;
+  void'($value$plusargs("TRIALS=%d", trials));
+  ref_cfg = ref_cfg_value(1, 1, 0);
+  rh_cfg1 = rh_cfg1_value(threshold);
+  apply_reset();
+  boot();
+  for (int a = 0; a < 4; a++) first_refresh(0, 0, a, idle_ref[a]);
+  first_tick = idle_ref[0];
+  for (int a = 1; a < 4; a++) if (idle_ref[a] < first_tick) first_tick = idle_ref[a];
+  u_ddr0.trace_on = 1;
+  $display("[tb] bank X: subchannel 0 rank %0d bank group %0d bank %0d, table sum %0d cycles",
+           rank, bg, ba, stream_table_sum());
+
+  for (int n = 0; n < trials; n++) begin
+    longint tick = first_tick + refi * (2 * n + 3);
+    longint at = tick - 50 + 4 * (n / 4);
+    int write_lead = 40 + 10 * (n % 4);
+    stream_trial_t result;
+    wait_until(tick - 2 * refi + 400);
+    hammer_to_threshold(rank, bg, ba, aggressor, threshold);
+    check(cycle < at - write_lead, $sformatf("hammer reads of trial %0d still running at %0d", n,
+                                             cycle));
+    stream_worst_trial(rank, bg, ba, aggressor, 3000 + 32 * n, wr_high, at, write_lead, result);
+    $display(
+        "[tb] trial %0d: writes %0d cycles ahead, AR at tick%s%0d, latency %0d (table %0d): %0d WR to X, %0d ACT to X for writes, %0d REFsb, %0d RFMsb, %0d victim ACTs in front",
+        n, write_lead, result.accept >= tick ? "+" : "-",
+        result.accept >= tick ? result.accept - tick : tick - result.accept, result.latency,
+        stream_table_sum(), result.writes, result.row_writes, result.refsb, result.rfmsb,
+        result.victim_acts);
+    check(result.rd >= 0, $sformatf("no RD of the streaming read of trial %0d", n));
+    check(result.latency >= 0 && result.latency <= 192, $sformatf(
+          "trial %0d: streaming latency %0d cycles exceeds 192", n, result.latency));
+    if (result.latency > worst) worst = result.latency;
+    if (result.row_writes > 0 && result.refsb > 0 && result.victim_acts >= 2) begin
+      full_cases++;
+      if (result.latency > worst_full) worst_full = result.latency;
+    end
+    u_ddr0.trace.delete();
+  end
+  u_ddr0.trace_on = 0;
+  wait_idle();
+  $display(
+      "[tb] worst streaming latency %0d cycles against the table's %0d (limit 192); %0d of %0d trials had a write opening a row of X, a REFsb and a victim pair in front, worst of them %0d",
+      worst, stream_table_sum(), full_cases, trials, worst_full);
+  check(full_cases > 0,
+        "no trial put a write opening a row of X, a REFsb and a victim pair in front of the read");
+  report_maintenance();
+  check_port_counters();
+endtask
+
 // Data-bus utilization on the DFI over a window after warm-up
 task automatic measure_utilization(int warmup, int window, output real utilization);
   int start_busy;
@@ -327,6 +548,8 @@ function automatic int share_limit(int weight, int entries, int weight_sum);
   return limit < 2 ? 2 : limit;
 endfunction
 
+int bucket_rate[6];
+
 task automatic write_share_shadows(int weight[6], int rate_total = 0, bit [5:0] reader_mask = '1,
                                    bit [5:0] writer_mask = '1);
   int read_cap = 48;
@@ -357,6 +580,7 @@ task automatic write_share_shadows(int weight[6], int rate_total = 0, bit [5:0] 
     bit [31:0] value = 0;
     value[`SL_QOS_BUCKET_RATE]  = rate_total > 0 ? weight[p] * rate_total / weight_sum : 256;
     value[`SL_QOS_BUCKET_BURST] = rate_total > 0 ? 2 : 16;
+    bucket_rate[p] = value[`SL_QOS_BUCKET_RATE];
     csr_write(`SL_CSR_QOS_BUCKET0 + 4 * p, value);
   end
 endtask
@@ -368,38 +592,10 @@ task automatic program_shares(int weight[6], int rate_total = 0, bit [5:0] reade
   csr_poll(`SL_CSR_STATUS, 32'h1 << `SL_STATUS_QOS_PENDING, 32'h0);
 endtask
 
-// Read bytes of every port against its weight, +-5% over each window after a warm-up
-task automatic check_shares(int weight[6]);
-  int windows_count = 3;
-  int window = 20000;
-  int weight_sum = 0;
-  longint last_bytes[6];
-  void'($value$plusargs("WINDOWS=%d", windows_count));
-  foreach (weight[p]) weight_sum += weight[p];
-  repeat (4000) @(posedge clk);
-  for (int p = 0; p < 6; p++) last_bytes[p] = model.rd_bytes[p];
-  for (int w = 0; w < windows_count; w++) begin
-    longint delta[6];
-    longint total = 0;
-    repeat (window) @(posedge clk);
-    for (int p = 0; p < 6; p++) begin
-      delta[p] = model.rd_bytes[p] - last_bytes[p];
-      last_bytes[p] = model.rd_bytes[p];
-      total += delta[p];
-    end
-    for (int p = 0; p < 6; p++) begin
-      real share = real'(weight[p]) / real'(weight_sum);
-      real got = (total > 0) ? real'(delta[p]) / real'(total) : 0.0;
-      $display("[tb] window %0d port %0d: %0d bytes, share %0.3f of %0.3f", w, p, delta[p], got,
-               share);
-      check(got >= share * 0.95 && got <= share * 1.05, $sformatf(
-            "window %0d port %0d delivered share %0.3f outside %0.3f +-5%%", w, p, got, share));
-    end
-  end
-endtask
-
 task automatic test_share(bit one_subchannel);
   int weight[6] = '{8, 8, 4, 4, 4, 4};
+  int cycles = 100000;
+  void'($value$plusargs("CYCLES=%d", cycles));
   apply_reset();
   boot();
 
@@ -412,7 +608,8 @@ task automatic test_share(bit one_subchannel);
     if (one_subchannel && port == 0) one_subchannel_reader(port, 0);
     else saturating_reader(port, 40'h100_0000 * (port + 1));
   join_none
-  check_shares(weight);
+  repeat (4000) @(posedge clk);
+  measure_shares(weight, weight, cycles);
   disable fork;
   wait_idle();
 endtask
@@ -449,6 +646,7 @@ endfunction
 // weight_after, and one that spans the commit is only reported.
 longint share_commit_start = 64'h7FFF_FFFF_FFFF_FFFF;
 longint share_commit_end = 64'h7FFF_FFFF_FFFF_FFFF;
+real share_peak_rate[6];
 
 task automatic check_sliding_shares(int weight_before[6], int weight_after[6], int span);
   int window = 20000;
@@ -469,6 +667,7 @@ task automatic check_sliding_shares(int weight_before[6], int weight_after[6], i
     end
   end
 
+  for (int p = 0; p < 6; p++) share_peak_rate[p] = 0.0;
   history_total_start = total_bytes();
   for (int n = 0; n <= span / step; n++) begin
     if (n > 0) repeat (step) @(posedge clk);
@@ -487,9 +686,12 @@ task automatic check_sliding_shares(int weight_before[6], int weight_after[6], i
         continue;
       end
       for (int p = 0; p < 6; p++) begin
+        real rate;
         delta[p] = history[p][n] - history[p][n-per_window];
         total += delta[p];
         weight_sum += set ? weight_after[p] : weight_before[p];
+        rate = real'(delta[p]) / 64.0 / real'(cycle - first);
+        if (rate > share_peak_rate[p]) share_peak_rate[p] = rate;
       end
       checked[set]++;
       for (int p = 0; p < 6; p++) begin
@@ -529,6 +731,31 @@ task automatic check_sliding_shares(int weight_before[6], int weight_after[6], i
       checked[0] + checked[1], spanning,
       real'(total_bytes() - history_total_start) / 64.0 / real'(cycle - stamp[0]));
   check(checked[0] + checked[1] >= 81, "fewer than 81 windows checked");
+endtask
+
+// Every port saturated over the measured span: an address waiting in at least 90% of the cycles
+task automatic check_all_saturated();
+  for (int p = 0; p < 6; p++) check_saturation(p);
+endtask
+
+// A bucket that never limits: every port's RATE above the most lines per cycle it got in a window
+function automatic void check_rates_above_delivered();
+  for (int p = 0; p < 6; p++) begin
+    $display("[tb] port %0d: at most %0.3f lines per cycle in a window, bucket RATE %0d (%0.3f)", p,
+             share_peak_rate[p], bucket_rate[p], real'(bucket_rate[p]) / 256.0);
+    check(share_peak_rate[p] > 0.0 && real'(bucket_rate[p]) / 256.0 > share_peak_rate[p],
+          $sformatf("port %0d bucket RATE %0d is not above the %0.3f lines per cycle it got", p,
+                    bucket_rate[p], share_peak_rate[p]));
+  end
+endfunction
+
+// Shares and saturation measured together over span cycles
+task automatic measure_shares(int weight_before[6], int weight_after[6], int span);
+  fork
+    count_address_valid();
+  join_none
+  check_sliding_shares(weight_before, weight_after, span);
+  check_all_saturated();
 endtask
 
 // Bucket tokens per cycle shared out by the weights, 0 for queue limits alone
@@ -573,7 +800,7 @@ task automatic test_share_mix();
   program_mixed_watermarks();
   start_mixed_saturation();
   repeat (4000) @(posedge clk);
-  check_sliding_shares(weight, weight, cycles);
+  measure_shares(weight, weight, cycles);
   disable fork;
   wait_idle();
   check_port_counters();
@@ -592,7 +819,8 @@ task automatic test_share_mix_weights(bit one_subchannel);
   program_mixed_watermarks();
   start_mixed_saturation(one_subchannel);
   repeat (4000) @(posedge clk);
-  check_sliding_shares(weight, weight, cycles);
+  measure_shares(weight, weight, cycles);
+  check_rates_above_delivered();
   disable fork;
   wait_idle();
   check_port_counters();
@@ -627,7 +855,7 @@ task automatic test_share_commit();
   repeat (4000) @(posedge clk);
   fork
     commit_shares_at(weight_after, rate_total, cycles / 2);
-    check_sliding_shares(weight_before, weight_after, cycles);
+    measure_shares(weight_before, weight_after, cycles);
   join
   disable fork;
   wait_idle();
@@ -739,6 +967,10 @@ task automatic run_load_test(string name, output bit found);
     "stream_latency":
     fork
       test_stream_latency();
+    join
+    "stream_worst_bank":
+    fork
+      test_stream_worst_bank();
     join
     "util_seq":
     fork

@@ -754,6 +754,193 @@ task automatic test_refresh_closes_hits();
   check_port_counters();
 endtask
 
+// ---------------------------------------------------------------------------
+// REFab fit at the close of a frame window
+
+// Smallest window that gets a REFab in an idle controller. The refresh unit decides in the edge
+// cycle k + 1 and the REFab is on the DFI in cycle k + 7, so it ends at k + 7 + RFC1, which is the
+// close k + LEN + 3 of a window of RFC1 + 4 cycles.
+function automatic int refab_shortest_window();
+  return u_ddr0.t_rfc1 + 4;
+endfunction
+
+// REFab of one subchannel in [from, to), as DFI cycles
+function automatic void refabs_between(int sc, longint from, longint to, output longint found[$],
+                                       output int ranks[$]);
+  int size = sc ? u_ddr1.maint_log.size() : u_ddr0.maint_log.size();
+  found.delete();
+  ranks.delete();
+  for (int i = 0; i < size; i++) begin
+    longint t = sc ? u_ddr1.maint_log[i].t : u_ddr0.maint_log[i].t;
+    int cmd = sc ? u_ddr1.maint_log[i].cmd : u_ddr0.maint_log[i].cmd;
+    bit ab = sc ? u_ddr1.maint_log[i].ab : u_ddr0.maint_log[i].ab;
+    if (cmd == `SL_CMD_REF && ab && t >= from && t < to) begin
+      found.push_back(t);
+      ranks.push_back(sc ? u_ddr1.maint_log[i].rank : u_ddr0.maint_log[i].rank);
+    end
+  end
+endfunction
+
+// One window per interval, each opened half an interval after the tick. Window lengths from
+// shortest - 4 to shortest + 8 put the close on every cycle of the issue path of the first
+// REFab, and of the second rank's REFab behind it. A REFab that misses by one cycle is not
+// issued in that window or after it, and the rank goes on with REFsb rounds.
+task automatic test_ref_fit_pullin();
+  int refi = tim_value[6][15:0];
+  int rfc1;
+  int shortest;
+  longint idle_ref[4];
+  longint first_tick;
+  int zero_spare = 0;
+  int missed_by_one = 0;
+  ref_cfg = ref_cfg_value(1, 4, 8);
+  ref_window = 2000;
+  rh_cfg0 = 0;
+  apply_reset();
+  boot();
+  rfc1 = u_ddr0.t_rfc1;
+  shortest = refab_shortest_window();
+  for (int ba = 0; ba < 4; ba++) first_refresh(0, 0, ba, idle_ref[ba]);
+  first_tick = idle_ref[0];
+  for (int ba = 1; ba < 4; ba++) if (idle_ref[ba] < first_tick) first_tick = idle_ref[ba];
+  $display("[tb] RFC1 %0d, shortest window for a REFab %0d cycles", rfc1, shortest);
+
+  for (int n = 0; n <= 12; n++) begin
+    int len = shortest - 4 + n;
+    longint k;
+    longint close;
+    longint next_edge;
+    csr_write(`SL_CSR_REF_WINDOW, len);
+    wait_until(first_tick + refi * (n + 1) + refi / 2);
+    frame_pulse();
+    k = u_ddr0.frame_edges[$];
+    close = k + len + 3;
+    next_edge = first_tick + refi * (n + 2) + refi / 2;
+    wait_until(next_edge - 20);
+    for (int sc = 0; sc < 2; sc++) begin
+      longint found[$];
+      int ranks[$];
+      string text = "";
+      refabs_between(sc, k, next_edge - 20, found, ranks);
+      foreach (found[i]) begin
+        longint spare = close - (found[i] + rfc1);
+        text = {text, $sformatf(" rank %0d at k+%0d (spare %0d)", ranks[i], found[i] - k, spare)};
+        check(spare >= 0, $sformatf(
+              "REFab of subchannel %0d rank %0d at %0d ends %0d cycles after the window of LEN %0d closes",
+              sc,
+              ranks[i],
+              found[i],
+              -spare,
+              len
+              ));
+        if (spare == 0) zero_spare++;
+      end
+      $display("[tb] LEN %0d (RFC1%s%0d), edge %0d, close k+%0d, subchannel %0d:%s", len,
+               len >= rfc1 ? "+" : "-", len >= rfc1 ? len - rfc1 : rfc1 - len, k, len + 3, sc,
+               found.size() ? text : " no REFab");
+      if (len < shortest)
+        check(found.size() == 0, $sformatf(
+              "REFab in a window of LEN %0d, shorter than the %0d cycles that fit one", len,
+              shortest));
+      else check(found.size() > 0, $sformatf("no REFab in a window of LEN %0d", len));
+      if (len == shortest) begin
+        longint spare = found.size() ? close - (found[0] + rfc1) : -1;
+        check(spare == 0, $sformatf(
+              "first REFab in the shortest window (LEN %0d) has %0d cycles to spare, expected 0",
+              len,
+              spare
+              ));
+      end
+      if (len == shortest - 1 && found.size() == 0) missed_by_one++;
+    end
+  end
+  $display("[tb] %0d REFab with zero cycles to spare, %0d subchannels without a REFab one cycle short",
+           zero_spare, missed_by_one);
+  check(zero_spare > 0, "no REFab fitted its window with zero cycles to spare");
+  check(missed_by_one == 2, "a window one cycle short of a REFab still got one");
+  report_maintenance();
+endtask
+
+// The forced refresh of the interval against a window whose close sweeps across it. With
+// DEBIT_CAP 1 and PULLIN 0 the refresh of each tick is forced, and the idle controller puts it on
+// the DFI in the cycle that the first REFsb round showed. Edges are placed so that the close
+// lands from four cycles before to eight cycles after the end of a REFab issued there. A forced
+// REFab that fits is made as a REFab, and one that misses by one cycle becomes the forced REFsb
+// round of the rank.
+task automatic test_ref_fit_forced();
+  int refi = tim_value[6][15:0];
+  int rfc1;
+  int len = 300;
+  longint idle_ref[4];
+  longint first_tick;
+  int zero_spare = 0;
+  int rounds_instead = 0;
+  ref_cfg = ref_cfg_value(1, 1, 0);
+  ref_window = len;
+  rh_cfg0 = 0;
+  apply_reset();
+  boot();
+  rfc1 = u_ddr0.t_rfc1;
+  for (int ba = 0; ba < 4; ba++) first_refresh(0, 0, ba, idle_ref[ba]);
+  first_tick = idle_ref[0];
+  for (int ba = 1; ba < 4; ba++) if (idle_ref[ba] < first_tick) first_tick = idle_ref[ba];
+
+  for (int n = 0; n <= 12; n++) begin
+    int end_offset = n - 4;
+    longint tick = first_tick + refi * (n + 2);
+    longint k;
+    longint close;
+    longint found[$];
+    int ranks[$];
+    int rounds = 0;
+    string text = "";
+    wait_until(tick + rfc1 + end_offset - len - 3 - 1);
+    frame_pulse();
+    k = u_ddr0.frame_edges[$];
+    close = k + len + 3;
+    wait_until(tick + refi / 2);
+    refabs_between(0, tick - 8, tick + refi / 2, found, ranks);
+    foreach (u_ddr0.maint_log[i])
+    if (u_ddr0.maint_log[i].cmd == `SL_CMD_REF && !u_ddr0.maint_log[i].ab &&
+        u_ddr0.maint_log[i].rank == 0 && u_ddr0.maint_log[i].t >= tick - 8 &&
+        u_ddr0.maint_log[i].t < tick + refi / 2)
+      rounds++;
+    rounds /= 4;
+    foreach (found[i]) begin
+      longint spare = close - (found[i] + rfc1);
+      text = {text, $sformatf(" rank %0d at tick%s%0d (spare %0d)", ranks[i],
+                              found[i] >= tick ? "+" : "-",
+                              found[i] >= tick ? found[i] - tick : tick - found[i], spare)};
+      check(spare >= 0, $sformatf(
+            "forced REFab of rank %0d at %0d ends %0d cycles after its window closes",
+            ranks[i],
+            found[i],
+            -spare
+            ));
+      if (spare == 0) zero_spare++;
+    end
+    $display("[tb] tick %0d, window close at tick+RFC1%s%0d: %s, %0d REFsb rounds of rank 0", tick,
+             end_offset >= 0 ? "+" : "-", end_offset >= 0 ? end_offset : -end_offset,
+             found.size() ? text : "no REFab", rounds);
+    if (end_offset < 0) begin
+      check(found.size() == 0, $sformatf(
+            "forced REFab although the window closes %0d cycles before a REFab at the tick ends",
+            -end_offset));
+      check(rounds == 1, $sformatf(
+            "%0d REFsb rounds of rank 0 in the interval, expected the forced round in place of the REFab",
+            rounds));
+      if (found.size() == 0 && rounds == 1) rounds_instead++;
+    end else if (end_offset == 0) begin
+      check(found.size() > 0 && close - (found[0] + rfc1) == 0, $sformatf(
+            "no forced REFab with zero cycles to spare in the window that closes as it ends"));
+    end
+  end
+  $display("[tb] %0d forced REFab with zero cycles to spare, %0d windows too short made a REFsb round",
+           zero_spare, rounds_instead);
+  check(rounds_instead == 4, "a window too short for the forced REFab did not get the REFsb round");
+  report_maintenance();
+endtask
+
 task automatic run_refresh_test(string name, output bit found);
   found = 1;
   case (name)
@@ -780,6 +967,14 @@ task automatic run_refresh_test(string name, output bit found);
     "ref_window":
     fork
       test_ref_window();
+    join
+    "ref_fit_pullin":
+    fork
+      test_ref_fit_pullin();
+    join
+    "ref_fit_forced":
+    fork
+      test_ref_fit_forced();
     join
     "self_refresh":
     fork
