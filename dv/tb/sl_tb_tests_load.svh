@@ -31,6 +31,8 @@ function automatic bit urgent_stream_read_to(int sc, int bank, int row, longint 
   return 0;
 endfunction
 
+int aggressor_acts_passed = 0;
+
 function automatic void judge_aggressor_acts(int sc);
   int size = sc ? u_ddr1.aggressor_acts.size() : u_ddr0.aggressor_acts.size();
   for (int i = 0; i < size; i++) begin
@@ -41,7 +43,10 @@ function automatic void judge_aggressor_acts(int sc);
     string text = $sformatf(
         "ACT in cycle %0d to aggressor row 0x%0h of bank %0d before its victim refresh is done, with no urgent streaming read to it",
         t, row, bank);
-    if (urgent_stream_read_to(sc, bank, row, t, cap)) continue;
+    if (urgent_stream_read_to(sc, bank, row, t, cap)) begin
+      aggressor_acts_passed++;
+      continue;
+    end
     if (sc) u_ddr1.fail(text);
     else u_ddr0.fail(text);
   end
@@ -244,6 +249,7 @@ task automatic test_stream_latency();
   apply_reset();
   boot();
   for (int k = 0; k < 2; k++) forced_before[k] = forced_refreshes(k);
+  aggressor_acts_passed = 0;
   fork
     begin
       fork
@@ -283,6 +289,8 @@ task automatic test_stream_latency();
   end
   $display("[tb] forced refreshes: %0d REFab, %0d REFsb", forced_refreshes(1) - forced_before[1],
            forced_refreshes(0) - forced_before[0]);
+  $display("[tb] %0d ACTs of urgent streaming reads to aggressor rows with a victim refresh pending",
+           aggressor_acts_passed);
   report_maintenance();
   check_bank_counters();
   check_port_counters();
