@@ -82,7 +82,8 @@ Top-level tests
        90%. The REFab, REFsb, RFMsb and victim refreshes seen on the DFI and
        the forced refreshes served (counted by the refresh units' bound
        checkers) are printed, and the test fails if any of them is missing.
-       The slowest bursts are printed with their AR cycle
+       The slowest bursts are printed with their AR cycle, and so is the
+       number of ACTs of urgent streaming reads that passed an aggressor hold
    * - ``top_stream_worst_bank``
      - the worst case of the streaming latency table built on one bank X
        (bank address 0, whose REFsb opens the forced round): with
