@@ -313,15 +313,16 @@ them, fed with the ACTs on the DFI and emptied every ``REFW_MULT x REFI``
 enabled cycles. It fails an ACT to a bank whose count is at ``RAA_MMT`` (victim
 ACTs excepted), an RFMsb whose banks are all below ``RAA_IMT``, an ACT to an
 aggressor row before both of its victims have been activated and precharged
-(unless a streaming read to that row is outstanding and was accepted at least
-``6 + STREAM_CAP`` cycles earlier, so that it can be urgent), and a victim
-refresh that the tables do not expect. A victim refresh is seen
+(except one ACT per pending victim refresh of the bank, for which a streaming
+read to that row must be outstanding and accepted at least ``6 + STREAM_CAP``
+cycles earlier, so that it can be urgent), and a victim refresh that the
+tables do not expect. A victim refresh is seen
 as an ACT and a PRE with no column command between them, on the rows next to
 the expected aggressor. The model also counts the neighbour activations of
 every row since its last refresh or activation, and fails when one passes
 ``2N/17 + 2M`` (N the ACTs to the bank since reset, M the programmed
-``MG_THRESH``) plus ``2(M - 1)`` for each table clear and twice the most
-aggressor ACTs of urgent reads seen between two victim refreshes of the bank. An RFM refreshes no row
+``MG_THRESH``) plus ``2(M - 1)`` for each table clear, and plus 2 once an
+urgent read has passed an aggressor hold of the bank. An RFM refreshes no row
 in the model, so this bound rests on the tables alone.
 
 Each test prints the REFab, REFsb, RFMsb and victim refreshes that the device

@@ -72,9 +72,9 @@ module sl_tb_ddr5_model #(
   bit rfm_refreshes_victims = 0;
   int hammer_extra = 0;
 
-  // ACTs to a row whose victim refresh is pending. Only an urgent streaming read may make one, and
-  // the testbench matches each against the streaming reads it has outstanding. The most such ACTs
-  // between two victim refreshes of a bank widen its neighbour bound by twice their number.
+  // ACTs to a row whose victim refresh is pending. One per pending victim refresh of the bank is
+  // allowed, for an urgent streaming read, and the testbench matches it against the streaming
+  // reads it has outstanding. That ACT widens the bank's neighbour bound by 2.
   typedef struct {
     longint t;
     int bank;
@@ -460,6 +460,14 @@ module sl_tb_ddr5_model #(
       aggressor_acts.push_back('{cycle, b, row});
       aggressor_act_run[b]++;
       if (aggressor_act_run[b] > aggressor_act_most[b]) aggressor_act_most[b] = aggressor_act_run[b];
+      check(aggressor_act_run[b] <= 1, $sformatf(
+            "ACT %0d to aggressor row 0x%0h of %s while one victim refresh is pending",
+            aggressor_act_run[b],
+            row,
+            bank_name(
+                b
+            )
+            ));
     end
     // An entry with count 0 is empty whatever row it held
     for (int i = 0; i < 16 && entry < 0; i++)
