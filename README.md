@@ -363,7 +363,6 @@ reported as KNOWN without failing it.
 | issue | reason |
 | --- | --- |
 | Four proofs are open | the three scheduler proofs fail their induction on unreachable states for want of queue invariants (bounded runs clean to frames 9, 12 and 35), and `ref_cap` is undecided by PDR within 600 s. They run in CI and are reported as KNOWN |
-| Soak test: four of 20 seeds fail | seeds 14, 17, 18 and 20 draw tracker thresholds (32 to 39) that the soak's hammer traffic never reaches, so the test's own check that a victim refresh occurred fails, a gap of the stimulus. Seed 14 also issued a REFab that ended one cycle after its frame window; that is fixed and its window check passes. The other 16 seeds pass, the three CI seeds (1, 3, 5) among them |
 | Coverage is measured only in part | the last complete figures come from 61 of the top-level tests and every unit bench, merged by hand, before the last scheduler and arbiter changes; 34 functional bins were not hit in that run, and `make coverage` over the whole list has not been run. CI runs the coverage build with eight tests and prints the figures without judging them |
 | The released scheduler has no layout and no equivalence proof | `sl_sched` was laid out and proved equal to its netlist on earlier RTL (see above); the netlist simulation also ran on earlier RTL. The whole block was not laid out, so the top's own logic is in no layout |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
