@@ -11,7 +11,8 @@ saturating and soak tests of the release. Rows 23 to 30 came from a trace of
 the worst streaming requests of ``top_stream_latency`` seeds 2 and 3, with the
 host and write-back ports saturating, and from recomputing the worst case for
 that load. Rows 31 to 39 came from a review of the revised rules and table by a
-reviewer who had no part in them, and row 40 from a soak seed. The
+reviewer who had no part in them, row 40 from a soak seed, and row 41 from a
+trace of the urgent-read bound that fired in ``top_stream_latency`` seed 4. The
 specification gives the resulting rules in full.
 
 .. list-table::
@@ -453,6 +454,31 @@ specification gives the resulting rules in full.
        past it, windows of ``RFC1 + 2`` to ``RFC1 + 9``), the refresh
        checker's bound on every REFab, ``top_soak_s14``, ``top_ref_window``,
        ``top_ref_cap_frame_streaming``
+   * - 41
+     - Seed 4: an urgent read used the pass of bank 61 in subchannel 0, and
+       the next urgent read to the same aggressor row was held for the victim
+       pair. Its 150 counted cycles were 15 for a forced REFsb of rank 1,
+       bank address 0, in progress, 17 for the first victim row, 22 for a
+       forced REFsb of rank 0, bank address 1, that took maintenance between
+       the two rows, 17 for the second row, 21 for the forced REFsb of bank 61
+       closing the other banks of its set, 51 of tRFCsb and 7 for tRCD and
+       the RD (177 cycles from AR to the first beat). The design followed the
+       rules, but the specification gave the wait of this case as a victim
+       row of another bank and the pair of its own bank, and the scheduler
+       checker bounds it by 136 cycles although the specification places it
+       outside the bound.
+     - high
+     - Open. The specification now gives the case its terms (up to three
+       maintenance operations of other banks ahead of the two victim rows,
+       about 22 cycles each, and the closing by the forced REFsb of the
+       read's bank, up to 20) and its sum of about 250 cycles, above 192
+       under the requirement's load. Keeping it within 192 needs a scheduler
+       change, for example the second victim row of a bank with a held
+       urgent read going ahead of forced maintenance of other banks. The
+       checker still counts these cycles against the table's bound.
+     - None. ``top_stream_latency`` seed 4 reached it before the arbiter and
+       refresh unit changes of rows 22 and 40 were merged, and with them it
+       no longer does (worst 174 cycles)
 
 No fault was shown in the ECC detection figures, the utilization targets, the
 command-bus rate, or the 400 MHz timing of the Reed-Solomon locator, the CAM

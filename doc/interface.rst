@@ -3457,8 +3457,18 @@ exceeds 192 cycles in these cases:
 * A streaming read to a line with an open partial write. It is forwarded
   after the merge read of that write, which has no urgency.
 * A second urgent read to the aggressor row of X while the same victim
-  refresh is still pending, after the first has used the pass. It waits for
-  a victim row of another bank in progress and for the pair of X.
+  refresh is still pending, after the first has used the pass. It is held
+  until both victim rows of X are done. Each victim row is a request of its
+  own and forced refresh and RFM go first, so the first row can wait for the
+  maintenance operation in progress and then for a forced REFsb or RFMsb of
+  other banks, and the second row for one more forced operation. Each of
+  them takes about 22 cycles (eight PREs two cycles apart, tRP and its
+  command), and a forced RFMsb that is ready together with a forced REFsb
+  adds another 22. A forced REFsb of X that has become due meanwhile follows
+  the pair and closes the other banks of its set before its tRFCsb starts,
+  up to 20 cycles that the table counts as overlapped with the precharge of
+  X. Without the write terms of the table (26 cycles) the sum is
+  ``164 + 3 x 22 + 20 = 250`` cycles.
 * Timing values, a slot table with longer gaps between the port's own slots,
   or a device and PHY read latency above the values used in the table. Each
   adds its increase to the sum.
