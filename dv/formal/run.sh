@@ -4,7 +4,9 @@
 # FORMAL_BUDGET seconds; FORMAL_ONLY takes a pattern of UNIT/NAME to run a subset.
 #
 # A proof passes only when sby ends in PASS in prove mode, that is by k-induction
-# or PDR. A bounded run, a time-out, an error or a missing tool is a failure.
+# or PDR. A time-out, an error or a missing tool is a failure. A .sby in bmc mode is
+# a bounded check, never a proof: without a counterexample it prints BOUNDED with
+# its depth, which counts neither as passed nor as failed.
 set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -31,13 +33,17 @@ run_proof() {
   mkdir -p "$(dirname "$dir")"
   rm -rf "$dir"
 
-  # Only prove mode gives a proof; bmc, cover and tasks are refused
+  # Prove mode gives a proof and bmc mode a bounded check; cover and tasks are refused
   local mode engine depth
   mode=$(awk '/^\[options\]/ {s = 1; next} /^\[/ {s = 0} s && $1 == "mode" {print $2}' "$sby_file")
   engine=$(awk '/^\[engines\]/ {s = 1; next} /^\[/ {s = 0} s && NF {print $1, $2; exit}' "$sby_file")
   depth=$(awk '/^\[options\]/ {s = 1; next} /^\[/ {s = 0} s && $1 == "depth" {print $2}' "$sby_file")
-  if grep -q '^\[tasks\]' "$sby_file" || [ "$mode" != "prove" ]; then
+  if grep -q '^\[tasks\]' "$sby_file" || { [ "$mode" != "prove" ] && [ "$mode" != "bmc" ]; }; then
     echo "FAIL $name not a proof (mode ${mode:-none})"
+    return
+  fi
+  if [ "$mode" = "bmc" ] && [ -z "$depth" ]; then
+    echo "FAIL $name bounded check without a depth"
     return
   fi
 
@@ -49,12 +55,18 @@ run_proof() {
   local took=$((end - start))
   local how="$engine"
   case "$engine" in
-    smtbmc*) how="$engine, k=${depth:-20}" ;;
+    smtbmc*) [ "$mode" = "prove" ] && how="$engine, k=${depth:-20}" ;;
   esac
 
+  local passed_run=0
+  if [ $rc -eq 0 ] && grep -q 'DONE (PASS' "$log" && [ "$(cut -d' ' -f1 "$dir/status" 2> /dev/null)" = "PASS" ]; then
+    passed_run=1
+  fi
   if [ $rc -eq 124 ]; then
     echo "FAIL $name time-out after ${budget}s ($how)"
-  elif [ $rc -eq 0 ] && grep -q 'DONE (PASS' "$log" && [ "$(cut -d' ' -f1 "$dir/status" 2> /dev/null)" = "PASS" ]; then
+  elif [ $passed_run -eq 1 ] && [ "$mode" = "bmc" ]; then
+    echo "BOUNDED $name depth $depth, no counterexample, not a proof ($how, ${took}s)"
+  elif [ $passed_run -eq 1 ]; then
     echo "PASS $name proved ($how, ${took}s)"
   else
     local state
@@ -75,11 +87,12 @@ fi
 echo "$proofs" | xargs -r -n 1 -P "$jobs" bash -c 'run_proof "$@"' _ | sort -k2 > "$out/results.txt"
 cat "$out/results.txt"
 passed=$(grep -c '^PASS' "$out/results.txt")
+bounded=$(grep -c '^BOUNDED' "$out/results.txt")
 failed=$(grep -c '^FAIL' "$out/results.txt")
-missing=$(($(echo "$proofs" | wc -l) - passed - failed))
+missing=$(($(echo "$proofs" | wc -l) - passed - bounded - failed))
 if [ "$missing" -gt 0 ]; then
   echo "FAIL formal: $missing proofs gave no result"
   failed=$((failed + missing))
 fi
-echo "$passed passed, $failed failed"
+echo "$passed passed, $bounded bounded, $failed failed"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

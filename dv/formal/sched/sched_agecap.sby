@@ -25,4 +25,5 @@ setundef -anyseq
 ../../../rtl/sl_ram_1r1w.v
 sched_ports.svh
 sched_env.svh
+sched_inv.svh
 sched_agecap.sv

@@ -13,6 +13,7 @@ module sched_agecap (
 );
 
   `include "sched_env.svh"
+  `include "sched_inv.svh"
 
   // Drain 24 + write recovery and precharge 25 + RCD 6 cycles
   localparam BOUND = 55;

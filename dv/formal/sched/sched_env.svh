@@ -239,3 +239,16 @@
       a_dq_room : assert (dq_count_reg < DQ_DEPTH);
     end
   end
+
+  // The return crossbar holds a line back for at most one cycle, because its
+  // priority turns at every clash
+  reg rtn_held_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) rtn_held_reg <= 1'b0;
+    else rtn_held_reg <= m_rtn_valid && !m_rtn_ready;
+  end
+
+  always @(*) begin
+    if (rtn_held_reg) assume (m_rtn_ready);
+  end

@@ -9,6 +9,7 @@ module sched_order (
 );
 
   `include "sched_env.svh"
+  `include "sched_inv.svh"
 
   // Symbolic line, one write to it and one later read of it
   wire [             2:0] sel_line = held_b[2:0];
@@ -47,7 +48,7 @@ module sched_order (
         end
       end else begin
         if (wr_cmd && m_col_tag[`SL_WQ_IDX_W-1:0] == w_idx_reg) w_done_reg <= 1'b1;
-        after_w_reg <= after_w_reg | u_sched.u_wq.alloc_vec;
+        after_w_reg <= after_w_reg | (u_sched.u_wq.free_hot & {WN{u_sched.u_wq.alloc_any}});
       end
 
       if (!r_valid_reg) begin
@@ -66,6 +67,38 @@ module sched_order (
   wire [`SL_BANK_W-1:0] src_bank = u_sched.u_wq.bank_reg[r_src_reg*`SL_BANK_W+:`SL_BANK_W];
   wire [ `SL_ROW_W-1:0] src_row = u_sched.u_wq.row_reg[r_src_reg*`SL_ROW_W+:`SL_ROW_W];
   wire [ `SL_COL_W-1:0] src_col = u_sched.u_wq.col_reg[r_src_reg*`SL_COL_W+:`SL_COL_W];
+
+  // The followed write and read against their queue entries
+  always @(*) begin
+    if (rst_n) begin
+      if (w_valid_reg) a_w_after : assert (after_w_reg[w_idx_reg]);
+      if (w_done_reg || r_valid_reg) a_w_first : assert (w_valid_reg);
+      if (r_free_reg) a_r_first : assert (r_valid_reg);
+      if (w_live) begin
+        a_w_entry : assert (wq_live[w_idx_reg] && wq_pending[w_idx_reg]);
+        a_w_line : assert (wq_line[w_idx_reg] == sel_line);
+      end
+      if (r_live) begin
+        a_r_entry : assert (rq_valid[r_idx_reg] && rq_line[r_idx_reg] == sel_line);
+        a_r_fwd_done : assert (r_fwd_reg || w_done_reg);
+        if (r_fwd_reg) begin
+          a_r_fwd_state :
+          assert ((rq_state[r_idx_reg] == RQ_FWD || rq_state[r_idx_reg] == RQ_FWD_GO) &&
+                  rq_src[r_idx_reg] == r_src_reg);
+        end
+      end
+    end
+  end
+
+  generate
+    for (gi = 0; gi < WN; gi = gi + 1) begin : g_after
+      always @(*) begin
+        if (rst_n && w_live && wq_live[gi] && gi != w_idx_reg && wq_line[gi] == sel_line &&
+            wq_age[gi*WN+w_idx_reg])
+          a_after_w : assert (after_w_reg[gi]);
+      end
+    end
+  endgenerate
 
   always @(*) begin
     if (rst_n && r_live) begin

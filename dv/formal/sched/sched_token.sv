@@ -7,6 +7,7 @@ module sched_token (
 );
 
   `include "sched_env.svh"
+  `include "sched_inv.svh"
 
   // Reads: one symbolic host port and slot, at most one read of it in flight,
   // as the return buffer of the port guarantees
@@ -64,6 +65,34 @@ module sched_token (
   wire [ `SL_ROW_W-1:0] w_row = u_sched.u_wq.row_reg[w_idx_reg*`SL_ROW_W+:`SL_ROW_W];
   wire [ `SL_COL_W-1:0] w_col = u_sched.u_wq.col_reg[w_idx_reg*`SL_COL_W+:`SL_COL_W];
   wire [`SL_MASK_W-1:0] w_mask = u_sched.u_wq.mask_reg[w_idx_reg*`SL_MASK_W+:`SL_MASK_W];
+
+  // The followed read is in exactly one place: its read entry, the head or
+  // the skid of the return stage
+  wire [RN-1:0] rd_sel_entry;
+
+  generate
+    for (gi = 0; gi < RN; gi = gi + 1) begin : g_sel
+      assign rd_sel_entry[gi] = rq_valid[gi] &&
+          u_sched.u_rq.port_reg[gi*`SL_PORT_W+:`SL_PORT_W] == sel_port &&
+          u_sched.u_rq.slot_reg[gi*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W] == sel_slot;
+    end
+  endgenerate
+
+  localparam RTN_ITEM_W = `SL_PORT_W + `SL_RTN_SLOT_W + `SL_LINE_W + `SL_AXI_RESP_W;
+  wire [RTN_ITEM_W-1:0] rtn_head = u_sched.u_rtn.head_reg;
+  wire [RTN_ITEM_W-1:0] rtn_skid = u_sched.u_rtn.skid_reg;
+  wire rtn_head_sel = rtn_count != 2'd0 &&
+      rtn_head[RTN_ITEM_W-1-:`SL_PORT_W+`SL_RTN_SLOT_W] == {sel_port, sel_slot};
+  wire rtn_skid_sel = rtn_count == 2'd2 &&
+      rtn_skid[RTN_ITEM_W-1-:`SL_PORT_W+`SL_RTN_SLOT_W] == {sel_port, sel_slot};
+
+  always @(*) begin
+    if (rst_n) begin
+      a_rd_where : assert (rd_out_reg == ones(rd_sel_entry) + rtn_head_sel + rtn_skid_sel);
+      a_rd_one : assert (rd_out_reg <= 2'd1);
+      if (w_done_reg) a_w_first : assert (w_valid_reg);
+    end
+  end
 
   always @(*) begin
     if (rst_n) begin
