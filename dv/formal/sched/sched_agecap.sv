@@ -8,15 +8,17 @@
 
 `include "sl_defs.vh"
 
-module sched_agecap (
+module sched_agecap #(
+    parameter integer BOUND = 55
+) (
     `include "sched_ports.svh"
 );
 
   `include "sched_env.svh"
   `include "sched_inv.svh"
 
-  // Drain 24 + write recovery and precharge 25 + RCD 6 cycles
-  localparam BOUND = 55;
+  // BOUND is the sum of the terms of the worst case that remain with every
+  // command legal, set by the .sby
   localparam WAIT_W = 7;
 
   always @(*) begin
