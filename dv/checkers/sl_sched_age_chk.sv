@@ -1,6 +1,6 @@
 // Age-cap bound of the subchannel scheduler
 module sl_sched_age_chk #(
-    parameter integer AGE_BOUND = 145
+    parameter integer AGE_BOUND = 136
 ) (
     input logic                      clk,
     input logic                      rst_n,

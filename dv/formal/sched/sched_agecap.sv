@@ -9,7 +9,7 @@
 `include "sl_defs.vh"
 
 module sched_agecap #(
-    parameter integer BOUND = 55
+    parameter integer BOUND = 44
 ) (
     `include "sched_ports.svh"
 );

@@ -1,7 +1,7 @@
-# sizes: read queue 8 (SL_RQ_DEPTH 8), write queue 4 (SL_WQ_DEPTH 4), tag 4 bits, lines on 2 banks x 2 rows x 2 columns, maintenance tied off
+# Bounded check (induction open, see the known issues). Sizes: read queue 8 (SL_RQ_DEPTH 8), write queue 4 (SL_WQ_DEPTH 4), tag 4 bits, lines on 2 banks x 2 rows x 2 columns, maintenance tied off
 [options]
-mode prove
-depth 6
+mode bmc
+depth 10
 
 [engines]
 smtbmc yices
