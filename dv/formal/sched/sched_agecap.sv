@@ -1,6 +1,6 @@
-// Age cap in the scheduler: a streaming read past its age cap issues its RD
-// within the bound left after the age cap in the worst case of the
-// specification, less the forced refresh and victim refresh terms
+// Age cap in the scheduler: an urgent streaming read issues its RD within the
+// terms of the worst case of the specification that follow the urgency, less
+// the forced refresh, victim refresh and maintenance hand-over terms
 //
 // Commands are always legal here, so the timing of the DRAM is not part of
 // the proof, and there is no refresh, RFM, victim refresh, row-hammer hold or
@@ -17,8 +17,7 @@ module sched_agecap #(
   `include "sched_env.svh"
   `include "sched_inv.svh"
 
-  // BOUND is the sum of the terms of the worst case that remain with every
-  // command legal, set by the .sby
+  // BOUND comes from the .sby, so that it can follow the latency table
   localparam WAIT_W = 7;
 
   always @(*) begin

@@ -1,8 +1,4 @@
-// Invariants of the scheduler under the environment, proved with each property
-//
-// They tie the queue entries to the credits, the decode queue, the return
-// stage, the write timing queue and the registered picks, so that the
-// induction starts only from states that reset can reach in these respects.
+// Invariants of the scheduler under the proof environment, asserted beside each property
 
   localparam [1:0] RQ_FWD = 2'd0;
   localparam [1:0] RQ_FWD_GO = 2'd1;
