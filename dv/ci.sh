@@ -26,7 +26,7 @@ count_results() {
   local p f
   p=$(grep -c -E '^(PASS|PROVED)' "$log")
   f=$(grep -c '^FAIL' "$log")
-  grep -E '^(FAIL|KNOWN|PROVED)' "$log" | sed 's/^/      /'
+  grep -E '^(FAIL|KNOWN|PROVED|BOUNDED)' "$log" | sed 's/^/      /'
   passed=$((passed + p))
   failed=$((failed + f))
   echo "$2: $p passed, $f failed, $(grep -c '^KNOWN' "$log") known issues"
