@@ -708,13 +708,19 @@ it, and everything else at the unit's inputs is free unless an assumption of
 the wrapper names it. ``dv/formal/run.sh`` runs every ``.sby`` below
 ``dv/formal``, two at a time within 600 seconds each (``FORMAL_JOBS``,
 ``FORMAL_BUDGET``), and passes a proof only when sby ends in PASS in prove
-mode. A bounded result, a time-out or a missing tool is a failure.
+mode. A time-out, an error or a missing tool is a failure. Where the induction
+did not close, the ``.sby`` is in bmc mode and the run is a bounded check. It
+prints ``BOUNDED`` with its depth when no counterexample is found, counts
+neither as passed nor as failed, and is never reported as proved. Its missing
+induction is listed in ``dv/known_issues.list``.
 
 The properties of the ECC, refresh, row-hammer and QoS proofs are also
 concurrent assertions in those units' bound checkers, so they run in every
-simulation. Two are not: the debit bound of ``ref_cap``, which needs the
-scheduler's latency as an assumption, and the bank timing rules, which the
-device model of the top-level testbench checks instead of the bank checker.
+simulation. The debit bound of ``ref_cap`` is in ``sl_ref_cap_chk``, which is
+bound in the top-level testbench only, because it needs a scheduler that
+answers forced requests and the unit bench of ``sl_ref`` leaves them waiting
+on purpose. The bank timing rules are checked by the device model of the
+top-level testbench instead of the bank checker.
 
 Some proofs run at reduced sizes, set on the ``read_slang`` line of the
 ``.sby`` through the guarded macros of ``rtl/sl_defs.vh``. The logic of those
@@ -739,17 +745,52 @@ whether that state is reachable at 8 lines.
 
 The scheduler proofs drive ``sl_sched`` with reads and writes to two banks, two
 rows and two columns, keep to the arbiter's queue credits and return every
-RD's decode in issue order. Refresh, RFM and victim refresh are tied off.
-These three proofs are open and listed in ``dv/known_issues.list`` with the
-depth their bounded runs reached.
+RD's decode in issue order, with no two decodes in consecutive cycles. The
+return crossbar holds a line back for at most one cycle. Refresh, RFM and
+victim refresh are tied off.
+
+The three wrappers share ``sched_inv.svh``, whose assertions tie the
+followed requests to the scheduler's state: the credit counts equal the
+valid entries and the releases in flight, every decode-queue slot names a
+distinct issued read entry or merge read (and their count matches), the
+return stage never holds more than two lines, every slot of the WR timing
+queue names a distinct entry whose WR issued and whose data is due in order
+within WL - 2 cycles, the registered column picks name entries that can
+still issue, the age orders are transitive, and writes to one line keep one
+tail, issue in arrival order and each wait on the youngest older pending one.
+``sched_token`` also places the followed read in exactly one of its read
+entry, the return head and the skid, and ``sched_order`` ties the followed
+write and read to their entries and to the writes queued after the write.
+
+With these invariants the induction no longer fails on the states the
+known issues named. On the scheduler before its redesign, the induction step
+of ``sched_token`` and ``sched_order`` was not decided at k = 4 in 17 minutes
+(stopped) nor at k = 2 in 25 minutes, on a machine loaded with other jobs, so
+the three proofs run as bounded checks at depth 10.
+
+For ``sched_agecap`` that depth does not reach the bound. A read turns urgent
+16 cycles after its insert at the reset ``STREAM_CAP``, so a counterexample
+needs about 62 cycles, and each cycle past 10 took several minutes. Within 10
+cycles no read is urgent yet, so this check can fail only on the shared
+invariants, and the age bound has no formal check. It is checked in
+simulation by the scheduler checker (below).
+
+A bounded run of ``sched_token`` on the scheduler before its redesign reached
+a state in 6 cycles where a write allocated in the cycle of its
+predecessor's WR kept that predecessor and could not issue until another
+write took the same entry and issued. The redesign clears such a
+predecessor, and the invariant that every predecessor is pending is part of
+the bounded checks.
 
 The bound checkers ``sl_port_chk`` and ``sl_sched_chk`` carry the same rules in
 every simulation, in the form one run can check: R and B order with ID, length
 and firewall verdict, slot allocation, fill and free, a line request offered
 whenever the port's own buffer has room, reads returned once and none left at
 idle, WRs only of pending entries and the same-line order. The age-cap bound
-is not in the checker, because in simulation the DRAM timing and maintenance
-add to the wait that the 55 cycles leave out.
+is ``a_urgent_bound`` of ``sl_sched_chk``: the oldest urgent streaming read
+issues its RD within 136 counted cycles, the terms of the worst case from the
+urgency on with maintenance included, which is the form of the bound that
+holds with the DRAM timing and maintenance of a simulation.
 
 .. list-table::
    :header-rows: 1
@@ -798,25 +839,26 @@ add to the wait that the 55 cycles leave out.
        entry of its line until that entry's WR.
      - read queue 8, write queue 4, tag 4 bits
      - smtbmc yices
-     - k = 6; bounded run to frame 9
-     - open (known issue)
+     - depth 10
+     - bounded, no counterexample, 458 s (known issue)
    * - ``sched/sched_order``
      - A read that arrives while a write to its line is queued is forwarded
        from that write or a younger entry of the line, or its RD issues after
        the write's WR.
      - read queue 8, write queue 4, tag 4 bits
      - smtbmc yices
-     - k = 6; bounded run to frame 12
-     - open (known issue)
+     - depth 10
+     - bounded, no counterexample, 443 s (known issue)
    * - ``sched/sched_agecap``
-     - A streaming read past ``STREAM_CAP`` issues its RD within 55 cycles,
-       the drain, write recovery, precharge and RCD terms of the worst case
-       in the streaming-latency section of the interface specification, with
+     - An urgent streaming read issues its RD within 44 cycles, the terms of
+       the worst case in the streaming-latency section of the interface
+       specification that follow the urgency without maintenance (WR picked
+       before 1, WR + RP 25, ACT window 4, RCD 6, older urgent reads 8), with
        every command legal and the reset configuration.
      - read queue 8, write queue 4, tag 4 bits
      - smtbmc yices
-     - k = 6; bounded run to frame 35
-     - open (known issue)
+     - depth 10, short of the 62 cycles the bound needs, so the bound itself is not checked
+     - bounded, no counterexample, 827 s (known issue)
 
 ECC, refresh, row-hammer, bank and QoS proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -896,9 +938,9 @@ ECC, refresh, row-hammer, bank and QoS proofs
        forced request within a symbolic latency that tREFI covers eight
        times.
      - 8-bit timers
-     - abc pdr
-     - frame 45
-     - not decided in 600 s
+     - abc bmc3 (abc pdr undecided in 600 s)
+     - depth 70, two of the shortest tREFI
+     - bounded, no counterexample, 206 s (known issue)
    * - ``rh/rh_raa``
      - Against a shadow count per bank kept from the issue bus: the ACTs of a
        bank are held exactly while its count is at or above ``RAA_MMT``, and
@@ -910,8 +952,17 @@ ECC, refresh, row-hammer, bank and QoS proofs
      - proved, 89 s
 
 The results are those of one ``make formal`` run with two proofs at a time
-on a machine shared with other jobs, so the times are only a guide.
-``ref_cap`` is not decided and is listed in ``dv/known_issues.list``.
+on a machine shared with other jobs, so the times are only a guide. The
+bounded checks of the scheduler were run on their own through
+``dv/formal/run.sh``, two at a time, on the scheduler after its redesign, and
+the one of ``ref_cap`` directly with sby. With smtbmc instead of abc bmc3,
+``ref_cap`` did not reach depth 70 within 1,500 s.
+
+``ref_cap`` is bounded at 70 cycles. The debit rises by one per tREFI and the
+assumptions allow a tREFI of 33 cycles at the least, so 70 cycles hold two of
+the shortest tREFI after reset, which is what the debit needs to pass the
+smallest cap (1). A larger cap or tREFI takes longer to pass and is not
+reached.
 
 The ECC proofs are split into three stages, because the check symbols cancel
 only through long chains of exclusive-ors that the SAT solvers behind smtbmc

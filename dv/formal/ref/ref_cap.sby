@@ -8,7 +8,7 @@ mode bmc
 depth 70
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang --no-implicit-memories -DSL_T_LONG_W=8 -DSL_REF_CAP_ENV -I. sl_ref.v ref_debit.sv --top sl_ref_fv

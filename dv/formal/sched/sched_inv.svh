@@ -360,10 +360,7 @@
           if (wq_live[gi] && wq_pending[gi] && older_pending) begin
             a_pred_set : assert (u_sched.u_wq.pred_valid_reg[gi]);
           end
-          // A write allocated in the cycle its predecessor issues its WR keeps a
-          // stale predecessor, so only one whose line still has an older pending
-          // write is tied to it
-          if (wq_valid[gi] && u_sched.u_wq.pred_valid_reg[gi] && older_pending) begin
+          if (wq_valid[gi] && u_sched.u_wq.pred_valid_reg[gi]) begin
             a_pred_entry :
             assert (wq_live[wq_pred[gi]] && wq_pending[wq_pred[gi]] && wq_pred[gi] != gi &&
                     wq_age[gi*WN+wq_pred[gi]] && wq_line[wq_pred[gi]] == wq_line[gi]);

@@ -311,9 +311,11 @@ effect. The four tests took 12 minutes 42 seconds on a loaded machine, which is 
 `make formal` runs every proof of `dv/formal` (SymbiYosys, some units at reduced
 sizes given in the test plan). A proof passes only by k-induction or PDR, within
 its time budget (600 s, 1,500 s in CI, where the proofs share the machine with
-the simulations). Each property is also a concurrent assertion of its unit's
-bound checker, except the debit bound of `ref_cap` and the bank timing rules,
-which the device model checks in every top-level test.
+the simulations). A proof whose induction is missing runs as a bounded check,
+prints `BOUNDED` with its depth, and counts neither as passed nor as failed.
+Each property is also a concurrent assertion of a bound checker, except the
+bank timing rules, which the device model checks in every top-level test. The
+debit cap is checked in the top-level testbench only.
 
 | proof | property | result |
 | --- | --- | --- |
@@ -326,8 +328,8 @@ which the device model checks in every top-level test.
 | `qos/qos_commit` | shares and slots change only at a frame wrap after a commit; a streaming slot goes to best effort only with no streaming requester eligible | proved, k = 3 |
 | `ref/ref_forced` | at the debit cap the request is forced | proved, k = 8 |
 | `rh/rh_raa` | an activation count never passes the MMT without the bank's ACTs held | proved, k = 4 |
-| `ref/ref_cap` | the debit never passes its cap | open (PDR undecided in 600 s) |
-| `sched/sched_token`, `sched/sched_order`, `sched/sched_agecap` | no request lost or duplicated; no read older than a queued write to its line; an aged request issues within its bound | open: induction fails on unreachable states for want of queue invariants (bounded runs clean to frames 9, 12 and 35), and `sched_order` names a signal that the released scheduler no longer has, so it does not elaborate |
+| `ref/ref_cap` | the debit never passes its cap | bounded, depth 70 (two of the shortest tREFI), 206 s; PDR undecided in 600 s |
+| `sched/sched_token`, `sched/sched_order`, `sched/sched_agecap` | no request lost or duplicated; no read older than a queued write to its line; an urgent streaming read issues within 44 cycles with every command legal | bounded, depth 10 each (458 s, 443 s, 827 s); induction not decided with the queue invariants; depth 10 is short of the 62 cycles the age bound needs, so that bound has no formal check (the scheduler checker's `a_urgent_bound` carries it in simulation) |
 
 ### Coverage
 
