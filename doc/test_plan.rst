@@ -940,7 +940,7 @@ ECC, refresh, row-hammer, bank and QoS proofs
      - 8-bit timers
      - abc bmc3 (abc pdr undecided in 600 s)
      - depth 70, two of the shortest tREFI
-     - bounded, no counterexample, 206 s (known issue)
+     - bounded, no counterexample, 36 s (known issue)
    * - ``rh/rh_raa``
      - Against a shadow count per bank kept from the issue bus: the ACTs of a
        bank are held exactly while its count is at or above ``RAA_MMT``, and
@@ -955,7 +955,7 @@ The results are those of one ``make formal`` run with two proofs at a time
 on a machine shared with other jobs, so the times are only a guide. The
 bounded checks of the scheduler were run on their own through
 ``dv/formal/run.sh``, two at a time, on the scheduler after its redesign, and
-the one of ``ref_cap`` directly with sby. With smtbmc instead of abc bmc3,
+the one of ``ref_cap`` alone. With smtbmc instead of abc bmc3,
 ``ref_cap`` did not reach depth 70 within 1,500 s.
 
 ``ref_cap`` is bounded at 70 cycles. The debit rises by one per tREFI and the
