@@ -1,6 +1,6 @@
-// Age cap in the scheduler: a streaming read past its age cap issues its RD
-// within the bound left after the age cap in the worst case of the
-// specification, less the forced refresh and victim refresh terms
+// Age cap in the scheduler: an urgent streaming read issues its RD within the
+// terms of the worst case of the specification that follow the urgency, less
+// the forced refresh, victim refresh and maintenance hand-over terms
 //
 // Commands are always legal here, so the timing of the DRAM is not part of
 // the proof, and there is no refresh, RFM, victim refresh, row-hammer hold or
@@ -8,14 +8,16 @@
 
 `include "sl_defs.vh"
 
-module sched_agecap (
+module sched_agecap #(
+    parameter integer BOUND = 44
+) (
     `include "sched_ports.svh"
 );
 
   `include "sched_env.svh"
+  `include "sched_inv.svh"
 
-  // Drain 24 + write recovery and precharge 25 + RCD 6 cycles
-  localparam BOUND = 55;
+  // BOUND comes from the .sby, so that it can follow the latency table
   localparam WAIT_W = 7;
 
   always @(*) begin
