@@ -91,12 +91,13 @@ Top-level tests
        drain of writes to new rows of X is at work when a streaming read to
        another new row of X arrives, and the third write of the drain opens an
        aggressor row that reads have brought to one ACT short of
-       ``MG_THRESH`` 16. 48 trials step the read across the tick and the
-       writes' lead across the age cap. Each prints its latency beside the
-       table's total and the WRs, row openings, REFsb, RFMsb and victim ACTs
-       on X between the read's AR and its RD. Every latency must be at most
-       192 cycles, and at least one trial must have a write's row opening, the
-       REFsb and the victim pair in front of the read
+       ``MG_THRESH`` 16. Of 48 trials, half make the aggressor just after
+       the read's AR and half just before it, and all step the read across
+       the tick. Each prints its latency beside the table's total and the
+       WRs, row openings, REFsb, RFMsb and victim ACTs on X between the
+       read's AR and its RD. Every latency must be at most 192 cycles, and at
+       least one trial must have a write's row opening, the REFsb and the
+       victim pair in front of the read
    * - ``top_util_seq``, ``top_util_mix``
      - data-bus utilization for sequential streaming reads and a 2:1 random mix
    * - ``top_share``, ``top_share_one_sc``

@@ -415,8 +415,16 @@ endtask
 // The reads go through ports 0 and 5 one at a time, so nothing else is queued for bank X.
 // DEBIT_CAP 1 with PULLIN 0 forces the REFsb round at every tick, whose DFI cycle the idle round
 // shows. Bank X has bank address 0, whose REFsb opens the round and is forced at the tick itself.
-// MG_THRESH 16 lets a few dozen ACTs call a victim refresh. Trials step the read's AR across the
-// tick and the writes' lead across the read's age cap, one trial every two intervals.
+// MG_THRESH 16 lets a few dozen ACTs call a victim refresh, one trial every two intervals.
+//
+// The drain opens a row of X every 31 to 35 cycles from 18 cycles after the writes, so the
+// aggressor's ACT (the third) comes about 84 cycles after them. A victim row of X does not start
+// while the urgent read waits, so the aggressor has to be made shortly before the urgency. Leads
+// of 68 and 72 make it 16 and 12 cycles after the AR, which puts the row-opening write, its
+// recovery and the first victim row in front of the read. Leads of 109 and 112 make it 25 and 28
+// cycles before the AR, so that both victim rows fall after it. The tick comes 36 (first pair of
+// leads) or 42 cycles after the aggressor's ACT and is stepped by 3 cycles, to place the forced
+// REFsb behind the victim rows and ahead of the read's ACT.
 task automatic test_stream_worst_bank();
   int refi = tim_value[6][15:0];
   int rank = 0;
@@ -429,6 +437,10 @@ task automatic test_stream_worst_bank();
   int worst = 0;
   int full_cases = 0;
   int worst_full = 0;
+  int pair_cases = 0;
+  int write_cases = 0;
+  int lead[4] = '{68, 72, 109, 112};
+  int tick_after_ar[4] = '{52, 48, 17, 14};
   longint idle_ref[4];
   longint first_tick;
   void'($value$plusargs("TRIALS=%d", trials));
@@ -445,8 +457,8 @@ task automatic test_stream_worst_bank();
 
   for (int n = 0; n < trials; n++) begin
     longint tick = first_tick + refi * (2 * n + 3);
-    longint at = tick - 50 + 4 * (n / 4);
-    int write_lead = 40 + 10 * (n % 4);
+    int write_lead = lead[n % 4];
+    longint at = tick - tick_after_ar[n % 4] - 3 * (n / 4);
     stream_trial_t result;
     wait_until(tick - 2 * refi + 400);
     hammer_to_threshold(rank, bg, ba, aggressor, threshold);
@@ -463,6 +475,8 @@ task automatic test_stream_worst_bank();
     check(result.latency >= 0 && result.latency <= 192, $sformatf(
           "trial %0d: streaming latency %0d cycles exceeds 192", n, result.latency));
     if (result.latency > worst) worst = result.latency;
+    if (result.refsb > 0 && result.victim_acts >= 2) pair_cases++;
+    if (result.row_writes > 0 && result.refsb > 0 && result.victim_acts > 0) write_cases++;
     if (result.row_writes > 0 && result.refsb > 0 && result.victim_acts >= 2) begin
       full_cases++;
       if (result.latency > worst_full) worst_full = result.latency;
@@ -474,6 +488,9 @@ task automatic test_stream_worst_bank();
   $display(
       "[tb] worst streaming latency %0d cycles against the table's %0d (limit 192); %0d of %0d trials had a write opening a row of X, a REFsb and a victim pair in front, worst of them %0d",
       worst, stream_table_sum(), full_cases, trials, worst_full);
+  $display(
+      "[tb] %0d trials had the REFsb and the victim pair in front, %0d a write opening a row of X, the REFsb and one victim row",
+      pair_cases, write_cases);
   check(full_cases > 0,
         "no trial put a write opening a row of X, a REFsb and a victim pair in front of the read");
   report_maintenance();
