@@ -2008,8 +2008,10 @@ free within these rules, and a testbench must not depend on more:
   from the third cycle of urgency, so a command picked before can still
   issue in the first two. One ACT per pending victim refresh of X may go to
   the aggressor row of X, and it is given to an urgent read (see
-  `Frequent-row tracker`_). Until that pass is used, a victim refresh of X
-  does not start while an urgent read waits on X, unless a retry waits.
+  `Frequent-row tracker`_). Until that pass is used, no victim row of X
+  starts while an urgent read waits on X, unless a retry waits. Each victim
+  row is a request of its own, so the second row of a pair whose first row
+  was done before the urgency waits as well.
   After it, an urgent read to the aggressor row is held again and the victim
   refresh of X is handed over before those of other banks. The ACT of an
   urgent read goes ahead of a maintenance PRE to another bank.
@@ -3348,9 +3350,11 @@ Maintenance cannot stack beyond that for these reasons:
   refresh, so the victim refreshes of other banks do not stand in front of
   it. A second urgent read held after that pass is used waits for the pair
   of X, which is handed over first (see the list of cases below);
-* a victim refresh of X does not start while the urgent read waits, so only
-  a pair that started before the urgency blocks X, and a second aggressor of
-  X that triggers when that pair is done waits for the read's RD.
+* no victim row of X starts while the urgent read waits, so only the victim
+  row in progress when the read becomes urgent blocks X, and a second
+  aggressor of X that triggers later waits for the read's RD. The table
+  counts a whole pair (``2 x RC``) for this term, which bounds the single row
+  (``RC``) that the rule leaves in front of the read.
 
 Maintenance of other banks can run while the read waits, but it does not
 delay it. A victim refresh of another bank in progress when the forced REFsb

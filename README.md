@@ -1,6 +1,6 @@
 # Slamet-DDRC
 
-Release 1.0.
+Release 1.1.
 
 Slamet-DDRC is a six-port DDR5-3200 RDIMM memory controller for one channel of two
 40-bit subchannels, written in Verilog-2005 with SystemVerilog checkers bound to it.
@@ -67,19 +67,30 @@ projection data while a write-back port and a host port share the same DIMMs.
 - One channel arbiter with a repeating slot frame for the streaming class, weighted
   round robin for best effort, token buckets, per-port queue limits, guaranteed
   entries and a best-effort read cap, all changed through a commit at a frame wrap.
+  A round is held (for at most 1,023 cycles, and never while a streaming port is
+  eligible) for a port with credit that waits at its own queue limit, and unused
+  credit of up to two weights is carried into the next round, so the weights alone
+  set the shares.
 - Per-subchannel FR-FCFS scheduler with a 64-entry read queue and a 32-entry write
   queue, a two-stage pick that starts from registered per-entry row and class state,
   read/write batching with watermarks, a write age cap, separate streaming and
   best-effort age caps, same-line forwarding, coalescing, read-modify-write of
   partial lines with poison, and one retry of an uncorrectable read that holds other
-  traffic only while it can itself issue.
+  traffic only while it can itself issue. A streaming read past its age cap is
+  urgent: it ends a write drain at once, keeps writes and other reads off its bank,
+  defers its bank's victim refresh and may pass an aggressor hold once per pending
+  victim refresh. A drain counts only the writes that can go on, so one whose writes
+  wait on maintenance ends at once, and once a write past its age cap has seen no WR
+  for another `WR_CAP` cycles, the next drain issues one WR before an urgent read
+  can end it.
 - Per-bank and per-rank timers for the whole DDR5 timing set, every value a CSR in
   controller cycles.
 - x4 chipkill Reed-Solomon code over GF(2^8), eight codewords per line with 8 data,
   2 check and 5 virtual address symbols; any single failed device is corrected and
   an error located on an address symbol is reported as a misaddressed access.
 - Refresh per rank with a signed debit: REFab pulled in inside the window that a
-  `frame_sync` edge opens (only when it ends before the window closes), postponable
+  `frame_sync` edge opens (asked for only while its tRFC1 ends inside the window for
+  every latency of the issue path), postponable
   same-bank refresh rounds inside a frame that wait for queued streaming reads (not
   for best-effort row hits), forced refresh at the debit cap, an all-bank mode, and
   self-refresh entry and exit.
