@@ -1,14 +1,21 @@
-# Bounded check (induction open, see the known issues). Sizes: read queue 8 (SL_RQ_DEPTH 8), write queue 4 (SL_WQ_DEPTH 4), tag 4 bits, lines on 2 banks x 2 rows x 2 columns, maintenance tied off, reset configuration, every command legal
+# Bounded check (induction open, see the known issues). Sizes: read queue 8 (SL_RQ_DEPTH 8), write queue 4 (SL_WQ_DEPTH 4), tag 4 bits, lines on 2 banks x 2 rows x 2 columns, maintenance tied off, every command legal, STREAM_CAP 0 and the smallest timing values. The 10-cycle bound can first fail at 15 cycles.
+# memory_map and techmap let abc take the model, and setundef covers the x bits of variable part-selects.
+# The smtbmc replay of an abc trace stops on the mapped decode queue (memory not found), so it is off; a counterexample still ends the run in FAIL.
 [options]
 mode bmc
-depth 10
+depth 17
+aigsmt none
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
-read_slang -DSL_RQ_DEPTH=8 -DSL_RQ_IDX_W=3 -DSL_RQ_CNT_W=4 -DSL_WQ_DEPTH=4 -DSL_WQ_IDX_W=2 -DSL_WQ_CNT_W=3 -DSL_TAG_W=4 -DSL_TAG_RMW=3 -I. sl_lowest_one.v sl_sched.v sl_sched_age_pick.v sl_sched_maint.v sl_sched_pick.v sl_sched_rq.v sl_sched_rtn.v sl_sched_wbuf.v sl_sched_wq.v sl_ram_1r1w.v sched_agecap.sv --top sched_agecap -G BOUND=44
+read_slang -DSL_RQ_DEPTH=8 -DSL_RQ_IDX_W=3 -DSL_RQ_CNT_W=4 -DSL_WQ_DEPTH=4 -DSL_WQ_IDX_W=2 -DSL_WQ_CNT_W=3 -DSL_TAG_W=4 -DSL_TAG_RMW=3 -I. sl_lowest_one.v sl_sched.v sl_sched_age_pick.v sl_sched_maint.v sl_sched_pick.v sl_sched_rq.v sl_sched_rtn.v sl_sched_wbuf.v sl_sched_wq.v sl_ram_1r1w.v sched_agecap.sv --top sched_agecap
 prep -top sched_agecap
+flatten
+memory_map -formal
+techmap
+opt -fast
 setundef -anyseq
 
 [files]

@@ -330,7 +330,8 @@ debit cap is checked in the top-level testbench only.
 | `ref/ref_forced` | at the debit cap the request is forced | proved, k = 8 |
 | `rh/rh_raa` | an activation count never passes the MMT without the bank's ACTs held | proved, k = 4 |
 | `ref/ref_cap` | the debit never passes its cap | bounded, depth 70 (two of the shortest tREFI), 36 s; PDR undecided in 600 s |
-| `sched/sched_token`, `sched/sched_order`, `sched/sched_agecap` | no request lost or duplicated; no read older than a queued write to its line; an urgent streaming read issues within 44 cycles with every command legal | bounded, depth 10 each (458 s, 443 s, 827 s); induction not decided with the queue invariants; depth 10 is short of the 62 cycles the age bound needs, so that bound has no formal check (the scheduler checker's `a_urgent_bound` carries it in simulation) |
+| `sched/sched_token`, `sched/sched_order` | no request lost or duplicated; no read older than a queued write to its line | bounded, depth 10 each (458 s, 443 s); induction not decided with the queue invariants |
+| `sched/sched_agecap` | an urgent streaming read issues within the table's terms from the urgency on, 10 cycles with every command legal, `STREAM_CAP` 0 and the smallest timing values | bounded, depth 17 (a counterexample needs 15), 846 s; induction not decided; the bound at the reset configuration is carried in simulation by the scheduler checker's `a_urgent_bound` |
 
 ### Coverage
 
