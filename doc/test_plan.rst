@@ -869,12 +869,18 @@ urgency, without the maintenance terms:
 
 A read turns urgent one cycle after it enters the queue (``STREAM_CAP + 1``),
 so the assertion can first fail 15 cycles into the check (reset, insert,
-entry, urgency and 11 counted cycles), and the check runs to depth 17, two cycles past it. The 846 s were
-measured with the proof runner of ``make formal`` (``FORMAL_ONLY`` set to
-``sched/sched_agecap``) on the loaded machine, as the time at which a run set to depth 20 had checked those 17
-cycles without a counterexample. Each further cycle took about five minutes
-more, which is why depth 17 is the one that stays within the time budget of
-CI. The
+entry, urgency and 11 counted cycles), and the check runs to depth 18, three cycles past it. It fails there. With
+the proof runner of ``make formal`` (``FORMAL_ONLY`` set to
+``sched/sched_agecap``) on the loaded machine, abc bmc3 found no
+counterexample in the first 17 cycles and a counterexample of 18 cycles on
+``a_aged_issue``, 962 s after the start of a run set to depth 20. In its
+trace two streaming reads to row 1 of bank 1 wait, urgent from the cycle
+after they enter the queue, while two merge reads of partial writes issue,
+with two PREs and two ACTs, and the followed read's RD comes after 11
+counted cycles. Whether this breaks the bank rules for urgent reads under
+`Command choice` or is a case the specification leaves out was not traced,
+so the check is listed as a known issue.
+The
 environment keeps to the cases that the table counts. The streaming reads to
 a bank all read one row (a symbolic one), and at most three streaming reads
 wait for their RD at a time, so no more than two older urgent reads stand in
@@ -973,8 +979,8 @@ holds with the DRAM timing and maintenance of a simulation.
        streaming reads and at most three streaming reads waiting.
      - read queue 8, write queue 4, tag 4 bits
      - abc bmc3
-     - depth 17, two cycles past the 15 a counterexample needs
-     - bounded, no counterexample, 846 s (known issue)
+     - depth 18, three cycles past the 15 a counterexample needs
+     - counterexample at 18 cycles, 962 s (known issue)
 
 ECC, refresh, row-hammer, bank and QoS proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

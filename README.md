@@ -331,7 +331,7 @@ debit cap is checked in the top-level testbench only.
 | `rh/rh_raa` | an activation count never passes the MMT without the bank's ACTs held | proved, k = 4 |
 | `ref/ref_cap` | the debit never passes its cap | bounded, depth 70 (two of the shortest tREFI), 36 s; PDR undecided in 600 s |
 | `sched/sched_token`, `sched/sched_order` | no request lost or duplicated; no read older than a queued write to its line | bounded, depth 10 each (458 s, 443 s); induction not decided with the queue invariants |
-| `sched/sched_agecap` | an urgent streaming read issues within the table's terms from the urgency on, 10 cycles with every command legal, `STREAM_CAP` 0 and the smallest timing values | bounded, depth 17 (a counterexample needs 15), 846 s; induction not decided; the bound at the reset configuration is carried in simulation by the scheduler checker's `a_urgent_bound` |
+| `sched/sched_agecap` | an urgent streaming read issues within the table's terms from the urgency on, 10 cycles with every command legal, `STREAM_CAP` 0 and the smallest timing values | fails at depth 18 (a counterexample needs at least 15), 962 s, listed as a known issue: two merge reads of partial writes, two PREs and two ACTs go ahead of two waiting urgent reads; induction not decided; the bound at the reset configuration is carried in simulation by the scheduler checker's `a_urgent_bound` |
 
 ### Coverage
 
