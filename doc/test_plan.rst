@@ -869,8 +869,8 @@ urgency, without the maintenance terms:
 
 A read turns urgent one cycle after it enters the queue (``STREAM_CAP + 1``),
 so the assertion can first fail 15 cycles into the check (reset, insert,
-entry, urgency and 11 counted cycles), and the check runs to depth 18, three cycles past it. It fails there. With
-the proof runner of ``make formal`` (``FORMAL_ONLY`` set to
+entry, urgency and 11 counted cycles), and the check runs to depth 18,
+three cycles past it. It fails there. With the proof runner of ``make formal`` (``FORMAL_ONLY`` set to
 ``sched/sched_agecap``) on the loaded machine, abc bmc3 found no
 counterexample in the first 17 cycles and a counterexample of 18 cycles on
 ``a_aged_issue``, 962 s after the start of a run set to depth 20. In its
@@ -880,8 +880,8 @@ with two PREs and two ACTs, and the followed read's RD comes after 11
 counted cycles. Whether this breaks the bank rules for urgent reads under
 `Command choice` or is a case the specification leaves out was not traced,
 so the check is listed as a known issue.
-The
-environment keeps to the cases that the table counts. The streaming reads to
+
+The environment keeps to the cases that the table counts. The streaming reads to
 a bank all read one row (a symbolic one), and at most three streaming reads
 wait for their RD at a time, so no more than two older urgent reads stand in
 front. Without these two assumptions the check found a counterexample of 16
