@@ -11,9 +11,9 @@ saturating and soak tests of the release. Rows 23 to 30 came from a trace of
 the worst streaming requests of ``top_stream_latency`` seeds 2 and 3, with the
 host and write-back ports saturating, and from recomputing the worst case for
 that load. Rows 31 to 39 came from a review of the revised rules and table by a
-reviewer who had no part in them, row 40 from a soak seed, and row 41 from a
-trace of the urgent-read bound that fired in ``top_stream_latency`` seed 4. The
-specification gives the resulting rules in full.
+reviewer who had no part in them, row 40 from a soak seed, row 41 from a
+trace of the urgent-read bound that fired in ``top_stream_latency`` seed 4, and
+row 42 from synthesis. The specification gives the resulting rules in full.
 
 .. list-table::
    :header-rows: 1
@@ -431,7 +431,7 @@ specification gives the resulting rules in full.
        and the return crossbar (1): 194 cycles.
      - medium
      - The ACT of an urgent read goes ahead of a maintenance PRE to another
-       bank, and the other three terms are in the table, which sums to 190.
+       bank, and the other three terms are in the table, which sums to 191.
      - ``top_stream_latency`` seeds 1 to 5
    * - 39
      - The cost of a retry in the list of cases outside the bound was given
@@ -479,6 +479,20 @@ specification gives the resulting rules in full.
      - None. ``top_stream_latency`` seed 4 reached it before the arbiter and
        refresh unit changes of rows 22 and 40 were merged, and with them it
        no longer does (worst 174 cycles)
+   * - 42
+     - Synthesis of the redesigned scheduler gave +47.7 ps before repair
+       against the +150 ps margin, on the path from the row pick's registered
+       group winner through the row slot into the bank timers' ACT
+       legality. The urgent ACT that goes ahead of a maintenance PRE made the
+       row slot's select (maintenance or queue) wait for the queue pick's
+       aggressor and bank checks.
+     - medium
+     - The maintenance PRE yields the row slot in the cycle after an urgent
+       ACT was held off by it, from a register, so the select again comes
+       from registered state. The ACT can wait one more cycle, a term of the
+       worst-case table (191 cycles).
+     - ``make syn``, the scheduler unit list, ``top_stream_latency`` seeds 1
+       to 10
 
 No fault was shown in the ECC detection figures, the utilization targets, the
 command-bus rate, or the 400 MHz timing of the Reed-Solomon locator, the CAM

@@ -378,7 +378,7 @@ reported as KNOWN without failing it.
 | --- | --- |
 | Streaming latency tests fail on the device model's aggressor rule | the specification now lets one ACT per pending victim refresh go to an aggressor row for an urgent streaming read, because victim refreshes of all banks run one at a time and a held read waited for those of up to six other banks (203 and 385 cycles on seeds 2 and 3 before the change). The device model of the testbench still flags every such ACT, so `top_stream_latency` and `_s2` to `_s5`, and `top_rh_rfm_ref_stack` and `_s2` (164 cycles), fail although their latency is within 192 cycles |
 | Scheduler urgent-read bound fired once on seed 4 | in subchannel 0 near cycle 30,220 an urgent streaming read waited 150 counted cycles against the checker's 136; the request's end-to-end latency stayed within 177 cycles. The event was not traced |
-| Streaming latency cases outside the worst-case table | the table (190 cycles, interface specification, Streaming latency) leaves out urgent reads to different rows of one bank, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, and a second urgent read to an aggressor row after the bank's single pass; each is listed there with its cost |
+| Streaming latency cases outside the worst-case table | the table (191 cycles, interface specification, Streaming latency) leaves out urgent reads to different rows of one bank, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, and a second urgent read to an aggressor row after the bank's single pass; each is listed there with its cost |
 | Four proofs are open | the three scheduler proofs fail their induction on unreachable states for want of queue invariants (bounded runs clean to frames 9, 12 and 35), and `ref_cap` is undecided by PDR within 600 s. They run in CI and are reported as KNOWN |
 | Coverage is measured only in part | the last complete figures come from 61 of the top-level tests and every unit bench, merged by hand, before the last scheduler and arbiter changes; 34 functional bins were not hit in that run, and `make coverage` over the whole list has not been run. CI runs the coverage build with eight tests and prints the figures without judging them |
 | The released scheduler has no layout and no equivalence proof | `sl_sched` was laid out and proved equal to its netlist on earlier RTL (see above); the netlist simulation also ran on earlier RTL. The whole block was not laid out, so the top's own logic is in no layout |
