@@ -85,15 +85,35 @@ def read_waivers(path):
     return waivers
 
 
+def read_part(path):
+    units = set()
+    bins = []
+    known = {unit for unit, _ in UNITS}
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            words = text.split("#")[0].split()
+            if not words:
+                continue
+            if words[0] == "units" and all(word in known for word in words[1:]):
+                units.update(words[1:])
+            elif words[0] == "bins":
+                bins += [re.compile(word) for word in words[1:]]
+            elif words[0] not in ("benches", "lists"):
+                sys.exit(f"{path}:{number}: expected lists, benches, units or bins")
+    if not units and not bins:
+        sys.exit(f"{path}: judges nothing")
+    return units, bins
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("coverage")
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--rtl", required=True, help="file list of the RTL")
     parser.add_argument("--detail", action="store_true", help="list every line and branch not hit")
-    parser.add_argument("--part", action="store_true",
-                        help="a part of the test list: report the figures, judge only the data")
+    parser.add_argument("--part", help="file naming the units and bins that a part of the run judges")
     args = parser.parse_args()
+    part_units, part_bins = read_part(args.part) if args.part else (None, None)
 
     # Units whose files hold no procedural block and no conditional have no points to count
     procedural = collections.defaultdict(bool)
@@ -164,21 +184,31 @@ def main():
         if not count:
             misses.append(f"branch {where}")
 
+    def judged_unit(unit):
+        return part_units is None or unit in part_units
+
+    def judged_bin(name):
+        return part_bins is None or any(pattern.fullmatch(name) for pattern in part_bins)
+
     print("Line and branch coverage of the RTL (waived points left out of the figures)")
     print(f"{'unit':14} {'lines':>13} {'%':>6} {'waived':>6}  {'branches':>13} {'%':>6} {'waived':>6}")
     for unit, _ in UNITS:
         total = totals.get(unit)
+        note = "" if judged_unit(unit) else "  not judged in this part"
         if total is None or total[0] + total[2] == 0:
             if procedural[unit]:
-                failed.append(f"no coverage points for unit {unit}")
-                print(f"{unit:14} no coverage points")
+                if judged_unit(unit):
+                    failed.append(f"no coverage points for unit {unit}")
+                print(f"{unit:14} no coverage points{note}")
             else:
                 print(f"{unit:14} no procedural code, nothing to count")
             continue
         line_pct = 100.0 * total[1] / total[0] if total[0] else 100.0
         branch_pct = 100.0 * total[4] / total[3] if total[3] else 100.0
         print(f"{unit:14} {total[1]:>6}/{total[0]:<6} {line_pct:6.1f} {total[2]:>6}  "
-              f"{total[4]:>6}/{total[3]:<6} {branch_pct:6.1f} {total[5]:>6}")
+              f"{total[4]:>6}/{total[3]:<6} {branch_pct:6.1f} {total[5]:>6}{note}")
+        if not judged_unit(unit):
+            continue
         if line_pct < LINE_TARGET:
             failed.append(f"{unit}: line coverage {line_pct:.1f}% below {LINE_TARGET}%")
         if branch_pct < BRANCH_TARGET:
@@ -188,18 +218,28 @@ def main():
     print("Functional coverage bins (count, waiver)")
     if not bins:
         failed.append("no functional coverage bins in the coverage file")
+    bin_totals = [0, 0, 0]
     for name, count in sorted(bins.items()):
         waiver = waivers.get(("bin", name))
-        note = ""
+        note = "" if judged_bin(name) else "  (not judged in this part)"
         if waiver:
             waiver[2] = True
             note = f"  waived: {waiver[0]}"
+            bin_totals[2] += 1
             if count:
                 failed.append(f"stale waiver, bin hit {count} times: bin {name}")
-        elif not count:
-            failed.append(f"bin not hit: {name}")
+        elif judged_bin(name):
+            bin_totals[0] += 1
+            bin_totals[1] += count > 0
+            if not count:
+                failed.append(f"bin not hit: {name}")
         print(f"{count:>10}  {name}{note}")
+    print(f"bins: {bin_totals[1]} of {bin_totals[0]} judged bins hit, {bin_totals[2]} waived, "
+          f"{len(bins)} in all")
+    if part_bins is not None and not any(judged_bin(name) for name in bins):
+        failed.append("no functional coverage bin matches the part's patterns")
 
+    # A waived point that was hit, or that no longer exists, fails in every run
     for (kind, where), (reason, number, used) in sorted(waivers.items(), key=lambda w: w[1][1]):
         if not used:
             failed.append(f"stale waiver, no such point: {kind} {where} (waiver line {number})")
@@ -208,13 +248,8 @@ def main():
         print()
         print("Not hit and not waived")
         for miss in misses:
-            print(f"  {miss}")
-
-    # Targets, bins and stale waivers are judged on the whole list only
-    if args.part:
-        failed = [message for message in failed if message.startswith("no ")]
-        print()
-        print("coverage of a part of the test list: targets, bins and waivers not judged")
+            unit = unit_of(miss.split()[1].split(":")[0])
+            print(f"  {miss}{'' if judged_unit(unit) else '  (not judged in this part)'}")
 
     print()
     if failed:
@@ -223,7 +258,8 @@ def main():
         print(f"coverage: {len(failed)} failures")
         return 1
     if args.part:
-        print("coverage: data complete, figures not judged")
+        print(f"coverage: every unit of the part at target, every bin of the part hit or waived "
+              f"({len(part_units)} units)")
     else:
         print("coverage: every unit at target, every bin hit or waived")
     return 0
