@@ -1,18 +1,30 @@
 #!/usr/bin/env bash
-# Line, branch and functional coverage of the RTL over the top-level tests.
+# Line, branch and functional coverage of the RTL over the top-level tests and unit benches.
 #
 # Usage: dv/coverage/run.sh [LIST...]   (from the repository root; default dv/tests/top.list)
 # COVERAGE_OUT names the build folder (default build/coverage), JOBS the parallel tests,
 # VERILATOR_JOBS the C++ compile jobs. COVERAGE_SKIP_BUILD=1 reuses the last build.
 # COVERAGE_UNITS names the unit benches (dv/unit/NAME) that are built and run as well, for
-# the lines that the top level cannot reach. COVERAGE_PART=1 marks a part of the list: the
-# figures are printed, but the targets, bins and waivers are judged on the whole list only.
+# the lines that the top level cannot reach. COVERAGE_PART=FILE runs a part of the whole:
+# the file names its lists, its benches, and the units and bins that the part judges.
 set -u
 out=${COVERAGE_OUT:-build/coverage}
 # The coverage build runs several times slower than the normal one
 export TEST_TIMEOUT=${TEST_TIMEOUT:-3600}
+# Compiled at -O1, which takes about twice as long as -O0 to compile and runs every test
+# several times faster
+export VERILATOR_OPT=${VERILATOR_OPT:--O1}
 lists=("$@")
 [ ${#lists[@]} -eq 0 ] && lists=(dv/tests/top.list)
+units=${COVERAGE_UNITS-}
+part=()
+if [ -n "${COVERAGE_PART:-}" ]; then
+  [ -f "$COVERAGE_PART" ] || { echo "no part file $COVERAGE_PART"; exit 1; }
+  read -r -a lists <<< "$(awk '$1 == "lists" {$1 = ""; print}' "$COVERAGE_PART")"
+  units=$(awk '$1 == "benches" {$1 = ""; print}' "$COVERAGE_PART")
+  part=(--part "$COVERAGE_PART")
+  [ ${#lists[@]} -gt 0 ] || { echo "no test list in $COVERAGE_PART"; exit 1; }
+fi
 start=$(date +%s)
 
 if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
@@ -21,7 +33,6 @@ if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
 fi
 
 # Unit benches, each on a build of its own
-units=${COVERAGE_UNITS-}
 for unit in $units; do
   if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
     VERILATOR_OUT="$out/unit_$unit" VERILATOR_FILES="dv/unit/$unit/files.f" \
@@ -31,9 +42,11 @@ for unit in $units; do
 done
 built=$(date +%s)
 
-# One coverage file per test
+# One coverage file per test, and the wall time of each
 rm -rf "$out/dat"
 mkdir -p "$out/dat"
+export COVERAGE_TIMES="$out/times.txt"
+rm -f "$COVERAGE_TIMES"
 VERILATOR_OUT="$out" COVERAGE_DAT="$out/dat" SIM="bash dv/coverage/sim.sh" TEST_OUT="$out/test" \
   bash dv/run_tests.sh "${lists[@]}"
 tests_status=$?
@@ -59,11 +72,14 @@ verilator_coverage --write "$out/merged.dat" "$out"/dat/*.dat > "$out/merge.log"
 rm -rf "$out/annotated"
 verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" > /dev/null 2>&1
 
-part=""
-[ "${COVERAGE_PART:-0}" = 1 ] && part=--part
 python3 dv/coverage/report.py "$out/merged.dat" --waivers dv/coverage/waivers.txt --rtl rtl/sl_ddrc.f \
-  --detail $part > "$out/report.txt"
+  --detail "${part[@]}" > "$out/report.txt"
 report_status=$?
 cat "$out/report.txt"
+
+echo
+echo "slowest tests (s)"
+sort -k2 -n -r "$COVERAGE_TIMES" | head -n 10 | awk '{printf "%8d  %s\n", $2, $1}'
+awk '{sum += $2} END {printf "%8d  sum over %d tests\n", sum, NR}' "$COVERAGE_TIMES"
 echo "coverage wall time: $((built - start)) s build, $((ran - built)) s tests, $(($(date +%s) - ran)) s merge and report"
 [ $tests_status -eq 0 ] && [ $report_status -eq 0 ]

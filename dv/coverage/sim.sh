@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Runs one test on the coverage build and keeps its coverage file, named after the test's
-# plusargs and seed, in COVERAGE_DAT.
+# plusargs and seed, in COVERAGE_DAT. With COVERAGE_TIMES set, the test's wall time in seconds
+# is added to that file.
 set -u
 name=""
 seed=1
@@ -15,4 +16,8 @@ for arg in "$@"; do
   previous=$arg
 done
 name=$(echo "${top}_s${seed}${name}" | tr -c 'A-Za-z0-9_=\n' '_' | tr '=' '_')
-exec bash dv/verilator/run.sh "$@" +verilator+coverage+file+"${COVERAGE_DAT:?}/${name}.dat"
+start=$(date +%s)
+bash dv/verilator/run.sh "$@" +verilator+coverage+file+"${COVERAGE_DAT:?}/${name}.dat"
+status=$?
+[ -n "${COVERAGE_TIMES:-}" ] && echo "$name $(($(date +%s) - start))" >> "$COVERAGE_TIMES"
+exit $status
