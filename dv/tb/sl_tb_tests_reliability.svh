@@ -1212,12 +1212,17 @@ task automatic test_scrub_write_after_scrub_decode();
   check(coalesced + behind > 0, "no host write arrived after a scrub decode");
 endtask
 
+// The stop flag of the host writers is a module variable. Verilator gives a process forked with
+// join_none its own copy of the task's automatic variables, so a local flag never stopped them
+// there and they kept reading while the registers were compared.
+bit scrub_host_running = 0;
+
 // A failed device, the scrubber running, and host writes to the lines it is reading
 task automatic test_scrub_host_writes();
   int interval = 6;
   int from;
   longint start;
-  bit running = 1;
+  int submitted;
   int near = 0;
   sl_tb_burst host_writes[$];
   use_scrub_map();
@@ -1234,11 +1239,12 @@ task automatic test_scrub_host_writes();
   from = ras_columns.size();
   scrub_start(interval);
   start = cycle;
+  scrub_host_running = 1;
   fork
     for (int q = 0; q < 2; q++)
     fork
       automatic int port = 4 + q;
-      while (running) begin
+      while (scrub_host_running) begin
         int index = (cycle - start) / interval + $urandom_range(6, 0) - 2;
         sl_tb_burst b;
         while (port_outstanding(port) >= 4) @(posedge clk);
@@ -1262,8 +1268,9 @@ task automatic test_scrub_host_writes();
     join_none
   join
   repeat (interval * 3000) @(posedge clk);
-  running = 0;
+  scrub_host_running = 0;
   wait_idle();
+  submitted = host_writes.size();
   scrub_stop();
   wait_dram_idle();
   ras_settle();
@@ -1286,6 +1293,8 @@ task automatic test_scrub_host_writes();
            host_writes.size(), near);
   check(near > 0, "no host write met a scrub read of its line");
   check_ras_registers("scrub with host writes");
+  check(host_writes.size() == submitted, $sformatf(
+        "%0d host writes submitted after the writers were stopped", host_writes.size() - submitted));
 
   // Every line read back through the failed device
   fork
