@@ -67,7 +67,7 @@ Top-level tests
    * - ``top_reset_*``
      - reset in mid-traffic, then an AXI write, an AXI read and an APB read in
        the first cycle after reset
-   * - ``top_stream_latency``, ``top_stream_latency_s2`` to ``_s5``
+   * - ``top_stream_latency``, ``top_stream_latency_s2`` to ``_s10``
      - AR-to-first-R latency of every streaming burst under the load of the
        requirements (four streaming ports at 60% of peak, the host and
        write-back ports saturating with 50% row misses), with refresh and
@@ -82,12 +82,30 @@ Top-level tests
        90%. The REFab, REFsb, RFMsb and victim refreshes seen on the DFI and
        the forced refreshes served (counted by the refresh units' bound
        checkers) are printed, and the test fails if any of them is missing.
-       The slowest bursts are printed with their AR cycle
+       The slowest bursts are printed with their AR cycle, and so is the
+       number of ACTs of urgent streaming reads that passed an aggressor hold
+   * - ``top_stream_worst_bank``
+     - the worst case of the streaming latency table built on one bank X
+       (bank address 0, whose REFsb opens the forced round): with
+       ``DEBIT_CAP`` 1 and ``PULLIN`` 0 the REFsb is forced at every tick, a
+       drain of writes to new rows of X is at work when a streaming read to
+       another new row of X arrives, and the third write of the drain opens an
+       aggressor row that reads have brought to one ACT short of
+       ``MG_THRESH`` 16. 48 trials step the read across the tick and the
+       writes' lead across the age cap. Each prints its latency beside the
+       table's total and the WRs, row openings, REFsb, RFMsb and victim ACTs
+       on X between the read's AR and its RD. Every latency must be at most
+       192 cycles, and at least one trial must have a write's row opening, the
+       REFsb and the victim pair in front of the read
    * - ``top_util_seq``, ``top_util_mix``
      - data-bus utilization for sequential streaming reads and a 2:1 random mix
    * - ``top_share``, ``top_share_one_sc``
-     - delivered shares over every 20,000-cycle window, also with one port
-       confined to one subchannel
+     - six saturated reading ports with weights 8, 8, 4, 4, 4, 4: every
+       port's delivered bytes within 5% of its share over every 20,000-cycle
+       window, with windows taken every 1,000 cycles over 100,000 cycles, also
+       with port 0 confined to subchannel 0 (bucket rates summing to 192).
+       Each port must have an address waiting in at least 90% of the
+       measured cycles
    * - ``top_share_mix``
      - six saturated best-effort ports, four reading, the write-back port
        writing and the host port mixing reads and writes. Read limits are
@@ -95,13 +113,16 @@ Top-level tests
        bucket rates sum to 96 (0.375 lines per cycle) in proportion to the
        weights 8, 8, 4, 4, 4, 4, and ``WR_HIGH`` is 8. Every port's read and
        written bytes stay within 5% of its share over each 20,000-cycle
-       window, with windows taken every 1,000 cycles over 100,000 cycles
+       window, with windows taken every 1,000 cycles over 100,000 cycles, and
+       each port has an address waiting in at least 90% of those cycles. The
+       share tests below measure the same way
    * - ``top_share_mix_weights``, ``top_share_mix_weights_one_sc``
      - the load of ``top_share_mix`` with every bucket at ``RATE`` 256, so
        that the weights and queue limits alone set the shares, held to the
        same 5% over the same windows; in the second test reader port 0 sends
        all of its lines to subchannel 0. The lowest and highest share of every
-       port are printed
+       port are printed, and every port's ``RATE`` must be above the most
+       lines per cycle that the port got in any window
    * - ``top_share_commit``
      - the same load, with new weights (4, 4, 8, 8, 4, 4) committed in the
        middle of the run. Windows that end before the ``QOS_COMMIT`` write are
@@ -271,6 +292,22 @@ faults directly into the device models.
        about to reach, with every later read and a read-back of the whole
        range checked by the model. ``SCRUB_WB_DROPS`` is printed, not
        predicted, because it depends on the grant order
+   * - ``top_scrub_wb_queue_full``
+     - the scrub write-back's margin of free write-queue entries. A killed
+       device on each subchannel makes every scrub read correct, the
+       scrubber offers a read every second cycle over row 0 of rank 0, four
+       ports write full lines to rows 1 to 63 and two ports read there, with
+       ``WR_HIGH`` 32, ``WR_LOW`` 28, ``WR_CAP`` 4,095 and no write-queue
+       guarantee for the reading ports, so both write queues sit at their
+       limit. A watcher bound to each scheduler counts the cycles at 32 and
+       the cycles with fewer than three free entries, and the test fails if
+       either queue is never full. Every WR to row 0 is then a write-back.
+       Each scrubbed line must be read once and end either written back once
+       after its read or counted, so ``SCRUB_WB_DROPS`` must equal the lines
+       read and not written, and both outcomes must occur. The scheduler
+       checker's bound on the queue count catches an overflow, and a read-back
+       of every scrubbed and every host-written line through the killed
+       devices is checked by the model
 
 Refresh and row-hammer tests
 ----------------------------
@@ -291,13 +328,17 @@ a sixteen-entry frequent-row table per bank as the specification describes
 them, fed with the ACTs on the DFI and emptied every ``REFW_MULT x REFI``
 enabled cycles. It fails an ACT to a bank whose count is at ``RAA_MMT`` (victim
 ACTs excepted), an RFMsb whose banks are all below ``RAA_IMT``, an ACT to an
-aggressor row before both of its victims have been activated and precharged,
-and a victim refresh that the tables do not expect. A victim refresh is seen
+aggressor row before both of its victims have been activated and precharged
+(except one ACT per pending victim refresh of the bank, for which a streaming
+read to that row must be outstanding and accepted at least ``6 + STREAM_CAP``
+cycles earlier, so that it can be urgent), and a victim refresh that the
+tables do not expect. A victim refresh is seen
 as an ACT and a PRE with no column command between them, on the rows next to
 the expected aggressor. The model also counts the neighbour activations of
 every row since its last refresh or activation, and fails when one passes
 ``2N/17 + 2M`` (N the ACTs to the bank since reset, M the programmed
-``MG_THRESH``) plus ``2(M - 1)`` for each table clear. An RFM refreshes no row
+``MG_THRESH``) plus ``2(M - 1)`` for each table clear, and plus 2 once an
+urgent read has passed an aggressor hold of the bank. An RFM refreshes no row
 in the model, so this bound rests on the tables alone.
 
 Each test prints the REFab, REFsb, RFMsb and victim refreshes that the device
@@ -324,6 +365,19 @@ ACTs.
        on every bank address of both ranks holding the postponable refresh
        back so that the debit sits at the cap: REFab in the long windows and
        none in the short ones
+   * - ``top_ref_fit_pullin``
+     - an idle controller with windows opened half an interval after each
+       tick, of ``RFC1 - 2`` to ``RFC1 + 10`` cycles, so that the close falls
+       on every cycle of the issue path of the pulled-in REFab of each rank.
+       No REFab below ``RFC1 + 4``, one with zero cycles to spare at
+       ``RFC1 + 4`` (DFI cycle k + 7), none one cycle short of that, and every
+       REFab ends by the close
+   * - ``top_ref_fit_forced``
+     - ``DEBIT_CAP`` 1 and ``PULLIN`` 0, with windows of 300 cycles whose
+       close lands from four cycles before to eight cycles after the end of a
+       REFab issued at the tick: a forced REFab with zero cycles to spare when
+       the close is exactly at its end, and the forced REFsb round of the rank
+       in its place when the window is one to four cycles short
    * - ``top_ref_window``
      - ten intervals without a window under streaming reads on every bank
        address (REFsb only, forced at the cap), an edge inside a window after
@@ -406,7 +460,11 @@ The testbench ``dv/unit/sched/tb_sl_sched.sv`` drives one ``sl_sched`` alone.
 It keeps its own bank timers and legality vectors, a DRAM with an abstracted
 decoder that can return CE, UE or MISADDR per read, and a reference memory in
 admission order that predicts every returned line and response. The bound
-checker runs in every test. Each test is in ``dv/unit/sched/tests.list``.
+checker runs in every test, including its urgent-read assertions: the oldest
+urgent streaming read issues its RD within 136 counted cycles of its urgency
+(the table's terms after the urgency at reset values), and from the third
+cycle of urgency its bank sees no command of a write and none of a read that
+is neither urgent nor a retry. Each test is in ``dv/unit/sched/tests.list``.
 
 .. list-table::
    :header-rows: 1
@@ -454,6 +512,50 @@ checker runs in every test. Each test is in ``dv/unit/sched/tests.list``.
        dropped by a host write to its line inserted while it waits
    * - ``sched_util_seq``, ``sched_util_mix``
      - data-bus utilization with full queues (printed)
+   * - ``sched_drain_urgent``
+     - a drain with about half of its 24 writes issued, several at row misses
+       on bank X, ended by a streaming read to X that becomes urgent
+       (``WR_MIN_BURST`` above the writes left): no WR from the third cycle of
+       urgency to the read's RD, the RD within ``WR + RP + RCD + 9`` cycles of
+       the urgency, and reads to lines written in the drain, before and after
+       their WR, return the new data
+   * - ``sched_drain_blocked``
+     - a drain whose writes all wait on a forced REFsb and its tRFCsb ends,
+       and reads to the other banks issue before the tRFCsb has passed, with
+       no read past a cap
+   * - ``sched_urgent_bank``
+     - bank X open with a stream of best-effort hits and writes past
+       ``WR_CAP`` for another row: from the third cycle of urgency of a
+       streaming read to a third row, X sees only that read's commands, and
+       its RD follows within ``RTP + RP + RCD + 10`` cycles
+   * - ``sched_urgent_class``
+     - an urgent streaming read issues before an older best-effort read past
+       ``BE_CAP`` to another row of its bank
+   * - ``sched_urgent_agg``
+     - a streaming read to an aggressor row whose victim refresh is not handed
+       over activates the row once urgent and not before, RD within
+       ``RCD + 8`` cycles of the urgency
+   * - ``sched_urgent_vr``, ``sched_urgent_merge``
+     - a victim refresh of X requested while an urgent read waits on X starts
+       after that read's RD, and a streaming read to a line with an open
+       partial write is forwarded after the merge with no hang
+   * - ``sched_urgent_worst``
+     - a WR to X before the urgency, a victim refresh of X starting just
+       before it and a forced REFsb of X at it: the RD within the table's sum
+       at the testbench timing (printed)
+   * - ``sched_urgent_starve``
+     - streaming reads that become urgent two cycles after insert keep
+       cutting drains, and writes past ``WR_CAP`` (64) still see a WR at least
+       every ``2 x WR_CAP + 100`` cycles
+   * - ``sched_swb_margin``
+     - the write queue filled to its 32 entries by an arbiter that counts the
+       write-back a cycle late, while 120 scrub reads decode CE: every
+       corrected line is inserted or counted as dropped, at least one is
+       inserted with three entries free, and the queue never passes 32
+   * - ``sched_pred_same_cycle``
+     - a partial write inserted in the cycle in which the open write to its
+       line (kept from coalescing by a forwarded read) issues its WR does not
+       wait on that WR, and every write completes
 
 Reliability unit tests
 ----------------------
@@ -620,8 +722,19 @@ Each seed picks its settings and its order of events.
 
 * Six ports of random bursts (INCR, WRAP and FIXED, narrow and partial) over
   64 rows of both ranks, with back-pressure, most bursts keeping the port's
-  previous ID. Two hammer readers alternate between two rows of one bank of
-  each subchannel, rows that nothing else writes.
+  previous ID. Two hammer readers, on the best-effort ports 4 and 5, read two
+  rows of one bank of each subchannel in turn, rows that nothing else writes.
+  They read in spells a few thousand cycles apart. A spell goes on until each
+  row has had ``M + ceil(N/17) + 2`` ACTs within one table clear interval and
+  the bank at least ``RAA_MMT``, where N counts every ACT to the bank in that
+  interval. By the undercount bound of the tracker's guarantee both rows have
+  then become aggressors, whatever the seed's thresholds. A clear or a reset
+  starts the count again, and a spell that has not finished after three clear
+  intervals, or whose rows a firewall commit shuts out, is cut short. During a
+  spell the hammer port's own random traffic writes only and every random port
+  keeps at most two bursts outstanding, because a full read queue would slow
+  the hammer below the rate that the shortest interval (``REFW_MULT`` 4)
+  needs.
 * Refresh with frame windows of 200 to 2,500 cycles every 6,000 to 20,000
   cycles, ``DEBIT_CAP`` 1 or 2, ``PULLIN`` 0 to 4, and ``SB_MODE`` 0 in one
   seed in five. Row-hammer control with ``RAA_IMT`` 12 to 32, ``RAA_MMT``
@@ -645,7 +758,8 @@ Each seed picks its settings and its order of events.
 At the end every hammer line and 256 random lines are read back, and the
 reliability registers, the bank counters and the port counters are compared.
 The test fails if a kind of control event, a reset, a victim refresh or an
-RFMsb never happened.
+RFMsb never happened. Every spell is printed with its ACT counts and its
+outcome.
 
 Formal proofs
 -------------
