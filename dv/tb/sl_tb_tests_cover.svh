@@ -225,6 +225,59 @@ task automatic test_cover_rh_no_victims();
   check_port_counters();
 endtask
 
+// One scrub pass that meets every decode outcome on both subchannels: each device corrupted on a
+// line of each subchannel, a second device on two lines, and two lines whose image was encoded for
+// a fold address one bit away
+task automatic test_cover_scrub_outcomes();
+  int from;
+  int lines[$];
+  int kinds[4];
+  use_scrub_map();
+  apply_reset();
+  boot();
+  ras_monitor_start();
+  for (int i = 0; i < ScrubLines; i++) preload_line(scrub_line(i), random_line());
+
+  // Single devices, then two devices, then a fold one bit away
+  for (int device = 0; device < 10; device++) begin
+    corrupt_store(scrub_line(200 * device + 10), device, {$urandom, $urandom} | 64'h1);
+    corrupt_store(scrub_line(200 * device + 11), device, {$urandom, $urandom} | 64'h1);
+    lines.push_back(200 * device + 10);
+    lines.push_back(200 * device + 11);
+  end
+  for (int i = 4000; i < 4002; i++) begin
+    corrupt_store(scrub_line(i), 3, 64'h5A5A_5A5A_5A5A_5A5A);
+    corrupt_store(scrub_line(i), 8, 64'hF0F0_F0F0_F0F0_F0F0);
+    lines.push_back(i);
+  end
+  for (int i = 6000; i < 6002; i++) begin
+    bit [33:0] line = scrub_line(i);
+    set_stored_image(line, encode_line(model.get_line(line).base, model.map.fold(line) ^ 31'h1));
+    lines.push_back(i);
+  end
+  foreach (kinds[k]) kinds[k] = 0;
+  foreach (lines[k]) kinds[log_type(decode_line(stored_image(scrub_line(lines[k])), scrub_fold(lines[k])).result)]++;
+  check(kinds[1] == 20 && kinds[2] == 2 && kinds[3] == 2, $sformatf(
+        "%0d CE, %0d UE and %0d MISADDR lines prepared, expected 20, 2 and 2", kinds[1], kinds[2],
+        kinds[3]));
+
+  // One pass, then the counters, log and interrupts against the model
+  from = ras_columns.size();
+  csr_write(`SL_CSR_SCRUB_INTERVAL, 1);
+  csr_write(`SL_CSR_RAS_CFG, ras_cfg | (32'h1 << `SL_RAS_CFG_SCRUB_EN));
+  csr_poll(`SL_CSR_IRQ_STATUS, 32'h1 << `SL_IRQ_SCRUB_PASS, 32'h1 << `SL_IRQ_SCRUB_PASS,
+           8 * ScrubLines);
+  scrub_stop();
+  wait_dram_idle();
+  ras_settle(200);
+  check(every_line_read_once(from, ScrubLines), "not every line read once in the pass");
+  check(model.err_count[1] >= 20 && model.err_count[2] >= 2 && model.err_count[3] >= 2, $sformatf(
+        "%0d CE, %0d UE and %0d MISADDR decodes in the pass", model.err_count[1],
+        model.err_count[2], model.err_count[3]));
+  model.irq_status[`SL_IRQ_SCRUB_PASS] = 1;
+  check_ras_registers("scrub outcomes", 1);
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1;
   case (name)
@@ -259,6 +312,10 @@ task automatic run_cover_test(string name, output bit found);
     "cover_rh_no_victims":
     fork
       test_cover_rh_no_victims();
+    join
+    "cover_scrub_outcomes":
+    fork
+      test_cover_scrub_outcomes();
     join
     default: found = 0;
   endcase
