@@ -42,19 +42,21 @@ for unit in $units; do
 done
 built=$(date +%s)
 
-# One coverage file per test, and the wall time of each
+# One coverage file per test, and the wall time of each. The unit benches run first because
+# they take minutes and give every unit a figure early.
 rm -rf "$out/dat"
 mkdir -p "$out/dat"
 export COVERAGE_TIMES="$out/times.txt"
 rm -f "$COVERAGE_TIMES"
-VERILATOR_OUT="$out" COVERAGE_DAT="$out/dat" SIM="bash dv/coverage/sim.sh" TEST_OUT="$out/test" \
-  bash dv/run_tests.sh "${lists[@]}"
-tests_status=$?
+tests_status=0
+top_lists=("${lists[@]}")
 for unit in $units; do
   VERILATOR_OUT="$out/unit_$unit" COVERAGE_DAT="$out/dat" SIM="bash dv/coverage/sim.sh" \
     TEST_OUT="$out/test_$unit" bash dv/run_tests.sh "dv/unit/$unit/tests.list" || tests_status=1
   lists+=("dv/unit/$unit/tests.list")
 done
+VERILATOR_OUT="$out" COVERAGE_DAT="$out/dat" SIM="bash dv/coverage/sim.sh" TEST_OUT="$out/test" \
+  bash dv/run_tests.sh "${top_lists[@]}" || tests_status=1
 ran=$(date +%s)
 
 dat_count=$(find "$out/dat" -name '*.dat' | wc -l)
