@@ -1028,6 +1028,10 @@ task automatic test_pick_drain_aged_read_first();
   check_bus_spacing();
 endtask
 
+// Stop flag of the readers below, a module variable because Verilator gives processes forked with
+// join_none their own copy of the task's automatic variables
+bit partial_under_reads_streaming = 0;
+
 // An aged partial write under continuous reads to another row of its bank
 task automatic test_pick_partial_write_under_reads();
   int write_cap = 16;
@@ -1039,14 +1043,14 @@ task automatic test_pick_partial_write_under_reads();
     bit [39:0] y = address_at(0, 0, 4, 2, 1500 + round, 60);
     int from = u_ddr0.trace.size();
     int wr_time;
-    bit streaming = 1;
     sl_tb_burst p, r;
+    partial_under_reads_streaming = 1;
     fork
       for (int q = 0; q < 2; q++)
       fork
         automatic int port = 1 + q;
         automatic int column = 0;
-        while (streaming) begin
+        while (partial_under_reads_streaming) begin
           while (port_outstanding(port) >= 8) @(posedge clk);
           void'(read_burst(port, address_at(0, 0, 4, 2, 1400 + round, column), 1));
           column = (column + 1) % 64;
@@ -1057,8 +1061,8 @@ task automatic test_pick_partial_write_under_reads();
     p = write_burst(0, y + 8, 0, 3);
     wait_accepted(p);
     wait_columns(from, `SL_CMD_WR, fold_of(y), 1, stream_cycles);
-    streaming = 0;
-    wr_time   = column_time(from, `SL_CMD_WR, fold_of(y), 0);
+    partial_under_reads_streaming = 0;
+    wr_time = column_time(from, `SL_CMD_WR, fold_of(y), 0);
     if (wr_time >= 0)
       $display(
           "[tb] round %0d: partial write's WR %0d cycles after its admission",

@@ -1330,10 +1330,13 @@ endfunction
 // dropped only for want of free entries or behind another waiting write-back. Each line of the
 // walk is read once, and must end either written back once with its data or counted in
 // SCRUB_WB_DROPS.
+// Stop flag of the host traffic below, a module variable for the same reason as in
+// test_scrub_host_writes
+bit wb_queue_full_running = 0;
+
 task automatic test_scrub_wb_queue_full();
   int scrub_target = 4000;
   int from;
-  bit running = 1;
   sl_tb_burst host_writes[$];
   int scrub_reads = 0;
   int written_back = 0;
@@ -1379,11 +1382,12 @@ task automatic test_scrub_wb_queue_full();
 
   // Writers first, so the queues are full when the scrubber starts
   from = ras_columns.size();
+  wb_queue_full_running = 1;
   fork
     for (int q = 0; q < 6; q++)
     fork
       automatic int port = q;
-      while (running) begin
+      while (wb_queue_full_running) begin
         if (port_outstanding(port) >= (port < 2 ? 8 : 16)) begin
           @(posedge clk);
           continue;
@@ -1402,7 +1406,7 @@ task automatic test_scrub_wb_queue_full();
       if (!ras_columns[i].write && scrub_fold_row0(ras_columns[i].fold)) scrub_reads++;
   end
   scrub_stop();
-  running = 0;
+  wb_queue_full_running = 0;
   wait_idle();
   wait_dram_idle();
   ras_settle(200);
