@@ -11,9 +11,6 @@ set -u
 out=${COVERAGE_OUT:-build/coverage}
 # The coverage build runs several times slower than the normal one
 export TEST_TIMEOUT=${TEST_TIMEOUT:-3600}
-# Compiled at -O1, which takes about twice as long as -O0 to compile and runs every test
-# several times faster
-export VERILATOR_OPT=${VERILATOR_OPT:--O1}
 lists=("$@")
 [ ${#lists[@]} -eq 0 ] && lists=(dv/tests/top.list)
 units=${COVERAGE_UNITS-}
