@@ -24,19 +24,22 @@ if [ -n "${COVERAGE_PART:-}" ]; then
 fi
 start=$(date +%s)
 
+# The unit benches build beside the top level, whose translation runs on one thread
 if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
+  mkdir -p "$out"
+  (
+    for unit in $units; do
+      VERILATOR_OUT="$out/unit_$unit" VERILATOR_FILES="dv/unit/$unit/files.f" \
+        VERILATOR_TOP="tb_sl_$unit" VERILATOR_EXTRA="--coverage-line dv/coverage/coverage.vlt" \
+        bash dv/verilator/build.sh || exit 1
+    done
+  ) > "$out/unit_build.log" 2>&1 &
+  unit_build=$!
   VERILATOR_OUT="$out" VERILATOR_EXTRA="--coverage-line --coverage-user dv/coverage/coverage.vlt" \
-    bash dv/verilator/build.sh || exit 1
+    bash dv/verilator/build.sh || { wait "$unit_build"; exit 1; }
+  wait "$unit_build" || { cat "$out/unit_build.log"; exit 1; }
+  grep -h "build done" "$out/unit_build.log"
 fi
-
-# Unit benches, each on a build of its own
-for unit in $units; do
-  if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
-    VERILATOR_OUT="$out/unit_$unit" VERILATOR_FILES="dv/unit/$unit/files.f" \
-      VERILATOR_TOP="tb_sl_$unit" VERILATOR_EXTRA="--coverage-line dv/coverage/coverage.vlt" \
-      bash dv/verilator/build.sh || exit 1
-  fi
-done
 built=$(date +%s)
 
 # One coverage file per test, and the wall time of each. The unit benches run first because
