@@ -51,11 +51,13 @@ if ! grep -qE '^(PASS|FAIL)' build/ci/tests.log; then
 fi
 count_results build/ci/tests.log tests
 
-# A part of the coverage run: the coverage build of the top-level testbench and the tests of
-# dv/tests/coverage_ci.list on it, figures printed. The whole list is make coverage.
-step coverage-part make -s coverage COV_LIST=dv/tests/coverage_ci.list COV_UNITS= COVERAGE_PART=1 \
-  VERILATOR_JOBS="$(nproc)"
+# The part of make coverage that CI runs, defined in dv/coverage/ci_part.txt: its tests and unit
+# benches on the coverage builds, judged on the line, branch and bin targets of the units and bins
+# it names. A figure below target fails the step.
+step coverage-part make -s coverage COVERAGE_PART=dv/coverage/ci_part.txt VERILATOR_JOBS="$(nproc)" \
+  JOBS="$(nproc)"
 sed -n '/^Line and branch/,/^coverage:/p' build/ci/coverage-part.log | grep -v '^ *[0-9]*  ' | sed 's/^/      /'
+grep '^coverage wall time' build/ci/coverage-part.log | sed 's/^/      /'
 
 # A proof listed as a known issue (formal:UNIT/NAME) is reported as KNOWN
 wait "$formal_pid"
