@@ -761,6 +761,111 @@ The test fails if a kind of control event, a reset, a victim refresh or an
 RFMsb never happened. Every spell is printed with its ACT counts and its
 outcome.
 
+Coverage
+--------
+
+``make coverage`` measures line, branch and functional coverage of the RTL
+under Verilator. The top-level testbench is built once with line and user
+coverage and every unit bench on a build of its own with line coverage. Each
+test of ``dv/tests/top.list`` and of the unit lists runs on its build and
+writes its own coverage file, and ``dv/coverage/run.sh`` merges them with
+``verilator_coverage``, so no figure is merged by hand. The report
+(``dv/coverage/report.py``) gives line and branch coverage by unit, counting
+the statement lines of ``if``, ``else`` and ``case`` arms as lines, and the
+hits of every functional bin. The RAM bench is the one bench left out: it
+builds the macro model and the behavioural RAM as two libraries of one
+module, which Verilator cannot, so it runs only under the simulator and the
+RAM wrapper is counted from the top level.
+
+Every unit must reach 95% of its lines and 90% of its branches, and every
+functional bin must be hit. A point that no test can reach is waived in
+``dv/coverage/waivers.txt`` with the reason, and leaves the figures. A
+waived point that is hit or no longer exists fails the report, and so do a
+failing test, a missing coverage file and a unit without points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Sampled in
+     - Bins
+   * - ``cg_port``
+     - ``sl_port_cov``, bound to each port
+     - AR and AW burst types, lengths 1, 2 to 15 and 16 or more, narrow
+       transfers and DECERR, a firewall commit under back-pressure, a line
+       returned ahead of 1, 2 to 3 and 4 or more older ones, each crossed
+       with the port
+   * - ``cg_qos``
+     - ``sl_qos_cov``
+     - ports held back in the cycle a QoS commit takes effect: none, one,
+       two or more
+   * - ``cg_sched``
+     - ``sl_sched_cov``, each subchannel
+     - queues full, drain starts and ends, aged reads and writes, row hit,
+       miss and conflict of reads and writes, forwarding while draining, RFM
+       on streaming hits, a streaming uncorrectable first read and its retry,
+       a poisoned write, each crossed with the subchannel
+   * - ``cg_ecc``
+     - ``sl_sched_cov``, each subchannel
+     - decode outcome (clean, corrected by each of the ten devices,
+       misaddressed, uncorrectable) crossed with the source (host read,
+       retry, scrub)
+   * - ``cg_ref``
+     - ``sl_ref_cov``, each subchannel
+     - forced REFab and REFsb at the cap, REFsb ahead of an RFM, window and
+       pulled-in REFab, postponed REFab and REFsb, the cap reached at a frame
+       start, each crossed with the subchannel
+   * - ``cg_rh``
+     - ``sl_rh_cov``, each subchannel
+     - RFMsb at IMT and at MMT, victim rows below and above, aggressors on
+       the first and last row, each crossed with the subchannel
+   * - ``cg_dfi``
+     - ``sl_tb_dfi_cov``, each DFI port
+     - every command the scheduler and the init sequencer issue, crossed
+       with the rank and the subchannel
+   * - ``cg_r_stall``
+     - ``sl_tb_axi_cov``
+     - each port with its R channel stalled for 32 cycles while another
+       port moves data
+
+CI runs a part of ``make coverage`` that ``dv/coverage/ci_part.txt``
+defines: every unit bench and the top-level tests of
+``dv/tests/coverage_ci.list`` (the boot, sequential and ``top_cover_*``
+tests). It is judged on its own against 95% of lines and 90% of branches in
+every unit, and on the bins that it reaches alone: the decode outcomes and
+sources of ``cg_ecc``, every port of ``cg_r_stall`` and ``cg_port``, and the
+rank and subchannel bins of ``cg_dfi``, ``cg_rh`` and ``cg_sched``. A figure
+below its target fails CI, and so does a stale waiver. The other bins are
+judged only by the whole run.
+
+The ``top_cover_*`` tests of ``dv/tests/top.list`` are written for points
+that the other tests miss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it reaches
+   * - ``top_cover_ecc_devices``
+     - a corrected error of every device on a first read of both
+       subchannels and on the retry of a read whose first decode was
+       uncorrectable
+   * - ``top_cover_rh_edge_rows``, ``top_cover_rh_write_rows``
+     - aggressors on the first and the last row of a bank, whose outer
+       victims do not exist, with reads alone and with writes
+   * - ``top_cover_rh_no_victims``
+     - a map of one row, where every aggressor has no victim to refresh
+   * - ``top_cover_init_ranks``
+     - init steps aimed at one rank each
+   * - ``top_cover_decerr_ports``, ``top_cover_r_stall_ports``
+     - DECERR on every port, and every port holding its R channel while
+       another reads and writes
+   * - ``top_cover_map_all_rows``
+     - the widest map, 18 row bits, up to its highest rows
+   * - ``top_cover_scrub_outcomes``
+     - one scrub pass that meets a corrected error of every device, an
+       uncorrectable and a misaddressed line on both subchannels
+
 Formal proofs
 -------------
 
