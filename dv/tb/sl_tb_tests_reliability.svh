@@ -1212,12 +1212,17 @@ task automatic test_scrub_write_after_scrub_decode();
   check(coalesced + behind > 0, "no host write arrived after a scrub decode");
 endtask
 
+// The stop flag of the host writers is a module variable. Verilator gives a process forked with
+// join_none its own copy of the task's automatic variables, so a local flag never stopped them
+// there and they kept reading while the registers were compared.
+bit scrub_host_running = 0;
+
 // A failed device, the scrubber running, and host writes to the lines it is reading
 task automatic test_scrub_host_writes();
   int interval = 6;
   int from;
   longint start;
-  bit running = 1;
+  int submitted;
   int near = 0;
   sl_tb_burst host_writes[$];
   use_scrub_map();
@@ -1234,11 +1239,12 @@ task automatic test_scrub_host_writes();
   from = ras_columns.size();
   scrub_start(interval);
   start = cycle;
+  scrub_host_running = 1;
   fork
     for (int q = 0; q < 2; q++)
     fork
       automatic int port = 4 + q;
-      while (running) begin
+      while (scrub_host_running) begin
         int index = (cycle - start) / interval + $urandom_range(6, 0) - 2;
         sl_tb_burst b;
         while (port_outstanding(port) >= 4) @(posedge clk);
@@ -1262,8 +1268,9 @@ task automatic test_scrub_host_writes();
     join_none
   join
   repeat (interval * 3000) @(posedge clk);
-  running = 0;
+  scrub_host_running = 0;
   wait_idle();
+  submitted = host_writes.size();
   scrub_stop();
   wait_dram_idle();
   ras_settle();
@@ -1286,6 +1293,8 @@ task automatic test_scrub_host_writes();
            host_writes.size(), near);
   check(near > 0, "no host write met a scrub read of its line");
   check_ras_registers("scrub with host writes");
+  check(host_writes.size() == submitted, $sformatf(
+        "%0d host writes submitted after the writers were stopped", host_writes.size() - submitted));
 
   // Every line read back through the failed device
   fork
@@ -1321,10 +1330,13 @@ endfunction
 // dropped only for want of free entries or behind another waiting write-back. Each line of the
 // walk is read once, and must end either written back once with its data or counted in
 // SCRUB_WB_DROPS.
+// Stop flag of the host traffic below, a module variable for the same reason as in
+// test_scrub_host_writes
+bit wb_queue_full_running = 0;
+
 task automatic test_scrub_wb_queue_full();
   int scrub_target = 4000;
   int from;
-  bit running = 1;
   sl_tb_burst host_writes[$];
   int scrub_reads = 0;
   int written_back = 0;
@@ -1370,11 +1382,12 @@ task automatic test_scrub_wb_queue_full();
 
   // Writers first, so the queues are full when the scrubber starts
   from = ras_columns.size();
+  wb_queue_full_running = 1;
   fork
     for (int q = 0; q < 6; q++)
     fork
       automatic int port = q;
-      while (running) begin
+      while (wb_queue_full_running) begin
         if (port_outstanding(port) >= (port < 2 ? 8 : 16)) begin
           @(posedge clk);
           continue;
@@ -1393,7 +1406,7 @@ task automatic test_scrub_wb_queue_full();
       if (!ras_columns[i].write && scrub_fold_row0(ras_columns[i].fold)) scrub_reads++;
   end
   scrub_stop();
-  running = 0;
+  wb_queue_full_running = 0;
   wait_idle();
   wait_dram_idle();
   ras_settle(200);
