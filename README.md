@@ -145,10 +145,12 @@ It runs, and ends with one line `N passed, N failed`:
 - the register-header check and the ECC vector check;
 - every unit and top-level test under the simulator with every unit checker bound,
   including three seeds of the soak test;
-- `make formal`, every proof of `dv/formal`, beside the simulations;
-- a part of the coverage run: the Verilator coverage build of the top-level
-  testbench and the eight tests of `dv/tests/coverage_ci.list` on it, with the
-  figures printed but not judged (the targets need the whole list);
+- `make formal`, every proof and bounded check of `dv/formal`, beside the
+  simulations;
+- a part of the coverage run (`dv/coverage/ci_part.txt`): every unit bench and the
+  eleven tests of `dv/tests/coverage_ci.list` on the Verilator coverage builds,
+  judged against 95% of lines and 90% of branches on every unit and on the 36
+  functional bins that the part reaches alone, so a figure below target fails CI;
 - the 30 mutants, each against its test, with the miter proofs of the two that no
   test can see.
 
@@ -185,18 +187,22 @@ requirement's figure is the target; none was changed to fit a result.
 | Single-symbol address mismatches flagged | 100% | 80 of 80 | `make test-ecc` |
 | Double-device faults detected | at least 90% | 640 of 645 (99.2%), 5 miscorrected and printed, none returned OKAY | `make test-ecc` |
 | Sequential streaming reads, data-bus utilization, refresh running | at least 85% | 99.1% | `make test-top` (`top_util_seq`) |
-| 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 65.9% | `make test-top` (`top_util_mix`) |
-| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR and AW valid in 100% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 130, 184, 134, 177 and 138 cycles on seeds 1 to 5, 8,888 requests each (seed 3 run on its own after the list run reached its wall-clock limit). Every seed fails on the device model's earlier aggressor rule, and seed 4 also on the scheduler's urgent-read bound (known issues) | `make test-top` (`top_stream_latency`, `_s2` to `_s5`) |
+| 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 66.3% | `make test-top` (`top_util_mix`) |
+| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR or AW valid in 100.0% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 132, 135, 133, 125, 129, 136, 182, 136, 128 and 130 cycles on seeds 1 to 10, 8,888 requests each, none over 192; per run 60 REFab, 448 REFsb of which 128 forced, 19 RFMsb and 93 victim refreshes (seed 7) | `make test-top` (`top_stream_latency`, `_s2` to `_s10`) |
 | Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 100 cycles on the other requests, 85 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
 | Streaming reads on a bank due for RFMsb | at most 192 cycles | 92 cycles | `make test-top` (`top_rh_stream_rfm`) |
+| The worst case of the latency table built on one bank (a drain of row-missing writes, a forced REFsb and a victim refresh pair on the read's bank), 48 trials | at most 192 cycles | 163 cycles at worst against the table's 191; no trial builds the whole case, because at most one victim row can stand in front of an urgent read (known issue) | `make test-top` (`top_stream_worst_bank`) |
 | Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
 | Same load, every bucket at RATE 256, so that the weights and queue limits alone set the shares | within 5% | ports 0 and 1 0.249 to 0.251 against 0.250, ports 2 to 5 (two readers, the writer and the host port) 0.124 to 0.126 against 0.125, 81 windows, 0.563 lines per cycle | `make test-top` (`top_share_mix_weights`) |
 | Same, reader port 0 confined to subchannel 0 | within 5% | port 0 0.246 to 0.250 against 0.250, port 1 0.249 to 0.252, ports 2 to 5 0.124 to 0.126 against 0.125, 81 windows, 0.501 lines per cycle | `make test-top` (`top_share_mix_weights_one_sc`) |
 | Same, with new shares committed mid-run, from the first whole window after the commit | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125 | `make test-top` (`top_share_commit`) |
-| Delivered share, six saturated readers | within 5% | 0.250 against 0.250, 0.125 against 0.125 (three windows) | `make test-top` (`top_share`) |
-| Same, one port on a single subchannel, with token-bucket rates | within 5% | 0.247 to 0.251 against 0.250, 0.125 to 0.126 against 0.125 (three windows) | `make test-top` (`top_share_one_sc`) |
+| Delivered share, six saturated readers, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.125 against 0.125 | `make test-top` (`top_share`) |
+| Same, one port on a single subchannel, with token-bucket rates | within 5% | port 0 0.244 to 0.249 against 0.250 | `make test-top` (`top_share_one_sc`) |
 | Firewall commits between bursts of saturated traffic | DECERR exactly by the window set in force | every response as predicted | `make test-top` (`top_fw_commit_load_s1`, `_s2`) |
-| Same-line protocol and pick pipeline models | no error, no deadlock | each rule switch cleared alone gives its counterexample; the full runs passed in the previous release (330,729 and 5,160,850 states) and were not rerun on this one | `make model` |
+| REFab at the end of a frame window | its tRFC1 ends inside the window | a REFab with zero cycles to spare at LEN = RFC1 + 4, none at RFC1 + 3, and the forced REFsb round in its place when the window closes one to four cycles early | `make test-top` (`top_ref_fit_pullin`, `top_ref_fit_forced`) |
+| Soak: every feature at once, 20 seeds, hammer sized from each seed's thresholds | no failure | 20 of 20 pass, 45 to 410 RFMsb and 24 to 83 victim refreshes per seed | `make soak` (its 20 lines, run with a test time-out of 6,000 s on a loaded machine) |
+| Scrub write-back with both write queues held full | no overflow, no lost write-back | 4,057 corrected scrub reads, 80 written back, 3,977 counted as dropped, no queue-bound assertion, every line read back correct | `make test-top` (`top_scrub_wb_queue_full`) |
+| Same-line protocol and pick pipeline models | no error, no deadlock, each run within five minutes | no error: 330,729 states in 24 s, 5,160,850 in 101 s (read wait) and 4,640,290 in 88 s (write wait), 352 s for the whole target on a loaded 8-core machine; each rule switch cleared alone gives its counterexample | `make model` |
 
 The utilization and latency figures use the DDR5-3200 timing set of the register
 reset values and the device model's read latency of 8 cycles.
@@ -346,13 +352,35 @@ debit cap is checked in the top-level testbench only.
 
 ### Coverage
 
-Line and branch coverage by unit was measured on Verilator over 61 of the top-level
-tests and every unit bench, merged by hand from three partial runs, before the last
-scheduler and arbiter changes: every unit at or above 99.3% of lines and 98.2% of
-branches after the 12 waivers of `dv/coverage/waivers.txt`. A complete `make coverage`
-over the whole list has not been run. Of the 228 functional bins (without the
-per-port AXI crosses), 34 had no hit in that partial run. `make coverage` judges both
-on the whole list and fails on every unhit bin that is not waived.
+`make coverage` builds the top-level testbench once under Verilator with line and
+user coverage, runs the whole top-level list and every unit bench on their builds,
+merges the results with the coverage tool and judges line and branch coverage by
+unit against 95% and 90%, and every functional bin, with the 12 waivers of
+`dv/coverage/waivers.txt`; a waiver whose point is hit or gone fails it. A complete
+run over the whole list did not finish for this release: on this machine under the
+load of the other runs the top-level tests took 150 to 260 s each on the
+unoptimized coverage build, several hours for the list at three jobs.
+
+The part of it that CI runs (`dv/coverage/ci_part.txt`: the 13 unit benches and
+the eleven tests of `dv/tests/coverage_ci.list`) was run on the scheduler and
+arbiter RTL before the row-slot change of the scheduler's pick: every unit at or
+above 99.6% of lines and 99.1% of branches, and the 36 bins that the part judges
+all hit. The widest interim figure, from the unit benches and 18 top-level tests
+on the same RTL, is:
+
+| unit | lines | branches |
+| --- | --- | --- |
+| sl_sched | 561 of 563 (99.6%) | 324 of 326 (99.4%) |
+| sl_rh | 308 of 308 (100%) | 111 of 112 (99.1%) |
+| every other unit, and the top level | 100% | 100% |
+
+In that interim run 304 of 374 functional bins were hit. The 70 unhit ones (the
+refresh and self-refresh bins by rank, the arbiter's bins, RFMsb at the MMT, the
+uncorrectable streaming reads, a full read queue, four retry and misaddress
+crosses, and a firewall commit under back-pressure on ports 1 to 5) belong to
+tests that were not in that run, and three reachable points in `sl_sched_wq`,
+`sl_sched_maint` and `sl_rh_mg` have no test yet. Whether the whole list hits them
+is known only from the complete run.
 
 ### Mutants
 
@@ -363,11 +391,11 @@ and M12 and M28 are waived with their reasons (`dv/mutants/waived.list`).
 
 ## Not run on this release
 
-- The whole block was not laid out; the top's own logic is in no layout.
-- A complete `make coverage` over the whole list (see below).
-- The full runs of `make model` did not finish within five minutes on a loaded
-  machine; each rule switch cleared alone still gives its counterexample.
-- The scheduler's three proofs and `ref_cap` are open.
+- A complete `make coverage` over the whole list (see Coverage).
+- A layout of the scheduler after its last change (the row slot's yield to an
+  urgent ACT), and a layout of the top's own logic (see Layout).
+- A complete `.ci/run` on the released commit; see Building and testing for the
+  run that was made and what it covered.
 
 ## Known issues
 
@@ -376,16 +404,16 @@ reported as KNOWN without failing it.
 
 | issue | reason |
 | --- | --- |
-| Streaming latency tests fail on the device model's aggressor rule | the specification now lets one ACT per pending victim refresh go to an aggressor row for an urgent streaming read, because victim refreshes of all banks run one at a time and a held read waited for those of up to six other banks (203 and 385 cycles on seeds 2 and 3 before the change). The device model of the testbench still flags every such ACT, so `top_stream_latency` and `_s2` to `_s5`, and `top_rh_rfm_ref_stack` and `_s2` (164 cycles), fail although their latency is within 192 cycles |
-| Scheduler urgent-read bound fired once on seed 4 | in subchannel 0 near cycle 30,220 an urgent streaming read waited 150 counted cycles against the checker's 136; the request's end-to-end latency stayed within 177 cycles. The event was not traced |
-| Streaming latency cases outside the worst-case table | the table (191 cycles, interface specification, Streaming latency) leaves out urgent reads to different rows of one bank, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, and a second urgent read to an aggressor row after the bank's single pass; each is listed there with its cost |
-| Four proofs are open | the three scheduler proofs fail their induction on unreachable states for want of queue invariants (bounded runs clean to frames 9, 12 and 35), and `ref_cap` is undecided by PDR within 600 s. They run in CI and are reported as KNOWN |
-| Coverage is measured only in part | the last complete figures come from 61 of the top-level tests and every unit bench, merged by hand, before the last scheduler and arbiter changes; 34 functional bins were not hit in that run, and `make coverage` over the whole list has not been run. CI runs the coverage build with eight tests and prints the figures without judging them |
-| The released scheduler has no layout and no equivalence proof | `sl_sched` was laid out and proved equal to its netlist on earlier RTL (see above); the netlist simulation also ran on earlier RTL. The whole block was not laid out, so the top's own logic is in no layout |
+| Streaming latency cases outside the worst-case table | the table (191 cycles, interface specification, Streaming latency) leaves out urgent reads to different rows of one bank, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, and a second urgent read to an aggressor row after its bank's single pass; each is listed there with its cost. The last can reach about 250 cycles under the requirement's load (design review row 41), so the bound of 192 cycles is not met by construction in that case. Keeping it within 192 needs the second victim row of such a bank to go ahead of forced maintenance of other banks, which was not done. Every seed of `top_stream_latency` meets 192 |
+| A victim refresh may take the bank between an urgent read's ACT and its RD | found by reasoning, not traced or tested: once an urgent read has used its bank's pass, the bank's victim refresh is offered two cycles after that read's ACT and could close the row before the read's RD (tRCD later), so the read would wait for the pair |
+| `top_stream_worst_bank` does not build the table's whole case | all 48 trials meet 192 (worst 163 against the table's 191), but at most one victim row can stand in front of an urgent read, so no trial puts a row-opening write, the forced REFsb and both victim rows in front, and the test's own check that the case was built fails. The table's pair term is an upper bound of the one row |
+| `sched_agecap` bounded check fails | with every command legal, `STREAM_CAP` 0 and the smallest timing values, the bounded check to depth 18 finds two merge reads of partial writes with their PREs and ACTs ahead of two waiting urgent reads, 11 counted cycles against its 10-cycle bound; not traced, so it is not known whether the commands break the urgent-read bank rules or meet a case the table leaves out. Simulation checks the bound at the reset configuration in every test (`a_urgent_bound`) without a failure |
+| Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 18 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
+| Synthesis margin before repair missed | the target is +150 ps at every register endpoint before repair. The RTL of the previous scheduler state gave +47.7 ps on the path from the scheduler's row pick into the bank timers; the released RTL moves that path to +337.2 ps (`sl_bank`) and +112.9 ps (`sl_sched`), but whole-block synthesis now gives -145.2 ps on an `sl_port` path (the read splitter's line register from the write burst count) whose RTL is unchanged and which gave +246.4 to +295.3 ps before. The synthesized structure of that path swings by about 440 ps between design states, so it needs restructuring in `sl_port`. Two attempts were made. Every unit meets timing after layout |
+| Complete coverage run not finished | see Coverage. CI judges its part, and the whole-list figures are interim |
+| Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than before the change (about 7,500 against 9,700 per run of `top_stream_latency`); writes never stall, and a starved write gets a WR through |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
-| `top_scrub_host_writes_s1` differs under Verilator | on the Verilator coverage build it reads `ERR_CNT_CE` 18,642 against 18,643 expected, while it passes under the simulator of the normal run; not yet explained |
 | Five double-device patterns miscorrect | two devices wrong in a single codeword can alias a single-symbol error; the measured detection is 99.2%, above the 90% target |
-| The ordering models' full runs | they ran past their five-minute limit on a loaded machine in this release and are not counted as passed |
 
 Thresholds of real DDR5 parts that a 16-entry frequent-row table cannot protect at
 full activate rate are listed in the interface specification, section Row-hammer
