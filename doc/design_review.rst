@@ -431,7 +431,7 @@ row 42 from synthesis. The specification gives the resulting rules in full.
        and the return crossbar (1): 194 cycles.
      - medium
      - The ACT of an urgent read goes ahead of a maintenance PRE to another
-       bank, and the other three terms are in the table, which sums to 191.
+       bank, and the other three terms are in the table, which sums to 190.
      - ``top_stream_latency`` seeds 1 to 5
    * - 39
      - The cost of a retry in the list of cases outside the bound was given
@@ -480,19 +480,19 @@ row 42 from synthesis. The specification gives the resulting rules in full.
        refresh unit changes of rows 22 and 40 were merged, and with them it
        no longer does (worst 174 cycles)
    * - 42
-     - Synthesis of the redesigned scheduler gave +47.7 ps before repair
+     - Synthesis of the redesigned scheduler gives +47.7 ps before repair
        against the +150 ps margin, on the path from the row pick's registered
        group winner through the row slot into the bank timers' ACT
-       legality. The urgent ACT that goes ahead of a maintenance PRE made the
+       legality. The urgent ACT that goes ahead of a maintenance PRE makes the
        row slot's select (maintenance or queue) wait for the queue pick's
        aggressor and bank checks.
      - medium
-     - The maintenance PRE yields the row slot in the cycle after an urgent
-       ACT was held off by it, from a register, so the select again comes
-       from registered state. The ACT can wait one more cycle, a term of the
-       worst-case table (191 cycles).
-     - ``make syn``, the scheduler unit list, ``top_stream_latency`` seeds 1
-       to 10
+     - Open. Letting the PRE yield one cycle later from a register took this
+       path to +337.2 ps, but whole-block synthesis then gave +112.9 ps in the
+       scheduler and -145.2 ps on an unchanged path of ``sl_port``, and the
+       change could not be laid out or proved in time, so it was taken out.
+       Every unit meets setup and hold after layout.
+     - ``make syn``, ``make pnr``
 
 No fault was shown in the ECC detection figures, the utilization targets, the
 command-bus rate, or the 400 MHz timing of the Reed-Solomon locator, the CAM

@@ -2014,9 +2014,7 @@ free within these rules, and a testbench must not depend on more:
   was done before the urgency waits as well.
   After it, an urgent read to the aggressor row is held again and the victim
   refresh of X is handed over before those of other banks. The ACT of an
-  urgent read goes ahead of a maintenance PRE to another bank. When the two
-  meet, the PRE issues first and the next maintenance PRE of the operation
-  yields the row slot to the ACT. A PRE never yields in two cycles in a row.
+  urgent read goes ahead of a maintenance PRE to another bank.
 * A refresh or RFM that is not forced does not wait for queued row hits. Its
   only wait is for queued streaming reads to its banks (see below). Once it
   has started, no ACT and no column command is issued to its banks, and each
@@ -3412,10 +3410,6 @@ hold the read's ACT either.
      - 4
      - ``FAW - 3 x RRD_S``, four ACTs of other requests just before the
        read's ACT is legal
-   * - Maintenance PRE in the row slot
-     - 1
-     - A PRE of a forced operation on other banks issues before the next one
-       yields the row slot to the read's ACT
    * - ACT to RD of the read
      - 6
      - ``RCD``
@@ -3428,7 +3422,7 @@ hold the read's ACT either.
      - Unloaded path, from the PHY command register on, and one cycle of the
        return crossbar, which alternates between the subchannels
    * - Total
-     - 191
+     - 190
      -
 
 The total stays at or under 192 cycles for every mix of the requirement's

@@ -372,28 +372,13 @@ module sl_sched_pick (
                          ~(prev_row_valid_reg & (prev_row_bank_reg[`SL_BANK_RANK] == moffer_bank_reg[`SL_BANK_RANK])));
   // The ACT of an urgent streaming read goes ahead of a maintenance PRE to
   // another bank. A forced operation closing eight banks would otherwise
-  // take the row slot for eight cycles just as the read's ACT is legal. The
-  // PRE yields in the cycle after such an ACT was held off, so the row slot's
-  // select comes from registers and not from the queue pick's checks, and it
-  // never yields two cycles in a row.
-  reg  maint_yield_reg;
-  wire maint_yield;
-
+  // take the row slot for eight cycles just as the read's ACT is legal.
   assign maint_pre_other = moffer_valid_reg & (moffer_cmd_reg == `SL_CMD_PRE) &
                            (moffer_bank_reg != row_bank_sel);
   assign urgent_act = row_pick & row_exempt_sel & row_queue_act & maint_pre_other;
-  assign maint_yield = maint_yield_reg & moffer_valid_reg & (moffer_cmd_reg == `SL_CMD_PRE);
-  assign maint_go = ctrl_enable & moffer_valid_reg & maint_ok & ~maint_yield;
-  assign row_go = ctrl_enable & (~moffer_valid_reg | (maint_yield & urgent_act)) & queue_row_ok;
+  assign maint_go = ctrl_enable & moffer_valid_reg & maint_ok & ~(urgent_act & queue_row_ok);
+  assign row_go = ctrl_enable & (~moffer_valid_reg | urgent_act) & queue_row_ok;
   assign maint_taken = maint_go;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      maint_yield_reg <= 1'b0;
-    end else begin
-      maint_yield_reg <= ctrl_enable & urgent_act & queue_row_ok & ~maint_yield;
-    end
-  end
 
   assign row_wide = maint_go & moffer_wide_reg;
   assign row_bank_out = maint_go ? moffer_bank_reg : row_bank_sel;
@@ -443,7 +428,7 @@ module sl_sched_pick (
   // queues keep out of stage 1 what this row pick makes illegal next cycle (its
   // bank, and for an ACT every ACT to its rank), from registered state alone. A
   // pick that is dropped anyway only costs those entries one cycle.
-  assign row_live = row_pick & (~moffer_valid_reg | (maint_yield & urgent_act));
+  assign row_live = row_pick & (~moffer_valid_reg | urgent_act);
   assign row_live_bank = row_bank_sel;
   assign row_live_act = row_queue_act;
 

@@ -300,7 +300,7 @@ endtask
 
 // Sum of the worst-case table of the streaming latency budget at the programmed settings
 function automatic int stream_table_sum();
-  return 191;
+  return 190;
 endfunction
 
 // Count of the model's frequent-row entry holding a row of a bank of subchannel 0

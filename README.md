@@ -191,7 +191,7 @@ requirement's figure is the target; none was changed to fit a result.
 | Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR or AW valid in 100.0% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 132, 135, 133, 125, 129, 136, 182, 136, 128 and 130 cycles on seeds 1 to 10, 8,888 requests each, none over 192; per run 60 REFab, 448 REFsb of which 128 forced, 19 RFMsb and 93 victim refreshes (seed 7) | `make test-top` (`top_stream_latency`, `_s2` to `_s10`) |
 | Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 100 cycles on the other requests, 85 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
 | Streaming reads on a bank due for RFMsb | at most 192 cycles | 92 cycles | `make test-top` (`top_rh_stream_rfm`) |
-| The worst case of the latency table built on one bank (a drain of row-missing writes, a forced REFsb and a victim refresh pair on the read's bank), 48 trials | at most 192 cycles | 163 cycles at worst against the table's 191; no trial builds the whole case, because at most one victim row can stand in front of an urgent read (known issue) | `make test-top` (`top_stream_worst_bank`) |
+| The worst case of the latency table built on one bank (a drain of row-missing writes, a forced REFsb and a victim refresh pair on the read's bank), 48 trials | at most 192 cycles | 163 cycles at worst against the table's 190; no trial builds the whole case, because at most one victim row can stand in front of an urgent read (known issue) | `make test-top` (`top_stream_worst_bank`) |
 | Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
 | Same load, every bucket at RATE 256, so that the weights and queue limits alone set the shares | within 5% | ports 0 and 1 0.249 to 0.251 against 0.250, ports 2 to 5 (two readers, the writer and the host port) 0.124 to 0.126 against 0.125, 81 windows, 0.563 lines per cycle | `make test-top` (`top_share_mix_weights`) |
 | Same, reader port 0 confined to subchannel 0 | within 5% | port 0 0.246 to 0.250 against 0.250, port 1 0.249 to 0.252, ports 2 to 5 0.124 to 0.126 against 0.125, 81 windows, 0.501 lines per cycle | `make test-top` (`top_share_mix_weights_one_sc`) |
@@ -404,12 +404,12 @@ reported as KNOWN without failing it.
 
 | issue | reason |
 | --- | --- |
-| Streaming latency cases outside the worst-case table | the table (191 cycles, interface specification, Streaming latency) leaves out urgent reads to different rows of one bank, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, and a second urgent read to an aggressor row after its bank's single pass; each is listed there with its cost. The last can reach about 250 cycles under the requirement's load (design review row 41), so the bound of 192 cycles is not met by construction in that case. Keeping it within 192 needs the second victim row of such a bank to go ahead of forced maintenance of other banks, which was not done. Every seed of `top_stream_latency` meets 192 |
+| Streaming latency cases outside the worst-case table | the table (190 cycles, interface specification, Streaming latency) leaves out urgent reads to different rows of one bank, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, and a second urgent read to an aggressor row after its bank's single pass; each is listed there with its cost. The last can reach about 250 cycles under the requirement's load (design review row 41), so the bound of 192 cycles is not met by construction in that case. Keeping it within 192 needs the second victim row of such a bank to go ahead of forced maintenance of other banks, which was not done. Every seed of `top_stream_latency` meets 192 |
 | A victim refresh may take the bank between an urgent read's ACT and its RD | found by reasoning, not traced or tested: once an urgent read has used its bank's pass, the bank's victim refresh is offered two cycles after that read's ACT and could close the row before the read's RD (tRCD later), so the read would wait for the pair |
-| `top_stream_worst_bank` does not build the table's whole case | all 48 trials meet 192 (worst 163 against the table's 191), but at most one victim row can stand in front of an urgent read, so no trial puts a row-opening write, the forced REFsb and both victim rows in front, and the test's own check that the case was built fails. The table's pair term is an upper bound of the one row |
+| `top_stream_worst_bank` does not build the table's whole case | all 48 trials meet 192 (worst 163 against the table's 190), but at most one victim row can stand in front of an urgent read, so no trial puts a row-opening write, the forced REFsb and both victim rows in front, and the test's own check that the case was built fails. The table's pair term is an upper bound of the one row |
 | `sched_agecap` bounded check fails | with every command legal, `STREAM_CAP` 0 and the smallest timing values, the bounded check to depth 18 finds two merge reads of partial writes with their PREs and ACTs ahead of two waiting urgent reads, 11 counted cycles against its 10-cycle bound; not traced, so it is not known whether the commands break the urgent-read bank rules or meet a case the table leaves out. Simulation checks the bound at the reset configuration in every test (`a_urgent_bound`) without a failure |
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 18 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
-| Synthesis margin before repair missed | the target is +150 ps at every register endpoint before repair. The RTL of the previous scheduler state gave +47.7 ps on the path from the scheduler's row pick into the bank timers; the released RTL moves that path to +337.2 ps (`sl_bank`) and +112.9 ps (`sl_sched`), but whole-block synthesis now gives -145.2 ps on an `sl_port` path (the read splitter's line register from the write burst count) whose RTL is unchanged and which gave +246.4 to +295.3 ps before. The synthesized structure of that path swings by about 440 ps between design states, so it needs restructuring in `sl_port`. Two attempts were made. Every unit meets timing after layout |
+| Synthesis margin before repair missed | the target is +150 ps at every register endpoint before repair; the released RTL gives +47.7 ps (`make syn`, twice, identical), on the path from the scheduler's registered row-pick winner through the row slot into the bank timers' ACT legality, where an urgent ACT that goes ahead of a maintenance PRE made the row slot's select wait for the queue pick's checks. An attempt that made the PRE yield one cycle later from a register took that path to +337.2 ps (`sl_bank`) but left +112.9 ps in `sl_sched`, and whole-block synthesis then gave -145.2 ps on an `sl_port` path whose RTL is unchanged (its synthesized structure swings by about 440 ps between design states). It was reverted, because it could not be laid out or proved in time and did not meet the target either. The path needs a register stage between the row slot and the bank timers, and the `sl_port` path a restructuring of the read splitter's line update. Every unit meets setup and hold after layout |
 | Complete coverage run not finished | see Coverage. CI judges its part, and the whole-list figures are interim |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than before the change (about 7,500 against 9,700 per run of `top_stream_latency`); writes never stall, and a starved write gets a WR through |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
