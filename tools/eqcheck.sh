@@ -5,8 +5,11 @@
 # reference and the inner stages that guide eqcheck. The unit "wiring" is the
 # top with every unit left as a black box. The RAM macros are compared at their
 # pins. EQ_THREADS (4 at most) and EQ_BUDGET_S apply to every unit;
-# EQ_BUDGET_S_<module> raises one unit's budget. Exit 0 only if every unit is
-# proved equivalent.
+# EQ_BUDGET_S_<module> raises one unit's budget. With EQ_ROUTED naming the
+# folder of the layouts (build/pnr), the routed netlist of each unit's layout
+# is proved instead of the synthesized one, and a missing layout fails; the
+# top has no layout, so "wiring" stays its synthesized netlist. Exit 0 only if
+# every unit is proved equivalent.
 set -u
 out=${1:-build/eq}
 shift || true
@@ -14,6 +17,8 @@ units=${*:-sl_port sl_amap sl_qos sl_sched sl_bank sl_ecc sl_phy sl_init sl_csr 
 threads=${EQ_THREADS:-4}
 [ "$threads" -gt 4 ] && threads=4
 budget=${EQ_BUDGET_S:-1800}
+routed=${EQ_ROUTED:-}
+[ -n "$routed" ] && routed=$(cd "$routed" && pwd -P)
 root=$(pwd -P)
 mkdir -p "$out"
 out=$(cd "$out" && pwd -P)
@@ -52,13 +57,28 @@ for unit in $units; do
     continue
   fi
 
+  design=in/$top.syn.v
+  netlist=synthesized
+  if [ -n "$routed" ] && [ "$unit" != wiring ]; then
+    final=$routed/$unit/results/asap7/$unit/base/6_final.v
+    if [ ! -s "$final" ]; then
+      line=$(printf '%-12s FAIL  no routed netlist (%s)' "$unit" "$final")
+      echo "$line" | tee -a "$summary"
+      failed=1
+      continue
+    fi
+    design=in/$top.routed.v
+    netlist=routed
+    cp "$final" "$dir/$design"
+  fi
+
   unit_budget=$budget
   override=EQ_BUDGET_S_$top
   [ -n "${!override:-}" ] && unit_budget=${!override}
   cat > "$dir/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/$top.syn.v', 'in/ref.v.boxes']
+  - ['$design', 'in/ref.v.boxes']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$libs]
@@ -75,7 +95,7 @@ JOB
   (cd "$dir" && eqcheck --config job.yaml) > "$dir/eq.log" 2>&1
   status=$?
   eq_s=$(($(date +%s) - start))
-  cells=$(grep -c '^ *[A-Za-z0-9_]*_ASAP7_75t_R ' "$dir/in/$top.syn.v")
+  cells=$(grep -c '^ *[A-Za-z0-9_]*_ASAP7_75t_R ' "$dir/$design")
   case $status in
     0) verdict="PASS  equivalent" ;;
     1) verdict="FAIL  not equivalent" ;;
@@ -83,8 +103,8 @@ JOB
     *) verdict="FAIL  eqcheck exit $status" ;;
   esac
   [ "$status" -eq 0 ] || failed=1
-  line=$(printf '%-12s %s  cells %d  synthesis %d s  eqcheck %d s (budget %d s)' \
-    "$unit" "$verdict" "$cells" "$syn_s" "$eq_s" "$unit_budget")
+  line=$(printf '%-12s %s  %s netlist, cells %d  synthesis %d s  eqcheck %d s (budget %d s)' \
+    "$unit" "$verdict" "$netlist" "$cells" "$syn_s" "$eq_s" "$unit_budget")
   echo "$line" | tee -a "$summary"
 done
 
