@@ -122,10 +122,11 @@ pnr-table:
 	  $(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$$unit $$unit $$header || status=1; header=; \
 	done; exit $$status
 
-# Equivalence of every unit's netlist with its RTL, and of the top's own logic
-# with the units as black boxes, outside CI (one line per unit)
+# Equivalence of every unit's routed netlist (make pnr first) with its RTL, and
+# of the top's own logic with the units as black boxes, outside CI (one line
+# per unit)
 eqcheck:
-	bash tools/eqcheck.sh $(BUILD)/eq
+	EQ_ROUTED=$(BUILD)/pnr bash tools/eqcheck.sh $(BUILD)/eq
 
 # Boot, sequential and random traffic and a mid-traffic reset on the netlist of
 # make syn, from unknown state, outside CI; fails when the netlist is missing
