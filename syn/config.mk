@@ -35,5 +35,12 @@ export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# The scheduler's hold repair after global routing ends within a picosecond of
+# zero, and detailed routing took one output below it, so we repair its hold
+# to 10 ps.
+ifeq ($(UNIT),sl_sched)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # Per-corner figures after the final extraction
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_figures.tcl
