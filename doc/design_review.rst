@@ -7,8 +7,12 @@ mid-operation, and the latency and row-hammer budgets. Each row below is a
 fault that a case showed, with its severity, the fix now in the design, and
 the test or run that covers it. Rows 11 to 14 came from a second pass over the
 revised plan, and rows 16 to 22 from the timing closure, the layout and the
-saturating and soak tests of the release. The specification gives the
-resulting rules in full.
+saturating and soak tests of the release. Rows 23 to 30 came from a trace of
+the worst streaming requests of ``top_stream_latency`` seeds 2 and 3, with the
+host and write-back ports saturating, and from recomputing the worst case for
+that load. Rows 31 to 39 came from a review of the revised rules and table by a
+reviewer who had no part in them, and row 40 from a soak seed. The
+specification gives the resulting rules in full.
 
 .. list-table::
    :header-rows: 1
@@ -256,18 +260,199 @@ resulting rules in full.
      - medium
      - The write-back needs three free entries.
      - The arbiter checker's queue total in every test (seen on soak seed 16
-       before the fix, not reproduced on the later testbench)
+       before the fix, not reproduced on the later testbench), and
+       ``top_scrub_wb_queue_full``, which holds both write queues full while
+       corrected lines are due for write-back
    * - 22
      - With every bucket above what a port can get, the weighted round robin
        and the queue limits alone let the write-back port take 0.39 to 0.44 of
        the bytes against 0.125, because a reader at its queue limit loses its
-       turn.
+       turn. A reader confined to one subchannel whose bursts are single lines
+       got about 0.20 against 0.25, because it often had no request up when a
+       round ended.
      - medium
-     - Open. Holding the round for a port stuck at its own limit met the 5%
-       target on this load but moved a REFab outside its frame window in
-       another test, so it is not in the design.
-     - ``top_share_mix_weights``, ``top_share_mix_weights_one_sc`` (known
-       issues)
+     - A round is held open while a port with credit waits at its own limit
+       or was eligible in one of the last 8 cycles, for at most 1023 waiting
+       cycles in a row, and the slots go on meanwhile. An eligible streaming
+       port ends the hold, because otherwise a streaming port that needs more
+       than its slots waited for the held rounds (687 cycles on
+       ``top_stream_latency_s4``). A reload carries up to
+       two weights of unused credit into the next round. The hold first moved
+       a REFab outside its frame window, which was the fault of row 40.
+     - ``top_share_mix_weights``, ``top_share_mix_weights_one_sc``,
+       ``top_stream_latency``, ``qos_hold`` and the unit model of every
+       ``qos_*`` test, ``qos/qos_commit`` and ``qos/qos_rr`` (grant within
+       seven decisions)
+   * - 23
+     - The streams read row 16 of every bank in turn, so with ``MG_THRESH``
+       16 all banks of rank 0 make row 16 an aggressor within about 100
+       cycles. Victim refreshes run one at a time (about 40 cycles a pair),
+       and ACTs to an aggressor row were held until its own pair was done.
+       Seed 3: a streaming read to bank 20 of subchannel 1 (inserted in
+       cycle 11536) waited 309 cycles after its bank closed, behind the pairs
+       of six other banks and four REFsb, then 38 for its own pair, 6 for tRCD and 22 to its first
+       beat (385 cycles for the next burst of the port, which waits in R
+       order). Seed 2: the same on bank 24 behind three pairs and two REFsb
+       (146 cycles), 203 cycles in all. The worst-case table had no term for
+       pairs of other banks.
+     - high
+     - The ACT of an urgent streaming read is not held by an aggressor row.
+       The tracker guarantee gains a term for the ACTs this lets through,
+       at most one per tRC of the victim refresh's wait.
+     - ``sched_urgent_agg``, ``top_stream_latency`` seeds 1 to 5
+   * - 24
+     - A drain in front of an aged streaming read issued ``WR_MIN_BURST``
+       WRs before ending, and at 50% row misses each could need its own
+       ``WR + RP + RCD`` (31 cycles), about 100 cycles more than the table.
+     - high
+     - A drain ends in the cycle after an urgent streaming read appears,
+       whatever it has issued, and none starts while one waits.
+       ``WR_MIN_BURST`` applies to best-effort reads past ``BE_CAP`` only.
+     - ``sched_drain_urgent`` (drain with half its writes issued)
+   * - 25
+     - A drain whose writes all waited on banks blocked by a REFsb, or in
+       tRFCsb, issued nothing and held every read until its 32-cycle idle
+       limit.
+     - medium
+     - A drain has work only while some write can go on. Writes in blocked or
+       refreshing banks, in banks with an urgent read, or needing a PRE that
+       queued read hits forbid do not count, so such a drain ends at once.
+     - ``sched_drain_blocked``
+   * - 26
+     - Outside a drain, a row-missing write past ``WR_CAP`` could ACT or PRE
+       the bank of an aged streaming read (a tRAS and tRP, 19 cycles, not in
+       the table).
+     - medium
+     - No write issues a WR, merge RD, ACT or PRE to a bank on which an
+       urgent streaming read waits.
+     - ``sched_urgent_bank``
+   * - 27
+     - An aged streaming read was in one class with best-effort reads past
+       ``BE_CAP``, oldest first. The host's saturating reads at 50% row
+       misses can be past ``BE_CAP`` and older, and each could take a PRE and
+       ACT on the read's bank ahead of it.
+     - medium
+     - Urgent streaming reads rank above best-effort reads past ``BE_CAP``.
+       No RD, ACT or PRE of a request that is neither urgent nor a retry goes
+       to the bank of a waiting urgent read, so row hits of other reads cannot
+       keep its PRE off either.
+     - ``sched_urgent_class``, ``sched_urgent_bank``
+   * - 28
+     - The table assumed the first beat depends only on the request's own
+       first line. R beats leave in AR order, and in seed 2 the late line
+       belonged to the port's previous burst.
+     - low
+     - No change to the design. The specification shows that the last line
+       of the previous burst enters its queue before the next burst's first
+       line at the requirement's load and lists faster bursts among the cases
+       outside the bound.
+     - ``top_stream_latency`` seeds 1 to 5
+   * - 29
+     - The table had no term for the ACT window (tFAW) in front of the
+       read's ACT, the registered hand-over of maintenance commands, or REF
+       offers holding the rank's column pick.
+     - low
+     - Terms added to the table (8 cycles together).
+     - ``sched_urgent_worst`` (the table's case on one bank in the unit
+       testbench)
+   * - 30
+     - The age-cap property of the scheduler checker ran only in the
+       formal wrapper, whose proof is open, so no simulation checked the bound.
+     - medium
+     - A concurrent assertion in the scheduler checker bounds the wait of an
+       urgent streaming read, on in every test.
+     - Every scheduler and top-level test
+   * - 31
+     - A streaming read to the line of an open partial write waits for the
+       merge and is forwarded, so it never issues an RD. As first written it
+       was urgent "until its RD", which kept writes off its bank, so the
+       merge read never issued and no drain started again.
+     - high
+     - Only a read that waits for its own RD can be urgent. A read matched to
+       an open write is listed among the cases outside the bound.
+     - ``sched_urgent_merge``
+   * - 32
+     - Streaming reads entering every three or four cycles and ageing during
+       each drain end every drain before its first WR (RTW after the last RD
+       is 8 cycles), so no WR issues while the load lasts.
+     - high
+     - A write is starved once a write has been past ``WR_CAP`` with no WR
+       for a further ``WR_CAP`` cycles. A starved write starts a drain
+       whatever the urgent reads, and that drain issues one WR before an
+       urgent read ends it. Its cost is listed outside the bound.
+     - ``sched_urgent_starve``
+   * - 33
+     - Two urgent reads to different rows of bank X: the younger one waits
+       for the older one's ACT, tRAS and PRE, about 19 cycles more than the
+       table.
+     - high
+     - Open. Listed among the cases outside the bound. The streams of the
+       requirement's load read the same rows together and meet it only at
+       row boundaries.
+     - ``top_stream_latency`` seeds 1 to 5 (measured, not shown)
+   * - 34
+     - A second aggressor of bank X triggers when the first pair is done and
+       takes X again at victim priority, so two pairs stand in front.
+     - high
+     - A victim refresh of X does not start while an urgent read waits on X,
+       unless a retry waits.
+     - ``sched_urgent_vr``, ``sched_urgent_worst``
+   * - 35
+     - The added term E of the tracker guarantee is not bounded: victim
+       refreshes go lowest bank first and re-trigger, so a high bank can wait
+       for many pairs while urgent reads activate its aggressor.
+     - high
+     - One ACT passes the hold per pending victim refresh of a bank, so the
+       relation becomes ``2N/17 + 2(M + 1) <= T``. A streaming read held after
+       the pass is used asks for its bank's victim refresh, which row-hammer
+       control then hands over before those of other banks. The row-hammer
+       checker allows exactly one such ACT.
+     - ``sched_urgent_agg``, the row-hammer checker in every top-level test
+   * - 36
+     - The specification said a forced REF or RFM blocks its banks from the
+       cycle it is forced, yet counted no wait for a victim refresh of
+       another bank in progress (28 cycles more).
+     - high
+     - The specification now says what the design does: a forced operation
+       blocks its banks once it has become the maintenance operation, so the
+       read issues its own commands while it waits.
+     - ``sched_urgent_worst``
+   * - 37
+     - A forced REFab inside a frame window stands in front of a streaming
+       read queued in the window (tRFC1, 118 cycles).
+     - medium
+     - Listed among the cases outside the bound.
+     - None
+   * - 38
+     - The table missed a line of the port's previous burst still waiting
+       for its grant (5), eight maintenance PREs of a forced operation ahead
+       of the read's ACT (4), older urgent reads on the other rank (RTR, 2)
+       and the return crossbar (1): 194 cycles.
+     - medium
+     - The ACT of an urgent read goes ahead of a maintenance PRE to another
+       bank, and the other three terms are in the table, which sums to 190.
+     - ``top_stream_latency`` seeds 1 to 5
+   * - 39
+     - The cost of a retry in the list of cases outside the bound was given
+       as about 15 cycles.
+     - low
+     - The list gives the hold of a retry (up to ``WR + RP + RCD``) and the
+       16 cycles of a streaming read's own retry.
+     - ``top_ras_stream_retry``
+   * - 40
+     - Soak seed 14 issued a REFab whose tRFC1 ended one cycle after its frame
+       window. The refresh unit asked for a REFab while it fitted if issued
+       two cycles after the decision, which counts the request register and
+       the scheduler's offer register but not the DFI command register, so a
+       REFab issued at the last moment ended one cycle late.
+     - medium
+     - The refresh unit asks for ``RFC1 + 3`` cycles left at its decision
+       (``LEN >= RFC1 + 2`` in the edge cycle). The specification gives the
+       rule in DFI cycles and for every latency of the issue path.
+     - ``ref_fit_s1`` (a REFab held to its last fitting cycle and one cycle
+       past it, windows of ``RFC1 + 2`` to ``RFC1 + 9``), the refresh
+       checker's bound on every REFab, ``top_soak_s14``, ``top_ref_window``,
+       ``top_ref_cap_frame_streaming``
 
 No fault was shown in the ECC detection figures, the utilization targets, the
 command-bus rate, or the 400 MHz timing of the Reed-Solomon locator, the CAM

@@ -1457,7 +1457,7 @@ cycles since the entry was inserted into its queue.
      - 21:16
      - ``WR_MIN_BURST``
      - 4
-     - WRs a drain issues before an aged read can end it
+     - WRs a drain issues before a best-effort read past ``BE_CAP`` can end it
    * - ``SCHED_CFG1``
      - 11:0
      - ``STREAM_CAP``
@@ -1760,6 +1760,8 @@ advances and wraps after slot ``FRAME_LEN - 1``. With no eligible requester
 and no charge the pointer stays where it is, except while a QoS commit is
 pending. Then it advances every cycle, so the frame always wraps and the
 commit lands. The frame therefore advances per admitted line, not per cycle.
+It also advances in a cycle in which the round robin holds its round (see
+`Weighted round robin`_).
 
 Weighted round robin
 ~~~~~~~~~~~~~~~~~~~~
@@ -1767,8 +1769,38 @@ Weighted round robin
 Each requester has a credit that is loaded with its weight. A round-robin
 grant spends one credit of the requester granted. The grant goes round robin
 among the eligible requesters that have credit. When no eligible requester
-has credit, all credits are reloaded. A requester with weight 0 is served
-only when no eligible requester has a non-zero weight.
+has credit, the round ends and every credit is reloaded with its weight plus
+what is left of it, at most two weights more, so a credit never exceeds three
+times its weight. A requester that could not use its credit in one round, for
+example because it had no request up when the round ended, gets it back in the
+next. A QoS commit loads every credit with the new weight. A requester with
+weight 0 is served only when no eligible requester has a non-zero weight.
+
+A round is held open while a port that still has credit and a bucket level of
+at least 256 waits for its own requests. That is the case in either of these:
+
+* its entries in the read queues of both subchannels are at ``RQ_LIMIT``, or
+  those in the write queues at ``WQ_LIMIT``, with at least one entry
+  outstanding, whether or not the port has a request up;
+* the port was eligible in one of the last 8 cycles, which covers the short
+  gaps between the requests of a port whose bursts are single lines.
+
+While the round is held, the round robin grants nothing, so the ports that
+have spent their credit wait. Slot owners and mitigation charges still take
+their slots, and a slot that the round robin would have granted goes by
+unused, so that the slot pointer keeps moving and the streaming slots keep
+their pace. The round goes on as soon as the port is eligible again, and it
+ends after at most 1023 cycles of waiting in a row, so that a port that never
+gets its entries back cannot stop the others. A port that waits only for room
+in a queue holds a round for no longer than those 8 cycles, and one that
+waits for its bucket holds none. No round is held while a port of streaming class is eligible, so that
+a streaming read never waits for a held round. The hold has no effect on
+refresh or on any other maintenance, which the arbiter does not see.
+
+A requester that is eligible and has credit is never held. It is granted
+within 7 successive cycles in which the round robin decides (one for each
+requester), because every other grant in between goes to a requester that
+lies between it and the last one granted in round-robin order.
 
 Token buckets
 ~~~~~~~~~~~~~
@@ -1831,9 +1863,13 @@ streaming port then gets ``(8 + 32/6) / 64 = 0.208`` and ports 4 and 5 get
 
 When the DRAM rather than the arbiter is the bottleneck, the queues fill and
 only the ports with room are eligible. A port's delivered bandwidth is then
-the number of lines it keeps outstanding divided by their latency, and the
-latency is common to all ports. The delivered shares follow the weights and
-slots only if all of these hold:
+the number of lines it keeps outstanding divided by their latency. Because a
+port that waits at its limit holds each round of the round robin open (see
+`Weighted round robin`_), a saturated port still gets its weight's worth of
+every round when its lines take longer than those of the others, for example
+a reader beside a writer whose entries leave the write queue sooner. The
+others then wait, and the channel delivers less in total. The delivered
+shares follow the weights and slots only if all of these hold:
 
 * each port's ``RQ_LIMIT`` (``WQ_LIMIT`` for writers) is proportional to its
   share from the formula above;
@@ -1853,17 +1889,17 @@ saturate the channel with random reads get shares of 0.25 for ports 0 and 1
 and 0.125 for each of ports 2 to 5. Every delivered share must then be within
 5% of its value over every window of 20,000 cycles.
 
-The latency is common to all ports only while the two subchannels hold about
-as many entries each. When the DRAM limits both subchannels and one port's
-lines all map to one of them, that subchannel holds more entries and serves
-each of them later, so the port gets less than its share. In the example above
-with port 0's lines all on subchannel 0, subchannel 0 holds 12 + 18 = 30
-entries and subchannel 1 holds 18. Each subchannel then serves its entries in
-proportion, and the shares come to about 0.19 for port 0, 0.27 for port 1 and
-0.13 for each of ports 2 to 5. Limits alone cannot correct this, because port
-0's share would need subchannel 1 to stay partly idle.
+When the DRAM limits both subchannels and one port's lines all map to one of
+them, that subchannel holds more entries and serves each of them later. In
+the example above with port 0's lines all on subchannel 0, subchannel 0 holds
+12 + 18 = 30 entries and subchannel 1 holds 18. The held rounds and the
+carried credit make up for this: port 0 holds each round while it waits at
+its limit or between its requests, and takes back at the next round what it
+missed at the end of one. The other ports then wait, and the channel delivers
+less than it could.
 
-The token buckets correct it. Software keeps the limits above, sets each
+The token buckets also give the shares, with the channel at a known load.
+Software keeps the limits above, sets each
 port's ``RATE`` in proportion to its share and sets ``BURST`` to 2. The sum of
 the rates, divided by 256, is the channel bandwidth in lines per cycle that
 the ports then get, and the subchannel of the confined port must be able to
@@ -1922,15 +1958,17 @@ Command choice
 The order in which the scheduler serves the requests of one subchannel is
 free within these rules, and a testbench must not depend on more:
 
-* Forced refresh and forced RFM go first. From the cycle a REF or RFM is
-  forced, no column command and no ACT is issued to its banks, and each of them
-  that is open is precharged whatever its row hits. The REF or RFM issues once
+* Forced refresh and forced RFM go first. Maintenance runs one operation at a
+  time in each subchannel, and a forced REF or RFM becomes that operation as
+  soon as the one in progress has ended. From then on no column command and
+  no ACT is issued to its banks, and each of them that is open is precharged
+  whatever its row hits. The REF or RFM issues once
   they are closed. A read retry to one of those banks waits for it too, its
   ACT included. While the forced REF or RFM is ready to issue, no column
   command goes to any bank of its rank.
 * Among requests the priority is, from highest: a read retry, victim refresh,
-  reads past their age cap (``STREAM_CAP`` for streaming-class reads,
-  ``BE_CAP`` for best-effort reads), WRs during a drain, other reads, then the
+  urgent reads (streaming-class reads past ``STREAM_CAP``, see below),
+  best-effort reads past ``BE_CAP``, WRs during a drain, other reads, then the
   merge reads of partial writes. Within a class the oldest goes first, and
   row commands (ACT, PRE) follow the same order as column commands. A victim
   refresh, or a refresh or RFM that is not forced, issues no command while a
@@ -1959,6 +1997,22 @@ free within these rules, and a testbench must not depend on more:
 * A PRE for a queued request is not issued to a bank that still has a queued
   row hit, unless the request that needs the PRE is a retry or is past its age
   cap.
+* A streaming-class read that waits for its RD becomes urgent in the cycle
+  after its age reaches ``STREAM_CAP`` and stays urgent until its RD issues.
+  A read matched to an open write (forwarded, or waiting for a partial
+  write's merge) issues no RD and is never urgent. While an urgent read
+  waits on bank X, no WR, merge RD, ACT or PRE is issued to X for a write, and
+  no RD, ACT or PRE is issued to X for a read that is neither urgent nor a
+  retry. A row-missing write therefore opens no row on X, and a stream of row
+  hits to X cannot keep the urgent read's PRE off. These bank rules apply
+  from the third cycle of urgency, so a command picked before can still
+  issue in the first two. One ACT per pending victim refresh of X may go to
+  the aggressor row of X, and it is given to an urgent read (see
+  `Frequent-row tracker`_). Until that pass is used, a victim refresh of X
+  does not start while an urgent read waits on X, unless a retry waits.
+  After it, an urgent read to the aggressor row is held again and the victim
+  refresh of X is handed over before those of other banks. The ACT of an
+  urgent read goes ahead of a maintenance PRE to another bank.
 * A refresh or RFM that is not forced does not wait for queued row hits. Its
   only wait is for queued streaming reads to its banks (see below). Once it
   has started, no ACT and no column command is issued to its banks, and each
@@ -1977,37 +2031,57 @@ free within these rules, and a testbench must not depend on more:
 * Writes are batched into drains. A write is issuable unless it is held by an
   older read to its line or is a partial write still waiting for its merge,
   and a read is pending while it has an RD still to issue, a retry included.
-  A drain has work when some write is issuable or some partial write can
+  A drain has work when some issuable write, or some partial write that can
   issue its merge read (its own merge read is not in flight and every older
-  write to its line has issued its WR).
-* A drain starts only when it has work, and then when no read is pending, when
-  the issuable writes reach ``WR_HIGH`` and no read past its age cap is
-  pending, or when a write is older than ``WR_CAP``. A write older than
-  ``WR_CAP`` starts no drain while a streaming-class read that was waiting
-  when the previous drain ended still has its RD to issue. Under a steady
-  write load writes pass ``WR_CAP`` all the time, and drains would otherwise
-  follow each other with only a read or two between them.
+  write to its line has issued its WR), can go on. Such a write cannot go on
+  while its bank is blocked by maintenance (a REF, RFM or victim refresh that
+  has started, or self-refresh), while the bank is within tRFCsb, tRFC1,
+  tRFMsb or tXS of a REF, RFM, SRE or SRX covering it, while an urgent read
+  waits on the bank, or while it needs a PRE of a bank with a queued read hit
+  and is not older than ``WR_CAP``. A write that waits on an ACT, WR or PRE
+  timing can go on.
+* A drain starts only when it has work. With no urgent read waiting it
+  starts when no read is pending, or when the issuable writes reach
+  ``WR_HIGH`` and no read past its age cap is pending. It also starts when a
+  write is older than ``WR_CAP``, but not while a streaming-class read that
+  was waiting when the previous drain ended still has its RD to issue, and
+  not while an urgent read waits unless a write is starved. A write is
+  starved when some write has been older than ``WR_CAP`` and no WR has issued
+  for a further ``WR_CAP`` cycles. Under a steady write load writes pass ``WR_CAP`` all
+  the time, and drains would otherwise follow each other with only a read or
+  two between them.
 * During a drain the scheduler issues WRs, retries, maintenance, the reads
   that hold queued writes and the merge reads of partial writes (with their
-  row commands), and other reads wait. A drain ends when it has no work left,
-  when a read past its age cap is waiting and the drain has issued at least
-  ``WR_MIN_BURST`` WRs, when a read past its age cap is waiting and the
-  subchannel has issued no command for 32 cycles of the drain, or when the
-  issuable writes fall to ``WR_LOW`` or below while a read is pending and no
-  write is older than ``WR_CAP``. The 32-cycle rule is needed because a drain
-  WR whose bank still holds a queued read hit gets no PRE (see above), while
-  that read waits for the drain, so such a drain can have nothing to issue.
-  32 cycles is above the longest gap between two commands of a drain that can
-  go on at the reset timing (``WR + RP + RCD``, 31 cycles).
+  row commands), and other reads wait. A drain ends at the third cycle of
+  urgency of a waiting urgent read, whatever number of WRs it has issued, and
+  a WR picked before can still issue in the first two. While a write is
+  starved, the drain ends on an urgent read only once it has issued a WR. It also ends in the cycle after
+  it has no work left, when a best-effort read past ``BE_CAP`` is waiting and
+  the drain has issued at least ``WR_MIN_BURST`` WRs, or when the issuable
+  writes fall to ``WR_LOW`` or below while a read is pending and no write is
+  older than ``WR_CAP``.
 
-These rules give every request a bound. A read past its age cap outranks
-everything but retries and maintenance, and every drain issues at least
-``WR_MIN_BURST`` WRs (or all it can) before a read ends it. A write older than
-``WR_CAP`` starts a drain, and the low watermark does not end it. A partial
-write waiting for its merge counts as work, so the drain issues its merge read
-first and then its WR. Without that, an aged partial write with no issuable
-write beside it would start no drain, and a steady stream of reads to another
-row of its bank could keep its merge read waiting for good.
+These rules give every request a bound. An urgent read is bounded as shown
+under `Streaming latency`_. A best-effort read past ``BE_CAP`` outranks
+everything but retries, maintenance and urgent reads, and every drain issues
+at least ``WR_MIN_BURST`` WRs (or all it can) before such a read ends it. A
+write older than ``WR_CAP`` starts a drain as soon as no urgent read waits and
+the streaming reads left over from the previous drain have issued, and the low
+watermark does not end that drain. If urgent reads keep cutting drains before
+their first WR, the write becomes starved after another ``WR_CAP`` cycles and
+the next drain issues a WR whatever the urgent reads. While writes are past
+``WR_CAP``, a WR therefore issues at least once in every ``WR_CAP`` cycles
+plus one drain start. A partial write waiting for its merge counts
+as work, so the drain issues its merge read first and then its WR. Without
+that, an aged partial write with no issuable write beside it would start no
+drain, and a steady stream of reads to another row of its bank could keep its
+merge read waiting for good.
+
+A drain whose writes cannot go on ends at once instead of holding the reads.
+For example, with every issuable write in the banks of a started REFsb, the
+drain ends in the cycle after the REFsb blocks them, the reads to the other
+banks issue, and a drain starts again once the REFsb has issued and tRFCsb
+has passed.
 
 Partial writes
 ~~~~~~~~~~~~~~
@@ -2162,8 +2236,9 @@ Outcomes on one bank or resource
        rank.
    * - Victim refresh against requests to the aggressor row
      - ACTs to the aggressor row are held until both victim rows have been
-       activated and precharged. Requests to other rows of the bank are not
-       held.
+       activated and precharged, except one ACT per pending victim refresh,
+       given to an urgent streaming read.
+       Requests to other rows of the bank are not held.
    * - Firewall commit against an arriving burst
      - The port copies its windows in a cycle in which ``arready`` and
        ``awready`` are low. A burst accepted before that cycle uses the old
@@ -2372,14 +2447,43 @@ before the end of the window, and like any non-forced refresh it waits while a
 streaming read to the rank is queued. A REFab is never issued outside a window
 unless ``SB_MODE`` is 0.
 
-Seen on the DFI, the window starts three cycles after the first rising edge
-of ``clk`` that samples ``frame_sync`` high (the second synchronizer stage,
-the window counter and the DFI command register). With that edge in cycle
-*k*, the window covers cycles ``k + 3`` to ``k + LEN + 2``, and a REFab appears on the DFI only in a cycle *d*
-with ``d + RFC1 <= k + LEN + 3``. With the reset values (``LEN`` 2000,
-``RFC1`` 118) the last REFab of a window can appear in cycle ``k + 1885``. The
-refresh unit asks for a REFab only while it still fits when issued two cycles
-later, so a window shorter than ``RFC1 + 2`` cycles never gets one.
+Cycles here are numbered by rising edges of ``clk``. Let *k* be the first edge
+that samples ``frame_sync`` high, and say that a DFI command is in cycle *d*
+when the PHY samples it at edge *d*, so the controller drives it from edge
+*d* - 1. The window then covers DFI cycles ``k + 3`` to ``k + LEN + 2``, and a
+REFab is in a DFI cycle *d* only with ``d + RFC1 <= k + LEN + 3``, so that its
+tRFC1 ends inside the window. With the reset values (``LEN`` 2000, ``RFC1``
+118) the last REFab of a window can be in cycle ``k + 1885``.
+
+The rule holds for every latency of the issue path. The window counter holds
+``LEN`` from edge ``k + 2`` (two synchronizer stages and the counter) and
+counts down by one per cycle. A REFab request decided in cycle *x* reaches the
+scheduler from edge ``x + 1``. The scheduler puts it on its row output from
+edge *c* only if the request was still there from edge ``c - 1``, and the DFI
+samples it at ``d = c + 2``. A REFab on the row output is therefore in time
+exactly while the counter is above ``RFC1``. The refresh unit asks for a
+REFab in cycle *x* only while one on the row output from ``x + 2`` would
+still fit, that is while the counter holds at least ``RFC1 + 3``, or in the
+cycle of the synchronized edge while ``LEN`` is at least ``RFC1 + 2``. It
+withdraws the request as soon as this no longer holds, so the last request
+is decided in cycle ``k + LEN - RFC1 - 1`` and the REFab is in DFI cycle
+``k + LEN + 3 - RFC1`` at the latest. A REFab that waits for banks to close,
+for a streaming read or for a read retry falls under the same rule, since
+the scheduler never issues a request that was withdrawn in the cycle before.
+
+With every bank of the rank closed and nothing else in the way, the REFab is
+on the row output four cycles after the decision. The shortest window that
+gets one is then ``RFC1 + 4`` cycles, with the REFab decided in the cycle of
+the synchronized edge and ending in the last cycle of the window. A window of
+``RFC1 + 3`` cycles gets none, and one shorter than ``RFC1 + 2`` cycles never
+gets one whatever the latency. A REFab that misses its window this way is not
+issued. The rank's debit then decides what follows: a forced REFab gives way
+to the forced REFsb round, a rank with a debit of 1 or more requests its
+postponable REFsb round, and one at 0 or below waits for the next window.
+
+When an edge restarts a window, a REFab requested for the old one may still
+be in the first two DFI cycles of the new one. It ends inside the new window
+as long as ``LEN`` is at least ``RFC1 + 1``.
 
 If a rank's debit is at the cap while a window is open and a REFab still fits,
 its forced refresh is made as a REFab, and otherwise as the forced REFsb of
@@ -2470,7 +2574,14 @@ set to 0, and a victim refresh is handed to the scheduler at mitigation
 priority: ACT and PRE of row - 1, then ACT and PRE of row + 1, skipping a
 victim outside rows 0 to ``2^ROW_BITS - 1``. It needs no queue entry and waits
 for no QoS slot. ACTs to the aggressor row are held until both victims have
-been activated and precharged. One victim refresh per bank is pending at a
+been activated and precharged, except one ACT per pending victim refresh,
+which the scheduler gives to an urgent streaming read (see `Command
+choice`_). Victim refreshes of different banks run one at a time, and the
+stream of the requirements' load brings the same row of every bank to M at
+about the same rate, so a held streaming read would wait for the victim
+refreshes of several other banks. Once a bank's pass is used, a streaming
+read held again by its aggressor asks for that bank's victim refresh, which
+is then handed over before those of the other banks. One victim refresh per bank is pending at a
 time. Another entry of the bank that reaches M meanwhile keeps its count and
 triggers when the first one is done. When a victim refresh is done, one
 mitigation charge is posted to the arbiter and consumes the next mitigation
@@ -2517,7 +2628,16 @@ threshold T of its neighbours between refreshes only when
 
    \frac{2N}{17} + 2M \le T
 
-The testbench programs values that meet this relation.
+An aggressor row can take one more ACT while its victim refresh is pending,
+the pass given to an urgent streaming read, so each neighbour reaches at most
+M + 1 + N/17 activations before its victim refresh. The relation is
+
+.. math::
+
+   \frac{2N}{17} + 2(M + 1) \le T
+
+The testbench
+programs values that meet this relation.
 
 A worked example at DDR5-3200 rates with the reset values follows. The refresh
 window is ``8192 x 1560 = 12,779,520`` cycles. In each tREFI a bank is blocked
@@ -3116,8 +3236,9 @@ Errors
        of the line get SLVERR until a full line is written.
    * - Scrub read uncorrectable or misaddressed
      - Event, no write-back.
-   * - Scrub write-back with an open write to the line queued, or fewer than
-       two free write-queue entries
+   * - Scrub write-back with an open write to the line queued, a host write
+       to the line inserted while it waits, fewer than three free write-queue
+       entries, or another write-back still waiting
      - Dropped, ``SCRUB_WB_DROPS`` + 1.
    * - Error log full
      - Record dropped, event still counted, ``ERRLOG_STATUS.OVF`` and
@@ -3199,35 +3320,48 @@ cycle to every sum in this section.
 Events in front of a streaming read
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These rules keep maintenance from stacking in front of a streaming read to
-bank X:
+A streaming read waits among the other reads until it becomes urgent, one
+cycle after its age reaches ``STREAM_CAP``. From then on the rules of
+`Command choice`_ leave it only these events in front, on its bank X:
+
+* a WR that was picked before the urgency reached the pick, and the write
+  recovery of X that follows it, because a drain ends at once and no
+  write issues a command to X while the read waits;
+* one forced REFsb or forced RFMsb covering X;
+* one victim refresh pair on X that started before the read became urgent;
+* older urgent reads and retries, which share the column slot with it.
+
+Maintenance cannot stack beyond that for these reasons:
 
 * all-bank refresh is issued only inside a frame window and only if its tRFC1
   ends before the window closes, so inside a frame refresh is REFsb;
 * a refresh or RFMsb that is not forced waits while a streaming read to its
   banks is queued;
-* maintenance on one bank is serialized, a due REFsb goes before a pending
-  RFMsb and the activation count is checked again after it;
+* maintenance is serialized, a due REFsb goes before a pending RFMsb and the
+  activation count is checked again after it;
 * before an RFMsb starts, if the REFsb of that bank group could become forced
-  before the RFMsb ends, the REFsb is issued first in its place.
+  before the RFMsb ends, the REFsb is issued first in its place;
+* a forced RFMsb cannot follow a forced REFsb closely, because the REFsb
+  takes ``RAA_IMT`` from the count and ACTs to the bank are at least tRC
+  apart;
+* the read's own ACT passes the aggressor hold of X once per pending victim
+  refresh, so the victim refreshes of other banks do not stand in front of
+  it. A second urgent read held after that pass is used waits for the pair
+  of X, which is handed over first (see the list of cases below);
+* a victim refresh of X does not start while the urgent read waits, so only
+  a pair that started before the urgency blocks X, and a second aggressor of
+  X that triggers when that pair is done waits for the read's RD.
 
-With these rules at most one forced REFsb or forced RFMsb stands in front of
-the read. A forced RFMsb cannot follow a forced REFsb closely, because the REFsb
-takes ``RAA_IMT`` from the count and ACTs to the bank are at least tRC apart.
-One victim refresh pair can also stand in front, because it has mitigation
-priority. The next pair on the bank needs M more ACTs to one row.
-
-A streaming read becomes top priority among requests (below retries and
-maintenance) once it reaches ``STREAM_CAP``. Before that it can wait behind
-row hits and older requests. After it, it can still wait for a drain to
-finish its minimum burst, because reads are not issued during a drain. Only
-one drain stands in front of it, because the streaming reads waiting when a
-drain ends issue before a write past ``WR_CAP`` can start the next one. The
-worst case puts every event after the age cap, on the read's own bank.
+Maintenance of other banks can run while the read waits, but it does not
+delay it. A victim refresh of another bank in progress when the forced REFsb
+of X is requested delays the REFsb, but the REFsb blocks X only once it has
+become the maintenance operation, so the read issues its own PRE, ACT and RD
+meanwhile. The PREs with which a forced operation closes other banks do not
+hold the read's ACT either.
 
 .. list-table:: Worst case at reset values
    :header-rows: 1
-   :widths: 50 12 38
+   :widths: 46 10 44
 
    * - Term
      - Cycles
@@ -3239,61 +3373,108 @@ worst case puts every event after the age cap, on the read's own bank.
      - 7
      - Reset slot table, one slot in eight per port, and a slot is used every
        cycle while any requester is eligible
+   * - Line of the port's previous burst still waiting for its grant
+     - 5
+     - The port offers its lines in order. At 4 lines per 27 cycles against
+       4 own slots per 32, the first line of a burst can wait for the last
+       line of the one before (round-robin slots not counted)
    * - Wait for a read-queue entry
      - 0
      - The port is below ``RQ_GUAR``, or best-effort reads leave it room under
        ``BE_RD_CAP``
-   * - Wait in the queue until the age cap
-     - 15
-     - ``STREAM_CAP``
-   * - Drain in progress, ``WR_MIN_BURST`` WRs to bank X
-     - 24
-     - ``(WR_MIN_BURST - 1) x CCD_L_WR``, for WRs that hit the open row
-   * - Write recovery and precharge of bank X
+   * - Wait in the queue until urgent
+     - 16
+     - ``STREAM_CAP + 1``
+   * - WR to X picked before the urgency
+     - 1
+     - It issues in the second cycle of urgency at the latest
+   * - Write recovery and precharge of X
      - 25
-     - ``WR + RP``
+     - ``WR + RP``. The drain has ended and no write opens or closes X, so
+       whether the drain's writes hit their rows does not matter
    * - One forced REFsb or RFMsb
      - 52
      - ``RFCSB`` or ``RFMSB``
-   * - Victim refresh pair on bank X
+   * - Victim refresh pair on X
      - 38
      - ``2 x RC``
+   * - Hand-over of the maintenance commands
+     - 2
+     - The victim requests and offers are registered. Most of it overlaps
+       with tRFCsb and tRP
+   * - ACT window
+     - 4
+     - ``FAW - 3 x RRD_S``, four ACTs of other requests just before the
+       read's ACT is legal
    * - ACT to RD of the read
      - 6
      - ``RCD``
+   * - Older urgent reads and refresh offers at the column slot
+     - 8
+     - Two older urgent reads, on the other rank at worst (``2 x RTR``), and
+       one REF offer of the rank holding the column pick (2)
    * - RD to first R beat
-     - 19
-     - Unloaded path, from the PHY command register on
+     - 20
+     - Unloaded path, from the PHY command register on, and one cycle of the
+       return crossbar, which alternates between the subchannels
    * - Total
-     - 192
-     - Drain WRs that hit their row
+     - 190
+     -
 
-The reset value of ``STREAM_CAP`` is chosen from this table, so the worst case
-meets 192 cycles at reset settings, with no margin, as long as the drain WRs
-hit their rows. Without the victim pair the total is 154 cycles. The stacking
-rules by themselves (``STREAM_CAP`` 0) give 177 cycles, so the waiting time
-before the age cap has to be bounded too.
+The total stays at or under 192 cycles for every mix of the requirement's
+load: drain writes at 50% row misses, the host port's random reads and
+writes, refresh, RFM and victim refresh. The host's reads cannot pass the
+urgent read, its row hits cannot hold X open, and its writes are stopped
+before they open a row on X. Without the victim pair the total is 152
+cycles.
+
+A port returns R beats in AR order, so the first beat of a burst can also wait
+for the last line of the port's previous burst. At the load of the
+requirement each streaming port sends a burst of four lines every 27 cycles.
+The last line of a burst takes its port slot at most ``3 x 8`` cycles after
+the first, so it enters its queue at most ``6 + 7 + 24 - 27 = 10`` cycles
+after the AR of the next burst, earlier than the 18 cycles the table allows
+for the next burst's first line. The table bounds that line the same way
+from its own entry, and only its two beats are then in front of the next
+burst's first beat.
 
 The bound is therefore a condition on software and on the traffic. The sum
 exceeds 192 cycles in these cases:
 
-* ``STREAM_CAP`` above 15 while victim refreshes can run. With row-hammer
+* ``STREAM_CAP`` above 17 while victim refreshes can run. With row-hammer
   control off (``RH_CFG0.EN`` 0), no victim pair can stand in front of the
-  read and ``STREAM_CAP`` may be up to 53.
-* Timing values, ``WR_MIN_BURST``, a slot table with longer gaps between the
-  port's own slots, or a device and PHY read latency above the values used in
-  the table. Each adds its increase to the sum.
+  read and ``STREAM_CAP`` may be up to 55.
+* Urgent reads to different rows of bank X. Each older one to another row
+  adds about ``RC`` (19 cycles), because the rows are opened one after the
+  other. The streams of the requirement's load read the same rows at the
+  same time, so they meet this case only at row boundaries.
+* A forced REFab (tRFC1, 118 cycles) in front of the read. All-bank refresh
+  is made only inside a frame window, so this needs streaming reads queued
+  while a window is open.
+* A starved write (see `Command choice`_), whose drain issues one WR ahead of
+  the urgent read. This adds up to ``RTW + RP + RCD + WTR_L`` (32 cycles) and
+  needs urgent reads to cut every drain for ``WR_CAP`` cycles.
+* A streaming read to a line with an open partial write. It is forwarded
+  after the merge read of that write, which has no urgency.
+* A second urgent read to the aggressor row of X while the same victim
+  refresh is still pending, after the first has used the pass. It waits for
+  a victim row of another bank in progress and for the pair of X.
+* Timing values, a slot table with longer gaps between the port's own slots,
+  or a device and PHY read latency above the values used in the table. Each
+  adds its increase to the sum.
 * ``RAA_IMT`` and ``RAA_MMT`` well below their reset values. The table counts
   one forced RFMsb in front of the read, which holds because an RFMsb lowers
   the count by ``RAA_IMT`` and the next one needs that many ACTs again. With
   small thresholds RFMsb commands on the read's bank group follow each other
   closely enough to stack with the other terms.
-* A drain whose WRs to bank X have to open their own rows. Each such WR adds
-  up to ``WR + RP + RCD`` (31 cycles) to the drain term. The requirement's
-  load has 50% row misses and therefore such writes, so for that load the
-  bound of 192 cycles is not shown.
-* A read retried after an uncorrectable or misaddressed decode, which adds one
-  more read at top priority, about 15 cycles.
+* A streaming port that sends its bursts closer than the load of the
+  requirement, so that the lines of its earlier bursts still wait in front
+  of the first beat.
+* A read retried after an uncorrectable or misaddressed decode. A retry holds
+  every other read while it waits for its RD, up to ``WR + RP + RCD`` (31
+  cycles) when its bank has just taken a WR to another row, and a host read
+  with a bad first decode adds one such hold each time. A streaming read's
+  own retry issues at the earliest 16 cycles after its first RD.
 
 The streaming latency test reports the maximum it measures over every
 request.
