@@ -2008,11 +2008,15 @@ free within these rules, and a testbench must not depend on more:
   from the third cycle of urgency, so a command picked before can still
   issue in the first two. One ACT per pending victim refresh of X may go to
   the aggressor row of X, and it is given to an urgent read (see
-  `Frequent-row tracker`_). Until that pass is used, a victim refresh of X
-  does not start while an urgent read waits on X, unless a retry waits.
+  `Frequent-row tracker`_). Until that pass is used, no victim row of X
+  starts while an urgent read waits on X, unless a retry waits. Each victim
+  row is a request of its own, so the second row of a pair whose first row
+  was done before the urgency waits as well.
   After it, an urgent read to the aggressor row is held again and the victim
   refresh of X is handed over before those of other banks. The ACT of an
-  urgent read goes ahead of a maintenance PRE to another bank.
+  urgent read goes ahead of a maintenance PRE to another bank. When the two
+  meet, the PRE issues first and the next maintenance PRE of the operation
+  yields the row slot to the ACT. A PRE never yields in two cycles in a row.
 * A refresh or RFM that is not forced does not wait for queued row hits. Its
   only wait is for queued streaming reads to its banks (see below). Once it
   has started, no ACT and no column command is issued to its banks, and each
@@ -3348,9 +3352,11 @@ Maintenance cannot stack beyond that for these reasons:
   refresh, so the victim refreshes of other banks do not stand in front of
   it. A second urgent read held after that pass is used waits for the pair
   of X, which is handed over first (see the list of cases below);
-* a victim refresh of X does not start while the urgent read waits, so only
-  a pair that started before the urgency blocks X, and a second aggressor of
-  X that triggers when that pair is done waits for the read's RD.
+* no victim row of X starts while the urgent read waits, so only the victim
+  row in progress when the read becomes urgent blocks X, and a second
+  aggressor of X that triggers later waits for the read's RD. The table
+  counts a whole pair (``2 x RC``) for this term, which bounds the single row
+  (``RC``) that the rule leaves in front of the read.
 
 Maintenance of other banks can run while the read waits, but it does not
 delay it. A victim refresh of another bank in progress when the forced REFsb
@@ -3406,6 +3412,10 @@ hold the read's ACT either.
      - 4
      - ``FAW - 3 x RRD_S``, four ACTs of other requests just before the
        read's ACT is legal
+   * - Maintenance PRE in the row slot
+     - 1
+     - A PRE of a forced operation on other banks issues before the next one
+       yields the row slot to the read's ACT
    * - ACT to RD of the read
      - 6
      - ``RCD``
@@ -3418,7 +3428,7 @@ hold the read's ACT either.
      - Unloaded path, from the PHY command register on, and one cycle of the
        return crossbar, which alternates between the subchannels
    * - Total
-     - 190
+     - 191
      -
 
 The total stays at or under 192 cycles for every mix of the requirement's
@@ -3457,8 +3467,18 @@ exceeds 192 cycles in these cases:
 * A streaming read to a line with an open partial write. It is forwarded
   after the merge read of that write, which has no urgency.
 * A second urgent read to the aggressor row of X while the same victim
-  refresh is still pending, after the first has used the pass. It waits for
-  a victim row of another bank in progress and for the pair of X.
+  refresh is still pending, after the first has used the pass. It is held
+  until both victim rows of X are done. Each victim row is a request of its
+  own and forced refresh and RFM go first, so the first row can wait for the
+  maintenance operation in progress and then for a forced REFsb or RFMsb of
+  other banks, and the second row for one more forced operation. Each of
+  them takes about 22 cycles (eight PREs two cycles apart, tRP and its
+  command), and a forced RFMsb that is ready together with a forced REFsb
+  adds another 22. A forced REFsb of X that has become due meanwhile follows
+  the pair and closes the other banks of its set before its tRFCsb starts,
+  up to 20 cycles that the table counts as overlapped with the precharge of
+  X. Without the write terms of the table (26 cycles) the sum is
+  ``164 + 3 x 22 + 20 = 250`` cycles.
 * Timing values, a slot table with longer gaps between the port's own slots,
   or a device and PHY read latency above the values used in the table. Each
   adds its increase to the sum.

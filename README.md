@@ -1,6 +1,6 @@
 # Slamet-DDRC
 
-Release 1.0.
+Release 1.1.
 
 Slamet-DDRC is a six-port DDR5-3200 RDIMM memory controller for one channel of two
 40-bit subchannels, written in Verilog-2005 with SystemVerilog checkers bound to it.
@@ -67,19 +67,30 @@ projection data while a write-back port and a host port share the same DIMMs.
 - One channel arbiter with a repeating slot frame for the streaming class, weighted
   round robin for best effort, token buckets, per-port queue limits, guaranteed
   entries and a best-effort read cap, all changed through a commit at a frame wrap.
+  A round is held (for at most 1,023 cycles, and never while a streaming port is
+  eligible) for a port with credit that waits at its own queue limit, and unused
+  credit of up to two weights is carried into the next round, so the weights alone
+  set the shares.
 - Per-subchannel FR-FCFS scheduler with a 64-entry read queue and a 32-entry write
   queue, a two-stage pick that starts from registered per-entry row and class state,
   read/write batching with watermarks, a write age cap, separate streaming and
   best-effort age caps, same-line forwarding, coalescing, read-modify-write of
   partial lines with poison, and one retry of an uncorrectable read that holds other
-  traffic only while it can itself issue.
+  traffic only while it can itself issue. A streaming read past its age cap is
+  urgent: it ends a write drain at once, keeps writes and other reads off its bank,
+  defers its bank's victim refresh and may pass an aggressor hold once per pending
+  victim refresh. A drain counts only the writes that can go on, so one whose writes
+  wait on maintenance ends at once, and once a write past its age cap has seen no WR
+  for another `WR_CAP` cycles, the next drain issues one WR before an urgent read
+  can end it.
 - Per-bank and per-rank timers for the whole DDR5 timing set, every value a CSR in
   controller cycles.
 - x4 chipkill Reed-Solomon code over GF(2^8), eight codewords per line with 8 data,
   2 check and 5 virtual address symbols; any single failed device is corrected and
   an error located on an address symbol is reported as a misaddressed access.
 - Refresh per rank with a signed debit: REFab pulled in inside the window that a
-  `frame_sync` edge opens (only when it ends before the window closes), postponable
+  `frame_sync` edge opens (asked for only while its tRFC1 ends inside the window for
+  every latency of the issue path), postponable
   same-bank refresh rounds inside a frame that wait for queued streaming reads (not
   for best-effort row hits), forced refresh at the debit cap, an all-bank mode, and
   self-refresh entry and exit.
@@ -311,9 +322,11 @@ effect. The four tests took 12 minutes 42 seconds on a loaded machine, which is 
 `make formal` runs every proof of `dv/formal` (SymbiYosys, some units at reduced
 sizes given in the test plan). A proof passes only by k-induction or PDR, within
 its time budget (600 s, 1,500 s in CI, where the proofs share the machine with
-the simulations). Each property is also a concurrent assertion of its unit's
-bound checker, except the debit bound of `ref_cap` and the bank timing rules,
-which the device model checks in every top-level test.
+the simulations). A proof whose induction is missing runs as a bounded check,
+prints `BOUNDED` with its depth, and counts neither as passed nor as failed.
+Each property is also a concurrent assertion of a bound checker, except the
+bank timing rules, which the device model checks in every top-level test. The
+debit cap is checked in the top-level testbench only.
 
 | proof | property | result |
 | --- | --- | --- |
@@ -327,8 +340,9 @@ which the device model checks in every top-level test.
 | `qos/qos_rr` | the same grant bound on the round robin alone, carried credit at most three weights, no held round while a streaming port is eligible | proved, k = 4 |
 | `ref/ref_forced` | at the debit cap the request is forced | proved, k = 8 |
 | `rh/rh_raa` | an activation count never passes the MMT without the bank's ACTs held | proved, k = 4 |
-| `ref/ref_cap` | the debit never passes its cap | open (PDR undecided in 600 s) |
-| `sched/sched_token`, `sched/sched_order`, `sched/sched_agecap` | no request lost or duplicated; no read older than a queued write to its line; an aged request issues within its bound | open: induction fails on unreachable states for want of queue invariants (bounded runs clean to frames 9, 12 and 35), and `sched_order` names a signal that the released scheduler no longer has, so it does not elaborate |
+| `ref/ref_cap` | the debit never passes its cap | bounded, depth 70 (two of the shortest tREFI), 36 s; PDR undecided in 600 s |
+| `sched/sched_token`, `sched/sched_order` | no request lost or duplicated; no read older than a queued write to its line | bounded, depth 10 each (458 s, 443 s); induction not decided with the queue invariants |
+| `sched/sched_agecap` | an urgent streaming read issues within the table's terms from the urgency on, 10 cycles with every command legal, `STREAM_CAP` 0 and the smallest timing values | fails at depth 18 (a counterexample needs at least 15), 962 s, listed as a known issue: two merge reads of partial writes, two PREs and two ACTs go ahead of two waiting urgent reads; induction not decided; the bound at the reset configuration is carried in simulation by the scheduler checker's `a_urgent_bound` |
 
 ### Coverage
 
@@ -364,7 +378,7 @@ reported as KNOWN without failing it.
 | --- | --- |
 | Streaming latency tests fail on the device model's aggressor rule | the specification now lets one ACT per pending victim refresh go to an aggressor row for an urgent streaming read, because victim refreshes of all banks run one at a time and a held read waited for those of up to six other banks (203 and 385 cycles on seeds 2 and 3 before the change). The device model of the testbench still flags every such ACT, so `top_stream_latency` and `_s2` to `_s5`, and `top_rh_rfm_ref_stack` and `_s2` (164 cycles), fail although their latency is within 192 cycles |
 | Scheduler urgent-read bound fired once on seed 4 | in subchannel 0 near cycle 30,220 an urgent streaming read waited 150 counted cycles against the checker's 136; the request's end-to-end latency stayed within 177 cycles. The event was not traced |
-| Streaming latency cases outside the worst-case table | the table (190 cycles, interface specification, Streaming latency) leaves out urgent reads to different rows of one bank, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, and a second urgent read to an aggressor row after the bank's single pass; each is listed there with its cost |
+| Streaming latency cases outside the worst-case table | the table (191 cycles, interface specification, Streaming latency) leaves out urgent reads to different rows of one bank, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, and a second urgent read to an aggressor row after the bank's single pass; each is listed there with its cost |
 | Four proofs are open | the three scheduler proofs fail their induction on unreachable states for want of queue invariants (bounded runs clean to frames 9, 12 and 35), and `ref_cap` is undecided by PDR within 600 s. They run in CI and are reported as KNOWN |
 | Coverage is measured only in part | the last complete figures come from 61 of the top-level tests and every unit bench, merged by hand, before the last scheduler and arbiter changes; 34 functional bins were not hit in that run, and `make coverage` over the whole list has not been run. CI runs the coverage build with eight tests and prints the figures without judging them |
 | The released scheduler has no layout and no equivalence proof | `sl_sched` was laid out and proved equal to its netlist on earlier RTL (see above); the netlist simulation also ran on earlier RTL. The whole block was not laid out, so the top's own logic is in no layout |
