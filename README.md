@@ -155,10 +155,16 @@ It runs, and ends with one line `N passed, N failed`:
   test can see.
 
 Tests, proofs and mutants named in `dv/known_issues.list` still run and are reported
-as KNOWN without failing CI. The whole sequence was not timed on the released
-design. Its parts, run separately on this 8-core machine while other jobs were
-running, took about 30 minutes for the simulations (the proofs beside them), 15 to
-25 minutes for the coverage build and its tests, and 15 minutes for the mutants.
+as KNOWN without failing CI. A complete `.ci/run` from a clean clone with an empty
+HOME was started on the released RTL, with the earlier coverage step (eight tests,
+figures printed), on this 8-core machine while layouts, equivalence checks and a
+coverage run used it at a load of 60 to 90: lint, elaboration and the two checks
+passed in about 4 minutes and the simulations in about 71 minutes (255 passed, the
+one known issue reported as KNOWN). Its coverage step, proofs and mutants had not
+finished when this release was made, so the whole sequence has no measured time;
+the previous release's sequence took 31 minutes on this machine with nothing else
+running, and this one adds ten top-level and 13 unit tests, the unit benches of the coverage
+part and the bounded checks.
 
 Targets outside CI:
 
@@ -187,8 +193,8 @@ requirement's figure is the target; none was changed to fit a result.
 | Single-symbol address mismatches flagged | 100% | 80 of 80 | `make test-ecc` |
 | Double-device faults detected | at least 90% | 640 of 645 (99.2%), 5 miscorrected and printed, none returned OKAY | `make test-ecc` |
 | Sequential streaming reads, data-bus utilization, refresh running | at least 85% | 99.1% | `make test-top` (`top_util_seq`) |
-| 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 66.3% | `make test-top` (`top_util_mix`) |
-| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR or AW valid in 100.0% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 132, 135, 133, 125, 129, 136, 182, 136, 128 and 130 cycles on seeds 1 to 10, 8,888 requests each, none over 192; per run 60 REFab, 448 REFsb of which 128 forced, 19 RFMsb and 93 victim refreshes (seed 7) | `make test-top` (`top_stream_latency`, `_s2` to `_s10`) |
+| 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 66.2% | `make test-top` (`top_util_mix`) |
+| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR or AW valid in 100.0% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 131, 134, 131, 174, 147, 136, 125, 121, 123 and 133 cycles on seeds 1 to 10, 8,888 requests each, none over 192; per run 60 REFab and 448 REFsb, of which 128 forced, 13 to 22 RFMsb and 88 to 127 victim refreshes | `make test-top` (`top_stream_latency`, `_s2` to `_s10`) |
 | Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 100 cycles on the other requests, 85 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
 | Streaming reads on a bank due for RFMsb | at most 192 cycles | 92 cycles | `make test-top` (`top_rh_stream_rfm`) |
 | The worst case of the latency table built on one bank (a drain of row-missing writes, a forced REFsb and a victim refresh pair on the read's bank), 48 trials | at most 192 cycles | 163 cycles at worst against the table's 190; no trial builds the whole case, because at most one victim row can stand in front of an urgent read (known issue) | `make test-top` (`top_stream_worst_bank`) |
@@ -212,116 +218,111 @@ reset values and the device model's read latency of 8 cycles.
 `make syn` synthesizes the whole block at the ASAP7 slow corner (RVT, SS) with a
 2.5 ns clock, 30% of the period as input and output delay on every data port
 against a port clock, and the RAMs mapped onto the kit's 64 x 64 register-file
-macros (`make syn` on the committed design):
+macros. Two runs on the released RTL gave the same figures (19 and 23 minutes on
+a loaded machine):
 
 | figure | value |
 | --- | --- |
-| cells | 703,495 |
-| registers | 127,224 |
-| area | 118,593 um2 |
-| worst setup slack before repair (ideal clock, fan-out wires) | +295.3 ps (`sl_port`), total negative slack 0 |
+| cells | 732,692 |
+| registers | 127,715 |
+| area | 122,246 um2 |
+| worst setup slack before repair (ideal clock, fan-out wires) | +47.7 ps (`sl_bank`), total negative slack 0; target +150 ps, missed (known issue) |
 | register groups of over 4,096 bits outside the RAM wrapper | none |
 
-Every register endpoint has at least +150 ps before repair, the target for the
-margin that the layout's wires need. The run on the integration tree just before
-the scheduler's last two changes gave +220.8 ps (in `sl_bank`). The worst
-register endpoint of each unit, and its register bits (flat pass, `worst.rpt`,
-`units.rpt` and `registers.rpt` in `build/syn`):
+The 40 worst endpoints, +47.7 to +103.5 ps, are the ACT legality registers of
+the bank timers, reached from the scheduler's registered row-pick winner through
+the row slot (`worst.rpt` and `units.rpt` in `build/syn`). The worst register
+endpoint of each unit:
 
-| unit | instances | registers | worst endpoint |
-| --- | --- | --- | --- |
-| sl_port | 6 | 45,726 | +295 ps |
-| sl_amap | 6 | 3,900 | +716 ps |
-| sl_qos | 1 | 1,972 | +392 ps |
-| sl_sched | 2 | 37,488 | +320 ps |
-| sl_bank | 2 | 10,560 | +463 ps |
-| sl_ecc | 2 | 3,978 | +863 ps |
-| sl_phy | 2 | 4,600 | +616 ps |
-| sl_init | 1 | 56 | +1219 ps |
-| sl_csr | 1 | 4,088 | +435 ps |
-| sl_rtn_xbar | 1 | 1,047 | +1803 ps |
-| sl_ref | 2 | 372 | +637 ps |
-| sl_rh | 2 | 12,472 | +574 ps |
-| sl_ras | 1 | 933 | +634 ps |
-| top level (reset registers) | - | 32 | - |
-
-Synthesis figures move by up to about 200 ps between design states, which is why
-the target asks for +150 ps.
+| unit | instances | worst endpoint |
+| --- | --- | --- |
+| sl_port | 6 | +246 ps |
+| sl_amap | 6 | +514 ps |
+| sl_qos | 1 | +376 ps |
+| sl_sched | 2 | +219 ps |
+| sl_bank | 2 | +48 ps |
+| sl_ecc | 2 | +918 ps |
+| sl_phy | 2 | +328 ps |
+| sl_init | 1 | +1172 ps |
+| sl_csr | 1 | +380 ps |
+| sl_rtn_xbar | 1 | +1788 ps |
+| sl_ref | 2 | +412 ps |
+| sl_rh | 2 | +352 ps |
+| sl_ras | 1 | +621 ps |
 
 ### Layout
 
 `make pnr` lays the block out unit by unit, because the whole block is about
-690,000 cells. Every unit of the top goes through the stock OpenROAD flow on ASAP7
+730,000 cells. Every unit of the top goes through the stock OpenROAD flow on ASAP7
 from the same `syn/config.mk` and `syn/sl_ddrc.sdc`, at the WC corner for setup and
 the BC corner for hold, with each port given 30% of the period. `rst_n` is a false
 path in synthesis only; from placement on it is timed like any data input. The
-top's own logic (the reset registers and the wiring, about 2,600 cells with the
-units as black boxes) is not laid out, and the whole block was not laid out.
+scheduler's hold repair keeps a 10 ps margin (a flow setting in `syn/config.mk`),
+because without it one output ended at -1.4 ps after detailed routing.
 
 | unit | setup WNS at WC (ps) | TNS | hold WNS at BC (ps) | core area (um2) | utilization | instances | macros | power at WC (mW) | router DRC | layout time (s) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| sl_sched | +73.3 | 0 | +8.7 | 45,290 | 57.3% | 174,686 | 16 | 52.3 | 0 | 1,664 |
-| sl_port | +625.0 | 0 | +14.3 | 12,344 | 56.5% | 38,474 | 8 | 23.4 | 0 | 180 |
-| sl_bank | +949.0 | 0 | +12.1 | 8,191 | 53.4% | 34,613 | 0 | 6.74 | 0 | 92 |
-| sl_rh | +646.4 | 0 | +10.2 | 12,750 | 54.0% | 34,927 | 9 | 24.4 | 0 | 206 |
-| sl_qos | +203.2 | 0 | +20.2 | 3,106 | 67.8% | 17,848 | 0 | 3.91 | 0 | 80 |
-| sl_csr | +407.0 | 0 | +15.4 | 5,449 | 57.7% | 24,888 | 0 | 2.53 | 0 | 157 |
-| sl_ecc | +798.6 | 0 | +18.0 | 3,224 | 57.5% | 13,828 | 0 | 2.87 | 0 | 105 |
-| sl_rtn_xbar | +684.9 | 0 | +27.6 | 1,673 | 76.1% | 11,768 | 0 | 0.84 | 0 | 105 |
-| sl_phy | +1107.6 | 0 | +9.2 | 2,147 | 64.2% | 10,168 | 0 | 1.32 | 0 | 101 |
-| sl_amap | +746.0 | 0 | +15.5 | 885 | 65.7% | 5,030 | 0 | 0.53 | 0 | 102 |
-| sl_ras | +688.5 | 0 | +19.6 | 1,071 | 56.2% | 4,280 | 0 | 1.04 | 0 | 84 |
-| sl_ref | +987.2 | 0 | +20.7 | 320 | 56.0% | 1,437 | 0 | 0.17 | 0 | 74 |
-| sl_init | +1228.1 | 0 | +15.7 | 58 | 65.4% | 283 | 0 | 0.03 | 0 | 83 |
+| sl_sched | +78.8 | 0 | +16.0 | 49,305 | 57.0% | 199,220 | 16 | 53.1 | 0 | 2,700 |
+| sl_port | +625.0 | 0 | +14.3 | 12,344 | 56.5% | 38,474 | 8 | 23.4 | 0 | 332 |
+| sl_bank | +949.0 | 0 | +12.1 | 8,191 | 53.4% | 34,613 | 0 | 6.74 | 0 | 245 |
+| sl_rh | +632.6 | 0 | +6.3 | 12,768 | 54.0% | 35,165 | 9 | 24.4 | 0 | 835 |
+| sl_qos | +212.2 | 0 | +9.3 | 3,289 | 66.8% | 18,778 | 0 | 3.47 | 0 | 550 |
+| sl_csr | +407.0 | 0 | +15.4 | 5,449 | 57.7% | 24,888 | 0 | 2.53 | 0 | 166 |
+| sl_ecc | +798.6 | 0 | +18.0 | 3,224 | 57.5% | 13,828 | 0 | 2.87 | 0 | 133 |
+| sl_rtn_xbar | +684.9 | 0 | +27.6 | 1,673 | 76.1% | 11,768 | 0 | 0.84 | 0 | 129 |
+| sl_phy | +1107.6 | 0 | +9.2 | 2,147 | 64.2% | 10,168 | 0 | 1.32 | 0 | 126 |
+| sl_amap | +746.0 | 0 | +15.5 | 885 | 65.7% | 5,030 | 0 | 0.53 | 0 | 110 |
+| sl_ras | +688.5 | 0 | +19.6 | 1,071 | 56.2% | 4,280 | 0 | 1.04 | 0 | 90 |
+| sl_ref | +728.1 | 0 | +17.4 | 329 | 55.7% | 1,463 | 0 | 0.21 | 0 | 355 |
+| sl_init | +1228.1 | 0 | +15.7 | 58 | 65.4% | 283 | 0 | 0.03 | 0 | 71 |
 
 Every unit routes with no unrouted net and no router DRC, and meets setup at WC
-and hold at BC. `make pnr` took about 55 minutes for the thirteen units on this
-8-core machine while other jobs ran (`sl_sched` 28.6 minutes of it, 3.1 GB at its
-peak). The rows of `sl_qos` and `sl_bank` were laid out on the released RTL
-(`make pnr UNIT="sl_qos sl_bank"`, 192 s). The `sl_sched` row was laid out on the
-scheduler before its last two changes (the retry rules against victim refresh and
-RFM hold, and the write-back margin), and the other units on the RTL before the
-reset registers were added at the top, which their RTL does not see; a layout of
-the released scheduler was not run. The same scheduler with the timing changes
-but before the last two also met timing (+83.7 ps setup, +13.7 ps hold, no DRC).
-
+and hold at BC. Every row is the released RTL of its unit. The ten units whose RTL
+did not change in this release were laid out in one run before the scheduler,
+arbiter and refresh changes were merged (`make pnr UNIT="..."`, 1,747 s); their
+RTL files are byte-identical in the release, and their routed netlists were proved
+equal to the released RTL. The layout times were taken on a machine loaded by
+other runs (`sl_sched`: 2,974 s for its whole `make pnr`, 3.2 GB at its peak).
 Power is the flow's estimate at WC with its default switching activity.
+
+The top's own logic (the 32 reset registers and about 2,600 cells of gating and
+wiring between the 29 unit instances) is not laid out. A layout with the units as
+blocks needs each unit's abstract view and timing models from its routed layout,
+3 to 16 minutes a unit after the scheduler's layout of about 50 minutes, which did
+not fit this release. That leaves untimed by any layout the path from each reset
+register to its unit's reset input, every path between units and the paths from
+the top's ports through its gating. They are timed only by `make syn`, flat, with
+an ideal clock and fan-out wires, and each unit's layout assumes 30% of the period
+outside it on every port, budgets that do not add up for a path between two units.
 
 ### Equivalence and netlist simulation
 
-`make eqcheck` proves each unit's synthesized netlist equal to its RTL, and the
-top's wiring with every unit as a black box; the RAM macros are compared at their
-pins. Every unit exits 0 (equivalent).
+`make eqcheck` proves each unit's routed netlist from `make pnr` equal to its RTL,
+and the top's wiring (synthesized, every unit a black box); the RAM macros are
+compared at their pins. Every entry exits 0 (equivalent), on the released RTL.
 
 | unit | cells | synthesis (s) | equivalence (s) |
 | --- | --- | --- | --- |
-| sl_amap | 3,372 | 28 | 30 |
-| sl_qos | 11,126 | 8 | 21 |
-| sl_bank | 32,392 | 8 | 14 |
-| sl_ecc | 11,148 | 44 | 91 |
-| sl_phy | 6,960 | 24 | 32 |
-| sl_init | 202 | 4 | 10 |
-| sl_csr | 21,458 | 104 | 186 |
-| sl_rtn_xbar | 6,325 | 31 | 47 |
-| sl_ref | 1,283 | 12 | 17 |
-| sl_rh | 30,254 | 94 | 226 |
-| sl_ras | 3,650 | 18 | 26 |
-| sl_port | 30,454 | 100 | 179 |
-| sl_sched | 137,149 | 746 | 551 |
-| top wiring (29 units as black boxes) | 2,591 | 37 | 42 |
-
-`sl_qos` and `sl_bank` were proved on the released RTL (`bash tools/eqcheck.sh
-build/eq sl_qos sl_bank`). The other rows come from one `make eqcheck` of 52
-minutes on the RTL before the timing changes of the scheduler, the bank timers
-and the arbiter. The RTL of the other units is unchanged since. The `sl_sched` row
-is the previous scheduler: the released scheduler has not been through the
-equivalence checker.
+| sl_init | 283 | 1 | 4 |
+| sl_amap | 5,030 | 4 | 10 |
+| sl_ras | 4,280 | 3 | 8 |
+| sl_phy | 10,168 | 5 | 12 |
+| sl_rtn_xbar | 11,768 | 4 | 4 |
+| sl_ecc | 13,828 | 5 | 10 |
+| sl_bank | 34,613 | 13 | 23 |
+| sl_csr | 24,888 | 15 | 89 |
+| sl_rh | 35,156 | 25 | 62 |
+| sl_port | 38,466 | 50 | 91 |
+| sl_qos | 18,778 | 34 | 228 |
+| sl_ref | 1,463 | 4 | 5 |
+| sl_sched | 199,204 | 183 | 565 |
+| top wiring (29 units as black boxes) | 2,590 | 8 | 19 |
 
 `make test-netlist` runs `netlist_boot`, `netlist_seq_rw`, `netlist_random_s1` and
-`netlist_reset_s1` on the whole block's netlist from `make syn`, with the kit's cell
-models (timing off) and the macro model of `dv/macros`, from unknown state. All four
-pass, and a bound check finds every output of the block known once reset has taken
-effect. The four tests took 12 minutes 42 seconds on a loaded machine, which is why the target stays outside CI. They ran on the netlist of the RTL before the timing changes of the scheduler, the bank timers and the arbiter, and were not repeated on the released RTL.
+`netlist_reset_s1` on the whole block's netlist from `make syn` of the released
+RTL, with the kit's cell models (timing off) and the macro model of `dv/macros`,
+from unknown state. All four pass (408 s for the four on a loaded machine), and a
+bound check finds every output of the block known once reset has taken effect.
 
 ### Formal proofs
 
@@ -387,13 +388,17 @@ is known only from the complete run.
 30 one-line faults drawn across every unit (`dv/mutants/mutants.tsv`). 26 are killed
 by their tests, M16 is proved equivalent, M29 and M31 are proved unobservable by a
 miter of their unit and its mutant with the outputs qualified by their valid bits,
-and M12 and M28 are waived with their reasons (`dv/mutants/waived.list`).
+and M12 and M28 are waived with their reasons (`dv/mutants/waived.list`). These
+results come from the previous release's CI. In this release the rows on the lines
+that moved in the scheduler, refresh unit, arbiter and row-hammer unit were moved
+with them (every old text stands on its named line), and the mutants were not run
+again before the release was made, because the `.ci/run` above had not reached
+them.
 
 ## Not run on this release
 
 - A complete `make coverage` over the whole list (see Coverage).
-- A layout of the scheduler after its last change (the row slot's yield to an
-  urgent ACT), and a layout of the top's own logic (see Layout).
+- A layout of the top's own logic (see Layout).
 - A complete `.ci/run` on the released commit; see Building and testing for the
   run that was made and what it covered.
 
@@ -410,6 +415,8 @@ reported as KNOWN without failing it.
 | `sched_agecap` bounded check fails | with every command legal, `STREAM_CAP` 0 and the smallest timing values, the bounded check to depth 18 finds two merge reads of partial writes with their PREs and ACTs ahead of two waiting urgent reads, 11 counted cycles against its 10-cycle bound; not traced, so it is not known whether the commands break the urgent-read bank rules or meet a case the table leaves out. Simulation checks the bound at the reset configuration in every test (`a_urgent_bound`) without a failure |
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 18 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
 | Synthesis margin before repair missed | the target is +150 ps at every register endpoint before repair; the released RTL gives +47.7 ps (`make syn`, twice, identical), on the path from the scheduler's registered row-pick winner through the row slot into the bank timers' ACT legality, where an urgent ACT that goes ahead of a maintenance PRE made the row slot's select wait for the queue pick's checks. An attempt that made the PRE yield one cycle later from a register took that path to +337.2 ps (`sl_bank`) but left +112.9 ps in `sl_sched`, and whole-block synthesis then gave -145.2 ps on an `sl_port` path whose RTL is unchanged (its synthesized structure swings by about 440 ps between design states). It was reverted, because it could not be laid out or proved in time and did not meet the target either. The path needs a register stage between the row slot and the bank timers, and the `sl_port` path a restructuring of the read splitter's line update. Every unit meets setup and hold after layout |
+| The top's own logic is in no layout | the reset registers and the paths between units are timed only by flat synthesis with an ideal clock (see Layout) |
+| CI time not measured end to end | see Building and testing; the simulations alone took 71 minutes on the loaded machine, so the 60-minute aim of a full run on 8 free cores is not shown |
 | Complete coverage run not finished | see Coverage. CI judges its part, and the whole-list figures are interim |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than before the change (about 7,500 against 9,700 per run of `top_stream_latency`); writes never stall, and a starved write gets a WR through |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
