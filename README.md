@@ -206,8 +206,8 @@ requirement's figure is the target; none was changed to fit a result.
 | Same, one port on a single subchannel, with token-bucket rates | within 5% | port 0 0.244 to 0.249 against 0.250 | `make test-top` (`top_share_one_sc`) |
 | Firewall commits between bursts of saturated traffic | DECERR exactly by the window set in force | every response as predicted | `make test-top` (`top_fw_commit_load_s1`, `_s2`) |
 | REFab at the end of a frame window | its tRFC1 ends inside the window | a REFab with zero cycles to spare at LEN = RFC1 + 4, none at RFC1 + 3, and the forced REFsb round in its place when the window closes one to four cycles early | `make test-top` (`top_ref_fit_pullin`, `top_ref_fit_forced`) |
-| Soak: every feature at once, 20 seeds, hammer sized from each seed's thresholds | no failure | 20 of 20 pass, 45 to 410 RFMsb and 24 to 83 victim refreshes per seed | `make soak` (its 20 lines, run with a test time-out of 6,000 s on a loaded machine) |
-| Scrub write-back with both write queues held full | no overflow, no lost write-back | 4,057 corrected scrub reads, 80 written back, 3,977 counted as dropped, no queue-bound assertion, every line read back correct | `make test-top` (`top_scrub_wb_queue_full`) |
+| Soak: every feature at once, 20 seeds, hammer sized from each seed's thresholds | no failure | 20 of 20 pass (45 to 410 RFMsb and 24 to 83 victim refreshes per seed) on the RTL with the REFab fit but before the scheduler and arbiter changes; on the released RTL seeds 1, 3 and 5 pass in CI's list and seed 14 passes, the other 16 were not rerun | `make soak` (its 20 lines, run with a test time-out of 6,000 s on a loaded machine) |
+| Scrub write-back with both write queues held full | no overflow, no lost write-back | passes on the released RTL; on the RTL before the scheduler changes, 4,057 corrected scrub reads, 80 written back, 3,977 counted as dropped, no queue-bound assertion, every line read back correct | `make test-top` (`top_scrub_wb_queue_full`) |
 | Same-line protocol and pick pipeline models | no error, no deadlock, each run within five minutes | no error: 330,729 states in 24 s, 5,160,850 in 101 s (read wait) and 4,640,290 in 88 s (write wait), 352 s for the whole target on a loaded 8-core machine; each rule switch cleared alone gives its counterexample | `make model` |
 
 The utilization and latency figures use the DDR5-3200 timing set of the register
