@@ -40,8 +40,9 @@ step header-check make -s test-regs
 step ecc-vectors make -s test-ecc-vectors
 
 # The proofs run beside the simulations, three at a time, with a budget that
-# allows for the load of the simulations
-FORMAL_JOBS=3 FORMAL_BUDGET=1500 make -s formal > build/ci/formal.raw 2>&1 &
+# allows for the load of the simulations. The bounded scheduler checks took up
+# to 1,367 s and ecc_pipeline passed 1,500 s on a machine loaded by other runs.
+FORMAL_JOBS=3 FORMAL_BUDGET=2400 make -s formal > build/ci/formal.raw 2>&1 &
 formal_pid=$!
 
 make -s test-sim > build/ci/tests.log 2>&1

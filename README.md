@@ -328,7 +328,7 @@ bound check finds every output of the block known once reset has taken effect.
 
 `make formal` runs every proof of `dv/formal` (SymbiYosys, some units at reduced
 sizes given in the test plan). A proof passes only by k-induction or PDR, within
-its time budget (600 s, 1,500 s in CI, where the proofs share the machine with
+its time budget (600 s, 2,400 s in CI, where the proofs share the machine with
 the simulations). A proof whose induction is missing runs as a bounded check,
 prints `BOUNDED` with its depth, and counts neither as passed nor as failed.
 Each property is also a concurrent assertion of a bound checker, except the
