@@ -195,7 +195,7 @@ requirement's figure is the target; none was changed to fit a result.
 | Sequential streaming reads, data-bus utilization, refresh running | at least 85% | 99.1% | `make test-top` (`top_util_seq`) |
 | 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 66.2% | `make test-top` (`top_util_mix`) |
 | Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR or AW valid in 100.0% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 131, 134, 131, 174, 147, 136, 125, 121, 123 and 133 cycles on seeds 1 to 10, 8,888 requests each, none over 192; per run 60 REFab and 448 REFsb, of which 128 forced, 13 to 22 RFMsb and 88 to 127 victim refreshes | `make test-top` (`top_stream_latency`, `_s2` to `_s10`) |
-| Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 100 cycles on the other requests, 85 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
+| Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 96 cycles on the other requests, 89 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
 | Streaming reads on a bank due for RFMsb | at most 192 cycles | 92 cycles | `make test-top` (`top_rh_stream_rfm`) |
 | The worst case of the latency table built on one bank (a drain of row-missing writes, a forced REFsb and a victim refresh pair on the read's bank), 48 trials | at most 192 cycles | 163 cycles at worst against the table's 190; no trial builds the whole case, because at most one victim row can stand in front of an urgent read (known issue) | `make test-top` (`top_stream_worst_bank`) |
 | Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
