@@ -19,6 +19,7 @@ module sl_rh_miter (
     input wire [2*`SL_APB_DATA_W-1:0] cfg_rh,
     input wire [  `SL_APB_DATA_W-1:0] cfg_tim6,
     input wire [  `SL_APB_DATA_W-1:0] cfg_map_cfg,
+    input wire [  `SL_NUM_BANKS-1:0] vr_prefer,
     input wire [      `SL_BANK_W-1:0] cnt_idx
 );
 
@@ -88,6 +89,7 @@ module sl_rh_miter (
       .rh_act_hold (gold_rh_act_hold),
       .rh_agg_valid(gold_rh_agg_valid),
       .rh_agg_row  (gold_rh_agg_row),
+      .vr_prefer   (vr_prefer),
       .mit_charge  (gold_mit_charge),
       .rfm_pend    (gold_rfm_pend),
       .cnt_mit     (gold_cnt_mit)
@@ -121,6 +123,7 @@ module sl_rh_miter (
       .rh_act_hold (mutant_rh_act_hold),
       .rh_agg_valid(mutant_rh_agg_valid),
       .rh_agg_row  (mutant_rh_agg_row),
+      .vr_prefer   (vr_prefer),
       .mit_charge  (mutant_mit_charge),
       .rfm_pend    (mutant_rfm_pend),
       .cnt_mit     (mutant_cnt_mit)
