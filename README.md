@@ -160,8 +160,10 @@ HOME was started on the released RTL, with the earlier coverage step (eight test
 figures printed), on this 8-core machine while layouts, equivalence checks and a
 coverage run used it at a load of 60 to 90: lint, elaboration and the two checks
 passed in about 4 minutes and the simulations in about 71 minutes (255 passed, the
-one known issue reported as KNOWN). Its coverage step, proofs and mutants had not
-finished when this release was made, so the whole sequence has no measured time;
+one known issue reported as KNOWN). Beside them, `ecc_pipeline` and the earlier
+depth-10 `sched_agecap` ran past their 1,500 s budget, which is why CI now gives
+each proof 2,400 s. The run was stopped in its coverage step to run `make mutants`
+(see Mutants), so the whole sequence has no measured time;
 the previous release's sequence took 31 minutes on this machine with nothing else
 running, and this one adds ten top-level and 13 unit tests, the unit benches of the coverage
 part and the bounded checks.
@@ -385,15 +387,17 @@ is known only from the complete run.
 
 ### Mutants
 
-30 one-line faults drawn across every unit (`dv/mutants/mutants.tsv`). 26 are killed
-by their tests, M16 is proved equivalent, M29 and M31 are proved unobservable by a
-miter of their unit and its mutant with the outputs qualified by their valid bits,
-and M12 and M28 are waived with their reasons (`dv/mutants/waived.list`). These
-results come from the previous release's CI. In this release the rows on the lines
-that moved in the scheduler, refresh unit, arbiter and row-hammer unit were moved
-with them (every old text stands on its named line), and the mutants were not run
-again before the release was made, because the `.ci/run` above had not reached
-them.
+30 one-line faults drawn across every unit (`dv/mutants/mutants.tsv`). `make
+mutants` on the released RTL: 25 are killed by their tests, M16 is proved
+equivalent, M29 and M31 are proved unobservable by a miter of their unit and its
+mutant with the outputs qualified by their valid bits, and M12 and M28 are waived
+with their reasons (`dv/mutants/waived.list`). In that run M21 survived its old
+test, because a drain no longer ends on an aged read, and the M31 miter was
+undecided, because it left the row-hammer unit's new preference input free in each
+copy. M21 now names `top_util_mix`, which kills it (25.9% utilization against
+55%), and the M31 miter drives that input of both copies from one free input and
+proves it by induction in 88 s. The rows whose lines moved in the scheduler,
+refresh unit, arbiter and row-hammer unit were moved with them.
 
 ## Not run on this release
 
