@@ -163,7 +163,8 @@ passed in about 4 minutes and the simulations in about 71 minutes (255 passed, t
 one known issue reported as KNOWN). Beside them, `ecc_pipeline` and the earlier
 depth-10 `sched_agecap` ran past their 1,500 s budget, which is why CI now gives
 each proof 2,400 s. The run was stopped in its coverage step to run `make mutants`
-(see Mutants), so the whole sequence has no measured time;
+(see Mutants) and the new coverage part (18 minutes, see Coverage) on their own,
+so the whole sequence has no measured time;
 the previous release's sequence took 31 minutes on this machine with nothing else
 running, and this one adds ten top-level and 13 unit tests, the unit benches of the coverage
 part and the bounded checks.
@@ -365,11 +366,11 @@ load of the other runs the top-level tests took 150 to 260 s each on the
 unoptimized coverage build, several hours for the list at three jobs.
 
 The part of it that CI runs (`dv/coverage/ci_part.txt`: the 13 unit benches and
-the eleven tests of `dv/tests/coverage_ci.list`) was run on the scheduler and
-arbiter RTL before the row-slot change of the scheduler's pick: every unit at or
-above 99.6% of lines and 99.1% of branches, and the 36 bins that the part judges
-all hit. The widest interim figure, from the unit benches and 18 top-level tests
-on the same RTL, is:
+the eleven tests of `dv/tests/coverage_ci.list`) passes on the released RTL (`make
+coverage COVERAGE_PART=dv/coverage/ci_part.txt`, 405 s to build and 653 s to run
+on a lightly loaded machine): every unit at or above 99.6% of lines and 99.1% of
+branches, and all 36 bins that the part judges hit. The widest interim figure,
+from the unit benches and 18 top-level tests on the same RTL, is:
 
 | unit | lines | branches |
 | --- | --- | --- |
