@@ -18,4 +18,5 @@ prep -top sl_qos_fv
 ../../../rtl/sl_qos_occ.v
 ../../../rtl/sl_qos_bucket.v
 ../../../rtl/sl_qos_wrr.v
+qos_lost.svh
 qos_commit.sv

@@ -194,28 +194,9 @@ module sl_qos_fv (
   wire [NR-1:0] granted = {s_scrub_ready, s_req_ready};
   wire [NR-1:0] candidate = dut.eligible & dut.u_wrr.has_credit_reg;
   wire [NR-1:0] below = ~dut.u_wrr.above_reg;
-  reg  [4*NR-1:0] lost_reg;
-  reg  [     3:0] below_count;
-  reg  [4*NR-1:0] distance;
+  wire decision = dut.wrr_take;
 
-  always @(*) begin : p_distance
-    integer r;
-    below_count = 4'd0;
-    for (r = 0; r < NR; r = r + 1) below_count = below_count + {3'd0, below[r]};
-    for (r = 0; r < NR; r = r + 1) begin
-      distance[4*r+:4] = (r[3:0] >= below_count) ? r[3:0] - below_count :
-          r[3:0] + NR - below_count;
-    end
-  end
-
-  always @(posedge clk) begin : p_lost
-    integer r;
-    for (r = 0; r < NR; r = r + 1) begin
-      if (!rst_n) lost_reg[4*r+:4] <= 4'd0;
-      else if (dut.wrr_take)
-        lost_reg[4*r+:4] <= (candidate[r] && !granted[r]) ? lost_reg[4*r+:4] + 4'd1 : 4'd0;
-    end
-  end
+  `include "qos_lost.svh"
 
   // The last pick is kept as the mask of the requesters above it
   a_rr_pointer :

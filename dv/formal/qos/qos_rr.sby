@@ -14,4 +14,5 @@ prep -top sl_qos_wrr_fv
 [files]
 ../../../rtl/sl_defs.vh
 ../../../rtl/sl_qos_wrr.v
+qos_lost.svh
 qos_rr.sv
