@@ -9,7 +9,8 @@
 // t-1, because the scheduler issues a cycle after it reads them. The commands
 // arrive late in the cycle, so they are registered and loaded into the counters
 // one cycle later, and in their own cycle they only clear the legality bits
-// that they block two or more cycles ahead.
+// that they block two or more cycles ahead. Those bits are registered as
+// separate bank, group and rank factors, and the vectors are their AND.
 
 `include "sl_defs.vh"
 
@@ -30,7 +31,7 @@ module sl_bank (
     input wire [     `SL_BG_W-1:0] s_col_bg,
     input wire [     `SL_BA_W-1:0] s_col_ba,
 
-    // Legality for the next cycle, registered
+    // Legality for the next cycle, from registered factors
     output wire [`SL_NUM_BANKS-1:0] bank_act_ok,
     output wire [`SL_NUM_BANKS-1:0] bank_rd_ok,
     output wire [`SL_NUM_BANKS-1:0] bank_wr_ok,
@@ -232,6 +233,7 @@ module sl_bank (
   reg                     last_pre_reg;
   reg                     last_ref_reg;
   reg                     last_rfm_reg;
+  reg                     last_sre_reg;
   reg                     last_srx_reg;
   reg                     last_ab_reg;
   reg  [  `SL_RANK_W-1:0] last_row_rank_reg;
@@ -249,6 +251,7 @@ module sl_bank (
       last_pre_reg      <= 1'b0;
       last_ref_reg      <= 1'b0;
       last_rfm_reg      <= 1'b0;
+      last_sre_reg      <= 1'b0;
       last_srx_reg      <= 1'b0;
       last_ab_reg       <= 1'b0;
       last_row_rank_reg <= {`SL_RANK_W{1'b0}};
@@ -264,6 +267,7 @@ module sl_bank (
       last_pre_reg      <= row_pre;
       last_ref_reg      <= row_ref;
       last_rfm_reg      <= row_rfm;
+      last_sre_reg      <= row_sre;
       last_srx_reg      <= row_srx;
       last_ab_reg       <= s_row_ab;
       last_row_rank_reg <= s_row_rank;
@@ -503,14 +507,9 @@ module sl_bank (
 
   // Per bank {rank, bg, ba}
   reg  [`SL_NUM_BANKS-1:0] open_reg;
-  reg  [`SL_NUM_BANKS-1:0] act_ok_reg;
-  reg  [`SL_NUM_BANKS-1:0] rd_ok_reg;
-  reg  [`SL_NUM_BANKS-1:0] wr_ok_reg;
-  reg  [`SL_NUM_BANKS-1:0] pre_ok_reg;
-  wire [`SL_NUM_BANKS-1:0] act_ok_next;
-  wire [`SL_NUM_BANKS-1:0] rd_ok_next;
-  wire [`SL_NUM_BANKS-1:0] wr_ok_next;
-  wire [`SL_NUM_BANKS-1:0] pre_ok_next;
+  wire [`SL_NUM_BANKS-1:0] act_free_next;
+  wire [`SL_NUM_BANKS-1:0] rcd_free_next;
+  wire [`SL_NUM_BANKS-1:0] pre_free_next;
   wire [`SL_NUM_BANKS-1:0] ready_base;
   wire [`SL_NUM_BANKS-1:0] act_hot_next;
 
@@ -519,7 +518,6 @@ module sl_bank (
     for (b = 0; b < `SL_NUM_BANKS; b = b + 1) begin : g_bank
       wire [`SL_BANK_W-1:0] bank_id = b;
       wire rank_id = bank_id[`SL_BANK_RANK];
-      wire [`SL_RANK_W+`SL_BG_W-1:0] bg_index = bank_id[`SL_BANK_RANK:2];
       wire [`SL_RANK_W+`SL_BA_W-1:0] group_index = {bank_id[`SL_BANK_RANK], bank_id[`SL_BANK_BA]};
       wire row_rank_hit = row_rank_hot[rank_id];
       wire row_bank_hit = row_rank_hit && row_bg_hot[bank_id[`SL_BANK_BG]] &&
@@ -592,10 +590,9 @@ module sl_bank (
       assign pre_free = pre_count_free && !((act_hit && block_ras) ||
           (col_bank_hit && ((col_rd && block_rtp) || (col_wr && block_wr))));
 
-      assign act_ok_next[b] = act_free && act_bg_free[bg_index] && group_free[group_index];
-      assign rd_ok_next[b] = rcd_free && rd_bg_free[bg_index] && group_free[group_index];
-      assign wr_ok_next[b] = rcd_free && wr_bg_free[bg_index] && group_free[group_index];
-      assign pre_ok_next[b] = pre_free && group_rank_free[group_index];
+      assign act_free_next[b] = act_free;
+      assign rcd_free_next[b] = rcd_free;
+      assign pre_free_next[b] = pre_free;
 
       // Ready for a refresh once closed, up to the previous cycle's commands
       assign ready_base[b] = closed_count_free && group_count_free[group_index];
@@ -614,24 +611,29 @@ module sl_bank (
 
   // Refresh legality. A bank is idle when it is closed, tRP has passed and no
   // same-bank refresh blocks it. The idle summaries over a rank and over a group
-  // are worked out from registers, and the row command of this cycle only picks
-  // the summary that holds after it: an ACT leaves its bank open, a PRE idles
-  // its bank if tRP is short enough, and a refresh or SRX blocks its banks.
+  // are worked out from registers and registered, and the row command, taken
+  // from its own register a cycle later, only picks the summary that holds after
+  // it: an ACT leaves its bank open, a PRE idles its bank if tRP is short
+  // enough, and a refresh or SRX blocks its banks.
   wire [`SL_NUM_BANKS-1:0] idle_base = ready_base & ~open_reg;
-  reg [`SL_NUM_SB-1:0] group_ref_ok_reg;
-  reg [`SL_NUM_RANKS-1:0] rank_ref_ok_reg;
-  reg [`SL_NUM_SB-1:0] group_ref_ok_next;
-  reg [`SL_NUM_RANKS-1:0] rank_ref_ok_next;
+  reg  [   `SL_NUM_SB-1:0] group_ref_ok_now;
+  reg  [`SL_NUM_RANKS-1:0] rank_ref_ok_now;
 
   generate
     for (r = 0; r < `SL_NUM_RANKS; r = r + 1) begin : g_rank_ref
       wire [BANKS_PER_RANK-1:0] open = open_reg[r*BANKS_PER_RANK+:BANKS_PER_RANK];
-      wire rank_hit = row_rank_hot[r];
       wire all_idle = &idle_base[r*BANKS_PER_RANK+:BANKS_PER_RANK];
       wire all_ready = &ready_base[r*BANKS_PER_RANK+:BANKS_PER_RANK];
       wire base_free = rank_count_free[r] && !sr_reg[r];
       reg [`SL_BG_W+`SL_BA_W-1:0] sole;
       reg [BANKS_PER_RANK-1:0] sole_hot;
+      reg sr_was_reg;
+      reg idle_reg;
+      reg ready_reg;
+      reg count_idle_reg;
+      reg none_open_reg;
+      reg one_open_reg;
+      reg [`SL_BG_W+`SL_BA_W-1:0] sole_reg;
       integer n;
 
       // A single PRE idles the rank only if its bank is the one open bank
@@ -644,30 +646,49 @@ module sl_bank (
         sole_hot[sole] = 1'b1;
       end
 
-      wire none_open = ~|open;
-      wire one_open = open == sole_hot;
-      wire pre_sole = (s_row_bg == sole[`SL_BG_W+`SL_BA_W-1:`SL_BA_W]) &&
-          (s_row_ba == sole[`SL_BA_W-1:0]);
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          sr_was_reg     <= 1'b0;
+          idle_reg       <= 1'b0;
+          ready_reg      <= 1'b0;
+          count_idle_reg <= 1'b0;
+          none_open_reg  <= 1'b0;
+          one_open_reg   <= 1'b0;
+          sole_reg       <= {(`SL_BG_W + `SL_BA_W) {1'b0}};
+        end else begin
+          sr_was_reg     <= sr_reg[r];
+          idle_reg       <= base_free && all_idle;
+          ready_reg      <= base_free && all_ready;
+          count_idle_reg <= rank_count_free[r] && all_idle;
+          none_open_reg  <= ~|open;
+          one_open_reg   <= open == sole_hot;
+          sole_reg       <= sole;
+        end
+      end
+
+      wire last_hit = last_row_rank_reg == r;
+      wire pre_sole = (last_row_bg_reg == sole_reg[`SL_BG_W+`SL_BA_W-1:`SL_BA_W]) &&
+          (last_row_ba_reg == sole_reg[`SL_BA_W-1:0]);
 
       // While a rank is in self-refresh, its rank_ref_ok means SRX is allowed
       always @(*) begin
-        rank_ref_ok_next[r] = sr_reg[r] || (base_free && all_idle);
-        if (rank_hit) begin
-          if (row_act) begin
-            rank_ref_ok_next[r] = sr_reg[r];
-          end else if (row_pre) begin
-            rank_ref_ok_next[r] = sr_reg[r] || (base_free && all_ready && !block_rp &&
-                (s_row_ab || none_open || (one_open && pre_sole)));
-          end else if (row_refresh && s_row_ab) begin
-            rank_ref_ok_next[r] = sr_reg[r] || (base_free && all_idle && !block_rfc1);
-          end else if (row_ref) begin
-            rank_ref_ok_next[r] = sr_reg[r] || (base_free && all_idle && !block_rfcsb);
-          end else if (row_rfm) begin
-            rank_ref_ok_next[r] = sr_reg[r] || (base_free && all_idle && !block_rfmsb);
-          end else if (row_sre) begin
-            rank_ref_ok_next[r] = 1'b1;
-          end else if (row_srx) begin
-            rank_ref_ok_next[r] = rank_count_free[r] && all_idle && !block_xs;
+        rank_ref_ok_now[r] = sr_was_reg || idle_reg;
+        if (last_hit) begin
+          if (last_act_reg) begin
+            rank_ref_ok_now[r] = sr_was_reg;
+          end else if (last_pre_reg) begin
+            rank_ref_ok_now[r] = sr_was_reg || (ready_reg && !block_rp &&
+                (last_ab_reg || none_open_reg || (one_open_reg && pre_sole)));
+          end else if (last_refresh && last_ab_reg) begin
+            rank_ref_ok_now[r] = sr_was_reg || (idle_reg && !block_rfc1);
+          end else if (last_ref_reg) begin
+            rank_ref_ok_now[r] = sr_was_reg || (idle_reg && !block_rfcsb);
+          end else if (last_rfm_reg) begin
+            rank_ref_ok_now[r] = sr_was_reg || (idle_reg && !block_rfmsb);
+          end else if (last_sre_reg) begin
+            rank_ref_ok_now[r] = 1'b1;
+          end else if (last_srx_reg) begin
+            rank_ref_ok_now[r] = count_idle_reg && !block_xs;
           end
         end
       end
@@ -676,8 +697,6 @@ module sl_bank (
     for (g = 0; g < `SL_NUM_SB; g = g + 1) begin : g_group_ref
       wire [`SL_RANK_W+`SL_BA_W-1:0] group_id = g;
       wire rank_id = group_id[`SL_BA_W];
-      wire rank_hit = row_rank_hot[rank_id];
-      wire group_hit = row_ba_hot[group_id[`SL_BA_W-1:0]];
       wire base_free = rank_count_free[rank_id] && !sr_reg[rank_id];
       reg [NUM_BG-1:0] open;
       reg [NUM_BG-1:0] idle;
@@ -685,6 +704,12 @@ module sl_bank (
       reg [`SL_BG_W-1:0] sole;
       reg [NUM_BG-1:0] sole_hot;
       reg [`SL_BANK_W-1:0] bank_index;
+      reg idle_reg;
+      reg ready_reg;
+      reg count_idle_reg;
+      reg none_open_reg;
+      reg one_open_reg;
+      reg [`SL_BG_W-1:0] sole_reg;
       integer n;
 
       always @(*) begin
@@ -700,60 +725,102 @@ module sl_bank (
         sole_hot[sole] = 1'b1;
       end
 
-      wire all_idle = &idle;
-      wire all_ready = &ready;
-      wire none_open = ~|open;
-      wire one_open = open == sole_hot;
-      wire pre_sole = s_row_bg == sole;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          idle_reg       <= 1'b0;
+          ready_reg      <= 1'b0;
+          count_idle_reg <= 1'b0;
+          none_open_reg  <= 1'b0;
+          one_open_reg   <= 1'b0;
+          sole_reg       <= {`SL_BG_W{1'b0}};
+        end else begin
+          idle_reg       <= base_free && (&idle);
+          ready_reg      <= base_free && (&ready);
+          count_idle_reg <= rank_count_free[rank_id] && (&idle);
+          none_open_reg  <= ~|open;
+          one_open_reg   <= open == sole_hot;
+          sole_reg       <= sole;
+        end
+      end
+
+      wire last_hit = last_row_rank_reg == rank_id;
+      wire last_group_hit = last_row_ba_reg == group_id[`SL_BA_W-1:0];
+      wire pre_sole = last_row_bg_reg == sole_reg;
 
       always @(*) begin
-        group_ref_ok_next[g] = base_free && all_idle;
-        if (rank_hit) begin
-          if (row_act) begin
-            group_ref_ok_next[g] = base_free && all_idle && !group_hit;
-          end else if (row_pre && (s_row_ab || group_hit)) begin
-            group_ref_ok_next[g] = base_free && all_ready && !block_rp &&
-                (s_row_ab || none_open || (one_open && pre_sole));
-          end else if (row_refresh && s_row_ab) begin
-            group_ref_ok_next[g] = base_free && all_idle && !block_rfc1;
-          end else if (row_ref && group_hit) begin
-            group_ref_ok_next[g] = base_free && all_idle && !block_rfcsb;
-          end else if (row_rfm && group_hit) begin
-            group_ref_ok_next[g] = base_free && all_idle && !block_rfmsb;
-          end else if (row_sre) begin
-            group_ref_ok_next[g] = 1'b0;
-          end else if (row_srx) begin
-            group_ref_ok_next[g] = rank_count_free[rank_id] && all_idle && !block_xs;
+        group_ref_ok_now[g] = idle_reg;
+        if (last_hit) begin
+          if (last_act_reg) begin
+            group_ref_ok_now[g] = idle_reg && !last_group_hit;
+          end else if (last_pre_reg && (last_ab_reg || last_group_hit)) begin
+            group_ref_ok_now[g] = ready_reg && !block_rp &&
+                (last_ab_reg || none_open_reg || (one_open_reg && pre_sole));
+          end else if (last_refresh && last_ab_reg) begin
+            group_ref_ok_now[g] = idle_reg && !block_rfc1;
+          end else if (last_ref_reg && last_group_hit) begin
+            group_ref_ok_now[g] = idle_reg && !block_rfcsb;
+          end else if (last_rfm_reg && last_group_hit) begin
+            group_ref_ok_now[g] = idle_reg && !block_rfmsb;
+          end else if (last_sre_reg) begin
+            group_ref_ok_now[g] = 1'b0;
+          end else if (last_srx_reg) begin
+            group_ref_ok_now[g] = count_idle_reg && !block_xs;
           end
         end
       end
     end
   endgenerate
 
+  // Legality factors of the next cycle, by bank, bank group and refresh group
+  reg [`SL_NUM_BANKS-1:0] act_free_reg;
+  reg [`SL_NUM_BANKS-1:0] rcd_free_reg;
+  reg [`SL_NUM_BANKS-1:0] pre_free_reg;
+  reg [   NUM_BG_ALL-1:0] act_bg_free_reg;
+  reg [   NUM_BG_ALL-1:0] rd_bg_free_reg;
+  reg [   NUM_BG_ALL-1:0] wr_bg_free_reg;
+  reg [   `SL_NUM_SB-1:0] group_free_reg;
+  reg [   `SL_NUM_SB-1:0] group_rank_free_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      act_ok_reg       <= {`SL_NUM_BANKS{1'b0}};
-      rd_ok_reg        <= {`SL_NUM_BANKS{1'b0}};
-      wr_ok_reg        <= {`SL_NUM_BANKS{1'b0}};
-      pre_ok_reg       <= {`SL_NUM_BANKS{1'b0}};
-      group_ref_ok_reg <= {`SL_NUM_SB{1'b0}};
-      rank_ref_ok_reg  <= {`SL_NUM_RANKS{1'b0}};
+      act_free_reg        <= {`SL_NUM_BANKS{1'b0}};
+      rcd_free_reg        <= {`SL_NUM_BANKS{1'b0}};
+      pre_free_reg        <= {`SL_NUM_BANKS{1'b0}};
+      act_bg_free_reg     <= {NUM_BG_ALL{1'b0}};
+      rd_bg_free_reg      <= {NUM_BG_ALL{1'b0}};
+      wr_bg_free_reg      <= {NUM_BG_ALL{1'b0}};
+      group_free_reg      <= {`SL_NUM_SB{1'b0}};
+      group_rank_free_reg <= {`SL_NUM_SB{1'b0}};
     end else begin
-      act_ok_reg       <= act_ok_next;
-      rd_ok_reg        <= rd_ok_next;
-      wr_ok_reg        <= wr_ok_next;
-      pre_ok_reg       <= pre_ok_next;
-      group_ref_ok_reg <= group_ref_ok_next;
-      rank_ref_ok_reg  <= rank_ref_ok_next;
+      act_free_reg        <= act_free_next;
+      rcd_free_reg        <= rcd_free_next;
+      pre_free_reg        <= pre_free_next;
+      act_bg_free_reg     <= act_bg_free;
+      rd_bg_free_reg      <= rd_bg_free;
+      wr_bg_free_reg      <= wr_bg_free;
+      group_free_reg      <= group_free;
+      group_rank_free_reg <= group_rank_free;
     end
   end
 
-  assign bank_act_ok  = act_ok_reg;
-  assign bank_rd_ok   = rd_ok_reg;
-  assign bank_wr_ok   = wr_ok_reg;
-  assign bank_pre_ok  = pre_ok_reg;
-  assign group_ref_ok = group_ref_ok_reg;
-  assign rank_ref_ok  = rank_ref_ok_reg;
+  generate
+    for (b = 0; b < `SL_NUM_BANKS; b = b + 1) begin : g_bank_ok
+      wire [`SL_BANK_W-1:0] bank_id = b;
+      wire [`SL_RANK_W+`SL_BG_W-1:0] bg_index = bank_id[`SL_BANK_RANK:2];
+      wire [`SL_RANK_W+`SL_BA_W-1:0] group_index = {bank_id[`SL_BANK_RANK], bank_id[`SL_BANK_BA]};
+
+      assign bank_act_ok[b] = act_free_reg[b] && act_bg_free_reg[bg_index] &&
+          group_free_reg[group_index];
+      assign bank_rd_ok[b] = rcd_free_reg[b] && rd_bg_free_reg[bg_index] &&
+          group_free_reg[group_index];
+      assign bank_wr_ok[b] = rcd_free_reg[b] && wr_bg_free_reg[bg_index] &&
+          group_free_reg[group_index];
+      assign bank_pre_ok[b] = pre_free_reg[b] && group_rank_free_reg[group_index];
+    end
+  endgenerate
+
+  assign group_ref_ok = group_ref_ok_now;
+  assign rank_ref_ok  = rank_ref_ok_now;
 
   // Activate counters
   // The bank select of an ACT is decoded in its own cycle and registered, and
