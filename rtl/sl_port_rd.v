@@ -2,10 +2,11 @@
 //
 // An accepted AR is registered as it arrives, its highest byte is added up in
 // the next cycle, and it is checked against the firewall in the cycle after,
-// then queued as a burst record in AR order. The splitter releases the lines of legal bursts, each after it
-// took the next slot of the 64-line return buffer. The R walker replays the
-// records in order, reading each beat from its slot once the line is there, or
-// giving DECERR beats for an illegal burst, and frees slots behind it.
+// then queued as a burst record in AR order. The splitter releases the lines of
+// legal bursts, each after it took the next slot of the 64-line return buffer,
+// and holds the next legal burst beside the current one. The R walker replays
+// the records in order, reading each beat from its slot once the line is there,
+// or giving DECERR beats for an illegal burst, and frees slots behind it.
 
 `include "sl_defs.vh"
 
@@ -112,10 +113,19 @@ module sl_port_rd #(
   reg                        sp_wrap_reg;
   reg                        sp_fixed_reg;
   reg  [           LM_W-1:0] sp_lmask_reg;
+  reg                        nx_valid_reg;
+  reg  [`SL_LINE_ADDR_W-1:0] nx_line_reg;
+  reg  [        LINES_W-1:0] nx_left_reg;
+  reg                        nx_wrap_reg;
+  reg                        nx_fixed_reg;
+  reg  [           LM_W-1:0] nx_lmask_reg;
+  wire                       sp_last;
   wire                       sp_done;
-  wire                       sp_load;
+  wire                       sp_take;
+  wire                       sp_from_s1;
+  wire                       sp_from_nx;
   wire [`SL_LINE_ADDR_W-1:0] sp_line_inc;
-  wire [`SL_LINE_ADDR_W-1:0] sp_line_next;
+  wire [`SL_LINE_ADDR_W-1:0] sp_line_step;
 
   // Slots
   reg  [          PTR_W-1:0] alloc_ptr_reg;
@@ -272,13 +282,15 @@ module sl_port_rd #(
   assign s1_lines_m1 = s1_fixed ? s1_len :
       s1_wrap ? {{(LINES_W - LM_W) {1'b0}}, s1_lmask} : s1_line_diff;
 
-  // A burst still under check moves only into an idle splitter, which takes
-  // the verdict as its active flag. This keeps the firewall compares off the
-  // move and load enables. A burst known to be illegal can pass a busy splitter.
+  // A burst that may be legal moves into an idle splitter or into the next
+  // slot beside a busy one, and takes its verdict as the valid flag there. A
+  // burst known to be illegal can pass a busy splitter. The move looks at
+  // registers only, so the line grant of this cycle never reaches the burst
+  // stage or the records.
   assign desc_room = (d_count_reg != BURSTS[BURST_IDX_W:0]);
   assign s1_move = s1_valid && desc_room &&
-      ((!s1_fresh && !s1_legal_held) || !sp_active_reg || sp_done);
-  assign sp_load = s1_move && (s1_fresh || s1_legal_held);
+      ((!s1_fresh && !s1_legal_held) || !sp_active_reg || !nx_valid_reg);
+  assign sp_take = s1_move && (s1_fresh || s1_legal_held);
 
   // -------------------------------------------------------------------------
   // Line splitter
@@ -288,35 +300,62 @@ module sl_port_rd #(
   assign rd_want = sp_active_reg && slot_free;
   assign rd_line = sp_line_reg;
   assign rd_slot = alloc_ptr_reg[`SL_RTN_SLOT_W-1:0];
-  assign sp_done = rd_grant && (sp_left_reg == {LINES_W{1'b0}});
+  assign sp_last = (sp_left_reg == {LINES_W{1'b0}});
+  assign sp_done = rd_grant && sp_last;
 
   // WRAP wraps the low line bits inside the container, FIXED stays on one line
   assign sp_line_inc = sp_line_reg + 1'b1;
-  assign sp_line_next = sp_fixed_reg ? sp_line_reg :
+  assign sp_line_step = sp_fixed_reg ? sp_line_reg :
       sp_wrap_reg ? {sp_line_reg[`SL_LINE_ADDR_W-1:LM_W],
                      (sp_line_reg[LM_W-1:0] & ~sp_lmask_reg) | (sp_line_inc[LM_W-1:0] & sp_lmask_reg)} :
       sp_line_inc;
 
+  // The source of the next splitter state is chosen from registers alone, and
+  // the line grant only enables the load. After its last line the splitter
+  // takes the waiting burst, or the one moving out of the check stage now,
+  // which is then also written into the next slot and dropped there.
+  assign sp_from_s1 = !sp_active_reg || (sp_last && !nx_valid_reg);
+  assign sp_from_nx = sp_last && nx_valid_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       sp_active_reg <= 1'b0;
-    end else if (s1_move && s1_legal) begin
-      sp_active_reg <= 1'b1;
-    end else if (sp_done) begin
-      sp_active_reg <= 1'b0;
+      nx_valid_reg  <= 1'b0;
+    end else begin
+      if (!sp_active_reg) begin
+        sp_active_reg <= sp_take && s1_legal;
+      end else if (sp_done) begin
+        sp_active_reg <= nx_valid_reg || (sp_take && s1_legal);
+      end
+      nx_valid_reg <= (nx_valid_reg || (sp_active_reg && sp_take && s1_legal)) && !sp_done;
     end
   end
 
   always @(posedge clk) begin
-    if (sp_load) begin
-      sp_line_reg  <= s1_addr[`SL_AXI_ADDR_W-1:`SL_LINE_OFS_W];
-      sp_left_reg  <= s1_lines_m1;
-      sp_wrap_reg  <= s1_wrap;
-      sp_fixed_reg <= s1_fixed;
-      sp_lmask_reg <= s1_lmask;
-    end else if (rd_grant) begin
-      sp_line_reg <= sp_line_next;
-      sp_left_reg <= sp_left_reg - 1'b1;
+    if ((!sp_active_reg && sp_take) || rd_grant) begin
+      if (sp_from_s1) begin
+        sp_line_reg  <= s1_addr[`SL_AXI_ADDR_W-1:`SL_LINE_OFS_W];
+        sp_left_reg  <= s1_lines_m1;
+        sp_wrap_reg  <= s1_wrap;
+        sp_fixed_reg <= s1_fixed;
+        sp_lmask_reg <= s1_lmask;
+      end else if (sp_from_nx) begin
+        sp_line_reg  <= nx_line_reg;
+        sp_left_reg  <= nx_left_reg;
+        sp_wrap_reg  <= nx_wrap_reg;
+        sp_fixed_reg <= nx_fixed_reg;
+        sp_lmask_reg <= nx_lmask_reg;
+      end else begin
+        sp_line_reg <= sp_line_step;
+        sp_left_reg <= sp_left_reg - 1'b1;
+      end
+    end
+    if (sp_active_reg && sp_take) begin
+      nx_line_reg  <= s1_addr[`SL_AXI_ADDR_W-1:`SL_LINE_OFS_W];
+      nx_left_reg  <= s1_lines_m1;
+      nx_wrap_reg  <= s1_wrap;
+      nx_fixed_reg <= s1_fixed;
+      nx_lmask_reg <= s1_lmask;
     end
   end
 

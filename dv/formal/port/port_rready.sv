@@ -208,6 +208,12 @@ module port_rready (
       (stall.u_rd.sp_wrap_reg == free.u_rd.sp_wrap_reg) &&
       (stall.u_rd.sp_fixed_reg == free.u_rd.sp_fixed_reg) &&
       (stall.u_rd.sp_lmask_reg == free.u_rd.sp_lmask_reg) &&
+      (stall.u_rd.nx_valid_reg == free.u_rd.nx_valid_reg) &&
+      (stall.u_rd.nx_line_reg == free.u_rd.nx_line_reg) &&
+      (stall.u_rd.nx_left_reg == free.u_rd.nx_left_reg) &&
+      (stall.u_rd.nx_wrap_reg == free.u_rd.nx_wrap_reg) &&
+      (stall.u_rd.nx_fixed_reg == free.u_rd.nx_fixed_reg) &&
+      (stall.u_rd.nx_lmask_reg == free.u_rd.nx_lmask_reg) &&
       (stall.u_rd.alloc_ptr_reg == free.u_rd.alloc_ptr_reg) &&
       (stall.u_rd.d_wr_ptr_reg == free.u_rd.d_wr_ptr_reg) &&
       (stall.u_rd.u_burst.s0_valid_reg == free.u_rd.u_burst.s0_valid_reg) &&
