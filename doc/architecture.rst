@@ -111,6 +111,18 @@ carries an all-ones mask and zero data, and takes the next slot of the return
 buffer before it is offered to the map. If the buffer is full, the splitter
 waits, which is how a port with a stalled R channel holds back only itself.
 
+The line grant is decided late in the cycle, after the write side has said
+whether it wants the request queue. We keep it away from the check stages
+and the burst records. Beside the burst that it walks, the splitter holds the
+next legal burst in a second slot, and a burst leaves the check stage when
+the splitter is idle or that slot is free, which are both register states.
+A burst still under its firewall check may take the slot and keeps its
+verdict there as the valid bit. When the grant takes the last line of a
+burst, the splitter loads the waiting burst, or the one leaving the check
+stage in that cycle, so a burst that follows another starts one cycle after
+its last line as before. The source of the splitter's next state is chosen
+from registers, and the grant only enables the load.
+
 The return buffer is a ring of 64 line slots. A slot is allocated in AR order,
 written as a whole line (both halves) when the crossbar delivers it, and read
 one 32-byte half per beat. A per-slot valid bit says that the line has arrived,
@@ -1413,26 +1425,43 @@ Bank timers (sl_bank)
 earliest cycle for the next ACT, RD, WR and PRE, and per rank the ACT spacing,
 the four-ACT window, the column spacing by bank group and direction, the
 rank-to-rank gap, and the refresh and self-refresh blocks. The outputs are
-registered legality vectors. Those shown in cycle *t* give the legality of a
-command issued in cycle *t + 1*, counting every command issued up to cycle
-*t - 1*. The command of cycle *t* is left to the scheduler's stage-2 drops.
-The commands arrive late in the cycle, so ``sl_bank`` registers them on entry
-and applies them to the counters one cycle later. In its own cycle a command
-only clears, through a direct term, the legality bits that it blocks two or
-more cycles ahead, and a distance D is loaded into its counter as D - 2. The
-load values are worked out from the timing registers and registered too, so a
+legality vectors. Those shown in cycle *t* give the legality of a command
+issued in cycle *t + 1*, counting every command issued up to cycle *t - 1*.
+The command of cycle *t* is left to the scheduler's stage-2 drops. The
+commands arrive late in the cycle, so ``sl_bank`` registers them on entry and
+applies them to the counters one cycle later. In its own cycle a command only
+clears, through a direct term, the legality bits that it blocks two or more
+cycles ahead, and a distance D is loaded into its counter as D - 2. The load
+values are worked out from the timing registers and registered too, so a
 write to the timing set takes effect here one cycle after the register file
 holds it. This is safe because the timing set only changes while the
 controller is disabled.
 
+The issued row command leaves the scheduler's row slot late in the cycle,
+once the slot has chosen between maintenance and the queue pick, so little
+of the cycle is left for the bank timers. We therefore register the
+legality in factors rather than as whole vectors: one bit per bank for
+its own ACT, tRCD and PRE spacing, one per rank and bank group for the ACT
+spacing and window and the column spacing in each direction (with the rank
+blocks folded in), and two per refresh group for the same-bank refresh
+blocks. Each output bit is the AND of its bank's, bank group's and group's
+registered factors, so the command only has to reach the factor registers
+in its cycle, and the scheduler sees the vectors one AND gate after the
+clock. The vectors carry exactly the values that whole registered vectors
+would.
+
 The refresh vectors need every bank of a rank or group to be idle (closed,
 past tRP and clear of same-bank refresh), which is a wide AND. We take that
-AND over the counters and the open flags alone, and the command of the cycle
-only chooses which summary holds after it. An ACT makes its rank and group
-busy. A PRE to all banks leaves them idle if tRP allows it, and a single PRE
-does so only if its bank was the one open bank, found by comparing its
-address with the index of the sole open bank. A refresh or SRX applies its
-own block. The AND trees therefore never wait for the command.
+AND over the counters and the open flags alone and register the summaries,
+and in the next cycle the command, taken from its entry register, only
+chooses which summary holds after it. An ACT makes its rank and group busy.
+A PRE to all banks leaves them idle if tRP allows it, and a single PRE does
+so only if its bank was the one open bank, found by comparing its address
+with the registered index of the sole open bank. A refresh or SRX applies
+its own block. The AND trees therefore never wait for the command, and the
+command reaches no refresh logic in its own cycle. Only the maintenance unit
+reads these vectors, on short paths into its own registers, so the choice
+after the register costs it little.
 
 The vectors are 0 in reset and valid from the second cycle after reset. "Closed
 for tRP" before a refresh or SRE counts from the last PRE that covered the

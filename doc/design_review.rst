@@ -493,6 +493,52 @@ row 42 from synthesis. The specification gives the resulting rules in full.
        change could not be laid out or proved in time, so it was taken out.
        Every unit meets setup and hold after layout.
      - ``make syn``, ``make pnr``
+   * - 53
+     - The issued row command reached the bank timers late in the cycle,
+       after the row slot's choice between maintenance and the queue pick,
+       and then went through the bank decode and the whole legality AND of
+       its bank, bank group, rank and refresh group before the registered
+       vectors. Synthesis gave +47.7 ps before repair on this path (row 42).
+     - medium
+     - The bank timers register the legality in factors, per bank, per rank
+       and bank group and per refresh group, and each vector bit is the AND
+       of its three factors after the registers. The refresh summaries are
+       registered and the registered command picks among them a cycle later.
+       The vectors are the same in every cycle as before, so the issued
+       commands and the latency do not change. ``make syn`` gives +278.2 ps
+       at the worst bank endpoint (the ACT count decode) and +419.7 ps from
+       the factor registers into stage 1 of the pick.
+     - ``make syn``, ``bank/bank_timing``, ``make test-bank``, the device
+       model's timing checks in every top-level test, ``top_util_seq``,
+       ``top_util_mix``, ``top_stream_latency``
+   * - 54
+     - The read splitter's line update waited for the line grant, which
+       waits for the write side's request, and the grant also decided the
+       check stage's move into the splitter, so it reached the burst stage
+       and the 16 burst records as well. Whole-block synthesis placed this
+       path anywhere from -145.2 ps to +246 ps as the logic around it
+       changed (``sp_line_reg`` from the write splitter's beat count).
+     - medium
+     - The splitter holds the next legal burst in a second slot, the check
+       stage moves into the splitter or that slot on register state alone,
+       and the grant only enables the splitter's load, whose source is
+       chosen from registers. A burst that follows another still starts one
+       cycle after its last line. With ``make syn`` the port's worst
+       endpoint is +260.5 ps, on the check stage's highest-byte add.
+     - ``make syn``, ``make test-port``, ``port/port_rready`` (the slot is
+       front state), ``port/port_rorder``, ``port/port_rbuf``,
+       ``port/port_border``, ``top_seq_rw``, ``top_random_s1``
+   * - 55
+     - With rows 53 and 54, ``make syn`` still gives +115.6 ps before repair,
+       on an unchanged path of the row-hammer unit from its aggressor flags
+       to the victim-refresh row register, where the RTL before them gave
+       +352 ps. The path runs through nets of 137, 66 and 32 loads with
+       slews of up to 450 ps in the report, and how synthesis drives such
+       nets changes with the rest of the design, so the flat report's slack
+       on this path moved by about 240 ps without a change to its logic.
+     - medium
+     - Open. The path is outside the units changed here.
+     - ``make syn``
 
 No fault was shown in the ECC detection figures, the utilization targets, the
 command-bus rate, or the 400 MHz timing of the Reed-Solomon locator, the CAM
