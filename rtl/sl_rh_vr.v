@@ -50,14 +50,13 @@ module sl_rh_vr (
   reg  [      1:0] state_reg;
   reg  [   NB-1:0] agg_valid_reg;
   reg  [NB*RW-1:0] agg_row_reg;
-  reg  [   RW-1:0] aggressor_reg;
+  reg  [   NB-1:0] load_hot_reg;
   reg  [   RW-1:0] high_row_reg;
   reg              high_ok_reg;
 
   // Lowest bank with an aggressor
   wire [   NB-1:0] pick_hot;
   wire [   BW-1:0] pick_bank;
-  wire [   RW-1:0] pick_row;
   wire             pick_any;
 
   genvar n;
@@ -77,21 +76,27 @@ module sl_rh_vr (
       .valid (pick_any)
   );
 
+  // Row of the loaded aggressor. Only the one-hot bank is registered at the
+  // pick, and the row is selected in the load cycle, to keep the priority pick
+  // and the row select out of one cycle. The tracker never writes the row of a
+  // held bank, so it is the row seen at the pick.
+  wire [RW-1:0] aggressor;
+
   generate
-    for (j = 0; j < RW; j = j + 1) begin : g_row_bit
+    for (j = 0; j < RW; j = j + 1) begin : g_load_bit
       wire [NB-1:0] row_bit;
       for (n = 0; n < NB; n = n + 1) begin : g_index
         assign row_bit[n] = agg_row_reg[n*RW+j];
       end
-      assign pick_row[j] = |(pick_hot & row_bit);
+      assign aggressor[j] = |(load_hot_reg & row_bit);
     end
   endgenerate
 
   // Victim rows of the loaded aggressor
-  wire low_ok = |aggressor_reg;
-  wire high_ok = aggressor_reg < row_top;
-  wire [RW-1:0] low_row = aggressor_reg - 1'b1;
-  wire [RW-1:0] high_row = aggressor_reg + 1'b1;
+  wire low_ok = |aggressor;
+  wire high_ok = aggressor < row_top;
+  wire [RW-1:0] low_row = aggressor - 1'b1;
+  wire [RW-1:0] high_row = aggressor + 1'b1;
 
   wire finish_load = (state_reg == ST_LOAD) & ~low_ok & ~high_ok;
   wire finish_done = m_vr_done & (((state_reg == ST_LOW) & ~high_ok_reg) | (state_reg == ST_HIGH));
@@ -99,20 +104,20 @@ module sl_rh_vr (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg     <= ST_IDLE;
-      aggressor_reg <= {RW{1'b0}};
-      high_row_reg  <= {RW{1'b0}};
-      high_ok_reg   <= 1'b0;
-      m_vr_valid    <= 1'b0;
-      m_vr_bank     <= {BW{1'b0}};
-      m_vr_row      <= {RW{1'b0}};
+      state_reg    <= ST_IDLE;
+      load_hot_reg <= {NB{1'b0}};
+      high_row_reg <= {RW{1'b0}};
+      high_ok_reg  <= 1'b0;
+      m_vr_valid   <= 1'b0;
+      m_vr_bank    <= {BW{1'b0}};
+      m_vr_row     <= {RW{1'b0}};
     end else begin
       case (state_reg)
         ST_IDLE: begin
           if (pick_any) begin
-            state_reg     <= ST_LOAD;
-            m_vr_bank     <= pick_bank;
-            aggressor_reg <= pick_row;
+            state_reg    <= ST_LOAD;
+            m_vr_bank    <= pick_bank;
+            load_hot_reg <= pick_hot;
           end
         end
         ST_LOAD: begin

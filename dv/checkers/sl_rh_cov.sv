@@ -70,6 +70,6 @@ bind sl_rh sl_rh_cov u_rh_cov (
     .m_rfm_force(m_rfm_force),
     .m_vr_done  (m_vr_done),
     .vr_state   (u_vr.state_reg),
-    .aggressor  (u_vr.aggressor_reg),
+    .aggressor  (u_vr.aggressor),
     .row_top    (row_top_reg)
 );
