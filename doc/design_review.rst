@@ -537,8 +537,14 @@ row 42 from synthesis. The specification gives the resulting rules in full.
        nets changes with the rest of the design, so the flat report's slack
        on this path moved by about 240 ps without a change to its logic.
      - medium
-     - Open. The path is outside the units changed here.
-     - ``make syn``
+     - The victim-refresh unit registers the one-hot pick of the aggressor
+       bank and selects the row in its load cycle, where only the victim
+       rows are computed from it, so the priority pick and the row select
+       no longer share a cycle. The issued commands do not change in any
+       cycle. ``make syn`` then gives +191.3 ps worst (the write splitter of
+       a port) and +221.9 ps at the worst row-hammer endpoint.
+     - ``make syn``, ``make test-rh``, the ``top_rh_*`` tests, the M31
+       miter
 
 No fault was shown in the ECC detection figures, the utilization targets, the
 command-bus rate, or the 400 MHz timing of the Reed-Solomon locator, the CAM
