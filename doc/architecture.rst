@@ -2922,6 +2922,1318 @@ other port counters and to the bank counters are refused.
      - ``BANK_MIT`` of both subchannels
 
 
+Repair and sparing (sl_repair)
+------------------------------
+
+``sl_repair`` turns the decode events of ``sl_ras`` into post-package repairs
+(PPR) of rows and sparing of whole banks, and runs them one at a time for the
+channel. It holds the row table, the bank counts, the request FIFO, the copy
+engine and the PPR control. The other units only carry out what it decides:
+the arbiter applies its redirect and lock at the grant, the scheduler inserts
+the copy writes and runs the PPR steps on a quiet rank, and ``sl_init`` walks
+the step table. With ``REP_CFG`` at its reset value and no software request,
+``sl_repair`` never offers a copy read and every redirect input of the arbiter
+is 0, so the controller behaves as before.
+
+Tracking and policy
+~~~~~~~~~~~~~~~~~~~
+
+``sl_ras`` hands over every counted decode event on ``m_event_*``, in the
+cycle in which its ``ev_*`` pulse is driven, at most one per cycle. The fold
+address is the physical location, so an error in a reserve row counts
+against that reserve row. POISON events and UE or MISADDR events that a retry
+will follow (``final`` 0) are ignored. The row table has 16 entries in flops,
+each with its location (subchannel, rank, bank group, bank, row), an 8-bit
+saturating CE count, the device of its last CE, a UE flag and a candidate
+flag. An event is compared with all 16 locations in the cycle after it
+arrives. On a hit the entry is updated, and on a miss the event takes the
+lowest free entry, or else the entry with the lowest count (the lowest index
+among equals), which is found from a registered copy of the counts. A row
+becomes a candidate when its count reaches ``REP_THRESH.PPR`` (0 counts as 1)
+or on a final UE or MISADDR, once per entry. That costs two cycles, so the
+event of the next cycle may meet an entry that is still being updated, and
+we forward the updated entry to it.
+
+A new candidate row raises ``ev_row``, is written into ``REP_CAND_ROW`` and
+adds one to the 4-bit saturating count of its bank (128 banks, index ``{sc,
+rank, bg, ba}``). When ``PPR_EN`` is 1, the row's bank group has a resource
+in ``PPR_RES`` and the device of its CEs has not failed, a PPR request is
+pushed. The bank becomes a candidate once its count reaches ``REP_THRESH.BANK``
+(0 counts as 1), or when a candidate row finds no PPR resource in its bank
+group. It then raises ``ev_bank``, is written into ``REP_CAND_BANK`` and,
+with ``SPARE_EN`` 1, pushes a sparing request. A bank is a candidate at most
+once until it is spared or reset.
+
+For device failures we keep a 64-bit bank map per (subchannel, device), 20
+in all, with a bit set by each CE located at that device, and a 7-bit count
+of set bits beside it. When the count exceeds ``REP_THRESH.DEV`` (0 counts as 1),
+the device is marked in ``REP_DEV_FAIL`` and ``ev_dev`` pulses. Chipkill
+already covers such a device, so no automatic request is made for a row
+whose last CE came from a failed device. Software requests are never
+filtered.
+
+Request FIFO
+~~~~~~~~~~~~
+
+Requests wait in a 4-entry FIFO, each with its kind (PPR or spare), its
+location and whether the automatic policy made it. A ``REP_REQ`` write and
+an automatic request can arrive in the same cycle. The software request then
+goes first. A request that finds the FIFO full is dropped, counted in
+``REP_DROPS`` and reported by ``ev_drop``. The next error of the row or bank
+raises it again, because a row or bank whose request was dropped keeps its
+candidate flag clear.
+
+The head is checked when the unit is idle, and the request is refused in
+that cycle, with its outcome in ``REP_RESULT`` and ``ev_refused``, when:
+
+* ``MAP_CFG.RESERVE`` is 0, or ``ROW_BITS`` is below 5 (``NO_RESERVE``);
+* its row is in the reserve or at or above ``2^ROW_BITS``, or its rank is 1
+  with ``RANK_EN`` 0 (``RANGE``);
+* a PPR on a rank that has a spared bank (``SPARED_RANK``);
+* a PPR whose bank group has no resource in ``PPR_RES`` (``NO_RESOURCE``);
+* a sparing request on a rank that has a spared bank already
+  (``RANK_TAKEN``);
+* a PPR whose ``PPR_LEN + PPR_SLACK`` is above ``REF_WINDOW.LEN``, when it is
+  automatic (``WINDOW``), because it can never fit a window.
+
+The debit room is checked later, when the rank is quiet.
+
+Spare reserve and redirect
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``MAP_CFG.RESERVE`` = j (1 to 5, 6 and 7 count as 5) makes the top
+``2^(ROW_BITS - j)`` rows of every bank the reserve, that is every row whose
+top j bits are all 1. The reserve base is the lowest of them, and a
+lender's share is ``2^(ROW_BITS - 5)`` rows. The redirect of a row r of
+spared bank F of a rank goes to bank ``k + (k >= F)`` of the same rank, where
+k is the top five bits of r, and to row ``base | (r & (2^(ROW_BITS-5) - 1))``.
+Because F keeps only rows below the reserve, k is at most 30 and the lender
+is never F. For example, with ``ROW_BITS`` 16 and ``RESERVE`` 5 the reserve is
+rows ``0xF800`` to ``0xFFFF``. Row ``0x1234`` of spared bank ``{bg, ba}`` 3
+has k 2 and goes to bank 2, row ``0xFA34``, and row ``0xF7FF`` (the last one
+kept) has k 30 and goes to bank 31, row ``0xFFFF``. Banks are numbered
+``{bg, ba}`` within the rank here. The same function gives the staging
+row of a PPR. The combinational module ``sl_repair_spare`` computes k and
+the reserve row from a row and ``MAP_CFG``. The map registers them with
+each request (``m_req_spare_*``), ``sl_ras`` drives them for the scrubber's
+line, and ``sl_repair`` uses it for its own copies.
+
+The port checks the reserve like the rest of the range. With a non-zero
+``RESERVE``, software must give the top j row selects the top j line bits of
+the range (the reset map does). Then a line is in the reserve exactly when
+its byte address is at or above ``2^RANGE_BITS - 2^(RANGE_BITS - j)``, and
+``sl_port`` answers any burst that reaches it with DECERR. ``sl_amap`` also
+flags such a line in ``m_req_oor``, and the scrubber's pass ends below the
+reserve base.
+
+The redirect state leaves ``sl_repair`` in registers, and the arbiter
+applies it at the grant, to the logical location held by the map. For a
+granted request in cycle t, the location inserted in cycle t + 1 is:
+
+* the lender's reserve row, when ``m_spare_valid`` of its {sc, rank} is set,
+  its bank is ``m_spare_bank``, and either the sparing copy is not running on
+  that {sc, rank} or the line ``{row, col}`` is below ``{m_copy_next_row,
+  m_copy_next_col}``;
+* the staging row ``m_redir_dst_*``, when ``m_redir_valid`` is set, the line is
+  in row ``m_redir_row`` of ``m_redir_bank`` of ``m_redir_sc``, and the phase is HELD,
+  or IN with the column below ``m_copy_next_col``, or OUT with the column at
+  or above it;
+* otherwise the logical location.
+
+The column and subchannel are never changed. The next-line pointer moves in
+the cycle after a copy read's grant, so a line below it has been copied or
+is in the window, and a line in the window is locked. A requester whose
+line matches a ``m_lock_*`` entry (subchannel, bank, row and column) with
+its valid bit set in cycle t is not eligible in cycle t. The arbiter may
+instead register the lock per requester one cycle ahead, as long as it also
+treats the line ``m_copy_valid`` offers as locked, because that line can be
+granted in the same cycle and is locked from the next. A lock that clears
+is then seen a cycle late, which only delays the request. Scrub reads are
+redirected and locked like host requests, and copy reads are neither.
+
+Copy engine
+~~~~~~~~~~~
+
+The copy engine walks the source lines in order, column by column and then
+row by row, and offers one line at a time on ``m_copy_*`` with its
+physical source. A copy of a spared bank covers rows 0 to ``base - 1``, and
+one PPR half covers the 128 lines of one row. The engine keeps a window of
+four entries, each with the line's logical location (for the lock), its
+physical destination (``m_copy_dst_*``) and a valid bit. It offers a line
+while an entry is free and its pace counter has run out. A grant takes the
+lowest free entry, which travels with the read as ``m_copy_slot``, loads the
+pace counter with ``REP_PACE.PACE`` (0 counts as 1), sets the entry's lock
+and moves the next-line pointer, all at the edge after the grant.
+
+The arbiter treats the copy engine as requester 7, a best-effort reader with
+the weight ``QOS_CFG.COPY_WEIGHT`` (0 counts as 1). A copy read is eligible
+only when its subchannel has room for one read and one write, and its grant
+takes one read entry and one write entry of requester 7 in that subchannel.
+The write entry is the reservation for the line's copy write, so the copy
+write never waits for room and is never dropped. The copy read is inserted
+as a best-effort read with ``m_ins_port`` 7 and ``m_ins_slot = {4'b0,
+slot}``. It counts towards the best-effort read cap like a scrub read.
+
+In the scheduler a copy read is an ordinary read of the source line, with
+the same-line rules of any read. Its data is known either at its decode, or
+at its forward when a queued write to the line supplied it. At that point
+the scheduler inserts the copy write of the destination
+(``s_copy_dst_*`` of the read's slot) as a full-line write of requester 7
+with the decoded or forwarded line, in the entry reserved for it, and
+pulses ``m_copy_done`` with the slot in the cycle in which the write is in
+the queue and visible to the same-line compare of every later insert. A
+copy write follows the same-line rules of a full host write at the
+destination, and when it coalesces into an open write, its reservation is
+released with ``m_wq_free_port`` 7 in that cycle. A copy read gives no
+return to a port. A decode that is UE or MISADDR is retried under
+``RETRY_EN`` like a host read, and a copy write whose final decode is UE,
+MISADDR or POISON is written with the poison bit set. Its events go to
+``sl_ras`` with requester 7 like any other.
+
+At the edge after ``s_copy_done`` the entry's lock and valid bit clear. The
+pointer already covers the line, so from then on a grant goes to the
+destination. When the last line of a copy is done and the window is empty,
+the copy ends.
+
+Bank sparing
+~~~~~~~~~~~~
+
+A sparing request sets ``m_spare_valid`` and ``m_spare_bank`` of its {sc,
+rank}, starts the copy of the bank from line 0 with ``m_spare_busy`` and
+``m_spare_sel`` set, and clears ``m_spare_busy`` when the copy ends. The
+bank's row table entries and its candidate flag are cleared at the end, the
+outcome DONE is written to ``REP_RESULT`` and ``ev_done`` pulses. From then on
+every line of the bank is served by the lenders.
+
+``REP_SPARE`` can also be written while the controller is disabled. That
+sets or clears the redirect directly, with no copy, and is how software
+restores a spared bank after re-initializing the memory, since a reset
+clears every redirect.
+
+PPR
+~~~
+
+A PPR runs in five states, shown in ``REP_STATUS.STATE``:
+
+#. COPY_IN. ``m_redir_*`` is set with phase IN and the staging row, and the
+   copy moves the row's 128 lines to the staging row.
+#. WAIT_WINDOW, for an automatic request only. The phase is HELD and the
+   row is served from the staging row. The unit waits until
+   ``s_win_left`` of the subchannel is at least ``PPR_LEN + PPR_SLACK``.
+#. QUIESCE. ``m_ppr_hold`` asks ``sl_init`` to quiesce the rank. Once
+   ``s_ppr_quiet`` is high, the unit checks ``PPR_LEN`` against
+   ``s_ref_room`` of the rank, and for an automatic request also against
+   ``s_win_left - PPR_SLACK``. If both fit, ``m_ppr_start`` pulses and the
+   resource bit of the row's {sc, rank, bg} in ``PPR_RES`` clears. If the
+   window no longer fits, the hold drops and the unit goes back to
+   WAIT_WINDOW. If the debit room does not fit, the hold drops and the
+   request is refused with ``DEBIT`` after the row is copied back.
+#. SEQUENCE. The unit waits for ``s_ppr_done``. The hold drops with it.
+#. COPY_OUT. The phase is OUT, and the copy moves the staging row back to
+   the repaired row. At its end ``m_redir_valid`` clears, the row's table
+   entry is cleared, and the outcome goes to ``REP_RESULT``.
+
+The staging row is in the reserve of a lender in the same rank, so
+quiescing the rank also holds the reads of the repaired row, which are
+served from the staging row in the meantime.
+
+``PPR_LEN`` is the sum of ``WAIT + 1`` over the first ``STEPS`` steps of the
+table, saturating at ``0xFFFF_FFFF``. ``sl_repair`` recomputes it from the
+table in a three-stage adder tree, so a table write reaches it three cycles
+later, long before the first sequence could start, since COPY_IN alone takes
+128 copy reads. The table and ``PPR_CFG`` are refused while
+``REP_STATUS.BUSY`` is 1.
+
+Sequence
+~~~~~~~~
+
+``sl_init`` runs the sequence for ``sl_repair`` while the controller is
+enabled, with the same step walk as the init sequence but a table of its own
+and commands that go to the scheduler instead of the PHY. ``m_ppr_hold`` of
+the subchannel asks the scheduler to quiesce the rank the way it does before
+an SRE: it stops new ACT and column commands of the queues to the rank and
+closes its banks. The requests to the repaired row itself (``s_ppr_bg``,
+``s_ppr_ba`` and ``s_ppr_row``, steady while the hold is high) are the
+exception. They were queued before their line was copied, and a read among
+them would find undefined data after the sequence, so they are let through
+until none is left. No new one can arrive, because the row is redirected by
+then. ``m_ppr_quiet`` rises, registered, once no request to the repaired row
+is queued, every bank of the rank is closed and no maintenance operation
+holds the rank, and it stays high while the hold lasts. The scheduler starts no maintenance operation on
+a held rank, and the other rank goes on as before. ``m_ref_hold`` of the
+rank follows the hold from its rise to the end of the sequence. While it is
+high, ``sl_ref`` withdraws any request of the rank, forced ones included,
+offers none, and offers the other rank's as usual. The rank's timer and
+debit go on. A forced request at the cap can only meet a hold that is then
+refused for its debit room, so it waits no longer than the quiesce.
+
+From ``s_ppr_start`` ``sl_init`` walks steps 0 to ``STEPS - 1``. A command step (MRW, ACT or
+PRE in ``CMD``) drives ``m_ppr_cmd_valid`` of the subchannel with the
+command, the repaired row's bank group, bank and row and the step's payload,
+until ``m_ppr_cmd_done``. The scheduler takes the command as a rank
+maintenance operation: it offers it on the row slot through the normal pick,
+with the bank timers' legality, and pulses ``m_ppr_cmd_done`` in the cycle
+in which it is on ``m_row_*``, with the payload on ``m_row_payload``. The
+issued command loads the bank timers and the row-hammer counts like any
+other. The step's wait then counts ``WAIT`` cycles from the cycle after the
+done. Any other ``CMD`` value is a pure wait of ``WAIT + 1`` cycles. After
+the last step's wait, ``m_ppr_done`` pulses and ``m_ref_hold`` drops.
+``sl_phy`` puts ``m_row_payload`` on ``cmd0_payload`` for an MRW from the
+scheduler, as it already does for one from the init sequence.
+
+``sl_ref`` keeps, per rank, ``m_ref_room = (DEBIT_CAP - debit) * REFI``
+(0 at or above the cap, ``DEBIT_CAP`` and ``REFI`` 0 counting as 1), and
+``m_win_left``, the window counter, 0 outside a window. Both are registered,
+so the check in QUIESCE uses the values of the cycle before. A sequence
+that fits the room ends before the debit passes the cap, and the device
+model's interval check allows the one extra interval that the command
+latencies can add. ``PPR_SLACK`` (16 cycles) covers the issue path of the
+first command and the return of the last done.
+
+Poisoned lines
+~~~~~~~~~~~~~~
+
+The decoder reports a line whose eight codewords all have ``S1 = 0x1C`` and
+``S2 = 0x24``, the syndromes of the poison pattern, as POISON (result 4),
+with the syndrome word ``0x0FFF_241C``. A POISON host read is not retried and
+returns SLVERR. ``sl_ras`` counts it in ``ERR_CNT_POISON``, logs it with
+``TYPE`` 4 and raises ``IRQ_STATUS.POISON``, and ``sl_repair`` ignores it, so
+a line that a copy has already written as poison never makes its row a
+candidate again.
+
+Reset
+~~~~~
+
+A reset clears the redirects, the window, the FIFO, the row table, the bank
+counts, the device maps, the enables and the sequence together, because the
+DRAM contents are undefined after it anyway. A copy or sequence in progress
+is simply lost, and so is a rank hold, since ``sl_init`` and the schedulers
+are reset in the same cycle.
+
+Connections
+~~~~~~~~~~~
+
+``sl_ddrc`` holds one ``sl_repair``. It takes the ``m_event_*`` of ``sl_ras``,
+offers its copy reads and its redirect and lock state to ``sl_qos``, gives the
+window's destinations to both schedulers and takes their ``m_copy_done``, and
+drives ``sl_init`` with the PPR hold and start. ``sl_init`` drives
+``s_ppr_*`` of both schedulers and ``ref_hold`` of both ``sl_ref``, whose
+``m_ref_room`` and ``m_win_left`` go to ``sl_repair``. Each scheduler's
+``m_row_payload`` goes to its ``sl_phy``. The register file connects as listed
+below. ``sl_repair`` gets its own reset register like every other unit.
+
+An RFMsb or a victim refresh that ``sl_rh`` offers for a held rank is not
+started until the sequence ends, and ``sl_rh`` offers one request at a time,
+so those of the other rank wait behind it. Row-hammer safety holds, because
+``rh_act_hold`` still stops the ACTs of a bank at its limit, but the other
+rank can lose bandwidth during a long sequence.
+
+Checks
+~~~~~~
+
+The bound checker ``sl_repair_chk`` asserts the copy handshake (an offer
+stays with its fields until granted), that the window never holds more than
+four lines, that a ``s_copy_done`` names a valid entry and that every
+granted copy read reaches its done (so no copy write is dropped), the FIFO
+count against pushes, pops and drops, and the PPR hold and start order.
+``sl_repair_grant_chk``, bound to ``sl_qos`` through its ports, asserts
+that no host or scrub request is granted to a locked line and that every
+insert carries the location that the redirect rules above give.
+
+Registers
+~~~~~~~~~
+
+The registers are listed in the interface specification. ``REP_CFG``,
+``REP_THRESH``, ``REP_PACE``, ``PPR_CFG`` and the step table are held in
+``sl_csr``. ``REP_SPARE`` and ``PPR_RES`` are held in ``sl_repair``, which
+changes them itself, so ``sl_csr`` passes their writes on with the strobes.
+The read-only values come from ``sl_repair`` as words. The bank counts and
+the row table are read through ``tab_idx`` like the bank counters, with the
+data one cycle after the index.
+
+.. list-table:: Repair registers
+   :header-rows: 1
+   :widths: 12 18 8 14 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x0274``
+     - ``ERR_CNT_POISON``
+     - RO
+     - 0
+     - POISON events, 32 bits, wraps
+   * - ``0x0280``
+     - ``REP_CFG``
+     - RW
+     - 0
+     - ``PPR_EN`` (0), ``SPARE_EN`` (1)
+   * - ``0x0284``
+     - ``REP_THRESH``
+     - RW
+     - ``0x0008_0410``
+     - ``PPR`` (7:0), ``BANK`` (11:8), ``DEV`` (19:16)
+   * - ``0x0288``
+     - ``REP_PACE``
+     - RW
+     - ``0x0000_0010``
+     - ``PACE`` (15:0), cycles from one copy grant to the next offer
+   * - ``0x028C``
+     - ``REP_REQ``
+     - WO
+     - 0
+     - Location word with ``KIND``, pushes a software request
+   * - ``0x0290``
+     - ``REP_STATUS``
+     - RO
+     - 0
+     - ``BUSY`` (0), ``STATE`` (6:4), ``FIFO`` (10:8)
+   * - ``0x0294``
+     - ``REP_CURRENT``
+     - RO
+     - 0
+     - Location word of the repair in progress, ``VALID`` set while busy
+   * - ``0x0298``
+     - ``REP_RESULT``
+     - RO
+     - 0
+     - Location word and ``OUTCOME`` of the last finished or refused request
+   * - ``0x029C``
+     - ``REP_CAND_ROW``
+     - RO
+     - 0
+     - Location word of the last candidate row
+   * - ``0x02A0``
+     - ``REP_CAND_BANK``
+     - RO
+     - 0
+     - Location word of the last candidate bank, row 0
+   * - ``0x02A4``
+     - ``REP_DEV_FAIL``
+     - RO
+     - 0
+     - Failed devices, bit d (9:0) of subchannel 0, bit 16 + d of subchannel 1
+   * - ``0x02A8``
+     - ``REP_SPARE``
+     - RWE
+     - 0
+     - Byte k for {sc, rank} k: ``BANK`` (4:0) {bg, ba}, ``VALID`` (7)
+   * - ``0x02AC``
+     - ``PPR_RES``
+     - RW
+     - 0
+     - Bit ``16 sc + 8 rank + bg``: one PPR resource left
+   * - ``0x02B0``
+     - ``PPR_CFG``
+     - RWR
+     - 0
+     - ``STEPS`` (3:0), 0 to 8, more counts as 8
+   * - ``0x02B4``
+     - ``PPR_LEN``
+     - RO
+     - 0
+     - Sum of ``WAIT + 1`` over the steps in use, saturating
+   * - ``0x02B8``
+     - ``REP_DROPS``
+     - RO
+     - 0
+     - Requests dropped with the FIFO full, 32 bits, wraps
+   * - ``0x0500`` + 8s
+     - ``PPR_STEP`` word 0
+     - RWR
+     - 0
+     - ``CMD`` (3:0), ``PAYLOAD`` (31:16), s = 0 to 7
+   * - ``0x0504`` + 8s
+     - ``PPR_STEP`` word 1
+     - RWR
+     - 0
+     - ``WAIT`` (31:0)
+   * - ``0x0540`` + 4w
+     - ``REP_BANK_CNT``
+     - RO
+     - 0
+     - Candidate rows of bank ``8w + i`` in bits ``4i + 3 : 4i``, w = 0 to 15
+   * - ``0x0580`` + 8e
+     - ``REP_ROW`` word 0
+     - RO
+     - 0
+     - Location word of entry e (``KIND`` 0), ``VALID`` (31)
+   * - ``0x0584`` + 8e
+     - ``REP_ROW`` word 1
+     - RO
+     - 0
+     - ``COUNT`` (7:0), ``DEV`` (11:8), ``DEV_VALID`` (12), ``UE`` (13), ``CAND`` (14)
+
+RWR is RW, refused while ``REP_STATUS.BUSY`` is 1. The location word has
+``ROW`` (17:0), ``BA`` (19:18), ``BG`` (22:20), ``RANK`` (23), ``SC`` (24),
+``KIND`` (25, 0 PPR and 1 spare), ``AUTO`` (26, read only), ``OUTCOME``
+(30:27, in ``REP_RESULT`` only) and ``VALID`` (31, read only). The outcomes
+are 0 DONE, 1 NO_RESERVE, 2 SPARED_RANK, 3 NO_RESOURCE, 4 DEBIT, 5 WINDOW, 6
+RANK_TAKEN and 7 RANGE. Other fields that change are ``MAP_CFG.RESERVE``
+(14:12, RWE, reset 0), ``QOS_CFG.COPY_WEIGHT`` (31:24, RWS, reset 0),
+``ERRLOG_INFO.TYPE`` (2:0, with 4 for POISON) and the interrupt bits 8
+``REP_ROW``, 9 ``REP_BANK``, 10 ``REP_DEV``, 11 ``REP_DONE``, 12
+``REP_REFUSED``, 13 ``REP_DROP`` and 14 ``POISON``. ``PPR_RES`` bits cleared
+by a sequence start in the cycle of a write to it stay cleared.
+
+Ports
+~~~~~
+
+Every output of ``sl_repair`` is registered. The tables below also list the
+new and changed ports of the other units. Widths not given are those of
+the existing port.
+
+.. list-table:: Ports of ``sl_repair``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Controller clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low. Clears every redirect, the copy, the sequence, the FIFO, the tables and the enables
+   * - ``ctrl_enable``
+     - in
+     - 1
+     - ``CTRL.ENABLE``, gates the direct writes of ``REP_SPARE``
+   * - ``s_event_valid``
+     - in
+     - 1
+     - Decode event from ``sl_ras``, in the cycle its ``ev_*`` pulse is driven
+   * - ``s_event_type``
+     - in
+     - 3
+     - OK is never sent. CE, UE, MISADDR or POISON
+   * - ``s_event_port``
+     - in
+     - 3
+     - Requester, 7 for the copy engine
+   * - ``s_event_sc``
+     - in
+     - 1
+     - Subchannel
+   * - ``s_event_final``
+     - in
+     - 1
+     - No retry follows this decode
+   * - ``s_event_fold``
+     - in
+     - 31
+     - Fold address ``{rank, bg, ba, row, col}`` of the physical line
+   * - ``s_event_dev``
+     - in
+     - 4
+     - Located position of the syndrome word (device 0 to 9 for a CE)
+   * - ``m_copy_valid``
+     - out
+     - 1
+     - Copy read offered, registered
+   * - ``m_copy_ready``
+     - in
+     - 1
+     - Copy read granted in this cycle
+   * - ``m_copy_sc``
+     - out
+     - 1
+     - Subchannel of source and destination
+   * - ``m_copy_bank``
+     - out
+     - 6
+     - Physical source bank
+   * - ``m_copy_row``
+     - out
+     - 18
+     - Physical source row
+   * - ``m_copy_col``
+     - out
+     - 7
+     - Physical source column
+   * - ``m_copy_slot``
+     - out
+     - 2
+     - Window entry of the line, carried in the read's return slot
+   * - ``m_copy_dst_bank``
+     - out
+     - 4 x 6
+     - Physical destination bank per window entry, steady from the grant of its read until its ``copy_done``
+   * - ``m_copy_dst_row``
+     - out
+     - 4 x 18
+     - Physical destination row per window entry
+   * - ``m_copy_dst_col``
+     - out
+     - 4 x 7
+     - Physical destination column per window entry
+   * - ``s_copy_done``
+     - in
+     - 2
+     - Copy write of a window entry placed in the write queue, per subchannel
+   * - ``s_copy_done_slot``
+     - in
+     - 2 x 2
+     - Window entry of each ``s_copy_done``
+   * - ``m_spare_valid``
+     - out
+     - 4
+     - A bank of {sc, rank} k is spared or being spared, registered
+   * - ``m_spare_bank``
+     - out
+     - 4 x 5
+     - Spared bank {bg, ba} of each {sc, rank}
+   * - ``m_spare_busy``
+     - out
+     - 1
+     - The sparing copy is running, on {sc, rank} ``m_spare_sel``
+   * - ``m_spare_sel``
+     - out
+     - 2
+     - {sc, rank} of the sparing copy
+   * - ``m_copy_next_row``
+     - out
+     - 18
+     - Logical row of the next line the copy will offer
+   * - ``m_copy_next_col``
+     - out
+     - 7
+     - Logical column of that line
+   * - ``m_redir_valid``
+     - out
+     - 1
+     - A PPR row redirect is in force
+   * - ``m_redir_sc``
+     - out
+     - 1
+     - Subchannel of the repaired row
+   * - ``m_redir_bank``
+     - out
+     - 6
+     - Bank of the repaired row
+   * - ``m_redir_row``
+     - out
+     - 18
+     - Repaired row
+   * - ``m_redir_phase``
+     - out
+     - 2
+     - IN, HELD or OUT
+   * - ``m_redir_dst_bank``
+     - out
+     - 6
+     - Bank of the staging row
+   * - ``m_redir_dst_row``
+     - out
+     - 18
+     - Staging row
+   * - ``m_lock_valid``
+     - out
+     - 4
+     - Window entry locked, registered
+   * - ``m_lock_sc``
+     - out
+     - 4
+     - Subchannel of each locked line
+   * - ``m_lock_bank``
+     - out
+     - 4 x 6
+     - Logical bank of each locked line
+   * - ``m_lock_row``
+     - out
+     - 4 x 18
+     - Logical row of each locked line
+   * - ``m_lock_col``
+     - out
+     - 4 x 7
+     - Logical column of each locked line
+   * - ``m_ppr_hold``
+     - out
+     - 1
+     - Quiesce and hold rank ``m_ppr_rank`` of subchannel ``m_ppr_sc``
+   * - ``m_ppr_start``
+     - out
+     - 1
+     - Pulse, run the step table on the held rank
+   * - ``m_ppr_sc``
+     - out
+     - 1
+     - Subchannel, steady while ``m_ppr_hold``
+   * - ``m_ppr_rank``
+     - out
+     - 1
+     - Rank
+   * - ``m_ppr_bg``
+     - out
+     - 3
+     - Bank group of the repaired row
+   * - ``m_ppr_ba``
+     - out
+     - 2
+     - Bank of the repaired row
+   * - ``m_ppr_row``
+     - out
+     - 18
+     - Repaired row, the row of every ACT step
+   * - ``s_ppr_quiet``
+     - in
+     - 1
+     - The held rank is quiet
+   * - ``s_ppr_done``
+     - in
+     - 1
+     - Pulse, the last step's wait has ended
+   * - ``s_ref_room``
+     - in
+     - 2 x 2 x 21
+     - Refresh debit room in cycles of each rank, {sc, rank} order
+   * - ``s_win_left``
+     - in
+     - 2 x 16
+     - Cycles left in the frame window per subchannel, 0 outside a window
+   * - ``cfg_map_cfg``
+     - in
+     - 32
+     - ``MAP_CFG``, for ``ROW_BITS``, ``RANK_EN`` and ``RESERVE``
+   * - ``cfg_ref_window``
+     - in
+     - 32
+     - ``REF_WINDOW``, for the refusal of a sequence longer than any window
+   * - ``cfg_rep_cfg``
+     - in
+     - 32
+     - ``REP_CFG``
+   * - ``cfg_rep_thresh``
+     - in
+     - 32
+     - ``REP_THRESH``
+   * - ``cfg_rep_pace``
+     - in
+     - 32
+     - ``REP_PACE``
+   * - ``cfg_ppr_cfg``
+     - in
+     - 32
+     - ``PPR_CFG``
+   * - ``cfg_ppr_step``
+     - in
+     - 16 x 32
+     - ``PPR_STEP`` words in address order
+   * - ``req_valid``
+     - in
+     - 1
+     - Pulse, a write of ``REP_REQ``, in the cycle after its access cycle
+   * - ``req_data``
+     - in
+     - 32
+     - Written value
+   * - ``spare_wr``
+     - in
+     - 1
+     - Pulse, an accepted write of ``REP_SPARE``
+   * - ``ppr_res_wr``
+     - in
+     - 1
+     - Pulse, a write of ``PPR_RES``
+   * - ``wr_data``
+     - in
+     - 32
+     - Value of the ``REP_SPARE`` or ``PPR_RES`` write
+   * - ``wr_strb``
+     - in
+     - 4
+     - Its byte strobes
+   * - ``rep_status``
+     - out
+     - 32
+     - ``REP_STATUS``
+   * - ``rep_current``
+     - out
+     - 32
+     - ``REP_CURRENT``
+   * - ``rep_result``
+     - out
+     - 32
+     - ``REP_RESULT``
+   * - ``rep_cand_row``
+     - out
+     - 32
+     - ``REP_CAND_ROW``
+   * - ``rep_cand_bank``
+     - out
+     - 32
+     - ``REP_CAND_BANK``
+   * - ``rep_dev_fail``
+     - out
+     - 32
+     - ``REP_DEV_FAIL``
+   * - ``rep_spare``
+     - out
+     - 32
+     - ``REP_SPARE``
+   * - ``ppr_res``
+     - out
+     - 32
+     - ``PPR_RES``
+   * - ``ppr_len``
+     - out
+     - 32
+     - ``PPR_LEN``
+   * - ``rep_drops``
+     - out
+     - 32
+     - ``REP_DROPS``
+   * - ``tab_idx``
+     - in
+     - 6
+     - Word index of a read in 0x0500 to 0x05FC (``paddr[7:2]``), from the setup cycle
+   * - ``tab_data``
+     - out
+     - 32
+     - Bank count or row table word, one cycle after ``tab_idx`` (index 16 to 63)
+   * - ``ev_row``
+     - out
+     - 1
+     - Pulse, a row became a repair candidate
+   * - ``ev_bank``
+     - out
+     - 1
+     - Pulse, a bank became a sparing candidate
+   * - ``ev_dev``
+     - out
+     - 1
+     - Pulse, a device failure was detected
+   * - ``ev_done``
+     - out
+     - 1
+     - Pulse, a repair finished
+   * - ``ev_refused``
+     - out
+     - 1
+     - Pulse, a request was refused
+   * - ``ev_drop``
+     - out
+     - 1
+     - Pulse, a request was dropped because the FIFO was full
+
+
+.. list-table:: Ports of ``sl_repair_spare`` (combinational)
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``row``
+     - in
+     - 18
+     - Logical row
+   * - ``cfg_map_cfg``
+     - in
+     - 32
+     - ``MAP_CFG``
+   * - ``reserve_on``
+     - out
+     - 1
+     - ``RESERVE`` is not 0 and ``ROW_BITS`` is 5 to 18
+   * - ``spare_idx``
+     - out
+     - 5
+     - k, the top five of the ``ROW_BITS`` row bits
+   * - ``spare_row``
+     - out
+     - 18
+     - ``base | (row & (2^(ROW_BITS - 5) - 1))``
+   * - ``in_reserve``
+     - out
+     - 1
+     - The row is in the reserve
+   * - ``base``
+     - out
+     - 18
+     - Reserve base, 0 when ``reserve_on`` is 0
+
+.. list-table:: New and changed ports of ``sl_amap``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``m_req_spare_idx``
+     - out
+     - 5
+     - Top five row bits of the request, ``row >> (ROW_BITS - 5)``, registered with the request
+   * - ``m_req_spare_row``
+     - out
+     - 18
+     - Row the line takes in a reserve, ``reserve_base | (row & (2^(ROW_BITS - 5) - 1))``
+   * - ``m_req_oor``
+     - out
+     - 1
+     - Also set for a row in the reserve (never for a request the port sends)
+
+
+.. list-table:: New and changed ports of ``sl_qos``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``s_req_spare_idx``
+     - in
+     - 6 x 5
+     - ``m_req_spare_idx`` of each map
+   * - ``s_req_spare_row``
+     - in
+     - 6 x 18
+     - ``m_req_spare_row`` of each map
+   * - ``s_scrub_spare_idx``
+     - in
+     - 5
+     - The same for the scrubber's line
+   * - ``s_scrub_spare_row``
+     - in
+     - 18
+     - The same for the scrubber's line
+   * - ``s_copy_valid``
+     - in
+     - 1
+     - Copy read from ``sl_repair``
+   * - ``s_copy_ready``
+     - out
+     - 1
+     - Copy read granted
+   * - ``s_copy_sc``
+     - in
+     - 1
+     - Subchannel
+   * - ``s_copy_bank``
+     - in
+     - 6
+     - Physical bank
+   * - ``s_copy_row``
+     - in
+     - 18
+     - Physical row
+   * - ``s_copy_col``
+     - in
+     - 7
+     - Physical column
+   * - ``s_copy_slot``
+     - in
+     - 2
+     - Window entry, inserted as ``m_ins_slot``
+   * - ``redirect and lock state``
+     - in
+     - 
+     - ``m_spare_*``, ``m_copy_next_*``, ``m_redir_*`` and ``m_lock_*`` of ``sl_repair``, same names with the ``s_`` prefix
+   * - ``m_ins_bank, m_ins_row``
+     - out
+     - 
+     - Now the physical location after the redirect
+   * - ``m_ins_port``
+     - out
+     - 2 x 3
+     - 7 for a copy read
+   * - ``cfg_qos_cfg``
+     - in
+     - 32
+     - Also ``COPY_WEIGHT``
+
+
+.. list-table:: New and changed ports of ``sl_sched``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``s_ins_port``
+     - in
+     - 3
+     - 7 marks a copy read, whose slot field carries its window entry
+   * - ``s_copy_dst_bank``
+     - in
+     - 4 x 6
+     - ``m_copy_dst_bank`` of ``sl_repair``
+   * - ``s_copy_dst_row``
+     - in
+     - 4 x 18
+     - ``m_copy_dst_row``
+   * - ``s_copy_dst_col``
+     - in
+     - 4 x 7
+     - ``m_copy_dst_col``
+   * - ``m_copy_done``
+     - out
+     - 1
+     - Pulse in the cycle a copy write is placed in the write queue
+   * - ``m_copy_done_slot``
+     - out
+     - 2
+     - Its window entry
+   * - ``m_wq_free_port``
+     - out
+     - 3
+     - 7 when a copy write's entry is released
+   * - ``m_rq_free_port``
+     - out
+     - 2 x 3
+     - 7 when a copy read is released
+   * - ``s_dec_result``
+     - in
+     - 3
+     - Widened, with POISON
+   * - ``m_err_type``
+     - out
+     - 3
+     - Widened, with POISON
+   * - ``m_err_final``
+     - out
+     - 1
+     - No retry follows this decode
+   * - ``s_ppr_hold``
+     - in
+     - 1
+     - Quiesce and hold rank ``s_ppr_rank``
+   * - ``s_ppr_rank``
+     - in
+     - 1
+     - Rank
+   * - ``m_ppr_quiet``
+     - out
+     - 1
+     - Registered, the held rank is quiet
+   * - ``s_ppr_cmd_valid``
+     - in
+     - 1
+     - PPR step command
+   * - ``s_ppr_cmd``
+     - in
+     - 4
+     - MRW, ACT or PRE
+   * - ``s_ppr_bg``
+     - in
+     - 3
+     - Bank group of the repaired row, steady while ``s_ppr_hold``
+   * - ``s_ppr_ba``
+     - in
+     - 2
+     - Bank of the repaired row
+   * - ``s_ppr_row``
+     - in
+     - 18
+     - Repaired row, the row of an ACT step
+   * - ``s_ppr_payload``
+     - in
+     - 16
+     - Payload of an MRW
+   * - ``m_ppr_cmd_done``
+     - out
+     - 1
+     - Pulse in the cycle the step command is on ``m_row_*``
+   * - ``m_row_payload``
+     - out
+     - 16
+     - Payload of an MRW on the row output, 0 otherwise
+
+
+.. list-table:: New ports of ``sl_ref``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``ref_hold``
+     - in
+     - 2
+     - Per rank, no refresh request for the rank while high
+   * - ``m_ref_room``
+     - out
+     - 2 x 21
+     - Registered per rank, ``(DEBIT_CAP - debit) * REFI`` cycles, 0 at or above the cap
+   * - ``m_win_left``
+     - out
+     - 16
+     - Registered, cycles left in the frame window, 0 outside a window
+
+
+.. list-table:: New and changed ports of ``sl_ras``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``s_err_type``
+     - in
+     - 2 x 3
+     - Widened, with POISON
+   * - ``s_err_final``
+     - in
+     - 2
+     - No retry follows the decode
+   * - ``m_event_valid``
+     - out
+     - 1
+     - Event towards ``sl_repair``, with the ``ev_*`` pulse
+   * - ``m_event_type``
+     - out
+     - 3
+     - CE, UE, MISADDR or POISON
+   * - ``m_event_port``
+     - out
+     - 3
+     - Requester
+   * - ``m_event_sc``
+     - out
+     - 1
+     - Subchannel
+   * - ``m_event_final``
+     - out
+     - 1
+     - No retry follows
+   * - ``m_event_fold``
+     - out
+     - 31
+     - Fold address
+   * - ``m_event_dev``
+     - out
+     - 4
+     - Syndrome word bits 27:24
+   * - ``ev_poison``
+     - out
+     - 1
+     - Pulse, a POISON event
+   * - ``m_scrub_spare_idx``
+     - out
+     - 5
+     - Spare fields of the scrubber's line, combinational from its registers
+   * - ``m_scrub_spare_row``
+     - out
+     - 18
+     - Spare fields of the scrubber's line
+
+
+.. list-table:: Changed port of ``sl_ecc``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``m_dec_result``
+     - out
+     - 3
+     - OK, CE, UE, MISADDR or POISON
+
+
+.. list-table:: New ports of ``sl_init``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``s_ppr_hold``
+     - in
+     - 1
+     - From ``sl_repair``
+   * - ``s_ppr_start``
+     - in
+     - 1
+     - From ``sl_repair``
+   * - ``s_ppr_sc``
+     - in
+     - 1
+     - From ``sl_repair``
+   * - ``s_ppr_rank``
+     - in
+     - 1
+     - From ``sl_repair``
+   * - ``s_ppr_bg``
+     - in
+     - 3
+     - From ``sl_repair``
+   * - ``s_ppr_ba``
+     - in
+     - 2
+     - From ``sl_repair``
+   * - ``s_ppr_row``
+     - in
+     - 18
+     - From ``sl_repair``
+   * - ``m_ppr_quiet``
+     - out
+     - 1
+     - Registered ``s_ppr_quiet`` of the held subchannel
+   * - ``m_ppr_done``
+     - out
+     - 1
+     - Pulse, the sequence has ended
+   * - ``cfg_ppr_cfg``
+     - in
+     - 32
+     - ``PPR_CFG``
+   * - ``cfg_ppr_step``
+     - in
+     - 16 x 32
+     - ``PPR_STEP`` words
+   * - ``m_ppr_hold``
+     - out
+     - 2
+     - Per subchannel, to the schedulers
+   * - ``m_ppr_rank``
+     - out
+     - 1
+     - Rank, to both schedulers
+   * - ``m_ppr_cmd_valid``
+     - out
+     - 2
+     - Per subchannel, step command
+   * - ``m_ppr_cmd``
+     - out
+     - 4
+     - MRW, ACT or PRE
+   * - ``m_ppr_bg``
+     - out
+     - 3
+     - Bank group of the repaired row, steady while a hold is high
+   * - ``m_ppr_ba``
+     - out
+     - 2
+     - Bank of the repaired row
+   * - ``m_ppr_row``
+     - out
+     - 18
+     - Repaired row
+   * - ``m_ppr_payload``
+     - out
+     - 16
+     - Payload of an MRW
+   * - ``s_ppr_quiet``
+     - in
+     - 2
+     - ``m_ppr_quiet`` of each scheduler
+   * - ``s_ppr_cmd_done``
+     - in
+     - 2
+     - ``m_ppr_cmd_done`` of each scheduler
+   * - ``m_ref_hold``
+     - out
+     - 2 x 2
+     - Per subchannel and rank, to ``sl_ref``
+
+
+.. list-table:: New port of ``sl_phy``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``s_row_payload``
+     - in
+     - 16
+     - Payload of an MRW on the row slot, driven onto ``cmd0_payload``
+
+
+.. list-table:: New ports of ``sl_csr``
+   :header-rows: 1
+   :widths: 30 7 12 51
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``cfg_rep_cfg``
+     - out
+     - 32
+     - ``REP_CFG``
+   * - ``cfg_rep_thresh``
+     - out
+     - 32
+     - ``REP_THRESH``
+   * - ``cfg_rep_pace``
+     - out
+     - 32
+     - ``REP_PACE``
+   * - ``cfg_ppr_cfg``
+     - out
+     - 32
+     - ``PPR_CFG``
+   * - ``cfg_ppr_step``
+     - out
+     - 16 x 32
+     - ``PPR_STEP`` words in address order
+   * - ``rep_req_valid``
+     - out
+     - 1
+     - Registered pulse, a ``REP_REQ`` write
+   * - ``rep_spare_wr``
+     - out
+     - 1
+     - Registered pulse, an accepted ``REP_SPARE`` write
+   * - ``rep_ppr_res_wr``
+     - out
+     - 1
+     - Registered pulse, a ``PPR_RES`` write
+   * - ``rep_wr_data``
+     - out
+     - 32
+     - Registered write data of those three
+   * - ``rep_wr_strb``
+     - out
+     - 4
+     - Registered strobes of those three
+   * - ``rep_status ... rep_drops``
+     - in
+     - 10 x 32
+     - Read values, see ``sl_repair``
+   * - ``rep_tab_idx``
+     - out
+     - 6
+     - ``paddr[7:2]`` of a read in 0x0500 to 0x05FC, from the setup cycle
+   * - ``rep_tab_data``
+     - in
+     - 32
+     - Word one cycle after the index
+   * - ``ev_rep_row ... ev_rep_drop``
+     - in
+     - 6 x 1
+     - Repair events
+   * - ``ev_poison``
+     - in
+     - 1
+     - POISON event
+   * - ``cfg_map_cfg``
+     - out
+     - 32
+     - Also ``RESERVE``
+   * - ``cfg_qos_cfg``
+     - out
+     - 32
+     - Also ``COPY_WEIGHT``
+
+
 Top level (sl_ddrc)
 -------------------
 

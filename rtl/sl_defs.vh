@@ -7,6 +7,7 @@
 `define SL_NUM_PORTS 6
 `define SL_PORT_W 3
 `define SL_REQ_SCRUB 3'd6
+`define SL_REQ_COPY 3'd7
 `define SL_REQ_NONE 3'd7
 `define SL_NUM_REQ 7
 `define SL_AXI_ADDR_W 40
@@ -135,11 +136,16 @@
 `define SL_CW_PER_LINE 8
 `define SL_SYND_W 16
 `define SL_ECC_POS_W 4
-`define SL_ECC_OK 2'd0
-`define SL_ECC_CE 2'd1
-`define SL_ECC_UE 2'd2
-`define SL_ECC_MISADDR 2'd3
-`define SL_ECC_RES_W 2
+`define SL_ECC_OK 3'd0
+`define SL_ECC_CE 3'd1
+`define SL_ECC_UE 3'd2
+`define SL_ECC_MISADDR 3'd3
+`define SL_ECC_POISON 3'd4
+`define SL_ECC_RES_W 3
+// Syndromes of the poison pattern, the same in every codeword
+`define SL_POISON_S1 8'h1C
+`define SL_POISON_S2 8'h24
+`define SL_POISON_SYND 32'h0FFF_241C
 
 // Error-log record
 `define SL_ERR_SYND_W 32
@@ -172,6 +178,42 @@
 // Counters
 `define SL_CNT_W 32
 `define SL_LAT_W 16
+
+// Repair geometry and widths
+`define SL_REP_RANKS 4
+`define SL_REP_RANK_W 2
+`define SL_REP_BANK_W 5
+`define SL_REP_BANKS 128
+`define SL_REP_BANK_IDX_W 7
+`ifndef SL_REP_WIN
+`define SL_REP_WIN 4
+`endif
+`define SL_REP_WIN_W 2
+`define SL_REP_ROWS 16
+`define SL_REP_ROW_IDX_W 4
+`define SL_REP_FIFO_DEPTH 4
+`define SL_REP_FIFO_CNT_W 3
+`define SL_REP_ROW_CNT_W 8
+`define SL_REP_BANK_CNT_W 4
+`define SL_REP_DEV_W 4
+`define SL_REP_RESERVE_W 3
+`define SL_REP_PACE_W 16
+`define SL_REP_SPARE_SHIFT 5
+`define SL_REP_TAB_IDX_W 6
+`define SL_REP_LOC_W 25
+`define SL_PPR_STEPS 8
+`define SL_PPR_IDX_W 3
+`define SL_PPR_LEN_W 32
+`define SL_PPR_SLACK 16
+`define SL_REF_ROOM_W 21
+`define SL_REF_LEFT_W 16
+
+// Row redirect of a PPR: none, copy to the staging row, served from it, copy back
+`define SL_REP_PHASE_W 2
+`define SL_REP_PHASE_NONE 2'd0
+`define SL_REP_PHASE_IN 2'd1
+`define SL_REP_PHASE_HELD 2'd2
+`define SL_REP_PHASE_OUT 2'd3
 
 // APB
 `define SL_APB_ADDR_W 16
@@ -213,6 +255,13 @@
 `define SL_IRQ_RD_UNEXP 5
 `define SL_IRQ_SCRUB_PASS 6
 `define SL_IRQ_DECERR 7
+`define SL_IRQ_REP_ROW 8
+`define SL_IRQ_REP_BANK 9
+`define SL_IRQ_REP_DEV 10
+`define SL_IRQ_REP_DONE 11
+`define SL_IRQ_REP_REFUSED 12
+`define SL_IRQ_REP_DROP 13
+`define SL_IRQ_POISON 14
 `define SL_IRQ_W 8
 
 // Timing set, command-to-command spacing in controller cycles
@@ -273,6 +322,7 @@
 
 `define SL_MAP_CFG_ROW_BITS 4:0
 `define SL_MAP_CFG_RANK_EN 8
+`define SL_MAP_CFG_RESERVE 14:12
 `define SL_MAP_CFG_RESET 32'h0000_0110
 `define SL_MAP_SEL_W 6
 // 32 selects in order SC, RANK, BG0..2, BA0..1, COL0..6, ROW0..17, four per register
@@ -317,6 +367,7 @@
 `define SL_QOS_CFG_FRAME_LEN 6:0
 `define SL_QOS_CFG_BE_RD_CAP 14:8
 `define SL_QOS_CFG_SCRUB_WEIGHT 23:16
+`define SL_QOS_CFG_COPY_WEIGHT 31:24
 `define SL_QOS_CFG_RESET 32'h0001_3040
 `define SL_QOS_CLASS_RESET 32'h0000_000F
 `define SL_QOS_SLOT_RESET 32'h0070_4321
@@ -385,6 +436,7 @@
 `define SL_CSR_ERRLOG_ADDR 16'h0268
 `define SL_CSR_ERRLOG_SYND 16'h026C
 `define SL_CSR_ERRLOG_POP 16'h0270
+`define SL_CSR_ERR_CNT_POISON 16'h0274
 
 `define SL_RAS_CFG_RETRY_EN 0
 `define SL_RAS_CFG_SCRUB_EN 1
@@ -396,10 +448,97 @@
 `define SL_ERRLOG_CNT_W 4
 `define SL_ERRLOG_STATUS_COUNT 3:0
 `define SL_ERRLOG_STATUS_OVF 8
-`define SL_ERRLOG_INFO_TYPE 1:0
+`define SL_ERRLOG_INFO_TYPE 2:0
 `define SL_ERRLOG_INFO_PORT 6:4
 `define SL_ERRLOG_INFO_SC 8
 `define SL_ERRLOG_INFO_RETRY 9
+
+// Repair and sparing
+`define SL_CSR_REP_CFG 16'h0280
+`define SL_CSR_REP_THRESH 16'h0284
+`define SL_CSR_REP_PACE 16'h0288
+`define SL_CSR_REP_REQ 16'h028C
+`define SL_CSR_REP_STATUS 16'h0290
+`define SL_CSR_REP_CURRENT 16'h0294
+`define SL_CSR_REP_RESULT 16'h0298
+`define SL_CSR_REP_CAND_ROW 16'h029C
+`define SL_CSR_REP_CAND_BANK 16'h02A0
+`define SL_CSR_REP_DEV_FAIL 16'h02A4
+`define SL_CSR_REP_SPARE 16'h02A8
+`define SL_CSR_PPR_RES 16'h02AC
+`define SL_CSR_PPR_CFG 16'h02B0
+`define SL_CSR_PPR_LEN 16'h02B4
+`define SL_CSR_REP_DROPS 16'h02B8
+`define SL_CSR_PPR_STEP0 16'h0500
+`define SL_PPR_STEP_STRIDE 16'h0008
+`define SL_CSR_REP_BANK_CNT0 16'h0540
+`define SL_CSR_REP_ROW0 16'h0580
+`define SL_REP_ROW_STRIDE 16'h0008
+
+`define SL_REP_CFG_PPR_EN 0
+`define SL_REP_CFG_SPARE_EN 1
+`define SL_REP_CFG_RESET 32'h0000_0000
+`define SL_REP_THRESH_PPR 7:0
+`define SL_REP_THRESH_BANK 11:8
+`define SL_REP_THRESH_DEV 19:16
+`define SL_REP_THRESH_RESET 32'h0008_0410
+`define SL_REP_PACE_PACE 15:0
+`define SL_REP_PACE_RESET 32'h0000_0010
+
+// Location word of REP_REQ, REP_CURRENT, REP_RESULT, the candidates and the row table
+`define SL_REP_LOC_ROW 17:0
+`define SL_REP_LOC_BA 19:18
+`define SL_REP_LOC_BG 22:20
+`define SL_REP_LOC_RANK 23
+`define SL_REP_LOC_SC 24
+`define SL_REP_LOC_KIND 25
+`define SL_REP_LOC_AUTO 26
+`define SL_REP_LOC_OUTCOME 30:27
+`define SL_REP_LOC_VALID 31
+`define SL_REP_KIND_PPR 1'b0
+`define SL_REP_KIND_SPARE 1'b1
+
+// Outcome of a request
+`define SL_REP_OUT_W 4
+`define SL_REP_OUT_DONE 4'd0
+`define SL_REP_OUT_NO_RESERVE 4'd1
+`define SL_REP_OUT_SPARED_RANK 4'd2
+`define SL_REP_OUT_NO_RESOURCE 4'd3
+`define SL_REP_OUT_DEBIT 4'd4
+`define SL_REP_OUT_WINDOW 4'd5
+`define SL_REP_OUT_RANK_TAKEN 4'd6
+`define SL_REP_OUT_RANGE 4'd7
+
+`define SL_REP_STATUS_BUSY 0
+`define SL_REP_STATUS_STATE 6:4
+`define SL_REP_STATUS_FIFO 10:8
+`define SL_REP_STATE_W 3
+`define SL_REP_STATE_IDLE 3'd0
+`define SL_REP_STATE_COPY_IN 3'd1
+`define SL_REP_STATE_WAIT_WINDOW 3'd2
+`define SL_REP_STATE_QUIESCE 3'd3
+`define SL_REP_STATE_SEQUENCE 3'd4
+`define SL_REP_STATE_COPY_OUT 3'd5
+`define SL_REP_STATE_SPARE_COPY 3'd6
+
+`define SL_REP_DEV_FAIL_SC0 9:0
+`define SL_REP_DEV_FAIL_SC1 25:16
+
+// REP_SPARE byte k = {sc, rank}
+`define SL_REP_SPARE_BANK 4:0
+`define SL_REP_SPARE_VALID 7
+
+`define SL_PPR_CFG_STEPS 3:0
+`define SL_PPR_STEP_CMD 3:0
+`define SL_PPR_STEP_PAYLOAD 31:16
+`define SL_PPR_STEP_WAIT 31:0
+
+// Row table read-out, second word
+`define SL_REP_ROW_COUNT 7:0
+`define SL_REP_ROW_DEV 11:8
+`define SL_REP_ROW_DEV_VALID 12
+`define SL_REP_ROW_UE 13
+`define SL_REP_ROW_CAND 14
 
 // Init sequencer
 `define SL_CSR_INIT_CFG 16'h0300
