@@ -3018,13 +3018,15 @@ the reserve row from a row and ``MAP_CFG``. The map registers them with
 each request (``m_req_spare_*``), ``sl_ras`` drives them for the scrubber's
 line, and ``sl_repair`` uses it for its own copies.
 
-The port checks the reserve like the rest of the range. With a non-zero
-``RESERVE``, software must give the top j row selects the top j line bits of
-the range (the reset map does). Then a line is in the reserve exactly when
-its byte address is at or above ``2^RANGE_BITS - 2^(RANGE_BITS - j)``, and
-``sl_port`` answers any burst that reaches it with DECERR. ``sl_amap`` also
-flags such a line in ``m_req_oor``, and the scrubber's pass ends below the
-reserve base.
+The port answers a burst into the reserve with DECERR, like any other
+out-of-range burst, so no line of it reaches the arbiter. With a non-zero
+``RESERVE``, the top j row selects must name line bits 6 or above (byte
+address bit 12 and up, the reset map does), so a burst, which never crosses
+a 4 KB page, lies wholly inside or outside the reserve. The range check of
+``sl_port_fw`` decodes those j address bits through their ``MAP_SEL``
+selects at the address handshake and finds the burst in the reserve when
+all of them are 1. ``sl_amap`` flags such a line in ``m_req_oor`` as a second
+check, and the scrubber's pass ends below the reserve base.
 
 The redirect state leaves ``sl_repair`` in registers, and the arbiter
 applies it at the grant, to the logical location held by the map. For a
@@ -3080,11 +3082,14 @@ at its forward when a queued write to the line supplied it. At that point
 the scheduler inserts the copy write of the destination
 (``s_copy_dst_*`` of the read's slot) as a full-line write of requester 7
 with the decoded or forwarded line, in the entry reserved for it, and
-pulses ``m_copy_done`` with the slot in the cycle in which the write is in
-the queue and visible to the same-line compare of every later insert. A
-copy write follows the same-line rules of a full host write at the
-destination, and when it coalesces into an open write, its reservation is
-released with ``m_wq_free_port`` 7 in that cycle. A copy read gives no
+pulses ``m_copy_done`` with the slot in the cycle in which the write enters
+the queue, combinational from the insert decision, so the write is visible
+to the same-line compare of every later insert. A forwarded line that meets
+a decode needing the old-line RAM in its cycle is inserted a cycle later,
+and the lock simply stays on for that cycle. A copy write never coalesces.
+It always takes its reserved entry, behind an open write to its line if
+there is one, so the WR order is kept, and the reservation is released with
+that entry through ``m_wq_free_port`` 7. A copy read gives no
 return to a port. A decode that is UE or MISADDR is retried under
 ``RETRY_EN`` like a host read, and a copy write whose final decode is UE,
 MISADDR or POISON is written with the poison bit set. Its events go to
@@ -3151,16 +3156,18 @@ Sequence
 enabled, with the same step walk as the init sequence but a table of its own
 and commands that go to the scheduler instead of the PHY. ``m_ppr_hold`` of
 the subchannel asks the scheduler to quiesce the rank the way it does before
-an SRE: it stops new ACT and column commands of the queues to the rank and
-closes its banks. The requests to the repaired row itself (``s_ppr_bg``,
-``s_ppr_ba`` and ``s_ppr_row``, steady while the hold is high) are the
-exception. They were queued before their line was copied, and a read among
-them would find undefined data after the sequence, so they are let through
-until none is left. No new one can arrive, because the row is redirected by
-then. ``m_ppr_quiet`` rises, registered, once no request to the repaired row
-is queued, every bank of the rank is closed and no maintenance operation
-holds the rank, and it stays high while the hold lasts. The scheduler starts no maintenance operation on
-a held rank, and the other rank goes on as before. ``m_ref_hold`` of the
+an SRE. Every request queued to the rank when the hold rises (queued,
+issued, waiting for its retry or its forward, read or write) is first let
+through until it has left the queues, and only then are new ACT and column
+commands to the rank stopped and its banks closed. A read of the repaired
+row queued before its line was copied would otherwise find undefined data
+after the sequence. No new request reaches the row, because the hold rises
+only after COPY_IN, when every line of the row is redirected.
+``m_ppr_quiet`` rises, registered, once every request queued to the rank
+before the hold has left the queues, every bank of the rank is closed and no
+maintenance operation is running, and it stays high while the hold lasts.
+The scheduler starts no maintenance operation on a held rank, and the other
+rank goes on as before. ``m_ref_hold`` of the
 rank follows the hold from its rise to the end of the sequence. While it is
 high, ``sl_ref`` withdraws any request of the rank, forced ones included,
 offers none, and offers the other rank's as usual. The rank's timer and
@@ -3879,7 +3886,7 @@ the existing port.
    * - ``m_copy_done``
      - out
      - 1
-     - Pulse in the cycle a copy write is placed in the write queue
+     - Pulse in the cycle a copy write enters the write queue, combinational
    * - ``m_copy_done_slot``
      - out
      - 2
@@ -3915,7 +3922,7 @@ the existing port.
    * - ``m_ppr_quiet``
      - out
      - 1
-     - Registered, the held rank is quiet
+     - Registered, every request queued to the rank before the hold has left, its banks are closed and no maintenance runs
    * - ``s_ppr_cmd_valid``
      - in
      - 1
@@ -3927,7 +3934,7 @@ the existing port.
    * - ``s_ppr_bg``
      - in
      - 3
-     - Bank group of the repaired row, steady while ``s_ppr_hold``
+     - Bank group of the repaired row, steady while ``s_ppr_hold`` is high
    * - ``s_ppr_ba``
      - in
      - 2

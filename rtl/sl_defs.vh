@@ -9,7 +9,7 @@
 `define SL_REQ_SCRUB 3'd6
 `define SL_REQ_COPY 3'd7
 `define SL_REQ_NONE 3'd7
-`define SL_NUM_REQ 7
+`define SL_NUM_REQ 8
 `define SL_AXI_ADDR_W 40
 `define SL_AXI_DATA_W 256
 `define SL_AXI_STRB_W 32
