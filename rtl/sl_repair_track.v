@@ -125,7 +125,10 @@ module sl_repair_track (
   reg [LW-1:0] s2_loc_reg;
   reg [DW-1:0] s2_dev_reg;
 
-  // Stage 1: compare and victim
+  // Stage 1: compare and victim. The entry written this cycle takes part with
+  // its new location and count, which stage 2 computes in the same cycle.
+  wire [CW-1:0] new_count;
+  reg [CW-1:0] count_now[0:N-1];
   reg [N-1:0] hit_vec;
   reg [N-1:0] free_vec;
   reg [N-1:0] min_vec;
@@ -134,21 +137,20 @@ module sl_repair_track (
 
   always @* begin
     for (e = 0; e < N; e = e + 1) begin
+      count_now[e] = (s2_valid_reg && (s2_idx_reg == e[IW-1:0])) ? new_count : count_reg[e];
+    end
+    for (e = 0; e < N; e = e + 1) begin
       hit_vec[e]  = valid_reg[e] && (loc_reg[e] == s1_loc_reg);
       free_vec[e] = !valid_reg[e];
       min_vec[e]  = 1'b1;
       for (f = 0; f < N; f = f + 1) begin
-        if ((f != e) && !((s2_valid_reg && (s2_idx_reg == f[IW-1:0]))) &&
-            ((count_reg[f] < count_reg[e]) || ((count_reg[f] == count_reg[e]) && (f < e))))
+        if ((f != e) && ((count_now[f] < count_now[e]) || ((count_now[f] == count_now[e]) && (f < e))))
           min_vec[e] = 1'b0;
       end
     end
-
-    // The entry written this cycle holds the stage-2 location from the next one
     if (s2_valid_reg) begin
       hit_vec[s2_idx_reg]  = (s2_loc_reg == s1_loc_reg);
       free_vec[s2_idx_reg] = 1'b0;
-      min_vec[s2_idx_reg]  = 1'b0;
     end
   end
 
@@ -222,7 +224,7 @@ module sl_repair_track (
   wire old_dev_valid = old_ok && dev_valid_reg[s2_idx_reg];
   wire [DW-1:0] old_dev = old_ok ? dev_reg[s2_idx_reg] : {DW{1'b0}};
 
-  wire [CW-1:0] new_count = (s2_ce_reg && (old_count != {CW{1'b1}})) ? old_count + 1'b1 : old_count;
+  assign new_count = (s2_ce_reg && (old_count != {CW{1'b1}})) ? old_count + 1'b1 : old_count;
   wire new_ue = old_ue || !s2_ce_reg;
   wire new_dev_valid = old_dev_valid || s2_ce_reg;
   wire [DW-1:0] new_dev = s2_ce_reg ? s2_dev_reg : old_dev;
