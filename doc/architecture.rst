@@ -2948,11 +2948,13 @@ saturating CE count, the device of its last CE, a UE flag and a candidate
 flag. An event is compared with all 16 locations in the cycle after it
 arrives. On a hit the entry is updated, and on a miss the event takes the
 lowest free entry, or else the entry with the lowest count (the lowest index
-among equals), which is found from a registered copy of the counts. A row
+among equals). A row
 becomes a candidate when its count reaches ``REP_THRESH.PPR`` (0 counts as 1)
-or on a final UE or MISADDR, once per entry. That costs two cycles, so the
-event of the next cycle may meet an entry that is still being updated, and
-we forward the updated entry to it.
+or on a final UE or MISADDR, once per entry. An event takes two cycles, the
+compare and victim choice in the first and the update in the second, so the
+event of the next cycle may meet an entry that is still being updated. The
+first stage therefore sees the entry of the second with its new location and
+count.
 
 A new candidate row raises ``ev_row``, is written into ``REP_CAND_ROW`` and
 adds one to the 4-bit saturating count of its bank (128 banks, index ``{sc,
@@ -3038,13 +3040,15 @@ granted request in cycle t, the location inserted in cycle t + 1 is:
   m_copy_next_col}``;
 * the staging row ``m_redir_dst_*``, when ``m_redir_valid`` is set, the line is
   in row ``m_redir_row`` of ``m_redir_bank`` of ``m_redir_sc``, and the phase is HELD,
-  or IN with the column below ``m_copy_next_col``, or OUT with the column at
-  or above it;
+  or IN with ``{row, col}`` below ``{m_copy_next_row, m_copy_next_col}``, or
+  OUT with ``{row, col}`` at or above it;
 * otherwise the logical location.
 
 The column and subchannel are never changed. The next-line pointer moves in
 the cycle after a copy read's grant, so a line below it has been copied or
-is in the window, and a line in the window is locked. A requester whose
+is in the window, and a line in the window is locked. After the last grant
+of a copy it points at column 0 of the row after the last one, so every
+line of the copy is below it. A requester whose
 line matches a ``m_lock_*`` entry (subchannel, bank, row and column) with
 its valid bit set in cycle t is not eligible in cycle t. The arbiter may
 instead register the lock per requester one cycle ahead, as long as it also
@@ -3063,9 +3067,10 @@ one PPR half covers the 128 lines of one row. The engine keeps a window of
 four entries, each with the line's logical location (for the lock), its
 physical destination (``m_copy_dst_*``) and a valid bit. It offers a line
 while an entry is free and its pace counter has run out. A grant takes the
-lowest free entry, which travels with the read as ``m_copy_slot``, loads the
-pace counter with ``REP_PACE.PACE`` (0 counts as 1), sets the entry's lock
-and moves the next-line pointer, all at the edge after the grant.
+lowest free entry, which travels with the read as ``m_copy_slot``, sets the
+entry's lock and moves the next-line pointer, all at the edge after the
+grant. The next line is offered ``PACE + 1`` cycles after a grant at the
+earliest (``REP_PACE.PACE`` 0 counts as 1).
 
 The arbiter treats the copy engine as requester 7, a best-effort reader with
 the weight ``QOS_CFG.COPY_WEIGHT`` (0 counts as 1). A copy read is eligible
@@ -3286,7 +3291,7 @@ data one cycle after the index.
      - ``REP_PACE``
      - RW
      - ``0x0000_0010``
-     - ``PACE`` (15:0), cycles from one copy grant to the next offer
+     - ``PACE`` (15:0), the next copy read is offered ``PACE + 1`` cycles after a grant at the earliest
    * - ``0x028C``
      - ``REP_REQ``
      - WO
@@ -3507,7 +3512,7 @@ the existing port.
    * - ``m_copy_next_row``
      - out
      - 18
-     - Logical row of the next line the copy will offer
+     - Logical row of the next line the copy will offer, the row after the last one once every line is granted
    * - ``m_copy_next_col``
      - out
      - 7

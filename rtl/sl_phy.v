@@ -13,21 +13,22 @@ module sl_phy (
     input wire ctrl_enable,
 
     // Issued commands from the scheduler
-    input wire                     s_row_valid,
-    input wire [`SL_DFI_CMD_W-1:0] s_row_cmd,
-    input wire [   `SL_RANK_W-1:0] s_row_rank,
-    input wire [     `SL_BG_W-1:0] s_row_bg,
-    input wire [     `SL_BA_W-1:0] s_row_ba,
-    input wire [    `SL_ROW_W-1:0] s_row_row,
-    input wire                     s_row_ab,
-    input wire                     s_col_valid,
-    input wire [`SL_DFI_CMD_W-1:0] s_col_cmd,
-    input wire [   `SL_RANK_W-1:0] s_col_rank,
-    input wire [     `SL_BG_W-1:0] s_col_bg,
-    input wire [     `SL_BA_W-1:0] s_col_ba,
-    input wire [    `SL_COL_W-1:0] s_col_col,
-    input wire [    `SL_TAG_W-1:0] s_col_tag,
-    input wire [   `SL_FOLD_W-1:0] s_col_fold,
+    input wire                         s_row_valid,
+    input wire [    `SL_DFI_CMD_W-1:0] s_row_cmd,
+    input wire [       `SL_RANK_W-1:0] s_row_rank,
+    input wire [         `SL_BG_W-1:0] s_row_bg,
+    input wire [         `SL_BA_W-1:0] s_row_ba,
+    input wire [        `SL_ROW_W-1:0] s_row_row,
+    input wire                         s_row_ab,
+    input wire [`SL_DFI_PAYLOAD_W-1:0] s_row_payload,
+    input wire                         s_col_valid,
+    input wire [    `SL_DFI_CMD_W-1:0] s_col_cmd,
+    input wire [       `SL_RANK_W-1:0] s_col_rank,
+    input wire [         `SL_BG_W-1:0] s_col_bg,
+    input wire [         `SL_BA_W-1:0] s_col_ba,
+    input wire [        `SL_COL_W-1:0] s_col_col,
+    input wire [        `SL_TAG_W-1:0] s_col_tag,
+    input wire [       `SL_FOLD_W-1:0] s_col_fold,
 
     // Initialization commands
     input wire                         s_init_valid,
@@ -96,6 +97,7 @@ module sl_phy (
   wire row_bank_cmd = row_act || ((s_row_cmd == `SL_CMD_PRE) && !s_row_ab);
   wire row_group_cmd = ((s_row_cmd == `SL_CMD_REF) || (s_row_cmd == `SL_CMD_RFM)) && !s_row_ab;
   wire init_payload = (s_init_cmd == `SL_CMD_MRW) || (s_init_cmd == `SL_CMD_MPC);
+  wire row_payload = (s_row_cmd == `SL_CMD_MRW);
   wire [`SL_DFI_CS_W-1:0] row_cs = {{(`SL_DFI_CS_W - 1) {1'b0}}, 1'b1} << s_row_rank;
   wire [`SL_DFI_CS_W-1:0] col_cs = {{(`SL_DFI_CS_W - 1) {1'b0}}, 1'b1} << s_col_rank;
 
@@ -133,7 +135,8 @@ module sl_phy (
       cmd0_ba_reg <= (row_sel && (row_bank_cmd || row_group_cmd)) ? s_row_ba : {`SL_BA_W{1'b0}};
       cmd0_addr_reg <= (row_sel && row_act) ? s_row_row : {`SL_DFI_ADDR_W{1'b0}};
       cmd0_ab_reg <= slot0_ab;
-      cmd0_payload_reg <= (init_sel && init_payload) ? s_init_payload : {`SL_DFI_PAYLOAD_W{1'b0}};
+      cmd0_payload_reg <= (row_sel && row_payload) ? s_row_payload :
+          ((init_sel && init_payload) ? s_init_payload : {`SL_DFI_PAYLOAD_W{1'b0}});
     end else begin
       cmd0_valid_reg   <= 1'b0;
       cmd0_cmd_reg     <= `SL_CMD_NOP;

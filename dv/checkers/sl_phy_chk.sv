@@ -63,7 +63,12 @@ module sl_phy_chk #(
   a_slot0_sched_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_dfi_cmd0_valid && from_row |-> (m_dfi_cmd0_cmd inside {`SL_CMD_ACT, `SL_CMD_PRE,
-          `SL_CMD_REF, `SL_CMD_RFM, `SL_CMD_SRE, `SL_CMD_SRX}));
+          `SL_CMD_REF, `SL_CMD_RFM, `SL_CMD_SRE, `SL_CMD_SRX, `SL_CMD_MRW}));
+
+  // Only an MRW of the scheduler carries a payload
+  a_slot0_sched_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dfi_cmd0_valid && from_row && (m_dfi_cmd0_cmd != `SL_CMD_MRW) |-> m_dfi_cmd0_payload == 0);
 
   // One-hot chip select for scheduler commands
   a_cs1_onehot :

@@ -36,7 +36,29 @@ module tb_sl_init;
       .m_init_cmd    (cmd),
       .m_init_cs     (cs),
       .m_init_ab     (ab),
-      .m_init_payload(payload)
+      .m_init_payload(payload),
+      .s_ppr_hold    (1'b0),
+      .s_ppr_start   (1'b0),
+      .s_ppr_sc      (1'b0),
+      .s_ppr_rank    (1'b0),
+      .s_ppr_bg      (3'd0),
+      .s_ppr_ba      (2'd0),
+      .s_ppr_row     (18'd0),
+      .m_ppr_quiet   (),
+      .m_ppr_done    (),
+      .cfg_ppr_cfg   (32'd0),
+      .cfg_ppr_step  (512'd0),
+      .m_ppr_hold    (),
+      .m_ppr_rank    (),
+      .m_ppr_cmd_valid(),
+      .m_ppr_cmd     (),
+      .m_ppr_bg      (),
+      .m_ppr_ba      (),
+      .m_ppr_row     (),
+      .m_ppr_payload (),
+      .s_ppr_quiet   (2'b00),
+      .s_ppr_cmd_done(2'b00),
+      .m_ref_hold    ()
   );
 
   // Expected command per cycle {cmd, cs, ab, payload}

@@ -23,6 +23,7 @@ module tb_sl_phy;
   logic [`SL_FOLD_W-1:0] col_fold;
   logic [`SL_DFI_CS_W-1:0] init_cs;
   logic [`SL_DFI_PAYLOAD_W-1:0] init_payload;
+  logic [`SL_DFI_PAYLOAD_W-1:0] row_payload;
   logic [DW-1:0] wdata;
   logic rd_valid, rd_half, ev_unexp;
   logic [DW-1:0] rd_data;
@@ -49,6 +50,7 @@ module tb_sl_phy;
       .s_row_ba          (row_ba),
       .s_row_row         (row_row),
       .s_row_ab          (row_ab),
+      .s_row_payload     (row_payload),
       .s_col_valid       (col_valid),
       .s_col_cmd         (col_cmd),
       .s_col_rank        (col_rank),
@@ -189,6 +191,7 @@ module tb_sl_phy;
     row_ba = $urandom;
     row_row = $urandom;
     row_ab = $urandom;
+    row_payload = $urandom;
     col_valid = 0;
     col_cmd = $urandom;
     col_rank = $urandom;
@@ -213,16 +216,17 @@ module tb_sl_phy;
     int pick;
     slot_t s;
     if ($urandom_range(0, 99) < 50) begin
-      pick = $urandom_range(0, 5);
+      pick = $urandom_range(0, 6);
       row_valid = 1;
       row_cmd = (pick == 0) ? `SL_CMD_ACT : (pick == 1) ? `SL_CMD_PRE : (pick == 2) ? `SL_CMD_REF :
-          (pick == 3) ? `SL_CMD_RFM : (pick == 4) ? `SL_CMD_SRE : `SL_CMD_SRX;
+          (pick == 3) ? `SL_CMD_RFM : (pick == 4) ? `SL_CMD_SRE : (pick == 5) ? `SL_CMD_SRX : `SL_CMD_MRW;
       if (pick == 0 && $urandom_range(0, 1)) row_cmd = `SL_CMD_ACT;
       row_rank = $urandom;
       row_bg = $urandom;
       row_ba = $urandom;
       row_row = $urandom;
       row_ab = $urandom;
+      row_payload = $urandom;
       // Idle init requests must lose to the scheduler
       s = '0;
       s.valid = 1;
@@ -241,6 +245,8 @@ module tb_sl_phy;
       end else if (row_cmd == `SL_CMD_REF || row_cmd == `SL_CMD_RFM) begin
         s.ab = row_ab;
         if (!row_ab) s.ba = row_ba;
+      end else if (row_cmd == `SL_CMD_MRW) begin
+        s.payload = row_payload;
       end
       exp_slot0[now+1] = s;
       count_row++;
