@@ -712,6 +712,28 @@ aggressor four, request three). Each test is in ``dv/unit/rh/tests.list``.
      - random thresholds, clear intervals, row maps, ACT spacing down to two
        cycles and stand-in delays, with everything above at once
 
+Repair unit tests and proof
+---------------------------
+
+The testbench ``dv/unit/repair/tb_sl_repair.sv`` drives ``sl_repair`` alone and
+plays the arbiter, the schedulers and ``sl_init`` around it. Its models keep the
+row table, bank counts and device maps by the rules of the specification, and
+the place of every logical line's data during a copy, against which the
+redirect and lock rule is applied to the unit's registered outputs in every
+cycle. ``repair_tracking_*`` and ``repair_forward`` check the row table,
+victim choice, candidates and device failures under random and back-to-back
+events, ``repair_refuse`` every refusal reason and the direct ``REP_SPARE``
+write, ``repair_fifo`` the order, a full FIFO and the dropped request that
+comes back, ``repair_spare*`` whole bank copies at three paces and grant rates
+with every line's source, destination, lock and redirect, ``repair_ppr`` and
+``repair_ppr_auto`` the PPR states with the debit refusal and the frame window,
+``repair_len`` ``PPR_LEN``, and ``repair_reset`` a reset in the middle of a
+copy. ``init_ppr_*`` in ``dv/unit/init`` check the PPR step walk of
+``sl_init`` to the exact cycle. The proof ``repair/repair_redirect`` (k-induction,
+k = 6, on ``sl_repair_copy`` at full width with five to seven row bits) shows
+that a host request to a symbolic line is locked while the copy moves it and is
+otherwise sent where its data is.
+
 Soak test
 ---------
 
