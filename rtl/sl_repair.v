@@ -125,6 +125,15 @@ module sl_repair (
   localparam QW = LW + 2;
   localparam LENW = `SL_PPR_LEN_W;
 
+  // The map is written only while the controller is disabled, so a register of
+  // it keeps the input delay off the request checks
+  reg [`SL_APB_DATA_W-1:0] map_cfg_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) map_cfg_reg <= {`SL_APB_DATA_W{1'b0}};
+    else map_cfg_reg <= cfg_map_cfg;
+  end
+
   // Request FIFO {auto, kind, loc}
   reg  [QW-1:0] fifo_reg                                                             [0:DEPTH-1];
   reg  [FW-1:0] fifo_count_reg;
@@ -198,7 +207,7 @@ module sl_repair (
 
   sl_repair_spare u_spare (
       .row        (head_row),
-      .cfg_map_cfg(cfg_map_cfg),
+      .cfg_map_cfg(map_cfg_reg),
       .reserve_on (head_reserve_on),
       .spare_idx  (head_idx),
       .spare_row  (head_spare_row),
@@ -206,47 +215,45 @@ module sl_repair (
       .base       (head_base)
   );
 
-  wire [4:0] row_bits = cfg_map_cfg[`SL_MAP_CFG_ROW_BITS];
+  wire [4:0] row_bits = map_cfg_reg[`SL_MAP_CFG_ROW_BITS];
   wire row_fits = ((head_row >> row_bits) == {RW{1'b0}});
-  wire rank_fits = !head_rank || cfg_map_cfg[`SL_MAP_CFG_RANK_EN];
+  wire rank_fits = !head_rank || map_cfg_reg[`SL_MAP_CFG_RANK_EN];
   wire [4:0] head_res_bit = {head_sc, head_rank, head_bg};
   wire [SW-1:0] staging_bank = head_idx + {{(SW - 1) {1'b0}}, (head_idx >= head_bank)};
 
-  // PPR length, sum of WAIT + 1 over the steps in use, in three stages
+  // PPR length, sum of WAIT + 1 over the steps in use: the masked waits are
+  // registered, then added in a three-stage tree
   wire [3:0] steps_field = cfg_ppr_cfg[`SL_PPR_CFG_STEPS];
-  wire [3:0] steps = (steps_field > `SL_PPR_STEPS) ? `SL_PPR_STEPS : steps_field;
+  wire [3:0] steps_in = (steps_field > `SL_PPR_STEPS) ? `SL_PPR_STEPS : steps_field;
+  reg [LENW-1:0] term_reg[0:`SL_PPR_STEPS-1];
   reg [LENW:0] pair_reg[0:3];
   reg [LENW+1:0] half_reg[0:1];
-  reg [3:0] steps_reg[0:1];
+  reg [3:0] steps_reg[0:2];
   integer p;
 
-  function [LENW-1:0] step_wait;
-    input integer index;
-    begin
-      step_wait = ({28'd0, steps} > index) ? cfg_ppr_step[(2*index+1)*`SL_APB_DATA_W+:LENW] :
-          {LENW{1'b0}};
-    end
-  endfunction
-
   wire [LENW+2:0] len_sum = {1'b0, half_reg[0]} + {1'b0, half_reg[1]} +
-      {{(LENW - 1) {1'b0}}, steps_reg[1]};
+      {{(LENW - 1) {1'b0}}, steps_reg[2]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      for (p = 0; p < `SL_PPR_STEPS; p = p + 1) term_reg[p] <= {LENW{1'b0}};
       for (p = 0; p < 4; p = p + 1) pair_reg[p] <= {(LENW + 1) {1'b0}};
-      half_reg[0]  <= {(LENW + 2) {1'b0}};
-      half_reg[1]  <= {(LENW + 2) {1'b0}};
-      steps_reg[0] <= 4'd0;
-      steps_reg[1] <= 4'd0;
-      ppr_len      <= {LENW{1'b0}};
+      half_reg[0] <= {(LENW + 2) {1'b0}};
+      half_reg[1] <= {(LENW + 2) {1'b0}};
+      for (p = 0; p < 3; p = p + 1) steps_reg[p] <= 4'd0;
+      ppr_len <= {LENW{1'b0}};
     end else begin
+      for (p = 0; p < `SL_PPR_STEPS; p = p + 1) begin
+        term_reg[p] <= ({28'd0, steps_in} > p) ? cfg_ppr_step[(2*p+1)*`SL_APB_DATA_W+:LENW] : {LENW{1'b0}};
+      end
       for (p = 0; p < 4; p = p + 1) begin
-        pair_reg[p] <= {1'b0, step_wait(2 * p)} + {1'b0, step_wait(2 * p + 1)};
+        pair_reg[p] <= {1'b0, term_reg[2*p]} + {1'b0, term_reg[2*p+1]};
       end
       half_reg[0]  <= {1'b0, pair_reg[0]} + {1'b0, pair_reg[1]};
       half_reg[1]  <= {1'b0, pair_reg[2]} + {1'b0, pair_reg[3]};
-      steps_reg[0] <= steps;
+      steps_reg[0] <= steps_in;
       steps_reg[1] <= steps_reg[0];
+      steps_reg[2] <= steps_reg[1];
       ppr_len      <= (len_sum[LENW+2:LENW] != 3'd0) ? {LENW{1'b1}} : len_sum[LENW-1:0];
     end
   end
@@ -307,7 +314,7 @@ module sl_repair (
       .start_last_row  (copy_last_row),
       .start_dst_bank  (redir_dst_bank_next),
       .start_dst_row   (redir_dst_row_next),
-      .cfg_map_cfg     (cfg_map_cfg),
+      .cfg_map_cfg     (map_cfg_reg),
       .cfg_pace        (cfg_rep_pace[`SL_REP_PACE_PACE]),
       .done            (copy_done),
       .m_copy_valid    (m_copy_valid),
@@ -488,6 +495,8 @@ module sl_repair (
   end
 
   // Request in progress, redirect and PPR control
+  reg sw_drop_reg;
+  reg auto_drop_reg;
   reg [SW-1:0] spare_bank_reg[0:`SL_REP_RANKS-1];
   integer k;
 
@@ -522,6 +531,8 @@ module sl_repair (
       ev_done          <= 1'b0;
       ev_refused       <= 1'b0;
       ev_drop          <= 1'b0;
+      sw_drop_reg      <= 1'b0;
+      auto_drop_reg    <= 1'b0;
     end else begin
       state_reg     <= state_next;
       m_redir_phase <= phase_next;
@@ -587,9 +598,12 @@ module sl_repair (
       end
       ev_done <= finish && (outcome == `SL_REP_OUT_DONE);
       ev_refused <= refused_now || (finish && (outcome != `SL_REP_OUT_DONE));
+      // Drops are counted a cycle after their pulse, to keep the policy off the adder
       ev_drop <= sw_drop || auto_drop;
-      rep_drops  <= rep_drops + {{(`SL_APB_DATA_W - 1) {1'b0}}, sw_drop} +
-          {{(`SL_APB_DATA_W - 1) {1'b0}}, auto_drop};
+      sw_drop_reg <= sw_drop;
+      auto_drop_reg <= auto_drop;
+      rep_drops <= rep_drops + {{(`SL_APB_DATA_W - 1) {1'b0}}, sw_drop_reg} +
+          {{(`SL_APB_DATA_W - 1) {1'b0}}, auto_drop_reg};
     end
   end
 

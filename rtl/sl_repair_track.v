@@ -80,10 +80,11 @@ module sl_repair_track (
   reg [BCW-1:0] bank_cnt_reg[0:NB-1];
   reg [NB-1:0] bank_cand_reg;
 
-  // Device maps per {sc, device}
-  reg [SB-1:0] dev_map_reg[0:2*NDEV-1];
-  reg [DCW-1:0] dev_cnt_reg[0:2*NDEV-1];
-  reg [2*NDEV-1:0] dev_failed_reg;
+  // Device maps per {sc, device}, slot 16 sc + device so that every index is in range
+  localparam NSLOT = 32;
+  reg [SB-1:0] dev_map_reg[0:NSLOT-1];
+  reg [DCW-1:0] dev_cnt_reg[0:NSLOT-1];
+  reg [NSLOT-1:0] dev_failed_reg;
 
   // Thresholds, 0 counts as 1
   wire [CW-1:0] ppr_thresh = (cfg_thresh[`SL_REP_THRESH_PPR] == {CW{1'b0}}) ? {{(CW - 1) {1'b0}}, 1'b1} :
@@ -117,17 +118,34 @@ module sl_repair_track (
     end
   end
 
-  // Stage 2 registers, declared here for the forward into stage 1
+  // Stage 2 registers, declared here for the forward into stage 1. Stage 1
+  // also works out the entry's new fields and the bank's count, both for the
+  // entry as found and for a fresh one, so that stage 2 only selects.
   reg s2_valid_reg;
   reg s2_hit_reg;
   reg s2_ce_reg;
   reg [IW-1:0] s2_idx_reg;
   reg [LW-1:0] s2_loc_reg;
   reg [DW-1:0] s2_dev_reg;
+  reg [CW-1:0] s2_count_reg;
+  reg s2_ue_reg;
+  reg s2_cand_reg;
+  reg s2_dev_valid_reg;
+  reg [DW-1:0] s2_entry_dev_reg;
+  reg [BCW-1:0] s2_bank_cnt_reg;
+  reg s2_bank_cand_reg;
 
-  // Stage 1: compare and victim. The entry written this cycle takes part with
-  // its new location and count, which stage 2 computes in the same cycle.
+  // Stage 2 values written this cycle, defined below
   wire [CW-1:0] new_count;
+  wire new_ue;
+  wire new_cand;
+  wire new_dev_valid;
+  wire [DW-1:0] new_dev;
+  wire commit;
+  wire bank_cand_now;
+  wire [BCW-1:0] bank_cnt_inc;
+
+  // Stage 1: compare and victim, with the entry of stage 2 at its new location and count
   reg [CW-1:0] count_now[0:N-1];
   reg [N-1:0] hit_vec;
   reg [N-1:0] free_vec;
@@ -154,13 +172,13 @@ module sl_repair_track (
     end
   end
 
-  // Only the indexes are used, and some entry is always the lowest count
+  // Only the indexes and the one-hot hit are used, and some entry is always the lowest count
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [N-1:0] hit_hot;
   wire [N-1:0] free_hot;
   wire [N-1:0] min_hot;
   wire min_any;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [N-1:0] hit_hot;
   wire [IW-1:0] hit_idx;
   wire hit_any;
   wire [IW-1:0] free_idx;
@@ -198,36 +216,91 @@ module sl_repair_track (
       .valid (min_any)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid_reg <= 1'b0;
-      s2_hit_reg   <= 1'b0;
-      s2_ce_reg    <= 1'b0;
-      s2_idx_reg   <= {IW{1'b0}};
-      s2_loc_reg   <= {LW{1'b0}};
-      s2_dev_reg   <= {DW{1'b0}};
-    end else begin
-      s2_valid_reg <= s1_valid_reg;
-      s2_hit_reg   <= hit_any;
-      s2_ce_reg    <= s1_ce_reg;
-      s2_idx_reg   <= hit_any ? hit_idx : (free_any ? free_idx : min_idx);
-      s2_loc_reg   <= s1_loc_reg;
-      s2_dev_reg   <= s1_dev_reg;
+  // Fields of the entry hit, forwarded from stage 2 when it is the entry written now
+  reg [CW-1:0] hit_count;
+  reg hit_ue;
+  reg hit_cand;
+  reg hit_dev_valid;
+  reg [DW-1:0] hit_dev;
+  wire hit_fwd = s2_valid_reg && hit_hot[s2_idx_reg];
+
+  always @* begin
+    hit_count     = {CW{1'b0}};
+    hit_ue        = 1'b0;
+    hit_cand      = 1'b0;
+    hit_dev_valid = 1'b0;
+    hit_dev       = {DW{1'b0}};
+    for (e = 0; e < N; e = e + 1) begin
+      if (hit_hot[e]) begin
+        hit_count     = hit_count | count_reg[e];
+        hit_ue        = hit_ue | ue_reg[e];
+        hit_cand      = hit_cand | cand_reg[e];
+        hit_dev_valid = hit_dev_valid | dev_valid_reg[e];
+        hit_dev       = hit_dev | dev_reg[e];
+      end
+    end
+    if (hit_fwd) begin
+      hit_count     = new_count;
+      hit_ue        = new_ue;
+      hit_cand      = new_cand;
+      hit_dev_valid = new_dev_valid;
+      hit_dev       = new_dev;
     end
   end
 
-  // Stage 2: update of the entry, cleared meanwhile means a fresh one
-  wire old_ok = s2_hit_reg && valid_reg[s2_idx_reg] && (loc_reg[s2_idx_reg] == s2_loc_reg);
-  wire [CW-1:0] old_count = old_ok ? count_reg[s2_idx_reg] : {CW{1'b0}};
-  wire old_ue = old_ok && ue_reg[s2_idx_reg];
-  wire old_cand = old_ok && cand_reg[s2_idx_reg];
-  wire old_dev_valid = old_ok && dev_valid_reg[s2_idx_reg];
-  wire [DW-1:0] old_dev = old_ok ? dev_reg[s2_idx_reg] : {DW{1'b0}};
+  // Count of the event's bank, with the update and the clear of this cycle
+  wire [`SL_REP_BANK_IDX_W-1:0] s1_bank_idx = s1_loc_reg[LW-1:`SL_ROW_W];
+  wire same_bank = s2_valid_reg && (s2_loc_reg[LW-1:`SL_ROW_W] == s1_bank_idx);
+  wire s1_bank_clear = clear_bank && (clear_bank_idx == s1_bank_idx);
+  wire [BCW-1:0] s1_bank_cnt = s1_bank_clear ? {BCW{1'b0}} :
+      ((same_bank && commit) ? bank_cnt_inc : bank_cnt_reg[s1_bank_idx]);
+  wire s1_bank_cand = !s1_bank_clear &&
+      (bank_cand_reg[s1_bank_idx] || (same_bank && commit && bank_cand_now));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg     <= 1'b0;
+      s2_hit_reg       <= 1'b0;
+      s2_ce_reg        <= 1'b0;
+      s2_idx_reg       <= {IW{1'b0}};
+      s2_loc_reg       <= {LW{1'b0}};
+      s2_dev_reg       <= {DW{1'b0}};
+      s2_count_reg     <= {CW{1'b0}};
+      s2_ue_reg        <= 1'b0;
+      s2_cand_reg      <= 1'b0;
+      s2_dev_valid_reg <= 1'b0;
+      s2_entry_dev_reg <= {DW{1'b0}};
+      s2_bank_cnt_reg  <= {BCW{1'b0}};
+      s2_bank_cand_reg <= 1'b0;
+    end else begin
+      s2_valid_reg     <= s1_valid_reg;
+      s2_hit_reg       <= hit_any;
+      s2_ce_reg        <= s1_ce_reg;
+      s2_idx_reg       <= hit_any ? hit_idx : (free_any ? free_idx : min_idx);
+      s2_loc_reg       <= s1_loc_reg;
+      s2_dev_reg       <= s1_dev_reg;
+      s2_count_reg     <= hit_count;
+      s2_ue_reg        <= hit_ue;
+      s2_cand_reg      <= hit_cand;
+      s2_dev_valid_reg <= hit_dev_valid;
+      s2_entry_dev_reg <= hit_dev;
+      s2_bank_cnt_reg  <= s1_bank_cnt;
+      s2_bank_cand_reg <= s1_bank_cand;
+    end
+  end
+
+  // Stage 2: update of the entry. One cleared since stage 1 starts afresh.
+  wire old_ok = s2_hit_reg && valid_reg[s2_idx_reg];
+  wire [CW-1:0] old_count = old_ok ? s2_count_reg : {CW{1'b0}};
+  wire old_ue = old_ok && s2_ue_reg;
+  wire old_cand = old_ok && s2_cand_reg;
+  wire old_dev_valid = old_ok && s2_dev_valid_reg;
+  wire [DW-1:0] old_dev = old_ok ? s2_entry_dev_reg : {DW{1'b0}};
 
   assign new_count = (s2_ce_reg && (old_count != {CW{1'b1}})) ? old_count + 1'b1 : old_count;
-  wire new_ue = old_ue || !s2_ce_reg;
-  wire new_dev_valid = old_dev_valid || s2_ce_reg;
-  wire [DW-1:0] new_dev = s2_ce_reg ? s2_dev_reg : old_dev;
+  assign new_ue = old_ue || !s2_ce_reg;
+  assign new_dev_valid = old_dev_valid || s2_ce_reg;
+  assign new_dev = s2_ce_reg ? s2_dev_reg : old_dev;
 
   // Policy
   wire sc = s2_loc_reg[`SL_REP_LOC_SC];
@@ -236,22 +309,22 @@ module sl_repair_track (
   wire [4:0] res_bit = {sc, s2_loc_reg[`SL_REP_LOC_RANK], s2_loc_reg[`SL_REP_LOC_BG]};
   wire resource = ppr_res[res_bit];
   wire dev_in_range = (new_dev < NDEV);
-  wire [4:0] dev_slot = sc ? {1'b0, new_dev} + NDEV : {1'b0, new_dev};
+  wire [4:0] dev_slot = {sc, new_dev};
   wire dev_failed = new_dev_valid && dev_in_range && dev_failed_reg[dev_slot];
 
   wire cand_now = s2_valid_reg && !old_cand && ((new_count >= ppr_thresh) || new_ue);
-  wire [BCW-1:0] bank_cnt_inc = (bank_cnt_reg[bank_idx] == {BCW{1'b1}}) ? bank_cnt_reg[bank_idx] :
-      bank_cnt_reg[bank_idx] + 1'b1;
-  wire bank_cand_now = cand_now && !bank_cand_reg[bank_idx] && ((bank_cnt_inc >= bank_thresh) || !resource);
+  assign bank_cnt_inc = (s2_bank_cnt_reg == {BCW{1'b1}}) ? s2_bank_cnt_reg : s2_bank_cnt_reg + 1'b1;
+  assign bank_cand_now = cand_now && !s2_bank_cand_reg && ((bank_cnt_inc >= bank_thresh) || !resource);
   wire want_spare = bank_cand_now && cfg_spare_en && !dev_failed;
   wire want_ppr = !want_spare && cand_now && cfg_ppr_en && resource && !dev_failed;
   wire want_push = want_spare || want_ppr;
   wire dropped = want_push && !fifo_room;
-  wire commit = cand_now && !dropped;
+  assign commit   = cand_now && !dropped;
+  assign new_cand = old_cand || commit;
 
   // Device map update of a CE
   wire dev_ce = s2_valid_reg && s2_ce_reg && (s2_dev_reg < NDEV);
-  wire [4:0] ce_slot = sc ? {1'b0, s2_dev_reg} + NDEV : {1'b0, s2_dev_reg};
+  wire [4:0] ce_slot = {sc, s2_dev_reg};
   wire ce_new_bank = !dev_map_reg[ce_slot][sc_bank];
   wire [DCW-1:0] ce_cnt = dev_cnt_reg[ce_slot] + {{(DCW - 1) {1'b0}}, ce_new_bank};
 
@@ -277,7 +350,7 @@ module sl_repair_track (
         dev_reg[s2_idx_reg]       <= new_dev;
         dev_valid_reg[s2_idx_reg] <= new_dev_valid;
         ue_reg[s2_idx_reg]        <= new_ue;
-        cand_reg[s2_idx_reg]      <= old_cand || commit;
+        cand_reg[s2_idx_reg]      <= new_cand;
       end
       for (i = 0; i < N; i = i + 1) begin
         if ((clear_row && (loc_reg[i] == clear_loc)) ||
@@ -314,9 +387,9 @@ module sl_repair_track (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dev_failed_reg <= {(2 * NDEV) {1'b0}};
+      dev_failed_reg <= {NSLOT{1'b0}};
       ev_dev         <= 1'b0;
-      for (d = 0; d < 2 * NDEV; d = d + 1) begin
+      for (d = 0; d < NSLOT; d = d + 1) begin
         dev_map_reg[d] <= {SB{1'b0}};
         dev_cnt_reg[d] <= {DCW{1'b0}};
       end
@@ -333,7 +406,7 @@ module sl_repair_track (
     end
   end
 
-  assign dev_fail = {6'd0, dev_failed_reg[2*NDEV-1:NDEV], 6'd0, dev_failed_reg[NDEV-1:0]};
+  assign dev_fail = {6'd0, dev_failed_reg[16+NDEV-1:16], 6'd0, dev_failed_reg[NDEV-1:0]};
 
   // Requests, pushed in this cycle, and candidate records
   always @* begin
