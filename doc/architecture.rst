@@ -2981,7 +2981,9 @@ Requests wait in a 4-entry FIFO, each with its kind (PPR or spare), its
 location and whether the automatic policy made it. A ``REP_REQ`` write and
 an automatic request can arrive in the same cycle. The software request then
 goes first. A request that finds the FIFO full is dropped, counted in
-``REP_DROPS`` and reported by ``ev_drop``. The next error of the row or bank
+``REP_DROPS`` and reported by ``ev_drop``. The FIFO counts as full when its
+entries at the start of the cycle, with a software request of the same cycle,
+make four, so a pop in that cycle does not make room. The next error of the row or bank
 raises it again, because a row or bank whose request was dropped keeps its
 candidate flag clear.
 
