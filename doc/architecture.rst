@@ -3087,8 +3087,8 @@ In the scheduler a copy read is an ordinary read of the source line, with
 the same-line rules of any read. Its data is known either at its decode, or
 at its forward when a queued write to the line supplied it. At that point
 the scheduler inserts the copy write of the destination
-(``s_copy_dst_*`` of the read's slot) as a full-line write of requester 7
-with the decoded or forwarded line, in the entry reserved for it, and
+(``s_copy_dst_*`` of the read's slot) as a write of requester 7, in the
+entry reserved for it, and
 pulses ``m_copy_done`` with the slot in the cycle in which the write enters
 the queue, combinational from the insert decision, so the write is visible
 to the same-line compare of every later insert. A forwarded line that meets
@@ -3096,10 +3096,18 @@ a decode needing the old-line RAM in its cycle is inserted a cycle later,
 and the lock simply stays on for that cycle. A copy write never coalesces.
 It always takes its reserved entry, behind an open write to its line if
 there is one, so the WR order is kept, and the reservation is released with
-that entry through ``m_wq_free_port`` 7. A copy read gives no
+that entry through ``m_wq_free_port`` 7. From a decode the copy write takes
+the decoded line with a full mask. From a forward it takes the forwarding
+entry as it stands, with its data, byte mask and poison bit, so a host
+partial write that later coalesces into it keeps the poison rules of the
+entry it was copied from. A copy read inserted while a scrub read of its
+source line is in flight, or while that line's scrub write-back waits, drops
+the write-back (counted in ``SCRUB_WB_DROPS``) as a host write to the line
+does, because the write-back still carries the source line as it was and
+could land on a repaired row after its copy back. A copy read gives no
 return to a port. A decode that is UE or MISADDR is retried under
 ``RETRY_EN`` like a host read, and a copy write whose final decode is UE,
-MISADDR or POISON is written with the poison bit set. Its events go to
+MISADDR or POISON is written with the poison bit set and an empty mask. Its events go to
 ``sl_ras`` with requester 7 like any other.
 
 At the edge after ``s_copy_done`` the entry's lock and valid bit clear. The
@@ -3171,14 +3179,15 @@ row queued before its line was copied would otherwise find undefined data
 after the sequence. No new request reaches the row, because the hold rises
 only after COPY_IN, when every line of the row is redirected.
 ``m_ppr_quiet`` rises, registered, once every request queued to the rank
-before the hold has left the queues, every bank of the rank is closed and no
-maintenance operation is running, and it stays high while the hold lasts.
-The scheduler starts no maintenance operation on a held rank, and the other
-rank goes on as before. ``m_ref_hold`` of the
-rank follows the hold from its rise to the end of the sequence. While it is
-high, ``sl_ref`` withdraws any request of the rank, forced ones included,
-offers none, and offers the other rank's as usual. The rank's timer and
-debit go on. A forced request at the cap can only meet a hold that is then
+before the hold has left the queues, every bank of the rank is closed, no
+maintenance operation is running and the rank is not in self-refresh, and it
+stays high while the hold lasts. The scheduler starts no maintenance
+operation on a held rank but an SRX, and the other rank goes on as before.
+``m_ref_hold`` of the rank follows the hold from its rise to the end of the
+sequence. While it is high, ``sl_ref`` withdraws any request of the rank but
+an SRX, forced ones included, offers none but an SRX, and offers the other
+rank's as usual. The SRX must pass, because a rank held in self-refresh is
+never quiet. The rank's timer and debit go on. A forced request at the cap can only meet a hold that is then
 refused for its debit room, so it waits no longer than the quiesce.
 
 From ``s_ppr_start`` ``sl_init`` walks steps 0 to ``STEPS - 1``. A command step (MRW, ACT or
