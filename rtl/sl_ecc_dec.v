@@ -4,8 +4,10 @@
 // locator stage compares S2 against the fifteen constant multiples S1 alpha^i, and
 // the located half is parked in its own slot. When the second half lands, the
 // correction stage checks that every non-zero codeword points at the same position,
-// corrects data devices, and registers the line. m_dec_valid rises exactly three
-// cycles after the s_rd_valid of the second half.
+// corrects data devices, and registers the line. A line whose eight codewords all
+// carry the syndromes of inverted check symbols was written as poison and is
+// reported as such. m_dec_valid rises exactly three cycles after the s_rd_valid of
+// the second half.
 
 `include "sl_defs.vh"
 
@@ -132,6 +134,7 @@ module sl_ecc_dec (
   // Locator stage
   wire [      CW_HALF-1:0] loc_nonzero;
   wire [      CW_HALF-1:0] loc_found;
+  wire [      CW_HALF-1:0] loc_poison;
   wire [CW_HALF*POS_W-1:0] loc_pos;
 
   generate
@@ -156,6 +159,7 @@ module sl_ecc_dec (
 
       assign loc_nonzero[cw] = |{s1, s2};
       assign loc_found[cw] = (|s1) & (|match);
+      assign loc_poison[cw] = (s1 == `SL_POISON_S1) & (s2 == `SL_POISON_S2);
       assign loc_pos[cw*POS_W+:POS_W] = encoded;
     end
   endgenerate
@@ -166,6 +170,7 @@ module sl_ecc_dec (
   reg [   `SL_FOLD_W-1:0] line_fold_reg;
   reg [      CW_LINE-1:0] slot_nonzero_reg;
   reg [      CW_LINE-1:0] slot_found_reg;
+  reg [      CW_LINE-1:0] slot_poison_reg;
   reg [CW_LINE*POS_W-1:0] slot_pos_reg;
   reg [CW_LINE*SYM_W-1:0] slot_s1_reg;
   reg [CW_LINE*SYM_W-1:0] slot_s2_reg;
@@ -180,6 +185,7 @@ module sl_ecc_dec (
     if (syn_valid_reg && !syn_half_reg) begin
       slot_nonzero_reg[0+:CW_HALF]   <= loc_nonzero;
       slot_found_reg[0+:CW_HALF]     <= loc_found;
+      slot_poison_reg[0+:CW_HALF]    <= loc_poison;
       slot_pos_reg[0+:CW_HALF*POS_W] <= loc_pos;
       slot_s1_reg[0+:CW_HALF*SYM_W]  <= syn_s1_reg;
       slot_s2_reg[0+:CW_HALF*SYM_W]  <= syn_s2_reg;
@@ -188,6 +194,7 @@ module sl_ecc_dec (
     if (syn_valid_reg && syn_half_reg) begin
       slot_nonzero_reg[CW_HALF+:CW_HALF]         <= loc_nonzero;
       slot_found_reg[CW_HALF+:CW_HALF]           <= loc_found;
+      slot_poison_reg[CW_HALF+:CW_HALF]          <= loc_poison;
       slot_pos_reg[CW_HALF*POS_W+:CW_HALF*POS_W] <= loc_pos;
       slot_s1_reg[CW_HALF*SYM_W+:CW_HALF*SYM_W]  <= syn_s1_reg;
       slot_s2_reg[CW_HALF*SYM_W+:CW_HALF*SYM_W]  <= syn_s2_reg;
@@ -248,6 +255,7 @@ module sl_ecc_dec (
 
     report_pos = POS_NONE;
     if (!(|slot_nonzero_reg)) result = `SL_ECC_OK;
+    else if (&slot_poison_reg) result = `SL_ECC_POISON;
     else if (!consistent) result = `SL_ECC_UE;
     else begin
       report_pos = common_pos;

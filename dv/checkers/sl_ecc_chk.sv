@@ -61,8 +61,22 @@ module sl_ecc_chk (
   // The position field is 15 exactly when no common location was found
   a_dec_pos :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_dec_valid |-> ((m_dec_synd[27:24] == 4'd15) == (m_dec_result == `SL_ECC_OK || m_dec_result == `SL_ECC_UE)))
+      m_dec_valid |-> ((m_dec_synd[27:24] == 4'd15) == (m_dec_result == `SL_ECC_OK ||
+                        m_dec_result == `SL_ECC_UE || m_dec_result == `SL_ECC_POISON)))
   else $error("sl_ecc: position field disagrees with the result");
+
+  // A poisoned line has the poison syndromes in all eight codewords
+  a_dec_poison :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dec_valid && m_dec_result == `SL_ECC_POISON |-> m_dec_synd == `SL_POISON_SYND)
+  else $error("sl_ecc: poisoned result without the poison syndromes");
+
+  a_dec_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dec_valid |-> (m_dec_result == `SL_ECC_OK || m_dec_result == `SL_ECC_CE ||
+                       m_dec_result == `SL_ECC_UE || m_dec_result == `SL_ECC_MISADDR ||
+                       m_dec_result == `SL_ECC_POISON))
+  else $error("sl_ecc: result code outside the defined set");
 
   a_dec_clean :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -108,6 +108,7 @@ module tb_sl_ecc;
   integer double_wrong_ok = 0;
   integer poison_total = 0;
   integer poison_flagged = 0;
+  integer poison_named = 0;
 
   reg rst_n_q = 1'b0;
 
@@ -244,11 +245,16 @@ module tb_sl_ecc;
         end
         KIND_POISON: begin
           poison_total = poison_total + 1;
-          if (m_dec_result == `SL_ECC_UE) poison_flagged = poison_flagged + 1;
+          if (m_dec_result == `SL_ECC_POISON || m_dec_result == `SL_ECC_UE)
+            poison_flagged = poison_flagged + 1;
+          if (m_dec_result == `SL_ECC_POISON) poison_named = poison_named + 1;
         end
         KIND_DOUBLE: begin
           double_total = double_total + 1;
-          if (m_dec_result == `SL_ECC_UE || m_dec_result == `SL_ECC_MISADDR)
+          // Both check devices inverted in every codeword is the poison pattern
+          // itself, which is still returned as an error
+          if (m_dec_result == `SL_ECC_UE || m_dec_result == `SL_ECC_MISADDR ||
+              m_dec_result == `SL_ECC_POISON)
             double_detected = double_detected + 1;
           else if (m_dec_result == `SL_ECC_CE) begin
             double_miscorrected = double_miscorrected + 1;
@@ -338,7 +344,8 @@ module tb_sl_ecc;
           "%0d lines decoded, %0d expected", expect_index, num_vec));
     $display("single-device faults corrected: %0d of %0d", single_fixed, single_total);
     $display("address mismatches flagged: %0d of %0d", addr_flagged, addr_total);
-    $display("poisoned lines flagged: %0d of %0d", poison_flagged, poison_total);
+    $display("poisoned lines flagged: %0d of %0d, reported as poisoned %0d", poison_flagged,
+             poison_total, poison_named);
     $display(
         "double-device faults detected: %0d of %0d (%0.2f%%), miscorrected %0d, wrong OKAY %0d",
         double_detected, double_total, double_total ? 100.0 * double_detected / double_total : 0.0,
@@ -346,6 +353,7 @@ module tb_sl_ecc;
     check(single_total > 0 && single_fixed == single_total, "single-device target missed");
     check(addr_total > 0 && addr_flagged == addr_total, "address-mismatch target missed");
     check(poison_flagged == poison_total, "poisoned line not flagged");
+    check(poison_named > 0, "no line reported as poisoned");
     check(double_total > 0 && double_detected * 10 >= double_total * 9,
           "double-device detection below 90%");
     check(double_wrong_ok == 0, "double-device fault returned OKAY");
