@@ -7,7 +7,9 @@
 // postponable REFsb (or REFab with SB_MODE 0) while the debit is positive.
 // A request keeps its fields while it is valid, and a change of mind always
 // passes through one cycle with valid low, so a done always belongs to the
-// fields on the port.
+// fields on the port. A rank held for a repair sequence gets no request at all
+// while its timer and debit go on, and we export each rank's room below its
+// cap and the cycles left in the frame window for the sequence's start check.
 
 `include "sl_defs.vh"
 
@@ -30,6 +32,11 @@ module sl_ref (
     // Row-hammer handshake, per {rank, ba}
     input  wire [`SL_NUM_SB-1:0] rfm_pend,
     output wire [`SL_NUM_SB-1:0] ref_soon,
+
+    // Repair sequence: refresh hold and start-check figures
+    input  wire [               `SL_NUM_RANKS-1:0] ref_hold,
+    output wire [`SL_NUM_RANKS*`SL_REF_ROOM_W-1:0] m_ref_room,
+    output wire [              `SL_REF_LEFT_W-1:0] m_win_left,
 
     // Configuration
     input wire [`SL_APB_DATA_W-1:0] cfg_ref_cfg,
@@ -250,6 +257,12 @@ module sl_ref (
         want_valid[r] = 1'b0;
         want_force[r] = 1'b0;
       end
+
+      // A held rank asks for nothing, self-refresh included
+      if (ref_hold[r]) begin
+        want_valid[r] = 1'b0;
+        want_force[r] = 1'b0;
+      end
     end
   end
 
@@ -264,7 +277,8 @@ module sl_ref (
   wire       cur_match = want_valid[cur_rank] & (want_cmd[cur_rank] == req_cmd_reg) &
                          (want_ab[cur_rank] == req_ab_reg) & (want_ba[cur_rank] == req_ba_reg);
   wire forced_ab_late = (req_cmd_reg == `SL_CMD_REF) & req_ab_reg & sb_mode & ~fit;
-  wire       keep = req_force_reg ? ~forced_ab_late : (cur_match & (want_force[cur_rank] | ~other_forced));
+  wire       keep = ~ref_hold[cur_rank] &
+                    (req_force_reg ? ~forced_ab_late : (cur_match & (want_force[cur_rank] | ~other_forced)));
   wire prefer = ~last_rank_reg;
   wire any_forced = |(want_valid & want_force);
   wire       pick = any_forced ? ((want_valid[prefer] & want_force[prefer]) ? prefer : ~prefer) :
@@ -356,6 +370,29 @@ module sl_ref (
       end
     end
   end
+
+  // Start-check figures: (cap - debit) * tREFI per rank, 0 at or above the cap
+  localparam RW = `SL_REF_ROOM_W;
+
+  reg [RW-1:0] room_reg[0:NR-1];
+  wire [TW-1:0] refi_unit = (refi == {TW{1'b0}}) ? {{(TW - 1) {1'b0}}, 1'b1} : refi;
+
+  always @(posedge clk) begin
+    for (r = 0; r < NR; r = r + 1) begin
+      if (!rst_n) room_reg[r] <= {RW{1'b0}};
+      else if (at_cap[r]) room_reg[r] <= {RW{1'b0}};
+      else room_reg[r] <= $unsigned(cap_reg - debit_reg[r]) * refi_unit;
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < NR; g = g + 1) begin : g_room
+      assign m_ref_room[g*RW+:RW] = room_reg[g];
+    end
+  endgenerate
+
+  assign m_win_left = window_left_reg;
 
   // Outputs
   always @(posedge clk) begin

@@ -24,6 +24,9 @@ module tb_sl_ref;
   logic [`SL_NUM_SB-1:0] rfm_pend, ref_soon;
   logic [31:0] ref_cfg, ref_window, tim4, tim5, tim6, map_cfg;
   logic sr_active;
+  logic [NR-1:0] ref_hold = '0;
+  logic [NR*`SL_REF_ROOM_W-1:0] ref_room;
+  logic [`SL_REF_LEFT_W-1:0] win_left;
 
   sl_ref dut (
       .clk           (clk),
@@ -40,6 +43,9 @@ module tb_sl_ref;
       .m_ref_done    (ref_done),
       .rfm_pend      (rfm_pend),
       .ref_soon      (ref_soon),
+      .ref_hold      (ref_hold),
+      .m_ref_room    (ref_room),
+      .m_win_left    (win_left),
       .cfg_ref_cfg   (ref_cfg),
       .cfg_ref_window(ref_window),
       .cfg_tim4      (tim4),
