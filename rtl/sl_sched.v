@@ -5,7 +5,10 @@
 // A two-stage pick issues at most one row and one column command per cycle,
 // FR-FCFS with class priority, age caps and write drains, and maintenance
 // requests take the row slot when they need it. Decoded lines come back by tag
-// and leave through a return stage with a one-line skid.
+// and leave through a return stage with a one-line skid. A copy read of the
+// repair engine is an ordinary read whose line, once decoded or forwarded,
+// goes back into the write queue as the copy write of its destination, and a
+// held rank is drained, closed and then given the repair sequence's commands.
 
 `include "sl_defs.vh"
 
@@ -26,6 +29,13 @@ module sl_sched (
     input wire [    `SL_MASK_W-1:0] s_ins_mask,
     input wire [    `SL_LINE_W-1:0] s_ins_data,
 
+    // Copy destinations per window entry, and copy writes placed
+    input  wire [`SL_REP_WIN*`SL_BANK_W-1:0] s_copy_dst_bank,
+    input  wire [ `SL_REP_WIN*`SL_ROW_W-1:0] s_copy_dst_row,
+    input  wire [ `SL_REP_WIN*`SL_COL_W-1:0] s_copy_dst_col,
+    output wire                              m_copy_done,
+    output wire [         `SL_REP_WIN_W-1:0] m_copy_done_slot,
+
     // Queue entry releases towards the arbiter
     output wire [             1:0] m_rq_free_valid,
     output wire [2*`SL_PORT_W-1:0] m_rq_free_port,
@@ -43,13 +53,14 @@ module sl_sched (
     input wire [`SL_NUM_RANKS-1:0] rank_ref_ok,
 
     // Issued row command
-    output wire                     m_row_valid,
-    output wire [`SL_DFI_CMD_W-1:0] m_row_cmd,
-    output wire [   `SL_RANK_W-1:0] m_row_rank,
-    output wire [     `SL_BG_W-1:0] m_row_bg,
-    output wire [     `SL_BA_W-1:0] m_row_ba,
-    output wire [    `SL_ROW_W-1:0] m_row_row,
-    output wire                     m_row_ab,
+    output wire                         m_row_valid,
+    output wire [    `SL_DFI_CMD_W-1:0] m_row_cmd,
+    output wire [       `SL_RANK_W-1:0] m_row_rank,
+    output wire [         `SL_BG_W-1:0] m_row_bg,
+    output wire [         `SL_BA_W-1:0] m_row_ba,
+    output wire [        `SL_ROW_W-1:0] m_row_row,
+    output wire                         m_row_ab,
+    output wire [`SL_DFI_PAYLOAD_W-1:0] m_row_payload,
 
     // Issued column command
     output wire                     m_col_valid,
@@ -89,6 +100,7 @@ module sl_sched (
     output wire [ `SL_ECC_RES_W-1:0] m_err_type,
     output wire [    `SL_PORT_W-1:0] m_err_port,
     output wire                      m_err_retry,
+    output wire                      m_err_final,
     output wire [    `SL_FOLD_W-1:0] m_err_fold,
     output wire [`SL_ERR_SYND_W-1:0] m_err_synd,
     output wire                      m_scrub_done,
@@ -117,6 +129,18 @@ module sl_sched (
     input  wire [          `SL_NUM_BANKS-1:0] rh_agg_valid,
     input  wire [`SL_NUM_BANKS*`SL_ROW_W-1:0] rh_agg_row,
     output wire [          `SL_NUM_BANKS-1:0] m_vr_prefer,
+
+    // Repair sequence on a held rank
+    input  wire                         s_ppr_hold,
+    input  wire [       `SL_RANK_W-1:0] s_ppr_rank,
+    output wire                         m_ppr_quiet,
+    input  wire                         s_ppr_cmd_valid,
+    input  wire [    `SL_DFI_CMD_W-1:0] s_ppr_cmd,
+    input  wire [         `SL_BG_W-1:0] s_ppr_bg,
+    input  wire [         `SL_BA_W-1:0] s_ppr_ba,
+    input  wire [        `SL_ROW_W-1:0] s_ppr_row,
+    input  wire [`SL_DFI_PAYLOAD_W-1:0] s_ppr_payload,
+    output wire                         m_ppr_cmd_done,
 
     // Configuration and status
     input  wire [`SL_APB_DATA_W-1:0] cfg_sched0,
@@ -211,6 +235,11 @@ module sl_sched (
   wire [  WN*`SL_COL_W-1:0] wq_col_flat;
   wire [            WN-1:0] wq_open_vec;
   wire [            WN-1:0] wq_merged_vec;
+  wire [            WN-1:0] wq_unmerged_vec;
+  wire                      cp_ins;
+  reg  [   `SL_REP_WIN_W:0] resv_reg;
+  wire [  `SL_WQ_IDX_W-1:0] wq_cp_idx;
+  wire                      wq_cp_room;
   wire [            WN-1:0] wq_aged_vec;
   wire [ `SL_NUM_BANKS-1:0] wq_hit_bank;
   wire [  `SL_WQ_CNT_W-1:0] wq_issuable;
@@ -235,6 +264,8 @@ module sl_sched (
 
   wire [ `SL_NUM_BANKS-1:0] maint_block;
   wire [ `SL_NUM_RANKS-1:0] maint_block_rise;
+  wire [ `SL_NUM_BANKS-1:0] queue_block;
+  wire [ `SL_NUM_RANKS-1:0] queue_block_rise;
   wire                      maint_valid;
   wire [ `SL_DFI_CMD_W-1:0] maint_cmd;
   wire [    `SL_BANK_W-1:0] maint_bank;
@@ -440,10 +471,13 @@ module sl_sched (
   end
 
   // Decode side
+  // A poisoned line is lost for good, so it answers SLVERR without a retry
   wire dec_rq = s_dec_valid & ~s_dec_tag[`SL_TAG_RMW];
   wire dec_rmw = s_dec_valid & s_dec_tag[`SL_TAG_RMW];
   wire dec_bad = (s_dec_result == `SL_ECC_UE) | (s_dec_result == `SL_ECC_MISADDR);
-  wire dec_host_done = dec_rq & rq_dec_final & ~rq_dec_scrub;
+  wire dec_lost = dec_bad | (s_dec_result == `SL_ECC_POISON);
+  wire dec_copy = dec_rq & (rq_dec_port == `SL_REQ_COPY);
+  wire dec_host_done = dec_rq & rq_dec_final & ~rq_dec_scrub & ~dec_copy;
   wire dec_scrub = dec_rq & rq_dec_scrub;
 
   // Retries waiting for their RD. The count and its nonzero flag are kept in
@@ -510,8 +544,10 @@ module sl_sched (
   wire wb_kill = wb_valid_reg & (wq_wb_conflict | (ins_wr & (ins_line == wb_line_reg)));
   // The arbiter sees the allocation a cycle late through m_wq_alloc_valid, so
   // two of its grants can still land after it. Three free entries cover both.
-  wire wb_full = wb_valid_reg & ~wb_kill & ((WN - wq_count) < 3);
-  wire wb_alloc = wb_valid_reg & ~wb_kill & ~wb_full & ~ins_wr & ~dec_rmw;
+  // Entries reserved for copy writes are not free either.
+  wire [`SL_WQ_CNT_W-1:0] wq_taken = wq_count + {{(`SL_WQ_CNT_W - `SL_REP_WIN_W - 1) {1'b0}}, resv_reg};
+  wire wb_full = wb_valid_reg & ~wb_kill & ((WN - wq_taken) < 3);
+  wire wb_alloc = wb_valid_reg & ~wb_kill & ~wb_full & ~ins_wr & ~dec_rmw & ~cp_ins;
   wire [1:0] wb_state = bank_look(
       wb_line_reg[`SL_FOLD_W-1-:`SL_BANK_W],
       wb_line_reg[`SL_FOLD_ROW],
@@ -559,6 +595,97 @@ module sl_sched (
     end
   end
 
+  // Copy writes
+  //
+  // A copy read's line is known at its final decode or when its forward
+  // leaves the write-data buffer, and its copy write then takes the entry
+  // reserved at the grant. The forwarded line goes into the old-line RAM like
+  // a decoded one, so when a decode needs that RAM in the same cycle (an RMW
+  // or another copy) the forwarded line waits one cycle in a register.
+  // Decodes are never in consecutive cycles, so the next cycle is free.
+  wire fwd_copy = fwd_valid & (rq_fwd_done_port == `SL_REQ_COPY);
+  wire copy_dec = dec_copy & rq_dec_final;
+  wire copy_fwd_wait = fwd_copy & (copy_dec | dec_rmw);
+  wire copy_fwd_now = fwd_copy & ~copy_dec & ~dec_rmw;
+
+  reg cfwd_valid_reg;
+  reg [`SL_REP_WIN_W-1:0] cfwd_slot_reg;
+  reg cfwd_poison_reg;
+  reg [`SL_LINE_W-1:0] cfwd_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) cfwd_valid_reg <= 1'b0;
+    else cfwd_valid_reg <= copy_fwd_wait;
+  end
+
+  always @(posedge clk) begin
+    if (copy_fwd_wait) begin
+      cfwd_slot_reg   <= rq_fwd_done_slot[`SL_REP_WIN_W-1:0];
+      cfwd_poison_reg <= fwd_poison;
+      cfwd_data_reg   <= fwd_data;
+    end
+  end
+
+  assign cp_ins = copy_dec | copy_fwd_now | cfwd_valid_reg;
+  wire [`SL_REP_WIN_W-1:0] cp_slot = copy_dec ? rq_dec_slot[`SL_REP_WIN_W-1:0] :
+                                     (cfwd_valid_reg ? cfwd_slot_reg :
+                                      rq_fwd_done_slot[`SL_REP_WIN_W-1:0]);
+  wire cp_poison = copy_dec ? dec_lost : (cfwd_valid_reg ? cfwd_poison_reg : fwd_poison);
+  wire [`SL_LINE_W-1:0] cp_data = copy_dec ? s_dec_data :
+                                  (cfwd_valid_reg ? cfwd_data_reg : fwd_data);
+  wire [`SL_BANK_W-1:0] cp_bank = s_copy_dst_bank[cp_slot*`SL_BANK_W+:`SL_BANK_W];
+  wire [`SL_ROW_W-1:0] cp_row = s_copy_dst_row[cp_slot*`SL_ROW_W+:`SL_ROW_W];
+  wire [`SL_COL_W-1:0] cp_col = s_copy_dst_col[cp_slot*`SL_COL_W+:`SL_COL_W];
+  wire [1:0] cp_state = bank_look(
+      cp_bank,
+      cp_row,
+      last_act_reg,
+      last_pre_reg,
+      last_bank_reg,
+      last_row_reg,
+      open_valid_reg,
+      open_row_reg
+  );
+
+  // Reserved entries, from each copy read's insert to its copy write
+  wire ins_copy = ins_read & (s_ins_port == `SL_REQ_COPY);
+
+  always @(posedge clk) begin
+    if (!rst_n) resv_reg <= {(`SL_REP_WIN_W + 1) {1'b0}};
+    else resv_reg <= resv_reg + {{`SL_REP_WIN_W{1'b0}}, ins_copy} - {{`SL_REP_WIN_W{1'b0}}, cp_ins};
+  end
+
+  // Reads a copy write must wait for. Nothing but a copy reaches a
+  // destination line while its copy runs, so the reads queued to it when the
+  // copy read is inserted are all there will be. The line compare of the
+  // read queue is free in that cycle, since it only serves write inserts.
+  wire [`SL_REP_WIN_W-1:0] ins_copy_slot = s_ins_slot[`SL_REP_WIN_W-1:0];
+  wire [`SL_FOLD_W-1:0] ins_copy_dst = {
+    s_copy_dst_bank[ins_copy_slot*`SL_BANK_W+:`SL_BANK_W],
+    s_copy_dst_row[ins_copy_slot*`SL_ROW_W+:`SL_ROW_W],
+    s_copy_dst_col[ins_copy_slot*`SL_COL_W+:`SL_COL_W]
+  };
+  wire [`SL_FOLD_W-1:0] cam_line = ins_copy ? ins_copy_dst : ins_line;
+  reg [`SL_REP_WIN*RN-1:0] copy_hold_reg;
+  integer w;
+
+  always @(posedge clk) begin
+    for (w = 0; w < `SL_REP_WIN; w = w + 1) begin
+      if (!rst_n) begin
+        copy_hold_reg[w*RN+:RN] <= {RN{1'b0}};
+      end else if (ins_copy && (ins_copy_slot == w[`SL_REP_WIN_W-1:0])) begin
+        copy_hold_reg[w*RN+:RN] <= rq_cam_hold & ~rq_done_vec;
+      end else begin
+        copy_hold_reg[w*RN+:RN] <= copy_hold_reg[w*RN+:RN] & ~rq_done_vec;
+      end
+    end
+  end
+
+  wire [RN-1:0] cp_hold = copy_hold_reg[cp_slot*RN+:RN] & ~rq_done_vec;
+
+  assign m_copy_done      = cp_ins;
+  assign m_copy_done_slot = cp_slot;
+
   sl_sched_rq u_rq (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -579,7 +706,7 @@ module sl_sched (
       .free_idx           (rq_free_idx),
       .full               (rq_full),
       .empty              (rq_empty),
-      .cam_line           (ins_line),
+      .cam_line           (cam_line),
       .cam_hold           (rq_cam_hold),
       .hold_set           (wq_ins_alloc),
       .rd_issue           (rd_issue),
@@ -623,7 +750,7 @@ module sl_sched (
       .bank_act_held      (act_hold_reg),
       .bank_rd_ok         (bank_rd_ok),
       .bank_pre_ok        (bank_pre_ok),
-      .bank_block         (maint_block),
+      .bank_block         (queue_block),
       .bank_refresh       (refresh_wait_reg),
       .bank_hit           (rq_hit_bank | wq_hit_bank),
       .bank_agg_passed    (agg_passed_reg),
@@ -678,6 +805,16 @@ module sl_sched (
       .free_idx        (wq_free_idx),
       .count           (wq_count),
       .empty           (wq_empty),
+      .cp_valid        (cp_ins),
+      .cp_bank         (cp_bank),
+      .cp_row          (cp_row),
+      .cp_col          (cp_col),
+      .cp_poison       (cp_poison),
+      .cp_hold         (cp_hold),
+      .cp_open         (cp_state[1]),
+      .cp_hit          (cp_state[0]),
+      .cp_idx          (wq_cp_idx),
+      .cp_room         (wq_cp_room),
       .wr_issue        (wr_issue),
       .wr_issue_idx    (issue_idx[`SL_WQ_IDX_W-1:0]),
       .rmw_issue       (rmw_issue),
@@ -688,7 +825,7 @@ module sl_sched (
       .last_row        (last_row_reg),
       .rmw_dec         (dec_rmw),
       .rmw_dec_idx     (s_dec_tag[`SL_WQ_IDX_W-1:0]),
-      .rmw_dec_bad     (dec_bad),
+      .rmw_dec_bad     (dec_lost),
       .rmw_dec_port    (wq_rmw_port),
       .rmw_dec_expected(wq_rmw_expected),
       .rq_done         (rq_done_vec),
@@ -714,7 +851,7 @@ module sl_sched (
       .bank_rd_ok      (bank_rd_ok),
       .bank_wr_ok      (bank_wr_ok),
       .bank_pre_ok     (bank_pre_ok),
-      .bank_block      (maint_block),
+      .bank_block      (queue_block),
       .bank_refresh    (refresh_wait_reg),
       .bank_urgent     (rq_urgent_bank),
       .hold            (retry_hold),
@@ -728,6 +865,7 @@ module sl_sched (
       .col_flat        (wq_col_flat),
       .open_vec        (wq_open_vec),
       .merged_vec      (wq_merged_vec),
+      .unmerged_vec    (wq_unmerged_vec),
       .aged_vec        (wq_aged_vec),
       .hit_bank_reg    (wq_hit_bank),
       .issuable_reg    (wq_issuable),
@@ -743,9 +881,9 @@ module sl_sched (
       .ins_idx       (wq_ins_widx),
       .ins_data      (s_ins_data),
       .ins_mask      (s_ins_mask),
-      .old_wr        (dec_rmw | wb_alloc),
-      .old_idx       (dec_rmw ? s_dec_tag[`SL_WQ_IDX_W-1:0] : wq_free_idx),
-      .old_data      (dec_rmw ? s_dec_data : wb_data_reg),
+      .old_wr        (dec_rmw | wb_alloc | cp_ins),
+      .old_idx       (dec_rmw ? s_dec_tag[`SL_WQ_IDX_W-1:0] : (cp_ins ? wq_cp_idx : wq_free_idx)),
+      .old_data      (dec_rmw ? s_dec_data : (cp_ins ? cp_data : wb_data_reg)),
       .wr_issue      (wr_issue),
       .wr_issue_idx  (issue_idx[`SL_WQ_IDX_W-1:0]),
       .wr_room       (wr_room),
@@ -777,8 +915,8 @@ module sl_sched (
       .dec_port     (rq_dec_port),
       .dec_slot     (rq_dec_slot),
       .dec_data     (s_dec_data),
-      .dec_resp     (dec_bad ? `SL_RESP_SLVERR : `SL_RESP_OKAY),
-      .fwd_push     (fwd_valid & ~rq_fwd_done_scrub),
+      .dec_resp     (dec_lost ? `SL_RESP_SLVERR : `SL_RESP_OKAY),
+      .fwd_push     (fwd_valid & ~rq_fwd_done_scrub & ~fwd_copy),
       .fwd_port     (rq_fwd_done_port),
       .fwd_slot     (rq_fwd_done_slot),
       .fwd_data     (fwd_data),
@@ -796,22 +934,207 @@ module sl_sched (
       .empty        (rtn_empty)
   );
 
+  // Repair sequence on a held rank
+  //
+  // A hold first lets every request that was queued to the rank when it rose
+  // leave the queues, with the rank still running. A PPR row is served from
+  // its staging row by then, so a read still queued to the row itself would
+  // otherwise issue after the sequence and read a row whose contents the
+  // repair left undefined. Then the rank is blocked like a maintenance area,
+  // its open banks are closed, maintenance already running on it finishes,
+  // and the rank is quiet until the hold drops. The step commands take the
+  // maintenance port of the pick ahead of the maintenance unit.
+  localparam [2:0] PS_IDLE = 3'd0;
+  localparam [2:0] PS_SNAP = 3'd1;
+  localparam [2:0] PS_DRAIN = 3'd2;
+  localparam [2:0] PS_CLOSE = 3'd3;
+  localparam [2:0] PS_QUIET = 3'd4;
+  localparam BANKS_PER_RANK = `SL_NUM_BANKS / `SL_NUM_RANKS;
+
+  // Read-queue entries in use, followed from the insert and free events
+  reg [RN-1:0] rq_live_reg;
+  wire [RN-1:0] rq_ins_vec = (ins_read & ~rq_full) ? ({{(RN - 1) {1'b0}}, 1'b1} << rq_free_idx) :
+                                                     {RN{1'b0}};
+  wire [RN-1:0] rq_gone_vec = rq_done_vec |
+                              (fwd_go_reg ? ({{(RN - 1) {1'b0}}, 1'b1} << fwd_go_idx_reg) : {RN{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) rq_live_reg <= {RN{1'b0}};
+    else rq_live_reg <= (rq_live_reg & ~rq_gone_vec) | rq_ins_vec;
+  end
+
+  reg [2:0] ppr_state_reg;
+  reg [2:0] ppr_state_next;
+  reg [`SL_RANK_W-1:0] ppr_rank_reg;
+  reg [RN-1:0] ppr_rq_wait_reg;
+  reg [WN-1:0] ppr_wq_wait_reg;
+  reg [`SL_NUM_BANKS-1:0] ppr_block_reg;
+  reg [`SL_NUM_RANKS-1:0] ppr_block_rise_reg;
+  reg ppr_sel_reg;
+  reg ppr_step_sel_reg;
+  reg ppr_step_done_reg;
+  reg [`SL_DFI_PAYLOAD_W-1:0] ppr_payload_reg;
+
+  wire [RN-1:0] rq_rank_vec;
+  wire [WN-1:0] wq_rank_vec;
+  wire [`SL_NUM_BANKS-1:0] ppr_rank_banks;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < RN; entry = entry + 1) begin : g_rq_rank
+      assign rq_rank_vec[entry] = rq_bank_flat[entry*`SL_BANK_W+`SL_BANK_RANK] == ppr_rank_reg;
+    end
+    for (entry = 0; entry < WN; entry = entry + 1) begin : g_wq_rank
+      assign wq_rank_vec[entry] = wq_bank_flat[entry*`SL_BANK_W+`SL_BANK_RANK] == ppr_rank_reg;
+    end
+    for (entry = 0; entry < `SL_NUM_BANKS; entry = entry + 1) begin : g_ppr_bank
+      localparam [`SL_BANK_W-1:0] BANK = entry;
+      assign ppr_rank_banks[entry] = BANK[`SL_BANK_RANK] == ppr_rank_reg;
+    end
+  endgenerate
+
+  wire [`SL_NUM_BANKS-1:0] ppr_open = ppr_rank_banks & open_now;
+  wire [`SL_NUM_BANKS-1:0] ppr_close_set = ppr_open & bank_pre_ok;
+  wire [`SL_NUM_BANKS-1:0] ppr_close_hot;
+  wire [`SL_BANK_W-1:0] ppr_close_bank;
+  wire ppr_close_any;
+
+  sl_lowest_one #(
+      .WIDTH  (`SL_NUM_BANKS),
+      .INDEX_W(`SL_BANK_W)
+  ) u_ppr_close (
+      .vec   (ppr_close_set),
+      .onehot(ppr_close_hot),
+      .index (ppr_close_bank),
+      .valid (ppr_close_any)
+  );
+
+  wire unused_ppr_close = &{1'b0, ppr_close_hot};
+
+  always @* begin
+    ppr_state_next = ppr_state_reg;
+    case (ppr_state_reg)
+      PS_IDLE:  if (s_ppr_hold) ppr_state_next = PS_SNAP;
+      PS_SNAP:  ppr_state_next = PS_DRAIN;
+      PS_DRAIN: if (~|ppr_rq_wait_reg && ~|ppr_wq_wait_reg) ppr_state_next = PS_CLOSE;
+      PS_CLOSE: if (~|ppr_open && !maint_busy && !ppr_sel_reg) ppr_state_next = PS_QUIET;
+      default:  ;
+    endcase
+    if (!s_ppr_hold) ppr_state_next = PS_IDLE;
+  end
+
+  wire ppr_closed = (ppr_state_next == PS_CLOSE) | (ppr_state_next == PS_QUIET);
+  wire [`SL_NUM_BANKS-1:0] ppr_block_next = ppr_closed ? ppr_rank_banks : {`SL_NUM_BANKS{1'b0}};
+  integer rank_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ppr_state_reg      <= PS_IDLE;
+      ppr_rank_reg       <= {`SL_RANK_W{1'b0}};
+      ppr_rq_wait_reg    <= {RN{1'b0}};
+      ppr_wq_wait_reg    <= {WN{1'b0}};
+      ppr_block_reg      <= {`SL_NUM_BANKS{1'b0}};
+      ppr_block_rise_reg <= {`SL_NUM_RANKS{1'b0}};
+    end else begin
+      ppr_state_reg <= ppr_state_next;
+      if (ppr_state_reg == PS_IDLE) ppr_rank_reg <= s_ppr_rank;
+      if (ppr_state_reg == PS_SNAP) begin
+        ppr_rq_wait_reg <= rq_live_reg & ~rq_gone_vec & rq_rank_vec;
+        ppr_wq_wait_reg <= (wq_merged_vec | wq_unmerged_vec) & wq_rank_vec;
+      end else begin
+        ppr_rq_wait_reg <= ppr_rq_wait_reg & ~rq_gone_vec;
+        ppr_wq_wait_reg <= ppr_wq_wait_reg & (wq_merged_vec | wq_unmerged_vec);
+      end
+      ppr_block_reg <= ppr_block_next;
+      for (rank_index = 0; rank_index < `SL_NUM_RANKS; rank_index = rank_index + 1) begin
+        ppr_block_rise_reg[rank_index] <=
+            |(ppr_block_next[rank_index*BANKS_PER_RANK+:BANKS_PER_RANK] &
+              ~ppr_block_reg[rank_index*BANKS_PER_RANK+:BANKS_PER_RANK]);
+      end
+    end
+  end
+
+  // Maintenance of the held rank waits while it is closed and quiet
+  wire ppr_gate = (ppr_state_reg == PS_CLOSE) | (ppr_state_reg == PS_QUIET);
+  wire ref_offer = s_ref_valid & ~(ppr_gate & (s_ref_rank == ppr_rank_reg));
+  wire rfm_offer = s_rfm_valid & ~(ppr_gate & (s_rfm_rank == ppr_rank_reg));
+  wire vr_offer_rank = vr_offer & ~(ppr_gate & (s_vr_bank[`SL_BANK_RANK] == ppr_rank_reg));
+
+  // Offers: closing PREs, then the step commands. A step's done comes back
+  // in its issue cycle, and the sequencer may still show that step in the
+  // cycle after, so no step is offered then.
+  wire [`SL_BANK_W-1:0] ppr_step_bank = {ppr_rank_reg, s_ppr_bg, s_ppr_ba};
+  reg ppr_step_ok;
+
+  always @* begin
+    case (s_ppr_cmd)
+      `SL_CMD_MRW: ppr_step_ok = rank_ref_ok[ppr_rank_reg];
+      `SL_CMD_ACT: ppr_step_ok = bank_act_ok[ppr_step_bank];
+      `SL_CMD_PRE: ppr_step_ok = bank_pre_ok[ppr_step_bank];
+      default:     ppr_step_ok = 1'b0;
+    endcase
+  end
+
+  wire ppr_step_done = maint_taken & ppr_step_sel_reg;
+  wire ppr_step_offer = (ppr_state_reg == PS_QUIET) & s_ppr_cmd_valid & ppr_step_ok &
+                        ~ppr_step_done & ~ppr_step_done_reg;
+  wire ppr_close_offer = (ppr_state_reg == PS_CLOSE) & ppr_block_reg[ppr_close_bank] & ppr_close_any;
+  wire ppr_offer = ppr_step_offer | ppr_close_offer;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ppr_sel_reg       <= 1'b0;
+      ppr_step_sel_reg  <= 1'b0;
+      ppr_step_done_reg <= 1'b0;
+    end else begin
+      ppr_sel_reg       <= ppr_offer;
+      ppr_step_sel_reg  <= ppr_step_offer;
+      ppr_step_done_reg <= ppr_step_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    ppr_payload_reg <= (s_ppr_cmd == `SL_CMD_MRW) ? s_ppr_payload : {`SL_DFI_PAYLOAD_W{1'b0}};
+  end
+
+  wire                     own_maint_valid;
+  wire [`SL_DFI_CMD_W-1:0] own_maint_cmd;
+  wire [   `SL_BANK_W-1:0] own_maint_bank;
+  wire [    `SL_ROW_W-1:0] own_maint_row;
+  wire                     own_maint_ab;
+  wire                     own_maint_rank_wide;
+
+  assign maint_valid = ppr_offer | own_maint_valid;
+  assign maint_cmd = ppr_step_offer ? s_ppr_cmd : (ppr_close_offer ? `SL_CMD_PRE : own_maint_cmd);
+  assign maint_bank      = ppr_step_offer ? ppr_step_bank : (ppr_close_offer ? ppr_close_bank : own_maint_bank);
+  assign maint_row       = ppr_step_offer ? s_ppr_row : (ppr_close_offer ? {`SL_ROW_W{1'b0}} : own_maint_row);
+  assign maint_ab = ~ppr_offer & own_maint_ab;
+  assign maint_rank_wide = ppr_offer ? (ppr_step_offer & (s_ppr_cmd == `SL_CMD_MRW)) : own_maint_rank_wide;
+
+  assign queue_block = maint_block | ppr_block_reg;
+  assign queue_block_rise = maint_block_rise | ppr_block_rise_reg;
+
+  assign m_ppr_quiet = ppr_state_reg == PS_QUIET;
+  assign m_ppr_cmd_done = ppr_step_done;
+  assign m_row_payload  = (ppr_step_done && (row_cmd == `SL_CMD_MRW)) ? ppr_payload_reg :
+                                                                     {`SL_DFI_PAYLOAD_W{1'b0}};
+
   sl_sched_maint u_maint (
       .clk            (clk),
       .rst_n          (rst_n),
-      .s_ref_valid    (s_ref_valid),
+      .s_ref_valid    (ref_offer),
       .s_ref_cmd      (s_ref_cmd),
       .s_ref_ab       (s_ref_ab),
       .s_ref_rank     (s_ref_rank),
       .s_ref_ba       (s_ref_ba),
       .s_ref_force    (s_ref_force),
       .s_ref_done     (s_ref_done),
-      .s_rfm_valid    (s_rfm_valid),
+      .s_rfm_valid    (rfm_offer),
       .s_rfm_rank     (s_rfm_rank),
       .s_rfm_ba       (s_rfm_ba),
       .s_rfm_force    (s_rfm_force),
       .s_rfm_done     (s_rfm_done),
-      .s_vr_valid     (vr_offer),
+      .s_vr_valid     (vr_offer_rank),
       .s_vr_bank      (s_vr_bank),
       .s_vr_row       (s_vr_row),
       .s_vr_done      (s_vr_done),
@@ -826,13 +1149,13 @@ module sl_sched (
       .retry_rh       (rq_retry_rh),
       .block          (maint_block),
       .block_rise_reg (maint_block_rise),
-      .cmd_valid      (maint_valid),
-      .cmd            (maint_cmd),
-      .cmd_bank       (maint_bank),
-      .cmd_row        (maint_row),
-      .cmd_ab         (maint_ab),
-      .cmd_rank_wide  (maint_rank_wide),
-      .cmd_taken      (maint_taken),
+      .cmd_valid      (own_maint_valid),
+      .cmd            (own_maint_cmd),
+      .cmd_bank       (own_maint_bank),
+      .cmd_row        (own_maint_row),
+      .cmd_ab         (own_maint_ab),
+      .cmd_rank_wide  (own_maint_rank_wide),
+      .cmd_taken      (maint_taken & ~ppr_sel_reg),
       .busy           (maint_busy)
   );
 
@@ -859,7 +1182,7 @@ module sl_sched (
       .wq_rowaddr     (wq_row_flat),
       .wq_col         (wq_col_flat),
       .wq_open        (wq_open_vec),
-      .block_rise     (maint_block_rise),
+      .block_rise     (queue_block_rise),
       .rh_act_hold    (rh_act_hold),
       .rh_agg_valid   (rh_agg_valid),
       .rh_agg_row     (rh_agg_row),
@@ -921,6 +1244,7 @@ module sl_sched (
   reg [ `SL_ECC_RES_W-1:0] err_type_reg;
   reg [    `SL_PORT_W-1:0] err_port_reg;
   reg                      err_retry_reg;
+  reg                      err_final_reg;
   reg [    `SL_FOLD_W-1:0] err_fold_reg;
   reg [`SL_ERR_SYND_W-1:0] err_synd_reg;
   reg                      scrub_done_reg;
@@ -935,6 +1259,7 @@ module sl_sched (
       err_type_reg      <= `SL_ECC_OK;
       err_port_reg      <= {`SL_PORT_W{1'b0}};
       err_retry_reg     <= 1'b0;
+      err_final_reg     <= 1'b0;
       err_fold_reg      <= {`SL_FOLD_W{1'b0}};
       err_synd_reg      <= {`SL_ERR_SYND_W{1'b0}};
       scrub_done_reg    <= 1'b0;
@@ -947,6 +1272,7 @@ module sl_sched (
       err_type_reg      <= s_dec_result;
       err_port_reg      <= dec_rmw ? wq_rmw_port : rq_dec_port;
       err_retry_reg     <= dec_rq & rq_dec_retried;
+      err_final_reg     <= ~dec_rq | rq_dec_final;
       err_fold_reg      <= s_dec_fold;
       err_synd_reg      <= s_dec_synd;
       scrub_done_reg    <= dec_scrub | (fwd_launch & rq_fwd_scrub);
@@ -964,6 +1290,7 @@ module sl_sched (
   assign m_err_type       = err_type_reg;
   assign m_err_port       = err_port_reg;
   assign m_err_retry      = err_retry_reg;
+  assign m_err_final      = err_final_reg;
   assign m_err_fold       = err_fold_reg;
   assign m_err_synd       = err_synd_reg;
   assign m_scrub_done     = scrub_done_reg;
@@ -972,10 +1299,11 @@ module sl_sched (
   // Status read only by the bound checker, and reserved configuration bits
   wire unused_status = &{1'b0, cfg_sched0[31:22], cfg_sched0[15:14], cfg_sched0[7:6],
                          cfg_sched1[31:28], cfg_sched1[15:12], cfg_sched2[31:12], cfg_tim4[31:8],
-                         cfg_ras[31:3], cfg_ras[1], rq_count, rq_dec_expected, rq_free_idx, rq_full,
-                         rtn_overflow, rtn_skid_valid, wq_aged_vec, wq_rmw_expected};
+                         cfg_ras[31:3], cfg_ras[1], rq_count, rq_dec_expected, rtn_overflow,
+                         rtn_skid_valid, wq_aged_vec, wq_rmw_expected, wq_cp_room};
 
   assign idle = rq_empty & wq_empty & wbuf_empty & rtn_empty & ~wb_valid_reg & ~maint_busy &
+                (ppr_state_reg == PS_IDLE) & ~cfwd_valid_reg & (resv_reg == {(`SL_REP_WIN_W + 1) {1'b0}}) &
                 ~fwd_go_reg & ~|rq_free_valid_reg & ~wq_free_valid & ~wq_alloc_reg;
 
 endmodule

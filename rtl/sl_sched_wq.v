@@ -3,8 +3,11 @@
 // Thirty-two write entries in flops with their byte masks, poison bits and age
 // matrix. The line compare at insertion decides forwarding and coalescing and
 // records the ordering hazards of the new entry: the older write it must
-// follow and the queued reads it must wait for. An entry is released once its
-// WR data has been read out and no matched read is left to forward from it.
+// follow and the queued reads it must wait for. A copy write of the repair
+// engine takes the highest free entry beside the arbiter's insert, with a line
+// compare of its own, because its entry was reserved when its read was
+// granted. An entry is released once its WR data has been read out and no
+// matched read is left to forward from it.
 
 `include "sl_defs.vh"
 
@@ -41,6 +44,18 @@ module sl_sched_wq (
     output wire [`SL_WQ_IDX_W-1:0] free_idx,
     output wire [`SL_WQ_CNT_W-1:0] count,
     output wire                    empty,
+
+    // Copy write, a full line of the copy engine
+    input  wire                    cp_valid,
+    input  wire [  `SL_BANK_W-1:0] cp_bank,
+    input  wire [   `SL_ROW_W-1:0] cp_row,
+    input  wire [   `SL_COL_W-1:0] cp_col,
+    input  wire                    cp_poison,
+    input  wire [`SL_RQ_DEPTH-1:0] cp_hold,
+    input  wire                    cp_open,
+    input  wire                    cp_hit,
+    output wire [`SL_WQ_IDX_W-1:0] cp_idx,
+    output wire                    cp_room,
 
     // Issued commands
     input wire                    wr_issue,
@@ -107,6 +122,7 @@ module sl_sched_wq (
     output wire [   `SL_WQ_DEPTH*`SL_COL_W-1:0] col_flat,
     output wire [             `SL_WQ_DEPTH-1:0] open_vec,
     output wire [             `SL_WQ_DEPTH-1:0] merged_vec,
+    output wire [             `SL_WQ_DEPTH-1:0] unmerged_vec,
     output wire [             `SL_WQ_DEPTH-1:0] aged_vec,
     output reg  [            `SL_NUM_BANKS-1:0] hit_bank_reg,
     output reg  [             `SL_WQ_CNT_W-1:0] issuable_reg,
@@ -183,10 +199,21 @@ module sl_sched_wq (
   assign ins_w    = ins_valid & ins_write;
 
   // Lowest free and lowest released entry, and the open-hit source
-  wire         free_any;
-  wire         release_any;
-  wire [N-1:0] open_hot;
-  wire         open_any;
+  wire                    free_any;
+  wire [           N-1:0] cp_line_hit;
+  wire [           N-1:0] cp_open_hit;
+  wire [           N-1:0] cp_free_rev;
+  wire [           N-1:0] cp_free_rev_hot;
+  wire [           N-1:0] cp_hot;
+  wire [           N-1:0] cp_new;
+  wire [`SL_WQ_IDX_W-1:0] cp_free_rev_idx;
+  wire [`SL_WQ_IDX_W-1:0] cp_src;
+  wire                    cp_free_any;
+  wire                    cp_open_any;
+  wire [           N-1:0] cp_open_hot;
+  wire                    release_any;
+  wire [           N-1:0] open_hot;
+  wire                    open_any;
 
   sl_lowest_one #(
       .WIDTH  (N),
@@ -219,7 +246,41 @@ module sl_sched_wq (
       .valid (open_any)
   );
 
-  wire unused_open_hot = &{1'b0, open_hot};
+  // Highest free entry for a copy write, the lowest of the reversed vector
+  genvar r;
+  generate
+    for (r = 0; r < N; r = r + 1) begin : g_reverse
+      assign cp_free_rev[r] = ~valid_reg[N-1-r];
+      assign cp_hot[r]      = cp_free_rev_hot[N-1-r];
+    end
+  endgenerate
+
+  sl_lowest_one #(
+      .WIDTH  (N),
+      .INDEX_W(`SL_WQ_IDX_W)
+  ) u_cp_free (
+      .vec   (cp_free_rev),
+      .onehot(cp_free_rev_hot),
+      .index (cp_free_rev_idx),
+      .valid (cp_free_any)
+  );
+
+  sl_lowest_one #(
+      .WIDTH  (N),
+      .INDEX_W(`SL_WQ_IDX_W),
+      .ONE_HOT(1)
+  ) u_cp_src (
+      .vec   (cp_open_hit),
+      .onehot(cp_open_hot),
+      .index (cp_src),
+      .valid (cp_open_any)
+  );
+
+  assign cp_idx  = ~cp_free_rev_idx;
+  assign cp_room = cp_free_any;
+  assign cp_new  = cp_valid ? cp_hot : {N{1'b0}};
+
+  wire unused_open_hot = &{1'b0, open_hot, cp_open_hot};
 
   always @* begin
     issuable_comb = {`SL_WQ_CNT_W{1'b0}};
@@ -255,7 +316,8 @@ module sl_sched_wq (
   assign alloc_any = ins_alloc | wb_alloc;
   assign alloc_full = ins_w ? (&ins_mask) : 1'b1;
   assign coal_vec = ins_coalesce ? open_hit : {N{1'b0}};
-  assign clear_tail = ins_alloc ? tail_hit : (wb_alloc ? (tail_reg & wb_tail_hit) : {N{1'b0}});
+  assign clear_tail = (ins_alloc ? tail_hit : (wb_alloc ? (tail_reg & wb_tail_hit) : {N{1'b0}})) |
+                      (cp_valid ? (cp_line_hit & tail_reg) : {N{1'b0}});
   assign report = ~ins_coalesce & release_any;
   assign report_vec = report ? report_hot : {N{1'b0}};
 
@@ -311,6 +373,8 @@ module sl_sched_wq (
       assign open_hit[i] = tail_hit[i] & pending_reg[i];
       assign fwd_zero[i] = fwd_count == {`SL_RQ_CNT_W{1'b0}};
       assign wb_tail_hit[i] = valid_reg[i] & ~release_reg[i] & ({bank, row, col} == wb_line);
+      assign cp_line_hit[i] = valid_reg[i] & ~release_reg[i] & ({bank, row, col} == {cp_bank, cp_row, cp_col});
+      assign cp_open_hit[i] = cp_line_hit[i] & tail_reg[i] & pending_reg[i];
 
       assign issuable[i]  = valid_reg[i] & pending_reg[i] & merged_reg[i] & ~rmw_busy_reg[i] &
                             ~pred_valid_reg[i] & ~|hold_reg[i*RN+:RN];
@@ -348,6 +412,33 @@ module sl_sched_wq (
           open_reg[i]                                 <= 1'b0;
           agg_block_reg[i]                            <= 1'b0;
           older_reg[i*N+:N]                           <= {N{1'b0}};
+        end else if (cp_new[i]) begin
+          // A copy write is a full line whose data sits in the old-line RAM
+          // under an empty mask, like a scrub write-back. It is younger than
+          // every other entry but the arbiter's insert of the same cycle.
+          valid_reg[i] <= 1'b1;
+          pending_reg[i] <= 1'b1;
+          merged_reg[i] <= 1'b1;
+          rmw_busy_reg[i] <= 1'b0;
+          pred_valid_reg[i] <= cp_open_any & ~(wr_issue & (wr_issue_idx == cp_src));
+          pred_reg[i*`SL_WQ_IDX_W+:`SL_WQ_IDX_W] <= cp_src;
+          hold_reg[i*RN+:RN] <= cp_hold;
+          tail_reg[i] <= 1'b1;
+          poison_reg[i] <= cp_poison;
+          mask_reg[i*`SL_MASK_W+:`SL_MASK_W] <= {`SL_MASK_W{1'b0}};
+          port_reg[i*`SL_PORT_W+:`SL_PORT_W] <= `SL_REQ_COPY;
+          bank_reg[i*`SL_BANK_W+:`SL_BANK_W] <= cp_bank;
+          row_reg[i*`SL_ROW_W+:`SL_ROW_W] <= cp_row;
+          col_reg[i*`SL_COL_W+:`SL_COL_W] <= cp_col;
+          arrival_reg[i*`SL_AGE_W+:`SL_AGE_W] <= now;
+          aged_reg[i] <= 1'b0;
+          fwd_count_reg[i*`SL_RQ_CNT_W+:`SL_RQ_CNT_W] <= {`SL_RQ_CNT_W{1'b0}};
+          data_done_reg[i] <= 1'b0;
+          release_reg[i] <= 1'b0;
+          hit_reg[i] <= cp_hit;
+          open_reg[i] <= cp_open;
+          agg_block_reg[i] <= 1'b0;
+          older_reg[i*N+:N] <= ~cp_hot & ~(alloc_any ? free_hot : {N{1'b0}});
         end else if (free_hot[i]) begin
           // The lowest free entry takes the fields of the write at the insert
           // port (or of the scrub write-back) in every cycle, whether or not it
@@ -424,19 +515,20 @@ module sl_sched_wq (
             agg_block_reg[i] <= 1'b0;
           end
 
-          older_reg[i*N+:N] <= older_reg[i*N+:N] & ~free_hot;
+          older_reg[i*N+:N] <= older_reg[i*N+:N] & ~free_hot & ~cp_new;
         end
       end
     end
   endgenerate
 
-  assign older      = older_reg;
-  assign bank_flat  = bank_reg;
-  assign row_flat   = row_reg;
-  assign col_flat   = col_reg;
-  assign open_vec   = open_now;
-  assign merged_vec = merged_reg & valid_reg;
-  assign aged_vec   = aged_reg;
+  assign older        = older_reg;
+  assign bank_flat    = bank_reg;
+  assign row_flat     = row_reg;
+  assign col_flat     = col_reg;
+  assign open_vec     = open_now;
+  assign merged_vec   = merged_reg & valid_reg;
+  assign unmerged_vec = ~merged_reg & valid_reg;
+  assign aged_vec     = aged_reg;
 
   // Summaries and releases
   always @(posedge clk) begin
@@ -456,6 +548,7 @@ module sl_sched_wq (
       work_reg <= |live;
       aged_write_reg <= |(valid_reg & pending_reg & aged_reg);
       count_reg      <= count_reg + {{(`SL_WQ_CNT_W - 1) {1'b0}}, alloc_any}
+                      + {{(`SL_WQ_CNT_W - 1) {1'b0}}, cp_valid}
                       - {{(`SL_WQ_CNT_W - 1) {1'b0}}, report};
     end
   end

@@ -78,6 +78,21 @@ module tb_sl_sched;
   logic [31:0] cfg_tim4 = 32'h3434_0000 | WL;
   logic [31:0] cfg_ras = `SL_RAS_CFG_RESET;
   wire idle;
+  logic [`SL_REP_WIN*`SL_BANK_W-1:0] s_copy_dst_bank = 0;
+  logic [`SL_REP_WIN*`SL_ROW_W-1:0] s_copy_dst_row = 0;
+  logic [`SL_REP_WIN*`SL_COL_W-1:0] s_copy_dst_col = 0;
+  wire m_copy_done;
+  wire [`SL_REP_WIN_W-1:0] m_copy_done_slot;
+  wire [`SL_DFI_PAYLOAD_W-1:0] m_row_payload;
+  wire m_err_final;
+  logic s_ppr_hold = 0, s_ppr_cmd_valid = 0;
+  logic [`SL_RANK_W-1:0] s_ppr_rank = 0;
+  logic [`SL_DFI_CMD_W-1:0] s_ppr_cmd = `SL_CMD_NOP;
+  logic [`SL_BG_W-1:0] s_ppr_bg = 0;
+  logic [`SL_BA_W-1:0] s_ppr_ba = 0;
+  logic [`SL_ROW_W-1:0] s_ppr_row = 0;
+  logic [`SL_DFI_PAYLOAD_W-1:0] s_ppr_payload = 0;
+  wire m_ppr_quiet, m_ppr_cmd_done;
 
   sl_sched dut (.*);
 
@@ -348,7 +363,7 @@ module tb_sl_sched;
       logic [`SL_ECC_RES_W-1:0] res = `SL_ECC_OK;
       bit rmw = r.tag[`SL_TAG_RMW];
       int p = $urandom_range(0, 99);
-      if (dram_poison.exists(r.fold) && dram_poison[r.fold]) res = `SL_ECC_UE;
+      if (dram_poison.exists(r.fold) && dram_poison[r.fold]) res = `SL_ECC_POISON;
       else if (r.fold == ue_always_line) res = `SL_ECC_UE;
       else if (!rmw && r.fold == ue_once_line) begin
         res = `SL_ECC_MISADDR;
