@@ -545,7 +545,7 @@ module sl_sched (
   // The arbiter sees the allocation a cycle late through m_wq_alloc_valid, so
   // two of its grants can still land after it. Three free entries cover both.
   // Entries reserved for copy writes are not free either.
-  wire [`SL_WQ_CNT_W-1:0] wq_taken = wq_count + {{(`SL_WQ_CNT_W - `SL_REP_WIN_W - 1) {1'b0}}, resv_reg};
+  wire [`SL_WQ_CNT_W:0] wq_taken = {1'b0, wq_count} + {{(`SL_WQ_CNT_W - `SL_REP_WIN_W) {1'b0}}, resv_reg};
   wire wb_full = wb_valid_reg & ~wb_kill & ((WN - wq_taken) < 3);
   wire wb_alloc = wb_valid_reg & ~wb_kill & ~wb_full & ~ins_wr & ~dec_rmw & ~cp_ins;
   wire [1:0] wb_state = bank_look(

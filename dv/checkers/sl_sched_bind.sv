@@ -75,5 +75,6 @@ bind sl_sched sl_sched_chk u_sched_chk (
     .self_refresh   (u_maint.self_refresh_reg),
     .row_from_queue (u_pick.row_go),
     .row_from_wq    (u_pick.row_from_wq),
-    .row_idx        (u_pick.row_idx)
+    .row_idx        (u_pick.row_idx),
+    .ppr_closed     ({ppr_block_reg[`SL_NUM_BANKS/2], ppr_block_reg[0]})
 );

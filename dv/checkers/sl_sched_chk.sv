@@ -70,7 +70,8 @@ module sl_sched_chk (
     input logic [            `SL_NUM_RANKS-1:0] self_refresh,
     input logic                                 row_from_queue,
     input logic                                 row_from_wq,
-    input logic [             `SL_RQ_IDX_W-1:0] row_idx
+    input logic [             `SL_RQ_IDX_W-1:0] row_idx,
+    input logic [            `SL_NUM_RANKS-1:0] ppr_closed
 );
 
   wire [`SL_BANK_W-1:0] row_bank = {m_row_rank, m_row_bg, m_row_ba};
@@ -106,7 +107,7 @@ module sl_sched_chk (
   a_row_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_row_valid |-> m_row_cmd inside {`SL_CMD_ACT, `SL_CMD_PRE, `SL_CMD_REF, `SL_CMD_RFM,
-                                        `SL_CMD_SRE, `SL_CMD_SRX});
+                                        `SL_CMD_SRE, `SL_CMD_SRX, `SL_CMD_MRW});
   a_col_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_col_valid |-> m_col_cmd inside {`SL_CMD_RD, `SL_CMD_WR});
@@ -306,7 +307,8 @@ module sl_sched_chk (
   always_comb begin
     ur_bank = '0;
     for (int r = 0; r < `SL_NUM_RANKS; r++) begin
-      wide_hold[r] = wide_wait[r] || self_refresh[r] || (maint_wide_busy && maint_rank == r);
+      wide_hold[r] = wide_wait[r] || self_refresh[r] || (maint_wide_busy && maint_rank == r) ||
+                     ppr_closed[r];
     end
     for (int i = 0; i < RN; i++) begin
       ur_urgent[i] = ur_waiting[i] && ur_stream[i] && !rq_retried[i] &&

@@ -161,6 +161,7 @@ module tb_sl_ref;
   endfunction
 
   task automatic drive_cfg();
+    cfg_age = 0;
     ref_cfg    = $urandom & 32'hFFFF_F00C;
     ref_cfg[0] = ref_en;
     ref_cfg[1] = sb_mode;
@@ -207,10 +208,22 @@ module tb_sl_ref;
     end
   endtask
 
+  // Debit of the cycle before, which the registered room is computed from,
+  // and the cycles since the last configuration change
+  int room_debit[NR];
+  int cfg_age = 0;
+  int n_room_checks = 0, n_window_checks = 0;
+
+  function automatic longint room_model(int r);
+    int unit = (refi == 0) ? 1 : refi;
+    return (room_debit[r] >= cap_eff()) ? 0 : longint'(cap_eff() - room_debit[r]) * unit;
+  endfunction
+
   // Model: advance by the events of the current cycle, whose inputs are set
   task automatic model_cycle();
     bit refr[NR];
     bit pay[NR];
+    for (int rr = 0; rr < NR; rr++) room_debit[rr] = debit[rr];
     for (int rr = 0; rr < NR; rr++) begin
       refr[rr] = refreshing(rr);
       pay[rr]  = 1'b0;
@@ -318,6 +331,23 @@ module tb_sl_ref;
                ref_soon, rfm_pend, debit[0], debit[1], round_done[0][3], round_done[0][2],
                round_done[0][1], round_done[0][0], round_done[1][3], round_done[1][2],
                round_done[1][1], round_done[1][0]);
+
+    // Start-check figures against the model
+    cfg_age++;
+    if (cfg_age > 3) begin
+      for (int rr = 0; rr < NR; rr++) begin
+        n_room_checks++;
+        check(ref_room[rr*`SL_REF_ROOM_W+:`SL_REF_ROOM_W] == room_model(rr), $sformatf(
+              "rank %0d room %0d, model %0d", rr, ref_room[rr*`SL_REF_ROOM_W+:`SL_REF_ROOM_W],
+              room_model(rr)));
+      end
+    end
+    begin
+      int left = (frame_edge_at != NEVER && now > frame_edge_at && now <= window_end) ?
+          window_end - now + 1 : 0;
+      n_window_checks++;
+      check(win_left == left, $sformatf("window cycles left %0d, model %0d", win_left, left));
+    end
 
     // Outputs against the model
     for (int rr = 0; rr < NR; rr++) begin
@@ -548,6 +578,37 @@ module tb_sl_ref;
     run(120 * 10);
     take_pct = 0;
     run(120 * 10);
+  endtask
+
+  // A held rank gets no request while its debit goes on. Each hold is as long
+  // as the room allows, as the repair unit's start check makes it.
+  int n_holds = 0, n_held_cycles = 0;
+
+  task automatic test_hold();
+    take_pct = 30;
+    set_phase(200, 40, 700, 6, 2, $urandom_range(0, 1), 1'b1);
+    run(2000);
+    repeat (12) begin
+      int r = $urandom_range(0, NR - 1);
+      longint room = ref_room[r*`SL_REF_ROOM_W+:`SL_REF_ROOM_W];
+      int len = int'(room / 2);
+      if ($urandom_range(0, 2) == 0) frame_pulse($urandom_range(1, 4));
+      if (len < 20) begin
+        run(300);
+        continue;
+      end
+      ref_hold[r] = 1'b1;
+      n_holds++;
+      run(1);
+      for (int i = 0; i < len; i++) begin
+        check(!(ref_valid && ref_rank == r), $sformatf("request of held rank %0d", r));
+        n_held_cycles++;
+        run(1);
+      end
+      ref_hold[r] = 1'b0;
+      run($urandom_range(200, 1500));
+    end
+    check(n_holds > 4, $sformatf("only %0d holds", n_holds));
   endtask
 
   task automatic test_window();
@@ -860,11 +921,15 @@ module tb_sl_ref;
       "rfm": test_rfm();
       "reset": test_reset();
       "overload": test_overload();
+      "hold": test_hold();
       default: test_random();
     endcase
 
     $display("refab=%0d (in window %0d) refsb=%0d sre=%0d srx=%0d forced=%0d withdrawn=%0d resets=%0d",
              n_refab, n_window_ab, n_refsb, n_sre, n_srx, n_forced, n_withdraw, n_resets);
+    $display("room checks %0d, window checks %0d, holds %0d over %0d cycles", n_room_checks,
+             n_window_checks, n_holds, n_held_cycles);
+    check(n_room_checks > 0 && n_window_checks > 0, "start-check figures never compared");
     if (test_name == "fit")
       $display("fit probes: %0d issued with no cycle to spare, %0d let go one cycle late",
                n_probe_zero, n_probe_late);

@@ -239,6 +239,7 @@ module tb_sl_sched;
           end
         end
         `SL_CMD_SRE: check(legal_ref_rank(r, t), "SRE illegal");
+        `SL_CMD_MRW: check(legal_ref_rank(r, t), "MRW with the rank not idle");
         `SL_CMD_SRX:
         for (int x = r * 32; x < r * 32 + 32; x++) act_t[x] = max2(act_t[x], t + T_RFC1);
         default: fail($sformatf("unexpected row command %0d", m_row_cmd));
@@ -396,6 +397,8 @@ module tb_sl_sched;
   logic [`SL_LINE_W-1:0] ref_mem[logic [`SL_FOLD_W-1:0]];
   bit ref_bad[logic [`SL_FOLD_W-1:0]];
   logic [`SL_LINE_W-1:0] exp_data[7][64];
+  logic [`SL_FOLD_W-1:0] exp_fold[7][64];
+  bit ppr_old_read[7][64];
   bit exp_bad[7][64];
   bit slot_busy[7][64];
   int unsigned n_reads = 0, n_writes = 0, n_returned = 0, n_scrub = 0, n_scrub_done = 0;
@@ -438,6 +441,7 @@ module tb_sl_sched;
       if (port == `SL_REQ_SCRUB) n_scrub++;
       else begin
         slot_busy[port][slot] = 1;
+        exp_fold[port][slot]  = f;
         exp_data[port][slot]  = ref_read(f);
         exp_bad[port][slot]   = line_bad(f);
       end
@@ -464,6 +468,7 @@ module tb_sl_sched;
         check(m_rtn_data == exp_data[p][s], $sformatf("port %0d slot %0d: data mismatch", p, s));
       end
       slot_busy[p][s] = 0;
+      ppr_old_read[p][s] = 0;
       n_returned++;
     end
     for (int l = 0; l < 2; l++) begin
@@ -580,6 +585,83 @@ module tb_sl_sched;
       n++;
     end
     check(idle, $sformatf("scheduler not idle after %0d cycles", n));
+  endtask
+
+  // ------------------------------------------------------------------
+  // Copy engine stand-in. A copy read takes a read entry and reserves a
+  // write entry; its copy write lands on the destination with the data the
+  // source had when the read was admitted, or as poison.
+  // ------------------------------------------------------------------
+  bit copy_busy[`SL_REP_WIN];
+  logic [`SL_FOLD_W-1:0] copy_src[`SL_REP_WIN], copy_dst[`SL_REP_WIN];
+  logic [`SL_LINE_W-1:0] copy_exp[`SL_REP_WIN];
+  bit copy_exp_bad[`SL_REP_WIN];
+  int unsigned n_copy = 0, n_copy_done = 0, n_copy_src_rd = 0;
+  longint copy_done_at[`SL_REP_WIN];
+
+  task automatic copy_insert(int w, logic [`SL_FOLD_W-1:0] src, logic [`SL_FOLD_W-1:0] dst);
+    @(posedge clk);
+    while (wq_occ >= 32 || rq_occ >= 64 || copy_busy[w]) begin
+      idle_insert();
+      @(posedge clk);
+    end
+    s_copy_dst_bank[w*`SL_BANK_W+:`SL_BANK_W] <= dst[`SL_FOLD_W-1-:`SL_BANK_W];
+    s_copy_dst_row[w*`SL_ROW_W+:`SL_ROW_W]    <= dst[`SL_FOLD_ROW];
+    s_copy_dst_col[w*`SL_COL_W+:`SL_COL_W]    <= dst[`SL_FOLD_COL];
+    s_ins_valid                               <= 1;
+    s_ins_write                               <= 0;
+    s_ins_port                                <= `SL_REQ_COPY;
+    s_ins_stream                              <= 0;
+    s_ins_bank                                <= src[`SL_FOLD_W-1-:`SL_BANK_W];
+    s_ins_row                                 <= src[`SL_FOLD_ROW];
+    s_ins_col                                 <= src[`SL_FOLD_COL];
+    s_ins_slot                                <= w;
+    copy_busy[w]    = 1;
+    copy_src[w]     = src;
+    copy_dst[w]     = dst;
+    copy_exp[w]     = ref_read(src);
+    copy_exp_bad[w] = line_bad(src);
+    copy_done_at[w] = -1;
+    rq_occ++;
+    rq_occ_port[`SL_REQ_COPY]++;
+    wq_occ++;
+    wq_occ_port[`SL_REQ_COPY]++;
+    n_copy++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && m_copy_done) begin
+      automatic int w = m_copy_done_slot;
+      check(copy_busy[w], $sformatf("copy write of idle window entry %0d", w));
+      ref_mem[copy_dst[w]] = copy_exp[w];
+      ref_bad[copy_dst[w]] = copy_exp_bad[w];
+      copy_busy[w] = 0;
+      copy_done_at[w] = cycle;
+      n_copy_done++;
+    end
+    if (rst_n && m_col_valid && m_col_cmd == `SL_CMD_RD && !m_col_tag[`SL_TAG_RMW]) begin
+      for (int w = 0; w < `SL_REP_WIN; w++)
+        if (copy_busy[w] && m_col_fold == copy_src[w]) n_copy_src_rd++;
+    end
+  end
+
+  task automatic copy_wait_all(int limit = 20000);
+    int n = 0;
+    while (n < limit && (copy_busy[0] || copy_busy[1] || copy_busy[2] || copy_busy[3])) begin
+      step();
+      n++;
+    end
+    check(n < limit, "copy writes not placed");
+  endtask
+
+  // Destination line of a test copy: bank 63, row 0x3F000 and up
+  function automatic logic [`SL_FOLD_W-1:0] dst_of(int n);
+    return line_of(63 - (n % 4), 18'h3F000 + n / 128, n % 128);
+  endfunction
+
+  // Reads of every destination, checked against the reference
+  task automatic read_back(int n, int first = 0);
+    for (int i = first; i < first + n; i++) insert(0, i % 4, dst_of(i), 0, 0);
   endtask
 
   // ------------------------------------------------------------------
@@ -2018,6 +2100,202 @@ module tb_sl_sched;
   // ------------------------------------------------------------------
   // Main
   // ------------------------------------------------------------------
+  // Copy reads to lines no write touches: every copy write is placed at the
+  // decode, and reads of the destinations return the source data
+  task automatic t_copy_dec();
+    for (int i = 0; i < 24; i++) copy_insert(i % 4, line_of(i % 8, 5, i), dst_of(i));
+    copy_wait_all();
+    check(n_copy_src_rd == 24, $sformatf("%0d source RDs for 24 copies", n_copy_src_rd));
+    read_back(24);
+    drain_all();
+    check(n_copy_done == n_copy, "copy writes placed");
+  endtask
+
+  // A write queued to the source line supplies the copy read's data by a
+  // forward, full or partial, and the copy write is placed there
+  task automatic t_copy_fwd(bit partial);
+    logic [`SL_FOLD_W-1:0] f;
+    // Writes stay queued below the high watermark while reads are pending
+    cfg_sched0 = 32'h0004_0818;
+    for (int i = 0; i < 8; i++) insert(0, i % 4, line_of(40 + i, 9, i), 0, 0);
+    for (int i = 0; i < 4; i++) begin
+      f = line_of(8 + i, 6, 10 + i);
+      insert(1, 4, f, partial ? LOW8 : FULL, rand_line());
+      copy_insert(i, f, dst_of(i));
+    end
+    copy_wait_all();
+    check(n_copy_src_rd == 0, "copy read of a queued write's line went to the DRAM");
+    read_back(4);
+    drain_all();
+    check(n_copy_done == 4, "copy writes placed");
+  endtask
+
+  // Twenty-eight host writes and four reserved copy writes fill the write
+  // queue; a scrub write-back meanwhile is dropped rather than take a
+  // reserved entry
+  int max_wq_occ = 0;
+
+  always @(posedge clk) if (wq_occ > max_wq_occ) max_wq_occ = wq_occ;
+
+  task automatic t_copy_full();
+    cfg_sched0 = 32'h0004_2020;
+    ce_scrub_line = line_of(30, 2, 2);
+    lat_min = 30;
+    for (int i = 0; i < 4; i++) copy_insert(i, line_of(24 + i, 3, i), dst_of(i));
+    insert(0, `SL_REQ_SCRUB, ce_scrub_line, 0, 0);
+    for (int i = 0; i < 28; i++) begin
+      insert(0, i % 4, line_of(32 + i, 9 + i % 3, i), 0, 0);
+      insert(1, 4, line_of(16 + i % 8, 7, i), FULL, rand_line());
+    end
+    copy_wait_all();
+    read_back(4);
+    drain_all();
+    check(n_copy_done == 4, "copy writes placed");
+    check(max_wq_occ == 32, $sformatf("write queue with its reserved entries reached %0d of 32",
+                                      max_wq_occ));
+  endtask
+
+  // An uncorrectable copy read is retried once; if the retry fails too, the
+  // destination is written as poison and reads of it answer SLVERR
+  task automatic t_copy_poison();
+    logic [`SL_FOLD_W-1:0] bad = line_of(11, 4, 4);
+    logic [`SL_FOLD_W-1:0] once = line_of(12, 4, 4);
+    ue_always_line = bad;
+    ue_once_line = once;
+    copy_insert(0, bad, dst_of(0));
+    copy_insert(1, once, dst_of(1));
+    copy_wait_all();
+    check(n_bad == 3, $sformatf("%0d bad decodes, 3 expected", n_bad));
+    check(n_copy_src_rd == 4, "each copy read and its retry reach the DRAM");
+    read_back(2);
+    drain_all();
+    check(dram_poison.exists(dst_of(0)) && dram_poison[dst_of(0)], "destination not poisoned");
+    check(!dram_poison[dst_of(1)], "retried copy written as poison");
+    check(n_slverr == 1, $sformatf("%0d SLVERR, 1 expected", n_slverr));
+  endtask
+
+  // Copy reads among random traffic with partial writes and forwards to their
+  // sources, so forwards meet decodes
+  int unsigned n_copy_delayed = 0;
+
+  always @(posedge clk) if (rst_n && dut.cfwd_valid_reg) n_copy_delayed++;
+
+  task automatic t_copy_random(int n);
+    int cur_row[64];
+    int copies = 0;
+    for (int b = 0; b < 64; b++) cur_row[b] = $urandom_range(0, 7);
+    for (int i = 0; i < n; i++) begin
+      int bank = $urandom_range(0, 31);
+      int port;
+      bit wr;
+      logic [`SL_MASK_W-1:0] mask = FULL;
+      logic [`SL_FOLD_W-1:0] f;
+      if ($urandom_range(0, 99) < 30) cur_row[bank] = $urandom_range(0, 7);
+      f = line_of(bank, cur_row[bank], $urandom_range(0, 15));
+      if ($urandom_range(0, 7) == 0) begin
+        copy_insert(copies % 4, f, dst_of(copies));
+        copies++;
+        continue;
+      end
+      wr   = $urandom_range(0, 99) < 40;
+      port = wr ? 4 + $urandom_range(0, 1) : $urandom_range(0, 5);
+      if (wr && $urandom_range(0, 2) == 0) mask = {$urandom(), $urandom()};
+      if (mask == 0) mask = LOW8;
+      insert(wr, port, f, mask, rand_line(), port < 4);
+      if ($urandom_range(0, 3) == 0) step();
+    end
+    copy_wait_all();
+    read_back(copies);
+    drain_all(50000);
+    check(n_copy_done == copies, "copy writes placed");
+    $display("copies %0d, delayed copy writes %0d", n_copy_done, n_copy_delayed);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Repair sequence: the driver stands in for the sequencer. Traffic runs on
+  // both ranks; rank 0 is held, drained, quiet, gets an MRW, an ACT and a PRE
+  // and is released.
+  // ------------------------------------------------------------------
+  bit ppr_seen_quiet = 0;
+  int unsigned n_rank1_quiet = 0, n_steps_done = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && m_ppr_quiet) begin
+      ppr_seen_quiet = 1;
+      if (m_row_valid && m_row_rank == 1) n_rank1_quiet++;
+      if (m_col_valid && m_col_rank == 1) n_rank1_quiet++;
+      check(!(m_col_valid && m_col_rank == 0), "column command to the quiet rank");
+      check(!(m_row_valid && m_row_rank == 0) || m_ppr_cmd_done,
+            "row command to the quiet rank outside the sequence");
+      for (int p = 0; p < 6; p++)
+        for (int q = 0; q < 64; q++)
+          check(!(ppr_old_read[p][q] && slot_busy[p][q]),
+                "read queued to the held rank before the hold still waiting when quiet");
+    end
+  end
+
+  task automatic ppr_step(logic [`SL_DFI_CMD_W-1:0] cmd, int bg, int ba, int row, int payload,
+                          int wait_after);
+    int n = 0;
+    s_ppr_cmd_valid <= 1;
+    s_ppr_cmd       <= cmd;
+    s_ppr_bg        <= bg;
+    s_ppr_ba        <= ba;
+    s_ppr_row       <= row;
+    s_ppr_payload   <= payload;
+    do begin
+      @(posedge clk);
+      n++;
+    end while (!m_ppr_cmd_done && n < 2000);
+    check(m_ppr_cmd_done, "step command not taken");
+    check(m_row_valid && m_row_cmd == cmd && m_row_rank == 0, "step command on the row output");
+    if (cmd != `SL_CMD_MRW) begin
+      check(m_row_bg == bg && m_row_ba == ba, "step bank");
+    end
+    if (cmd == `SL_CMD_ACT) check(m_row_row == row, "step row");
+    check(m_row_payload == ((cmd == `SL_CMD_MRW) ? payload : 0), "step payload");
+    n_steps_done++;
+    s_ppr_cmd_valid <= 0;
+    repeat (wait_after) @(posedge clk);
+  endtask
+
+  task automatic ppr_driver();
+    int n = 0;
+    repeat (400) @(posedge clk);
+    for (int p = 0; p < 6; p++)
+      for (int q = 0; q < 64; q++)
+        ppr_old_read[p][q] = slot_busy[p][q] && exp_fold[p][q][`SL_FOLD_RANK] == 0;
+    s_ppr_rank <= 0;
+    s_ppr_hold <= 1;
+    do begin
+      @(posedge clk);
+      n++;
+    end while (!m_ppr_quiet && n < 20000);
+    check(m_ppr_quiet, "rank not quiet");
+    ppr_step(`SL_CMD_MRW, 0, 0, 0, 16'hA5C3, 8);
+    ppr_step(`SL_CMD_ACT, 2, 1, 18'h155, 0, 30);
+    ppr_step(`SL_CMD_PRE, 2, 1, 0, 0, 6);
+    ppr_step(`SL_CMD_MRW, 0, 0, 0, 16'h0001, 4);
+    repeat (20) @(posedge clk);
+    check(m_ppr_quiet, "quiet dropped before the hold");
+    s_ppr_hold <= 0;
+    @(posedge clk);
+    @(posedge clk);
+    check(!m_ppr_quiet, "quiet after the hold");
+  endtask
+
+  task automatic t_ppr();
+    fork
+      t_random(2500, 30, 40, 0);
+      ppr_driver();
+      maint_driver(12);
+    join
+    check(ppr_seen_quiet && n_steps_done == 4, "sequence not run");
+    check(n_rank1_quiet > 0, "the other rank stopped during the sequence");
+    check(n_maint_done == n_maint_req, "maintenance requests not completed");
+    $display("commands to rank 1 while rank 0 was quiet: %0d", n_rank1_quiet);
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
     bank_reset();
@@ -2065,6 +2343,13 @@ module tb_sl_sched;
       "urgent_merge":    t_urgent_merge();
       "urgent_vr":       t_urgent_vr();
       "urgent_starve":   t_urgent_starve();
+      "copy_dec":        t_copy_dec();
+      "copy_fwd_full":   t_copy_fwd(0);
+      "copy_fwd_part":   t_copy_fwd(1);
+      "copy_full":       t_copy_full();
+      "copy_poison":     t_copy_poison();
+      "copy_random":     t_copy_random(3000);
+      "ppr":             t_ppr();
       default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
