@@ -7,8 +7,8 @@
 // postponable REFsb (or REFab with SB_MODE 0) while the debit is positive.
 // A request keeps its fields while it is valid, and a change of mind always
 // passes through one cycle with valid low, so a done always belongs to the
-// fields on the port. A rank held for a repair sequence gets no request at all
-// while its timer and debit go on, and we export each rank's room below its
+// fields on the port. A rank held for a repair sequence gets no request but an
+// SRX while its timer and debit go on, and we export each rank's room below its
 // cap and the cycles left in the frame window for the sequence's start check.
 
 `include "sl_defs.vh"
@@ -258,8 +258,10 @@ module sl_ref (
         want_force[r] = 1'b0;
       end
 
-      // A held rank asks for nothing, self-refresh included
-      if (ref_hold[r]) begin
+      // A held rank asks for nothing but the exit from self-refresh. The
+      // repair sequence cannot start on a rank in self-refresh, so holding
+      // the SRX back as well would keep both waiting for good.
+      if (ref_hold[r] && (want_cmd[r] != `SL_CMD_SRX)) begin
         want_valid[r] = 1'b0;
         want_force[r] = 1'b0;
       end
@@ -277,7 +279,7 @@ module sl_ref (
   wire       cur_match = want_valid[cur_rank] & (want_cmd[cur_rank] == req_cmd_reg) &
                          (want_ab[cur_rank] == req_ab_reg) & (want_ba[cur_rank] == req_ba_reg);
   wire forced_ab_late = (req_cmd_reg == `SL_CMD_REF) & req_ab_reg & sb_mode & ~fit;
-  wire       keep = ~ref_hold[cur_rank] &
+  wire       keep = (~ref_hold[cur_rank] | (req_cmd_reg == `SL_CMD_SRX)) &
                     (req_force_reg ? ~forced_ab_late : (cur_match & (want_force[cur_rank] | ~other_forced)));
   wire prefer = ~last_rank_reg;
   wire any_forced = |(want_valid & want_force);

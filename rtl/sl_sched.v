@@ -942,8 +942,9 @@ module sl_sched (
   // otherwise issue after the sequence and read a row whose contents the
   // repair left undefined. Then the rank is blocked like a maintenance area,
   // its open banks are closed, maintenance already running on it finishes,
-  // and the rank is quiet until the hold drops. The step commands take the
-  // maintenance port of the pick ahead of the maintenance unit.
+  // and the rank is quiet until the hold drops. A rank in self-refresh gets
+  // quiet only after its SRX, which the hold lets through. The step commands
+  // take the maintenance port of the pick ahead of the maintenance unit.
   localparam [2:0] PS_IDLE = 3'd0;
   localparam [2:0] PS_SNAP = 3'd1;
   localparam [2:0] PS_DRAIN = 3'd2;
@@ -1014,11 +1015,13 @@ module sl_sched (
   always @* begin
     ppr_state_next = ppr_state_reg;
     case (ppr_state_reg)
-      PS_IDLE:  if (s_ppr_hold) ppr_state_next = PS_SNAP;
-      PS_SNAP:  ppr_state_next = PS_DRAIN;
+      PS_IDLE: if (s_ppr_hold) ppr_state_next = PS_SNAP;
+      PS_SNAP: ppr_state_next = PS_DRAIN;
       PS_DRAIN: if (~|ppr_rq_wait_reg && ~|ppr_wq_wait_reg) ppr_state_next = PS_CLOSE;
-      PS_CLOSE: if (~|ppr_open && !maint_busy && !ppr_sel_reg) ppr_state_next = PS_QUIET;
-      default:  ;
+      PS_CLOSE:
+      if (~|ppr_open && !maint_busy && !ppr_sel_reg && ~|(maint_block & ppr_rank_banks))
+        ppr_state_next = PS_QUIET;
+      default: ;
     endcase
     if (!s_ppr_hold) ppr_state_next = PS_IDLE;
   end
@@ -1056,7 +1059,8 @@ module sl_sched (
 
   // Maintenance of the held rank waits while it is closed and quiet
   wire ppr_gate = (ppr_state_reg == PS_CLOSE) | (ppr_state_reg == PS_QUIET);
-  wire ref_offer = s_ref_valid & ~(ppr_gate & (s_ref_rank == ppr_rank_reg));
+  wire ref_offer = s_ref_valid &
+                   ~(ppr_gate & (s_ref_rank == ppr_rank_reg) & (s_ref_cmd != `SL_CMD_SRX));
   wire rfm_offer = s_rfm_valid & ~(ppr_gate & (s_rfm_rank == ppr_rank_reg));
   wire vr_offer_rank = vr_offer & ~(ppr_gate & (s_vr_bank[`SL_BANK_RANK] == ppr_rank_reg));
 

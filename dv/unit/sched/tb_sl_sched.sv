@@ -2296,6 +2296,34 @@ module tb_sl_sched;
     $display("commands to rank 1 while rank 0 was quiet: %0d", n_rank1_quiet);
   endtask
 
+  // A hold of a rank in self-refresh waits for its SRX, which the hold lets
+  // through, and the rank gets quiet only after it
+  task automatic t_ppr_sr();
+    int n;
+    sr_watch = 1;
+    sr_ref(`SL_CMD_SRE, 0, n);
+    check(n < 2000, "SRE of rank 0 not issued");
+    s_ppr_rank <= 0;
+    s_ppr_hold <= 1;
+    wait_cycles(300);
+    check(!m_ppr_quiet, "rank in self-refresh called quiet");
+    sr_ref(`SL_CMD_SRX, 0, n);
+    check(n < 200, "SRX of the held rank not issued");
+    n = 0;
+    while (!m_ppr_quiet && n < 2000) begin
+      step();
+      n++;
+    end
+    check(m_ppr_quiet, "rank not quiet after its SRX");
+    ppr_step(`SL_CMD_MRW, 0, 0, 0, 16'h1234, 4);
+    s_ppr_hold <= 0;
+    wait_cycles(4);
+    for (int i = 0; i < 8; i++) insert(0, i % 4, line_of(i, 3, i), 0, 0);
+    drain_all();
+    sr_watch = 0;
+    check(sr_bad == 0, $sformatf("%0d commands to a rank in self-refresh", sr_bad));
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
     bank_reset();
@@ -2350,6 +2378,7 @@ module tb_sl_sched;
       "copy_poison":     t_copy_poison();
       "copy_random":     t_copy_random(3000);
       "ppr":             t_ppr();
+      "ppr_sr":          t_ppr_sr();
       default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
