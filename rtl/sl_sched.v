@@ -600,13 +600,15 @@ module sl_sched (
   // A copy read's line is known at its final decode or when its forward
   // leaves the write-data buffer, and its copy write then takes the entry
   // reserved at the grant. The forwarded line goes into the old-line RAM like
-  // a decoded one, so when a decode needs that RAM in the same cycle (an RMW
-  // or another copy) the forwarded line waits one cycle in a register.
-  // Decodes are never in consecutive cycles, so the next cycle is free.
+  // a decoded one, so in a cycle with a decode the forwarded line waits one
+  // cycle in a register. Decodes are never in consecutive cycles, so the next
+  // cycle is free. Waiting for any decode rather than only for one that needs
+  // the RAM keeps the requester lookup of the decode tag off the select of
+  // the copy write's line, which feeds the write queue's line compare.
   wire fwd_copy = fwd_valid & (rq_fwd_done_port == `SL_REQ_COPY);
   wire copy_dec = dec_copy & rq_dec_final;
-  wire copy_fwd_wait = fwd_copy & (copy_dec | dec_rmw);
-  wire copy_fwd_now = fwd_copy & ~copy_dec & ~dec_rmw;
+  wire copy_fwd_wait = fwd_copy & s_dec_valid;
+  wire copy_fwd_now = fwd_copy & ~s_dec_valid;
 
   reg cfwd_valid_reg;
   reg [`SL_REP_WIN_W-1:0] cfwd_slot_reg;
@@ -627,11 +629,11 @@ module sl_sched (
   end
 
   assign cp_ins = copy_dec | copy_fwd_now | cfwd_valid_reg;
-  wire [`SL_REP_WIN_W-1:0] cp_slot = copy_dec ? rq_dec_slot[`SL_REP_WIN_W-1:0] :
+  wire [`SL_REP_WIN_W-1:0] cp_slot = s_dec_valid ? rq_dec_slot[`SL_REP_WIN_W-1:0] :
                                      (cfwd_valid_reg ? cfwd_slot_reg :
                                       rq_fwd_done_slot[`SL_REP_WIN_W-1:0]);
-  wire cp_poison = copy_dec ? dec_lost : (cfwd_valid_reg ? cfwd_poison_reg : fwd_poison);
-  wire [`SL_LINE_W-1:0] cp_data = copy_dec ? s_dec_data :
+  wire cp_poison = s_dec_valid ? dec_lost : (cfwd_valid_reg ? cfwd_poison_reg : fwd_poison);
+  wire [`SL_LINE_W-1:0] cp_data = s_dec_valid ? s_dec_data :
                                   (cfwd_valid_reg ? cfwd_data_reg : fwd_data);
   wire [`SL_BANK_W-1:0] cp_bank = s_copy_dst_bank[cp_slot*`SL_BANK_W+:`SL_BANK_W];
   wire [`SL_ROW_W-1:0] cp_row = s_copy_dst_row[cp_slot*`SL_ROW_W+:`SL_ROW_W];

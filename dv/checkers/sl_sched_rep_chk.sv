@@ -20,8 +20,7 @@ module sl_sched_rep_chk (
     input logic [        `SL_ROW_W-1:0] cp_row,
     input logic [        `SL_COL_W-1:0] cp_col,
     input logic                         cfwd_valid,
-    input logic                         copy_dec,
-    input logic                         dec_rmw,
+    input logic                         dec_valid,
     input logic [     `SL_RQ_DEPTH-1:0] rq_live,
     input logic [     `SL_RQ_DEPTH-1:0] rq_valid,
     input logic                         idle,
@@ -93,8 +92,13 @@ module sl_sched_rep_chk (
   else $error("sl_sched: insert to the line of a copy write in its cycle");
 
   // A delayed forwarded line meets no decode, since decodes are two cycles apart
+  a_dec_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |=> !dec_valid)
+  else $error("sl_sched: decoded lines in consecutive cycles");
+
+  // A delayed forwarded line meets no decode, since decodes are two cycles apart
   a_copy_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) cfwd_valid |-> !copy_dec && !dec_rmw)
+  assert property (@(posedge clk) disable iff (!rst_n) cfwd_valid |-> !dec_valid)
   else $error("sl_sched: delayed copy write meets a decode");
 
   // The drain before a quiesce follows the read queue exactly
