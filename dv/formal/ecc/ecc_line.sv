@@ -270,11 +270,15 @@ module sl_ecc_fv (
   end
 
   wire syndromes_loaded = dut.u_dec.syn_s1_reg == loaded_s1 && dut.u_dec.syn_s2_reg == loaded_s2;
+  // A failed device or a wrong virtual symbol never gives the syndromes of
+  // the poison pattern
   wire located = dut.u_dec.loc_nonzero == half_mask &&
-      (dut.u_dec.loc_found & half_mask) == half_mask && loc_pos_used == half_pos;
+      (dut.u_dec.loc_found & half_mask) == half_mask && loc_pos_used == half_pos &&
+      dut.u_dec.loc_poison == 4'd0;
   wire slots_located = dut.u_dec.slot_nonzero_reg == expect_mask &&
       (dut.u_dec.slot_found_reg & expect_mask) == expect_mask &&
-      slot_pos_used == expect_slot_pos && dut.u_dec.slot_s1_reg == expect_s1;
+      slot_pos_used == expect_slot_pos && dut.u_dec.slot_s1_reg == expect_s1 &&
+      dut.u_dec.slot_poison_reg == 8'd0;
   wire decided = (dut.u_dec.corrected ^ dut.u_dec.slot_data_reg) == data_err &&
       dut.u_dec.result == expect_result && dut.u_dec.report_pos == expect_pos;
 
