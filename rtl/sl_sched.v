@@ -635,19 +635,27 @@ module sl_sched (
   wire cp_poison = s_dec_valid ? dec_lost : (cfwd_valid_reg ? cfwd_poison_reg : fwd_poison);
   wire [`SL_LINE_W-1:0] cp_data = s_dec_valid ? s_dec_data :
                                   (cfwd_valid_reg ? cfwd_data_reg : fwd_data);
-  wire [`SL_BANK_W-1:0] cp_bank = s_copy_dst_bank[cp_slot*`SL_BANK_W+:`SL_BANK_W];
-  wire [`SL_ROW_W-1:0] cp_row = s_copy_dst_row[cp_slot*`SL_ROW_W+:`SL_ROW_W];
-  wire [`SL_COL_W-1:0] cp_col = s_copy_dst_col[cp_slot*`SL_COL_W+:`SL_COL_W];
-  wire [1:0] cp_state = bank_look(
-      cp_bank,
-      cp_row,
-      last_act_reg,
-      last_pre_reg,
-      last_bank_reg,
-      last_row_reg,
-      open_valid_reg,
-      open_row_reg
-  );
+
+  // Bank state of every window entry's destination, selected late by the slot
+  reg [2*`SL_REP_WIN-1:0] dst_state;
+  integer d;
+
+  always @* begin
+    for (d = 0; d < `SL_REP_WIN; d = d + 1) begin
+      dst_state[2*d+:2] = bank_look(
+        s_copy_dst_bank[d*`SL_BANK_W+:`SL_BANK_W],
+        s_copy_dst_row[d*`SL_ROW_W+:`SL_ROW_W],
+        last_act_reg,
+        last_pre_reg,
+        last_bank_reg,
+        last_row_reg,
+        open_valid_reg,
+        open_row_reg
+      );
+    end
+  end
+
+  wire [1:0] cp_state = dst_state[2*cp_slot+:2];
 
   // Reserved entries, from each copy read's insert to its copy write
   wire ins_copy = ins_read & (s_ins_port == `SL_REQ_COPY);
@@ -807,10 +815,12 @@ module sl_sched (
       .free_idx        (wq_free_idx),
       .count           (wq_count),
       .empty           (wq_empty),
+      .cp_armed        (resv_reg != {(`SL_REP_WIN_W + 1) {1'b0}}),
       .cp_valid        (cp_ins),
-      .cp_bank         (cp_bank),
-      .cp_row          (cp_row),
-      .cp_col          (cp_col),
+      .cp_dst_bank     (s_copy_dst_bank),
+      .cp_dst_row      (s_copy_dst_row),
+      .cp_dst_col      (s_copy_dst_col),
+      .cp_slot         (cp_slot),
       .cp_poison       (cp_poison),
       .cp_hold         (cp_hold),
       .cp_open         (cp_state[1]),

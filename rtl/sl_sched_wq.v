@@ -46,16 +46,18 @@ module sl_sched_wq (
     output wire                    empty,
 
     // Copy write, a full line of the copy engine
-    input  wire                    cp_valid,
-    input  wire [  `SL_BANK_W-1:0] cp_bank,
-    input  wire [   `SL_ROW_W-1:0] cp_row,
-    input  wire [   `SL_COL_W-1:0] cp_col,
-    input  wire                    cp_poison,
-    input  wire [`SL_RQ_DEPTH-1:0] cp_hold,
-    input  wire                    cp_open,
-    input  wire                    cp_hit,
-    output wire [`SL_WQ_IDX_W-1:0] cp_idx,
-    output wire                    cp_room,
+    input  wire                              cp_armed,
+    input  wire                              cp_valid,
+    input  wire [`SL_REP_WIN*`SL_BANK_W-1:0] cp_dst_bank,
+    input  wire [ `SL_REP_WIN*`SL_ROW_W-1:0] cp_dst_row,
+    input  wire [ `SL_REP_WIN*`SL_COL_W-1:0] cp_dst_col,
+    input  wire [         `SL_REP_WIN_W-1:0] cp_slot,
+    input  wire                              cp_poison,
+    input  wire [          `SL_RQ_DEPTH-1:0] cp_hold,
+    input  wire                              cp_open,
+    input  wire                              cp_hit,
+    output wire [          `SL_WQ_IDX_W-1:0] cp_idx,
+    output wire                              cp_room,
 
     // Issued commands
     input wire                    wr_issue,
@@ -181,6 +183,9 @@ module sl_sched_wq (
   wire                         coal_fill;
   wire                         report;
   wire    [    `SL_MASK_W-1:0] src_mask;
+  wire    [    `SL_BANK_W-1:0] cp_bank = cp_dst_bank[cp_slot*`SL_BANK_W+:`SL_BANK_W];
+  wire    [     `SL_ROW_W-1:0] cp_row = cp_dst_row[cp_slot*`SL_ROW_W+:`SL_ROW_W];
+  wire    [     `SL_COL_W-1:0] cp_col = cp_dst_col[cp_slot*`SL_COL_W+:`SL_COL_W];
 
   wire    [             N-1:0] free_hot;
   wire    [             N-1:0] report_hot;
@@ -193,6 +198,7 @@ module sl_sched_wq (
 
   integer                      k;
   genvar i;
+  genvar w;
 
   // Line compare and selections
   assign ins_line = {ins_bank, ins_row, ins_col};
@@ -206,6 +212,7 @@ module sl_sched_wq (
   wire [           N-1:0] cp_free_rev_hot;
   wire [           N-1:0] cp_hot;
   wire [           N-1:0] cp_new;
+  wire [           N-1:0] cp_take;
   wire [`SL_WQ_IDX_W-1:0] cp_free_rev_idx;
   wire [`SL_WQ_IDX_W-1:0] cp_src;
   wire                    cp_free_any;
@@ -279,6 +286,7 @@ module sl_sched_wq (
   assign cp_idx  = ~cp_free_rev_idx;
   assign cp_room = cp_free_any;
   assign cp_new  = cp_valid ? cp_hot : {N{1'b0}};
+  assign cp_take = cp_armed ? cp_hot : {N{1'b0}};
 
   wire unused_open_hot = &{1'b0, open_hot, cp_open_hot};
 
@@ -373,7 +381,17 @@ module sl_sched_wq (
       assign open_hit[i] = tail_hit[i] & pending_reg[i];
       assign fwd_zero[i] = fwd_count == {`SL_RQ_CNT_W{1'b0}};
       assign wb_tail_hit[i] = valid_reg[i] & ~release_reg[i] & ({bank, row, col} == wb_line);
-      assign cp_line_hit[i] = valid_reg[i] & ~release_reg[i] & ({bank, row, col} == {cp_bank, cp_row, cp_col});
+      // Every window entry's destination is compared, and the slot, which
+      // comes late from the decode tag, only selects
+      wire [`SL_REP_WIN-1:0] dst_hit;
+      for (w = 0; w < `SL_REP_WIN; w = w + 1) begin : g_dst
+        assign dst_hit[w] = {bank, row, col} == {
+          cp_dst_bank[w*`SL_BANK_W+:`SL_BANK_W],
+          cp_dst_row[w*`SL_ROW_W+:`SL_ROW_W],
+          cp_dst_col[w*`SL_COL_W+:`SL_COL_W]
+        };
+      end
+      assign cp_line_hit[i] = valid_reg[i] & ~release_reg[i] & dst_hit[cp_slot];
       assign cp_open_hit[i] = cp_line_hit[i] & tail_reg[i] & pending_reg[i];
 
       assign issuable[i]  = valid_reg[i] & pending_reg[i] & merged_reg[i] & ~rmw_busy_reg[i] &
@@ -412,11 +430,15 @@ module sl_sched_wq (
           open_reg[i]                                 <= 1'b0;
           agg_block_reg[i]                            <= 1'b0;
           older_reg[i*N+:N]                           <= {N{1'b0}};
-        end else if (cp_new[i]) begin
-          // A copy write is a full line whose data sits in the old-line RAM
-          // under an empty mask, like a scrub write-back. It is younger than
-          // every other entry but the arbiter's insert of the same cycle.
-          valid_reg[i] <= 1'b1;
+        end else if (cp_take[i]) begin
+          // While a copy write is due, the highest free entry takes its fields
+          // in every cycle and only its valid bit waits for the copy write,
+          // which keeps the decode's late lookups off the field selects. That
+          // entry is reserved, so no insert of the arbiter needs it. A copy
+          // write is a full line whose data sits in the old-line RAM under an
+          // empty mask, like a scrub write-back. It is younger than every
+          // other entry but the arbiter's insert of the same cycle.
+          valid_reg[i] <= cp_valid;
           pending_reg[i] <= 1'b1;
           merged_reg[i] <= 1'b1;
           rmw_busy_reg[i] <= 1'b0;

@@ -13,7 +13,7 @@ module sl_sched_rep_chk (
     input logic [    `SL_REP_WIN_W-1:0] m_copy_done_slot,
     input logic [      `SL_REP_WIN_W:0] resv,
     input logic                         cp_room,
-    input logic [     `SL_WQ_DEPTH-1:0] cp_new,
+    input logic [     `SL_WQ_DEPTH-1:0] cp_take,
     input logic [     `SL_WQ_DEPTH-1:0] free_hot,
     input logic                         host_alloc,
     input logic [       `SL_BANK_W-1:0] cp_bank,
@@ -82,9 +82,8 @@ module sl_sched_rep_chk (
   else $error("sl_sched: copy write with no free write-queue entry");
 
   a_copy_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_copy_done && host_alloc |-> (cp_new & free_hot) == '0)
-  else $error("sl_sched: copy write and insert in one write-queue entry");
+  assert property (@(posedge clk) disable iff (!rst_n) host_alloc |-> (cp_take & free_hot) == '0)
+  else $error("sl_sched: insert into the entry reserved for a copy write");
 
   a_copy_line_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
