@@ -237,6 +237,8 @@ module sl_sched (
   wire [            WN-1:0] wq_merged_vec;
   wire [            WN-1:0] wq_unmerged_vec;
   wire                      cp_ins;
+  wire                      ins_copy;
+  wire                      wb_skip;
   reg  [   `SL_REP_WIN_W:0] resv_reg;
   wire [  `SL_WQ_IDX_W-1:0] wq_cp_idx;
   wire                      wq_cp_room;
@@ -540,8 +542,11 @@ module sl_sched (
   reg [`SL_FOLD_W-1:0] wb_line_reg;
   reg [`SL_LINE_W-1:0] wb_data_reg;
 
-  wire wb_new = dec_scrub & (s_dec_result == `SL_ECC_CE) & wb_en;
-  wire wb_kill = wb_valid_reg & (wq_wb_conflict | (ins_wr & (ins_line == wb_line_reg)));
+  // A copy read of the line drops its write-back like a host write does,
+  // whether the write-back waits already or its scrub read is still queued.
+  wire wb_want = dec_scrub & (s_dec_result == `SL_ECC_CE) & wb_en;
+  wire wb_new = wb_want & ~wb_skip;
+  wire wb_kill = wb_valid_reg & (wq_wb_conflict | ((ins_wr | ins_copy) & (ins_line == wb_line_reg)));
   // The arbiter sees the allocation a cycle late through m_wq_alloc_valid, so
   // two of its grants can still land after it. Three free entries cover both.
   // Entries reserved for copy writes are not free either.
@@ -658,7 +663,7 @@ module sl_sched (
   wire [1:0] cp_state = dst_state[2*cp_slot+:2];
 
   // Reserved entries, from each copy read's insert to its copy write
-  wire ins_copy = ins_read & (s_ins_port == `SL_REQ_COPY);
+  assign ins_copy = ins_read & (s_ins_port == `SL_REQ_COPY);
 
   always @(posedge clk) begin
     if (!rst_n) resv_reg <= {(`SL_REP_WIN_W + 1) {1'b0}};
@@ -976,6 +981,36 @@ module sl_sched (
     else rq_live_reg <= (rq_live_reg & ~rq_gone_vec) | rq_ins_vec;
   end
 
+  // Scrub reads in the read queue, and those a copy read of their line has
+  // inserted behind, whose write-back is dropped at their decode
+  reg  [RN-1:0] scrub_live_reg;
+  reg  [RN-1:0] scrub_cancel_reg;
+  wire [RN-1:0] scrub_src_hit;
+  wire          ins_scrub = ins_read & (s_ins_port == `SL_REQ_SCRUB);
+
+  genvar scrub_entry;
+  generate
+    for (scrub_entry = 0; scrub_entry < RN; scrub_entry = scrub_entry + 1) begin : g_scrub
+      assign scrub_src_hit[scrub_entry] = scrub_live_reg[scrub_entry] & (ins_line == {
+        rq_bank_flat[scrub_entry*`SL_BANK_W+:`SL_BANK_W],
+        rq_row_flat[scrub_entry*`SL_ROW_W+:`SL_ROW_W],
+        rq_col_flat[scrub_entry*`SL_COL_W+:`SL_COL_W]
+      });
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_live_reg   <= {RN{1'b0}};
+      scrub_cancel_reg <= {RN{1'b0}};
+    end else begin
+      scrub_live_reg <= (scrub_live_reg & ~rq_gone_vec) | (ins_scrub ? rq_ins_vec : {RN{1'b0}});
+      scrub_cancel_reg <= (scrub_cancel_reg & ~rq_gone_vec) | (ins_copy ? scrub_src_hit : {RN{1'b0}});
+    end
+  end
+
+  assign wb_skip = scrub_cancel_reg[s_dec_tag[`SL_RQ_IDX_W-1:0]];
+
   reg [2:0] ppr_state_reg;
   reg [2:0] ppr_state_next;
   reg [`SL_RANK_W-1:0] ppr_rank_reg;
@@ -1292,7 +1327,7 @@ module sl_sched (
       err_fold_reg      <= s_dec_fold;
       err_synd_reg      <= s_dec_synd;
       scrub_done_reg    <= dec_scrub | (fwd_launch & rq_fwd_scrub);
-      swb_drop_reg      <= wb_kill | wb_full | wb_lost;
+      swb_drop_reg      <= wb_kill | wb_full | wb_lost | (wb_want & wb_skip);
     end
   end
 

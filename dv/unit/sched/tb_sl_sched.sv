@@ -2155,6 +2155,24 @@ module tb_sl_sched;
                                       max_wq_occ));
   endtask
 
+  // A copy read inserted behind a scrub read of its source line drops the
+  // scrub's write-back; a scrub of another line still writes back
+  task automatic t_copy_scrub();
+    logic [`SL_FOLD_W-1:0] f = line_of(14, 2, 9);
+    logic [`SL_FOLD_W-1:0] g = line_of(15, 2, 9);
+    ce_scrub_set[f] = 1;
+    ce_scrub_set[g] = 1;
+    insert(0, `SL_REQ_SCRUB, f, 0, 0);
+    copy_insert(0, f, dst_of(0));
+    insert(0, `SL_REQ_SCRUB, g, 0, 0);
+    copy_wait_all();
+    drain_all();
+    check(n_swb_drop == 1, $sformatf("%0d write-backs dropped, 1 expected", n_swb_drop));
+    check(n_wb_alloc == 1, $sformatf("%0d write-backs placed, 1 expected", n_wb_alloc));
+    read_back(1);
+    drain_all();
+  endtask
+
   // An uncorrectable copy read is retried once; if the retry fails too, the
   // destination is written as poison and reads of it answer SLVERR
   task automatic t_copy_poison();
@@ -2376,6 +2394,7 @@ module tb_sl_sched;
       "copy_fwd_part":   t_copy_fwd(1);
       "copy_full":       t_copy_full();
       "copy_poison":     t_copy_poison();
+      "copy_scrub":      t_copy_scrub();
       "copy_random":     t_copy_random(3000);
       "ppr":             t_ppr();
       "ppr_sr":          t_ppr_sr();
