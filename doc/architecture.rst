@@ -2948,11 +2948,13 @@ saturating CE count, the device of its last CE, a UE flag and a candidate
 flag. An event is compared with all 16 locations in the cycle after it
 arrives. On a hit the entry is updated, and on a miss the event takes the
 lowest free entry, or else the entry with the lowest count (the lowest index
-among equals), which is found from a registered copy of the counts. A row
+among equals). A row
 becomes a candidate when its count reaches ``REP_THRESH.PPR`` (0 counts as 1)
-or on a final UE or MISADDR, once per entry. That costs two cycles, so the
-event of the next cycle may meet an entry that is still being updated, and
-we forward the updated entry to it.
+or on a final UE or MISADDR, once per entry. An event takes two cycles, the
+compare and victim choice in the first and the update in the second, so the
+event of the next cycle may meet an entry that is still being updated. The
+first stage therefore sees the entry of the second with its new location and
+count.
 
 A new candidate row raises ``ev_row``, is written into ``REP_CAND_ROW`` and
 adds one to the 4-bit saturating count of its bank (128 banks, index ``{sc,
@@ -2979,7 +2981,9 @@ Requests wait in a 4-entry FIFO, each with its kind (PPR or spare), its
 location and whether the automatic policy made it. A ``REP_REQ`` write and
 an automatic request can arrive in the same cycle. The software request then
 goes first. A request that finds the FIFO full is dropped, counted in
-``REP_DROPS`` and reported by ``ev_drop``. The next error of the row or bank
+``REP_DROPS`` and reported by ``ev_drop``. The FIFO counts as full when its
+entries at the start of the cycle, with a software request of the same cycle,
+make four, so a pop in that cycle does not make room. The next error of the row or bank
 raises it again, because a row or bank whose request was dropped keeps its
 candidate flag clear.
 
@@ -3038,13 +3042,15 @@ granted request in cycle t, the location inserted in cycle t + 1 is:
   m_copy_next_col}``;
 * the staging row ``m_redir_dst_*``, when ``m_redir_valid`` is set, the line is
   in row ``m_redir_row`` of ``m_redir_bank`` of ``m_redir_sc``, and the phase is HELD,
-  or IN with the column below ``m_copy_next_col``, or OUT with the column at
-  or above it;
+  or IN with ``{row, col}`` below ``{m_copy_next_row, m_copy_next_col}``, or
+  OUT with ``{row, col}`` at or above it;
 * otherwise the logical location.
 
 The column and subchannel are never changed. The next-line pointer moves in
 the cycle after a copy read's grant, so a line below it has been copied or
-is in the window, and a line in the window is locked. A requester whose
+is in the window, and a line in the window is locked. After the last grant
+of a copy it points at column 0 of the row after the last one, so every
+line of the copy is below it. A requester whose
 line matches a ``m_lock_*`` entry (subchannel, bank, row and column) with
 its valid bit set in cycle t is not eligible in cycle t. The arbiter may
 instead register the lock per requester one cycle ahead, as long as it also
@@ -3063,9 +3069,10 @@ one PPR half covers the 128 lines of one row. The engine keeps a window of
 four entries, each with the line's logical location (for the lock), its
 physical destination (``m_copy_dst_*``) and a valid bit. It offers a line
 while an entry is free and its pace counter has run out. A grant takes the
-lowest free entry, which travels with the read as ``m_copy_slot``, loads the
-pace counter with ``REP_PACE.PACE`` (0 counts as 1), sets the entry's lock
-and moves the next-line pointer, all at the edge after the grant.
+lowest free entry, which travels with the read as ``m_copy_slot``, sets the
+entry's lock and moves the next-line pointer, all at the edge after the
+grant. The next line is offered ``PACE + 1`` cycles after a grant at the
+earliest (``REP_PACE.PACE`` 0 counts as 1).
 
 The arbiter treats the copy engine as requester 7, a best-effort reader with
 the weight ``QOS_CFG.COPY_WEIGHT`` (0 counts as 1). A copy read is eligible
@@ -3080,8 +3087,8 @@ In the scheduler a copy read is an ordinary read of the source line, with
 the same-line rules of any read. Its data is known either at its decode, or
 at its forward when a queued write to the line supplied it. At that point
 the scheduler inserts the copy write of the destination
-(``s_copy_dst_*`` of the read's slot) as a full-line write of requester 7
-with the decoded or forwarded line, in the entry reserved for it, and
+(``s_copy_dst_*`` of the read's slot) as a write of requester 7, in the
+entry reserved for it, and
 pulses ``m_copy_done`` with the slot in the cycle in which the write enters
 the queue, combinational from the insert decision, so the write is visible
 to the same-line compare of every later insert. A forwarded line that meets
@@ -3089,10 +3096,18 @@ a decode needing the old-line RAM in its cycle is inserted a cycle later,
 and the lock simply stays on for that cycle. A copy write never coalesces.
 It always takes its reserved entry, behind an open write to its line if
 there is one, so the WR order is kept, and the reservation is released with
-that entry through ``m_wq_free_port`` 7. A copy read gives no
+that entry through ``m_wq_free_port`` 7. From a decode the copy write takes
+the decoded line with a full mask. From a forward it takes the forwarding
+entry as it stands, with its data, byte mask and poison bit, so a host
+partial write that later coalesces into it keeps the poison rules of the
+entry it was copied from. A copy read inserted while a scrub read of its
+source line is in flight, or while that line's scrub write-back waits, drops
+the write-back (counted in ``SCRUB_WB_DROPS``) as a host write to the line
+does, because the write-back still carries the source line as it was and
+could land on a repaired row after its copy back. A copy read gives no
 return to a port. A decode that is UE or MISADDR is retried under
 ``RETRY_EN`` like a host read, and a copy write whose final decode is UE,
-MISADDR or POISON is written with the poison bit set. Its events go to
+MISADDR or POISON is written with the poison bit set and an empty mask. Its events go to
 ``sl_ras`` with requester 7 like any other.
 
 At the edge after ``s_copy_done`` the entry's lock and valid bit clear. The
@@ -3144,9 +3159,9 @@ served from the staging row in the meantime.
 
 ``PPR_LEN`` is the sum of ``WAIT + 1`` over the first ``STEPS`` steps of the
 table, saturating at ``0xFFFF_FFFF``. ``sl_repair`` recomputes it from the
-table in a three-stage adder tree, so a table write reaches it three cycles
-later, long before the first sequence could start, since COPY_IN alone takes
-128 copy reads. The table and ``PPR_CFG`` are refused while
+table in a three-stage adder tree behind a register of ``STEPS``, so a table
+write reaches it four cycles later at the latest, long before the first
+sequence could start, since COPY_IN alone takes 128 copy reads. The table and ``PPR_CFG`` are refused while
 ``REP_STATUS.BUSY`` is 1.
 
 Sequence
@@ -3164,14 +3179,15 @@ row queued before its line was copied would otherwise find undefined data
 after the sequence. No new request reaches the row, because the hold rises
 only after COPY_IN, when every line of the row is redirected.
 ``m_ppr_quiet`` rises, registered, once every request queued to the rank
-before the hold has left the queues, every bank of the rank is closed and no
-maintenance operation is running, and it stays high while the hold lasts.
-The scheduler starts no maintenance operation on a held rank, and the other
-rank goes on as before. ``m_ref_hold`` of the
-rank follows the hold from its rise to the end of the sequence. While it is
-high, ``sl_ref`` withdraws any request of the rank, forced ones included,
-offers none, and offers the other rank's as usual. The rank's timer and
-debit go on. A forced request at the cap can only meet a hold that is then
+before the hold has left the queues, every bank of the rank is closed, no
+maintenance operation is running and the rank is not in self-refresh, and it
+stays high while the hold lasts. The scheduler starts no maintenance
+operation on a held rank but an SRX, and the other rank goes on as before.
+``m_ref_hold`` of the rank follows the hold from its rise to the end of the
+sequence. While it is high, ``sl_ref`` withdraws any request of the rank but
+an SRX, forced ones included, offers none but an SRX, and offers the other
+rank's as usual. The SRX must pass, because a rank held in self-refresh is
+never quiet. The rank's timer and debit go on. A forced request at the cap can only meet a hold that is then
 refused for its debit room, so it waits no longer than the quiesce.
 
 From ``s_ppr_start`` ``sl_init`` walks steps 0 to ``STEPS - 1``. A command step (MRW, ACT or
@@ -3286,7 +3302,7 @@ data one cycle after the index.
      - ``REP_PACE``
      - RW
      - ``0x0000_0010``
-     - ``PACE`` (15:0), cycles from one copy grant to the next offer
+     - ``PACE`` (15:0), the next copy read is offered ``PACE + 1`` cycles after a grant at the earliest
    * - ``0x028C``
      - ``REP_REQ``
      - WO
@@ -3507,7 +3523,7 @@ the existing port.
    * - ``m_copy_next_row``
      - out
      - 18
-     - Logical row of the next line the copy will offer
+     - Logical row of the next line the copy will offer, the row after the last one once every line is granted
    * - ``m_copy_next_col``
      - out
      - 7
