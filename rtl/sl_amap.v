@@ -35,9 +35,11 @@ module sl_amap (
     output wire [    `SL_MASK_W-1:0] m_req_mask,
     output wire [    `SL_LINE_W-1:0] m_req_data,
     output wire                      m_req_oor,
+    output wire [`SL_REP_BANK_W-1:0] m_req_spare_idx,
+    output wire [     `SL_ROW_W-1:0] m_req_spare_row,
 
     // Configuration
-    // Only ROW_BITS and RANK_EN of the map register concern the decode
+    // Only ROW_BITS, RANK_EN and RESERVE of the map register concern the decode
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [  `SL_APB_DATA_W-1:0] cfg_map_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -64,6 +66,8 @@ module sl_amap (
   reg     [      `SL_ROW_W-1:0] row_reg;
   reg     [      `SL_COL_W-1:0] col_reg;
   reg                           oor_reg;
+  reg     [ `SL_REP_BANK_W-1:0] spare_idx_reg;
+  reg     [      `SL_ROW_W-1:0] spare_row_reg;
 
   wire                          load;
   wire                          redecode;
@@ -80,6 +84,11 @@ module sl_amap (
   reg     [      `SL_COL_W-1:0] col;
   reg                           rank;
   reg                           oor;
+  wire                          in_reserve;
+  wire                          reserve_on;
+  wire    [      `SL_ROW_W-1:0] reserve_base;
+  wire    [ `SL_REP_BANK_W-1:0] spare_idx;
+  wire    [      `SL_ROW_W-1:0] spare_row;
 
   integer                       i;
 
@@ -113,11 +122,13 @@ module sl_amap (
 
   always @(posedge clk) begin
     if (load || redecode) begin
-      sc_reg   <= picked[`SL_MAP_SEL_SC];
+      sc_reg <= picked[`SL_MAP_SEL_SC];
       bank_reg <= {rank, bg, ba};
-      row_reg  <= row;
-      col_reg  <= col;
-      oor_reg  <= oor;
+      row_reg <= row;
+      col_reg <= col;
+      oor_reg <= oor | in_reserve;
+      spare_idx_reg <= spare_idx;
+      spare_row_reg <= spare_row;
     end
   end
 
@@ -161,6 +172,17 @@ module sl_amap (
     end
   end
 
+  // Spare reserve: a row in it is out of range like any other
+  sl_repair_spare u_spare (
+      .row        (row),
+      .cfg_map_cfg(cfg_map_cfg),
+      .reserve_on (reserve_on),
+      .spare_idx  (spare_idx),
+      .spare_row  (spare_row),
+      .in_reserve (in_reserve),
+      .base       (reserve_base)
+  );
+
   function select_bit;
     input [`SL_LINE_ADDR_W-1:0] addr;
     input [`SL_MAP_SEL_W-1:0] sel;
@@ -179,5 +201,10 @@ module sl_amap (
   assign m_req_mask  = mask_reg;
   assign m_req_data  = data_reg;
   assign m_req_oor   = oor_reg;
+  assign m_req_spare_idx = spare_idx_reg;
+  assign m_req_spare_row = spare_row_reg;
+
+  // The reserve base and its enable are folded into in_reserve already
+  wire unused_spare = &{1'b0, reserve_on, reserve_base};
 
 endmodule

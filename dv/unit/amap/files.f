@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/sl_repair_spare.v
 rtl/sl_amap.v
 dv/checkers/sl_amap_chk.sv
 dv/checkers/sl_rst_view.sv

@@ -32,6 +32,8 @@ module tb_sl_amap;
   wire [      `SL_MASK_W-1:0] m_req_mask;
   wire [      `SL_LINE_W-1:0] m_req_data;
   wire                        m_req_oor;
+  wire [  `SL_REP_BANK_W-1:0] m_req_spare_idx;
+  wire [       `SL_ROW_W-1:0] m_req_spare_row;
 
   reg  [  `SL_APB_DATA_W-1:0] cfg_map_cfg;
   reg  [`SL_APB_DATA_W*8-1:0] cfg_map_sel;
@@ -59,6 +61,8 @@ module tb_sl_amap;
       .m_req_mask (m_req_mask),
       .m_req_data (m_req_data),
       .m_req_oor  (m_req_oor),
+      .m_req_spare_idx(m_req_spare_idx),
+      .m_req_spare_row(m_req_spare_row),
       .cfg_map_cfg(cfg_map_cfg),
       .cfg_map_sel(cfg_map_sel),
       .cfg_hash   (cfg_hash)
@@ -71,6 +75,10 @@ module tb_sl_amap;
   bit [17:0] hash[5];
   bit use_hash;
   bit send_oor;
+  // Spare reserve field, drawn per map with +reserve
+  bit use_reserve;
+  int unsigned reserve;
+  int unsigned reserve_lines;
 
   typedef struct {
     bit                       write;
@@ -139,6 +147,8 @@ module tb_sl_amap;
     cfg_map_cfg = '0;
     cfg_map_cfg[`SL_MAP_CFG_ROW_BITS] = row_bits[4:0];
     cfg_map_cfg[`SL_MAP_CFG_RANK_EN] = rank_en;
+    reserve = use_reserve ? $urandom_range(7, 0) : 0;
+    cfg_map_cfg[`SL_MAP_CFG_RESERVE] = 3'(reserve);
     // Stray bits outside the fields must not matter
     cfg_map_cfg[31:24] = 8'($urandom);
     for (int i = 0; i < 32; i++) begin
@@ -166,7 +176,25 @@ module tb_sl_amap;
     for (int i = 0; i < 2; i++) ba[i] = addr[sel[`SL_MAP_SEL_BA0+i]] ^ parity_row(row, hash[3+i]);
     for (int i = 0; i < 7; i++) col[i] = addr[sel[`SL_MAP_SEL_COL0+i]];
     bank = {rank, bg, ba};
-    oor  = (addr >> (13 + rank_en + row_bits)) != 0;
+    oor  = (addr >> (13 + rank_en + row_bits)) != 0 || in_reserve(row);
+  endfunction
+
+  // The reserve is the top 2^(ROW_BITS - RESERVE) rows of a bank, RESERVE above 5
+  // counting as 5, and only with ROW_BITS 5 to 18
+  function automatic int unsigned reserve_rows();
+    if (reserve == 0 || row_bits < 5) return 0;
+    return 1 << (row_bits - ((reserve > 5) ? 5 : reserve));
+  endfunction
+
+  function automatic bit in_reserve(input bit [17:0] row);
+    return reserve_rows() != 0 && row >= (1 << row_bits) - reserve_rows();
+  endfunction
+
+  // Lender index and the row a line takes in a lender's reserve
+  function automatic void spare_of(input bit [17:0] row, output bit [4:0] idx,
+                                   output bit [17:0] spare_row);
+    idx = 5'(row >> (row_bits - 5));
+    spare_row = 18'((1 << row_bits) - reserve_rows()) | (row & 18'((1 << (row_bits - 5)) - 1));
   endfunction
 
   // Inverse: rebuild the line address from the fields, so the map is one to one
@@ -233,6 +261,16 @@ module tb_sl_amap;
           if (unmap(m_req_sc, m_req_bank, m_req_row, m_req_col) !== exp.addr)
             fail($sformatf("line %h does not map back", exp.addr));
           checks++;
+          if (reserve_rows() != 0) begin
+            bit [ 4:0] e_idx;
+            bit [17:0] e_spare_row;
+            spare_of(e_row, e_idx, e_spare_row);
+            checks++;
+            reserve_lines++;
+            if ({m_req_spare_idx, m_req_spare_row} !== {e_idx, e_spare_row})
+              fail($sformatf("row %h: spare index %0d row %h, expected %0d %h", e_row,
+                             m_req_spare_idx, m_req_spare_row, e_idx, e_spare_row));
+          end
         end
       end
     end
@@ -341,6 +379,8 @@ module tb_sl_amap;
     ctrl_enable = 1'b0;
     use_hash = $test$plusargs("hash");
     send_oor = $test$plusargs("amap_oor_ok");
+    use_reserve = $test$plusargs("reserve");
+    reserve_lines = 0;
     new_map();
     repeat (3) begin
       @(negedge clk);
@@ -359,6 +399,7 @@ module tb_sl_amap;
       run_held_remap();
     end
     run_full_rate();
+    if (use_reserve && reserve_lines == 0) fail("no line checked with a reserve");
     finish_test(0);
   end
 
