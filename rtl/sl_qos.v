@@ -7,7 +7,9 @@
 // all eligible requesters. A port's read and write limits count its entries in the queues
 // of both subchannels, while guarantees and the read cap hold per queue. A new QoS set is
 // taken over from the register file at a frame wrap, and while one is pending the frame
-// advances every cycle so that the wrap comes.
+// advances every cycle so that the wrap comes. The repair unit's copy engine is the
+// eighth requester, and the redirect and lock state it keeps in registers is applied to
+// the host and scrub lines here, at the grant.
 
 `include "sl_defs.vh"
 
@@ -35,6 +37,41 @@ module sl_qos (
     input  wire [`SL_BANK_W-1:0] s_scrub_bank,
     input  wire [ `SL_ROW_W-1:0] s_scrub_row,
     input  wire [ `SL_COL_W-1:0] s_scrub_col,
+
+    // Lender index and reserve row of each line, registered with it
+    input wire [`SL_NUM_PORTS*`SL_REP_BANK_W-1:0] s_req_spare_idx,
+    input wire [     `SL_NUM_PORTS*`SL_ROW_W-1:0] s_req_spare_row,
+    input wire [              `SL_REP_BANK_W-1:0] s_scrub_spare_idx,
+    input wire [                   `SL_ROW_W-1:0] s_scrub_spare_row,
+
+    // Copy reads of the repair unit, at their physical source
+    input  wire                     s_copy_valid,
+    output wire                     s_copy_ready,
+    input  wire                     s_copy_sc,
+    input  wire [   `SL_BANK_W-1:0] s_copy_bank,
+    input  wire [    `SL_ROW_W-1:0] s_copy_row,
+    input  wire [    `SL_COL_W-1:0] s_copy_col,
+    input  wire [`SL_REP_WIN_W-1:0] s_copy_slot,
+
+    // Redirect and lock state of the repair unit
+    input wire [               `SL_REP_RANKS-1:0] s_spare_valid,
+    input wire [`SL_REP_RANKS*`SL_REP_BANK_W-1:0] s_spare_bank,
+    input wire                                    s_spare_busy,
+    input wire [              `SL_REP_RANK_W-1:0] s_spare_sel,
+    input wire [                   `SL_ROW_W-1:0] s_copy_next_row,
+    input wire [                   `SL_COL_W-1:0] s_copy_next_col,
+    input wire                                    s_redir_valid,
+    input wire                                    s_redir_sc,
+    input wire [                  `SL_BANK_W-1:0] s_redir_bank,
+    input wire [                   `SL_ROW_W-1:0] s_redir_row,
+    input wire [             `SL_REP_PHASE_W-1:0] s_redir_phase,
+    input wire [                  `SL_BANK_W-1:0] s_redir_dst_bank,
+    input wire [                   `SL_ROW_W-1:0] s_redir_dst_row,
+    input wire [                 `SL_REP_WIN-1:0] s_lock_valid,
+    input wire [                 `SL_REP_WIN-1:0] s_lock_sc,
+    input wire [      `SL_REP_WIN*`SL_BANK_W-1:0] s_lock_bank,
+    input wire [       `SL_REP_WIN*`SL_ROW_W-1:0] s_lock_row,
+    input wire [       `SL_REP_WIN*`SL_COL_W-1:0] s_lock_col,
 
     // Queue insert, registered, one subchannel per cycle. The request fields
     // come in one copy per subchannel, the line data once.
@@ -88,6 +125,15 @@ module sl_qos (
   localparam DW = `SL_APB_DATA_W;
   localparam HRW = RCW + 1;
   localparam HWW = WCW + 1;
+  localparam SCRUB = `SL_REQ_SCRUB;
+  localparam COPY = `SL_REQ_COPY;
+  // Requesters whose lines are located, redirected and locked here: ports and scrubber
+  localparam NL = NP + 1;
+  localparam BKW = `SL_BANK_W;
+  localparam RWW = `SL_ROW_W;
+  localparam CLW = `SL_COL_W;
+  localparam SBW = `SL_REP_BANK_W;
+  localparam NWIN = `SL_REP_WIN;
 
   localparam [31:0] CFG_RESET = `SL_QOS_CFG_RESET;
   localparam [31:0] CLASS_RESET = `SL_QOS_CLASS_RESET;
@@ -97,6 +143,8 @@ module sl_qos (
   localparam [6:0] RESET_LEN = CFG_RESET[`SL_QOS_CFG_FRAME_LEN];
   localparam [IW-1:0] RESET_LAST = (RESET_LEN == 7'd0 || RESET_LEN > 7'd64) ? 6'd63 : RESET_LEN[IW-1:0] - 6'd1;
   localparam [7:0] MIT_MAX = 8'hFF;
+  localparam [WW-1:0] RESET_COPY_WEIGHT = (CFG_RESET[`SL_QOS_CFG_COPY_WEIGHT] == 8'd0) ? 8'd1 :
+      CFG_RESET[`SL_QOS_CFG_COPY_WEIGHT];
 
   integer                          p;
   integer                          k;
@@ -105,6 +153,7 @@ module sl_qos (
   reg     [                IW-1:0] frame_last_reg;
   reg     [                   6:0] be_cap_reg;
   reg     [                WW-1:0] scrub_weight_reg;
+  reg     [                WW-1:0] copy_weight_reg;
   reg     [                NP-1:0] class_reg;
   reg     [      `SL_SLOTS*SW-1:0] slot_reg;
   reg     [             NP*WW-1:0] weight_reg;
@@ -132,6 +181,7 @@ module sl_qos (
   wire    [                NP-1:0] cfg_class;
   wire    [                   6:0] cfg_be_cap;
   wire    [                WW-1:0] cfg_scrub_weight;
+  wire    [                WW-1:0] cfg_copy_weight;
 
   // Slot frame
   reg     [                IW-1:0] ptr_reg;
@@ -158,10 +208,11 @@ module sl_qos (
   wire    [                NR-1:0] capped;
   wire    [                NR-1:0] capped_next;
 
-  // Requests of all seven requesters
+  // Requests of all eight requesters
   wire    [                NR-1:0] req_valid;
   wire    [                NR-1:0] req_write;
   wire    [                NR-1:0] req_sc;
+  wire    [                NR-1:0] req_reserve;
   wire    [                NP-1:0] tokens_ok;
   wire    [         NP*(BW+8)-1:0] bucket_level;
 
@@ -197,6 +248,7 @@ module sl_qos (
   // Decision
   wire                             active;
   reg     [                NR-1:0] eligible;
+  reg     [                NL-1:0] locked;
   reg     [                NR-1:0] blocked;
   wire    [                NR-1:0] owner_hit;
   wire                             wrr_take;
@@ -244,6 +296,9 @@ module sl_qos (
   assign cfg_len = cfg_qos_cfg[`SL_QOS_CFG_FRAME_LEN];
   assign cfg_be_cap = cfg_qos_cfg[`SL_QOS_CFG_BE_RD_CAP];
   assign cfg_scrub_weight = cfg_qos_cfg[`SL_QOS_CFG_SCRUB_WEIGHT];
+  // A copy weight of 0 counts as 1, so a copy is never starved by weighted ports
+  assign cfg_copy_weight = (cfg_qos_cfg[`SL_QOS_CFG_COPY_WEIGHT] == {WW{1'b0}}) ? {{(WW - 1) {1'b0}}, 1'b1} :
+      cfg_qos_cfg[`SL_QOS_CFG_COPY_WEIGHT];
   assign cfg_class = cfg_qos_class[NP-1:0];
 
   always @* begin
@@ -275,6 +330,7 @@ module sl_qos (
       frame_last_reg <= RESET_LAST;
       be_cap_reg <= CFG_RESET[`SL_QOS_CFG_BE_RD_CAP];
       scrub_weight_reg <= CFG_RESET[`SL_QOS_CFG_SCRUB_WEIGHT];
+      copy_weight_reg <= RESET_COPY_WEIGHT;
       class_reg <= CLASS_RESET[NP-1:0];
       slot_reg <= {(`SL_SLOTS * SW / DW) {SLOT_RESET}};
       weight_reg <= {NP{PORT_RESET[`SL_QOS_PORT_WEIGHT]}};
@@ -288,6 +344,7 @@ module sl_qos (
       frame_last_reg <= cfg_frame_last;
       be_cap_reg <= cfg_be_cap;
       scrub_weight_reg <= cfg_scrub_weight;
+      copy_weight_reg <= cfg_copy_weight;
       class_reg <= cfg_class;
       slot_reg <= cfg_qos_slot;
       weight_reg <= cfg_weight;
@@ -309,14 +366,15 @@ module sl_qos (
   assign rq_guar_next = commit_occ ? cfg_rq_guar : rq_guar_reg;
   assign wq_guar_next = commit_occ ? cfg_wq_guar : wq_guar_reg;
 
-  // Best-effort ports and the scrubber are held to the read cap
-  assign capped = {1'b1, ~class_reg};
-  assign capped_next = {1'b1, ~class_next};
+  // Best-effort ports, the scrubber and the copy engine are held to the read cap
+  assign capped = {2'b11, ~class_reg};
+  assign capped_next = {2'b11, ~class_next};
 
-  // Requests
-  assign req_valid = {s_scrub_valid, s_req_valid};
-  assign req_write = {1'b0, s_req_write};
-  assign req_sc = {s_scrub_sc, s_req_sc};
+  // Requests. A copy read also takes a write entry, reserved for its copy write.
+  assign req_valid = {s_copy_valid, s_scrub_valid, s_req_valid};
+  assign req_write = {2'b00, s_req_write};
+  assign req_sc = {s_copy_sc, s_scrub_sc, s_req_sc};
+  assign req_reserve = {1'b1, {(NR - 1) {1'b0}}};
 
   // Token buckets
   genvar g;
@@ -341,8 +399,8 @@ module sl_qos (
     for (p = 0; p < NR; p = p + 1) begin
       grant_rq[p] = grant[p] & ~req_write[p] & ~req_sc[p];
       grant_rq[NR+p] = grant[p] & ~req_write[p] & req_sc[p];
-      grant_wq[p] = grant[p] & req_write[p] & ~req_sc[p];
-      grant_wq[NR+p] = grant[p] & req_write[p] & req_sc[p];
+      grant_wq[p] = grant[p] & (req_write[p] | req_reserve[p]) & ~req_sc[p];
+      grant_wq[NR+p] = grant[p] & (req_write[p] | req_reserve[p]) & req_sc[p];
     end
   end
 
@@ -454,7 +512,8 @@ module sl_qos (
     end
   endgenerate
 
-  // Eligibility
+  // Eligibility. A locked line waits for its copy, and a copy read needs room for
+  // its write as well.
   assign active = ctrl_enable & rst_n;
 
   always @* begin
@@ -465,6 +524,10 @@ module sl_qos (
     for (p = 0; p < NP; p = p + 1) begin
       eligible[p] = eligible[p] & tokens_ok[p] & (req_write[p] ? wr_under_reg[p] : rd_under_reg[p]);
     end
+    for (p = 0; p < NL; p = p + 1) begin
+      eligible[p] = eligible[p] & ~locked[p];
+    end
+    eligible[COPY] = eligible[COPY] & room_wq[req_sc[COPY]*NR+COPY];
   end
 
   // A port at its own read or write limit keeps a round of the round robin open until
@@ -498,23 +561,24 @@ module sl_qos (
   end
 
   // Slot owner first, then a mitigation charge, then the round robin
-  assign owner_hit = {1'b0, stream_owner_reg} & eligible;
+  assign owner_hit = {2'b00, stream_owner_reg} & eligible;
   assign charge = active & mit_owner_reg & |mit_count_reg & ~|owner_hit;
   assign wrr_take = ~|owner_hit & ~charge;
   assign grant = |owner_hit ? owner_hit : (charge ? {NR{1'b0}} : wrr_pick);
 
   sl_qos_wrr #(
       .RESET_PORT_WEIGHT (PORT_RESET[`SL_QOS_PORT_WEIGHT]),
-      .RESET_SCRUB_WEIGHT(CFG_RESET[`SL_QOS_CFG_SCRUB_WEIGHT])
+      .RESET_SCRUB_WEIGHT(CFG_RESET[`SL_QOS_CFG_SCRUB_WEIGHT]),
+      .RESET_COPY_WEIGHT (RESET_COPY_WEIGHT)
   ) u_wrr (
       .clk        (clk),
       .rst_n      (rst_n),
-      .weight     ({scrub_weight_reg, weight_reg}),
-      .weight_next({cfg_scrub_weight, cfg_weight}),
+      .weight     ({copy_weight_reg, scrub_weight_reg, weight_reg}),
+      .weight_next({cfg_copy_weight, cfg_scrub_weight, cfg_weight}),
       .commit     (commit_now),
       .eligible   (eligible),
       .blocked    (blocked),
-      .urgent     ({1'b0, class_reg}),
+      .urgent     ({2'b00, class_reg}),
       .take       (wrr_take),
       .pick       (wrr_pick),
       .hold       (wrr_hold),
@@ -554,30 +618,109 @@ module sl_qos (
 
   // Handshakes
   assign s_req_ready = grant[NP-1:0];
-  assign s_scrub_ready = grant[NR-1];
+  assign s_scrub_ready = grant[SCRUB];
+  assign s_copy_ready = grant[COPY];
   assign wr_admit = grant[NP-1:0] & s_req_write;
 
-  // Insert payload of the granted requester
+  // Located requesters: the six ports, then the scrubber
+  wire    [            NL-1:0] loc_sc = {s_scrub_sc, s_req_sc};
+  wire    [        NL*BKW-1:0] loc_bank = {s_scrub_bank, s_req_bank};
+  wire    [        NL*RWW-1:0] loc_row = {s_scrub_row, s_req_row};
+  wire    [        NL*CLW-1:0] loc_col = {s_scrub_col, s_req_col};
+  wire    [        NL*SBW-1:0] loc_spare_idx = {s_scrub_spare_idx, s_req_spare_idx};
+  wire    [        NL*RWW-1:0] loc_spare_row = {s_scrub_spare_row, s_req_spare_row};
+
+  // Lock and redirect of each located line, from the map's registers and the repair
+  // unit's registers only, so that the late grant just selects the result
+  reg     [        NL*BKW-1:0] phys_bank;
+  reg     [        NL*RWW-1:0] phys_row;
+  reg     [           BKW-1:0] line_bank;
+  reg     [           RWW-1:0] line_row;
+  reg     [           CLW-1:0] line_col;
+  reg     [           SBW-1:0] line_idx;
+  reg     [           SBW-1:0] spared;
+  reg     [           SBW-1:0] lender;
+  reg     [`SL_REP_RANK_W-1:0] rank_sel;
+  reg                          copied;
+  reg                          spare_hit;
+  reg                          row_phase_ok;
+  reg                          row_hit;
+  integer                      e;
+
+  always @* begin
+    for (p = 0; p < NL; p = p + 1) begin
+      line_bank = loc_bank[p*BKW+:BKW];
+      line_row  = loc_row[p*RWW+:RWW];
+      line_col  = loc_col[p*CLW+:CLW];
+      line_idx  = loc_spare_idx[p*SBW+:SBW];
+
+      // Window lines
+      locked[p] = 1'b0;
+      for (e = 0; e < NWIN; e = e + 1) begin
+        if (s_lock_valid[e] && s_lock_sc[e] == loc_sc[p] && s_lock_bank[e*BKW+:BKW] == line_bank &&
+            s_lock_row[e*RWW+:RWW] == line_row && s_lock_col[e*CLW+:CLW] == line_col) begin
+          locked[p] = 1'b1;
+        end
+      end
+
+      // Spared bank of the line's {sc, rank}: lines below the copy pointer have moved
+      rank_sel = {loc_sc[p], line_bank[BKW-1]};
+      spared = s_spare_bank[rank_sel*SBW+:SBW];
+      copied = !(s_spare_busy && s_spare_sel == rank_sel) ||
+          {line_row, line_col} < {s_copy_next_row, s_copy_next_col};
+      spare_hit = s_spare_valid[rank_sel] && line_bank[SBW-1:0] == spared && copied;
+      lender = line_idx + {{(SBW - 1) {1'b0}}, line_idx >= spared};
+
+      // Row of a PPR: served from its staging row as far as the copy has gone
+      case (s_redir_phase)
+        `SL_REP_PHASE_IN:   row_phase_ok = line_col < s_copy_next_col;
+        `SL_REP_PHASE_HELD: row_phase_ok = 1'b1;
+        `SL_REP_PHASE_OUT:  row_phase_ok = line_col >= s_copy_next_col;
+        default:            row_phase_ok = 1'b0;
+      endcase
+      row_hit = s_redir_valid && s_redir_sc == loc_sc[p] && s_redir_bank == line_bank &&
+          s_redir_row == line_row && row_phase_ok;
+
+      if (row_hit) begin
+        phys_bank[p*BKW+:BKW] = s_redir_dst_bank;
+        phys_row[p*RWW+:RWW]  = s_redir_dst_row;
+      end else if (spare_hit) begin
+        phys_bank[p*BKW+:BKW] = {line_bank[BKW-1], lender};
+        phys_row[p*RWW+:RWW]  = loc_spare_row[p*RWW+:RWW];
+      end else begin
+        phys_bank[p*BKW+:BKW] = line_bank;
+        phys_row[p*RWW+:RWW]  = line_row;
+      end
+    end
+  end
+
+  // Insert payload of the granted requester. A copy read goes to its physical
+  // source and carries its window entry in the slot field.
   always @* begin
     ins_valid_next = {NSC{1'b0}};
-    ins_port_next  = {PW{1'b0}};
-    ins_bank_next  = grant[NR-1] ? s_scrub_bank : {`SL_BANK_W{1'b0}};
-    ins_row_next   = grant[NR-1] ? s_scrub_row : {`SL_ROW_W{1'b0}};
-    ins_col_next   = grant[NR-1] ? s_scrub_col : {`SL_COL_W{1'b0}};
-    ins_slot_next  = {`SL_RTN_SLOT_W{1'b0}};
-    ins_mask_next  = {`SL_MASK_W{1'b0}};
-    ins_data_next  = {`SL_LINE_W{1'b0}};
+    ins_port_next = {PW{1'b0}};
+    ins_bank_next = grant[COPY] ? s_copy_bank : {BKW{1'b0}};
+    ins_row_next = grant[COPY] ? s_copy_row : {RWW{1'b0}};
+    ins_col_next = grant[COPY] ? s_copy_col : {CLW{1'b0}};
+    ins_slot_next  = grant[COPY] ? {{(`SL_RTN_SLOT_W - `SL_REP_WIN_W) {1'b0}}, s_copy_slot} :
+        {`SL_RTN_SLOT_W{1'b0}};
+    ins_mask_next = {`SL_MASK_W{1'b0}};
+    ins_data_next = {`SL_LINE_W{1'b0}};
     for (p = 0; p < NR; p = p + 1) begin
       if (grant[p]) begin
         ins_valid_next[req_sc[p]] = 1'b1;
         ins_port_next = ins_port_next | p[PW-1:0];
       end
     end
+    for (p = 0; p < NL; p = p + 1) begin
+      if (grant[p]) begin
+        ins_bank_next = ins_bank_next | phys_bank[p*BKW+:BKW];
+        ins_row_next  = ins_row_next | phys_row[p*RWW+:RWW];
+        ins_col_next  = ins_col_next | loc_col[p*CLW+:CLW];
+      end
+    end
     for (p = 0; p < NP; p = p + 1) begin
       if (grant[p]) begin
-        ins_bank_next = ins_bank_next | s_req_bank[p*`SL_BANK_W+:`SL_BANK_W];
-        ins_row_next  = ins_row_next | s_req_row[p*`SL_ROW_W+:`SL_ROW_W];
-        ins_col_next  = ins_col_next | s_req_col[p*`SL_COL_W+:`SL_COL_W];
         ins_slot_next = ins_slot_next | s_req_slot[p*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W];
         ins_mask_next = ins_mask_next | s_req_mask[p*`SL_MASK_W+:`SL_MASK_W];
         ins_data_next = ins_data_next | s_req_data[p*`SL_LINE_W+:`SL_LINE_W];
@@ -634,7 +777,7 @@ module sl_qos (
   assign m_ins_data = ins_data_reg;
 
   // Unused register bits, and state read only by the bound checker
-  wire unused_cfg = &{1'b0, cfg_qos_cfg[DW-1:24], cfg_qos_cfg[15], cfg_qos_cfg[7], cfg_qos_class[DW-1:NP], credit,
+  wire unused_cfg = &{1'b0, cfg_qos_cfg[15], cfg_qos_cfg[7], cfg_qos_class[DW-1:NP], credit,
       bucket_level, rq_occupancy, wq_occupancy, rq_total, wq_total, rd_held, wr_held};
 
 endmodule

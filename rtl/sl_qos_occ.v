@@ -133,7 +133,8 @@ module sl_qos_occ #(
   end
 
   // Free entries beyond the other ports' unused guarantees, signed, one sum per
-  // requester so that none waits for another. The scrubber has no guarantee.
+  // requester so that none waits for another. The scrubber and the copy engine have
+  // no guarantee.
   always @* begin
     for (r = 0; r < NR; r = r + 1) begin
       reserve_sum = {SUM_W{1'b0}};
@@ -157,7 +158,7 @@ module sl_qos_occ #(
     for (r = 0; r < NP; r = r + 1) begin
       reserve_next[r] = grant[r] ? reserve_above_one[r] : reserve_nonzero[r];
     end
-    reserve_next[NR-1] = 1'b0;
+    for (r = NP; r < NR; r = r + 1) reserve_next[r] = 1'b0;
   end
 
   // State update
@@ -165,11 +166,11 @@ module sl_qos_occ #(
     if (!rst_n) begin
       for (r = 0; r < NR; r = r + 1) begin
         occ_reg[r]  <= {CNT_W{1'b0}};
-        plus_reg[r] <= (r == NR - 1) ? RESET_SLACK : RESET_PLUS;
+        plus_reg[r] <= (r >= NP) ? RESET_SLACK : RESET_PLUS;
       end
       total_reg <= {CNT_W{1'b0}};
       lost_reg <= {NR{1'b0}};
-      reserve_reg <= {1'b0, {NP{RESET_GUAR != 3'd0}}};
+      reserve_reg <= {{(NR - NP) {1'b0}}, {NP{RESET_GUAR != 3'd0}}};
       free_reg <= 1'b1;
       under_cap_reg <= RESET_CAP != 7'd0;
     end else begin

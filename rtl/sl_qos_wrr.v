@@ -1,4 +1,4 @@
-// Weighted round robin over the seven requesters
+// Weighted round robin over the eight requesters
 //
 // Every requester holds a credit loaded from its weight. A pick goes round robin over the
 // eligible requesters that still have credit and spends one. When no eligible requester
@@ -15,7 +15,8 @@
 
 module sl_qos_wrr #(
     parameter [`SL_WEIGHT_W-1:0] RESET_PORT_WEIGHT  = 8'd1,
-    parameter [`SL_WEIGHT_W-1:0] RESET_SCRUB_WEIGHT = 8'd1
+    parameter [`SL_WEIGHT_W-1:0] RESET_SCRUB_WEIGHT = 8'd1,
+    parameter [`SL_WEIGHT_W-1:0] RESET_COPY_WEIGHT  = 8'd1
 ) (
     input wire clk,
     input wire rst_n,
@@ -44,26 +45,40 @@ module sl_qos_wrr #(
   // port's entries can stay in a stalled queue for long
   localparam [HW-1:0] HOLD_MAX = 10'd1023;
 
-  integer          r;
+  localparam [NR-1:0] RESET_HAS_WEIGHT = {
+    RESET_COPY_WEIGHT != 0, RESET_SCRUB_WEIGHT != 0, {(NR - 2) {RESET_PORT_WEIGHT != 0}}
+  };
 
-  reg     [CW-1:0] credit_reg      [0:NR-1];
-  reg     [NR-1:0] has_credit_reg;
-  reg     [NR-1:0] has_weight_reg;
-  reg     [NR-1:0] above_reg;
-  reg     [HW-1:0] hold_count_reg;
+  integer r;
 
-  reg     [CW-1:0] spent           [0:NR-1];
-  reg     [CW-1:0] refill          [0:NR-1];
-  reg     [WW-1:0] weight_of;
-  reg     [NR-1:0] spent_nonzero;
-  reg     [NR-1:0] has_weight_next;
-  wire    [NR-1:0] with_credit;
-  wire    [NR-1:0] with_weight;
-  wire    [NR-1:0] pick_credit;
-  wire    [NR-1:0] pick_weight;
-  wire    [NR-1:0] pick_any;
-  wire             reload;
-  wire             waiting;
+  // Reset weight of requester n: ports, then the scrubber and the copy engine
+  function [WW-1:0] reset_weight;
+    input integer n;
+    begin
+      if (n == {29'd0, `SL_REQ_COPY}) reset_weight = RESET_COPY_WEIGHT;
+      else if (n == {29'd0, `SL_REQ_SCRUB}) reset_weight = RESET_SCRUB_WEIGHT;
+      else reset_weight = RESET_PORT_WEIGHT;
+    end
+  endfunction
+
+  reg  [CW-1:0] credit_reg      [0:NR-1];
+  reg  [NR-1:0] has_credit_reg;
+  reg  [NR-1:0] has_weight_reg;
+  reg  [NR-1:0] above_reg;
+  reg  [HW-1:0] hold_count_reg;
+
+  reg  [CW-1:0] spent           [0:NR-1];
+  reg  [CW-1:0] refill          [0:NR-1];
+  reg  [WW-1:0] weight_of;
+  reg  [NR-1:0] spent_nonzero;
+  reg  [NR-1:0] has_weight_next;
+  wire [NR-1:0] with_credit;
+  wire [NR-1:0] with_weight;
+  wire [NR-1:0] pick_credit;
+  wire [NR-1:0] pick_weight;
+  wire [NR-1:0] pick_any;
+  wire          reload;
+  wire          waiting;
 
   // Round robin: lowest candidate above the last pick, else lowest candidate
   function [NR-1:0] round_robin;
@@ -111,10 +126,10 @@ module sl_qos_wrr #(
   always @(posedge clk) begin
     if (!rst_n) begin
       for (r = 0; r < NR; r = r + 1) begin
-        credit_reg[r] <= {2'b0, (r == NR - 1) ? RESET_SCRUB_WEIGHT : RESET_PORT_WEIGHT};
+        credit_reg[r] <= {2'b0, reset_weight(r)};
       end
-      has_credit_reg <= {RESET_SCRUB_WEIGHT != 0, {(NR - 1) {RESET_PORT_WEIGHT != 0}}};
-      has_weight_reg <= {RESET_SCRUB_WEIGHT != 0, {(NR - 1) {RESET_PORT_WEIGHT != 0}}};
+      has_credit_reg <= RESET_HAS_WEIGHT;
+      has_weight_reg <= RESET_HAS_WEIGHT;
       above_reg <= {NR{1'b0}};
       hold_count_reg <= {HW{1'b0}};
     end else begin

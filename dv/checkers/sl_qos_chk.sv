@@ -27,8 +27,26 @@ module sl_qos_chk (
     input wire [`SL_BANK_W-1:0] s_scrub_bank,
     input wire [`SL_ROW_W-1:0] s_scrub_row,
     input wire [`SL_COL_W-1:0] s_scrub_col,
+    input wire s_copy_valid,
+    input wire s_copy_ready,
+    input wire s_copy_sc,
+    input wire [`SL_BANK_W-1:0] s_copy_bank,
+    input wire [`SL_ROW_W-1:0] s_copy_row,
+    input wire [`SL_COL_W-1:0] s_copy_col,
+    input wire [`SL_REP_WIN_W-1:0] s_copy_slot,
+    input wire [`SL_REP_WIN-1:0] s_lock_valid,
+    input wire [`SL_REP_WIN-1:0] s_lock_sc,
+    input wire [`SL_REP_WIN*`SL_BANK_W-1:0] s_lock_bank,
+    input wire [`SL_REP_WIN*`SL_ROW_W-1:0] s_lock_row,
+    input wire [`SL_REP_WIN*`SL_COL_W-1:0] s_lock_col,
 
     input wire [`SL_NUM_SC-1:0] m_ins_valid,
+    input wire [`SL_NUM_SC-1:0] m_ins_write,
+    input wire [`SL_NUM_SC*`SL_PORT_W-1:0] m_ins_port,
+    input wire [`SL_NUM_SC*`SL_BANK_W-1:0] m_ins_bank,
+    input wire [`SL_NUM_SC*`SL_ROW_W-1:0] m_ins_row,
+    input wire [`SL_NUM_SC*`SL_COL_W-1:0] m_ins_col,
+    input wire [`SL_NUM_SC*`SL_RTN_SLOT_W-1:0] m_ins_slot,
     input wire [`SL_NUM_PORTS-1:0] wr_admit,
 
     input wire [`SL_NUM_SC*`SL_NUM_REQ*`SL_RQ_CNT_W-1:0] rq_occupancy,
@@ -45,7 +63,7 @@ module sl_qos_chk (
     input wire ptr_last_copy,
     input wire [`SL_NUM_PORTS-1:0] stream_owner,
     input wire [`SL_NUM_REQ-1:0] eligible,
-    input wire [`SL_SLOTS*`SL_SLOT_OWNER_W+`SL_NUM_PORTS*`SL_WEIGHT_W+`SL_NUM_PORTS+`SL_SLOT_IDX_W+`SL_WEIGHT_W-1:0] qos_set,
+    input wire [`SL_SLOTS*`SL_SLOT_OWNER_W+`SL_NUM_PORTS*`SL_WEIGHT_W+`SL_NUM_PORTS+`SL_SLOT_IDX_W+2*`SL_WEIGHT_W-1:0] qos_set,
 
     // Registered copies of the grant terms, and what they copy
     input wire [`SL_NUM_PORTS*(`SL_BURST_TOK_W+8)-1:0] bucket_level,
@@ -80,10 +98,51 @@ module sl_qos_chk (
 
   a_grant_has_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (grant & ~{s_scrub_valid, s_req_valid}) == '0);
+      (grant & ~{s_copy_valid, s_scrub_valid, s_req_valid}) == '0);
 
   a_ready_is_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) {s_scrub_ready, s_req_ready} == grant);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {s_copy_ready, s_scrub_ready, s_req_ready} == grant);
+
+  // A copy read keeps its line until granted, and goes in unchanged as a read of
+  // requester 7 with its window entry in the slot field
+  a_copy_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_copy_valid && !s_copy_ready |=> s_copy_valid && $stable(
+      {s_copy_sc, s_copy_bank, s_copy_row, s_copy_col, s_copy_slot}
+  ));
+
+  a_copy_insert :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_copy_ready |=> m_ins_valid == (2'b01 << $past(
+      s_copy_sc
+  )) && !m_ins_write[$past(
+      s_copy_sc
+  )] && m_ins_port[$past(
+      s_copy_sc
+  )*`SL_PORT_W+:`SL_PORT_W] == `SL_REQ_COPY && m_ins_bank[$past(
+      s_copy_sc
+  )*`SL_BANK_W+:`SL_BANK_W] == $past(
+      s_copy_bank
+  ) && m_ins_row[$past(
+      s_copy_sc
+  )*`SL_ROW_W+:`SL_ROW_W] == $past(
+      s_copy_row
+  ) && m_ins_col[$past(
+      s_copy_sc
+  )*`SL_COL_W+:`SL_COL_W] == $past(
+      s_copy_col
+  ) && m_ins_slot[$past(
+      s_copy_sc
+  )*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W] == `SL_RTN_SLOT_W'($past(
+      s_copy_slot
+  )));
+
+  // The copy read's grant takes a read entry and reserves a write entry of requester 7
+  a_copy_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_copy_ready |-> wq_total[s_copy_sc*WCW+:WCW] < `SL_WQ_DEPTH &&
+      rq_total[s_copy_sc*RCW+:RCW] < `SL_RQ_DEPTH);
 
   a_grant_has_tokens :
   assert property (@(posedge clk) disable iff (!rst_n) (grant[NP-1:0] & ~tokens_ok) == '0);
@@ -120,7 +179,27 @@ module sl_qos_chk (
   genvar p;
   genvar sc;
   genvar r;
+  genvar e;
   generate
+    // A line in the copy window is never granted to a port or to the scrubber
+    for (e = 0; e < `SL_REP_WIN; e = e + 1) begin : g_lock
+      for (p = 0; p < NP; p = p + 1) begin : g_port
+        a_lock_port :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            s_lock_valid[e] && s_req_valid[p] && s_lock_sc[e] == s_req_sc[p] &&
+            s_lock_bank[e*`SL_BANK_W+:`SL_BANK_W] == s_req_bank[p*`SL_BANK_W+:`SL_BANK_W] &&
+            s_lock_row[e*`SL_ROW_W+:`SL_ROW_W] == s_req_row[p*`SL_ROW_W+:`SL_ROW_W] &&
+            s_lock_col[e*`SL_COL_W+:`SL_COL_W] == s_req_col[p*`SL_COL_W+:`SL_COL_W] |->
+            !s_req_ready[p]);
+      end
+      a_lock_scrub :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_lock_valid[e] && s_scrub_valid && s_lock_sc[e] == s_scrub_sc &&
+          s_lock_bank[e*`SL_BANK_W+:`SL_BANK_W] == s_scrub_bank &&
+          s_lock_row[e*`SL_ROW_W+:`SL_ROW_W] == s_scrub_row &&
+          s_lock_col[e*`SL_COL_W+:`SL_COL_W] == s_scrub_col |-> !s_scrub_ready);
+    end
+
     for (r = 0; r < NR; r = r + 1) begin : g_flags
       a_has_credit :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -20,6 +20,34 @@ module sl_qos_fv (
     input wire [                  `SL_BANK_W-1:0] s_scrub_bank,
     input wire [                   `SL_ROW_W-1:0] s_scrub_row,
     input wire [                   `SL_COL_W-1:0] s_scrub_col,
+    input wire [`SL_NUM_PORTS*`SL_REP_BANK_W-1:0] s_req_spare_idx,
+    input wire [     `SL_NUM_PORTS*`SL_ROW_W-1:0] s_req_spare_row,
+    input wire [              `SL_REP_BANK_W-1:0] s_scrub_spare_idx,
+    input wire [                   `SL_ROW_W-1:0] s_scrub_spare_row,
+    input wire                                    s_copy_valid,
+    input wire                                    s_copy_sc,
+    input wire [                  `SL_BANK_W-1:0] s_copy_bank,
+    input wire [                   `SL_ROW_W-1:0] s_copy_row,
+    input wire [                   `SL_COL_W-1:0] s_copy_col,
+    input wire [               `SL_REP_WIN_W-1:0] s_copy_slot,
+    input wire [               `SL_REP_RANKS-1:0] s_spare_valid,
+    input wire [`SL_REP_RANKS*`SL_REP_BANK_W-1:0] s_spare_bank,
+    input wire                                    s_spare_busy,
+    input wire [              `SL_REP_RANK_W-1:0] s_spare_sel,
+    input wire [                   `SL_ROW_W-1:0] s_copy_next_row,
+    input wire [                   `SL_COL_W-1:0] s_copy_next_col,
+    input wire                                    s_redir_valid,
+    input wire                                    s_redir_sc,
+    input wire [                  `SL_BANK_W-1:0] s_redir_bank,
+    input wire [                   `SL_ROW_W-1:0] s_redir_row,
+    input wire [             `SL_REP_PHASE_W-1:0] s_redir_phase,
+    input wire [                  `SL_BANK_W-1:0] s_redir_dst_bank,
+    input wire [                   `SL_ROW_W-1:0] s_redir_dst_row,
+    input wire [                 `SL_REP_WIN-1:0] s_lock_valid,
+    input wire [                 `SL_REP_WIN-1:0] s_lock_sc,
+    input wire [      `SL_REP_WIN*`SL_BANK_W-1:0] s_lock_bank,
+    input wire [       `SL_REP_WIN*`SL_ROW_W-1:0] s_lock_row,
+    input wire [       `SL_REP_WIN*`SL_COL_W-1:0] s_lock_col,
     input wire [                2*`SL_NUM_SC-1:0] s_rq_free_valid,
     input wire [     2*`SL_NUM_SC*`SL_PORT_W-1:0] s_rq_free_port,
     input wire [                  `SL_NUM_SC-1:0] s_wq_free_valid,
@@ -49,6 +77,7 @@ module sl_qos_fv (
 
   wire [            `SL_NUM_PORTS-1:0] s_req_ready;
   wire                                 s_scrub_ready;
+  wire                                 s_copy_ready;
   wire [               `SL_NUM_SC-1:0] m_ins_valid;
   wire [               `SL_NUM_SC-1:0] m_ins_write;
   wire [    `SL_NUM_SC*`SL_PORT_W-1:0] m_ins_port;
@@ -82,6 +111,35 @@ module sl_qos_fv (
       .s_scrub_bank    (s_scrub_bank),
       .s_scrub_row     (s_scrub_row),
       .s_scrub_col     (s_scrub_col),
+      .s_req_spare_idx  (s_req_spare_idx),
+      .s_req_spare_row  (s_req_spare_row),
+      .s_scrub_spare_idx(s_scrub_spare_idx),
+      .s_scrub_spare_row(s_scrub_spare_row),
+      .s_copy_valid     (s_copy_valid),
+      .s_copy_ready     (s_copy_ready),
+      .s_copy_sc        (s_copy_sc),
+      .s_copy_bank      (s_copy_bank),
+      .s_copy_row       (s_copy_row),
+      .s_copy_col       (s_copy_col),
+      .s_copy_slot      (s_copy_slot),
+      .s_spare_valid    (s_spare_valid),
+      .s_spare_bank     (s_spare_bank),
+      .s_spare_busy     (s_spare_busy),
+      .s_spare_sel      (s_spare_sel),
+      .s_copy_next_row  (s_copy_next_row),
+      .s_copy_next_col  (s_copy_next_col),
+      .s_redir_valid      (s_redir_valid),
+      .s_redir_sc         (s_redir_sc),
+      .s_redir_bank       (s_redir_bank),
+      .s_redir_row        (s_redir_row),
+      .s_redir_phase      (s_redir_phase),
+      .s_redir_dst_bank   (s_redir_dst_bank),
+      .s_redir_dst_row    (s_redir_dst_row),
+      .s_lock_valid     (s_lock_valid),
+      .s_lock_sc        (s_lock_sc),
+      .s_lock_bank      (s_lock_bank),
+      .s_lock_row       (s_lock_row),
+      .s_lock_col       (s_lock_col),
       .m_ins_valid     (m_ins_valid),
       .m_ins_write     (m_ins_write),
       .m_ins_port      (m_ins_port),
@@ -154,6 +212,8 @@ module sl_qos_fv (
   assert property (@(posedge clk) !started_reg || (dut.slot_reg == qos_slot_reg &&
       dut.weight_reg == shadow_weight && dut.class_reg == qos_class_reg[NP-1:0] &&
       dut.scrub_weight_reg == qos_cfg_reg[`SL_QOS_CFG_SCRUB_WEIGHT] &&
+      dut.copy_weight_reg == ((qos_cfg_reg[`SL_QOS_CFG_COPY_WEIGHT] == 8'd0) ? 8'd1 :
+          qos_cfg_reg[`SL_QOS_CFG_COPY_WEIGHT]) &&
       dut.frame_last_reg == shadow_last));
 
   // A commit is acknowledged only when requested, at the last slot of the frame
@@ -179,7 +239,7 @@ module sl_qos_fv (
   // nobody else: best effort gets it only when the owner is not eligible
   a_stream_slot :
   assert property (@(posedge clk) !started_reg || !(|(stream_owner & dut.eligible[NP-1:0])) ||
-      (s_req_ready == stream_owner && !s_scrub_ready));
+      (s_req_ready == stream_owner && !s_scrub_ready && !s_copy_ready));
   a_owner_decoded :
   assert property (@(posedge clk) !started_reg ||
       ({dut.mit_owner_reg, dut.stream_owner_reg} == {mit_owner, stream_owner}));
@@ -191,7 +251,7 @@ module sl_qos_fv (
   localparam NR = `SL_NUM_REQ;
   localparam [3:0] LOST_MAX = NR - 1;
 
-  wire [NR-1:0] granted = {s_scrub_ready, s_req_ready};
+  wire [NR-1:0] granted = {s_copy_ready, s_scrub_ready, s_req_ready};
   wire [NR-1:0] candidate = dut.eligible & dut.u_wrr.has_credit_reg;
   wire [NR-1:0] below = ~dut.u_wrr.above_reg;
   wire decision = dut.wrr_take;

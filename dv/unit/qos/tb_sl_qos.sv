@@ -7,6 +7,9 @@ module tb_sl_qos;
 
   localparam int NP = `SL_NUM_PORTS;
   localparam int NR = `SL_NUM_REQ;
+  localparam int SCRUB = `SL_REQ_SCRUB;
+  localparam int COPY = `SL_REQ_COPY;
+  localparam int NWIN = `SL_REP_WIN;
   localparam int NSC = `SL_NUM_SC;
   localparam int NQ = 4;
   localparam int WINDOW = 20000;
@@ -37,6 +40,35 @@ module tb_sl_qos;
   logic [                  `SL_BANK_W-1:0] s_scrub_bank;
   logic [                   `SL_ROW_W-1:0] s_scrub_row;
   logic [                   `SL_COL_W-1:0] s_scrub_col;
+  logic [`SL_NUM_PORTS*`SL_REP_BANK_W-1:0] s_req_spare_idx;
+  logic [    `SL_NUM_PORTS*`SL_ROW_W-1:0] s_req_spare_row;
+  logic [              `SL_REP_BANK_W-1:0] s_scrub_spare_idx;
+  logic [                   `SL_ROW_W-1:0] s_scrub_spare_row;
+  logic                                    s_copy_valid;
+  logic                                    s_copy_ready;
+  logic                                    s_copy_sc;
+  logic [                  `SL_BANK_W-1:0] s_copy_bank;
+  logic [                   `SL_ROW_W-1:0] s_copy_row;
+  logic [                   `SL_COL_W-1:0] s_copy_col;
+  logic [               `SL_REP_WIN_W-1:0] s_copy_slot;
+  logic [               `SL_REP_RANKS-1:0] s_spare_valid;
+  logic [`SL_REP_RANKS*`SL_REP_BANK_W-1:0] s_spare_bank;
+  logic                                    s_spare_busy;
+  logic [              `SL_REP_RANK_W-1:0] s_spare_sel;
+  logic [                   `SL_ROW_W-1:0] s_copy_next_row;
+  logic [                   `SL_COL_W-1:0] s_copy_next_col;
+  logic                                    s_redir_valid;
+  logic                                    s_redir_sc;
+  logic [                  `SL_BANK_W-1:0] s_redir_bank;
+  logic [                   `SL_ROW_W-1:0] s_redir_row;
+  logic [             `SL_REP_PHASE_W-1:0] s_redir_phase;
+  logic [                  `SL_BANK_W-1:0] s_redir_dst_bank;
+  logic [                   `SL_ROW_W-1:0] s_redir_dst_row;
+  logic [                 `SL_REP_WIN-1:0] s_lock_valid;
+  logic [                 `SL_REP_WIN-1:0] s_lock_sc;
+  logic [      `SL_REP_WIN*`SL_BANK_W-1:0] s_lock_bank;
+  logic [       `SL_REP_WIN*`SL_ROW_W-1:0] s_lock_row;
+  logic [       `SL_REP_WIN*`SL_COL_W-1:0] s_lock_col;
   logic [                  `SL_NUM_SC-1:0] m_ins_valid;
   logic [                  `SL_NUM_SC-1:0] m_ins_write;
   logic [       `SL_NUM_SC*`SL_PORT_W-1:0] m_ins_port;
@@ -83,6 +115,35 @@ module tb_sl_qos;
       .s_scrub_bank    (s_scrub_bank),
       .s_scrub_row     (s_scrub_row),
       .s_scrub_col     (s_scrub_col),
+      .s_req_spare_idx  (s_req_spare_idx),
+      .s_req_spare_row  (s_req_spare_row),
+      .s_scrub_spare_idx(s_scrub_spare_idx),
+      .s_scrub_spare_row(s_scrub_spare_row),
+      .s_copy_valid     (s_copy_valid),
+      .s_copy_ready     (s_copy_ready),
+      .s_copy_sc        (s_copy_sc),
+      .s_copy_bank      (s_copy_bank),
+      .s_copy_row       (s_copy_row),
+      .s_copy_col       (s_copy_col),
+      .s_copy_slot      (s_copy_slot),
+      .s_spare_valid    (s_spare_valid),
+      .s_spare_bank     (s_spare_bank),
+      .s_spare_busy     (s_spare_busy),
+      .s_spare_sel      (s_spare_sel),
+      .s_copy_next_row  (s_copy_next_row),
+      .s_copy_next_col  (s_copy_next_col),
+      .s_redir_valid      (s_redir_valid),
+      .s_redir_sc         (s_redir_sc),
+      .s_redir_bank       (s_redir_bank),
+      .s_redir_row        (s_redir_row),
+      .s_redir_phase      (s_redir_phase),
+      .s_redir_dst_bank   (s_redir_dst_bank),
+      .s_redir_dst_row    (s_redir_dst_row),
+      .s_lock_valid     (s_lock_valid),
+      .s_lock_sc        (s_lock_sc),
+      .s_lock_bank      (s_lock_bank),
+      .s_lock_row       (s_lock_row),
+      .s_lock_col       (s_lock_col),
       .m_ins_valid     (m_ins_valid),
       .m_ins_write     (m_ins_write),
       .m_ins_port      (m_ins_port),
@@ -134,6 +195,7 @@ module tb_sl_qos;
   int set_len[2];
   int set_cap[2];
   int set_scrub_weight[2];
+  int set_copy_weight[2];
   bit [NP-1:0] set_class[2];
   int set_slot[2][64];
   int set_weight[2][NP];
@@ -148,6 +210,7 @@ module tb_sl_qos;
     set_len[s] = 64;
     set_cap[s] = 48;
     set_scrub_weight[s] = 1;
+    set_copy_weight[s] = 0;
     set_class[s] = 6'b001111;
     for (int i = 0; i < 64; i++) begin
       case (i % 8)
@@ -174,6 +237,7 @@ module tb_sl_qos;
     set_len[1] = set_len[0];
     set_cap[1] = set_cap[0];
     set_scrub_weight[1] = set_scrub_weight[0];
+    set_copy_weight[1] = set_copy_weight[0];
     set_class[1] = set_class[0];
     for (int i = 0; i < 64; i++) set_slot[1][i] = set_slot[0][i];
     for (int p = 0; p < NP; p++) begin
@@ -193,6 +257,7 @@ module tb_sl_qos;
     cfg_qos_cfg[`SL_QOS_CFG_FRAME_LEN] = 7'(set_len[0]);
     cfg_qos_cfg[`SL_QOS_CFG_BE_RD_CAP] = 7'(set_cap[0]);
     cfg_qos_cfg[`SL_QOS_CFG_SCRUB_WEIGHT] = 8'(set_scrub_weight[0]);
+    cfg_qos_cfg[`SL_QOS_CFG_COPY_WEIGHT] = 8'(set_copy_weight[0]);
     cfg_qos_class = {26'd0, set_class[0]};
     for (int i = 0; i < 64; i++) cfg_qos_slot[i*4+:4] = 4'(set_slot[0][i]);
     for (int p = 0; p < NP; p++) begin
@@ -232,7 +297,9 @@ module tb_sl_qos;
   endfunction
 
   function automatic int weight_of(input int s, input int r);
-    return (r == NR - 1) ? set_scrub_weight[s] : set_weight[s][r];
+    // A copy weight of 0 counts as 1
+    if (r == COPY) return (set_copy_weight[s] == 0) ? 1 : set_copy_weight[s];
+    return (r == SCRUB) ? set_scrub_weight[s] : set_weight[s][r];
   endfunction
 
   function automatic int limit_of(input int p, input int q);
@@ -244,7 +311,7 @@ module tb_sl_qos;
   endfunction
 
   function automatic bit capped_of(input int r);
-    return (r == NR - 1) || !set_class[1][r];
+    return (r >= NP) || !set_class[1][r];
   endfunction
 
   task automatic model_reset;
@@ -269,6 +336,156 @@ module tb_sl_qos;
   logic [`SL_RTN_SLOT_W-1:0] req_slot[NR];
   logic [`SL_MASK_W-1:0] req_mask[NR];
   logic [`SL_LINE_W-1:0] req_data[NR];
+  logic [`SL_REP_BANK_W-1:0] req_spare_idx[NR];
+  logic [`SL_ROW_W-1:0] req_spare_row[NR];
+
+  // Repair state offered by the repair unit, and the small pool of lines that the
+  // requests, the window and the redirects are drawn from so that they meet
+  bit repair_mode;
+  int repair_change_pct;
+  bit lock_valid[NWIN];
+  bit lock_sc[NWIN];
+  logic [`SL_BANK_W-1:0] lock_bank[NWIN];
+  logic [`SL_ROW_W-1:0] lock_row[NWIN];
+  logic [`SL_COL_W-1:0] lock_col[NWIN];
+  bit spare_valid[4];
+  logic [`SL_REP_BANK_W-1:0] spare_bank[4];
+  bit spare_busy;
+  int spare_sel;
+  logic [`SL_ROW_W-1:0] next_row;
+  logic [`SL_COL_W-1:0] next_col;
+  bit rrow_valid;
+  bit rrow_sc;
+  logic [`SL_BANK_W-1:0] rrow_bank;
+  logic [`SL_ROW_W-1:0] rrow_row;
+  int rrow_phase;
+  logic [`SL_BANK_W-1:0] rrow_dst_bank;
+  logic [`SL_ROW_W-1:0] rrow_dst_row;
+  longint count_locked;
+  longint count_spared;
+  longint count_row;
+
+  localparam logic [`SL_BANK_W-1:0] POOL_BANK[4] = '{6'd3, 6'd35, 6'd12, 6'd44};
+  localparam logic [`SL_ROW_W-1:0] POOL_ROW[3] = '{18'h00010, 18'h00011, 18'h01234};
+
+  function automatic logic [`SL_BANK_W-1:0] pool_bank();
+    return POOL_BANK[$urandom_range(3, 0)];
+  endfunction
+
+  function automatic logic [`SL_ROW_W-1:0] pool_row();
+    return POOL_ROW[$urandom_range(2, 0)];
+  endfunction
+
+  function automatic logic [`SL_COL_W-1:0] pool_col();
+    return `SL_COL_W'($urandom_range(3, 0));
+  endfunction
+
+  // New repair state: window lines, spared banks with a copy pointer, and a PPR row
+  task automatic random_repair_state();
+    for (int e = 0; e < NWIN; e++) begin
+      lock_valid[e] = $urandom_range(1, 0);
+      lock_sc[e] = $urandom_range(1, 0);
+      lock_bank[e] = pool_bank();
+      lock_row[e] = pool_row();
+      lock_col[e] = pool_col();
+    end
+    for (int k = 0; k < 4; k++) begin
+      spare_valid[k] = $urandom_range(2, 0) == 0;
+      spare_bank[k] = POOL_BANK[$urandom_range(3, 0)][`SL_REP_BANK_W-1:0];
+    end
+    spare_busy = $urandom_range(1, 0);
+    spare_sel = $urandom_range(3, 0);
+    next_row = pool_row();
+    next_col = pool_col();
+    rrow_valid = $urandom_range(2, 0) == 0;
+    rrow_sc = $urandom_range(1, 0);
+    rrow_bank = pool_bank();
+    rrow_row = pool_row();
+    rrow_phase = $urandom_range(3, 0);
+    rrow_dst_bank = `SL_BANK_W'($urandom);
+    rrow_dst_row = `SL_ROW_W'($urandom);
+  endtask
+
+  task automatic clear_repair_state();
+    for (int e = 0; e < NWIN; e++) lock_valid[e] = 0;
+    for (int k = 0; k < 4; k++) spare_valid[k] = 0;
+    spare_busy = 0;
+    rrow_valid = 0;
+  endtask
+
+  task automatic drive_repair_state();
+    for (int e = 0; e < NWIN; e++) begin
+      s_lock_valid[e] = lock_valid[e];
+      s_lock_sc[e] = lock_sc[e];
+      s_lock_bank[e*`SL_BANK_W+:`SL_BANK_W] = lock_bank[e];
+      s_lock_row[e*`SL_ROW_W+:`SL_ROW_W] = lock_row[e];
+      s_lock_col[e*`SL_COL_W+:`SL_COL_W] = lock_col[e];
+    end
+    for (int k = 0; k < 4; k++) begin
+      s_spare_valid[k] = spare_valid[k];
+      s_spare_bank[k*`SL_REP_BANK_W+:`SL_REP_BANK_W] = spare_bank[k];
+    end
+    s_spare_busy = spare_busy;
+    s_spare_sel = 2'(spare_sel);
+    s_copy_next_row = next_row;
+    s_copy_next_col = next_col;
+    s_redir_valid = rrow_valid;
+    s_redir_sc = rrow_sc;
+    s_redir_bank = rrow_bank;
+    s_redir_row = rrow_row;
+    s_redir_phase = 2'(rrow_phase);
+    s_redir_dst_bank = rrow_dst_bank;
+    s_redir_dst_row = rrow_dst_row;
+  endtask
+
+  // A line of the window is locked for the ports and the scrubber
+  function automatic bit model_locked(input int r);
+    for (int e = 0; e < NWIN; e++) begin
+      if (lock_valid[e] && lock_sc[e] == req_sc[r][0] && lock_bank[e] == req_bank[r] &&
+          lock_row[e] == req_row[r] && lock_col[e] == req_col[r])
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Physical location of a granted line: the staging row of a PPR row as far as its copy
+  // has gone, a lender's reserve for a spared bank below the copy pointer, or the line
+  // itself. A copy read is never redirected.
+  task automatic model_location(input int r, output logic [`SL_BANK_W-1:0] bank,
+                                output logic [`SL_ROW_W-1:0] row);
+    int k;
+    int f;
+    int lender;
+    bit row_hit;
+    bit phase_ok;
+    bit below;
+    bank = req_bank[r];
+    row  = req_row[r];
+    if (r == COPY) return;
+    case (rrow_phase)
+      1: phase_ok = req_col[r] < next_col;
+      2: phase_ok = 1;
+      3: phase_ok = req_col[r] >= next_col;
+      default: phase_ok = 0;
+    endcase
+    row_hit = rrow_valid && rrow_sc == req_sc[r][0] && rrow_bank == req_bank[r] &&
+        rrow_row == req_row[r] && phase_ok;
+    if (row_hit) begin
+      bank = rrow_dst_bank;
+      row  = rrow_dst_row;
+      count_row++;
+      return;
+    end
+    k = 2 * req_sc[r] + req_bank[r][5];
+    f = spare_bank[k];
+    below = (req_row[r] < next_row) || (req_row[r] == next_row && req_col[r] < next_col);
+    if (spare_valid[k] && req_bank[r][4:0] == f && (!(spare_busy && spare_sel == k) || below)) begin
+      lender = req_spare_idx[r] + ((req_spare_idx[r] >= f) ? 1 : 0);
+      bank = {req_bank[r][5], 5'(lender)};
+      row = req_spare_row[r];
+      count_spared++;
+    end
+  endtask
 
   function automatic int target_queue(input int r);
     return (req_write[r] ? 2 : 0) + req_sc[r];
@@ -313,6 +530,8 @@ module tb_sl_qos;
     end
     if (!model_room(r, q)) return 0;
     if (q < 2 && capped_of(r) && capped_count(q) >= set_cap[1]) return 0;
+    if (r == COPY && !model_room(r, q + 2)) return 0;
+    if (r < COPY && model_locked(r)) return 0;
     return 1;
   endfunction
 
@@ -338,6 +557,7 @@ module tb_sl_qos;
     bit any_held;
     int owner;
     for (int r = 0; r < NR; r++) elig[r] = model_eligible(r);
+    for (int r = 0; r < COPY; r++) if (ctrl_enable && req_valid[r] && model_locked(r)) count_locked++;
     for (int r = 0; r < NR; r++) m_elig[r] = elig[r];
     owner = set_slot[1][m_ptr];
     d_grant = -1;
@@ -448,7 +668,22 @@ module tb_sl_qos;
     req_bank[r] = `SL_BANK_W'($urandom);
     req_row[r] = `SL_ROW_W'($urandom);
     req_col[r] = `SL_COL_W'($urandom);
-    if (r < NP) begin
+    req_spare_idx[r] = '0;
+    req_spare_row[r] = '0;
+    if (repair_mode) begin
+      if ($urandom_range(3, 0) != 0) begin
+        req_bank[r] = pool_bank();
+        req_row[r]  = pool_row();
+        req_col[r]  = pool_col();
+      end
+      req_spare_idx[r] = `SL_REP_BANK_W'($urandom_range(30, 0));
+      req_spare_row[r] = `SL_ROW_W'($urandom);
+    end
+    if (r == COPY) begin
+      req_slot[r] = `SL_RTN_SLOT_W'($urandom_range(NWIN - 1, 0));
+      req_mask[r] = '0;
+      req_data[r] = '0;
+    end else if (r < NP) begin
       req_slot[r] = `SL_RTN_SLOT_W'($urandom);
       req_mask[r] = {$urandom, $urandom};
       for (int i = 0; i < `SL_LINE_W / 32; i++) req_data[r][i*32+:32] = $urandom;
@@ -461,8 +696,10 @@ module tb_sl_qos;
 
   task automatic drive_requests;
     for (int r = 0; r < NR; r++) begin
+      if (r == COPY && !repair_mode) continue;
       if (!req_valid[r] && $urandom_range(99, 0) < active_pct[r]) new_request(r);
     end
+    if (repair_mode && $urandom_range(99, 0) < repair_change_pct) random_repair_state();
     for (int p = 0; p < NP; p++) begin
       s_req_valid[p] = req_valid[p];
       s_req_write[p] = req_write[p];
@@ -474,11 +711,24 @@ module tb_sl_qos;
       s_req_mask[p*`SL_MASK_W+:`SL_MASK_W] = req_mask[p];
       s_req_data[p*`SL_LINE_W+:`SL_LINE_W] = req_data[p];
     end
-    s_scrub_valid = req_valid[NR-1];
-    s_scrub_sc = req_sc[NR-1][0];
-    s_scrub_bank = req_bank[NR-1];
-    s_scrub_row = req_row[NR-1];
-    s_scrub_col = req_col[NR-1];
+    s_scrub_valid = req_valid[SCRUB];
+    s_scrub_sc = req_sc[SCRUB][0];
+    s_scrub_bank = req_bank[SCRUB];
+    s_scrub_row = req_row[SCRUB];
+    s_scrub_col = req_col[SCRUB];
+    for (int p = 0; p < NP; p++) begin
+      s_req_spare_idx[p*`SL_REP_BANK_W+:`SL_REP_BANK_W] = req_spare_idx[p];
+      s_req_spare_row[p*`SL_ROW_W+:`SL_ROW_W] = req_spare_row[p];
+    end
+    s_scrub_spare_idx = req_spare_idx[SCRUB];
+    s_scrub_spare_row = req_spare_row[SCRUB];
+    s_copy_valid = req_valid[COPY];
+    s_copy_sc = req_sc[COPY][0];
+    s_copy_bank = req_bank[COPY];
+    s_copy_row = req_row[COPY];
+    s_copy_col = req_col[COPY];
+    s_copy_slot = req_slot[COPY][`SL_REP_WIN_W-1:0];
+    drive_repair_state();
   endtask
 
   // Insert of the previous cycle's grant into the scheduler queues
@@ -519,6 +769,12 @@ module tb_sl_qos;
     q_due[q].push_back(cycle + $urandom_range(delay_max, delay_min));
     check(q_port[q].size() <= DEPTH[q], $sformatf("queue %0d holds %0d entries", q, q_port[q].size()
           ));
+    if (exp_port == COPY) begin
+      // The reserved entry of the copy write, released some time after the read
+      q_port[q+2].push_back(COPY);
+      q_due[q+2].push_back(cycle + $urandom_range(delay_max, delay_min) + delay_min);
+      check(q_port[q+2].size() <= DEPTH[q+2], "copy reservation into a full write queue");
+    end
   endtask
 
   task automatic drive_frees;
@@ -546,8 +802,8 @@ module tb_sl_qos;
       if (q >= 2 && alloc_pct > 0 && $urandom_range(
               99, 0
           ) < alloc_pct && q_port[q].size() + 2 <= DEPTH[q]) begin
-        alloc_port[q] = NR - 1;
-        q_port[q].push_back(NR - 1);
+        alloc_port[q] = SCRUB;
+        q_port[q].push_back(SCRUB);
         q_due[q].push_back(cycle + 1 + $urandom_range(delay_max, delay_min));
       end
     end
@@ -582,8 +838,8 @@ module tb_sl_qos;
     int g;
     model_decide();
     g = d_grant;
-    exp_vec = (g >= 0) ? (7'd1 << g) : 7'd0;
-    dut_vec = {s_scrub_ready, s_req_ready};
+    exp_vec = (g >= 0) ? (8'd1 << g) : 8'd0;
+    dut_vec = {s_copy_ready, s_scrub_ready, s_req_ready};
     check(dut_vec === exp_vec, $sformatf(
           "grant %b, expected %b (slot %0d owner %0d, charge %0d)",
           dut_vec,
@@ -605,8 +861,7 @@ module tb_sl_qos;
       exp_write = req_write[g];
       exp_port = g;
       exp_stream = g < NP && set_class[1][g];
-      exp_bank = req_bank[g];
-      exp_row = req_row[g];
+      model_location(g, exp_bank, exp_row);
       exp_col = req_col[g];
       exp_slot = req_slot[g];
       exp_mask = req_mask[g];
@@ -623,6 +878,7 @@ module tb_sl_qos;
       if (alloc_port[q] >= 0) m_occ[alloc_port[q]][q]++;
     end
     if (g >= 0) m_occ[g][target_queue(g)]++;
+    if (g == COPY) m_occ[g][target_queue(g)+2]++;
 
     // Buckets, with the rate and cap in force this cycle
     for (int p = 0; p < NP; p++) begin
@@ -677,6 +933,7 @@ module tb_sl_qos;
     int grants;
     int spare;
     int weight_sum;
+    int members;
     len = frame_last(1) + 1;
     mit_slots = 0;
     for (int r = 0; r < NR; r++) owned[r] = 0;
@@ -689,11 +946,22 @@ module tb_sl_qos;
     grants = charges_saturated ? len - mit_slots : len;
     spare  = grants;
     for (int r = 0; r < NR; r++) spare -= owned[r];
+    // An idle copy engine takes no share
     weight_sum = 0;
-    for (int r = 0; r < NR; r++) weight_sum += weight_of(1, r);
+    members = 0;
+    for (int r = 0; r < NR; r++) begin
+      if (r != COPY || active_pct[COPY] > 0) begin
+        weight_sum += weight_of(1, r);
+        members++;
+      end
+    end
     for (int r = 0; r < NR; r++) begin
       real w;
-      w = (weight_sum == 0) ? 1.0 / NR : real'(weight_of(1, r)) / weight_sum;
+      if (r == COPY && active_pct[COPY] == 0) begin
+        share[r] = 0.0;
+        continue;
+      end
+      w = (weight_sum == 0) ? 1.0 / members : real'(weight_of(1, r)) / weight_sum;
       share[r] = (owned[r] + spare * w) / grants;
     end
   endtask
@@ -730,6 +998,7 @@ module tb_sl_qos;
     set_len[0] = (pick == 0) ? 0 : (pick == 1) ? $urandom_range(127, 65) : $urandom_range(64, 1);
     set_cap[0] = keep_flowing ? $urandom_range(64, 24) : $urandom_range(64, 0);
     set_scrub_weight[0] = $urandom_range(4, 0);
+    if (repair_mode) set_copy_weight[0] = $urandom_range(4, 0);
     set_class[0] = 6'($urandom);
     for (int i = 0; i < 64; i++) begin
       pick = $urandom_range(19, 0);
@@ -757,7 +1026,7 @@ module tb_sl_qos;
 
   task automatic set_traffic(input int pct, input int wr);
     for (int r = 0; r < NR; r++) begin
-      active_pct[r] = pct;
+      active_pct[r] = (r == COPY) ? 0 : pct;
       write_pct[r] = (r < NP) ? wr : 0;
       sc_mode[r] = 0;
     end
@@ -828,7 +1097,7 @@ module tb_sl_qos;
             // Reads only, held for a fixed time so that every port sits at its limit. Port 0
             // uses subchannel 0 only and port 3 subchannel 1 only.
             set_traffic(100, 0);
-            active_pct[NR-1] = 0;
+            active_pct[SCRUB] = 0;
             sc_mode[0] = 1;
             sc_mode[3] = 2;
             delay_min = 160;
@@ -865,7 +1134,7 @@ module tb_sl_qos;
           phase = 1;
         end else if (phase == 1 && !commit_pending) begin
           set_traffic(100, 0);
-          active_pct[NR-1] = 0;
+          active_pct[SCRUB] = 0;
           sc_mode[0] = 1;
           for (int p = 1; p < NP; p++) sc_mode[p] = 2;
           q_stall[0] = 1;
@@ -1037,10 +1306,12 @@ module tb_sl_qos;
           phase_cycle = cycle + $urandom_range(3000, 500);
           ctrl_enable = $urandom_range(9, 0) != 0;
           for (int r = 0; r < NR; r++) begin
+            if (r == COPY && !repair_mode) continue;
             active_pct[r] = ($urandom_range(3, 0) == 0) ? 0 : $urandom_range(100, 10);
             write_pct[r] = (r < NP) ? $urandom_range(100, 0) : 0;
             sc_mode[r] = $urandom_range(2, 0);
           end
+          if (repair_mode) repair_change_pct = $urandom_range(20, 1);
           delay_min = $urandom_range(10, 1);
           delay_max = delay_min +
               (($urandom_range(2, 0) == 0) ? $urandom_range(400, 50) : $urandom_range(40, 0));
@@ -1071,6 +1342,12 @@ module tb_sl_qos;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 40000;
+    repair_mode = $test$plusargs("repair");
+    repair_change_pct = 5;
+    count_locked = 0;
+    count_spared = 0;
+    count_row = 0;
+    clear_repair_state();
     if (test_name inside {"share", "share_onesc", "share_limit", "share_mit", "empty_table",
                           "zero_weights"})
       max_cycles = 64000;
@@ -1112,6 +1389,8 @@ module tb_sl_qos;
       req_slot[r] = '0;
       req_mask[r] = '0;
       req_data[r] = '0;
+      req_spare_idx[r] = '0;
+      req_spare_row[r] = '0;
       active_pct[r] = 0;
       write_pct[r] = 0;
       sc_mode[r] = 0;
@@ -1148,9 +1427,15 @@ module tb_sl_qos;
     end
 
     if (phase != 99 && test_name != "random") fail($sformatf("scenario ended in phase %0d", phase));
-    $display("grants per requester: %0d %0d %0d %0d %0d %0d scrub %0d, charges %0d, commits %0d",
+    $display("grants per requester: %0d %0d %0d %0d %0d %0d scrub %0d copy %0d, charges %0d, commits %0d",
              grants_total[0], grants_total[1], grants_total[2], grants_total[3], grants_total[4],
-             grants_total[5], grants_total[6], charges_total, commits_done);
+             grants_total[5], grants_total[SCRUB], grants_total[COPY], charges_total, commits_done);
+    if (repair_mode) begin
+      $display("repair: %0d locked decisions, %0d spare and %0d row redirects", count_locked,
+               count_spared, count_row);
+      check(grants_total[COPY] > 0 && count_locked > 0 && count_spared > 0 && count_row > 0,
+            "repair run without a copy grant, a lock, a spare redirect or a row redirect");
+    end
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED checks=%0d", checks);
     end else begin
