@@ -5,6 +5,8 @@
 // at a time. The next offer waits SCRUB_INTERVAL cycles from the grant. After the
 // last line is granted the walk waits until every scrub read handed out has
 // completed, reports the end of the pass and starts again at the first line.
+// The walk never enters the spare reserve: its last row is the one below the
+// reserve base.
 
 `include "sl_defs.vh"
 
@@ -17,6 +19,8 @@ module sl_ras_scrub (
     input wire [`SL_SCRUB_INTERVAL_W-1:0] cfg_interval,
     input wire [                     4:0] cfg_row_bits,
     input wire                            cfg_rank_en,
+    input wire                            cfg_reserve_on,
+    input wire [           `SL_ROW_W-1:0] cfg_reserve_base,
 
     // Scrub reads finished in each scheduler
     input wire [`SL_NUM_SC-1:0] s_done,
@@ -47,6 +51,7 @@ module sl_ras_scrub (
   // Configuration, registered off the register file
   reg [IW-1:0] interval_m1_reg;
   reg [RW-1:0] row_mask_reg;
+  reg [RW-1:0] row_limit_reg;
   reg          rank_en_reg;
   reg          en_reg;
   reg          en_last_reg;
@@ -55,12 +60,14 @@ module sl_ras_scrub (
     if (!rst_n) begin
       interval_m1_reg <= {IW{1'b0}};
       row_mask_reg    <= {RW{1'b0}};
+      row_limit_reg   <= {RW{1'b0}};
       rank_en_reg     <= 1'b0;
       en_reg          <= 1'b0;
       en_last_reg     <= 1'b0;
     end else begin
       interval_m1_reg <= (cfg_interval == {IW{1'b0}}) ? {IW{1'b0}} : cfg_interval - 1'b1;
       row_mask_reg    <= ~({RW{1'b1}} << cfg_row_bits);
+      row_limit_reg   <= cfg_reserve_on ? cfg_reserve_base - 1'b1 : ~({RW{1'b1}} << cfg_row_bits);
       rank_en_reg     <= cfg_rank_en;
       en_reg          <= cfg_scrub_en;
       en_last_reg     <= en_reg;
@@ -83,7 +90,11 @@ module sl_ras_scrub (
   wire             grant = valid_reg & m_scrub_ready;
   wire             low_last = &low_reg;
   wire             rank_last = rank_reg | ~rank_en_reg;
-  wire             row_last = ((row_reg | ~row_mask_reg) == {RW{1'b1}});
+  wire             row_last = (row_reg >= row_limit_reg);
+  // A map written while the controller is disabled can leave the walk beyond its
+  // new last row. The walk then starts again at the first line, so that no line of
+  // the reserve is offered.
+  wire             beyond = (row_reg > row_limit_reg);
   wire             line_last = low_last & rank_last & row_last;
   wire             wait_ending = (wait_reg[IW-1:1] == {(IW - 1) {1'b0}});
   wire             drained = (out_reg == {OUT_W{1'b0}});
@@ -105,9 +116,9 @@ module sl_ras_scrub (
         state_reg <= ST_IDLE;
         valid_reg <= 1'b0;
         wait_reg  <= {IW{1'b0}};
-      end else if (start) begin
+      end else if (start || (beyond && state_reg == ST_WALK)) begin
         state_reg <= ST_WALK;
-        valid_reg <= 1'b1;
+        valid_reg <= start;
         wait_reg  <= {IW{1'b0}};
         low_reg   <= {LOW_W{1'b0}};
         rank_reg  <= 1'b0;
@@ -122,7 +133,7 @@ module sl_ras_scrub (
               low_reg <= low_reg + 1'b1;
               if (low_last) begin
                 rank_reg <= rank_en_reg & ~rank_reg;
-                if (rank_last) row_reg <= (row_reg + 1'b1) & row_mask_reg;
+                if (rank_last) row_reg <= row_last ? {RW{1'b0}} : (row_reg + 1'b1) & row_mask_reg;
               end
             end else if (!valid_reg && wait_ending) begin
               valid_reg <= 1'b1;

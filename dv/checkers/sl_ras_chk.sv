@@ -22,6 +22,12 @@ module sl_ras_chk #(
     input logic                                ev_ce,
     input logic                                ev_ue,
     input logic                                ev_misaddr,
+    input logic                                ev_poison,
+    input logic                                m_event_valid,
+    input logic [           `SL_ECC_RES_W-1:0] m_event_type,
+    input logic                                scrub_beyond,
+    input logic                                scrub_reserve_on,
+    input logic [               `SL_ROW_W-1:0] scrub_reserve_base,
     input logic                                ev_log_ovf,
     input logic                                ev_scrub_pass,
     input logic [        `SL_ERRLOG_CNT_W-1:0] log_count,
@@ -70,7 +76,30 @@ module sl_ras_chk #(
 
   // One event per cycle towards the counters
   a_event_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({ev_ce, ev_ue, ev_misaddr}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {ev_ce, ev_ue, ev_misaddr, ev_poison}
+  ));
+
+  // The repair unit sees every counted event, with its type, and nothing else
+  a_event_repair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_event_valid == (ev_ce | ev_ue | ev_misaddr | ev_poison));
+  a_event_type :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_event_valid |-> (ev_ce && m_event_type == `SL_ECC_CE) ||
+      (ev_ue && m_event_type == `SL_ECC_UE) || (ev_misaddr && m_event_type == `SL_ECC_MISADDR) ||
+      (ev_poison && m_event_type == `SL_ECC_POISON));
+
+  // No scrub read is offered in the spare reserve, except in the two cycles in which
+  // a map written while the controller is disabled reaches the walk
+  a_scrub_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n) m_scrub_valid && scrub_reserve_on && $stable(
+      scrub_reserve_base
+  ) && $past(
+      $stable(scrub_reserve_base)
+  ) && $past(
+      $stable(scrub_reserve_base), 2
+  ) |-> m_scrub_row < scrub_reserve_base);
 
   // Log count in range
   a_log_count :
@@ -92,10 +121,11 @@ module sl_ras_chk #(
   a_ovf_cause :
   assert property (@(posedge clk) disable iff (!rst_n) ev_log_ovf |-> $past(queue_pop) && log_ovf);
 
-  // Scrub request stable until granted, unless the scrubber was switched off
+  // Scrub request stable until granted, unless the scrubber was switched off or a new
+  // map left the walk beyond its last row
   a_scrub_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_scrub_valid && !m_scrub_ready && scrub_en |=> m_scrub_valid && $stable(
+      m_scrub_valid && !m_scrub_ready && scrub_en && !scrub_beyond |=> m_scrub_valid && $stable(
       {m_scrub_sc, m_scrub_bank, m_scrub_row, m_scrub_col}
   ));
 

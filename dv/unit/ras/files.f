@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/sl_repair_spare.v
 rtl/sl_ras_log.v
 rtl/sl_ras_scrub.v
 rtl/sl_ras.v

@@ -19,6 +19,7 @@ module tb_sl_ras;
   logic [`SL_NUM_SC*`SL_ECC_RES_W-1:0] err_type;
   logic [`SL_NUM_SC*`SL_PORT_W-1:0] err_port;
   logic [`SL_NUM_SC-1:0] err_retry;
+  logic [`SL_NUM_SC-1:0] err_final;
   logic [`SL_NUM_SC*`SL_FOLD_W-1:0] err_fold;
   logic [`SL_NUM_SC*`SL_ERR_SYND_W-1:0] err_synd;
   logic [`SL_NUM_SC-1:0] scrub_done;
@@ -27,7 +28,14 @@ module tb_sl_ras;
   logic [`SL_BANK_W-1:0] scrub_bank;
   logic [`SL_ROW_W-1:0] scrub_row;
   logic [`SL_COL_W-1:0] scrub_col;
-  logic ev_ce, ev_ue, ev_misaddr, ev_log_ovf, ev_scrub_pass, ev_swb_drop;
+  logic [`SL_REP_BANK_W-1:0] scrub_spare_idx;
+  logic [`SL_ROW_W-1:0] scrub_spare_row;
+  logic event_valid, event_sc, event_final;
+  logic [`SL_ECC_RES_W-1:0] event_type;
+  logic [`SL_PORT_W-1:0] event_port;
+  logic [`SL_FOLD_W-1:0] event_fold;
+  logic [`SL_REP_DEV_W-1:0] event_dev;
+  logic ev_ce, ev_ue, ev_misaddr, ev_poison, ev_log_ovf, ev_scrub_pass, ev_swb_drop;
   logic [`SL_ERRLOG_CNT_W-1:0] log_count;
   logic log_ovf, log_pop, log_ovf_clr;
   logic [31:0] log_info, log_addr, log_synd;
@@ -40,6 +48,7 @@ module tb_sl_ras;
       .s_err_type        (err_type),
       .s_err_port        (err_port),
       .s_err_retry       (err_retry),
+      .s_err_final       (err_final),
       .s_err_fold        (err_fold),
       .s_err_synd        (err_synd),
       .s_scrub_done      (scrub_done),
@@ -50,9 +59,19 @@ module tb_sl_ras;
       .m_scrub_bank      (scrub_bank),
       .m_scrub_row       (scrub_row),
       .m_scrub_col       (scrub_col),
+      .m_scrub_spare_idx (scrub_spare_idx),
+      .m_scrub_spare_row (scrub_spare_row),
+      .m_event_valid     (event_valid),
+      .m_event_type      (event_type),
+      .m_event_port      (event_port),
+      .m_event_sc        (event_sc),
+      .m_event_final     (event_final),
+      .m_event_fold      (event_fold),
+      .m_event_dev       (event_dev),
       .ev_ce             (ev_ce),
       .ev_ue             (ev_ue),
       .ev_misaddr        (ev_misaddr),
+      .ev_poison         (ev_poison),
       .ev_log_ovf        (ev_log_ovf),
       .ev_scrub_pass     (ev_scrub_pass),
       .ev_swb_drop       (ev_swb_drop),
@@ -70,10 +89,11 @@ module tb_sl_ras;
 
   // Decode event as the error log keeps it
   typedef struct packed {
-    logic [1:0]  kind;
+    logic [2:0]  kind;
     logic [2:0]  port;
     logic        sc;
     logic        retry;
+    logic        final_decode;
     logic [30:0] fold;
     logic [31:0] synd;
   } record_t;
@@ -106,6 +126,15 @@ module tb_sl_ras;
   int clr_pct = 0;
   int drop_pct = 0;
   int ready_pct = 100;
+  // Poisoned results, the final flag and the spare reserve, only with +repair
+  bit repair_mode = 0;
+  int reserve = 0;
+  int count_poison = 0;
+  int count_reserve_offers = 0;
+  // While set, the walk is only checked to stay out of the reserve
+  bit loose = 0;
+  int loose_from = 0;
+  int count_loose_offers = 0;
   int done_lat_max = 8;
 
   // -------------------------------------------------------------------------
@@ -136,7 +165,8 @@ module tb_sl_ras;
     bit pushed;
     bit drop;
     record_t rec;
-    pulses = int'(ev_ce) + int'(ev_ue) + int'(ev_misaddr);
+    pulses = int'(ev_ce) + int'(ev_ue) + int'(ev_misaddr) + int'(ev_poison);
+    check(event_valid === (pulses != 0), "repair event without its pulse, or a pulse without it");
     check(pulses <= 1, "more than one decode pulse in a cycle");
     if (pop_last && model_log.size() != 0) begin
       void'(model_log.pop_front());
@@ -155,9 +185,17 @@ module tb_sl_ras;
         void'(expected_events.pop_front());
         checks++;
         if (ev_ce !== (rec.kind == `SL_ECC_CE) || ev_ue !== (rec.kind == `SL_ECC_UE) ||
-            ev_misaddr !== (rec.kind == `SL_ECC_MISADDR))
-          fail($sformatf("pulse ce %b ue %b misaddr %b, expected type %0d", ev_ce, ev_ue,
-                         ev_misaddr, rec.kind));
+            ev_misaddr !== (rec.kind == `SL_ECC_MISADDR) || ev_poison !== (rec.kind == `SL_ECC_POISON))
+          fail($sformatf("pulse ce %b ue %b misaddr %b poison %b, expected type %0d", ev_ce, ev_ue,
+                         ev_misaddr, ev_poison, rec.kind));
+        if (rec.kind == `SL_ECC_POISON) count_poison++;
+        // The repair unit gets the same event with its location and device
+        checks++;
+        if ({event_type, event_port, event_sc, event_final, event_fold, event_dev} !==
+            {rec.kind, rec.port, rec.sc, rec.final_decode, rec.fold, rec.synd[27:24]})
+          fail($sformatf("repair event type %0d port %0d sc %0d final %0d fold %h dev %0d, expected %0d %0d %0d %0d %h %0d",
+                         event_type, event_port, event_sc, event_final, event_fold, event_dev,
+                         rec.kind, rec.port, rec.sc, rec.final_decode, rec.fold, rec.synd[27:24]));
         if (model_log.size() < LOG_DEPTH) begin
           model_log.push_back(rec);
           pushed = 1;
@@ -190,10 +228,16 @@ module tb_sl_ras;
 
   function automatic record_t random_record(bit sc);
     record_t rec;
-    rec.kind  = 2'($urandom_range(1, 3));
+    rec.kind  = 3'($urandom_range(1, 3));
     rec.port  = 3'($urandom_range(0, 6));
     rec.sc    = sc;
     rec.retry = 1'($urandom_range(0, 1));
+    rec.final_decode = 1'b0;
+    if (repair_mode) begin
+      if ($urandom_range(0, 3) == 0) rec.kind = `SL_ECC_POISON;
+      rec.port = 3'($urandom_range(0, 7));
+      rec.final_decode = 1'($urandom_range(0, 1));
+    end
     rec.fold  = 31'($urandom);
     rec.synd  = $urandom;
     return rec;
@@ -202,9 +246,10 @@ module tb_sl_ras;
   task automatic drive_event(bit sc, record_t rec);
     event_t ev;
     err_valid[sc] = 1;
-    err_type[sc*2+:2] = rec.kind;
+    err_type[sc*3+:3] = rec.kind;
     err_port[sc*3+:3] = rec.port;
     err_retry[sc] = rec.retry;
+    err_final[sc] = rec.final_decode;
     err_fold[sc*31+:31] = rec.fold;
     err_synd[sc*32+:32] = rec.synd;
     ev.arrival = now;
@@ -287,8 +332,14 @@ module tb_sl_ras;
   int done_at[2][$];
   int count_grants, count_passes, count_lines_checked, count_restarts;
 
+  // The reserve is the top 2^(ROW_BITS - RESERVE) rows, RESERVE above 5 counting as 5
+  function automatic int reserve_rows();
+    if (reserve == 0 || row_bits < 5 || row_bits > 18) return 0;
+    return 1 << (row_bits - ((reserve > 5) ? 5 : reserve));
+  endfunction
+
   function automatic longint lines_per_pass();
-    return longint'(1) << (row_bits + int'(rank_en) + 13);
+    return longint'((1 << row_bits) - reserve_rows()) << (int'(rank_en) + 13);
   endfunction
 
   // Line i of a pass: subchannel, column, bank, bank group, rank, row from the bottom bit up
@@ -321,6 +372,14 @@ module tb_sl_ras;
     bit want_valid;
     bit want_pass;
     got = {scrub_sc, scrub_bank, scrub_row, scrub_col};
+    if (loose) begin
+      if (scrub_valid && now >= loose_from) begin
+        count_loose_offers++;
+        check(scrub_row < 18'((1 << row_bits) - reserve_rows()), $sformatf(
+              "scrub offers row %h of the reserve", scrub_row));
+      end
+      return;
+    end
     want_valid = (walk == WALK_ON) && (now >= offer_at);
     want_pass = (pass_at == now);
     check(scrub_valid === want_valid, $sformatf(
@@ -328,6 +387,24 @@ module tb_sl_ras;
     check(ev_scrub_pass === want_pass, $sformatf("pass pulse %b, expected %b", ev_scrub_pass,
                                                  want_pass));
     if (ev_scrub_pass && want_pass) count_passes++;
+    if (scrub_valid && want_valid && reserve_rows() != 0) begin
+      // Lender index and reserve row of the offered line
+      int shift;
+      logic [17:0] share_mask;
+      logic [17:0] base;
+      shift = row_bits - 5;
+      share_mask = (18'd1 << shift) - 1;
+      base = ((18'd1 << row_bits) - 1) & ~18'((1 << row_bits) - reserve_rows() - 1);
+      base = 18'((1 << row_bits) - reserve_rows());
+      checks++;
+      count_reserve_offers++;
+      if (scrub_spare_idx !== 5'(scrub_row >> shift) ||
+          scrub_spare_row !== (base | (scrub_row & share_mask)))
+        fail($sformatf("row %h gives spare index %0d row %h, expected %0d %h", scrub_row,
+                       scrub_spare_idx, scrub_spare_row, scrub_row >> shift,
+                       base | (scrub_row & share_mask)));
+      check(scrub_row < base, "scrub line in the reserve");
+    end
     if (scrub_valid && want_valid) begin
       checks++;
       if (got !== line_fields(line_index))
@@ -370,7 +447,9 @@ module tb_sl_ras;
     // The completions driven this cycle are already out of the in-flight count, so
     // the drained test sees the count of the cycle's start: reads granted before
     // this cycle minus completions before this cycle
-    if (!en_seen) begin
+    if (loose) begin
+      walk = WALK_OFF;
+    end else if (!en_seen) begin
       walk = WALK_OFF;
     end else if (!en_seen_last) begin
       walk = WALK_ON;
@@ -402,6 +481,7 @@ module tb_sl_ras;
     cfg_map_cfg = '0;
     cfg_map_cfg[`SL_MAP_CFG_ROW_BITS] = 5'(row_bits);
     cfg_map_cfg[`SL_MAP_CFG_RANK_EN] = rank_en;
+    cfg_map_cfg[`SL_MAP_CFG_RESERVE] = 3'(reserve);
   endtask
 
   // -------------------------------------------------------------------------
@@ -409,7 +489,8 @@ module tb_sl_ras;
   // -------------------------------------------------------------------------
   task automatic drive_idle();
     err_valid = 0;
-    err_type = 4'($urandom);
+    err_type = 6'($urandom);
+    err_final = 2'($urandom);
     err_port = 6'($urandom);
     err_retry = 2'($urandom);
     err_fold = 62'({$urandom, $urandom});
@@ -626,19 +707,20 @@ module tb_sl_ras;
     check(count_passes != start_passes, "scrub pass did not end");
   endtask
 
-  task automatic scrub_config(int rows, bit ranks, int gap);
+  task automatic scrub_config(int rows, bit ranks, int gap, int res = 0);
     step();
     row_bits = rows;
     rank_en = ranks;
+    reserve = res;
     interval = gap;
     repeat (3) step();
   endtask
 
   // Whole passes over small maps
-  task automatic test_scrub(int rows, bit ranks, int gap, int passes);
+  task automatic test_scrub(int rows, bit ranks, int gap, int passes, int res = 0);
     longint lines;
     int limit;
-    scrub_config(rows, ranks, gap);
+    scrub_config(rows, ranks, gap, res);
     lines = lines_per_pass();
     limit = int'(lines) * (max_int(gap, 1) + 100 / ready_pct + 2) + 1000;
     step();
@@ -710,6 +792,49 @@ module tb_sl_ras;
     test_scrub(0, 1, 1, 1);
   endtask
 
+  // Passes that end below the reserve, with the spare fields of every line
+  task automatic test_scrub_reserve();
+    ready_pct = 100;
+    done_lat_max = 3;
+    test_scrub(5, 0, 0, 1, 1);
+    test_scrub(5, 0, 0, 1, 7);
+    check(count_reserve_offers > 0, "no offer checked with a reserve");
+  endtask
+
+  // A reserve set while the walk is inside it: the walk starts again at the first line
+  // and never offers a reserve line
+  task automatic test_scrub_shrink();
+    ready_pct = 100;
+    done_lat_max = 3;
+    scrub_config(5, 0, 0, 0);
+    step();
+    scrub_en = 1;
+    while (line_index < 17 * 8192 + 5) step();
+    // From here on the model no longer follows the walk line by line
+    // The map changes only while the controller is disabled, so nothing is granted
+    // until the new limit has reached the walk
+    ready_pct = 0;
+    step();
+    loose = 1;
+    loose_from = now + 3;
+    reserve = 1;
+    run_cycles(3);
+    ready_pct = 100;
+    run_cycles(2000);
+    check(count_loose_offers > 1000, "the walk did not go on after the reserve was set");
+    step();
+    scrub_en = 0;
+    repeat (done_lat_max + 10) step();
+    check(!scrub_valid, "scrub offer with SCRUB_EN clear");
+    loose = 0;
+    scrub_en = 1;
+    wait_pass(200000);
+    check(count_reserve_offers > 0, "no offer checked with a reserve");
+    step();
+    scrub_en = 0;
+    repeat (done_lat_max + 10) step();
+  endtask
+
   // Everything at once
   task automatic test_mixed();
     event_pct = 25;
@@ -764,6 +889,14 @@ module tb_sl_ras;
       "toggle": test_toggle(seed_rounds);
       "reset": test_reset();
       "mixed": test_mixed();
+      "repair_events": begin
+        repair_mode = 1;
+        test_events(seed_rounds);
+        test_max_rate();
+        check(count_poison > 0, "no poisoned event");
+      end
+      "scrub_reserve": test_scrub_reserve();
+      "scrub_shrink": test_scrub_shrink();
       default: fail($sformatf("unknown test %s", name));
     endcase
     $display("events %0d (both subchannels %0d) log drops %0d pop+push %0d pop on full %0d",
