@@ -21,6 +21,10 @@ rtl/sl_qos_wrr.v
 rtl/sl_ras.v
 rtl/sl_ras_log.v
 rtl/sl_ras_scrub.v
+rtl/sl_repair.v
+rtl/sl_repair_copy.v
+rtl/sl_repair_spare.v
+rtl/sl_repair_track.v
 rtl/sl_ram_1r1w.v
 rtl/sl_ref.v
 rtl/sl_rh.v

@@ -4,7 +4,8 @@
 // their maps and the channel arbiter, which inserts one line per cycle into one
 // of the two subchannel schedulers. Each subchannel has its own bank timers,
 // ECC codec and DFI-style port, and decoded lines return to the ports through
-// one crossbar.
+// one crossbar. One repair unit for the channel runs the copies and repair
+// sequences, and the arbiter applies its redirect and lock state at the grant.
 
 `include "sl_defs.vh"
 
@@ -303,163 +304,260 @@ module sl_ddrc #(
 );
 
   // Port to map
-  wire [                  `SL_NUM_PORTS-1:0] port_req_valid;
-  wire [                  `SL_NUM_PORTS-1:0] port_req_ready;
-  wire [                  `SL_NUM_PORTS-1:0] port_req_write;
-  wire [  `SL_NUM_PORTS*`SL_LINE_ADDR_W-1:0] port_req_addr;
-  wire [   `SL_NUM_PORTS*`SL_RTN_SLOT_W-1:0] port_req_slot;
-  wire [       `SL_NUM_PORTS*`SL_MASK_W-1:0] port_req_mask;
-  wire [       `SL_NUM_PORTS*`SL_LINE_W-1:0] port_req_data;
+  wire [                          `SL_NUM_PORTS-1:0] port_req_valid;
+  wire [                          `SL_NUM_PORTS-1:0] port_req_ready;
+  wire [                          `SL_NUM_PORTS-1:0] port_req_write;
+  wire [          `SL_NUM_PORTS*`SL_LINE_ADDR_W-1:0] port_req_addr;
+  wire [           `SL_NUM_PORTS*`SL_RTN_SLOT_W-1:0] port_req_slot;
+  wire [               `SL_NUM_PORTS*`SL_MASK_W-1:0] port_req_mask;
+  wire [               `SL_NUM_PORTS*`SL_LINE_W-1:0] port_req_data;
 
   // Map to arbiter
-  wire [                  `SL_NUM_PORTS-1:0] map_req_valid;
-  wire [                  `SL_NUM_PORTS-1:0] map_req_ready;
-  wire [                  `SL_NUM_PORTS-1:0] map_req_write;
-  wire [                  `SL_NUM_PORTS-1:0] map_req_sc;
-  wire [       `SL_NUM_PORTS*`SL_BANK_W-1:0] map_req_bank;
-  wire [        `SL_NUM_PORTS*`SL_ROW_W-1:0] map_req_row;
-  wire [        `SL_NUM_PORTS*`SL_COL_W-1:0] map_req_col;
-  wire [   `SL_NUM_PORTS*`SL_RTN_SLOT_W-1:0] map_req_slot;
-  wire [       `SL_NUM_PORTS*`SL_MASK_W-1:0] map_req_mask;
-  wire [       `SL_NUM_PORTS*`SL_LINE_W-1:0] map_req_data;
-  wire [                  `SL_NUM_PORTS-1:0] map_req_oor;
+  wire [                          `SL_NUM_PORTS-1:0] map_req_valid;
+  wire [                          `SL_NUM_PORTS-1:0] map_req_ready;
+  wire [                          `SL_NUM_PORTS-1:0] map_req_write;
+  wire [                          `SL_NUM_PORTS-1:0] map_req_sc;
+  wire [               `SL_NUM_PORTS*`SL_BANK_W-1:0] map_req_bank;
+  wire [                `SL_NUM_PORTS*`SL_ROW_W-1:0] map_req_row;
+  wire [                `SL_NUM_PORTS*`SL_COL_W-1:0] map_req_col;
+  wire [           `SL_NUM_PORTS*`SL_RTN_SLOT_W-1:0] map_req_slot;
+  wire [               `SL_NUM_PORTS*`SL_MASK_W-1:0] map_req_mask;
+  wire [               `SL_NUM_PORTS*`SL_LINE_W-1:0] map_req_data;
+  wire [                          `SL_NUM_PORTS-1:0] map_req_oor;
+  wire [           `SL_NUM_PORTS*`SL_REP_BANK_W-1:0] map_req_spare_idx;
+  wire [                `SL_NUM_PORTS*`SL_ROW_W-1:0] map_req_spare_row;
 
   // Arbiter to schedulers
-  wire [                     `SL_NUM_SC-1:0] ins_valid;
-  wire [                     `SL_NUM_SC-1:0] ins_write;
-  wire [          `SL_NUM_SC*`SL_PORT_W-1:0] ins_port;
-  wire [                     `SL_NUM_SC-1:0] ins_stream;
-  wire [          `SL_NUM_SC*`SL_BANK_W-1:0] ins_bank;
-  wire [           `SL_NUM_SC*`SL_ROW_W-1:0] ins_row;
-  wire [           `SL_NUM_SC*`SL_COL_W-1:0] ins_col;
-  wire [      `SL_NUM_SC*`SL_RTN_SLOT_W-1:0] ins_slot;
-  wire [                     `SL_MASK_W-1:0] ins_mask;
-  wire [                     `SL_LINE_W-1:0] ins_data;
-  wire [                  `SL_NUM_PORTS-1:0] wr_admit;
-  wire [                   2*`SL_NUM_SC-1:0] rq_free_valid;
-  wire [        2*`SL_NUM_SC*`SL_PORT_W-1:0] rq_free_port;
-  wire [                     `SL_NUM_SC-1:0] wq_free_valid;
-  wire [          `SL_NUM_SC*`SL_PORT_W-1:0] wq_free_port;
-  wire [                     `SL_NUM_SC-1:0] wq_alloc_valid;
-  wire [          `SL_NUM_SC*`SL_PORT_W-1:0] wq_alloc_port;
+  wire [                             `SL_NUM_SC-1:0] ins_valid;
+  wire [                             `SL_NUM_SC-1:0] ins_write;
+  wire [                  `SL_NUM_SC*`SL_PORT_W-1:0] ins_port;
+  wire [                             `SL_NUM_SC-1:0] ins_stream;
+  wire [                  `SL_NUM_SC*`SL_BANK_W-1:0] ins_bank;
+  wire [                   `SL_NUM_SC*`SL_ROW_W-1:0] ins_row;
+  wire [                   `SL_NUM_SC*`SL_COL_W-1:0] ins_col;
+  wire [              `SL_NUM_SC*`SL_RTN_SLOT_W-1:0] ins_slot;
+  wire [                             `SL_MASK_W-1:0] ins_mask;
+  wire [                             `SL_LINE_W-1:0] ins_data;
+  wire [                          `SL_NUM_PORTS-1:0] wr_admit;
+  wire [                           2*`SL_NUM_SC-1:0] rq_free_valid;
+  wire [                2*`SL_NUM_SC*`SL_PORT_W-1:0] rq_free_port;
+  wire [                             `SL_NUM_SC-1:0] wq_free_valid;
+  wire [                  `SL_NUM_SC*`SL_PORT_W-1:0] wq_free_port;
+  wire [                             `SL_NUM_SC-1:0] wq_alloc_valid;
+  wire [                  `SL_NUM_SC*`SL_PORT_W-1:0] wq_alloc_port;
 
   // Return path
-  wire [                     `SL_NUM_SC-1:0] sc_rtn_valid;
-  wire [                     `SL_NUM_SC-1:0] sc_rtn_ready;
-  wire [          `SL_NUM_SC*`SL_PORT_W-1:0] sc_rtn_port;
-  wire [      `SL_NUM_SC*`SL_RTN_SLOT_W-1:0] sc_rtn_slot;
-  wire [          `SL_NUM_SC*`SL_LINE_W-1:0] sc_rtn_data;
-  wire [      `SL_NUM_SC*`SL_AXI_RESP_W-1:0] sc_rtn_resp;
-  wire [                  `SL_NUM_PORTS-1:0] rtn_valid;
-  wire [   `SL_NUM_PORTS*`SL_RTN_SLOT_W-1:0] rtn_slot;
-  wire [       `SL_NUM_PORTS*`SL_LINE_W-1:0] rtn_data;
-  wire [   `SL_NUM_PORTS*`SL_AXI_RESP_W-1:0] rtn_resp;
+  wire [                             `SL_NUM_SC-1:0] sc_rtn_valid;
+  wire [                             `SL_NUM_SC-1:0] sc_rtn_ready;
+  wire [                  `SL_NUM_SC*`SL_PORT_W-1:0] sc_rtn_port;
+  wire [              `SL_NUM_SC*`SL_RTN_SLOT_W-1:0] sc_rtn_slot;
+  wire [                  `SL_NUM_SC*`SL_LINE_W-1:0] sc_rtn_data;
+  wire [              `SL_NUM_SC*`SL_AXI_RESP_W-1:0] sc_rtn_resp;
+  wire [                          `SL_NUM_PORTS-1:0] rtn_valid;
+  wire [           `SL_NUM_PORTS*`SL_RTN_SLOT_W-1:0] rtn_slot;
+  wire [               `SL_NUM_PORTS*`SL_LINE_W-1:0] rtn_data;
+  wire [           `SL_NUM_PORTS*`SL_AXI_RESP_W-1:0] rtn_resp;
 
   // Reliability
-  wire [                     `SL_NUM_SC-1:0] err_valid;
-  wire [       `SL_NUM_SC*`SL_ECC_RES_W-1:0] err_type;
-  wire [          `SL_NUM_SC*`SL_PORT_W-1:0] err_port;
-  wire [                     `SL_NUM_SC-1:0] err_retry;
-  wire [          `SL_NUM_SC*`SL_FOLD_W-1:0] err_fold;
-  wire [      `SL_NUM_SC*`SL_ERR_SYND_W-1:0] err_synd;
-  wire [                     `SL_NUM_SC-1:0] scrub_done;
-  wire [                     `SL_NUM_SC-1:0] swb_drop;
-  wire                                       scrub_valid;
-  wire                                       scrub_ready;
-  wire                                       scrub_sc;
-  wire [                     `SL_BANK_W-1:0] scrub_bank;
-  wire [                      `SL_ROW_W-1:0] scrub_row;
-  wire [                      `SL_COL_W-1:0] scrub_col;
-  wire                                       ev_ce;
-  wire                                       ev_ue;
-  wire                                       ev_misaddr;
-  wire                                       ev_log_ovf;
-  wire                                       ev_scrub_pass;
-  wire                                       ev_swb_drop;
-  wire [               `SL_ERRLOG_CNT_W-1:0] log_count;
-  wire                                       log_ovf;
-  wire [                 `SL_APB_DATA_W-1:0] log_info;
-  wire [                 `SL_APB_DATA_W-1:0] log_addr;
-  wire [                 `SL_APB_DATA_W-1:0] log_synd;
-  wire                                       log_pop;
-  wire                                       log_ovf_clr;
+  wire [                             `SL_NUM_SC-1:0] err_valid;
+  wire [               `SL_NUM_SC*`SL_ECC_RES_W-1:0] err_type;
+  wire [                  `SL_NUM_SC*`SL_PORT_W-1:0] err_port;
+  wire [                             `SL_NUM_SC-1:0] err_retry;
+  wire [                  `SL_NUM_SC*`SL_FOLD_W-1:0] err_fold;
+  wire [              `SL_NUM_SC*`SL_ERR_SYND_W-1:0] err_synd;
+  wire [                             `SL_NUM_SC-1:0] scrub_done;
+  wire [                             `SL_NUM_SC-1:0] swb_drop;
+  wire                                               scrub_valid;
+  wire                                               scrub_ready;
+  wire                                               scrub_sc;
+  wire [                             `SL_BANK_W-1:0] scrub_bank;
+  wire [                              `SL_ROW_W-1:0] scrub_row;
+  wire [                              `SL_COL_W-1:0] scrub_col;
+  wire [                         `SL_REP_BANK_W-1:0] scrub_spare_idx;
+  wire [                              `SL_ROW_W-1:0] scrub_spare_row;
+  wire [                             `SL_NUM_SC-1:0] err_final;
+  wire                                               ev_poison;
+  wire                                               event_valid;
+  wire [                          `SL_ECC_RES_W-1:0] event_type;
+  wire [                             `SL_PORT_W-1:0] event_port;
+  wire                                               event_sc;
+  wire                                               event_final;
+  wire [                             `SL_FOLD_W-1:0] event_fold;
+  wire [                          `SL_REP_DEV_W-1:0] event_dev;
+
+  // Repair unit: copy reads, window destinations, redirect and lock state
+  wire                                               copy_valid;
+  wire                                               copy_ready;
+  wire                                               copy_sc;
+  wire [                             `SL_BANK_W-1:0] copy_bank;
+  wire [                              `SL_ROW_W-1:0] copy_row;
+  wire [                              `SL_COL_W-1:0] copy_col;
+  wire [                          `SL_REP_WIN_W-1:0] copy_slot;
+  wire [                 `SL_REP_WIN*`SL_BANK_W-1:0] copy_dst_bank;
+  wire [                  `SL_REP_WIN*`SL_ROW_W-1:0] copy_dst_row;
+  wire [                  `SL_REP_WIN*`SL_COL_W-1:0] copy_dst_col;
+  wire [                             `SL_NUM_SC-1:0] copy_done;
+  wire [               `SL_NUM_SC*`SL_REP_WIN_W-1:0] copy_done_slot;
+  wire [                          `SL_REP_RANKS-1:0] spare_valid;
+  wire [           `SL_REP_RANKS*`SL_REP_BANK_W-1:0] spare_bank;
+  wire                                               spare_busy;
+  wire [                         `SL_REP_RANK_W-1:0] spare_sel;
+  wire [                              `SL_ROW_W-1:0] copy_next_row;
+  wire [                              `SL_COL_W-1:0] copy_next_col;
+  wire                                               redir_valid;
+  wire                                               redir_sc;
+  wire [                             `SL_BANK_W-1:0] redir_bank;
+  wire [                              `SL_ROW_W-1:0] redir_row;
+  wire [                        `SL_REP_PHASE_W-1:0] redir_phase;
+  wire [                             `SL_BANK_W-1:0] redir_dst_bank;
+  wire [                              `SL_ROW_W-1:0] redir_dst_row;
+  wire [                            `SL_REP_WIN-1:0] lock_valid;
+  wire [                            `SL_REP_WIN-1:0] lock_sc;
+  wire [                 `SL_REP_WIN*`SL_BANK_W-1:0] lock_bank;
+  wire [                  `SL_REP_WIN*`SL_ROW_W-1:0] lock_row;
+  wire [                  `SL_REP_WIN*`SL_COL_W-1:0] lock_col;
+
+  // Repair sequence: hold and start from the repair unit, steps through sl_init
+  wire                                               rep_ppr_hold;
+  wire                                               rep_ppr_start;
+  wire                                               rep_ppr_sc;
+  wire                                               rep_ppr_rank;
+  wire [                               `SL_BG_W-1:0] rep_ppr_bg;
+  wire [                               `SL_BA_W-1:0] rep_ppr_ba;
+  wire [                              `SL_ROW_W-1:0] rep_ppr_row;
+  wire                                               rep_ppr_quiet;
+  wire                                               rep_ppr_done;
+  wire [                             `SL_NUM_SC-1:0] ppr_hold;
+  wire                                               ppr_rank;
+  wire [                             `SL_NUM_SC-1:0] ppr_cmd_valid;
+  wire [                          `SL_DFI_CMD_W-1:0] ppr_cmd;
+  wire [                               `SL_BG_W-1:0] ppr_bg;
+  wire [                               `SL_BA_W-1:0] ppr_ba;
+  wire [                              `SL_ROW_W-1:0] ppr_row;
+  wire [                      `SL_DFI_PAYLOAD_W-1:0] ppr_payload;
+  wire [                             `SL_NUM_SC-1:0] ppr_quiet;
+  wire [                             `SL_NUM_SC-1:0] ppr_cmd_done;
+  wire [               `SL_NUM_SC*`SL_NUM_RANKS-1:0] ref_hold;
+  wire [`SL_NUM_SC*`SL_NUM_RANKS*`SL_REF_ROOM_W-1:0] ref_room;
+  wire [              `SL_NUM_SC*`SL_REF_LEFT_W-1:0] win_left;
+  wire                                               ev_ce;
+  wire                                               ev_ue;
+  wire                                               ev_misaddr;
+  wire                                               ev_log_ovf;
+  wire                                               ev_scrub_pass;
+  wire                                               ev_swb_drop;
+  wire [                       `SL_ERRLOG_CNT_W-1:0] log_count;
+  wire                                               log_ovf;
+  wire [                         `SL_APB_DATA_W-1:0] log_info;
+  wire [                         `SL_APB_DATA_W-1:0] log_addr;
+  wire [                         `SL_APB_DATA_W-1:0] log_synd;
+  wire                                               log_pop;
+  wire                                               log_ovf_clr;
 
   // Register file outputs
-  wire                                       ctrl_enable;
-  wire                                       ctrl_sr_req;
-  wire                                       init_start;
-  wire [               7*`SL_APB_DATA_W-1:0] cfg_tim;
-  wire [                 `SL_APB_DATA_W-1:0] cfg_map_cfg;
-  wire [               8*`SL_APB_DATA_W-1:0] cfg_map_sel;
-  wire [               5*`SL_APB_DATA_W-1:0] cfg_hash;
-  wire [`SL_NUM_PORTS*`SL_FW_WINDOWS*32-1:0] cfg_fw_base;
-  wire [`SL_NUM_PORTS*`SL_FW_WINDOWS*32-1:0] cfg_fw_limit;
-  wire [                  `SL_NUM_PORTS-1:0] fw_commit_req;
-  wire [                  `SL_NUM_PORTS-1:0] fw_commit_ack;
-  wire [                 `SL_APB_DATA_W-1:0] cfg_qos_cfg;
-  wire [                 `SL_APB_DATA_W-1:0] cfg_qos_class;
-  wire [               8*`SL_APB_DATA_W-1:0] cfg_qos_slot;
-  wire [   `SL_NUM_PORTS*`SL_APB_DATA_W-1:0] cfg_qos_port;
-  wire [   `SL_NUM_PORTS*`SL_APB_DATA_W-1:0] cfg_qos_bucket;
-  wire                                       qos_commit_req;
-  wire                                       qos_commit_ack;
-  wire [               3*`SL_APB_DATA_W-1:0] cfg_sched;
-  wire [                 `SL_APB_DATA_W-1:0] cfg_ref_cfg;
-  wire [                 `SL_APB_DATA_W-1:0] cfg_ref_window;
-  wire [               2*`SL_APB_DATA_W-1:0] cfg_rh;
-  wire [                 `SL_APB_DATA_W-1:0] cfg_ras;
-  wire [                 `SL_APB_DATA_W-1:0] cfg_scrub_interval;
-  wire [                 `SL_APB_DATA_W-1:0] cfg_init_cfg;
-  wire [                 `SL_INIT_IDX_W-1:0] init_step_idx;
-  wire [                 `SL_APB_DATA_W-1:0] init_step_word0;
-  wire [                 `SL_APB_DATA_W-1:0] init_step_word1;
-  wire                                       init_busy;
-  wire                                       init_done;
-  wire [                     `SL_NUM_SC-1:0] sched_idle;
-  wire [                     `SL_NUM_SC-1:0] sr_active;
-  wire [                     `SL_NUM_SC-1:0] ev_rd_unexp;
-  wire [                  `SL_NUM_PORTS-1:0] ev_decerr;
-  wire [        `SL_NUM_PORTS*`SL_CNT_W-1:0] port_rd_bytes;
-  wire [        `SL_NUM_PORTS*`SL_CNT_W-1:0] port_wr_bytes;
-  wire [        `SL_NUM_PORTS*`SL_LAT_W-1:0] port_worst_lat;
-  wire [        `SL_NUM_PORTS*`SL_CNT_W-1:0] port_decerr;
-  wire [                  `SL_NUM_PORTS-1:0] port_lat_clr;
-  wire [                     `SL_BANK_W-1:0] bank_cnt_idx;
-  wire [           `SL_NUM_SC*`SL_CNT_W-1:0] bank_act_cnt;
-  wire [           `SL_NUM_SC*`SL_CNT_W-1:0] bank_mit_cnt;
-  wire [                     `SL_NUM_SC-1:0] mit_charge;
+  wire                                               ctrl_enable;
+  wire                                               ctrl_sr_req;
+  wire                                               init_start;
+  wire [                       7*`SL_APB_DATA_W-1:0] cfg_tim;
+  wire [                         `SL_APB_DATA_W-1:0] cfg_map_cfg;
+  wire [                       8*`SL_APB_DATA_W-1:0] cfg_map_sel;
+  wire [                       5*`SL_APB_DATA_W-1:0] cfg_hash;
+  wire [        `SL_NUM_PORTS*`SL_FW_WINDOWS*32-1:0] cfg_fw_base;
+  wire [        `SL_NUM_PORTS*`SL_FW_WINDOWS*32-1:0] cfg_fw_limit;
+  wire [                          `SL_NUM_PORTS-1:0] fw_commit_req;
+  wire [                          `SL_NUM_PORTS-1:0] fw_commit_ack;
+  wire [                         `SL_APB_DATA_W-1:0] cfg_qos_cfg;
+  wire [                         `SL_APB_DATA_W-1:0] cfg_qos_class;
+  wire [                       8*`SL_APB_DATA_W-1:0] cfg_qos_slot;
+  wire [           `SL_NUM_PORTS*`SL_APB_DATA_W-1:0] cfg_qos_port;
+  wire [           `SL_NUM_PORTS*`SL_APB_DATA_W-1:0] cfg_qos_bucket;
+  wire                                               qos_commit_req;
+  wire                                               qos_commit_ack;
+  wire [                       3*`SL_APB_DATA_W-1:0] cfg_sched;
+  wire [                         `SL_APB_DATA_W-1:0] cfg_ref_cfg;
+  wire [                         `SL_APB_DATA_W-1:0] cfg_ref_window;
+  wire [                       2*`SL_APB_DATA_W-1:0] cfg_rh;
+  wire [                         `SL_APB_DATA_W-1:0] cfg_ras;
+  wire [                         `SL_APB_DATA_W-1:0] cfg_scrub_interval;
+  wire [                         `SL_APB_DATA_W-1:0] cfg_init_cfg;
+  wire [                         `SL_INIT_IDX_W-1:0] init_step_idx;
+  wire [                         `SL_APB_DATA_W-1:0] init_step_word0;
+  wire [                         `SL_APB_DATA_W-1:0] init_step_word1;
+  wire                                               init_busy;
+  wire                                               init_done;
+  wire [                             `SL_NUM_SC-1:0] sched_idle;
+  wire [                             `SL_NUM_SC-1:0] sr_active;
+  wire [                             `SL_NUM_SC-1:0] ev_rd_unexp;
+  wire [                          `SL_NUM_PORTS-1:0] ev_decerr;
+  wire [                `SL_NUM_PORTS*`SL_CNT_W-1:0] port_rd_bytes;
+  wire [                `SL_NUM_PORTS*`SL_CNT_W-1:0] port_wr_bytes;
+  wire [                `SL_NUM_PORTS*`SL_LAT_W-1:0] port_worst_lat;
+  wire [                `SL_NUM_PORTS*`SL_CNT_W-1:0] port_decerr;
+  wire [                          `SL_NUM_PORTS-1:0] port_lat_clr;
+  wire [                             `SL_BANK_W-1:0] bank_cnt_idx;
+  wire [                   `SL_NUM_SC*`SL_CNT_W-1:0] bank_act_cnt;
+  wire [                   `SL_NUM_SC*`SL_CNT_W-1:0] bank_mit_cnt;
+  wire [                             `SL_NUM_SC-1:0] mit_charge;
+  wire [                         `SL_APB_DATA_W-1:0] cfg_rep_cfg;
+  wire [                         `SL_APB_DATA_W-1:0] cfg_rep_thresh;
+  wire [                         `SL_APB_DATA_W-1:0] cfg_rep_pace;
+  wire [                         `SL_APB_DATA_W-1:0] cfg_ppr_cfg;
+  wire [         2*`SL_PPR_STEPS*`SL_APB_DATA_W-1:0] cfg_ppr_step;
+  wire                                               rep_req_valid;
+  wire                                               rep_spare_wr;
+  wire                                               rep_ppr_res_wr;
+  wire [                         `SL_APB_DATA_W-1:0] rep_wr_data;
+  wire [                                        3:0] rep_wr_strb;
+  wire [                         `SL_APB_DATA_W-1:0] rep_status;
+  wire [                         `SL_APB_DATA_W-1:0] rep_current;
+  wire [                         `SL_APB_DATA_W-1:0] rep_result;
+  wire [                         `SL_APB_DATA_W-1:0] rep_cand_row;
+  wire [                         `SL_APB_DATA_W-1:0] rep_cand_bank;
+  wire [                         `SL_APB_DATA_W-1:0] rep_dev_fail;
+  wire [                         `SL_APB_DATA_W-1:0] rep_spare;
+  wire [                         `SL_APB_DATA_W-1:0] rep_ppr_res;
+  wire [                         `SL_APB_DATA_W-1:0] rep_ppr_len;
+  wire [                         `SL_APB_DATA_W-1:0] rep_drops;
+  wire [                      `SL_REP_TAB_IDX_W-1:0] rep_tab_idx;
+  wire [                         `SL_APB_DATA_W-1:0] rep_tab_data;
+  wire                                               ev_rep_row;
+  wire                                               ev_rep_bank;
+  wire                                               ev_rep_dev;
+  wire                                               ev_rep_done;
+  wire                                               ev_rep_refused;
+  wire                                               ev_rep_drop;
 
   // Initialization commands
-  wire                                       init_cmd_valid;
-  wire [                  `SL_DFI_CMD_W-1:0] init_cmd_cmd;
-  wire [                   `SL_DFI_CS_W-1:0] init_cmd_cs;
-  wire                                       init_cmd_ab;
-  wire [              `SL_DFI_PAYLOAD_W-1:0] init_cmd_payload;
+  wire                                               init_cmd_valid;
+  wire [                          `SL_DFI_CMD_W-1:0] init_cmd_cmd;
+  wire [                           `SL_DFI_CS_W-1:0] init_cmd_cs;
+  wire                                               init_cmd_ab;
+  wire [                      `SL_DFI_PAYLOAD_W-1:0] init_cmd_payload;
 
   // Frame boundary, synchronized
-  wire                                       frame_sync_q;
+  wire                                               frame_sync_q;
 
   // DFI-style ports, packed per subchannel
-  wire [                     `SL_NUM_SC-1:0] dfi_cmd0_valid;
-  wire [       `SL_NUM_SC*`SL_DFI_CMD_W-1:0] dfi_cmd0_cmd;
-  wire [        `SL_NUM_SC*`SL_DFI_CS_W-1:0] dfi_cmd0_cs;
-  wire [            `SL_NUM_SC*`SL_BG_W-1:0] dfi_cmd0_bg;
-  wire [            `SL_NUM_SC*`SL_BA_W-1:0] dfi_cmd0_ba;
-  wire [      `SL_NUM_SC*`SL_DFI_ADDR_W-1:0] dfi_cmd0_addr;
-  wire [                     `SL_NUM_SC-1:0] dfi_cmd0_ab;
-  wire [   `SL_NUM_SC*`SL_DFI_PAYLOAD_W-1:0] dfi_cmd0_payload;
-  wire [                     `SL_NUM_SC-1:0] dfi_cmd1_valid;
-  wire [       `SL_NUM_SC*`SL_DFI_CMD_W-1:0] dfi_cmd1_cmd;
-  wire [        `SL_NUM_SC*`SL_DFI_CS_W-1:0] dfi_cmd1_cs;
-  wire [            `SL_NUM_SC*`SL_BG_W-1:0] dfi_cmd1_bg;
-  wire [            `SL_NUM_SC*`SL_BA_W-1:0] dfi_cmd1_ba;
-  wire [      `SL_NUM_SC*`SL_DFI_ADDR_W-1:0] dfi_cmd1_addr;
-  wire [                     `SL_NUM_SC-1:0] dfi_cmd1_ab;
-  wire [   `SL_NUM_SC*`SL_DFI_PAYLOAD_W-1:0] dfi_cmd1_payload;
-  wire [      `SL_NUM_SC*`SL_DFI_DATA_W-1:0] dfi_wrdata;
-  wire [                     `SL_NUM_SC-1:0] dfi_wrdata_en;
-  wire [      `SL_NUM_SC*`SL_DFI_DATA_W-1:0] dfi_rddata;
-  wire [                     `SL_NUM_SC-1:0] dfi_rddata_valid;
+  wire [                             `SL_NUM_SC-1:0] dfi_cmd0_valid;
+  wire [               `SL_NUM_SC*`SL_DFI_CMD_W-1:0] dfi_cmd0_cmd;
+  wire [                `SL_NUM_SC*`SL_DFI_CS_W-1:0] dfi_cmd0_cs;
+  wire [                    `SL_NUM_SC*`SL_BG_W-1:0] dfi_cmd0_bg;
+  wire [                    `SL_NUM_SC*`SL_BA_W-1:0] dfi_cmd0_ba;
+  wire [              `SL_NUM_SC*`SL_DFI_ADDR_W-1:0] dfi_cmd0_addr;
+  wire [                             `SL_NUM_SC-1:0] dfi_cmd0_ab;
+  wire [           `SL_NUM_SC*`SL_DFI_PAYLOAD_W-1:0] dfi_cmd0_payload;
+  wire [                             `SL_NUM_SC-1:0] dfi_cmd1_valid;
+  wire [               `SL_NUM_SC*`SL_DFI_CMD_W-1:0] dfi_cmd1_cmd;
+  wire [                `SL_NUM_SC*`SL_DFI_CS_W-1:0] dfi_cmd1_cs;
+  wire [                    `SL_NUM_SC*`SL_BG_W-1:0] dfi_cmd1_bg;
+  wire [                    `SL_NUM_SC*`SL_BA_W-1:0] dfi_cmd1_ba;
+  wire [              `SL_NUM_SC*`SL_DFI_ADDR_W-1:0] dfi_cmd1_addr;
+  wire [                             `SL_NUM_SC-1:0] dfi_cmd1_ab;
+  wire [           `SL_NUM_SC*`SL_DFI_PAYLOAD_W-1:0] dfi_cmd1_payload;
+  wire [              `SL_NUM_SC*`SL_DFI_DATA_W-1:0] dfi_wrdata;
+  wire [                             `SL_NUM_SC-1:0] dfi_wrdata_en;
+  wire [              `SL_NUM_SC*`SL_DFI_DATA_W-1:0] dfi_rddata;
+  wire [                             `SL_NUM_SC-1:0] dfi_rddata_valid;
 
   // Reset registers. rst_n is registered once per unit instance, so that each
   // copy drives the tree of one unit and meets the clock like any data path.
@@ -467,20 +565,21 @@ module sl_ddrc #(
   // the ports closed in the cycle that follows the first edge that samples
   // rst_n low, every ready and valid output, irq and every DFI field are held
   // low while the driving unit's copy is low.
-  reg  [                  `SL_NUM_PORTS-1:0] rst_port_reg;
-  reg  [                  `SL_NUM_PORTS-1:0] rst_amap_reg;
-  reg                                        rst_qos_reg;
-  reg  [                     `SL_NUM_SC-1:0] rst_sched_reg;
-  reg  [                     `SL_NUM_SC-1:0] rst_bank_reg;
-  reg  [                     `SL_NUM_SC-1:0] rst_rh_reg;
-  reg  [                     `SL_NUM_SC-1:0] rst_ref_reg;
-  reg  [                     `SL_NUM_SC-1:0] rst_ecc_reg;
-  reg  [                     `SL_NUM_SC-1:0] rst_phy_reg;
-  reg                                        rst_xbar_reg;
-  reg                                        rst_init_reg;
-  reg                                        rst_sync_reg;
-  reg                                        rst_ras_reg;
-  reg                                        rst_csr_reg;
+  reg  [                          `SL_NUM_PORTS-1:0] rst_port_reg;
+  reg  [                          `SL_NUM_PORTS-1:0] rst_amap_reg;
+  reg                                                rst_qos_reg;
+  reg  [                             `SL_NUM_SC-1:0] rst_sched_reg;
+  reg  [                             `SL_NUM_SC-1:0] rst_bank_reg;
+  reg  [                             `SL_NUM_SC-1:0] rst_rh_reg;
+  reg  [                             `SL_NUM_SC-1:0] rst_ref_reg;
+  reg  [                             `SL_NUM_SC-1:0] rst_ecc_reg;
+  reg  [                             `SL_NUM_SC-1:0] rst_phy_reg;
+  reg                                                rst_xbar_reg;
+  reg                                                rst_init_reg;
+  reg                                                rst_sync_reg;
+  reg                                                rst_ras_reg;
+  reg                                                rst_repair_reg;
+  reg                                                rst_csr_reg;
 
   // Copies kept apart, one per unit instance
   (* keep *)
@@ -498,6 +597,7 @@ module sl_ddrc #(
     rst_init_reg  <= rst_n;
     rst_sync_reg  <= rst_n;
     rst_ras_reg   <= rst_n;
+    rst_repair_reg <= rst_n;
     rst_csr_reg   <= rst_n;
   end
 
@@ -699,30 +799,32 @@ module sl_ddrc #(
   );
 
   sl_amap u_amap0 (
-      .clk        (clk),
-      .rst_n      (rst_amap_reg[0]),
-      .ctrl_enable(ctrl_enable),
-      .s_req_valid(port_req_valid[0]),
-      .s_req_ready(port_req_ready[0]),
-      .s_req_write(port_req_write[0]),
-      .s_req_addr (port_req_addr[0*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
-      .s_req_slot (port_req_slot[0*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
-      .s_req_mask (port_req_mask[0*`SL_MASK_W+:`SL_MASK_W]),
-      .s_req_data (port_req_data[0*`SL_LINE_W+:`SL_LINE_W]),
-      .m_req_valid(map_req_valid[0]),
-      .m_req_ready(map_req_ready[0]),
-      .m_req_write(map_req_write[0]),
-      .m_req_sc   (map_req_sc[0]),
-      .m_req_bank (map_req_bank[0*`SL_BANK_W+:`SL_BANK_W]),
-      .m_req_row  (map_req_row[0*`SL_ROW_W+:`SL_ROW_W]),
-      .m_req_col  (map_req_col[0*`SL_COL_W+:`SL_COL_W]),
-      .m_req_slot (map_req_slot[0*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
-      .m_req_mask (map_req_mask[0*`SL_MASK_W+:`SL_MASK_W]),
-      .m_req_data (map_req_data[0*`SL_LINE_W+:`SL_LINE_W]),
-      .m_req_oor  (map_req_oor[0]),
-      .cfg_map_cfg(cfg_map_cfg),
-      .cfg_map_sel(cfg_map_sel),
-      .cfg_hash   (cfg_hash)
+      .clk            (clk),
+      .rst_n          (rst_amap_reg[0]),
+      .ctrl_enable    (ctrl_enable),
+      .s_req_valid    (port_req_valid[0]),
+      .s_req_ready    (port_req_ready[0]),
+      .s_req_write    (port_req_write[0]),
+      .s_req_addr     (port_req_addr[0*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .s_req_slot     (port_req_slot[0*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_req_mask     (port_req_mask[0*`SL_MASK_W+:`SL_MASK_W]),
+      .s_req_data     (port_req_data[0*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_valid    (map_req_valid[0]),
+      .m_req_ready    (map_req_ready[0]),
+      .m_req_write    (map_req_write[0]),
+      .m_req_sc       (map_req_sc[0]),
+      .m_req_bank     (map_req_bank[0*`SL_BANK_W+:`SL_BANK_W]),
+      .m_req_row      (map_req_row[0*`SL_ROW_W+:`SL_ROW_W]),
+      .m_req_col      (map_req_col[0*`SL_COL_W+:`SL_COL_W]),
+      .m_req_slot     (map_req_slot[0*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask     (map_req_mask[0*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data     (map_req_data[0*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_oor      (map_req_oor[0]),
+      .m_req_spare_idx(map_req_spare_idx[0*`SL_REP_BANK_W+:`SL_REP_BANK_W]),
+      .m_req_spare_row(map_req_spare_row[0*`SL_ROW_W+:`SL_ROW_W]),
+      .cfg_map_cfg    (cfg_map_cfg),
+      .cfg_map_sel    (cfg_map_sel),
+      .cfg_hash       (cfg_hash)
   );
 
   sl_port #(
@@ -793,30 +895,32 @@ module sl_ddrc #(
   );
 
   sl_amap u_amap1 (
-      .clk        (clk),
-      .rst_n      (rst_amap_reg[1]),
-      .ctrl_enable(ctrl_enable),
-      .s_req_valid(port_req_valid[1]),
-      .s_req_ready(port_req_ready[1]),
-      .s_req_write(port_req_write[1]),
-      .s_req_addr (port_req_addr[1*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
-      .s_req_slot (port_req_slot[1*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
-      .s_req_mask (port_req_mask[1*`SL_MASK_W+:`SL_MASK_W]),
-      .s_req_data (port_req_data[1*`SL_LINE_W+:`SL_LINE_W]),
-      .m_req_valid(map_req_valid[1]),
-      .m_req_ready(map_req_ready[1]),
-      .m_req_write(map_req_write[1]),
-      .m_req_sc   (map_req_sc[1]),
-      .m_req_bank (map_req_bank[1*`SL_BANK_W+:`SL_BANK_W]),
-      .m_req_row  (map_req_row[1*`SL_ROW_W+:`SL_ROW_W]),
-      .m_req_col  (map_req_col[1*`SL_COL_W+:`SL_COL_W]),
-      .m_req_slot (map_req_slot[1*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
-      .m_req_mask (map_req_mask[1*`SL_MASK_W+:`SL_MASK_W]),
-      .m_req_data (map_req_data[1*`SL_LINE_W+:`SL_LINE_W]),
-      .m_req_oor  (map_req_oor[1]),
-      .cfg_map_cfg(cfg_map_cfg),
-      .cfg_map_sel(cfg_map_sel),
-      .cfg_hash   (cfg_hash)
+      .clk            (clk),
+      .rst_n          (rst_amap_reg[1]),
+      .ctrl_enable    (ctrl_enable),
+      .s_req_valid    (port_req_valid[1]),
+      .s_req_ready    (port_req_ready[1]),
+      .s_req_write    (port_req_write[1]),
+      .s_req_addr     (port_req_addr[1*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .s_req_slot     (port_req_slot[1*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_req_mask     (port_req_mask[1*`SL_MASK_W+:`SL_MASK_W]),
+      .s_req_data     (port_req_data[1*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_valid    (map_req_valid[1]),
+      .m_req_ready    (map_req_ready[1]),
+      .m_req_write    (map_req_write[1]),
+      .m_req_sc       (map_req_sc[1]),
+      .m_req_bank     (map_req_bank[1*`SL_BANK_W+:`SL_BANK_W]),
+      .m_req_row      (map_req_row[1*`SL_ROW_W+:`SL_ROW_W]),
+      .m_req_col      (map_req_col[1*`SL_COL_W+:`SL_COL_W]),
+      .m_req_slot     (map_req_slot[1*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask     (map_req_mask[1*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data     (map_req_data[1*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_oor      (map_req_oor[1]),
+      .m_req_spare_idx(map_req_spare_idx[1*`SL_REP_BANK_W+:`SL_REP_BANK_W]),
+      .m_req_spare_row(map_req_spare_row[1*`SL_ROW_W+:`SL_ROW_W]),
+      .cfg_map_cfg    (cfg_map_cfg),
+      .cfg_map_sel    (cfg_map_sel),
+      .cfg_hash       (cfg_hash)
   );
 
   sl_port #(
@@ -887,30 +991,32 @@ module sl_ddrc #(
   );
 
   sl_amap u_amap2 (
-      .clk        (clk),
-      .rst_n      (rst_amap_reg[2]),
-      .ctrl_enable(ctrl_enable),
-      .s_req_valid(port_req_valid[2]),
-      .s_req_ready(port_req_ready[2]),
-      .s_req_write(port_req_write[2]),
-      .s_req_addr (port_req_addr[2*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
-      .s_req_slot (port_req_slot[2*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
-      .s_req_mask (port_req_mask[2*`SL_MASK_W+:`SL_MASK_W]),
-      .s_req_data (port_req_data[2*`SL_LINE_W+:`SL_LINE_W]),
-      .m_req_valid(map_req_valid[2]),
-      .m_req_ready(map_req_ready[2]),
-      .m_req_write(map_req_write[2]),
-      .m_req_sc   (map_req_sc[2]),
-      .m_req_bank (map_req_bank[2*`SL_BANK_W+:`SL_BANK_W]),
-      .m_req_row  (map_req_row[2*`SL_ROW_W+:`SL_ROW_W]),
-      .m_req_col  (map_req_col[2*`SL_COL_W+:`SL_COL_W]),
-      .m_req_slot (map_req_slot[2*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
-      .m_req_mask (map_req_mask[2*`SL_MASK_W+:`SL_MASK_W]),
-      .m_req_data (map_req_data[2*`SL_LINE_W+:`SL_LINE_W]),
-      .m_req_oor  (map_req_oor[2]),
-      .cfg_map_cfg(cfg_map_cfg),
-      .cfg_map_sel(cfg_map_sel),
-      .cfg_hash   (cfg_hash)
+      .clk            (clk),
+      .rst_n          (rst_amap_reg[2]),
+      .ctrl_enable    (ctrl_enable),
+      .s_req_valid    (port_req_valid[2]),
+      .s_req_ready    (port_req_ready[2]),
+      .s_req_write    (port_req_write[2]),
+      .s_req_addr     (port_req_addr[2*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .s_req_slot     (port_req_slot[2*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_req_mask     (port_req_mask[2*`SL_MASK_W+:`SL_MASK_W]),
+      .s_req_data     (port_req_data[2*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_valid    (map_req_valid[2]),
+      .m_req_ready    (map_req_ready[2]),
+      .m_req_write    (map_req_write[2]),
+      .m_req_sc       (map_req_sc[2]),
+      .m_req_bank     (map_req_bank[2*`SL_BANK_W+:`SL_BANK_W]),
+      .m_req_row      (map_req_row[2*`SL_ROW_W+:`SL_ROW_W]),
+      .m_req_col      (map_req_col[2*`SL_COL_W+:`SL_COL_W]),
+      .m_req_slot     (map_req_slot[2*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask     (map_req_mask[2*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data     (map_req_data[2*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_oor      (map_req_oor[2]),
+      .m_req_spare_idx(map_req_spare_idx[2*`SL_REP_BANK_W+:`SL_REP_BANK_W]),
+      .m_req_spare_row(map_req_spare_row[2*`SL_ROW_W+:`SL_ROW_W]),
+      .cfg_map_cfg    (cfg_map_cfg),
+      .cfg_map_sel    (cfg_map_sel),
+      .cfg_hash       (cfg_hash)
   );
 
   sl_port #(
@@ -981,30 +1087,32 @@ module sl_ddrc #(
   );
 
   sl_amap u_amap3 (
-      .clk        (clk),
-      .rst_n      (rst_amap_reg[3]),
-      .ctrl_enable(ctrl_enable),
-      .s_req_valid(port_req_valid[3]),
-      .s_req_ready(port_req_ready[3]),
-      .s_req_write(port_req_write[3]),
-      .s_req_addr (port_req_addr[3*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
-      .s_req_slot (port_req_slot[3*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
-      .s_req_mask (port_req_mask[3*`SL_MASK_W+:`SL_MASK_W]),
-      .s_req_data (port_req_data[3*`SL_LINE_W+:`SL_LINE_W]),
-      .m_req_valid(map_req_valid[3]),
-      .m_req_ready(map_req_ready[3]),
-      .m_req_write(map_req_write[3]),
-      .m_req_sc   (map_req_sc[3]),
-      .m_req_bank (map_req_bank[3*`SL_BANK_W+:`SL_BANK_W]),
-      .m_req_row  (map_req_row[3*`SL_ROW_W+:`SL_ROW_W]),
-      .m_req_col  (map_req_col[3*`SL_COL_W+:`SL_COL_W]),
-      .m_req_slot (map_req_slot[3*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
-      .m_req_mask (map_req_mask[3*`SL_MASK_W+:`SL_MASK_W]),
-      .m_req_data (map_req_data[3*`SL_LINE_W+:`SL_LINE_W]),
-      .m_req_oor  (map_req_oor[3]),
-      .cfg_map_cfg(cfg_map_cfg),
-      .cfg_map_sel(cfg_map_sel),
-      .cfg_hash   (cfg_hash)
+      .clk            (clk),
+      .rst_n          (rst_amap_reg[3]),
+      .ctrl_enable    (ctrl_enable),
+      .s_req_valid    (port_req_valid[3]),
+      .s_req_ready    (port_req_ready[3]),
+      .s_req_write    (port_req_write[3]),
+      .s_req_addr     (port_req_addr[3*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .s_req_slot     (port_req_slot[3*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_req_mask     (port_req_mask[3*`SL_MASK_W+:`SL_MASK_W]),
+      .s_req_data     (port_req_data[3*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_valid    (map_req_valid[3]),
+      .m_req_ready    (map_req_ready[3]),
+      .m_req_write    (map_req_write[3]),
+      .m_req_sc       (map_req_sc[3]),
+      .m_req_bank     (map_req_bank[3*`SL_BANK_W+:`SL_BANK_W]),
+      .m_req_row      (map_req_row[3*`SL_ROW_W+:`SL_ROW_W]),
+      .m_req_col      (map_req_col[3*`SL_COL_W+:`SL_COL_W]),
+      .m_req_slot     (map_req_slot[3*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask     (map_req_mask[3*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data     (map_req_data[3*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_oor      (map_req_oor[3]),
+      .m_req_spare_idx(map_req_spare_idx[3*`SL_REP_BANK_W+:`SL_REP_BANK_W]),
+      .m_req_spare_row(map_req_spare_row[3*`SL_ROW_W+:`SL_ROW_W]),
+      .cfg_map_cfg    (cfg_map_cfg),
+      .cfg_map_sel    (cfg_map_sel),
+      .cfg_hash       (cfg_hash)
   );
 
   sl_port #(
@@ -1075,30 +1183,32 @@ module sl_ddrc #(
   );
 
   sl_amap u_amap4 (
-      .clk        (clk),
-      .rst_n      (rst_amap_reg[4]),
-      .ctrl_enable(ctrl_enable),
-      .s_req_valid(port_req_valid[4]),
-      .s_req_ready(port_req_ready[4]),
-      .s_req_write(port_req_write[4]),
-      .s_req_addr (port_req_addr[4*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
-      .s_req_slot (port_req_slot[4*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
-      .s_req_mask (port_req_mask[4*`SL_MASK_W+:`SL_MASK_W]),
-      .s_req_data (port_req_data[4*`SL_LINE_W+:`SL_LINE_W]),
-      .m_req_valid(map_req_valid[4]),
-      .m_req_ready(map_req_ready[4]),
-      .m_req_write(map_req_write[4]),
-      .m_req_sc   (map_req_sc[4]),
-      .m_req_bank (map_req_bank[4*`SL_BANK_W+:`SL_BANK_W]),
-      .m_req_row  (map_req_row[4*`SL_ROW_W+:`SL_ROW_W]),
-      .m_req_col  (map_req_col[4*`SL_COL_W+:`SL_COL_W]),
-      .m_req_slot (map_req_slot[4*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
-      .m_req_mask (map_req_mask[4*`SL_MASK_W+:`SL_MASK_W]),
-      .m_req_data (map_req_data[4*`SL_LINE_W+:`SL_LINE_W]),
-      .m_req_oor  (map_req_oor[4]),
-      .cfg_map_cfg(cfg_map_cfg),
-      .cfg_map_sel(cfg_map_sel),
-      .cfg_hash   (cfg_hash)
+      .clk            (clk),
+      .rst_n          (rst_amap_reg[4]),
+      .ctrl_enable    (ctrl_enable),
+      .s_req_valid    (port_req_valid[4]),
+      .s_req_ready    (port_req_ready[4]),
+      .s_req_write    (port_req_write[4]),
+      .s_req_addr     (port_req_addr[4*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .s_req_slot     (port_req_slot[4*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_req_mask     (port_req_mask[4*`SL_MASK_W+:`SL_MASK_W]),
+      .s_req_data     (port_req_data[4*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_valid    (map_req_valid[4]),
+      .m_req_ready    (map_req_ready[4]),
+      .m_req_write    (map_req_write[4]),
+      .m_req_sc       (map_req_sc[4]),
+      .m_req_bank     (map_req_bank[4*`SL_BANK_W+:`SL_BANK_W]),
+      .m_req_row      (map_req_row[4*`SL_ROW_W+:`SL_ROW_W]),
+      .m_req_col      (map_req_col[4*`SL_COL_W+:`SL_COL_W]),
+      .m_req_slot     (map_req_slot[4*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask     (map_req_mask[4*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data     (map_req_data[4*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_oor      (map_req_oor[4]),
+      .m_req_spare_idx(map_req_spare_idx[4*`SL_REP_BANK_W+:`SL_REP_BANK_W]),
+      .m_req_spare_row(map_req_spare_row[4*`SL_ROW_W+:`SL_ROW_W]),
+      .cfg_map_cfg    (cfg_map_cfg),
+      .cfg_map_sel    (cfg_map_sel),
+      .cfg_hash       (cfg_hash)
   );
 
   sl_port #(
@@ -1169,132 +1279,164 @@ module sl_ddrc #(
   );
 
   sl_amap u_amap5 (
-      .clk        (clk),
-      .rst_n      (rst_amap_reg[5]),
-      .ctrl_enable(ctrl_enable),
-      .s_req_valid(port_req_valid[5]),
-      .s_req_ready(port_req_ready[5]),
-      .s_req_write(port_req_write[5]),
-      .s_req_addr (port_req_addr[5*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
-      .s_req_slot (port_req_slot[5*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
-      .s_req_mask (port_req_mask[5*`SL_MASK_W+:`SL_MASK_W]),
-      .s_req_data (port_req_data[5*`SL_LINE_W+:`SL_LINE_W]),
-      .m_req_valid(map_req_valid[5]),
-      .m_req_ready(map_req_ready[5]),
-      .m_req_write(map_req_write[5]),
-      .m_req_sc   (map_req_sc[5]),
-      .m_req_bank (map_req_bank[5*`SL_BANK_W+:`SL_BANK_W]),
-      .m_req_row  (map_req_row[5*`SL_ROW_W+:`SL_ROW_W]),
-      .m_req_col  (map_req_col[5*`SL_COL_W+:`SL_COL_W]),
-      .m_req_slot (map_req_slot[5*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
-      .m_req_mask (map_req_mask[5*`SL_MASK_W+:`SL_MASK_W]),
-      .m_req_data (map_req_data[5*`SL_LINE_W+:`SL_LINE_W]),
-      .m_req_oor  (map_req_oor[5]),
-      .cfg_map_cfg(cfg_map_cfg),
-      .cfg_map_sel(cfg_map_sel),
-      .cfg_hash   (cfg_hash)
+      .clk            (clk),
+      .rst_n          (rst_amap_reg[5]),
+      .ctrl_enable    (ctrl_enable),
+      .s_req_valid    (port_req_valid[5]),
+      .s_req_ready    (port_req_ready[5]),
+      .s_req_write    (port_req_write[5]),
+      .s_req_addr     (port_req_addr[5*`SL_LINE_ADDR_W+:`SL_LINE_ADDR_W]),
+      .s_req_slot     (port_req_slot[5*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .s_req_mask     (port_req_mask[5*`SL_MASK_W+:`SL_MASK_W]),
+      .s_req_data     (port_req_data[5*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_valid    (map_req_valid[5]),
+      .m_req_ready    (map_req_ready[5]),
+      .m_req_write    (map_req_write[5]),
+      .m_req_sc       (map_req_sc[5]),
+      .m_req_bank     (map_req_bank[5*`SL_BANK_W+:`SL_BANK_W]),
+      .m_req_row      (map_req_row[5*`SL_ROW_W+:`SL_ROW_W]),
+      .m_req_col      (map_req_col[5*`SL_COL_W+:`SL_COL_W]),
+      .m_req_slot     (map_req_slot[5*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
+      .m_req_mask     (map_req_mask[5*`SL_MASK_W+:`SL_MASK_W]),
+      .m_req_data     (map_req_data[5*`SL_LINE_W+:`SL_LINE_W]),
+      .m_req_oor      (map_req_oor[5]),
+      .m_req_spare_idx(map_req_spare_idx[5*`SL_REP_BANK_W+:`SL_REP_BANK_W]),
+      .m_req_spare_row(map_req_spare_row[5*`SL_ROW_W+:`SL_ROW_W]),
+      .cfg_map_cfg    (cfg_map_cfg),
+      .cfg_map_sel    (cfg_map_sel),
+      .cfg_hash       (cfg_hash)
   );
 
   // Channel arbiter
   sl_qos u_qos (
-      .clk             (clk),
-      .rst_n           (rst_qos_reg),
-      .ctrl_enable     (ctrl_enable),
-      .s_req_valid     (map_req_valid),
-      .s_req_ready     (map_req_ready),
-      .s_req_write     (map_req_write),
-      .s_req_sc        (map_req_sc),
-      .s_req_bank      (map_req_bank),
-      .s_req_row       (map_req_row),
-      .s_req_col       (map_req_col),
-      .s_req_slot      (map_req_slot),
-      .s_req_mask      (map_req_mask),
-      .s_req_data      (map_req_data),
-      .s_scrub_valid   (scrub_valid),
-      .s_scrub_ready   (scrub_ready),
-      .s_scrub_sc      (scrub_sc),
-      .s_scrub_bank    (scrub_bank),
-      .s_scrub_row     (scrub_row),
-      .s_scrub_col     (scrub_col),
-      .m_ins_valid     (ins_valid),
-      .m_ins_write     (ins_write),
-      .m_ins_port      (ins_port),
-      .m_ins_stream    (ins_stream),
-      .m_ins_bank      (ins_bank),
-      .m_ins_row       (ins_row),
-      .m_ins_col       (ins_col),
-      .m_ins_slot      (ins_slot),
-      .m_ins_mask      (ins_mask),
-      .m_ins_data      (ins_data),
-      .wr_admit        (wr_admit),
-      .s_rq_free_valid (rq_free_valid),
-      .s_rq_free_port  (rq_free_port),
-      .s_wq_free_valid (wq_free_valid),
-      .s_wq_free_port  (wq_free_port),
-      .s_wq_alloc_valid(wq_alloc_valid),
-      .s_wq_alloc_port (wq_alloc_port),
-      .mit_charge      (mit_charge),
-      .cfg_qos_cfg     (cfg_qos_cfg),
-      .cfg_qos_class   (cfg_qos_class),
-      .cfg_qos_slot    (cfg_qos_slot),
-      .cfg_qos_port    (cfg_qos_port),
-      .cfg_qos_bucket  (cfg_qos_bucket),
-      .qos_commit_req  (qos_commit_req),
-      .qos_commit_ack  (qos_commit_ack)
+      .clk              (clk),
+      .rst_n            (rst_qos_reg),
+      .ctrl_enable      (ctrl_enable),
+      .s_req_valid      (map_req_valid),
+      .s_req_ready      (map_req_ready),
+      .s_req_write      (map_req_write),
+      .s_req_sc         (map_req_sc),
+      .s_req_bank       (map_req_bank),
+      .s_req_row        (map_req_row),
+      .s_req_col        (map_req_col),
+      .s_req_slot       (map_req_slot),
+      .s_req_mask       (map_req_mask),
+      .s_req_data       (map_req_data),
+      .s_scrub_valid    (scrub_valid),
+      .s_scrub_ready    (scrub_ready),
+      .s_scrub_sc       (scrub_sc),
+      .s_scrub_bank     (scrub_bank),
+      .s_scrub_row      (scrub_row),
+      .s_scrub_col      (scrub_col),
+      .s_req_spare_idx  (map_req_spare_idx),
+      .s_req_spare_row  (map_req_spare_row),
+      .s_scrub_spare_idx(scrub_spare_idx),
+      .s_scrub_spare_row(scrub_spare_row),
+      .s_copy_valid     (copy_valid),
+      .s_copy_ready     (copy_ready),
+      .s_copy_sc        (copy_sc),
+      .s_copy_bank      (copy_bank),
+      .s_copy_row       (copy_row),
+      .s_copy_col       (copy_col),
+      .s_copy_slot      (copy_slot),
+      .s_spare_valid    (spare_valid),
+      .s_spare_bank     (spare_bank),
+      .s_spare_busy     (spare_busy),
+      .s_spare_sel      (spare_sel),
+      .s_copy_next_row  (copy_next_row),
+      .s_copy_next_col  (copy_next_col),
+      .s_redir_valid    (redir_valid),
+      .s_redir_sc       (redir_sc),
+      .s_redir_bank     (redir_bank),
+      .s_redir_row      (redir_row),
+      .s_redir_phase    (redir_phase),
+      .s_redir_dst_bank (redir_dst_bank),
+      .s_redir_dst_row  (redir_dst_row),
+      .s_lock_valid     (lock_valid),
+      .s_lock_sc        (lock_sc),
+      .s_lock_bank      (lock_bank),
+      .s_lock_row       (lock_row),
+      .s_lock_col       (lock_col),
+      .m_ins_valid      (ins_valid),
+      .m_ins_write      (ins_write),
+      .m_ins_port       (ins_port),
+      .m_ins_stream     (ins_stream),
+      .m_ins_bank       (ins_bank),
+      .m_ins_row        (ins_row),
+      .m_ins_col        (ins_col),
+      .m_ins_slot       (ins_slot),
+      .m_ins_mask       (ins_mask),
+      .m_ins_data       (ins_data),
+      .wr_admit         (wr_admit),
+      .s_rq_free_valid  (rq_free_valid),
+      .s_rq_free_port   (rq_free_port),
+      .s_wq_free_valid  (wq_free_valid),
+      .s_wq_free_port   (wq_free_port),
+      .s_wq_alloc_valid (wq_alloc_valid),
+      .s_wq_alloc_port  (wq_alloc_port),
+      .mit_charge       (mit_charge),
+      .cfg_qos_cfg      (cfg_qos_cfg),
+      .cfg_qos_class    (cfg_qos_class),
+      .cfg_qos_slot     (cfg_qos_slot),
+      .cfg_qos_port     (cfg_qos_port),
+      .cfg_qos_bucket   (cfg_qos_bucket),
+      .qos_commit_req   (qos_commit_req),
+      .qos_commit_ack   (qos_commit_ack)
   );
 
   // Subchannels
   genvar sc;
   generate
     for (sc = 0; sc < `SL_NUM_SC; sc = sc + 1) begin : g_sc
-      wire [ `SL_NUM_BANKS-1:0] bank_act_ok;
-      wire [ `SL_NUM_BANKS-1:0] bank_rd_ok;
-      wire [ `SL_NUM_BANKS-1:0] bank_wr_ok;
-      wire [ `SL_NUM_BANKS-1:0] bank_pre_ok;
-      wire [    `SL_NUM_SB-1:0] group_ref_ok;
-      wire [ `SL_NUM_RANKS-1:0] rank_ref_ok;
-      wire                      ref_valid;
-      wire [ `SL_DFI_CMD_W-1:0] ref_cmd;
-      wire                      ref_ab;
-      wire [    `SL_RANK_W-1:0] ref_rank;
-      wire [      `SL_BA_W-1:0] ref_ba;
-      wire                      ref_force;
-      wire                      ref_done;
-      wire [    `SL_NUM_SB-1:0] ref_soon;
-      wire [    `SL_NUM_SB-1:0] rfm_pend;
-      wire                      row_valid;
-      wire [ `SL_DFI_CMD_W-1:0] row_cmd;
-      wire [    `SL_RANK_W-1:0] row_rank;
-      wire [      `SL_BG_W-1:0] row_bg;
-      wire [      `SL_BA_W-1:0] row_ba;
-      wire [     `SL_ROW_W-1:0] row_row;
-      wire                      row_ab;
-      wire                      col_valid;
-      wire [ `SL_DFI_CMD_W-1:0] col_cmd;
-      wire [    `SL_RANK_W-1:0] col_rank;
-      wire [      `SL_BG_W-1:0] col_bg;
-      wire [      `SL_BA_W-1:0] col_ba;
-      wire [     `SL_COL_W-1:0] col_col;
-      wire [     `SL_TAG_W-1:0] col_tag;
-      wire [    `SL_FOLD_W-1:0] col_fold;
-      wire                      wdata_valid;
-      wire                      wdata_half;
-      wire [    `SL_HALF_W-1:0] wdata;
-      wire [    `SL_FOLD_W-1:0] wdata_fold;
-      wire                      wdata_poison;
-      wire                      enc_valid;
-      wire [`SL_DFI_DATA_W-1:0] enc_data;
-      wire                      rd_valid;
-      wire                      rd_half;
-      wire [`SL_DFI_DATA_W-1:0] rd_data;
-      wire [     `SL_TAG_W-1:0] rd_tag;
-      wire [    `SL_FOLD_W-1:0] rd_fold;
-      wire                      dec_valid;
-      wire [     `SL_TAG_W-1:0] dec_tag;
-      wire [    `SL_LINE_W-1:0] dec_data;
-      wire [ `SL_ECC_RES_W-1:0] dec_result;
-      wire [`SL_ERR_SYND_W-1:0] dec_synd;
-      wire [    `SL_FOLD_W-1:0] dec_fold;
+      wire [    `SL_NUM_BANKS-1:0] bank_act_ok;
+      wire [    `SL_NUM_BANKS-1:0] bank_rd_ok;
+      wire [    `SL_NUM_BANKS-1:0] bank_wr_ok;
+      wire [    `SL_NUM_BANKS-1:0] bank_pre_ok;
+      wire [       `SL_NUM_SB-1:0] group_ref_ok;
+      wire [    `SL_NUM_RANKS-1:0] rank_ref_ok;
+      wire                         ref_valid;
+      wire [    `SL_DFI_CMD_W-1:0] ref_cmd;
+      wire                         ref_ab;
+      wire [       `SL_RANK_W-1:0] ref_rank;
+      wire [         `SL_BA_W-1:0] ref_ba;
+      wire                         ref_force;
+      wire                         ref_done;
+      wire [       `SL_NUM_SB-1:0] ref_soon;
+      wire [       `SL_NUM_SB-1:0] rfm_pend;
+      wire                         row_valid;
+      wire [    `SL_DFI_CMD_W-1:0] row_cmd;
+      wire [       `SL_RANK_W-1:0] row_rank;
+      wire [         `SL_BG_W-1:0] row_bg;
+      wire [         `SL_BA_W-1:0] row_ba;
+      wire [        `SL_ROW_W-1:0] row_row;
+      wire                         row_ab;
+      wire                         col_valid;
+      wire [    `SL_DFI_CMD_W-1:0] col_cmd;
+      wire [       `SL_RANK_W-1:0] col_rank;
+      wire [         `SL_BG_W-1:0] col_bg;
+      wire [         `SL_BA_W-1:0] col_ba;
+      wire [        `SL_COL_W-1:0] col_col;
+      wire [        `SL_TAG_W-1:0] col_tag;
+      wire [       `SL_FOLD_W-1:0] col_fold;
+      wire                         wdata_valid;
+      wire                         wdata_half;
+      wire [       `SL_HALF_W-1:0] wdata;
+      wire [       `SL_FOLD_W-1:0] wdata_fold;
+      wire                         wdata_poison;
+      wire                         enc_valid;
+      wire [   `SL_DFI_DATA_W-1:0] enc_data;
+      wire                         rd_valid;
+      wire                         rd_half;
+      wire [   `SL_DFI_DATA_W-1:0] rd_data;
+      wire [        `SL_TAG_W-1:0] rd_tag;
+      wire [       `SL_FOLD_W-1:0] rd_fold;
+      wire                         dec_valid;
+      wire [        `SL_TAG_W-1:0] dec_tag;
+      wire [       `SL_LINE_W-1:0] dec_data;
+      wire [    `SL_ECC_RES_W-1:0] dec_result;
+      wire [   `SL_ERR_SYND_W-1:0] dec_synd;
+      wire [       `SL_FOLD_W-1:0] dec_fold;
+      wire [`SL_DFI_PAYLOAD_W-1:0] row_payload;
 
       // Row-hammer control
       localparam AGG_ROW_W = `SL_NUM_BANKS * `SL_ROW_W;
@@ -1326,6 +1468,11 @@ module sl_ddrc #(
           .s_ins_slot      (ins_slot[sc*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W]),
           .s_ins_mask      (ins_mask),
           .s_ins_data      (ins_data),
+          .s_copy_dst_bank (copy_dst_bank),
+          .s_copy_dst_row  (copy_dst_row),
+          .s_copy_dst_col  (copy_dst_col),
+          .m_copy_done     (copy_done[sc]),
+          .m_copy_done_slot(copy_done_slot[sc*`SL_REP_WIN_W+:`SL_REP_WIN_W]),
           .m_rq_free_valid (rq_free_valid[sc*2+:2]),
           .m_rq_free_port  (rq_free_port[sc*2*`SL_PORT_W+:2*`SL_PORT_W]),
           .m_wq_free_valid (wq_free_valid[sc]),
@@ -1345,6 +1492,7 @@ module sl_ddrc #(
           .m_row_ba        (row_ba),
           .m_row_row       (row_row),
           .m_row_ab        (row_ab),
+          .m_row_payload   (row_payload),
           .m_col_valid     (col_valid),
           .m_col_cmd       (col_cmd),
           .m_col_rank      (col_rank),
@@ -1374,6 +1522,7 @@ module sl_ddrc #(
           .m_err_type      (err_type[sc*`SL_ECC_RES_W+:`SL_ECC_RES_W]),
           .m_err_port      (err_port[sc*`SL_PORT_W+:`SL_PORT_W]),
           .m_err_retry     (err_retry[sc]),
+          .m_err_final     (err_final[sc]),
           .m_err_fold      (err_fold[sc*`SL_FOLD_W+:`SL_FOLD_W]),
           .m_err_synd      (err_synd[sc*`SL_ERR_SYND_W+:`SL_ERR_SYND_W]),
           .m_scrub_done    (scrub_done[sc]),
@@ -1398,6 +1547,16 @@ module sl_ddrc #(
           .rh_agg_valid    (agg_valid),
           .rh_agg_row      (agg_row),
           .m_vr_prefer     (vr_prefer),
+          .s_ppr_hold      (ppr_hold[sc]),
+          .s_ppr_rank      (ppr_rank),
+          .m_ppr_quiet     (ppr_quiet[sc]),
+          .s_ppr_cmd_valid (ppr_cmd_valid[sc]),
+          .s_ppr_cmd       (ppr_cmd),
+          .s_ppr_bg        (ppr_bg),
+          .s_ppr_ba        (ppr_ba),
+          .s_ppr_row       (ppr_row),
+          .s_ppr_payload   (ppr_payload),
+          .m_ppr_cmd_done  (ppr_cmd_done[sc]),
           .cfg_sched0      (cfg_sched[0*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
           .cfg_sched1      (cfg_sched[1*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
           .cfg_sched2      (cfg_sched[2*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
@@ -1491,6 +1650,9 @@ module sl_ddrc #(
           .cfg_tim5      (cfg_tim[5*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
           .cfg_tim6      (cfg_tim[6*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
           .cfg_map_cfg   (cfg_map_cfg),
+          .ref_hold      (ref_hold[sc*`SL_NUM_RANKS+:`SL_NUM_RANKS]),
+          .m_ref_room    (ref_room[sc*`SL_NUM_RANKS*`SL_REF_ROOM_W+:`SL_NUM_RANKS*`SL_REF_ROOM_W]),
+          .m_win_left    (win_left[sc*`SL_REF_LEFT_W+:`SL_REF_LEFT_W]),
           .sr_active     (sr_active[sc])
       );
 
@@ -1528,6 +1690,7 @@ module sl_ddrc #(
           .s_row_ba          (row_ba),
           .s_row_row         (row_row),
           .s_row_ab          (row_ab),
+          .s_row_payload     (row_payload),
           .s_col_valid       (col_valid),
           .s_col_cmd         (col_cmd),
           .s_col_rank        (col_rank),
@@ -1591,22 +1754,44 @@ module sl_ddrc #(
 
   // Initialization sequencer
   sl_init u_init (
-      .clk           (clk),
-      .rst_n         (rst_init_reg),
-      .ctrl_enable   (ctrl_enable),
-      .phy_ready     (phy_ready),
-      .init_start    (init_start),
-      .cfg_init_cfg  (cfg_init_cfg),
-      .step_idx      (init_step_idx),
-      .step_word0    (init_step_word0),
-      .step_word1    (init_step_word1),
-      .init_busy     (init_busy),
-      .init_done     (init_done),
-      .m_init_valid  (init_cmd_valid),
-      .m_init_cmd    (init_cmd_cmd),
-      .m_init_cs     (init_cmd_cs),
-      .m_init_ab     (init_cmd_ab),
-      .m_init_payload(init_cmd_payload)
+      .clk            (clk),
+      .rst_n          (rst_init_reg),
+      .ctrl_enable    (ctrl_enable),
+      .phy_ready      (phy_ready),
+      .init_start     (init_start),
+      .cfg_init_cfg   (cfg_init_cfg),
+      .step_idx       (init_step_idx),
+      .step_word0     (init_step_word0),
+      .step_word1     (init_step_word1),
+      .init_busy      (init_busy),
+      .init_done      (init_done),
+      .m_init_valid   (init_cmd_valid),
+      .m_init_cmd     (init_cmd_cmd),
+      .m_init_cs      (init_cmd_cs),
+      .m_init_ab      (init_cmd_ab),
+      .m_init_payload (init_cmd_payload),
+      .s_ppr_hold     (rep_ppr_hold),
+      .s_ppr_start    (rep_ppr_start),
+      .s_ppr_sc       (rep_ppr_sc),
+      .s_ppr_rank     (rep_ppr_rank),
+      .s_ppr_bg       (rep_ppr_bg),
+      .s_ppr_ba       (rep_ppr_ba),
+      .s_ppr_row      (rep_ppr_row),
+      .m_ppr_quiet    (rep_ppr_quiet),
+      .m_ppr_done     (rep_ppr_done),
+      .cfg_ppr_cfg    (cfg_ppr_cfg),
+      .cfg_ppr_step   (cfg_ppr_step),
+      .m_ppr_hold     (ppr_hold),
+      .m_ppr_rank     (ppr_rank),
+      .m_ppr_cmd_valid(ppr_cmd_valid),
+      .m_ppr_cmd      (ppr_cmd),
+      .m_ppr_bg       (ppr_bg),
+      .m_ppr_ba       (ppr_ba),
+      .m_ppr_row      (ppr_row),
+      .m_ppr_payload  (ppr_payload),
+      .s_ppr_quiet    (ppr_quiet),
+      .s_ppr_cmd_done (ppr_cmd_done),
+      .m_ref_hold     (ref_hold)
   );
 
   // Frame boundary synchronizer, consumed by refresh
@@ -1625,6 +1810,7 @@ module sl_ddrc #(
       .s_err_type        (err_type),
       .s_err_port        (err_port),
       .s_err_retry       (err_retry),
+      .s_err_final       (err_final),
       .s_err_fold        (err_fold),
       .s_err_synd        (err_synd),
       .s_scrub_done      (scrub_done),
@@ -1635,9 +1821,19 @@ module sl_ddrc #(
       .m_scrub_bank      (scrub_bank),
       .m_scrub_row       (scrub_row),
       .m_scrub_col       (scrub_col),
+      .m_scrub_spare_idx (scrub_spare_idx),
+      .m_scrub_spare_row (scrub_spare_row),
+      .m_event_valid     (event_valid),
+      .m_event_type      (event_type),
+      .m_event_port      (event_port),
+      .m_event_sc        (event_sc),
+      .m_event_final     (event_final),
+      .m_event_fold      (event_fold),
+      .m_event_dev       (event_dev),
       .ev_ce             (ev_ce),
       .ev_ue             (ev_ue),
       .ev_misaddr        (ev_misaddr),
+      .ev_poison         (ev_poison),
       .ev_log_ovf        (ev_log_ovf),
       .ev_scrub_pass     (ev_scrub_pass),
       .ev_swb_drop       (ev_swb_drop),
@@ -1651,6 +1847,92 @@ module sl_ddrc #(
       .cfg_ras           (cfg_ras),
       .cfg_scrub_interval(cfg_scrub_interval),
       .cfg_map_cfg       (cfg_map_cfg)
+  );
+
+  // Repair unit
+  sl_repair u_repair (
+      .clk             (clk),
+      .rst_n           (rst_repair_reg),
+      .ctrl_enable     (ctrl_enable),
+      .s_event_valid   (event_valid),
+      .s_event_type    (event_type),
+      .s_event_port    (event_port),
+      .s_event_sc      (event_sc),
+      .s_event_final   (event_final),
+      .s_event_fold    (event_fold),
+      .s_event_dev     (event_dev),
+      .m_copy_valid    (copy_valid),
+      .m_copy_ready    (copy_ready),
+      .m_copy_sc       (copy_sc),
+      .m_copy_bank     (copy_bank),
+      .m_copy_row      (copy_row),
+      .m_copy_col      (copy_col),
+      .m_copy_slot     (copy_slot),
+      .m_copy_dst_bank (copy_dst_bank),
+      .m_copy_dst_row  (copy_dst_row),
+      .m_copy_dst_col  (copy_dst_col),
+      .s_copy_done     (copy_done),
+      .s_copy_done_slot(copy_done_slot),
+      .m_spare_valid   (spare_valid),
+      .m_spare_bank    (spare_bank),
+      .m_spare_busy    (spare_busy),
+      .m_spare_sel     (spare_sel),
+      .m_copy_next_row (copy_next_row),
+      .m_copy_next_col (copy_next_col),
+      .m_redir_valid   (redir_valid),
+      .m_redir_sc      (redir_sc),
+      .m_redir_bank    (redir_bank),
+      .m_redir_row     (redir_row),
+      .m_redir_phase   (redir_phase),
+      .m_redir_dst_bank(redir_dst_bank),
+      .m_redir_dst_row (redir_dst_row),
+      .m_lock_valid    (lock_valid),
+      .m_lock_sc       (lock_sc),
+      .m_lock_bank     (lock_bank),
+      .m_lock_row      (lock_row),
+      .m_lock_col      (lock_col),
+      .m_ppr_hold      (rep_ppr_hold),
+      .m_ppr_start     (rep_ppr_start),
+      .m_ppr_sc        (rep_ppr_sc),
+      .m_ppr_rank      (rep_ppr_rank),
+      .m_ppr_bg        (rep_ppr_bg),
+      .m_ppr_ba        (rep_ppr_ba),
+      .m_ppr_row       (rep_ppr_row),
+      .s_ppr_quiet     (rep_ppr_quiet),
+      .s_ppr_done      (rep_ppr_done),
+      .s_ref_room      (ref_room),
+      .s_win_left      (win_left),
+      .cfg_map_cfg     (cfg_map_cfg),
+      .cfg_ref_window  (cfg_ref_window),
+      .cfg_rep_cfg     (cfg_rep_cfg),
+      .cfg_rep_thresh  (cfg_rep_thresh),
+      .cfg_rep_pace    (cfg_rep_pace),
+      .cfg_ppr_cfg     (cfg_ppr_cfg),
+      .cfg_ppr_step    (cfg_ppr_step),
+      .req_valid       (rep_req_valid),
+      .req_data        (rep_wr_data),
+      .spare_wr        (rep_spare_wr),
+      .ppr_res_wr      (rep_ppr_res_wr),
+      .wr_data         (rep_wr_data),
+      .wr_strb         (rep_wr_strb),
+      .rep_status      (rep_status),
+      .rep_current     (rep_current),
+      .rep_result      (rep_result),
+      .rep_cand_row    (rep_cand_row),
+      .rep_cand_bank   (rep_cand_bank),
+      .rep_dev_fail    (rep_dev_fail),
+      .rep_spare       (rep_spare),
+      .ppr_res         (rep_ppr_res),
+      .ppr_len         (rep_ppr_len),
+      .rep_drops       (rep_drops),
+      .tab_idx         (rep_tab_idx),
+      .tab_data        (rep_tab_data),
+      .ev_row          (ev_rep_row),
+      .ev_bank         (ev_rep_bank),
+      .ev_dev          (ev_rep_dev),
+      .ev_done         (ev_rep_done),
+      .ev_refused      (ev_rep_refused),
+      .ev_drop         (ev_rep_drop)
   );
 
   // Register file
@@ -1703,6 +1985,7 @@ module sl_ddrc #(
       .ev_ce             (ev_ce),
       .ev_ue             (ev_ue),
       .ev_misaddr        (ev_misaddr),
+      .ev_poison         (ev_poison),
       .ev_log_ovf        (ev_log_ovf),
       .ev_rd_unexp       (ev_rd_unexp),
       .ev_scrub_pass     (ev_scrub_pass),
@@ -1723,7 +2006,35 @@ module sl_ddrc #(
       .port_lat_clr      (port_lat_clr),
       .bank_cnt_idx      (bank_cnt_idx),
       .bank_act_cnt      (bank_act_cnt),
-      .bank_mit_cnt      (bank_mit_cnt)
+      .bank_mit_cnt      (bank_mit_cnt),
+      .cfg_rep_cfg       (cfg_rep_cfg),
+      .cfg_rep_thresh    (cfg_rep_thresh),
+      .cfg_rep_pace      (cfg_rep_pace),
+      .cfg_ppr_cfg       (cfg_ppr_cfg),
+      .cfg_ppr_step      (cfg_ppr_step),
+      .rep_req_valid     (rep_req_valid),
+      .rep_spare_wr      (rep_spare_wr),
+      .rep_ppr_res_wr    (rep_ppr_res_wr),
+      .rep_wr_data       (rep_wr_data),
+      .rep_wr_strb       (rep_wr_strb),
+      .rep_status        (rep_status),
+      .rep_current       (rep_current),
+      .rep_result        (rep_result),
+      .rep_cand_row      (rep_cand_row),
+      .rep_cand_bank     (rep_cand_bank),
+      .rep_dev_fail      (rep_dev_fail),
+      .rep_spare         (rep_spare),
+      .rep_ppr_res       (rep_ppr_res),
+      .rep_ppr_len       (rep_ppr_len),
+      .rep_drops         (rep_drops),
+      .rep_tab_idx       (rep_tab_idx),
+      .rep_tab_data      (rep_tab_data),
+      .ev_rep_row        (ev_rep_row),
+      .ev_rep_bank       (ev_rep_bank),
+      .ev_rep_dev        (ev_rep_dev),
+      .ev_rep_done       (ev_rep_done),
+      .ev_rep_refused    (ev_rep_refused),
+      .ev_rep_drop       (ev_rep_drop)
   );
 
 endmodule
