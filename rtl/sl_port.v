@@ -76,6 +76,7 @@ module sl_port #(
 
     // Configuration
     input  wire [   `SL_APB_DATA_W-1:0] cfg_map_cfg,
+    input  wire [ 8*`SL_APB_DATA_W-1:0] cfg_map_sel,
     input  wire [`SL_FW_WINDOWS*32-1:0] cfg_fw_base,
     input  wire [`SL_FW_WINDOWS*32-1:0] cfg_fw_limit,
     input  wire                         fw_commit_req,
@@ -176,6 +177,7 @@ module sl_port #(
       .cfg_fw_base (cfg_fw_base),
       .cfg_fw_limit(cfg_fw_limit),
       .cfg_map_cfg (cfg_map_cfg),
+      .cfg_map_sel (cfg_map_sel),
       .commit      (commit),
       .rd_lo_page  (rd_lo_page),
       .rd_hi_addr  (rd_hi_addr),

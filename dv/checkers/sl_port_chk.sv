@@ -48,6 +48,7 @@ module sl_port_chk #(
     input wire                         s_rtn_valid,
     input wire [   `SL_RTN_SLOT_W-1:0] s_rtn_slot,
     input wire [   `SL_APB_DATA_W-1:0] cfg_map_cfg,
+    input wire [ 8*`SL_APB_DATA_W-1:0] cfg_map_sel,
     input wire [`SL_FW_WINDOWS*32-1:0] cfg_fw_base,
     input wire [`SL_FW_WINDOWS*32-1:0] cfg_fw_limit,
     input wire                         fw_commit_ack,
@@ -246,6 +247,26 @@ module sl_port_chk #(
   wire [6:0] range_bits = 7'd19 + {6'd0, cfg_map_cfg[`SL_MAP_CFG_RANK_EN]} +
       {2'd0, cfg_map_cfg[`SL_MAP_CFG_ROW_BITS]};
 
+  // A burst in the spare reserve: decode the row of its highest byte through the
+  // row selects, and find the top RESERVE row bits all 1
+  function automatic bit in_reserve(input bit [HI_W-1:0] hi);
+    int row_bits;
+    int top;
+    int sel;
+    bit [`SL_ROW_W-1:0] row;
+    row_bits = int'(cfg_map_cfg[`SL_MAP_CFG_ROW_BITS]);
+    top = int'(cfg_map_cfg[`SL_MAP_CFG_RESERVE]);
+    if (top > 5) top = 5;
+    if (top == 0 || row_bits < 5 || row_bits > `SL_ROW_W) return 1'b0;
+    row = '0;
+    for (int i = 0; i < row_bits; i++) begin
+      sel = int'(cfg_map_sel[(`SL_MAP_SEL_ROW0+i)*8+:`SL_MAP_SEL_W]);
+      row[i] = (sel < `SL_LINE_ADDR_W) ? hi[sel+`SL_LINE_OFS_W] : 1'b0;
+    end
+    for (int i = row_bits - top; i < row_bits; i++) if (!row[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // Expected R bursts in AR order and B responses in AW order
   localparam EXP_DEPTH = 32;
 
@@ -280,10 +301,12 @@ module sl_port_chk #(
       r_judge <= 1'b0;
       b_judge <= 1'b0;
       if (r_judge) begin
-        r_exp_decerr[r_judge_idx] <= !(r_judge_window && ((r_judge_hi >> range_bits) == 0));
+        r_exp_decerr[r_judge_idx] <= !(r_judge_window && ((r_judge_hi >> range_bits) == 0) &&
+            !in_reserve(r_judge_hi));
       end
       if (b_judge) begin
-        b_exp_decerr[b_judge_idx] <= !(b_judge_window && ((b_judge_hi >> range_bits) == 0));
+        b_exp_decerr[b_judge_idx] <= !(b_judge_window && ((b_judge_hi >> range_bits) == 0) &&
+            !in_reserve(b_judge_hi));
       end
 
       if (s_axi_arvalid && s_axi_arready) begin

@@ -75,6 +75,7 @@ module port_border (
       .s_rtn_data   ({`SL_LINE_W{1'b0}}),
       .s_rtn_resp   (`SL_RESP_OKAY),
       .cfg_map_cfg  (cfg_map_cfg),
+      .cfg_map_sel  (cfg_map_sel),
       .cfg_fw_base  (cfg_fw_base),
       .cfg_fw_limit (cfg_fw_limit),
       .fw_commit_req(fw_commit_req),
@@ -98,6 +99,8 @@ module port_border (
   always @(*) begin
     `SL_PORT_LEGAL_BURST(aw)
     assume (cfg_map_cfg[`SL_MAP_CFG_ROW_BITS] <= 5'd18);
+    // The firewall model knows no spare reserve
+    assume (cfg_map_cfg[`SL_MAP_CFG_RESERVE] == 3'd0);
     if (rst_n && wr_admit) assume (unadmitted_reg != {ADM_W{1'b0}});
   end
 

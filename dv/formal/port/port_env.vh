@@ -24,6 +24,7 @@
     input wire [`SL_RTN_SLOT_W-1:0] s_rtn_slot, \
     input wire [`SL_AXI_RESP_W-1:0] s_rtn_resp, \
     input wire [`SL_APB_DATA_W-1:0] cfg_map_cfg, \
+    input wire [8*`SL_APB_DATA_W-1:0] cfg_map_sel, \
     input wire [`SL_FW_WINDOWS*32-1:0] cfg_fw_base, \
     input wire [`SL_FW_WINDOWS*32-1:0] cfg_fw_limit, \
     input wire fw_commit_req

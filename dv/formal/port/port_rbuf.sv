@@ -72,6 +72,7 @@ module port_rbuf (
       .s_rtn_data   ({`SL_LINE_W{1'b0}}),
       .s_rtn_resp   (s_rtn_resp),
       .cfg_map_cfg  (cfg_map_cfg),
+      .cfg_map_sel  (cfg_map_sel),
       .cfg_fw_base  (cfg_fw_base),
       .cfg_fw_limit (cfg_fw_limit),
       .fw_commit_req(fw_commit_req),

@@ -78,6 +78,7 @@ module port_rorder (
       .s_rtn_data   ({`SL_LINE_W{1'b0}}),
       .s_rtn_resp   (s_rtn_resp),
       .cfg_map_cfg  (cfg_map_cfg),
+      .cfg_map_sel  (cfg_map_sel),
       .cfg_fw_base  (cfg_fw_base),
       .cfg_fw_limit (cfg_fw_limit),
       .fw_commit_req(fw_commit_req),
@@ -100,6 +101,8 @@ module port_rorder (
   always @(*) begin
     `SL_PORT_LEGAL_BURST(ar)
     assume (cfg_map_cfg[`SL_MAP_CFG_ROW_BITS] <= 5'd18);
+    // The firewall model knows no spare reserve
+    assume (cfg_map_cfg[`SL_MAP_CFG_RESERVE] == 3'd0);
     if (rst_n && s_rtn_valid) begin
       assume (awaiting_reg[s_rtn_slot]);
       assume (s_rtn_resp != `SL_RESP_DECERR);

@@ -62,6 +62,7 @@ module tb_sl_port;
   reg  [   `SL_AXI_RESP_W-1:0] s_rtn_resp;
 
   reg  [   `SL_APB_DATA_W-1:0] cfg_map_cfg;
+  reg  [ 8*`SL_APB_DATA_W-1:0] cfg_map_sel;
   reg  [`SL_FW_WINDOWS*32-1:0] cfg_fw_base;
   reg  [`SL_FW_WINDOWS*32-1:0] cfg_fw_limit;
   reg                          fw_commit_req;
@@ -128,6 +129,7 @@ module tb_sl_port;
       .s_rtn_data   (s_rtn_data),
       .s_rtn_resp   (s_rtn_resp),
       .cfg_map_cfg  (cfg_map_cfg),
+      .cfg_map_sel  (cfg_map_sel),
       .cfg_fw_base  (cfg_fw_base),
       .cfg_fw_limit (cfg_fw_limit),
       .fw_commit_req(fw_commit_req),
@@ -154,6 +156,7 @@ module tb_sl_port;
 
   task automatic finish_test(input bit timeout);
     if (timeout) errors++;
+    if (reserve != 0 && m_reserve_bursts == 0) fail("no burst into the spare reserve");
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED checks=%0d", checks);
     end else begin
@@ -244,11 +247,27 @@ module tb_sl_port;
     endfunction
   endclass
 
+  // Spare reserve (+reserve=J): with the reset selects row bit i is byte address
+  // bit 20 + i, and the reserve is the top 2^(ROW_BITS - J) rows
+  int reserve;
+  longint unsigned m_reserve_bursts;
+
+  function automatic bit in_reserve(longint unsigned addr);
+    int top;
+    if (reserve == 0) return 0;
+    top = (reserve > 5) ? 5 : reserve;
+    return ((addr >> 20) & ((1 << ROW_BITS) - 1)) >= (1 << ROW_BITS) - (1 << (ROW_BITS - top));
+  endfunction
+
   function automatic bit check_legal(Burst b);
     longint unsigned lo, hi;
     lo = b.lowest();
     hi = b.highest();
     if (hi >= (64'd1 << RANGE_BITS)) return 0;
+    if (in_reserve(hi)) begin
+      m_reserve_bursts++;
+      return 0;
+    end
     for (int w = 0; w < 4; w++) begin
       if ((b.write ? working[w].we : working[w].re) && working[w].base <= (lo >> 12) &&
           (hi >> 12) <= working[w].limit)
@@ -596,6 +615,7 @@ module tb_sl_port;
     longint unsigned line;
     line = m_req_addr;
     if (line >= (64'd1 << (RANGE_BITS - 6))) fail($sformatf("line %h out of range", line));
+    if (in_reserve(line << 6)) fail($sformatf("line %h in the spare reserve", line));
     if (!m_req_write) begin
       rtn_t r;
       checks++;
@@ -886,6 +906,8 @@ module tb_sl_port;
     b.make_lines();
     while (conflicts(b)) @(negedge clk);
     checks++;
+    // With a reserve, the top rows of the range are refused as well
+    if (in_reserve(b.highest())) exp_legal = 0;
     if (check_legal(b) != exp_legal)
       fail($sformatf("directed burst %h len %0d: model says legal=%b", addr, len, !exp_legal));
     issue(b);
@@ -1099,9 +1121,22 @@ module tb_sl_port;
     max_open = 12;
     lat_max = $test$plusargs("slow_mem") ? 200 : 40;
     slverr_on = $test$plusargs("slverr");
+    if (!$value$plusargs("reserve=%d", reserve)) reserve = 0;
+    m_reserve_bursts = 0;
     cfg_map_cfg = '0;
     cfg_map_cfg[`SL_MAP_CFG_ROW_BITS] = ROW_BITS;
     cfg_map_cfg[`SL_MAP_CFG_RANK_EN] = RANK_EN;
+    cfg_map_cfg[`SL_MAP_CFG_RESERVE] = 3'(reserve);
+    cfg_map_sel = {
+      `SL_MAP_SEL7_RESET,
+      `SL_MAP_SEL6_RESET,
+      `SL_MAP_SEL5_RESET,
+      `SL_MAP_SEL4_RESET,
+      `SL_MAP_SEL3_RESET,
+      `SL_MAP_SEL2_RESET,
+      `SL_MAP_SEL1_RESET,
+      `SL_MAP_SEL0_RESET
+    };
     flush();
     set_knobs(50, 80, 80, 80, 80);
     repeat (3) begin
