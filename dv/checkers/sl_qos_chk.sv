@@ -34,11 +34,6 @@ module sl_qos_chk (
     input wire [`SL_ROW_W-1:0] s_copy_row,
     input wire [`SL_COL_W-1:0] s_copy_col,
     input wire [`SL_REP_WIN_W-1:0] s_copy_slot,
-    input wire [`SL_REP_WIN-1:0] s_lock_valid,
-    input wire [`SL_REP_WIN-1:0] s_lock_sc,
-    input wire [`SL_REP_WIN*`SL_BANK_W-1:0] s_lock_bank,
-    input wire [`SL_REP_WIN*`SL_ROW_W-1:0] s_lock_row,
-    input wire [`SL_REP_WIN*`SL_COL_W-1:0] s_lock_col,
 
     input wire [`SL_NUM_SC-1:0] m_ins_valid,
     input wire [`SL_NUM_SC-1:0] m_ins_write,
@@ -179,27 +174,7 @@ module sl_qos_chk (
   genvar p;
   genvar sc;
   genvar r;
-  genvar e;
   generate
-    // A line in the copy window is never granted to a port or to the scrubber
-    for (e = 0; e < `SL_REP_WIN; e = e + 1) begin : g_lock
-      for (p = 0; p < NP; p = p + 1) begin : g_port
-        a_lock_port :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            s_lock_valid[e] && s_req_valid[p] && s_lock_sc[e] == s_req_sc[p] &&
-            s_lock_bank[e*`SL_BANK_W+:`SL_BANK_W] == s_req_bank[p*`SL_BANK_W+:`SL_BANK_W] &&
-            s_lock_row[e*`SL_ROW_W+:`SL_ROW_W] == s_req_row[p*`SL_ROW_W+:`SL_ROW_W] &&
-            s_lock_col[e*`SL_COL_W+:`SL_COL_W] == s_req_col[p*`SL_COL_W+:`SL_COL_W] |->
-            !s_req_ready[p]);
-      end
-      a_lock_scrub :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          s_lock_valid[e] && s_scrub_valid && s_lock_sc[e] == s_scrub_sc &&
-          s_lock_bank[e*`SL_BANK_W+:`SL_BANK_W] == s_scrub_bank &&
-          s_lock_row[e*`SL_ROW_W+:`SL_ROW_W] == s_scrub_row &&
-          s_lock_col[e*`SL_COL_W+:`SL_COL_W] == s_scrub_col |-> !s_scrub_ready);
-    end
-
     for (r = 0; r < NR; r = r + 1) begin : g_flags
       a_has_credit :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -15,6 +15,7 @@ dv/checkers/sl_rtn_xbar_chk.sv
 dv/checkers/sl_sched_chk.sv
 dv/checkers/sl_ref_cap_chk.sv
 dv/checkers/sl_repair_chk.sv
+dv/checkers/sl_repair_grant_chk.sv
 dv/checkers/sl_rst_view.sv
 dv/checkers/sl_amap_bind.sv
 dv/checkers/sl_bank_bind.sv
@@ -31,6 +32,7 @@ dv/checkers/sl_rtn_xbar_bind.sv
 dv/checkers/sl_sched_bind.sv
 dv/checkers/sl_ref_cap_bind.sv
 dv/checkers/sl_repair_bind.sv
+dv/checkers/sl_repair_grant_bind.sv
 dv/checkers/sl_port_cov.sv
 dv/checkers/sl_qos_cov.sv
 dv/checkers/sl_ref_cov.sv
