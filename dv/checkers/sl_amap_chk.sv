@@ -18,7 +18,9 @@ module sl_amap_chk (
     input wire [`SL_RTN_SLOT_W-1:0] m_req_slot,
     input wire [    `SL_MASK_W-1:0] m_req_mask,
     input wire [    `SL_LINE_W-1:0] m_req_data,
-    input wire                      m_req_oor
+    input wire                      m_req_oor,
+    input wire [`SL_REP_BANK_W-1:0] m_req_spare_idx,
+    input wire [     `SL_ROW_W-1:0] m_req_spare_row
 );
 
   // The unit testbench of the map drives out-of-range lines on purpose and
@@ -43,7 +45,7 @@ module sl_amap_chk (
   a_fields_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_req_valid && !m_req_ready && ctrl_enable |=> $stable(
-      {m_req_sc, m_req_bank, m_req_row, m_req_col, m_req_oor}
+      {m_req_sc, m_req_bank, m_req_row, m_req_col, m_req_oor, m_req_spare_idx, m_req_spare_row}
   ));
 
   // A disabled map register holds its line for the decoder
