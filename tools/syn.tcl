@@ -53,6 +53,7 @@ set units {
   ref   g_sc*u_ref*       sl_ref
   rh    g_sc*u_rh*        sl_rh
   ras   u_ras*            sl_ras
+  repair u_repair*        sl_repair
 }
 set present {}
 foreach {label pattern module} $units {
