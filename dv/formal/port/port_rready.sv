@@ -204,6 +204,8 @@ module port_rready (
       (stall.u_fw.re_reg == free.u_fw.re_reg) &&
       (stall.u_fw.we_reg == free.u_fw.we_reg) &&
       (stall.u_fw.range_mask_reg == free.u_fw.range_mask_reg) &&
+      (stall.u_fw.reserve_mask_reg == free.u_fw.reserve_mask_reg) &&
+      (stall.u_fw.reserve_on_reg == free.u_fw.reserve_on_reg) &&
       (stall.u_rd.sp_active_reg == free.u_rd.sp_active_reg) &&
       (stall.u_rd.sp_line_reg == free.u_rd.sp_line_reg) &&
       (stall.u_rd.sp_left_reg == free.u_rd.sp_left_reg) &&
