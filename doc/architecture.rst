@@ -430,8 +430,12 @@ reaches the decoded fields one cycle later, and the register write that sets
 grant always sees the new map. With the controller enabled only the incoming
 request is decoded, and the decoder's input select does not wait for the
 grant.
-``m_req_oor`` flags a line with an address bit at or above ``RANGE_BITS - 6``.
-The port never sends such a line, and a bound assertion checks that.
+``m_req_oor`` flags a line with an address bit at or above ``RANGE_BITS - 6``,
+or whose row lies in the spare reserve. The port never sends such a line, and
+a bound assertion checks that. Beside the decoded fields the map registers the
+lender index and reserve row of the line's row (``m_req_spare_*``), from the
+shared function ``sl_repair_spare``, so that the arbiter can redirect a line of
+a spared bank without a second decode.
 
 .. list-table:: Ports of ``sl_amap``
    :header-rows: 1
@@ -572,6 +576,24 @@ per-queue limit it would hold half as many, and when the DRAM is the
 bottleneck its share of the bandwidth would drop to about half. Guarantees
 and the best-effort read cap stay per queue, because they protect room in
 each queue.
+
+The copy engine of ``sl_repair`` is requester 7, a best-effort reader held to
+the read cap like the scrubber, with the weight ``COPY_WEIGHT`` (0 counts as
+1) and no guarantee. A copy read is eligible only with room for one entry in
+both queues of its subchannel, and its grant counts one entry of requester 7
+in each, the write entry being the reservation of its copy write. The
+scheduler releases both with port 7. A copy read goes in at its physical
+location with its window entry in the slot field.
+
+The lines of the six ports and the scrubber are locked and redirected here.
+For each of them we compare the held location with the four window entries of
+``sl_repair`` and clear its eligibility on a match, and we compute its
+physical location (a lender's reserve row, a PPR staging row or the line
+itself) from the map's registers and the repair unit's registers. The lock
+puts one 32-bit compare and a four-input OR in front of the eligibility, and
+the redirect only passes the grant's select on its way to the insert
+register. With repair idle every lock valid and redirect input is 0, so the
+grants are those of the arbiter without the copy engine.
 
 The grant path starts from registers and ends in one round-robin pick. Every
 term of the eligibility is kept in a register, prepared in the cycle before
@@ -2061,7 +2083,7 @@ in the same cycle, two or three cycles after ``m_err_valid``. Dropped
 write-backs go through a small counter in the same way, because both
 schedulers can drop one in the same cycle and ``ev_swb_drop`` carries one.
 
-The log is a circular buffer of flops (7 bits of type, requester, subchannel
+The log is a circular buffer of flops (8 bits of type, requester, subchannel
 and retry, 31 bits of fold address and 32 bits of syndrome per record). The
 head is read through an 8-to-1 multiplexer and forced to zero when the log is
 empty. ``log_pop`` and ``log_ovf_clr`` come registered from the register file.
@@ -2081,6 +2103,20 @@ a pass is granted, the scrubber waits for that counter to reach zero and then
 pulses ``ev_scrub_pass`` two cycles after the last ``s_scrub_done``. A rising
 ``SCRUB_EN`` restarts the walk at line 0 and raises the offer two cycles after
 the register changes, and a low ``SCRUB_EN`` drops the offer.
+
+The walk never enters the spare reserve. Its last row is registered from the
+map, as the row below the reserve base, or the last row without a reserve. A
+map written while the controller is disabled can leave the walk beyond that
+row, and the walk then starts again at line 0, without a pass pulse. The
+scrubber's line also carries its lender index and reserve row, computed from
+its registers, for the redirect at the grant.
+
+Every event that leaves the queue is also handed to ``sl_repair`` on
+``m_event_*``, registered in the cycle of its pulse, with the subchannel, the
+fold address, whether a retry follows (``final``) and bits 27:24 of the
+syndrome word, the located position, which names the failing device of a CE.
+A POISON event pulses ``ev_poison`` instead of ``ev_ue`` and goes to the log
+with its own type.
 
 .. list-table:: Ports of ``sl_ras``
    :header-rows: 1
