@@ -602,6 +602,45 @@ against the unit's own field counters. Each of these tests is in
        then a whole pass
    * - ``ras_mixed_*``
      - events, drops, scrub passes and restarts together
+   * - ``ras_repair_events_*``
+     - random events including POISON, with random final flags and
+       requester 7: each one reaches the repair side in the cycle of its
+       pulse with its type, requester, subchannel, final flag, fold address
+       and located position, and POISON pulses ``ev_poison`` only
+   * - ``ras_scrub_reserve``
+     - whole passes over 32 rows with ``RESERVE`` 1 and 7 that end below the
+       reserve base, with the lender index and reserve row of every offered
+       line
+   * - ``ras_scrub_shrink``
+     - a reserve set while the walk is inside it: no reserve line is offered
+       once the new map has reached the walk, and the next pass is whole
+
+Map, arbiter and port tests of the spare reserve and the copy engine
+--------------------------------------------------------------------
+
+The benches of ``sl_amap``, ``sl_qos`` and ``sl_port`` gain tests of the
+repair side, each in the ``tests.list`` of its unit. The arbiter's model takes
+the copy engine as requester 7 and draws the lines of the ports, the
+scrubber, the window and the redirects from a small pool of locations, so
+that they meet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``amap_reserve_*``
+     - random maps with a random ``RESERVE``: a line whose row is in the
+       reserve is out of range, and every other line carries the lender index
+       and reserve row of its row
+   * - ``qos_repair_*``
+     - random traffic with copy reads and changing window, spare and PPR
+       state: a locked line is never eligible, a copy read needs room for a
+       read and a write and takes both, and every insert goes to the location
+       of the redirect rules (also asserted by ``sl_repair_grant_chk``)
+   * - ``port_reserve_*``
+     - random and edge bursts with ``RESERVE`` 2 and 7 on the reset map: a
+       burst whose highest byte is in the reserve is DECERR and sends no line
 
 Refresh unit tests
 ------------------
@@ -1032,7 +1071,9 @@ holds with the DRAM timing and maintenance of a simulation.
      - B responses leave in AW order with their own ID, and B is DECERR
        exactly when the burst is outside every enabled write window or out of
        range.
-     - return buffer 16, ID 2 bits, read side idle
+     - return buffer 16, ID 2 bits, read side idle, ``RESERVE`` 0 (the
+       reserve part of the range is checked by ``port_reserve_*`` and the
+       port checker, not by a proof)
      - smtbmc bitwuzla
      - k = 8
      - proved, 59 s
@@ -1040,7 +1081,7 @@ holds with the DRAM timing and maintenance of a simulation.
      - R bursts leave in AR order with their own ID and length, whatever the
        order in which lines return, and every beat is DECERR exactly when the
        burst is outside every enabled read window or out of range.
-     - return buffer 16, ID 2 bits, write side idle
+     - return buffer 16, ID 2 bits, write side idle, ``RESERVE`` 0
      - smtbmc bitwuzla
      - k = 8
      - proved, 54 s
@@ -1143,11 +1184,13 @@ ECC, refresh, row-hammer, bank and QoS proofs
      - k = 11
      - proved, 221 s
    * - ``qos/qos_commit``
-     - The slot table, weights, classes, scrub weight and frame length in
-       force are those of the last acknowledged commit, a commit is
-       acknowledged only at the last slot of the frame, the queue flags
+     - The slot table, weights, classes, scrub and copy weights and frame
+       length in force are those of the last acknowledged commit, a commit
+       is acknowledged only at the last slot of the frame, the queue flags
        switch with it, and a streaming slot whose owner is eligible goes to
-       that owner, so best effort gets it only when the owner is not.
+       that owner, so best effort gets it only when the owner is not. The
+       copy reads and the repair unit's lock and redirect state are free
+       inputs.
      - full
      - smtbmc yices
      - k = 3
