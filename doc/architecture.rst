@@ -4284,7 +4284,7 @@ Top level (sl_ddrc)
 ports are the top-level ports of the interface specification.
 
 ``rst_n`` drives one register per unit instance (``rst_port_reg``,
-``rst_sched_reg`` and so on, 30 in all), and each of those drives the reset of
+``rst_sched_reg`` and so on, 31 in all), and each of those drives the reset of
 its own unit only. A tree of 130,000 synchronous resets from one input pin
 cannot be buffered within a cycle once it is timed like data, while a tree per
 unit can. The copies are kept apart in synthesis so that they are not merged
@@ -4308,6 +4308,12 @@ The maintenance and reliability units are connected like this:
   schedulers, drives ``s_scrub_*`` of the arbiter, and drives the ``ev_*``
   pulses and the ``log_*`` head of the register file, taking ``log_pop`` and
   ``log_ovf_clr`` back.
+* ``sl_repair`` takes ``m_event_*`` of ``sl_ras``, offers its copy reads and
+  its redirect and lock state to the arbiter, gives the window's destinations
+  to both schedulers and takes their ``m_copy_done`` back, and holds and
+  starts the repair sequence through ``sl_init``, which drives ``s_ppr_*`` of
+  the schedulers and ``ref_hold`` of both ``sl_ref``. The section Repair and
+  sparing lists every signal.
 
 Wrappers
 --------
