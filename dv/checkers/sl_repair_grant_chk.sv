@@ -121,12 +121,20 @@ module sl_repair_grant_chk (
     return {bank[p], row[p]};
   endfunction
 
+  // Kept in a signal of its own, so that the assertion samples the lock of the
+  // grant's cycle rather than the values after the edge
+  logic [NL-1:0] is_locked;
+
+  always_comb begin
+    for (int p = 0; p < NL; p++) is_locked[p] = locked(p);
+  end
+
   genvar g;
   generate
     for (g = 0; g < NL; g++) begin : g_line
       // A line in the copy window is never granted to a port or to the scrubber
       a_not_locked :
-      assert property (@(posedge clk) disable iff (!rst_n) ready[g] |-> !locked(g));
+      assert property (@(posedge clk) disable iff (!rst_n) ready[g] |-> !is_locked[g]);
 
       // The insert carries the physical location of the granted line
       logic [BW+RW-1:0] expected;
