@@ -641,6 +641,7 @@ module sl_qos (
   reg     [           SBW-1:0] spared;
   reg     [           SBW-1:0] lender;
   reg     [`SL_REP_RANK_W-1:0] rank_sel;
+  reg                          below;
   reg                          copied;
   reg                          spare_hit;
   reg                          row_phase_ok;
@@ -663,19 +664,21 @@ module sl_qos (
         end
       end
 
-      // Spared bank of the line's {sc, rank}: lines below the copy pointer have moved
+      // Spared bank of the line's {sc, rank}: lines below the copy pointer have moved.
+      // The pointer ends in the row after the last line, so the compare takes the
+      // row as well, also for the row of a PPR.
+      below = {line_row, line_col} < {s_copy_next_row, s_copy_next_col};
       rank_sel = {loc_sc[p], line_bank[BKW-1]};
       spared = s_spare_bank[rank_sel*SBW+:SBW];
-      copied = !(s_spare_busy && s_spare_sel == rank_sel) ||
-          {line_row, line_col} < {s_copy_next_row, s_copy_next_col};
+      copied = !(s_spare_busy && s_spare_sel == rank_sel) || below;
       spare_hit = s_spare_valid[rank_sel] && line_bank[SBW-1:0] == spared && copied;
       lender = line_idx + {{(SBW - 1) {1'b0}}, line_idx >= spared};
 
       // Row of a PPR: served from its staging row as far as the copy has gone
       case (s_redir_phase)
-        `SL_REP_PHASE_IN:   row_phase_ok = line_col < s_copy_next_col;
+        `SL_REP_PHASE_IN:   row_phase_ok = below;
         `SL_REP_PHASE_HELD: row_phase_ok = 1'b1;
-        `SL_REP_PHASE_OUT:  row_phase_ok = line_col >= s_copy_next_col;
+        `SL_REP_PHASE_OUT:  row_phase_ok = !below;
         default:            row_phase_ok = 1'b0;
       endcase
       row_hit = s_redir_valid && s_redir_sc == loc_sc[p] && s_redir_bank == line_bank &&

@@ -101,19 +101,21 @@ module sl_repair_grant_chk (
     int k;
     int lender;
     bit copied;
+    bit passed;
     bit in_phase;
+    // The copy pointer ends in the row after the last line, so the row counts too
+    passed = row[p] < s_copy_next_row || (row[p] == s_copy_next_row && col[p] < s_copy_next_col);
     case (s_redir_phase)
-      `SL_REP_PHASE_IN: in_phase = col[p] < s_copy_next_col;
+      `SL_REP_PHASE_IN: in_phase = passed;
       `SL_REP_PHASE_HELD: in_phase = 1'b1;
-      `SL_REP_PHASE_OUT: in_phase = col[p] >= s_copy_next_col;
+      `SL_REP_PHASE_OUT: in_phase = !passed;
       default: in_phase = 1'b0;
     endcase
     if (s_redir_valid && s_redir_sc == sc[p] && s_redir_bank == bank[p] &&
         s_redir_row == row[p] && in_phase)
       return {s_redir_dst_bank, s_redir_dst_row};
     k = 2 * int'(sc[p]) + int'(bank[p][BW-1]);
-    copied = !(s_spare_busy && int'(s_spare_sel) == k) || row[p] < s_copy_next_row ||
-        (row[p] == s_copy_next_row && col[p] < s_copy_next_col);
+    copied = !(s_spare_busy && int'(s_spare_sel) == k) || passed;
     if (s_spare_valid[k] && bank[p][4:0] == s_spare_bank[k*5+:5] && copied) begin
       lender = int'(spare_idx[p]) + ((spare_idx[p] >= s_spare_bank[k*5+:5]) ? 1 : 0);
       return {bank[p][BW-1], 5'(lender), spare_row[p]};

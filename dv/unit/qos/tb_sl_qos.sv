@@ -462,10 +462,12 @@ module tb_sl_qos;
     bank = req_bank[r];
     row  = req_row[r];
     if (r == COPY) return;
+    // The copy pointer ends one line past the last one, in the next row
+    below = (req_row[r] < next_row) || (req_row[r] == next_row && req_col[r] < next_col);
     case (rrow_phase)
-      1: phase_ok = req_col[r] < next_col;
+      1: phase_ok = below;
       2: phase_ok = 1;
-      3: phase_ok = req_col[r] >= next_col;
+      3: phase_ok = !below;
       default: phase_ok = 0;
     endcase
     row_hit = rrow_valid && rrow_sc == req_sc[r][0] && rrow_bank == req_bank[r] &&
@@ -478,7 +480,6 @@ module tb_sl_qos;
     end
     k = 2 * req_sc[r] + req_bank[r][5];
     f = spare_bank[k];
-    below = (req_row[r] < next_row) || (req_row[r] == next_row && req_col[r] < next_col);
     if (spare_valid[k] && req_bank[r][4:0] == f && (!(spare_busy && spare_sel == k) || below)) begin
       lender = req_spare_idx[r] + ((req_spare_idx[r] >= f) ? 1 : 0);
       bank = {req_bank[r][5], 5'(lender)};
