@@ -92,6 +92,7 @@ module port_rready (
       .s_rtn_data   ({`SL_LINE_W{1'b0}}),
       .s_rtn_resp   (s_rtn_resp),
       .cfg_map_cfg  (cfg_map_cfg),
+      .cfg_map_sel  (cfg_map_sel),
       .cfg_fw_base  (cfg_fw_base),
       .cfg_fw_limit (cfg_fw_limit),
       .fw_commit_req(fw_commit_req),
@@ -159,6 +160,7 @@ module port_rready (
       .s_rtn_data   ({`SL_LINE_W{1'b0}}),
       .s_rtn_resp   (s_rtn_resp),
       .cfg_map_cfg  (cfg_map_cfg),
+      .cfg_map_sel  (cfg_map_sel),
       .cfg_fw_base  (cfg_fw_base),
       .cfg_fw_limit (cfg_fw_limit),
       .fw_commit_req(fw_commit_req),
@@ -202,6 +204,8 @@ module port_rready (
       (stall.u_fw.re_reg == free.u_fw.re_reg) &&
       (stall.u_fw.we_reg == free.u_fw.we_reg) &&
       (stall.u_fw.range_mask_reg == free.u_fw.range_mask_reg) &&
+      (stall.u_fw.reserve_mask_reg == free.u_fw.reserve_mask_reg) &&
+      (stall.u_fw.reserve_on_reg == free.u_fw.reserve_on_reg) &&
       (stall.u_rd.sp_active_reg == free.u_rd.sp_active_reg) &&
       (stall.u_rd.sp_line_reg == free.u_rd.sp_line_reg) &&
       (stall.u_rd.sp_left_reg == free.u_rd.sp_left_reg) &&
