@@ -1,11 +1,13 @@
 #!/bin/bash
-# Model-check the same-line protocol and the pick pipeline (make model)
+# Model-check the same-line protocol, the pick pipeline and the copy window (make model)
 
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$root/build/model
 limit=300
 threads=${MODEL_THREADS:-$(nproc)}
+# MODELS limits the run to the models named, for example MODELS=copy_window
+models=${MODELS:-}
 status=0
 
 for tool in rumur cc timeout nproc; do
@@ -32,7 +34,15 @@ pick DROP_PREVIOUS_HIT 1 command in the cycle after REF
 pick DROP_SAME_CYCLE 1 row and column command to one bank in one cycle
 pick DROP_BUS_REPEAT 1 ACTs in consecutive cycles (tRRD_S)
 pick DRAIN_ISSUABLE_ONLY all no RD for too long while an aged read waits
-pick REFRESH_HOLDS_COLUMNS 1 no REF for too long while a refresh is forced"
+pick REFRESH_HOLDS_COLUMNS 1 no REF for too long while a refresh is forced
+copy_window LOCK 1 read returned data other than the last write granted before it
+copy_window COPY_WRITE_AT_DECODE 1 read returned data other than the last write granted before it
+copy_window COPY_WRITE_AT_FORWARD 1 deadlock
+copy_window REDIRECT_AT_INSERT 1 read returned data other than the last write granted before it
+copy_window RESERVE 1 no lost write
+copy_window SCRUB_DROP_ON_COPY 1 scrub write-back carries stale data
+copy_window RETRY_THEN_POISON 1 a write-buffer entry is poisoned exactly when it holds unknown data
+copy_window PPR_AFTER_ROW_DRAIN 1 read returned data other than the last write granted before it"
 
 fail() {
   echo "$1: FAILED, $2"
@@ -45,6 +55,9 @@ check() {
   local name=$1 model=$2 count=$3 expect=$4
   shift 4
   local source=$root/model/$model.m setting constant value
+  if [ -n "$models" ] && [[ " $models " != *" $model "* ]]; then
+    return
+  fi
   if [ $# -gt 0 ]; then
     cp "$source" "$out/$name.m"
     for setting in "$@"; do
@@ -100,6 +113,8 @@ check() {
 check same_line same_line "$threads" ""
 check pick pick "$threads" ""
 check pick_write_wait pick "$threads" "" CHECK_READ_WAIT=false CHECK_WRITE_WAIT=true
+check copy_window copy_window "$threads" ""
+check copy_window_two_reads copy_window "$threads" "" HOST_READS=2 HOST_WRITES=1
 while read -r model switch count expect; do
   [ "$count" = all ] && count=$threads
   [ -n "$model" ] && check "${model}_without_$switch" "$model" "$count" "$expect" "$switch=false"
