@@ -1,16 +1,18 @@
 Ordering models
 ===============
 
-We model-checked two parts of the scheduler in Murphi before writing their RTL.
-They are the same-line ordering protocol (``model/same_line.m``) and the
-two-stage pick pipeline (``model/pick.m``). ``make model`` runs
+We model-checked three ordering protocols in Murphi before writing their RTL.
+They are the same-line ordering protocol (``model/same_line.m``), the
+two-stage pick pipeline (``model/pick.m``) and the copy window of repair and
+sparing (``model/copy_window.m``). ``make model`` runs
 ``model/run.sh``, which translates each model with rumur, compiles the
 verifier with ``cc -O2 -mcx16`` and runs it under a five-minute wall-clock
 limit. A full run takes one thread per core (``MODEL_THREADS`` sets another
 count). A model fails the run on any assertion, invariant, deadlock, cover
 that is never reached, or time-out. Build products go to ``build/model/``.
-Both models leave the fields of a free entry or an idle pick undefined, so
-states that differ only in them are stored once.
+The models leave the fields of a free entry or an idle pick undefined, so
+states that differ only in them are stored once. ``MODELS`` limits a run to
+the models named (``MODELS=copy_window make model``).
 
 Each model has a few rule switches, which are constants that are normally true.
 The script also runs every model once per switch with that switch cleared. Each
@@ -225,6 +227,88 @@ two queues age independently, so the model does not know that ``WR_CAP`` is
 longer than ``BE_CAP``, or that a write admitted after a read has aged cannot
 age before that read issues.
 
+Copy-window model
+-----------------
+
+The model follows one logical line X through a post-package repair. X
+starts in its source line S. The copy engine copies it to the staging line D
+and redirects X there, the PPR sequence repairs the row of S, and a second
+copy brings X back to S and clears the redirect. A bank sparing is the first
+copy alone, so every state of a sparing is a state of this run, and the model
+treats a run that stops after the first copy as finished. D holds undefined
+data (*junk*) until its copy write lands, and the PPR sequence leaves S
+undefined. Junk decodes like any data, so a read that returns it with OKAY
+fails the data check.
+
+Around the copy the model keeps the same-line rules of the scheduler, on
+each of the two physical lines: forwarding, coalescing, WRs in grant order, a
+write held behind an older read of its line, the RMW read of a partial write
+and its poison, the retry of a read and the scrub write-back with its drop
+rules. These are modelled as in the same-line model, with these additions.
+Host requests are one read and two writes (full, or either half of the
+line), and a second run takes two reads and one write. The scrubber sends one
+read. Each grant looks up the redirect of that step and gets S or D. The
+copy engine is a requester of its own. Its copy read is an ordinary read of
+the source line, and its copy write is a full write of the destination
+line. A fault is chosen at every decode, and a stored poison pattern always
+decodes as uncorrectable.
+
+The model implements these rules, each with a switch:
+
+* ``LOCK``. From the grant of the copy read to the insertion of the copy
+  write, X is locked, and neither a host request nor the scrubber is granted
+  to it.
+* ``COPY_WRITE_AT_DECODE``. At the final decode of the copy read the copy
+  write is inserted in the same step. Cleared, it waits for a later step, the
+  way a scrub write-back does, while the lock and the redirect change at the
+  decode.
+* ``COPY_WRITE_AT_FORWARD``. A copy read forwarded from a queued write to the
+  source line inserts the copy write at the forward. It copies the entry as
+  it stands, with its poison and, for a poisoned entry, its byte mask, so a
+  later write that completes the mask clears the poison as in any entry.
+  Cleared, only a decode inserts it.
+* ``REDIRECT_AT_INSERT``. X is redirected in the step in which the copy
+  write is inserted. Cleared, the lock still clears there but the redirect
+  switches in a later step.
+* ``RESERVE``. A write-queue entry is reserved at the copy read's grant, so
+  the copy write is always inserted. Cleared, a queue filled by other lines
+  is a choice at the insertion, and a copy write that finds it full is
+  dropped.
+* ``SCRUB_DROP_ON_COPY``. A copy read granted while a scrub read of its
+  source line is in flight, or while the scrub write-back of that line waits,
+  drops that write-back, as a host write to the line does.
+* ``RETRY_THEN_POISON``. An uncorrectable copy read is retried once, and an
+  uncorrectable retry makes the copy write a poisoned entry. Cleared, the
+  first decode is copied as it is.
+* ``PPR_AFTER_ROW_DRAIN``. The PPR sequence starts only once neither queue
+  holds a request to the row being repaired. Requests to the row that are
+  still queued wait for the sequence, as for self-refresh.
+
+A copy write never coalesces into an older entry of its destination line. It
+takes its reserved entry, behind any open write there. The model found no
+case in which an open write waits at the destination (the lock and the PPR
+rule rule it out), but a copy write that coalesced would also have to carry
+its poison and mask into the older entry.
+
+The checks are those of the same-line model: OKAY carries exactly the line as
+it stood at the read's grant, SLVERR comes only with unknown bytes and its
+known bytes are right, WRs to each line issue in grant order and never move a
+byte group back to older data, a scrub write-back carries the current line,
+DRAM and open entries hold unknown data exactly under poison, and when
+nothing is in flight the line that X maps to holds the last granted write or
+poison. The verifier runs with deadlock detection and with the liveness
+property that every request, and every copy that has started, can complete.
+
+The model leaves out the window of four lines. The lock, the reservation
+and the redirect are per line, and lines of the window do not meet in the
+queues, so one line shows every meeting with host traffic, but the model does
+not check that the engine keeps at most four lines or four reservations. It
+also leaves out the second subchannel (a copy never leaves its subchannel),
+the QoS weight and pace of the engine, refresh and the timing of the PPR
+sequence, the row table and the policy, a second repair, and reset. The
+reuse of a staging line by a later repair is not modelled, so a request to D
+that is still queued after the copy back meets no new data there.
+
 Results
 -------
 
@@ -258,6 +342,16 @@ compilation.
      - 4,640,290
      - 88 s
      - no error, all 15 covers reached
+   * - ``copy_window.m``, one read, two writes
+     - 487 bits
+     - 630,529
+     - 28 s
+     - no error, all 17 covers reached, liveness proved
+   * - ``copy_window.m``, two reads, one write
+     - 487 bits
+     - 691,230
+     - 30 s
+     - no error, all 17 covers reached, liveness proved
 
 The full runs used to take one thread each. Under a load that
 rose to about 50, the read-wait run then needed 266 s of wall-clock time for
@@ -332,16 +426,86 @@ a drain beside an aged read, and a run in which every request is served.
      - ``REFRESH_HOLDS_COLUMNS``
      - no REF for too long while a refresh is forced
      - 462,498
+   * - copy window
+     - ``LOCK``
+     - read returned data other than the last write granted before it
+     - 3,703
+   * - copy window
+     - ``COPY_WRITE_AT_DECODE``
+     - read returned data other than the last write granted before it
+     - 2,903
+   * - copy window
+     - ``COPY_WRITE_AT_FORWARD``
+     - deadlock
+     - 790
+   * - copy window
+     - ``REDIRECT_AT_INSERT``
+     - read returned data other than the last write granted before it
+     - 4,572
+   * - copy window
+     - ``RESERVE``
+     - no lost write
+     - 153
+   * - copy window
+     - ``SCRUB_DROP_ON_COPY``
+     - scrub write-back carries stale data
+     - 11,299
+   * - copy window
+     - ``RETRY_THEN_POISON``
+     - a write-buffer entry is poisoned exactly when it holds unknown data
+     - 152
+   * - copy window
+     - ``PPR_AFTER_ROW_DRAIN``
+     - read returned data other than the last write granted before it
+     - 3,217
 
 The switch runs of the pick model use the read-wait run. Every switch run but
 that of ``DRAIN_ISSUABLE_ONLY`` took at most 6 s. The ``DRAIN_ISSUABLE_ONLY``
 run is on 8 threads, so its count changes from run to run. Seven more runs of
 it stopped between 7,573 and 228,222 states, always with the same failure.
 
+The copy-window switch runs end in these counterexamples. W\ *n* is the host
+write granted as request *n* and carries that number as its data.
+
+* ``LOCK``. W1 to X is queued in S and the copy read of X is matched to it.
+  W3 to X is granted into S during the copy, behind W1. The copy read is
+  forwarded from W1 and X is redirected to D. A read of X then forwards from
+  the copy write and returns W1 instead of W3.
+* ``COPY_WRITE_AT_DECODE``. The copy read of X decodes clean, the lock
+  clears and X is redirected to D while the copy write still waits. A read of
+  X granted in that step reads D and returns junk with OKAY.
+* ``COPY_WRITE_AT_FORWARD``. W1 to X is queued and the copy read of X is
+  forwarded from it. No copy write follows, so X stays locked and the copy
+  never ends (deadlock). This is the first finding of the design review's
+  second part.
+* ``REDIRECT_AT_INSERT``. The copy read of X is forwarded from W1 and the
+  copy write is inserted, which clears the lock. W4 is granted before the
+  redirect switches, goes to S and coalesces into W1. After the switch a
+  read of X returns W1.
+* ``RESERVE``. The copy write finds the write queue full of other lines and
+  is dropped, and X is redirected to D, which holds junk (no lost write).
+* ``SCRUB_DROP_ON_COPY``. The scrub read of X and then the copy read of X
+  are granted, and both RDs issue. The scrub read decodes correctable and its
+  write-back to S waits. The copy read decodes clean, X moves to D, and W4 to
+  X coalesces into the copy write. The write-back still carries the line from
+  before W4. It does no harm while S is out of use, but nothing in the rules
+  without the switch stops it from waiting past the PPR sequence and the copy
+  back and landing on the repaired row after the copy write of X.
+* ``RETRY_THEN_POISON``. The copy read decodes uncorrectable and its
+  unknown bytes are copied without poison, so a later read of X would get
+  OKAY.
+* ``PPR_AFTER_ROW_DRAIN``. A read R of X is granted to S, and W2 to X is
+  queued behind it. The copy read is forwarded from W2 and X moves to D. The
+  PPR sequence repairs the row while R is still queued, and R's RD then
+  reads the undefined row and returns junk with OKAY.
+
 Findings
 --------
 
-Two rules as first written failed in the models and were changed.
+Two rules of the scheduler as first written failed in the models and were
+changed. Two rules of repair and sparing were added or made precise after
+the copy-window model failed, and their account follows that of the
+scheduler.
 
 A retired write entry was still matched. Write W1 to X is queued, read R1
 matches it, and write W2 takes a new entry behind it. Both WRs issue, and W2's
@@ -431,6 +595,25 @@ The top-level test ``top_pick_partial_write_under_reads`` and the scheduler
 test ``sched_rmw_aged`` show a partial write completing under a continuous
 read stream.
 
+The copy window as planned had no rule for a request that was granted to
+the row before its copy and is still queued when the PPR sequence starts.
+The quiesce lets queued requests wait, as for self-refresh, so such a read
+issues after the sequence and reads the undefined repaired row (the
+``PPR_AFTER_ROW_DRAIN`` trace). A read that waits for its retry does the same,
+and a scrub read of the row would log and count a fault of the repaired row.
+The sequence now starts only once neither queue of the subchannel holds a
+request to the row. Once the last line of the row is redirected no request
+can reach it, so the wait ends.
+
+The copy of a poisoned entry first took a full byte mask, because the copy
+write is a full write. A half of the line written by the host into that entry
+is good data, and the other half is poison. A later host write of the poisoned
+half then filled the line but left the poison set, so the line read as
+SLVERR with every byte known (the poison invariant failed). The copy write now
+copies the entry as it stands, byte mask and poison included, so a host write
+that completes the mask clears the poison as in any entry. A copy write from
+an uncorrectable retry has an empty mask.
+
 Decisions
 ---------
 
@@ -508,6 +691,22 @@ The rules left these points open. The models use the following.
    * - picks across a change of direction
      - A pick made in one direction may issue in the first cycle of the
        other.
+   * - requesters held by the copy lock
+     - Every requester but the copy engine, the scrubber included. A scrub
+       read granted to the source line during the copy would leave a
+       write-back that no drop rule sees.
+   * - copy write entry
+     - Its own reserved entry, never coalesced into an older one. Host writes
+       granted after the redirect may coalesce into it.
+   * - copy write data
+     - The final decode of the copy read (the retry's if the first one was
+       uncorrectable), or the forwarding entry as it stands.
+   * - copy read of a line with a queued partial write
+     - It is matched to that entry and waits for its merge, like any read.
+   * - undefined data
+     - The staging line before its copy write and the row after its PPR
+       sequence hold data that decodes with any outcome. OKAY with it is a
+       failure.
 
 Top-level test cases
 --------------------
@@ -612,3 +811,47 @@ device model for the reads named.
      - A partial write to row y of bank A that passes ``WR_CAP`` with no
        other write queued, under continuous reads to row x of bank A.
      - The partial write's WR issues within the cycle watchdog.
+   * - ``repair_lock_write_during_copy``
+     - Bank sparing of the bank of X. Full write W1 to X queued just before
+       X's copy read, and full write W2 to X presented while the copy read
+       is in flight. Then a read of X.
+     - W2 is granted only after X's copy write is inserted and lands on the
+       spare. The read returns W2.
+   * - ``repair_read_at_copy_decode``
+     - Reads of X presented in every cycle from X's copy read grant until
+       after its decode, with the reserve rows filled with other data by the
+       device model.
+     - Every read returns X's data, never the reserve's old contents.
+   * - ``repair_copy_forward_full_write``, ``repair_copy_forward_partial_write``
+     - A full (second test, partial) write to X queued just before its copy
+       read, then host reads of X, under the cycle watchdog.
+     - The copy completes, the reads return the write's data (merged with
+       the old line for the partial write), and the copy goes on to the next
+       lines.
+   * - ``repair_write_after_copy_insert``
+     - Writes of X presented in every cycle around the insertion of X's copy
+       write, then a read of X.
+     - The read returns the last write. No write lands on the source line
+       after the copy write's insertion.
+   * - ``repair_copy_full_write_queue``
+     - A bank copy while other ports keep the write queue of the subchannel
+       full with writes to other banks, then reads of every line of the
+       spared bank.
+     - No copy write is lost, and every read returns the last write.
+   * - ``repair_scrub_writeback_during_copy``
+     - A correctable fault on X, the scrubber's read of X granted just
+       before X's copy read in a PPR, a host write to X after the redirect,
+       then the PPR sequence, the copy back and a read of X.
+     - The write-back is dropped and counted, and the read returns the host
+       write.
+   * - ``repair_copy_uncorrectable_poison``
+     - Two devices of X corrupted for both the copy read and its retry
+       (second run, for the first read only).
+     - The copy write is poisoned. A read of X returns SLVERR, is logged as
+       poisoned and makes no new candidate. In the second run the retry's
+       data is copied and the read returns OKAY.
+   * - ``repair_ppr_queued_read_of_row``
+     - Reads of lines of the target row queued behind other traffic when the
+       row's copy ends, one of them with an uncorrectable first decode.
+     - The PPR sequence starts only after these reads have completed, and
+       each returns the line from before the repair.
