@@ -58,6 +58,30 @@ module sl_csr (
     output wire [`SL_APB_DATA_W-1:0] init_step_word0,
     output wire [`SL_APB_DATA_W-1:0] init_step_word1,
 
+    // Repair and sparing
+    output wire [                `SL_APB_DATA_W-1:0] cfg_rep_cfg,
+    output wire [                `SL_APB_DATA_W-1:0] cfg_rep_thresh,
+    output wire [                `SL_APB_DATA_W-1:0] cfg_rep_pace,
+    output wire [                `SL_APB_DATA_W-1:0] cfg_ppr_cfg,
+    output wire [2*`SL_PPR_STEPS*`SL_APB_DATA_W-1:0] cfg_ppr_step,
+    output wire                                      rep_req_valid,
+    output wire                                      rep_spare_wr,
+    output wire                                      rep_ppr_res_wr,
+    output wire [                `SL_APB_DATA_W-1:0] rep_wr_data,
+    output wire [                               3:0] rep_wr_strb,
+    input  wire [                `SL_APB_DATA_W-1:0] rep_status,
+    input  wire [                `SL_APB_DATA_W-1:0] rep_current,
+    input  wire [                `SL_APB_DATA_W-1:0] rep_result,
+    input  wire [                `SL_APB_DATA_W-1:0] rep_cand_row,
+    input  wire [                `SL_APB_DATA_W-1:0] rep_cand_bank,
+    input  wire [                `SL_APB_DATA_W-1:0] rep_dev_fail,
+    input  wire [                `SL_APB_DATA_W-1:0] rep_spare,
+    input  wire [                `SL_APB_DATA_W-1:0] rep_ppr_res,
+    input  wire [                `SL_APB_DATA_W-1:0] rep_ppr_len,
+    input  wire [                `SL_APB_DATA_W-1:0] rep_drops,
+    output wire [             `SL_REP_TAB_IDX_W-1:0] rep_tab_idx,
+    input  wire [                `SL_APB_DATA_W-1:0] rep_tab_data,
+
     // Status
     input wire                  phy_ready,
     input wire                  init_busy,
@@ -74,6 +98,13 @@ module sl_csr (
     input  wire                     ev_scrub_pass,
     input  wire                     ev_swb_drop,
     input  wire [`SL_NUM_PORTS-1:0] ev_decerr,
+    input  wire                     ev_rep_row,
+    input  wire                     ev_rep_bank,
+    input  wire                     ev_rep_dev,
+    input  wire                     ev_rep_done,
+    input  wire                     ev_rep_refused,
+    input  wire                     ev_rep_drop,
+    input  wire                     ev_poison,
     output wire                     irq,
 
     // Error log head
@@ -109,6 +140,9 @@ module sl_csr (
   localparam NUM_SLOT_REGS = 8;
   localparam NUM_SCHED = 3;
   localparam NUM_RH = 2;
+  localparam PPR_WORDS = 2 * `SL_PPR_STEPS;
+  localparam REP_TAB_WORDS = (`SL_CSR_REP_ROW0 - `SL_CSR_REP_BANK_CNT0) / 4 +
+      `SL_REP_ROWS * (`SL_REP_ROW_STRIDE / 4);
 
   // Word addresses
   localparam [WORD_W-1:0] W_CTRL = `SL_CSR_CTRL >> 2;
@@ -143,6 +177,24 @@ module sl_csr (
   localparam [WORD_W-1:0] W_ERRLOG_ADDR = `SL_CSR_ERRLOG_ADDR >> 2;
   localparam [WORD_W-1:0] W_ERRLOG_SYND = `SL_CSR_ERRLOG_SYND >> 2;
   localparam [WORD_W-1:0] W_ERRLOG_POP = `SL_CSR_ERRLOG_POP >> 2;
+  localparam [WORD_W-1:0] W_ERR_CNT_POISON = `SL_CSR_ERR_CNT_POISON >> 2;
+  localparam [WORD_W-1:0] W_REP_CFG = `SL_CSR_REP_CFG >> 2;
+  localparam [WORD_W-1:0] W_REP_THRESH = `SL_CSR_REP_THRESH >> 2;
+  localparam [WORD_W-1:0] W_REP_PACE = `SL_CSR_REP_PACE >> 2;
+  localparam [WORD_W-1:0] W_REP_REQ = `SL_CSR_REP_REQ >> 2;
+  localparam [WORD_W-1:0] W_REP_STATUS = `SL_CSR_REP_STATUS >> 2;
+  localparam [WORD_W-1:0] W_REP_CURRENT = `SL_CSR_REP_CURRENT >> 2;
+  localparam [WORD_W-1:0] W_REP_RESULT = `SL_CSR_REP_RESULT >> 2;
+  localparam [WORD_W-1:0] W_REP_CAND_ROW = `SL_CSR_REP_CAND_ROW >> 2;
+  localparam [WORD_W-1:0] W_REP_CAND_BANK = `SL_CSR_REP_CAND_BANK >> 2;
+  localparam [WORD_W-1:0] W_REP_DEV_FAIL = `SL_CSR_REP_DEV_FAIL >> 2;
+  localparam [WORD_W-1:0] W_REP_SPARE = `SL_CSR_REP_SPARE >> 2;
+  localparam [WORD_W-1:0] W_PPR_RES = `SL_CSR_PPR_RES >> 2;
+  localparam [WORD_W-1:0] W_PPR_CFG = `SL_CSR_PPR_CFG >> 2;
+  localparam [WORD_W-1:0] W_PPR_LEN = `SL_CSR_PPR_LEN >> 2;
+  localparam [WORD_W-1:0] W_REP_DROPS = `SL_CSR_REP_DROPS >> 2;
+  localparam [WORD_W-1:0] W_PPR_STEP0 = `SL_CSR_PPR_STEP0 >> 2;
+  localparam [WORD_W-1:0] W_REP_TAB0 = `SL_CSR_REP_BANK_CNT0 >> 2;
   localparam [WORD_W-1:0] W_INIT_CFG = `SL_CSR_INIT_CFG >> 2;
   localparam [WORD_W-1:0] W_INIT_STEP0 = `SL_CSR_INIT_STEP0 >> 2;
   localparam [WORD_W-1:0] W_FW0 = `SL_CSR_FW_BASE >> 2;
@@ -159,12 +211,12 @@ module sl_csr (
   localparam [DATA_W-1:0] IRQ_MASK_BITS = (1 << `SL_IRQ_W) - 1;
   localparam [DATA_W-1:0] TIM4_MASK = 32'hFFFF_00FF;
   localparam [DATA_W-1:0] TIM6_MASK = 32'h0000_FFFF;
-  localparam [DATA_W-1:0] MAP_CFG_MASK = 32'h0000_011F;
+  localparam [DATA_W-1:0] MAP_CFG_MASK = 32'h0000_711F;
   localparam [DATA_W-1:0] MAP_SEL_MASK = 32'h3F3F_3F3F;
   localparam [DATA_W-1:0] HASH_MASK = (1 << `SL_HASH_W) - 1;
   localparam [DATA_W-1:0] FW_BASE_MASK = 32'hCFFF_FFFF;
   localparam [DATA_W-1:0] FW_LIMIT_MASK = 32'h0FFF_FFFF;
-  localparam [DATA_W-1:0] QOS_CFG_MASK = 32'h00FF_7F7F;
+  localparam [DATA_W-1:0] QOS_CFG_MASK = 32'hFFFF_7F7F;
   localparam [DATA_W-1:0] QOS_CLASS_MASK = (1 << PORTS) - 1;
   localparam [DATA_W-1:0] QOS_PORT_MASK = 32'h773F_7FFF;
   localparam [DATA_W-1:0] QOS_BUCKET_MASK = 32'h00FF_01FF;
@@ -179,6 +231,12 @@ module sl_csr (
   localparam [DATA_W-1:0] INIT_CFG_MASK = 32'h0000_003F;
   localparam [DATA_W-1:0] STEP0_MASK = 32'hFFFF_013F;
   localparam [DATA_W-1:0] STEP1_MASK = 32'h0000_FFFF;
+  localparam [DATA_W-1:0] REP_CFG_MASK = 32'h0000_0003;
+  localparam [DATA_W-1:0] REP_THRESH_MASK = 32'h000F_0FFF;
+  localparam [DATA_W-1:0] REP_PACE_MASK = 32'h0000_FFFF;
+  localparam [DATA_W-1:0] PPR_CFG_MASK = 32'h0000_000F;
+  localparam [DATA_W-1:0] PPR_CMD_MASK = 32'hFFFF_000F;
+  localparam [DATA_W-1:0] PPR_WAIT_MASK = 32'hFFFF_FFFF;
 
 
   function [DATA_W-1:0] tim_reset;
@@ -286,6 +344,8 @@ module sl_csr (
   wire [WORD_W-1:0] port_cnt_offset = word - W_PORT_CNT0;
   wire [WORD_W-1:0] bank_offset = word - W_BANK_ACT0;
   wire [WORD_W-1:0] mit_offset = word - W_BANK_MIT0;
+  wire [WORD_W-1:0] ppr_step_offset = word - W_PPR_STEP0;
+  wire [WORD_W-1:0] rep_tab_offset = word - W_REP_TAB0;
 
   wire hit_tim = below(tim_offset, NUM_TIM);
   wire hit_map_sel = below(map_sel_offset, NUM_MAP_SEL);
@@ -300,6 +360,8 @@ module sl_csr (
   wire hit_port_cnt = below(port_cnt_offset, PORT_CNT_WORDS);
   wire hit_bank_act = below(bank_offset, BANK_WORDS);
   wire hit_bank_mit = below(mit_offset, BANK_WORDS);
+  wire hit_ppr_step = below(ppr_step_offset, PPR_WORDS);
+  wire hit_rep_tab = below(rep_tab_offset, REP_TAB_WORDS);
 
   // Firewall word {port, window, limit}, step word {step, word}, counter word {port, counter}
   wire fw_is_limit = fw_offset[0];
@@ -323,20 +385,30 @@ module sl_csr (
       word == W_SCRUB_WB_DROPS || word == W_ERR_CNT_CE || word == W_ERR_CNT_UE ||
       word == W_ERR_CNT_MISADDR || word == W_RD_UNEXP_CNT || word == W_ERRLOG_STATUS ||
       word == W_ERRLOG_INFO || word == W_ERRLOG_ADDR || word == W_ERRLOG_SYND ||
-      word == W_ERRLOG_POP || word == W_INIT_CFG;
+      word == W_ERRLOG_POP || word == W_INIT_CFG || word == W_ERR_CNT_POISON ||
+      word == W_REP_CFG || word == W_REP_THRESH || word == W_REP_PACE || word == W_REP_REQ ||
+      word == W_REP_STATUS || word == W_REP_CURRENT || word == W_REP_RESULT ||
+      word == W_REP_CAND_ROW || word == W_REP_CAND_BANK || word == W_REP_DEV_FAIL ||
+      word == W_REP_SPARE || word == W_PPR_RES || word == W_PPR_CFG || word == W_PPR_LEN ||
+      word == W_REP_DROPS;
 
   wire mapped = aligned & (hit_single | hit_tim | hit_map_sel | hit_hash | hit_slot |
                            hit_qos_port | hit_bucket | hit_sched | hit_rh | hit_fw | hit_step |
-                           hit_port_cnt | hit_bank_act | hit_bank_mit);
+                           hit_port_cnt | hit_bank_act | hit_bank_mit | hit_ppr_step |
+                           hit_rep_tab);
 
   wire read_only =
       word == W_STATUS || word == W_ID || word == W_SCRUB_WB_DROPS || word == W_ERR_CNT_CE ||
       word == W_ERR_CNT_UE || word == W_ERR_CNT_MISADDR || word == W_RD_UNEXP_CNT ||
       word == W_ERRLOG_INFO || word == W_ERRLOG_ADDR || word == W_ERRLOG_SYND ||
-      (hit_port_cnt && cnt_kind != CNT_WORST_LAT) || hit_bank_act || hit_bank_mit;
+      (hit_port_cnt && cnt_kind != CNT_WORST_LAT) || hit_bank_act || hit_bank_mit ||
+      word == W_ERR_CNT_POISON || word == W_REP_STATUS || word == W_REP_CURRENT ||
+      word == W_REP_RESULT || word == W_REP_CAND_ROW || word == W_REP_CAND_BANK ||
+      word == W_REP_DEV_FAIL || word == W_PPR_LEN || word == W_REP_DROPS || hit_rep_tab;
 
-  wire lock_enable = hit_tim | word == W_MAP_CFG | hit_map_sel | hit_hash;
+  wire lock_enable = hit_tim | word == W_MAP_CFG | hit_map_sel | hit_hash | word == W_REP_SPARE;
   wire lock_init = word == W_INIT_CFG | hit_step;
+  wire lock_repair = word == W_PPR_CFG | hit_ppr_step;
 
   // Write data under the byte strobes
   wire [DATA_W-1:0] strobe_mask = {
@@ -363,6 +435,7 @@ module sl_csr (
 
   wire write_error = ~mapped | read_only | (lock_enable & enable_reg) |
                      (lock_init & (enable_reg | init_active)) |
+                     (lock_repair & rep_status[`SL_REP_STATUS_BUSY]) |
                      (word == W_CTRL & ctrl_refused);
   wire write_fire = write_access & rst_n & ~write_error;
 
@@ -393,6 +466,11 @@ module sl_csr (
   reg [DATA_W-1:0] fw_limit_reg       [      0:FW_REGS-1];
   reg [DATA_W-1:0] step_word0_reg     [        0:STEPS-1];
   reg [DATA_W-1:0] step_word1_reg     [        0:STEPS-1];
+  reg [DATA_W-1:0] rep_cfg_reg;
+  reg [DATA_W-1:0] rep_thresh_reg;
+  reg [DATA_W-1:0] rep_pace_reg;
+  reg [DATA_W-1:0] ppr_cfg_reg;
+  reg [DATA_W-1:0] ppr_step_reg       [    0:PPR_WORDS-1];
 
   always @(posedge clk) begin : p_config
     integer i;
@@ -426,6 +504,11 @@ module sl_csr (
         step_word0_reg[i] <= {DATA_W{1'b0}};
         step_word1_reg[i] <= {DATA_W{1'b0}};
       end
+      rep_cfg_reg    <= `SL_REP_CFG_RESET;
+      rep_thresh_reg <= `SL_REP_THRESH_RESET;
+      rep_pace_reg   <= `SL_REP_PACE_RESET;
+      ppr_cfg_reg    <= {DATA_W{1'b0}};
+      for (i = 0; i < PPR_WORDS; i = i + 1) ppr_step_reg[i] <= {DATA_W{1'b0}};
     end else if (write_fire) begin
       for (i = 0; i < NUM_TIM; i = i + 1) begin
         if (hit_tim && is_index(tim_offset, i)) tim_reg[i] <= merge(tim_reg[i], tim_mask(i[2:0]));
@@ -471,6 +554,39 @@ module sl_csr (
         step_word0_reg[step_index] <= merge(step_word0_reg[step_index], STEP0_MASK);
       if (hit_step && step_is_wait)
         step_word1_reg[step_index] <= merge(step_word1_reg[step_index], STEP1_MASK);
+      if (word == W_REP_CFG) rep_cfg_reg <= merge(rep_cfg_reg, REP_CFG_MASK);
+      if (word == W_REP_THRESH) rep_thresh_reg <= merge(rep_thresh_reg, REP_THRESH_MASK);
+      if (word == W_REP_PACE) rep_pace_reg <= merge(rep_pace_reg, REP_PACE_MASK);
+      if (word == W_PPR_CFG) ppr_cfg_reg <= merge(ppr_cfg_reg, PPR_CFG_MASK);
+      for (i = 0; i < PPR_WORDS; i = i + 1) begin
+        if (hit_ppr_step && is_index(ppr_step_offset, i))
+          ppr_step_reg[i] <= merge(ppr_step_reg[i], (i % 2 == 1) ? PPR_WAIT_MASK : PPR_CMD_MASK);
+      end
+    end
+  end
+
+  // Writes that sl_repair carries out, passed on with their strobes
+  reg              rep_req_reg;
+  reg              rep_spare_wr_reg;
+  reg              rep_ppr_res_wr_reg;
+  reg [DATA_W-1:0] rep_wr_data_reg;
+  reg [       3:0] rep_wr_strb_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rep_req_reg        <= 1'b0;
+      rep_spare_wr_reg   <= 1'b0;
+      rep_ppr_res_wr_reg <= 1'b0;
+      rep_wr_data_reg    <= {DATA_W{1'b0}};
+      rep_wr_strb_reg    <= 4'd0;
+    end else begin
+      rep_req_reg        <= write_to(W_REP_REQ);
+      rep_spare_wr_reg   <= write_to(W_REP_SPARE);
+      rep_ppr_res_wr_reg <= write_to(W_PPR_RES);
+      if (write_to(W_REP_REQ) || write_to(W_REP_SPARE) || write_to(W_PPR_RES)) begin
+        rep_wr_data_reg <= write_bits;
+        rep_wr_strb_reg <= s_apb_pstrb;
+      end
     end
   end
 
@@ -518,14 +634,21 @@ module sl_csr (
   reg                  irq_reg;
   wire [`SL_IRQ_W-1:0] irq_set;
 
-  assign irq_set[`SL_IRQ_CE]         = ev_ce;
-  assign irq_set[`SL_IRQ_UE]         = ev_ue;
-  assign irq_set[`SL_IRQ_MISADDR]    = ev_misaddr;
-  assign irq_set[`SL_IRQ_LOG_OVF]    = ev_log_ovf;
-  assign irq_set[`SL_IRQ_INIT_DONE]  = init_done & ~init_done_q;
-  assign irq_set[`SL_IRQ_RD_UNEXP]   = |ev_rd_unexp;
-  assign irq_set[`SL_IRQ_SCRUB_PASS] = ev_scrub_pass;
-  assign irq_set[`SL_IRQ_DECERR]     = |ev_decerr;
+  assign irq_set[`SL_IRQ_CE]          = ev_ce;
+  assign irq_set[`SL_IRQ_UE]          = ev_ue;
+  assign irq_set[`SL_IRQ_MISADDR]     = ev_misaddr;
+  assign irq_set[`SL_IRQ_LOG_OVF]     = ev_log_ovf;
+  assign irq_set[`SL_IRQ_INIT_DONE]   = init_done & ~init_done_q;
+  assign irq_set[`SL_IRQ_RD_UNEXP]    = |ev_rd_unexp;
+  assign irq_set[`SL_IRQ_SCRUB_PASS]  = ev_scrub_pass;
+  assign irq_set[`SL_IRQ_DECERR]      = |ev_decerr;
+  assign irq_set[`SL_IRQ_REP_ROW]     = ev_rep_row;
+  assign irq_set[`SL_IRQ_REP_BANK]    = ev_rep_bank;
+  assign irq_set[`SL_IRQ_REP_DEV]     = ev_rep_dev;
+  assign irq_set[`SL_IRQ_REP_DONE]    = ev_rep_done;
+  assign irq_set[`SL_IRQ_REP_REFUSED] = ev_rep_refused;
+  assign irq_set[`SL_IRQ_REP_DROP]    = ev_rep_drop;
+  assign irq_set[`SL_IRQ_POISON]      = ev_poison;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -547,6 +670,7 @@ module sl_csr (
   reg [`SL_CNT_W-1:0] misaddr_cnt_reg;
   reg [`SL_CNT_W-1:0] rd_unexp_cnt_reg;
   reg [`SL_CNT_W-1:0] swb_drop_cnt_reg;
+  reg [`SL_CNT_W-1:0] poison_cnt_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -555,6 +679,7 @@ module sl_csr (
       misaddr_cnt_reg  <= {`SL_CNT_W{1'b0}};
       rd_unexp_cnt_reg <= {`SL_CNT_W{1'b0}};
       swb_drop_cnt_reg <= {`SL_CNT_W{1'b0}};
+      poison_cnt_reg   <= {`SL_CNT_W{1'b0}};
     end else begin
       ce_cnt_reg <= ce_cnt_reg + {{(`SL_CNT_W - 1) {1'b0}}, ev_ce};
       ue_cnt_reg <= ue_cnt_reg + {{(`SL_CNT_W - 1) {1'b0}}, ev_ue};
@@ -562,6 +687,7 @@ module sl_csr (
       rd_unexp_cnt_reg <= rd_unexp_cnt_reg + {{(`SL_CNT_W - 1) {1'b0}}, ev_rd_unexp[0]} +
                           {{(`SL_CNT_W - 1) {1'b0}}, ev_rd_unexp[1]};
       swb_drop_cnt_reg <= swb_drop_cnt_reg + {{(`SL_CNT_W - 1) {1'b0}}, ev_swb_drop};
+      poison_cnt_reg <= poison_cnt_reg + {{(`SL_CNT_W - 1) {1'b0}}, ev_poison};
     end
   end
 
@@ -644,6 +770,25 @@ module sl_csr (
     end
     if (hit_bank_act) read_value = bank_act_cnt[bank_sc*`SL_CNT_W+:`SL_CNT_W];
     if (hit_bank_mit) read_value = bank_mit_cnt[bank_sc*`SL_CNT_W+:`SL_CNT_W];
+    if (word == W_ERR_CNT_POISON) read_value = poison_cnt_reg;
+    if (word == W_REP_CFG) read_value = rep_cfg_reg;
+    if (word == W_REP_THRESH) read_value = rep_thresh_reg;
+    if (word == W_REP_PACE) read_value = rep_pace_reg;
+    if (word == W_REP_STATUS) read_value = rep_status;
+    if (word == W_REP_CURRENT) read_value = rep_current;
+    if (word == W_REP_RESULT) read_value = rep_result;
+    if (word == W_REP_CAND_ROW) read_value = rep_cand_row;
+    if (word == W_REP_CAND_BANK) read_value = rep_cand_bank;
+    if (word == W_REP_DEV_FAIL) read_value = rep_dev_fail;
+    if (word == W_REP_SPARE) read_value = rep_spare;
+    if (word == W_PPR_RES) read_value = rep_ppr_res;
+    if (word == W_PPR_CFG) read_value = ppr_cfg_reg;
+    if (word == W_PPR_LEN) read_value = rep_ppr_len;
+    if (word == W_REP_DROPS) read_value = rep_drops;
+    for (i = 0; i < PPR_WORDS; i = i + 1) begin
+      if (hit_ppr_step && is_index(ppr_step_offset, i)) read_value = ppr_step_reg[i];
+    end
+    if (hit_rep_tab) read_value = rep_tab_data;
     if (!mapped) read_value = {DATA_W{1'b0}};
   end
 
@@ -667,6 +812,7 @@ module sl_csr (
   // The bank counters see the index from the setup cycle on, straight from
   // paddr, so their data is there in the first access cycle
   assign bank_cnt_idx = s_apb_paddr[2+:`SL_BANK_W] - W_BANK_ACT0[`SL_BANK_W-1:0];
+  assign rep_tab_idx = s_apb_paddr[2+:`SL_REP_TAB_IDX_W];
 
   // Outputs
   assign ctrl_enable = enable_reg;
@@ -688,6 +834,15 @@ module sl_csr (
   assign log_pop = log_pop_reg;
   assign log_ovf_clr = log_ovf_clr_reg;
   assign port_lat_clr = lat_clr_reg;
+  assign cfg_rep_cfg = rep_cfg_reg;
+  assign cfg_rep_thresh = rep_thresh_reg;
+  assign cfg_rep_pace = rep_pace_reg;
+  assign cfg_ppr_cfg = ppr_cfg_reg;
+  assign rep_req_valid = rep_req_reg;
+  assign rep_spare_wr = rep_spare_wr_reg;
+  assign rep_ppr_res_wr = rep_ppr_res_wr_reg;
+  assign rep_wr_data = rep_wr_data_reg;
+  assign rep_wr_strb = rep_wr_strb_reg;
 
   genvar g;
   generate
@@ -710,6 +865,9 @@ module sl_csr (
     end
     for (g = 0; g < NUM_RH; g = g + 1) begin : g_rh
       assign cfg_rh[g*DATA_W+:DATA_W] = rh_reg[g];
+    end
+    for (g = 0; g < PPR_WORDS; g = g + 1) begin : g_ppr_step
+      assign cfg_ppr_step[g*DATA_W+:DATA_W] = ppr_step_reg[g];
     end
     for (g = 0; g < FW_REGS; g = g + 1) begin : g_fw
       assign cfg_fw_base[g*DATA_W+:DATA_W]  = fw_base_reg[g];

@@ -262,7 +262,7 @@
 `define SL_IRQ_REP_REFUSED 12
 `define SL_IRQ_REP_DROP 13
 `define SL_IRQ_POISON 14
-`define SL_IRQ_W 8
+`define SL_IRQ_W 15
 
 // Timing set, command-to-command spacing in controller cycles
 `define SL_CSR_TIM0 16'h0040

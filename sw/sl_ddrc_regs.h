@@ -28,6 +28,7 @@
 #define SL_ECC_CE                          1u
 #define SL_ECC_UE                          2u
 #define SL_ECC_MISADDR                     3u
+#define SL_ECC_POISON                      4u
 
 /* QoS */
 #define SL_SLOTS                           64u
@@ -84,7 +85,21 @@
 #define SL_IRQ_SCRUB_PASS_MASK             0x00000040u
 #define SL_IRQ_DECERR_SHIFT                7u
 #define SL_IRQ_DECERR_MASK                 0x00000080u
-#define SL_IRQ_W                           8u
+#define SL_IRQ_REP_ROW_SHIFT               8u
+#define SL_IRQ_REP_ROW_MASK                0x00000100u
+#define SL_IRQ_REP_BANK_SHIFT              9u
+#define SL_IRQ_REP_BANK_MASK               0x00000200u
+#define SL_IRQ_REP_DEV_SHIFT               10u
+#define SL_IRQ_REP_DEV_MASK                0x00000400u
+#define SL_IRQ_REP_DONE_SHIFT              11u
+#define SL_IRQ_REP_DONE_MASK               0x00000800u
+#define SL_IRQ_REP_REFUSED_SHIFT           12u
+#define SL_IRQ_REP_REFUSED_MASK            0x00001000u
+#define SL_IRQ_REP_DROP_SHIFT              13u
+#define SL_IRQ_REP_DROP_MASK               0x00002000u
+#define SL_IRQ_POISON_SHIFT                14u
+#define SL_IRQ_POISON_MASK                 0x00004000u
+#define SL_IRQ_W                           15u
 
 /* Timing set, command-to-command spacing in controller cycles */
 #define SL_CSR_TIM0                        0x0040u
@@ -165,6 +180,8 @@
 #define SL_MAP_CFG_ROW_BITS_MASK           0x0000001Fu
 #define SL_MAP_CFG_RANK_EN_SHIFT           8u
 #define SL_MAP_CFG_RANK_EN_MASK            0x00000100u
+#define SL_MAP_CFG_RESERVE_SHIFT           12u
+#define SL_MAP_CFG_RESERVE_MASK            0x00007000u
 #define SL_MAP_CFG_RESET                   0x00000110u
 #define SL_MAP_SEL_W                       6u
 
@@ -216,6 +233,8 @@
 #define SL_QOS_CFG_BE_RD_CAP_MASK          0x00007F00u
 #define SL_QOS_CFG_SCRUB_WEIGHT_SHIFT      16u
 #define SL_QOS_CFG_SCRUB_WEIGHT_MASK       0x00FF0000u
+#define SL_QOS_CFG_COPY_WEIGHT_SHIFT       24u
+#define SL_QOS_CFG_COPY_WEIGHT_MASK        0xFF000000u
 #define SL_QOS_CFG_RESET                   0x00013040u
 #define SL_QOS_CLASS_RESET                 0x0000000Fu
 #define SL_QOS_SLOT_RESET                  0x00704321u
@@ -305,6 +324,7 @@
 #define SL_CSR_ERRLOG_ADDR                 0x0268u
 #define SL_CSR_ERRLOG_SYND                 0x026Cu
 #define SL_CSR_ERRLOG_POP                  0x0270u
+#define SL_CSR_ERR_CNT_POISON              0x0274u
 #define SL_RAS_CFG_RETRY_EN_SHIFT          0u
 #define SL_RAS_CFG_RETRY_EN_MASK           0x00000001u
 #define SL_RAS_CFG_SCRUB_EN_SHIFT          1u
@@ -321,13 +341,119 @@
 #define SL_ERRLOG_STATUS_OVF_SHIFT         8u
 #define SL_ERRLOG_STATUS_OVF_MASK          0x00000100u
 #define SL_ERRLOG_INFO_TYPE_SHIFT          0u
-#define SL_ERRLOG_INFO_TYPE_MASK           0x00000003u
+#define SL_ERRLOG_INFO_TYPE_MASK           0x00000007u
 #define SL_ERRLOG_INFO_PORT_SHIFT          4u
 #define SL_ERRLOG_INFO_PORT_MASK           0x00000070u
 #define SL_ERRLOG_INFO_SC_SHIFT            8u
 #define SL_ERRLOG_INFO_SC_MASK             0x00000100u
 #define SL_ERRLOG_INFO_RETRY_SHIFT         9u
 #define SL_ERRLOG_INFO_RETRY_MASK          0x00000200u
+
+/* Repair and sparing */
+#define SL_CSR_REP_CFG                     0x0280u
+#define SL_CSR_REP_THRESH                  0x0284u
+#define SL_CSR_REP_PACE                    0x0288u
+#define SL_CSR_REP_REQ                     0x028Cu
+#define SL_CSR_REP_STATUS                  0x0290u
+#define SL_CSR_REP_CURRENT                 0x0294u
+#define SL_CSR_REP_RESULT                  0x0298u
+#define SL_CSR_REP_CAND_ROW                0x029Cu
+#define SL_CSR_REP_CAND_BANK               0x02A0u
+#define SL_CSR_REP_DEV_FAIL                0x02A4u
+#define SL_CSR_REP_SPARE                   0x02A8u
+#define SL_CSR_PPR_RES                     0x02ACu
+#define SL_CSR_PPR_CFG                     0x02B0u
+#define SL_CSR_PPR_LEN                     0x02B4u
+#define SL_CSR_REP_DROPS                   0x02B8u
+#define SL_CSR_PPR_STEP0                   0x0500u
+#define SL_PPR_STEP_STRIDE                 0x0008u
+#define SL_CSR_REP_BANK_CNT0               0x0540u
+#define SL_CSR_REP_ROW0                    0x0580u
+#define SL_REP_ROW_STRIDE                  0x0008u
+#define SL_REP_CFG_PPR_EN_SHIFT            0u
+#define SL_REP_CFG_PPR_EN_MASK             0x00000001u
+#define SL_REP_CFG_SPARE_EN_SHIFT          1u
+#define SL_REP_CFG_SPARE_EN_MASK           0x00000002u
+#define SL_REP_CFG_RESET                   0x00000000u
+#define SL_REP_THRESH_PPR_SHIFT            0u
+#define SL_REP_THRESH_PPR_MASK             0x000000FFu
+#define SL_REP_THRESH_BANK_SHIFT           8u
+#define SL_REP_THRESH_BANK_MASK            0x00000F00u
+#define SL_REP_THRESH_DEV_SHIFT            16u
+#define SL_REP_THRESH_DEV_MASK             0x000F0000u
+#define SL_REP_THRESH_RESET                0x00080410u
+#define SL_REP_PACE_PACE_SHIFT             0u
+#define SL_REP_PACE_PACE_MASK              0x0000FFFFu
+#define SL_REP_PACE_RESET                  0x00000010u
+#define SL_REP_LOC_ROW_SHIFT               0u
+#define SL_REP_LOC_ROW_MASK                0x0003FFFFu
+#define SL_REP_LOC_BA_SHIFT                18u
+#define SL_REP_LOC_BA_MASK                 0x000C0000u
+#define SL_REP_LOC_BG_SHIFT                20u
+#define SL_REP_LOC_BG_MASK                 0x00700000u
+#define SL_REP_LOC_RANK_SHIFT              23u
+#define SL_REP_LOC_RANK_MASK               0x00800000u
+#define SL_REP_LOC_SC_SHIFT                24u
+#define SL_REP_LOC_SC_MASK                 0x01000000u
+#define SL_REP_LOC_KIND_SHIFT              25u
+#define SL_REP_LOC_KIND_MASK               0x02000000u
+#define SL_REP_LOC_AUTO_SHIFT              26u
+#define SL_REP_LOC_AUTO_MASK               0x04000000u
+#define SL_REP_LOC_OUTCOME_SHIFT           27u
+#define SL_REP_LOC_OUTCOME_MASK            0x78000000u
+#define SL_REP_LOC_VALID_SHIFT             31u
+#define SL_REP_LOC_VALID_MASK              0x80000000u
+#define SL_REP_KIND_PPR                    0u
+#define SL_REP_KIND_SPARE                  1u
+#define SL_REP_OUT_W                       4u
+#define SL_REP_OUT_DONE                    0u
+#define SL_REP_OUT_NO_RESERVE              1u
+#define SL_REP_OUT_SPARED_RANK             2u
+#define SL_REP_OUT_NO_RESOURCE             3u
+#define SL_REP_OUT_DEBIT                   4u
+#define SL_REP_OUT_WINDOW                  5u
+#define SL_REP_OUT_RANK_TAKEN              6u
+#define SL_REP_OUT_RANGE                   7u
+#define SL_REP_STATUS_BUSY_SHIFT           0u
+#define SL_REP_STATUS_BUSY_MASK            0x00000001u
+#define SL_REP_STATUS_STATE_SHIFT          4u
+#define SL_REP_STATUS_STATE_MASK           0x00000070u
+#define SL_REP_STATUS_FIFO_SHIFT           8u
+#define SL_REP_STATUS_FIFO_MASK            0x00000700u
+#define SL_REP_STATE_W                     3u
+#define SL_REP_STATE_IDLE                  0u
+#define SL_REP_STATE_COPY_IN               1u
+#define SL_REP_STATE_WAIT_WINDOW           2u
+#define SL_REP_STATE_QUIESCE               3u
+#define SL_REP_STATE_SEQUENCE              4u
+#define SL_REP_STATE_COPY_OUT              5u
+#define SL_REP_STATE_SPARE_COPY            6u
+#define SL_REP_DEV_FAIL_SC0_SHIFT          0u
+#define SL_REP_DEV_FAIL_SC0_MASK           0x000003FFu
+#define SL_REP_DEV_FAIL_SC1_SHIFT          16u
+#define SL_REP_DEV_FAIL_SC1_MASK           0x03FF0000u
+#define SL_REP_SPARE_BANK_SHIFT            0u
+#define SL_REP_SPARE_BANK_MASK             0x0000001Fu
+#define SL_REP_SPARE_VALID_SHIFT           7u
+#define SL_REP_SPARE_VALID_MASK            0x00000080u
+#define SL_PPR_CFG_STEPS_SHIFT             0u
+#define SL_PPR_CFG_STEPS_MASK              0x0000000Fu
+#define SL_PPR_STEP_CMD_SHIFT              0u
+#define SL_PPR_STEP_CMD_MASK               0x0000000Fu
+#define SL_PPR_STEP_PAYLOAD_SHIFT          16u
+#define SL_PPR_STEP_PAYLOAD_MASK           0xFFFF0000u
+#define SL_PPR_STEP_WAIT_SHIFT             0u
+#define SL_PPR_STEP_WAIT_MASK              0xFFFFFFFFu
+#define SL_REP_ROW_COUNT_SHIFT             0u
+#define SL_REP_ROW_COUNT_MASK              0x000000FFu
+#define SL_REP_ROW_DEV_SHIFT               8u
+#define SL_REP_ROW_DEV_MASK                0x00000F00u
+#define SL_REP_ROW_DEV_VALID_SHIFT         12u
+#define SL_REP_ROW_DEV_VALID_MASK          0x00001000u
+#define SL_REP_ROW_UE_SHIFT                13u
+#define SL_REP_ROW_UE_MASK                 0x00002000u
+#define SL_REP_ROW_CAND_SHIFT              14u
+#define SL_REP_ROW_CAND_MASK               0x00004000u
 
 /* Init sequencer */
 #define SL_CSR_INIT_CFG                    0x0300u
@@ -372,6 +498,15 @@
 #define SL_CSR_PORT_CNT(p, c)       (SL_CSR_PORT_CNT0 + SL_PORT_CNT_STRIDE * (p) + (c))
 #define SL_CSR_BANK_ACT(sc, bank)   (SL_CSR_BANK_ACT0 + 4u * ((sc) * SL_NUM_BANKS + (bank)))
 #define SL_CSR_BANK_MIT(sc, bank)   (SL_CSR_BANK_MIT0 + 4u * ((sc) * SL_NUM_BANKS + (bank)))
+#define SL_CSR_PPR_STEP_CMD(s)      (SL_CSR_PPR_STEP0 + SL_PPR_STEP_STRIDE * (s))
+#define SL_CSR_PPR_STEP_WAIT(s)     (SL_CSR_PPR_STEP_CMD(s) + 4u)
+#define SL_CSR_REP_BANK_CNT(w)      (SL_CSR_REP_BANK_CNT0 + 4u * (w))
+#define SL_CSR_REP_ROW_LOC(e)       (SL_CSR_REP_ROW0 + SL_REP_ROW_STRIDE * (e))
+#define SL_CSR_REP_ROW_INFO(e)      (SL_CSR_REP_ROW_LOC(e) + 4u)
+
+/* REP_SPARE byte of {sc, rank}, and the PPR_RES bit of {sc, rank, bg} */
+#define SL_REP_SPARE_BYTE(sc, rank) (8u * (2u * (sc) + (rank)))
+#define SL_PPR_RES_BIT(sc, rank, bg) (16u * (sc) + 8u * (rank) + (bg))
 
 /* Slot owner codes: 0 free, 1 + p streaming port p, 7 mitigation; four bits per slot */
 #define SL_QOS_SLOT_OWNER(owner, n) ((uint32_t)(owner) << (4u * ((n) % 8u)))

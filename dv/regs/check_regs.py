@@ -8,7 +8,7 @@ DEFS = "rtl/sl_defs.vh"
 HEADER = "sw/sl_ddrc_regs.h"
 
 # Definitions outside the register map that software needs as well
-EXTRA = re.compile(r"^SL_(CMD_\w+|ECC_(OK|CE|UE|MISADDR)|NUM_PORTS|NUM_SC|NUM_BANKS|"
+EXTRA = re.compile(r"^SL_(CMD_\w+|ECC_(OK|CE|UE|MISADDR|POISON)|NUM_PORTS|NUM_SC|NUM_BANKS|"
                    r"INIT_STEPS|SLOTS|SLOT_FREE|SLOT_MIT)$")
 
 GUARD = "SL_DDRC_REGS_H"

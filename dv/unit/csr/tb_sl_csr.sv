@@ -13,6 +13,9 @@ module tb_sl_csr;
   localparam K_LOCK_ENABLE = 1;
   localparam K_LOCK_INIT = 2;
   localparam K_RO = 3;
+  localparam K_LOCK_REPAIR = 4;
+  localparam PPR_WORDS = 2 * `SL_PPR_STEPS;
+  localparam REP_TAB_WORDS = 48;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -88,6 +91,35 @@ module tb_sl_csr;
   wire [             `SL_BANK_W-1:0] bank_cnt_idx;
   reg  [   `SL_NUM_SC*`SL_CNT_W-1:0] bank_act_cnt = '0;
   reg  [   `SL_NUM_SC*`SL_CNT_W-1:0] bank_mit_cnt = '0;
+  wire [         `SL_APB_DATA_W-1:0] cfg_rep_cfg;
+  wire [         `SL_APB_DATA_W-1:0] cfg_rep_thresh;
+  wire [         `SL_APB_DATA_W-1:0] cfg_rep_pace;
+  wire [         `SL_APB_DATA_W-1:0] cfg_ppr_cfg;
+  wire [ PPR_WORDS*`SL_APB_DATA_W-1:0] cfg_ppr_step;
+  wire                               rep_req_valid;
+  wire                               rep_spare_wr;
+  wire                               rep_ppr_res_wr;
+  wire [         `SL_APB_DATA_W-1:0] rep_wr_data;
+  wire [                        3:0] rep_wr_strb;
+  reg  [         `SL_APB_DATA_W-1:0] rep_status = '0;
+  reg  [         `SL_APB_DATA_W-1:0] rep_current = '0;
+  reg  [         `SL_APB_DATA_W-1:0] rep_result = '0;
+  reg  [         `SL_APB_DATA_W-1:0] rep_cand_row = '0;
+  reg  [         `SL_APB_DATA_W-1:0] rep_cand_bank = '0;
+  reg  [         `SL_APB_DATA_W-1:0] rep_dev_fail = '0;
+  reg  [         `SL_APB_DATA_W-1:0] rep_spare = '0;
+  reg  [         `SL_APB_DATA_W-1:0] rep_ppr_res = '0;
+  reg  [         `SL_APB_DATA_W-1:0] rep_ppr_len = '0;
+  reg  [         `SL_APB_DATA_W-1:0] rep_drops = '0;
+  wire [      `SL_REP_TAB_IDX_W-1:0] rep_tab_idx;
+  reg  [         `SL_APB_DATA_W-1:0] rep_tab_data = '0;
+  reg                                ev_rep_row = 1'b0;
+  reg                                ev_rep_bank = 1'b0;
+  reg                                ev_rep_dev = 1'b0;
+  reg                                ev_rep_done = 1'b0;
+  reg                                ev_rep_refused = 1'b0;
+  reg                                ev_rep_drop = 1'b0;
+  reg                                ev_poison = 1'b0;
 
   sl_csr dut (
       .clk               (clk),
@@ -130,6 +162,28 @@ module tb_sl_csr;
       .init_step_idx     (init_step_idx),
       .init_step_word0   (init_step_word0),
       .init_step_word1   (init_step_word1),
+      .cfg_rep_cfg       (cfg_rep_cfg),
+      .cfg_rep_thresh    (cfg_rep_thresh),
+      .cfg_rep_pace      (cfg_rep_pace),
+      .cfg_ppr_cfg       (cfg_ppr_cfg),
+      .cfg_ppr_step      (cfg_ppr_step),
+      .rep_req_valid     (rep_req_valid),
+      .rep_spare_wr      (rep_spare_wr),
+      .rep_ppr_res_wr    (rep_ppr_res_wr),
+      .rep_wr_data       (rep_wr_data),
+      .rep_wr_strb       (rep_wr_strb),
+      .rep_status        (rep_status),
+      .rep_current       (rep_current),
+      .rep_result        (rep_result),
+      .rep_cand_row      (rep_cand_row),
+      .rep_cand_bank     (rep_cand_bank),
+      .rep_dev_fail      (rep_dev_fail),
+      .rep_spare         (rep_spare),
+      .rep_ppr_res       (rep_ppr_res),
+      .rep_ppr_len       (rep_ppr_len),
+      .rep_drops         (rep_drops),
+      .rep_tab_idx       (rep_tab_idx),
+      .rep_tab_data      (rep_tab_data),
       .phy_ready         (phy_ready),
       .init_busy         (init_busy),
       .init_done         (init_done),
@@ -143,6 +197,13 @@ module tb_sl_csr;
       .ev_scrub_pass     (ev_scrub_pass),
       .ev_swb_drop       (ev_swb_drop),
       .ev_decerr         (ev_decerr),
+      .ev_rep_row        (ev_rep_row),
+      .ev_rep_bank       (ev_rep_bank),
+      .ev_rep_dev        (ev_rep_dev),
+      .ev_rep_done       (ev_rep_done),
+      .ev_rep_refused    (ev_rep_refused),
+      .ev_rep_drop       (ev_rep_drop),
+      .ev_poison         (ev_poison),
       .irq               (irq),
       .log_count         (log_count),
       .log_ovf           (log_ovf),
@@ -171,6 +232,13 @@ module tb_sl_csr;
     bank_mit_cnt <= {bank_value(1'b1, 1'b1, bank_cnt_idx), bank_value(1'b1, 1'b0, bank_cnt_idx)};
   end
 
+  // Repair table model: bank counts and row table words by index, registered
+  function automatic [31:0] rep_tab_value(input [5:0] index);
+    return {8'hC3, 10'd0, 2'b01, 6'd0, index};
+  endfunction
+
+  always @(posedge clk) rep_tab_data <= rep_tab_value(rep_tab_idx);
+
   // Bookkeeping
   integer checks = 0;
   integer errors = 0;
@@ -190,6 +258,11 @@ module tb_sl_csr;
   integer log_pop_pulses = 0;
   integer ovf_clr_pulses = 0;
   integer lat_clr_pulses[PORTS];
+  integer rep_req_pulses = 0;
+  integer rep_spare_pulses = 0;
+  integer rep_ppr_res_pulses = 0;
+  reg [31:0] rep_pulse_data = '0;
+  reg [3:0] rep_pulse_strb = '0;
 
   initial for (int p = 0; p < PORTS; p++) lat_clr_pulses[p] = 0;
 
@@ -199,6 +272,13 @@ module tb_sl_csr;
       if (log_pop) log_pop_pulses++;
       if (log_ovf_clr) ovf_clr_pulses++;
       for (int p = 0; p < PORTS; p++) if (port_lat_clr[p]) lat_clr_pulses[p]++;
+      if (rep_req_valid) rep_req_pulses++;
+      if (rep_spare_wr) rep_spare_pulses++;
+      if (rep_ppr_res_wr) rep_ppr_res_pulses++;
+      if (rep_req_valid || rep_spare_wr || rep_ppr_res_wr) begin
+        rep_pulse_data = rep_wr_data;
+        rep_pulse_strb = rep_wr_strb;
+      end
     end
   end
 
@@ -322,6 +402,7 @@ module tb_sl_csr;
     m = 0;
     m[`SL_MAP_CFG_ROW_BITS] = '1;
     m[`SL_MAP_CFG_RANK_EN] = 1'b1;
+    m[`SL_MAP_CFG_RESERVE] = '1;
     add_reg(`SL_CSR_MAP_CFG, `SL_MAP_CFG_RESET, m, K_LOCK_ENABLE);
     m = 0;
     for (int s = 0; s < 4; s++) m[8*s+:`SL_MAP_SEL_W] = '1;
@@ -360,6 +441,7 @@ module tb_sl_csr;
     m[`SL_QOS_CFG_FRAME_LEN] = '1;
     m[`SL_QOS_CFG_BE_RD_CAP] = '1;
     m[`SL_QOS_CFG_SCRUB_WEIGHT] = '1;
+    m[`SL_QOS_CFG_COPY_WEIGHT] = '1;
     add_reg(`SL_CSR_QOS_CFG, `SL_QOS_CFG_RESET, m, K_RW);
     add_reg(`SL_CSR_QOS_CLASS, `SL_QOS_CLASS_RESET, (1 << PORTS) - 1, K_RW);
     for (int s = 0; s < `SL_SLOTS / 8; s++)
@@ -434,6 +516,31 @@ module tb_sl_csr;
       add_reg(`SL_CSR_INIT_STEP0 + s * `SL_INIT_STEP_STRIDE + 4, 0, m, K_LOCK_INIT);
     end
 
+    m = 0;
+    m[`SL_REP_CFG_PPR_EN] = 1'b1;
+    m[`SL_REP_CFG_SPARE_EN] = 1'b1;
+    add_reg(`SL_CSR_REP_CFG, `SL_REP_CFG_RESET, m, K_RW);
+    m = 0;
+    m[`SL_REP_THRESH_PPR] = '1;
+    m[`SL_REP_THRESH_BANK] = '1;
+    m[`SL_REP_THRESH_DEV] = '1;
+    add_reg(`SL_CSR_REP_THRESH, `SL_REP_THRESH_RESET, m, K_RW);
+    m = 0;
+    m[`SL_REP_PACE_PACE] = '1;
+    add_reg(`SL_CSR_REP_PACE, `SL_REP_PACE_RESET, m, K_RW);
+    m = 0;
+    m[`SL_PPR_CFG_STEPS] = '1;
+    add_reg(`SL_CSR_PPR_CFG, 0, m, K_LOCK_REPAIR);
+    for (int s = 0; s < `SL_PPR_STEPS; s++) begin
+      m = 0;
+      m[`SL_PPR_STEP_CMD] = '1;
+      m[`SL_PPR_STEP_PAYLOAD] = '1;
+      add_reg(`SL_CSR_PPR_STEP0 + s * `SL_PPR_STEP_STRIDE, 0, m, K_LOCK_REPAIR);
+      m = 0;
+      m[`SL_PPR_STEP_WAIT] = '1;
+      add_reg(`SL_CSR_PPR_STEP0 + s * `SL_PPR_STEP_STRIDE + 4, 0, m, K_LOCK_REPAIR);
+    end
+
     // Read-only registers, their values come from expected_ro
     add_reg(`SL_CSR_STATUS, 0, 0, K_RO);
     add_reg(`SL_CSR_ID, `SL_ID_VALUE, 0, K_RO);
@@ -445,6 +552,16 @@ module tb_sl_csr;
     add_reg(`SL_CSR_ERRLOG_INFO, 0, 0, K_RO);
     add_reg(`SL_CSR_ERRLOG_ADDR, 0, 0, K_RO);
     add_reg(`SL_CSR_ERRLOG_SYND, 0, 0, K_RO);
+    add_reg(`SL_CSR_ERR_CNT_POISON, 0, 0, K_RO);
+    add_reg(`SL_CSR_REP_STATUS, 0, 0, K_RO);
+    add_reg(`SL_CSR_REP_CURRENT, 0, 0, K_RO);
+    add_reg(`SL_CSR_REP_RESULT, 0, 0, K_RO);
+    add_reg(`SL_CSR_REP_CAND_ROW, 0, 0, K_RO);
+    add_reg(`SL_CSR_REP_CAND_BANK, 0, 0, K_RO);
+    add_reg(`SL_CSR_REP_DEV_FAIL, 0, 0, K_RO);
+    add_reg(`SL_CSR_PPR_LEN, 0, 0, K_RO);
+    add_reg(`SL_CSR_REP_DROPS, 0, 0, K_RO);
+    for (int w = 0; w < REP_TAB_WORDS; w++) add_reg(`SL_CSR_REP_BANK_CNT0 + 4 * w, 0, 0, K_RO);
     for (int p = 0; p < PORTS; p++) begin
       add_reg(`SL_CSR_PORT_CNT0 + p * `SL_PORT_CNT_STRIDE + `SL_PORT_CNT_RD_BYTES, 0, 0, K_RO);
       add_reg(`SL_CSR_PORT_CNT0 + p * `SL_PORT_CNT_STRIDE + `SL_PORT_CNT_WR_BYTES, 0, 0, K_RO);
@@ -453,7 +570,7 @@ module tb_sl_csr;
   endtask
 
   // Expected value of a read-only register from the inputs the testbench drives
-  integer cnt_ce = 0, cnt_ue = 0, cnt_misaddr = 0, cnt_rd_unexp = 0, cnt_swb = 0;
+  integer cnt_ce = 0, cnt_ue = 0, cnt_misaddr = 0, cnt_rd_unexp = 0, cnt_swb = 0, cnt_poison = 0;
 
   function automatic [31:0] expected_ro(input [15:0] addr);
     reg [31:0] v;
@@ -478,7 +595,18 @@ module tb_sl_csr;
       `SL_CSR_ERRLOG_INFO: v = log_info;
       `SL_CSR_ERRLOG_ADDR: v = log_addr;
       `SL_CSR_ERRLOG_SYND: v = log_synd;
+      `SL_CSR_ERR_CNT_POISON: v = cnt_poison;
+      `SL_CSR_REP_STATUS: v = rep_status;
+      `SL_CSR_REP_CURRENT: v = rep_current;
+      `SL_CSR_REP_RESULT: v = rep_result;
+      `SL_CSR_REP_CAND_ROW: v = rep_cand_row;
+      `SL_CSR_REP_CAND_BANK: v = rep_cand_bank;
+      `SL_CSR_REP_DEV_FAIL: v = rep_dev_fail;
+      `SL_CSR_PPR_LEN: v = rep_ppr_len;
+      `SL_CSR_REP_DROPS: v = rep_drops;
       default: begin
+        if (addr >= `SL_CSR_REP_BANK_CNT0 && addr < `SL_CSR_REP_BANK_CNT0 + 4 * REP_TAB_WORDS)
+          v = rep_tab_value(addr[7:2]);
         if (addr >= `SL_CSR_PORT_CNT0 && addr < `SL_CSR_PORT_CNT0 + PORTS * `SL_PORT_CNT_STRIDE)
         begin
           integer p;
@@ -526,6 +654,12 @@ module tb_sl_csr;
     if (addr == `SL_CSR_RAS_CFG) return cfg_ras;
     if (addr == `SL_CSR_SCRUB_INTERVAL) return cfg_scrub_interval;
     if (addr == `SL_CSR_INIT_CFG) return cfg_init_cfg;
+    if (addr == `SL_CSR_REP_CFG) return cfg_rep_cfg;
+    if (addr == `SL_CSR_REP_THRESH) return cfg_rep_thresh;
+    if (addr == `SL_CSR_REP_PACE) return cfg_rep_pace;
+    if (addr == `SL_CSR_PPR_CFG) return cfg_ppr_cfg;
+    if (addr >= `SL_CSR_PPR_STEP0 && addr < `SL_CSR_PPR_STEP0 + 4 * PPR_WORDS)
+      return cfg_ppr_step[(addr-`SL_CSR_PPR_STEP0)*8+:32];
     known = 1'b0;
     return 0;
   endfunction
@@ -549,7 +683,7 @@ module tb_sl_csr;
   endfunction
 
   // Random writes to every writable register, with or without the locks
-  task automatic write_all(input bit enabled, input bit busy);
+  task automatic write_all(input bit enabled, input bit busy, input bit repair_busy = 1'b0);
     for (int i = 0; i < num_regs; i++) begin
       reg [31:0] data;
       reg [3:0] strb;
@@ -557,7 +691,8 @@ module tb_sl_csr;
       data = $urandom;
       strb = ($urandom % 3 == 0) ? 4'hF : 4'($urandom);
       refused = tab_kind[i] == K_RO || (tab_kind[i] == K_LOCK_ENABLE && enabled) ||
-                (tab_kind[i] == K_LOCK_INIT && (enabled || busy));
+                (tab_kind[i] == K_LOCK_INIT && (enabled || busy)) ||
+                (tab_kind[i] == K_LOCK_REPAIR && repair_busy);
       write_reg(tab_addr[i], data, strb, refused);
       if (!refused)
         model[i] = ((model[i] & ~strobe_mask(strb)) | (data & strobe_mask(strb))) & tab_mask[i];
@@ -576,15 +711,17 @@ module tb_sl_csr;
       ev_ue = $urandom % 3 == 0;
       ev_misaddr = $urandom % 4 == 0;
       ev_swb_drop = $urandom % 2;
+      ev_poison = $urandom % 3 == 0;
       ev_rd_unexp = $urandom;
       cnt_ce += ev_ce;
       cnt_ue += ev_ue;
       cnt_misaddr += ev_misaddr;
       cnt_swb += ev_swb_drop;
+      cnt_poison += ev_poison;
       cnt_rd_unexp += ev_rd_unexp[0] + ev_rd_unexp[1];
       @(negedge clk);
     end
-    {ev_ce, ev_ue, ev_misaddr, ev_swb_drop, ev_rd_unexp} = '0;
+    {ev_ce, ev_ue, ev_misaddr, ev_swb_drop, ev_poison, ev_rd_unexp} = '0;
   endtask
 
   // Directed sections
@@ -607,10 +744,11 @@ module tb_sl_csr;
         16'h01C8,
         16'h0208,
         16'h024C,
-        16'h0274,
+        16'h0278,
+        16'h027C,
+        16'h02BC,
+        16'h02FC,
         16'h0304,
-        16'h0500,
-        16'h05FC,
         16'h06C0,
         16'h0860,
         16'h0FFC,
@@ -664,10 +802,12 @@ module tb_sl_csr;
   endtask
 
   task automatic test_irq();
-    reg [7:0] mask;
+    reg [`SL_IRQ_W-1:0] mask;
+    reg [31:0] all;
+    all = (1 << `SL_IRQ_W) - 1;
     read_check(`SL_CSR_IRQ_STATUS, 0, 1'b0);
     for (int b = 0; b < `SL_IRQ_W; b++) begin
-      mask = 8'(1 << b);
+      mask = `SL_IRQ_W'(1 << b);
       write_reg(`SL_CSR_IRQ_MASK, mask, 4'hF, 1'b0);
       case (b)
         `SL_IRQ_CE: ev_ce = 1'b1;
@@ -677,28 +817,38 @@ module tb_sl_csr;
         `SL_IRQ_INIT_DONE: init_done = 1'b1;
         `SL_IRQ_RD_UNEXP: ev_rd_unexp = 2'b10;
         `SL_IRQ_SCRUB_PASS: ev_scrub_pass = 1'b1;
-        default: ev_decerr = 6'b001000;
+        `SL_IRQ_DECERR: ev_decerr = 6'b001000;
+        `SL_IRQ_REP_ROW: ev_rep_row = 1'b1;
+        `SL_IRQ_REP_BANK: ev_rep_bank = 1'b1;
+        `SL_IRQ_REP_DEV: ev_rep_dev = 1'b1;
+        `SL_IRQ_REP_DONE: ev_rep_done = 1'b1;
+        `SL_IRQ_REP_REFUSED: ev_rep_refused = 1'b1;
+        `SL_IRQ_REP_DROP: ev_rep_drop = 1'b1;
+        default: ev_poison = 1'b1;
       endcase
       cnt_ce += ev_ce;
+      cnt_poison += ev_poison;
       cnt_ue += ev_ue;
       cnt_misaddr += ev_misaddr;
       cnt_rd_unexp += ev_rd_unexp[1];
       @(negedge clk);
       {ev_ce, ev_ue, ev_misaddr, ev_log_ovf, ev_rd_unexp, ev_scrub_pass, ev_decerr} = '0;
+      {ev_rep_row, ev_rep_bank, ev_rep_dev, ev_rep_done, ev_rep_refused, ev_rep_drop} = '0;
+      ev_poison = 1'b0;
       check(!irq, "irq not registered");
       @(negedge clk);
       check(irq, $sformatf("irq for bit %0d", b));
       // Masked source: status set, no irq
-      write_reg(`SL_CSR_IRQ_MASK, ~mask, 4'hF, 1'b0);
+      write_reg(`SL_CSR_IRQ_MASK, all & ~mask, 4'hF, 1'b0);
       @(negedge clk);
       check(!irq, $sformatf("masked bit %0d raised irq", b));
       read_check(`SL_CSR_IRQ_STATUS, mask, 1'b0);
       // Write one to clear, with the strobe of that byte off first
-      write_reg(`SL_CSR_IRQ_STATUS, mask, 4'hE, 1'b0);
+      write_reg(`SL_CSR_IRQ_STATUS, mask, b < 8 ? 4'hE : 4'hD, 1'b0);
       read_check(`SL_CSR_IRQ_STATUS, mask, 1'b0);
       write_reg(`SL_CSR_IRQ_STATUS, ~mask, 4'hF, 1'b0);
       read_check(`SL_CSR_IRQ_STATUS, mask, 1'b0);
-      write_reg(`SL_CSR_IRQ_STATUS, mask, 4'h1, 1'b0);
+      write_reg(`SL_CSR_IRQ_STATUS, mask, b < 8 ? 4'h1 : 4'h2, 1'b0);
       read_check(`SL_CSR_IRQ_STATUS, 0, 1'b0);
     end
     // INIT_DONE is an edge, not a level
@@ -706,13 +856,13 @@ module tb_sl_csr;
     init_done = 1'b0;
 
     // An event in the cycle of the clear wins
-    write_reg(`SL_CSR_IRQ_MASK, 8'hFF, 4'hF, 1'b0);
+    write_reg(`SL_CSR_IRQ_MASK, all, 4'hF, 1'b0);
     ev_ce = 1'b1;
     cnt_ce += 1;
     @(negedge clk);
     ev_ce = 1'b0;
     fork
-      write_reg(`SL_CSR_IRQ_STATUS, 8'hFF, 4'hF, 1'b0);
+      write_reg(`SL_CSR_IRQ_STATUS, all, 4'hF, 1'b0);
       begin
         @(negedge clk);
         ev_ce = 1'b1;
@@ -723,7 +873,7 @@ module tb_sl_csr;
     join
     read_check(`SL_CSR_IRQ_STATUS, 1 << `SL_IRQ_CE, 1'b0);
     check(irq, "irq lost with an event during the clear");
-    write_reg(`SL_CSR_IRQ_STATUS, 8'hFF, 4'hF, 1'b0);
+    write_reg(`SL_CSR_IRQ_STATUS, all, 4'hF, 1'b0);
     write_reg(`SL_CSR_IRQ_MASK, 0, 4'hF, 1'b0);
     @(negedge clk);
     @(negedge clk);
@@ -852,6 +1002,88 @@ module tb_sl_csr;
     phy_ready = 1'b1;
   endtask
 
+  // Writes that sl_repair carries out: one registered pulse with the data under the strobes
+  function automatic integer rep_pulses(input integer kind);
+    case (kind)
+      0: return rep_req_pulses;
+      1: return rep_spare_pulses;
+      default: return rep_ppr_res_pulses;
+    endcase
+  endfunction
+
+  task automatic rep_write(input [15:0] addr, input [31:0] data, input [3:0] strb,
+                           input bit expect_err);
+    integer kind, own, total;
+    kind = addr == `SL_CSR_REP_REQ ? 0 : addr == `SL_CSR_REP_SPARE ? 1 : 2;
+    own = rep_pulses(kind);
+    total = rep_req_pulses + rep_spare_pulses + rep_ppr_res_pulses;
+    write_reg(addr, data, strb, expect_err);
+    @(negedge clk);
+    check(rep_pulses(kind) == own + (expect_err ? 0 : 1), $sformatf(
+          "write %04h gave %0d pulses", addr, rep_pulses(kind) - own));
+    check(rep_req_pulses + rep_spare_pulses + rep_ppr_res_pulses ==
+          total + (expect_err ? 0 : 1), $sformatf("write %04h pulsed another repair write", addr));
+    if (!expect_err) begin
+      check(rep_pulse_data == (data & strobe_mask(strb)), $sformatf(
+            "write %04h passed data %08h", addr, rep_pulse_data));
+      check(rep_pulse_strb == strb, $sformatf("write %04h passed strobes %h", addr,
+                                              rep_pulse_strb));
+    end
+  endtask
+
+  task automatic test_repair_writes();
+    reg [31:0] data;
+    for (int n = 0; n < 6; n++) begin
+      data = $urandom;
+      rep_write(`SL_CSR_REP_REQ, data, 4'($urandom), 1'b0);
+      read_check(`SL_CSR_REP_REQ, 0, 1'b0);
+      rep_spare = $urandom;
+      rep_ppr_res = $urandom;
+      rep_write(`SL_CSR_REP_SPARE, $urandom, n == 0 ? 4'hF : 4'($urandom), 1'b0);
+      read_check(`SL_CSR_REP_SPARE, rep_spare, 1'b0);
+      rep_write(`SL_CSR_PPR_RES, $urandom, 4'($urandom), 1'b0);
+      read_check(`SL_CSR_PPR_RES, rep_ppr_res, 1'b0);
+    end
+
+    // The direct redirect write and the reserve are refused while enabled
+    set_enable(1'b1);
+    rep_write(`SL_CSR_REP_SPARE, 32'h8383_8383, 4'hF, 1'b1);
+    write_reg(`SL_CSR_MAP_CFG, 32'h0000_5110, 4'hF, 1'b1);
+    read_check(`SL_CSR_MAP_CFG, model[find_reg(`SL_CSR_MAP_CFG)], 1'b0);
+    rep_write(`SL_CSR_REP_REQ, 32'h0200_0123, 4'hF, 1'b0);
+    rep_write(`SL_CSR_PPR_RES, 32'h0000_00FF, 4'h1, 1'b0);
+    set_enable(1'b0);
+    rep_write(`SL_CSR_REP_SPARE, 32'h0000_0083, 4'h1, 1'b0);
+    write_reg(`SL_CSR_MAP_CFG, 32'h0000_5110, 4'hF, 1'b0);
+    model[find_reg(`SL_CSR_MAP_CFG)] = 32'h0000_5110;
+    read_check(`SL_CSR_MAP_CFG, 32'h0000_5110, 1'b0);
+    check(cfg_map_cfg[`SL_MAP_CFG_RESERVE] == 3'd5, "MAP_CFG.RESERVE output");
+
+    // The step table and PPR_CFG are refused while a repair runs
+    rep_status[`SL_REP_STATUS_BUSY] = 1'b1;
+    write_reg(`SL_CSR_PPR_CFG, 32'h8, 4'hF, 1'b1);
+    write_reg(`SL_CSR_PPR_STEP0 + 4, 32'h1234_5678, 4'hF, 1'b1);
+    read_check(`SL_CSR_PPR_STEP0 + 4, model[find_reg(`SL_CSR_PPR_STEP0 + 4)], 1'b0);
+    write_reg(`SL_CSR_REP_CFG, 32'h3, 4'hF, 1'b0);
+    model[find_reg(`SL_CSR_REP_CFG)] = 32'h3;
+    rep_status[`SL_REP_STATUS_BUSY] = 1'b0;
+    write_reg(`SL_CSR_PPR_STEP0 + 4, 32'h1234_5678, 4'hF, 1'b0);
+    model[find_reg(`SL_CSR_PPR_STEP0 + 4)] = 32'h1234_5678;
+    check(cfg_ppr_step[63:32] == 32'h1234_5678, "step 0 wait output");
+
+    // Table reads follow the index from the setup cycle
+    for (int w = 0; w < REP_TAB_WORDS; w++)
+      read_check(`SL_CSR_REP_BANK_CNT0 + 4 * w, rep_tab_value(6'(16 + w)), 1'b0);
+    write_reg(`SL_CSR_REP_ROW0, $urandom, 4'hF, 1'b1);
+    write_reg(`SL_CSR_REP_BANK_CNT0, $urandom, 4'hF, 1'b1);
+  endtask
+
+  task automatic randomize_repair_inputs();
+    {rep_current, rep_result, rep_cand_row, rep_cand_bank} = {$urandom, $urandom, $urandom, $urandom};
+    {rep_dev_fail, rep_ppr_len, rep_drops} = {$urandom, $urandom, $urandom};
+    rep_status = $urandom & ~(32'd1 << `SL_REP_STATUS_BUSY);
+  endtask
+
   // Reset in the middle of the run returns every register to its reset value
   task automatic test_reset();
     rst_n = 1'b0;
@@ -865,6 +1097,7 @@ module tb_sl_csr;
     cnt_misaddr = 0;
     cnt_rd_unexp = 0;
     cnt_swb = 0;
+    cnt_poison = 0;
     check(!ctrl_enable && !init_start && !irq && fw_commit_req == 0 && !qos_commit_req,
           "control outputs after reset");
   endtask
@@ -894,6 +1127,13 @@ module tb_sl_csr;
     write_all(1'b0, 1'b1);
     check_all("busy");
     init_busy = 1'b0;
+    rep_status[`SL_REP_STATUS_BUSY] = 1'b1;
+    write_all(1'b0, 1'b0, 1'b1);
+    check_all("repair busy");
+    rep_status[`SL_REP_STATUS_BUSY] = 1'b0;
+    randomize_repair_inputs();
+    check_all("repair inputs");
+    test_repair_writes();
 
     test_unmapped();
     test_ctrl();
@@ -907,6 +1147,8 @@ module tb_sl_csr;
     test_bank_counters();
 
     test_reset();
+    {rep_status, rep_current, rep_result, rep_cand_row, rep_cand_bank} = '0;
+    {rep_dev_fail, rep_ppr_len, rep_drops} = '0;
     check_all("after reset");
     write_all(1'b0, 1'b0);
     check_all("after reset written");
