@@ -715,7 +715,10 @@ are refused:
   the write itself sets ``ENABLE``, or while ``phy_ready`` is 0, or while the
   sequencer is busy;
 * a write to ``CTRL`` that would make ``ENABLE`` 1 while the sequencer is
-  busy.
+  busy;
+* a write to ``REP_SPARE`` while ``CTRL.ENABLE`` is 1;
+* a write to ``PPR_CFG`` or a ``PPR_STEP`` word while ``REP_STATUS.BUSY`` is
+  1.
 
 The sequencer counts as busy while ``STATUS.INIT_BUSY`` is 1 and also in the
 cycle after an accepted ``INIT_START`` write, before ``INIT_BUSY`` has risen.
@@ -757,6 +760,8 @@ The access types used in the tables are these:
    * - WC
      - Read, and any write clears the whole register (the written value and
        the strobes are ignored).
+   * - RWR
+     - As RW, but refused while ``REP_STATUS.BUSY`` is 1.
 
 Summary
 ~~~~~~~
@@ -814,7 +819,7 @@ Summary
      - ``MAP_CFG``
      - RWE
      - ``0x0000_0110``
-     - Row bits, rank enable
+     - Row bits, rank enable, spare reserve
    * - ``0x0084`` to ``0x00A0``
      - ``MAP_SEL0`` to ``MAP_SEL7``
      - RWE
@@ -834,7 +839,7 @@ Summary
      - ``QOS_CFG``
      - RWS
      - ``0x0001_3040``
-     - Frame length, best-effort read cap, scrub weight
+     - Frame length, best-effort read cap, scrub and copy weights
    * - ``0x0104``
      - ``QOS_CLASS``
      - RWS
@@ -950,6 +955,86 @@ Summary
      - WO
      - ``0x0000_0000``
      - Remove the head record
+   * - ``0x0274``
+     - ``ERR_CNT_POISON``
+     - RO
+     - ``0x0000_0000``
+     - POISON decodes
+   * - ``0x0280``
+     - ``REP_CFG``
+     - RW
+     - ``0x0000_0000``
+     - Automatic PPR and sparing
+   * - ``0x0284``
+     - ``REP_THRESH``
+     - RW
+     - ``0x0008_0410``
+     - Row, bank and device thresholds
+   * - ``0x0288``
+     - ``REP_PACE``
+     - RW
+     - ``0x0000_0010``
+     - Copy pace
+   * - ``0x028C``
+     - ``REP_REQ``
+     - WO
+     - ``0x0000_0000``
+     - Software repair request
+   * - ``0x0290``
+     - ``REP_STATUS``
+     - RO
+     - ``0x0000_0000``
+     - Busy, state, FIFO count
+   * - ``0x0294``
+     - ``REP_CURRENT``
+     - RO
+     - ``0x0000_0000``
+     - Repair in progress
+   * - ``0x0298``
+     - ``REP_RESULT``
+     - RO
+     - ``0x0000_0000``
+     - Last finished or refused request
+   * - ``0x029C``
+     - ``REP_CAND_ROW``
+     - RO
+     - ``0x0000_0000``
+     - Last candidate row
+   * - ``0x02A0``
+     - ``REP_CAND_BANK``
+     - RO
+     - ``0x0000_0000``
+     - Last candidate bank
+   * - ``0x02A4``
+     - ``REP_DEV_FAIL``
+     - RO
+     - ``0x0000_0000``
+     - Failed devices
+   * - ``0x02A8``
+     - ``REP_SPARE``
+     - RWE
+     - ``0x0000_0000``
+     - Spared bank of each rank
+   * - ``0x02AC``
+     - ``PPR_RES``
+     - RW
+     - ``0x0000_0000``
+     - PPR resources per bank group
+   * - ``0x02B0``
+     - ``PPR_CFG``
+     - RWR
+     - ``0x0000_0000``
+     - Number of PPR steps
+   * - ``0x02B4``
+     - ``PPR_LEN``
+     - RO
+     - ``0x0000_0000``
+     - Length of the PPR sequence
+   * - ``0x02B8``
+     - ``REP_DROPS``
+     - RO
+     - ``0x0000_0000``
+     - Dropped repair requests
    * - ``0x0300``
      - ``INIT_CFG``
      - RWI
@@ -965,6 +1050,31 @@ Summary
      - RWI
      - ``0x0000_0000``
      - Wait cycles
+   * - ``0x0500`` + 8s, s = 0 to 7
+     - ``PPR_STEPs`` word 0
+     - RWR
+     - ``0x0000_0000``
+     - Command and payload
+   * - ``0x0504`` + 8s
+     - ``PPR_STEPs`` word 1
+     - RWR
+     - ``0x0000_0000``
+     - Wait cycles
+   * - ``0x0540`` + 4w, w = 0 to 15
+     - ``REP_BANK_CNT[w]``
+     - RO
+     - ``0x0000_0000``
+     - Candidate rows of banks 8w to 8w + 7
+   * - ``0x0580`` + 8e, e = 0 to 15
+     - ``REP_ROW[e]`` word 0
+     - RO
+     - ``0x0000_0000``
+     - Row table entry, location
+   * - ``0x0584`` + 8e
+     - ``REP_ROW[e]`` word 1
+     - RO
+     - ``0x0000_0000``
+     - Row table entry, counts and flags
    * - ``0x0600`` + 32p + 8w
      - ``FW_BASE`` port p, window w
      - RWS
@@ -1010,7 +1120,7 @@ Every address not listed is unmapped. The unmapped ranges are ``0x001C`` to
 ``0x003C``, ``0x005C`` to ``0x007C``, ``0x00B8`` to ``0x00FC``, ``0x0108``,
 ``0x010C``, ``0x0148``, ``0x014C``, ``0x0168`` to ``0x017C``, ``0x018C`` to
 ``0x01BC``, ``0x01C8`` to ``0x01FC``, ``0x0208`` to ``0x023C``, ``0x024C``,
-``0x0274`` to ``0x02FC``, ``0x0304`` to ``0x03FC``, ``0x0500`` to ``0x05FC``,
+``0x0278``, ``0x027C``, ``0x02BC`` to ``0x02FC``, ``0x0304`` to ``0x03FC``,
 ``0x06C0`` to ``0x07FC``, ``0x0860`` to ``0x0FFC`` and ``0x1400`` to
 ``0xFFFC``.
 
@@ -1120,6 +1230,27 @@ so an event in cycle *t* sets the status bit in cycle *t+1* and raises
    * - 7
      - ``DECERR``
      - A burst answered DECERR, any port
+   * - 8
+     - ``REP_ROW``
+     - A row became a repair candidate
+   * - 9
+     - ``REP_BANK``
+     - A bank became a sparing candidate
+   * - 10
+     - ``REP_DEV``
+     - A device was marked failed in ``REP_DEV_FAIL``
+   * - 11
+     - ``REP_DONE``
+     - A repair finished
+   * - 12
+     - ``REP_REFUSED``
+     - A repair request was refused
+   * - 13
+     - ``REP_DROP``
+     - A repair request was dropped with the FIFO full
+   * - 14
+     - ``POISON``
+     - A POISON decode event
 
 ``FW_COMMIT`` (0x0014, W1S): writing 1 to bit p (p = 0 to 5) requests a
 firewall commit of port p. ``QOS_COMMIT`` (0x0018, W1S): writing 1 to bit 0
@@ -1290,6 +1421,11 @@ Address map registers
      - ``RANK_EN``
      - 1
      - 1: two ranks, 0: one rank (rank 0 only).
+   * - 14:12
+     - ``RESERVE``
+     - 0
+     - Spare reserve, the top ``2^(ROW_BITS - RESERVE)`` rows of every bank,
+       1 to 5 (6 and 7 count as 5). 0: no reserve (see `Spare reserve`_).
 
 ``MAP_SEL0`` to ``MAP_SEL7`` (0x0084 to 0x00A0, RWE) hold four selects each,
 in bits 5:0, 13:8, 21:16 and 29:24.
@@ -1366,6 +1502,10 @@ wrap that follows a QoS commit (see `Arbitration and QoS`_).
      - ``SCRUB_WEIGHT``
      - 1
      - Round-robin weight of the scrubber.
+   * - 31:24
+     - ``COPY_WEIGHT``
+     - 0
+     - Round-robin weight of the copy engine (0 counts as 1).
 
 ``QOS_CLASS`` (0x0104, RWS) has one field, ``STREAM`` in bits 5:0. Bit p = 1
 makes port p streaming class, 0 best-effort. Reset ``0x0F`` (ports 0 to 3
@@ -1575,10 +1715,10 @@ Reliability registers
 scrubber offers its next read this many cycles after its previous read was
 granted (0 counts as 1).
 
-``SCRUB_WB_DROPS``, ``ERR_CNT_CE``, ``ERR_CNT_UE``, ``ERR_CNT_MISADDR`` and
-``RD_UNEXP_CNT`` (0x0248 to 0x025C, RO) are 32-bit event counters that wrap.
-They count dropped scrub write-backs, decode events of each type, and cycles
-of read data with no RD outstanding.
+``SCRUB_WB_DROPS``, ``ERR_CNT_CE``, ``ERR_CNT_UE``, ``ERR_CNT_MISADDR``,
+``RD_UNEXP_CNT`` (0x0248 to 0x025C, RO) and ``ERR_CNT_POISON`` (0x0274, RO)
+are 32-bit event counters that wrap. They count dropped scrub write-backs,
+decode events of each type, and cycles of read data with no RD outstanding.
 
 .. list-table:: Error log registers
    :header-rows: 1
@@ -1600,15 +1740,16 @@ of read data with no RD outstanding.
      - W1C
      - A record was dropped because the log was full
    * - ``ERRLOG_INFO``
-     - 1:0
+     - 2:0
      - ``TYPE``
      - RO
-     - 1 CE, 2 UE, 3 MISADDR
+     - 1 CE, 2 UE, 3 MISADDR, 4 POISON
    * -
      - 6:4
      - ``PORT``
      - RO
-     - Requester, 0 to 5 for a port, 6 for the scrubber
+     - Requester, 0 to 5 for a port, 6 for the scrubber, 7 for the copy
+       engine
    * -
      - 8
      - ``SC``
@@ -1634,6 +1775,172 @@ of read data with no RD outstanding.
      - ``POP``
      - WO
      - Writing 1 removes the head record (no effect when empty)
+
+Repair registers
+~~~~~~~~~~~~~~~~
+
+The repair requests, candidates, results and the row table use one
+location word.
+
+.. list-table:: Location word
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Bits
+     - Field
+     - Function
+   * - 17:0
+     - ``ROW``
+     - Row (0 for a bank)
+   * - 19:18
+     - ``BA``
+     - Bank
+   * - 22:20
+     - ``BG``
+     - Bank group
+   * - 23
+     - ``RANK``
+     - Rank
+   * - 24
+     - ``SC``
+     - Subchannel
+   * - 25
+     - ``KIND``
+     - 0 PPR of the row, 1 sparing of the bank
+   * - 26
+     - ``AUTO``
+     - Read only. The automatic policy made the request.
+   * - 30:27
+     - ``OUTCOME``
+     - Read only, in ``REP_RESULT``. The outcome code (see `Requests`_).
+   * - 31
+     - ``VALID``
+     - Read only. The word holds a location.
+
+.. list-table:: ``REP_CFG`` (0x0280, RW)
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Bits
+     - Field
+     - Reset
+     - Function
+   * - 0
+     - ``PPR_EN``
+     - 0
+     - Candidate rows make PPR requests.
+   * - 1
+     - ``SPARE_EN``
+     - 0
+     - Candidate banks make sparing requests.
+
+.. list-table:: ``REP_THRESH`` (0x0284, RW)
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Bits
+     - Field
+     - Reset
+     - Function
+   * - 7:0
+     - ``PPR``
+     - 16
+     - CEs that make a row a candidate (0 counts as 1).
+   * - 11:8
+     - ``BANK``
+     - 4
+     - Candidate rows that make a bank a candidate (0 counts as 1).
+   * - 19:16
+     - ``DEV``
+     - 8
+     - A device with CEs in more banks than this has failed (0 counts as 1).
+
+``REP_PACE`` (0x0288, RW) has one field, ``PACE`` in bits 15:0, reset 16: the
+cycles from the grant of a copy read to the next offer (0 counts as 1).
+
+``REP_REQ`` (0x028C, WO): a write pushes a request with the written location
+word and ``KIND`` (bytes whose strobe is 0 count as 0), whatever the value.
+
+.. list-table:: ``REP_STATUS`` (0x0290, RO)
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Bits
+     - Field
+     - Reset
+     - Function
+   * - 0
+     - ``BUSY``
+     - 0
+     - A repair is in progress.
+   * - 6:4
+     - ``STATE``
+     - 0
+     - 0 idle, 1 ``COPY_IN``, 2 ``WAIT_WINDOW``, 3 ``QUIESCE``, 4
+       ``SEQUENCE``, 5 ``COPY_OUT``, 6 bank copy.
+   * - 10:8
+     - ``FIFO``
+     - 0
+     - Requests in the FIFO, 0 to 4.
+
+``REP_CURRENT`` (0x0294, RO) holds the location word of the repair in
+progress, with ``VALID`` set while ``BUSY`` is 1. ``REP_RESULT`` (0x0298, RO)
+holds that of the last request that finished or was refused, with its
+``OUTCOME``. ``REP_CAND_ROW`` (0x029C, RO) and ``REP_CAND_BANK`` (0x02A0, RO)
+hold the last candidate row and bank. All four reset to 0.
+
+``REP_DEV_FAIL`` (0x02A4, RO, reset 0): bit d (d = 0 to 9) is device d of
+subchannel 0, and bit 16 + d device d of subchannel 1.
+
+``REP_SPARE`` (0x02A8, RWE, reset 0) has one byte per (subchannel, rank),
+byte ``2 sc + rank``, with ``BANK`` (bits 4:0, the bank ``4 bg + ba``) and
+``VALID`` (bit 7, the bank is spared). A bank sparing sets its byte. A write,
+while ``CTRL.ENABLE`` is 0, sets the bytes written at once, with no copy.
+
+``PPR_RES`` (0x02AC, RW, reset 0): bit ``16 sc + 8 rank + bg`` is 1 while the
+bank group has a PPR resource left. Software writes it from the device's
+data, and each PPR sequence clears the bit it uses when it starts. A bit that
+a sequence clears in the cycle of a write to ``PPR_RES`` stays cleared.
+
+``PPR_CFG`` (0x02B0) has one field, ``STEPS`` in bits 3:0, reset 0: the
+number of table steps, 0 to 8 (more counts as 8). ``PPR_CFG`` and the PPR
+table are refused while ``REP_STATUS.BUSY`` is 1.
+
+.. list-table:: PPR table, step s at 0x0500 + 8s (s = 0 to 7, reset 0)
+   :header-rows: 1
+   :widths: 14 10 14 62
+
+   * - Word
+     - Bits
+     - Field
+     - Function
+   * - 0
+     - 3:0
+     - ``CMD``
+     - Command code as in the init table: 1 ACT, 4 PRE, 7 MRW. Any other
+       code is a wait.
+   * - 0
+     - 31:16
+     - ``PAYLOAD``
+     - MRW payload.
+   * - 1
+     - 31:0
+     - ``WAIT``
+     - Cycles after the command (``WAIT + 1`` for a wait step).
+
+``PPR_LEN`` (0x02B4, RO, reset 0) is the sum of ``WAIT + 1`` over the steps
+in use, saturating at ``0xFFFF_FFFF``. ``REP_DROPS`` (0x02B8, RO, reset 0)
+counts the requests dropped with the FIFO full, 32 bits, and wraps.
+
+``REP_BANK_CNT`` (0x0540 + 4w, w = 0 to 15, RO, reset 0) holds the candidate
+row counts of banks ``8w`` to ``8w + 7``, bank ``8w + i`` in bits ``4i + 3``
+to ``4i``, where the bank index is ``{sc, rank, bg, ba}``.
+
+``REP_ROW`` (0x0580 + 8e, e = 0 to 15, RO, reset 0) shows entry e of the row
+table. Word 0 is its location word (``KIND`` 0, ``VALID`` while the entry is
+in use). Word 1 has ``COUNT`` (7:0, the CEs), ``DEV`` (11:8, the device of
+the last CE), ``DEV_VALID`` (12, a CE was seen), ``UE`` (13, a final UE or
+MISADDR was seen) and ``CAND`` (14, the row is a candidate).
 
 Init sequencer registers
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1733,8 +2040,9 @@ Arbitration and QoS
 Requesters and grants
 ~~~~~~~~~~~~~~~~~~~~~
 
-The arbiter has seven requesters: the six ports (each offers one mapped line
-request at a time, in its own order) and the patrol scrubber (requester 6).
+The arbiter has eight requesters: the six ports (each offers one mapped line
+request at a time, in its own order), the patrol scrubber (requester 6) and
+the copy engine of `Repair and sparing`_ (requester 7).
 It grants at most one line per cycle for the whole channel, and only while
 ``CTRL.ENABLE`` is 1. A grant decided in cycle *t* inserts the line into the
 read or write queue of its subchannel in cycle *t+1*. A granted write line
@@ -1753,7 +2061,8 @@ current slot:
    charges are counted up to 255, and further charges are lost);
 3. otherwise the grant goes by weighted round robin over the eligible
    best-effort requesters. These are the best-effort ports, the streaming
-   ports with their own weights, and the scrubber with ``SCRUB_WEIGHT``.
+   ports with their own weights, the scrubber with ``SCRUB_WEIGHT`` and the
+   copy engine with ``COPY_WEIGHT``.
 
 A slot is consumed by one grant or one charge, and the slot pointer then
 advances and wraps after slot ``FRAME_LEN - 1``. With no eligible requester
@@ -2770,7 +3079,9 @@ Poison
 A poisoned line is written with both check symbols of every codeword inverted
 (XOR ``0xFF``). The error pattern ``0xFF + 0xFF x`` gives ``S2 = S1 (1 +
 alpha) = S1 alpha^25``, which is not a single error at any position 0 to 14,
-so a poisoned line with no other error always decodes uncorrectable.
+so a poisoned line with no other error never decodes OK or CE. With
+``S1 = 0x1C`` and ``S2 = 0x24`` in every codeword it decodes as POISON. A
+poisoned line with another error decodes UE.
 
 Decode
 ~~~~~~
@@ -2798,6 +3109,11 @@ The line result is then:
      - CE
      - Symbol i corrected in each of them, corrected data returned, event
        logged.
+   * - Every codeword with ``S1 = 0x1C`` and ``S2 = 0x24`` (the poison
+       pattern)
+     - POISON
+     - Nothing corrected, no retry, SLVERR, event logged (see `Poisoned
+       lines`_).
    * - Every codeword with a non-zero syndrome located at the same i, i >= 10
      - MISADDR
      - Nothing corrected, handled as uncorrectable (retry, then SLVERR),
@@ -2912,10 +3228,12 @@ Decode events
 
 Every decode of a DRAM read whose result is not OK produces one event. This
 covers host reads (first decode and retry decode), the merge reads of partial
-writes and scrub reads. An event carries its type (CE, UE or MISADDR), the
-requester (port 0 to 5, or 6 for the scrubber), the subchannel, whether it
+writes, scrub reads and copy reads. An event carries its type (CE, UE,
+MISADDR or POISON), the requester (port 0 to 5, 6 for the scrubber or 7 for
+the copy engine), the subchannel, whether it
 came from a retry decode, the fold address and the syndrome word. Each event
-increments ``ERR_CNT_CE``, ``ERR_CNT_UE`` or ``ERR_CNT_MISADDR``, sets the
+increments ``ERR_CNT_CE``, ``ERR_CNT_UE``, ``ERR_CNT_MISADDR`` or
+``ERR_CNT_POISON``, sets the
 matching ``IRQ_STATUS`` bit and is pushed into the error log. A forwarded read
 has no decode and no event.
 
@@ -3015,6 +3333,449 @@ pass that follows a restart ends only when the reads of the abandoned pass
 have completed too. The scrubber reads ``MAP_CFG`` as it walks, so after a
 change of the map software clears and sets ``SCRUB_EN`` to scrub the new map
 from its first line.
+
+Repair and sparing
+------------------
+
+The controller can take a failing row out of use with a post-package repair
+(PPR) of the DRAM, and a failing bank with bank sparing, which moves the
+bank's lines into spare rows of the other banks of its rank. Both are driven
+by the decode events of `Reliability`_ and run one at a time for the whole
+channel. A repair moves data with a copy engine that reads each line of the
+source and writes it to its destination, while host traffic goes on. Every
+read still returns the last write admitted before it, or SLVERR, across every
+copy. With ``REP_CFG`` at its reset value and no write to ``REP_REQ`` or
+``REP_SPARE``, nothing of this chapter acts and the controller behaves as
+without it.
+
+Error tracking
+~~~~~~~~~~~~~~
+
+The repair unit sees every decode event that is counted, with the physical
+location of its line (subchannel, rank, bank group, bank, row, column) and,
+for a CE, the device that the syndrome word locates. A UE or MISADDR that a
+retry follows is ignored, only the final decode of a read counts. POISON
+events (see `Poisoned lines`_) are ignored. Events of copy reads count like
+any other. The location is the one after redirection, so an error in a spare
+row counts against that spare row.
+
+A table of 16 rows keeps, for each row, its location, an 8-bit saturating
+count of CEs, the device of its last CE, a UE flag and a candidate flag. An
+event of a row in the table updates its entry. An event of another row takes
+the lowest free entry, or else replaces the entry with the lowest count (the
+lowest index among equals). A row becomes a repair candidate when its count
+reaches ``REP_THRESH.PPR`` (0 counts as 1), or at a final UE or MISADDR. An
+entry becomes a candidate once.
+
+Each of the 128 banks ``{sc, rank, bg, ba}`` has a 4-bit saturating count of
+its candidate rows. A bank becomes a sparing candidate when its count reaches
+``REP_THRESH.BANK`` (0 counts as 1), or when one of its rows becomes a
+candidate while its bank group has no PPR resource left in ``PPR_RES``. A
+bank becomes a candidate at most once until it is spared or the block is
+reset.
+
+A device of a subchannel that has had CEs in more than ``REP_THRESH.DEV``
+different banks of that subchannel (0 counts as 1) is marked failed in
+``REP_DEV_FAIL`` and raises ``REP_DEV``. Chipkill already corrects such a
+device, so no automatic request is made for a row whose last CE came from a
+failed device. Software requests are never filtered.
+
+Every new candidate row raises ``REP_ROW`` and is shown in ``REP_CAND_ROW``,
+every new candidate bank raises ``REP_BANK`` and is shown in
+``REP_CAND_BANK``. The row table and the bank counts can be read in
+``REP_ROW`` and ``REP_BANK_CNT``.
+
+Requests
+~~~~~~~~
+
+With ``REP_CFG.PPR_EN`` 1, a new candidate row whose bank group has a PPR
+resource and whose last CE did not come from a failed device makes a PPR
+request. With ``REP_CFG.SPARE_EN`` 1, a new candidate bank makes a sparing
+request. Software makes the same requests by writing a location word with its
+``KIND`` to ``REP_REQ``. Requests wait in a FIFO of four. A software request
+and an automatic one in the same cycle enter the FIFO software first. A
+request that finds the FIFO full is dropped, counted in ``REP_DROPS`` and
+raises ``REP_DROP``. The row or bank of a dropped automatic request is not
+marked as a candidate, so its next error raises the request again.
+
+The request at the head of the FIFO is taken when no repair runs. It is
+refused at once, with its outcome in ``REP_RESULT`` and ``REP_REFUSED``, in
+these cases:
+
+.. list-table:: Outcomes of a request
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Code
+     - Outcome
+     - Meaning
+   * - 0
+     - ``DONE``
+     - The repair finished.
+   * - 1
+     - ``NO_RESERVE``
+     - ``MAP_CFG.RESERVE`` is 0, or ``MAP_CFG.ROW_BITS`` is below 5.
+   * - 2
+     - ``SPARED_RANK``
+     - A PPR on a rank that has a spared bank.
+   * - 3
+     - ``NO_RESOURCE``
+     - A PPR whose bank group has no resource in ``PPR_RES``.
+   * - 4
+     - ``DEBIT``
+     - A PPR sequence that does not fit the rank's refresh debit room (see
+       `PPR`_). The row is copied back first, so this outcome comes at the end.
+   * - 5
+     - ``WINDOW``
+     - An automatic PPR whose ``PPR_LEN + 16`` is above
+       ``REF_WINDOW.LEN``, so that it can never fit a frame window.
+   * - 6
+     - ``RANK_TAKEN``
+     - A sparing request on a rank that already has a spared bank.
+   * - 7
+     - ``RANGE``
+     - The row is in the reserve or at or above ``2^ROW_BITS``, or the rank
+       is 1 while ``MAP_CFG.RANK_EN`` is 0.
+
+A repair that finishes writes ``DONE`` to ``REP_RESULT`` and raises
+``REP_DONE``. ``REP_CURRENT`` shows the repair in progress, and
+``REP_STATUS`` its state and the FIFO count.
+
+Spare reserve
+~~~~~~~~~~~~~
+
+``MAP_CFG.RESERVE`` = *j* (1 to 5, where 6 and 7 count as 5) sets aside the
+top ``2^(ROW_BITS - j)`` rows of every bank, the rows whose top *j* row bits
+are all 1, as the spare reserve. Its lowest row is the base, ``2^ROW_BITS -
+2^(ROW_BITS - j)``. With ``RESERVE`` 0 there is no reserve and every repair is
+refused. ``RESERVE`` is written like the rest of the map, only while
+``CTRL.ENABLE`` is 0. The reset map has no reserve.
+
+A line in the reserve is out of range. With a non-zero ``RESERVE`` the top
+*j* row selects (``ROW_BITS - 1`` down to ``ROW_BITS - j``) must name line
+bits 6 or above, that is byte address bit 12 or above, so that a burst, which
+never crosses a 4 KB page, lies wholly inside or outside the reserve. The
+reset map meets this rule. The port answers a burst whose address has all of
+these *j* bits set with DECERR, like any other out-of-range burst, at the
+same point as the range check. The patrol scrubber's pass ends below the
+base, so it never reads the reserve directly. Any other setting of these
+selects gives undefined results.
+
+Redirect function
+~~~~~~~~~~~~~~~~~
+
+Banks are numbered ``b = 4 bg + ba`` within a rank (0 to 31). A spared bank F
+of a (subchannel, rank) keeps its rows below the base. Each other bank lends
+a share of ``2^(ROW_BITS - 5)`` rows from the bottom of its reserve. Row r of
+F goes to bank L and row R of the same subchannel and rank, where
+
+* ``k = r >> (ROW_BITS - 5)``, the top five row bits of r,
+* ``L = k`` if ``k < F``, else ``L = k + 1``,
+* ``R = base + (r mod 2^(ROW_BITS - 5))``.
+
+The column is unchanged. Rows below the base have ``k`` at most 30 (at most
+15 with ``RESERVE`` 1), so L is never F and never above 31. Only rows below
+the base are redirected, because the rows in the reserve are out of range. A
+rank has at most one spared bank.
+
+A PPR of row r of bank B borrows the location that the same function gives
+with ``F = B`` as its staging row, for the time of the repair. That location
+can only be free while the rank has no spared bank, so a PPR on such a rank
+is refused (``SPARED_RANK``), and a sparing request on a rank with a PPR in
+progress waits for it in the FIFO.
+
+The examples use ``ROW_BITS`` 16, so a share is 2048 rows (``0x800``), and
+``RESERVE`` 5, so the base is ``0xF800`` unless given otherwise. Bank numbers
+are ``4 bg + ba``.
+
+.. list-table:: Redirect examples
+   :header-rows: 1
+   :widths: 30 12 12 10 36
+
+   * - Line
+     - F
+     - k
+     - L
+     - Location after redirection
+   * - sc 0, rank 0, row ``0x0000`` (first row)
+     - 3
+     - 0
+     - 0
+     - bank 0 (bg 0, ba 0), row ``0xF800``
+   * - sc 0, rank 0, row ``0x07FF``
+     - 3
+     - 0
+     - 0
+     - bank 0, row ``0xFFFF``
+   * - sc 0, rank 0, row ``0x1234``
+     - 3
+     - 2
+     - 2
+     - bank 2 (bg 0, ba 2), row ``0xFA34``
+   * - sc 0, rank 0, row ``0x1800`` (k equal to F)
+     - 3
+     - 3
+     - 4
+     - bank 4 (bg 1, ba 0), row ``0xF800``
+   * - sc 0, rank 0, row ``0xF7FF`` (last row kept)
+     - 3
+     - 30
+     - 31
+     - bank 31 (bg 7, ba 3), row ``0xFFFF``
+   * - sc 0, rank 1, row ``0x0000``
+     - 0
+     - 0
+     - 1
+     - bank 1 (bg 0, ba 1) of rank 1, row ``0xF800``
+   * - sc 1, rank 0, row ``0xF7FF``
+     - 31
+     - 30
+     - 30
+     - bank 30 (bg 7, ba 2) of subchannel 1, row ``0xFFFF``
+   * - sc 1, rank 1, row ``0x7FFF``, ``RESERVE`` 1 (base ``0x8000``)
+     - 3
+     - 15
+     - 16
+     - bank 16 (bg 4, ba 0), row ``0x87FF``
+   * - sc 1, rank 1, row ``0x2A00`` of bank 5, PPR staging row
+     - 5
+     - 5
+     - 6
+     - bank 6 (bg 1, ba 2), row ``0xFA00``
+
+Each (subchannel, rank) has its own spared bank, so the four redirects of
+``REP_SPARE`` are independent. With two ranks and both subchannels in use,
+four banks can be spared at once.
+
+Redirection is applied at the grant, to the location that the map gives,
+from the redirect state of that cycle. Everything after the grant sees only
+the physical location: the same-line rules of the scheduler, the bank timers
+and refresh, the row-hammer counts, ``BANK_ACT`` and ``BANK_MIT``, and the
+fold address of the ECC, which the error log and the events carry. A line of
+a spared bank is therefore logged with the lender's bank and row.
+
+Copy engine
+~~~~~~~~~~~
+
+A bank sparing copies every line of the bank below the base, and a PPR
+copies the 128 lines of one row to its staging row and later back. The copy
+engine walks the source lines in order, column by column and then row by
+row. It is requester 7 of the arbiter, a best-effort reader of weight
+``QOS_CFG.COPY_WEIGHT`` (0 counts as 1) that takes no slot of the frame. It
+offers its next line ``REP_PACE.PACE`` cycles (0 counts as 1) after the grant
+of the previous one, and keeps at most four lines in flight, its window.
+
+A copy read is offered only when its subchannel has room for one read and one
+write. Its grant takes a read-queue entry, counted towards
+``QOS_CFG.BE_RD_CAP`` like a scrub read, and reserves a write-queue entry for
+the line's copy write, so the copy write never waits for room and is never
+dropped. The copy read is an ordinary read of the source line and follows
+the same-line rules of any read. The copy write is a full-line write of the
+destination line, inserted into the write queue in the cycle in which the
+copy read's data is known:
+
+* at the copy read's final decode, with the decoded (corrected) line, or
+* at its forward, when a write to the source line that was queued before the
+  copy read supplies the line. The copy write then carries that entry as it
+  stands, data, byte mask and poison.
+
+The insertion can come one cycle after that cycle when the decode path is
+busy, which only delays the copy. A copy write always takes its reserved
+entry and never coalesces into an older entry of its line. It stays behind
+any open write to the destination line, and WRs to the line keep their
+order.
+
+A copy read whose first decode is UE or MISADDR is retried like a host read
+while ``RAS_CFG.RETRY_EN`` is 1. When its final decode is UE, MISADDR or
+POISON, the copy write is written with the poison pattern, and the decode
+event is logged with requester 7. With ``RETRY_EN`` 0 the first bad decode
+is final. The copy goes on, and every later read of that line returns SLVERR
+(see `Poisoned lines`_), so the loss stays visible.
+
+Copy window
+~~~~~~~~~~~
+
+A line of the window is locked from the grant of its copy read until the
+insertion of its copy write. Neither a port nor the scrubber is granted a
+request to a locked line. In the cycle in which the copy write is inserted,
+the line's redirect switches to the destination, and from then on a grant to
+the line goes to the destination. The lock is released with it, and a waiting
+request to the line is eligible again at the latest in the second cycle after
+the insertion. Lines of the window do not meet in the queues, because each
+has its own source and destination.
+
+The table gives the outcome when a request to a line X meets X's copy. The
+source S and the destination D are physical lines, and "before", "during"
+and "after" refer to the grant of the request.
+
+.. list-table:: Requests to a line that is copied
+   :header-rows: 1
+   :widths: 16 28 14 42
+
+   * - Request
+     - Granted before X's copy read
+     - During the lock
+     - Granted after X's copy write was inserted
+   * - Read
+     - Read of S. It forwards from a queued write to S, or reads S, which the
+       copy does not change. Its retry reads S again.
+     - Waits
+     - Read of D. It forwards from the copy write while that is queued, and
+       otherwise reads D.
+   * - Full write
+     - Write of S. If its entry is still open when the copy read is granted,
+       the copy read forwards from it, so D gets its data.
+     - Waits
+     - Write of D. It coalesces into the copy write while that entry is open
+       and no read is matched to it, otherwise it takes an entry behind it.
+   * - Partial write
+     - Write of S with its merge read of S. A copy read granted while it is
+       queued waits for the merge and forwards the merged line.
+     - Waits
+     - Write of D. It coalesces into the copy write as above (the entry is
+       full, so no merge read is needed), or takes an entry and merges with D
+       after the copy write's WR.
+   * - Scrub read
+     - Read of S. If the copy read is granted while the scrub read is in
+       flight or its write-back waits, the write-back is dropped and counted
+       in ``SCRUB_WB_DROPS``.
+     - Waits
+     - Read of D, with the usual write-back rules at D.
+
+A write to S that is queued after the copy read can only come from a request
+granted before the copy read, so it is older than the copy read and was
+matched by it. The result is that the copy write carries exactly the line as
+it stood at the copy read's grant, and every request granted after that goes
+to D. A host request is never sent to a line that a copy has moved or is
+moving.
+
+Bank sparing
+~~~~~~~~~~~~
+
+A sparing request for bank F of a (subchannel, rank) marks F spared in
+``REP_SPARE`` and copies every line of rows 0 to ``base - 1`` of F to the
+locations of the redirect function (``REP_STATUS.STATE`` 6). While the copy
+runs, the lines below the copy's next line and outside the window are served
+from the lenders, the lines of the window are locked, and the lines above are
+served from F. When the last copy write is inserted, F is served from the
+lenders for good, the row table entries and the candidate flag of F are
+cleared, and the outcome is ``DONE``.
+
+``REP_SPARE`` can also be written, only while ``CTRL.ENABLE`` is 0. A write
+sets or clears the redirect of each byte written at once, with no copy. After
+a reset, which clears every redirect, software restores a spared bank this
+way once it has initialized the memory, before it sets ``ENABLE``.
+
+PPR
+~~~
+
+A PPR of row r of bank B runs through these states of ``REP_STATUS.STATE``:
+
+#. ``COPY_IN`` (1). The 128 lines of r are copied to the staging row, line
+   by line as above, and each line is served from the staging row once it
+   is copied.
+#. ``WAIT_WINDOW`` (2), for an automatic request only. Row r is served from
+   the staging row. The repair waits until the frame window of the
+   subchannel has at least ``PPR_LEN + 16`` cycles left.
+#. ``QUIESCE`` (3). The scheduler quiesces the rank of r as for self-refresh
+   entry: every request that was queued to the rank before the quiesce
+   leaves the queues first (reads including their retries, merge reads and
+   writes), then no new ACT or column command is issued to the rank and
+   every bank of the rank is closed. No new request can reach row r, because
+   all its lines are redirected by then. Once the rank is quiet the
+   sequence's room is checked. It must fit the refresh debit room of the
+   rank, ``PPR_LEN <= (DEBIT_CAP - debit) x REFI`` with the values of the
+   cycle before, and for an automatic request it must also end in the frame
+   window, ``PPR_LEN + 16 <=`` the window's cycles left. If the room is too
+   small the rank is released, an automatic request that misses only the
+   window goes back to ``WAIT_WINDOW``, and one that misses the debit room
+   is refused with ``DEBIT`` after the row is copied back.
+#. ``SEQUENCE`` (4). The bit of the rank and bank group of r in ``PPR_RES``
+   clears, and steps 0 to ``PPR_CFG.STEPS - 1`` of the PPR table run on the
+   rank. A step whose ``CMD`` is ACT, PRE or MRW issues that command to the
+   rank, with the bank group, bank and row of r for ACT and PRE and the
+   step's ``PAYLOAD`` for MRW, and then waits ``WAIT`` cycles. Any other
+   ``CMD`` waits ``WAIT + 1`` cycles. Commands take the row command slot
+   through the scheduler's normal pick, so every DRAM timing rule holds
+   between them and the commands before and after, and the table's waits
+   need to cover only the PPR timings of the device. The table decides
+   whether the repair is soft or hard.
+#. ``COPY_OUT`` (5). The rank is released, and the staging row is copied
+   back to row r. Each copied line is served from row r again. At the end
+   the redirect of r is cleared, the row's table entry is cleared, and the
+   outcome is ``DONE``.
+
+``PPR_LEN`` is the sum of ``WAIT + 1`` over the steps in use, saturating at
+``0xFFFF_FFFF``, and follows every table write within three cycles. The
+table and ``PPR_CFG`` are refused while ``REP_STATUS.BUSY`` is 1. The 16
+cycles added to ``PPR_LEN`` cover the issue of the first command and the end
+of the last wait.
+
+Refresh during repair
+~~~~~~~~~~~~~~~~~~~~~
+
+Copies are ordinary reads and writes, so refresh, RFM and victim refresh go
+on as usual while they run. From the quiesce of a PPR to the end of its
+sequence, the rank's refresh requests are withheld, forced ones included,
+while its refresh timer and debit go on. The other rank is refreshed as
+usual. An RFM or victim refresh of the quiesced rank waits until the
+sequence ends, and because the row-hammer unit offers one request at a time,
+those of the other rank of the subchannel wait behind it. ACTs to a bank at
+its row-hammer limit stay held. The debit room check makes the sequence end
+before the debit of the rank reaches its cap, and after the sequence refresh
+of the rank catches up by the normal rules.
+
+Poisoned lines
+~~~~~~~~~~~~~~
+
+The poison pattern gives ``S1 = 0x1C`` and ``S2 = 0x24`` in every codeword,
+whatever the data. The decoder reports a line with these syndromes in all
+eight codewords as POISON (see `Decode`_), with the syndrome word
+``0x0FFF_241C``. A host read that decodes POISON is not retried and returns
+SLVERR. The event is counted in ``ERR_CNT_POISON``, logged with ``TYPE`` 4
+and raises ``IRQ_STATUS.POISON``, and the repair unit does not count it, so a
+line that a copy wrote as poison never makes its row a candidate again. A
+merge read that decodes POISON poisons its write entry, as a UE does. A
+scrub read that decodes POISON is only logged.
+
+Latency
+~~~~~~~
+
+Two waits are added by repair, and neither is part of the conditions of the
+streaming latency requirement (see `Streaming latency`_).
+
+A request to a locked line waits at the arbiter for the line's copy. The
+wait ends at most two cycles after the copy write's insertion, so it is at
+most the time from the copy read's grant to that insertion, plus 2 cycles.
+That time is the latency of a best-effort read, which becomes urgent only at
+``SCHED_CFG1.BE_CAP``, from its grant to its decode (13 cycles from the RD
+on the DFI with the values of the unloaded table), plus a retry when the
+first decode is bad, plus one cycle when the insertion slips.
+
+A request to a rank in its PPR sequence waits for the sequence. From the
+start of the quiesce it waits for the requests queued to the rank before it,
+the closing of the banks (``RP`` after the last PRE), ``PPR_LEN`` and up to
+16 more cycles, and then for its own path.
+
+The copy engine's own traffic is limited by ``REP_PACE`` and
+``COPY_WEIGHT``. The streaming latency test is also run with a bank copy in
+progress at the reset pace (see the test plan).
+
+Reset during repair
+~~~~~~~~~~~~~~~~~~~
+
+A reset clears every redirect, the copy and its window, the PPR state and
+the rank's quiesce, the FIFO, the row table, the bank counts, the failed
+devices and the repair registers, ``REP_CFG`` included, together. The DRAM
+contents are undefined after a reset in any case, so nothing of a copy in
+progress is kept. After a reset in mid-copy every line maps to its logical
+location again, and after a reset in mid-sequence the device may hold a PPR
+mode that the sequence entered, so software initializes the memory (with a
+device reset in the init table) before it uses it. An access presented in the
+first cycle after a reset is accepted and waits for ``CTRL.ENABLE`` as
+described in `Reset`_, and it is served at its logical location. To keep a
+bank that was spared before the reset out of use, software writes its
+redirect to ``REP_SPARE`` before it sets ``ENABLE``.
 
 DFI-style interface
 -------------------
