@@ -504,3 +504,79 @@ pick into the next. The pick was restructured so that stage 1 registers one
 winner per group of entries and stage 2 only selects among them, and the bank
 timers register their command input. The whole design then meets 2.5 ns at
 the slow corner in synthesis (``make syn``, whose figures the README gives).
+
+The repair and sparing design was reviewed in the same way by a reviewer who
+had no part in it, before its RTL was written. Rows 56 to 60 are the faults
+that this review found. The copy-window model of the ordering models checks
+the first of them as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 38 12
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 56
+     - Bank F is being spared and a full write to its line X waits in the
+       write queue. The copy read of X is forwarded from that write and never
+       decoded, so the copy write, the redirect switch and the release of the
+       lock, all tied to the decode, never happen. Host reads of X are never
+       eligible and their port hangs behind them, and four such lines stop
+       the copy.
+     - high
+     - The copy write is inserted in the cycle in which the copy read's data
+       is known, at its decode or at its forward from the write-data buffer,
+       and the redirect and the lock change in that cycle.
+     - ``top_repair_copy_forward_full_write``,
+       ``top_repair_copy_forward_partial_write``, ``make model``
+       (``copy_window_without_COPY_WRITE_AT_FORWARD``)
+   * - 57
+     - PPR is enabled without sparing, so no reserve exists, and the staging
+       row of a PPR is a mapped row with host data. Both logical rows then
+       share one DRAM row, and the ECC address check cannot see it. A
+       redirect kept over a reset in mid-sparing would alias rows the same
+       way.
+     - high
+     - The reserve is a field of ``MAP_CFG``, written only while the
+       controller is disabled, and every repair is refused while it is 0. A
+       reset clears every redirect together with the enables. Software
+       restores a spared bank by writing ``REP_SPARE`` while disabled.
+     - ``top_repair_refuse_no_reserve``, ``top_repair_reset_mid_copy``,
+       ``top_repair_reset_mid_sequence``, ``top_repair_spare_restore``,
+       ``csr_map_s1`` to ``csr_map_s4``
+   * - 58
+     - A PPR table with a 2^20-cycle wait starts at debit 0, and the rank's
+       debit reaches its cap inside the sequence. Either a REF lands in the
+       sequence or every row of the rank, the staging row included, misses
+       refresh. An automatic sequence started just before its window closes
+       runs into the frame, and the reads it holds fill the read queue and
+       stall every engine.
+     - high
+     - ``PPR_LEN`` holds the table's length. A sequence starts only if it
+       fits in ``(DEBIT_CAP - debit) x REFI``, and an automatic one only if
+       it also ends before its frame window closes. Otherwise the request
+       waits for the next window or is refused.
+     - ``top_repair_refuse_debit_room``, ``top_repair_auto_window_wait``,
+       ``top_repair_ppr_auto_frame_end``
+   * - 59
+     - The PPR steps went out through the init sequencer while the other rank
+       kept running, and the sequencer's ACT and the scheduler's ACT met on
+       row command slot 0 in one cycle, so one of them was lost.
+     - high
+     - The sequence runs as a rank maintenance operation of the scheduler,
+       like self-refresh entry, through the normal pick, and its commands
+       load the bank timers.
+     - ``top_repair_ppr_other_rank_saturated``
+   * - 60
+     - A line already stored as poison is read, logged as uncorrectable and
+       counted again, so its repaired row becomes a candidate again with no
+       PPR resource left, and its whole bank is spared for a loss that was
+       already handled.
+     - medium
+     - The decoder reports the fixed syndromes of the poison pattern as an
+       outcome of its own, POISON, returned as SLVERR and logged as POISON,
+       which the repair unit does not count.
+     - ``top_repair_copy_uncorrectable_poison``, ``make test-ecc-vectors``
