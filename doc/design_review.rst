@@ -579,4 +579,5 @@ the first of them as well.
      - The decoder reports the fixed syndromes of the poison pattern as an
        outcome of its own, POISON, returned as SLVERR and logged as POISON,
        which the repair unit does not count.
-     - ``top_repair_copy_uncorrectable_poison``, ``make test-ecc-vectors``
+     - ``top_repair_copy_uncorrectable_poison``, ``ecc_vectors_s1``,
+       ``make test-ecc-vectors``

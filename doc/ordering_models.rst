@@ -281,8 +281,8 @@ The model implements these rules, each with a switch:
   uncorrectable retry makes the copy write a poisoned entry. Cleared, the
   first decode is copied as it is.
 * ``PPR_AFTER_ROW_DRAIN``. The PPR sequence starts only once neither queue
-  holds a request to the row being repaired. Requests to the row that are
-  still queued wait for the sequence, as for self-refresh.
+  holds a request to the row being repaired. Cleared, requests to the row
+  that are still queued wait for the sequence, as for self-refresh.
 
 A copy write never coalesces into an older entry of its destination line. It
 takes its reserved entry, behind any open write there. The model found no
@@ -601,9 +601,11 @@ The quiesce lets queued requests wait, as for self-refresh, so such a read
 issues after the sequence and reads the undefined repaired row (the
 ``PPR_AFTER_ROW_DRAIN`` trace). A read that waits for its retry does the same,
 and a scrub read of the row would log and count a fault of the repaired row.
-The sequence now starts only once neither queue of the subchannel holds a
-request to the row. Once the last line of the row is redirected no request
-can reach it, so the wait ends.
+The quiesce now lets every request that was queued to the rank before it
+leave the queues before it closes the banks, and the sequence waits for the
+quiesce. That covers every request to the row. Once the last line of the row
+is redirected no new request can reach it, so the wait ends. The model checks
+the weaker rule that only the row's own requests must be gone.
 
 The copy of a poisoned entry first took a full byte mask, because the copy
 write is a full write. A half of the line written by the host into that entry
