@@ -3344,9 +3344,9 @@ by the decode events of `Reliability`_ and run one at a time for the whole
 channel. A repair moves data with a copy engine that reads each line of the
 source and writes it to its destination, while host traffic goes on. Every
 read still returns the last write admitted before it, or SLVERR, across every
-copy. With ``REP_CFG`` at its reset value and no write to ``REP_REQ`` or
-``REP_SPARE``, nothing of this chapter acts and the controller behaves as
-without it.
+copy. With ``REP_CFG`` and ``MAP_CFG.RESERVE`` at their reset values and no
+write to ``REP_REQ`` or ``REP_SPARE``, nothing of this chapter acts and the
+controller behaves as without it.
 
 Error tracking
 ~~~~~~~~~~~~~~
@@ -3744,8 +3744,9 @@ Latency
 Two waits are added by repair, and neither is part of the conditions of the
 streaming latency requirement (see `Streaming latency`_).
 
-A request to a locked line waits at the arbiter for the line's copy. The
-wait ends at most two cycles after the copy write's insertion, so it is at
+A request to a locked line waits at the arbiter for the line's copy, and
+the later requests of its port wait behind it, because a port offers one
+line at a time. The wait ends at most two cycles after the copy write's insertion, so it is at
 most the time from the copy read's grant to that insertion, plus 2 cycles.
 That time is the latency of a best-effort read, which becomes urgent only at
 ``SCHED_CFG1.BE_CAP``, from its grant to its decode (13 cycles from the RD
