@@ -3642,11 +3642,11 @@ and "after" refer to the grant of the request.
      - Waits
      - Read of D, with the usual write-back rules at D.
 
-A write to S that is queued after the copy read can only come from a request
-granted before the copy read, so it is older than the copy read and was
-matched by it. The result is that the copy write carries exactly the line as
-it stood at the copy read's grant, and every request granted after that goes
-to D. A host request is never sent to a line that a copy has moved or is
+No write to S is granted after the copy read, because the lock and then the
+redirect keep every request away from S. A write to S that is still open at
+the copy read's grant was granted before it, and the copy read forwards from
+it. The copy write therefore carries exactly the line as it stood at the copy
+read's grant, and every request granted after the lock goes to D. A host request is never sent to a line that a copy has moved or is
 moving.
 
 Bank sparing
