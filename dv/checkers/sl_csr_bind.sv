@@ -29,5 +29,11 @@ bind sl_csr sl_csr_chk u_sl_csr_chk (
     .ue_cnt_reg      (ue_cnt_reg),
     .misaddr_cnt_reg (misaddr_cnt_reg),
     .rd_unexp_cnt_reg(rd_unexp_cnt_reg),
-    .swb_drop_cnt_reg(swb_drop_cnt_reg)
+    .swb_drop_cnt_reg(swb_drop_cnt_reg),
+    .ctrl_enable     (ctrl_enable),
+    .rep_req_valid   (rep_req_valid),
+    .rep_spare_wr    (rep_spare_wr),
+    .rep_ppr_res_wr  (rep_ppr_res_wr),
+    .ev_poison       (ev_poison),
+    .poison_cnt_reg  (poison_cnt_reg)
 );

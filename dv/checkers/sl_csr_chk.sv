@@ -24,7 +24,13 @@ module sl_csr_chk (
     input wire [     `SL_CNT_W-1:0] ue_cnt_reg,
     input wire [     `SL_CNT_W-1:0] misaddr_cnt_reg,
     input wire [     `SL_CNT_W-1:0] rd_unexp_cnt_reg,
-    input wire [     `SL_CNT_W-1:0] swb_drop_cnt_reg
+    input wire [     `SL_CNT_W-1:0] swb_drop_cnt_reg,
+    input wire                      ctrl_enable,
+    input wire                      rep_req_valid,
+    input wire                      rep_spare_wr,
+    input wire                      rep_ppr_res_wr,
+    input wire                      ev_poison,
+    input wire [     `SL_CNT_W-1:0] poison_cnt_reg
 );
 
   // Requester side of APB4
@@ -139,5 +145,40 @@ module sl_csr_chk (
       {31'd0, ev_rd_unexp[1]}
   ))
   else $error("sl_csr: RD_UNEXP count does not follow ev_rd_unexp");
+
+  a_poison_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> poison_cnt_reg == $past(
+      poison_cnt_reg
+  ) + $past(
+      {31'd0, ev_poison}
+  ))
+  else $error("sl_csr: POISON count does not follow ev_poison");
+
+  // Writes passed on to the repair unit, one pulse per accepted write
+  a_rep_write_after_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_req_valid || rep_spare_wr || rep_ppr_res_wr |->
+      $past(
+      s_apb_psel && s_apb_penable && s_apb_pwrite && !s_apb_pslverr
+  ))
+  else $error("sl_csr: repair write pulse without an accepted write");
+
+  a_rep_write_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {rep_req_valid, rep_spare_wr, rep_ppr_res_wr}
+  ))
+  else $error("sl_csr: two repair write pulses in one cycle");
+
+  a_rep_write_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_req_valid || rep_spare_wr || rep_ppr_res_wr |=>
+      !(rep_req_valid || rep_spare_wr || rep_ppr_res_wr))
+  else $error("sl_csr: repair write pulse longer than one cycle");
+
+  a_spare_write_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_spare_wr |-> !$past(ctrl_enable))
+  else $error("sl_csr: REP_SPARE written while enabled");
 
 endmodule
