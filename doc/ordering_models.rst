@@ -345,13 +345,24 @@ compilation.
    * - ``copy_window.m``, one read, two writes
      - 487 bits
      - 630,529
-     - 28 s
+     - 56 s
      - no error, all 17 covers reached, liveness proved
    * - ``copy_window.m``, two reads, one write
      - 487 bits
      - 691,230
-     - 30 s
+     - 44 s
      - no error, all 17 covers reached, liveness proved
+
+The copy-window model was added after that run and was timed on its own
+with ``MODELS=copy_window make model`` on 8 cores at a load between 36 and
+46. Its two full runs and eight switch runs took 218 s of wall-clock time and
+187 s of processor time, most of it in translation and compilation. The two
+full runs took 56 and 44 s, and every switch run stopped within a second.
+We cut the host requests down to three per run. With two reads and two
+writes the model has about 7.7 million states, and its liveness proof had
+not finished at the five-minute limit. The two runs of three requests cover
+every case of the switch runs, but no run has two reads and two writes around
+one copy. The whole script was not run again with the copy-window model.
 
 The full runs used to take one thread each. Under a load that
 rose to about 50, the read-wait run then needed 266 s of wall-clock time for
