@@ -3376,13 +3376,13 @@ reset.
 
 A device of a subchannel that has had CEs in more than ``REP_THRESH.DEV``
 different banks of that subchannel (0 counts as 1) is marked failed in
-``REP_DEV_FAIL`` and raises ``REP_DEV``. Chipkill already corrects such a
+``REP_DEV_FAIL`` and sets ``IRQ_STATUS.REP_DEV``. Chipkill already corrects such a
 device, so no automatic request is made for a row whose last CE came from a
 failed device. Software requests are never filtered.
 
-Every new candidate row raises ``REP_ROW`` and is shown in ``REP_CAND_ROW``,
-every new candidate bank raises ``REP_BANK`` and is shown in
-``REP_CAND_BANK``. The row table and the bank counts can be read in
+Every new candidate row sets ``IRQ_STATUS.REP_ROW`` and is shown in
+``REP_CAND_ROW``, and every new candidate bank sets ``IRQ_STATUS.REP_BANK``
+and is shown in ``REP_CAND_BANK``. The row table and the bank counts can be read in
 ``REP_ROW`` and ``REP_BANK_CNT``.
 
 Requests
@@ -3395,12 +3395,15 @@ request. Software makes the same requests by writing a location word with its
 ``KIND`` to ``REP_REQ``. Requests wait in a FIFO of four. A software request
 and an automatic one in the same cycle enter the FIFO software first. A
 request that finds the FIFO full is dropped, counted in ``REP_DROPS`` and
-raises ``REP_DROP``. The row or bank of a dropped automatic request is not
+sets ``IRQ_STATUS.REP_DROP``. The row or bank of a dropped automatic request is not
 marked as a candidate, so its next error raises the request again.
 
 The request at the head of the FIFO is taken when no repair runs. It is
-refused at once, with its outcome in ``REP_RESULT`` and ``REP_REFUSED``, in
-these cases:
+refused at once, with its outcome in ``REP_RESULT`` and
+``IRQ_STATUS.REP_REFUSED`` set, in the cases of the table. When several
+apply, the first of ``NO_RESERVE``, ``RANGE``, then ``RANK_TAKEN`` for a
+sparing request, or ``SPARED_RANK``, ``NO_RESOURCE`` and ``WINDOW`` for a
+PPR, is given.
 
 .. list-table:: Outcomes of a request
    :header-rows: 1
@@ -3437,8 +3440,9 @@ these cases:
      - The row is in the reserve or at or above ``2^ROW_BITS``, or the rank
        is 1 while ``MAP_CFG.RANK_EN`` is 0.
 
-A repair that finishes writes ``DONE`` to ``REP_RESULT`` and raises
-``REP_DONE``. ``REP_CURRENT`` shows the repair in progress, and
+A repair that finishes writes ``DONE`` to ``REP_RESULT`` and sets
+``IRQ_STATUS.REP_DONE``. A PPR refused for its debit room writes ``DEBIT``
+when its copy back ends and sets ``IRQ_STATUS.REP_REFUSED``. ``REP_CURRENT`` shows the repair in progress, and
 ``REP_STATUS`` its state and the FIFO count.
 
 Spare reserve
@@ -3473,8 +3477,9 @@ F goes to bank L and row R of the same subchannel and rank, where
 * ``L = k`` if ``k < F``, else ``L = k + 1``,
 * ``R = base + (r mod 2^(ROW_BITS - 5))``.
 
-The column is unchanged. Rows below the base have ``k`` at most 30 (at most
-15 with ``RESERVE`` 1), so L is never F and never above 31. Only rows below
+The column is unchanged. Rows below the base have ``k`` at most 30 with
+``RESERVE`` 5 (at most 15 with ``RESERVE`` 1), so L is never F and never
+above 31. Only rows below
 the base are redirected, because the rows in the reserve are out of range. A
 rank has at most one spared bank.
 
@@ -3646,8 +3651,8 @@ No write to S is granted after the copy read, because the lock and then the
 redirect keep every request away from S. A write to S that is still open at
 the copy read's grant was granted before it, and the copy read forwards from
 it. The copy write therefore carries exactly the line as it stood at the copy
-read's grant, and every request granted after the lock goes to D. A host request is never sent to a line that a copy has moved or is
-moving.
+read's grant, and every request granted after the lock goes to D. A host
+request is never sent to a line that a copy has moved or is moving.
 
 Bank sparing
 ~~~~~~~~~~~~
@@ -3684,8 +3689,9 @@ A PPR of row r of bank B runs through these states of ``REP_STATUS.STATE``:
    every bank of the rank is closed. No new request can reach row r, because
    all its lines are redirected by then. Once the rank is quiet the
    sequence's room is checked. It must fit the refresh debit room of the
-   rank, ``PPR_LEN <= (DEBIT_CAP - debit) x REFI`` with the values of the
-   cycle before, and for an automatic request it must also end in the frame
+   rank, ``PPR_LEN <= (REF_CFG.DEBIT_CAP - debit) x TIM6.REFI`` (0 when the
+   debit is at the cap, and ``DEBIT_CAP`` or ``REFI`` 0 count as 1) with the
+   values of the cycle before, and for an automatic request it must also end in the frame
    window, ``PPR_LEN + 16 <=`` the window's cycles left. If the room is too
    small the rank is released, an automatic request that misses only the
    window goes back to ``WAIT_WINDOW``, and one that misses the debit room
@@ -3744,14 +3750,14 @@ Latency
 Two waits are added by repair, and neither is part of the conditions of the
 streaming latency requirement (see `Streaming latency`_).
 
-A request to a locked line waits at the arbiter for the line's copy, and
-the later requests of its port wait behind it, because a port offers one
-line at a time. The wait ends at most two cycles after the copy write's insertion, so it is at
-most the time from the copy read's grant to that insertion, plus 2 cycles.
-That time is the latency of a best-effort read, which becomes urgent only at
-``SCHED_CFG1.BE_CAP``, from its grant to its decode (13 cycles from the RD
-on the DFI with the values of the unloaded table), plus a retry when the
-first decode is bad, plus one cycle when the insertion slips.
+A request to a locked line waits at the arbiter for the line's copy, and the
+later requests of its port wait behind it, because a port offers one line at a
+time. The wait ends at most two cycles after the copy write's insertion, so it
+is at most the time from the copy read's grant to that insertion, plus 2
+cycles. That time is the latency of a best-effort read, which becomes urgent
+only at ``SCHED_CFG1.BE_CAP``, from its grant to its decode (13 cycles from
+the RD on the DFI with the values of the unloaded table), plus a retry when
+the first decode is bad, plus one cycle when the insertion slips.
 
 A request to a rank in its PPR sequence waits for the sequence. From the
 start of the quiesce it waits for the requests queued to the rank before it,
