@@ -3376,14 +3376,14 @@ reset.
 
 A device of a subchannel that has had CEs in more than ``REP_THRESH.DEV``
 different banks of that subchannel (0 counts as 1) is marked failed in
-``REP_DEV_FAIL`` and sets ``IRQ_STATUS.REP_DEV``. Chipkill already corrects such a
-device, so no automatic request is made for a row whose last CE came from a
-failed device. Software requests are never filtered.
+``REP_DEV_FAIL`` and sets ``IRQ_STATUS.REP_DEV``. Chipkill already corrects
+such a device, so no automatic request is made for a row whose last CE came
+from a failed device. Software requests are never filtered.
 
 Every new candidate row sets ``IRQ_STATUS.REP_ROW`` and is shown in
 ``REP_CAND_ROW``, and every new candidate bank sets ``IRQ_STATUS.REP_BANK``
-and is shown in ``REP_CAND_BANK``. The row table and the bank counts can be read in
-``REP_ROW`` and ``REP_BANK_CNT``.
+and is shown in ``REP_CAND_BANK``. The row table and the bank counts can be
+read in ``REP_ROW`` and ``REP_BANK_CNT``.
 
 Requests
 ~~~~~~~~
@@ -3394,8 +3394,8 @@ request. With ``REP_CFG.SPARE_EN`` 1, a new candidate bank makes a sparing
 request. Software makes the same requests by writing a location word with its
 ``KIND`` to ``REP_REQ``. Requests wait in a FIFO of four. A software request
 and an automatic one in the same cycle enter the FIFO software first. A
-request that finds the FIFO full is dropped, counted in ``REP_DROPS`` and
-sets ``IRQ_STATUS.REP_DROP``. The row or bank of a dropped automatic request is not
+request that finds the FIFO full is dropped, counted in ``REP_DROPS`` and sets
+``IRQ_STATUS.REP_DROP``. The row or bank of a dropped automatic request is not
 marked as a candidate, so its next error raises the request again.
 
 The request at the head of the FIFO is taken when no repair runs. It is
@@ -3442,8 +3442,8 @@ PPR, is given.
 
 A repair that finishes writes ``DONE`` to ``REP_RESULT`` and sets
 ``IRQ_STATUS.REP_DONE``. A PPR refused for its debit room writes ``DEBIT``
-when its copy back ends and sets ``IRQ_STATUS.REP_REFUSED``. ``REP_CURRENT`` shows the repair in progress, and
-``REP_STATUS`` its state and the FIFO count.
+when its copy back ends and sets ``IRQ_STATUS.REP_REFUSED``. ``REP_CURRENT``
+shows the repair in progress, and ``REP_STATUS`` its state and the FIFO count.
 
 Spare reserve
 ~~~~~~~~~~~~~
@@ -3691,8 +3691,8 @@ A PPR of row r of bank B runs through these states of ``REP_STATUS.STATE``:
    sequence's room is checked. It must fit the refresh debit room of the
    rank, ``PPR_LEN <= (REF_CFG.DEBIT_CAP - debit) x TIM6.REFI`` (0 when the
    debit is at the cap, and ``DEBIT_CAP`` or ``REFI`` 0 count as 1) with the
-   values of the cycle before, and for an automatic request it must also end in the frame
-   window, ``PPR_LEN + 16 <=`` the window's cycles left. If the room is too
+   values of the cycle before, and for an automatic request it must also end
+   in the frame window, ``PPR_LEN + 16 <=`` the window's cycles left. If the room is too
    small the rank is released, an automatic request that misses only the
    window goes back to ``WAIT_WINDOW``, and one that misses the debit room
    is refused with ``DEBIT`` after the row is copied back.
