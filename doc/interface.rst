@@ -3692,10 +3692,10 @@ A PPR of row r of bank B runs through these states of ``REP_STATUS.STATE``:
    rank, ``PPR_LEN <= (REF_CFG.DEBIT_CAP - debit) x TIM6.REFI`` (0 when the
    debit is at the cap, and ``DEBIT_CAP`` or ``REFI`` 0 count as 1) with the
    values of the cycle before, and for an automatic request it must also end
-   in the frame window, ``PPR_LEN + 16 <=`` the window's cycles left. If the room is too
-   small the rank is released, an automatic request that misses only the
-   window goes back to ``WAIT_WINDOW``, and one that misses the debit room
-   is refused with ``DEBIT`` after the row is copied back.
+   in the frame window, ``PPR_LEN + 16 <=`` the window's cycles left. If the
+   room is too small the rank is released, an automatic request that misses
+   only the window goes back to ``WAIT_WINDOW``, and one that misses the
+   debit room is refused with ``DEBIT`` after the row is copied back.
 #. ``SEQUENCE`` (4). The bit of the rank and bank group of r in ``PPR_RES``
    clears, and steps 0 to ``PPR_CFG.STEPS - 1`` of the PPR table run on the
    rank. A step whose ``CMD`` is ACT, PRE or MRW issues that command to the
