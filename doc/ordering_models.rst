@@ -287,7 +287,7 @@ The model implements these rules, each with a switch:
 A copy write never coalesces into an older entry of its destination line. It
 takes its reserved entry, behind any open write there. The model found no
 case in which an open write waits at the destination (the lock and the PPR
-rule rule it out), but a copy write that coalesced would also have to carry
+rule exclude it), but a copy write that coalesced would also have to carry
 its poison and mask into the older entry.
 
 The checks are those of the same-line model: OKAY carries exactly the line as
