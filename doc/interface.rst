@@ -728,7 +728,8 @@ current value. Reads never have side effects.
 
 A write that starts an action (``INIT_START``, ``ERRLOG_POP``, clearing
 ``ERRLOG_STATUS.OVF`` or ``PORT_WORST_LAT``) acts in the cycle after its
-access cycle.
+access cycle. So do writes to ``REP_REQ``, ``REP_SPARE`` and ``PPR_RES``,
+which reach the repair unit in that cycle.
 
 The access types used in the tables are these:
 
