@@ -359,10 +359,13 @@ with ``MODELS=copy_window make model`` on 8 cores at a load between 36 and
 187 s of processor time, most of it in translation and compilation. The two
 full runs took 56 and 44 s, and every switch run stopped within a second.
 We cut the host requests down to three per run. With two reads and two
-writes the model has about 7.7 million states, and its liveness proof had
-not finished at the five-minute limit. The two runs of three requests cover
-every case of the switch runs, but no run has two reads and two writes around
-one copy. The whole script was not run again with the copy-window model.
+writes (``HOST_READS=2``, ``HOST_WRITES=2``) the model has 7,661,649 states,
+and its liveness proof had not finished at the five-minute limit. We ran it
+once outside the script, on 4 threads at a load of about 60. It found no
+error, reached every cover and proved liveness in 564 s (537 s of processor
+time). The script keeps the two runs of three requests, which cover every
+case of the switch runs. The whole script was not run again with the
+copy-window model.
 
 The full runs used to take one thread each. Under a load that
 rose to about 50, the read-wait run then needed 266 s of wall-clock time for
