@@ -4258,6 +4258,8 @@ exceeds 192 cycles in these cases:
   cycles) when its bank has just taken a WR to another row, and a host read
   with a bad first decode adds one such hold each time. A streaming read's
   own retry issues at the earliest 16 cycles after its first RD.
+* A streaming read to a line that the copy engine has locked, or to a rank
+  in its PPR sequence. Both waits are given in `Repair and sparing`_.
 
 The streaming latency test reports the maximum it measures over every
 request.
