@@ -3732,6 +3732,12 @@ its row-hammer limit stay held. The debit room check makes the sequence end
 before the debit of the rank reaches its cap, and after the sequence refresh
 of the rank catches up by the normal rules.
 
+Self-refresh and a PPR of the same rank do not overlap. A rank in
+self-refresh is not quiet, so a PPR on it waits in ``QUIESCE`` while
+``CTRL.SR_REQ`` keeps the rank in self-refresh. The SRX that follows the
+clearing of ``SR_REQ`` is still issued to a quiesced rank, and the sequence
+starts once the rank has left self-refresh and is quiet.
+
 Poisoned lines
 ~~~~~~~~~~~~~~
 
