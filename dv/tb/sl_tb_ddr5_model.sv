@@ -133,6 +133,51 @@ module sl_tb_ddr5_model #(
   bit [17:0] misroute_mask = 0;
   image_t corrupt_xor[bit [30:0]];
 
+  // Faults of whole rows, by {bank, row}: an XOR image applied to every RD of the row. They
+  // belong to the physical row, so a repair of the row removes them and a redirect leaves them
+  // behind.
+  image_t row_fault[bit [23:0]];
+
+  // Post-package repair. The table is the one software wrote; a sequence starts with an MRW or
+  // MPC while the controller is enabled, since no other run-time command uses them.
+  typedef struct {
+    int cmd;
+    int payload;
+    longint wait_cycles;
+  } ppr_step_t;
+  ppr_step_t ppr_table[8];
+  int ppr_steps = 0;
+  bit ppr_check_on = 1;
+  int ppr_rank = -1;
+  int ppr_next = 0;
+  longint ppr_ready = 0;
+  longint ppr_start = 0;
+  longint ppr_quiet_until = 0;
+  int ppr_bank = -1;
+  int ppr_row = -1;
+  longint ppr_worst_late = 0;
+  typedef struct {
+    longint start;
+    longint finish;
+    int rank;
+    int bank;
+    int row;
+  } ppr_record_t;
+  ppr_record_t ppr_log[$];
+
+  // Rows the testbench expects to be repaired, in order; every sequence must match one unless
+  // ppr_unexpected_ok is set
+  typedef struct {
+    int rank;
+    int bank;
+    int row;
+  } ppr_target_t;
+  ppr_target_t ppr_expected[$];
+  bit ppr_unexpected_ok = 0;
+  int ppr_aborted = 0;
+  int ppr_acts[NUM_BANKS];
+  bit ppr_act_open[NUM_BANKS];
+
   // Statistics
   int errors = 0;
   int checks = 0;
@@ -242,6 +287,8 @@ module sl_tb_ddr5_model #(
       columns_since_act[b] = 0;
       empty_act_row[b] = -10;
       bank_acts_since_reset[b] = 0;
+      ppr_acts[b] = 0;
+      ppr_act_open[b] = 0;
     end
     for (int r = 0; r < 2; r++) begin
       rank_block[r] = NEVER;
@@ -373,6 +420,10 @@ module sl_tb_ddr5_model #(
     end
     victim_count.delete();
     tracker_clear();
+    if (ppr_rank >= 0 || ppr_quiet_until > cycle) ppr_aborted++;
+    ppr_rank = -1;
+    ppr_quiet_until = 0;
+    ppr_steps = 0;
   endfunction
 
   function automatic int maint_count(int from, int cmd, int ab = -1, int rank = -1);
@@ -564,6 +615,25 @@ module sl_tb_ddr5_model #(
     corrupt_once.delete();
     kill_device   = -1;
     misroute_mask = 0;
+    row_fault.delete();
+  endfunction
+
+  // Every RD of a row sees one device XORed with a pattern
+  function automatic void fault_row(int bank, int row, int device, bit [63:0] pattern);
+    bit [23:0] key = {bank[5:0], row[17:0]};
+    image_t x = row_fault.exists(key) ? row_fault[key] : '0;
+    for (int b = 0; b < 16; b++) x[40*b+4*device+:4] ^= pattern[4*b+:4];
+    row_fault[key] = x;
+  endfunction
+
+  // Many rows of one bank failing on one device, rows first, first + step, ...
+  function automatic void fault_bank_rows(int bank, int device, bit [63:0] pattern, int first,
+                                          int count, int step = 1);
+    for (int i = 0; i < count; i++) fault_row(bank, first + i * step, device, pattern);
+  endfunction
+
+  function automatic bit row_has_fault(int bank, int row);
+    return row_fault.exists({bank[5:0], row[17:0]});
   endfunction
 
   function automatic image_t line_image(bit [30:0] fold);
@@ -706,7 +776,9 @@ module sl_tb_ddr5_model #(
       bank_open[b] = 0;
       bank_pre[b]  = t;
 
-      if (columns_since_act[b] == 0) empty_act(b, bank_row[b]);
+      // The sequence's ACT opens its row with no column command but is no victim refresh
+      if (columns_since_act[b] == 0 && !ppr_act_open[b]) empty_act(b, bank_row[b]);
+      ppr_act_open[b] = 0;
     end
   endfunction
 
@@ -793,6 +865,8 @@ module sl_tb_ddr5_model #(
     entry.due = t + read_latency;
     entry.image = line_image(source);
     if (corrupt_xor.exists(fold)) entry.image ^= corrupt_xor[fold];
+    if (row_fault.exists({b[5:0], bank_row[b][17:0]}))
+      entry.image ^= row_fault[{b[5:0], bank_row[b][17:0]}];
     if (corrupt_once.exists(fold)) begin
       entry.image ^= corrupt_once[fold];
       corrupt_once.delete(fold);
@@ -869,6 +943,226 @@ module sl_tb_ddr5_model #(
     if (!is_rfm) for (int a = 0; a < 4; a++) if (ab || a == ba) refresh_done[rank][a]++;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Post-package repair sequence
+
+  function automatic void ppr_expect(int rank, int bg, int ba, int row);
+    ppr_expected.push_back('{rank, rank * 32 + bg * 4 + ba, row});
+  endfunction
+
+  function automatic void ppr_table_step(int index, int cmd, int payload, longint wait_cycles);
+    if (index < 0 || index >= 8) return;
+    ppr_table[index] = '{cmd, payload, wait_cycles};
+  endfunction
+
+  function automatic void ppr_table_steps(int steps);
+    ppr_steps = (steps > 8) ? 8 : steps;
+  endfunction
+
+  function automatic longint ppr_table_length();
+    longint total = 0;
+    for (int i = 0; i < ppr_steps; i++) total += ppr_table[i].wait_cycles;
+    return total;
+  endfunction
+
+  function automatic int ppr_command_step(int from);
+    for (int i = from; i < ppr_steps; i++) if (ppr_table[i].cmd != `SL_CMD_NOP) return i;
+    return ppr_steps;
+  endfunction
+
+  function automatic string command_name(int cmd);
+    case (cmd)
+      `SL_CMD_ACT: return "ACT";
+      `SL_CMD_RD: return "RD";
+      `SL_CMD_WR: return "WR";
+      `SL_CMD_PRE: return "PRE";
+      `SL_CMD_REF: return "REF";
+      `SL_CMD_RFM: return "RFM";
+      `SL_CMD_MRW: return "MRW";
+      `SL_CMD_SRE: return "SRE";
+      `SL_CMD_SRX: return "SRX";
+      `SL_CMD_MPC: return "MPC";
+      default: return $sformatf("command %0d", cmd);
+    endcase
+  endfunction
+
+  // A repaired row is a fresh row: its faults are gone and its contents are undefined until the
+  // controller writes it again
+  function automatic void ppr_apply(int bank, int row);
+    bit [23:0] key = {bank[5:0], row[17:0]};
+    if (row_fault.exists(key)) row_fault.delete(key);
+    for (int col = 0; col < 128; col++) begin
+      bit [30:0] fold = make_fold(bank, row, col);
+      image_t garbage;
+      for (int w = 0; w < 20; w++) garbage[32*w+:32] = $urandom;
+      if (corrupt_xor.exists(fold)) corrupt_xor.delete(fold);
+      if (corrupt_once.exists(fold)) corrupt_once.delete(fold);
+      if (stored_poison.exists(fold)) stored_poison.delete(fold);
+      storage[fold] = garbage;
+    end
+  endfunction
+
+  function automatic void ppr_finish(longint t);
+    bit table_acts = 0;
+    for (int i = 0; i < ppr_steps; i++) if (ppr_table[i].cmd == `SL_CMD_ACT) table_acts = 1;
+    ppr_quiet_until = ppr_ready;
+    ppr_log.push_back('{ppr_start, ppr_ready, ppr_rank, ppr_bank, ppr_row});
+    if (maint_print)
+      $display(
+          "[ddr%0d] cycle %0d: PPR sequence of rank %0d done, %s row 0x%0h, quiet until %0d",
+          SC,
+          t,
+          ppr_rank,
+          ppr_bank < 0 ? "no bank" : bank_name(
+              ppr_bank
+          ),
+          ppr_row,
+          ppr_quiet_until
+      );
+    check(!table_acts || ppr_bank >= 0, $sformatf("PPR sequence of rank %0d with no ACT", ppr_rank));
+    if (ppr_expected.size() > 0) begin
+      ppr_target_t e = ppr_expected.pop_front();
+      check(e.rank == ppr_rank && e.bank == ppr_bank && e.row == ppr_row, $sformatf(
+            "PPR sequence repaired %s row 0x%0h, expected %s row 0x%0h",
+            ppr_bank < 0 ? "no bank" : bank_name(
+                ppr_bank
+            ),
+            ppr_row,
+            bank_name(
+                e.bank
+            ),
+            e.row
+            ));
+    end else
+      check(ppr_unexpected_ok, $sformatf(
+            "PPR sequence of rank %0d, %s row 0x%0h, that the testbench did not expect",
+            ppr_rank,
+            ppr_bank < 0 ? "no bank" : bank_name(
+                ppr_bank
+            ),
+            ppr_row
+            ));
+    if (table_acts && ppr_bank >= 0) ppr_apply(ppr_bank, ppr_row);
+    ppr_rank = -1;
+  endfunction
+
+  // One step of the sequence seen on slot 0, checked against the table: the command and its
+  // payload, at least the table's waits since the step before, every ACT to one row, and the PRE
+  // to that row's bank
+  function automatic void ppr_step(int cmd, int rank, int bg, int ba, int addr, bit ab,
+                                   int payload, int t);
+    int i = ppr_next;
+    int b = rank * 32 + bg * 4 + ba;
+    check(cmd == ppr_table[i].cmd, $sformatf(
+          "%s to rank %0d in its PPR sequence, step %0d of the table is %s",
+          command_name(
+              cmd
+          ),
+          rank,
+          i,
+          command_name(
+              ppr_table[i].cmd
+          )
+          ));
+    check(t >= ppr_ready, $sformatf(
+          "PPR step %0d on rank %0d %0d cycles before the table's waits end", i, rank, ppr_ready - t
+          ));
+    if (t - ppr_ready > ppr_worst_late) ppr_worst_late = t - ppr_ready;
+    if (cmd inside {`SL_CMD_MRW, `SL_CMD_MPC})
+      check(payload == ppr_table[i].payload, $sformatf(
+            "PPR step %0d payload 0x%0h, the table holds 0x%0h", i, payload, ppr_table[i].payload));
+    if (cmd == `SL_CMD_ACT) begin
+      if (ppr_bank < 0) begin
+        ppr_bank = b;
+        ppr_row  = addr;
+      end else
+        check(ppr_bank == b && ppr_row == addr, $sformatf(
+              "PPR ACT to %s row 0x%0h after one to %s row 0x%0h",
+              bank_name(
+                  b
+              ),
+              addr,
+              bank_name(
+                  ppr_bank
+              ),
+              ppr_row
+              ));
+      ppr_acts[b]++;
+    end
+    if (cmd == `SL_CMD_PRE && !ab)
+      check(b == ppr_bank, $sformatf(
+            "PPR PRE to %s, the sequence opened %s",
+            bank_name(
+                b
+            ),
+            ppr_bank < 0 ? "no bank" : bank_name(
+                ppr_bank
+            )
+            ));
+    ppr_next = ppr_command_step(i + 1);
+    ppr_ready = t;
+    for (int j = i; j < ppr_next; j++) ppr_ready += ppr_table[j].wait_cycles;
+    if (ppr_next >= ppr_steps) ppr_finish(t);
+  endfunction
+
+  // Slot 0 commands and the rank's sequence. Returns 1 for a step of a sequence.
+  function automatic bit ppr_row_command(int cmd, int cs, int rank, int bg, int ba, int addr,
+                                         bit ab, int payload, int t);
+    if (!ppr_check_on) return 0;
+    if (ppr_rank == rank) begin
+      check(cs != 3, $sformatf("PPR step %s to both ranks", command_name(cmd)));
+      ppr_step(cmd, rank, bg, ba, addr, ab, payload, t);
+      return 1;
+    end
+    if (ppr_rank < 0 && t < ppr_quiet_until && ppr_log.size() > 0 && ppr_log[$].rank == rank) begin
+      fail($sformatf(
+           "%s to rank %0d %0d cycles before the last wait of its PPR sequence ends",
+           command_name(
+               cmd
+           ),
+           rank,
+           ppr_quiet_until - t
+           ));
+      return 0;
+    end
+    if (ctrl_enable && cmd inside {`SL_CMD_MRW, `SL_CMD_MPC}) begin
+      check(ppr_rank < 0, $sformatf(
+            "%s to rank %0d while rank %0d is in its PPR sequence", command_name(cmd), rank, ppr_rank
+            ));
+      check(cs != 3, $sformatf("%s to both ranks at run time", command_name(cmd)));
+      check(ppr_steps > 0, $sformatf(
+            "%s to rank %0d at run time with no PPR table", command_name(cmd), rank));
+      if (ppr_steps == 0 || ppr_rank >= 0) return 0;
+      check_banks_idle(rank, -1, t, "start of the PPR sequence");
+      ppr_rank = rank;
+      ppr_start = t;
+      ppr_bank = -1;
+      ppr_row = -1;
+      ppr_next = ppr_command_step(0);
+      ppr_ready = t;
+      if (maint_print)
+        $display("[ddr%0d] cycle %0d: PPR sequence of rank %0d starts", SC, t, rank);
+      ppr_step(cmd, rank, bg, ba, addr, ab, payload, t);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void ppr_column_command(int cmd, int rank, int t);
+    if (!ppr_check_on) return;
+    check(ppr_rank != rank, $sformatf(
+          "%s to rank %0d in its PPR sequence", command_name(cmd), rank));
+    if (ppr_rank < 0 && ppr_log.size() > 0 && ppr_log[$].rank == rank)
+      check(t >= ppr_quiet_until, $sformatf(
+            "%s to rank %0d %0d cycles before the last wait of its PPR sequence ends",
+            command_name(
+                cmd
+            ),
+            rank,
+            ppr_quiet_until - t
+            ));
+  endfunction
+
   function automatic void row_command(int cmd, int cs, int bg, int ba, int addr, bit ab,
                                       int payload, int t);
     command_count[cmd]++;
@@ -886,6 +1180,8 @@ module sl_tb_ddr5_model #(
       check(bg == 0, $sformatf("same-bank refresh with bg %0d", bg));
     for (int rank = 0; rank < 2; rank++) begin
       if (!cs[rank]) continue;
+      if (ppr_row_command(cmd, cs, rank, bg, ba, addr, ab, payload, t) && cmd == `SL_CMD_ACT)
+        ppr_act_open[rank*32+bg*4+ba] = 1;
       case (cmd)
         `SL_CMD_ACT: do_act(rank, bg, ba, addr, t);
         `SL_CMD_PRE: begin
@@ -939,6 +1235,7 @@ module sl_tb_ddr5_model #(
     check(addr < 128 && !ab && payload == 0, $sformatf(
           "column command fields addr 0x%0h ab %0d payload 0x%0h", addr, ab, payload));
     rank = cs[1] ? 1 : 0;
+    ppr_column_command(cmd, rank, t);
     if (trace_on) begin
       int b = rank * 32 + bg * 4 + ba;
       trace.push_back('{t, cmd, cs, bg * 4 + ba, addr, make_fold(b, bank_row[b], addr[6:0])});
