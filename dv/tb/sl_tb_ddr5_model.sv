@@ -174,6 +174,11 @@ module sl_tb_ddr5_model #(
   } ppr_target_t;
   ppr_target_t ppr_expected[$];
   bit ppr_unexpected_ok = 0;
+
+  // Automatic sequences run inside a frame window, like a REFab: set by the tests that expect
+  // only automatic repairs
+  bit ppr_window_check = 0;
+  int ppr_window_worst = 1 << 30;
   int ppr_aborted = 0;
   int ppr_acts[NUM_BANKS];
   bit ppr_act_open[NUM_BANKS];
@@ -452,6 +457,14 @@ module sl_tb_ddr5_model #(
     for (int i = frame_edges.size() - 1; i >= 0; i--)
     if (frame_edges[i] + 3 <= t) return t + t_rfc1 <= frame_edges[i] + frame_lengths[i] + 3;
     return 0;
+  endfunction
+
+  // Cycles from the end of a sequence occupying DFI cycles [t, finish) to the end of the window
+  // that holds its start, or -1 - overrun when it ends too late or no window holds it
+  function automatic longint window_room(longint t, longint finish);
+    for (int i = frame_edges.size() - 1; i >= 0; i--)
+    if (frame_edges[i] + 3 <= t) return frame_edges[i] + frame_lengths[i] + 3 - finish;
+    return -(longint'(1) << 40);
   endfunction
 
   function automatic string frame_text();
@@ -1042,6 +1055,17 @@ module sl_tb_ddr5_model #(
             ),
             ppr_row
             ));
+    if (ppr_window_check) begin
+      longint room = window_room(ppr_start, ppr_quiet_until);
+      if (room < ppr_window_worst) ppr_window_worst = room;
+      check(room >= 0, $sformatf(
+            "automatic PPR sequence of rank %0d in DFI cycles %0d to %0d outside a frame window, edges and lengths%s",
+            ppr_rank,
+            ppr_start,
+            ppr_quiet_until,
+            frame_text()
+            ));
+    end
     if (table_acts && ppr_bank >= 0) ppr_apply(ppr_bank, ppr_row);
     ppr_rank = -1;
   endfunction
