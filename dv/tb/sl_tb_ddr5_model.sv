@@ -193,6 +193,10 @@ module sl_tb_ddr5_model #(
   int wr_busy_cycles = 0;
   int poisoned_writes = 0;
   bit quiet = 0;
+
+  // Failures counted but not printed, for the testbench's checks of the model itself
+  bit silent = 0;
+  string silent_message = "";
   int reset_grace = 0;
   int field_grace = 0;
 
@@ -268,7 +272,8 @@ module sl_tb_ddr5_model #(
 
   function automatic void fail(string message);
     errors++;
-    if (!quiet || errors <= 20) $error("[ddr%0d] cycle %0d: %s", SC, cycle, message);
+    if (silent) silent_message = message;
+    else if (!quiet || errors <= 20) $error("[ddr%0d] cycle %0d: %s", SC, cycle, message);
   endfunction
 
   function automatic void check(bit condition, string message);
