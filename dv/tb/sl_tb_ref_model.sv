@@ -98,6 +98,61 @@ package sl_tb_pkg;
     endfunction
   endclass
 
+  // Spare reserve and the redirects of spared banks. Row r of a spared bank F goes to the
+  // reserve of bank r / (rows / 32), counting the rank's banks other than F, at offset
+  // r mod (rows / 32); a PPR staging row is placed by the same function with F the row's bank.
+  class sl_tb_spare_map;
+    int row_bits = 16;
+    int reserve_rows = 0;
+    int spared[2][2];
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (spared[sc, rank]) spared[sc][rank] = -1;
+    endfunction
+
+    function int rows();
+      return 1 << row_bits;
+    endfunction
+
+    function int unit_rows();
+      return (row_bits >= 5) ? 1 << (row_bits - 5) : 1;
+    endfunction
+
+    // First row of the reserve, and the rows a spared bank keeps
+    function int reserve_first();
+      return rows() - reserve_rows;
+    endfunction
+
+    function void redirect(int from_bank, int row, output int bank, output int new_row);
+      int q = row / unit_rows();
+      bank = (q < from_bank) ? q : q + 1;
+      new_row = reserve_first() + row % unit_rows();
+    endfunction
+
+    // Logical row of a spared bank that a reserve row holds, or -1
+    function int spared_row_at(int from_bank, int bank, int row);
+      int offset = row - reserve_first();
+      int q;
+      int r;
+      if (from_bank < 0 || bank == from_bank || offset < 0 || offset >= unit_rows()) return -1;
+      q = (bank < from_bank) ? bank : bank - 1;
+      r = q * unit_rows() + offset;
+      return (r < reserve_first()) ? r : -1;
+    endfunction
+
+    // Physical bank and row of a logical one after every completed sparing
+    function void physical(int sc, int rank, int bank, int row, output int out_bank,
+                           output int out_row);
+      out_bank = bank;
+      out_row  = row;
+      if (spared[sc][rank] == bank) redirect(bank, row, out_bank, out_row);
+    endfunction
+  endclass
+
   // Firewall window set of one port
   typedef struct {
     bit [31:0] base[4];
@@ -272,6 +327,7 @@ package sl_tb_pkg;
 
   class sl_tb_ref_model;
     sl_tb_map map;
+    sl_tb_spare_map spare;
     fw_set_t fw_current[6];
     fw_set_t fw_previous[6];
     longint fw_change_start[6];
@@ -316,7 +372,8 @@ package sl_tb_pkg;
     longint rd_unexpected = 0;
 
     function new();
-      map = new();
+      map   = new();
+      spare = new();
       for (int p = 0; p < 6; p++) begin
         for (int w = 0; w < 4; w++) begin
           fw_current[p].base[w]  = (w == 0) ? 32'hC000_0000 : 0;

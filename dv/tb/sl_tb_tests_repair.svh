@@ -162,6 +162,32 @@ task automatic test_repair_model_selfcheck();
 endtask
 
 // ---------------------------------------------------------------------------
+// Lines, rows and banks
+
+// Physical fold of a logical location after every completed sparing
+function automatic bit [30:0] physical_fold(int sc, int rank, int bg, int ba, int row, int col);
+  int bank;
+  int new_row;
+  model.spare.physical(sc, rank, bg * 4 + ba, row, bank, new_row);
+  return fold_address(rank[0], bank[4:2], bank[1:0], new_row[17:0], col[6:0]);
+endfunction
+
+// One-line host accesses to every column of a row, at most eight outstanding on the port
+task automatic row_reads(int port, int sc, int rank, int bg, int ba, int row);
+  for (int col = 0; col < 128; col++) begin
+    while (port_outstanding(port) >= 8) @(posedge clk);
+    void'(read_burst(port, address_at(sc, rank, bg, ba, row, col), 1));
+  end
+endtask
+
+task automatic row_writes(int port, int sc, int rank, int bg, int ba, int row);
+  for (int col = 0; col < 128; col++) begin
+    while (port_outstanding(port) >= 8) @(posedge clk);
+    void'(write_burst(port, address_at(sc, rank, bg, ba, row, col), 1));
+  end
+endtask
+
+// ---------------------------------------------------------------------------
 
 task automatic run_repair_test(string name, output bit found);
   found = 1;
