@@ -117,7 +117,9 @@ task automatic apply_reset(int cycles = 12);
 endtask
 
 task automatic write_map();
-  csr_write(`SL_CSR_MAP_CFG, {23'd0, model.map.rank_en, 3'd0, 5'(model.map.row_bits)});
+  bit [31:0] map_cfg = {23'd0, model.map.rank_en, 3'd0, 5'(model.map.row_bits)};
+  map_cfg[`SL_MAP_CFG_RESERVE] = model.spare.reserve_j;
+  csr_write(`SL_CSR_MAP_CFG, map_cfg);
   for (int i = 0; i < 8; i++) csr_write(`SL_CSR_MAP_SEL0 + 4 * i, model.map.select_register(i));
   for (int i = 0; i < 3; i++) csr_write(`SL_CSR_HASH_BG0 + 4 * i, {14'd0, model.map.hash_bg[i]});
   for (int i = 0; i < 2; i++) csr_write(`SL_CSR_HASH_BA0 + 4 * i, {14'd0, model.map.hash_ba[i]});

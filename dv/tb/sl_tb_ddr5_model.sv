@@ -319,6 +319,7 @@ module sl_tb_ddr5_model #(
   initial begin
     reset_state();
     tracker_clear();
+    ppr_table_clear();
     maint_print = $test$plusargs("MAINT_PRINT");
     if ($value$plusargs(
             "TRACKER_BANK=%d", tracker_print_bank
@@ -393,8 +394,22 @@ module sl_tb_ddr5_model #(
         row_bits   = data[4:0];
         ranks_used = data[8] ? 2'b11 : 2'b01;
       end
+      `SL_CSR_PPR_CFG: ppr_table_steps(data[`SL_PPR_CFG_STEPS]);
       default: ;
     endcase
+
+    // PPR steps: a command step is an MRW, ACT or PRE followed by WAIT cycles, so the next
+    // command comes WAIT + 1 or more cycles later; any other command is a wait of WAIT + 1
+    if (addr >= `SL_CSR_PPR_STEP0 && addr < `SL_CSR_PPR_STEP0 + 8 * `SL_PPR_STEP_STRIDE) begin
+      int index = (addr - `SL_CSR_PPR_STEP0) / `SL_PPR_STEP_STRIDE;
+      if (addr[2]) ppr_table[index].wait_cycles = longint'(data[`SL_PPR_STEP_WAIT]) + 1;
+      else begin
+        int cmd = data[`SL_PPR_STEP_CMD];
+        ppr_table[index].cmd = (cmd inside {`SL_CMD_MRW, `SL_CMD_ACT, `SL_CMD_PRE}) ? cmd :
+            `SL_CMD_NOP;
+        ppr_table[index].payload = data[`SL_PPR_STEP_PAYLOAD];
+      end
+    end
   endfunction
 
   // The controller was reset: its write data will never come, its registers and its refresh
@@ -433,7 +448,7 @@ module sl_tb_ddr5_model #(
     if (ppr_rank >= 0 || ppr_quiet_until > cycle) ppr_aborted++;
     ppr_rank = -1;
     ppr_quiet_until = 0;
-    ppr_steps = 0;
+    ppr_table_clear();
   endfunction
 
   function automatic int maint_count(int from, int cmd, int ab = -1, int rank = -1);
@@ -975,6 +990,11 @@ module sl_tb_ddr5_model #(
 
   function automatic void ppr_table_steps(int steps);
     ppr_steps = (steps > 8) ? 8 : steps;
+  endfunction
+
+  function automatic void ppr_table_clear();
+    foreach (ppr_table[i]) ppr_table[i] = '{`SL_CMD_NOP, 0, 1};
+    ppr_steps = 0;
   endfunction
 
   function automatic longint ppr_table_length();

@@ -11,7 +11,8 @@ package sl_tb_ecc_pkg;
     DEC_OK,
     DEC_CE,
     DEC_UE,
-    DEC_MISADDR
+    DEC_MISADDR,
+    DEC_POISON
   } dec_result_e;
 
   // Raw line image as seen on the DFI: cycle 0 in bits 319:0
@@ -137,6 +138,7 @@ package sl_tb_ecc_pkg;
     int location[CODEWORDS];
     int common = -1;
     bit consistent = 1;
+    bit poisoned = 1;
     outcome.data = image_data(image);
     outcome.cw_mask = 0;
     outcome.position = 15;
@@ -144,6 +146,7 @@ package sl_tb_ecc_pkg;
     for (int k = 0; k < CODEWORDS; k++) begin
       codeword_from_image(image, k, fold, c);
       syndromes(c, s1, s2);
+      if (s1 != 8'h1C || s2 != 8'h24) poisoned = 0;
       location[k] = -1;
       if (s1 == 0 && s2 == 0) continue;
       if (outcome.cw_mask == 0) outcome.syndrome[15:0] = {s2, s1};
@@ -162,6 +165,7 @@ package sl_tb_ecc_pkg;
       end
     end
     if (outcome.cw_mask == 0) outcome.result = DEC_OK;
+    else if (poisoned) outcome.result = DEC_POISON;
     else if (!consistent) outcome.result = DEC_UE;
     else if (common < 10) begin
       outcome.result   = DEC_CE;
@@ -170,18 +174,19 @@ package sl_tb_ecc_pkg;
       outcome.result   = DEC_MISADDR;
       outcome.position = common;
     end
-    if (outcome.result == DEC_UE || outcome.result == DEC_MISADDR) outcome.data = image_data(image);
+    if (outcome.result inside {DEC_UE, DEC_MISADDR, DEC_POISON}) outcome.data = image_data(image);
     outcome.syndrome[23:16] = outcome.cw_mask;
     outcome.syndrome[27:24] = outcome.position;
     return outcome;
   endfunction
 
-  // Error log type of a decode: 1 CE, 2 UE, 3 MISADDR, 0 for a clean line
+  // Error log type of a decode: 1 CE, 2 UE, 3 MISADDR, 4 POISON, 0 for a clean line
   function automatic int log_type(dec_result_e result);
     case (result)
       DEC_CE: return 1;
       DEC_UE: return 2;
       DEC_MISADDR: return 3;
+      DEC_POISON: return 4;
       default: return 0;
     endcase
   endfunction
@@ -221,8 +226,7 @@ package sl_tb_ecc_pkg;
 
     // Poisoned line
     outcome = decode_line(encode_line(data, fold, 1), fold);
-    if (outcome.result != DEC_UE || outcome.syndrome[15:0] != 16'h241C ||
-        outcome.syndrome[27:24] != 15)
+    if (outcome.result != DEC_POISON || outcome.syndrome != 32'h0FFF_241C)
       return $sformatf(
           "poisoned line gives result %0d syndrome 0x%08h", outcome.result, outcome.syndrome
       );

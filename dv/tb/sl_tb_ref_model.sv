@@ -103,8 +103,15 @@ package sl_tb_pkg;
   // r mod (rows / 32); a PPR staging row is placed by the same function with F the row's bank.
   class sl_tb_spare_map;
     int row_bits = 16;
-    int reserve_rows = 0;
+    int reserve_j = 0;
     int spared[2][2];
+
+    // The row of a PPR in progress, whose lines the staging row can hold
+    bit ppr_valid = 0;
+    int ppr_sc;
+    int ppr_rank;
+    int ppr_bank;
+    int ppr_row;
 
     function new();
       clear();
@@ -112,6 +119,17 @@ package sl_tb_pkg;
 
     function void clear();
       foreach (spared[sc, rank]) spared[sc][rank] = -1;
+      ppr_valid = 0;
+    endfunction
+
+    // MAP_CFG.RESERVE j makes the top 2^(ROW_BITS - j) rows the reserve, 6 and 7 counting as 5
+    function int reserve_rows();
+      int j = (reserve_j > 5) ? 5 : reserve_j;
+      return (j == 0 || row_bits < 5) ? 0 : 1 << (row_bits - j);
+    endfunction
+
+    function bit in_reserve(int row);
+      return reserve_rows() > 0 && row >= reserve_first();
     endfunction
 
     function int rows();
@@ -124,7 +142,7 @@ package sl_tb_pkg;
 
     // First row of the reserve, and the rows a spared bank keeps
     function int reserve_first();
-      return rows() - reserve_rows;
+      return rows() - reserve_rows();
     endfunction
 
     function void redirect(int from_bank, int row, output int bank, output int new_row);
@@ -292,7 +310,7 @@ package sl_tb_pkg;
   // One decode event as the error log should hold it
   class sl_tb_ras_event;
     int kind;
-    bit [6:0] requesters;
+    bit [7:0] requesters;
     int sc;
     int retry;
     bit [30:0] fold;
@@ -301,18 +319,18 @@ package sl_tb_pkg;
 
     // Register images of the record: ERRLOG_INFO without its requester, ERRLOG_ADDR, ERRLOG_SYND
     function bit agrees_with(bit [31:0] info, bit [31:0] addr, bit [31:0] synd);
-      if (info[1:0] != kind || info[8] != sc || !requesters[info[6:4]]) return 0;
-      if ((info & ~32'h0000_0373) != 0) return 0;
+      if (info[2:0] != kind || info[8] != sc || !requesters[info[6:4]]) return 0;
+      if ((info & ~32'h0000_0377) != 0) return 0;
       if (retry != 2 && info[9] != retry) return 0;
       return addr == {1'b0, fold} && synd == syndrome;
     endfunction
 
     function string describe();
       string who = "";
-      for (int p = 0; p < 7; p++) if (requesters[p]) who = {who, $sformatf("%0d", p)};
+      for (int p = 0; p < 8; p++) if (requesters[p]) who = {who, $sformatf("%0d", p)};
       return $sformatf(
           "%s sc %0d requester {%s} retry %s fold 0x%08h syndrome 0x%08h at cycle %0d",
-          kind == 1 ? "CE" : kind == 2 ? "UE" : "MISADDR",
+          kind == 1 ? "CE" : kind == 2 ? "UE" : kind == 3 ? "MISADDR" : "POISON",
           sc,
           who,
           retry == 2 ? "0/1" : $sformatf(
@@ -358,9 +376,12 @@ package sl_tb_pkg;
     // Reliability reports, predicted from every DRAM read the DFI returns
     bit ras_retry_en = 1;
     bit ras_scrub_seen = 0;
-    bit [7:0] irq_mask = 0;
-    bit [7:0] irq_status = 0;
-    longint err_count[4];
+    bit [14:0] irq_mask = 0;
+    bit [14:0] irq_status = 0;
+    longint err_count[5];
+
+    // Copy reads the block may be making: source rows, by {sc, rank, bg, ba, row}
+    bit copy_rows[bit [24:0]];
     longint scrub_wb_drops = 0;
     bit scrub_wb_drops_known = 1;
     sl_tb_ras_event ras_events[$];
@@ -399,6 +420,8 @@ package sl_tb_pkg;
       scrub_wb_drops_known = 1;
       ras_events.delete();
       ras_log.delete();
+      copy_rows.delete();
+      spare.clear();
       ras_log_ovf = 0;
       retry_pending.delete();
       partial_writers.delete();
@@ -416,8 +439,8 @@ package sl_tb_pkg;
     // Register writes as the APB port takes them
     function void register_written(bit [15:0] addr, bit [31:0] data);
       case (addr)
-        16'h000C: irq_status &= ~data[7:0];
-        16'h0010: irq_mask = data[7:0];
+        16'h000C: irq_status &= ~data[14:0];
+        16'h0010: irq_mask = data[14:0];
         16'h0240: begin
           ras_retry_en = data[0];
           if (data[1]) ras_scrub_seen = 1;
@@ -430,8 +453,8 @@ package sl_tb_pkg;
 
     // Who may have sent a DRAM read of a line: ports with a read or a partial write of it
     // outstanding, and the scrubber once it has been enabled
-    function bit [6:0] requesters_of(bit [33:0] line, longint t, output bit [6:0] readers);
-      bit [6:0] who = 0;
+    function bit [7:0] requesters_of(bit [33:0] line, longint t, output bit [7:0] readers);
+      bit [7:0] who = 0;
       readers = 0;
       foreach (reads_outstanding[i]) begin
         sl_tb_burst b = reads_outstanding[i];
@@ -446,13 +469,38 @@ package sl_tb_pkg;
       return who;
     endfunction
 
+    // Logical lines that a physical line of one subchannel can hold
+    function void logical_lines(int sc, bit [30:0] fold, ref longint lines_out[3]);
+      int rank = fold[30];
+      int bank = fold[29:25];
+      int row = fold[24:7];
+      int col = fold[6:0];
+      int r;
+      lines_out[0] = map.line_of(sc, rank, bank / 4, bank % 4, row, col);
+      spare.row_bits = map.row_bits;
+      if (spare.in_reserve(row)) lines_out[0] = -1;
+      r = spare.spared_row_at(spare.spared[sc][rank], bank, row);
+      if (r >= 0)
+        lines_out[1] = map.line_of(sc, rank, spare.spared[sc][rank] / 4, spare.spared[sc][rank] % 4,
+                                   r, col);
+      if (spare.ppr_valid && spare.ppr_sc == sc && spare.ppr_rank == rank) begin
+        int staged_bank, staged_row;
+        spare.redirect(spare.ppr_bank, spare.ppr_row, staged_bank, staged_row);
+        if (bank == staged_bank && row == staged_row)
+          lines_out[2] = map.line_of(sc, rank, spare.ppr_bank / 4, spare.ppr_bank % 4, spare.ppr_row,
+                                     col);
+      end
+    endfunction
+
     // Every DRAM read as returned on the DFI, decoded with the independent code model
     function void dram_decode(int sc, bit [30:0] fold, image_t image, longint t);
       decode_t outcome = decode_line(image, fold);
       bit [31:0] key = {sc[0], fold};
       int kind = log_type(outcome.result);
       bit [33:0] line;
-      bit [6:0] readers;
+      bit [7:0] readers;
+      longint logical[3];
+      bit partial;
       sl_tb_ras_event e;
       dram_reads[sc]++;
       if (kind == 0) begin
@@ -465,23 +513,39 @@ package sl_tb_pkg;
       e.fold = fold;
       e.syndrome = outcome.syndrome;
       e.t = t;
-      line = map.line_of(sc, fold[30], fold[29:27], fold[26:25], fold[24:7], fold[6:0]);
-      e.requesters = requesters_of(line, t, readers);
+      // Every logical line the physical one can hold: its own, and while a bank is spared or a
+      // row is staged, the line redirected into this reserve row
+      e.requesters = 0;
+      readers = 0;
+      partial = 0;
+      foreach (logical[i]) logical[i] = -1;
+      logical_lines(sc, fold, logical);
+      foreach (logical[i]) begin
+        bit [7:0] line_readers;
+        if (logical[i] < 0) continue;
+        line = logical[i];
+        e.requesters |= requesters_of(line, t, line_readers);
+        readers |= line_readers;
+        if (partial_writers.exists(line)) partial = 1;
+      end
+      if (copy_rows.exists({sc[0], fold[30:7]})) begin
+        e.requesters[7] = 1;
+        readers[7] = 1;
+      end
 
-      // A host read with a bad first decode reads once more, merge and scrub reads never do.
-      // When other requesters could have sent the read, the retry flag may be either.
+      // A host or copy read with a bad first decode reads once more, merge and scrub reads
+      // never do, and a poisoned line is never retried. When other requesters could have sent
+      // the read, the retry flag may be either.
       e.retry = 0;
       if (retry_pending.exists(key)) begin
         e.retry = retry_pending[key];
         retry_pending.delete(key);
       end
-      if (e.retry != 1 && readers != 0 && ras_retry_en && kind != 1)
-        retry_pending[key] = (e.retry == 0 && !ras_scrub_seen && !partial_writers.exists(
-            line
-        )) ? 1 : 2;
+      if (e.retry != 1 && readers != 0 && ras_retry_en && kind inside {2, 3})
+        retry_pending[key] = (e.retry == 0 && !ras_scrub_seen && !partial) ? 1 : 2;
 
       err_count[kind]++;
-      irq_status[kind-1] = 1;
+      irq_status[kind==4 ? 14 : kind-1] = 1;
       ras_events.push_back(e);
       if (ras_log.size() < 8) ras_log.push_back(e);
       else begin
@@ -548,13 +612,20 @@ package sl_tb_pkg;
       return 0;
     endfunction
 
+    function bit line_in_reserve(bit [33:0] line);
+      int sc, rank, bg, ba, row, col;
+      map.decode(line, sc, rank, bg, ba, row, col);
+      spare.row_bits = map.row_bits;
+      return spare.in_reserve(row);
+    endfunction
+
     // Which responses a burst may get, decided at its acceptance
     function void classify(sl_tb_burst b);
       bit [39:0] low, high;
       bit in_range;
       bit allow_current, allow_previous;
       b.extent(low, high);
-      in_range = (high >> map.range_bits()) == 0;
+      in_range = (high >> map.range_bits()) == 0 && !line_in_reserve(low[39:6]);
       allow_current = window_allows(fw_current[b.port], b.write, low, high);
       allow_previous = window_allows(fw_previous[b.port], b.write, low, high);
       if (b.t_accept < fw_change_start[b.port]) allow_current = allow_previous;

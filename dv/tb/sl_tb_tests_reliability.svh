@@ -120,6 +120,9 @@ task automatic check_ras_registers(string where, bit pass_known = 0);
     check(data == 32'(model.err_count[kind]), $sformatf(
           "%s: %s %0d, expected %0d", where, names[kind], data, model.err_count[kind]));
   end
+  csr_read(`SL_CSR_ERR_CNT_POISON, data);
+  check(data == 32'(model.err_count[4]), $sformatf(
+        "%s: ERR_CNT_POISON %0d, expected %0d", where, data, model.err_count[4]));
   csr_read(`SL_CSR_SCRUB_WB_DROPS, data);
   if (model.scrub_wb_drops_known)
     check(data == 32'(model.scrub_wb_drops), $sformatf(
@@ -143,6 +146,12 @@ task automatic check_ras_registers(string where, bit pass_known = 0);
       ));
 
   csr_read(`SL_CSR_IRQ_STATUS, status);
+  check(status[`SL_IRQ_POISON] == model.irq_status[`SL_IRQ_POISON], $sformatf(
+        "%s: IRQ_STATUS.POISON %0d, expected %0d",
+        where,
+        status[`SL_IRQ_POISON],
+        model.irq_status[`SL_IRQ_POISON]
+        ));
   check(status[3:0] == model.irq_status[3:0], $sformatf(
         "%s: IRQ_STATUS 0x%02h, expected CE/UE/MISADDR/LOG_OVF 0x%0h",
         where,
@@ -163,9 +172,9 @@ task automatic check_ras_registers(string where, bit pass_known = 0);
           model.irq_status[`SL_IRQ_SCRUB_PASS]
           ));
   csr_read(`SL_CSR_IRQ_MASK, data);
-  check(data[7:0] == model.irq_mask, $sformatf(
-        "%s: IRQ_MASK 0x%02h, expected 0x%02h", where, data, model.irq_mask));
-  check(irq === |(status[7:0] & model.irq_mask), $sformatf(
+  check(data[14:0] == model.irq_mask, $sformatf(
+        "%s: IRQ_MASK 0x%04h, expected 0x%04h", where, data, model.irq_mask));
+  check(irq === |(status[14:0] & model.irq_mask), $sformatf(
         "%s: irq %b with IRQ_STATUS 0x%02h and IRQ_MASK 0x%02h", where, irq, status, model.irq_mask
         ));
   check_log_head(where, 0);
