@@ -701,7 +701,7 @@ task automatic reset_during_repair(bit in_sequence);
   sl_tb_burst r;
   int sc = 1, rank = 0, bg = 4, ba = 2, row = 20;
   int bank = bg * 4 + ba;
-  bit [33:0] keep[$];
+  bit [33:0] stale[$];
   if (in_sequence) ppr_program_wait = 3000;
   repair_boot(5, 5, 2);
   fork
@@ -729,8 +729,8 @@ task automatic reset_during_repair(bit in_sequence);
 
   // DRAM contents are undefined after the reset: the testbench re-initializes them with the
   // bank's own data in its rows and other data in the reserve rows it was being copied to
-  keep.push_back(w.addr[39:6]);
-  foreach (model.lines[line]) if (!(line inside {keep})) model.lines.delete(line);
+  foreach (model.lines[line]) if (line != w.addr[39:6]) stale.push_back(line);
+  foreach (stale[i]) model.lines.delete(stale[i]);
   u_ddr0.storage.delete();
   u_ddr1.storage.delete();
   u_ddr0.clear_faults();
@@ -783,20 +783,20 @@ task automatic test_repair_ppr_other_rank_saturated();
   preload_row(sc, 0, bg, ba, row);
   expect_ppr(sc, 0, bg, ba, row);
   fork
-    for (int p = 0; p < 4; p++)
-    fork
-      automatic int port = p;
-      rank_traffic(port, sc, 1, 2500, 40);
-    join_none
-  join_none
-  repeat (500) @(posedge clk);
-  repair_request(`SL_REP_KIND_PPR, sc, 0, bg, ba, row);
-  repair_wait_idle(result);
+    rank_traffic(0, sc, 1, 2500, 40);
+    rank_traffic(1, sc, 1, 2500, 40);
+    rank_traffic(2, sc, 1, 2500, 40);
+    rank_traffic(3, sc, 1, 2500, 40);
+    begin
+      repeat (500) @(posedge clk);
+      repair_request(`SL_REP_KIND_PPR, sc, 0, bg, ba, row);
+      repair_wait_idle(result);
+    end
+  join
   check_result(result, location_word(`SL_REP_KIND_PPR, sc, 0, bg, ba, row), `SL_REP_OUT_DONE,
                "PPR beside a saturated rank");
   check(ppr_sequences(sc) == 1, "no PPR sequence");
   check(u_ddr0.command_count[`SL_CMD_ACT] > 1000, "rank 1 was not kept busy");
-  wait fork;
   model.spare.ppr_valid = 0;
   wait_dram_idle();
   read_row_back(2, sc, 0, bg, ba, row);
@@ -813,7 +813,10 @@ task automatic auto_ppr(bit near_end, output longint room);
   repair_cfg = 32'h1 << `SL_REP_CFG_PPR_EN;
   frame_period = 12000;
   // A sequence that fits a window only when started early in it
-  if (near_end) ppr_program_wait = ref_window[`SL_REF_WINDOW_LEN] - 500;
+  if (near_end) begin
+    ppr_program_wait = ref_window[`SL_REF_WINDOW_LEN] - 500;
+    frame_period = 0;
+  end
   repair_boot(5, 16, 1, thresholds);
   u_ddr1.ppr_window_check = 1;
   preload_row(sc, rank, bg, ba, row);
@@ -827,6 +830,20 @@ task automatic auto_ppr(bit near_end, output longint room);
         void'(read_burst(5, address_at(sc, rank, bg, ba, row, i * 11), 1));
         repeat (300) @(posedge clk);
       end
+    end
+    if (near_end) begin
+      bit [31:0] window = ref_window;
+      // Held with no window, then a window too short for the sequence, then a full one
+      wait_repair_state(`SL_REP_STATE_WAIT_WINDOW, 40000);
+      window[`SL_REF_WINDOW_LEN] = ppr_table_length(ppr_program_wait) + 16 - 100;
+      csr_write(`SL_CSR_REF_WINDOW, window);
+      frame_pulse();
+      repeat (window[`SL_REF_WINDOW_LEN] + 200) @(posedge clk);
+      check(ppr_sequences(sc) == 0, "PPR sequence started in a window too short for it");
+      check_repair_irq(0, "short window");
+      csr_write(`SL_CSR_REF_WINDOW, ref_window);
+      repeat (100) @(posedge clk);
+      frame_pulse();
     end
   join
   repair_wait_idle(result, 600000);
@@ -1034,11 +1051,12 @@ task automatic test_repair_copy_full_write_queue();
   for (int r = 0; r < 31; r++) preload_row(sc, rank, bg, ba, r);
   expect_spare(sc, rank, bg, ba);
   fork
-    for (int p = 0; p < 6; p++)
-    fork
-      automatic int port = p;
-      rank_traffic(port, sc, 0, 3000, 100);
-    join_none
+    rank_traffic(0, sc, 0, 100000, 100);
+    rank_traffic(1, sc, 0, 100000, 100);
+    rank_traffic(2, sc, 0, 100000, 100);
+    rank_traffic(3, sc, 0, 100000, 100);
+    rank_traffic(4, sc, 0, 100000, 100);
+    rank_traffic(5, sc, 0, 100000, 100);
   join_none
   repeat (300) @(posedge clk);
   repair_request(`SL_REP_KIND_SPARE, sc, rank, bg, ba);
@@ -1130,24 +1148,26 @@ task automatic test_repair_auto_spare_random();
   bit [31:0] result;
   bit [31:0] thresholds = `SL_REP_THRESH_RESET;
   int sc = 0, rank = 0, bg = 5, ba = 1;
+  bit [39:0] span;
   thresholds[`SL_REP_THRESH_PPR] = 1;
   thresholds[`SL_REP_THRESH_BANK] = 4;
   repair_cfg = 32'h1 << `SL_REP_CFG_SPARE_EN;
   repair_boot(5, 5, 1, thresholds);
   u_ddr0.fault_bank_rows(bank_index(rank, bg, ba), 2, 64'h0F0F_0F0F_0F0F_0F0F, 3, 6, 4);
   expect_spare(sc, rank, bg, ba);
+  span = 40'h1 << model.map.range_bits();
   fork
-    for (int p = 0; p < 6; p++)
-    fork
-      automatic int port = p;
-      random_traffic(port, 150, 50, 40'h0, 40'h1 << model.map.range_bits() - 1);
-    join_none
+    random_traffic(0, 300, 50, 40'h0, span);
+    random_traffic(1, 300, 50, 40'h0, span);
+    random_traffic(2, 300, 50, 40'h0, span);
+    random_traffic(3, 300, 50, 40'h0, span);
+    random_traffic(4, 300, 50, 40'h0, span);
+    random_traffic(5, 300, 50, 40'h0, span);
     for (int i = 0; i < 6; i++) begin
-      void'(read_burst(5, address_at(sc, rank, bg, ba, 3 + 4 * i, 0), 1));
+      void'(read_burst(2, address_at(sc, rank, bg, ba, 3 + 4 * i, 0), 1));
       repeat (100) @(posedge clk);
     end
   join
-  wait fork;
   repair_wait_idle(result, 800000);
   check_result(result, location_word(`SL_REP_KIND_SPARE, sc, rank, bg, ba, 0), `SL_REP_OUT_DONE,
                "automatic sparing");
@@ -1197,6 +1217,7 @@ task automatic test_stream_latency_copy();
     row_miss_stream(5, 1, 50);
     row_miss_stream(5, 0, 50);
     count_address_valid();
+    alternate_debit_cap();
   join_any
   disable fork;
   wait_idle();
