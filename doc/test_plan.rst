@@ -195,6 +195,108 @@ RD only, because a line rewritten by a WR must read clean.
    * - ``pick_partial_write_under_reads``
      - ``top_pick_partial_write_under_reads``
 
+Repair and sparing tests
+------------------------
+
+The repair tests run on a map with a reserve (``MAP_CFG.RESERVE`` 5), most of
+them with ``ROW_BITS`` 5, so that a spared bank keeps 31 rows and every one of
+its lines can be read back. The reference model stays transparent to repair:
+every read is checked against the last write to its address, and a line that
+a copy wrote as poison is expected to answer SLVERR until a full write. The
+model also knows the spared banks and the staged row, so it can name every
+requester of a logged read (the copy engine is requester 7), and it predicts
+the error log, the counters including ``ERR_CNT_POISON`` and the interrupt
+bits. The device model checks every PPR sequence against the step table: the
+command and payload of each step, at least ``WAIT + 1`` cycles between
+commands, one ACT row and its bank for the PRE, every bank of the rank closed
+at the start and no other command to the rank until the last wait ends, and,
+where the test asks for it, the whole sequence inside a frame window. It
+clears the faults of a repaired row and fills its lines with undefined data,
+which only the copy back can make readable. Faults can be set per row and for
+many rows of one bank on one device. ``top_repair_model_selfcheck`` feeds the
+device model hand-made command lists and checks that each of these rules
+fires on the case it is meant to catch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``top_repair_sw_requests``
+     - a software PPR and a software sparing with host traffic on the rank,
+       ``REP_RESULT``, ``REP_SPARE``, ``PPR_RES``, ``IRQ_STATUS.REP_DONE``,
+       then every line of the row and of the bank read back
+   * - ``top_repair_refuse_no_reserve``
+     - PPR and sparing refused with ``RESERVE`` 0 (review row 57)
+   * - ``top_repair_refuse_spared_rank``
+     - PPR on a rank with a spared bank, a second sparing of that rank, a PPR
+       with no resource in its bank group and one of a reserve row, each
+       refused with its outcome
+   * - ``top_repair_refuse_debit_room``
+     - a table longer than the debit room refused after the copy back, with
+       no sequence on the DFI and the row intact (review row 58)
+   * - ``top_repair_auto_window_wait``
+     - an automatic PPR held with no window, then through a window too short
+       for its sequence, runs in the next full one inside it (review row 58)
+   * - ``top_repair_ppr_auto_frame_end``
+     - automatic PPR of a row that fails on one device on every read, with
+       frame windows and host traffic on the rank, the sequence inside a
+       window, the repaired row read back clean
+   * - ``top_repair_ppr_other_rank_saturated``
+     - PPR of rank 0 while four ports saturate rank 1 of the same subchannel
+       (review row 59)
+   * - ``top_repair_copy_forward_full_write``,
+       ``top_repair_copy_forward_partial_write``
+     - full and partial writes presented as the copy reads the line two
+       before theirs, then host reads, under the cycle watchdog; the run must
+       show a copy read served from a queued write (review row 56)
+   * - ``top_repair_copy_uncorrectable_poison``
+     - a line failing for the copy read and its retry is copied as poison,
+       reads back SLVERR, is logged as POISON and leaves the row table and
+       ``REP_CAND_ROW`` as they were; a line failing only for the first read
+       is copied from its retry (review row 60)
+   * - ``top_repair_reset_mid_copy``, ``top_repair_reset_mid_sequence``
+     - reset during a bank copy and during a PPR sequence, an AXI and an APB
+       access in the first cycle after it, the repair registers at their
+       reset values, and reads that would show a kept redirect (review row 57)
+   * - ``top_repair_fifo_full``
+     - six requests behind a running sparing: four wait, two are dropped and
+       counted in ``REP_DROPS`` with ``IRQ_STATUS.REP_DROP``
+   * - ``top_repair_window_each_step``
+     - a host read and write to each line of the copy window as the copy of a
+       row steps along it
+   * - ``top_repair_auto_spare_random``
+     - a bank with six failing rows on one device made a sparing candidate
+       under random traffic from all six ports, then every line of the bank
+       read back
+   * - ``top_stream_latency_copy``
+     - the load of ``top_stream_latency`` with a bank copy in progress at the
+       reset pace; streaming bursts to the bank being copied are reported but
+       not held to the 192-cycle target
+
+Each counterexample of the copy-window model has a top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counterexample
+     - Covering test
+   * - ``LOCK``
+     - ``top_repair_lock_write_during_copy``
+   * - ``COPY_WRITE_AT_DECODE``, ``REDIRECT_AT_INSERT``
+     - ``top_repair_read_at_copy_decode``, ``top_repair_write_after_copy_insert``
+   * - ``COPY_WRITE_AT_FORWARD``
+     - ``top_repair_copy_forward_full_write``,
+       ``top_repair_copy_forward_partial_write``
+   * - ``RESERVE``
+     - ``top_repair_copy_full_write_queue``
+   * - ``SCRUB_DROP_ON_COPY``
+     - ``top_repair_scrub_writeback_during_copy``
+   * - ``RETRY_THEN_POISON``
+     - ``top_repair_copy_uncorrectable_poison``
+   * - ``PPR_AFTER_ROW_DRAIN``
+     - ``top_repair_ppr_queued_read_of_row``
+
 Reliability tests
 -----------------
 
