@@ -259,6 +259,9 @@ fires on the case it is meant to catch.
      - reset during a bank copy and during a PPR sequence, an AXI and an APB
        access in the first cycle after it, the repair registers at their
        reset values, and reads that would show a kept redirect (review row 57)
+   * - ``top_repair_spare_restore``
+     - a spared bank restored after a reset by a direct ``REP_SPARE`` write
+       while disabled, its lines then read from the lenders' reserve rows
    * - ``top_repair_fifo_full``
      - six requests behind a running sparing: four wait, two are dropped and
        counted in ``REP_DROPS`` with ``IRQ_STATUS.REP_DROP``

@@ -774,6 +774,57 @@ task automatic test_repair_reset_mid_sequence();
   reset_during_repair(1);
 endtask
 
+// A spared bank restored after a reset by a direct REP_SPARE write while the controller is
+// disabled: reads of the bank come from the lenders' reserve rows, not from the bank itself
+task automatic test_repair_spare_restore();
+  bit [31:0] result;
+  bit [31:0] data;
+  bit [31:0] spare_word;
+  int sc = 1, rank = 1, bg = 2, ba = 2;
+  int bank = bg * 4 + ba;
+  repair_boot(5, 5);
+  expect_spare(sc, rank, bg, ba);
+  repair_request(`SL_REP_KIND_SPARE, sc, rank, bg, ba);
+  repair_wait_idle(result);
+  check_result(result, location_word(`SL_REP_KIND_SPARE, sc, rank, bg, ba, 0), `SL_REP_OUT_DONE,
+               "sparing before the reset");
+  csr_read(`SL_CSR_REP_SPARE, spare_word);
+
+  // Reset, then memory re-initialized: the lenders' rows hold the bank's data and the bank
+  // itself other data, as software would restore it
+  apply_reset();
+  model.lines.delete();
+  u_ddr0.storage.delete();
+  u_ddr1.storage.delete();
+  model.spare.spared[sc][rank] = bank;
+  for (int row = 0; row < model.spare.reserve_first(); row += 2)
+  for (int col = 0; col < 128; col += 5) begin
+    bit [33:0] line = address_at(sc, rank, bg, ba, row, col) >> 6;
+    bit [511:0] value = random_line();
+    bit [30:0] own = fold_address(rank[0], bg[2:0], ba[1:0], row[17:0], col[6:0]);
+    bit [30:0] moved = physical_fold(sc, rank, bg, ba, row, col);
+    sl_tb_line li = model.get_line(line);
+    li.base = value;
+    u_ddr1.storage[moved] = encode_line(value, moved);
+    u_ddr1.storage[own] = encode_line(random_line(), own);
+  end
+  boot(0);
+  csr_write(`SL_CSR_REP_SPARE, spare_word);
+  csr_read(`SL_CSR_REP_SPARE, data);
+  check(data == spare_word, $sformatf("REP_SPARE 0x%08h after a direct write of 0x%08h", data,
+                                      spare_word));
+  csr_write(`SL_CSR_CTRL, 32'h1);
+  ras_monitor_start();
+  for (int row = 0; row < model.spare.reserve_first(); row += 2)
+  for (int col = 0; col < 128; col += 5) begin
+    while (port_outstanding(5) >= 8) @(posedge clk);
+    void'(read_burst(5, address_at(sc, rank, bg, ba, row, col), 1));
+  end
+  wait_idle();
+  ras_settle();
+  check_ras_registers("after the restore");
+endtask
+
 // PPR of rank 0 while ports saturate rank 1 of the same subchannel (design review row 59). The
 // device model checks every command of both ranks and the sequence.
 task automatic test_repair_ppr_other_rank_saturated();
@@ -1268,6 +1319,10 @@ task automatic run_repair_test(string name, output bit found);
     "repair_refuse_debit_room":
     fork
       test_repair_refuse_debit_room();
+    join
+    "repair_spare_restore":
+    fork
+      test_repair_spare_restore();
     join
     "repair_copy_forward_full_write":
     fork
