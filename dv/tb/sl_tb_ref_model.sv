@@ -171,6 +171,139 @@ package sl_tb_pkg;
     endfunction
   endclass
 
+  // Error tracking of the repair unit, fed with the decode events in log order: the row table,
+  // the bank counts, the candidates and the failed devices. Requests are not modelled; the tests
+  // that make them say what became of them.
+  typedef struct {
+    bit valid;
+    int sc;
+    int rank;
+    int bank;
+    int row;
+    int count;
+    int dev;
+    bit dev_valid;
+    bit ue;
+    bit cand;
+  } repair_entry_t;
+
+  class sl_tb_repair_model;
+    int ppr_thresh = 16;
+    int bank_thresh = 4;
+    int dev_thresh = 8;
+    bit [31:0] ppr_res = 0;
+    repair_entry_t entries[16];
+    int bank_count[128];
+    bit bank_cand[128];
+    bit [63:0] dev_map[2][10];
+    bit [9:0] dev_failed[2];
+    bit [31:0] cand_row = 0;
+    bit [31:0] cand_bank = 0;
+    int new_candidate_rows = 0;
+
+    // An event whose finality the model cannot tell makes the table unknown from then on
+    bit unknown = 0;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (entries[e]) entries[e] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+      foreach (bank_count[b]) bank_count[b] = 0;
+      foreach (bank_cand[b]) bank_cand[b] = 0;
+      foreach (dev_map[sc, d]) dev_map[sc][d] = 0;
+      dev_failed[0] = 0;
+      dev_failed[1] = 0;
+      cand_row = 0;
+      cand_bank = 0;
+      new_candidate_rows = 0;
+      unknown = 0;
+      ppr_res = 0;
+      ppr_thresh = 16;
+      bank_thresh = 4;
+      dev_thresh = 8;
+    endfunction
+
+    function bit [31:0] location(int sc, int rank, int bank, int row);
+      bit [31:0] word = 0;
+      word[17:0] = row;
+      word[19:18] = bank % 4;
+      word[22:20] = bank / 4;
+      word[23] = rank;
+      word[24] = sc;
+      return word;
+    endfunction
+
+    // final: 1 no retry follows, 0 one does, 2 unknown
+    function void decode_event(int kind, int sc, bit [30:0] fold, int position, int final_state);
+      int rank = fold[30];
+      int bank = fold[29:25];
+      int row = fold[24:7];
+      int hit = -1;
+      int e;
+      if (kind == 4) return;
+      if (kind != 1 && final_state == 0) return;
+      if (kind != 1 && final_state == 2) begin
+        unknown = 1;
+        return;
+      end
+      if (kind == 1 && position < 10) begin
+        dev_map[sc][position][rank*32+bank] = 1;
+        if ($countones(dev_map[sc][position]) > (dev_thresh == 0 ? 1 : dev_thresh))
+          dev_failed[sc][position] = 1;
+      end
+      foreach (entries[i])
+      if (entries[i].valid && entries[i].sc == sc && entries[i].rank == rank &&
+          entries[i].bank == bank && entries[i].row == row)
+        hit = i;
+      if (hit >= 0) e = hit;
+      else begin
+        e = -1;
+        foreach (entries[i]) if (e < 0 && !entries[i].valid) e = i;
+        if (e < 0) begin
+          e = 0;
+          foreach (entries[i]) if (entries[i].count < entries[e].count) e = i;
+        end
+        entries[e] = '{1, sc, rank, bank, row, 0, 0, 0, 0, 0};
+      end
+      if (kind == 1) begin
+        if (entries[e].count < 255) entries[e].count++;
+        entries[e].dev = position;
+        entries[e].dev_valid = 1;
+      end else entries[e].ue = 1;
+      if (!entries[e].cand && (kind != 1 || entries[e].count >= (ppr_thresh == 0 ? 1 : ppr_thresh)))
+      begin
+        int b = sc * 64 + rank * 32 + bank;
+        entries[e].cand = 1;
+        new_candidate_rows++;
+        cand_row = location(sc, rank, bank, row);
+        if (bank_count[b] < 15) bank_count[b]++;
+        if (!bank_cand[b] && (bank_count[b] >= (bank_thresh == 0 ? 1 : bank_thresh) ||
+                              !ppr_res[16*sc+8*rank+bank/4])) begin
+          bank_cand[b] = 1;
+          cand_bank = location(sc, rank, bank, 0);
+        end
+      end
+    endfunction
+
+    function void row_repaired(int sc, int rank, int bank, int row);
+      ppr_res[16*sc+8*rank+bank/4] = 0;
+      foreach (entries[i])
+      if (entries[i].valid && entries[i].sc == sc && entries[i].rank == rank &&
+          entries[i].bank == bank && entries[i].row == row)
+        entries[i].valid = 0;
+    endfunction
+
+    function void bank_spared(int sc, int rank, int bank);
+      foreach (entries[i])
+      if (entries[i].valid && entries[i].sc == sc && entries[i].rank == rank &&
+          entries[i].bank == bank)
+        entries[i].valid = 0;
+      bank_cand[sc*64+rank*32+bank] = 0;
+    endfunction
+  endclass
+
   // Firewall window set of one port
   typedef struct {
     bit [31:0] base[4];
@@ -346,6 +479,7 @@ package sl_tb_pkg;
   class sl_tb_ref_model;
     sl_tb_map map;
     sl_tb_spare_map spare;
+    sl_tb_repair_model repair;
     fw_set_t fw_current[6];
     fw_set_t fw_previous[6];
     longint fw_change_start[6];
@@ -393,8 +527,9 @@ package sl_tb_pkg;
     longint rd_unexpected = 0;
 
     function new();
-      map   = new();
-      spare = new();
+      map    = new();
+      spare  = new();
+      repair = new();
       for (int p = 0; p < 6; p++) begin
         for (int w = 0; w < 4; w++) begin
           fw_current[p].base[w]  = (w == 0) ? 32'hC000_0000 : 0;
@@ -422,6 +557,7 @@ package sl_tb_pkg;
       ras_log.delete();
       copy_rows.delete();
       spare.clear();
+      repair.clear();
       ras_log_ovf = 0;
       retry_pending.delete();
       partial_writers.delete();
@@ -446,6 +582,12 @@ package sl_tb_pkg;
           if (data[1]) ras_scrub_seen = 1;
         end
         16'h0260: if (data[8]) ras_log_ovf = 0;
+        16'h0284: begin
+          repair.ppr_thresh  = data[7:0];
+          repair.bank_thresh = data[11:8];
+          repair.dev_thresh  = data[19:16];
+        end
+        16'h02AC: repair.ppr_res = data;
         16'h0270: if (data[0] && ras_log.size() > 0) void'(ras_log.pop_front());
         default:  ;
       endcase
@@ -544,6 +686,11 @@ package sl_tb_pkg;
       if (e.retry != 1 && readers != 0 && ras_retry_en && kind inside {2, 3})
         retry_pending[key] = (e.retry == 0 && !ras_scrub_seen && !partial) ? 1 : 2;
 
+      begin
+        int final_state = 1;
+        if (retry_pending.exists(key)) final_state = (retry_pending[key] == 1) ? 0 : 2;
+        repair.decode_event(kind, sc, fold, outcome.position, final_state);
+      end
       err_count[kind]++;
       irq_status[kind==4 ? 14 : kind-1] = 1;
       ras_events.push_back(e);

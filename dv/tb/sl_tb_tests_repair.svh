@@ -332,6 +332,73 @@ function automatic void check_result(bit [31:0] result, bit [31:0] location, int
         ));
 endfunction
 
+// Row table, bank counts, candidates and failed devices against the model's tracking; the
+// count of a bank that was spared is left out because sparing does not say what it becomes
+task automatic check_repair_status(string where, int skip_bank = -1);
+  bit [31:0] word0, word1, data;
+  if (model.repair.unknown) begin
+    $display("[tb] %s: repair tracking not predicted, an uncorrectable event of unknown finality",
+             where);
+    return;
+  end
+  for (int e = 0; e < 16; e++) begin
+    repair_entry_t x = model.repair.entries[e];
+    bit [31:0] expected1 = 0;
+    csr_read(`SL_CSR_REP_ROW0 + e * `SL_REP_ROW_STRIDE, word0);
+    csr_read(`SL_CSR_REP_ROW0 + e * `SL_REP_ROW_STRIDE + 4, word1);
+    expected1[`SL_REP_ROW_COUNT] = x.count;
+    expected1[`SL_REP_ROW_DEV] = x.dev;
+    expected1[`SL_REP_ROW_DEV_VALID] = x.dev_valid;
+    expected1[`SL_REP_ROW_UE] = x.ue;
+    expected1[`SL_REP_ROW_CAND] = x.cand;
+    check(word0[`SL_REP_LOC_VALID] == x.valid, $sformatf(
+          "%s: REP_ROW %0d valid %0d, expected %0d", where, e, word0[`SL_REP_LOC_VALID], x.valid));
+    if (x.valid)
+      check(word0[24:0] == model.repair.location(x.sc, x.rank, x.bank, x.row) && word1[14:0] ==
+                expected1[14:0], $sformatf(
+            "%s: REP_ROW %0d %s count %0d dev %0d/%0d ue %0d cand %0d, expected %s word 0x%04h",
+            where,
+            e,
+            location_text(
+                word0
+            ),
+            word1[7:0],
+            word1[11:8],
+            word1[12],
+            word1[13],
+            word1[14],
+            location_text(
+                model.repair.location(x.sc, x.rank, x.bank, x.row)
+            ),
+            expected1[14:0]
+            ));
+  end
+  for (int w = 0; w < 16; w++) begin
+    csr_read(`SL_CSR_REP_BANK_CNT0 + 4 * w, data);
+    for (int i = 0; i < 8; i++)
+    if (8 * w + i != skip_bank)
+      check(data[4*i+:4] == model.repair.bank_count[8*w+i], $sformatf(
+            "%s: bank %0d count %0d, expected %0d",
+            where,
+            8 * w + i,
+            data[4*i+:4],
+            model.repair.bank_count[8*w+i]
+            ));
+  end
+  csr_read(`SL_CSR_REP_CAND_ROW, data);
+  check(data[24:0] == model.repair.cand_row[24:0], $sformatf(
+        "%s: REP_CAND_ROW %s, expected %s", where, location_text(data), location_text(
+        model.repair.cand_row)));
+  csr_read(`SL_CSR_REP_CAND_BANK, data);
+  check(data[24:0] == model.repair.cand_bank[24:0], $sformatf(
+        "%s: REP_CAND_BANK %s, expected %s", where, location_text(data), location_text(
+        model.repair.cand_bank)));
+  csr_read(`SL_CSR_REP_DEV_FAIL, data);
+  check(data[9:0] == model.repair.dev_failed[0] && data[25:16] == model.repair.dev_failed[1],
+        $sformatf("%s: REP_DEV_FAIL 0x%08h, expected 0x%03h and 0x%03h", where, data,
+                  model.repair.dev_failed[1], model.repair.dev_failed[0]));
+endtask
+
 // IRQ_STATUS bits the repair must have raised, cleared afterwards
 task automatic check_repair_irq(bit [14:0] expected, string where);
   bit [31:0] status;
@@ -399,6 +466,7 @@ task automatic test_repair_sw_requests();
   check(data == ~(32'h1 << (16 * sc + 8 * rank + bg)), $sformatf(
         "PPR_RES 0x%08h after a PPR in bg %0d, expected its bit cleared", data, bg));
   check_repair_irq(15'h1 << `SL_IRQ_REP_DONE, "software PPR");
+  model.repair.row_repaired(sc, rank, bg * 4 + ba, row);
   model.spare.ppr_valid = 0;
   wait_dram_idle();
   read_row_back(2, sc, rank, bg, ba, row);
@@ -421,9 +489,11 @@ task automatic test_repair_sw_requests();
         "REP_SPARE 0x%08h after sparing bg %0d ba %0d of sc %0d rank %0d", data, bg, ba, sc, rank));
   check_repair_irq(15'h1 << `SL_IRQ_REP_DONE, "software sparing");
   wait_dram_idle();
+  model.repair.bank_spared(sc, rank, bg * 4 + ba);
   for (int r = 0; r < model.spare.reserve_first(); r++) read_row_back(2, sc, rank, bg, ba, r);
   ras_settle();
   check_ras_registers("after the repairs");
+  check_repair_status("after the repairs", sc * 64 + rank * 32 + bg * 4 + ba);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -654,8 +724,10 @@ task automatic test_repair_copy_uncorrectable_poison();
   model.spare.ppr_valid = 0;
   model.copy_rows.delete();
   line_relocated(x[39:6]);
+  model.repair.row_repaired(sc, rank, bg * 4 + ba, row);
   ras_settle();
   check_ras_registers("after the copies");
+  check_repair_status("after the copies");
   pop_log_records("copy events", model.ras_log.size());
   csr_read(`SL_CSR_REP_CAND_ROW, candidate_before);
   read_row_table(table_before);
@@ -684,6 +756,7 @@ task automatic test_repair_copy_uncorrectable_poison();
         )
         ));
   check(table_after == table_before, "row table changed by a POISON read");
+  check_repair_status("after reading the poisoned line");
 
   // A full write clears the poison
   void'(write_burst(4, x, 1));
@@ -907,11 +980,13 @@ task automatic auto_ppr(bit near_end, output longint room);
            ppr_table_length(ppr_program_wait), room);
   model.spare.ppr_valid = 0;
   model.copy_rows.delete();
+  model.repair.row_repaired(sc, rank, bg * 4 + ba, row);
   wait_dram_idle();
   read_row_back(2, sc, rank, bg, ba, row);
   check(!u_ddr1.row_has_fault(bank_index(rank, bg, ba), row), "repaired row keeps its fault");
   ras_settle();
   check_ras_registers("after the automatic PPR");
+  check_repair_status("after the automatic PPR");
   report_maintenance();
   frame_period = 0;
   repair_cfg = `SL_REP_CFG_RESET;
@@ -1223,11 +1298,13 @@ task automatic test_repair_auto_spare_random();
   check_result(result, location_word(`SL_REP_KIND_SPARE, sc, rank, bg, ba, 0), `SL_REP_OUT_DONE,
                "automatic sparing");
   check(result[`SL_REP_LOC_AUTO], "automatic sparing not flagged AUTO");
+  model.repair.bank_spared(sc, rank, bg * 4 + ba);
   wait_dram_idle();
   for (int r = 0; r < model.spare.reserve_first(); r++) read_row_back(2, sc, rank, bg, ba, r);
   model.copy_rows.delete();
   ras_settle();
   check_ras_registers("after the automatic sparing");
+  check_repair_status("after the automatic sparing", sc * 64 + rank * 32 + bg * 4 + ba);
   repair_cfg = `SL_REP_CFG_RESET;
 endtask
 
