@@ -242,16 +242,20 @@ package sl_tb_pkg;
       int row = fold[24:7];
       int hit = -1;
       int e;
+      int device = 15;
       if (kind == 4) return;
       if (kind != 1 && final_state == 0) return;
       if (kind != 1 && final_state == 2) begin
         unknown = 1;
         return;
       end
+      // Codeword positions 0 and 1 are stored on devices 8 and 9, position i of 2 to 9 on
+      // device i - 2
       if (kind == 1 && position < 10) begin
-        dev_map[sc][position][rank*32+bank] = 1;
-        if ($countones(dev_map[sc][position]) > (dev_thresh == 0 ? 1 : dev_thresh))
-          dev_failed[sc][position] = 1;
+        device = (position < 2) ? position + 8 : position - 2;
+        dev_map[sc][device][rank*32+bank] = 1;
+        if ($countones(dev_map[sc][device]) > (dev_thresh == 0 ? 1 : dev_thresh))
+          dev_failed[sc][device] = 1;
       end
       foreach (entries[i])
       if (entries[i].valid && entries[i].sc == sc && entries[i].rank == rank &&
@@ -269,7 +273,7 @@ package sl_tb_pkg;
       end
       if (kind == 1) begin
         if (entries[e].count < 255) entries[e].count++;
-        entries[e].dev = position;
+        entries[e].dev = device;
         entries[e].dev_valid = 1;
       end else entries[e].ue = 1;
       if (!entries[e].cand && (kind != 1 || entries[e].count >= (ppr_thresh == 0 ? 1 : ppr_thresh)))

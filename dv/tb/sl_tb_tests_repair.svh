@@ -61,6 +61,33 @@ function automatic void model_legal_sequence(ref model_command_t commands[$], in
   commands.push_back('{`SL_CMD_MRW, 1, 0, 0, 0, 0, 16'h5678, t0 + 130});
 endfunction
 
+// The redirect examples of the specification against the testbench's function
+function automatic void check_redirect_examples();
+  int cases[9][6] = '{
+      '{5, 3, 16'h0000, 0, 16'hF800, 0},
+      '{5, 3, 16'h07FF, 0, 16'hFFFF, 0},
+      '{5, 3, 16'h1234, 2, 16'hFA34, 0},
+      '{5, 3, 16'h1800, 4, 16'hF800, 0},
+      '{5, 3, 16'hF7FF, 31, 16'hFFFF, 0},
+      '{5, 0, 16'h0000, 1, 16'hF800, 0},
+      '{5, 31, 16'hF7FF, 30, 16'hFFFF, 0},
+      '{1, 3, 16'h7FFF, 16, 16'h87FF, 0},
+      '{5, 5, 16'h2A00, 6, 16'hFA00, 0}
+  };
+  sl_tb_spare_map spare = new();
+  spare.row_bits = 16;
+  foreach (cases[i]) begin
+    int bank, row;
+    spare.reserve_j = cases[i][0];
+    spare.redirect(cases[i][1], cases[i][2], bank, row);
+    check(bank == cases[i][3] && row == cases[i][4], $sformatf(
+          "redirect of row 0x%0h of bank %0d with RESERVE %0d gives bank %0d row 0x%0h, expected bank %0d row 0x%0h",
+          cases[i][2], cases[i][1], cases[i][0], bank, row, cases[i][3], cases[i][4]));
+    check(spare.spared_row_at(cases[i][1], bank, row) == cases[i][2], $sformatf(
+          "reserve row 0x%0h of bank %0d not traced back to row 0x%0h", row, bank, cases[i][2]));
+  end
+endfunction
+
 task automatic test_repair_model_selfcheck();
   model_command_t commands[$];
   model_command_t bad[$];
@@ -69,6 +96,7 @@ task automatic test_repair_model_selfcheck();
   int errors_before;
   int command_count_before[16];
   apply_reset();
+  check_redirect_examples();
   errors_before = u_ddr1.errors;
   command_count_before = u_ddr1.command_count;
   rst_n <= 0;
@@ -1318,7 +1346,11 @@ task automatic test_stream_latency_copy();
   int period = 27;
   int sc = 0, rank = 1, bg = 6, ba = 3;
   int excused = 0;
+  int behind = 0;
   int worst = 0;
+  int worst_copied = 0;
+  int worst_behind = 0;
+  longint held_until[4] = '{0, 0, 0, 0};
   bit [31:0] status;
   void'($value$plusargs("CYCLES=%d", cycles));
   program_stream_maintenance();
@@ -1351,6 +1383,8 @@ task automatic test_stream_latency_copy();
   wait_idle();
   csr_read(`SL_CSR_REP_STATUS, status);
   check(status[`SL_REP_STATUS_BUSY], "the bank copy ended before the streaming run");
+  // A burst to the bank being copied may meet a locked line, and a later burst of its port
+  // accepted before that one's first data waits behind it
   foreach (stream_bursts[i]) begin
     sl_tb_burst b = stream_bursts[i];
     bit locked = 0;
@@ -1359,11 +1393,19 @@ task automatic test_stream_latency_copy();
       model.map.decode(line, line_sc, line_rank, line_bg, line_ba, line_row, col);
       if (line_sc == sc && line_rank == rank && line_bg == bg && line_ba == ba) locked = 1;
     end
-    if (locked) excused++;
-    else if (b.latency > worst) worst = b.latency;
+    if (locked) begin
+      excused++;
+      if (b.latency > worst_copied) worst_copied = b.latency;
+      if (b.t_first_valid > held_until[b.port]) held_until[b.port] = b.t_first_valid;
+    end else if (b.t_accept < held_until[b.port]) begin
+      behind++;
+      if (b.latency > worst_behind) worst_behind = b.latency;
+    end else if (b.latency > worst) worst = b.latency;
   end
-  $display("[tb] streaming requests %0d, worst AR-to-first-R latency %0d cycles with a bank copy in progress (target 192), %0d bursts to the bank being copied not counted",
-           model.streaming_count, worst, excused);
+  $display("[tb] streaming requests %0d, worst AR-to-first-R latency %0d cycles with a bank copy in progress (target 192)",
+           model.streaming_count, worst);
+  $display("[tb] not held to the target: %0d bursts to the bank being copied (worst %0d), %0d bursts behind them on their port (worst %0d)",
+           excused, worst_copied, behind, worst_behind);
   check(model.streaming_count > 0, "no streaming request measured");
   check(worst <= 192, $sformatf(
         "streaming latency %0d cycles with a bank copy in progress exceeds 192", worst));
