@@ -661,9 +661,11 @@ endtask
 // ---------------------------------------------------------------------------
 // Design review rows 56 to 60 and the copy-window counterexamples
 
-// Full or partial writes to lines of a bank being spared, each presented as the copy reads the
-// line two before it, then host reads of the line at once and later, under the cycle watchdog
-// (design review row 56, copy-window switch COPY_WRITE_AT_FORWARD)
+// Full or partial writes to lines of a bank being spared, each presented as the copy reads a
+// line 3 to 10 before it, then host reads of the line at once and later, under the cycle
+// watchdog (design review row 56, copy-window switch COPY_WRITE_AT_FORWARD). A copy read served
+// by a queued write shows on the DFI as a WR to the source line with no RD of it (a full write)
+// or with only the merge read (a partial write).
 task automatic copy_forward_trials(bit partial);
   bit [31:0] result;
   int sc = 0, rank = 0, bg = 2, ba = 3;
@@ -689,7 +691,7 @@ task automatic copy_forward_trials(bit partial);
   foreach (targets[i]) begin
     int row = targets[i] / 128, col = targets[i] % 128;
     bit [39:0] addr = address_at(sc, rank, bg, ba, row, col);
-    wait_copy_index(targets[i] - 2);
+    wait_copy_index(targets[i] - 3 - i % 8);
     void'(write_burst(4, addr, 1, 5, 1, partial ? 60 : 100));
     void'(read_burst(5, addr, 1));
     lines.push_back(addr[39:6]);
@@ -708,7 +710,9 @@ task automatic copy_forward_trials(bit partial);
   foreach (lines[i]) begin
     int row = targets[i] / 128, col = targets[i] % 128;
     bit [30:0] source = fold_address(rank[0], bg[2:0], ba[1:0], row[17:0], col[6:0]);
-    if (physical_columns(start_trace, sc, source, 0) == (partial ? 1 : 0)) forwarded++;
+    if (physical_columns(start_trace, sc, source, 1) > 0 &&
+        physical_columns(start_trace, sc, source, 0) == (partial ? 1 : 0))
+      forwarded++;
     void'(read_burst(2, lines[i] << 6, 1));
   end
   wait_idle();
