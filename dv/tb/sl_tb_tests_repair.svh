@@ -638,9 +638,12 @@ task automatic follow_copy_reads(int sc, int rank, int bank);
   end
 endtask
 
-task automatic wait_copy_index(int index, int limit = 200000);
+task automatic wait_copy_index(int index, int limit = 100000);
   longint start = cycle;
   while (copy_seen_index < index && cycle - start < limit) @(posedge clk);
+  check(copy_seen_index >= index, $sformatf(
+        "the copy read line %0d last, %0d cycles after the probe began waiting for line %0d",
+        copy_seen_index, limit, index));
 endtask
 
 // Moves a UE fault of a copied line to the line's poison, as the poisoned copy write does
@@ -661,6 +664,14 @@ endtask
 // ---------------------------------------------------------------------------
 // Design review rows 56 to 60 and the copy-window counterexamples
 
+task automatic bank_miss_reads(int port, int sc, int rank, int bg, int ba);
+  forever begin
+    while (port_outstanding(port) >= 8) @(posedge clk);
+    void'(read_burst(port, address_at(sc, rank, bg, ba, $urandom_range(
+                     model.spare.reserve_first() - 1), $urandom_range(127)), 1));
+  end
+endtask
+
 // Full or partial writes to lines of a bank being spared, each presented as the copy reads a
 // line 3 to 10 before it, then host reads of the line at once and later, under the cycle
 // watchdog (design review row 56, copy-window switch COPY_WRITE_AT_FORWARD). A copy read served
@@ -670,7 +681,7 @@ task automatic copy_forward_trials(bit partial);
   bit [31:0] result;
   int sc = 0, rank = 0, bg = 2, ba = 3;
   int bank = bg * 4 + ba;
-  int trials = 24;
+  int trials = 36;
   int forwarded = 0;
   int start_trace;
   int targets[$];
@@ -680,25 +691,29 @@ task automatic copy_forward_trials(bit partial);
   start_trace = ras_columns.size();
   copy_seen_from = start_trace;
   copy_seen_index = -1;
-  for (int i = 0; i < trials; i++) targets.push_back(40 + i * 131);
+  for (int i = 0; i < trials; i++) targets.push_back(40 + i * 107);
   fork
     follow_copy_reads(sc, rank, bank);
-    // Reads of other banks keep the scheduler away from draining the writes at once
-    rank_traffic(0, sc, 1, 4000, 0);
+    // Best-effort reads to other rows of one bank of the other rank stay pending, so no drain
+    // starts for the writes until they are old, and none of them becomes urgent
+    bank_miss_reads(4, sc, 1, 7, 2);
+    bank_miss_reads(5, sc, 1, 7, 2);
   join_none
   expect_spare(sc, rank, bg, ba);
   repair_request(`SL_REP_KIND_SPARE, sc, rank, bg, ba);
   foreach (targets[i]) begin
     int row = targets[i] / 128, col = targets[i] % 128;
     bit [39:0] addr = address_at(sc, rank, bg, ba, row, col);
-    wait_copy_index(targets[i] - 3 - i % 8);
-    void'(write_burst(4, addr, 1, 5, 1, partial ? 60 : 100));
-    void'(read_burst(5, addr, 1));
+    wait_copy_index(targets[i] - 1 - i % 6);
+    if (copy_seen_index < targets[i] - 1 - i % 6) break;
+    void'(write_burst(3, addr, 1, 5, 1, partial ? 60 : 100));
     lines.push_back(addr[39:6]);
     fork
       begin
         repeat (40) @(posedge clk);
-        void'(read_burst(3, addr, 1));
+        void'(read_burst(1, addr, 1));
+        repeat (40) @(posedge clk);
+        void'(read_burst(2, addr, 1));
       end
     join_none
   end
