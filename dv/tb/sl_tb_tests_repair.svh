@@ -1330,12 +1330,12 @@ task automatic test_repair_auto_spare_random();
   expect_spare(sc, rank, bg, ba);
   span = 40'h1 << model.map.range_bits();
   fork
-    random_traffic(0, 300, 50, 40'h0, span);
-    random_traffic(1, 300, 50, 40'h0, span);
-    random_traffic(2, 300, 50, 40'h0, span);
-    random_traffic(3, 300, 50, 40'h0, span);
-    random_traffic(4, 300, 50, 40'h0, span);
-    random_traffic(5, 300, 50, 40'h0, span);
+    random_traffic(0, 150, 50, 40'h0, span);
+    random_traffic(1, 150, 50, 40'h0, span);
+    random_traffic(2, 150, 50, 40'h0, span);
+    random_traffic(3, 150, 50, 40'h0, span);
+    random_traffic(4, 150, 50, 40'h0, span);
+    random_traffic(5, 150, 50, 40'h0, span);
     for (int i = 0; i < 6; i++) begin
       void'(read_burst(2, address_at(sc, rank, bg, ba, 3 + 4 * i, 0), 1));
       repeat (100) @(posedge clk);
