@@ -98,6 +98,216 @@ package sl_tb_pkg;
     endfunction
   endclass
 
+  // Spare reserve and the redirects of spared banks. Row r of a spared bank F goes to the
+  // reserve of bank r / (rows / 32), counting the rank's banks other than F, at offset
+  // r mod (rows / 32); a PPR staging row is placed by the same function with F the row's bank.
+  class sl_tb_spare_map;
+    int row_bits = 16;
+    int reserve_j = 0;
+    int spared[2][2];
+
+    // The row of a PPR in progress, whose lines the staging row can hold
+    bit ppr_valid = 0;
+    int ppr_sc;
+    int ppr_rank;
+    int ppr_bank;
+    int ppr_row;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (spared[sc, rank]) spared[sc][rank] = -1;
+      ppr_valid = 0;
+    endfunction
+
+    // MAP_CFG.RESERVE j makes the top 2^(ROW_BITS - j) rows the reserve, 6 and 7 counting as 5
+    function int reserve_rows();
+      int j = (reserve_j > 5) ? 5 : reserve_j;
+      return (j == 0 || row_bits < 5) ? 0 : 1 << (row_bits - j);
+    endfunction
+
+    function bit in_reserve(int row);
+      return reserve_rows() > 0 && row >= reserve_first();
+    endfunction
+
+    function int rows();
+      return 1 << row_bits;
+    endfunction
+
+    function int unit_rows();
+      return (row_bits >= 5) ? 1 << (row_bits - 5) : 1;
+    endfunction
+
+    // First row of the reserve, and the rows a spared bank keeps
+    function int reserve_first();
+      return rows() - reserve_rows();
+    endfunction
+
+    function void redirect(int from_bank, int row, output int bank, output int new_row);
+      int q = row / unit_rows();
+      bank = (q < from_bank) ? q : q + 1;
+      new_row = reserve_first() + row % unit_rows();
+    endfunction
+
+    // Logical row of a spared bank that a reserve row holds, or -1
+    function int spared_row_at(int from_bank, int bank, int row);
+      int offset = row - reserve_first();
+      int q;
+      int r;
+      if (from_bank < 0 || bank == from_bank || offset < 0 || offset >= unit_rows()) return -1;
+      q = (bank < from_bank) ? bank : bank - 1;
+      r = q * unit_rows() + offset;
+      return (r < reserve_first()) ? r : -1;
+    endfunction
+
+    // Physical bank and row of a logical one after every completed sparing
+    function void physical(int sc, int rank, int bank, int row, output int out_bank,
+                           output int out_row);
+      out_bank = bank;
+      out_row  = row;
+      if (spared[sc][rank] == bank) redirect(bank, row, out_bank, out_row);
+    endfunction
+  endclass
+
+  // Error tracking of the repair unit, fed with the decode events in log order: the row table,
+  // the bank counts, the candidates and the failed devices. Requests are not modelled; the tests
+  // that make them say what became of them.
+  typedef struct {
+    bit valid;
+    int sc;
+    int rank;
+    int bank;
+    int row;
+    int count;
+    int dev;
+    bit dev_valid;
+    bit ue;
+    bit cand;
+  } repair_entry_t;
+
+  class sl_tb_repair_model;
+    int ppr_thresh = 16;
+    int bank_thresh = 4;
+    int dev_thresh = 8;
+    bit [31:0] ppr_res = 0;
+    repair_entry_t entries[16];
+    int bank_count[128];
+    bit bank_cand[128];
+    bit [63:0] dev_map[2][10];
+    bit [9:0] dev_failed[2];
+    bit [31:0] cand_row = 0;
+    bit [31:0] cand_bank = 0;
+    int new_candidate_rows = 0;
+
+    // An event whose finality the model cannot tell makes the table unknown from then on
+    bit unknown = 0;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (entries[e]) entries[e] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+      foreach (bank_count[b]) bank_count[b] = 0;
+      foreach (bank_cand[b]) bank_cand[b] = 0;
+      foreach (dev_map[sc, d]) dev_map[sc][d] = 0;
+      dev_failed[0] = 0;
+      dev_failed[1] = 0;
+      cand_row = 0;
+      cand_bank = 0;
+      new_candidate_rows = 0;
+      unknown = 0;
+      ppr_res = 0;
+      ppr_thresh = 16;
+      bank_thresh = 4;
+      dev_thresh = 8;
+    endfunction
+
+    function bit [31:0] location(int sc, int rank, int bank, int row);
+      bit [31:0] word = 0;
+      word[17:0] = row;
+      word[19:18] = bank % 4;
+      word[22:20] = bank / 4;
+      word[23] = rank;
+      word[24] = sc;
+      return word;
+    endfunction
+
+    // final: 1 no retry follows, 0 one does, 2 unknown
+    function void decode_event(int kind, int sc, bit [30:0] fold, int position, int final_state);
+      int rank = fold[30];
+      int bank = fold[29:25];
+      int row = fold[24:7];
+      int hit = -1;
+      int e;
+      int device = 15;
+      if (kind == 4) return;
+      if (kind != 1 && final_state == 0) return;
+      if (kind != 1 && final_state == 2) begin
+        unknown = 1;
+        return;
+      end
+      // Codeword positions 0 and 1 are stored on devices 8 and 9, position i of 2 to 9 on
+      // device i - 2
+      if (kind == 1 && position < 10) begin
+        device = (position < 2) ? position + 8 : position - 2;
+        dev_map[sc][device][rank*32+bank] = 1;
+        if ($countones(dev_map[sc][device]) > (dev_thresh == 0 ? 1 : dev_thresh))
+          dev_failed[sc][device] = 1;
+      end
+      foreach (entries[i])
+      if (entries[i].valid && entries[i].sc == sc && entries[i].rank == rank &&
+          entries[i].bank == bank && entries[i].row == row)
+        hit = i;
+      if (hit >= 0) e = hit;
+      else begin
+        e = -1;
+        foreach (entries[i]) if (e < 0 && !entries[i].valid) e = i;
+        if (e < 0) begin
+          e = 0;
+          foreach (entries[i]) if (entries[i].count < entries[e].count) e = i;
+        end
+        entries[e] = '{1, sc, rank, bank, row, 0, 0, 0, 0, 0};
+      end
+      if (kind == 1) begin
+        if (entries[e].count < 255) entries[e].count++;
+        entries[e].dev = device;
+        entries[e].dev_valid = 1;
+      end else entries[e].ue = 1;
+      if (!entries[e].cand && (kind != 1 || entries[e].count >= (ppr_thresh == 0 ? 1 : ppr_thresh)))
+      begin
+        int b = sc * 64 + rank * 32 + bank;
+        entries[e].cand = 1;
+        new_candidate_rows++;
+        cand_row = location(sc, rank, bank, row);
+        if (bank_count[b] < 15) bank_count[b]++;
+        if (!bank_cand[b] && (bank_count[b] >= (bank_thresh == 0 ? 1 : bank_thresh) ||
+                              !ppr_res[16*sc+8*rank+bank/4])) begin
+          bank_cand[b] = 1;
+          cand_bank = location(sc, rank, bank, 0);
+        end
+      end
+    endfunction
+
+    function void row_repaired(int sc, int rank, int bank, int row);
+      ppr_res[16*sc+8*rank+bank/4] = 0;
+      foreach (entries[i])
+      if (entries[i].valid && entries[i].sc == sc && entries[i].rank == rank &&
+          entries[i].bank == bank && entries[i].row == row)
+        entries[i].valid = 0;
+    endfunction
+
+    function void bank_spared(int sc, int rank, int bank);
+      foreach (entries[i])
+      if (entries[i].valid && entries[i].sc == sc && entries[i].rank == rank &&
+          entries[i].bank == bank)
+        entries[i].valid = 0;
+      bank_cand[sc*64+rank*32+bank] = 0;
+    endfunction
+  endclass
+
   // Firewall window set of one port
   typedef struct {
     bit [31:0] base[4];
@@ -237,7 +447,7 @@ package sl_tb_pkg;
   // One decode event as the error log should hold it
   class sl_tb_ras_event;
     int kind;
-    bit [6:0] requesters;
+    bit [7:0] requesters;
     int sc;
     int retry;
     bit [30:0] fold;
@@ -246,18 +456,18 @@ package sl_tb_pkg;
 
     // Register images of the record: ERRLOG_INFO without its requester, ERRLOG_ADDR, ERRLOG_SYND
     function bit agrees_with(bit [31:0] info, bit [31:0] addr, bit [31:0] synd);
-      if (info[1:0] != kind || info[8] != sc || !requesters[info[6:4]]) return 0;
-      if ((info & ~32'h0000_0373) != 0) return 0;
+      if (info[2:0] != kind || info[8] != sc || !requesters[info[6:4]]) return 0;
+      if ((info & ~32'h0000_0377) != 0) return 0;
       if (retry != 2 && info[9] != retry) return 0;
       return addr == {1'b0, fold} && synd == syndrome;
     endfunction
 
     function string describe();
       string who = "";
-      for (int p = 0; p < 7; p++) if (requesters[p]) who = {who, $sformatf("%0d", p)};
+      for (int p = 0; p < 8; p++) if (requesters[p]) who = {who, $sformatf("%0d", p)};
       return $sformatf(
           "%s sc %0d requester {%s} retry %s fold 0x%08h syndrome 0x%08h at cycle %0d",
-          kind == 1 ? "CE" : kind == 2 ? "UE" : "MISADDR",
+          kind == 1 ? "CE" : kind == 2 ? "UE" : kind == 3 ? "MISADDR" : "POISON",
           sc,
           who,
           retry == 2 ? "0/1" : $sformatf(
@@ -272,6 +482,8 @@ package sl_tb_pkg;
 
   class sl_tb_ref_model;
     sl_tb_map map;
+    sl_tb_spare_map spare;
+    sl_tb_repair_model repair;
     fw_set_t fw_current[6];
     fw_set_t fw_previous[6];
     longint fw_change_start[6];
@@ -302,9 +514,12 @@ package sl_tb_pkg;
     // Reliability reports, predicted from every DRAM read the DFI returns
     bit ras_retry_en = 1;
     bit ras_scrub_seen = 0;
-    bit [7:0] irq_mask = 0;
-    bit [7:0] irq_status = 0;
-    longint err_count[4];
+    bit [14:0] irq_mask = 0;
+    bit [14:0] irq_status = 0;
+    longint err_count[5];
+
+    // Copy reads the block may be making: source rows, by {sc, rank, bg, ba, row}
+    bit copy_rows[bit [24:0]];
     longint scrub_wb_drops = 0;
     bit scrub_wb_drops_known = 1;
     sl_tb_ras_event ras_events[$];
@@ -316,7 +531,9 @@ package sl_tb_pkg;
     longint rd_unexpected = 0;
 
     function new();
-      map = new();
+      map    = new();
+      spare  = new();
+      repair = new();
       for (int p = 0; p < 6; p++) begin
         for (int w = 0; w < 4; w++) begin
           fw_current[p].base[w]  = (w == 0) ? 32'hC000_0000 : 0;
@@ -342,6 +559,9 @@ package sl_tb_pkg;
       scrub_wb_drops_known = 1;
       ras_events.delete();
       ras_log.delete();
+      copy_rows.delete();
+      spare.clear();
+      repair.clear();
       ras_log_ovf = 0;
       retry_pending.delete();
       partial_writers.delete();
@@ -359,13 +579,19 @@ package sl_tb_pkg;
     // Register writes as the APB port takes them
     function void register_written(bit [15:0] addr, bit [31:0] data);
       case (addr)
-        16'h000C: irq_status &= ~data[7:0];
-        16'h0010: irq_mask = data[7:0];
+        16'h000C: irq_status &= ~data[14:0];
+        16'h0010: irq_mask = data[14:0];
         16'h0240: begin
           ras_retry_en = data[0];
           if (data[1]) ras_scrub_seen = 1;
         end
         16'h0260: if (data[8]) ras_log_ovf = 0;
+        16'h0284: begin
+          repair.ppr_thresh  = data[7:0];
+          repair.bank_thresh = data[11:8];
+          repair.dev_thresh  = data[19:16];
+        end
+        16'h02AC: repair.ppr_res = data;
         16'h0270: if (data[0] && ras_log.size() > 0) void'(ras_log.pop_front());
         default:  ;
       endcase
@@ -373,8 +599,8 @@ package sl_tb_pkg;
 
     // Who may have sent a DRAM read of a line: ports with a read or a partial write of it
     // outstanding, and the scrubber once it has been enabled
-    function bit [6:0] requesters_of(bit [33:0] line, longint t, output bit [6:0] readers);
-      bit [6:0] who = 0;
+    function bit [7:0] requesters_of(bit [33:0] line, longint t, output bit [7:0] readers);
+      bit [7:0] who = 0;
       readers = 0;
       foreach (reads_outstanding[i]) begin
         sl_tb_burst b = reads_outstanding[i];
@@ -389,13 +615,38 @@ package sl_tb_pkg;
       return who;
     endfunction
 
+    // Logical lines that a physical line of one subchannel can hold
+    function void logical_lines(int sc, bit [30:0] fold, ref longint lines_out[3]);
+      int rank = fold[30];
+      int bank = fold[29:25];
+      int row = fold[24:7];
+      int col = fold[6:0];
+      int r;
+      lines_out[0] = map.line_of(sc, rank, bank / 4, bank % 4, row, col);
+      spare.row_bits = map.row_bits;
+      if (spare.in_reserve(row)) lines_out[0] = -1;
+      r = spare.spared_row_at(spare.spared[sc][rank], bank, row);
+      if (r >= 0)
+        lines_out[1] = map.line_of(sc, rank, spare.spared[sc][rank] / 4, spare.spared[sc][rank] % 4,
+                                   r, col);
+      if (spare.ppr_valid && spare.ppr_sc == sc && spare.ppr_rank == rank) begin
+        int staged_bank, staged_row;
+        spare.redirect(spare.ppr_bank, spare.ppr_row, staged_bank, staged_row);
+        if (bank == staged_bank && row == staged_row)
+          lines_out[2] = map.line_of(sc, rank, spare.ppr_bank / 4, spare.ppr_bank % 4, spare.ppr_row,
+                                     col);
+      end
+    endfunction
+
     // Every DRAM read as returned on the DFI, decoded with the independent code model
     function void dram_decode(int sc, bit [30:0] fold, image_t image, longint t);
       decode_t outcome = decode_line(image, fold);
       bit [31:0] key = {sc[0], fold};
       int kind = log_type(outcome.result);
       bit [33:0] line;
-      bit [6:0] readers;
+      bit [7:0] readers;
+      longint logical[3];
+      bit partial;
       sl_tb_ras_event e;
       dram_reads[sc]++;
       if (kind == 0) begin
@@ -408,23 +659,44 @@ package sl_tb_pkg;
       e.fold = fold;
       e.syndrome = outcome.syndrome;
       e.t = t;
-      line = map.line_of(sc, fold[30], fold[29:27], fold[26:25], fold[24:7], fold[6:0]);
-      e.requesters = requesters_of(line, t, readers);
+      // Every logical line the physical one can hold: its own, and while a bank is spared or a
+      // row is staged, the line redirected into this reserve row
+      e.requesters = 0;
+      readers = 0;
+      partial = 0;
+      foreach (logical[i]) logical[i] = -1;
+      logical_lines(sc, fold, logical);
+      foreach (logical[i]) begin
+        bit [7:0] line_readers;
+        if (logical[i] < 0) continue;
+        line = logical[i];
+        e.requesters |= requesters_of(line, t, line_readers);
+        readers |= line_readers;
+        if (partial_writers.exists(line)) partial = 1;
+      end
+      if (copy_rows.exists({sc[0], fold[30:7]})) begin
+        e.requesters[7] = 1;
+        readers[7] = 1;
+      end
 
-      // A host read with a bad first decode reads once more, merge and scrub reads never do.
-      // When other requesters could have sent the read, the retry flag may be either.
+      // A host or copy read with a bad first decode reads once more, merge and scrub reads
+      // never do, and a poisoned line is never retried. When other requesters could have sent
+      // the read, the retry flag may be either.
       e.retry = 0;
       if (retry_pending.exists(key)) begin
         e.retry = retry_pending[key];
         retry_pending.delete(key);
       end
-      if (e.retry != 1 && readers != 0 && ras_retry_en && kind != 1)
-        retry_pending[key] = (e.retry == 0 && !ras_scrub_seen && !partial_writers.exists(
-            line
-        )) ? 1 : 2;
+      if (e.retry != 1 && readers != 0 && ras_retry_en && kind inside {2, 3})
+        retry_pending[key] = (e.retry == 0 && !ras_scrub_seen && !partial) ? 1 : 2;
 
+      begin
+        int final_state = 1;
+        if (retry_pending.exists(key)) final_state = (retry_pending[key] == 1) ? 0 : 2;
+        repair.decode_event(kind, sc, fold, outcome.position, final_state);
+      end
       err_count[kind]++;
-      irq_status[kind-1] = 1;
+      irq_status[kind==4 ? 14 : kind-1] = 1;
       ras_events.push_back(e);
       if (ras_log.size() < 8) ras_log.push_back(e);
       else begin
@@ -491,13 +763,20 @@ package sl_tb_pkg;
       return 0;
     endfunction
 
+    function bit line_in_reserve(bit [33:0] line);
+      int sc, rank, bg, ba, row, col;
+      map.decode(line, sc, rank, bg, ba, row, col);
+      spare.row_bits = map.row_bits;
+      return spare.in_reserve(row);
+    endfunction
+
     // Which responses a burst may get, decided at its acceptance
     function void classify(sl_tb_burst b);
       bit [39:0] low, high;
       bit in_range;
       bit allow_current, allow_previous;
       b.extent(low, high);
-      in_range = (high >> map.range_bits()) == 0;
+      in_range = (high >> map.range_bits()) == 0 && !line_in_reserve(low[39:6]);
       allow_current = window_allows(fw_current[b.port], b.write, low, high);
       allow_previous = window_allows(fw_previous[b.port], b.write, low, high);
       if (b.t_accept < fw_change_start[b.port]) allow_current = allow_previous;
