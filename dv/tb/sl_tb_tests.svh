@@ -1200,6 +1200,7 @@ task automatic run_test(string name);
       if (!found) run_row_hammer_test(name, found);
       if (!found) run_reliability_test(name, found);
       if (!found) run_soak_test(name, found);
+      if (!found) run_latency_test(name, found);
       if (!found) fail($sformatf("unknown test %s", name));
     end
   endcase

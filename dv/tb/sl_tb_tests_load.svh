@@ -310,11 +310,12 @@ function automatic int tracker_count(int b, int row);
   return 0;
 endfunction
 
-// Reads from port 5 that alternate the aggressor with three other rows of the bank, until the
+// Reads from one port (5 unless given) that alternate the aggressor with three other rows of the bank, until the
 // aggressor's count is one ACT short of MG_THRESH, then one read to the least counted of the
 // three so that the aggressor's row is closed. That ACT can find the table full and lower every
 // count, in which case the aggressor is topped up again.
-task automatic hammer_to_threshold(int rank, int bg, int ba, int aggressor, int threshold);
+task automatic hammer_to_threshold(int rank, int bg, int ba, int aggressor, int threshold,
+                                   int port = 5);
   int b = bank_index(rank, bg, ba);
   int step = 0;
   int rounds = 0;
@@ -322,14 +323,14 @@ task automatic hammer_to_threshold(int rank, int bg, int ba, int aggressor, int 
     int closer = aggressor + 40;
     while (tracker_count(b, aggressor) < threshold - 1 && step < 400) begin
       int row = step % 2 ? aggressor + 40 + 8 * ((step / 2) % 3) : aggressor;
-      sl_tb_burst r = read_burst(5, address_at(0, rank, bg, ba, row, step % 128), 1);
+      sl_tb_burst r = read_burst(port, address_at(0, rank, bg, ba, row, step % 128), 1);
       wait_done(r);
       step++;
     end
     for (int k = 1; k < 3; k++)
     if (tracker_count(b, aggressor + 40 + 8 * k) < tracker_count(b, closer))
       closer = aggressor + 40 + 8 * k;
-    wait_done(read_burst(5, address_at(0, rank, bg, ba, closer, 0), 1));
+    wait_done(read_burst(port, address_at(0, rank, bg, ba, closer, 0), 1));
     rounds++;
   end while (tracker_count(b, aggressor) != threshold - 1 && rounds < 4);
   check(tracker_count(b, aggressor) == threshold - 1, $sformatf(

@@ -369,6 +369,7 @@ module tb_top;
   `include "sl_tb_tests_reliability.svh"
   `include "sl_tb_tests_soak.svh"
   `include "sl_tb_tests_cover.svh"
+  `include "sl_tb_tests_latency.svh"
 
   initial begin
     model = new();
