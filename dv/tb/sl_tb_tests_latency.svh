@@ -241,12 +241,178 @@ task automatic test_stream_second_urgent();
   check_port_counters();
 endtask
 
+// Victim refresh between an urgent read's ACT and its RD
+// Bank X (rank 0, bank group 6, bank address 2) and one or two lower banks of the same bank
+// address (bank groups 0 and 1) are hammered. The aggressors of the lower banks are made first,
+// and their victim refreshes hold X's back. X's aggressor follows x_offset cycles later, and a
+// read to another row of X closes it. Eight streaming reads to that row, two per streaming port,
+// are then held by the aggressor hold until they are urgent, and the first to become urgent takes
+// the pass, which opens the row for all of them. Their RDs follow one another at the column slot,
+// so a victim refresh of X that starts once the lower pairs are done can close the row under the
+// later ones, and one whose first row started before the pass can close it under all of them.
+// Trials step the offset so that the lower pairs end around the pass.
+typedef struct {
+  longint act;
+  longint last_rd;
+  longint lower_done;
+  int reads;
+  int urgent_reads;
+  int hits;
+  int worst;
+  bit built;
+} vr_act_rd_t;
+
+// Row of the first ACT to a bank after a cycle, -1 when there is none
+function automatic int next_act_row(int from, int rank, int bank, longint after);
+  for (int i = from; i < u_ddr0.trace.size(); i++)
+  if (u_ddr0.trace[i].t > after && u_ddr0.trace[i].cmd == `SL_CMD_ACT &&
+      u_ddr0.trace[i].cs[rank] && u_ddr0.trace[i].bank == bank)
+    return u_ddr0.trace[i].addr;
+  return -1;
+endfunction
+
+task automatic vr_act_rd_trial(int rank, int ba, int x_bg, int lower_banks, int aggressor,
+                               int x_offset, bit report, output vr_act_rd_t result);
+  int x = x_bg * 4 + ba;
+  int from = u_ddr0.trace.size();
+  int passed = aggressor_acts_passed;
+  longint t_lower;
+  longint t_close;
+  longint t_trigger;
+  sl_tb_burst reads[$];
+
+  // Aggressors of the lower banks, then X's, then the close of X's row
+  for (int g = 0; g < lower_banks; g++)
+  void'(read_burst(4, address_at(0, rank, g, ba, aggressor, 1), 1));
+  wait_row_command(from, `SL_CMD_ACT, rank, (lower_banks - 1) * 4 + ba, aggressor, 0, 400,
+                   t_lower);
+  repeat (x_offset) @(posedge clk);
+  void'(read_burst(5, address_at(0, rank, x_bg, ba, aggressor, 1), 1));
+  void'(read_burst(5, address_at(0, rank, x_bg, ba, aggressor + 100, 1), 1));
+  wait_row_command(from, `SL_CMD_ACT, rank, x, aggressor + 100, cycle, 400, t_close);
+  for (int i = 0; i < 8; i++) begin
+    sl_tb_burst b = new(i % 4, 0, address_at(0, rank, x_bg, ba, aggressor, 8 + i), 1, 5, 1, i / 4);
+    b.streaming = 1;
+    submit(b);
+    reads.push_back(b);
+  end
+  foreach (reads[i]) wait_done(reads[i]);
+
+  // The first ACT to the aggressor row after the trigger, and the end of the lower pairs
+  t_trigger = row_command_at(from, `SL_CMD_ACT, rank, x, aggressor, 0);
+  result.act = row_command_at(from, `SL_CMD_ACT, rank, x, aggressor, t_trigger + 1);
+  result.lower_done = 0;
+  for (int g = 0; g < lower_banks; g++) begin
+    longint t = row_command_at(from, `SL_CMD_ACT, rank, g * 4 + ba, aggressor + 1, 0);
+    t = t < 0 ? 1 << 30 : row_command_at(from, `SL_CMD_PRE, rank, g * 4 + ba, -1, t + 1);
+    if (t < 0) t = 1 << 30;
+    if (t > result.lower_done) result.lower_done = t;
+  end
+
+  // Victim-refresh commands of X between the shared ACT and the RD of every read that was urgent
+  // by its RD: a victim row's ACT, or a PRE whose next ACT to X is a victim row's
+  result.reads = 0;
+  result.urgent_reads = 0;
+  result.hits = 0;
+  result.worst = 0;
+  result.last_rd = -1;
+  foreach (reads[i]) begin
+    longint rd = column_time(from, `SL_CMD_RD, fold_of(reads[i].addr), 0);
+    if (reads[i].latency > result.worst) result.worst = reads[i].latency;
+    if (rd < 0 || result.act < 0 || reads[i].t_accept > result.act || rd < result.act) continue;
+    result.reads++;
+    if (urgent_from(reads[i]) > rd) continue;
+    result.urgent_reads++;
+    if (rd > result.last_rd) result.last_rd = rd;
+    for (int k = from; k < u_ddr0.trace.size(); k++) begin
+      int next_row;
+      bit victim;
+      if (u_ddr0.trace[k].t <= result.act || u_ddr0.trace[k].t >= rd ||
+          !u_ddr0.trace[k].cs[rank] || u_ddr0.trace[k].bank != x)
+        continue;
+      next_row = u_ddr0.trace[k].cmd == `SL_CMD_PRE ?
+          next_act_row(from, rank, x, u_ddr0.trace[k].t) : u_ddr0.trace[k].addr;
+      victim = u_ddr0.trace[k].cmd inside {`SL_CMD_ACT, `SL_CMD_PRE} &&
+          (next_row == aggressor - 1 || next_row == aggressor + 1);
+      if (!victim) continue;
+      result.hits++;
+      fail($sformatf(
+           "victim refresh %s of X in cycle %0d, between the ACT in cycle %0d and the RD in cycle %0d of the urgent read %s",
+           u_ddr0.trace[k].cmd == `SL_CMD_ACT ? "ACT" : "PRE", u_ddr0.trace[k].t, result.act,
+           rd, reads[i].describe()));
+    end
+  end
+
+  // Built when the shared ACT is the pass, a victim row of X is still to come after it, and the
+  // lower pairs are done before the last RD, so that from then on only X's pair was left to start
+  result.built = t_trigger >= 0 && result.act > t_trigger && aggressor_acts_passed > passed &&
+      row_command_at(from, `SL_CMD_ACT, rank, x, aggressor + 1, result.act) > result.act &&
+      result.urgent_reads > 0 && result.lower_done < result.last_rd;
+  if (report) print_trace(from, t_trigger - 40, t_trigger + 300, t_trigger, rank, ba);
+endtask
+
+task automatic test_stream_vr_act_rd();
+  int trials = 12;
+  int aggressor = 1200;
+  int rank = 0;
+  int ba = 2;
+  int x_bg = 6;
+  int built = 0;
+  int hits = 0;
+  int worst = 0;
+  bit [31:0] cfg0 = `SL_RH_CFG0_RESET;
+  void'($value$plusargs("TRIALS=%d", trials));
+
+  // RFMsb are kept out of the case by activation thresholds that the hammer never reaches
+  cfg0[`SL_RH_CFG0_RAA_IMT] = 500;
+  cfg0[`SL_RH_CFG0_RAA_MMT] = 1000;
+  rh_cfg0 = cfg0;
+  rh_cfg1 = rh_cfg1_value(16);
+  apply_reset();
+  boot();
+  u_ddr0.trace_on = 1;
+  for (int n = 0; n < trials; n++) begin
+    int lower_banks = 1 + n / 6;
+    int x_offset = 8 * (n % 6) + 24 * (lower_banks - 1);
+    vr_act_rd_t result;
+    fork
+      hammer_to_threshold(rank, x_bg, ba, aggressor, 16, 5);
+      for (int g = 0; g < lower_banks; g++) hammer_to_threshold(rank, g, ba, aggressor, 16, 4);
+    join
+    wait_idle();
+    repeat (50) @(posedge clk);
+    vr_act_rd_trial(rank, ba, x_bg, lower_banks, aggressor, x_offset,
+                    $test$plusargs("TRIAL_TRACE"), result);
+    wait_idle();
+    $display(
+        "[tb] trial %0d, %0d lower banks, X's aggressor %0d cycles after theirs: pass ACT %0d shared by %0d reads, %0d urgent at their RD (last RD %0d), lower pairs done %0d, %0d victim commands between, worst latency %0d%s",
+        n, lower_banks, x_offset, result.act, result.reads, result.urgent_reads, result.last_rd,
+        result.lower_done, result.hits, result.worst, result.built ? ", built" : "");
+    if (result.built) built++;
+    hits += result.hits;
+    if (result.worst > worst) worst = result.worst;
+    u_ddr0.trace.delete();
+  end
+  u_ddr0.trace_on = 0;
+  $display(
+      "[tb] %0d of %0d trials built the case, %0d victim commands between an urgent ACT and its RD, worst streaming latency %0d",
+      built, trials, hits, worst);
+  check(built > 0, "no trial left X's pair free to start between a shared pass ACT and its RDs");
+  check(worst <= 192, $sformatf("streaming latency %0d cycles exceeds 192", worst));
+  report_maintenance();
+  check_port_counters();
+endtask
+
 task automatic run_latency_test(string name, output bit found);
   found = 1;
   case (name)
     "stream_second_urgent":
     fork
       test_stream_second_urgent();
+    join
+    "stream_vr_act_rd":
+    fork
+      test_stream_vr_act_rd();
     join
     default: found = 0;
   endcase
