@@ -98,6 +98,40 @@ Top-level tests
        read's AR and its RD. Every latency must be at most 192 cycles, and at
        least one trial must have a write's row opening, the REFsb and the
        victim pair in front of the read
+   * - ``top_stream_second_urgent``
+     - the second urgent read after a pass, as traced in ``top_stream_latency``
+       seed 4. Bank X (rank 1, bank group 7, bank address 3, whose REFsb ends
+       the forced round) and banks Y1 and Y2 of bank groups 5 and 6 have an
+       aggressor row one ACT short of ``MG_THRESH`` 16, ``DEBIT_CAP`` 1 and
+       ``PULLIN`` 0 force the REFsb round at every tick, and best-effort row
+       misses keep the banks of the other groups open. At the tick the three
+       aggressors are made, Y1 and Y2 first so that their victim refreshes
+       hold X's back. A read to another row closes X's aggressor row, a first
+       streaming read R1 to it waits for its age cap and takes the pass,
+       another row closes it again, and a second streaming read R2 to it
+       follows 0 to 42 cycles later (eight trials). A trial has built the
+       case when the DFI shows R1's ACT between the ACT that made the
+       aggressor and the victim pair, with R1 urgent and matched by the
+       aggressor check, R2 accepted after R1's RD with the row closed, both
+       victim ACTs after R2 became urgent and R2's ACT after them, and the
+       round forced before R2 was urgent, with at least two REFsb of other
+       groups and then X's own issued after that. Each trial prints these
+       cycles and both latencies. Every latency must be at most 192 cycles,
+       and at least one trial must build the case
+   * - ``top_stream_vr_act_rd``
+     - no victim refresh of a bank between an urgent read's ACT and its RD.
+       Bank X (rank 0, bank group 6, bank address 2) and one or two lower
+       banks of its bank address have an aggressor row one ACT short of
+       ``MG_THRESH`` 16. The lower aggressors are made first, X's follows 0 to
+       64 cycles later (12 trials), and a read to another row closes it.
+       Eight streaming reads to X's aggressor row, two per streaming port, are
+       held until they are urgent and share the pass ACT of the first, so
+       their RDs follow one another for about 20 cycles. Any victim-row ACT
+       of X, or PRE of X followed by one, between the shared ACT and the RD
+       of a read that was urgent by then fails the test. A trial has built
+       the case when the ACT is the pass, a victim row of X is still to come
+       after it and the lower pairs are done before the last RD, and at least
+       one trial must build it. Every latency must be at most 192 cycles
    * - ``top_util_seq``, ``top_util_mix``
      - data-bus utilization for sequential streaming reads and a 2:1 random mix
    * - ``top_share``, ``top_share_one_sc``
