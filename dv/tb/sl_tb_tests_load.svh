@@ -298,9 +298,58 @@ endtask
 
 // Worst case of the latency table on one bank
 
-// Sum of the worst-case table of the streaming latency budget at the programmed settings
+// Worst case of the streaming latency table at the programmed timing values. A term that stands
+// for commands on the read's bank X names the events that a trial must show between the read's
+// AR and its RD to have built the case.
+typedef enum {
+  STREAM_NEEDS_NONE,
+  STREAM_NEEDS_WRITE,
+  STREAM_NEEDS_ROW_WRITE,
+  STREAM_NEEDS_FORCED_REF,
+  STREAM_NEEDS_VICTIM_PAIR
+} stream_needs_e;
+
+typedef struct {
+  string name;
+  int cycles;
+  stream_needs_e needs;
+} stream_term_t;
+
+function automatic void stream_table(output stream_term_t terms[$]);
+  int rcd = tim_value[0][7:0];
+  int rp = tim_value[0][15:8];
+  int rc = tim_value[0][31:24];
+  int rrd_s = tim_value[1][7:0];
+  int wr = tim_value[3][7:0];
+  int faw = tim_value[3][15:8];
+  int rtr = tim_value[3][31:24];
+  int rfcsb = tim_value[4][23:16];
+  int rfmsb = tim_value[4][31:24];
+  int stream_cap = `SL_SCHED_CFG1_RESET & 32'hFFF;
+  terms = '{
+      '{"AR to queue entry", 6, STREAM_NEEDS_NONE},
+      '{"wait for the port's own slot", 7, STREAM_NEEDS_NONE},
+      '{"line of the port's previous burst", 5, STREAM_NEEDS_NONE},
+      '{"wait for a read-queue entry", 0, STREAM_NEEDS_NONE},
+      '{"wait in the queue until urgent", stream_cap + 1, STREAM_NEEDS_NONE},
+      '{"WR to X picked before the urgency", 1, STREAM_NEEDS_WRITE},
+      '{"write recovery and precharge of X", wr + rp, STREAM_NEEDS_ROW_WRITE},
+      '{"one forced REFsb or RFMsb", rfcsb > rfmsb ? rfcsb : rfmsb, STREAM_NEEDS_FORCED_REF},
+      '{"victim refresh pair on X", 2 * rc, STREAM_NEEDS_VICTIM_PAIR},
+      '{"hand-over of the maintenance commands", 2, STREAM_NEEDS_NONE},
+      '{"ACT window", faw - 3 * rrd_s, STREAM_NEEDS_NONE},
+      '{"ACT to RD of the read", rcd, STREAM_NEEDS_NONE},
+      '{"older urgent reads and refresh offers", 2 * rtr + 2, STREAM_NEEDS_NONE},
+      '{"RD to first R beat", 20, STREAM_NEEDS_NONE}
+  };
+endfunction
+
 function automatic int stream_table_sum();
-  return 190;
+  stream_term_t terms[$];
+  int sum = 0;
+  stream_table(terms);
+  foreach (terms[i]) sum += terms[i].cycles;
+  return sum;
 endfunction
 
 // Count of the model's frequent-row entry holding a row of a bank of subchannel 0
@@ -354,6 +403,16 @@ typedef struct {
   int rfmsb;
   int victim_acts;
 } stream_trial_t;
+
+function automatic bit stream_trial_shows(stream_trial_t result, stream_needs_e needs);
+  case (needs)
+    STREAM_NEEDS_WRITE: return result.writes > 0;
+    STREAM_NEEDS_ROW_WRITE: return result.row_writes > 0;
+    STREAM_NEEDS_FORCED_REF: return result.refsb + result.rfmsb > 0;
+    STREAM_NEEDS_VICTIM_PAIR: return result.victim_acts >= 2;
+    default: return 1;
+  endcase
+endfunction
 
 task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int other_row,
                                   int writes, longint at, int write_lead,
@@ -444,7 +503,11 @@ task automatic test_stream_worst_bank();
   int tick_after_ar[4] = '{52, 48, 17, 14};
   longint idle_ref[4];
   longint first_tick;
+  stream_term_t terms[$];
+  int term_seen[$];
   void'($value$plusargs("TRIALS=%d", trials));
+  stream_table(terms);
+  foreach (terms[i]) term_seen.push_back(0);
   ref_cfg = ref_cfg_value(1, 1, 0);
   rh_cfg1 = rh_cfg1_value(threshold);
   apply_reset();
@@ -478,22 +541,32 @@ task automatic test_stream_worst_bank();
     if (result.latency > worst) worst = result.latency;
     if (result.refsb > 0 && result.victim_acts >= 2) pair_cases++;
     if (result.row_writes > 0 && result.refsb > 0 && result.victim_acts > 0) write_cases++;
-    if (result.row_writes > 0 && result.refsb > 0 && result.victim_acts >= 2) begin
-      full_cases++;
-      if (result.latency > worst_full) worst_full = result.latency;
+    begin
+      bit built = 1;
+      foreach (terms[i])
+      if (stream_trial_shows(result, terms[i].needs)) term_seen[i]++;
+      else built = 0;
+      if (built) begin
+        full_cases++;
+        if (result.latency > worst_full) worst_full = result.latency;
+      end
     end
     u_ddr0.trace.delete();
   end
   u_ddr0.trace_on = 0;
   wait_idle();
+  foreach (terms[i])
+  $display("[tb] table term %-40s %3d cycles, %s", terms[i].name, terms[i].cycles,
+           terms[i].needs == STREAM_NEEDS_NONE ? "not traced" :
+           $sformatf("seen in front in %0d of %0d trials", term_seen[i], trials));
   $display(
-      "[tb] worst streaming latency %0d cycles against the table's %0d (limit 192); %0d of %0d trials had a write opening a row of X, a REFsb and a victim pair in front, worst of them %0d",
+      "[tb] worst streaming latency %0d cycles against the table's %0d (limit 192); %0d of %0d trials had every traced term of the table in front (a write opening a row of X, a REFsb and a victim pair), worst of them %0d",
       worst, stream_table_sum(), full_cases, trials, worst_full);
   $display(
       "[tb] %0d trials had the REFsb and the victim pair in front, %0d a write opening a row of X, the REFsb and one victim row",
       pair_cases, write_cases);
   check(full_cases > 0,
-        "no trial put a write opening a row of X, a REFsb and a victim pair in front of the read");
+        "no trial put every traced term of the table (a write opening a row of X, a REFsb and a victim pair) in front of the read");
   report_maintenance();
   check_port_counters();
 endtask
