@@ -26,6 +26,21 @@ function automatic longint refsb_at(int from, int rank, int ba, longint after);
   return -1;
 endfunction
 
+// A traced cycle relative to a tick, or "none"
+function automatic string after_tick(longint t, longint tick);
+  return t < 0 ? "none" : $sformatf("+%0d", t - tick);
+endfunction
+
+// Forced REFsb served on subchannel 0, counted by its refresh unit's bound checker (none in a
+// build without the checkers, where a test that needs them then fails)
+function automatic int forced_refsb_sc0();
+`ifdef SL_TB_NO_CHECKERS
+  return 0;
+`else
+  return dut.g_sc[0].u_ref.u_sl_ref_chk.forced_refsb_count;
+`endif
+endfunction
+
 task automatic wait_row_command(int from, int cmd, int rank, int bank, int row, longint after,
                                 int limit, output longint t);
   t = row_command_at(from, cmd, rank, bank, row, after);
@@ -95,6 +110,8 @@ typedef struct {
   longint rd2;
   longint ref_x;
   int refs_before_x;
+  int refsb;
+  int forced;
   int latency1;
   int latency2;
   bit built;
@@ -106,6 +123,7 @@ task automatic second_urgent_trial(int rank, int ba, int x_bg, int y_bg[2], int 
   int from = u_ddr0.trace.size();
   int maint_from = u_ddr0.maint_log.size();
   int passed = aggressor_acts_passed;
+  int forced_from = forced_refsb_sc0();
   longint t_close1;
   sl_tb_burst r1, r2;
 
@@ -144,23 +162,28 @@ task automatic second_urgent_trial(int rank, int ba, int x_bg, int y_bg[2], int 
   result.act2 = row_command_at(from, `SL_CMD_ACT, rank, x, aggressor, result.pass + 1);
   result.ref_x = refsb_at(maint_from, rank, ba, tick);
   result.refs_before_x = 0;
-  for (int i = maint_from; i < u_ddr0.maint_log.size(); i++)
-  if (u_ddr0.maint_log[i].cmd == `SL_CMD_REF && !u_ddr0.maint_log[i].ab &&
-      u_ddr0.maint_log[i].t >= result.urgent && u_ddr0.maint_log[i].t < result.ref_x &&
-      !(u_ddr0.maint_log[i].rank == rank && u_ddr0.maint_log[i].ba == ba))
-    result.refs_before_x++;
+  result.refsb = 0;
+  for (int i = maint_from; i < u_ddr0.maint_log.size(); i++) begin
+    if (u_ddr0.maint_log[i].cmd != `SL_CMD_REF || u_ddr0.maint_log[i].ab) continue;
+    result.refsb++;
+    if (u_ddr0.maint_log[i].t >= result.urgent && u_ddr0.maint_log[i].t < result.ref_x &&
+        !(u_ddr0.maint_log[i].rank == rank && u_ddr0.maint_log[i].ba == ba))
+      result.refs_before_x++;
+  end
+  result.forced = forced_refsb_sc0() - forced_from;
 
   // The case: R1's ACT is the pass (between the trigger and the pair, while R1 is urgent, matched
   // by the aggressor judge), R2 arrives after R1's RD with the row closed again, the pair starts
   // only once R2 is urgent and R2's ACT follows it, and the round is forced from before R2's
-  // urgency, with two REFsb of other groups and then X's own still to issue
+  // urgency (every REFsb of the trial counted as forced by the refresh checker), with two REFsb
+  // of other groups and then X's own still to issue
   result.built = result.trigger >= 0 && result.pass > result.trigger &&
       result.pass >= urgent_from(r1) && result.rd1 > result.pass &&
       aggressor_acts_passed > passed && result.close > result.rd1 &&
       r2.t_accept > result.close && result.victim[0] >= result.urgent &&
       result.victim[1] > result.victim[0] && result.act2 > result.victim[1] &&
       result.rd2 > result.act2 && tick <= result.urgent && result.ref_x >= result.urgent &&
-      result.refs_before_x >= 2;
+      result.refs_before_x >= 2 && result.refsb > 0 && result.forced >= result.refsb;
 endtask
 
 task automatic test_stream_second_urgent();
@@ -215,11 +238,14 @@ task automatic test_stream_second_urgent();
     disable fork;
     wait_idle();
     $display(
-        "[tb] trial %0d, R2 %0d cycles after the close: tick+%0d trigger, +%0d pass, +%0d R1 RD, +%0d close, +%0d R2 urgent, +%0d/+%0d victim ACTs, +%0d R2 ACT, +%0d R2 RD, +%0d X's REFsb after %0d others; latency R1 %0d, R2 %0d%s",
-        n, r2_delay, result.trigger - tick, result.pass - tick, result.rd1 - tick,
-        result.close - tick, result.urgent - tick, result.victim[0] - tick,
-        result.victim[1] - tick, result.act2 - tick, result.rd2 - tick, result.ref_x - tick,
-        result.refs_before_x, result.latency1, result.latency2, result.built ? ", built" : "");
+        "[tb] trial %0d, R2 %0d cycles after the close, cycles from the tick: trigger %s, pass %s, R1 RD %s, close %s, R2 urgent %s, victim ACTs %s and %s, R2 ACT %s, R2 RD %s, X's REFsb %s after %0d others, %0d of %0d REFsb forced; latency R1 %0d, R2 %0d%s",
+        n, r2_delay, after_tick(result.trigger, tick), after_tick(result.pass, tick),
+        after_tick(result.rd1, tick), after_tick(result.close, tick),
+        after_tick(result.urgent, tick), after_tick(result.victim[0], tick),
+        after_tick(result.victim[1], tick), after_tick(result.act2, tick),
+        after_tick(result.rd2, tick), after_tick(result.ref_x, tick), result.refs_before_x,
+        result.forced, result.refsb, result.latency1, result.latency2,
+        result.built ? ", built" : "");
     if ($test$plusargs("TRIAL_TRACE")) print_trace(0, tick, tick + 400, tick, rank, ba);
     check(result.latency1 >= 0 && result.latency1 <= 192, $sformatf(
           "trial %0d: first urgent read latency %0d cycles exceeds 192", n, result.latency1));
