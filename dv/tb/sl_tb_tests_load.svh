@@ -299,14 +299,17 @@ endtask
 // Worst case of the latency table on one bank
 
 // Worst case of the streaming latency table at the programmed timing values. A term that stands
-// for commands on the read's bank X names the events that a trial must show between the read's
-// AR and its RD to have built the case.
+// for commands that the trial can see on the DFI names the event that must be there, between
+// the read's AR and its RD, for the trial to have built the case.
 typedef enum {
   STREAM_NEEDS_NONE,
   STREAM_NEEDS_WRITE,
   STREAM_NEEDS_ROW_WRITE,
+  STREAM_NEEDS_VICTIM_ROW,
+  STREAM_NEEDS_SET_CLOSE,
   STREAM_NEEDS_FORCED_REF,
-  STREAM_NEEDS_VICTIM_PAIR
+  STREAM_NEEDS_ACT_WINDOW,
+  STREAM_NEEDS_COLUMN
 } stream_needs_e;
 
 typedef struct {
@@ -332,14 +335,15 @@ function automatic void stream_table(output stream_term_t terms[$]);
       '{"line of the port's previous burst", 5, STREAM_NEEDS_NONE},
       '{"wait for a read-queue entry", 0, STREAM_NEEDS_NONE},
       '{"wait in the queue until urgent", stream_cap + 1, STREAM_NEEDS_NONE},
-      '{"WR to X picked before the urgency", 1, STREAM_NEEDS_WRITE},
+      '{"WR or merge read to X before the urgency", 1, STREAM_NEEDS_WRITE},
       '{"write recovery and precharge of X", wr + rp, STREAM_NEEDS_ROW_WRITE},
+      '{"victim row on X", rc, STREAM_NEEDS_VICTIM_ROW},
+      '{"forced REFsb closing the rest of its set", 2 * 7 + 2, STREAM_NEEDS_SET_CLOSE},
       '{"one forced REFsb or RFMsb", rfcsb > rfmsb ? rfcsb : rfmsb, STREAM_NEEDS_FORCED_REF},
-      '{"victim refresh pair on X", 2 * rc, STREAM_NEEDS_VICTIM_PAIR},
       '{"hand-over of the maintenance commands", 2, STREAM_NEEDS_NONE},
-      '{"ACT window", faw - 3 * rrd_s, STREAM_NEEDS_NONE},
+      '{"ACT window", faw - 3 * rrd_s, STREAM_NEEDS_ACT_WINDOW},
       '{"ACT to RD of the read", rcd, STREAM_NEEDS_NONE},
-      '{"older urgent reads and refresh offers", 2 * rtr + 2, STREAM_NEEDS_NONE},
+      '{"column slot", 3 * rtr - 1 + 2, STREAM_NEEDS_COLUMN},
       '{"RD to first R beat", 20, STREAM_NEEDS_NONE}
   };
 endfunction
@@ -359,9 +363,9 @@ function automatic int tracker_count(int b, int row);
   return 0;
 endfunction
 
-// Reads from one port (5 unless given) that alternate the aggressor with three other rows of the bank, until the
-// aggressor's count is one ACT short of MG_THRESH, then one read to the least counted of the
-// three so that the aggressor's row is closed. That ACT can find the table full and lower every
+// Reads from one port (5 unless given) that alternate the aggressor with three other rows of the
+// bank, until the aggressor's count is one ACT short of MG_THRESH, then one read to the least
+// counted of the three so that the aggressor's row is closed. That ACT can find the table full and lower every
 // count, in which case the aggressor is topped up again.
 task automatic hammer_to_threshold(int rank, int bg, int ba, int aggressor, int threshold,
                                    int port = 5);
@@ -387,104 +391,181 @@ task automatic hammer_to_threshold(int rank, int bg, int ba, int aggressor, int 
         b, aggressor), step, threshold - 1));
 endtask
 
-// One trial. With nothing else queued, writes start a drain at once: twelve to new rows of bank
-// X, the third of them to the aggressor row, whose ACT brings it to MG_THRESH, and twelve to
-// banks of rank 1. The writes to X open a row each, so the drain is still at work on X when the
-// streaming read to another new row of X arrives write_lead cycles later, and more than WR_LOW
-// writes are left, so the read waits for its age cap. The events between the read's AR and its
-// RD are counted from the device model's trace.
+// One trial, in cycles of the DFI. The seven other banks of X's set (same rank and bank address)
+// and one bank of the other rank get a row opened first. Then, with nothing else queued, writes
+// start a drain at once: six to new rows of X, the third of them to the aggressor row, whose ACT
+// brings it to MG_THRESH, and six to banks of the other rank. The drain is at work on X when the
+// streaming read R to another new row of X arrives write_lead cycles later, with writes left above
+// WR_LOW, so R waits for its age cap. Once X's REFsb is seen, four best-effort reads to closed banks
+// of X's rank come act_lead cycles before tRFCsb ends, and a best-effort row hit on the other rank
+// column_lead cycles before R's RD can be legal. The events between R's AR and its RD are taken
+// from the device model's trace.
 typedef struct {
   longint accept;
+  longint urgent;
   int latency;
-  int rd;
+  longint rd;
   int writes;
   int row_writes;
-  int refsb;
-  int rfmsb;
+  longint last_wr;
   int victim_acts;
+  longint victim;
+  longint next_victim;
+  longint refsb;
+  int set_closes;
+  int rfmsb;
+  longint act;
+  int window_acts;
+  int column_wait;
+  int other_rank_columns;
 } stream_trial_t;
 
 function automatic bit stream_trial_shows(stream_trial_t result, stream_needs_e needs);
+  int rfcsb = tim_value[4][23:16];
   case (needs)
     STREAM_NEEDS_WRITE: return result.writes > 0;
     STREAM_NEEDS_ROW_WRITE: return result.row_writes > 0;
-    STREAM_NEEDS_FORCED_REF: return result.refsb + result.rfmsb > 0;
-    STREAM_NEEDS_VICTIM_PAIR: return result.victim_acts >= 2;
+    STREAM_NEEDS_VICTIM_ROW:
+    return result.victim_acts == 1 && result.victim > result.last_wr &&
+        result.next_victim > result.rd;
+    STREAM_NEEDS_SET_CLOSE: return result.set_closes >= 7 && result.refsb > result.victim;
+    STREAM_NEEDS_FORCED_REF: return result.refsb > result.victim;
+    STREAM_NEEDS_ACT_WINDOW: return result.window_acts >= 4 && result.act > result.refsb + rfcsb;
+    STREAM_NEEDS_COLUMN: return result.other_rank_columns > 0 && result.column_wait > 0;
     default: return 1;
   endcase
 endfunction
 
 task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int other_row,
-                                  int writes, longint at, int write_lead,
-                                  output stream_trial_t result);
+                                  int writes, longint at, int write_lead, int act_lead,
+                                  int column_lead, output stream_trial_t result);
   int bank = bg * 4 + ba;
+  int rcd = tim_value[0][7:0];
+  int faw = tim_value[3][15:8];
+  int rfcsb = tim_value[4][23:16];
   int from;
+  int maint_from;
   sl_tb_burst stream;
+  sl_tb_burst opened[$];
   sl_tb_burst write_lines[$];
+  sl_tb_burst window_reads[$];
   bit [30:0] fold;
+
+  // Rows open on the rest of X's set and on bank group 0, bank address 3 of the other rank
+  wait_until(at - write_lead - 120);
+  for (int g = 0; g < 8; g++)
+  if (g != bg) opened.push_back(read_burst(5, address_at(0, rank, g, ba, other_row + g, 0), 1));
+  opened.push_back(read_burst(5, address_at(0, 1 - rank, 0, 3, other_row, 0), 1));
+  foreach (opened[i]) wait_done(opened[i]);
+
   wait_until(at - write_lead);
   from = u_ddr0.trace.size();
+  maint_from = u_ddr0.maint_log.size();
   for (int i = 0; i < writes / 2; i++)
   write_lines.push_back(write_burst(4, address_at(0, rank, bg, ba, i == 2 ? aggressor :
-                                                  other_row + i, 9), 1));
+                                                  other_row + 8 + i, 9), 1));
   for (int i = 0; i < writes / 2; i++)
   write_lines.push_back(write_burst(4, address_at(0, 1 - rank, i % 8, i / 8, other_row, i), 1));
   wait_until(at);
-  stream = new(0, 0, address_at(0, rank, bg, ba, other_row + writes, 64), 1, 5, 1, 0);
+  stream = new(0, 0, address_at(0, rank, bg, ba, other_row + 8 + writes, 64), 1, 5, 1, 0);
   stream.streaming = 1;
   submit(stream);
+
+  // Step 4 and the column read, placed from X's REFsb once it is seen
+  fork
+    begin
+      longint t_ref = -1;
+      for (int waited = 0; waited < 400 && t_ref < 0 && !stream.done; waited++) begin
+        @(posedge clk);
+        t_ref = refsb_at(maint_from, rank, ba, stream.t_accept);
+      end
+      if (t_ref >= 0) begin
+        wait_until(t_ref + rfcsb - act_lead);
+        for (int g = 0; g < 4; g++)
+        window_reads.push_back(read_burst((g + 1) % 4, address_at(
+                               0, rank, g, 3, other_row + 16 + g, 1), 1));
+        wait_until(t_ref + rfcsb + faw - 6 + rcd - column_lead);
+        void'(read_burst(5, address_at(0, 1 - rank, 0, 3, other_row, 1), 1));
+      end
+    end
+  join_none
   wait_done(stream);
   fold = fold_of(stream.addr);
   result.accept = stream.t_accept;
+  result.urgent = urgent_from(stream);
   result.latency = stream.latency;
   result.rd = column_time(from, `SL_CMD_RD, fold, 0);
+  result.act = row_command_at(from, `SL_CMD_ACT, rank, bank, other_row + 8 + writes,
+                              stream.t_accept);
   result.writes = 0;
   result.row_writes = 0;
-  result.refsb = 0;
-  result.rfmsb = 0;
+  result.last_wr = -1;
   result.victim_acts = 0;
+  result.victim = -1;
+  result.rfmsb = 0;
+  result.set_closes = 0;
+  result.window_acts = 0;
+  result.other_rank_columns = 0;
+  result.refsb = refsb_at(maint_from, rank, ba, stream.t_accept);
+  if (result.refsb > result.rd) result.refsb = -1;
+  result.column_wait = result.rd - (result.act + rcd);
   for (int i = from; i < u_ddr0.trace.size(); i++) begin
     int t = u_ddr0.trace[i].t;
-    if (t < stream.t_accept || result.rd < 0 || t >= result.rd || !u_ddr0.trace[i].cs[rank])
-      continue;
+    bit same_rank = u_ddr0.trace[i].cs[rank];
+    if (t < stream.t_accept || result.rd < 0 || t >= result.rd) continue;
     case (u_ddr0.trace[i].cmd)
-      `SL_CMD_WR: if (u_ddr0.trace[i].bank == bank) result.writes++;
+      `SL_CMD_WR:
+      if (same_rank && u_ddr0.trace[i].bank == bank) begin
+        result.writes++;
+        result.last_wr = t;
+      end else if (!same_rank && t >= result.act + rcd - 1) result.other_rank_columns++;
+      `SL_CMD_RD:
+      if (!same_rank && t >= result.act + rcd - 1) result.other_rank_columns++;
       `SL_CMD_ACT:
-      if (u_ddr0.trace[i].bank == bank) begin
-        if (u_ddr0.trace[i].addr == aggressor - 1 || u_ddr0.trace[i].addr == aggressor + 1)
+      if (same_rank && u_ddr0.trace[i].bank == bank) begin
+        if (u_ddr0.trace[i].addr == aggressor - 1 || u_ddr0.trace[i].addr == aggressor + 1) begin
           result.victim_acts++;
-        else if (u_ddr0.trace[i].addr == aggressor ||
-                 u_ddr0.trace[i].addr >= other_row && u_ddr0.trace[i].addr < other_row + writes / 2)
+          result.victim = t;
+        end else if (u_ddr0.trace[i].addr == aggressor ||
+                     u_ddr0.trace[i].addr >= other_row + 8 &&
+                     u_ddr0.trace[i].addr < other_row + 8 + writes / 2)
           result.row_writes++;
-      end
-      `SL_CMD_REF: if (u_ddr0.trace[i].bank % 4 == ba) result.refsb++;
-      `SL_CMD_RFM: if (u_ddr0.trace[i].bank % 4 == ba) result.rfmsb++;
+      end else if (same_rank && t < result.act && t >= result.act - faw) result.window_acts++;
+      `SL_CMD_PRE:
+      if (same_rank && u_ddr0.trace[i].bank % 4 == ba && u_ddr0.trace[i].bank != bank &&
+          result.victim >= 0 && t > result.victim && (result.refsb < 0 || t < result.refsb))
+        result.set_closes++;
+      `SL_CMD_RFM: if (same_rank && u_ddr0.trace[i].bank % 4 == ba) result.rfmsb++;
       default: ;
     endcase
   end
   foreach (write_lines[i]) wait_done(write_lines[i]);
-  if ($test$plusargs("TRIAL_TRACE"))
+  wait_dram_idle();
+  result.next_victim = row_command_at(from, `SL_CMD_ACT, rank, bank, aggressor + 1,
+                                      stream.t_accept);
+  if ($test$plusargs("TRIAL_TRACE")) begin
+    foreach (window_reads[i])
+    $display("[tb]   window read %0d accepted at urgent+%0d", i, window_reads[i].t_accept -
+             result.urgent);
     for (int i = from; i < u_ddr0.trace.size(); i++)
-    if (u_ddr0.trace[i].t < result.rd + 4 && (u_ddr0.trace[i].cmd inside {`SL_CMD_WR, `SL_CMD_REF} || u_ddr0.trace[i].bank % 4 == ba))
-      $display("[tb]   cycle %0d (AR%s%0d): cmd %0d cs %0d bank %0d addr 0x%0h", u_ddr0.trace[i].t,
-               u_ddr0.trace[i].t >= stream.t_accept ? "+" : "-", u_ddr0.trace[i].t >= stream.t_accept ?
-               u_ddr0.trace[i].t - stream.t_accept : stream.t_accept - u_ddr0.trace[i].t,
-               u_ddr0.trace[i].cmd, u_ddr0.trace[i].cs, u_ddr0.trace[i].bank, u_ddr0.trace[i].addr);
+    if (u_ddr0.trace[i].t >= result.act - 24 && u_ddr0.trace[i].t <= result.rd + 20)
+      $display("[tb]   %0d (urgent+%0d): cmd %0d cs %0d bank %0d addr 0x%0h", u_ddr0.trace[i].t,
+               u_ddr0.trace[i].t - result.urgent, u_ddr0.trace[i].cmd, u_ddr0.trace[i].cs,
+               u_ddr0.trace[i].bank, u_ddr0.trace[i].addr);
+  end
 endtask
 
-// The reads go through ports 0 and 5 one at a time, so nothing else is queued for bank X.
+// The reads go through ports 0, 4 and 5 one at a time, so nothing else is queued for bank X.
 // DEBIT_CAP 1 with PULLIN 0 forces the REFsb round at every tick, whose DFI cycle the idle round
 // shows. Bank X has bank address 0, whose REFsb opens the round and is forced at the tick itself.
 // MG_THRESH 16 lets a few dozen ACTs call a victim refresh, one trial every two intervals.
 //
 // The drain opens a row of X every 31 to 35 cycles from 18 cycles after the writes, so the
-// aggressor's ACT (the third) comes about 84 cycles after them. A victim row of X does not start
-// while the urgent read waits, so the aggressor has to be made shortly before the urgency. Leads
-// of 68 and 72 make it 16 and 12 cycles after the AR, which puts the row-opening write, its
-// recovery and the first victim row in front of the read. Leads of 109 and 112 make it 25 and 28
-// cycles before the AR, so that both victim rows fall after it. The tick comes 36 (first pair of
-// leads) or 42 cycles after the aggressor's ACT and is stepped by 3 cycles, to place the forced
-// REFsb behind the victim rows and ahead of the read's ACT.
+// aggressor's ACT (the third) comes about 84 cycles after them and its WR about six cycles later.
+// Leads of 68 and 72 put that WR at R's urgency, so that the first victim row starts with it. The
+// tick comes 52 or 48 cycles after the AR and is stepped back by 3 cycles every four trials, to
+// request the forced REFsb after the victim row has started. The lead of the four ACTs before
+// the end of tRFCsb and of the column read are stepped by trial.
 task automatic test_stream_worst_bank();
   int refi = tim_value[6][15:0];
   int rank = 0;
@@ -497,10 +578,10 @@ task automatic test_stream_worst_bank();
   int worst = 0;
   int full_cases = 0;
   int worst_full = 0;
-  int pair_cases = 0;
-  int write_cases = 0;
-  int lead[4] = '{68, 72, 109, 112};
-  int tick_after_ar[4] = '{52, 48, 17, 14};
+  int lead[2] = '{68, 72};
+  int tick_after_ar[2] = '{52, 48};
+  int act_leads[4] = '{15, 17, 19, 21};
+  int column_leads[3] = '{13, 15, 17};
   longint idle_ref[4];
   longint first_tick;
   stream_term_t terms[$];
@@ -508,6 +589,10 @@ task automatic test_stream_worst_bank();
   void'($value$plusargs("TRIALS=%d", trials));
   stream_table(terms);
   foreach (terms[i]) term_seen.push_back(0);
+
+  // RFMsb are kept out of the case by activation thresholds that the hammer never reaches
+  rh_cfg0[`SL_RH_CFG0_RAA_IMT] = 500;
+  rh_cfg0[`SL_RH_CFG0_RAA_MMT] = 1000;
   ref_cfg = ref_cfg_value(1, 1, 0);
   rh_cfg1 = rh_cfg1_value(threshold);
   apply_reset();
@@ -521,52 +606,49 @@ task automatic test_stream_worst_bank();
 
   for (int n = 0; n < trials; n++) begin
     longint tick = first_tick + refi * (2 * n + 3);
-    int write_lead = lead[n % 4];
-    longint at = tick - tick_after_ar[n % 4] - 3 * (n / 4);
+    int write_lead = lead[n % 2];
+    int act_lead = act_leads[(n / 2) % 4];
+    int column_lead = column_leads[(n / 2) % 3];
+    longint at = tick - tick_after_ar[n % 2] + 3 * (n / 8);
     stream_trial_t result;
+    bit built = 1;
     wait_until(tick - 2 * refi + 400);
     hammer_to_threshold(rank, bg, ba, aggressor, threshold);
-    check(cycle < at - write_lead, $sformatf("hammer reads of trial %0d still running at %0d", n,
-                                             cycle));
-    stream_worst_trial(rank, bg, ba, aggressor, 3000 + 32 * n, wr_high, at, write_lead, result);
+    check(cycle < at - write_lead - 120, $sformatf("hammer reads of trial %0d still running at %0d",
+                                                   n, cycle));
+    stream_worst_trial(rank, bg, ba, aggressor, 3000 + 32 * n, wr_high, at, write_lead, act_lead,
+                       column_lead, result);
+    foreach (terms[i])
+    if (stream_trial_shows(result, terms[i].needs)) term_seen[i]++;
+    else built = 0;
     $display(
-        "[tb] trial %0d: writes %0d cycles ahead, AR at tick%s%0d, latency %0d (table %0d): %0d WR to X, %0d ACT to X for writes, %0d REFsb, %0d RFMsb, %0d victim ACTs in front",
-        n, write_lead, result.accept >= tick ? "+" : "-",
-        result.accept >= tick ? result.accept - tick : tick - result.accept, result.latency,
-        stream_table_sum(), result.writes, result.row_writes, result.refsb, result.rfmsb,
-        result.victim_acts);
+        "[tb] trial %0d: writes %0d ahead, AR at tick-%0d, latency %0d (table %0d); cycles from the earliest urgency: last WR to X %0d (%0d WR, %0d row openings), victim ACT %0d (%0d in front, next %0d), REFsb %0d after %0d PREs of its set, %0d RFMsb, R's ACT %0d with %0d ACTs in the window, RD %0d, %0d after RCD with %0d other-rank column commands%s",
+        n, write_lead, tick - result.accept, result.latency, stream_table_sum(),
+        result.last_wr - result.urgent, result.writes, result.row_writes,
+        result.victim - result.urgent, result.victim_acts, result.next_victim - result.urgent,
+        result.refsb - result.urgent, result.set_closes, result.rfmsb, result.act - result.urgent,
+        result.window_acts, result.rd - result.urgent, result.column_wait,
+        result.other_rank_columns, built ? ", built" : "");
     check(result.rd >= 0, $sformatf("no RD of the streaming read of trial %0d", n));
     check(result.latency >= 0 && result.latency <= 192, $sformatf(
           "trial %0d: streaming latency %0d cycles exceeds 192", n, result.latency));
     if (result.latency > worst) worst = result.latency;
-    if (result.refsb > 0 && result.victim_acts >= 2) pair_cases++;
-    if (result.row_writes > 0 && result.refsb > 0 && result.victim_acts > 0) write_cases++;
-    begin
-      bit built = 1;
-      foreach (terms[i])
-      if (stream_trial_shows(result, terms[i].needs)) term_seen[i]++;
-      else built = 0;
-      if (built) begin
-        full_cases++;
-        if (result.latency > worst_full) worst_full = result.latency;
-      end
+    if (built) begin
+      full_cases++;
+      if (result.latency > worst_full) worst_full = result.latency;
     end
     u_ddr0.trace.delete();
   end
   u_ddr0.trace_on = 0;
   wait_idle();
   foreach (terms[i])
-  $display("[tb] table term %-40s %3d cycles, %s", terms[i].name, terms[i].cycles,
+  $display("[tb] table term %-42s %3d cycles, %s", terms[i].name, terms[i].cycles,
            terms[i].needs == STREAM_NEEDS_NONE ? "not traced" :
-           $sformatf("seen in front in %0d of %0d trials", term_seen[i], trials));
+           $sformatf("seen in %0d of %0d trials", term_seen[i], trials));
   $display(
-      "[tb] worst streaming latency %0d cycles against the table's %0d (limit 192); %0d of %0d trials had every traced term of the table in front (a write opening a row of X, a REFsb and a victim pair), worst of them %0d",
+      "[tb] worst streaming latency %0d cycles against the table's %0d (limit 192); %0d of %0d trials had every traced term of the table, worst of them %0d",
       worst, stream_table_sum(), full_cases, trials, worst_full);
-  $display(
-      "[tb] %0d trials had the REFsb and the victim pair in front, %0d a write opening a row of X, the REFsb and one victim row",
-      pair_cases, write_cases);
-  check(full_cases > 0,
-        "no trial put every traced term of the table (a write opening a row of X, a REFsb and a victim pair) in front of the read");
+  check(full_cases > 0, "no trial built every traced term of the table's worst case");
   report_maintenance();
   check_port_counters();
 endtask
