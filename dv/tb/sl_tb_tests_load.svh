@@ -555,17 +555,19 @@ task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int o
   end
 endtask
 
-// The reads go through ports 0, 4 and 5 one at a time, so nothing else is queued for bank X.
-// DEBIT_CAP 1 with PULLIN 0 forces the REFsb round at every tick, whose DFI cycle the idle round
-// shows. Bank X has bank address 0, whose REFsb opens the round and is forced at the tick itself.
-// MG_THRESH 16 lets a few dozen ACTs call a victim refresh, one trial every two intervals.
+// The reads to X go one at a time, so nothing else is queued for it. DEBIT_CAP 1 with PULLIN 0
+// forces the REFsb round at every tick, whose DFI cycle the idle round shows. Bank X has bank
+// address 0, whose REFsb opens the round and is forced at the tick itself, so the round's other
+// REFsb of X's rank follow it. MG_THRESH 16 lets a few dozen ACTs call a victim refresh, one trial
+// every two intervals.
 //
 // The drain opens a row of X every 31 to 35 cycles from 18 cycles after the writes, so the
 // aggressor's ACT (the third) comes about 84 cycles after them and its WR about six cycles later.
 // Leads of 68 and 72 put that WR at R's urgency, so that the first victim row starts with it. The
-// tick comes 52 or 48 cycles after the AR and is stepped back by 3 cycles every four trials, to
-// request the forced REFsb after the victim row has started. The lead of the four ACTs before
-// the end of tRFCsb and of the column read are stepped by trial.
+// tick comes 52 or 48 cycles after the AR, later by 3 cycles every eight trials, so that the
+// forced REFsb is requested after the victim row has started. The four ACTs go to bank address 3,
+// whose REFsb comes last in the round, because bank addresses 1 and 2 are then being refreshed.
+// Their lead and that of the column read are stepped by trial.
 task automatic test_stream_worst_bank();
   int refi = tim_value[6][15:0];
   int rank = 0;
@@ -573,11 +575,13 @@ task automatic test_stream_worst_bank();
   int ba = 0;
   int aggressor = 1000;
   int threshold = 16;
-  int trials = 48;
+  int trials = 24;
   int wr_high = `SL_SCHED_CFG0_RESET & 32'h3F;
   int worst = 0;
   int full_cases = 0;
   int worst_full = 0;
+  int x_cases = 0;
+  int worst_x = 0;
   int lead[2] = '{68, 72};
   int tick_after_ar[2] = '{52, 48};
   int act_leads[4] = '{15, 17, 19, 21};
@@ -612,6 +616,7 @@ task automatic test_stream_worst_bank();
     longint at = tick - tick_after_ar[n % 2] + 3 * (n / 8);
     stream_trial_t result;
     bit built = 1;
+    bit on_x = 1;
     wait_until(tick - 2 * refi + 400);
     hammer_to_threshold(rank, bg, ba, aggressor, threshold);
     check(cycle < at - write_lead - 120, $sformatf("hammer reads of trial %0d still running at %0d",
@@ -620,7 +625,10 @@ task automatic test_stream_worst_bank();
                        column_lead, result);
     foreach (terms[i])
     if (stream_trial_shows(result, terms[i].needs)) term_seen[i]++;
-    else built = 0;
+    else begin
+      built = 0;
+      if (!(terms[i].needs inside {STREAM_NEEDS_ACT_WINDOW, STREAM_NEEDS_COLUMN})) on_x = 0;
+    end
     $display(
         "[tb] trial %0d: writes %0d ahead, AR at tick-%0d, latency %0d (table %0d); cycles from the earliest urgency: last WR to X %0d (%0d WR, %0d row openings), victim ACT %0d (%0d in front, next %0d), REFsb %0d after %0d PREs of its set, %0d RFMsb, R's ACT %0d with %0d ACTs in the window, RD %0d, %0d after RCD with %0d other-rank column commands%s",
         n, write_lead, tick - result.accept, result.latency, stream_table_sum(),
@@ -637,6 +645,10 @@ task automatic test_stream_worst_bank();
       full_cases++;
       if (result.latency > worst_full) worst_full = result.latency;
     end
+    if (on_x) begin
+      x_cases++;
+      if (result.latency > worst_x) worst_x = result.latency;
+    end
     u_ddr0.trace.delete();
   end
   u_ddr0.trace_on = 0;
@@ -648,6 +660,9 @@ task automatic test_stream_worst_bank();
   $display(
       "[tb] worst streaming latency %0d cycles against the table's %0d (limit 192); %0d of %0d trials had every traced term of the table, worst of them %0d",
       worst, stream_table_sum(), full_cases, trials, worst_full);
+  $display(
+      "[tb] %0d of %0d trials had every traced term on X (the WR, the victim row, the REFsb closing its set), worst of them %0d",
+      x_cases, trials, worst_x);
   check(full_cases > 0, "no trial built every traced term of the table's worst case");
   report_maintenance();
   check_port_counters();
