@@ -391,15 +391,18 @@ task automatic hammer_to_threshold(int rank, int bg, int ba, int aggressor, int 
         b, aggressor), step, threshold - 1));
 endtask
 
-// One trial, in cycles of the DFI. The seven other banks of X's set (same rank and bank address)
-// and one bank of the other rank get a row opened first. Then, with nothing else queued, writes
-// start a drain at once: six to new rows of X, the third of them to the aggressor row, whose ACT
-// brings it to MG_THRESH, and six to banks of the other rank. The drain is at work on X when the
-// streaming read R to another new row of X arrives write_lead cycles later, with writes left above
-// WR_LOW, so R waits for its age cap. Once X's REFsb is seen, four best-effort reads to closed banks
-// of X's rank come act_lead cycles before tRFCsb ends, and a best-effort row hit on the other rank
-// column_lead cycles before R's RD can be legal. The events between R's AR and its RD are taken
-// from the device model's trace.
+// One trial, in cycles of the DFI. X has bank address 3, so the round that starts at the tick
+// refreshes bank addresses 0 to 2 of both ranks as postponable REFsb and then offers X's, which
+// waits because a streaming read to X is queued by then. Writing DEBIT_CAP 1 force_after cycles
+// after R's AR forces that last REFsb alone, and the cap goes back to 2 once it has issued. Before
+// the tick the seven other banks of X's set get a row opened. Then, with nothing else queued,
+// writes start a drain at once: six to new rows of X, the third of them to the aggressor row,
+// whose ACT brings it to MG_THRESH, and six to bank address 3 of the other rank. Two streaming
+// reads to R's row and then R arrive while writes are left above WR_LOW, so they wait for their
+// age cap. Once X's REFsb is seen, four reads to closed banks of the sets refreshed at the tick
+// come act_lead cycles before tRFCsb ends, and a best-effort read on the other rank column_lead
+// cycles before R's RD can be legal. The events between R's AR and its RD are taken from the
+// device model's trace.
 typedef struct {
   longint accept;
   longint urgent;
@@ -412,12 +415,17 @@ typedef struct {
   longint victim;
   longint next_victim;
   longint refsb;
+  longint force_write;
+  int forced;
   int set_closes;
+  int rank_refs;
   int rfmsb;
   longint act;
   int window_acts;
   int column_wait;
   int other_rank_columns;
+  int older_urgent;
+  bit ref_offer;
 } stream_trial_t;
 
 function automatic bit stream_trial_shows(stream_trial_t result, stream_needs_e needs);
@@ -429,67 +437,91 @@ function automatic bit stream_trial_shows(stream_trial_t result, stream_needs_e 
     return result.victim_acts == 1 && result.victim > result.last_wr &&
         result.next_victim > result.rd;
     STREAM_NEEDS_SET_CLOSE: return result.set_closes >= 7 && result.refsb > result.victim;
-    STREAM_NEEDS_FORCED_REF: return result.refsb > result.victim;
-    STREAM_NEEDS_ACT_WINDOW: return result.window_acts >= 4 && result.act > result.refsb + rfcsb;
-    STREAM_NEEDS_COLUMN: return result.other_rank_columns > 0 && result.column_wait > 0;
+    STREAM_NEEDS_FORCED_REF:
+    return result.refsb > result.victim && result.refsb > result.force_write && result.forced > 0;
+    STREAM_NEEDS_ACT_WINDOW:
+    return result.window_acts >= 4 && result.act > result.refsb + rfcsb && result.rank_refs == 0;
+    STREAM_NEEDS_COLUMN:
+    return result.other_rank_columns > 0 && result.column_wait > 0 && result.older_urgent >= 2 &&
+        result.ref_offer;
     default: return 1;
   endcase
 endfunction
 
 task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int other_row,
-                                  int writes, longint at, int write_lead, int act_lead,
-                                  int column_lead, output stream_trial_t result);
+                                  int writes, longint at, int write_lead, int older_lead,
+                                  int force_after, int act_lead, int column_lead,
+                                  output stream_trial_t result);
   int bank = bg * 4 + ba;
   int rcd = tim_value[0][7:0];
   int faw = tim_value[3][15:8];
   int rfcsb = tim_value[4][23:16];
   int from;
   int maint_from;
+  int forced_from;
+  bit force_done = 0;
   sl_tb_burst stream;
   sl_tb_burst opened[$];
   sl_tb_burst write_lines[$];
   sl_tb_burst window_reads[$];
+  sl_tb_burst older[$];
   bit [30:0] fold;
 
-  // Rows open on the rest of X's set and on bank group 0, bank address 3 of the other rank
+  // Rows open on the rest of X's set
   wait_until(at - write_lead - 120);
   for (int g = 0; g < 8; g++)
   if (g != bg) opened.push_back(read_burst(5, address_at(0, rank, g, ba, other_row + g, 0), 1));
-  opened.push_back(read_burst(5, address_at(0, 1 - rank, 0, 3, other_row, 0), 1));
   foreach (opened[i]) wait_done(opened[i]);
 
   wait_until(at - write_lead);
   from = u_ddr0.trace.size();
   maint_from = u_ddr0.maint_log.size();
+  forced_from = forced_refsb_sc0();
   for (int i = 0; i < writes / 2; i++)
   write_lines.push_back(write_burst(4, address_at(0, rank, bg, ba, i == 2 ? aggressor :
                                                   other_row + 8 + i, 9), 1));
   for (int i = 0; i < writes / 2; i++)
-  write_lines.push_back(write_burst(4, address_at(0, 1 - rank, i % 8, i / 8, other_row, i), 1));
+  write_lines.push_back(write_burst(4, address_at(0, 1 - rank, i % 8, ba, other_row, i), 1));
+  // Two streaming reads to R's row a few cycles ahead of R, so that they are urgent and older
+  wait_until(at - older_lead);
+  for (int p = 0; p < 2; p++) begin
+    sl_tb_burst b = new(p, 0, address_at(0, rank, bg, ba, other_row + 8 + writes, 65 + p), 1, 5, 1,
+                        p);
+    b.streaming = 1;
+    submit(b);
+    older.push_back(b);
+  end
   wait_until(at);
-  stream = new(0, 0, address_at(0, rank, bg, ba, other_row + 8 + writes, 64), 1, 5, 1, 0);
+  stream = new(2, 0, address_at(0, rank, bg, ba, other_row + 8 + writes, 64), 1, 5, 1, 0);
   stream.streaming = 1;
   submit(stream);
 
-  // Step 4 and the column read, placed from X's REFsb once it is seen
+  // The cap that forces X's REFsb, then step 4 and the column read, placed from that REFsb
   fork
     begin
       longint t_ref = -1;
+      wait_accepted(stream);
+      wait_until(stream.t_accept + force_after);
+      result.force_write = cycle;
+      csr_write(`SL_CSR_REF_CFG, ref_cfg_value(1, 1, 0));
       for (int waited = 0; waited < 400 && t_ref < 0 && !stream.done; waited++) begin
         @(posedge clk);
         t_ref = refsb_at(maint_from, rank, ba, stream.t_accept);
       end
+      csr_write(`SL_CSR_REF_CFG, ref_cfg_value(1, 2, 0));
       if (t_ref >= 0) begin
         wait_until(t_ref + rfcsb - act_lead);
         for (int g = 0; g < 4; g++)
         window_reads.push_back(read_burst((g + 1) % 4, address_at(
-                               0, rank, g, 3, other_row + 16 + g, 1), 1));
+                               0, rank, g < 3 ? g : 4, g % 3, other_row + 16 + g, 1), 1));
         wait_until(t_ref + rfcsb + faw - 6 + rcd - column_lead);
-        void'(read_burst(5, address_at(0, 1 - rank, 0, 3, other_row, 1), 1));
+        void'(read_burst(5, address_at(0, 1 - rank, 0, 1, other_row + 1, 1), 1));
       end
+      force_done = 1;
     end
   join_none
   wait_done(stream);
+  wait (force_done);
   fold = fold_of(stream.addr);
   result.accept = stream.t_accept;
   result.urgent = urgent_from(stream);
@@ -506,9 +538,27 @@ task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int o
   result.set_closes = 0;
   result.window_acts = 0;
   result.other_rank_columns = 0;
+  result.older_urgent = 0;
+  result.ref_offer = 0;
+  foreach (older[i]) begin
+    longint t = column_time(from, `SL_CMD_RD, fold_of(older[i].addr), 0);
+    wait_done(older[i]);
+    if (older[i].t_accept < stream.t_accept && t >= result.act + rcd - 1 && t < result.rd)
+      result.older_urgent++;
+  end
+  result.forced = forced_refsb_sc0() - forced_from;
   result.refsb = refsb_at(maint_from, rank, ba, stream.t_accept);
   if (result.refsb > result.rd) result.refsb = -1;
   result.column_wait = result.rd - (result.act + rcd);
+
+  // Other REFsb of X's rank whose tRFCsb overlaps the one of X
+  result.rank_refs = 0;
+  for (int i = maint_from; i < u_ddr0.maint_log.size(); i++)
+  if (u_ddr0.maint_log[i].cmd == `SL_CMD_REF && u_ddr0.maint_log[i].rank == rank &&
+      (u_ddr0.maint_log[i].ab || u_ddr0.maint_log[i].ba != ba) && result.refsb >= 0 &&
+      u_ddr0.maint_log[i].t > result.refsb - rfcsb && u_ddr0.maint_log[i].t < result.act)
+    result.rank_refs++;
+
   for (int i = from; i < u_ddr0.trace.size(); i++) begin
     int t = u_ddr0.trace[i].t;
     bit same_rank = u_ddr0.trace[i].cs[rank];
@@ -536,6 +586,9 @@ task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int o
           result.victim >= 0 && t > result.victim && (result.refsb < 0 || t < result.refsb))
         result.set_closes++;
       `SL_CMD_RFM: if (same_rank && u_ddr0.trace[i].bank % 4 == ba) result.rfmsb++;
+      `SL_CMD_REF:
+      if (same_rank && t >= result.act + rcd - 2 && result.refsb >= 0 && t > result.refsb)
+        result.ref_offer = 1;
       default: ;
     endcase
   end
@@ -543,10 +596,16 @@ task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int o
   wait_dram_idle();
   result.next_victim = row_command_at(from, `SL_CMD_ACT, rank, bank, aggressor + 1,
                                       stream.t_accept);
+  if ($test$plusargs("TRIAL_TRACE_ALL"))
+    print_trace(from, at - write_lead, result.rd + 20, result.urgent, rank, ba);
   if ($test$plusargs("TRIAL_TRACE")) begin
     foreach (window_reads[i])
     $display("[tb]   window read %0d accepted at urgent+%0d", i, window_reads[i].t_accept -
              result.urgent);
+    for (int i = maint_from; i < u_ddr0.maint_log.size(); i++)
+    $display("[tb]   %0d (urgent+%0d): maintenance cmd %0d rank %0d ab %0d ba %0d",
+             u_ddr0.maint_log[i].t, u_ddr0.maint_log[i].t - result.urgent, u_ddr0.maint_log[i].cmd,
+             u_ddr0.maint_log[i].rank, u_ddr0.maint_log[i].ab, u_ddr0.maint_log[i].ba);
     for (int i = from; i < u_ddr0.trace.size(); i++)
     if (u_ddr0.trace[i].t >= result.act - 24 && u_ddr0.trace[i].t <= result.rd + 20)
       $display("[tb]   %0d (urgent+%0d): cmd %0d cs %0d bank %0d addr 0x%0h", u_ddr0.trace[i].t,
@@ -555,24 +614,22 @@ task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int o
   end
 endtask
 
-// The reads to X go one at a time, so nothing else is queued for it. DEBIT_CAP 1 with PULLIN 0
-// forces the REFsb round at every tick, whose DFI cycle the idle round shows. Bank X has bank
-// address 0, whose REFsb opens the round and is forced at the tick itself, so the round's other
-// REFsb of X's rank follow it. MG_THRESH 16 lets a few dozen ACTs call a victim refresh, one trial
-// every two intervals.
+// DEBIT_CAP 2 with PULLIN 0 makes every tick start a postponable round, whose REFsb of bank
+// address 0 shows the tick on the DFI in the idle round. MG_THRESH 16 lets a few dozen ACTs call a
+// victim refresh, one trial every two intervals.
 //
-// The drain opens a row of X every 31 to 35 cycles from 18 cycles after the writes, so the
-// aggressor's ACT (the third) comes about 84 cycles after them and its WR about six cycles later.
-// Leads of 68 and 72 put that WR at R's urgency, so that the first victim row starts with it. The
-// tick comes 52 or 48 cycles after the AR, later by 3 cycles every eight trials, so that the
-// forced REFsb is requested after the victim row has started. The four ACTs go to bank address 3,
-// whose REFsb comes last in the round, because bank addresses 1 and 2 are then being refreshed.
-// Their lead and that of the column read are stepped by trial.
+// The round's REFsb hold the drain's column commands, so its third row of X opens about 29
+// cycles after the tick whatever the write lead, and its WR about six cycles later. The older
+// reads arrive 16 cycles after the tick and R one to three cycles after them, which puts that WR
+// at their urgency and starts the first victim row before it. X's REFsb is offered about 30
+// cycles after the tick, when R is queued, and the cap is lowered 40 to 52 cycles after R's AR,
+// after the victim row has started. The leads of the four ACTs and of the column read are stepped
+// by trial.
 task automatic test_stream_worst_bank();
   int refi = tim_value[6][15:0];
   int rank = 0;
   int bg = 3;
-  int ba = 0;
+  int ba = 3;
   int aggressor = 1000;
   int threshold = 16;
   int trials = 24;
@@ -582,22 +639,27 @@ task automatic test_stream_worst_bank();
   int worst_full = 0;
   int x_cases = 0;
   int worst_x = 0;
-  int lead[2] = '{68, 72};
-  int tick_after_ar[2] = '{52, 48};
-  int act_leads[4] = '{15, 17, 19, 21};
-  int column_leads[3] = '{13, 15, 17};
+  int lead[2] = '{72, 74};
+  int force_afters[4] = '{40, 44, 48, 52};
+  int older_leads[3] = '{1, 2, 3};
+  int act_leads[4] = '{16, 17, 18, 19};
+  int column_leads[3] = '{20, 22, 24};
+  int ar_after_tick = 16;
+  int write_lead_force = 0;
   longint idle_ref[4];
   longint first_tick;
   stream_term_t terms[$];
   int term_seen[$];
   void'($value$plusargs("TRIALS=%d", trials));
+  void'($value$plusargs("WRITE_LEAD=%d", write_lead_force));
+  void'($value$plusargs("AR_AFTER_TICK=%d", ar_after_tick));
   stream_table(terms);
   foreach (terms[i]) term_seen.push_back(0);
 
   // RFMsb are kept out of the case by activation thresholds that the hammer never reaches
   rh_cfg0[`SL_RH_CFG0_RAA_IMT] = 500;
   rh_cfg0[`SL_RH_CFG0_RAA_MMT] = 1000;
-  ref_cfg = ref_cfg_value(1, 1, 0);
+  ref_cfg = ref_cfg_value(1, 2, 0);
   rh_cfg1 = rh_cfg1_value(threshold);
   apply_reset();
   boot();
@@ -610,10 +672,12 @@ task automatic test_stream_worst_bank();
 
   for (int n = 0; n < trials; n++) begin
     longint tick = first_tick + refi * (2 * n + 3);
-    int write_lead = lead[n % 2];
+    int write_lead = write_lead_force > 0 ? write_lead_force : lead[n % 2];
+    int force_after = force_afters[(n / 2) % 4];
+    int older_lead = older_leads[(n / 2) % 3];
     int act_lead = act_leads[(n / 2) % 4];
     int column_lead = column_leads[(n / 2) % 3];
-    longint at = tick - tick_after_ar[n % 2] + 3 * (n / 8);
+    longint at = tick + ar_after_tick + older_lead;
     stream_trial_t result;
     bit built = 1;
     bit on_x = 1;
@@ -621,8 +685,8 @@ task automatic test_stream_worst_bank();
     hammer_to_threshold(rank, bg, ba, aggressor, threshold);
     check(cycle < at - write_lead - 120, $sformatf("hammer reads of trial %0d still running at %0d",
                                                    n, cycle));
-    stream_worst_trial(rank, bg, ba, aggressor, 3000 + 32 * n, wr_high, at, write_lead, act_lead,
-                       column_lead, result);
+    stream_worst_trial(rank, bg, ba, aggressor, 3000 + 32 * n, wr_high, at, write_lead,
+                       older_lead, force_after, act_lead, column_lead, result);
     foreach (terms[i])
     if (stream_trial_shows(result, terms[i].needs)) term_seen[i]++;
     else begin
@@ -630,13 +694,14 @@ task automatic test_stream_worst_bank();
       if (!(terms[i].needs inside {STREAM_NEEDS_ACT_WINDOW, STREAM_NEEDS_COLUMN})) on_x = 0;
     end
     $display(
-        "[tb] trial %0d: writes %0d ahead, AR at tick-%0d, latency %0d (table %0d); cycles from the earliest urgency: last WR to X %0d (%0d WR, %0d row openings), victim ACT %0d (%0d in front, next %0d), REFsb %0d after %0d PREs of its set, %0d RFMsb, R's ACT %0d with %0d ACTs in the window, RD %0d, %0d after RCD with %0d other-rank column commands%s",
-        n, write_lead, tick - result.accept, result.latency, stream_table_sum(),
-        result.last_wr - result.urgent, result.writes, result.row_writes,
+        "[tb] trial %0d: writes %0d ahead, AR at tick+%0d, cap lowered at AR+%0d, latency %0d (table %0d); cycles from the earliest urgency: last WR to X %0d (%0d WR, %0d row openings), victim ACT %0d (%0d in front, next %0d), REFsb %0d after %0d PREs of its set (%0d forced, %0d other REFsb of the rank in its tRFCsb), %0d RFMsb, R's ACT %0d with %0d ACTs in the window, RD %0d, %0d after RCD with %0d other-rank column commands, %0d older urgent reads and %s REF offer%s",
+        n, write_lead, result.accept - tick, result.force_write - result.accept, result.latency,
+        stream_table_sum(), result.last_wr - result.urgent, result.writes, result.row_writes,
         result.victim - result.urgent, result.victim_acts, result.next_victim - result.urgent,
-        result.refsb - result.urgent, result.set_closes, result.rfmsb, result.act - result.urgent,
-        result.window_acts, result.rd - result.urgent, result.column_wait,
-        result.other_rank_columns, built ? ", built" : "");
+        result.refsb - result.urgent, result.set_closes, result.forced, result.rank_refs,
+        result.rfmsb, result.act - result.urgent, result.window_acts, result.rd - result.urgent,
+        result.column_wait, result.other_rank_columns, result.older_urgent,
+        result.ref_offer ? "a" : "no", built ? ", built" : "");
     check(result.rd >= 0, $sformatf("no RD of the streaming read of trial %0d", n));
     check(result.latency >= 0 && result.latency <= 192, $sformatf(
           "trial %0d: streaming latency %0d cycles exceeds 192", n, result.latency));
