@@ -86,30 +86,38 @@ Top-level tests
        number of ACTs of urgent streaming reads that passed an aggressor hold
    * - ``top_stream_worst_bank``
      - the worst case of the streaming latency table built on one bank X
-       (rank 0, bank group 3, bank address 0, whose REFsb opens the forced
-       round), with the table's terms computed from the programmed timing
-       values. ``DEBIT_CAP`` 1 and ``PULLIN`` 0 force the REFsb round at every
-       tick and ``MG_THRESH`` is 16. In each of 24 trials the other seven
-       banks of X's set and one bank of the other rank get a row opened, a
-       drain of writes to new rows of X is at work when a streaming read R to
-       another new row arrives, and the third write opens an aggressor row
-       that reads have brought to one ACT short of ``MG_THRESH``, so that its
-       WR comes at R's urgency and the first victim row starts with it. Once
-       X's REFsb is seen, four reads to closed banks of bank address 3 are
-       sent to issue their ACTs just before tRFCsb ends, and a best-effort
-       row hit on the other rank to issue its RD just before R's RD can be
-       legal. Each trial prints R's latency beside the table's total and, from
-       the DFI, the cycles of the last WR to X, the victim ACT and the next
-       one, the REFsb and the PREs of its set before it, R's ACT with the ACTs
-       of its rank in the tFAW window before it, and R's RD with the column
-       commands of the other rank before it. Every latency must be at most
-       192 cycles, and at least one trial must show every traced term: a WR
-       to X after the AR on a row opened for a write, exactly one victim row
-       in front after that WR with the second after R's RD, the REFsb after
-       the victim row with seven PREs of its set between them, four ACTs in
-       the window delaying R's ACT past tRFCsb, and a column command of the
-       other rank delaying R's RD. The count of trials showing each term is
-       printed beside the term
+       (rank 0, bank group 3, bank address 3, whose REFsb ends the round),
+       with the table's terms computed from the programmed timing values.
+       ``DEBIT_CAP`` 2 and ``PULLIN`` 0 make every tick start a postponable
+       REFsb round and ``MG_THRESH`` is 16. In each of 24 trials the other
+       seven banks of X's set get a row opened, a drain of writes to new rows
+       of X is at work when a streaming read R to another new row arrives,
+       and the third write opens an aggressor row that reads have brought to
+       one ACT short of ``MG_THRESH``, so that its WR comes at R's urgency and
+       the first victim row starts with it. R arrives just after the tick, so
+       the round refreshes bank addresses 0 to 2 of both ranks before the
+       victim row, and X's REFsb waits for R. Writing ``DEBIT_CAP`` 1 40 to 52
+       cycles after R's AR forces it alone behind the victim row, and the cap
+       goes back to 2 once it has issued. Two streaming reads to R's row
+       arrive one to three cycles before R, so they are urgent and older. Once
+       X's REFsb is seen, four reads to closed banks of bank addresses 0 to 2
+       are sent to issue their ACTs just before tRFCsb ends, and a
+       best-effort read on the other rank to issue its RD just before R's RD
+       can be legal. Each trial prints R's latency beside the table's total
+       and, from the DFI, the cycles of the last WR to X, the victim ACT and
+       the next one, the REFsb with the PREs of its set before it and the
+       other REFsb of the rank within its tRFCsb, R's ACT with the ACTs of its
+       rank in the tFAW window before it, and R's RD with the older urgent
+       reads, the column commands of the other rank and the REF commands of
+       R's rank before it. Every latency must be at most 192 cycles, and at
+       least one trial must show every traced term: a WR to X after the AR on
+       a row opened for a write, exactly one victim row in front after that
+       WR with the second after R's RD, the forced REFsb after the victim row
+       and the lowered cap with seven PREs of its set between them, four ACTs
+       in the window delaying R's ACT past tRFCsb with no other REFsb of the
+       rank in that tRFCsb, and at the column slot two older urgent reads, a
+       column command of the other rank and a REF offer of R's rank. The
+       count of trials showing each term is printed beside the term
    * - ``top_stream_second_urgent``
      - the second urgent read after a pass, as traced in ``top_stream_latency``
        seed 4. Bank X (rank 1, bank group 7, bank address 3, whose REFsb ends
