@@ -86,18 +86,72 @@ Top-level tests
        number of ACTs of urgent streaming reads that passed an aggressor hold
    * - ``top_stream_worst_bank``
      - the worst case of the streaming latency table built on one bank X
-       (bank address 0, whose REFsb opens the forced round): with
-       ``DEBIT_CAP`` 1 and ``PULLIN`` 0 the REFsb is forced at every tick, a
-       drain of writes to new rows of X is at work when a streaming read to
-       another new row of X arrives, and the third write of the drain opens an
-       aggressor row that reads have brought to one ACT short of
-       ``MG_THRESH`` 16. Of 48 trials, half make the aggressor just after
-       the read's AR and half just before it, and all step the read across
-       the tick. Each prints its latency beside the table's total and the
-       WRs, row openings, REFsb, RFMsb and victim ACTs on X between the
-       read's AR and its RD. Every latency must be at most 192 cycles, and at
-       least one trial must have a write's row opening, the REFsb and the
-       victim pair in front of the read
+       (rank 0, bank group 3, bank address 3, whose REFsb ends the round),
+       with the table's terms computed from the programmed timing values.
+       ``DEBIT_CAP`` 2 and ``PULLIN`` 0 make every tick start a postponable
+       REFsb round and ``MG_THRESH`` is 16. In each of 24 trials the other
+       seven banks of X's set get a row opened, a drain of writes to new rows
+       of X is at work when a streaming read R to another new row arrives,
+       and the third write opens an aggressor row that reads have brought to
+       one ACT short of ``MG_THRESH``, so that its WR comes at R's urgency and
+       the first victim row starts with it. R arrives just after the tick, so
+       the round refreshes bank addresses 0 to 2 of both ranks before the
+       victim row, and X's REFsb waits for R. Writing ``DEBIT_CAP`` 1 40 to 52
+       cycles after R's AR forces it alone behind the victim row, and the cap
+       goes back to 2 once it has issued. Two streaming reads to R's row
+       arrive one to three cycles before R, so they are urgent and older. Once
+       X's REFsb is seen, four reads to closed banks of bank addresses 0 to 2
+       are sent to issue their ACTs just before tRFCsb ends, and a
+       best-effort read on the other rank to issue its RD just before R's RD
+       can be legal. Each trial prints R's latency beside the table's total
+       and, from the DFI, the cycles of the last WR to X, the victim ACT and
+       the next one, the REFsb with the PREs of its set before it and the
+       other REFsb of the rank within its tRFCsb, R's ACT with the ACTs of its
+       rank in the tFAW window before it, and R's RD with the older urgent
+       reads, the column commands of the other rank and the REF commands of
+       R's rank before it. Every latency must be at most 192 cycles, and at
+       least one trial must show every traced term: a WR to X after the AR on
+       a row opened for a write, exactly one victim row in front after that
+       WR with the second after R's RD, the forced REFsb after the victim row
+       and the lowered cap with seven PREs of its set between them, four ACTs
+       in the window delaying R's ACT past tRFCsb with no other REFsb of the
+       rank in that tRFCsb, and at the column slot two older urgent reads, a
+       column command of the other rank and a REF offer of R's rank. The
+       count of trials showing each term is printed beside the term
+   * - ``top_stream_second_urgent``
+     - the second urgent read after a pass, as traced in ``top_stream_latency``
+       seed 4. Bank X (rank 1, bank group 7, bank address 3, whose REFsb ends
+       the forced round) and banks Y1 and Y2 of bank groups 5 and 6 have an
+       aggressor row one ACT short of ``MG_THRESH`` 16, ``DEBIT_CAP`` 1 and
+       ``PULLIN`` 0 force the REFsb round at every tick, and best-effort row
+       misses keep the banks of the other groups open. At the tick the three
+       aggressors are made, Y1 and Y2 first so that their victim refreshes
+       hold X's back. A read to another row closes X's aggressor row, a first
+       streaming read R1 to it waits for its age cap and takes the pass,
+       another row closes it again, and a second streaming read R2 to it
+       follows 0 to 42 cycles later (eight trials). A trial has built the
+       case when the DFI shows R1's ACT between the ACT that made the
+       aggressor and the victim pair, with R1 urgent and matched by the
+       aggressor check, R2 accepted after R1's RD with the row closed, both
+       victim ACTs after R2 became urgent and R2's ACT after them, and the
+       round forced before R2 was urgent, with at least two REFsb of other
+       groups and then X's own issued after that. Each trial prints these
+       cycles and both latencies. Every latency must be at most 192 cycles,
+       and at least one trial must build the case
+   * - ``top_stream_vr_act_rd``
+     - no victim refresh of a bank between an urgent read's ACT and its RD.
+       Bank X (rank 0, bank group 6, bank address 2) and one or two lower
+       banks of its bank address have an aggressor row one ACT short of
+       ``MG_THRESH`` 16. The lower aggressors are made first, X's follows 0 to
+       64 cycles later (12 trials), and a read to another row closes it.
+       Eight streaming reads to X's aggressor row, two per streaming port, are
+       held until they are urgent and share the pass ACT of the first, so
+       their RDs follow one another for about 20 cycles. Any victim-row ACT
+       of X, or PRE of X followed by one, between the shared ACT and the RD
+       of a read that was urgent by then fails the test. A trial has built
+       the case when the ACT is the pass, a victim row of X is still to come
+       after it and the lower pairs are done before the last RD, and at least
+       one trial must build it. Every latency must be at most 192 cycles
    * - ``top_util_seq``, ``top_util_mix``
      - data-bus utilization for sequential streaming reads and a 2:1 random mix
    * - ``top_share``, ``top_share_one_sc``

@@ -298,9 +298,62 @@ endtask
 
 // Worst case of the latency table on one bank
 
-// Sum of the worst-case table of the streaming latency budget at the programmed settings
+// Worst case of the streaming latency table at the programmed timing values. A term that stands
+// for commands that the trial can see on the DFI names the event that must be there, between
+// the read's AR and its RD, for the trial to have built the case.
+typedef enum {
+  STREAM_NEEDS_NONE,
+  STREAM_NEEDS_WRITE,
+  STREAM_NEEDS_ROW_WRITE,
+  STREAM_NEEDS_VICTIM_ROW,
+  STREAM_NEEDS_SET_CLOSE,
+  STREAM_NEEDS_FORCED_REF,
+  STREAM_NEEDS_ACT_WINDOW,
+  STREAM_NEEDS_COLUMN
+} stream_needs_e;
+
+typedef struct {
+  string name;
+  int cycles;
+  stream_needs_e needs;
+} stream_term_t;
+
+function automatic void stream_table(output stream_term_t terms[$]);
+  int rcd = tim_value[0][7:0];
+  int rp = tim_value[0][15:8];
+  int rc = tim_value[0][31:24];
+  int rrd_s = tim_value[1][7:0];
+  int wr = tim_value[3][7:0];
+  int faw = tim_value[3][15:8];
+  int rtr = tim_value[3][31:24];
+  int rfcsb = tim_value[4][23:16];
+  int rfmsb = tim_value[4][31:24];
+  int stream_cap = `SL_SCHED_CFG1_RESET & 32'hFFF;
+  terms = '{
+      '{"AR to queue entry", 6, STREAM_NEEDS_NONE},
+      '{"wait for the port's own slot", 7, STREAM_NEEDS_NONE},
+      '{"line of the port's previous burst", 5, STREAM_NEEDS_NONE},
+      '{"wait for a read-queue entry", 0, STREAM_NEEDS_NONE},
+      '{"wait in the queue until urgent", stream_cap + 1, STREAM_NEEDS_NONE},
+      '{"WR or merge read to X before the urgency", 1, STREAM_NEEDS_WRITE},
+      '{"write recovery and precharge of X", wr + rp, STREAM_NEEDS_ROW_WRITE},
+      '{"victim row on X", rc, STREAM_NEEDS_VICTIM_ROW},
+      '{"forced REFsb closing the rest of its set", 2 * 7 + 2, STREAM_NEEDS_SET_CLOSE},
+      '{"one forced REFsb or RFMsb", rfcsb > rfmsb ? rfcsb : rfmsb, STREAM_NEEDS_FORCED_REF},
+      '{"hand-over of the maintenance commands", 2, STREAM_NEEDS_NONE},
+      '{"ACT window", faw - 3 * rrd_s, STREAM_NEEDS_ACT_WINDOW},
+      '{"ACT to RD of the read", rcd, STREAM_NEEDS_NONE},
+      '{"column slot", 3 * rtr - 1 + 2, STREAM_NEEDS_COLUMN},
+      '{"RD to first R beat", 20, STREAM_NEEDS_NONE}
+  };
+endfunction
+
 function automatic int stream_table_sum();
-  return 190;
+  stream_term_t terms[$];
+  int sum = 0;
+  stream_table(terms);
+  foreach (terms[i]) sum += terms[i].cycles;
+  return sum;
 endfunction
 
 // Count of the model's frequent-row entry holding a row of a bank of subchannel 0
@@ -310,11 +363,12 @@ function automatic int tracker_count(int b, int row);
   return 0;
 endfunction
 
-// Reads from port 5 that alternate the aggressor with three other rows of the bank, until the
-// aggressor's count is one ACT short of MG_THRESH, then one read to the least counted of the
-// three so that the aggressor's row is closed. That ACT can find the table full and lower every
+// Reads from one port (5 unless given) that alternate the aggressor with three other rows of the
+// bank, until the aggressor's count is one ACT short of MG_THRESH, then one read to the least
+// counted of the three so that the aggressor's row is closed. That ACT can find the table full and lower every
 // count, in which case the aggressor is topped up again.
-task automatic hammer_to_threshold(int rank, int bg, int ba, int aggressor, int threshold);
+task automatic hammer_to_threshold(int rank, int bg, int ba, int aggressor, int threshold,
+                                   int port = 5);
   int b = bank_index(rank, bg, ba);
   int step = 0;
   int rounds = 0;
@@ -322,14 +376,14 @@ task automatic hammer_to_threshold(int rank, int bg, int ba, int aggressor, int 
     int closer = aggressor + 40;
     while (tracker_count(b, aggressor) < threshold - 1 && step < 400) begin
       int row = step % 2 ? aggressor + 40 + 8 * ((step / 2) % 3) : aggressor;
-      sl_tb_burst r = read_burst(5, address_at(0, rank, bg, ba, row, step % 128), 1);
+      sl_tb_burst r = read_burst(port, address_at(0, rank, bg, ba, row, step % 128), 1);
       wait_done(r);
       step++;
     end
     for (int k = 1; k < 3; k++)
     if (tracker_count(b, aggressor + 40 + 8 * k) < tracker_count(b, closer))
       closer = aggressor + 40 + 8 * k;
-    wait_done(read_burst(5, address_at(0, rank, bg, ba, closer, 0), 1));
+    wait_done(read_burst(port, address_at(0, rank, bg, ba, closer, 0), 1));
     rounds++;
   end while (tracker_count(b, aggressor) != threshold - 1 && rounds < 4);
   check(tracker_count(b, aggressor) == threshold - 1, $sformatf(
@@ -337,114 +391,275 @@ task automatic hammer_to_threshold(int rank, int bg, int ba, int aggressor, int 
         b, aggressor), step, threshold - 1));
 endtask
 
-// One trial. With nothing else queued, writes start a drain at once: twelve to new rows of bank
-// X, the third of them to the aggressor row, whose ACT brings it to MG_THRESH, and twelve to
-// banks of rank 1. The writes to X open a row each, so the drain is still at work on X when the
-// streaming read to another new row of X arrives write_lead cycles later, and more than WR_LOW
-// writes are left, so the read waits for its age cap. The events between the read's AR and its
-// RD are counted from the device model's trace.
+// One trial, in cycles of the DFI. X has bank address 3, so the round that starts at the tick
+// refreshes bank addresses 0 to 2 of both ranks as postponable REFsb and then offers X's, which
+// waits because a streaming read to X is queued by then. Writing DEBIT_CAP 1 force_after cycles
+// after R's AR forces that last REFsb alone, and the cap goes back to 2 once it has issued. Before
+// the tick the seven other banks of X's set get a row opened. Then, with nothing else queued,
+// writes start a drain at once: six to new rows of X, the third of them to the aggressor row,
+// whose ACT brings it to MG_THRESH, and six to bank address 3 of the other rank. Two streaming
+// reads to R's row and then R arrive while writes are left above WR_LOW, so they wait for their
+// age cap. Once X's REFsb is seen, four reads to closed banks of the sets refreshed at the tick
+// come act_lead cycles before tRFCsb ends, and a best-effort read on the other rank column_lead
+// cycles before R's RD can be legal. The events between R's AR and its RD are taken from the
+// device model's trace.
 typedef struct {
   longint accept;
+  longint urgent;
   int latency;
-  int rd;
+  longint rd;
   int writes;
   int row_writes;
-  int refsb;
-  int rfmsb;
+  longint last_wr;
   int victim_acts;
+  longint victim;
+  longint next_victim;
+  longint refsb;
+  longint force_write;
+  int forced;
+  int set_closes;
+  int rank_refs;
+  int rfmsb;
+  longint act;
+  int window_acts;
+  int column_wait;
+  int other_rank_columns;
+  int older_urgent;
+  bit ref_offer;
 } stream_trial_t;
 
+function automatic bit stream_trial_shows(stream_trial_t result, stream_needs_e needs);
+  int rfcsb = tim_value[4][23:16];
+  case (needs)
+    STREAM_NEEDS_WRITE: return result.writes > 0;
+    STREAM_NEEDS_ROW_WRITE: return result.row_writes > 0;
+    STREAM_NEEDS_VICTIM_ROW:
+    return result.victim_acts == 1 && result.victim > result.last_wr &&
+        result.next_victim > result.rd;
+    STREAM_NEEDS_SET_CLOSE: return result.set_closes >= 7 && result.refsb > result.victim;
+    STREAM_NEEDS_FORCED_REF:
+    return result.refsb > result.victim && result.refsb > result.force_write && result.forced > 0;
+    STREAM_NEEDS_ACT_WINDOW:
+    return result.window_acts >= 4 && result.act > result.refsb + rfcsb && result.rank_refs == 0;
+    STREAM_NEEDS_COLUMN:
+    return result.other_rank_columns > 0 && result.column_wait > 0 && result.older_urgent >= 2 &&
+        result.ref_offer;
+    default: return 1;
+  endcase
+endfunction
+
 task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int other_row,
-                                  int writes, longint at, int write_lead,
+                                  int writes, longint at, int write_lead, int older_lead,
+                                  int force_after, int act_lead, int column_lead,
                                   output stream_trial_t result);
   int bank = bg * 4 + ba;
+  int rcd = tim_value[0][7:0];
+  int faw = tim_value[3][15:8];
+  int rfcsb = tim_value[4][23:16];
   int from;
+  int maint_from;
+  int forced_from;
+  bit force_done = 0;
   sl_tb_burst stream;
+  sl_tb_burst opened[$];
   sl_tb_burst write_lines[$];
+  sl_tb_burst window_reads[$];
+  sl_tb_burst older[$];
   bit [30:0] fold;
+
+  // Rows open on the rest of X's set
+  wait_until(at - write_lead - 120);
+  for (int g = 0; g < 8; g++)
+  if (g != bg) opened.push_back(read_burst(5, address_at(0, rank, g, ba, other_row + g, 0), 1));
+  foreach (opened[i]) wait_done(opened[i]);
+
   wait_until(at - write_lead);
   from = u_ddr0.trace.size();
+  maint_from = u_ddr0.maint_log.size();
+  forced_from = forced_refsb_sc0();
   for (int i = 0; i < writes / 2; i++)
   write_lines.push_back(write_burst(4, address_at(0, rank, bg, ba, i == 2 ? aggressor :
-                                                  other_row + i, 9), 1));
+                                                  other_row + 8 + i, 9), 1));
   for (int i = 0; i < writes / 2; i++)
-  write_lines.push_back(write_burst(4, address_at(0, 1 - rank, i % 8, i / 8, other_row, i), 1));
+  write_lines.push_back(write_burst(4, address_at(0, 1 - rank, i % 8, ba, other_row, i), 1));
+  // Two streaming reads to R's row a few cycles ahead of R, so that they are urgent and older
+  wait_until(at - older_lead);
+  for (int p = 0; p < 2; p++) begin
+    sl_tb_burst b = new(p, 0, address_at(0, rank, bg, ba, other_row + 8 + writes, 65 + p), 1, 5, 1,
+                        p);
+    b.streaming = 1;
+    submit(b);
+    older.push_back(b);
+  end
   wait_until(at);
-  stream = new(0, 0, address_at(0, rank, bg, ba, other_row + writes, 64), 1, 5, 1, 0);
+  stream = new(2, 0, address_at(0, rank, bg, ba, other_row + 8 + writes, 64), 1, 5, 1, 0);
   stream.streaming = 1;
   submit(stream);
+
+  // The cap that forces X's REFsb, then step 4 and the column read, placed from that REFsb
+  fork
+    begin
+      longint t_ref = -1;
+      wait_accepted(stream);
+      wait_until(stream.t_accept + force_after);
+      result.force_write = cycle;
+      csr_write(`SL_CSR_REF_CFG, ref_cfg_value(1, 1, 0));
+      for (int waited = 0; waited < 400 && t_ref < 0 && !stream.done; waited++) begin
+        @(posedge clk);
+        t_ref = refsb_at(maint_from, rank, ba, stream.t_accept);
+      end
+      csr_write(`SL_CSR_REF_CFG, ref_cfg_value(1, 2, 0));
+      if (t_ref >= 0) begin
+        wait_until(t_ref + rfcsb - act_lead);
+        for (int g = 0; g < 4; g++)
+        window_reads.push_back(read_burst((g + 1) % 4, address_at(
+                               0, rank, g < 3 ? g : 4, g % 3, other_row + 16 + g, 1), 1));
+        wait_until(t_ref + rfcsb + faw - 6 + rcd - column_lead);
+        void'(read_burst(5, address_at(0, 1 - rank, 0, 1, other_row + 1, 1), 1));
+      end
+      force_done = 1;
+    end
+  join_none
   wait_done(stream);
+  wait (force_done);
   fold = fold_of(stream.addr);
   result.accept = stream.t_accept;
+  result.urgent = urgent_from(stream);
   result.latency = stream.latency;
   result.rd = column_time(from, `SL_CMD_RD, fold, 0);
+  result.act = row_command_at(from, `SL_CMD_ACT, rank, bank, other_row + 8 + writes,
+                              stream.t_accept);
   result.writes = 0;
   result.row_writes = 0;
-  result.refsb = 0;
-  result.rfmsb = 0;
+  result.last_wr = -1;
   result.victim_acts = 0;
+  result.victim = -1;
+  result.rfmsb = 0;
+  result.set_closes = 0;
+  result.window_acts = 0;
+  result.other_rank_columns = 0;
+  result.older_urgent = 0;
+  result.ref_offer = 0;
+  foreach (older[i]) begin
+    longint t = column_time(from, `SL_CMD_RD, fold_of(older[i].addr), 0);
+    wait_done(older[i]);
+    if (older[i].t_accept < stream.t_accept && t >= result.act + rcd - 1 && t < result.rd)
+      result.older_urgent++;
+  end
+  result.forced = forced_refsb_sc0() - forced_from;
+  result.refsb = refsb_at(maint_from, rank, ba, stream.t_accept);
+  if (result.refsb > result.rd) result.refsb = -1;
+  result.column_wait = result.rd - (result.act + rcd);
+
+  // Other REFsb of X's rank whose tRFCsb overlaps the one of X
+  result.rank_refs = 0;
+  for (int i = maint_from; i < u_ddr0.maint_log.size(); i++)
+  if (u_ddr0.maint_log[i].cmd == `SL_CMD_REF && u_ddr0.maint_log[i].rank == rank &&
+      (u_ddr0.maint_log[i].ab || u_ddr0.maint_log[i].ba != ba) && result.refsb >= 0 &&
+      u_ddr0.maint_log[i].t > result.refsb - rfcsb && u_ddr0.maint_log[i].t < result.act)
+    result.rank_refs++;
+
   for (int i = from; i < u_ddr0.trace.size(); i++) begin
     int t = u_ddr0.trace[i].t;
-    if (t < stream.t_accept || result.rd < 0 || t >= result.rd || !u_ddr0.trace[i].cs[rank])
-      continue;
+    bit same_rank = u_ddr0.trace[i].cs[rank];
+    if (t < stream.t_accept || result.rd < 0 || t >= result.rd) continue;
     case (u_ddr0.trace[i].cmd)
-      `SL_CMD_WR: if (u_ddr0.trace[i].bank == bank) result.writes++;
+      `SL_CMD_WR:
+      if (same_rank && u_ddr0.trace[i].bank == bank) begin
+        result.writes++;
+        result.last_wr = t;
+      end else if (!same_rank && t >= result.act + rcd - 1) result.other_rank_columns++;
+      `SL_CMD_RD:
+      if (!same_rank && t >= result.act + rcd - 1) result.other_rank_columns++;
       `SL_CMD_ACT:
-      if (u_ddr0.trace[i].bank == bank) begin
-        if (u_ddr0.trace[i].addr == aggressor - 1 || u_ddr0.trace[i].addr == aggressor + 1)
+      if (same_rank && u_ddr0.trace[i].bank == bank) begin
+        if (u_ddr0.trace[i].addr == aggressor - 1 || u_ddr0.trace[i].addr == aggressor + 1) begin
           result.victim_acts++;
-        else if (u_ddr0.trace[i].addr == aggressor ||
-                 u_ddr0.trace[i].addr >= other_row && u_ddr0.trace[i].addr < other_row + writes / 2)
+          result.victim = t;
+        end else if (u_ddr0.trace[i].addr == aggressor ||
+                     u_ddr0.trace[i].addr >= other_row + 8 &&
+                     u_ddr0.trace[i].addr < other_row + 8 + writes / 2)
           result.row_writes++;
-      end
-      `SL_CMD_REF: if (u_ddr0.trace[i].bank % 4 == ba) result.refsb++;
-      `SL_CMD_RFM: if (u_ddr0.trace[i].bank % 4 == ba) result.rfmsb++;
+      end else if (same_rank && t < result.act && t >= result.act - faw) result.window_acts++;
+      `SL_CMD_PRE:
+      if (same_rank && u_ddr0.trace[i].bank % 4 == ba && u_ddr0.trace[i].bank != bank &&
+          result.victim >= 0 && t > result.victim && (result.refsb < 0 || t < result.refsb))
+        result.set_closes++;
+      `SL_CMD_RFM: if (same_rank && u_ddr0.trace[i].bank % 4 == ba) result.rfmsb++;
+      `SL_CMD_REF:
+      if (same_rank && t >= result.act + rcd - 2 && result.refsb >= 0 && t > result.refsb)
+        result.ref_offer = 1;
       default: ;
     endcase
   end
   foreach (write_lines[i]) wait_done(write_lines[i]);
-  if ($test$plusargs("TRIAL_TRACE"))
+  wait_dram_idle();
+  result.next_victim = row_command_at(from, `SL_CMD_ACT, rank, bank, aggressor + 1,
+                                      stream.t_accept);
+  if ($test$plusargs("TRIAL_TRACE_ALL"))
+    print_trace(from, at - write_lead, result.rd + 20, result.urgent, rank, ba);
+  if ($test$plusargs("TRIAL_TRACE")) begin
+    foreach (window_reads[i])
+    $display("[tb]   window read %0d accepted at urgent+%0d", i, window_reads[i].t_accept -
+             result.urgent);
+    for (int i = maint_from; i < u_ddr0.maint_log.size(); i++)
+    $display("[tb]   %0d (urgent+%0d): maintenance cmd %0d rank %0d ab %0d ba %0d",
+             u_ddr0.maint_log[i].t, u_ddr0.maint_log[i].t - result.urgent, u_ddr0.maint_log[i].cmd,
+             u_ddr0.maint_log[i].rank, u_ddr0.maint_log[i].ab, u_ddr0.maint_log[i].ba);
     for (int i = from; i < u_ddr0.trace.size(); i++)
-    if (u_ddr0.trace[i].t < result.rd + 4 && (u_ddr0.trace[i].cmd inside {`SL_CMD_WR, `SL_CMD_REF} || u_ddr0.trace[i].bank % 4 == ba))
-      $display("[tb]   cycle %0d (AR%s%0d): cmd %0d cs %0d bank %0d addr 0x%0h", u_ddr0.trace[i].t,
-               u_ddr0.trace[i].t >= stream.t_accept ? "+" : "-", u_ddr0.trace[i].t >= stream.t_accept ?
-               u_ddr0.trace[i].t - stream.t_accept : stream.t_accept - u_ddr0.trace[i].t,
-               u_ddr0.trace[i].cmd, u_ddr0.trace[i].cs, u_ddr0.trace[i].bank, u_ddr0.trace[i].addr);
+    if (u_ddr0.trace[i].t >= result.act - 24 && u_ddr0.trace[i].t <= result.rd + 20)
+      $display("[tb]   %0d (urgent+%0d): cmd %0d cs %0d bank %0d addr 0x%0h", u_ddr0.trace[i].t,
+               u_ddr0.trace[i].t - result.urgent, u_ddr0.trace[i].cmd, u_ddr0.trace[i].cs,
+               u_ddr0.trace[i].bank, u_ddr0.trace[i].addr);
+  end
 endtask
 
-// The reads go through ports 0 and 5 one at a time, so nothing else is queued for bank X.
-// DEBIT_CAP 1 with PULLIN 0 forces the REFsb round at every tick, whose DFI cycle the idle round
-// shows. Bank X has bank address 0, whose REFsb opens the round and is forced at the tick itself.
-// MG_THRESH 16 lets a few dozen ACTs call a victim refresh, one trial every two intervals.
+// DEBIT_CAP 2 with PULLIN 0 makes every tick start a postponable round, whose REFsb of bank
+// address 0 shows the tick on the DFI in the idle round. MG_THRESH 16 lets a few dozen ACTs call a
+// victim refresh, one trial every two intervals.
 //
-// The drain opens a row of X every 31 to 35 cycles from 18 cycles after the writes, so the
-// aggressor's ACT (the third) comes about 84 cycles after them. A victim row of X does not start
-// while the urgent read waits, so the aggressor has to be made shortly before the urgency. Leads
-// of 68 and 72 make it 16 and 12 cycles after the AR, which puts the row-opening write, its
-// recovery and the first victim row in front of the read. Leads of 109 and 112 make it 25 and 28
-// cycles before the AR, so that both victim rows fall after it. The tick comes 36 (first pair of
-// leads) or 42 cycles after the aggressor's ACT and is stepped by 3 cycles, to place the forced
-// REFsb behind the victim rows and ahead of the read's ACT.
+// The round's REFsb hold the drain's column commands, so its third row of X opens about 29
+// cycles after the tick whatever the write lead, and its WR about six cycles later. The older
+// reads arrive 16 cycles after the tick and R one to three cycles after them, which puts that WR
+// at their urgency and starts the first victim row before it. X's REFsb is offered about 30
+// cycles after the tick, when R is queued, and the cap is lowered 40 to 52 cycles after R's AR,
+// after the victim row has started. The leads of the four ACTs and of the column read are stepped
+// by trial.
 task automatic test_stream_worst_bank();
   int refi = tim_value[6][15:0];
   int rank = 0;
   int bg = 3;
-  int ba = 0;
+  int ba = 3;
   int aggressor = 1000;
   int threshold = 16;
-  int trials = 48;
+  int trials = 24;
   int wr_high = `SL_SCHED_CFG0_RESET & 32'h3F;
   int worst = 0;
   int full_cases = 0;
   int worst_full = 0;
-  int pair_cases = 0;
-  int write_cases = 0;
-  int lead[4] = '{68, 72, 109, 112};
-  int tick_after_ar[4] = '{52, 48, 17, 14};
+  int x_cases = 0;
+  int worst_x = 0;
+  int lead[2] = '{72, 74};
+  int force_afters[4] = '{40, 44, 48, 52};
+  int older_leads[3] = '{1, 2, 3};
+  int act_leads[4] = '{16, 17, 18, 19};
+  int column_leads[3] = '{20, 22, 24};
+  int ar_after_tick = 16;
+  int write_lead_force = 0;
   longint idle_ref[4];
   longint first_tick;
+  stream_term_t terms[$];
+  int term_seen[$];
   void'($value$plusargs("TRIALS=%d", trials));
-  ref_cfg = ref_cfg_value(1, 1, 0);
+  void'($value$plusargs("WRITE_LEAD=%d", write_lead_force));
+  void'($value$plusargs("AR_AFTER_TICK=%d", ar_after_tick));
+  stream_table(terms);
+  foreach (terms[i]) term_seen.push_back(0);
+
+  // RFMsb are kept out of the case by activation thresholds that the hammer never reaches
+  rh_cfg0[`SL_RH_CFG0_RAA_IMT] = 500;
+  rh_cfg0[`SL_RH_CFG0_RAA_MMT] = 1000;
+  ref_cfg = ref_cfg_value(1, 2, 0);
   rh_cfg1 = rh_cfg1_value(threshold);
   apply_reset();
   boot();
@@ -457,42 +672,63 @@ task automatic test_stream_worst_bank();
 
   for (int n = 0; n < trials; n++) begin
     longint tick = first_tick + refi * (2 * n + 3);
-    int write_lead = lead[n % 4];
-    longint at = tick - tick_after_ar[n % 4] - 3 * (n / 4);
+    int write_lead = write_lead_force > 0 ? write_lead_force : lead[n % 2];
+    int force_after = force_afters[(n / 2) % 4];
+    int older_lead = older_leads[(n / 2) % 3];
+    int act_lead = act_leads[(n / 2) % 4];
+    int column_lead = column_leads[(n / 2) % 3];
+    longint at = tick + ar_after_tick + older_lead;
     stream_trial_t result;
+    bit built = 1;
+    bit on_x = 1;
     wait_until(tick - 2 * refi + 400);
     hammer_to_threshold(rank, bg, ba, aggressor, threshold);
-    check(cycle < at - write_lead, $sformatf("hammer reads of trial %0d still running at %0d", n,
-                                             cycle));
-    stream_worst_trial(rank, bg, ba, aggressor, 3000 + 32 * n, wr_high, at, write_lead, result);
+    check(cycle < at - write_lead - 120, $sformatf("hammer reads of trial %0d still running at %0d",
+                                                   n, cycle));
+    stream_worst_trial(rank, bg, ba, aggressor, 3000 + 32 * n, wr_high, at, write_lead,
+                       older_lead, force_after, act_lead, column_lead, result);
+    foreach (terms[i])
+    if (stream_trial_shows(result, terms[i].needs)) term_seen[i]++;
+    else begin
+      built = 0;
+      if (!(terms[i].needs inside {STREAM_NEEDS_ACT_WINDOW, STREAM_NEEDS_COLUMN})) on_x = 0;
+    end
     $display(
-        "[tb] trial %0d: writes %0d cycles ahead, AR at tick%s%0d, latency %0d (table %0d): %0d WR to X, %0d ACT to X for writes, %0d REFsb, %0d RFMsb, %0d victim ACTs in front",
-        n, write_lead, result.accept >= tick ? "+" : "-",
-        result.accept >= tick ? result.accept - tick : tick - result.accept, result.latency,
-        stream_table_sum(), result.writes, result.row_writes, result.refsb, result.rfmsb,
-        result.victim_acts);
+        "[tb] trial %0d: writes %0d ahead, AR at tick+%0d, cap lowered at AR+%0d, latency %0d (table %0d); cycles from the earliest urgency: last WR to X %0d (%0d WR, %0d row openings), victim ACT %0d (%0d in front, next %0d), REFsb %0d after %0d PREs of its set (%0d forced, %0d other REFsb of the rank in its tRFCsb), %0d RFMsb, R's ACT %0d with %0d ACTs in the window, RD %0d, %0d after RCD with %0d other-rank column commands, %0d older urgent reads and %s REF offer%s",
+        n, write_lead, result.accept - tick, result.force_write - result.accept, result.latency,
+        stream_table_sum(), result.last_wr - result.urgent, result.writes, result.row_writes,
+        result.victim - result.urgent, result.victim_acts, result.next_victim - result.urgent,
+        result.refsb - result.urgent, result.set_closes, result.forced, result.rank_refs,
+        result.rfmsb, result.act - result.urgent, result.window_acts, result.rd - result.urgent,
+        result.column_wait, result.other_rank_columns, result.older_urgent,
+        result.ref_offer ? "a" : "no", built ? ", built" : "");
     check(result.rd >= 0, $sformatf("no RD of the streaming read of trial %0d", n));
     check(result.latency >= 0 && result.latency <= 192, $sformatf(
           "trial %0d: streaming latency %0d cycles exceeds 192", n, result.latency));
     if (result.latency > worst) worst = result.latency;
-    if (result.refsb > 0 && result.victim_acts >= 2) pair_cases++;
-    if (result.row_writes > 0 && result.refsb > 0 && result.victim_acts > 0) write_cases++;
-    if (result.row_writes > 0 && result.refsb > 0 && result.victim_acts >= 2) begin
+    if (built) begin
       full_cases++;
       if (result.latency > worst_full) worst_full = result.latency;
+    end
+    if (on_x) begin
+      x_cases++;
+      if (result.latency > worst_x) worst_x = result.latency;
     end
     u_ddr0.trace.delete();
   end
   u_ddr0.trace_on = 0;
   wait_idle();
+  foreach (terms[i])
+  $display("[tb] table term %-42s %3d cycles, %s", terms[i].name, terms[i].cycles,
+           terms[i].needs == STREAM_NEEDS_NONE ? "not traced" :
+           $sformatf("seen in %0d of %0d trials", term_seen[i], trials));
   $display(
-      "[tb] worst streaming latency %0d cycles against the table's %0d (limit 192); %0d of %0d trials had a write opening a row of X, a REFsb and a victim pair in front, worst of them %0d",
+      "[tb] worst streaming latency %0d cycles against the table's %0d (limit 192); %0d of %0d trials had every traced term of the table, worst of them %0d",
       worst, stream_table_sum(), full_cases, trials, worst_full);
   $display(
-      "[tb] %0d trials had the REFsb and the victim pair in front, %0d a write opening a row of X, the REFsb and one victim row",
-      pair_cases, write_cases);
-  check(full_cases > 0,
-        "no trial put a write opening a row of X, a REFsb and a victim pair in front of the read");
+      "[tb] %0d of %0d trials had every traced term on X (the WR, the victim row, the REFsb closing its set), worst of them %0d",
+      x_cases, trials, worst_x);
+  check(full_cases > 0, "no trial built every traced term of the table's worst case");
   report_maintenance();
   check_port_counters();
 endtask
