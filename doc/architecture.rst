@@ -3159,9 +3159,10 @@ served from the staging row in the meantime.
 
 ``PPR_LEN`` is the sum of ``WAIT + 1`` over the first ``STEPS`` steps of the
 table, saturating at ``0xFFFF_FFFF``. ``sl_repair`` recomputes it from the
-table in a three-stage adder tree behind a register of ``STEPS``, so a table
-write reaches it four cycles later at the latest, long before the first
-sequence could start, since COPY_IN alone takes 128 copy reads. The table and ``PPR_CFG`` are refused while
+table: the masked waits are registered, added in a three-stage tree and
+saturated in a fifth register, so a table write reaches it five cycles later,
+long before the first sequence could start, since COPY_IN alone takes 128
+copy reads. The table and ``PPR_CFG`` are refused while
 ``REP_STATUS.BUSY`` is 1.
 
 Sequence
@@ -3207,7 +3208,9 @@ scheduler, as it already does for one from the init sequence.
 ``sl_ref`` keeps, per rank, ``m_ref_room = (DEBIT_CAP - debit) * REFI``
 (0 at or above the cap, ``DEBIT_CAP`` and ``REFI`` 0 counting as 1), and
 ``m_win_left``, the window counter, 0 outside a window. Both are registered,
-so the check in QUIESCE uses the values of the cycle before. A sequence
+and ``sl_repair`` registers the result of each compare once more to keep the
+compares off its state machine, so the checks use the values of two cycles
+before. The window compare asks for one cycle more to make up for it. A sequence
 that fits the room ends before the debit passes the cap, and the device
 model's interval check allows the one extra interval that the command
 latencies can add. ``PPR_SLACK`` (16 cycles) covers the issue path of the

@@ -233,6 +233,7 @@ module sl_repair (
 
   wire [LENW+2:0] len_sum = {1'b0, half_reg[0]} + {1'b0, half_reg[1]} +
       {{(LENW - 1) {1'b0}}, steps_reg[2]};
+  reg [LENW+2:0] len_sum_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -241,6 +242,7 @@ module sl_repair (
       half_reg[0] <= {(LENW + 2) {1'b0}};
       half_reg[1] <= {(LENW + 2) {1'b0}};
       for (p = 0; p < 3; p = p + 1) steps_reg[p] <= 4'd0;
+      len_sum_reg <= {(LENW + 3) {1'b0}};
       ppr_len <= {LENW{1'b0}};
     end else begin
       for (p = 0; p < `SL_PPR_STEPS; p = p + 1) begin
@@ -254,13 +256,20 @@ module sl_repair (
       steps_reg[0] <= steps_in;
       steps_reg[1] <= steps_reg[0];
       steps_reg[2] <= steps_reg[1];
-      ppr_len      <= (len_sum[LENW+2:LENW] != 3'd0) ? {LENW{1'b1}} : len_sum[LENW-1:0];
+      len_sum_reg  <= len_sum;
+      ppr_len      <= (len_sum_reg[LENW+2:LENW] != 3'd0) ? {LENW{1'b1}} : len_sum_reg[LENW-1:0];
     end
   end
 
   // Checks of the head
   wire [LENW:0] len_slack = {1'b0, ppr_len} + `SL_PPR_SLACK;
-  wire window_short = ({{(LENW + 1 - `SL_REF_LEFT_W) {1'b0}}, cfg_ref_window[`SL_REF_WINDOW_LEN]} < len_slack);
+  reg window_short;
+
+  always @(posedge clk) begin
+    if (!rst_n) window_short <= 1'b0;
+    else
+      window_short <= ({{(LENW + 1 - `SL_REF_LEFT_W) {1'b0}}, cfg_ref_window[`SL_REF_WINDOW_LEN]} < len_slack);
+  end
 
   reg [`SL_REP_OUT_W-1:0] refuse;
 
@@ -286,8 +295,20 @@ module sl_repair (
   wire [`SL_REP_RANK_W-1:0] cur_sel = cur_loc_reg[`SL_REP_LOC_SC:`SL_REP_LOC_RANK];
   wire [`SL_REF_ROOM_W-1:0] room = s_ref_room[cur_sel*`SL_REF_ROOM_W+:`SL_REF_ROOM_W];
   wire [`SL_REF_LEFT_W-1:0] left = s_win_left[cur_sc*`SL_REF_LEFT_W+:`SL_REF_LEFT_W];
-  wire room_fits = ({{(LENW - `SL_REF_ROOM_W) {1'b0}}, room} >= ppr_len);
-  wire window_fits = ({{(LENW + 1 - `SL_REF_LEFT_W) {1'b0}}, left} >= len_slack);
+  // The fits are registered once more to keep the compares off the state machine.
+  // A window fit of the cycle before asks for one cycle more.
+  reg room_fits;
+  reg window_fits;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      room_fits   <= 1'b0;
+      window_fits <= 1'b0;
+    end else begin
+      room_fits   <= ({{(LENW - `SL_REF_ROOM_W) {1'b0}}, room} >= ppr_len);
+      window_fits <= ({{(LENW + 1 - `SL_REF_LEFT_W) {1'b0}}, left} > len_slack);
+    end
+  end
   wire [4:0] cur_res_bit = {cur_sc, cur_loc_reg[`SL_REP_LOC_RANK], cur_loc_reg[`SL_REP_LOC_BG]};
 
   // Copy engine

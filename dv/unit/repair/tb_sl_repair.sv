@@ -968,7 +968,7 @@ module tb_sl_repair;
         cfg_ppr_step[64*s+:32] = $urandom;
         cfg_ppr_step[64*s+32+:32] = ($urandom % 4 == 0) ? $urandom : $urandom % 5000;
       end
-      step(4);
+      step(5);
       sum = 0;
       for (int s = 0; s < 8 && s < steps; s++) sum += longint'(cfg_ppr_step[64*s+32+:32]) + 1;
       if (sum > 32'hFFFF_FFFF) sum = 32'hFFFF_FFFF;
