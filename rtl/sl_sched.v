@@ -182,6 +182,7 @@ module sl_sched (
   wire                      rq_urgent_pending;
   wire                      rq_be_aged_pending;
   wire [ `SL_NUM_BANKS-1:0] rq_urgent_bank;
+  wire [ `SL_NUM_BANKS-1:0] rq_urgent_hit_bank;
   wire [            RN-1:0] rq_exempt_vec;
   wire                      rq_after_drain;
   wire [  `SL_RQ_CNT_W-1:0] rq_count;
@@ -496,9 +497,12 @@ module sl_sched (
   // not start before that read's RD, because it would stand in front of it
   // with a second pair behind. Once the bank's pass is used, the urgent read
   // is held by the aggressor again and its bank's victim refresh is asked for
-  // first. A waiting retry may need the victim refresh, so it lifts the wait.
+  // first. It still waits while an urgent read hits the open row, so that the
+  // read that took the pass gets its RD before the victim rows close the bank.
+  // A waiting retry may need the victim refresh, so it lifts the wait.
   wire vr_offer = s_vr_valid &
-                  (~rq_urgent_bank[s_vr_bank] | agg_passed_reg[s_vr_bank] | retry_wait);
+                  (~rq_urgent_bank[s_vr_bank] |
+                   (agg_passed_reg[s_vr_bank] & ~rq_urgent_hit_bank[s_vr_bank]) | retry_wait);
   assign m_vr_prefer = vr_prefer_reg;
 
   // Scrub write-back, held until the insert port and the old-data RAM are free
@@ -644,6 +648,7 @@ module sl_sched (
       .urgent_pending_reg (rq_urgent_pending),
       .be_aged_pending_reg(rq_be_aged_pending),
       .urgent_bank_reg    (rq_urgent_bank),
+      .urgent_hit_bank_reg(rq_urgent_hit_bank),
       .drain_end          (drain_reg & drain_stop),
       .after_drain_reg    (rq_after_drain),
       .count              (rq_count)
@@ -814,6 +819,7 @@ module sl_sched (
       .s_vr_valid     (vr_offer),
       .s_vr_bank      (s_vr_bank),
       .s_vr_row       (s_vr_row),
+      .s_vr_urgent    (vr_prefer_reg[s_vr_bank]),
       .s_vr_done      (s_vr_done),
       .bank_open      (open_now),
       .bank_act_ok    (bank_act_ok),

@@ -32,6 +32,7 @@ module sl_sched_maint (
     input  wire                     s_vr_valid,
     input  wire [   `SL_BANK_W-1:0] s_vr_bank,
     input  wire [    `SL_ROW_W-1:0] s_vr_row,
+    input  wire                     s_vr_urgent,
     output wire                     s_vr_done,
 
     // Bank state
@@ -98,6 +99,9 @@ module sl_sched_maint (
   wire                        take_ref;
   wire                        take_rfm;
   wire                        take_vr;
+  wire                        forced_pending;
+  wire                        vr_first;
+  reg     [              1:0] vr_ahead_reg;
   wire                        ref_ready;
   wire                        rank_op;
   wire                        yield;
@@ -131,8 +135,18 @@ module sl_sched_maint (
 
   // Forced work first, then a victim refresh, whose aggressor row may hold
   // streaming reads, then refresh and RFM that can still be postponed
-  assign take_ref = ref_go & (s_ref_force | ~(rfm_go & s_rfm_force) & ~vr_go);
-  assign take_rfm = rfm_go & ~take_ref & (s_rfm_force | ~vr_go);
+  //
+  // A victim row of a bank whose urgent read is held after its pass goes ahead
+  // of forced work that does not cover that bank, two rows at most for each
+  // forced request. The urgent read would otherwise wait for a forced REFsb
+  // or RFMsb of other banks between its two victim rows. Victim ACTs of other
+  // banks do not raise the counts of a forced RFMsb's banks.
+  assign forced_pending = (s_ref_valid & s_ref_force) | (s_rfm_valid & s_rfm_force);
+  assign vr_first = vr_go & s_vr_urgent & (vr_ahead_reg != 2'd2) &
+                    ~(s_ref_valid & s_ref_force & ref_area[s_vr_bank]) &
+                    ~(s_rfm_valid & s_rfm_force & rfm_area[s_vr_bank]);
+  assign take_ref = ref_go & ~vr_first & (s_ref_force | ~(rfm_go & s_rfm_force) & ~vr_go);
+  assign take_rfm = rfm_go & ~vr_first & ~take_ref & (s_rfm_force | ~vr_go);
   assign take_vr = vr_go & ~take_ref & ~take_rfm;
 
   // A waiting retry goes ahead of every operation that is not forced. The
@@ -339,6 +353,17 @@ module sl_sched_maint (
       force_reg        <= force_next;
       self_refresh_reg <= self_refresh_next;
       block_reg        <= block_next;
+    end
+  end
+
+  // Victim rows taken ahead of the forced request that waits
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vr_ahead_reg <= 2'd0;
+    end else if (!forced_pending || ((state_reg == ST_IDLE) && (take_ref || take_rfm))) begin
+      vr_ahead_reg <= 2'd0;
+    end else if ((state_reg == ST_IDLE) && take_vr && vr_first) begin
+      vr_ahead_reg <= vr_ahead_reg + 2'd1;
     end
   end
 

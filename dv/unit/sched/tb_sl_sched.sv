@@ -2000,6 +2000,131 @@ module tb_sl_sched;
     $display("longest gap between WRs with a write past WR_CAP: %0d cycles (WR_CAP %0d)", sv_gap, CAP);
   endtask
 
+  // Victim rows of bank X seen on the row output, and the REFsb commands
+  longint vx_act[$];
+  longint vx_ref[$];
+  longint vx_first_act = -1;
+  int vx_bank = -1, vx_agg = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && vx_bank >= 0 && m_row_valid) begin
+      if (m_row_cmd == `SL_CMD_ACT && {m_row_rank, m_row_bg, m_row_ba} == vx_bank) begin
+        if (m_row_row == vx_agg - 1 || m_row_row == vx_agg + 1) vx_act.push_back(cycle);
+        else if (m_row_row == vx_agg && vx_first_act < 0) vx_first_act = cycle;
+      end
+      if (m_row_cmd == `SL_CMD_REF) vx_ref.push_back(cycle);
+    end
+  end
+
+  function automatic string cycle_list(longint q[$]);
+    string text = "";
+    foreach (q[k]) text = {text, k ? " " : "", $sformatf("%0d", q[k])};
+    return text;
+  endfunction
+
+  // Both victim rows of bank X, handed over one at a time as row-hammer
+  // control does, once the offer of X is wanted. The aggressor is released
+  // after the second row.
+  task automatic vr_pair(int x, int agg);
+    for (int v = 0; v < 2; v++) begin
+      s_vr_valid <= 1;
+      s_vr_bank  <= x;
+      s_vr_row   <= v ? agg + 1 : agg - 1;
+      do @(posedge clk); while (!s_vr_done);
+    end
+    s_vr_valid <= 0;
+    rh_agg_valid[x] <= 0;
+  endtask
+
+  // An urgent streaming read takes the pass of its aggressor row with its ACT,
+  // and the victim refresh of its bank is handed over in the cycle after that
+  // urgency. No victim row of the bank may start between the read's ACT and
+  // its RD, or the read loses its open row and is held again behind the pair.
+  task automatic t_urgent_vr_act();
+    localparam int X = 37;
+    localparam int A = 24;
+    logic [`SL_FOLD_W-1:0] r = line_of(X, A, 5);
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    vx_bank = X;
+    vx_agg = A;
+    rh_agg_valid[X] <= 1;
+    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+    wait_cycles(2);
+    insert(0, 0, r, 0, 0, 1);
+    while (cycle < urgent_at(r) + 1) step();
+    fork
+      vr_pair(X, A);
+    join_none
+    wait_rd(r, 600);
+    wait fork;
+    check(vx_first_act >= 0 && vx_first_act < ur_rd[r], "urgent read did not take its pass");
+    foreach (vx_act[k])
+      check(!(vx_act[k] > vx_first_act && vx_act[k] < ur_rd[r]), $sformatf(
+            "victim ACT in cycle %0d between the urgent ACT in cycle %0d and its RD in cycle %0d",
+            vx_act[k], vx_first_act, ur_rd[r]));
+    check(ur_rd[r] - urgent_at(r) <= 2 + T_RCD + 6, $sformatf(
+          "urgent read with its pass issued its RD %0d cycles after urgency", ur_rd[r] - urgent_at(r)));
+    $display("urgent read with the pass: ACT in cycle %0d, RD in cycle %0d, victim ACTs in cycles %s",
+             vx_first_act, ur_rd[r], cycle_list(vx_act));
+    vx_bank = -1;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
+  // A second urgent read to the aggressor row after the pass is used waits
+  // for the pair of its bank. A forced REFsb of other banks requested while
+  // the first victim row runs must not get between the two rows.
+  task automatic t_urgent_vr_forced();
+    localparam int X = 42;
+    localparam int A = 16;
+    logic [`SL_FOLD_W-1:0] r1 = line_of(X, A, 6);
+    logic [`SL_FOLD_W-1:0] r2 = line_of(X, A, 7);
+    longint u;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    rh_agg_valid[X] <= 1;
+    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+    wait_cycles(2);
+    // the first urgent read uses the pass, and a read to another row closes it
+    insert(0, 0, r1, 0, 0, 1);
+    wait_rd(r1, 400);
+    insert(0, 5, line_of(X, 30, 1), 0, 0, 0);
+    wait_cycles(60);
+    vx_bank = X;
+    vx_agg = A;
+    insert(0, 1, r2, 0, 0, 1);
+    while (!m_vr_prefer[X]) step();
+    fork
+      vr_pair(X, A);
+      begin
+        while (vx_act.size() == 0) @(posedge clk);
+        s_ref_valid <= 1;
+        s_ref_cmd   <= `SL_CMD_REF;
+        s_ref_ab    <= 0;
+        s_ref_rank  <= 0;
+        s_ref_ba    <= 1;
+        s_ref_force <= 1;
+        do @(posedge clk); while (!s_ref_done);
+        s_ref_valid <= 0;
+        s_ref_force <= 0;
+      end
+    join
+    wait_rd(r2, 600);
+    u = urgent_at(r2);
+    check(vx_act.size() == 2 && vx_ref.size() == 1, $sformatf(
+          "%0d victim ACTs and %0d REFsb seen, two and one expected", vx_act.size(), vx_ref.size()));
+    if (vx_act.size() == 2 && vx_ref.size() == 1)
+      check(vx_act[1] < vx_ref[0], $sformatf(
+            "forced REFsb of other banks in cycle %0d between the victim ACTs in cycles %0d and %0d",
+            vx_ref[0], vx_act[0], vx_act[1]));
+    $display("held urgent read: victim ACTs in cycles %s, forced REFsb in cycle %0d, RD %0d cycles after urgency",
+             cycle_list(vx_act), vx_ref.size() ? vx_ref[0] : -1, ur_rd[r2] - u);
+    vx_bank = -1;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
   // ------------------------------------------------------------------
   // Main
   // ------------------------------------------------------------------
@@ -2050,6 +2175,8 @@ module tb_sl_sched;
       "urgent_merge":    t_urgent_merge();
       "urgent_vr":       t_urgent_vr();
       "urgent_starve":   t_urgent_starve();
+      "urgent_vr_act":   t_urgent_vr_act();
+      "urgent_vr_forced": t_urgent_vr_forced();
       default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
