@@ -2125,6 +2125,45 @@ module tb_sl_sched;
     ur_watch = 0;
   endtask
 
+  // A forced REFsb of the read's bank requested just after the ACT of an
+  // urgent streaming read starts before the read's RD. The RD must still
+  // issue on the open row, ahead of the REFsb, instead of losing the row.
+  task automatic t_urgent_ref_act();
+    localparam int X = 6;
+    localparam int A = 50;
+    logic [`SL_FOLD_W-1:0] r = line_of(X, A, 1);
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    vx_bank = X;
+    vx_agg = A;
+    // the aggressor hold keeps the ACT back until the read is urgent
+    rh_agg_valid[X] <= 1;
+    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+    wait_cycles(2);
+    insert(0, 0, r, 0, 0, 1);
+    while (vx_first_act < 0) step();
+    s_ref_valid <= 1;
+    s_ref_cmd   <= `SL_CMD_REF;
+    s_ref_ab    <= 0;
+    s_ref_rank  <= X >> 5;
+    s_ref_ba    <= X & 3;
+    s_ref_force <= 1;
+    while (!s_ref_done) step();
+    s_ref_valid <= 0;
+    s_ref_force <= 0;
+    rh_agg_valid[X] <= 0;
+    wait_rd(r, 600);
+    wait_cycles(2);
+    check(vx_ref.size() == 1 && ur_rd[r] < vx_ref[0], "urgent RD after the forced REFsb that started behind its ACT");
+    check(ur_rd[r] - vx_first_act <= T_RCD + 4, $sformatf(
+          "urgent RD %0d cycles after its ACT with a forced REFsb behind it", ur_rd[r] - vx_first_act));
+    $display("urgent ACT in cycle %0d, RD in cycle %0d, forced REFsb in cycle %0d", vx_first_act,
+             ur_rd[r], vx_ref.size() ? vx_ref[0] : -1);
+    vx_bank = -1;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
   // ------------------------------------------------------------------
   // Main
   // ------------------------------------------------------------------
@@ -2177,6 +2216,7 @@ module tb_sl_sched;
       "urgent_starve":   t_urgent_starve();
       "urgent_vr_act":   t_urgent_vr_act();
       "urgent_vr_forced": t_urgent_vr_forced();
+      "urgent_ref_act":  t_urgent_ref_act();
       default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
