@@ -847,6 +847,7 @@ module sl_sched (
       .rst_n          (rst_n),
       .ctrl_enable    (ctrl_enable),
       .drain_next     (drain_next),
+      .urgent_wait    (rq_urgent_pending),
       .rq_col_cand    (rq_col_cand),
       .rq_drain_keep  (rq_drain_keep),
       .rq_row_cand    (rq_row_cand),

@@ -14,6 +14,7 @@ module sl_sched_pick (
     input wire rst_n,
     input wire ctrl_enable,
     input wire drain_next,
+    input wire urgent_wait,
 
     // Read queue candidates
     input wire [             `SL_RQ_DEPTH-1:0] rq_col_cand,
@@ -104,9 +105,14 @@ module sl_sched_pick (
   wire any_row_read = |rq_row_cand;
   wire any_row_w = |wq_row;
 
-  wire col_take_wq = drain_next ? (any_col_wr | any_col_rmw) : (~any_col_read & any_col_rmw);
+  // Outside a drain the write queue takes a slot only when no read wants it,
+  // and not at all while an urgent streaming read waits. Its merge reads and
+  // row commands to other banks would otherwise fill the cycles in which the
+  // pick pipeline keeps the urgent read out, and push its ACT and RD back.
+  wire col_take_wq = drain_next ? (any_col_wr | any_col_rmw) :
+                                  (~any_col_read & any_col_rmw & ~urgent_wait);
   wire col_write_next = drain_next & any_col_wr;
-  wire row_take_wq = any_row_w & (drain_next | ~any_row_read);
+  wire row_take_wq = any_row_w & (drain_next | (~any_row_read & ~urgent_wait));
 
   // The queue choice and the choice between WR and merge read depend on the OR
   // of every write candidate, so they act on the picks at their register

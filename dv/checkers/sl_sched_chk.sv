@@ -285,7 +285,9 @@ module sl_sched_chk (
   localparam int URGENT_MAX = 136;
   localparam int BANKS_PER_RANK = `SL_NUM_BANKS / `SL_NUM_RANKS;
 
-  wire [11:0] stream_cap = cfg_sched1[`SL_SCHED_STREAM_CAP];
+  // The age counts from the cycle before the insert, so STREAM_CAP 0 acts as 1
+  wire [11:0] stream_cap_field = cfg_sched1[`SL_SCHED_STREAM_CAP];
+  wire [11:0] stream_cap = (stream_cap_field == 12'd0) ? 12'd1 : stream_cap_field;
   longint now;
   longint ur_insert[RN];
   bit [RN-1:0] ur_stream;

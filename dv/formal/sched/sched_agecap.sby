@@ -3,7 +3,7 @@
 # The smtbmc replay of an abc trace stops on the mapped decode queue (memory not found), so it is off; a counterexample still ends the run in FAIL.
 [options]
 mode bmc
-depth 18
+depth 20
 aigsmt none
 
 [engines]

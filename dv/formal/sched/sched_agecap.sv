@@ -29,12 +29,20 @@ module sched_agecap (
 
   // Terms of the worst case from the urgency on. The scheduler sees none of
   // the DRAM timing but WL, because the bank legality is tied true, so these
-  // terms only size the bound.
+  // terms only size the bound. The pick needs two cycles from one command of
+  // a read to its next (its bank state is registered), so every timing term
+  // counts at least 2 here, as tRP and tRCD cover those cycles at the reset
+  // values. The ACT window counts at least the cycle that an ACT of another
+  // request to the rank costs, and the column slot counts a column command of
+  // another request issued just before the read's RD is legal (RTR - 1). The
+  // REF offer of the column term is maintenance, which is tied off.
+  localparam integer PICK = 2;
   localparam integer WR_PICKED = 1;
-  localparam integer WR_RECOVERY = T_WR + T_RP;
-  localparam integer ACT_WINDOW = (T_FAW > 3 * T_RRD_S) ? T_FAW - 3 * T_RRD_S : 0;
-  localparam integer COLUMN_SLOT = 2 * T_RTR + 2;
-  localparam integer BOUND = WR_PICKED + WR_RECOVERY + ACT_WINDOW + T_RCD + COLUMN_SLOT;
+  localparam integer WR_RECOVERY = ((T_WR > PICK) ? T_WR : PICK) + ((T_RP > PICK) ? T_RP : PICK);
+  localparam integer ACT_WINDOW = (T_FAW > 3 * T_RRD_S + 1) ? T_FAW - 3 * T_RRD_S : 1;
+  localparam integer ACT_TO_RD = (T_RCD > PICK) ? T_RCD : PICK;
+  localparam integer COLUMN_SLOT = 2 * T_RTR + (T_RTR - 1);
+  localparam integer BOUND = WR_PICKED + WR_RECOVERY + ACT_WINDOW + ACT_TO_RD + COLUMN_SLOT;
   localparam WAIT_W = 7;
 
   always @(*) begin

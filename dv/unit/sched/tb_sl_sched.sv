@@ -153,14 +153,19 @@ module tb_sl_sched;
     last_col_rank = 0;
   endtask
 
+  // Every command legal, as in the formal environment of the age cap
+  bit free_timing = 0;
+
   function automatic bit legal_act(int b, longint now);
     int r = b >> 5, g = (b >> 2) & 7;
+    if (free_timing) return !open_b[b];
     return !open_b[b] && now >= act_t[b] && now >= last_act_rank[r] + T_RRD_S &&
            now >= last_act_bg[r][g] + T_RRD_L && now >= faw_hist[r][0] + T_FAW;
   endfunction
 
   function automatic bit legal_col(int b, bit wr, longint now);
     int r = b >> 5, g = (b >> 2) & 7;
+    if (free_timing) return open_b[b];
     if (!open_b[b] || now < last_col_any + 2) return 0;
     if (last_col_rank != r && now < last_col_any + T_RTR) return 0;
     if (!wr) begin
@@ -172,6 +177,7 @@ module tb_sl_sched;
   endfunction
 
   function automatic bit legal_pre(int b, longint now);
+    if (free_timing) return open_b[b];
     return open_b[b] && now >= pre_t[b];
   endfunction
 
@@ -250,6 +256,13 @@ module tb_sl_sched;
   endtask
 
   task automatic bank_vectors(longint now);
+    if (free_timing) begin
+      bank_act_ok <= '1;
+      bank_rd_ok  <= '1;
+      bank_wr_ok  <= '1;
+      bank_pre_ok <= '1;
+      return;
+    end
     for (int b = 0; b < 64; b++) begin
       bank_act_ok[b] <= legal_act(b, now);
       bank_rd_ok[b]  <= legal_col(b, 0, now);
@@ -516,6 +529,23 @@ module tb_sl_sched;
         measure_cycles++;
         if (m_col_valid) measure_col++;
       end
+    end
+  end
+
+  // Command trace with +TRACE_CMDS
+  bit trace_cmds = $test$plusargs("TRACE_CMDS");
+
+  always @(posedge clk) begin
+    if (rst_n && trace_cmds) begin
+      if (s_ins_valid)
+        $display("%0d ins %s port %0d bank %0d row %0d col %0d", cycle, s_ins_write ? "W" : "R",
+                 s_ins_port, s_ins_bank, s_ins_row, s_ins_col);
+      if (m_row_valid)
+        $display("%0d row cmd %0d bank %0d row %0d", cycle, m_row_cmd, {m_row_rank, m_row_bg, m_row_ba},
+                 m_row_row);
+      if (m_col_valid)
+        $display("%0d col cmd %0d bank %0d tag %0h", cycle, m_col_cmd, {m_col_rank, m_col_bg, m_col_ba},
+                 m_col_tag);
     end
   end
 
@@ -1510,8 +1540,10 @@ module tb_sl_sched;
     end
   end
 
+  // STREAM_CAP 0 acts as 1, because the age counts from the cycle before the insert
   function automatic int stream_cap();
-    return cfg_sched1[`SL_SCHED_STREAM_CAP];
+    int cap = cfg_sched1[`SL_SCHED_STREAM_CAP];
+    return cap == 0 ? 1 : cap;
   endfunction
 
   // First cycle of urgency of a watched read, as the monitor counts cycles
@@ -2164,6 +2196,69 @@ module tb_sl_sched;
     ur_watch = 0;
   endtask
 
+  // Counterexample of the age-cap check, replayed with every command legal and
+  // STREAM_CAP 0. Two streaming reads to row 1 of bank 1 turn urgent while
+  // partial writes to both banks wait for their merges. From the third cycle
+  // of urgency to the followed read's RD, the write queue may issue nothing
+  // outside a drain, and the RD must come within the 10 cycles that the
+  // check counted before.
+  int unsigned ac_wq_cmds = 0;
+  bit ac_watch = 0;
+  logic [`SL_FOLD_W-1:0] ac_line;
+
+  always @(posedge clk) begin
+    if (rst_n && ac_watch && ur_ins.exists(ac_line) && !ur_rd.exists(ac_line) &&
+        cycle >= urgent_at(ac_line) + 2 && !dut.drain_reg) begin
+      if (m_col_valid && m_col_tag[`SL_TAG_RMW]) begin
+        ac_wq_cmds++;
+        $display("cycle %0d: %s of write entry %0d while an urgent read waits", cycle,
+                 m_col_cmd == `SL_CMD_WR ? "WR" : "merge RD", m_col_tag[`SL_WQ_IDX_W-1:0]);
+      end
+      if (m_row_valid && dut.u_pick.row_go && !dut.u_pick.maint_go && dut.u_pick.row_from_wq) begin
+        ac_wq_cmds++;
+        $display("cycle %0d: %s of a write to bank %0d while an urgent read waits", cycle,
+                 m_row_cmd == `SL_CMD_ACT ? "ACT" : "PRE", {m_row_rank, m_row_bg, m_row_ba});
+      end
+    end
+  end
+
+  task automatic t_agecap_trace();
+    logic [`SL_FOLD_W-1:0] r1 = line_of(1, 1, 1);
+    int counted;
+    free_timing = 1;
+    cfg_sched1 = `SL_SCHED_CFG1_RESET & ~32'hFFF;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    ac_line = r1;
+    ac_watch = 1;
+    wait_cycles(4);
+    insert(1, 4, line_of(0, 1, 1), FULL, rand_line());
+    insert(1, 4, line_of(1, 0, 0), 64'ha2a1_2280_2248_c208, rand_line());
+    insert(0, 0, line_of(1, 1, 0), 0, 0, 1);
+    insert(0, 1, r1, 0, 0, 1);
+    step();
+    insert(1, 4, line_of(0, 0, 1), 64'h4000_0000_0000_0000, rand_line());
+    insert(1, 4, line_of(0, 1, 1), FULL, rand_line());
+    step();
+    insert(1, 4, line_of(0, 0, 1), 64'hbfff_ffff_ffff_ffff, rand_line());
+    step();
+    insert(1, 4, line_of(0, 0, 0), 64'h352e_efe9_feda_bbff, rand_line());
+    insert(0, 5, line_of(1, 1, 1), 0, 0, 0);
+    step();
+    insert(0, 5, line_of(0, 0, 0), 0, 0, 0);
+    insert(0, 2, line_of(0, 1, 0), 0, 0, 1);
+    wait_rd(r1, 200);
+    // cycles counted as the check counts them, from the first cycle of urgency
+    counted = ur_rd[r1] - ur_ins[r1] - 2;
+    check(ac_wq_cmds == 0, $sformatf("%0d write-queue commands while the urgent read waited", ac_wq_cmds));
+    check(counted <= 10, $sformatf("urgent read counted %0d cycles to its RD, bound 10", counted));
+    $display("age-cap counterexample: followed read RD after %0d counted cycles, %0d write-queue commands in front",
+             counted, ac_wq_cmds);
+    ac_watch = 0;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
   // ------------------------------------------------------------------
   // Main
   // ------------------------------------------------------------------
@@ -2217,6 +2312,7 @@ module tb_sl_sched;
       "urgent_vr_act":   t_urgent_vr_act();
       "urgent_vr_forced": t_urgent_vr_forced();
       "urgent_ref_act":  t_urgent_ref_act();
+      "agecap_trace":    t_agecap_trace();
       default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
