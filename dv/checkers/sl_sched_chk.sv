@@ -282,7 +282,7 @@ module sl_sched_chk (
   // retry waits, or rank-wide maintenance (REFab, self-refresh and their
   // tRFC1 or tXS) covers the read's rank are not counted, because the table
   // leaves them out.
-  localparam int URGENT_MAX = 136;
+  localparam int URGENT_MAX = 135;
   localparam int BANKS_PER_RANK = `SL_NUM_BANKS / `SL_NUM_RANKS;
 
   // The age counts from the cycle before the insert, so STREAM_CAP 0 acts as 1

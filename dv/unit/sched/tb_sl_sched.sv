@@ -1816,25 +1816,62 @@ module tb_sl_sched;
     ur_watch = 0;
   endtask
 
+  // Victim rows of bank X seen on the row output, and the REFsb commands
+  longint vx_act[$];
+  longint vx_ref[$];
+  longint vx_first_act = -1;
+  int vx_bank = -1, vx_agg = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && vx_bank >= 0 && m_row_valid) begin
+      if (m_row_cmd == `SL_CMD_ACT && {m_row_rank, m_row_bg, m_row_ba} == vx_bank) begin
+        if (m_row_row == vx_agg - 1 || m_row_row == vx_agg + 1) vx_act.push_back(cycle);
+        else if (m_row_row == vx_agg && vx_first_act < 0) vx_first_act = cycle;
+      end
+      if (m_row_cmd == `SL_CMD_REF) vx_ref.push_back(cycle);
+    end
+  end
+
+  function automatic string cycle_list(longint q[$]);
+    string text = "";
+    foreach (q[k]) text = {text, k ? " " : "", $sformatf("%0d", q[k])};
+    return text;
+  endfunction
+
   // The worst case of the latency table on one bank: a drain WR to X just
-  // before the urgency, a victim refresh of X that starts just before it, and
-  // a forced REFsb of X's banks requested at the urgency
+  // before the urgency, a victim row of X that starts with it, and a forced
+  // REFsb of X's set requested behind the victim row, with the other seven
+  // banks of the set open. The column terms (older urgent reads, a REF offer
+  // and another request's RD) are not built here but are in the bound.
   task automatic t_urgent_worst();
     localparam int X = 6;
     logic [`SL_FOLD_W-1:0] r = line_of(X, 50, 1);
-    int bound = 1 + T_WR + T_RP + T_RFCSB + 2 * T_RC + 2 + (T_FAW - 3 * T_RRD_S) + T_RCD + 6;
+    int bound = 1 + T_WR + T_RP + T_RC + (2 * 7 + 2) + T_RFCSB + 2 + (T_FAW - 3 * T_RRD_S) + T_RCD +
+                (3 * T_RTR - 1 + 2);
     longint u;
     cfg_sched0 = 32'h0020_0008;
     cfg_sched2 = 32'h0000_0FFF;
     rtn_ready_pct = 100;
     ur_watch = 1;
+    vx_bank = X;
+    vx_agg = 50;
+    // the other banks of X's REFsb set are left open
+    for (int g = 0; g < 8; g++) if (g != (X >> 2)) insert(0, 5, line_of((g << 2) | (X & 3), 5, g), 0, 0);
+    wait_cycles(40);
     for (int i = 0; i < 24; i++) insert(1, 4, line_of((i % 2) ? X : (i % 8) << 2, 60 + i, i), FULL, rand_line());
     while (n_wr_cmd < 4) step();
     insert(0, 0, r, 0, 0, 1);
-    while (cycle < urgent_at(r) - 8) step();
+    while (!ur_ins.exists(r) || cycle < urgent_at(r) - 2) step();
     fork
       begin
-        repeat (7) @(posedge clk);
+        s_vr_valid <= 1;
+        s_vr_bank  <= X;
+        s_vr_row   <= 49;
+        do @(posedge clk); while (!s_vr_done);
+        s_vr_valid <= 0;
+      end
+      begin
+        repeat (6) @(posedge clk);
         s_ref_valid <= 1;
         s_ref_cmd   <= `SL_CMD_REF;
         s_ref_ab    <= 0;
@@ -1845,25 +1882,16 @@ module tb_sl_sched;
         s_ref_valid <= 0;
         s_ref_force <= 0;
       end
-      begin
-        for (int v = 0; v < 2; v++) begin
-          s_vr_valid <= 1;
-          s_vr_bank  <= X;
-          s_vr_row   <= v ? 51 : 49;
-          do @(posedge clk); while (!s_vr_done);
-          s_vr_valid <= 0;
-          @(posedge clk);
-        end
-      end
     join_none
     wait_rd(r);
     u = urgent_at(r);
+    wait fork;
     check(ur_rd[r] - u <= bound, $sformatf(
           "worst case on one bank: RD %0d cycles after urgency, table bound %0d", ur_rd[r] - u,
           bound));
-    $display("worst case on one bank: RD %0d cycles after urgency, table bound %0d at this timing",
-             ur_rd[r] - u, bound);
-    wait fork;
+    $display("worst case on one bank: RD %0d cycles after urgency (victim ACTs %s, REFsb %s), table bound %0d at this timing",
+             ur_rd[r] - u, cycle_list(vx_act), cycle_list(vx_ref), bound);
+    vx_bank = -1;
     drain_all();
     ur_watch = 0;
   endtask
@@ -2031,28 +2059,6 @@ module tb_sl_sched;
           "aged writes saw no WR for %0d cycles under urgent reads", sv_gap));
     $display("longest gap between WRs with a write past WR_CAP: %0d cycles (WR_CAP %0d)", sv_gap, CAP);
   endtask
-
-  // Victim rows of bank X seen on the row output, and the REFsb commands
-  longint vx_act[$];
-  longint vx_ref[$];
-  longint vx_first_act = -1;
-  int vx_bank = -1, vx_agg = -1;
-
-  always @(posedge clk) begin
-    if (rst_n && vx_bank >= 0 && m_row_valid) begin
-      if (m_row_cmd == `SL_CMD_ACT && {m_row_rank, m_row_bg, m_row_ba} == vx_bank) begin
-        if (m_row_row == vx_agg - 1 || m_row_row == vx_agg + 1) vx_act.push_back(cycle);
-        else if (m_row_row == vx_agg && vx_first_act < 0) vx_first_act = cycle;
-      end
-      if (m_row_cmd == `SL_CMD_REF) vx_ref.push_back(cycle);
-    end
-  end
-
-  function automatic string cycle_list(longint q[$]);
-    string text = "";
-    foreach (q[k]) text = {text, k ? " " : "", $sformatf("%0d", q[k])};
-    return text;
-  endfunction
 
   // Both victim rows of bank X, handed over one at a time as row-hammer
   // control does, once the offer of X is wanted. The aggressor is released
