@@ -1965,7 +1965,18 @@ free within these rules, and a testbench must not depend on more:
   whatever its row hits. The REF or RFM issues once
   they are closed. A read retry to one of those banks waits for it too, its
   ACT included. While the forced REF or RFM is ready to issue, no column
-  command goes to any bank of its rank.
+  command goes to any bank of its rank. The RD of an urgent streaming read
+  (see below) whose row is already open is the exception: it still issues,
+  and the bank is closed after it. This holds for every maintenance
+  operation that starts between such a read's ACT and its RD.
+* Victim rows go after forced work, with one exception. While an urgent read
+  on bank X is held by its aggressor row after the pass (see below), a victim
+  row of X goes ahead of a forced REF or RFM that does not cover X, at most
+  two victim rows for each forced request. A forced REFsb or RFMsb of other
+  banks would otherwise take maintenance between the two victim rows of X
+  and stand in front of the held read. The forced request waits at most for
+  the operation in progress and two victim rows (see `Refresh`_ and
+  `Refresh management`_ for its own bound).
 * Among requests the priority is, from highest: a read retry, victim refresh,
   urgent reads (streaming-class reads past ``STREAM_CAP``, see below),
   best-effort reads past ``BE_CAP``, WRs during a drain, other reads, then the
@@ -2013,8 +2024,18 @@ free within these rules, and a testbench must not depend on more:
   row is a request of its own, so the second row of a pair whose first row
   was done before the urgency waits as well.
   After it, an urgent read to the aggressor row is held again and the victim
-  refresh of X is handed over before those of other banks. The ACT of an
-  urgent read goes ahead of a maintenance PRE to another bank.
+  refresh of X is handed over before those of other banks. No victim row of
+  X starts while an urgent read on X finds its row open either, so the read
+  that took the pass issues its RD before the victim rows close the bank. The
+  ACT of an urgent read goes ahead of a maintenance PRE to another bank.
+* While an urgent read waits, the write queue issues nothing outside a
+  drain: no merge read and no ACT or PRE for a write, to any bank. Their
+  commands to other banks would otherwise fill the cycles in which the
+  two-stage pick has no command of the urgent read ready (the cycle after
+  each of its own commands) and push its ACT and RD back. Reads that are
+  neither urgent nor retries may still use those cycles on other banks.
+  ``STREAM_CAP`` 0 acts as 1, because the age counts from the cycle before
+  the insert.
 * A refresh or RFM that is not forced does not wait for queued row hits. Its
   only wait is for queued streaming reads to its banks (see below). Once it
   has started, no ACT and no column command is issued to its banks, and each
@@ -2212,10 +2233,12 @@ Outcomes on one bank or resource
        banks is queued. Once it starts, it closes its banks whatever their
        queued row hits, which then need a new ACT after it.
    * - Forced refresh against a queued streaming read
-     - The refresh goes first. From the cycle it is forced, no ACT and no
-       column command is issued to its banks. They are precharged as soon as
-       PRE is legal and the REF issues. The read then waits for tRFCsb (or
-       tRFC1), then for its ACT.
+     - The refresh goes first. From the cycle it becomes the maintenance
+       operation, no ACT and no column command is issued to its banks. They
+       are precharged as soon as PRE is legal and the REF issues. The read
+       then waits for tRFCsb (or tRFC1), then for its ACT. An urgent read
+       whose ACT issued before the refresh started still issues its RD, and
+       its bank is precharged after it.
    * - RFM against row hits
      - An RFMsb that is not forced waits while a streaming read to one of its
        banks is queued. Once it starts, it closes its banks whatever their
@@ -2239,7 +2262,10 @@ Outcomes on one bank or resource
    * - Victim refresh against requests to the aggressor row
      - ACTs to the aggressor row are held until both victim rows have been
        activated and precharged, except one ACT per pending victim refresh,
-       given to an urgent streaming read.
+       given to an urgent streaming read. That read issues its RD before a
+       victim row of its bank starts. An urgent read held after the pass is
+       used asks for its bank's victim refresh, whose rows then go ahead of
+       other banks' victim refreshes and of forced work on other banks.
        Requests to other rows of the bank are not held.
    * - Firewall commit against an arriving burst
      - The port copies its windows in a cycle in which ``arready`` and
@@ -2432,6 +2458,18 @@ forced. A forced REFsb stops ACTs and column commands to its banks, closes
 them and issues at top priority. Every REFsb blocks only one bank in four of
 the rank, for tRFCsb.
 
+A forced REFsb can still wait for the operation in progress and for two
+victim rows of a bank outside its set whose urgent read is held after its
+pass (see `Command choice`_). At reset values a victim row takes at most
+``WR + RP + RC + 2 = 46`` cycles (closing its bank after a WR, the victim
+ACT, tRAS, PRE and tRP, and the hand-over), and so does any other operation
+in progress. The REFsb then closes its own eight banks in at most
+``WR + 2 x 8 + RP + 2 = 43`` cycles. It therefore issues within
+``46 + 2 x 46 + 43 = 181`` cycles of being forced, and a forced round of at
+most four REFsb within 724 cycles. That is well inside the 1,560 cycles
+(``REFI``) before the next step of the debit, so the debit does not pass
+``DEBIT_CAP``.
+
 With ``SB_MODE = 0`` the same rules apply with one REFab per unit in place of
 a round.
 
@@ -2548,7 +2586,10 @@ that of another group.
 
 The hold is in place two cycles after the ACT that brings the count to
 ``RAA_MMT``, which is before the next ACT to the bank can issue, because a PRE
-must come in between. The hold covers the ACTs of queued requests only. The
+must come in between. A forced RFMsb can wait behind two victim rows of a
+bank outside its set, as a forced REFsb can (see `Inside a frame`_). Their
+victim ACTs go to that other bank, and the ACTs of its own banks stay held,
+so no count of its banks rises while it waits. The hold covers the ACTs of queued requests only. The
 victim ACTs of a victim refresh still issue and are counted, because the RFMsb
 that releases the hold waits behind the victim refresh in the scheduler.
 
@@ -3326,12 +3367,19 @@ A streaming read waits among the other reads until it becomes urgent, one
 cycle after its age reaches ``STREAM_CAP``. From then on the rules of
 `Command choice`_ leave it only these events in front, on its bank X:
 
-* a WR that was picked before the urgency reached the pick, and the write
-  recovery of X that follows it, because a drain ends at once and no
-  write issues a command to X while the read waits;
-* one forced REFsb or forced RFMsb covering X;
-* one victim refresh pair on X that started before the read became urgent;
-* older urgent reads and retries, which share the column slot with it.
+* one column command to X that was picked before the urgency reached the
+  pick (a drain WR or a merge read), and the write recovery of X that
+  follows it, because a drain ends at once and no write issues a command to
+  X while the read waits;
+* one victim row of X that maintenance took before the urgency. No other
+  victim row of X starts until the read's RD, so the second row of its pair
+  waits;
+* one forced REFsb or forced RFMsb covering X. When it becomes the
+  maintenance operation after that victim row, it first closes the other
+  seven banks of its set;
+* at the column slot, older urgent reads and retries, one REF offer of the
+  rank, and one column command of another request to another bank issued
+  just before the read's RD is legal.
 
 Maintenance cannot stack beyond that for these reasons:
 
@@ -3348,13 +3396,9 @@ Maintenance cannot stack beyond that for these reasons:
   apart;
 * the read's own ACT passes the aggressor hold of X once per pending victim
   refresh, so the victim refreshes of other banks do not stand in front of
-  it. A second urgent read held after that pass is used waits for the pair
-  of X, which is handed over first (see the list of cases below);
-* no victim row of X starts while the urgent read waits, so only the victim
-  row in progress when the read becomes urgent blocks X, and a second
-  aggressor of X that triggers later waits for the read's RD. The table
-  counts a whole pair (``2 x RC``) for this term, which bounds the single row
-  (``RC``) that the rule leaves in front of the read.
+  it, and no victim row of X starts between that ACT and the read's RD;
+* a forced operation that starts between the read's ACT and its RD does not
+  stop the RD, so it never closes the read's row in front of it.
 
 Maintenance of other banks can run while the read waits, but it does not
 delay it. A victim refresh of another bank in progress when the forced REFsb
@@ -3389,19 +3433,24 @@ hold the read's ACT either.
    * - Wait in the queue until urgent
      - 16
      - ``STREAM_CAP + 1``
-   * - WR to X picked before the urgency
+   * - WR or merge read to X picked before the urgency
      - 1
      - It issues in the second cycle of urgency at the latest
    * - Write recovery and precharge of X
      - 25
      - ``WR + RP``. The drain has ended and no write opens or closes X, so
        whether the drain's writes hit their rows does not matter
+   * - Victim row on X
+     - 19
+     - ``RC``, from the victim ACT to the next ACT of X. The row started
+       before the urgency, and the second row of its pair waits for the RD
+   * - Forced REFsb closing the rest of its set
+     - 16
+     - Seven maintenance PREs two cycles apart and the hand-over, after the
+       victim row's PRE. Their tRP overlaps the ``RP`` counted in ``RC``
    * - One forced REFsb or RFMsb
      - 52
      - ``RFCSB`` or ``RFMSB``
-   * - Victim refresh pair on X
-     - 38
-     - ``2 x RC``
    * - Hand-over of the maintenance commands
      - 2
      - The victim requests and offers are registered. Most of it overlaps
@@ -3413,24 +3462,55 @@ hold the read's ACT either.
    * - ACT to RD of the read
      - 6
      - ``RCD``
-   * - Older urgent reads and refresh offers at the column slot
-     - 8
-     - Two older urgent reads, on the other rank at worst (``2 x RTR``), and
-       one REF offer of the rank holding the column pick (2)
+   * - Column slot
+     - 10
+     - Two older urgent reads, on the other rank at worst (``2 x RTR``), one
+       column command of another request on the other rank issued in the
+       cycle before the read's RD is legal (``RTR - 1``), and one REF offer
+       of the rank holding the column pick (2)
    * - RD to first R beat
      - 20
      - Unloaded path, from the PHY command register on, and one cycle of the
        return crossbar, which alternates between the subchannels
    * - Total
-     - 190
+     - 189
      -
 
-The total stays at or under 192 cycles for every mix of the requirement's
-load: drain writes at 50% row misses, the host port's random reads and
-writes, refresh, RFM and victim refresh. The host's reads cannot pass the
-urgent read, its row hits cannot hold X open, and its writes are stopped
-before they open a row on X. Without the victim pair the total is 152
-cycles.
+The terms after the urgency add up to 135 cycles, the bound that the
+scheduler checker puts on the wait of the oldest urgent read. The total
+stays at or under 192 cycles for every mix of the requirement's load: drain
+writes at 50% row misses, the host port's random reads and writes, refresh,
+RFM and victim refresh. The host's reads cannot pass the urgent read, its
+row hits cannot hold X open, and its writes are stopped before they open a
+row on X. Without row-hammer control (no victim row, and the forced REFsb
+then closes its set while X recovers from the WR) the total is 154 cycles.
+
+The worst case is built on one bank X from the ports and registers as
+follows, all times counted from the cycle in which the read R turns urgent
+(``STREAM_CAP + 1`` after its queue entry):
+
+1. A drain of writes to rows of X other than R's row is at work, so that a
+   WR to X issues in the cycle before R turns urgent or in its first two
+   cycles of urgency.
+2. An aggressor row of X (not R's row) reaches ``MG_THRESH`` early enough
+   that the first victim row of its pair is handed over and started by the
+   scheduler in the same cycle as that WR or right after it, before the
+   urgency. The victim row waits for the WR's recovery, is activated and
+   precharged, and the second victim row waits for R.
+3. The REFsb round of X's rank is forced (debit at ``DEBIT_CAP``) with X's
+   bank address next, and it is requested after the victim row has started,
+   so that it becomes the maintenance operation when the victim row ends.
+   The other seven banks of X's set (same rank and bank address, every bank
+   group) have rows open at that time.
+4. Four ACTs of other requests to R's rank issue just before R's ACT is
+   legal, after tRFCsb.
+5. Two older streaming reads to other banks on the other rank are urgent
+   when R's RD becomes legal, a best-effort read on the other rank issues
+   its RD in the cycle before, and a REF offer of R's rank holds the column
+   pick for two cycles.
+
+Steps 1 to 3 make 121 of the 135 cycles after the urgency at reset values,
+and steps 4 and 5 the other 14.
 
 A port returns R beats in AR order, so the first beat of a burst can also wait
 for the last line of the port's previous burst. At the load of the
@@ -3445,9 +3525,8 @@ burst's first beat.
 The bound is therefore a condition on software and on the traffic. The sum
 exceeds 192 cycles in these cases:
 
-* ``STREAM_CAP`` above 17 while victim refreshes can run. With row-hammer
-  control off (``RH_CFG0.EN`` 0), no victim pair can stand in front of the
-  read and ``STREAM_CAP`` may be up to 55.
+* ``STREAM_CAP`` above 18 while victim refreshes can run. With row-hammer
+  control off (``RH_CFG0.EN`` 0), ``STREAM_CAP`` may be up to 53.
 * Urgent reads to different rows of bank X. Each older one to another row
   adds about ``RC`` (19 cycles), because the rows are opened one after the
   other. The streams of the requirement's load read the same rows at the
@@ -3462,17 +3541,19 @@ exceeds 192 cycles in these cases:
   after the merge read of that write, which has no urgency.
 * A second urgent read to the aggressor row of X while the same victim
   refresh is still pending, after the first has used the pass. It is held
-  until both victim rows of X are done. Each victim row is a request of its
-  own and forced refresh and RFM go first, so the first row can wait for the
-  maintenance operation in progress and then for a forced REFsb or RFMsb of
-  other banks, and the second row for one more forced operation. Each of
-  them takes about 22 cycles (eight PREs two cycles apart, tRP and its
-  command), and a forced RFMsb that is ready together with a forced REFsb
-  adds another 22. A forced REFsb of X that has become due meanwhile follows
-  the pair and closes the other banks of its set before its tRFCsb starts,
-  up to 20 cycles that the table counts as overlapped with the precharge of
-  X. Without the write terms of the table (26 cycles) the sum is
-  ``164 + 3 x 22 + 20 = 250`` cycles.
+  until both victim rows of X are done. Its pair is handed over before other
+  banks' victim refreshes and its two rows go ahead of forced work on other
+  banks, so in front of the first row stands only the maintenance operation
+  in progress (up to 22 cycles, a forced REFsb of another set closing its
+  eight banks). A forced REFsb of X still goes before the pair or follows
+  it, with the closing of its set. Without the write terms the sum is
+  ``34 + 2 x 19 + 52 + 16 + 2 + 4 + 6 + 10 + 20 + 22 = 204`` cycles. If
+  row-hammer control is in the middle of another bank's pair when the read
+  is held, that bank's second row comes first, and forced work may go ahead
+  of it.
+* Urgent reads held after the pass on two banks at once. Row-hammer control
+  hands over the lower bank's pair first, so the read on the higher bank
+  also waits for that pair.
 * Timing values, a slot table with longer gaps between the port's own slots,
   or a device and PHY read latency above the values used in the table. Each
   adds its increase to the sum.
