@@ -462,7 +462,7 @@ It keeps its own bank timers and legality vectors, a DRAM with an abstracted
 decoder that can return CE, UE or MISADDR per read, and a reference memory in
 admission order that predicts every returned line and response. The bound
 checker runs in every test, including its urgent-read assertions: the oldest
-urgent streaming read issues its RD within 136 counted cycles of its urgency
+urgent streaming read issues its RD within 135 counted cycles of its urgency
 (the table's terms after the urgency at reset values), and from the third
 cycle of urgency its bank sees no command of a write and none of a read that
 is neither urgent nor a retry. Each test is in ``dv/unit/sched/tests.list``.
@@ -541,9 +541,34 @@ is neither urgent nor a retry. Each test is in ``dv/unit/sched/tests.list``.
        after that read's RD, and a streaming read to a line with an open
        partial write is forwarded after the merge with no hang
    * - ``sched_urgent_worst``
-     - a WR to X before the urgency, a victim refresh of X starting just
-       before it and a forced REFsb of X at it: the RD within the table's sum
-       at the testbench timing (printed)
+     - the core of the table's worst case on one bank X: a drain WR to X
+       just before the urgency, a victim row of X started with it, and a
+       forced REFsb of X's set requested behind the victim row while the
+       other seven banks of the set are open. The RD within the table's
+       terms after the urgency at the testbench timing (128 cycles, printed
+       with the victim ACT and the REF)
+   * - ``sched_urgent_vr_act``
+     - an urgent read takes the pass of its aggressor row, and its bank's
+       victim refresh is handed over right after the urgency: no victim ACT
+       between the read's ACT and its RD, the RD within ``RCD + 8`` cycles of
+       the urgency (fails on the scheduler before the rule: two victim ACTs
+       in between and the RD 64 cycles after the urgency)
+   * - ``sched_urgent_vr_forced``
+     - a second urgent read to the aggressor row after the pass is used
+       waits for its bank's pair, and a forced REFsb of other banks
+       requested during the first victim row issues after the second (fails
+       on the scheduler before the rule, with the REFsb between the rows)
+   * - ``sched_urgent_ref_act``
+     - a forced REFsb of the read's set requested right after the ACT of an
+       urgent read: the RD issues on the open row within ``RCD + 4`` cycles
+       of the ACT, ahead of the REF (fails on the scheduler before the rule:
+       the RD 77 cycles after the ACT, behind the REF)
+   * - ``sched_agecap_trace``
+     - the counterexample of ``sched/sched_agecap`` replayed with every
+       command legal and ``STREAM_CAP`` 0: no merge read and no write row
+       command outside a drain from the third cycle of urgency to the
+       followed read's RD, and the RD within 10 counted cycles (fails on the
+       scheduler before the rule with a write's ACT in front)
    * - ``sched_urgent_starve``
      - streaming reads that become urgent two cycles after insert keep
        cutting drains, and writes past ``WR_CAP`` (64) still see a WR at least
@@ -1015,7 +1040,7 @@ and firewall verdict, slot allocation, fill and free, a line request offered
 whenever the port's own buffer has room, reads returned once and none left at
 idle, WRs only of pending entries and the same-line order. The age-cap bound
 is ``a_urgent_bound`` of ``sl_sched_chk``: the oldest urgent streaming read
-issues its RD within 136 counted cycles, the terms of the worst case from the
+issues its RD within 135 counted cycles, the terms of the worst case from the
 urgency on with maintenance included, which is the form of the bound that
 holds with the DRAM timing and maintenance of a simulation.
 
