@@ -13,7 +13,9 @@ host and write-back ports saturating, and from recomputing the worst case for
 that load. Rows 31 to 39 came from a review of the revised rules and table by a
 reviewer who had no part in them, row 40 from a soak seed, row 41 from a
 trace of the urgent-read bound that fired in ``top_stream_latency`` seed 4, and
-row 42 from synthesis. The specification gives the resulting rules in full.
+row 42 from synthesis. Rows 43 to 48 came from tracing the counterexample of
+the age-cap bounded check and from working the open cases of the latency
+table through the rules again. The specification gives the resulting rules in full.
 
 .. list-table::
    :header-rows: 1
@@ -468,17 +470,16 @@ row 42 from synthesis. The specification gives the resulting rules in full.
        checker bounds it by 136 cycles although the specification places it
        outside the bound.
      - high
-     - Open. The specification now gives the case its terms (up to three
-       maintenance operations of other banks ahead of the two victim rows,
-       about 22 cycles each, and the closing by the forced REFsb of the
-       read's bank, up to 20) and its sum of about 250 cycles, above 192
-       under the requirement's load. Keeping it within 192 needs a scheduler
-       change, for example the second victim row of a bank with a held
-       urgent read going ahead of forced maintenance of other banks. The
-       checker still counts these cycles against the table's bound.
-     - None. ``top_stream_latency`` seed 4 reached it before the arbiter and
-       refresh unit changes of rows 22 and 40 were merged, and with them it
-       no longer does (worst 174 cycles)
+     - Partly closed by row 47. The victim rows of a bank whose urgent read
+       is held after its pass now go ahead of forced work on other banks, so
+       the 22 cycles between the rows are gone. The case stays outside the
+       bound: the operation in progress, the pair and a forced REFsb of the
+       read's set with the closing of its set still add up to about 204
+       cycles, as the specification lists. The checker counts these cycles
+       against the table's 135.
+     - ``sched_urgent_vr_forced``. ``top_stream_latency`` seed 4 reached the
+       case before the arbiter and refresh unit changes of rows 22 and 40
+       were merged, and with them it no longer does
    * - 42
      - Synthesis of the redesigned scheduler gives +47.7 ps before repair
        against the +150 ps margin, on the path from the row pick's registered
@@ -493,6 +494,83 @@ row 42 from synthesis. The specification gives the resulting rules in full.
        change could not be laid out or proved in time, so it was taken out.
        Every unit meets setup and hold after layout.
      - ``make syn``, ``make pnr``
+   * - 43
+     - The age-cap bounded check failed at 18 cycles. Two streaming reads to
+       one row of bank 1 turned urgent while partial writes waited on both
+       banks. A merge read to bank 1 picked before the urgency issued in its
+       second cycle, and then, each time the two-stage pick had no command of
+       the urgent reads ready (the cycle after each of their own commands and
+       after a dropped pick), the write queue took the slot: a PRE and an ACT
+       of a write to bank 0, whose ACT kept the reads' ACT out for a cycle,
+       and a merge read to bank 0 just before their RD was legal. The second
+       read issued its RD after 11 counted cycles against 10. No bank rule
+       was broken, because every command went to the other bank.
+     - medium
+     - While an urgent read waits, the write queue takes no slot outside a
+       drain. The table gains the column command of another request issued
+       just before the read's RD is legal (``RTR - 1``), which reads that
+       are neither urgent nor retries can still cause, and the wrapper of the
+       check counts every timing term at least at the two cycles of the pick
+       and the ACT window at least at one cycle, as tRP and tRCD cover them
+       at the reset values.
+     - ``sched_agecap_trace``, ``sched/sched_agecap``
+   * - 44
+     - With ``STREAM_CAP`` 0 the scheduler checker flagged the merge read of
+       the age-cap trace as a command to the bank of an urgent read. The age
+       counts from the cycle before the insert, so caps 0 and 1 make a read
+       urgent in the same cycle, while the checker took cap 0 to mean one
+       cycle earlier.
+     - low
+     - The checker and the unit testbench count ``STREAM_CAP`` 0 as 1, and
+       the specification says so.
+     - ``sched_agecap_trace``
+   * - 45
+     - An urgent read took the pass of its aggressor row with its ACT, and
+       the victim refresh of its bank was handed over in the next cycles.
+       The pass had lifted the wait of that victim refresh, so its first row
+       started before the read's RD, closed the read's row and held the read
+       again behind the whole pair (RD 64 cycles after the urgency in the
+       unit test instead of 9).
+     - high
+     - No victim row of a bank starts while an urgent read on it finds its
+       row open.
+     - ``sched_urgent_vr_act``
+   * - 46
+     - The same as row 45 with a forced REFsb of the read's set that became
+       the maintenance operation between the read's ACT and its RD. It
+       blocked the RD, waited for tRAS to close the row and issued, and the
+       read needed a second ACT after tRFCsb (RD 77 cycles after its ACT in
+       the unit test). The table had no term for tRAS and tRP of a closed
+       row in front of the REFsb.
+     - high
+     - The RD of an urgent read whose row is open passes the block of a
+       maintenance operation, which closes the bank after it.
+     - ``sched_urgent_ref_act``
+   * - 47
+     - The case of row 41: a forced REFsb of other banks took maintenance
+       between the two victim rows of a bank whose urgent read was held
+       after its pass.
+     - high
+     - A victim row of a bank whose urgent read is held after its pass goes
+       ahead of a forced REF or RFM that does not cover that bank, two rows
+       at most for each forced request. The specification shows that a
+       forced REFsb then issues within 181 cycles and a forced round within
+       724, inside tREFI, and that a forced RFMsb's counts do not rise while
+       it waits.
+     - ``sched_urgent_vr_forced``
+   * - 48
+     - The table counted a whole victim pair beside the write terms, a pair
+       that the rules cannot leave in front of one read (only the row in
+       progress at the urgency can stand there), and it had no term for a
+       forced REFsb that follows that victim row and must first close the
+       other seven banks of its set, nor for another request's column
+       command just before the read's RD.
+     - medium
+     - The table counts one victim row (``RC``), 16 cycles of closing the
+       set and ``RTR - 1`` at the column slot, and sums to 189 cycles (135
+       after the urgency, the checker's bound). It describes how to build
+       the case from the ports and registers.
+     - ``sched_urgent_worst``, ``top_stream_worst_bank``
 
 No fault was shown in the ECC detection figures, the utilization targets, the
 command-bus rate, or the 400 MHz timing of the Reed-Solomon locator, the CAM
