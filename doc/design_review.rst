@@ -474,8 +474,9 @@ table through the rules again. The specification gives the resulting rules in fu
        is held after its pass now go ahead of forced work on other banks, so
        the 22 cycles between the rows are gone. The case stays outside the
        bound: the operation in progress, the pair and a forced REFsb of the
-       read's set with the closing of its set still add up to about 204
-       cycles, as the specification lists. The checker counts these cycles
+       read's set with the closing of its set still add up to 204 cycles,
+       and a drain WR to the bank just before the pair adds up to 25, as the
+       specification lists. The checker counts these cycles
        against the table's 135.
      - ``sched_urgent_vr_forced``. ``top_stream_latency`` seed 4 reached the
        case before the arbiter and refresh unit changes of rows 22 and 40

@@ -3546,8 +3546,10 @@ exceeds 192 cycles in these cases:
   banks, so in front of the first row stands only the maintenance operation
   in progress (up to 22 cycles, a forced REFsb of another set closing its
   eight banks). A forced REFsb of X still goes before the pair or follows
-  it, with the closing of its set. Without the write terms the sum is
-  ``34 + 2 x 19 + 52 + 16 + 2 + 4 + 6 + 10 + 20 + 22 = 204`` cycles. If
+  it, with the closing of its set. With X closed when the pair starts the
+  sum is ``34 + 2 x 19 + 52 + 16 + 2 + 4 + 6 + 10 + 20 + 22 = 204`` cycles.
+  The held read is not urgent before its cap, so a drain WR to X can issue
+  just before the first victim row and add up to ``WR + RP`` (25). If
   row-hammer control is in the middle of another bank's pair when the read
   is held, that bank's second row comes first, and forced work may go ahead
   of it.

@@ -966,12 +966,15 @@ of ``sched_token`` and ``sched_order`` was not decided at k = 4 in 17 minutes
 the three proofs run as bounded checks at depth 10.
 
 ``sched_agecap`` is set up so that its bounded check passes the bound it
-checks. Every command is legal, ``STREAM_CAP`` is 0 and the timing values are
-the smallest the registers take (``CCD_S`` and ``RTR`` 2, ``WL`` 3, every
-other value 1), with the rest of the configuration at reset. The wrapper adds
-up the bound from those values with the terms of the worst case in the
-streaming-latency section of the interface specification that follow the
-urgency, without the maintenance terms:
+checks. Every command is legal, ``STREAM_CAP`` is 0 (which acts as 1) and the
+timing values are the smallest the registers take (``CCD_S`` and ``RTR`` 2,
+``WL`` 3, every other value 1), with the rest of the configuration at reset.
+The wrapper adds up the bound from those values with the terms of the worst
+case in the streaming-latency section of the interface specification that
+follow the urgency, without the maintenance terms. The pick needs two cycles
+from one command of a read to its next, which tRP and tRCD cover at the reset
+values, so each timing term counts at least 2 here, and the ACT window at
+least the one cycle that an ACT of another request to the rank costs:
 
 .. list-table::
    :header-rows: 1
@@ -979,38 +982,40 @@ urgency, without the maintenance terms:
    * - Term
      - Formula
      - Cycles
-   * - WR picked before the urgency
+   * - WR or merge read picked before the urgency
      - 1
      - 1
    * - Write recovery and precharge
-     - ``WR + RP``
-     - 2
+     - ``WR + RP``, each at least 2
+     - 4
    * - ACT window
-     - ``FAW - 3 x RRD_S``, at least 0
-     - 0
-   * - ACT to RD
-     - ``RCD``
+     - ``FAW - 3 x RRD_S``, at least 1
      - 1
-   * - Older urgent reads and a REF offer
-     - ``2 x RTR + 2``
-     - 6
+   * - ACT to RD
+     - ``RCD``, at least 2
+     - 2
+   * - Older urgent reads and another request's column command
+     - ``2 x RTR + (RTR - 1)`` (no REF offer, maintenance is tied off)
+     - 5
    * - Total
      -
-     - 10
+     - 13
 
-A read turns urgent one cycle after it enters the queue (``STREAM_CAP + 1``),
-so the assertion can first fail 15 cycles into the check (reset, insert,
-entry, urgency and 11 counted cycles), and the check runs to depth 18,
-three cycles past it. It fails there. With the proof runner of ``make formal`` (``FORMAL_ONLY`` set to
-``sched/sched_agecap``) on the loaded machine, abc bmc3 found no
-counterexample in the first 17 cycles and a counterexample of 18 cycles on
-``a_aged_issue``, 962 s after the start of a run set to depth 20. In its
-trace two streaming reads to row 1 of bank 1 wait, urgent from the cycle
-after they enter the queue, while two merge reads of partial writes issue,
-with two PREs and two ACTs, and the followed read's RD comes after 11
-counted cycles. Whether this breaks the bank rules for urgent reads under
-`Command choice` or is a case the specification leaves out was not traced,
-so the check is listed as a known issue.
+A read turns urgent one cycle after it enters the queue, so the assertion
+can first fail 18 cycles into the check (reset, insert, entry, urgency and 14
+counted cycles), and the check runs to depth AGECAP_DEPTH. AGECAP_RESULT
+
+With the earlier wrapper (a 10-cycle bound without the pick's two cycles, the
+ACT window of one cycle or the column command of another request) the check
+failed at 18 cycles, 962 s into a run on the loaded machine. The trace, read
+back from the abc witness with ``yosys-witness aiw2yw`` and the ``sim``
+command of Yosys on the prepared model, is the one of row 43 of the design
+review: two streaming reads to row 1 of bank 1, urgent from
+the cycle after they enter the queue, while a merge read to bank 1 picked
+before the urgency issues, then a PRE and an ACT of a write to bank 0 and a
+merge read to bank 0 take the cycles in which the pick has no command of the
+urgent reads ready. The followed read's RD came after 11 counted cycles.
+``sched_agecap_trace`` replays it in the unit testbench.
 
 The environment keeps to the cases that the table counts. The streaming reads to
 a bank all read one row (a symbolic one), and at most three streaming reads
@@ -1020,7 +1025,8 @@ cycles. Its trace starts with an older urgent read to another row of the
 read's bank, a case the specification lists as exceeding the sum, and ends
 with four urgent streaming reads waiting. We did not trace it further.
 
-To show that the check can fail on its own property, we ran it on a copy of
+To show that the check can fail on its own property, we ran it, with the
+earlier 10-cycle bound, on a copy of
 the scheduler with a planted fault, in which an urgent streaming read loses
 its top class (``top`` of the read queue no longer includes it). The check
 found a counterexample of 15 cycles, the shortest possible, in 445 s on the
