@@ -1003,7 +1003,12 @@ least the one cycle that an ACT of another request to the rank costs:
 
 A read turns urgent one cycle after it enters the queue, so the assertion
 can first fail 18 cycles into the check (reset, insert, entry, urgency and 14
-counted cycles), and the check runs to depth AGECAP_DEPTH. AGECAP_RESULT
+counted cycles), and the check runs to depth 19, one cycle past it. With
+the proof runner of ``make formal`` (``FORMAL_ONLY`` set to
+``sched/sched_agecap``) on a machine shared with simulations, abc bmc3 found
+no counterexample to depth 19 about 875 s after the start, and a run set to
+depth 20 found none in 2193 s. Depth 20 is not the committed depth, because
+its time is too close to the budget that CI gives each proof.
 
 With the earlier wrapper (a 10-cycle bound without the pick's two cycles, the
 ACT window of one cycle or the column command of another request) the check
@@ -1108,7 +1113,7 @@ holds with the DRAM timing and maintenance of a simulation.
      - depth 10
      - bounded, no counterexample, 443 s (known issue)
    * - ``sched/sched_agecap``
-     - An urgent streaming read issues its RD within 10 cycles, the terms of
+     - An urgent streaming read issues its RD within 13 cycles, the terms of
        the worst case in the streaming-latency section of the interface
        specification that follow the urgency without maintenance, summed by
        the wrapper from its configuration (above), with every command legal,
@@ -1116,8 +1121,9 @@ holds with the DRAM timing and maintenance of a simulation.
        streaming reads and at most three streaming reads waiting.
      - read queue 8, write queue 4, tag 4 bits
      - abc bmc3
-     - depth 18, three cycles past the 15 a counterexample needs
-     - counterexample at 18 cycles, 962 s (known issue)
+     - depth 19, one cycle past the 18 a counterexample needs
+     - bounded, no counterexample (depth 20 in 2193 s also clean); induction
+       open (known issue)
 
 ECC, refresh, row-hammer, bank and QoS proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,9 +1,10 @@
-# Bounded check (induction open, see the known issues). Sizes: read queue 8 (SL_RQ_DEPTH 8), write queue 4 (SL_WQ_DEPTH 4), tag 4 bits, lines on 2 banks x 2 rows x 2 columns, maintenance tied off, every command legal, STREAM_CAP 0 and the smallest timing values. The 10-cycle bound can first fail at 15 cycles, and it fails at 18 (see the known issues).
+# Bounded check (induction open, see the known issues). Sizes: read queue 8 (SL_RQ_DEPTH 8), write queue 4 (SL_WQ_DEPTH 4), tag 4 bits, lines on 2 banks x 2 rows x 2 columns, maintenance tied off, every command legal, STREAM_CAP 0 and the smallest timing values. The 13-cycle bound can first fail at 18 cycles, and the check runs one cycle past it.
 # memory_map and techmap let abc take the model, and setundef covers the x bits of variable part-selects.
 # The smtbmc replay of an abc trace stops on the mapped decode queue (memory not found), so it is off; a counterexample still ends the run in FAIL.
+# A counterexample can still be read back: yosys-witness aiw2yw turns engine_0/trace.aiw into a witness, which the sim command of Yosys replays on model/design_prep.il into a VCD.
 [options]
 mode bmc
-depth 20
+depth 19
 aigsmt none
 
 [engines]
