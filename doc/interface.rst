@@ -2589,9 +2589,10 @@ The hold is in place two cycles after the ACT that brings the count to
 must come in between. A forced RFMsb can wait behind two victim rows of a
 bank outside its set, as a forced REFsb can (see `Inside a frame`_). Their
 victim ACTs go to that other bank, and the ACTs of its own banks stay held,
-so no count of its banks rises while it waits. The hold covers the ACTs of queued requests only. The
-victim ACTs of a victim refresh still issue and are counted, because the RFMsb
-that releases the hold waits behind the victim refresh in the scheduler.
+so no count of its banks rises while it waits. The hold covers the ACTs of
+queued requests only. The victim ACTs of a victim refresh still issue and are
+counted, because the RFMsb that releases the hold waits behind the victim
+refresh in the scheduler.
 
 The refresh unit tells row-hammer control, per ``{rank, ba}``, when the REFsb
 of that group could become forced before an RFMsb would end. The RFMsb of that
