@@ -182,7 +182,7 @@ module sl_sched (
   wire                      rq_urgent_pending;
   wire                      rq_be_aged_pending;
   wire [ `SL_NUM_BANKS-1:0] rq_urgent_bank;
-  wire [ `SL_NUM_BANKS-1:0] rq_urgent_hit_bank;
+  wire [ `SL_NUM_BANKS-1:0] rq_urgent_unheld;
   wire [            RN-1:0] rq_exempt_vec;
   wire                      rq_after_drain;
   wire [  `SL_RQ_CNT_W-1:0] rq_count;
@@ -242,6 +242,7 @@ module sl_sched (
   wire [     `SL_ROW_W-1:0] maint_row;
   wire                      maint_ab;
   wire                      maint_rank_wide;
+  wire                      maint_urgent_area;
   wire                      maint_taken;
   wire                      maint_busy;
 
@@ -489,7 +490,7 @@ module sl_sched (
     end else begin
       agg_passed_reg <= (agg_passed_reg & rh_agg_valid) |
                         ({{(`SL_NUM_BANKS - 1) {1'b0}}, agg_pass} << last_bank_reg);
-      vr_prefer_reg <= rq_urgent_bank & agg_passed_reg;
+      vr_prefer_reg <= rq_urgent_bank & agg_passed_reg & ~rq_urgent_unheld;
     end
   end
 
@@ -497,12 +498,14 @@ module sl_sched (
   // not start before that read's RD, because it would stand in front of it
   // with a second pair behind. Once the bank's pass is used, the urgent read
   // is held by the aggressor again and its bank's victim refresh is asked for
-  // first. It still waits while an urgent read hits the open row, so that the
-  // read that took the pass gets its RD before the victim rows close the bank.
+  // first. It still waits while an urgent read on the bank is not held by the
+  // aggressor: the read that took the pass and hits the open row needs its RD
+  // before the victim rows close the bank, and a read to another row would
+  // otherwise find the whole pair in front of it.
   // A waiting retry may need the victim refresh, so it lifts the wait.
   wire vr_offer = s_vr_valid &
                   (~rq_urgent_bank[s_vr_bank] |
-                   (agg_passed_reg[s_vr_bank] & ~rq_urgent_hit_bank[s_vr_bank]) | retry_wait);
+                   (agg_passed_reg[s_vr_bank] & ~rq_urgent_unheld[s_vr_bank]) | retry_wait);
   assign m_vr_prefer = vr_prefer_reg;
 
   // Scrub write-back, held until the insert port and the old-data RAM are free
@@ -648,7 +651,7 @@ module sl_sched (
       .urgent_pending_reg (rq_urgent_pending),
       .be_aged_pending_reg(rq_be_aged_pending),
       .urgent_bank_reg    (rq_urgent_bank),
-      .urgent_hit_bank_reg(rq_urgent_hit_bank),
+      .urgent_unheld_reg  (rq_urgent_unheld),
       .drain_end          (drain_reg & drain_stop),
       .after_drain_reg    (rq_after_drain),
       .count              (rq_count)
@@ -819,7 +822,7 @@ module sl_sched (
       .s_vr_valid     (vr_offer),
       .s_vr_bank      (s_vr_bank),
       .s_vr_row       (s_vr_row),
-      .s_vr_urgent    (vr_prefer_reg[s_vr_bank]),
+      .s_vr_urgent    (vr_prefer_reg[s_vr_bank] & ~act_hold_reg[s_vr_bank]),
       .s_vr_done      (s_vr_done),
       .bank_open      (open_now),
       .bank_act_ok    (bank_act_ok),
@@ -827,6 +830,7 @@ module sl_sched (
       .group_ref_ok   (group_ref_ok),
       .rank_ref_ok    (rank_ref_ok),
       .stream_bank    (rq_stream_bank),
+      .urgent_bank    (rq_urgent_bank),
       .retry_wait     (retry_wait),
       .retry_wait_next(retry_wait_next),
       .retry_rh       (rq_retry_rh),
@@ -838,6 +842,7 @@ module sl_sched (
       .cmd_row        (maint_row),
       .cmd_ab         (maint_ab),
       .cmd_rank_wide  (maint_rank_wide),
+      .cmd_urgent_area(maint_urgent_area),
       .cmd_taken      (maint_taken),
       .busy           (maint_busy)
   );
@@ -877,6 +882,7 @@ module sl_sched (
       .maint_row      (maint_row),
       .maint_ab       (maint_ab),
       .maint_rank_wide(maint_rank_wide),
+      .maint_urgent   (maint_urgent_area),
       .maint_taken    (maint_taken),
       .row_valid      (row_valid),
       .row_cmd        (row_cmd),

@@ -42,6 +42,7 @@ module sl_sched_maint (
     input wire [   `SL_NUM_SB-1:0] group_ref_ok,
     input wire [`SL_NUM_RANKS-1:0] rank_ref_ok,
     input wire [`SL_NUM_BANKS-1:0] stream_bank,
+    input wire [`SL_NUM_BANKS-1:0] urgent_bank,
     input wire                     retry_wait,
     input wire                     retry_wait_next,
     input wire                     retry_rh,
@@ -55,6 +56,7 @@ module sl_sched_maint (
     output reg  [    `SL_ROW_W-1:0] cmd_row,
     output reg                      cmd_ab,
     output wire                     cmd_rank_wide,
+    output wire                     cmd_urgent_area,
     input  wire                     cmd_taken,
     output wire                     busy
 );
@@ -217,7 +219,8 @@ module sl_sched_maint (
     if ((yield && (state_reg != ST_VR_PRE)) || abandon) cmd_valid = 1'b0;
   end
 
-  assign cmd_rank_wide = (state_reg == ST_ISSUE) & rank_op;
+  assign cmd_rank_wide   = (state_reg == ST_ISSUE) & rank_op;
+  assign cmd_urgent_area = |(area_reg & urgent_bank);
 
   always @(posedge clk) begin
     if (!rst_n) begin

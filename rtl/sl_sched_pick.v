@@ -52,6 +52,7 @@ module sl_sched_pick (
     input  wire [    `SL_ROW_W-1:0] maint_row,
     input  wire                     maint_ab,
     input  wire                     maint_rank_wide,
+    input  wire                     maint_urgent,
     output wire                     maint_taken,
 
     // Issued row command
@@ -238,6 +239,7 @@ module sl_sched_pick (
   reg [`SL_ROW_W-1:0] moffer_row_reg;
   reg moffer_ab_reg;
   reg moffer_wide_reg;
+  reg moffer_urgent_reg;
   wire moffer_bank_cmd = (moffer_cmd_reg == `SL_CMD_ACT) | (moffer_cmd_reg == `SL_CMD_PRE);
 
   // A REF, RFM or SRE, forced or not, needs a cycle with no column command to
@@ -356,6 +358,7 @@ module sl_sched_pick (
       moffer_row_reg   <= {`SL_ROW_W{1'b0}};
       moffer_ab_reg    <= 1'b0;
       moffer_wide_reg  <= 1'b0;
+      moffer_urgent_reg <= 1'b0;
     end else begin
       moffer_valid_reg <= maint_valid & ~maint_go;
       moffer_cmd_reg   <= maint_cmd;
@@ -363,6 +366,7 @@ module sl_sched_pick (
       moffer_row_reg   <= maint_row;
       moffer_ab_reg    <= maint_ab;
       moffer_wide_reg  <= maint_rank_wide;
+      moffer_urgent_reg <= maint_urgent;
     end
   end
 
@@ -378,9 +382,11 @@ module sl_sched_pick (
                          ~(prev_row_valid_reg & (prev_row_bank_reg[`SL_BANK_RANK] == moffer_bank_reg[`SL_BANK_RANK])));
   // The ACT of an urgent streaming read goes ahead of a maintenance PRE to
   // another bank. A forced operation closing eight banks would otherwise
-  // take the row slot for eight cycles just as the read's ACT is legal.
+  // take the row slot for eight cycles just as the read's ACT is legal. It
+  // does not while an urgent read waits in the operation's own banks, because
+  // each such ACT would push that read's REF or victim row back a cycle.
   assign maint_pre_other = moffer_valid_reg & (moffer_cmd_reg == `SL_CMD_PRE) &
-                           (moffer_bank_reg != row_bank_sel);
+                           (moffer_bank_reg != row_bank_sel) & ~moffer_urgent_reg;
   assign urgent_act = row_pick & row_exempt_sel & row_queue_act & maint_pre_other;
   assign maint_go = ctrl_enable & moffer_valid_reg & maint_ok & ~(urgent_act & queue_row_ok);
   assign row_go = ctrl_enable & (~moffer_valid_reg | urgent_act) & queue_row_ok;

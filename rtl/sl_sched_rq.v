@@ -112,7 +112,7 @@ module sl_sched_rq (
     output reg                                  urgent_pending_reg,
     output reg                                  be_aged_pending_reg,
     output reg  [            `SL_NUM_BANKS-1:0] urgent_bank_reg,
-    output reg  [            `SL_NUM_BANKS-1:0] urgent_hit_bank_reg,
+    output reg  [            `SL_NUM_BANKS-1:0] urgent_unheld_reg,
     input  wire                                 drain_end,
     output reg                                  after_drain_reg,
     output wire [             `SL_RQ_CNT_W-1:0] count
@@ -177,7 +177,7 @@ module sl_sched_rq (
   reg     [   `SL_NUM_BANKS-1:0] hit_bank_comb;
   reg     [   `SL_NUM_BANKS-1:0] stream_bank_comb;
   reg     [   `SL_NUM_BANKS-1:0] urgent_bank_comb;
-  reg     [   `SL_NUM_BANKS-1:0] urgent_hit_bank_comb;
+  reg     [   `SL_NUM_BANKS-1:0] urgent_unheld_comb;
 
   integer                        k;
   genvar i;
@@ -455,7 +455,7 @@ module sl_sched_rq (
     hit_bank_comb    = {`SL_NUM_BANKS{1'b0}};
     stream_bank_comb = {`SL_NUM_BANKS{1'b0}};
     urgent_bank_comb = {`SL_NUM_BANKS{1'b0}};
-    urgent_hit_bank_comb = {`SL_NUM_BANKS{1'b0}};
+    urgent_unheld_comb = {`SL_NUM_BANKS{1'b0}};
     for (k = 0; k < N; k = k + 1) begin
       if (valid_reg[k] && (state_reg[k*2+:2] == ST_WAIT) && hit_now[k]) begin
         hit_bank_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
@@ -465,7 +465,9 @@ module sl_sched_rq (
       end
       if (valid_reg[k] && (state_reg[k*2+:2] == ST_WAIT) && aged_stream[k] && !retried_reg[k]) begin
         urgent_bank_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
-        if (hit_now[k]) urgent_hit_bank_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
+        if (hit_now[k] || !agg_block_reg[k]) begin
+          urgent_unheld_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
+        end
       end
     end
   end
@@ -505,7 +507,7 @@ module sl_sched_rq (
       hit_bank_reg        <= {`SL_NUM_BANKS{1'b0}};
       stream_bank_reg     <= {`SL_NUM_BANKS{1'b0}};
       urgent_bank_reg     <= {`SL_NUM_BANKS{1'b0}};
-      urgent_hit_bank_reg <= {`SL_NUM_BANKS{1'b0}};
+      urgent_unheld_reg   <= {`SL_NUM_BANKS{1'b0}};
       read_pending_reg    <= 1'b0;
       aged_pending_reg    <= 1'b0;
       urgent_pending_reg  <= 1'b0;
@@ -515,7 +517,7 @@ module sl_sched_rq (
       hit_bank_reg <= hit_bank_comb;
       stream_bank_reg <= stream_bank_comb;
       urgent_bank_reg <= urgent_bank_comb;
-      urgent_hit_bank_reg <= urgent_hit_bank_comb;
+      urgent_unheld_reg <= urgent_unheld_comb;
       read_pending_reg <= |wait_vec;
       aged_pending_reg <= |(wait_vec & aged_reg);
       urgent_pending_reg <= |(wait_vec & aged_stream & ~retried_reg);

@@ -2228,6 +2228,65 @@ module tb_sl_sched;
     end
   end
 
+  // An earlier urgent read has used the pass of X's aggressor and the pair of X
+  // is still pending when an urgent read to another row of X arrives behind a
+  // drain WR, optionally with a forced REFsb of X's set
+  task automatic t_urgent_pass_other(bit with_ref);
+    localparam int X = 6;
+    localparam int A = 16;
+    logic [`SL_FOLD_W-1:0] p = line_of(X, A, 3);
+    logic [`SL_FOLD_W-1:0] r = line_of(X, 50, 1);
+    int bound = 1 + T_WR + T_RP + T_RC + (2 * 7 + 2) + T_RFCSB + 2 + (T_FAW - 3 * T_RRD_S) + T_RCD +
+                (3 * T_RTR - 1 + 2);
+    longint u;
+    cfg_sched0 = 32'h0020_0008;
+    cfg_sched2 = 32'h0000_0FFF;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    rh_agg_valid[X] <= 1;
+    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+    wait_cycles(2);
+    insert(0, 0, p, 0, 0, 1);
+    wait_rd(p, 400);
+    $display("pass user RD in cycle %0d, agg_passed[X]=%0d", ur_rd[p], dut.agg_passed_reg[X]);
+    vx_bank = X;
+    vx_agg = A;
+    for (int g = 0; g < 8; g++) if (g != (X >> 2)) insert(0, 5, line_of((g << 2) | (X & 3), 5, g), 0, 0);
+    wait_cycles(40);
+    for (int i = 0; i < 24; i++) insert(1, 4, line_of((i % 2) ? X : (i % 8) << 2, 60 + i, i), FULL, rand_line());
+    while (n_wr_cmd < 4) step();
+    insert(0, 0, r, 0, 0, 1);
+    while (!ur_ins.exists(r) || cycle < urgent_at(r) - 2) step();
+    fork
+      vr_pair(X, A);
+      if (with_ref) begin
+        repeat (6) @(posedge clk);
+        s_ref_valid <= 1;
+        s_ref_cmd   <= `SL_CMD_REF;
+        s_ref_ab    <= 0;
+        s_ref_rank  <= X >> 5;
+        s_ref_ba    <= X & 3;
+        s_ref_force <= 1;
+        do @(posedge clk); while (!s_ref_done);
+        s_ref_valid <= 0;
+        s_ref_force <= 0;
+      end
+    join_none
+    wait_rd(r);
+    u = urgent_at(r);
+    wait fork;
+    $display("urgency %0d, RD %0d cycles after urgency, victim ACTs %s, REFsb %s, table bound %0d",
+             u, ur_rd[r] - u, cycle_list(vx_act), cycle_list(vx_ref), bound);
+    foreach (vx_act[k])
+      check(!(vx_act[k] > u + 2 && vx_act[k] < ur_rd[r]) || k == 0, $sformatf(
+            "second victim ACT in cycle %0d after urgency %0d and before the RD in cycle %0d",
+            vx_act[k], u, ur_rd[r]));
+    check(ur_rd[r] - u <= bound, $sformatf("RD %0d cycles after urgency, bound %0d", ur_rd[r] - u, bound));
+    vx_bank = -1;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
   task automatic t_agecap_trace();
     logic [`SL_FOLD_W-1:0] r1 = line_of(1, 1, 1);
     int counted;
@@ -2319,6 +2378,8 @@ module tb_sl_sched;
       "urgent_vr_forced": t_urgent_vr_forced();
       "urgent_ref_act":  t_urgent_ref_act();
       "agecap_trace":    t_agecap_trace();
+      "urgent_pass_other": t_urgent_pass_other(1);
+      "urgent_pass_other_noref": t_urgent_pass_other(0);
       default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
