@@ -503,7 +503,11 @@ module sl_sched (
   // before the victim rows close the bank, and a read to another row would
   // otherwise find the whole pair in front of it.
   // A waiting retry may need the victim refresh, so it lifts the wait.
-  wire vr_offer = s_vr_valid &
+  //
+  // No victim refresh starts on a bank whose ACTs are held at RAA_MMT. Its
+  // victim ACTs pass the hold, so two rows would take the count two past the
+  // MMT before the forced RFMsb, which may wait behind another group's.
+  wire vr_offer = s_vr_valid & ~act_hold_reg[s_vr_bank] &
                   (~rq_urgent_bank[s_vr_bank] |
                    (agg_passed_reg[s_vr_bank] & ~rq_urgent_unheld[s_vr_bank]) | retry_wait);
   assign m_vr_prefer = vr_prefer_reg;
@@ -822,7 +826,7 @@ module sl_sched (
       .s_vr_valid     (vr_offer),
       .s_vr_bank      (s_vr_bank),
       .s_vr_row       (s_vr_row),
-      .s_vr_urgent    (vr_prefer_reg[s_vr_bank] & ~act_hold_reg[s_vr_bank]),
+      .s_vr_urgent    (vr_prefer_reg[s_vr_bank]),
       .s_vr_done      (s_vr_done),
       .bank_open      (open_now),
       .bank_act_ok    (bank_act_ok),

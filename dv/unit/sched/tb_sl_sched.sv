@@ -2202,6 +2202,143 @@ module tb_sl_sched;
     ur_watch = 0;
   endtask
 
+  // A forced REFsb closes its set while other streaming reads to closed banks
+  // outside the set turn urgent, each held by an aggressor row until then. Their
+  // ACTs go ahead of the set's PREs only while no urgent read waits in the set,
+  // because each of them would push the REFsb, and a read behind it, back a
+  // cycle. Without the read in the set they still go ahead.
+  int unsigned ca_ahead = 0;
+  bit ca_watch = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ca_watch && dut.u_pick.moffer_valid_reg &&
+        dut.u_pick.moffer_cmd_reg == `SL_CMD_PRE && dut.u_pick.row_go && !dut.u_pick.maint_go)
+      ca_ahead++;
+  end
+
+  task automatic t_urgent_close_acts(bit in_set);
+    localparam int X = 6;
+    localparam int A = 40;
+    int others[8] = '{0, 33, 1, 35, 3, 36, 4, 37};
+    logic [`SL_FOLD_W-1:0] r = line_of(X, A, 2);
+    logic [`SL_FOLD_W-1:0] first = line_of(others[0], A, 1);
+    longint u;
+    longint pre_first = -1;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    vx_bank = X;
+    vx_agg = A;
+    rh_agg_valid[X] <= 1;
+    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+    foreach (others[k]) begin
+      rh_agg_valid[others[k]] <= 1;
+      rh_agg_row[others[k]*`SL_ROW_W+:`SL_ROW_W] <= A;
+    end
+    // the other banks of X's set are left open
+    for (int g = 0; g < 8; g++) if (g != (X >> 2)) insert(0, 5, line_of((g << 2) | (X & 3), 5, g), 0, 0);
+    wait_cycles(40);
+    if (in_set) insert(0, 0, r, 0, 0, 1);
+    foreach (others[k]) begin
+      insert(0, 1 + (k % 3), line_of(others[k], A, 1), 0, 0, 1);
+      step();
+    end
+    u = in_set ? urgent_at(r) : urgent_at(first);
+    while (cycle < u - 3) step();
+    ca_watch = 1;
+    s_ref_valid <= 1;
+    s_ref_cmd   <= `SL_CMD_REF;
+    s_ref_ab    <= 0;
+    s_ref_rank  <= X >> 5;
+    s_ref_ba    <= X & 3;
+    s_ref_force <= 1;
+    while (!s_ref_done) begin
+      step();
+      if (pre_first < 0 && dut.u_pick.maint_go && m_row_cmd == `SL_CMD_PRE) pre_first = cycle;
+    end
+    s_ref_valid <= 0;
+    s_ref_force <= 0;
+    ca_watch = 0;
+    foreach (others[k]) wait_rd(line_of(others[k], A, 1), 600);
+    if (in_set) begin
+      wait_rd(r, 600);
+      check(ca_ahead == 0, $sformatf(
+            "%0d urgent ACTs went ahead of the PREs of a forced REFsb with an urgent read in its set",
+            ca_ahead));
+    end else begin
+      check(ca_ahead > 0, "no urgent ACT went ahead of the PREs of a forced REFsb of another set");
+    end
+    $display("forced REFsb of the set of bank %0d, %s urgent read in it: first PRE in cycle %0d, REFsb in cycle %0d, %0d urgent ACTs ahead of its PREs",
+             X, in_set ? "with an" : "without", pre_first, vx_ref.size() ? vx_ref[0] : -1, ca_ahead);
+    foreach (others[k]) rh_agg_valid[others[k]] <= 0;
+    rh_agg_valid[X] <= 0;
+    vx_bank = -1;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
+  // The held urgent read of row 47 on a bank whose count has reached RAA_MMT.
+  // Its ACTs are held and its RFMsb is forced, but the forced RFMsb shown is
+  // that of a lower group. The victim rows of the bank must not go ahead of
+  // forced work then, because their ACTs bypass the hold and raise the count.
+  int unsigned vh_acts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && vx_bank >= 0 && m_row_valid && m_row_cmd == `SL_CMD_ACT &&
+        {m_row_rank, m_row_bg, m_row_ba} == vx_bank && rh_act_hold[vx_bank] &&
+        (m_row_row == vx_agg - 1 || m_row_row == vx_agg + 1))
+      vh_acts++;
+  end
+
+  task automatic t_urgent_vr_raa();
+    localparam int X = 5;
+    localparam int A = 16;
+    logic [`SL_FOLD_W-1:0] r1 = line_of(X, A, 6);
+    logic [`SL_FOLD_W-1:0] r2 = line_of(X, A, 7);
+    longint rfm_done[$];
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    rh_agg_valid[X] <= 1;
+    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+    wait_cycles(2);
+    // the first urgent read uses the pass, and a read to another row closes it
+    insert(0, 0, r1, 0, 0, 1);
+    wait_rd(r1, 400);
+    insert(0, 5, line_of(X, 30, 1), 0, 0, 0);
+    wait_cycles(60);
+    vx_bank = X;
+    vx_agg = A;
+    insert(0, 1, r2, 0, 0, 1);
+    while (!m_vr_prefer[X]) step();
+    rh_act_hold[X] <= 1;
+    wait_cycles(2);
+    fork
+      vr_pair(X, A);
+      begin
+        // forced RFMsb of {rank 0, ba 0} shown first, then that of X's group
+        for (int g = 0; g < 2; g++) begin
+          s_rfm_valid <= 1;
+          s_rfm_rank  <= 0;
+          s_rfm_ba    <= g;
+          s_rfm_force <= 1;
+          do @(posedge clk); while (!s_rfm_done);
+          rfm_done.push_back(cycle);
+          s_rfm_valid <= 0;
+          s_rfm_force <= 0;
+          if (g == 1) rh_act_hold[X] <= 0;
+          @(posedge clk);
+        end
+      end
+    join
+    wait_rd(r2, 800);
+    check(vh_acts == 0, $sformatf("%0d victim ACTs of bank %0d while its ACTs were held at RAA_MMT",
+                                  vh_acts, X));
+    $display("held urgent read on a bank at RAA_MMT: victim ACTs in cycles %s, forced RFMsb in cycles %s, %0d victim ACTs under the hold",
+             cycle_list(vx_act), cycle_list(rfm_done), vh_acts);
+    vx_bank = -1;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
   // Counterexample of the age-cap check, replayed with every command legal and
   // STREAM_CAP 0. Two streaming reads to row 1 of bank 1 turn urgent while
   // partial writes to both banks wait for their merges. From the third cycle
@@ -2380,6 +2517,9 @@ module tb_sl_sched;
       "agecap_trace":    t_agecap_trace();
       "urgent_pass_other": t_urgent_pass_other(1);
       "urgent_pass_other_noref": t_urgent_pass_other(0);
+      "urgent_close_acts": t_urgent_close_acts(1);
+      "urgent_close_other": t_urgent_close_acts(0);
+      "urgent_vr_raa":   t_urgent_vr_raa();
       default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
