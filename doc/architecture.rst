@@ -1033,7 +1033,9 @@ which is often a streaming row, are held until it is done (except those of
 urgent streaming reads). An RFM or a victim
 refresh of a rank in self-refresh does not start until the rank has left it,
 so it cannot hold the serialized maintenance while another rank waits for its
-SRE.
+SRE. Nor does a victim refresh start on a bank whose ACTs row-hammer control
+holds at ``RAA_MMT``, because its victim ACTs pass the hold and would raise
+the count further while the forced RFMsb that releases it waits.
 
 .. list-table:: Ports of ``sl_sched``
    :header-rows: 1

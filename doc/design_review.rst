@@ -15,7 +15,9 @@ reviewer who had no part in them, row 40 from a soak seed, row 41 from a
 trace of the urgent-read bound that fired in ``top_stream_latency`` seed 4, and
 row 42 from synthesis. Rows 43 to 48 came from tracing the counterexample of
 the age-cap bounded check and from working the open cases of the latency
-table through the rules again. The specification gives the resulting rules in full.
+table through the rules again. Rows 49 to 52 came from a review of those
+fixes and of the revised table by a reviewer who had no part in them. The
+specification gives the resulting rules in full.
 
 .. list-table::
    :header-rows: 1
@@ -572,6 +574,59 @@ table through the rules again. The specification gives the resulting rules in fu
        after the urgency, the checker's bound). It describes how to build
        the case from the ports and registers.
      - ``sched_urgent_worst``, ``top_stream_worst_bank``
+   * - 49
+     - An urgent read P on aggressor row A of bank X took the pass, and X's
+       pair was still pending when read R to another row of X turned urgent
+       behind a drain WR. The pass had lifted the wait of X's victim rows
+       and R raised the preference of X's pair itself, so after the first
+       victim row and a forced REFsb of X's set the second victim row also
+       went ahead of R. In the unit test R issued its RD 128 cycles after the
+       urgency, the table's limit at that timing, with the second victim ACT
+       in front of it, and about 208 cycles in the worst arrangement.
+     - high
+     - After the pass, the victim rows of X wait while any urgent read on X
+       is not held by the aggressor row (the read that took the pass and
+       finds its row open, or a read to another row). The preference of X's
+       pair and its going ahead of forced work follow the same rule. R now
+       issues its RD 109 cycles after the urgency, with the second victim
+       row behind it.
+     - ``sched_urgent_pass_other``, ``sched_urgent_pass_other_noref``
+   * - 50
+     - The ACT of an urgent read took the row slot ahead of a maintenance
+       PRE to another bank even when that operation was the forced REFsb in
+       front of another urgent read. Four younger urgent reads to closed
+       banks, on both ranks, could each push one of the set's PREs back a
+       cycle, and the REFsb issued four cycles later than the table counts
+       (193 cycles).
+     - medium
+     - An urgent ACT goes ahead of a maintenance PRE only while no urgent
+       read waits in the banks of that operation, which keeps the case of
+       row 38. The table is unchanged at 189 cycles.
+     - ``sched_urgent_close_acts``, ``sched_urgent_close_other``
+   * - 51
+     - Bank X in group {rank 0, ba 1} reached ``RAA_MMT`` with an urgent read
+       held after its pass, while the forced RFMsb shown was that of the
+       lower group {rank 0, ba 0}. Victim rows of X went ahead of forced work
+       whenever the shown request did not cover X, and their victim ACTs pass
+       the hold, so X's count could reach ``RAA_MMT + 2``.
+     - low
+     - No victim refresh starts on a bank whose ACTs are held. A victim row
+       that started in the cycles before the hold still issues its ACT, so a
+       count passes ``RAA_MMT`` by at most one. This also covers the gap
+       after an RFMsb in which no RFM request is shown.
+     - ``sched_urgent_vr_raa``
+   * - 52
+     - Two bounds of the specification were wrong, with their conclusions
+       holding. The operation in progress in front of a forced REFsb was
+       given as at most 46 cycles, but a REFab pulled in by a frame window
+       closes the 32 banks of its rank one at a time, in 72 cycles. The
+       held-read case outside the bound counted 22 cycles for the operation
+       in progress where the rules allow 46.
+     - low
+     - The specification bounds a forced REFsb by 207 cycles and a forced
+       round by 828, inside tREFI, and gives the held-read case as 228
+       cycles, or 253 with a drain WR in front.
+     - None, a correction of the text
 
 No fault was shown in the ECC detection figures, the utilization targets, the
 command-bus rate, or the 400 MHz timing of the Reed-Solomon locator, the CAM

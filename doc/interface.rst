@@ -1969,12 +1969,12 @@ free within these rules, and a testbench must not depend on more:
   (see below) whose row is already open is the exception: it still issues,
   and the bank is closed after it. This holds for every maintenance
   operation that starts between such a read's ACT and its RD.
-* Victim rows go after forced work, with one exception. While an urgent read
-  on bank X is held by its aggressor row after the pass (see below), a victim
-  row of X goes ahead of a forced REF or RFM that does not cover X, at most
-  two victim rows for each forced request. A forced REFsb or RFMsb of other
-  banks would otherwise take maintenance between the two victim rows of X
-  and stand in front of the held read. The forced request waits at most for
+* Victim rows go after forced work, with one exception. While the urgent
+  reads on bank X are all held by its aggressor row after the pass (see
+  below), a victim row of X goes ahead of a forced REF or RFM that does not
+  cover X, at most two victim rows for each forced request. A forced REFsb
+  or RFMsb of other banks would otherwise take maintenance between the two
+  victim rows of X and stand in front of the held read. The forced request waits at most for
   the operation in progress and two victim rows (see `Refresh`_ and
   `Refresh management`_ for its own bound).
 * Among requests the priority is, from highest: a read retry, victim refresh,
@@ -2019,15 +2019,18 @@ free within these rules, and a testbench must not depend on more:
   from the third cycle of urgency, so a command picked before can still
   issue in the first two. One ACT per pending victim refresh of X may go to
   the aggressor row of X, and it is given to an urgent read (see
-  `Frequent-row tracker`_). Until that pass is used, no victim row of X
-  starts while an urgent read waits on X, unless a retry waits. Each victim
-  row is a request of its own, so the second row of a pair whose first row
-  was done before the urgency waits as well.
-  After it, an urgent read to the aggressor row is held again and the victim
-  refresh of X is handed over before those of other banks. No victim row of
-  X starts while an urgent read on X finds its row open either, so the read
-  that took the pass issues its RD before the victim rows close the bank. The
-  ACT of an urgent read goes ahead of a maintenance PRE to another bank.
+  `Frequent-row tracker`_). No victim row of X starts while an urgent read
+  waits on X, unless a retry waits. Each victim row is a request of its own,
+  so the second row of a pair whose first row was done before the urgency
+  waits as well. Once the pass is used, an urgent read to the aggressor row
+  is held again, and the wait is lifted only while every urgent read on X is
+  held that way. The victim refresh of X is then handed over before those of
+  other banks. An urgent read on X that finds its row open (the read that
+  took the pass) or that needs an ACT to another row of X keeps the wait, so
+  it issues its RD before the victim rows close the bank. The ACT of an
+  urgent read goes ahead of a maintenance PRE to another bank, except while
+  an urgent read waits in the banks of that maintenance operation, whose
+  REF or victim row each such ACT would push back a cycle.
 * While an urgent read waits, the write queue issues nothing outside a
   drain: no merge read and no ACT or PRE for a write, to any bank. Their
   commands to other banks would otherwise fill the cycles in which the
@@ -2462,13 +2465,15 @@ A forced REFsb can still wait for the operation in progress and for two
 victim rows of a bank outside its set whose urgent read is held after its
 pass (see `Command choice`_). At reset values a victim row takes at most
 ``WR + RP + RC + 2 = 46`` cycles (closing its bank after a WR, the victim
-ACT, tRAS, PRE and tRP, and the hand-over), and so does any other operation
-in progress. The REFsb then closes its own eight banks in at most
-``WR + 2 x 8 + RP + 2 = 43`` cycles. It therefore issues within
-``46 + 2 x 46 + 43 = 181`` cycles of being forced, and a forced round of at
-most four REFsb within 724 cycles. That is well inside the 1,560 cycles
-(``REFI``) before the next step of the debit, so the debit does not pass
-``DEBIT_CAP``.
+ACT, tRAS, PRE and tRP, and the hand-over). The longest operation in
+progress is a REFab that a frame window has pulled in, because it closes
+the 32 banks of its rank one PRE at a time, two cycles apart, in
+``2 x 32 + RP + 2 = 72`` cycles. The REFsb then closes its own eight banks
+in at most ``WR + 2 x 8 + RP + 2 = 43`` cycles. It therefore issues within
+``72 + 2 x 46 + 43 = 207`` cycles of being forced, and a forced round of at
+most four REFsb within ``4 x 207 = 828`` cycles. That is well inside the
+1,560 cycles (``REFI``) before the next step of the debit, so the debit
+does not pass ``DEBIT_CAP``.
 
 With ``SB_MODE = 0`` the same rules apply with one REFab per unit in place of
 a round.
@@ -2590,9 +2595,14 @@ must come in between. A forced RFMsb can wait behind two victim rows of a
 bank outside its set, as a forced REFsb can (see `Inside a frame`_). Their
 victim ACTs go to that other bank, and the ACTs of its own banks stay held,
 so no count of its banks rises while it waits. The hold covers the ACTs of
-queued requests only. The victim ACTs of a victim refresh still issue and are
-counted, because the RFMsb that releases the hold waits behind the victim
-refresh in the scheduler.
+queued requests only. A victim refresh that has started still issues its
+victim ACT, which is counted, because the RFMsb that releases the hold waits
+behind it in the scheduler. No victim refresh starts on a bank whose ACTs
+are held, so a count passes ``RAA_MMT`` by at most one, through a victim row
+that started in the cycles before the hold. Without that rule the victim
+rows of a held bank whose urgent read is held after its pass would go ahead
+of the forced RFMsb shown, which can be that of a lower group, and take the
+count two past ``RAA_MMT``.
 
 The refresh unit tells row-hammer control, per ``{rank, ba}``, when the REFsb
 of that group could become forced before an RFMsb would end. The RFMsb of that
@@ -3398,6 +3408,8 @@ Maintenance cannot stack beyond that for these reasons:
 * the read's own ACT passes the aggressor hold of X once per pending victim
   refresh, so the victim refreshes of other banks do not stand in front of
   it, and no victim row of X starts between that ACT and the read's RD;
+* once an earlier read has used that pass, no victim row of X starts while
+  the read waits for its ACT to another row of X;
 * a forced operation that starts between the read's ACT and its RD does not
   stop the RD, so it never closes the read's row in front of it.
 
@@ -3406,7 +3418,10 @@ delay it. A victim refresh of another bank in progress when the forced REFsb
 of X is requested delays the REFsb, but the REFsb blocks X only once it has
 become the maintenance operation, so the read issues its own PRE, ACT and RD
 meanwhile. The PREs with which a forced operation closes other banks do not
-hold the read's ACT either.
+hold the read's ACT either, unless another urgent read waits in that
+operation's banks. The ACT then yields to a PRE, which costs it at most one
+cycle because the operation offers a PRE only every other cycle, and the
+read is not behind forced work of its own while that operation runs.
 
 .. list-table:: Worst case at reset values
    :header-rows: 1
@@ -3448,7 +3463,9 @@ hold the read's ACT either.
    * - Forced REFsb closing the rest of its set
      - 16
      - Seven maintenance PREs two cycles apart and the hand-over, after the
-       victim row's PRE. Their tRP overlaps the ``RP`` counted in ``RC``
+       victim row's PRE. Their tRP overlaps the ``RP`` counted in ``RC``.
+       ACTs of other urgent reads do not take the row slot from them, because
+       the read waits in the set
    * - One forced REFsb or RFMsb
      - 52
      - ``RFCSB`` or ``RFMSB``
@@ -3545,12 +3562,16 @@ exceeds 192 cycles in these cases:
   until both victim rows of X are done. Its pair is handed over before other
   banks' victim refreshes and its two rows go ahead of forced work on other
   banks, so in front of the first row stands only the maintenance operation
-  in progress (up to 22 cycles, a forced REFsb of another set closing its
-  eight banks). A forced REFsb of X still goes before the pair or follows
-  it, with the closing of its set. With X closed when the pair starts the
-  sum is ``34 + 2 x 19 + 52 + 16 + 2 + 4 + 6 + 10 + 20 + 22 = 204`` cycles.
-  The held read is not urgent before its cap, so a drain WR to X can issue
-  just before the first victim row and add up to ``WR + RP`` (25). If
+  in progress (up to 46 cycles, a victim row of another bank after a WR). A
+  forced REFsb of X still goes before the pair or follows it, with the
+  closing of its set. With X closed when the pair starts the sum is
+  ``34 + 2 x 19 + 52 + 16 + 2 + 4 + 6 + 10 + 20 + 46 = 228`` cycles. The
+  held read is not urgent before its cap, so a drain WR to X can issue just
+  before the first victim row and add up to ``WR + RP`` (25), 253 cycles in
+  all. An urgent read to another row of X is not held, and the pair waits
+  for its RD, so it stays inside the table while the held read also waits
+  for it. A REFab in progress (72 cycles) needs a frame window, like the
+  forced REFab above. If
   row-hammer control is in the middle of another bank's pair when the read
   is held, that bank's second row comes first, and forced work may go ahead
   of it.

@@ -563,6 +563,28 @@ is neither urgent nor a retry. Each test is in ``dv/unit/sched/tests.list``.
        urgent read: the RD issues on the open row within ``RCD + 4`` cycles
        of the ACT, ahead of the REF (fails on the scheduler before the rule:
        the RD 77 cycles after the ACT, behind the REF)
+   * - ``sched_urgent_pass_other``, ``sched_urgent_pass_other_noref``
+     - an earlier urgent read has used the pass of X's aggressor and X's pair
+       is pending when an urgent read to another row of X turns urgent behind
+       a drain WR, with and without a forced REFsb of X's set: no victim ACT
+       of X other than the row started before the urgency comes ahead of the
+       read's RD, and the RD is within the table's terms (128 cycles at the
+       testbench timing). Both fail on the scheduler before the rule, with the
+       second victim ACT in front (RD 128 cycles after the urgency with the
+       REFsb, 61 without)
+   * - ``sched_urgent_close_acts``, ``sched_urgent_close_other``
+     - a forced REFsb closes its set while streaming reads to closed banks of
+       both ranks outside the set turn urgent, each held by an aggressor row
+       until then. With an urgent read waiting in the set no queue ACT takes
+       the row slot from a PRE of the REFsb (fails on the scheduler before
+       the rule: one ACT ahead and the REFsb a cycle later), and without one
+       at least one urgent ACT still goes ahead of the PREs
+   * - ``sched_urgent_vr_raa``
+     - a held urgent read after the pass on a bank whose ACTs are held at
+       ``RAA_MMT``, while the forced RFMsb shown is that of a lower group: no
+       victim ACT of the bank under the hold, the RFMsb commands of both
+       groups first (fails on the scheduler before the rule with both victim
+       ACTs under the hold)
    * - ``sched_agecap_trace``
      - the counterexample of ``sched/sched_agecap`` replayed with every
        command legal and ``STREAM_CAP`` 0: no merge read and no write row
