@@ -1974,9 +1974,9 @@ free within these rules, and a testbench must not depend on more:
   below), a victim row of X goes ahead of a forced REF or RFM that does not
   cover X, at most two victim rows for each forced request. A forced REFsb
   or RFMsb of other banks would otherwise take maintenance between the two
-  victim rows of X and stand in front of the held read. The forced request waits at most for
-  the operation in progress and two victim rows (see `Refresh`_ and
-  `Refresh management`_ for its own bound).
+  victim rows of X and stand in front of the held read. The forced request
+  waits at most for the operation in progress and two victim rows (see
+  `Refresh`_ and `Refresh management`_ for its own bound).
 * Among requests the priority is, from highest: a read retry, victim refresh,
   urgent reads (streaming-class reads past ``STREAM_CAP``, see below),
   best-effort reads past ``BE_CAP``, WRs during a drain, other reads, then the
@@ -3571,10 +3571,9 @@ exceeds 192 cycles in these cases:
   all. An urgent read to another row of X is not held, and the pair waits
   for its RD, so it stays inside the table while the held read also waits
   for it. A REFab in progress (72 cycles) needs a frame window, like the
-  forced REFab above. If
-  row-hammer control is in the middle of another bank's pair when the read
-  is held, that bank's second row comes first, and forced work may go ahead
-  of it.
+  forced REFab above. If row-hammer control is in the middle of another
+  bank's pair when the read is held, that bank's second row comes first,
+  and forced work may go ahead of it.
 * Urgent reads held after the pass on two banks at once. Row-hammer control
   hands over the lower bank's pair first, so the read on the higher bank
   also waits for that pair.
