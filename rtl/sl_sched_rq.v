@@ -276,6 +276,7 @@ module sl_sched_rq (
 
   // Bank legality with the maintenance block folded in, so that every entry
   // selects one bit per command by its bank
+  wire [`SL_NUM_BANKS-1:0] bank_col_ok = bank_rd_ok & ~bank_block;
   wire [`SL_NUM_BANKS-1:0] bank_act_free = bank_act_ok & ~bank_block;
   wire [`SL_NUM_BANKS-1:0] bank_pre_any = bank_pre_ok & ~bank_block;
   wire [`SL_NUM_BANKS-1:0] bank_pre_free = bank_pre_ok & ~bank_block & ~bank_hit;
@@ -310,12 +311,7 @@ module sl_sched_rq (
       assign aged_stream[i] = aged_reg[i] & stream_reg[i];
       assign top[i] = aged_stream[i] | retried_reg[i];
       assign exempt[i] = aged_stream[i] & ~bank_agg_passed[bank];
-      // The RD of an urgent streaming read whose row is open passes the block
-      // of maintenance that started after its ACT. The operation closes the
-      // bank right after it, where it would otherwise close the row and add
-      // tRAS, tRP and a second ACT in front of the read.
-      assign rd_cand[i] = needs_rd[i] & hit_now[i] & bank_rd_ok[bank] &
-                          (~bank_block[bank] | (aged_stream[i] & ~retried_reg[i])) &
+      assign rd_cand[i] = needs_rd[i] & hit_now[i] & bank_col_ok[bank] &
                           (top[i] | bank_low_ok[bank]);
       assign row_taken[i] = row_live & ((row_live_bank == bank) |
                             (row_live_act & ~open_now[i] &
