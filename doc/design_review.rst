@@ -541,12 +541,17 @@ table through the rules again. The specification gives the resulting rules in fu
        the maintenance operation between the read's ACT and its RD. It
        blocked the RD, waited for tRAS to close the row and issued, and the
        read needed a second ACT after tRFCsb (RD 77 cycles after its ACT in
-       the unit test). The table had no term for tRAS and tRP of a closed
-       row in front of the REFsb.
+       the unit test). Behind the victim row of the worst case this comes
+       to about 196 cycles.
      - high
-     - The RD of an urgent read whose row is open passes the block of a
-       maintenance operation, which closes the bank after it.
-     - ``sched_urgent_ref_act``
+     - Open. Letting the RD of an urgent read with an open row pass a
+       block that had just started fixed the unit case, but
+       ``top_pick_refresh_holds_hits`` then saw RDs to the refreshed banks
+       after the refresh was forced, against the rule that a forced refresh
+       stops their column commands from then on, and without a time limit
+       a stream of urgent hits held the forced REFsb past the debit cap. It
+       was taken out. The case is listed outside the bound.
+     - ``sched_urgent_ref_act`` (known issue)
    * - 47
      - The case of row 41: a forced REFsb of other banks took maintenance
        between the two victim rows of a bank whose urgent read was held
@@ -570,7 +575,8 @@ table through the rules again. The specification gives the resulting rules in fu
      - The table counts one victim row (``RC``), 16 cycles of closing the
        set and ``RTR - 1`` at the column slot, and sums to 189 cycles (135
        after the urgency, the checker's bound). It describes how to build
-       the case from the ports and registers.
+       the case from the ports and registers. The REFsb that starts between
+       the read's ACT and its RD (row 46) stays outside it.
      - ``sched_urgent_worst``, ``top_stream_worst_bank``
 
 No fault was shown in the ECC detection figures, the utilization targets, the

@@ -1965,10 +1965,7 @@ free within these rules, and a testbench must not depend on more:
   whatever its row hits. The REF or RFM issues once
   they are closed. A read retry to one of those banks waits for it too, its
   ACT included. While the forced REF or RFM is ready to issue, no column
-  command goes to any bank of its rank. The RD of an urgent streaming read
-  (see below) whose row is already open is the exception: it still issues,
-  and the bank is closed after it. This holds for every maintenance
-  operation that starts between such a read's ACT and its RD.
+  command goes to any bank of its rank.
 * Victim rows go after forced work, with one exception. While an urgent read
   on bank X is held by its aggressor row after the pass (see below), a victim
   row of X goes ahead of a forced REF or RFM that does not cover X, at most
@@ -2236,9 +2233,9 @@ Outcomes on one bank or resource
      - The refresh goes first. From the cycle it becomes the maintenance
        operation, no ACT and no column command is issued to its banks. They
        are precharged as soon as PRE is legal and the REF issues. The read
-       then waits for tRFCsb (or tRFC1), then for its ACT. An urgent read
-       whose ACT issued before the refresh started still issues its RD, and
-       its bank is precharged after it.
+       then waits for tRFCsb (or tRFC1), then for its ACT. This holds for an
+       urgent read whose ACT issued before the refresh started, too: its row
+       is closed and it needs a new ACT.
    * - RFM against row hits
      - An RFMsb that is not forced waits while a streaming read to one of its
        banks is queued. Once it starts, it closes its banks whatever their
@@ -3397,9 +3394,7 @@ Maintenance cannot stack beyond that for these reasons:
   apart;
 * the read's own ACT passes the aggressor hold of X once per pending victim
   refresh, so the victim refreshes of other banks do not stand in front of
-  it, and no victim row of X starts between that ACT and the read's RD;
-* a forced operation that starts between the read's ACT and its RD does not
-  stop the RD, so it never closes the read's row in front of it.
+  it, and no victim row of X starts between that ACT and the read's RD.
 
 Maintenance of other banks can run while the read waits, but it does not
 delay it. A victim refresh of another bank in progress when the forced REFsb
@@ -3554,6 +3549,14 @@ exceeds 192 cycles in these cases:
   row-hammer control is in the middle of another bank's pair when the read
   is held, that bank's second row comes first, and forced work may go ahead
   of it.
+* A forced REFsb of X that becomes the maintenance operation between the
+  read's ACT and its RD, behind the victim row of the table. It closes the
+  read's row once tRAS has passed, so the read takes a second ACT after
+  tRFCsb. The REFsb then follows the read's ACT instead of the victim row's
+  PRE, which adds ``RAS + RP + FAW - 3 x RRD_S`` and loses the 16 cycles of
+  closing its set to the overlap with tRAS, for about 196 cycles in all.
+  The rule that a forced refresh stops column commands to its banks from
+  the cycle it is forced leaves no room for the read's RD.
 * Urgent reads held after the pass on two banks at once. Row-hammer control
   hands over the lower bank's pair first, so the read on the higher bank
   also waits for that pair.

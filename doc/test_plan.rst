@@ -560,9 +560,9 @@ is neither urgent nor a retry. Each test is in ``dv/unit/sched/tests.list``.
        on the scheduler before the rule, with the REFsb between the rows)
    * - ``sched_urgent_ref_act``
      - a forced REFsb of the read's set requested right after the ACT of an
-       urgent read: the RD issues on the open row within ``RCD + 4`` cycles
-       of the ACT, ahead of the REF (fails on the scheduler before the rule:
-       the RD 77 cycles after the ACT, behind the REF)
+       urgent read: the RD should issue on the open row within ``RCD + 4``
+       cycles of the ACT, ahead of the REF. It fails (known issue): the RD
+       comes 77 cycles after the ACT, behind the REF
    * - ``sched_agecap_trace``
      - the counterexample of ``sched/sched_agecap`` replayed with every
        command legal and ``STREAM_CAP`` 0: no merge read and no write row
