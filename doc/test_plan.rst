@@ -1008,7 +1008,9 @@ the proof runner of ``make formal`` (``FORMAL_ONLY`` set to
 ``sched/sched_agecap``) on a machine shared with simulations, abc bmc3 found
 no counterexample to depth 19 about 875 s after the start, and a run set to
 depth 20 found none in 2193 s. Depth 20 is not the committed depth, because
-its time is too close to the budget that CI gives each proof.
+its time is too close to the budget that CI gives each proof. A later run to
+depth 19 under a heavier load reached only depth 17 in that budget and timed
+out, which the known issues list.
 
 With the earlier wrapper (a 10-cycle bound without the pick's two cycles, the
 ACT window of one cycle or the column command of another request) the check
