@@ -560,9 +560,9 @@ is neither urgent nor a retry. Each test is in ``dv/unit/sched/tests.list``.
        on the scheduler before the rule, with the REFsb between the rows)
    * - ``sched_urgent_ref_act``
      - a forced REFsb of the read's set requested right after the ACT of an
-       urgent read: the RD issues on the open row within ``RCD + 4`` cycles
-       of the ACT, ahead of the REF (fails on the scheduler before the rule:
-       the RD 77 cycles after the ACT, behind the REF)
+       urgent read: the RD should issue on the open row within ``RCD + 4``
+       cycles of the ACT, ahead of the REF. It fails (known issue): the RD
+       comes 77 cycles after the ACT, behind the REF
    * - ``sched_urgent_pass_other``, ``sched_urgent_pass_other_noref``
      - an earlier urgent read has used the pass of X's aggressor and X's pair
        is pending when an urgent read to another row of X turns urgent behind
@@ -1030,7 +1030,9 @@ the proof runner of ``make formal`` (``FORMAL_ONLY`` set to
 ``sched/sched_agecap``) on a machine shared with simulations, abc bmc3 found
 no counterexample to depth 19 about 875 s after the start, and a run set to
 depth 20 found none in 2193 s. Depth 20 is not the committed depth, because
-its time is too close to the budget that CI gives each proof.
+its time is too close to the budget that CI gives each proof. A later run to
+depth 19 under a heavier load reached only depth 17 in that budget and timed
+out, which the known issues list.
 
 With the earlier wrapper (a 10-cycle bound without the pick's two cycles, the
 ACT window of one cycle or the column command of another request) the check
