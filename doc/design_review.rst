@@ -13,7 +13,11 @@ host and write-back ports saturating, and from recomputing the worst case for
 that load. Rows 31 to 39 came from a review of the revised rules and table by a
 reviewer who had no part in them, row 40 from a soak seed, row 41 from a
 trace of the urgent-read bound that fired in ``top_stream_latency`` seed 4, and
-row 42 from synthesis. The specification gives the resulting rules in full.
+row 42 from synthesis. Rows 43 to 48 came from tracing the counterexample of
+the age-cap bounded check and from working the open cases of the latency
+table through the rules again. Rows 49 to 52 came from a review of those
+fixes and of the revised table by a reviewer who had no part in them. The
+specification gives the resulting rules in full.
 
 .. list-table::
    :header-rows: 1
@@ -468,17 +472,17 @@ row 42 from synthesis. The specification gives the resulting rules in full.
        checker bounds it by 136 cycles although the specification places it
        outside the bound.
      - high
-     - Open. The specification now gives the case its terms (up to three
-       maintenance operations of other banks ahead of the two victim rows,
-       about 22 cycles each, and the closing by the forced REFsb of the
-       read's bank, up to 20) and its sum of about 250 cycles, above 192
-       under the requirement's load. Keeping it within 192 needs a scheduler
-       change, for example the second victim row of a bank with a held
-       urgent read going ahead of forced maintenance of other banks. The
-       checker still counts these cycles against the table's bound.
-     - None. ``top_stream_latency`` seed 4 reached it before the arbiter and
-       refresh unit changes of rows 22 and 40 were merged, and with them it
-       no longer does (worst 174 cycles)
+     - Partly closed by row 47. The victim rows of a bank whose urgent read
+       is held after its pass now go ahead of forced work on other banks, so
+       the 22 cycles between the rows are gone. The case stays outside the
+       bound: the operation in progress, the pair and a forced REFsb of the
+       read's set with the closing of its set still add up to 204 cycles,
+       and a drain WR to the bank just before the pair adds up to 25, as the
+       specification lists. The checker counts these cycles
+       against the table's 135.
+     - ``sched_urgent_vr_forced``. ``top_stream_latency`` seed 4 reached the
+       case before the arbiter and refresh unit changes of rows 22 and 40
+       were merged, and with them it no longer does
    * - 42
      - Synthesis of the redesigned scheduler gives +47.7 ps before repair
        against the +150 ps margin, on the path from the row pick's registered
@@ -493,6 +497,142 @@ row 42 from synthesis. The specification gives the resulting rules in full.
        change could not be laid out or proved in time, so it was taken out.
        Every unit meets setup and hold after layout.
      - ``make syn``, ``make pnr``
+   * - 43
+     - The age-cap bounded check failed at 18 cycles. Two streaming reads to
+       one row of bank 1 turned urgent while partial writes waited on both
+       banks. A merge read to bank 1 picked before the urgency issued in its
+       second cycle, and then, each time the two-stage pick had no command of
+       the urgent reads ready (the cycle after each of their own commands and
+       after a dropped pick), the write queue took the slot: a PRE and an ACT
+       of a write to bank 0, whose ACT kept the reads' ACT out for a cycle,
+       and a merge read to bank 0 just before their RD was legal. The second
+       read issued its RD after 11 counted cycles against 10. No bank rule
+       was broken, because every command went to the other bank.
+     - medium
+     - While an urgent read waits, the write queue takes no slot outside a
+       drain. The table gains the column command of another request issued
+       just before the read's RD is legal (``RTR - 1``), which reads that
+       are neither urgent nor retries can still cause, and the wrapper of the
+       check counts every timing term at least at the two cycles of the pick
+       and the ACT window at least at one cycle, as tRP and tRCD cover them
+       at the reset values.
+     - ``sched_agecap_trace``, ``sched/sched_agecap``
+   * - 44
+     - With ``STREAM_CAP`` 0 the scheduler checker flagged the merge read of
+       the age-cap trace as a command to the bank of an urgent read. The age
+       counts from the cycle before the insert, so caps 0 and 1 make a read
+       urgent in the same cycle, while the checker took cap 0 to mean one
+       cycle earlier.
+     - low
+     - The checker and the unit testbench count ``STREAM_CAP`` 0 as 1, and
+       the specification says so.
+     - ``sched_agecap_trace``
+   * - 45
+     - An urgent read took the pass of its aggressor row with its ACT, and
+       the victim refresh of its bank was handed over in the next cycles.
+       The pass had lifted the wait of that victim refresh, so its first row
+       started before the read's RD, closed the read's row and held the read
+       again behind the whole pair (RD 64 cycles after the urgency in the
+       unit test instead of 9).
+     - high
+     - No victim row of a bank starts while an urgent read on it finds its
+       row open.
+     - ``sched_urgent_vr_act``
+   * - 46
+     - The same as row 45 with a forced REFsb of the read's set that became
+       the maintenance operation between the read's ACT and its RD. It
+       blocked the RD, waited for tRAS to close the row and issued, and the
+       read needed a second ACT after tRFCsb (RD 77 cycles after its ACT in
+       the unit test). Behind the victim row of the worst case this comes
+       to about 196 cycles.
+     - high
+     - Open. Letting the RD of an urgent read with an open row pass a
+       block that had just started fixed the unit case, but
+       ``top_pick_refresh_holds_hits`` then saw RDs to the refreshed banks
+       after the refresh was forced, against the rule that a forced refresh
+       stops their column commands from then on, and without a time limit
+       a stream of urgent hits held the forced REFsb past the debit cap. It
+       was taken out. The case is listed outside the bound.
+     - ``sched_urgent_ref_act`` (known issue)
+   * - 47
+     - The case of row 41: a forced REFsb of other banks took maintenance
+       between the two victim rows of a bank whose urgent read was held
+       after its pass.
+     - high
+     - A victim row of a bank whose urgent read is held after its pass goes
+       ahead of a forced REF or RFM that does not cover that bank, two rows
+       at most for each forced request. The specification shows that a
+       forced REFsb then issues within 181 cycles and a forced round within
+       724, inside tREFI, and that a forced RFMsb's counts do not rise while
+       it waits.
+     - ``sched_urgent_vr_forced``
+   * - 48
+     - The table counted a whole victim pair beside the write terms, a pair
+       that the rules cannot leave in front of one read (only the row in
+       progress at the urgency can stand there), and it had no term for a
+       forced REFsb that follows that victim row and must first close the
+       other seven banks of its set, nor for another request's column
+       command just before the read's RD.
+     - medium
+     - The table counts one victim row (``RC``), 16 cycles of closing the
+       set and ``RTR - 1`` at the column slot, and sums to 189 cycles (135
+       after the urgency, the checker's bound). It describes how to build
+       the case from the ports and registers. The REFsb that starts between
+       the read's ACT and its RD (row 46) stays outside it.
+     - ``sched_urgent_worst``, ``top_stream_worst_bank``
+   * - 49
+     - An urgent read P on aggressor row A of bank X took the pass, and X's
+       pair was still pending when read R to another row of X turned urgent
+       behind a drain WR. The pass had lifted the wait of X's victim rows
+       and R raised the preference of X's pair itself, so after the first
+       victim row and a forced REFsb of X's set the second victim row also
+       went ahead of R. In the unit test R issued its RD 128 cycles after the
+       urgency, the table's limit at that timing, with the second victim ACT
+       in front of it, and about 208 cycles in the worst arrangement.
+     - high
+     - After the pass, the victim rows of X wait while any urgent read on X
+       is not held by the aggressor row (the read that took the pass and
+       finds its row open, or a read to another row). The preference of X's
+       pair and its going ahead of forced work follow the same rule. R now
+       issues its RD 109 cycles after the urgency, with the second victim
+       row behind it.
+     - ``sched_urgent_pass_other``, ``sched_urgent_pass_other_noref``
+   * - 50
+     - The ACT of an urgent read took the row slot ahead of a maintenance
+       PRE to another bank even when that operation was the forced REFsb in
+       front of another urgent read. Four younger urgent reads to closed
+       banks, on both ranks, could each push one of the set's PREs back a
+       cycle, and the REFsb issued four cycles later than the table counts
+       (193 cycles).
+     - medium
+     - An urgent ACT goes ahead of a maintenance PRE only while no urgent
+       read waits in the banks of that operation, which keeps the case of
+       row 38. The table is unchanged at 189 cycles.
+     - ``sched_urgent_close_acts``, ``sched_urgent_close_other``
+   * - 51
+     - Bank X in group {rank 0, ba 1} reached ``RAA_MMT`` with an urgent read
+       held after its pass, while the forced RFMsb shown was that of the
+       lower group {rank 0, ba 0}. Victim rows of X went ahead of forced work
+       whenever the shown request did not cover X, and their victim ACTs pass
+       the hold, so X's count could reach ``RAA_MMT + 2``.
+     - low
+     - No victim refresh starts on a bank whose ACTs are held. A victim row
+       that started in the cycles before the hold still issues its ACT, so a
+       count passes ``RAA_MMT`` by at most one. This also covers the gap
+       after an RFMsb in which no RFM request is shown.
+     - ``sched_urgent_vr_raa``
+   * - 52
+     - Two bounds of the specification were wrong, with their conclusions
+       holding. The operation in progress in front of a forced REFsb was
+       given as at most 46 cycles, but a REFab pulled in by a frame window
+       closes the 32 banks of its rank one at a time, in 72 cycles. The
+       held-read case outside the bound counted 22 cycles for the operation
+       in progress where the rules allow 46.
+     - low
+     - The specification bounds a forced REFsb by 207 cycles and a forced
+       round by 828, inside tREFI, and gives the held-read case as 228
+       cycles, or 253 with a drain WR in front.
+     - None, a correction of the text
    * - 53
      - The issued row command reached the bank timers late in the cycle,
        after the row slot's choice between maintenance and the queue pick,

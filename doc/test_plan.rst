@@ -621,7 +621,7 @@ It keeps its own bank timers and legality vectors, a DRAM with an abstracted
 decoder that can return CE, UE or MISADDR per read, and a reference memory in
 admission order that predicts every returned line and response. The bound
 checker runs in every test, including its urgent-read assertions: the oldest
-urgent streaming read issues its RD within 136 counted cycles of its urgency
+urgent streaming read issues its RD within 135 counted cycles of its urgency
 (the table's terms after the urgency at reset values), and from the third
 cycle of urgency its bank sees no command of a write and none of a read that
 is neither urgent nor a retry. Each test is in ``dv/unit/sched/tests.list``.
@@ -700,9 +700,56 @@ is neither urgent nor a retry. Each test is in ``dv/unit/sched/tests.list``.
        after that read's RD, and a streaming read to a line with an open
        partial write is forwarded after the merge with no hang
    * - ``sched_urgent_worst``
-     - a WR to X before the urgency, a victim refresh of X starting just
-       before it and a forced REFsb of X at it: the RD within the table's sum
-       at the testbench timing (printed)
+     - the core of the table's worst case on one bank X: a drain WR to X
+       just before the urgency, a victim row of X started with it, and a
+       forced REFsb of X's set requested behind the victim row while the
+       other seven banks of the set are open. The RD within the table's
+       terms after the urgency at the testbench timing (128 cycles, printed
+       with the victim ACT and the REF)
+   * - ``sched_urgent_vr_act``
+     - an urgent read takes the pass of its aggressor row, and its bank's
+       victim refresh is handed over right after the urgency: no victim ACT
+       between the read's ACT and its RD, the RD within ``RCD + 8`` cycles of
+       the urgency (fails on the scheduler before the rule: two victim ACTs
+       in between and the RD 64 cycles after the urgency)
+   * - ``sched_urgent_vr_forced``
+     - a second urgent read to the aggressor row after the pass is used
+       waits for its bank's pair, and a forced REFsb of other banks
+       requested during the first victim row issues after the second (fails
+       on the scheduler before the rule, with the REFsb between the rows)
+   * - ``sched_urgent_ref_act``
+     - a forced REFsb of the read's set requested right after the ACT of an
+       urgent read: the RD should issue on the open row within ``RCD + 4``
+       cycles of the ACT, ahead of the REF. It fails (known issue): the RD
+       comes 77 cycles after the ACT, behind the REF
+   * - ``sched_urgent_pass_other``, ``sched_urgent_pass_other_noref``
+     - an earlier urgent read has used the pass of X's aggressor and X's pair
+       is pending when an urgent read to another row of X turns urgent behind
+       a drain WR, with and without a forced REFsb of X's set: no victim ACT
+       of X other than the row started before the urgency comes ahead of the
+       read's RD, and the RD is within the table's terms (128 cycles at the
+       testbench timing). Both fail on the scheduler before the rule, with the
+       second victim ACT in front (RD 128 cycles after the urgency with the
+       REFsb, 61 without)
+   * - ``sched_urgent_close_acts``, ``sched_urgent_close_other``
+     - a forced REFsb closes its set while streaming reads to closed banks of
+       both ranks outside the set turn urgent, each held by an aggressor row
+       until then. With an urgent read waiting in the set no queue ACT takes
+       the row slot from a PRE of the REFsb (fails on the scheduler before
+       the rule: one ACT ahead and the REFsb a cycle later), and without one
+       at least one urgent ACT still goes ahead of the PREs
+   * - ``sched_urgent_vr_raa``
+     - a held urgent read after the pass on a bank whose ACTs are held at
+       ``RAA_MMT``, while the forced RFMsb shown is that of a lower group: no
+       victim ACT of the bank under the hold, the RFMsb commands of both
+       groups first (fails on the scheduler before the rule with both victim
+       ACTs under the hold)
+   * - ``sched_agecap_trace``
+     - the counterexample of ``sched/sched_agecap`` replayed with every
+       command legal and ``STREAM_CAP`` 0: no merge read and no write row
+       command outside a drain from the third cycle of urgency to the
+       followed read's RD, and the RD within 10 counted cycles (fails on the
+       scheduler before the rule with a write's ACT in front)
    * - ``sched_urgent_starve``
      - streaming reads that become urgent two cycles after insert keep
        cutting drains, and writes past ``WR_CAP`` (64) still see a WR at least
@@ -1161,12 +1208,15 @@ of ``sched_token`` and ``sched_order`` was not decided at k = 4 in 17 minutes
 the three proofs run as bounded checks at depth 10.
 
 ``sched_agecap`` is set up so that its bounded check passes the bound it
-checks. Every command is legal, ``STREAM_CAP`` is 0 and the timing values are
-the smallest the registers take (``CCD_S`` and ``RTR`` 2, ``WL`` 3, every
-other value 1), with the rest of the configuration at reset. The wrapper adds
-up the bound from those values with the terms of the worst case in the
-streaming-latency section of the interface specification that follow the
-urgency, without the maintenance terms:
+checks. Every command is legal, ``STREAM_CAP`` is 0 (which acts as 1) and the
+timing values are the smallest the registers take (``CCD_S`` and ``RTR`` 2,
+``WL`` 3, every other value 1), with the rest of the configuration at reset.
+The wrapper adds up the bound from those values with the terms of the worst
+case in the streaming-latency section of the interface specification that
+follow the urgency, without the maintenance terms. The pick needs two cycles
+from one command of a read to its next, which tRP and tRCD cover at the reset
+values, so each timing term counts at least 2 here, and the ACT window at
+least the one cycle that an ACT of another request to the rank costs:
 
 .. list-table::
    :header-rows: 1
@@ -1174,38 +1224,47 @@ urgency, without the maintenance terms:
    * - Term
      - Formula
      - Cycles
-   * - WR picked before the urgency
+   * - WR or merge read picked before the urgency
      - 1
      - 1
    * - Write recovery and precharge
-     - ``WR + RP``
-     - 2
+     - ``WR + RP``, each at least 2
+     - 4
    * - ACT window
-     - ``FAW - 3 x RRD_S``, at least 0
-     - 0
-   * - ACT to RD
-     - ``RCD``
+     - ``FAW - 3 x RRD_S``, at least 1
      - 1
-   * - Older urgent reads and a REF offer
-     - ``2 x RTR + 2``
-     - 6
+   * - ACT to RD
+     - ``RCD``, at least 2
+     - 2
+   * - Older urgent reads and another request's column command
+     - ``2 x RTR + (RTR - 1)`` (no REF offer, maintenance is tied off)
+     - 5
    * - Total
      -
-     - 10
+     - 13
 
-A read turns urgent one cycle after it enters the queue (``STREAM_CAP + 1``),
-so the assertion can first fail 15 cycles into the check (reset, insert,
-entry, urgency and 11 counted cycles), and the check runs to depth 18,
-three cycles past it. It fails there. With the proof runner of ``make formal`` (``FORMAL_ONLY`` set to
-``sched/sched_agecap``) on the loaded machine, abc bmc3 found no
-counterexample in the first 17 cycles and a counterexample of 18 cycles on
-``a_aged_issue``, 962 s after the start of a run set to depth 20. In its
-trace two streaming reads to row 1 of bank 1 wait, urgent from the cycle
-after they enter the queue, while two merge reads of partial writes issue,
-with two PREs and two ACTs, and the followed read's RD comes after 11
-counted cycles. Whether this breaks the bank rules for urgent reads under
-`Command choice` or is a case the specification leaves out was not traced,
-so the check is listed as a known issue.
+A read turns urgent one cycle after it enters the queue, so the assertion
+can first fail 18 cycles into the check (reset, insert, entry, urgency and 14
+counted cycles), and the check runs to depth 19, one cycle past it. With
+the proof runner of ``make formal`` (``FORMAL_ONLY`` set to
+``sched/sched_agecap``) on a machine shared with simulations, abc bmc3 found
+no counterexample to depth 19 about 875 s after the start, and a run set to
+depth 20 found none in 2193 s. Depth 20 is not the committed depth, because
+its time is too close to the budget that CI gives each proof. A later run to
+depth 19 under a heavier load reached only depth 17 in that budget and timed
+out, which the known issues list.
+
+With the earlier wrapper (a 10-cycle bound without the pick's two cycles, the
+ACT window of one cycle or the column command of another request) the check
+failed at 18 cycles, 962 s into a run on the loaded machine. The trace, read
+back from the abc witness with ``yosys-witness aiw2yw`` and the ``sim``
+command of Yosys on the prepared model, is the one of row 43 of the design
+review: two streaming reads to row 1 of bank 1, urgent from
+the cycle after they enter the queue, while a merge read to bank 1 picked
+before the urgency issues, then a PRE and an ACT of a write to bank 0 and a
+merge read to bank 0 take the cycles in which the pick has no command of the
+urgent reads ready. The followed read's RD came after 11 counted cycles.
+``sched_agecap_trace`` replays it in the unit testbench.
 
 The environment keeps to the cases that the table counts. The streaming reads to
 a bank all read one row (a symbolic one), and at most three streaming reads
@@ -1215,7 +1274,8 @@ cycles. Its trace starts with an older urgent read to another row of the
 read's bank, a case the specification lists as exceeding the sum, and ends
 with four urgent streaming reads waiting. We did not trace it further.
 
-To show that the check can fail on its own property, we ran it on a copy of
+To show that the check can fail on its own property, we ran it, with the
+earlier 10-cycle bound, on a copy of
 the scheduler with a planted fault, in which an urgent streaming read loses
 its top class (``top`` of the read queue no longer includes it). The check
 found a counterexample of 15 cycles, the shortest possible, in 445 s on the
@@ -1235,7 +1295,7 @@ and firewall verdict, slot allocation, fill and free, a line request offered
 whenever the port's own buffer has room, reads returned once and none left at
 idle, WRs only of pending entries and the same-line order. The age-cap bound
 is ``a_urgent_bound`` of ``sl_sched_chk``: the oldest urgent streaming read
-issues its RD within 136 counted cycles, the terms of the worst case from the
+issues its RD within 135 counted cycles, the terms of the worst case from the
 urgency on with maintenance included, which is the form of the bound that
 holds with the DRAM timing and maintenance of a simulation.
 
@@ -1299,7 +1359,7 @@ holds with the DRAM timing and maintenance of a simulation.
      - depth 10
      - bounded, no counterexample, 443 s (known issue)
    * - ``sched/sched_agecap``
-     - An urgent streaming read issues its RD within 10 cycles, the terms of
+     - An urgent streaming read issues its RD within 13 cycles, the terms of
        the worst case in the streaming-latency section of the interface
        specification that follow the urgency without maintenance, summed by
        the wrapper from its configuration (above), with every command legal,
@@ -1307,8 +1367,9 @@ holds with the DRAM timing and maintenance of a simulation.
        streaming reads and at most three streaming reads waiting.
      - read queue 8, write queue 4, tag 4 bits
      - abc bmc3
-     - depth 18, three cycles past the 15 a counterexample needs
-     - counterexample at 18 cycles, 962 s (known issue)
+     - depth 19, one cycle past the 18 a counterexample needs
+     - bounded, no counterexample (depth 20 in 2193 s also clean); induction
+       open (known issue)
 
 ECC, refresh, row-hammer, bank and QoS proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -206,6 +206,7 @@ module sl_sched (
   wire                      rq_urgent_pending;
   wire                      rq_be_aged_pending;
   wire [ `SL_NUM_BANKS-1:0] rq_urgent_bank;
+  wire [ `SL_NUM_BANKS-1:0] rq_urgent_unheld;
   wire [            RN-1:0] rq_exempt_vec;
   wire                      rq_after_drain;
   wire [  `SL_RQ_CNT_W-1:0] rq_count;
@@ -274,6 +275,7 @@ module sl_sched (
   wire [     `SL_ROW_W-1:0] maint_row;
   wire                      maint_ab;
   wire                      maint_rank_wide;
+  wire                      maint_urgent_area;
   wire                      maint_taken;
   wire                      maint_busy;
 
@@ -524,7 +526,7 @@ module sl_sched (
     end else begin
       agg_passed_reg <= (agg_passed_reg & rh_agg_valid) |
                         ({{(`SL_NUM_BANKS - 1) {1'b0}}, agg_pass} << last_bank_reg);
-      vr_prefer_reg <= rq_urgent_bank & agg_passed_reg;
+      vr_prefer_reg <= rq_urgent_bank & agg_passed_reg & ~rq_urgent_unheld;
     end
   end
 
@@ -532,9 +534,18 @@ module sl_sched (
   // not start before that read's RD, because it would stand in front of it
   // with a second pair behind. Once the bank's pass is used, the urgent read
   // is held by the aggressor again and its bank's victim refresh is asked for
-  // first. A waiting retry may need the victim refresh, so it lifts the wait.
-  wire vr_offer = s_vr_valid &
-                  (~rq_urgent_bank[s_vr_bank] | agg_passed_reg[s_vr_bank] | retry_wait);
+  // first. It still waits while an urgent read on the bank is not held by the
+  // aggressor: the read that took the pass and hits the open row needs its RD
+  // before the victim rows close the bank, and a read to another row would
+  // otherwise find the whole pair in front of it.
+  // A waiting retry may need the victim refresh, so it lifts the wait.
+  //
+  // No victim refresh starts on a bank whose ACTs are held at RAA_MMT. Its
+  // victim ACTs pass the hold, so two rows would take the count two past the
+  // MMT before the forced RFMsb, which may wait behind another group's.
+  wire vr_offer = s_vr_valid & ~act_hold_reg[s_vr_bank] &
+                  (~rq_urgent_bank[s_vr_bank] |
+                   (agg_passed_reg[s_vr_bank] & ~rq_urgent_unheld[s_vr_bank]) | retry_wait);
   assign m_vr_prefer = vr_prefer_reg;
 
   // Scrub write-back, held until the insert port and the old-data RAM are free
@@ -786,6 +797,7 @@ module sl_sched (
       .urgent_pending_reg (rq_urgent_pending),
       .be_aged_pending_reg(rq_be_aged_pending),
       .urgent_bank_reg    (rq_urgent_bank),
+      .urgent_unheld_reg  (rq_urgent_unheld),
       .drain_end          (drain_reg & drain_stop),
       .after_drain_reg    (rq_after_drain),
       .count              (rq_count)
@@ -1154,6 +1166,7 @@ module sl_sched (
   wire [    `SL_ROW_W-1:0] own_maint_row;
   wire                     own_maint_ab;
   wire                     own_maint_rank_wide;
+  wire                     own_maint_urgent_area;
 
   assign maint_valid = ppr_offer | own_maint_valid;
   assign maint_cmd = ppr_step_offer ? s_ppr_cmd : (ppr_close_offer ? `SL_CMD_PRE : own_maint_cmd);
@@ -1161,6 +1174,7 @@ module sl_sched (
   assign maint_row       = ppr_step_offer ? s_ppr_row : (ppr_close_offer ? {`SL_ROW_W{1'b0}} : own_maint_row);
   assign maint_ab = ~ppr_offer & own_maint_ab;
   assign maint_rank_wide = ppr_offer ? (ppr_step_offer & (s_ppr_cmd == `SL_CMD_MRW)) : own_maint_rank_wide;
+  assign maint_urgent_area = ~ppr_offer & own_maint_urgent_area;
 
   assign queue_block = maint_block | ppr_block_reg;
   assign queue_block_rise = maint_block_rise | ppr_block_rise_reg;
@@ -1188,6 +1202,7 @@ module sl_sched (
       .s_vr_valid     (vr_offer_rank),
       .s_vr_bank      (s_vr_bank),
       .s_vr_row       (s_vr_row),
+      .s_vr_urgent    (vr_prefer_reg[s_vr_bank]),
       .s_vr_done      (s_vr_done),
       .bank_open      (open_now),
       .bank_act_ok    (bank_act_ok),
@@ -1195,6 +1210,7 @@ module sl_sched (
       .group_ref_ok   (group_ref_ok),
       .rank_ref_ok    (rank_ref_ok),
       .stream_bank    (rq_stream_bank),
+      .urgent_bank    (rq_urgent_bank),
       .retry_wait     (retry_wait),
       .retry_wait_next(retry_wait_next),
       .retry_rh       (rq_retry_rh),
@@ -1206,6 +1222,7 @@ module sl_sched (
       .cmd_row        (own_maint_row),
       .cmd_ab         (own_maint_ab),
       .cmd_rank_wide  (own_maint_rank_wide),
+      .cmd_urgent_area(own_maint_urgent_area),
       .cmd_taken      (maint_taken & ~ppr_sel_reg),
       .busy           (maint_busy)
   );
@@ -1215,6 +1232,7 @@ module sl_sched (
       .rst_n          (rst_n),
       .ctrl_enable    (ctrl_enable),
       .drain_next     (drain_next),
+      .urgent_wait    (rq_urgent_pending),
       .rq_col_cand    (rq_col_cand),
       .rq_drain_keep  (rq_drain_keep),
       .rq_row_cand    (rq_row_cand),
@@ -1244,6 +1262,7 @@ module sl_sched (
       .maint_row      (maint_row),
       .maint_ab       (maint_ab),
       .maint_rank_wide(maint_rank_wide),
+      .maint_urgent   (maint_urgent_area),
       .maint_taken    (maint_taken),
       .row_valid      (row_valid),
       .row_cmd        (row_cmd),

@@ -168,14 +168,19 @@ module tb_sl_sched;
     last_col_rank = 0;
   endtask
 
+  // Every command legal, as in the formal environment of the age cap
+  bit free_timing = 0;
+
   function automatic bit legal_act(int b, longint now);
     int r = b >> 5, g = (b >> 2) & 7;
+    if (free_timing) return !open_b[b];
     return !open_b[b] && now >= act_t[b] && now >= last_act_rank[r] + T_RRD_S &&
            now >= last_act_bg[r][g] + T_RRD_L && now >= faw_hist[r][0] + T_FAW;
   endfunction
 
   function automatic bit legal_col(int b, bit wr, longint now);
     int r = b >> 5, g = (b >> 2) & 7;
+    if (free_timing) return open_b[b];
     if (!open_b[b] || now < last_col_any + 2) return 0;
     if (last_col_rank != r && now < last_col_any + T_RTR) return 0;
     if (!wr) begin
@@ -187,6 +192,7 @@ module tb_sl_sched;
   endfunction
 
   function automatic bit legal_pre(int b, longint now);
+    if (free_timing) return open_b[b];
     return open_b[b] && now >= pre_t[b];
   endfunction
 
@@ -266,6 +272,13 @@ module tb_sl_sched;
   endtask
 
   task automatic bank_vectors(longint now);
+    if (free_timing) begin
+      bank_act_ok <= '1;
+      bank_rd_ok  <= '1;
+      bank_wr_ok  <= '1;
+      bank_pre_ok <= '1;
+      return;
+    end
     for (int b = 0; b < 64; b++) begin
       bank_act_ok[b] <= legal_act(b, now);
       bank_rd_ok[b]  <= legal_col(b, 0, now);
@@ -536,6 +549,23 @@ module tb_sl_sched;
         measure_cycles++;
         if (m_col_valid) measure_col++;
       end
+    end
+  end
+
+  // Command trace with +TRACE_CMDS
+  bit trace_cmds = $test$plusargs("TRACE_CMDS");
+
+  always @(posedge clk) begin
+    if (rst_n && trace_cmds) begin
+      if (s_ins_valid)
+        $display("%0d ins %s port %0d bank %0d row %0d col %0d", cycle, s_ins_write ? "W" : "R",
+                 s_ins_port, s_ins_bank, s_ins_row, s_ins_col);
+      if (m_row_valid)
+        $display("%0d row cmd %0d bank %0d row %0d", cycle, m_row_cmd, {m_row_rank, m_row_bg, m_row_ba},
+                 m_row_row);
+      if (m_col_valid)
+        $display("%0d col cmd %0d bank %0d tag %0h", cycle, m_col_cmd, {m_col_rank, m_col_bg, m_col_ba},
+                 m_col_tag);
     end
   end
 
@@ -1607,8 +1637,10 @@ module tb_sl_sched;
     end
   end
 
+  // STREAM_CAP 0 acts as 1, because the age counts from the cycle before the insert
   function automatic int stream_cap();
-    return cfg_sched1[`SL_SCHED_STREAM_CAP];
+    int cap = cfg_sched1[`SL_SCHED_STREAM_CAP];
+    return cap == 0 ? 1 : cap;
   endfunction
 
   // First cycle of urgency of a watched read, as the monitor counts cycles
@@ -1881,25 +1913,62 @@ module tb_sl_sched;
     ur_watch = 0;
   endtask
 
+  // Victim rows of bank X seen on the row output, and the REFsb commands
+  longint vx_act[$];
+  longint vx_ref[$];
+  longint vx_first_act = -1;
+  int vx_bank = -1, vx_agg = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && vx_bank >= 0 && m_row_valid) begin
+      if (m_row_cmd == `SL_CMD_ACT && {m_row_rank, m_row_bg, m_row_ba} == vx_bank) begin
+        if (m_row_row == vx_agg - 1 || m_row_row == vx_agg + 1) vx_act.push_back(cycle);
+        else if (m_row_row == vx_agg && vx_first_act < 0) vx_first_act = cycle;
+      end
+      if (m_row_cmd == `SL_CMD_REF) vx_ref.push_back(cycle);
+    end
+  end
+
+  function automatic string cycle_list(longint q[$]);
+    string text = "";
+    foreach (q[k]) text = {text, k ? " " : "", $sformatf("%0d", q[k])};
+    return text;
+  endfunction
+
   // The worst case of the latency table on one bank: a drain WR to X just
-  // before the urgency, a victim refresh of X that starts just before it, and
-  // a forced REFsb of X's banks requested at the urgency
+  // before the urgency, a victim row of X that starts with it, and a forced
+  // REFsb of X's set requested behind the victim row, with the other seven
+  // banks of the set open. The column terms (older urgent reads, a REF offer
+  // and another request's RD) are not built here but are in the bound.
   task automatic t_urgent_worst();
     localparam int X = 6;
     logic [`SL_FOLD_W-1:0] r = line_of(X, 50, 1);
-    int bound = 1 + T_WR + T_RP + T_RFCSB + 2 * T_RC + 2 + (T_FAW - 3 * T_RRD_S) + T_RCD + 6;
+    int bound = 1 + T_WR + T_RP + T_RC + (2 * 7 + 2) + T_RFCSB + 2 + (T_FAW - 3 * T_RRD_S) + T_RCD +
+                (3 * T_RTR - 1 + 2);
     longint u;
     cfg_sched0 = 32'h0020_0008;
     cfg_sched2 = 32'h0000_0FFF;
     rtn_ready_pct = 100;
     ur_watch = 1;
+    vx_bank = X;
+    vx_agg = 50;
+    // the other banks of X's REFsb set are left open
+    for (int g = 0; g < 8; g++) if (g != (X >> 2)) insert(0, 5, line_of((g << 2) | (X & 3), 5, g), 0, 0);
+    wait_cycles(40);
     for (int i = 0; i < 24; i++) insert(1, 4, line_of((i % 2) ? X : (i % 8) << 2, 60 + i, i), FULL, rand_line());
     while (n_wr_cmd < 4) step();
     insert(0, 0, r, 0, 0, 1);
-    while (cycle < urgent_at(r) - 8) step();
+    while (!ur_ins.exists(r) || cycle < urgent_at(r) - 2) step();
     fork
       begin
-        repeat (7) @(posedge clk);
+        s_vr_valid <= 1;
+        s_vr_bank  <= X;
+        s_vr_row   <= 49;
+        do @(posedge clk); while (!s_vr_done);
+        s_vr_valid <= 0;
+      end
+      begin
+        repeat (6) @(posedge clk);
         s_ref_valid <= 1;
         s_ref_cmd   <= `SL_CMD_REF;
         s_ref_ab    <= 0;
@@ -1910,25 +1979,16 @@ module tb_sl_sched;
         s_ref_valid <= 0;
         s_ref_force <= 0;
       end
-      begin
-        for (int v = 0; v < 2; v++) begin
-          s_vr_valid <= 1;
-          s_vr_bank  <= X;
-          s_vr_row   <= v ? 51 : 49;
-          do @(posedge clk); while (!s_vr_done);
-          s_vr_valid <= 0;
-          @(posedge clk);
-        end
-      end
     join_none
     wait_rd(r);
     u = urgent_at(r);
+    wait fork;
     check(ur_rd[r] - u <= bound, $sformatf(
           "worst case on one bank: RD %0d cycles after urgency, table bound %0d", ur_rd[r] - u,
           bound));
-    $display("worst case on one bank: RD %0d cycles after urgency, table bound %0d at this timing",
-             ur_rd[r] - u, bound);
-    wait fork;
+    $display("worst case on one bank: RD %0d cycles after urgency (victim ACTs %s, REFsb %s), table bound %0d at this timing",
+             ur_rd[r] - u, cycle_list(vx_act), cycle_list(vx_ref), bound);
+    vx_bank = -1;
     drain_all();
     ur_watch = 0;
   endtask
@@ -2095,6 +2155,407 @@ module tb_sl_sched;
     check(sv_gap <= 2 * CAP + 100, $sformatf(
           "aged writes saw no WR for %0d cycles under urgent reads", sv_gap));
     $display("longest gap between WRs with a write past WR_CAP: %0d cycles (WR_CAP %0d)", sv_gap, CAP);
+  endtask
+
+  // Both victim rows of bank X, handed over one at a time as row-hammer
+  // control does, once the offer of X is wanted. The aggressor is released
+  // after the second row.
+  task automatic vr_pair(int x, int agg);
+    for (int v = 0; v < 2; v++) begin
+      s_vr_valid <= 1;
+      s_vr_bank  <= x;
+      s_vr_row   <= v ? agg + 1 : agg - 1;
+      do @(posedge clk); while (!s_vr_done);
+    end
+    s_vr_valid <= 0;
+    rh_agg_valid[x] <= 0;
+  endtask
+
+  // An urgent streaming read takes the pass of its aggressor row with its ACT,
+  // and the victim refresh of its bank is handed over in the cycle after that
+  // urgency. No victim row of the bank may start between the read's ACT and
+  // its RD, or the read loses its open row and is held again behind the pair.
+  task automatic t_urgent_vr_act();
+    localparam int X = 37;
+    localparam int A = 24;
+    logic [`SL_FOLD_W-1:0] r = line_of(X, A, 5);
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    vx_bank = X;
+    vx_agg = A;
+    rh_agg_valid[X] <= 1;
+    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+    wait_cycles(2);
+    insert(0, 0, r, 0, 0, 1);
+    while (cycle < urgent_at(r) + 1) step();
+    fork
+      vr_pair(X, A);
+    join_none
+    wait_rd(r, 600);
+    wait fork;
+    check(vx_first_act >= 0 && vx_first_act < ur_rd[r], "urgent read did not take its pass");
+    foreach (vx_act[k])
+      check(!(vx_act[k] > vx_first_act && vx_act[k] < ur_rd[r]), $sformatf(
+            "victim ACT in cycle %0d between the urgent ACT in cycle %0d and its RD in cycle %0d",
+            vx_act[k], vx_first_act, ur_rd[r]));
+    check(ur_rd[r] - urgent_at(r) <= 2 + T_RCD + 6, $sformatf(
+          "urgent read with its pass issued its RD %0d cycles after urgency", ur_rd[r] - urgent_at(r)));
+    $display("urgent read with the pass: ACT in cycle %0d, RD in cycle %0d, victim ACTs in cycles %s",
+             vx_first_act, ur_rd[r], cycle_list(vx_act));
+    vx_bank = -1;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
+  // A second urgent read to the aggressor row after the pass is used waits
+  // for the pair of its bank. A forced REFsb of other banks requested while
+  // the first victim row runs must not get between the two rows.
+  task automatic t_urgent_vr_forced();
+    localparam int X = 42;
+    localparam int A = 16;
+    logic [`SL_FOLD_W-1:0] r1 = line_of(X, A, 6);
+    logic [`SL_FOLD_W-1:0] r2 = line_of(X, A, 7);
+    longint u;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    rh_agg_valid[X] <= 1;
+    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+    wait_cycles(2);
+    // the first urgent read uses the pass, and a read to another row closes it
+    insert(0, 0, r1, 0, 0, 1);
+    wait_rd(r1, 400);
+    insert(0, 5, line_of(X, 30, 1), 0, 0, 0);
+    wait_cycles(60);
+    vx_bank = X;
+    vx_agg = A;
+    insert(0, 1, r2, 0, 0, 1);
+    while (!m_vr_prefer[X]) step();
+    fork
+      vr_pair(X, A);
+      begin
+        while (vx_act.size() == 0) @(posedge clk);
+        s_ref_valid <= 1;
+        s_ref_cmd   <= `SL_CMD_REF;
+        s_ref_ab    <= 0;
+        s_ref_rank  <= 0;
+        s_ref_ba    <= 1;
+        s_ref_force <= 1;
+        do @(posedge clk); while (!s_ref_done);
+        s_ref_valid <= 0;
+        s_ref_force <= 0;
+      end
+    join
+    wait_rd(r2, 600);
+    u = urgent_at(r2);
+    check(vx_act.size() == 2 && vx_ref.size() == 1, $sformatf(
+          "%0d victim ACTs and %0d REFsb seen, two and one expected", vx_act.size(), vx_ref.size()));
+    if (vx_act.size() == 2 && vx_ref.size() == 1)
+      check(vx_act[1] < vx_ref[0], $sformatf(
+            "forced REFsb of other banks in cycle %0d between the victim ACTs in cycles %0d and %0d",
+            vx_ref[0], vx_act[0], vx_act[1]));
+    $display("held urgent read: victim ACTs in cycles %s, forced REFsb in cycle %0d, RD %0d cycles after urgency",
+             cycle_list(vx_act), vx_ref.size() ? vx_ref[0] : -1, ur_rd[r2] - u);
+    vx_bank = -1;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
+  // A forced REFsb of the read's bank requested just after the ACT of an
+  // urgent streaming read starts before the read's RD. The RD must still
+  // issue on the open row, ahead of the REFsb, instead of losing the row.
+  task automatic t_urgent_ref_act();
+    localparam int X = 6;
+    localparam int A = 50;
+    logic [`SL_FOLD_W-1:0] r = line_of(X, A, 1);
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    vx_bank = X;
+    vx_agg = A;
+    // the aggressor hold keeps the ACT back until the read is urgent
+    rh_agg_valid[X] <= 1;
+    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+    wait_cycles(2);
+    insert(0, 0, r, 0, 0, 1);
+    while (vx_first_act < 0) step();
+    s_ref_valid <= 1;
+    s_ref_cmd   <= `SL_CMD_REF;
+    s_ref_ab    <= 0;
+    s_ref_rank  <= X >> 5;
+    s_ref_ba    <= X & 3;
+    s_ref_force <= 1;
+    while (!s_ref_done) step();
+    s_ref_valid <= 0;
+    s_ref_force <= 0;
+    rh_agg_valid[X] <= 0;
+    wait_rd(r, 600);
+    wait_cycles(2);
+    check(vx_ref.size() == 1 && ur_rd[r] < vx_ref[0], "urgent RD after the forced REFsb that started behind its ACT");
+    check(ur_rd[r] - vx_first_act <= T_RCD + 4, $sformatf(
+          "urgent RD %0d cycles after its ACT with a forced REFsb behind it", ur_rd[r] - vx_first_act));
+    $display("urgent ACT in cycle %0d, RD in cycle %0d, forced REFsb in cycle %0d", vx_first_act,
+             ur_rd[r], vx_ref.size() ? vx_ref[0] : -1);
+    vx_bank = -1;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
+  // A forced REFsb closes its set while other streaming reads to closed banks
+  // outside the set turn urgent, each held by an aggressor row until then. Their
+  // ACTs go ahead of the set's PREs only while no urgent read waits in the set,
+  // because each of them would push the REFsb, and a read behind it, back a
+  // cycle. Without the read in the set they still go ahead.
+  int unsigned ca_ahead = 0;
+  bit ca_watch = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ca_watch && dut.u_pick.moffer_valid_reg &&
+        dut.u_pick.moffer_cmd_reg == `SL_CMD_PRE && dut.u_pick.row_go && !dut.u_pick.maint_go)
+      ca_ahead++;
+  end
+
+  task automatic t_urgent_close_acts(bit in_set);
+    localparam int X = 6;
+    localparam int A = 40;
+    int others[8] = '{0, 33, 1, 35, 3, 36, 4, 37};
+    logic [`SL_FOLD_W-1:0] r = line_of(X, A, 2);
+    logic [`SL_FOLD_W-1:0] first = line_of(others[0], A, 1);
+    longint u;
+    longint pre_first = -1;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    vx_bank = X;
+    vx_agg = A;
+    rh_agg_valid[X] <= 1;
+    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+    foreach (others[k]) begin
+      rh_agg_valid[others[k]] <= 1;
+      rh_agg_row[others[k]*`SL_ROW_W+:`SL_ROW_W] <= A;
+    end
+    // the other banks of X's set are left open
+    for (int g = 0; g < 8; g++) if (g != (X >> 2)) insert(0, 5, line_of((g << 2) | (X & 3), 5, g), 0, 0);
+    wait_cycles(40);
+    if (in_set) insert(0, 0, r, 0, 0, 1);
+    foreach (others[k]) begin
+      insert(0, 1 + (k % 3), line_of(others[k], A, 1), 0, 0, 1);
+      step();
+    end
+    u = in_set ? urgent_at(r) : urgent_at(first);
+    while (cycle < u - 3) step();
+    ca_watch = 1;
+    s_ref_valid <= 1;
+    s_ref_cmd   <= `SL_CMD_REF;
+    s_ref_ab    <= 0;
+    s_ref_rank  <= X >> 5;
+    s_ref_ba    <= X & 3;
+    s_ref_force <= 1;
+    while (!s_ref_done) begin
+      step();
+      if (pre_first < 0 && dut.u_pick.maint_go && m_row_cmd == `SL_CMD_PRE) pre_first = cycle;
+    end
+    s_ref_valid <= 0;
+    s_ref_force <= 0;
+    ca_watch = 0;
+    foreach (others[k]) wait_rd(line_of(others[k], A, 1), 600);
+    if (in_set) begin
+      wait_rd(r, 600);
+      check(ca_ahead == 0, $sformatf(
+            "%0d urgent ACTs went ahead of the PREs of a forced REFsb with an urgent read in its set",
+            ca_ahead));
+    end else begin
+      check(ca_ahead > 0, "no urgent ACT went ahead of the PREs of a forced REFsb of another set");
+    end
+    $display("forced REFsb of the set of bank %0d, %s urgent read in it: first PRE in cycle %0d, REFsb in cycle %0d, %0d urgent ACTs ahead of its PREs",
+             X, in_set ? "with an" : "without", pre_first, vx_ref.size() ? vx_ref[0] : -1, ca_ahead);
+    foreach (others[k]) rh_agg_valid[others[k]] <= 0;
+    rh_agg_valid[X] <= 0;
+    vx_bank = -1;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
+  // The held urgent read of row 47 on a bank whose count has reached RAA_MMT.
+  // Its ACTs are held and its RFMsb is forced, but the forced RFMsb shown is
+  // that of a lower group. The victim rows of the bank must not go ahead of
+  // forced work then, because their ACTs bypass the hold and raise the count.
+  int unsigned vh_acts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && vx_bank >= 0 && m_row_valid && m_row_cmd == `SL_CMD_ACT &&
+        {m_row_rank, m_row_bg, m_row_ba} == vx_bank && rh_act_hold[vx_bank] &&
+        (m_row_row == vx_agg - 1 || m_row_row == vx_agg + 1))
+      vh_acts++;
+  end
+
+  task automatic t_urgent_vr_raa();
+    localparam int X = 5;
+    localparam int A = 16;
+    logic [`SL_FOLD_W-1:0] r1 = line_of(X, A, 6);
+    logic [`SL_FOLD_W-1:0] r2 = line_of(X, A, 7);
+    longint rfm_done[$];
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    rh_agg_valid[X] <= 1;
+    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+    wait_cycles(2);
+    // the first urgent read uses the pass, and a read to another row closes it
+    insert(0, 0, r1, 0, 0, 1);
+    wait_rd(r1, 400);
+    insert(0, 5, line_of(X, 30, 1), 0, 0, 0);
+    wait_cycles(60);
+    vx_bank = X;
+    vx_agg = A;
+    insert(0, 1, r2, 0, 0, 1);
+    while (!m_vr_prefer[X]) step();
+    rh_act_hold[X] <= 1;
+    wait_cycles(2);
+    fork
+      vr_pair(X, A);
+      begin
+        // forced RFMsb of {rank 0, ba 0} shown first, then that of X's group
+        for (int g = 0; g < 2; g++) begin
+          s_rfm_valid <= 1;
+          s_rfm_rank  <= 0;
+          s_rfm_ba    <= g;
+          s_rfm_force <= 1;
+          do @(posedge clk); while (!s_rfm_done);
+          rfm_done.push_back(cycle);
+          s_rfm_valid <= 0;
+          s_rfm_force <= 0;
+          if (g == 1) rh_act_hold[X] <= 0;
+          @(posedge clk);
+        end
+      end
+    join
+    wait_rd(r2, 800);
+    check(vh_acts == 0, $sformatf("%0d victim ACTs of bank %0d while its ACTs were held at RAA_MMT",
+                                  vh_acts, X));
+    $display("held urgent read on a bank at RAA_MMT: victim ACTs in cycles %s, forced RFMsb in cycles %s, %0d victim ACTs under the hold",
+             cycle_list(vx_act), cycle_list(rfm_done), vh_acts);
+    vx_bank = -1;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
+  // Counterexample of the age-cap check, replayed with every command legal and
+  // STREAM_CAP 0. Two streaming reads to row 1 of bank 1 turn urgent while
+  // partial writes to both banks wait for their merges. From the third cycle
+  // of urgency to the followed read's RD, the write queue may issue nothing
+  // outside a drain, and the RD must come within the 10 cycles that the
+  // check counted before.
+  int unsigned ac_wq_cmds = 0;
+  bit ac_watch = 0;
+  logic [`SL_FOLD_W-1:0] ac_line;
+
+  always @(posedge clk) begin
+    if (rst_n && ac_watch && ur_ins.exists(ac_line) && !ur_rd.exists(ac_line) &&
+        cycle >= urgent_at(ac_line) + 2 && !dut.drain_reg) begin
+      if (m_col_valid && m_col_tag[`SL_TAG_RMW]) begin
+        ac_wq_cmds++;
+        $display("cycle %0d: %s of write entry %0d while an urgent read waits", cycle,
+                 m_col_cmd == `SL_CMD_WR ? "WR" : "merge RD", m_col_tag[`SL_WQ_IDX_W-1:0]);
+      end
+      if (m_row_valid && dut.u_pick.row_go && !dut.u_pick.maint_go && dut.u_pick.row_from_wq) begin
+        ac_wq_cmds++;
+        $display("cycle %0d: %s of a write to bank %0d while an urgent read waits", cycle,
+                 m_row_cmd == `SL_CMD_ACT ? "ACT" : "PRE", {m_row_rank, m_row_bg, m_row_ba});
+      end
+    end
+  end
+
+  // An earlier urgent read has used the pass of X's aggressor and the pair of X
+  // is still pending when an urgent read to another row of X arrives behind a
+  // drain WR, optionally with a forced REFsb of X's set
+  task automatic t_urgent_pass_other(bit with_ref);
+    localparam int X = 6;
+    localparam int A = 16;
+    logic [`SL_FOLD_W-1:0] p = line_of(X, A, 3);
+    logic [`SL_FOLD_W-1:0] r = line_of(X, 50, 1);
+    int bound = 1 + T_WR + T_RP + T_RC + (2 * 7 + 2) + T_RFCSB + 2 + (T_FAW - 3 * T_RRD_S) + T_RCD +
+                (3 * T_RTR - 1 + 2);
+    longint u;
+    cfg_sched0 = 32'h0020_0008;
+    cfg_sched2 = 32'h0000_0FFF;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    rh_agg_valid[X] <= 1;
+    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+    wait_cycles(2);
+    insert(0, 0, p, 0, 0, 1);
+    wait_rd(p, 400);
+    $display("pass user RD in cycle %0d, agg_passed[X]=%0d", ur_rd[p], dut.agg_passed_reg[X]);
+    vx_bank = X;
+    vx_agg = A;
+    for (int g = 0; g < 8; g++) if (g != (X >> 2)) insert(0, 5, line_of((g << 2) | (X & 3), 5, g), 0, 0);
+    wait_cycles(40);
+    for (int i = 0; i < 24; i++) insert(1, 4, line_of((i % 2) ? X : (i % 8) << 2, 60 + i, i), FULL, rand_line());
+    while (n_wr_cmd < 4) step();
+    insert(0, 0, r, 0, 0, 1);
+    while (!ur_ins.exists(r) || cycle < urgent_at(r) - 2) step();
+    fork
+      vr_pair(X, A);
+      if (with_ref) begin
+        repeat (6) @(posedge clk);
+        s_ref_valid <= 1;
+        s_ref_cmd   <= `SL_CMD_REF;
+        s_ref_ab    <= 0;
+        s_ref_rank  <= X >> 5;
+        s_ref_ba    <= X & 3;
+        s_ref_force <= 1;
+        do @(posedge clk); while (!s_ref_done);
+        s_ref_valid <= 0;
+        s_ref_force <= 0;
+      end
+    join_none
+    wait_rd(r);
+    u = urgent_at(r);
+    wait fork;
+    $display("urgency %0d, RD %0d cycles after urgency, victim ACTs %s, REFsb %s, table bound %0d",
+             u, ur_rd[r] - u, cycle_list(vx_act), cycle_list(vx_ref), bound);
+    foreach (vx_act[k])
+      check(!(vx_act[k] > u + 2 && vx_act[k] < ur_rd[r]) || k == 0, $sformatf(
+            "second victim ACT in cycle %0d after urgency %0d and before the RD in cycle %0d",
+            vx_act[k], u, ur_rd[r]));
+    check(ur_rd[r] - u <= bound, $sformatf("RD %0d cycles after urgency, bound %0d", ur_rd[r] - u, bound));
+    vx_bank = -1;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
+  task automatic t_agecap_trace();
+    logic [`SL_FOLD_W-1:0] r1 = line_of(1, 1, 1);
+    int counted;
+    free_timing = 1;
+    cfg_sched1 = `SL_SCHED_CFG1_RESET & ~32'hFFF;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    ac_line = r1;
+    ac_watch = 1;
+    wait_cycles(4);
+    insert(1, 4, line_of(0, 1, 1), FULL, rand_line());
+    insert(1, 4, line_of(1, 0, 0), 64'ha2a1_2280_2248_c208, rand_line());
+    insert(0, 0, line_of(1, 1, 0), 0, 0, 1);
+    insert(0, 1, r1, 0, 0, 1);
+    step();
+    insert(1, 4, line_of(0, 0, 1), 64'h4000_0000_0000_0000, rand_line());
+    insert(1, 4, line_of(0, 1, 1), FULL, rand_line());
+    step();
+    insert(1, 4, line_of(0, 0, 1), 64'hbfff_ffff_ffff_ffff, rand_line());
+    step();
+    insert(1, 4, line_of(0, 0, 0), 64'h352e_efe9_feda_bbff, rand_line());
+    insert(0, 5, line_of(1, 1, 1), 0, 0, 0);
+    step();
+    insert(0, 5, line_of(0, 0, 0), 0, 0, 0);
+    insert(0, 2, line_of(0, 1, 0), 0, 0, 1);
+    wait_rd(r1, 200);
+    // cycles counted as the check counts them, from the first cycle of urgency
+    counted = ur_rd[r1] - ur_ins[r1] - 2;
+    check(ac_wq_cmds == 0, $sformatf("%0d write-queue commands while the urgent read waited", ac_wq_cmds));
+    check(counted <= 10, $sformatf("urgent read counted %0d cycles to its RD, bound 10", counted));
+    $display("age-cap counterexample: followed read RD after %0d counted cycles, %0d write-queue commands in front",
+             counted, ac_wq_cmds);
+    ac_watch = 0;
+    drain_all();
+    ur_watch = 0;
   endtask
 
   // ------------------------------------------------------------------
@@ -2398,6 +2859,15 @@ module tb_sl_sched;
       "copy_random":     t_copy_random(3000);
       "ppr":             t_ppr();
       "ppr_sr":          t_ppr_sr();
+      "urgent_vr_act":   t_urgent_vr_act();
+      "urgent_vr_forced": t_urgent_vr_forced();
+      "urgent_ref_act":  t_urgent_ref_act();
+      "agecap_trace":    t_agecap_trace();
+      "urgent_pass_other": t_urgent_pass_other(1);
+      "urgent_pass_other_noref": t_urgent_pass_other(0);
+      "urgent_close_acts": t_urgent_close_acts(1);
+      "urgent_close_other": t_urgent_close_acts(0);
+      "urgent_vr_raa":   t_urgent_vr_raa();
       default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
