@@ -448,6 +448,11 @@ function automatic bit stream_trial_shows(stream_trial_t result, stream_needs_e 
   endcase
 endfunction
 
+// Set by the forked cap writer of a trial. They sit at module level because a
+// join_none process of Verilator works on copies of the task's automatic variables.
+bit worst_force_done;
+longint worst_force_write;
+
 task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int other_row,
                                   int writes, longint at, int write_lead, int older_lead,
                                   int force_after, int act_lead, int column_lead,
@@ -459,7 +464,6 @@ task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int o
   int from;
   int maint_from;
   int forced_from;
-  bit force_done = 0;
   sl_tb_burst stream;
   sl_tb_burst opened[$];
   sl_tb_burst write_lines[$];
@@ -495,6 +499,8 @@ task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int o
   stream = new(2, 0, address_at(0, rank, bg, ba, other_row + 8 + writes, 64), 1, 5, 1, 0);
   stream.streaming = 1;
   submit(stream);
+  worst_force_done = 0;
+  worst_force_write = 0;
 
   // The cap that forces X's REFsb, then step 4 and the column read, placed from that REFsb
   fork
@@ -502,7 +508,7 @@ task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int o
       longint t_ref = -1;
       wait_accepted(stream);
       wait_until(stream.t_accept + force_after);
-      result.force_write = cycle;
+      worst_force_write = cycle;
       csr_write(`SL_CSR_REF_CFG, ref_cfg_value(1, 1, 0));
       for (int waited = 0; waited < 400 && t_ref < 0 && !stream.done; waited++) begin
         @(posedge clk);
@@ -517,11 +523,12 @@ task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int o
         wait_until(t_ref + rfcsb + faw - 6 + rcd - column_lead);
         void'(read_burst(5, address_at(0, 1 - rank, 0, 1, other_row + 1, 1), 1));
       end
-      force_done = 1;
+      worst_force_done = 1;
     end
   join_none
   wait_done(stream);
-  wait (force_done);
+  wait (worst_force_done);
+  result.force_write = worst_force_write;
   fold = fold_of(stream.addr);
   result.accept = stream.t_accept;
   result.urgent = urgent_from(stream);
