@@ -34,6 +34,7 @@ dv/checkers/sl_qos_cov.sv
 dv/checkers/sl_ref_cov.sv
 dv/checkers/sl_rh_cov.sv
 dv/checkers/sl_sched_cov.sv
+dv/checkers/sl_repair_cov.sv
 dv/tb/sl_tb_ecc_model.sv
 dv/tb/sl_tb_ref_model.sv
 dv/tb/sl_tb_axi_master.sv

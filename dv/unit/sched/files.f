@@ -12,4 +12,5 @@ rtl/sl_sched.v
 dv/checkers/sl_sched_chk.sv
 dv/checkers/sl_rst_view.sv
 dv/checkers/sl_sched_bind.sv
+dv/checkers/sl_repair_cov.sv
 dv/unit/sched/tb_sl_sched.sv
