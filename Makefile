@@ -72,7 +72,7 @@ test-top-verilator:
 # Line, branch and functional coverage of the RTL over COV_LIST on one Verilator build, with
 # the unit benches of COV_UNITS on builds of their own
 COV_LIST  ?= dv/tests/top.list
-COV_UNITS ?= amap bank csr ecc init phy port qos ras ref rh sched xbar
+COV_UNITS ?= amap bank csr ecc init phy port qos ras ref repair rh sched xbar
 
 coverage:
 	COVERAGE_OUT=$(BUILD)/coverage COVERAGE_UNITS="$(COV_UNITS)" bash dv/coverage/run.sh $(COV_LIST)

@@ -20,6 +20,7 @@ UNITS = [
     ("sl_ref", r"sl_ref"),
     ("sl_rh", r"sl_rh.*"),
     ("sl_ras", r"sl_ras.*"),
+    ("sl_repair", r"sl_repair.*"),
     ("sl_ram_1r1w", r"sl_ram_1r1w"),
     ("sl_sync", r"sl_sync"),
     ("sl_lowest_one", r"sl_lowest_one"),
