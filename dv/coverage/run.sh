@@ -24,13 +24,14 @@ if [ -n "${COVERAGE_PART:-}" ]; then
 fi
 start=$(date +%s)
 
-# The unit benches build beside the top level, whose translation runs on one thread
+# The unit benches build beside the top level, whose translation runs on one thread. They
+# count user coverage too, for the covergroups that a bench binds to its unit.
 if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
   mkdir -p "$out"
   (
     for unit in $units; do
       VERILATOR_OUT="$out/unit_$unit" VERILATOR_FILES="dv/unit/$unit/files.f" \
-        VERILATOR_TOP="tb_sl_$unit" VERILATOR_EXTRA="--coverage-line dv/coverage/coverage.vlt" \
+        VERILATOR_TOP="tb_sl_$unit" VERILATOR_EXTRA="--coverage-line --coverage-user dv/coverage/coverage.vlt" \
         bash dv/verilator/build.sh || exit 1
     done
   ) > "$out/unit_build.log" 2>&1 &
