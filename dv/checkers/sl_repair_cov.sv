@@ -25,6 +25,7 @@ module sl_repair_cov (
 );
 
   typedef enum int {
+    REQ_NONE,
     REQ_SW_PPR,
     REQ_SW_SPARE,
     REQ_AUTO_PPR,
@@ -32,12 +33,14 @@ module sl_repair_cov (
   } request_e;
 
   typedef enum int {
+    EVENT_NONE,
     DROP_SW,
     DROP_AUTO,
     DEVICE_FAIL
   } repair_event_e;
 
   typedef enum int {
+    WRITE_NONE,
     WRITE_AT_DECODE,
     WRITE_AT_FORWARD,
     WRITE_AT_FORWARD_AFTER_DECODE,
@@ -112,6 +115,22 @@ module sl_repair_cov (
   // Last state and window, for the changes
   logic            [`SL_REP_STATE_W-1:0] state_last;
   logic            [    `SL_REP_WIN-1:0] lock_last;
+  logic                                  started;
+
+  // Every group is sampled once after reset with a value of no bin. A group whose
+  // sample calls are all tied off, as on the other side's bind, otherwise keeps
+  // uninitialized counts in the Verilator build, which read as hits.
+  always @(posedge clk) begin
+    if (rst_n && !started) begin
+      req_cg.sample(REQ_NONE);
+      refuse_cg.sample(`SL_REP_OUT_DONE);
+      state_cg.sample(`SL_REP_STATE_IDLE);
+      window_cg.sample(0);
+      event_cg.sample(EVENT_NONE);
+      copy_write_cg.sample(WRITE_NONE);
+    end
+    started <= rst_n;
+  end
 
   always @(posedge clk) begin
     state_last <= state;
