@@ -996,6 +996,177 @@ module tb_sl_repair;
     check(!copy_valid && rep_status == 0, "the copy resumed after reset");
   endtask
 
+  // -------------------------------------------------------------------------
+  // Coverage closure
+  // -------------------------------------------------------------------------
+
+  // Row entry of a location in the table, -1 when none
+  task automatic find_entry(logic [LW-1:0] loc, output int index, output logic [31:0] flags);
+    logic [31:0] word;
+    index = -1;
+    flags = '0;
+    for (int e = 0; e < 16; e++) begin
+      tab_read(32 + 2 * e, word);
+      if (word == {1'b1, 6'd0, loc}) begin
+        index = e;
+        tab_read(33 + 2 * e, flags);
+      end
+    end
+  endtask
+
+  function automatic int bank_index(logic [LW-1:0] loc);
+    return int'(loc[24:18]);
+  endfunction
+
+  // Automatic sparing of a bank whose first candidate row reaches the bank threshold
+  task automatic test_auto_spare();
+    logic [LW-1:0] loc;
+    set_map(6, 1);
+    write_res(32'hFFFF_FFFF);
+    cfg_rep_cfg = 32'h2;
+    cfg_rep_thresh = 32'h0008_0101;
+    loc = loc_of(0, 1, 12, 7);
+    expect_spare(0, 1, 12);
+    send_event(`SL_ECC_CE, 1, loc, 3);
+    step(8);
+    check(spare_busy, "automatic sparing not started");
+    wait_idle();
+    check(n_row == 1 && n_bank == 1, $sformatf("candidates %0d rows, %0d banks", n_row, n_bank));
+    check(expect_src.size() == 0, $sformatf("%0d lines not copied", expect_src.size()));
+    check(spare_valid == 4'b0010 && spare_bank[5+:5] == 12 && !spare_busy, "automatic spare state");
+    check(results.size() == 1, $sformatf("%0d results", results.size()));
+    if (results.size() > 0)
+      check(results[0][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_DONE && results[0][`SL_REP_LOC_AUTO] &&
+                results[0][`SL_REP_LOC_KIND] == `SL_REP_KIND_SPARE &&
+                results[0][LW-1:0] == loc_of(0, 1, 12, 0), $sformatf("result %h", results[0]));
+    results.delete();
+  endtask
+
+  // A software request in the cycle of an automatic one: both are queued, software first
+  task automatic test_same_cycle_push();
+    int pairs;
+    bit both;
+    copy_check = 0;
+    set_map(6, 0);
+    write_res(32'hFFFF_FFFF);
+    cfg_rep_cfg = 32'h1;
+    cfg_rep_thresh = 32'h0008_0F01;
+    pairs = 0;
+    for (int d = 0; d < 8; d++) begin
+      logic [LW-1:0] auto_loc, sw_loc;
+      auto_loc = loc_of(0, 0, d, 2 * d + 1);
+      sw_loc = loc_of(1, 1, d, 2 * d);
+      results.delete();
+      both = 0;
+      send_event(`SL_ECC_CE, 1, auto_loc, 1);
+      step(d);
+      req_data = '0;
+      req_data[LW-1:0] = sw_loc;
+      req_valid = 1'b1;
+      step();
+      req_valid = 1'b0;
+      for (int i = 0; i < 12; i++) begin
+        // The requests are refused at once, so two are queued only when pushed together
+        if (rep_status[`SL_REP_STATUS_FIFO] == 2) both = 1;
+        step();
+      end
+      pairs += both;
+      check(results.size() == 2, $sformatf("delay %0d: %0d results", d, results.size()));
+      if (results.size() == 2) begin
+        int first_auto;
+        first_auto = both ? 1 : 0;
+        for (int r = 0; r < 2; r++)
+          check(results[r][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_NO_RESERVE, $sformatf("delay %0d: outcome", d));
+        if (both)
+          check(!results[0][`SL_REP_LOC_AUTO] && results[0][LW-1:0] == sw_loc &&
+                    results[1][`SL_REP_LOC_AUTO] && results[1][LW-1:0] == auto_loc,
+                $sformatf("delay %0d: software request behind the automatic one of its cycle", d));
+      end
+    end
+    check(pairs > 0, "no software and automatic push in one cycle");
+    check(rep_drops == 0, $sformatf("%0d drops", rep_drops));
+    results.delete();
+  endtask
+
+  // Byte strobes of the resource write, and thresholds of 0 counted as 1
+  task automatic test_config_edges();
+    copy_check = 0;
+    write_res(32'hFFFF_FFFF);
+    wr_data = 32'h0000_0000;
+    wr_strb = 4'b0101;
+    ppr_res_wr = 1'b1;
+    step();
+    ppr_res_wr = 1'b0;
+    check(ppr_res == 32'hFF00_FF00, $sformatf("resources %h after a write of bytes 0 and 2", ppr_res));
+    cfg_rep_thresh = 32'h0;
+    send_event(`SL_ECC_CE, 1, loc_of(0, 0, 1, 5), 2);
+    step(6);
+    check(n_row == 1 && n_bank == 1 && n_dev == 0, $sformatf("first CE: %0d rows %0d banks %0d devices", n_row,
+                                                             n_bank, n_dev));
+    send_event(`SL_ECC_CE, 1, loc_of(0, 0, 2, 6), 2);
+    step(6);
+    check(n_row == 2 && n_bank == 2 && n_dev == 1, $sformatf("second CE: %0d rows %0d banks %0d devices", n_row,
+                                                              n_bank, n_dev));
+    check(rep_dev_fail == 32'h0000_0004, $sformatf("device failures %h", rep_dev_fail));
+    check(rep_status == 0, "a repair started with the policy off");
+  endtask
+
+  // Events of a row or bank in the cycles around the end of its repair
+  task automatic stream_until_done(logic [LW-1:0] loc, output int after);
+    longint done_cycle;
+    event_type = `SL_ECC_CE;
+    event_final = 1;
+    event_sc = loc[`SL_REP_LOC_SC];
+    event_fold = {loc[23:0], 7'd3};
+    event_dev = 4'd10;
+    event_port = '0;
+    while (expect_src.size() > 12) step();
+    event_valid = 1'b1;
+    done_cycle = -1;
+    while (done_cycle < 0 || now < done_cycle + 24) begin
+      step();
+      if (done_cycle < 0 && (ev_done || ev_refused)) done_cycle = now;
+    end
+    event_valid = 1'b0;
+    after = int'(now - done_cycle);
+    step(8);
+  endtask
+
+  task automatic test_clear_race();
+    logic [LW-1:0] loc;
+    logic [31:0] flags, word;
+    int after, index;
+    set_map(6, 1);
+    write_res(32'hFFFF_FFFF);
+    cfg_rep_thresh = 32'h000F_0FFF;
+    // Sparing: the bank's count and rows are cleared with events in both stages
+    loc = loc_of(0, 0, 4, 9);
+    expect_spare(0, 0, 4);
+    sw_request(`SL_REP_KIND_SPARE, loc_of(0, 0, 4, 0));
+    stream_until_done(loc, after);
+    check(expect_src.size() == 0 && !spare_busy && spare_valid == 4'b0001, "spare finished");
+    find_entry(loc, index, flags);
+    check(index >= 0, "row of the spared bank missing after the clear");
+    check(flags[7:0] >= after - 4 && flags[7:0] <= after + 4,
+          $sformatf("row count %0d with %0d events after the clear", flags[7:0], after));
+    tab_read(16 + bank_index(loc) / 8, word);
+    check(word[4*(bank_index(loc)%8)+:4] == 0, "bank count after the clear");
+    // PPR: the row's entry is cleared with an event in the second stage
+    results.delete();
+    loc = loc_of(1, 0, 5, 20);
+    expect_row(1, 0, 5, 20, 0);
+    expect_row(1, 0, 5, 20, 1);
+    sw_request(`SL_REP_KIND_PPR, loc);
+    while (rep_status[`SL_REP_STATUS_STATE] != `SL_REP_STATE_COPY_OUT) step();
+    stream_until_done(loc, after);
+    check(results.size() == 1 && results[0][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_DONE, "PPR done");
+    find_entry(loc, index, flags);
+    check(index >= 0, "repaired row missing after the clear");
+    check(flags[7:0] >= after - 4 && flags[7:0] <= after + 4 && !flags[14],
+          $sformatf("row count %0d with %0d events after the clear", flags[7:0], after));
+    results.delete();
+  endtask
+
   initial begin
     string name;
     int rounds;
@@ -1033,6 +1204,11 @@ module tb_sl_repair;
       "ppr_auto": test_ppr_auto();
       "len": test_len(rounds);
       "reset": test_reset_mid_copy();
+      "cov_auto_spare": test_auto_spare();
+      "cov_same_cycle": test_same_cycle_push();
+      "cov_config": test_config_edges();
+      "cov_pace0": test_spare(1, 0, 9, 0);
+      "cov_clear_race": test_clear_race();
       default: fail($sformatf("unknown test %s", name));
     endcase
     if (errors == 0 && checks > 0) begin
