@@ -789,7 +789,8 @@ Coverage
 
 ``make coverage`` measures line, branch and functional coverage of the RTL
 under Verilator. The top-level testbench is built once with line and user
-coverage and every unit bench on a build of its own with line coverage. Each
+coverage and every unit bench on a build of its own with the same options, so
+the covergroups that a bench binds to its unit count as well. Each
 test of ``dv/tests/top.list`` and of the unit lists runs on its build and
 writes its own coverage file, and ``dv/coverage/run.sh`` merges them with
 ``verilator_coverage``, so no figure is merged by hand. The report
@@ -842,6 +843,18 @@ failing test, a missing coverage file and a unit without points.
      - ``sl_rh_cov``, each subchannel
      - RFMsb at IMT and at MMT, victim rows below and above, aggressors on
        the first and last row, each crossed with the subchannel
+   * - ``cg_repair_req``, ``cg_repair_refuse``, ``cg_repair_state``,
+       ``cg_repair_window``, ``cg_repair_event``
+     - ``sl_repair_cov``, bound to the repair unit
+     - each request kind from each source (software PPR and sparing,
+       automatic PPR, automatic sparing), each refusal reason including the
+       debit refusal after the copy back, entry to each state of a PPR and to
+       the sparing copy, the copy window at 1, 2, 3 and 4 lines, a software
+       and an automatic request dropped at a full FIFO, a device failure
+   * - ``cg_copy_write``
+     - ``sl_repair_cov``, bound to each scheduler
+     - a copy write placed at the copy read's decode, at its forward, at a
+       forward that waited a cycle for a decode, and a poisoned copy write
    * - ``cg_dfi``
      - ``sl_tb_dfi_cov``, each DFI port
      - every command the scheduler and the init sequencer issue, crossed
