@@ -869,8 +869,9 @@ defines: every unit bench and the top-level tests of
 ``dv/tests/coverage_ci.list`` (the boot, sequential and ``top_cover_*``
 tests). It is judged on its own against 95% of lines and 90% of branches in
 every unit, and on the bins that it reaches alone: the decode outcomes and
-sources of ``cg_ecc``, every port of ``cg_r_stall`` and ``cg_port``, and the
-rank and subchannel bins of ``cg_dfi``, ``cg_rh`` and ``cg_sched``. A figure
+sources of ``cg_ecc``, every port of ``cg_r_stall`` and ``cg_port``, the
+rank and subchannel bins of ``cg_dfi``, ``cg_rh`` and ``cg_sched``, and
+every bin of the repair unit's groups, which its bench reaches. A figure
 below its target fails CI, and so does a stale waiver. The other bins are
 judged only by the whole run.
 
