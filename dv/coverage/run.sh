@@ -30,9 +30,20 @@ if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
   mkdir -p "$out"
   (
     for unit in $units; do
-      VERILATOR_OUT="$out/unit_$unit" VERILATOR_FILES="dv/unit/$unit/files.f" \
-        VERILATOR_TOP="tb_sl_$unit" VERILATOR_EXTRA="--coverage-line --coverage-user dv/coverage/coverage.vlt" \
-        bash dv/verilator/build.sh || exit 1
+      # A bench may name more than one top in its list. Each other top builds in a folder of
+      # its own, and its binary is linked beside the bench's own, where the tests look for it.
+      for bench in $(awk '!/^[[:space:]]*#/ && NF {print $2 ":" $3}' "dv/unit/$unit/tests.list" | sort -u); do
+        top=${bench#*:}
+        dir="$out/unit_$unit"
+        [ "$top" = "tb_sl_$unit" ] || dir="$out/unit_${unit}_$top"
+        VERILATOR_OUT="$dir" VERILATOR_FILES="${bench%%:*}" \
+          VERILATOR_TOP="$top" VERILATOR_EXTRA="--coverage-line --coverage-user dv/coverage/coverage.vlt" \
+          bash dv/verilator/build.sh || exit 1
+        if [ "$dir" != "$out/unit_$unit" ]; then
+          mkdir -p "$out/unit_$unit/obj"
+          ln -sf "$(cd "$dir/obj" && pwd)/V$top" "$out/unit_$unit/obj/V$top"
+        fi
+      done
     done
   ) > "$out/unit_build.log" 2>&1 &
   unit_build=$!
