@@ -47,7 +47,7 @@ module sl_bank_chk (
   a_row_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_row_valid |-> (s_row_cmd inside {`SL_CMD_ACT, `SL_CMD_PRE, `SL_CMD_REF, `SL_CMD_RFM,
-                                          `SL_CMD_SRE, `SL_CMD_SRX, `SL_CMD_MRW}));
+                                          `SL_CMD_SRE, `SL_CMD_SRX}));
   a_col_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_col_valid |-> (s_col_cmd inside {`SL_CMD_RD, `SL_CMD_WR}));
