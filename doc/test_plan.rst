@@ -871,7 +871,8 @@ tests). It is judged on its own against 95% of lines and 90% of branches in
 every unit, and on the bins that it reaches alone: the decode outcomes and
 sources of ``cg_ecc``, every port of ``cg_r_stall`` and ``cg_port``, the
 rank and subchannel bins of ``cg_dfi``, ``cg_rh`` and ``cg_sched``, and
-every bin of the repair unit's groups, which its bench reaches. A figure
+every bin of the repair unit's groups and of ``cg_copy_write``, which the
+repair and scheduler benches reach. A figure
 below its target fails CI, and so does a stale waiver. The other bins are
 judged only by the whole run.
 
