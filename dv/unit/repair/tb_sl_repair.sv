@@ -1167,6 +1167,38 @@ module tb_sl_repair;
     results.delete();
   endtask
 
+  // An automatic PPR whose window closes after the quiesce started goes back to waiting
+  task automatic test_window_close();
+    logic [LW-1:0] loc;
+    int holds_before;
+    set_map(6, 1);
+    write_res(32'hFFFF_FFFF);
+    cfg_rep_cfg = 32'h1;
+    cfg_rep_thresh = 32'h0008_0F03;
+    loc = loc_of(0, 1, 20, 12);
+    expect_row(0, 1, 20, 12, 0);
+    expect_row(0, 1, 20, 12, 1);
+    for (int i = 0; i < 3; i++) send_event(`SL_ECC_CE, 1, loc, 4);
+    repeat (3000) begin
+      step();
+      if (rep_status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_WAIT_WINDOW) break;
+    end
+    check(rep_status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_WAIT_WINDOW, "automatic PPR waits for a window");
+    holds_before = holds;
+    win_left[0+:16] = 16'(ppr_len + `SL_PPR_SLACK + 1);
+    step(3);
+    win_left[0+:16] = 16'd0;
+    step(40);
+    check(holds == holds_before + 1, "the rank was not held for the window");
+    check(!ppr_hold && starts == 0, "sequence started in a window that closed before the rank was quiet");
+    check(rep_status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_WAIT_WINDOW, "not back to waiting for a window");
+    win_left[0+:16] = 16'd1500;
+    wait_idle();
+    check(starts == 1, "automatic sequence in the next window");
+    check(results.size() == 1 && results[0][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_DONE, "automatic PPR done");
+    results.delete();
+  endtask
+
   initial begin
     string name;
     int rounds;
@@ -1209,6 +1241,7 @@ module tb_sl_repair;
       "cov_config": test_config_edges();
       "cov_pace0": test_spare(1, 0, 9, 0);
       "cov_clear_race": test_clear_race();
+      "cov_window_close": test_window_close();
       default: fail($sformatf("unknown test %s", name));
     endcase
     if (errors == 0 && checks > 0) begin
