@@ -14,4 +14,5 @@ dv/checkers/sl_rst_view.sv
 dv/checkers/sl_sched_bind.sv
 dv/checkers/sl_sched_rep_chk.sv
 dv/checkers/sl_sched_rep_bind.sv
+dv/checkers/sl_repair_cov.sv
 dv/unit/sched/tb_sl_sched.sv
