@@ -3271,9 +3271,12 @@ scheduler, as it already does for one from the init sequence.
 
 ``sl_ref`` keeps, per rank, ``m_ref_room = (DEBIT_CAP - debit) * REFI``
 (0 at or above the cap, ``DEBIT_CAP`` and ``REFI`` 0 counting as 1), and
-``m_win_left``, the window counter, 0 outside a window. Both are registered,
-so the check in QUIESCE uses the values of the cycle before. A sequence
-that fits the room ends before the debit passes the cap, and the device
+``m_win_left``, the window counter, 0 outside a window. The window counter
+is registered, so the check in QUIESCE uses its value of the cycle before.
+The room takes two stages, the difference and then the multiply, and the
+first stage counts the tick of its own cycle into the debit. The room seen
+in QUIESCE is therefore never larger than the one of the debit of the cycle
+before. A sequence that fits the room ends before the debit passes the cap, and the device
 model's interval check allows the one extra interval that the command
 latencies can add. ``PPR_SLACK`` (16 cycles) covers the issue path of the
 first command and the return of the last done.

@@ -374,16 +374,35 @@ module sl_ref (
   end
 
   // Start-check figures: (cap - debit) * tREFI per rank, 0 at or above the cap
+  //
+  // The room takes two stages, the difference and then the multiply. The first
+  // one counts this cycle's tick into the debit, so the room is never larger
+  // than the one of the debit a cycle before.
   localparam RW = `SL_REF_ROOM_W;
 
-  reg [RW-1:0] room_reg[0:NR-1];
-  wire [TW-1:0] refi_unit = (refi == {TW{1'b0}}) ? {{(TW - 1) {1'b0}}, 1'b1} : refi;
+  reg        [DW-1:0] room_intervals_reg[0:NR-1];
+  reg        [TW-1:0] refi_unit_reg;
+  reg        [RW-1:0] room_reg          [0:NR-1];
+  reg signed [  DW:0] room_ahead        [0:NR-1];
+  reg signed [  DW:0] room_left         [0:NR-1];
+
+  always @* begin
+    for (r = 0; r < NR; r = r + 1) begin
+      room_ahead[r] = $signed({debit_reg[r][DW-1], debit_reg[r]}) + $signed({{DW{1'b0}}, tick[r]});
+      room_left[r]  = $signed({cap_reg[DW-1], cap_reg}) - room_ahead[r];
+    end
+  end
 
   always @(posedge clk) begin
+    refi_unit_reg <= (refi == {TW{1'b0}}) ? {{(TW - 1) {1'b0}}, 1'b1} : refi;
     for (r = 0; r < NR; r = r + 1) begin
-      if (!rst_n) room_reg[r] <= {RW{1'b0}};
-      else if (at_cap[r]) room_reg[r] <= {RW{1'b0}};
-      else room_reg[r] <= $unsigned(cap_reg - debit_reg[r]) * refi_unit;
+      if (!rst_n) begin
+        room_intervals_reg[r] <= {DW{1'b0}};
+        room_reg[r]           <= {RW{1'b0}};
+      end else begin
+        room_intervals_reg[r] <= (room_left[r] > 0) ? room_left[r][DW-1:0] : {DW{1'b0}};
+        room_reg[r]           <= room_intervals_reg[r] * refi_unit_reg;
+      end
     end
   end
 

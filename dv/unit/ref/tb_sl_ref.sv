@@ -79,6 +79,11 @@ module tb_sl_ref;
   int window_end;
   bit frame_prev;
 
+  // The room comes two cycles after the debit it is computed from, with the
+  // tick of that cycle counted in
+  int room_debit[NR];
+  int room_ahead[NR];
+
   // Refresh accounting for the guarantee of the Frame window section
   int ticks[NR];
   int refreshes[NR][NBA];
@@ -179,6 +184,8 @@ module tb_sl_ref;
     for (int r = 0; r < NR; r++) begin
       debit[r] = 0;
       timer[r] = 0;
+      // The reset room stage holds no intervals
+      room_ahead[r] = cap_eff();
       sr_state[r] = RUN;
       exit_at[r] = NEVER;
       ticks[r] = 0;
@@ -208,9 +215,7 @@ module tb_sl_ref;
     end
   endtask
 
-  // Debit of the cycle before, which the registered room is computed from,
-  // and the cycles since the last configuration change
-  int room_debit[NR];
+  // Cycles since the last configuration change
   int cfg_age = 0;
   int n_room_checks = 0, n_window_checks = 0;
 
@@ -223,10 +228,11 @@ module tb_sl_ref;
   task automatic model_cycle();
     bit refr[NR];
     bit pay[NR];
-    for (int rr = 0; rr < NR; rr++) room_debit[rr] = debit[rr];
     for (int rr = 0; rr < NR; rr++) begin
       refr[rr] = refreshing(rr);
       pay[rr]  = 1'b0;
+      room_debit[rr] = room_ahead[rr];
+      room_ahead[rr] = debit[rr] + ((refr[rr] && timer[rr] >= refi - 1) ? 1 : 0);
     end
 
     // What the registered outputs will show next cycle
