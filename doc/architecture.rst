@@ -3161,7 +3161,12 @@ a decode needing the old-line RAM in its cycle is inserted a cycle later,
 and the lock simply stays on for that cycle. A copy write never coalesces.
 It always takes its reserved entry, behind an open write to its line if
 there is one, so the WR order is kept, and the reservation is released with
-that entry through ``m_wq_free_port`` 7. From a decode the copy write takes
+that entry through ``m_wq_free_port`` 7. The write queue picks that entry a
+cycle ahead, in a register, and keeps it from the arbiter's inserts while a
+copy write is due. It is the highest free entry, and after a copy write the
+highest free entry beside the one just taken. An insert in that cycle cannot
+take the new one, because the cycle then holds a copy write, an insert and
+a further reservation, so at least three entries were free. From a decode the copy write takes
 the decoded line with a full mask. From a forward it takes the forwarding
 entry as it stands, with its data, byte mask and poison bit, so a host
 partial write that later coalesces into it keeps the poison rules of the

@@ -4,8 +4,8 @@
 // matrix. The line compare at insertion decides forwarding and coalescing and
 // records the ordering hazards of the new entry: the older write it must
 // follow and the queued reads it must wait for. A copy write of the repair
-// engine takes the highest free entry beside the arbiter's insert, with a line
-// compare of its own, because its entry was reserved when its read was
+// engine takes an entry picked a cycle ahead beside the arbiter's insert, with
+// a line compare of its own, because its entry was reserved when its read was
 // granted. An entry is released once its WR data has been read out and no
 // matched read is left to forward from it.
 
@@ -210,23 +210,35 @@ module sl_sched_wq (
   wire [           N-1:0] cp_open_hit;
   wire [           N-1:0] cp_free_rev;
   wire [           N-1:0] cp_free_rev_hot;
+  wire [           N-1:0] cp_spare_rev;
+  wire [           N-1:0] cp_spare_rev_hot;
+  wire [           N-1:0] cp_first;
+  wire [           N-1:0] cp_spare;
+  reg  [           N-1:0] cp_hot_reg;
   wire [           N-1:0] cp_hot;
   wire [           N-1:0] cp_new;
   wire [           N-1:0] cp_take;
   wire [`SL_WQ_IDX_W-1:0] cp_free_rev_idx;
+  wire [`SL_WQ_IDX_W-1:0] cp_spare_rev_idx;
   wire [`SL_WQ_IDX_W-1:0] cp_src;
   wire                    cp_free_any;
+  wire                    cp_spare_any;
+  wire [           N-1:0] cp_idx_hot;
+  wire                    cp_idx_any;
   wire                    cp_open_any;
   wire [           N-1:0] cp_open_hot;
   wire                    release_any;
   wire [           N-1:0] open_hot;
   wire                    open_any;
 
+  // While a copy write is due, its entry is kept from the arbiter's insert
+  wire [           N-1:0] host_free = ~valid_reg & ~(cp_armed ? cp_hot_reg : {N{1'b0}});
+
   sl_lowest_one #(
       .WIDTH  (N),
       .INDEX_W(`SL_WQ_IDX_W)
   ) u_free (
-      .vec   (~valid_reg),
+      .vec   (host_free),
       .onehot(free_hot),
       .index (free_idx_comb),
       .valid (free_any)
@@ -253,12 +265,22 @@ module sl_sched_wq (
       .valid (open_any)
   );
 
-  // Highest free entry for a copy write, the lowest of the reversed vector
+  // Entry of the next copy write
+  //
+  // The entry is picked a cycle ahead and registered, which keeps the priority
+  // search off the field selects. It is the highest free entry and stays put
+  // until a copy write takes it, since the arbiter's insert never gets it
+  // while a copy write is due. Then the highest free entry beside it follows,
+  // which the insert of the same cycle cannot take, because that cycle holds
+  // a copy write, an insert and another reservation, so at least two entries
+  // beside the taken one are free.
   genvar r;
   generate
     for (r = 0; r < N; r = r + 1) begin : g_reverse
-      assign cp_free_rev[r] = ~valid_reg[N-1-r];
-      assign cp_hot[r]      = cp_free_rev_hot[N-1-r];
+      assign cp_free_rev[r]  = ~valid_reg[N-1-r];
+      assign cp_spare_rev[r] = ~valid_reg[N-1-r] & ~cp_hot_reg[N-1-r];
+      assign cp_first[r]     = cp_free_rev_hot[N-1-r];
+      assign cp_spare[r]     = cp_spare_rev_hot[N-1-r];
     end
   endgenerate
 
@@ -274,6 +296,35 @@ module sl_sched_wq (
 
   sl_lowest_one #(
       .WIDTH  (N),
+      .INDEX_W(`SL_WQ_IDX_W)
+  ) u_cp_spare (
+      .vec   (cp_spare_rev),
+      .onehot(cp_spare_rev_hot),
+      .index (cp_spare_rev_idx),
+      .valid (cp_spare_any)
+  );
+
+  sl_lowest_one #(
+      .WIDTH  (N),
+      .INDEX_W(`SL_WQ_IDX_W),
+      .ONE_HOT(1)
+  ) u_cp_idx (
+      .vec   (cp_hot_reg),
+      .onehot(cp_idx_hot),
+      .index (cp_idx),
+      .valid (cp_idx_any)
+  );
+
+  assign cp_hot = cp_hot_reg & ~valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) cp_hot_reg <= {N{1'b0}};
+    else if (cp_valid) cp_hot_reg <= cp_spare;
+    else if (!cp_armed || !(|cp_hot)) cp_hot_reg <= cp_first;
+  end
+
+  sl_lowest_one #(
+      .WIDTH  (N),
       .INDEX_W(`SL_WQ_IDX_W),
       .ONE_HOT(1)
   ) u_cp_src (
@@ -283,12 +334,14 @@ module sl_sched_wq (
       .valid (cp_open_any)
   );
 
-  assign cp_idx  = ~cp_free_rev_idx;
-  assign cp_room = cp_free_any;
+  assign cp_room = |cp_hot;
   assign cp_new  = cp_valid ? cp_hot : {N{1'b0}};
   assign cp_take = cp_armed ? cp_hot : {N{1'b0}};
 
-  wire unused_open_hot = &{1'b0, open_hot, cp_open_hot};
+  wire unused_open_hot = &{
+    1'b0, open_hot, cp_open_hot, cp_free_rev_idx, cp_spare_rev_idx, cp_free_any, cp_spare_any,
+    cp_idx_hot, cp_idx_any
+  };
 
   always @* begin
     issuable_comb = {`SL_WQ_CNT_W{1'b0}};
@@ -431,8 +484,8 @@ module sl_sched_wq (
           agg_block_reg[i]                            <= 1'b0;
           older_reg[i*N+:N]                           <= {N{1'b0}};
         end else if (cp_take[i]) begin
-          // While a copy write is due, the highest free entry takes its fields
-          // in every cycle and only its valid bit waits for the copy write,
+          // While a copy write is due, its free entry takes its fields in
+          // every cycle and only its valid bit waits for the copy write,
           // which keeps the decode's late lookups off the field selects. That
           // entry is reserved, so no insert of the arbiter needs it. A copy
           // write is a full line whose data sits in the old-line RAM under an

@@ -81,6 +81,12 @@ module sl_sched_rep_chk (
   assert property (@(posedge clk) disable iff (!rst_n) m_copy_done |-> cp_room)
   else $error("sl_sched: copy write with no free write-queue entry");
 
+  // The entry picked for the next copy write stays free until that write
+  a_copy_entry_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (resv != '0) && cp_room && !m_copy_done |=> cp_room)
+  else $error("sl_sched: entry reserved for a copy write taken by another write");
+
   a_copy_apart :
   assert property (@(posedge clk) disable iff (!rst_n) host_alloc |-> (cp_take & free_hot) == '0)
   else $error("sl_sched: insert into the entry reserved for a copy write");
