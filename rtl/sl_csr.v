@@ -692,103 +692,108 @@ module sl_csr (
   end
 
   // Read mux
+  //
+  // The selects are exclusive, so the mux ORs the selected words rather than
+  // overriding in order, which keeps it a balanced tree instead of a chain.
   reg [DATA_W-1:0] read_value;
 
   always @(*) begin : p_read
     integer i;
     read_value = {DATA_W{1'b0}};
     if (word == W_CTRL) begin
-      read_value[`SL_CTRL_ENABLE] = enable_reg;
-      read_value[`SL_CTRL_SR_REQ] = sr_req_reg;
+      read_value[`SL_CTRL_ENABLE] = read_value[`SL_CTRL_ENABLE] | enable_reg;
+      read_value[`SL_CTRL_SR_REQ] = read_value[`SL_CTRL_SR_REQ] | sr_req_reg;
     end
     if (word == W_STATUS) begin
-      read_value[`SL_STATUS_INIT_DONE]   = init_done;
-      read_value[`SL_STATUS_INIT_BUSY]   = init_busy;
-      read_value[`SL_STATUS_PHY_READY]   = phy_ready;
-      read_value[`SL_STATUS_SR_ACTIVE0]  = sr_active[0];
-      read_value[`SL_STATUS_SR_ACTIVE1]  = sr_active[1];
-      read_value[`SL_STATUS_IDLE]        = &sched_idle;
-      read_value[`SL_STATUS_QOS_PENDING] = qos_pending_reg;
-      read_value[`SL_STATUS_FW_PENDING]  = fw_pending_reg;
+      read_value[`SL_STATUS_INIT_DONE]   = read_value[`SL_STATUS_INIT_DONE] | init_done;
+      read_value[`SL_STATUS_INIT_BUSY]   = read_value[`SL_STATUS_INIT_BUSY] | init_busy;
+      read_value[`SL_STATUS_PHY_READY]   = read_value[`SL_STATUS_PHY_READY] | phy_ready;
+      read_value[`SL_STATUS_SR_ACTIVE0]  = read_value[`SL_STATUS_SR_ACTIVE0] | sr_active[0];
+      read_value[`SL_STATUS_SR_ACTIVE1]  = read_value[`SL_STATUS_SR_ACTIVE1] | sr_active[1];
+      read_value[`SL_STATUS_IDLE]        = read_value[`SL_STATUS_IDLE] | &sched_idle;
+      read_value[`SL_STATUS_QOS_PENDING] = read_value[`SL_STATUS_QOS_PENDING] | qos_pending_reg;
+      read_value[`SL_STATUS_FW_PENDING]  = read_value[`SL_STATUS_FW_PENDING] | fw_pending_reg;
     end
-    if (word == W_ID) read_value = `SL_ID_VALUE;
-    if (word == W_IRQ_STATUS) read_value[`SL_IRQ_W-1:0] = irq_status_reg;
-    if (word == W_IRQ_MASK) read_value = irq_mask_reg;
-    if (word == W_FW_COMMIT) read_value[PORTS-1:0] = fw_pending_reg;
-    if (word == W_QOS_COMMIT) read_value[0] = qos_pending_reg;
+    if (word == W_ID) read_value = read_value | `SL_ID_VALUE;
+    if (word == W_IRQ_STATUS)
+      read_value[`SL_IRQ_W-1:0] = read_value[`SL_IRQ_W-1:0] | irq_status_reg;
+    if (word == W_IRQ_MASK) read_value = read_value | irq_mask_reg;
+    if (word == W_FW_COMMIT) read_value[PORTS-1:0] = read_value[PORTS-1:0] | fw_pending_reg;
+    if (word == W_QOS_COMMIT) read_value[0] = read_value[0] | qos_pending_reg;
     for (i = 0; i < NUM_TIM; i = i + 1) begin
-      if (hit_tim && is_index(tim_offset, i)) read_value = tim_reg[i];
+      if (hit_tim && is_index(tim_offset, i)) read_value = read_value | tim_reg[i];
     end
-    if (word == W_MAP_CFG) read_value = map_cfg_reg;
-    if (hit_map_sel) read_value = map_sel_reg[map_sel_offset[2:0]];
+    if (word == W_MAP_CFG) read_value = read_value | map_cfg_reg;
+    if (hit_map_sel) read_value = read_value | map_sel_reg[map_sel_offset[2:0]];
     for (i = 0; i < NUM_HASH; i = i + 1) begin
-      if (hit_hash && is_index(hash_offset, i)) read_value = hash_reg[i];
+      if (hit_hash && is_index(hash_offset, i)) read_value = read_value | hash_reg[i];
     end
-    if (word == W_QOS_CFG) read_value = qos_cfg_reg;
-    if (word == W_QOS_CLASS) read_value = qos_class_reg;
-    if (hit_slot) read_value = qos_slot_reg[slot_offset[2:0]];
+    if (word == W_QOS_CFG) read_value = read_value | qos_cfg_reg;
+    if (word == W_QOS_CLASS) read_value = read_value | qos_class_reg;
+    if (hit_slot) read_value = read_value | qos_slot_reg[slot_offset[2:0]];
     for (i = 0; i < PORTS; i = i + 1) begin
-      if (hit_qos_port && is_index(qos_port_offset, i)) read_value = qos_port_reg[i];
-      if (hit_bucket && is_index(bucket_offset, i)) read_value = qos_bucket_reg[i];
+      if (hit_qos_port && is_index(qos_port_offset, i)) read_value = read_value | qos_port_reg[i];
+      if (hit_bucket && is_index(bucket_offset, i)) read_value = read_value | qos_bucket_reg[i];
     end
     for (i = 0; i < NUM_SCHED; i = i + 1) begin
-      if (hit_sched && is_index(sched_offset, i)) read_value = sched_reg[i];
+      if (hit_sched && is_index(sched_offset, i)) read_value = read_value | sched_reg[i];
     end
-    if (word == W_REF_CFG) read_value = ref_cfg_reg;
-    if (word == W_REF_WINDOW) read_value = ref_window_reg;
-    if (hit_rh) read_value = rh_reg[rh_offset[0]];
-    if (word == W_RAS_CFG) read_value = ras_cfg_reg;
-    if (word == W_SCRUB_INTERVAL) read_value = scrub_interval_reg;
-    if (word == W_SCRUB_WB_DROPS) read_value = swb_drop_cnt_reg;
-    if (word == W_ERR_CNT_CE) read_value = ce_cnt_reg;
-    if (word == W_ERR_CNT_UE) read_value = ue_cnt_reg;
-    if (word == W_ERR_CNT_MISADDR) read_value = misaddr_cnt_reg;
-    if (word == W_RD_UNEXP_CNT) read_value = rd_unexp_cnt_reg;
+    if (word == W_REF_CFG) read_value = read_value | ref_cfg_reg;
+    if (word == W_REF_WINDOW) read_value = read_value | ref_window_reg;
+    if (hit_rh) read_value = read_value | rh_reg[rh_offset[0]];
+    if (word == W_RAS_CFG) read_value = read_value | ras_cfg_reg;
+    if (word == W_SCRUB_INTERVAL) read_value = read_value | scrub_interval_reg;
+    if (word == W_SCRUB_WB_DROPS) read_value = read_value | swb_drop_cnt_reg;
+    if (word == W_ERR_CNT_CE) read_value = read_value | ce_cnt_reg;
+    if (word == W_ERR_CNT_UE) read_value = read_value | ue_cnt_reg;
+    if (word == W_ERR_CNT_MISADDR) read_value = read_value | misaddr_cnt_reg;
+    if (word == W_RD_UNEXP_CNT) read_value = read_value | rd_unexp_cnt_reg;
     if (word == W_ERRLOG_STATUS) begin
-      read_value[`SL_ERRLOG_STATUS_COUNT] = log_count;
-      read_value[`SL_ERRLOG_STATUS_OVF]   = log_ovf;
+      read_value[`SL_ERRLOG_STATUS_COUNT] = read_value[`SL_ERRLOG_STATUS_COUNT] | log_count;
+      read_value[`SL_ERRLOG_STATUS_OVF]   = read_value[`SL_ERRLOG_STATUS_OVF] | log_ovf;
     end
-    if (word == W_ERRLOG_INFO) read_value = log_info;
-    if (word == W_ERRLOG_ADDR) read_value = log_addr;
-    if (word == W_ERRLOG_SYND) read_value = log_synd;
-    if (word == W_INIT_CFG) read_value = init_cfg_reg;
+    if (word == W_ERRLOG_INFO) read_value = read_value | log_info;
+    if (word == W_ERRLOG_ADDR) read_value = read_value | log_addr;
+    if (word == W_ERRLOG_SYND) read_value = read_value | log_synd;
+    if (word == W_INIT_CFG) read_value = read_value | init_cfg_reg;
     for (i = 0; i < FW_REGS; i = i + 1) begin
       if (hit_fw && is_index(fw_offset >> 1, i))
-        read_value = fw_is_limit ? fw_limit_reg[i] : fw_base_reg[i];
+        read_value = read_value | (fw_is_limit ? fw_limit_reg[i] : fw_base_reg[i]);
     end
     if (hit_step)
-      read_value = step_is_wait ? step_word1_reg[step_index] : step_word0_reg[step_index];
+      read_value = read_value | (step_is_wait ? step_word1_reg[step_index] : step_word0_reg[step_index]);
     for (i = 0; i < PORTS; i = i + 1) begin
       if (hit_port_cnt && is_index(port_cnt_offset >> 2, i)) begin
         case (cnt_kind)
-          CNT_RD_BYTES: read_value = port_rd_bytes[i*`SL_CNT_W+:`SL_CNT_W];
-          CNT_WR_BYTES: read_value = port_wr_bytes[i*`SL_CNT_W+:`SL_CNT_W];
-          CNT_WORST_LAT: read_value[`SL_LAT_W-1:0] = port_worst_lat[i*`SL_LAT_W+:`SL_LAT_W];
-          default: read_value = port_decerr[i*`SL_CNT_W+:`SL_CNT_W];
+          CNT_RD_BYTES: read_value = read_value | port_rd_bytes[i*`SL_CNT_W+:`SL_CNT_W];
+          CNT_WR_BYTES: read_value = read_value | port_wr_bytes[i*`SL_CNT_W+:`SL_CNT_W];
+          CNT_WORST_LAT:
+          read_value[`SL_LAT_W-1:0] = read_value[`SL_LAT_W-1:0] | port_worst_lat[i*`SL_LAT_W+:`SL_LAT_W];
+          default: read_value = read_value | port_decerr[i*`SL_CNT_W+:`SL_CNT_W];
         endcase
       end
     end
-    if (hit_bank_act) read_value = bank_act_cnt[bank_sc*`SL_CNT_W+:`SL_CNT_W];
-    if (hit_bank_mit) read_value = bank_mit_cnt[bank_sc*`SL_CNT_W+:`SL_CNT_W];
-    if (word == W_ERR_CNT_POISON) read_value = poison_cnt_reg;
-    if (word == W_REP_CFG) read_value = rep_cfg_reg;
-    if (word == W_REP_THRESH) read_value = rep_thresh_reg;
-    if (word == W_REP_PACE) read_value = rep_pace_reg;
-    if (word == W_REP_STATUS) read_value = rep_status;
-    if (word == W_REP_CURRENT) read_value = rep_current;
-    if (word == W_REP_RESULT) read_value = rep_result;
-    if (word == W_REP_CAND_ROW) read_value = rep_cand_row;
-    if (word == W_REP_CAND_BANK) read_value = rep_cand_bank;
-    if (word == W_REP_DEV_FAIL) read_value = rep_dev_fail;
-    if (word == W_REP_SPARE) read_value = rep_spare;
-    if (word == W_PPR_RES) read_value = rep_ppr_res;
-    if (word == W_PPR_CFG) read_value = ppr_cfg_reg;
-    if (word == W_PPR_LEN) read_value = rep_ppr_len;
-    if (word == W_REP_DROPS) read_value = rep_drops;
+    if (hit_bank_act) read_value = read_value | bank_act_cnt[bank_sc*`SL_CNT_W+:`SL_CNT_W];
+    if (hit_bank_mit) read_value = read_value | bank_mit_cnt[bank_sc*`SL_CNT_W+:`SL_CNT_W];
+    if (word == W_ERR_CNT_POISON) read_value = read_value | poison_cnt_reg;
+    if (word == W_REP_CFG) read_value = read_value | rep_cfg_reg;
+    if (word == W_REP_THRESH) read_value = read_value | rep_thresh_reg;
+    if (word == W_REP_PACE) read_value = read_value | rep_pace_reg;
+    if (word == W_REP_STATUS) read_value = read_value | rep_status;
+    if (word == W_REP_CURRENT) read_value = read_value | rep_current;
+    if (word == W_REP_RESULT) read_value = read_value | rep_result;
+    if (word == W_REP_CAND_ROW) read_value = read_value | rep_cand_row;
+    if (word == W_REP_CAND_BANK) read_value = read_value | rep_cand_bank;
+    if (word == W_REP_DEV_FAIL) read_value = read_value | rep_dev_fail;
+    if (word == W_REP_SPARE) read_value = read_value | rep_spare;
+    if (word == W_PPR_RES) read_value = read_value | rep_ppr_res;
+    if (word == W_PPR_CFG) read_value = read_value | ppr_cfg_reg;
+    if (word == W_PPR_LEN) read_value = read_value | rep_ppr_len;
+    if (word == W_REP_DROPS) read_value = read_value | rep_drops;
     for (i = 0; i < PPR_WORDS; i = i + 1) begin
-      if (hit_ppr_step && is_index(ppr_step_offset, i)) read_value = ppr_step_reg[i];
+      if (hit_ppr_step && is_index(ppr_step_offset, i)) read_value = read_value | ppr_step_reg[i];
     end
-    if (hit_rep_tab) read_value = rep_tab_data;
+    if (hit_rep_tab) read_value = read_value | rep_tab_data;
     if (!mapped) read_value = {DATA_W{1'b0}};
   end
 
