@@ -3230,8 +3230,9 @@ served from the staging row in the meantime.
 ``PPR_LEN`` is the sum of ``WAIT + 1`` over the first ``STEPS`` steps of the
 table, saturating at ``0xFFFF_FFFF``. ``sl_repair`` recomputes it from the
 table in a three-stage adder tree behind a register of ``STEPS``, so a table
-write reaches it four cycles later at the latest, long before the first
-sequence could start, since COPY_IN alone takes 128 copy reads. The table and ``PPR_CFG`` are refused while
+write reaches it four cycles later at the latest, and its sum with
+``PPR_SLACK`` for the window checks a cycle after that. Both come long before
+the first sequence could start, since COPY_IN alone takes 128 copy reads. The table and ``PPR_CFG`` are refused while
 ``REP_STATUS.BUSY`` is 1.
 
 Sequence

@@ -259,7 +259,14 @@ module sl_repair (
   end
 
   // Checks of the head
-  wire [LENW:0] len_slack = {1'b0, ppr_len} + `SL_PPR_SLACK;
+  reg [LENW:0] len_slack_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) len_slack_reg <= {(LENW + 1) {1'b0}};
+    else len_slack_reg <= {1'b0, ppr_len} + `SL_PPR_SLACK;
+  end
+
+  wire [LENW:0] len_slack = len_slack_reg;
   wire window_short = ({{(LENW + 1 - `SL_REF_LEFT_W) {1'b0}}, cfg_ref_window[`SL_REF_WINDOW_LEN]} < len_slack);
 
   reg [`SL_REP_OUT_W-1:0] refuse;
@@ -284,10 +291,27 @@ module sl_repair (
 
   wire cur_sc = cur_loc_reg[`SL_REP_LOC_SC];
   wire [`SL_REP_RANK_W-1:0] cur_sel = cur_loc_reg[`SL_REP_LOC_SC:`SL_REP_LOC_RANK];
-  wire [`SL_REF_ROOM_W-1:0] room = s_ref_room[cur_sel*`SL_REF_ROOM_W+:`SL_REF_ROOM_W];
-  wire [`SL_REF_LEFT_W-1:0] left = s_win_left[cur_sc*`SL_REF_LEFT_W+:`SL_REF_LEFT_W];
-  wire room_fits = ({{(LENW - `SL_REF_ROOM_W) {1'b0}}, room} >= ppr_len);
-  wire window_fits = ({{(LENW + 1 - `SL_REF_LEFT_W) {1'b0}}, left} >= len_slack);
+
+  // Every rank's room and every subchannel's window are compared, and the
+  // request in progress only selects its result, which keeps the compares
+  // off the select and the state decision.
+  reg [`SL_REP_RANKS-1:0] room_fits_all;
+  reg [   `SL_NUM_SC-1:0] window_fits_all;
+  integer f;
+
+  always @* begin
+    for (f = 0; f < `SL_REP_RANKS; f = f + 1) begin
+      room_fits_all[f] = {{(LENW - `SL_REF_ROOM_W) {1'b0}},
+                          s_ref_room[f*`SL_REF_ROOM_W+:`SL_REF_ROOM_W]} >= ppr_len;
+    end
+    for (f = 0; f < `SL_NUM_SC; f = f + 1) begin
+      window_fits_all[f] = {{(LENW + 1 - `SL_REF_LEFT_W) {1'b0}},
+                            s_win_left[f*`SL_REF_LEFT_W+:`SL_REF_LEFT_W]} >= len_slack;
+    end
+  end
+
+  wire room_fits = room_fits_all[cur_sel];
+  wire window_fits = window_fits_all[cur_sc];
   wire [4:0] cur_res_bit = {cur_sc, cur_loc_reg[`SL_REP_LOC_RANK], cur_loc_reg[`SL_REP_LOC_BG]};
 
   // Copy engine
