@@ -248,6 +248,9 @@ module sl_init (
           end
         end
         PS_CMD: begin
+          // The wait is loaded in every cycle of the step, so the late done
+          // only moves the state
+          ppr_wait_reg <= ppr_step_wait;
           if (ppr_cmd_done) begin
             ppr_cmd_valid_reg <= 1'b0;
             if (ppr_step_wait == {PPR_WAIT_W{1'b0}}) begin
@@ -255,7 +258,6 @@ module sl_init (
               ppr_idx_reg   <= ppr_idx_reg + 1'b1;
             end else begin
               ppr_state_reg <= PS_WAIT;
-              ppr_wait_reg  <= ppr_step_wait;
             end
           end
         end
