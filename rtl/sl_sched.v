@@ -665,9 +665,20 @@ module sl_sched (
   // Reserved entries, from each copy read's insert to its copy write
   assign ins_copy = ins_read & (s_ins_port == `SL_REQ_COPY);
 
+  // Whether any copy write is due is kept in a register of its own, because it
+  // masks the write queue's free entries ahead of its priority search
+  wire [`SL_REP_WIN_W:0] resv_next = resv_reg + {{`SL_REP_WIN_W{1'b0}}, ins_copy} -
+      {{`SL_REP_WIN_W{1'b0}}, cp_ins};
+  reg resv_any_reg;
+
   always @(posedge clk) begin
-    if (!rst_n) resv_reg <= {(`SL_REP_WIN_W + 1) {1'b0}};
-    else resv_reg <= resv_reg + {{`SL_REP_WIN_W{1'b0}}, ins_copy} - {{`SL_REP_WIN_W{1'b0}}, cp_ins};
+    if (!rst_n) begin
+      resv_reg     <= {(`SL_REP_WIN_W + 1) {1'b0}};
+      resv_any_reg <= 1'b0;
+    end else begin
+      resv_reg     <= resv_next;
+      resv_any_reg <= resv_next != {(`SL_REP_WIN_W + 1) {1'b0}};
+    end
   end
 
   // Reads a copy write must wait for. Nothing but a copy reaches a
@@ -820,7 +831,7 @@ module sl_sched (
       .free_idx        (wq_free_idx),
       .count           (wq_count),
       .empty           (wq_empty),
-      .cp_armed        (resv_reg != {(`SL_REP_WIN_W + 1) {1'b0}}),
+      .cp_armed        (resv_any_reg),
       .cp_valid        (cp_ins),
       .cp_dst_bank     (s_copy_dst_bank),
       .cp_dst_row      (s_copy_dst_row),
