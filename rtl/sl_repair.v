@@ -102,7 +102,7 @@ module sl_repair (
     output wire [   `SL_APB_DATA_W-1:0] rep_dev_fail,
     output wire [   `SL_APB_DATA_W-1:0] rep_spare,
     output reg  [   `SL_APB_DATA_W-1:0] ppr_res,
-    output reg  [   `SL_APB_DATA_W-1:0] ppr_len,
+    output wire [   `SL_APB_DATA_W-1:0] ppr_len,
     output reg  [   `SL_APB_DATA_W-1:0] rep_drops,
     input  wire [`SL_REP_TAB_IDX_W-1:0] tab_idx,
     output wire [   `SL_APB_DATA_W-1:0] tab_data,
@@ -234,6 +234,13 @@ module sl_repair (
   wire [LENW+2:0] len_sum = {1'b0, half_reg[0]} + {1'b0, half_reg[1]} +
       {{(LENW - 1) {1'b0}}, steps_reg[2]};
 
+  // The sum is kept whole and saturates only on its way to the register file.
+  // The checks compare it whole, which gives the same results as the
+  // saturated figure against a room or window below 2^32.
+  reg [LENW+2:0] len_total_reg;
+
+  assign ppr_len = (len_total_reg[LENW+2:LENW] != 3'd0) ? {LENW{1'b1}} : len_total_reg[LENW-1:0];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (p = 0; p < `SL_PPR_STEPS; p = p + 1) term_reg[p] <= {LENW{1'b0}};
@@ -241,7 +248,7 @@ module sl_repair (
       half_reg[0] <= {(LENW + 2) {1'b0}};
       half_reg[1] <= {(LENW + 2) {1'b0}};
       for (p = 0; p < 3; p = p + 1) steps_reg[p] <= 4'd0;
-      ppr_len <= {LENW{1'b0}};
+      len_total_reg <= {(LENW + 3) {1'b0}};
     end else begin
       for (p = 0; p < `SL_PPR_STEPS; p = p + 1) begin
         term_reg[p] <= ({28'd0, steps_in} > p) ? cfg_ppr_step[(2*p+1)*`SL_APB_DATA_W+:LENW] : {LENW{1'b0}};
@@ -249,25 +256,25 @@ module sl_repair (
       for (p = 0; p < 4; p = p + 1) begin
         pair_reg[p] <= {1'b0, term_reg[2*p]} + {1'b0, term_reg[2*p+1]};
       end
-      half_reg[0]  <= {1'b0, pair_reg[0]} + {1'b0, pair_reg[1]};
-      half_reg[1]  <= {1'b0, pair_reg[2]} + {1'b0, pair_reg[3]};
-      steps_reg[0] <= steps_in;
-      steps_reg[1] <= steps_reg[0];
-      steps_reg[2] <= steps_reg[1];
-      ppr_len      <= (len_sum[LENW+2:LENW] != 3'd0) ? {LENW{1'b1}} : len_sum[LENW-1:0];
+      half_reg[0]   <= {1'b0, pair_reg[0]} + {1'b0, pair_reg[1]};
+      half_reg[1]   <= {1'b0, pair_reg[2]} + {1'b0, pair_reg[3]};
+      steps_reg[0]  <= steps_in;
+      steps_reg[1]  <= steps_reg[0];
+      steps_reg[2]  <= steps_reg[1];
+      len_total_reg <= len_sum;
     end
   end
 
   // Checks of the head
-  reg [LENW:0] len_slack_reg;
+  reg [LENW+3:0] len_slack_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) len_slack_reg <= {(LENW + 1) {1'b0}};
-    else len_slack_reg <= {1'b0, ppr_len} + `SL_PPR_SLACK;
+    if (!rst_n) len_slack_reg <= {(LENW + 4) {1'b0}};
+    else len_slack_reg <= {1'b0, len_total_reg} + `SL_PPR_SLACK;
   end
 
-  wire [LENW:0] len_slack = len_slack_reg;
-  wire window_short = ({{(LENW + 1 - `SL_REF_LEFT_W) {1'b0}}, cfg_ref_window[`SL_REF_WINDOW_LEN]} < len_slack);
+  wire [LENW+3:0] len_slack = len_slack_reg;
+  wire window_short = ({{(LENW + 4 - `SL_REF_LEFT_W) {1'b0}}, cfg_ref_window[`SL_REF_WINDOW_LEN]} < len_slack);
 
   reg [`SL_REP_OUT_W-1:0] refuse;
 
@@ -301,11 +308,11 @@ module sl_repair (
 
   always @* begin
     for (f = 0; f < `SL_REP_RANKS; f = f + 1) begin
-      room_fits_all[f] = {{(LENW - `SL_REF_ROOM_W) {1'b0}},
-                          s_ref_room[f*`SL_REF_ROOM_W+:`SL_REF_ROOM_W]} >= ppr_len;
+      room_fits_all[f] = {{(LENW + 3 - `SL_REF_ROOM_W) {1'b0}},
+                          s_ref_room[f*`SL_REF_ROOM_W+:`SL_REF_ROOM_W]} >= len_total_reg;
     end
     for (f = 0; f < `SL_NUM_SC; f = f + 1) begin
-      window_fits_all[f] = {{(LENW + 1 - `SL_REF_LEFT_W) {1'b0}},
+      window_fits_all[f] = {{(LENW + 4 - `SL_REF_LEFT_W) {1'b0}},
                             s_win_left[f*`SL_REF_LEFT_W+:`SL_REF_LEFT_W]} >= len_slack;
     end
   end
