@@ -633,3 +633,115 @@ the first of them as well.
        which the repair unit does not count.
      - ``top_repair_copy_uncorrectable_poison``, ``ecc_vectors_s1``,
        ``make test-ecc-vectors``
+
+Whole-block synthesis of the design with the repair unit (``make syn``) gave
+-102.0 ps before repair, against +191.3 ps before the merge and the +150 ps
+margin. The worst endpoints were in the scheduler's write queue and in the
+refresh unit, and the register file, the repair unit, the init sequencer and
+the bank timers stayed between +14.2 ps and +60.4 ps. Rows 61 to 67 are the
+paths that were fixed. Rows 66 and 67 came from the second run, which showed
+one path that the fix of row 61 had made and one unchanged adder that the
+synthesis now mapped slower.
+
+The last run gives -156.1 ps worst (total negative slack -15,097 ps), so the
+margin is still missed. Its worst endpoints are on paths from the registered
+group winner of the write queue's row pick into the maintenance block, the
+victim-refresh unit, the bank timers and the refresh unit (-156.1, -109.5,
+-107.1 and -53.2 ps), whose logic none of these rows changed, and on the
+arbiter insert's own free-entry search into the write queue's byte masks
+(-90.8 ps from ``u_wq.valid_reg``). The register file (+383.5 ps) and the
+init sequencer (+307.3 ps) meet the margin, and the repair unit's worst
+endpoint is +3.8 ps, in its row tracker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 38 12
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 61
+     - The copy write took the highest free write-queue entry, found by a
+       32-entry priority search from the valid bits in its own cycle. The
+       search selected the fields of every entry ahead of the arbiter's
+       insert, so it ran into all 64 mask bits of each entry: -102.0 ps at
+       ``u_wq.mask_reg`` from ``u_wq.valid_reg``.
+     - high
+     - The entry is picked a cycle ahead into a register. It is the highest
+       free entry, the arbiter's insert never gets it while a copy write is
+       due, and after each copy write the highest free entry beside it
+       follows. The field selects then start from that register and the
+       valid bit of its own entry. The same-line compare and the ordering
+       of the copy write do not change. Open: the last ``make syn`` gives
+       -90.8 ps at ``u_wq.mask_reg`` on the arbiter insert's free-entry
+       search.
+     - ``make syn``, ``make test-sched`` (the ``sched_copy_*`` tests, with
+       the checks ``a_copy_room``, ``a_copy_apart`` and the new
+       ``a_copy_entry_kept``), ``top_repair_write_after_copy_insert``,
+       ``top_repair_copy_forward_full_write``,
+       ``top_repair_auto_spare_random``
+   * - 62
+     - The refresh unit computed the room ``(DEBIT_CAP - debit) x REFI`` in
+       one cycle after the cap compare: -59.6 ps at ``room_reg`` from
+       ``cap_reg``.
+     - medium
+     - The room takes two stages, the difference and then the multiply,
+       with REFI registered. The first stage counts the tick of its own cycle
+       into the debit, so the room seen by the start check in QUIESCE is
+       never larger than the one-stage room of the cycle before.
+     - ``make syn``, ``make test-ref`` (room against the model in every
+       cycle), ``top_repair_refuse_debit_room``
+   * - 63
+     - The register file's read mux was a chain of about 60 assignments, each
+       overriding the one before, so the words from other units passed all
+       of them: +14.2 ps at ``read_data_reg`` from ``addr_reg``.
+     - medium
+     - The selects are exclusive, so the mux ORs the selected words, which
+       synthesis builds as a balanced tree. The read data and the wait state
+       do not change.
+     - ``make syn``, ``make test-csr`` (every register read against its
+       table), ``top_boot``
+   * - 64
+     - The repair unit selected the room of the rank and the window of the
+       subchannel in progress, then compared them with ``PPR_LEN`` and with
+       ``PPR_LEN + PPR_SLACK``, whose adder was in the path as well, and the
+       result decided the copy back in QUIESCE: +15.9 ps at
+       ``u_copy.pace_reg`` from ``cur_loc_reg``.
+     - medium
+     - Every rank's room and both windows are compared, and the request in
+       progress only selects the result. ``PPR_LEN + PPR_SLACK`` is
+       registered one cycle after ``PPR_LEN``.
+     - ``make syn``, ``make test-repair``, ``top_repair_refuse_debit_room``,
+       ``top_repair_auto_window_wait``, ``top_repair_sw_requests``
+   * - 65
+     - The scheduler's step done, late after the row pick, selected the
+       step's WAIT into the PPR wait counter: +60.4 ps at
+       ``u_init.ppr_wait_reg`` from the row pick's group winner.
+     - medium
+     - The counter loads the step's WAIT in every cycle of a command step, so
+       the done only moves the state. The step timing does not change.
+     - ``make syn``, ``make test-init``, ``top_repair_sw_requests``
+   * - 66
+     - The fix of row 61 masked the free-entry search with the copy write's
+       entry while a copy write is due, and that flag was the zero test of
+       the reservation count: -63.2 ps at ``u_wq.mask_reg`` from
+       ``resv_reg``.
+     - medium
+     - The scheduler keeps the flag in a register of its own, set from the
+       count of the next cycle.
+     - ``make syn``, the ``sched_copy_*`` tests,
+       ``top_repair_write_after_copy_insert``
+   * - 67
+     - The last stage of the ``PPR_LEN`` adder tree saturated the sum into
+       ``ppr_len``, and synthesis mapped the sum as a ripple adder with the
+       saturation select on a net of 37 loads: -59.6 ps at ``ppr_len`` from
+       ``half_reg``, on logic that had not changed.
+     - medium
+     - The register holds the whole sum. ``PPR_LEN`` in the register file
+       saturates it after the register, and the start checks compare the
+       whole sum, which gives the same results for a room or window below
+       2^32.
+     - ``make syn``, ``make test-repair`` (``PPR_LEN`` against the sum),
+       ``top_repair_refuse_debit_room``
