@@ -3163,7 +3163,12 @@ a decode needing the old-line RAM in its cycle is inserted a cycle later,
 and the lock simply stays on for that cycle. A copy write never coalesces.
 It always takes its reserved entry, behind an open write to its line if
 there is one, so the WR order is kept, and the reservation is released with
-that entry through ``m_wq_free_port`` 7. From a decode the copy write takes
+that entry through ``m_wq_free_port`` 7. The write queue picks that entry a
+cycle ahead, in a register, and keeps it from the arbiter's inserts while a
+copy write is due. It is the highest free entry, and after a copy write the
+highest free entry beside the one just taken. An insert in that cycle cannot
+take the new one, because the cycle then holds a copy write, an insert and
+a further reservation, so at least three entries were free. From a decode the copy write takes
 the decoded line with a full mask. From a forward it takes the forwarding
 entry as it stands, with its data, byte mask and poison bit, so a host
 partial write that later coalesces into it keeps the poison rules of the
@@ -3274,11 +3279,13 @@ scheduler, as it already does for one from the init sequence.
 
 ``sl_ref`` keeps, per rank, ``m_ref_room = (DEBIT_CAP - debit) * REFI``
 (0 at or above the cap, ``DEBIT_CAP`` and ``REFI`` 0 counting as 1), and
-``m_win_left``, the window counter, 0 outside a window. Both are registered,
-and ``sl_repair`` registers the result of each compare once more to keep the
-compares off its state machine, so the checks use the values of two cycles
-before. The window compare asks for one cycle more to make up for it. A sequence
-that fits the room ends before the debit passes the cap, and the device
+``m_win_left``, the window counter, 0 outside a window. The window counter
+is registered, and the room takes two stages, the difference and then the
+multiply, whose first stage counts the tick of its own cycle into the debit.
+``sl_repair`` registers the result of each compare once more to keep the
+compares off its state machine, so the checks use values a few cycles old. The
+window compare asks for one cycle more to make up for it, and the room can be
+one ``REFI`` out of date for two cycles after a tick. A sequence that fits the room ends before the debit passes the cap, and the device
 model's interval check allows the one extra interval that the command
 latencies can add. ``PPR_SLACK`` (16 cycles) covers the issue path of the
 first command and the return of the last done.
