@@ -850,9 +850,10 @@ endpoint is +3.8 ps, in its row tracker.
        result decided the copy back in QUIESCE: +15.9 ps at
        ``u_copy.pace_reg`` from ``cur_loc_reg``.
      - medium
-     - Every rank's room and both windows are compared, and the request in
-       progress only selects the result. ``PPR_LEN + PPR_SLACK`` is
-       registered one cycle after ``PPR_LEN``.
+     - The result of each compare (the room fit, the window fit and the
+       window length against ``PPR_LEN + PPR_SLACK``) is registered once
+       more, so the compares stay off the state decision. The window fit
+       asks for one cycle more to make up for its age.
      - ``make syn``, ``make test-repair``, ``top_repair_refuse_debit_room``,
        ``top_repair_auto_window_wait``, ``top_repair_sw_requests``
    * - 65
@@ -879,9 +880,8 @@ endpoint is +3.8 ps, in its row tracker.
        saturation select on a net of 37 loads: -59.6 ps at ``ppr_len`` from
        ``half_reg``, on logic that had not changed.
      - medium
-     - The register holds the whole sum. ``PPR_LEN`` in the register file
-       saturates it after the register, and the start checks compare the
-       whole sum, which gives the same results for a room or window below
-       2^32.
+     - The sum of the tree is registered, and ``PPR_LEN`` saturates it in a
+       register of its own a cycle later, so a table write reaches it five
+       cycles later, long before a sequence could start.
      - ``make syn``, ``make test-repair`` (``PPR_LEN`` against the sum),
        ``top_repair_refuse_debit_room``

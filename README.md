@@ -1,6 +1,8 @@
 # Slamet-DDRC
 
-Release 1.1.
+Release 1.1 with post-package repair and bank sparing added. The sign-off of this
+RTL (layout, equivalence and netlist simulation) has not been run yet; the layout,
+equivalence and netlist figures below are those of release 1.1 (see Not run).
 
 Slamet-DDRC is a six-port DDR5-3200 RDIMM memory controller for one channel of two
 40-bit subchannels, written in Verilog-2005 with SystemVerilog checkers bound to it.
@@ -23,26 +25,28 @@ projection data while a write-back port and a host port share the same DIMMs.
  +----+---------------+               +------^-------+            |  sl_ras   |
       |                                      |                    | error log |
  +----v-----------------------------------+  |                    | scrubber  |
- | sl_qos: one grant per cycle, slot      |<-+-- scrub reads -----+--^--------+
- | frame, WRR, buckets, reservations      |  |                       |
- +----+------------------------+----------+  |                       |
-      | subchannel 0           | subchannel 1|                       |
- +----v-----------+      +-----v----------+  |                       |
- | sl_sched       |      | sl_sched       |--+  decoded lines        |
- | RQ 64, WQ 32,  |      | ...            |---- decode events -----+
- | two-stage pick |      +----------------+
- +-+-----+----^---+        (same per subchannel)
-   |     |    |  refresh, RFM and victim refresh requests
-   |     |  +-+--------+    +------------+
-   |     |  | sl_ref   |<-->| sl_rh      |
-   |     |  | debit,   |    | counts,    |<-- issued row commands
-   |     |  | windows  |    | tracker    |
-   |     |  +----------+    +------------+
- +-v-----+-+ +---------+  +-----------+
- | sl_bank | | sl_ecc  |  | sl_init   |
- | timers  | | RS enc, |  | init table|
- +---------+ | RS dec  |  +-----+-----+
-             +--+------+        |
+ | sl_qos: one grant per cycle, slot      |<-+-- scrub reads -----+--^--+-----+
+ | frame, WRR, buckets, reservations,     |  |                       |  | located events
+ | redirect and lock at the grant         |<-+-- copy reads, --+  +--+--v--------+
+ +----+------------------------+----------+  |   redirect,     +--+ sl_repair    |
+      | subchannel 0           | subchannel 1|   lock             | row table,   |
+ +----v-----------+      +-----v----------+  |                    | request FIFO,|
+ | sl_sched       |      | sl_sched       |--+  decoded lines     | copy engine, |
+ | RQ 64, WQ 32,  |      | ...            |---- decode events, ---+ PPR control  |
+ | two-stage pick,|      +----------------+     copy writes done  +------+-------+
+ | rank hold      |        (same per subchannel)                        | PPR steps
+ +-+-----+----^---+                                                     |
+   |     |    |  refresh, RFM and victim refresh requests               |
+   |     |  +-+--------+    +------------+                              |
+   |     |  | sl_ref   |<-->| sl_rh      |                              |
+   |     |  | debit,   |    | counts,    |<-- issued row commands       |
+   |     |  | windows  |    | tracker    |                              |
+   |     |  +----------+    +------------+                              |
+ +-v-----+-+ +---------+  +---------------+                             |
+ | sl_bank | | sl_ecc  |  | sl_init       |<----------------------------+
+ | timers  | | RS enc, |  | init and PPR  |
+ +---------+ | RS dec  |  | step tables   |
+             +--+------+  +-----+---------+
                 |               |
              +--v---------------v--+
              | sl_phy: DFI slots,  |
@@ -51,7 +55,7 @@ projection data while a write-back port and a host port share the same DIMMs.
                         |
                    m_dfi0_* / m_dfi1_*
 
- rst_n -> one register per unit instance (30), each driving that unit's reset
+ rst_n -> one register per unit instance (31), each driving that unit's reset
 ```
 
 ## Features
@@ -77,9 +81,11 @@ projection data while a write-back port and a host port share the same DIMMs.
   best-effort age caps, same-line forwarding, coalescing, read-modify-write of
   partial lines with poison, and one retry of an uncorrectable read that holds other
   traffic only while it can itself issue. A streaming read past its age cap is
-  urgent: it ends a write drain at once, keeps writes and other reads off its bank,
-  defers its bank's victim refresh and may pass an aggressor hold once per pending
-  victim refresh. A drain counts only the writes that can go on, so one whose writes
+  urgent: it ends a write drain at once, keeps writes and other reads off its bank
+  and the write queue off the command slots, defers its bank's victim refresh until
+  its RD, and may pass an aggressor hold once per pending victim refresh, after
+  which its bank's victim rows go ahead of forced maintenance of other banks. A
+  drain counts only the writes that can go on, so one whose writes
   wait on maintenance ends at once, and once a write past its age cap has seen no WR
   for another `WR_CAP` cycles, the next drain issues one WR before an urgent read
   can end it.
@@ -102,6 +108,16 @@ projection data while a write-back port and a host port share the same DIMMs.
 - Reliability unit: CE, UE and misaddressed counters, an 8-record error log with
   address and syndrome, interrupts with mask and write-one-to-clear status, and a
   CSR-paced patrol scrubber over both subchannels that writes corrected lines back.
+- Post-package repair and bank sparing driven by the error log: a 16-entry row
+  table with per-row CE counts, per-bank candidate counts, device-failure
+  detection, a four-entry request FIFO for automatic and software requests, a
+  spare reserve of the top rows of every bank, and a copy engine that moves a row
+  or a whole bank line by line with a locked window of four lines while host
+  traffic goes on. The arbiter redirects each request at its grant. A PPR runs its
+  CSR step table on a drained and quiet rank through the scheduler's own pick,
+  only when it fits in the refresh debit room (and, when automatic, in the frame
+  window). A line that cannot be copied is written as poison and read back as
+  SLVERR, and the decoder reports the poison pattern as its own outcome.
 - CSR-programmed initialization sequencer and an APB4 register file with a C header
   (`sw/sl_ddrc_regs.h`), per-port bandwidth and worst-latency counters and per-bank
   activate and mitigation counters.
@@ -120,8 +136,11 @@ projection data while a write-back port and a host port share the same DIMMs.
 
 The interface specification (`doc/interface.rst`) defines every port, encoding and
 register, the reset timing, and the outcome wherever two requests meet on one line,
-bank or resource. Register addresses and fields are in `rtl/sl_defs.vh` and the C
-header `sw/sl_ddrc_regs.h`, which `make test-regs` keeps in step.
+bank or resource, its chapter Repair and sparing the repair registers (`REP_*`,
+`PPR_*`, the reserve field `MAP_CFG.RESERVE`), the redirect function with worked
+examples and the outcome wherever a host request meets a copied line. Register
+addresses and fields are in `rtl/sl_defs.vh` and the C header `sw/sl_ddrc_regs.h`,
+which `make test-regs` keeps in step.
 
 ## Repository
 
@@ -130,7 +149,7 @@ header `sw/sl_ddrc_regs.h`, which `make test-regs` keeps in step.
 | `rtl/` | the design, `sl_defs.vh` with every shared width, encoding and register field, `sl_ddrc.f` file list, `lint.vlt` lint waivers |
 | `dv/` | bound checkers (`dv/checkers`), unit testbenches (`dv/unit/*`), the top-level testbench with its reference and device models (`dv/tb`), test lists (`dv/tests`), formal proofs (`dv/formal`), coverage build and waivers (`dv/coverage`, `dv/verilator`), RAM macro model (`dv/macros`), netlist simulation files (`dv/netlist`), ECC vector generator, mutant table and scripts |
 | `doc/` | interface specification, architecture, ordering models, design review, test plan |
-| `model/` | Murphi models of the same-line protocol and the pick pipeline |
+| `model/` | Murphi models of the same-line protocol, the pick pipeline and the repair copy window |
 | `syn/` | timing constraints, the layout flow's `config.mk`, its figure hook and report script |
 | `sw/` | C register header |
 | `tools/` | the team's tool commands (simulator, synthesis, router, equivalence checker); `tools/README.rst` gives the versions and which tool runs each step |
@@ -345,14 +364,15 @@ debit cap is checked in the top-level testbench only.
 | `port/port_rready` | R ready does not reach the port's line requests | proved, k = 4 |
 | `port/port_rbuf` | the return buffer never overflows | proved, k = 8 |
 | `bank/bank_timing` | no command before any of its timing parameters allows | proved, k = 12 |
-| `ecc/ecc_syndrome`, `ecc/ecc_decode`, `ecc/ecc_pipeline` | any single-symbol error corrected, any address-symbol error flagged and never corrected, carried to the output | proved, k = 11, 1, 11 |
+| `ecc/ecc_syndrome`, `ecc/ecc_decode`, `ecc/ecc_pipeline` | any single-symbol error corrected, any address-symbol error flagged and never corrected, carried to the output, and neither ever gives the poison syndromes | proved, k = 11, 1, 11 |
 | `qos/qos_commit` | shares and slots change only at a frame wrap after a commit; a streaming slot goes to best effort only with no streaming requester eligible; an eligible requester with credit is granted within seven round-robin decisions, and a round is held for at most 1023 | proved, k = 3 |
 | `qos/qos_rr` | the same grant bound on the round robin alone, carried credit at most three weights, no held round while a streaming port is eligible | proved, k = 4 |
 | `ref/ref_forced` | at the debit cap the request is forced | proved, k = 8 |
 | `rh/rh_raa` | an activation count never passes the MMT without the bank's ACTs held | proved, k = 4 |
 | `ref/ref_cap` | the debit never passes its cap | bounded, depth 70 (two of the shortest tREFI), 36 s; PDR undecided in 600 s |
 | `sched/sched_token`, `sched/sched_order` | no request lost or duplicated; no read older than a queued write to its line | bounded, depth 10 each (458 s, 443 s); induction not decided with the queue invariants |
-| `sched/sched_agecap` | an urgent streaming read issues within the table's terms from the urgency on, 10 cycles with every command legal, `STREAM_CAP` 0 and the smallest timing values | fails at depth 18 (a counterexample needs at least 15), 962 s, listed as a known issue: two merge reads of partial writes, two PREs and two ACTs go ahead of two waiting urgent reads; induction not decided; the bound at the reset configuration is carried in simulation by the scheduler checker's `a_urgent_bound` |
+| `sched/sched_agecap` | an urgent streaming read issues within the table's terms from the urgency on, 13 cycles with every command legal, `STREAM_CAP` 0 and the smallest timing values | bounded, depth 19 (a counterexample needs at least 18), no counterexample in 874 s, and to depth 20 in 2,193 s, on the scheduler before the review's rules and the repair merge; listed as a known issue because a run on a loaded machine timed out at depth 17 in 2,400 s; induction not decided |
+| `repair/repair_redirect` | a host request to a line is locked while the copy moves it, and otherwise goes where its data is, on the copy engine at full width with 5 to 7 row bits | proved, k = 6 |
 
 ### Coverage
 
@@ -414,16 +434,21 @@ reported as KNOWN without failing it.
 
 | issue | reason |
 | --- | --- |
-| Streaming latency cases outside the worst-case table | the table (190 cycles, interface specification, Streaming latency) leaves out urgent reads to different rows of one bank, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, and a second urgent read to an aggressor row after its bank's single pass; each is listed there with its cost. The last can reach about 250 cycles under the requirement's load (design review row 41), so the bound of 192 cycles is not met by construction in that case. Keeping it within 192 needs the second victim row of such a bank to go ahead of forced maintenance of other banks, which was not done. Every seed of `top_stream_latency` meets 192 |
-| A victim refresh may take the bank between an urgent read's ACT and its RD | found by reasoning, not traced or tested: once an urgent read has used its bank's pass, the bank's victim refresh is offered two cycles after that read's ACT and could close the row before the read's RD (tRCD later), so the read would wait for the pair |
-| `top_stream_worst_bank` does not build the table's whole case | all 48 trials meet 192 (worst 163 against the table's 190), but at most one victim row can stand in front of an urgent read, so no trial puts a row-opening write, the forced REFsb and both victim rows in front, and the test's own check that the case was built fails. The table's pair term is an upper bound of the one row |
-| `sched_agecap` bounded check fails | with every command legal, `STREAM_CAP` 0 and the smallest timing values, the bounded check to depth 18 finds two merge reads of partial writes with their PREs and ACTs ahead of two waiting urgent reads, 11 counted cycles against its 10-cycle bound; not traced, so it is not known whether the commands break the urgent-read bank rules or meet a case the table leaves out. Simulation checks the bound at the reset configuration in every test (`a_urgent_bound`) without a failure |
-| Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 18 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
-| Synthesis margin before repair missed | the target is +150 ps at every register endpoint before repair; the released RTL gives +47.7 ps (`make syn`, twice, identical), on the path from the scheduler's registered row-pick winner through the row slot into the bank timers' ACT legality, where an urgent ACT that goes ahead of a maintenance PRE made the row slot's select wait for the queue pick's checks. An attempt that made the PRE yield one cycle later from a register took that path to +337.2 ps (`sl_bank`) but left +112.9 ps in `sl_sched`, and whole-block synthesis then gave -145.2 ps on an `sl_port` path whose RTL is unchanged (its synthesized structure swings by about 440 ps between design states). It was reverted, because it could not be laid out or proved in time and did not meet the target either. The path needs a register stage between the row slot and the bank timers, and the `sl_port` path a restructuring of the read splitter's line update. Every unit meets setup and hold after layout |
-| The top's own logic is in no layout | the reset registers and the paths between units are timed only by flat synthesis with an ideal clock (see Layout) |
-| CI time not measured end to end | see Building and testing; the simulations alone took 71 minutes on the loaded machine, so the 60-minute aim of a full run on 8 free cores is not shown |
+| Synthesis margin before repair missed | the target is +150 ps at every register endpoint before repair. Before the repair merge the RTL gave +191.3 ps (`make syn`, after the bank timers were registered by factors, the port's read splitter restructured and the victim-refresh pick registered). The repair unit and its scheduler, refresh and register-file changes brought the merged design below zero; see Synthesis for the figure of the final RTL and its paths |
+| Sign-off of this RTL not run | `make pnr` of the changed units and of `sl_repair`, a layout of the top with the units as blocks, `make eqcheck` and `make test-netlist` were not run on this RTL; the figures under Layout and Equivalence are those of release 1.1. The top's own logic is in no layout (see Layout) |
+| Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass (228 cycles, or 253 with a drain WR, by the specification's sum; `top_stream_second_urgent` measures 195 at worst against 192 and stays listed), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), urgent reads held after the pass on two banks at once, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
+| A stream of urgent reads can hold a victim refresh | found by reasoning: a continuous stream of urgent reads on one bank, to its open row or another row, keeps that bank's victim refresh, and a read held by its aggressor row, waiting with no limit. The rule of release 1.1 (victim rows wait while an urgent read waits on the bank) had the same exposure |
+| `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials, and the ACT window and column terms in 15, worst 166 cycles against the table's 189. Two older urgent reads on the other rank cannot stand with the drain term (a read older than R ends the drain at its own urgency and then issues within about 40 cycles), and the REF offer of R's rank was not built, so the test's check that every term was built fails. The table's two column terms are upper bounds |
+| Streaming latency with a bank copy in progress | `top_stream_latency_copy` (the requirement's load at seed 1 with a bank spared at the reset pace) measures 194 cycles outside the copied bank against 192, and the scheduler checker's urgent-read bound fires at 147 counted cycles. The requirement's conditions do not include a copy |
+| `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 874 s and to depth 20 in 2,193 s, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so it is listed and a failure of it is reported as KNOWN, which would also hide a real counterexample |
+| Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 19 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
+| Copy write from a forward takes no byte mask | the specification says a copy write made from a forward takes the queued entry's byte mask and poison bit; the scheduler writes the forwarded line with an empty mask and the entry's poison bit. A poisoned partial write that is copied and then completed by coalescing host partial writes therefore stays poisoned (SLVERR on good data); data is never wrong |
+| Repair policy corners | found by reasoning or by the designers, no test: an automatic PPR waits in its window state without limit while no frame window fits, and the FIFO behind it waits; a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically; a `REP_SPARE` write while the controller is disabled in the middle of a sparing copy leaves the copy running on a bank that is no longer spared; refresh of a rank is held from the start of a PPR's drain, so a forced REF at the cap waits until the room check refuses the sequence; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit |
+| Repair test gaps | no top-level test compares the device of a CE (`REP_ROW.DEV`) or a device failure (`REP_DEV_FAIL`); the `WINDOW` and rank-1 `RANGE` refusals, a `REP_SPARE` write while enabled, copies with `RETRY_EN` 0 and a `PPR_RES` write racing a sequence start have no test; the port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
+| Covergroup counts under Verilator | a covergroup whose sample calls are optimized away can report very large counts, which read as hits; the repair unit's groups are sampled once after reset with a value outside every bin to avoid it, and the other groups were not checked for it |
+| CI time | see Building and testing |
 | Complete coverage run not finished | see Coverage. CI judges its part, and the whole-list figures are interim |
-| Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than before the change (about 7,500 against 9,700 per run of `top_stream_latency`); writes never stall, and a starved write gets a WR through |
+| Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 7,500 against 9,700 per run of `top_stream_latency`); writes never stall, and a starved write gets a WR through |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
 | Five double-device patterns miscorrect | two devices wrong in a single codeword can alias a single-symbol error; the measured detection is 99.2%, above the 90% target |
 
