@@ -16,8 +16,9 @@ trace of the urgent-read bound that fired in ``top_stream_latency`` seed 4, and
 row 42 from synthesis. Rows 43 to 48 came from tracing the counterexample of
 the age-cap bounded check and from working the open cases of the latency
 table through the rules again. Rows 49 to 52 came from a review of those
-fixes and of the revised table by a reviewer who had no part in them. The
-specification gives the resulting rules in full.
+fixes and of the revised table by a reviewer who had no part in them, and
+rows 53 to 55 from synthesis of that design. The specification gives the
+resulting rules in full.
 
 .. list-table::
    :header-rows: 1
