@@ -784,8 +784,9 @@ paths that were fixed. Rows 66 and 67 came from the second run, which showed
 one path that the fix of row 61 had made and one unchanged adder that the
 synthesis now mapped slower.
 
-The last run gives -156.1 ps worst (total negative slack -15,097 ps), so the
-margin is still missed. Its worst endpoints are on paths from the registered
+The last run of those fixes, on the design before the rules of rows 49 to 52
+were merged, gave -156.1 ps worst (total negative slack -15,097 ps), and the
+merged design gives -173.7 ps (-18,695 ps), so the margin is still missed. Its worst endpoints are on paths from the registered
 group winner of the write queue's row pick into the maintenance block, the
 victim-refresh unit, the bank timers and the refresh unit (-156.1, -109.5,
 -107.1 and -53.2 ps), whose logic none of these rows changed, and on the
