@@ -10,6 +10,7 @@ module sl_ref_miter (
     input wire                      frame_sync,
     input wire                      m_ref_done,
     input wire [    `SL_NUM_SB-1:0] rfm_pend,
+    input wire [ `SL_NUM_RANKS-1:0] ref_hold,
     input wire [`SL_APB_DATA_W-1:0] cfg_ref_cfg,
     input wire [`SL_APB_DATA_W-1:0] cfg_ref_window,
     input wire [`SL_APB_DATA_W-1:0] cfg_tim4,
@@ -33,6 +34,8 @@ module sl_ref_miter (
   wire                     gold_force;
   wire [   `SL_NUM_SB-1:0] gold_soon;
   wire                     gold_sr_active;
+  wire [`SL_NUM_RANKS*`SL_REF_ROOM_W-1:0] gold_room;
+  wire [`SL_REF_LEFT_W-1:0] gold_win_left;
 
   wire                     mutant_valid;
   wire [`SL_DFI_CMD_W-1:0] mutant_cmd;
@@ -42,6 +45,8 @@ module sl_ref_miter (
   wire                     mutant_force;
   wire [   `SL_NUM_SB-1:0] mutant_soon;
   wire                     mutant_sr_active;
+  wire [`SL_NUM_RANKS*`SL_REF_ROOM_W-1:0] mutant_room;
+  wire [`SL_REF_LEFT_W-1:0] mutant_win_left;
 
   sl_ref gold (
       .clk           (clk),
@@ -58,6 +63,9 @@ module sl_ref_miter (
       .m_ref_done    (m_ref_done),
       .rfm_pend      (rfm_pend),
       .ref_soon      (gold_soon),
+      .ref_hold      (ref_hold),
+      .m_ref_room    (gold_room),
+      .m_win_left    (gold_win_left),
       .cfg_ref_cfg   (cfg_ref_cfg),
       .cfg_ref_window(cfg_ref_window),
       .cfg_tim4      (cfg_tim4),
@@ -82,6 +90,9 @@ module sl_ref_miter (
       .m_ref_done    (m_ref_done),
       .rfm_pend      (rfm_pend),
       .ref_soon      (mutant_soon),
+      .ref_hold      (ref_hold),
+      .m_ref_room    (mutant_room),
+      .m_win_left    (mutant_win_left),
       .cfg_ref_cfg   (cfg_ref_cfg),
       .cfg_ref_window(cfg_ref_window),
       .cfg_tim4      (cfg_tim4),
@@ -109,6 +120,9 @@ module sl_ref_miter (
   assert property (@(posedge clk) !started_reg || gold_soon == mutant_soon);
   a_sr_active :
   assert property (@(posedge clk) !started_reg || gold_sr_active == mutant_sr_active);
+  a_room :
+  assert property (@(posedge clk) !started_reg ||
+      {gold_room, gold_win_left} == {mutant_room, mutant_win_left});
 
   // Induction lemmas: every other register is equal, and the mutated one
   // differs only while no request is offered or answered
@@ -145,5 +159,11 @@ module sl_ref_miter (
        gold.exit_wait_reg[1], gold.rfc_wait_reg[1]} ==
       {mutant.debit_reg[1], mutant.interval_reg[1], mutant.round_reg[1],
        mutant.sr_state_reg[1], mutant.exit_wait_reg[1], mutant.rfc_wait_reg[1]});
+  a_room_stages :
+  assert property (@(posedge clk) !started_reg ||
+      {gold.room_intervals_reg[0], gold.room_intervals_reg[1], gold.room_reg[0],
+       gold.room_reg[1], gold.refi_unit_reg} ==
+      {mutant.room_intervals_reg[0], mutant.room_intervals_reg[1], mutant.room_reg[0],
+       mutant.room_reg[1], mutant.refi_unit_reg});
 
 endmodule
