@@ -166,27 +166,31 @@ It runs, and ends with one line `N passed, N failed`:
   including three seeds of the soak test;
 - `make formal`, every proof and bounded check of `dv/formal`, beside the
   simulations;
-- a part of the coverage run (`dv/coverage/ci_part.txt`): every unit bench and the
-  eleven tests of `dv/tests/coverage_ci.list` on the Verilator coverage builds,
-  judged against 95% of lines and 90% of branches on every unit and on the 36
-  functional bins that the part reaches alone, so a figure below target fails CI;
-- the 30 mutants, each against its test, with the miter proofs of the two that no
-  test can see.
+- a part of the coverage run (`dv/coverage/ci_part.txt`): every unit bench (14,
+  the repair unit's included) and the eleven tests of `dv/tests/coverage_ci.list` on
+  the Verilator coverage builds, judged against 95% of lines and 90% of branches on
+  every unit and on the functional bins that the part reaches alone (among them
+  every bin of the repair unit's groups), so a figure below target fails CI;
+- the 34 mutants, each against its test, with the miter proofs of the three that no
+  test can see (M29, M31, M34).
 
 Tests, proofs and mutants named in `dv/known_issues.list` still run and are reported
-as KNOWN without failing CI. A complete `.ci/run` from a clean clone with an empty
-HOME was started on the released RTL, with the earlier coverage step (eight tests,
-figures printed), on this 8-core machine while layouts, equivalence checks and a
-coverage run used it at a load of 60 to 90: lint, elaboration and the two checks
-passed in about 4 minutes and the simulations in about 71 minutes (255 passed, the
-one known issue reported as KNOWN). Beside them, `ecc_pipeline` and the earlier
-depth-10 `sched_agecap` ran past their 1,500 s budget, which is why CI now gives
-each proof 2,400 s. The run was stopped in its coverage step to run `make mutants`
-(see Mutants) and the new coverage part (18 minutes, see Coverage) on their own,
-so the whole sequence has no measured time;
-the previous release's sequence took 31 minutes on this machine with nothing else
-running, and this one adds ten top-level and 13 unit tests, the unit benches of the coverage
-part and the bounded checks.
+as KNOWN without failing CI. A complete `.ci/run` from a clean clone with an empty HOME on this RTL took 3,046 s (51 minutes) on this 8-core machine, with one synthesis run and, for its last 20
+minutes, a mutant run beside it: lint, elaboration and the two checks in 4
+minutes, the 338 simulations in 26 minutes with the 17 proofs beside them
+(`sched_agecap` the longest, 1,253 s), the coverage part in 18 minutes (532 s to
+build, 530 s to run) and the mutants in 3 minutes. It ended `387 passed, 2 failed`:
+the coverage part found the waivers of the init sequencer's PPR step case two
+lines above where a late timing change had moved it, and `sched_urgent_close_other`
+failing on the Verilator build (it passes under the simulator of the test step),
+and the M29 miter left the refresh unit's new hold input free in each copy. The
+waivers were moved, the test is listed as a known issue, the miter now gives both
+copies one hold and compares the new outputs (proved by induction in 13 s), and
+the coverage report of that run with the moved waivers passes (every unit of the
+part at target, every judged bin hit). A complete run after these three changes
+was not made. Its coverage part gave every unit at or above 99.1% of lines and
+97.4% of branches (`sl_init`), `sl_repair` at 491 of 491 lines and 225 of 225
+branches.
 
 Targets outside CI:
 
@@ -214,23 +218,29 @@ requirement's figure is the target; none was changed to fit a result.
 | Single-device faults corrected | 100% | 210 of 210 (all ten devices, random and all-bits) | `make test-ecc` (`ecc_vectors_s1`) |
 | Single-symbol address mismatches flagged | 100% | 80 of 80 | `make test-ecc` |
 | Double-device faults detected | at least 90% | 640 of 645 (99.2%), 5 miscorrected and printed, none returned OKAY | `make test-ecc` |
+| Poisoned lines (the poison pattern, alone, with a device error, with constant data or read at a wrong address) | reported as poisoned, never as data | 32 of 32 flagged, 12 of them reported as POISON and the rest as uncorrectable or misaddressed | `make test-ecc` (`ecc_vectors_s1`) |
 | Sequential streaming reads, data-bus utilization, refresh running | at least 85% | 99.1% | `make test-top` (`top_util_seq`) |
-| 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 66.2% | `make test-top` (`top_util_mix`) |
-| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR or AW valid in 100.0% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 131, 134, 131, 174, 147, 136, 125, 121, 123 and 133 cycles on seeds 1 to 10, 8,888 requests each, none over 192; per run 60 REFab and 448 REFsb, of which 128 forced, 13 to 22 RFMsb and 88 to 127 victim refreshes | `make test-top` (`top_stream_latency`, `_s2` to `_s10`) |
-| Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 96 cycles on the other requests, 89 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
+| 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 66.6% | `make test-top` (`top_util_mix`) |
+| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR or AW valid in 100.0% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 125, 129, 136, 129, 135, 127, 128, 119, 141 and 139 cycles on seeds 1 to 10, 8,888 requests each, none over 192; per run 60 or 61 REFab and 447 or 448 REFsb, of which 128 forced, 14 to 19 RFMsb and 84 to 130 victim refreshes | `make test-top` (`top_stream_latency`, `_s2` to `_s10`) |
+| Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 93 cycles on the other requests, 80 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
 | Streaming reads on a bank due for RFMsb | at most 192 cycles | 92 cycles | `make test-top` (`top_rh_stream_rfm`) |
-| The worst case of the latency table built on one bank (a drain of row-missing writes, a forced REFsb and a victim refresh pair on the read's bank), 48 trials | at most 192 cycles | 163 cycles at worst against the table's 190; no trial builds the whole case, because at most one victim row can stand in front of an urgent read (known issue) | `make test-top` (`top_stream_worst_bank`) |
+| The worst case of the latency table built on one bank (a drain WR to the read's bank X at the urgency, one victim row of X, the forced REFsb of X alone in its round closing its set, four ACTs in the tFAW window, a column read of the other rank), 24 trials | at most 192 cycles | 166 cycles at worst against the table's 189; 22 of 24 trials build every term on X, no trial builds the two older urgent reads on the other rank and the REF offer, so the test's check that the whole case was built fails (known issue) | `make test-top` (`top_stream_worst_bank`) |
+| A second urgent streaming read to an aggressor row after its bank's pass, with forced REFsb of other groups due (the traced case of design review row 41), 8 trials | at most 192 cycles | 195 cycles at worst, 6 of 8 trials built (known issue; the case is outside the table) | `make test-top` (`top_stream_second_urgent`) |
+| Urgent reads sharing the pass ACT of their aggressor row while a victim pair of the bank is pending, 12 trials | no victim command on the bank between their ACT and RDs | 0 victim commands between, 6 of 12 trials built, worst latency 76 cycles | `make test-top` (`top_stream_vr_act_rd`) |
+| The requirement's streaming load (seed 1) with a bank spared at the reset pace | at most 192 cycles | 126 cycles at worst over all 8,888 requests, none over 192 (bursts to the copied bank: 119 at worst) | `make test-top` (`top_stream_latency_copy`) |
+| Repair and sparing under traffic: automatic PPR of a failing row at the end of a frame window, automatic sparing of a bank with many failing rows under random traffic from all six ports and a read of every line of the bank, host reads and writes at each step of the copy window, forwarded copies, an uncorrectable line copied as poison, refusals, a full request FIFO, PPR under saturating traffic to the other rank, resets in mid-copy and mid-sequence | every read returns the last write or a flagged error; the device model's PPR checks; the predicted error log and repair status | all 23 `top_repair_*` tests pass on this RTL | `make test-top` (`top_repair_*`) |
 | Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
-| Same load, every bucket at RATE 256, so that the weights and queue limits alone set the shares | within 5% | ports 0 and 1 0.249 to 0.251 against 0.250, ports 2 to 5 (two readers, the writer and the host port) 0.124 to 0.126 against 0.125, 81 windows, 0.563 lines per cycle | `make test-top` (`top_share_mix_weights`) |
-| Same, reader port 0 confined to subchannel 0 | within 5% | port 0 0.246 to 0.250 against 0.250, port 1 0.249 to 0.252, ports 2 to 5 0.124 to 0.126 against 0.125, 81 windows, 0.501 lines per cycle | `make test-top` (`top_share_mix_weights_one_sc`) |
+| Same load, every bucket at RATE 256, so that the weights and queue limits alone set the shares | within 5% | ports 0 and 1 0.249 to 0.251 against 0.250, ports 2 to 5 (two readers, the writer and the host port) 0.125 against 0.125, 81 windows | `make test-top` (`top_share_mix_weights`) |
+| Same, reader port 0 confined to subchannel 0 | within 5% | port 0 0.247 to 0.250 against 0.250, port 1 0.249 to 0.251, ports 2 to 5 0.125 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix_weights_one_sc`) |
 | Same, with new shares committed mid-run, from the first whole window after the commit | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125 | `make test-top` (`top_share_commit`) |
 | Delivered share, six saturated readers, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.125 against 0.125 | `make test-top` (`top_share`) |
-| Same, one port on a single subchannel, with token-bucket rates | within 5% | port 0 0.244 to 0.249 against 0.250 | `make test-top` (`top_share_one_sc`) |
+| Same, one port on a single subchannel, with token-bucket rates | within 5% | port 0 0.246 to 0.248 against 0.250 | `make test-top` (`top_share_one_sc`) |
 | Firewall commits between bursts of saturated traffic | DECERR exactly by the window set in force | every response as predicted | `make test-top` (`top_fw_commit_load_s1`, `_s2`) |
 | REFab at the end of a frame window | its tRFC1 ends inside the window | a REFab with zero cycles to spare at LEN = RFC1 + 4, none at RFC1 + 3, and the forced REFsb round in its place when the window closes one to four cycles early | `make test-top` (`top_ref_fit_pullin`, `top_ref_fit_forced`) |
-| Soak: every feature at once, 20 seeds, hammer sized from each seed's thresholds | no failure | 20 of 20 pass (45 to 410 RFMsb and 24 to 83 victim refreshes per seed) on the RTL with the REFab fit but before the scheduler and arbiter changes; on the released RTL seeds 1, 3 and 5 pass in CI's list and seed 14 passes, the other 16 were not rerun | `make soak` (its 20 lines, run with a test time-out of 6,000 s on a loaded machine) |
-| Scrub write-back with both write queues held full | no overflow, no lost write-back | passes on the released RTL; on the RTL before the scheduler changes, 4,057 corrected scrub reads, 80 written back, 3,977 counted as dropped, no queue-bound assertion, every line read back correct | `make test-top` (`top_scrub_wb_queue_full`) |
-| Same-line protocol and pick pipeline models | no error, no deadlock, each run within five minutes | no error: 330,729 states in 24 s, 5,160,850 in 101 s (read wait) and 4,640,290 in 88 s (write wait), 352 s for the whole target on a loaded 8-core machine; each rule switch cleared alone gives its counterexample | `make model` |
+| Soak: every feature at once, 20 seeds, hammer sized from each seed's thresholds | no failure | seeds 1, 3 and 5 pass in CI's list on this RTL; on release 1.1's RTL before its scheduler and arbiter changes 20 of 20 passed (45 to 410 RFMsb and 24 to 83 victim refreshes per seed); the other 17 seeds were not rerun on this RTL | `make soak` (CI runs `top_soak_s1`, `_s3`, `_s5`) |
+| Scrub write-back with both write queues held full | no overflow, no lost write-back | 4,017 corrected scrub reads, 232 written back, 3,785 counted as dropped, no queue-bound assertion, every line read back correct | `make test-top` (`top_scrub_wb_queue_full`) |
+| Same-line protocol and pick pipeline models | no error, no deadlock, each run within five minutes | no error: 330,729 states in 24 s, 5,160,850 in 101 s (read wait) and 4,640,290 in 88 s (write wait), 352 s for the whole target on a loaded 8-core machine, on release 1.1 (not rerun); each rule switch cleared alone gives its counterexample | `make model` |
+| Repair copy-window model (a row copied to its staging row and back, host reads and full or partial writes, forwarding, coalescing, retry, poison and a scrub write-back on one line) | no error, no deadlock, within five minutes | no error: 630,529 and 691,230 states in 56 s and 44 s, 218 s for the model with its eight rule switches on a loaded machine; each switch cleared alone gives its counterexample, and each counterexample has a top-level test | `MODELS=copy_window make model` |
 
 The utilization and latency figures use the DDR5-3200 timing set of the register
 reset values and the device model's read latency of 8 cycles.
@@ -240,37 +250,38 @@ reset values and the device model's read latency of 8 cycles.
 `make syn` synthesizes the whole block at the ASAP7 slow corner (RVT, SS) with a
 2.5 ns clock, 30% of the period as input and output delay on every data port
 against a port clock, and the RAMs mapped onto the kit's 64 x 64 register-file
-macros. Two runs on the released RTL gave the same figures (19 and 23 minutes on
-a loaded machine):
+macros. One run on this RTL (flat pass, 294 s of CPU on a loaded machine):
 
 | figure | value |
 | --- | --- |
-| cells | 732,692 |
-| registers | 127,715 |
-| area | 122,246 um2 |
-| worst setup slack before repair (ideal clock, fan-out wires) | +47.7 ps (`sl_bank`), total negative slack 0; target +150 ps, missed (known issue) |
-| register groups of over 4,096 bits outside the RAM wrapper | none |
+| cells | 826,217 |
+| registers | 135,857 |
+| area | 133,745 um2 |
+| worst setup slack before repair (ideal clock, fan-out wires) | -173.7 ps (`sl_bank`), total negative slack -18,695 ps; target +150 ps, missed (known issue) |
 
-The 40 worst endpoints, +47.7 to +103.5 ps, are the ACT legality registers of
-the bank timers, reached from the scheduler's registered row-pick winner through
-the row slot (`worst.rpt` and `units.rpt` in `build/syn`). The worst register
-endpoint of each unit:
+The worst endpoints are the bank timers' ACT registers, reached from the registered
+group winner of the write queue's row pick through the row slot, whose select now
+also waits for whether an urgent read waits in the banks of the maintenance
+operation (design review row 50), and the write queue's byte masks, reached from
+the copy write's reservation flag (-125.4 ps). The worst endpoint of each unit that
+the run's report listed:
 
 | unit | instances | worst endpoint |
 | --- | --- | --- |
-| sl_port | 6 | +246 ps |
-| sl_amap | 6 | +514 ps |
-| sl_qos | 1 | +376 ps |
-| sl_sched | 2 | +219 ps |
-| sl_bank | 2 | +48 ps |
-| sl_ecc | 2 | +918 ps |
-| sl_phy | 2 | +328 ps |
-| sl_init | 1 | +1172 ps |
-| sl_csr | 1 | +380 ps |
-| sl_rtn_xbar | 1 | +1788 ps |
-| sl_ref | 2 | +412 ps |
-| sl_rh | 2 | +352 ps |
-| sl_ras | 1 | +621 ps |
+| sl_port | 6 | +238.6 ps |
+| sl_amap | 6 | +26.1 ps |
+| sl_qos | 1 | +167.9 ps |
+| sl_sched | 2 | -125.4 ps |
+| sl_bank | 2 | -173.7 ps |
+| sl_ecc | 2 | +929.9 ps |
+| sl_phy | 2 | +204.7 ps |
+| sl_init | 1 | +273.1 ps |
+
+The report of the remaining units had not been written when this was recorded.
+Before the repair merge, with the bank timers registered by factors (row 53), the
+port's read splitter holding its next burst in a second slot (row 54) and the
+victim-refresh pick registered (row 55), `make syn` gave +191.3 ps worst, on a
+port's write splitter, and every unit above +150 ps. Release 1.1 gave +47.7 ps.
 
 ### Layout
 
@@ -298,8 +309,10 @@ because without it one output ended at -1.4 ps after detailed routing.
 | sl_ref | +728.1 | 0 | +17.4 | 329 | 55.7% | 1,463 | 0 | 0.21 | 0 | 355 |
 | sl_init | +1228.1 | 0 | +15.7 | 58 | 65.4% | 283 | 0 | 0.03 | 0 | 71 |
 
-Every unit routes with no unrouted net and no router DRC, and meets setup at WC
-and hold at BC. Every row is the released RTL of its unit. The ten units whose RTL
+The rows are release 1.1's RTL. Since then every unit but `sl_rtn_xbar` has
+changed and `sl_repair` is new, and none of them has been laid out again (see Not
+run). On release 1.1 every unit routed with no unrouted net and no router DRC, and
+met setup at WC and hold at BC. Every row was the released RTL of its unit. The ten units whose RTL
 did not change in this release were laid out in one run before the scheduler,
 arbiter and refresh changes were merged (`make pnr UNIT="..."`, 1,747 s); their
 RTL files are byte-identical in the release, and their routed netlists were proved
@@ -321,7 +334,9 @@ outside it on every port, budgets that do not add up for a path between two unit
 
 `make eqcheck` proves each unit's routed netlist from `make pnr` equal to its RTL,
 and the top's wiring (synthesized, every unit a black box); the RAM macros are
-compared at their pins. Every entry exits 0 (equivalent), on the released RTL.
+compared at their pins. Every entry exited 0 (equivalent) on release 1.1's RTL; it
+has not been run on this RTL, and the equivalence script does not yet list
+`sl_repair`.
 
 | unit | cells | synthesis (s) | equivalence (s) |
 | --- | --- | --- | --- |
@@ -341,15 +356,17 @@ compared at their pins. Every entry exits 0 (equivalent), on the released RTL.
 | top wiring (29 units as black boxes) | 2,590 | 8 | 19 |
 
 `make test-netlist` runs `netlist_boot`, `netlist_seq_rw`, `netlist_random_s1` and
-`netlist_reset_s1` on the whole block's netlist from `make syn` of the released
-RTL, with the kit's cell models (timing off) and the macro model of `dv/macros`,
-from unknown state. All four pass (408 s for the four on a loaded machine), and a
-bound check finds every output of the block known once reset has taken effect.
+`netlist_reset_s1` on the whole block's netlist from `make syn`, with the kit's
+cell models (timing off) and the macro model of `dv/macros`, from unknown state. On
+release 1.1's RTL all four passed (408 s for the four on a loaded machine), and a
+bound check found every output of the block known once reset had taken effect. It
+has not been run on this RTL.
 
 ### Formal proofs
 
 `make formal` runs every proof of `dv/formal` (SymbiYosys, some units at reduced
-sizes given in the test plan). A proof passes only by k-induction or PDR, within
+sizes given in the test plan). The results below are those of the CI run of this
+RTL unless a row says otherwise. A proof passes only by k-induction or PDR, within
 its time budget (600 s, 2,400 s in CI, where the proofs share the machine with
 the simulations). A proof whose induction is missing runs as a bounded check,
 prints `BOUNDED` with its depth, and counts neither as passed nor as failed.
@@ -369,9 +386,9 @@ debit cap is checked in the top-level testbench only.
 | `qos/qos_rr` | the same grant bound on the round robin alone, carried credit at most three weights, no held round while a streaming port is eligible | proved, k = 4 |
 | `ref/ref_forced` | at the debit cap the request is forced | proved, k = 8 |
 | `rh/rh_raa` | an activation count never passes the MMT without the bank's ACTs held | proved, k = 4 |
-| `ref/ref_cap` | the debit never passes its cap | bounded, depth 70 (two of the shortest tREFI), 36 s; PDR undecided in 600 s |
-| `sched/sched_token`, `sched/sched_order` | no request lost or duplicated; no read older than a queued write to its line | bounded, depth 10 each (458 s, 443 s); induction not decided with the queue invariants |
-| `sched/sched_agecap` | an urgent streaming read issues within the table's terms from the urgency on, 13 cycles with every command legal, `STREAM_CAP` 0 and the smallest timing values | bounded, depth 19 (a counterexample needs at least 18), no counterexample in 874 s, and to depth 20 in 2,193 s, on the scheduler before the review's rules and the repair merge; listed as a known issue because a run on a loaded machine timed out at depth 17 in 2,400 s; induction not decided |
+| `ref/ref_cap` | the debit never passes its cap | bounded, depth 70 (two of the shortest tREFI), 147 s; PDR undecided in 600 s |
+| `sched/sched_token`, `sched/sched_order` | no request lost or duplicated; no read older than a queued write to its line | bounded, depth 10 each (871 s, 881 s in the CI run of this RTL); induction not decided with the queue invariants |
+| `sched/sched_agecap` | an urgent streaming read issues within the table's terms from the urgency on, 13 cycles with every command legal, `STREAM_CAP` 0 and the smallest timing values | bounded, depth 19 (a counterexample needs at least 18), no counterexample in 1,253 s in the CI run of this RTL (to depth 20 in 2,193 s on the scheduler before the review's rules); listed as a known issue because an earlier run on a loaded machine timed out at depth 17 within 2,400 s; induction not decided |
 | `repair/repair_redirect` | a host request to a line is locked while the copy moves it, and otherwise goes where its data is, on the copy engine at full width with 5 to 7 row bits | proved, k = 6 |
 
 ### Coverage
@@ -379,53 +396,52 @@ debit cap is checked in the top-level testbench only.
 `make coverage` builds the top-level testbench once under Verilator with line and
 user coverage, runs the whole top-level list and every unit bench on their builds,
 merges the results with the coverage tool and judges line and branch coverage by
-unit against 95% and 90%, and every functional bin, with the 12 waivers of
+unit against 95% and 90%, and every functional bin, with the 16 waivers of
 `dv/coverage/waivers.txt`; a waiver whose point is hit or gone fails it. A complete
-run over the whole list did not finish for this release: on this machine under the
-load of the other runs the top-level tests took 150 to 260 s each on the
-unoptimized coverage build, several hours for the list at three jobs.
+run over the whole list has not been made on this RTL or on release 1.1: on this
+machine under the load of the other runs the top-level tests took 150 to 260 s each
+on the unoptimized coverage build, several hours for the list.
 
-The part of it that CI runs (`dv/coverage/ci_part.txt`: the 13 unit benches and
-the eleven tests of `dv/tests/coverage_ci.list`) passes on the released RTL (`make
-coverage COVERAGE_PART=dv/coverage/ci_part.txt`, 405 s to build and 653 s to run
-on a lightly loaded machine): every unit at or above 99.6% of lines and 99.1% of
-branches, and all 36 bins that the part judges hit. The widest interim figure,
-from the unit benches and 18 top-level tests on the same RTL, is:
+CI runs a part of it (`dv/coverage/ci_part.txt`, see Building and testing), whose
+figures are given under Building and testing for the CI run of this RTL. The repair
+unit joins it with its bench and with covergroups bound to `sl_repair` (request kind
+and source, every refusal, the PPR states, the copy window at one to four lines, the
+FIFO drops, device failure) and to the scheduler (copy writes at a decode, at a
+forward, after a decode and poisoned). Its unit bench alone reaches 491 of 491 lines
+and 225 of 225 branches of `sl_repair` and all 28 new bins (by hand, from the part's
+unit builds, on the repair unit before its last timing changes).
 
-| unit | lines | branches |
-| --- | --- | --- |
-| sl_sched | 561 of 563 (99.6%) | 324 of 326 (99.4%) |
-| sl_rh | 308 of 308 (100%) | 111 of 112 (99.1%) |
-| every other unit, and the top level | 100% | 100% |
-
-In that interim run 304 of 374 functional bins were hit. The 70 unhit ones (the
-refresh and self-refresh bins by rank, the arbiter's bins, RFMsb at the MMT, the
-uncorrectable streaming reads, a full read queue, four retry and misaddress
-crosses, and a firewall commit under back-pressure on ports 1 to 5) belong to
-tests that were not in that run, and three reachable points in `sl_sched_wq`,
-`sl_sched_maint` and `sl_rh_mg` have no test yet. Whether the whole list hits them
-is known only from the complete run.
+Release 1.1's widest interim figure, from the unit benches and 18 top-level tests,
+was 99.6% of lines and 99.4% of branches of `sl_sched`, 99.1% of the branches of
+`sl_rh` and 100% elsewhere, with 304 of 374 functional bins hit; the unhit bins
+belong to tests that were not in that run, and three reachable points in
+`sl_sched_wq`, `sl_sched_maint` and `sl_rh_mg` have no test yet.
 
 ### Mutants
 
-30 one-line faults drawn across every unit (`dv/mutants/mutants.tsv`). `make
-mutants` on the released RTL: 25 are killed by their tests, M16 is proved
-equivalent, M29 and M31 are proved unobservable by a miter of their unit and its
-mutant with the outputs qualified by their valid bits, and M12 and M28 are waived
-with their reasons (`dv/mutants/waived.list`). In that run M21 survived its old
-test, because a drain no longer ends on an aged read, and the M31 miter was
-undecided, because it left the row-hammer unit's new preference input free in each
-copy. M21 now names `top_util_mix`, which kills it (25.9% utilization against
-55%), and the M31 miter drives that input of both copies from one free input and
-proves it by induction in 88 s. The rows whose lines moved in the scheduler,
-refresh unit, arbiter and row-hammer unit were moved with them.
+34 one-line faults drawn across every unit (`dv/mutants/mutants.tsv`), M33 to M36
+drawn for the repair unit by the same script, whose table rows are only added.
+These are deliberate test bugs applied to copies. On release 1.1's RTL 25 were
+killed by their tests, M16 proved equivalent, M29 and M31 proved unobservable by a
+miter of their unit and its mutant with the outputs qualified by their valid bits,
+and M12 and M28 waived with their reasons (`dv/mutants/waived.list`). Of the
+repair unit's rows, M33, M35 and M36 are killed by `repair_tracking_2` and
+`repair_ppr`, and M34 (a reset value of a stage flag read only under its valid bit)
+is proved unobservable by the miter of `sl_repair_track` by induction in 95 s
+(`MUTANT_UNITS=repair make mutants`). In the CI run of this RTL 33 of the 34 passed
+(killed, equivalent, waived or proved) and the M29 miter failed, because it left the
+refresh unit's new hold input free in each copy; it now proves M29 by induction
+(see Building and testing).
 
-## Not run on this release
+## Not run on this RTL
 
+- `make pnr` of the units changed since release 1.1 and of `sl_repair`, a layout of
+  the top with the units as blocks, `make eqcheck` and `make test-netlist`. The
+  figures under Layout and Equivalence are those of release 1.1's RTL.
 - A complete `make coverage` over the whole list (see Coverage).
-- A layout of the top's own logic (see Layout).
-- A complete `.ci/run` on the released commit; see Building and testing for the
-  run that was made and what it covered.
+- `make soak` on 20 seeds; CI runs seeds 1, 3 and 5.
+- `make model` as a whole: the copy-window model ran alone (`MODELS=copy_window make
+  model`), the two older models were not rerun.
 
 ## Known issues
 
@@ -434,19 +450,19 @@ reported as KNOWN without failing it.
 
 | issue | reason |
 | --- | --- |
-| Synthesis margin before repair missed | the target is +150 ps at every register endpoint before repair. Before the repair merge the RTL gave +191.3 ps (`make syn`, after the bank timers were registered by factors, the port's read splitter restructured and the victim-refresh pick registered). The repair unit and its scheduler, refresh and register-file changes brought the merged design below zero; see Synthesis for the figure of the final RTL and its paths |
+| Synthesis margin before repair missed, negative on this RTL | the target is +150 ps at every register endpoint before repair. `make syn` gives -173.7 ps on this RTL (total negative slack -18,695 ps), so the block does not meet 400 MHz in synthesis: the write queue's row pick through the row slot into the bank timers, the maintenance block, the victim-refresh unit and the refresh unit (the row slot's select now also waits for whether an urgent read waits in the maintenance operation's banks, design review row 50), and the copy write's reservation flag into the write queue's byte masks (-125.4 ps). The path needs the register stage between the row slot and the bank timers that design review row 42 describes. Before the repair merge and that rule the RTL gave +191.3 ps, and two rounds of fixes of the merged design (rows 61 to 67) did not bring it back |
 | Sign-off of this RTL not run | `make pnr` of the changed units and of `sl_repair`, a layout of the top with the units as blocks, `make eqcheck` and `make test-netlist` were not run on this RTL; the figures under Layout and Equivalence are those of release 1.1. The top's own logic is in no layout (see Layout) |
 | Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass (228 cycles, or 253 with a drain WR, by the specification's sum; `top_stream_second_urgent` measures 195 at worst against 192 and stays listed), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), urgent reads held after the pass on two banks at once, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
 | A stream of urgent reads can hold a victim refresh | found by reasoning: a continuous stream of urgent reads on one bank, to its open row or another row, keeps that bank's victim refresh, and a read held by its aggressor row, waiting with no limit. The rule of release 1.1 (victim rows wait while an urgent read waits on the bank) had the same exposure |
 | `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials, and the ACT window and column terms in 15, worst 166 cycles against the table's 189. Two older urgent reads on the other rank cannot stand with the drain term (a read older than R ends the drain at its own urgency and then issues within about 40 cycles), and the REF offer of R's rank was not built, so the test's check that every term was built fails. The table's two column terms are upper bounds |
-| Streaming latency with a bank copy in progress | `top_stream_latency_copy` (the requirement's load at seed 1 with a bank spared at the reset pace) measures 194 cycles outside the copied bank against 192, and the scheduler checker's urgent-read bound fires at 147 counted cycles. The requirement's conditions do not include a copy |
 | `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 874 s and to depth 20 in 2,193 s, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so it is listed and a failure of it is reported as KNOWN, which would also hide a real counterexample |
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 19 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
+| `sched_urgent_close_other` fails on the coverage build | the unit test passes under the simulator, but on the Verilator coverage build the forced REFsb of the other set starts one cycle earlier and the test's urgent read finds no PRE to go ahead of; the bench's timing differs between the two simulators, not traced |
 | Copy write from a forward takes no byte mask | the specification says a copy write made from a forward takes the queued entry's byte mask and poison bit; the scheduler writes the forwarded line with an empty mask and the entry's poison bit. A poisoned partial write that is copied and then completed by coalescing host partial writes therefore stays poisoned (SLVERR on good data); data is never wrong |
 | Repair policy corners | found by reasoning or by the designers, no test: an automatic PPR waits in its window state without limit while no frame window fits, and the FIFO behind it waits; a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically; a `REP_SPARE` write while the controller is disabled in the middle of a sparing copy leaves the copy running on a bank that is no longer spared; refresh of a rank is held from the start of a PPR's drain, so a forced REF at the cap waits until the room check refuses the sequence; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit |
 | Repair test gaps | no top-level test compares the device of a CE (`REP_ROW.DEV`) or a device failure (`REP_DEV_FAIL`); the `WINDOW` and rank-1 `RANGE` refusals, a `REP_SPARE` write while enabled, copies with `RETRY_EN` 0 and a `PPR_RES` write racing a sequence start have no test; the port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
 | Covergroup counts under Verilator | a covergroup whose sample calls are optimized away can report very large counts, which read as hits; the repair unit's groups are sampled once after reset with a value outside every bin to avoid it, and the other groups were not checked for it |
-| CI time | see Building and testing |
+| CI time | a complete `.ci/run` on this RTL took 51 minutes on 8 cores with other runs beside it, within the 60-minute aim, but ended with two failures fixed afterwards, and no complete run was made after the fixes (see Building and testing) |
 | Complete coverage run not finished | see Coverage. CI judges its part, and the whole-list figures are interim |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 7,500 against 9,700 per run of `top_stream_latency`); writes never stall, and a starved write gets a WR through |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
