@@ -173,6 +173,7 @@ module sl_sched (
   wire [  `SL_RQ_IDX_W-1:0] rq_free_idx;
   wire                      rq_full;
   wire                      rq_empty;
+  wire [            RN-1:0] rq_valid_vec;
   wire [            RN-1:0] rq_cam_hold;
   wire [    `SL_PORT_W-1:0] rq_dec_port;
   wire [`SL_RTN_SLOT_W-1:0] rq_dec_slot;
@@ -743,6 +744,7 @@ module sl_sched (
       .free_idx           (rq_free_idx),
       .full               (rq_full),
       .empty              (rq_empty),
+      .valid_vec          (rq_valid_vec),
       .cam_line           (cam_line),
       .cam_hold           (rq_cam_hold),
       .hold_set           (wq_ins_alloc),
@@ -992,24 +994,18 @@ module sl_sched (
   localparam [2:0] PS_QUIET = 3'd4;
   localparam BANKS_PER_RANK = `SL_NUM_BANKS / `SL_NUM_RANKS;
 
-  // Read-queue entries in use, followed from the insert and free events
-  reg [RN-1:0] rq_live_reg;
+  // Read-queue entries inserted and leaving in this cycle
   wire [RN-1:0] rq_ins_vec = (ins_read & ~rq_full) ? ({{(RN - 1) {1'b0}}, 1'b1} << rq_free_idx) :
                                                      {RN{1'b0}};
   wire [RN-1:0] rq_gone_vec = rq_done_vec |
                               (fwd_go_reg ? ({{(RN - 1) {1'b0}}, 1'b1} << fwd_go_idx_reg) : {RN{1'b0}});
 
-  always @(posedge clk) begin
-    if (!rst_n) rq_live_reg <= {RN{1'b0}};
-    else rq_live_reg <= (rq_live_reg & ~rq_gone_vec) | rq_ins_vec;
-  end
-
   // Scrub reads in the read queue, and those a copy read of their line has
   // inserted behind, whose write-back is dropped at their decode
-  reg  [RN-1:0] scrub_live_reg;
-  reg  [RN-1:0] scrub_cancel_reg;
+  reg [RN-1:0] scrub_live_reg;
+  reg [RN-1:0] scrub_cancel_reg;
   wire [RN-1:0] scrub_src_hit;
-  wire          ins_scrub = ins_read & (s_ins_port == `SL_REQ_SCRUB);
+  wire ins_scrub = ins_read & (s_ins_port == `SL_REQ_SCRUB);
 
   genvar scrub_entry;
   generate
@@ -1112,7 +1108,7 @@ module sl_sched (
       ppr_state_reg <= ppr_state_next;
       if (ppr_state_reg == PS_IDLE) ppr_rank_reg <= s_ppr_rank;
       if (ppr_state_reg == PS_SNAP) begin
-        ppr_rq_wait_reg <= rq_live_reg & ~rq_gone_vec & rq_rank_vec;
+        ppr_rq_wait_reg <= rq_valid_vec & ~rq_gone_vec & rq_rank_vec;
         ppr_wq_wait_reg <= (wq_merged_vec | wq_unmerged_vec) & wq_rank_vec;
       end else begin
         ppr_rq_wait_reg <= ppr_rq_wait_reg & ~rq_gone_vec;

@@ -31,6 +31,7 @@ module sl_sched_rq (
     output wire [  `SL_RQ_IDX_W-1:0] free_idx,
     output wire                      full,
     output wire                      empty,
+    output wire [  `SL_RQ_DEPTH-1:0] valid_vec,
 
     // Line compare for a write insert
     input  wire [  `SL_FOLD_W-1:0] cam_line,
@@ -225,6 +226,7 @@ module sl_sched_rq (
   assign free_idx = free_idx_comb;
   assign full = ~free_any;
   assign empty = ~|valid_reg;
+  assign valid_vec = valid_reg;
   assign count = count_reg;
   assign ins_take = ins_valid & ~full;
   assign ins_vec = ins_take ? free_hot : {N{1'b0}};

@@ -21,8 +21,6 @@ bind sl_sched sl_sched_rep_chk u_sched_rep_chk (
     .cp_col          (u_wq.cp_col),
     .cfwd_valid      (cfwd_valid_reg),
     .dec_valid       (s_dec_valid),
-    .rq_live         (rq_live_reg),
-    .rq_valid        (u_rq.valid_reg),
     .idle            (idle),
     .s_ppr_hold      (s_ppr_hold),
     .ppr_rank        (ppr_rank_reg),

@@ -21,8 +21,6 @@ module sl_sched_rep_chk (
     input logic [        `SL_COL_W-1:0] cp_col,
     input logic                         cfwd_valid,
     input logic                         dec_valid,
-    input logic [     `SL_RQ_DEPTH-1:0] rq_live,
-    input logic [     `SL_RQ_DEPTH-1:0] rq_valid,
     input logic                         idle,
     input logic                         s_ppr_hold,
     input logic [       `SL_RANK_W-1:0] ppr_rank,
@@ -105,11 +103,6 @@ module sl_sched_rep_chk (
   a_copy_delay :
   assert property (@(posedge clk) disable iff (!rst_n) cfwd_valid |-> !dec_valid)
   else $error("sl_sched: delayed copy write meets a decode");
-
-  // The drain before a quiesce follows the read queue exactly
-  a_rq_live :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_live == rq_valid)
-  else $error("sl_sched: read-queue entries in use followed wrongly");
 
   // A quiet rank gets only the sequence's commands
   a_quiet_row :
