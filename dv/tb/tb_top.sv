@@ -370,6 +370,7 @@ module tb_top;
   `include "sl_tb_tests_soak.svh"
   `include "sl_tb_tests_cover.svh"
   `include "sl_tb_tests_repair.svh"
+  `include "sl_tb_tests_repair_rules.svh"
   `include "sl_tb_tests_latency.svh"
 
   initial begin
