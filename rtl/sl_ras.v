@@ -70,8 +70,12 @@ module sl_ras (
   localparam RETRY_BIT = SC_BIT + 1;
   localparam FINAL_BIT = RETRY_BIT + 1;
   localparam FOLD_LSB = FINAL_BIT + 1;
-  // Located position in the syndrome word, the failing device of a CE
-  localparam DEV_LSB = 24;
+  // Located codeword position in the syndrome word. Positions 0 and 1 are the
+  // check symbols on devices 8 and 9, and position p of 2 to 9 is data device
+  // p - 2, so the repair unit gets the device and not the position.
+  localparam POS_LSB = 24;
+  localparam CHECK_SYMS = 2;
+  localparam DATA_DEVS = 8;
   localparam SYND_LSB = FOLD_LSB + `SL_FOLD_W;
   localparam REC_W = SYND_LSB + `SL_ERR_SYND_W;
 
@@ -180,13 +184,19 @@ module sl_ras (
 
   // The same event for the repair unit, with its location and device. A poisoned
   // line goes with its own type, which the repair unit never counts as a fault.
-  reg                     event_valid_reg;
-  reg [`SL_ECC_RES_W-1:0] event_type_reg;
-  reg [   `SL_PORT_W-1:0] event_port_reg;
-  reg                     event_sc_reg;
-  reg                     event_final_reg;
-  reg [   `SL_FOLD_W-1:0] event_fold_reg;
-  reg [`SL_REP_DEV_W-1:0] event_dev_reg;
+  reg                      event_valid_reg;
+  reg  [`SL_ECC_RES_W-1:0] event_type_reg;
+  reg  [   `SL_PORT_W-1:0] event_port_reg;
+  reg                      event_sc_reg;
+  reg                      event_final_reg;
+  reg  [   `SL_FOLD_W-1:0] event_fold_reg;
+  reg  [`SL_REP_DEV_W-1:0] event_dev_reg;
+
+  wire [`SL_ECC_POS_W-1:0] head_pos = head[SYND_LSB+POS_LSB+:`SL_ECC_POS_W];
+  wire [`SL_REP_DEV_W-1:0] head_dev;
+
+  assign head_dev = (head_pos < CHECK_SYMS) ? head_pos + DATA_DEVS :
+      (head_pos < CHECK_SYMS + DATA_DEVS) ? head_pos - CHECK_SYMS : head_pos;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -203,7 +213,7 @@ module sl_ras (
       event_sc_reg    <= head[SC_BIT];
       event_final_reg <= head[FINAL_BIT];
       event_fold_reg  <= head[FOLD_LSB+:`SL_FOLD_W];
-      event_dev_reg   <= head[SYND_LSB+DEV_LSB+:`SL_REP_DEV_W];
+      event_dev_reg   <= head_dev;
     end
   end
 

@@ -35,6 +35,13 @@ module tb_sl_ras;
   logic [`SL_PORT_W-1:0] event_port;
   logic [`SL_FOLD_W-1:0] event_fold;
   logic [`SL_REP_DEV_W-1:0] event_dev;
+
+  // Device of a located codeword position (interface specification, Codeword positions)
+  function automatic logic [`SL_REP_DEV_W-1:0] device_of(input logic [3:0] pos);
+    if (pos < 2) return pos + 4'd8;
+    if (pos < 10) return pos - 4'd2;
+    return pos;
+  endfunction
   logic ev_ce, ev_ue, ev_misaddr, ev_poison, ev_log_ovf, ev_scrub_pass, ev_swb_drop;
   logic [`SL_ERRLOG_CNT_W-1:0] log_count;
   logic log_ovf, log_pop, log_ovf_clr;
@@ -192,10 +199,11 @@ module tb_sl_ras;
         // The repair unit gets the same event with its location and device
         checks++;
         if ({event_type, event_port, event_sc, event_final, event_fold, event_dev} !==
-            {rec.kind, rec.port, rec.sc, rec.final_decode, rec.fold, rec.synd[27:24]})
+            {rec.kind, rec.port, rec.sc, rec.final_decode, rec.fold, device_of(rec.synd[27:24])})
           fail($sformatf("repair event type %0d port %0d sc %0d final %0d fold %h dev %0d, expected %0d %0d %0d %0d %h %0d",
                          event_type, event_port, event_sc, event_final, event_fold, event_dev,
-                         rec.kind, rec.port, rec.sc, rec.final_decode, rec.fold, rec.synd[27:24]));
+                         rec.kind, rec.port, rec.sc, rec.final_decode, rec.fold,
+                         device_of(rec.synd[27:24])));
         if (model_log.size() < LOG_DEPTH) begin
           model_log.push_back(rec);
           pushed = 1;
