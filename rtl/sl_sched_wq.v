@@ -204,25 +204,18 @@ module sl_sched_wq (
   assign ins_line = {ins_bank, ins_row, ins_col};
   assign ins_w    = ins_valid & ins_write;
 
-  // Lowest free and lowest released entry, and the open-hit source
+  // Lowest released entry, the open-hit source and the copy write's entry
   wire                    free_any;
   wire [           N-1:0] cp_line_hit;
   wire [           N-1:0] cp_open_hit;
-  wire [           N-1:0] cp_free_rev;
-  wire [           N-1:0] cp_free_rev_hot;
-  wire [           N-1:0] cp_spare_rev;
-  wire [           N-1:0] cp_spare_rev_hot;
-  wire [           N-1:0] cp_first;
-  wire [           N-1:0] cp_spare;
+  wire [         2*N-1:0] cp_first;
+  wire [         2*N-1:0] cp_spare;
   reg  [           N-1:0] cp_hot_reg;
   wire [           N-1:0] cp_hot;
+  wire                    cp_keep;
   wire [           N-1:0] cp_new;
   wire [           N-1:0] cp_take;
-  wire [`SL_WQ_IDX_W-1:0] cp_free_rev_idx;
-  wire [`SL_WQ_IDX_W-1:0] cp_spare_rev_idx;
   wire [`SL_WQ_IDX_W-1:0] cp_src;
-  wire                    cp_free_any;
-  wire                    cp_spare_any;
   wire [           N-1:0] cp_idx_hot;
   wire                    cp_idx_any;
   wire                    cp_open_any;
@@ -230,18 +223,34 @@ module sl_sched_wq (
   wire                    release_any;
   wire [           N-1:0] open_hot;
   wire                    open_any;
+  wire [           N-1:0] free_hot_given;
+  wire                    free_hot_any;
 
-  // While a copy write is due, its entry is kept from the arbiter's insert
-  wire [           N-1:0] host_free = ~valid_reg & ~(cp_armed ? cp_hot_reg : {N{1'b0}});
+  // Entry of the arbiter's insert
+  //
+  // Both picks are made a cycle ahead from the next cycle's free entries, one
+  // for a cycle in which a copy write is due and one for any other cycle, so
+  // the due flag only selects between two registers. Each pick is the lowest
+  // entry that is free in its cycle, and the due pick passes over the entry
+  // kept for the next copy write.
+  reg  [           N-1:0] host_idle_reg;
+  reg  [           N-1:0] host_armed_reg;
+  wire [         4*N-1:0] host_idle_next;
+  wire [         4*N-1:0] host_armed_next;
+  wire [         4*N-1:0] cp_hot_next;
+
+  assign free_hot = cp_armed ? host_armed_reg : host_idle_reg;
+  assign free_any = |free_hot;
 
   sl_lowest_one #(
       .WIDTH  (N),
-      .INDEX_W(`SL_WQ_IDX_W)
+      .INDEX_W(`SL_WQ_IDX_W),
+      .ONE_HOT(1)
   ) u_free (
-      .vec   (host_free),
-      .onehot(free_hot),
+      .vec   (free_hot),
+      .onehot(free_hot_given),
       .index (free_idx_comb),
-      .valid (free_any)
+      .valid (free_hot_any)
   );
 
   sl_lowest_one #(
@@ -270,40 +279,8 @@ module sl_sched_wq (
   // The entry is picked a cycle ahead and registered, which keeps the priority
   // search off the field selects. It is the highest free entry and stays put
   // until a copy write takes it, since the arbiter's insert never gets it
-  // while a copy write is due. Then the highest free entry beside it follows,
-  // which the insert of the same cycle cannot take, because that cycle holds
-  // a copy write, an insert and another reservation, so at least two entries
-  // beside the taken one are free.
-  genvar r;
-  generate
-    for (r = 0; r < N; r = r + 1) begin : g_reverse
-      assign cp_free_rev[r]  = ~valid_reg[N-1-r];
-      assign cp_spare_rev[r] = ~valid_reg[N-1-r] & ~cp_hot_reg[N-1-r];
-      assign cp_first[r]     = cp_free_rev_hot[N-1-r];
-      assign cp_spare[r]     = cp_spare_rev_hot[N-1-r];
-    end
-  endgenerate
-
-  sl_lowest_one #(
-      .WIDTH  (N),
-      .INDEX_W(`SL_WQ_IDX_W)
-  ) u_cp_free (
-      .vec   (cp_free_rev),
-      .onehot(cp_free_rev_hot),
-      .index (cp_free_rev_idx),
-      .valid (cp_free_any)
-  );
-
-  sl_lowest_one #(
-      .WIDTH  (N),
-      .INDEX_W(`SL_WQ_IDX_W)
-  ) u_cp_spare (
-      .vec   (cp_spare_rev),
-      .onehot(cp_spare_rev_hot),
-      .index (cp_spare_rev_idx),
-      .valid (cp_spare_any)
-  );
-
+  // while a copy write is due. Then the highest free entry beside it follows.
+  // Neither pick takes the entry that the insert of the same cycle allocates.
   sl_lowest_one #(
       .WIDTH  (N),
       .INDEX_W(`SL_WQ_IDX_W),
@@ -315,12 +292,107 @@ module sl_sched_wq (
       .valid (cp_idx_any)
   );
 
-  assign cp_hot = cp_hot_reg & ~valid_reg;
+  assign cp_hot  = cp_hot_reg & ~valid_reg;
+  assign cp_keep = cp_armed & |cp_hot;
+
+  // Next picks for each outcome of this cycle's host allocation and copy
+  // write, which come late and only select the result
+  genvar r;
+  genvar v;
+  generate
+    for (v = 0; v < 2; v = v + 1) begin : g_cp_pick
+      wire [N-1:0] taken = (v != 0) ? free_hot : {N{1'b0}};
+      wire [N-1:0] first_rev;
+      wire [N-1:0] spare_rev;
+      wire [N-1:0] first_rev_hot;
+      wire [N-1:0] spare_rev_hot;
+      wire [`SL_WQ_IDX_W-1:0] first_idx;
+      wire [`SL_WQ_IDX_W-1:0] spare_idx;
+      wire first_any;
+      wire spare_any;
+
+      for (r = 0; r < N; r = r + 1) begin : g_reverse
+        assign first_rev[r] = ~valid_reg[N-1-r] & ~taken[N-1-r];
+        assign spare_rev[r] = ~valid_reg[N-1-r] & ~taken[N-1-r] & ~cp_hot_reg[N-1-r];
+        assign cp_first[v*N+r] = first_rev_hot[N-1-r];
+        assign cp_spare[v*N+r] = spare_rev_hot[N-1-r];
+      end
+
+      sl_lowest_one #(
+          .WIDTH  (N),
+          .INDEX_W(`SL_WQ_IDX_W)
+      ) u_first (
+          .vec   (first_rev),
+          .onehot(first_rev_hot),
+          .index (first_idx),
+          .valid (first_any)
+      );
+
+      sl_lowest_one #(
+          .WIDTH  (N),
+          .INDEX_W(`SL_WQ_IDX_W)
+      ) u_spare (
+          .vec   (spare_rev),
+          .onehot(spare_rev_hot),
+          .index (spare_idx),
+          .valid (spare_any)
+      );
+
+      wire unused_pick = &{1'b0, first_idx, spare_idx, first_any, spare_any};
+    end
+
+    for (v = 0; v < 4; v = v + 1) begin : g_host_pick
+      localparam ALLOC = v / 2;
+      localparam COPY = v % 2;
+      wire [N-1:0] taken = ((ALLOC != 0) ? free_hot : {N{1'b0}}) |
+                           ((COPY != 0) ? cp_hot : {N{1'b0}});
+      wire released = release_any & (~ins_w | (ALLOC != 0));
+      wire [N-1:0] free_next = (~valid_reg & ~taken) | (released ? report_hot : {N{1'b0}});
+      wire [N-1:0] cp_pick = (COPY != 0) ? cp_spare[ALLOC*N+:N] :
+                             (cp_keep ? cp_hot_reg : cp_first[ALLOC*N+:N]);
+      wire [`SL_WQ_IDX_W-1:0] idle_idx;
+      wire [`SL_WQ_IDX_W-1:0] armed_idx;
+      wire idle_any;
+      wire armed_any;
+
+      assign cp_hot_next[v*N+:N] = cp_pick;
+
+      sl_lowest_one #(
+          .WIDTH  (N),
+          .INDEX_W(`SL_WQ_IDX_W)
+      ) u_idle (
+          .vec   (free_next),
+          .onehot(host_idle_next[v*N+:N]),
+          .index (idle_idx),
+          .valid (idle_any)
+      );
+
+      sl_lowest_one #(
+          .WIDTH  (N),
+          .INDEX_W(`SL_WQ_IDX_W)
+      ) u_armed (
+          .vec   (free_next & ~cp_pick),
+          .onehot(host_armed_next[v*N+:N]),
+          .index (armed_idx),
+          .valid (armed_any)
+      );
+
+      wire unused_pick = &{1'b0, idle_idx, armed_idx, idle_any, armed_any};
+    end
+  endgenerate
+
+  wire [1:0] outcome = {alloc_any, cp_valid};
 
   always @(posedge clk) begin
-    if (!rst_n) cp_hot_reg <= {N{1'b0}};
-    else if (cp_valid) cp_hot_reg <= cp_spare;
-    else if (!cp_armed || !(|cp_hot)) cp_hot_reg <= cp_first;
+    if (!rst_n) begin
+      cp_hot_reg     <= {N{1'b0}};
+      host_idle_reg  <= {{(N - 1) {1'b0}}, 1'b1};
+      host_armed_reg <= {{(N - 1) {1'b0}}, 1'b1};
+    end else begin
+      cp_hot_reg     <= cp_hot_next[outcome*N+:N];
+      host_idle_reg  <= host_idle_next[outcome*N+:N];
+      host_armed_reg <= host_armed_next[outcome*N+:N];
+    end
   end
 
   sl_lowest_one #(
@@ -338,10 +410,7 @@ module sl_sched_wq (
   assign cp_new  = cp_valid ? cp_hot : {N{1'b0}};
   assign cp_take = cp_armed ? cp_hot : {N{1'b0}};
 
-  wire unused_open_hot = &{
-    1'b0, open_hot, cp_open_hot, cp_free_rev_idx, cp_spare_rev_idx, cp_free_any, cp_spare_any,
-    cp_idx_hot, cp_idx_any
-  };
+  wire unused_open_hot = &{1'b0, open_hot, cp_open_hot, cp_idx_hot, cp_idx_any, free_hot_given, free_hot_any};
 
   always @* begin
     issuable_comb = {`SL_WQ_CNT_W{1'b0}};

@@ -16,6 +16,11 @@ module sl_sched_rep_chk (
     input logic [     `SL_WQ_DEPTH-1:0] cp_take,
     input logic [     `SL_WQ_DEPTH-1:0] free_hot,
     input logic                         host_alloc,
+    input logic                         host_write,
+    input logic                         host_coalesce,
+    input logic [     `SL_WQ_DEPTH-1:0] wq_valid,
+    input logic                         cp_armed,
+    input logic [     `SL_WQ_DEPTH-1:0] cp_pick,
     input logic [       `SL_BANK_W-1:0] cp_bank,
     input logic [        `SL_ROW_W-1:0] cp_row,
     input logic [        `SL_COL_W-1:0] cp_col,
@@ -88,6 +93,25 @@ module sl_sched_rep_chk (
   a_copy_apart :
   assert property (@(posedge clk) disable iff (!rst_n) host_alloc |-> (cp_take & free_hot) == '0)
   else $error("sl_sched: insert into the entry reserved for a copy write");
+
+  // The insert's registered pick is the lowest entry free in its cycle, past
+  // the copy write's entry while one is due. Only a write that found no entry
+  // at all leaves a released entry out of the next cycle's pick.
+  wire [`SL_WQ_DEPTH-1:0] host_free = ~wq_valid & ~(cp_armed ? cp_pick : '0);
+  wire [`SL_WQ_DEPTH-1:0] host_lowest = host_free & (~host_free + 1'b1);
+
+  wire host_pick_ok = $onehot(free_hot) && (free_hot & wq_valid) == '0;
+  wire host_lost = host_write && !host_coalesce && free_hot == '0;
+
+  a_insert_free :
+  assert property (@(posedge clk) disable iff (!rst_n) host_alloc |-> host_pick_ok)
+  else $error("sl_sched: insert into a write-queue entry that is not free");
+
+  a_insert_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      host_lost
+  ) |-> free_hot == host_lowest)
+  else $error("sl_sched: insert's pick is not the lowest free write-queue entry");
 
   a_copy_line_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
