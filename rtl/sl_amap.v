@@ -71,6 +71,7 @@ module sl_amap (
 
   wire                          load;
   wire                          redecode;
+  wire                          decode_load;
   wire    [`SL_LINE_ADDR_W-1:0] decode_addr;
 
   wire    [     ROW_BITS_W-1:0] row_bits;
@@ -120,8 +121,13 @@ module sl_amap (
   assign redecode    = valid_reg && !ctrl_enable;
   assign decode_addr = redecode ? addr_reg : s_req_addr;
 
+  // The decoded fields load on the ready alone, so the late grant reaches
+  // about 70 flops here rather than the whole request. Without a line they
+  // load whatever the port drives, which nothing reads while valid_reg is 0.
+  assign decode_load = s_req_ready || redecode;
+
   always @(posedge clk) begin
-    if (load || redecode) begin
+    if (decode_load) begin
       sc_reg <= picked[`SL_MAP_SEL_SC];
       bank_reg <= {rank, bg, ba};
       row_reg <= row;
