@@ -135,14 +135,23 @@ module sl_repair (
   end
 
   // Request FIFO {auto, kind, loc}
-  reg  [QW-1:0] fifo_reg                                                             [0:DEPTH-1];
+  reg  [QW-1:0] fifo_reg                                                           [0:DEPTH-1];
   reg  [FW-1:0] fifo_count_reg;
   reg  [   1:0] fifo_rd_reg;
   reg  [   1:0] fifo_wr_reg;
 
-  wire          sw_push = req_valid && (fifo_count_reg < DEPTH);
+  // The tracker's request enters the FIFO a cycle after its decision, from
+  // registers, because that decision ends a long path. Its place is counted
+  // from the decision on, and a software request of the cycle it enters goes
+  // ahead of it, as in any cycle with both.
+  reg           auto_valid_reg;
+  reg           auto_kind_reg;
+  reg  [LW-1:0] auto_loc_reg;
+
+  wire [  FW:0] fifo_taken = {1'b0, fifo_count_reg} + {{FW{1'b0}}, auto_valid_reg};
+  wire          sw_push = req_valid && (fifo_taken < DEPTH);
   wire          sw_drop = req_valid && !sw_push;
-  wire          fifo_room = ({1'b0, fifo_count_reg} + {{FW{1'b0}}, sw_push}) < DEPTH;
+  wire          fifo_room = (fifo_taken + {{FW{1'b0}}, sw_push}) < DEPTH;
 
   wire          auto_valid;
   wire          auto_kind;
@@ -493,25 +502,37 @@ module sl_repair (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      auto_valid_reg <= 1'b0;
+      auto_kind_reg  <= 1'b0;
+      auto_loc_reg   <= {LW{1'b0}};
+    end else begin
+      auto_valid_reg <= auto_valid;
+      auto_kind_reg  <= auto_kind;
+      auto_loc_reg   <= auto_loc;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       fifo_count_reg <= {FW{1'b0}};
       fifo_rd_reg    <= 2'd0;
       fifo_wr_reg    <= 2'd0;
       for (q = 0; q < DEPTH; q = q + 1) fifo_reg[q] <= {QW{1'b0}};
     end else begin
-      if (sw_push && auto_valid) begin
+      if (sw_push && auto_valid_reg) begin
         fifo_reg[fifo_wr_reg]      <= {1'b0, req_data[`SL_REP_LOC_KIND], req_data[LW-1:0]};
-        fifo_reg[fifo_wr_reg+2'd1] <= {1'b1, auto_kind, auto_loc};
+        fifo_reg[fifo_wr_reg+2'd1] <= {1'b1, auto_kind_reg, auto_loc_reg};
         fifo_wr_reg                <= fifo_wr_reg + 2'd2;
       end else if (sw_push) begin
         fifo_reg[fifo_wr_reg] <= {1'b0, req_data[`SL_REP_LOC_KIND], req_data[LW-1:0]};
         fifo_wr_reg           <= fifo_wr_reg + 2'd1;
-      end else if (auto_valid) begin
-        fifo_reg[fifo_wr_reg] <= {1'b1, auto_kind, auto_loc};
+      end else if (auto_valid_reg) begin
+        fifo_reg[fifo_wr_reg] <= {1'b1, auto_kind_reg, auto_loc_reg};
         fifo_wr_reg           <= fifo_wr_reg + 2'd1;
       end
       if (pop) fifo_rd_reg <= fifo_rd_reg + 2'd1;
-      fifo_count_reg <= fifo_count_reg + {{(FW - 1) {1'b0}}, sw_push} + {{(FW - 1) {1'b0}}, auto_valid} -
-          {{(FW - 1) {1'b0}}, pop};
+      fifo_count_reg <= fifo_count_reg + {{(FW - 1) {1'b0}}, sw_push} +
+          {{(FW - 1) {1'b0}}, auto_valid_reg} - {{(FW - 1) {1'b0}}, pop};
     end
   end
 

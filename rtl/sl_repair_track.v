@@ -122,7 +122,7 @@ module sl_repair_track (
   // also works out the entry's new fields and the bank's count, both for the
   // entry as found and for a fresh one, so that stage 2 only selects.
   reg s2_valid_reg;
-  reg s2_hit_reg;
+  reg s2_ok_reg;
   reg s2_ce_reg;
   reg [IW-1:0] s2_idx_reg;
   reg [LW-1:0] s2_loc_reg;
@@ -257,10 +257,19 @@ module sl_repair_track (
   wire s1_bank_cand = !s1_bank_clear &&
       (bank_cand_reg[s1_bank_idx] || (same_bank && commit && bank_cand_now));
 
+  // Whether the entry hit is still valid in stage 2, worked out here so that
+  // stage 2 needs no lookup of its valid bit. A clear of this cycle removes
+  // it, and the entry written now also goes when its old line is cleared.
+  wire s1_gone = (clear_row && (s1_loc_reg == clear_loc)) || s1_bank_clear;
+  wire [LW-1:0] s2_old_loc = loc_reg[s2_idx_reg];
+  wire s2_old_gone = (clear_row && (s2_old_loc == clear_loc)) ||
+      (clear_bank && (s2_old_loc[LW-1:`SL_ROW_W] == clear_bank_idx));
+  wire s1_ok = hit_any && !s1_gone && !(hit_fwd && s2_old_gone);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       s2_valid_reg     <= 1'b0;
-      s2_hit_reg       <= 1'b0;
+      s2_ok_reg        <= 1'b0;
       s2_ce_reg        <= 1'b0;
       s2_idx_reg       <= {IW{1'b0}};
       s2_loc_reg       <= {LW{1'b0}};
@@ -274,7 +283,7 @@ module sl_repair_track (
       s2_bank_cand_reg <= 1'b0;
     end else begin
       s2_valid_reg     <= s1_valid_reg;
-      s2_hit_reg       <= hit_any;
+      s2_ok_reg        <= s1_ok;
       s2_ce_reg        <= s1_ce_reg;
       s2_idx_reg       <= hit_any ? hit_idx : (free_any ? free_idx : min_idx);
       s2_loc_reg       <= s1_loc_reg;
@@ -290,7 +299,7 @@ module sl_repair_track (
   end
 
   // Stage 2: update of the entry. One cleared since stage 1 starts afresh.
-  wire old_ok = s2_hit_reg && valid_reg[s2_idx_reg];
+  wire old_ok = s2_ok_reg;
   wire [CW-1:0] old_count = old_ok ? s2_count_reg : {CW{1'b0}};
   wire old_ue = old_ok && s2_ue_reg;
   wire old_cand = old_ok && s2_cand_reg;

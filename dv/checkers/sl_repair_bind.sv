@@ -38,7 +38,11 @@ bind sl_repair sl_repair_chk u_sl_repair_chk (
     .copy_done       (copy_done),
     .fifo_count      (fifo_count_reg),
     .sw_push         (sw_push),
-    .auto_push       (auto_valid),
+    .auto_push       (auto_valid_reg),
+    .track_ok        (u_track.s2_ok_reg),
+    .track_hit       (u_track.hit_any),
+    .track_valid     (u_track.valid_reg),
+    .track_idx       (u_track.s2_idx_reg),
     .pop             (pop),
     .req_valid       (req_valid)
 );

@@ -35,6 +35,10 @@ module sl_repair_chk #(
     input logic [      `SL_REP_FIFO_CNT_W-1:0] fifo_count,
     input logic                                sw_push,
     input logic                                auto_push,
+    input logic                                track_ok,
+    input logic                                track_hit,
+    input logic [            `SL_REP_ROWS-1:0] track_valid,
+    input logic [       `SL_REP_ROW_IDX_W-1:0] track_idx,
     input logic                                pop,
     input logic                                req_valid
 );
@@ -119,7 +123,13 @@ module sl_repair_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> fifo_count != 0);
   a_fifo_sw_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && fifo_count < `SL_REP_FIFO_DEPTH |-> sw_push);
+      req_valid && int'(fifo_count) + int'(auto_push) < `SL_REP_FIFO_DEPTH |-> sw_push);
+
+  // The tracker's stage 2 takes the entry's valid bit from stage 1
+  a_track_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) track_ok == ($past(
+      track_hit
+  ) && track_valid[track_idx]));
 
   // Redirect and sparing state agree
   a_spare_busy :
