@@ -258,6 +258,7 @@ module sl_sched (
   wire                      fwd_free;
   wire                      fwd_valid;
   wire [    `SL_LINE_W-1:0] fwd_data;
+  wire [    `SL_MASK_W-1:0] fwd_mask;
   wire                      fwd_poison;
   wire                      wbuf_empty;
 
@@ -630,6 +631,7 @@ module sl_sched (
   reg cfwd_valid_reg;
   reg [`SL_REP_WIN_W-1:0] cfwd_slot_reg;
   reg cfwd_poison_reg;
+  reg [`SL_MASK_W-1:0] cfwd_mask_reg;
   reg [`SL_LINE_W-1:0] cfwd_data_reg;
 
   always @(posedge clk) begin
@@ -641,6 +643,7 @@ module sl_sched (
     if (copy_fwd_wait) begin
       cfwd_slot_reg   <= rq_fwd_done_slot[`SL_REP_WIN_W-1:0];
       cfwd_poison_reg <= fwd_poison;
+      cfwd_mask_reg   <= fwd_mask;
       cfwd_data_reg   <= fwd_data;
     end
   end
@@ -650,6 +653,11 @@ module sl_sched (
                                      (cfwd_valid_reg ? cfwd_slot_reg :
                                       rq_fwd_done_slot[`SL_REP_WIN_W-1:0]);
   wire cp_poison = s_dec_valid ? dec_lost : (cfwd_valid_reg ? cfwd_poison_reg : fwd_poison);
+
+  // Bytes of the copied line that hold good data: all of a clean decode,
+  // none of a lost one, and the byte mask of the entry a forward came from
+  wire [`SL_MASK_W-1:0] cp_mask = s_dec_valid ? {`SL_MASK_W{~dec_lost}} :
+                                  (cfwd_valid_reg ? cfwd_mask_reg : fwd_mask);
   wire [`SL_LINE_W-1:0] cp_data = s_dec_valid ? s_dec_data :
                                   (cfwd_valid_reg ? cfwd_data_reg : fwd_data);
 
@@ -852,6 +860,7 @@ module sl_sched (
       .cp_dst_col      (s_copy_dst_col),
       .cp_slot         (cp_slot),
       .cp_poison       (cp_poison),
+      .cp_mask         (cp_mask),
       .cp_hold         (cp_hold),
       .cp_open         (cp_state[1]),
       .cp_hit          (cp_state[0]),
@@ -941,6 +950,7 @@ module sl_sched (
       .fwd_free      (fwd_free),
       .fwd_valid_reg (fwd_valid),
       .fwd_data      (fwd_data),
+      .fwd_mask      (fwd_mask),
       .fwd_poison    (fwd_poison),
       .m_wdata_valid (m_wdata_valid),
       .m_wdata_half  (m_wdata_half),

@@ -44,6 +44,7 @@ module sl_sched_wbuf (
     output wire                    fwd_free,
     output reg                     fwd_valid_reg,
     output wire [  `SL_LINE_W-1:0] fwd_data,
+    output wire [  `SL_MASK_W-1:0] fwd_mask,
     output wire                    fwd_poison,
 
     // Write data towards the encoder
@@ -222,6 +223,7 @@ module sl_sched_wbuf (
   end
 
   assign fwd_data       = merged;
+  assign fwd_mask       = rd_mask_reg;
   assign fwd_poison     = rd_poison_reg;
 
   assign m_wdata_valid  = wd0_valid_reg | wd1_valid_reg;

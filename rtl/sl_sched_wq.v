@@ -53,6 +53,7 @@ module sl_sched_wq (
     input  wire [ `SL_REP_WIN*`SL_COL_W-1:0] cp_dst_col,
     input  wire [         `SL_REP_WIN_W-1:0] cp_slot,
     input  wire                              cp_poison,
+    input  wire [            `SL_MASK_W-1:0] cp_mask,
     input  wire [          `SL_RQ_DEPTH-1:0] cp_hold,
     input  wire                              cp_open,
     input  wire                              cp_hit,
@@ -146,6 +147,7 @@ module sl_sched_wq (
   reg     [             N-1:0] tail_reg;
   reg     [             N-1:0] poison_reg;
   reg     [  N*`SL_MASK_W-1:0] mask_reg;
+  reg     [  N*`SL_MASK_W-1:0] copy_mask_reg;
   reg     [  N*`SL_PORT_W-1:0] port_reg;
   reg     [  N*`SL_BANK_W-1:0] bank_reg;
   reg     [   N*`SL_ROW_W-1:0] row_reg;
@@ -171,6 +173,7 @@ module sl_sched_wq (
   wire    [             N-1:0] needs_row;
   wire    [             N-1:0] row_taken;
   wire    [             N-1:0] coal_vec;
+  wire    [             N-1:0] fill_with;
   wire    [             N-1:0] report_vec;
   wire    [             N-1:0] clear_tail;
   wire    [             N-1:0] bank_hit_src;
@@ -182,7 +185,6 @@ module sl_sched_wq (
   wire                         alloc_full;
   wire                         coal_fill;
   wire                         report;
-  wire    [    `SL_MASK_W-1:0] src_mask;
   wire    [    `SL_BANK_W-1:0] cp_bank = cp_dst_bank[cp_slot*`SL_BANK_W+:`SL_BANK_W];
   wire    [     `SL_ROW_W-1:0] cp_row = cp_dst_row[cp_slot*`SL_ROW_W+:`SL_ROW_W];
   wire    [     `SL_COL_W-1:0] cp_col = cp_dst_col[cp_slot*`SL_COL_W+:`SL_COL_W];
@@ -421,23 +423,13 @@ module sl_sched_wq (
     end
   end
 
-  // A line has at most one open tail entry, so open_hit is one-hot or zero
-  genvar m;
-  generate
-    for (m = 0; m < `SL_MASK_W; m = m + 1) begin : g_src_mask
-      wire [N-1:0] column;
-      for (i = 0; i < N; i = i + 1) begin : g_entry_bit
-        assign column[i] = mask_reg[i*`SL_MASK_W+m];
-      end
-      assign src_mask[m] = |(open_hit & column);
-    end
-  endgenerate
   assign ins_fwd = ins_valid & ~ins_write & open_any;
   assign ins_src = src_comb;
   assign ins_coalesce = ins_w & |(open_hit & fwd_zero);
   assign ins_alloc = ins_w & ~ins_coalesce & free_any;
   assign ins_widx = ins_coalesce ? src_comb : free_idx_comb;
-  assign coal_fill = &(src_mask | ins_mask);
+  // A line has at most one open tail entry, so open_hit is one-hot or zero
+  assign coal_fill = |(open_hit & fill_with);
   assign wb_conflict = |(valid_reg & pending_reg & tail_reg & wb_tail_hit);
   assign free_idx = free_idx_comb;
   assign count = count_reg;
@@ -484,6 +476,7 @@ module sl_sched_wq (
       wire [   `SL_ROW_W-1:0] row = row_reg[i*`SL_ROW_W+:`SL_ROW_W];
       wire [   `SL_COL_W-1:0] col = col_reg[i*`SL_COL_W+:`SL_COL_W];
       wire [  `SL_MASK_W-1:0] mask = mask_reg[i*`SL_MASK_W+:`SL_MASK_W];
+      wire [  `SL_MASK_W-1:0] copy_mask = copy_mask_reg[i*`SL_MASK_W+:`SL_MASK_W];
       wire [   `SL_AGE_W-1:0] waited = now - arrival_reg[i*`SL_AGE_W+:`SL_AGE_W];
       wire [`SL_RQ_CNT_W-1:0] fwd_count = fwd_count_reg[i*`SL_RQ_CNT_W+:`SL_RQ_CNT_W];
       wire                    fwd_up = ins_fwd & open_hit[i];
@@ -502,6 +495,7 @@ module sl_sched_wq (
       assign tail_hit[i] = line_hit[i] & tail_reg[i];
       assign open_hit[i] = tail_hit[i] & pending_reg[i];
       assign fwd_zero[i] = fwd_count == {`SL_RQ_CNT_W{1'b0}};
+      assign fill_with[i] = &(mask | copy_mask | ins_mask);
       assign wb_tail_hit[i] = valid_reg[i] & ~release_reg[i] & ({bank, row, col} == wb_line);
       // Every window entry's destination is compared, and the slot, which
       // comes late from the decode tag, only selects
@@ -558,8 +552,11 @@ module sl_sched_wq (
           // which keeps the decode's late lookups off the field selects. That
           // entry is reserved, so no insert of the arbiter needs it. A copy
           // write is a full line whose data sits in the old-line RAM under an
-          // empty mask, like a scrub write-back. It is younger than every
-          // other entry but the arbiter's insert of the same cycle.
+          // empty mask, like a scrub write-back. Its copy mask keeps the bytes
+          // of that line that hold good data, the byte mask of the entry it
+          // was forwarded from, so host writes that coalesce into it complete
+          // the line as they would that entry. It is younger than every other
+          // entry but the arbiter's insert of the same cycle.
           valid_reg[i] <= cp_valid;
           pending_reg[i] <= 1'b1;
           merged_reg[i] <= 1'b1;
@@ -570,6 +567,7 @@ module sl_sched_wq (
           tail_reg[i] <= 1'b1;
           poison_reg[i] <= cp_poison;
           mask_reg[i*`SL_MASK_W+:`SL_MASK_W] <= {`SL_MASK_W{1'b0}};
+          copy_mask_reg[i*`SL_MASK_W+:`SL_MASK_W] <= cp_mask;
           port_reg[i*`SL_PORT_W+:`SL_PORT_W] <= `SL_REQ_COPY;
           bank_reg[i*`SL_BANK_W+:`SL_BANK_W] <= cp_bank;
           row_reg[i*`SL_ROW_W+:`SL_ROW_W] <= cp_row;
@@ -599,6 +597,7 @@ module sl_sched_wq (
           tail_reg[i] <= 1'b1;
           poison_reg[i] <= 1'b0;
           mask_reg[i*`SL_MASK_W+:`SL_MASK_W] <= ins_w ? ins_mask : {`SL_MASK_W{1'b0}};
+          copy_mask_reg[i*`SL_MASK_W+:`SL_MASK_W] <= {`SL_MASK_W{1'b0}};
           port_reg[i*`SL_PORT_W+:`SL_PORT_W] <= ins_w ? ins_port : `SL_REQ_SCRUB;
           bank_reg[i*`SL_BANK_W+:`SL_BANK_W] <= ins_w ? ins_bank : wb_line[`SL_FOLD_W-1-:`SL_BANK_W];
           row_reg[i*`SL_ROW_W+:`SL_ROW_W] <= ins_w ? ins_row : wb_line[`SL_FOLD_ROW];

@@ -2591,6 +2591,45 @@ module tb_sl_sched;
     check(n_copy_done == 4, "copy writes placed");
   endtask
 
+  // A partial write whose merge read fails is poisoned, and a copy read
+  // forwards from it. The copy write carries the entry's byte mask, so a host
+  // partial write of the other bytes that coalesces into it completes the line
+  // and clears the poison: the destination then reads back OKAY with the
+  // copied bytes and the host's bytes.
+  int unsigned n_dst_coalesce = 0;
+  logic [`SL_FOLD_W-1:0] coalesce_watch = '1;
+
+  always @(posedge clk) begin
+    if (rst_n && s_ins_valid && s_ins_write && dut.wq_ins_coalesce &&
+        {s_ins_bank, s_ins_row, s_ins_col} == coalesce_watch)
+      n_dst_coalesce++;
+  end
+
+  task automatic t_copy_fwd_poison();
+    logic [`SL_FOLD_W-1:0] f = line_of(8, 6, 10);
+    logic [`SL_FOLD_W-1:0] d = dst_of(0);
+    cfg_sched0 = 32'h0004_0818;
+    ue_rmw_line = f;
+    coalesce_watch = d;
+    for (int i = 0; i < 8; i++) insert(0, i % 4, line_of(40 + i, 9, i), 0, 0);
+    insert(1, 4, f, LOW8, rand_line());
+    copy_insert(0, f, d);
+    copy_wait_all();
+    check(n_copy_src_rd == 0, "copy read of a queued write's line went to the DRAM");
+    check(copy_exp_bad[0], "copied entry not poisoned by its merge read");
+    insert(1, 5, d, ~LOW8, rand_line());
+    wait_cycles(2);
+    check(n_dst_coalesce == 1, "host write did not coalesce into the copy write");
+    // The copied bytes and the host's bytes cover the line
+    ref_bad[d] = 0;
+    read_back(1);
+    drain_all();
+    check(!dram_poison[d], "destination written as poison after its line was completed");
+    read_back(1);
+    drain_all();
+    check(n_slverr == 0, $sformatf("%0d SLVERR on the completed destination", n_slverr));
+  endtask
+
   // Twenty-eight host writes and four reserved copy writes fill the write
   // queue; a scrub write-back meanwhile is dropped rather than take a
   // reserved entry
@@ -2855,6 +2894,7 @@ module tb_sl_sched;
       "copy_fwd_part":   t_copy_fwd(1);
       "copy_full":       t_copy_full();
       "copy_poison":     t_copy_poison();
+      "copy_fwd_poison": t_copy_fwd_poison();
       "copy_scrub":      t_copy_scrub();
       "copy_random":     t_copy_random(3000);
       "ppr":             t_ppr();
