@@ -441,7 +441,10 @@ reaches the decoded fields one cycle later, and the register write that sets
 ``CTRL.ENABLE`` again completes at least two cycles after it, so the first
 grant always sees the new map. With the controller enabled only the incoming
 request is decoded, and the decoder's input select does not wait for the
-grant.
+grant. The decoded fields load whenever the register is ready for a new
+request, whether or not the port offers one, so the late grant reaches only
+those fields and the request's own enable. Without a request they hold
+whatever the port drives, which nothing reads while the register is empty.
 ``m_req_oor`` flags a line with an address bit at or above ``RANGE_BITS - 6``,
 or whose row lies in the spare reserve. The port never sends such a line, and
 a bound assertion checks that. Beside the decoded fields the map registers the
@@ -851,7 +854,13 @@ compare on bank, row and column). A read that finds an open write to its line
 is matched to the youngest one and will be forwarded. A write that finds an
 open write with no matched read is coalesced into it, its data and mask merged
 into the existing entry through the buffer's byte enables. Entries whose WR
-has issued take no part in these compares. A write that finds a queued read
+has issued take no part in these compares. A write that is not coalesced
+takes the lowest free write entry, which the write queue picks a cycle
+ahead. It keeps two registered picks, one for a cycle in which a copy write
+is due, which passes over the entry kept for it, and one for any other
+cycle, and works both out for every outcome of the current cycle's
+allocation and copy write, so those late outcomes and the due flag only
+select. A write that finds a queued read
 to its line that goes to the DRAM is marked held until that read's final
 decode, and a read matched for forwarding holds nothing. A scrub read that
 finds an open write finishes at once, with no RD and no write-back.
@@ -3045,12 +3054,15 @@ Request FIFO
 ~~~~~~~~~~~~
 
 Requests wait in a 4-entry FIFO, each with its kind (PPR or spare), its
-location and whether the automatic policy made it. A ``REP_REQ`` write and
-an automatic request can arrive in the same cycle. The software request then
-goes first. A request that finds the FIFO full is dropped, counted in
-``REP_DROPS`` and reported by ``ev_drop``. The FIFO counts as full when its
-entries at the start of the cycle, with a software request of the same cycle,
-make four, so a pop in that cycle does not make room. The next error of the row or bank
+location and whether the automatic policy made it. An automatic request
+enters from a register in the cycle after the tracker decides it, because
+that decision ends a long path, and its place is counted from the decision.
+A ``REP_REQ`` write and an automatic request can enter in the same cycle. The
+software request then goes first. A request that finds the FIFO full is
+dropped, counted in ``REP_DROPS`` and reported by ``ev_drop``. The FIFO counts
+as full when its entries at the start of the cycle, with an automatic request
+waiting in its register and a software request of the same cycle, make four,
+so a pop in that cycle does not make room. The next error of the row or bank
 raises it again, because a row or bank whose request was dropped keeps its
 candidate flag clear.
 
@@ -3172,7 +3184,14 @@ a further reservation, so at least three entries were free. From a decode the co
 the decoded line with a full mask. From a forward it takes the forwarding
 entry as it stands, with its data, byte mask and poison bit, so a host
 partial write that later coalesces into it keeps the poison rules of the
-entry it was copied from. A copy read inserted while a scrub read of its
+entry it was copied from. The copied line sits in the old-line RAM like a
+scrub write-back, so the entry's byte mask stays empty and only selects the
+bytes of host writes that coalesce into it. Beside it each write entry keeps
+a copy mask, the bytes of its old-line data that are good: all of a clean
+decode, none of a lost one, and the forwarding entry's byte mask for a
+forward. A coalescing write
+whose bytes fill the union of the two masks completes the line and clears
+the poison bit, as in the entry it was copied from. A copy read inserted while a scrub read of its
 source line is in flight, or while that line's scrub write-back waits, drops
 the write-back (counted in ``SCRUB_WB_DROPS``) as a host write to the line
 does, because the write-back still carries the source line as it was and
