@@ -887,3 +887,90 @@ endpoint is +3.8 ps, in its row tracker.
        cycles later, long before a sequence could start.
      - ``make syn``, ``make test-repair`` (``PPR_LEN`` against the sum),
        ``top_repair_refuse_debit_room``
+
+Runs of the flat pass of ``make syn`` on the merged design put the write
+queue's byte masks at -125.4 ps and the address map at +26.1 ps, and the
+same RTL came out more than 200 ps apart on some paths from one run to the
+next (the repair unit's worst endpoint was +63.7 ps in one run and -186.0 ps
+in another). Rows 69 to 71 are the paths of the write queue, the
+address map and the repair unit that were restructured so that they keep
+the margin with room to spare. Row 72 is a fault of the copy write against a
+rule that the specification already gave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 38 12
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 69
+     - After rows 61 and 66 the arbiter's insert still searched the valid
+       bits for the lowest free entry in the cycle of its use, masked with
+       the copy write's entry while the reservation flag was set, and the
+       result selected the fields of every entry, all 64 mask bits of each:
+       -125.4 ps at ``u_wq.mask_reg`` from ``resv_any_reg``.
+     - high
+     - The write queue picks the insert's entry a cycle ahead into two
+       registers, one for a cycle with a copy write due, which passes over
+       the entry kept for it, and one for any other cycle. Both are worked
+       out for each outcome of the current cycle's host allocation and copy
+       write, so the late outcomes and the reservation flag only select. The
+       pick is the same entry as before, and the checks ``a_insert_free`` and
+       ``a_insert_lowest`` compare it with the lowest free entry in every
+       cycle. The copy write's own pick passes over the entry that the
+       insert of its cycle allocates.
+     - ``make syn``, ``make test-sched`` (the ``sched_copy_*`` tests and
+       ``sched_random_*``), ``top_repair_write_after_copy_insert``,
+       ``top_repair_copy_full_write_queue``, ``top_random_s1``
+   * - 70
+     - The address map's decoded fields loaded on the grant together with the
+       line, its byte mask and address, about 680 flops on one enable, so
+       the late grant of the arbiter ran through a deep buffer tree: +26.1
+       ps at ``u_amap3.spare_row_reg`` from ``u_amap2.sc_reg``.
+     - medium
+     - The decoded fields load on the ready alone, a net of their own with
+       about 70 loads. Without a line they take whatever the port drives,
+       which nothing reads while the register is empty.
+     - ``make syn``, ``make test-amap``, ``top_seq_rw``
+   * - 71
+     - The repair tracker's second stage looked up the valid bit of the
+       entry found in the first, then counted, compared with the thresholds
+       and decided the request, and the decision wrote the request FIFO in
+       the same cycle: -186.0 ps at ``u_repair.fifo_reg`` and -150.6 ps at
+       ``u_track.s2_bank_cnt_reg`` from ``u_track.s2_idx_reg``.
+     - medium
+     - The first stage works out whether the entry will still be valid,
+       from the clears of its own cycle, into a register. The automatic
+       request enters the FIFO from a register in the next cycle, its place
+       counted from the decision, so the room and the drops do not change,
+       and a software request of the cycle it enters goes first.
+     - ``make syn``, ``make test-repair`` (``a_track_ok``, ``a_fifo_count``,
+       ``a_fifo_sw_first``), ``top_repair_fifo_full``,
+       ``top_repair_sw_requests``
+   * - 72
+     - A partial write whose merge read is uncorrectable is poisoned, and a
+       copy read forwards from it. The copy write took an empty mask, so a
+       host partial write of the other bytes that coalesced into it never
+       filled the mask, and the line stayed poisoned (SLVERR on good data).
+     - medium
+     - Each write entry keeps a copy mask beside its byte mask, the bytes of
+       its old-line data that are good: all of a clean decode, none of a lost
+       one and the forwarding entry's byte mask for a forward. A coalescing
+       write that fills the union of both masks clears the poison. The data
+       stays where it was, so the byte mask still selects only the host's
+       bytes.
+     - ``sched_copy_fwd_poison`` (fails on the previous RTL),
+       ``sched_copy_fwd_part``, ``sched_copy_poison``,
+       ``top_repair_copy_forward_partial_write``
+
+A flat pass of ``make syn`` on the RTL with rows 69 to 72 gave +295.3 ps as
+the address map's worst endpoint, +263.9 ps as the repair unit's and
++127.4 ps as the write queue's, on the copy write's predecessor search. The
+block's worst endpoints stayed on the row picks' paths into the bank timers,
+the maintenance block, the victim-refresh unit and the refresh unit (-238.4
+ps worst, total negative slack -80,696 ps in that run), whose logic these
+rows do not change. The copy masks add 4,096 flops in the two write queues
+(140,109 registers against 135,858, area +2.0%).
