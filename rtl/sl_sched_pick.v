@@ -263,7 +263,11 @@ module sl_sched_pick (
   wire [SLOTS*COL_W-1:0] col_slot_field = {wq_col_group, rq_col_group};
   wire [SLOTS*ROW_W-1:0] row_slot_field = {wq_row_group, rq_row_group};
   wire [SLOTS-1:0] col_slot_ok;
+  wire [SLOTS-1:0] col_slot_maint;
   wire [SLOTS-1:0] row_slot_ok;
+  wire [SLOTS-1:0] row_slot_agg;
+  wire [SLOTS-1:0] row_slot_queue_ok;
+  wire [SLOTS-1:0] row_slot_urgent;
   wire [COL_W-1:0] col_sel;
   wire [ROW_W-1:0] row_sel;
 
@@ -273,6 +277,9 @@ module sl_sched_pick (
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
       wire [BW-1:0] col_slot_bank = col_slot_field[s*COL_W+COL_W-1-:BW];
       wire [BW-1:0] row_slot_bank = row_slot_field[s*ROW_W+ROW_W-1-:BW];
+      wire [RW-1:0] row_slot_row = row_slot_field[s*ROW_W+IW+2+:RW];
+      wire [RW-1:0] row_slot_agg_row = rh_agg_row[row_slot_bank*RW+:RW];
+      wire row_slot_exempt = row_slot_field[s*ROW_W+1];
       wire row_slot_act = ~row_slot_field[s*ROW_W];
       wire prev_row_same = prev_row_bank_reg == row_slot_bank;
       wire prev_row_rank = prev_row_bank_reg[`SL_BANK_RANK] == row_slot_bank[`SL_BANK_RANK];
@@ -288,6 +295,17 @@ module sl_sched_pick (
           ~(prev_row_valid_reg & (prev_row_same |
             ((prev_row_wide_reg | (prev_row_act_reg & row_slot_act)) & prev_row_rank))) &
           ~(prev_col_valid_reg & (prev_col_bank_reg == row_slot_bank));
+
+      // Maintenance against this column pick
+      assign col_slot_maint[s] = moffer_bank_cmd ? (moffer_bank_reg == col_slot_bank) :
+          (moffer_bank_reg[`SL_BANK_RANK] == col_slot_bank[`SL_BANK_RANK]);
+
+      // Aggressor row, and the urgent ACT that goes ahead of a maintenance PRE
+      assign row_slot_agg[s] = rh_agg_valid[row_slot_bank] & (row_slot_agg_row == row_slot_row) &
+          ~row_slot_exempt;
+      assign row_slot_queue_ok[s] = row_slot_ok[s] & ~(row_slot_act & row_slot_agg[s]);
+      assign row_slot_urgent[s] = row_slot_exempt & row_slot_act &
+          (moffer_bank_reg != row_slot_bank);
     end
 
     for (b = 0; b < COL_W; b = b + 1) begin : g_col_bit
@@ -316,37 +334,42 @@ module sl_sched_pick (
   wire [BW-1:0] row_bank_sel = row_sel[ROW_W-1-:BW];
   wire [RW-1:0] row_row_sel = row_sel[IW+2+:RW];
   wire [IW-1:0] row_idx = row_sel[2+:IW];
-  wire          row_exempt_sel = row_sel[1];
   wire          row_open_sel = row_sel[0];
+  // The exempt bit is read per slot
+  wire          unused_exempt = row_sel[1];
   wire          col_from_wq = |wq_col_win;
   wire          row_from_wq = |wq_row_win;
   wire          col_write = col_write_reg;
   wire          row_pick = |row_slot_win;
 
+  wire          col_base;
   wire          col_go;
+  wire          col_maint_hit;
   wire          row_queue_act;
+  wire          row_col_hit;
   wire          agg_match;
   wire          queue_row_ok;
   wire          maint_ok;
+  wire          maint_prev_ok;
   wire          row_go;
   wire          maint_go;
   wire          maint_pre_other;
   wire          urgent_act;
-  wire          col_rank_hit;
+  wire          urgent_go;
   wire          row_wide;
   wire [BW-1:0] row_bank_out;
 
-  // Column command
-  assign col_go = ctrl_enable & (~col_write | wr_room) & ~prev_col_valid_reg &
-                  |(col_slot_win & col_slot_ok);
+  // Column command. The win vector is one-hot, so a compare with the issued
+  // column command is the OR of the per slot compares.
+  assign col_base = ctrl_enable & (~col_write | wr_room) & ~prev_col_valid_reg;
+  assign col_go = col_base & |(col_slot_win & col_slot_ok);
+  assign col_maint_hit = col_base & |(col_slot_win & col_slot_ok & col_slot_maint);
 
   // Row command from the queues
   assign row_queue_act = ~row_open_sel;
-  // An urgent streaming read passes the aggressor hold of its row
-  assign agg_match = rh_agg_valid[row_bank_sel] & (rh_agg_row[row_bank_sel*RW+:RW] == row_row_sel) &
-                     ~row_exempt_sel;
-  assign queue_row_ok  = |(row_slot_win & row_slot_ok) & ~(row_queue_act & agg_match) &
-                         ~(col_go & (col_bank_sel == row_bank_sel));
+  assign row_col_hit = col_go & (col_bank_sel == row_bank_sel);
+  assign agg_match = |(row_slot_win & row_slot_agg);
+  assign queue_row_ok = |(row_slot_win & row_slot_queue_ok) & ~row_col_hit;
 
   // Maintenance offers are registered like the queue picks and have the row slot
 
@@ -370,26 +393,29 @@ module sl_sched_pick (
     end
   end
 
-  assign col_rank_hit = col_go & (col_bank_sel[`SL_BANK_RANK] == moffer_bank_reg[`SL_BANK_RANK]);
-  assign maint_ok     = moffer_bank_cmd ?
-                        (~(col_go & (col_bank_sel == moffer_bank_reg)) &
-                         ~(prev_col_valid_reg & (prev_col_bank_reg == moffer_bank_reg)) &
-                         ~(prev_row_valid_reg & ((prev_row_bank_reg == moffer_bank_reg) |
-                           ((prev_row_wide_reg | (prev_row_act_reg & (moffer_cmd_reg == `SL_CMD_ACT))) &
-                            (prev_row_bank_reg[`SL_BANK_RANK] == moffer_bank_reg[`SL_BANK_RANK]))))) :
-                        (~col_rank_hit &
-                         ~(prev_col_valid_reg & (prev_col_bank_reg[`SL_BANK_RANK] == moffer_bank_reg[`SL_BANK_RANK])) &
-                         ~(prev_row_valid_reg & (prev_row_bank_reg[`SL_BANK_RANK] == moffer_bank_reg[`SL_BANK_RANK])));
+  assign maint_prev_ok = moffer_bank_cmd ?
+                         (~(prev_col_valid_reg & (prev_col_bank_reg == moffer_bank_reg)) &
+                          ~(prev_row_valid_reg & ((prev_row_bank_reg == moffer_bank_reg) |
+                            ((prev_row_wide_reg | (prev_row_act_reg & (moffer_cmd_reg == `SL_CMD_ACT))) &
+                             (prev_row_bank_reg[`SL_BANK_RANK] == moffer_bank_reg[`SL_BANK_RANK]))))) :
+                         (~(prev_col_valid_reg & (prev_col_bank_reg[`SL_BANK_RANK] == moffer_bank_reg[`SL_BANK_RANK])) &
+                          ~(prev_row_valid_reg & (prev_row_bank_reg[`SL_BANK_RANK] == moffer_bank_reg[`SL_BANK_RANK])));
+  assign maint_ok = maint_prev_ok & ~col_maint_hit;
+
   // The ACT of an urgent streaming read goes ahead of a maintenance PRE to
   // another bank. A forced operation closing eight banks would otherwise
   // take the row slot for eight cycles just as the read's ACT is legal. It
   // does not while an urgent read waits in the operation's own banks, because
   // each such ACT would push that read's REF or victim row back a cycle.
-  assign maint_pre_other = moffer_valid_reg & (moffer_cmd_reg == `SL_CMD_PRE) &
-                           (moffer_bank_reg != row_bank_sel) & ~moffer_urgent_reg;
-  assign urgent_act = row_pick & row_exempt_sel & row_queue_act & maint_pre_other;
-  assign maint_go = ctrl_enable & moffer_valid_reg & maint_ok & ~(urgent_act & queue_row_ok);
-  assign row_go = ctrl_enable & (~moffer_valid_reg | urgent_act) & queue_row_ok;
+  // Such a pick is exempt from the aggressor compare, so the choice between
+  // the offer and the queue only waits for the per slot checks and the
+  // column compare, never for the aggressor row.
+  assign maint_pre_other = moffer_valid_reg & (moffer_cmd_reg == `SL_CMD_PRE) & ~moffer_urgent_reg;
+  assign urgent_act = maint_pre_other & |(row_slot_win & row_slot_urgent);
+  assign urgent_go = maint_pre_other & |(row_slot_win & row_slot_ok & row_slot_urgent) &
+                     ~row_col_hit;
+  assign maint_go = ctrl_enable & moffer_valid_reg & maint_ok & ~urgent_go;
+  assign row_go = ctrl_enable & (moffer_valid_reg ? urgent_go : queue_row_ok);
   assign maint_taken = maint_go;
 
   assign row_wide = maint_go & moffer_wide_reg;
@@ -413,11 +439,13 @@ module sl_sched_pick (
     end
   end
 
-  // Outputs
+  // Outputs. The bank and row of the row command are not cleared in a cycle
+  // without one, because the issue decision settles last and the bank timers
+  // decode the bank. Every reader qualifies them with row_valid and row_cmd.
   assign row_valid = maint_go | row_go;
   assign row_cmd   = maint_go ? moffer_cmd_reg : (row_go ? (row_queue_act ? `SL_CMD_ACT : `SL_CMD_PRE) : `SL_CMD_NOP);
-  assign row_bank = row_valid ? row_bank_out : {`SL_BANK_W{1'b0}};
-  assign row_row   = maint_go ? moffer_row_reg : ((row_go & row_queue_act) ? row_row_sel : {`SL_ROW_W{1'b0}});
+  assign row_bank = row_bank_out;
+  assign row_row = maint_go ? moffer_row_reg : row_row_sel;
   assign row_ab = maint_go & moffer_ab_reg;
   assign agg_rq    = ctrl_enable & ~moffer_valid_reg & row_pick & row_queue_act & agg_match & ~row_from_wq;
   assign agg_wq    = ctrl_enable & ~moffer_valid_reg & row_pick & row_queue_act & agg_match & row_from_wq;
