@@ -94,9 +94,28 @@ module sl_sched_pick (
   localparam CW = `SL_COL_W;
   localparam IW = `SL_RQ_IDX_W;
   localparam COL_W = BW + RW + CW + IW + 1;
-  localparam ROW_W = BW + RW + IW + 2;
+  localparam NB = `SL_NUM_BANKS;
+  localparam LO_W = BW / 2;
+  localparam LO_N = 1 << LO_W;
+  localparam HI_N = 1 << (BW - LO_W);
+  localparam ROW_SEL_W = BW + RW + IW + 2;
+  localparam ROW_W = ROW_SEL_W + LO_N + HI_N;
 
   integer k;
+
+  // The row field also carries its bank as two one-hot halves. Stage 2 selects
+  // the hold, the aggressor flag and the aggressor row of the bank of every
+  // group winner, and a binary bank in the winner register would drive all of
+  // these selects.
+  function [LO_N+HI_N-1:0] bank_halves;
+    input [BW-1:0] bank;
+    begin
+      bank_halves = {
+        {{(HI_N - 1) {1'b0}}, 1'b1} << bank[BW-1:LO_W],
+        {{(LO_N - 1) {1'b0}}, 1'b1} << bank[LO_W-1:0]
+      };
+    end
+  endfunction
 
   // Stage 1, queue choice. The read classes are ordered by rq_beaten_by, so
   // only the queue choice needs an OR over the candidates.
@@ -133,7 +152,12 @@ module sl_sched_pick (
         rq_bank[k*BW+:BW], rq_row[k*RW+:RW], rq_col[k*CW+:CW], k[IW-1:0], rq_retried[k]
       };
       rq_row_field[k*ROW_W+:ROW_W] = {
-        rq_bank[k*BW+:BW], rq_row[k*RW+:RW], k[IW-1:0], rq_exempt[k], rq_open[k]
+        bank_halves(rq_bank[k*BW+:BW]),
+        rq_bank[k*BW+:BW],
+        rq_row[k*RW+:RW],
+        k[IW-1:0],
+        rq_exempt[k],
+        rq_open[k]
       };
     end
     for (k = 0; k < WN; k = k + 1) begin
@@ -141,7 +165,12 @@ module sl_sched_pick (
         wq_bank[k*BW+:BW], wq_rowaddr[k*RW+:RW], wq_col[k*CW+:CW], k[IW-1:0], 1'b0
       };
       wq_row_field[k*ROW_W+:ROW_W] = {
-        wq_bank[k*BW+:BW], wq_rowaddr[k*RW+:RW], k[IW-1:0], 1'b0, wq_open[k]
+        bank_halves(wq_bank[k*BW+:BW]),
+        wq_bank[k*BW+:BW],
+        wq_rowaddr[k*RW+:RW],
+        k[IW-1:0],
+        1'b0,
+        wq_open[k]
       };
     end
   end
@@ -266,19 +295,35 @@ module sl_sched_pick (
   wire [SLOTS-1:0] col_slot_maint;
   wire [SLOTS-1:0] row_slot_ok;
   wire [SLOTS-1:0] row_slot_agg;
-  wire [SLOTS-1:0] row_slot_queue_ok;
+  wire [SLOTS-1:0] row_slot_pre_ok;
+  wire [SLOTS-1:0] row_slot_act_ok;
   wire [SLOTS-1:0] row_slot_urgent;
   wire [COL_W-1:0] col_sel;
-  wire [ROW_W-1:0] row_sel;
+  wire [ROW_SEL_W-1:0] row_sel;
+  wire [RW*NB-1:0] agg_row_plane;
 
   genvar s;
   genvar b;
+  genvar n;
+
+  // Aggressor rows by bit, for the one-hot bank selects
+  generate
+    for (n = 0; n < NB; n = n + 1) begin : g_agg_bank
+      for (b = 0; b < RW; b = b + 1) begin : g_agg_row_bit
+        assign agg_row_plane[b*NB+n] = rh_agg_row[n*RW+b];
+      end
+    end
+  endgenerate
+
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
       wire [BW-1:0] col_slot_bank = col_slot_field[s*COL_W+COL_W-1-:BW];
-      wire [BW-1:0] row_slot_bank = row_slot_field[s*ROW_W+ROW_W-1-:BW];
+      wire [BW-1:0] row_slot_bank = row_slot_field[s*ROW_W+ROW_SEL_W-1-:BW];
+      wire [LO_N-1:0] row_slot_lo = row_slot_field[s*ROW_W+ROW_SEL_W+:LO_N];
+      wire [HI_N-1:0] row_slot_hi = row_slot_field[s*ROW_W+ROW_SEL_W+LO_N+:HI_N];
       wire [RW-1:0] row_slot_row = row_slot_field[s*ROW_W+IW+2+:RW];
-      wire [RW-1:0] row_slot_agg_row = rh_agg_row[row_slot_bank*RW+:RW];
+      wire [NB-1:0] row_slot_hot;
+      wire [RW-1:0] row_slot_agg_row;
       wire row_slot_exempt = row_slot_field[s*ROW_W+1];
       wire row_slot_act = ~row_slot_field[s*ROW_W];
       wire prev_row_same = prev_row_bank_reg == row_slot_bank;
@@ -290,7 +335,15 @@ module sl_sched_pick (
             (prev_row_wide_reg &
              (prev_row_bank_reg[`SL_BANK_RANK] == col_slot_bank[`SL_BANK_RANK]))));
 
-      assign row_slot_ok[s] = ~(row_slot_act & rh_act_hold[row_slot_bank]) &
+      // Bank selects from the one-hot halves
+      for (b = 0; b < HI_N; b = b + 1) begin : g_hot
+        assign row_slot_hot[b*LO_N+:LO_N] = row_slot_lo & {LO_N{row_slot_hi[b]}};
+      end
+      for (b = 0; b < RW; b = b + 1) begin : g_agg_bit
+        assign row_slot_agg_row[b] = |(row_slot_hot & agg_row_plane[b*NB+:NB]);
+      end
+
+      assign row_slot_ok[s] = ~(row_slot_act & |(row_slot_hot & rh_act_hold)) &
           ~block_rise[row_slot_bank[`SL_BANK_RANK]] &
           ~(prev_row_valid_reg & (prev_row_same |
             ((prev_row_wide_reg | (prev_row_act_reg & row_slot_act)) & prev_row_rank))) &
@@ -301,9 +354,10 @@ module sl_sched_pick (
           (moffer_bank_reg[`SL_BANK_RANK] == col_slot_bank[`SL_BANK_RANK]);
 
       // Aggressor row, and the urgent ACT that goes ahead of a maintenance PRE
-      assign row_slot_agg[s] = rh_agg_valid[row_slot_bank] & (row_slot_agg_row == row_slot_row) &
+      assign row_slot_agg[s] = |(row_slot_hot & rh_agg_valid) & (row_slot_agg_row == row_slot_row) &
           ~row_slot_exempt;
-      assign row_slot_queue_ok[s] = row_slot_ok[s] & ~(row_slot_act & row_slot_agg[s]);
+      assign row_slot_pre_ok[s] = row_slot_ok[s] & ~row_slot_act;
+      assign row_slot_act_ok[s] = row_slot_ok[s] & row_slot_act & ~row_slot_agg[s];
       assign row_slot_urgent[s] = row_slot_exempt & row_slot_act &
           (moffer_bank_reg != row_slot_bank);
     end
@@ -316,7 +370,7 @@ module sl_sched_pick (
       assign col_sel[b] = |(col_slot_win & column);
     end
 
-    for (b = 0; b < ROW_W; b = b + 1) begin : g_row_bit
+    for (b = 0; b < ROW_SEL_W; b = b + 1) begin : g_row_bit
       wire [SLOTS-1:0] column;
       for (s = 0; s < SLOTS; s = s + 1) begin : g_slot_bit
         assign column[s] = row_slot_field[s*ROW_W+b];
@@ -331,7 +385,7 @@ module sl_sched_pick (
   wire [CW-1:0] col_col_sel = col_sel[IW+1+:CW];
   wire [IW-1:0] col_idx = col_sel[1+:IW];
   wire          col_retry_sel = col_sel[0];
-  wire [BW-1:0] row_bank_sel = row_sel[ROW_W-1-:BW];
+  wire [BW-1:0] row_bank_sel = row_sel[ROW_SEL_W-1-:BW];
   wire [RW-1:0] row_row_sel = row_sel[IW+2+:RW];
   wire [IW-1:0] row_idx = row_sel[2+:IW];
   wire          row_open_sel = row_sel[0];
@@ -348,9 +402,12 @@ module sl_sched_pick (
   wire          row_queue_act;
   wire          row_col_hit;
   wire          agg_match;
-  wire          queue_row_ok;
+  wire          queue_pre_ok;
+  wire          queue_act_ok;
   wire          maint_ok;
   wire          maint_prev_ok;
+  wire          row_pre_go;
+  wire          row_act_go;
   wire          row_go;
   wire          maint_go;
   wire          maint_pre_other;
@@ -369,7 +426,8 @@ module sl_sched_pick (
   assign row_queue_act = ~row_open_sel;
   assign row_col_hit = col_go & (col_bank_sel == row_bank_sel);
   assign agg_match = |(row_slot_win & row_slot_agg);
-  assign queue_row_ok = |(row_slot_win & row_slot_queue_ok) & ~row_col_hit;
+  assign queue_pre_ok = |(row_slot_win & row_slot_pre_ok) & ~row_col_hit;
+  assign queue_act_ok = |(row_slot_win & row_slot_act_ok) & ~row_col_hit;
 
   // Maintenance offers are registered like the queue picks and have the row slot
 
@@ -415,7 +473,10 @@ module sl_sched_pick (
   assign urgent_go = maint_pre_other & |(row_slot_win & row_slot_ok & row_slot_urgent) &
                      ~row_col_hit;
   assign maint_go = ctrl_enable & moffer_valid_reg & maint_ok & ~urgent_go;
-  assign row_go = ctrl_enable & (moffer_valid_reg ? urgent_go : queue_row_ok);
+  // A PRE never waits for the aggressor compare
+  assign row_pre_go = ctrl_enable & ~moffer_valid_reg & queue_pre_ok;
+  assign row_act_go = ctrl_enable & (moffer_valid_reg ? urgent_go : queue_act_ok);
+  assign row_go = row_pre_go | row_act_go;
   assign maint_taken = maint_go;
 
   assign row_wide = maint_go & moffer_wide_reg;
@@ -443,7 +504,7 @@ module sl_sched_pick (
   // without one, because the issue decision settles last and the bank timers
   // decode the bank. Every reader qualifies them with row_valid and row_cmd.
   assign row_valid = maint_go | row_go;
-  assign row_cmd   = maint_go ? moffer_cmd_reg : (row_go ? (row_queue_act ? `SL_CMD_ACT : `SL_CMD_PRE) : `SL_CMD_NOP);
+  assign row_cmd   = maint_go ? moffer_cmd_reg : (row_pre_go ? `SL_CMD_PRE : (row_act_go ? `SL_CMD_ACT : `SL_CMD_NOP));
   assign row_bank = row_bank_out;
   assign row_row = maint_go ? moffer_row_reg : row_row_sel;
   assign row_ab = maint_go & moffer_ab_reg;
