@@ -45,6 +45,8 @@ bind sl_sched sl_sched_chk u_sched_chk (
     .moffer_valid   (u_pick.moffer_valid_reg),
     .moffer_bank    (u_pick.moffer_bank_reg),
     .moffer_wide    (u_pick.moffer_wide_reg),
+    .row_slot_win   ({u_pick.wq_row_win, u_pick.rq_row_win}),
+    .col_slot_win   ({u_pick.wq_col_win, u_pick.rq_col_win}),
     .s_ins_valid    (s_ins_valid),
     .s_ins_write    (s_ins_write),
     .s_ins_port     (s_ins_port),

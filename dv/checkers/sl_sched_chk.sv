@@ -38,6 +38,8 @@ module sl_sched_chk (
     input logic                                 moffer_valid,
     input logic [               `SL_BANK_W-1:0] moffer_bank,
     input logic                                 moffer_wide,
+    input logic [                         11:0] row_slot_win,
+    input logic [                         11:0] col_slot_win,
     // Request tracking: inserts, returns, issues and write entries
     input logic                                 s_ins_valid,
     input logic                                 s_ins_write,
@@ -186,6 +188,12 @@ module sl_sched_chk (
   // The write queue picks the source of a forward or coalesce by an OR of this vector
   a_open_hit_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wq_open_hit));
+
+  // Stage 2 takes every row and column check as the OR over the group winners
+  a_row_win_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(row_slot_win));
+  a_col_win_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(col_slot_win));
 
   // Entry flags and the maintenance offer are cleared by reset
   a_reset_state :
