@@ -93,8 +93,8 @@ module sl_port_wr #(
   wire    [          OFS_W-1:0] s1_ofs;
 
   // W queue
-  reg     [ `SL_AXI_DATA_W-1:0] wq_data_reg    [0:W_DEPTH-1];
-  reg     [ `SL_AXI_STRB_W-1:0] wq_strb_reg    [0:W_DEPTH-1];
+  reg     [ `SL_AXI_DATA_W-1:0] wq_data_reg      [0:W_DEPTH-1];
+  reg     [ `SL_AXI_STRB_W-1:0] wq_strb_reg      [0:W_DEPTH-1];
   reg     [        W_IDX_W-1:0] wq_wr_ptr_reg;
   reg     [        W_IDX_W-1:0] wq_rd_ptr_reg;
   reg     [        W_CNT_W-1:0] wq_count_reg;
@@ -119,6 +119,8 @@ module sl_port_wr #(
   reg     [ `SL_LINE_OFS_W-1:0] ws_low_reg;
   reg                           ws_revisit_reg;
   reg                           ws_head_reg;
+  reg                           ws_last_reg;
+  reg     [`SL_LINE_ADDR_W-1:0] ws_line_next_reg;
 
   reg     [     `SL_LINE_W-1:0] acc_data_reg;
   reg     [     `SL_MASK_W-1:0] acc_mask_reg;
@@ -135,8 +137,14 @@ module sl_port_wr #(
   wire                          ws_emit;
   wire                          ws_ready;
   wire                          ws_step;
+  wire                          ws_load;
+  wire                          ws_from_s1;
+  wire                          ws_clear;
+  wire    [`SL_LINE_ADDR_W-1:0] s1_line;
+  wire    [`SL_LINE_ADDR_W-1:0] s1_line_inc;
+  wire    [`SL_LINE_ADDR_W-1:0] s1_line_next;
   wire    [`SL_LINE_ADDR_W-1:0] ws_line_inc;
-  wire    [`SL_LINE_ADDR_W-1:0] ws_line_next;
+  wire    [`SL_LINE_ADDR_W-1:0] ws_line_after;
   wire    [ `SL_AXI_STRB_W-1:0] lane_mask;
   wire    [ `SL_AXI_STRB_W-1:0] lane_strb;
   reg     [     `SL_MASK_W-1:0] merge_mask;
@@ -145,9 +153,9 @@ module sl_port_wr #(
   wire    [     `SL_LINE_W-1:0] emit_data;
 
   // B queue
-  reg     [           ID_W-1:0] bq_id_reg      [0:B_DEPTH-1];
-  reg     [ `SL_AXI_RESP_W-1:0] bq_resp_reg    [0:B_DEPTH-1];
-  reg     [          SEQ_W-1:0] bq_seq_reg     [0:B_DEPTH-1];
+  reg     [           ID_W-1:0] bq_id_reg        [0:B_DEPTH-1];
+  reg     [ `SL_AXI_RESP_W-1:0] bq_resp_reg      [0:B_DEPTH-1];
+  reg     [          SEQ_W-1:0] bq_seq_reg       [0:B_DEPTH-1];
   reg     [        B_IDX_W-1:0] bq_wr_ptr_reg;
   reg     [        B_IDX_W-1:0] bq_rd_ptr_reg;
   reg     [        B_CNT_W-1:0] bq_count_reg;
@@ -257,15 +265,24 @@ module sl_port_wr #(
   // are registered with the burst to keep the adder out of the step path.
   assign ws_change = ws_fixed_reg ||
       (ws_cross_reg && (&(ws_addr_reg[`SL_LINE_OFS_W-1:0] | ws_low_reg)));
-  assign ws_last = (ws_left_reg == {`SL_AXI_LEN_W{1'b0}});
+  assign ws_last = ws_last_reg;
   assign ws_end_line = ws_last || ws_change;
   assign ws_to_hold = ws_revisit_reg && ws_head_reg && ws_change && !ws_last;
   assign ws_emit = !ws_decerr_reg && ws_end_line && !ws_to_hold;
 
-  assign ws_line_inc = ws_line_reg + 1'b1;
-  assign ws_line_next = ws_fixed_reg ? ws_line_reg :
-      ws_wrap_reg ? {ws_line_reg[`SL_LINE_ADDR_W-1:LM_W],
-                     (ws_line_reg[LM_W-1:0] & ~ws_lmask_reg) | (ws_line_inc[LM_W-1:0] & ws_lmask_reg)} :
+  // Next line, kept one step ahead of the current one
+  assign s1_line = s1_addr[`SL_AXI_ADDR_W-1:`SL_LINE_OFS_W];
+  assign s1_line_inc = s1_line + 1'b1;
+  assign s1_line_next = s1_fixed ? s1_line :
+      s1_wrap ? {s1_line[`SL_LINE_ADDR_W-1:LM_W],
+                 (s1_line[LM_W-1:0] & ~s1_span_m1[`SL_LINE_OFS_W+:LM_W]) |
+                 (s1_line_inc[LM_W-1:0] & s1_span_m1[`SL_LINE_OFS_W+:LM_W])} :
+      s1_line_inc;
+  assign ws_line_inc = ws_line_next_reg + 1'b1;
+  assign ws_line_after = ws_fixed_reg ? ws_line_next_reg :
+      ws_wrap_reg ? {ws_line_next_reg[`SL_LINE_ADDR_W-1:LM_W],
+                     (ws_line_next_reg[LM_W-1:0] & ~ws_lmask_reg) |
+                     (ws_line_inc[LM_W-1:0] & ws_lmask_reg)} :
       ws_line_inc;
 
   // A beat moves when its data is queued, its B has room and its line a grant
@@ -307,10 +324,18 @@ module sl_port_wr #(
     end
   end
 
+  // The source of the splitter state is chosen from registers, and the grant
+  // only enables the load. A last beat with no burst waiting loads the idle
+  // check stage, which is harmless because the splitter goes idle with it.
+  assign ws_from_s1 = !ws_active_reg || ws_last_reg;
+  assign ws_load = (!ws_active_reg && s1_valid) || ws_step;
+
   always @(posedge clk) begin
-    if (s1_move) begin
+    if (ws_load && ws_from_s1) begin
       ws_id_reg <= s1_id;
-      ws_line_reg <= s1_addr[`SL_AXI_ADDR_W-1:`SL_LINE_OFS_W];
+      ws_line_reg <= s1_line;
+      ws_line_next_reg <= s1_line_next;
+      ws_last_reg <= (s1_len == {`SL_AXI_LEN_W{1'b0}});
       ws_addr_reg <= s1_ofs;
       ws_left_reg <= s1_len;
       ws_size_reg <= s1_size;
@@ -324,20 +349,24 @@ module sl_port_wr #(
       ws_revisit_reg <= s1_wrap && (s1_span_m1[`SL_LINE_OFS_W+:LM_W] != {LM_W{1'b0}}) &&
           (s1_ofs[`SL_LINE_OFS_W-1:0] != {`SL_LINE_OFS_W{1'b0}});
       ws_head_reg <= 1'b1;
-    end else if (ws_step) begin
+    end else if (ws_load) begin
       ws_addr_reg <= ws_addr_next;
       ws_left_reg <= ws_left_reg - 1'b1;
+      ws_last_reg <= (ws_left_reg == {{(`SL_AXI_LEN_W - 1) {1'b0}}, 1'b1});
       if (ws_change) begin
-        ws_line_reg <= ws_line_next;
+        ws_line_reg <= ws_line_next_reg;
+        ws_line_next_reg <= ws_line_after;
         ws_head_reg <= 1'b0;
       end
     end
   end
 
-  // Accumulator and parked head of a revisited line; cleared when the burst
-  // starts, so bytes without a strobe are zero and parts merge by OR
+  // Accumulator and parked head of a revisited line; cleared while idle and at
+  // the last beat, so bytes without a strobe are zero and parts merge by OR
+  assign ws_clear = !ws_active_reg || (ws_step && ws_last_reg);
+
   always @(posedge clk) begin
-    if (!rst_n || s1_move) begin
+    if (!rst_n || ws_clear) begin
       acc_mask_reg  <= {`SL_MASK_W{1'b0}};
       acc_data_reg  <= {`SL_LINE_W{1'b0}};
       hold_mask_reg <= {`SL_MASK_W{1'b0}};

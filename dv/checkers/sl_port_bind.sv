@@ -21,5 +21,13 @@ bind sl_port sl_port_chk #(
     .rd_line_ready (u_rd.sp_active_reg),
     .rd_want       (u_rd.rd_want),
     .rd_check_clash(u_rd.u_burst.s0_check && u_rd.u_burst.s1_fresh_reg),
-    .wr_check_clash(u_wr.u_burst.s0_check && u_wr.u_burst.s1_fresh_reg)
+    .wr_check_clash(u_wr.u_burst.s0_check && u_wr.u_burst.s1_fresh_reg),
+    .ws_active     (u_wr.ws_active_reg),
+    .ws_last       (u_wr.ws_last_reg),
+    .ws_left       (u_wr.ws_left_reg),
+    .ws_line       (u_wr.ws_line_reg),
+    .ws_line_next  (u_wr.ws_line_next_reg),
+    .ws_fixed      (u_wr.ws_fixed_reg),
+    .ws_wrap       (u_wr.ws_wrap_reg),
+    .ws_lmask      (u_wr.ws_lmask_reg)
 );

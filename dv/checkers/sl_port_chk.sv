@@ -62,7 +62,16 @@ module sl_port_chk #(
     input wire [     `SL_RTN_SLOT_W:0] rbuf_free_ptr,
     input wire [     `SL_RTN_SLOT_W:0] rbuf_used,
     input wire                         rd_line_ready,
-    input wire                         rd_want
+    input wire                         rd_want,
+    // Write splitter state, from inside the write side
+    input wire                         ws_active,
+    input wire                         ws_last,
+    input wire [    `SL_AXI_LEN_W-1:0] ws_left,
+    input wire [  `SL_LINE_ADDR_W-1:0] ws_line,
+    input wire [  `SL_LINE_ADDR_W-1:0] ws_line_next,
+    input wire                         ws_fixed,
+    input wire                         ws_wrap,
+    input wire [                  2:0] ws_lmask
 );
 
   // No ready or valid in reset
@@ -196,6 +205,17 @@ module sl_port_chk #(
   a_rd_own_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_line_ready && (rbuf_used < `SL_RTN_DEPTH) |-> rd_want);
+
+  // The write splitter's registered last flag and next line match its count
+  // and its current line in every active cycle
+  wire [`SL_LINE_ADDR_W-1:0] ws_line_inc = ws_line + 1'b1;
+  wire [`SL_LINE_ADDR_W-1:0] ws_line_step = ws_fixed ? ws_line :
+      ws_wrap ? {ws_line[`SL_LINE_ADDR_W-1:3], (ws_line[2:0] & ~ws_lmask) | (ws_line_inc[2:0] & ws_lmask)} :
+      ws_line_inc;
+  a_ws_last :
+  assert property (@(posedge clk) disable iff (!rst_n) ws_active |-> ws_last == (ws_left == '0));
+  a_ws_line_next :
+  assert property (@(posedge clk) disable iff (!rst_n) ws_active |-> ws_line_next == ws_line_step);
 
   // Reference firewall verdict: our own working windows, loaded at reset and
   // in every commit cycle, and MAP_CFG of the cycle after the handshake
