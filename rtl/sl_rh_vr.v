@@ -53,6 +53,8 @@ module sl_rh_vr (
   reg  [   NB-1:0] load_hot_reg;
   reg  [   RW-1:0] high_row_reg;
   reg              high_ok_reg;
+  reg  [   NB-1:0] done_hot_reg;
+  wire [   NB-1:0] held;
 
   // Lowest bank with an aggressor
   wire [   NB-1:0] pick_hot;
@@ -63,8 +65,8 @@ module sl_rh_vr (
   genvar j;
 
   // Lowest waiting bank, among those an urgent streaming read waits for if any
-  wire [NB-1:0] prefer_valid = agg_valid_reg & prefer;
-  wire [NB-1:0] pick_vec = |prefer_valid ? prefer_valid : agg_valid_reg;
+  wire [NB-1:0] prefer_valid = held & prefer;
+  wire [NB-1:0] pick_vec = |prefer_valid ? prefer_valid : held;
 
   sl_lowest_one #(
       .WIDTH  (NB),
@@ -158,12 +160,27 @@ module sl_rh_vr (
 
   // Aggressor holds: set by the tracker, released when the bank's victim
   // refresh finishes. The tracker never triggers a bank that is still held.
+  // The done of the last victim arrives late in the cycle, so only its one-hot
+  // bank is registered and the hold is cleared from it a cycle later. The
+  // flags leave masked by that register, so the scheduler and the pick see the
+  // release in the same cycle as before.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_hot_reg <= {NB{1'b0}};
+    end else begin
+      done_hot_reg <= load_hot_reg & {NB{finish_done}};
+    end
+  end
+
+  assign held = agg_valid_reg & ~done_hot_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       agg_valid_reg <= {NB{1'b0}};
       agg_row_reg   <= {NB * RW{1'b0}};
     end else begin
-      if (finish) agg_valid_reg[m_vr_bank] <= 1'b0;
+      agg_valid_reg <= held;
+      if (finish_load) agg_valid_reg[m_vr_bank] <= 1'b0;
       if (trig_valid) begin
         agg_valid_reg[trig_bank]      <= 1'b1;
         agg_row_reg[trig_bank*RW+:RW] <= trig_row;
@@ -171,7 +188,7 @@ module sl_rh_vr (
     end
   end
 
-  assign agg_valid = agg_valid_reg;
+  assign agg_valid = held;
   assign agg_row   = agg_row_reg;
   assign fin_valid = finish;
   assign fin_bank  = m_vr_bank;

@@ -98,6 +98,8 @@ module sl_rh_chk (
       vr_wait_q |-> m_vr_valid && (m_vr_bank == vr_bank_q) && (m_vr_row == vr_row_q));
   a_vr_done_valid :
   assert property (@(posedge clk) disable iff (!rst_n) m_vr_done |-> m_vr_valid);
+  a_vr_release :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_valid |=> !rh_agg_valid[vr_bank_q]);
   a_vr_held :
   assert property (@(posedge clk) disable iff (!rst_n) m_vr_valid |-> rh_agg_valid[m_vr_bank]);
   a_vr_neighbour :

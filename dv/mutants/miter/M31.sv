@@ -205,6 +205,7 @@ module sl_rh_miter (
       gold.u_raa.need_reg == mutant.u_raa.need_reg &&
       gold.u_vr.agg_row_reg == mutant.u_vr.agg_row_reg &&
       gold.u_vr.agg_valid_reg == mutant.u_vr.agg_valid_reg &&
+      gold.u_vr.done_hot_reg == mutant.u_vr.done_hot_reg &&
       gold.u_vr.load_hot_reg == mutant.u_vr.load_hot_reg &&
       gold.u_vr.high_ok_reg == mutant.u_vr.high_ok_reg &&
       gold.u_vr.high_row_reg == mutant.u_vr.high_row_reg &&
