@@ -209,7 +209,6 @@ module sl_sched_wq (
   // Lowest released entry, the open-hit source and the copy write's entry
   wire                    free_any;
   wire [           N-1:0] cp_line_hit;
-  wire [           N-1:0] cp_open_hit;
   wire [         2*N-1:0] cp_first;
   wire [         2*N-1:0] cp_spare;
   reg  [           N-1:0] cp_hot_reg;
@@ -221,7 +220,6 @@ module sl_sched_wq (
   wire [           N-1:0] cp_idx_hot;
   wire                    cp_idx_any;
   wire                    cp_open_any;
-  wire [           N-1:0] cp_open_hot;
   wire                    release_any;
   wire [           N-1:0] open_hot;
   wire                    open_any;
@@ -397,22 +395,39 @@ module sl_sched_wq (
     end
   end
 
-  sl_lowest_one #(
-      .WIDTH  (N),
-      .INDEX_W(`SL_WQ_IDX_W),
-      .ONE_HOT(1)
-  ) u_cp_src (
-      .vec   (cp_open_hit),
-      .onehot(cp_open_hot),
-      .index (cp_src),
-      .valid (cp_open_any)
-  );
+  // Open write ahead of the copy write, found for every window entry's
+  // destination, so that the late slot only selects
+  wire [`SL_REP_WIN*N-1:0] cp_open_slot;
+  wire [`SL_REP_WIN*`SL_WQ_IDX_W-1:0] cp_src_slot;
+  wire [`SL_REP_WIN-1:0] cp_open_slot_any;
 
-  assign cp_room = |cp_hot;
-  assign cp_new  = cp_valid ? cp_hot : {N{1'b0}};
-  assign cp_take = cp_armed ? cp_hot : {N{1'b0}};
+  generate
+    for (w = 0; w < `SL_REP_WIN; w = w + 1) begin : g_cp_src
+      wire [N-1:0] open_hot_unused;
 
-  wire unused_open_hot = &{1'b0, open_hot, cp_open_hot, cp_idx_hot, cp_idx_any, free_hot_given, free_hot_any};
+      sl_lowest_one #(
+          .WIDTH  (N),
+          .INDEX_W(`SL_WQ_IDX_W),
+          .ONE_HOT(1)
+      ) u_cp_src (
+          .vec   (cp_open_slot[w*N+:N]),
+          .onehot(open_hot_unused),
+          .index (cp_src_slot[w*`SL_WQ_IDX_W+:`SL_WQ_IDX_W]),
+          .valid (cp_open_slot_any[w])
+      );
+
+      wire unused_src = &{1'b0, open_hot_unused};
+    end
+  endgenerate
+
+  assign cp_src      = cp_src_slot[cp_slot*`SL_WQ_IDX_W+:`SL_WQ_IDX_W];
+  assign cp_open_any = cp_open_slot_any[cp_slot];
+
+  assign cp_room     = |cp_hot;
+  assign cp_new      = cp_valid ? cp_hot : {N{1'b0}};
+  assign cp_take     = cp_armed ? cp_hot : {N{1'b0}};
+
+  wire unused_open_hot = &{1'b0, open_hot, cp_idx_hot, cp_idx_any, free_hot_given, free_hot_any};
 
   always @* begin
     issuable_comb = {`SL_WQ_CNT_W{1'b0}};
@@ -508,7 +523,10 @@ module sl_sched_wq (
         };
       end
       assign cp_line_hit[i] = valid_reg[i] & ~release_reg[i] & dst_hit[cp_slot];
-      assign cp_open_hit[i] = cp_line_hit[i] & tail_reg[i] & pending_reg[i];
+      for (w = 0; w < `SL_REP_WIN; w = w + 1) begin : g_open
+        assign cp_open_slot[w*N+i] = valid_reg[i] & ~release_reg[i] & dst_hit[w] & tail_reg[i] &
+                                     pending_reg[i];
+      end
 
       assign issuable[i]  = valid_reg[i] & pending_reg[i] & merged_reg[i] & ~rmw_busy_reg[i] &
                             ~pred_valid_reg[i] & ~|hold_reg[i*RN+:RN];
