@@ -892,7 +892,7 @@ Runs of the flat pass of ``make syn`` on the merged design put the write
 queue's byte masks at -125.4 ps and the address map at +26.1 ps, and the
 same RTL came out more than 200 ps apart on some paths from one run to the
 next (the repair unit's worst endpoint was +63.7 ps in one run and -186.0 ps
-in another). Rows 69 to 71 are the paths of the write queue, the
+in another). Rows 69 to 71 and 73 are the paths of the write queue, the
 address map and the repair unit that were restructured so that they keep
 the margin with room to spare. Row 72 is a fault of the copy write against a
 rule that the specification already gave.
@@ -965,10 +965,22 @@ rule that the specification already gave.
      - ``sched_copy_fwd_poison`` (fails on the previous RTL),
        ``sched_copy_fwd_part``, ``sched_copy_poison``,
        ``top_repair_copy_forward_partial_write``
+   * - 73
+     - The copy write's search for the open write ahead of it, which sets its
+       predecessor, ran after the window slot selected the destination
+       compare of each entry, and that slot comes late from the forward's
+       read-queue lookup: +68.0 ps at ``u_wq.pred_valid_reg`` from
+       ``fwd_go_idx_reg`` in one run, +127.4 ps in another.
+     - low
+     - The open entries and the predecessor's index are found for every
+       window entry's destination, and the slot only selects among the four
+       results.
+     - ``make syn``, the ``sched_copy_*`` tests,
+       ``top_repair_write_after_copy_insert``
 
 A flat pass of ``make syn`` on the RTL with rows 69 to 72 gave +295.3 ps as
 the address map's worst endpoint, +263.9 ps as the repair unit's and
-+127.4 ps as the write queue's, on the copy write's predecessor search. The
++127.4 ps as the write queue's, on the path of row 73. The
 block's worst endpoints stayed on the row picks' paths into the bank timers,
 the maintenance block, the victim-refresh unit and the refresh unit (-238.4
 ps worst, total negative slack -80,696 ps in that run), whose logic these
