@@ -978,11 +978,12 @@ rule that the specification already gave.
      - ``make syn``, the ``sched_copy_*`` tests,
        ``top_repair_write_after_copy_insert``
 
-A flat pass of ``make syn`` on the RTL with rows 69 to 72 gave +295.3 ps as
-the address map's worst endpoint, +263.9 ps as the repair unit's and
-+127.4 ps as the write queue's, on the path of row 73. The
-block's worst endpoints stayed on the row picks' paths into the bank timers,
-the maintenance block, the victim-refresh unit and the refresh unit (-238.4
-ps worst, total negative slack -80,696 ps in that run), whose logic these
-rows do not change. The copy masks add 4,096 flops in the two write queues
-(140,109 registers against 135,858, area +2.0%).
+``make syn`` on the RTL with rows 69 to 72 gave +352.1 ps as the address
+map's worst endpoint and +311.2 ps as the repair unit's. A flat pass with
+path reports by unit (the first pass of ``make syn`` run alone) gave +127.4 ps as the write queue's worst endpoint, on the path of row
+73. The block's worst endpoints stayed on the read queue's row pick into the
+bank timers (-89.5 ps, total negative slack -7,335 ps), and the scheduler's
+own worst was the read queue's age matrix at insert (-75.6 ps at
+``u_rq.pair_older_reg`` from ``u_rq.valid_reg``), logic that these rows do
+not change. The copy masks add 4,096 flops in the two write queues (140,109
+registers against 135,857 in the README's run, area +2.0%).
