@@ -2599,12 +2599,6 @@ module tb_sl_sched;
   int unsigned n_dst_coalesce = 0;
   logic [`SL_FOLD_W-1:0] coalesce_watch = '1;
 
-  always @(posedge clk) begin
-    if (rst_n && s_ins_valid && s_ins_write && dut.wq_ins_coalesce &&
-        {s_ins_bank, s_ins_row, s_ins_col} == coalesce_watch)
-      n_dst_coalesce++;
-  end
-
   task automatic t_copy_fwd_poison();
     logic [`SL_FOLD_W-1:0] f = line_of(8, 6, 10);
     logic [`SL_FOLD_W-1:0] d = dst_of(0);
@@ -2929,6 +2923,15 @@ module tb_sl_sched;
     $display("TEST FAILED errors=%0d checks=%0d", errors + 1, checks);
     $error("watchdog expired");
     $finish;
+  end
+
+  // Host writes that coalesce into the watched line, for copy_fwd_poison.
+  // Placed last so that the random streams of the processes above stay as
+  // they were.
+  always @(posedge clk) begin
+    if (rst_n && s_ins_valid && s_ins_write && dut.wq_ins_coalesce &&
+        {s_ins_bank, s_ins_row, s_ins_col} == coalesce_watch)
+      n_dst_coalesce++;
   end
 
 endmodule
