@@ -985,5 +985,9 @@ path reports by unit (the first pass of ``make syn`` run alone) gave +127.4 ps a
 bank timers (-89.5 ps, total negative slack -7,335 ps), and the scheduler's
 own worst was the read queue's age matrix at insert (-75.6 ps at
 ``u_rq.pair_older_reg`` from ``u_rq.valid_reg``), logic that these rows do
-not change. The copy masks add 4,096 flops in the two write queues (140,109
+not change. The same flat pass on the RTL with row 73 gave +248.5 ps as the
+write queue's worst endpoint (``u_wq.mask_reg`` from ``resv_any_reg``),
++375.1 ps for the address map and +266.8 ps for the repair unit, with -44.9
+ps worst in the block, again at ``u_rq.pair_older_reg`` (total negative
+slack -616 ps). The copy masks add 4,096 flops in the two write queues (140,109
 registers against 135,857 in the README's run, area +2.0%).
