@@ -892,7 +892,7 @@ Runs of the flat pass of ``make syn`` on the merged design put the write
 queue's byte masks at -125.4 ps and the address map at +26.1 ps, and the
 same RTL came out more than 200 ps apart on some paths from one run to the
 next (the repair unit's worst endpoint was +63.7 ps in one run and -186.0 ps
-in another). Rows 69 to 71 are the paths of the write queue, the
+in another). Rows 69 to 71 and 73 are the paths of the write queue, the
 address map and the repair unit that were restructured so that they keep
 the margin with room to spare. Row 72 is a fault of the copy write against a
 rule that the specification already gave.
@@ -965,12 +965,29 @@ rule that the specification already gave.
      - ``sched_copy_fwd_poison`` (fails on the previous RTL),
        ``sched_copy_fwd_part``, ``sched_copy_poison``,
        ``top_repair_copy_forward_partial_write``
+   * - 73
+     - The copy write's search for the open write ahead of it, which sets its
+       predecessor, ran after the window slot selected the destination
+       compare of each entry, and that slot comes late from the forward's
+       read-queue lookup: +68.0 ps at ``u_wq.pred_valid_reg`` from
+       ``fwd_go_idx_reg`` in one run, +127.4 ps in another.
+     - low
+     - The open entries and the predecessor's index are found for every
+       window entry's destination, and the slot only selects among the four
+       results.
+     - ``make syn``, the ``sched_copy_*`` tests,
+       ``top_repair_write_after_copy_insert``
 
-A flat pass of ``make syn`` on the RTL with rows 69 to 72 gave +295.3 ps as
-the address map's worst endpoint, +263.9 ps as the repair unit's and
-+127.4 ps as the write queue's, on the copy write's predecessor search. The
-block's worst endpoints stayed on the row picks' paths into the bank timers,
-the maintenance block, the victim-refresh unit and the refresh unit (-238.4
-ps worst, total negative slack -80,696 ps in that run), whose logic these
-rows do not change. The copy masks add 4,096 flops in the two write queues
-(140,109 registers against 135,858, area +2.0%).
+``make syn`` on the RTL with rows 69 to 72 gave +352.1 ps as the address
+map's worst endpoint and +311.2 ps as the repair unit's. A flat pass with
+path reports by unit (the first pass of ``make syn`` run alone) gave +127.4 ps as the write queue's worst endpoint, on the path of row
+73. The block's worst endpoints stayed on the read queue's row pick into the
+bank timers (-89.5 ps, total negative slack -7,335 ps), and the scheduler's
+own worst was the read queue's age matrix at insert (-75.6 ps at
+``u_rq.pair_older_reg`` from ``u_rq.valid_reg``), logic that these rows do
+not change. The same flat pass on the RTL with row 73 gave +248.5 ps as the
+write queue's worst endpoint (``u_wq.mask_reg`` from ``resv_any_reg``),
++375.1 ps for the address map and +266.8 ps for the repair unit, with -44.9
+ps worst in the block, again at ``u_rq.pair_older_reg`` (total negative
+slack -616 ps). The copy masks add 4,096 flops in the two write queues (140,109
+registers against 135,857 in the README's run, area +2.0%).
