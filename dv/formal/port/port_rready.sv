@@ -278,6 +278,8 @@ module port_rready (
       (stall.u_wr.ws_low_reg == free.u_wr.ws_low_reg) &&
       (stall.u_wr.ws_revisit_reg == free.u_wr.ws_revisit_reg) &&
       (stall.u_wr.ws_head_reg == free.u_wr.ws_head_reg) &&
+      (stall.u_wr.ws_last_reg == free.u_wr.ws_last_reg) &&
+      (stall.u_wr.ws_line_next_reg == free.u_wr.ws_line_next_reg) &&
       (stall.u_wr.acc_mask_reg == free.u_wr.acc_mask_reg) &&
       (stall.u_wr.hold_mask_reg == free.u_wr.hold_mask_reg) &&
       (stall.u_wr.bq_wr_ptr_reg == free.u_wr.bq_wr_ptr_reg) &&
