@@ -146,6 +146,16 @@ counts them down in request order. B is sent when the count is zero and the
 last beat has arrived, in AW order. DECERR bursts drain their W beats and
 queue their B behind the earlier bursts.
 
+The write splitter's beat step waits for the same late line grant, so its
+state is kept in a form that the grant only has to enable. Beside the current
+line it holds the next line of the burst and a flag that the beat is the last
+one, both computed a step ahead from registers. The source of every field is
+chosen from register state alone. It is the check stage when the splitter is
+idle or on its last beat, and the step values otherwise. A last beat with no burst
+waiting loads the idle check stage, which does no harm because the splitter
+goes idle in the same cycle. A burst that follows another still starts on the
+beat after its last one.
+
 Firewall commit: while ``fw_commit_req`` is high the port holds ``arready``
 and ``awready`` low. It copies the four shadow windows into its working set
 and pulses ``fw_commit_ack`` in the first such cycle that does not follow an
@@ -1844,7 +1854,11 @@ lowest bank with an aggressor and hands over one victim row per request on
 ``m_vr_*``, first the row below the aggressor and then the row above it. A
 victim outside the ``2^ROW_BITS`` rows in use is skipped. After the last
 ``m_vr_done`` it releases the hold, pulses ``mit_charge`` and reports the
-finish to the tracker. ``BANK_MIT`` counters sit in ``sl_rh`` and count every
+finish to the tracker. The done arrives late, after the scheduler's row pick,
+so only the one-hot bank of the finish is registered in that cycle and the
+aggressor flag is cleared from it a cycle later. The flags leave the unit
+masked by that register, so the scheduler and the next pick see the release
+in the same cycle as before and no ACT is let through or held differently. ``BANK_MIT`` counters sit in ``sl_rh`` and count every
 finished victim refresh and every RFM covering the bank.
 
 .. list-table:: Ports of ``sl_rh``

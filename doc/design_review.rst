@@ -887,3 +887,38 @@ endpoint is +3.8 ps, in its row tracker.
        cycles later, long before a sequence could start.
      - ``make syn``, ``make test-repair`` (``PPR_LEN`` against the sum),
        ``top_repair_refuse_debit_room``
+   * - 72
+     - The write splitter's line update waited for the line grant, as the
+       read side's did before row 54. The last-beat test of the beat count,
+       the write request, the grant and the check stage's move all came
+       before the select of the next line and the clear of the accumulator.
+       Whole-block synthesis gave -195.4 ps at ``ws_line_reg`` from
+       ``ws_left_reg`` on this unchanged logic, where earlier runs gave
+       +191 to +260 ps.
+     - medium
+     - The splitter keeps the next line and a last-beat flag in registers, a
+       step ahead of the current beat. The source of every field is chosen
+       from register state (the check stage when idle or on the last beat),
+       the grant only enables the load, and the accumulator is cleared while
+       idle and at the last beat. Beats and bursts move in the same cycles as
+       before. ``make syn`` gives +275.6 ps at the port's worst endpoint
+       (``ws_line_next_reg`` from the read side's free pointer).
+     - ``make syn``, ``make test-port`` (the next line and the last flag
+       against the line and the count), ``port/port_rready`` (both are front
+       state), ``port/port_border``, ``port/port_rorder``, ``port/port_rbuf``,
+       ``top_seq_rw``, ``top_random_s1``
+   * - 73
+     - The done of the last victim comes from the scheduler's row pick late
+       in the cycle, and it cleared the aggressor flag through the bank
+       decode of the finish: +89.2 ps at ``u_vr.agg_valid_reg`` from the row
+       pick's winner field.
+     - medium
+     - Only the one-hot bank of the finish is registered in the done cycle,
+       and the flag is cleared from it a cycle later. The flags leave the
+       unit masked by that register, so the scheduler and the next victim
+       pick see the release in the same cycle as before. The set by the
+       tracker is not delayed, so no ACT to a held row can pass. ``make syn``
+       gives +301.1 ps at the worst row-hammer endpoint (the entry register
+       of the row command).
+     - ``make syn``, ``make test-rh`` (the flag is low in the cycle after a
+       finish), the ``top_rh_*`` tests, the M31 miter
