@@ -970,6 +970,23 @@ and the streams can turn the same row of many banks into aggressors
 together, so holding an urgent read for its own pair would put the pairs of
 other banks in front of it too.
 
+The aggressor compare runs per group winner as well, each winner selecting
+the aggressor row of its own bank, and so does the check of an urgent ACT
+against a maintenance PRE to another bank. The row field carries its bank
+a second time as two one-hot halves (of the three low and the three high
+bits), and their AND gives each winner a one-hot bank one gate after its
+register. The hold, the aggressor flag and the 18 bits of the aggressor row
+are selected with it, where a binary bank in the register would drive all of
+these selects alone. At most one winner is marked, so every stage 2
+condition is the OR of its per-winner terms and none waits for the select.
+The choice between the maintenance offer and the queue pick then waits only
+for those ORs and the compare with the issued column command. An urgent ACT
+is exempt from the aggressor compare, so the choice never waits for it, and
+a queue PRE does not wait for it either. The bank and row of the row command
+are not cleared in a cycle without one, which lets the bank timers decode the
+bank before the issue decision settles. Every reader qualifies them with the
+valid and the command.
+
 To use the row slot in every cycle, stage 1 leaves out of its row candidates
 every entry in the bank of the row pick that stage 2 holds in the current
 cycle, and every ACT candidate of that rank while that pick is an ACT. It

@@ -887,3 +887,38 @@ endpoint is +3.8 ps, in its row tracker.
        cycles later, long before a sequence could start.
      - ``make syn``, ``make test-repair`` (``PPR_LEN`` against the sum),
        ``top_repair_refuse_debit_room``
+   * - 68
+     - ``make syn`` gave -173.7 ps before repair from the write queue's
+       registered row group winner through the row slot into the bank
+       timers' ACT registers, and the same start point left the refresh unit
+       at +124.8 ps and the victim-refresh unit at +86.2 ps. The row slot
+       selected the winner's bank and row first and then compared them with
+       the aggressor row of that bank, and the choice between maintenance
+       and the queue pick waited for that compare, for the urgent ACT's bank
+       compare with the offer and for the clearing of the command's bank by
+       its valid. The report then showed the winner's bank register driving
+       the bank selects of every winner through nets of 20 to 40 loads,
+       about 700 ps before the first check.
+     - medium
+     - Stage 2 runs the aggressor compare and the check of an urgent ACT
+       against a maintenance PRE per group winner, beside the other checks,
+       and takes every condition as the OR over the one-hot winners. An
+       urgent ACT is exempt from the aggressor compare, so the choice
+       between maintenance and the queue never waits for it, and a queue PRE
+       does not either. The row field carries its bank as two one-hot
+       halves, so each winner's hold, aggressor flag and aggressor row
+       selects start one AND gate after the register. The row command's
+       bank and row are not cleared in a cycle without a command. The issued
+       commands do not change in any cycle. With the per-winner checks
+       ``make syn`` gave -24.7 ps at the bank timers (``open_reg``), and
+       with the one-hot halves +47.2 ps there, +334.2 ps at the
+       victim-refresh unit and +374.9 ps at the refresh unit. Open: the bank
+       timers' path now starts at the pick's registered bank of the previous
+       row command, which every winner compares with its own, and stays
+       short of the margin.
+     - ``make syn``, ``make test-sched`` (with the new checks
+       ``a_row_win_onehot`` and ``a_col_win_onehot``), ``make test-bank``,
+       ``bank/bank_timing``, ``top_util_seq``, ``top_util_mix``,
+       ``top_stream_latency`` seeds 1 to 3, ``top_stream_latency_copy``,
+       ``top_rh_stream_rfm``, ``top_stream_vr_act_rd``, ``top_seq_rw``,
+       ``top_random_s1``, the ``top_repair_ppr_*`` tests
