@@ -3746,6 +3746,11 @@ A PPR of row r of bank B runs through these states of ``REP_STATUS.STATE``:
    room is too small the rank is released, an automatic request that misses
    only the window goes back to ``WAIT_WINDOW``, and one that misses the
    debit room is refused with ``DEBIT`` after the row is copied back.
+   Note that the quiesce itself takes cycles of the window, so a window
+   only a little longer than ``PPR_LEN + 16`` can pass the check of
+   ``WAIT_WINDOW`` and miss this one in every frame. Such a request is not
+   refused. It waits, and the requests behind it in the FIFO wait too,
+   until ``REF_WINDOW.LEN`` is raised.
 #. ``SEQUENCE`` (4). The bit of the rank and bank group of r in ``PPR_RES``
    clears, and steps 0 to ``PPR_CFG.STEPS - 1`` of the PPR table run on the
    rank. A step whose ``CMD`` is ACT, PRE or MRW issues that command to the
