@@ -330,6 +330,39 @@ fires on the case it is meant to catch.
      - the load of ``top_stream_latency`` with a bank copy in progress at the
        reset pace; streaming bursts to the bank being copied are reported but
        not held to the 192-cycle target
+   * - ``top_repair_ce_device``
+     - single-device faults on known devices (a data device and a check
+       device) in rows of several banks: ``REP_ROW.DEV`` of each row's last
+       CE, ``REP_DEV_FAIL`` and ``IRQ_STATUS.REP_DEV`` only once a device has
+       CEs in more than ``REP_THRESH.DEV`` banks, no automatic request for a
+       candidate of the failed device, an automatic PPR of another device's
+       candidate and a software PPR of the failed device's row
+   * - ``top_repair_refuse_window``
+     - an automatic PPR whose ``PPR_LEN + 16`` is one above
+       ``REF_WINDOW.LEN`` refused with ``WINDOW`` before any copy read, a
+       software PPR of the same row done, one at exactly ``REF_WINDOW.LEN``
+       taken, and queued automatic requests refused with ``NO_RESOURCE`` and
+       ``SPARED_RANK`` ahead of ``WINDOW``
+   * - ``top_repair_refuse_rank_range``
+     - with ``RANK_EN`` 0, PPR and sparing of rank 1 refused with ``RANGE``,
+       also on a rank that ``REP_SPARE`` marks spared, a row at
+       ``2^ROW_BITS`` refused, a PPR of rank 0 done, and ``NO_RESERVE``
+       ahead of ``RANGE`` with ``ROW_BITS`` 4
+   * - ``top_repair_spare_write_enabled``
+     - ``REP_SPARE`` writes while enabled, whole and by one byte, idle and
+       during a sparing, refused with no effect; the lenders' reserve rows
+       hold other data, so a redirect let through shows as a wrong read
+   * - ``top_repair_copy_retry_off``
+     - with ``RETRY_EN`` 0, a line whose first read only is uncorrectable is
+       copied as poison by a PPR and by a sparing and reads SLVERR until a
+       full write, while a line with a single-device fault is copied
+       corrected
+   * - ``top_repair_ppr_res_race``
+     - a write of all ones to ``PPR_RES`` swept cycle by cycle across the
+       start of a PPR sequence, timed from the last copy-in WR: ordered by
+       its distance to the first sequence command, the used bit ends
+       cleared and then set, set for every write from that command on, and a
+       second PPR of the bank group agrees with it
 
 Each counterexample of the copy-window model has a top-level test.
 
