@@ -496,6 +496,10 @@ package sl_tb_pkg;
     fault_e line_fault[bit [33:0]];
     fault_e line_poison[bit [33:0]];
 
+    // Lines with a full write accepted while their subchannel's reads fail. A read of such a
+    // line can forward from the queued write and return its data with OKAY.
+    bit forwardable[bit [33:0]];
+
     int errors = 0;
     int checks = 0;
     int max_messages = 30;
@@ -809,6 +813,12 @@ package sl_tb_pkg;
       return lines[line];
     endfunction
 
+    function void forget_forwardable(int sc);
+      bit [33:0] stale[$];
+      foreach (forwardable[line]) if (map.subchannel(line) == sc) stale.push_back(line);
+      foreach (stale[i]) forwardable.delete(stale[i]);
+    endfunction
+
     function fault_e fault_of(bit [33:0] line);
       fault_e f = sc_fault[map.subchannel(line)];
       if (line_fault.exists(line) && line_fault[line] > f) f = line_fault[line];
@@ -827,6 +837,8 @@ package sl_tb_pkg;
       if (b.burst == 0) fixed_beats(b, t);
       foreach (masks[line]) begin
         sl_tb_write_record r = new();
+        if (masks[line] == '1 && sc_fault[map.subchannel(line)] != FAULT_NONE)
+          forwardable[line] = 1;
         if (masks[line] != '1) begin
           if (!partial_writers.exists(line)) partial_writers[line] = 0;
           partial_writers[line][b.port] = 1;
@@ -1004,6 +1016,7 @@ package sl_tb_pkg;
       bit [39:0] f, l;
       bit [33:0] line;
       fault_e fault;
+      bit may_forward;
       b.rdata.push_back(rdata);
       b.rresp_beats.push_back(rresp);
       if (n == 0) begin
@@ -1024,12 +1037,14 @@ package sl_tb_pkg;
         b.beat_bytes(n, f, l);
         line  = f[39:6];
         fault = fault_of(line);
+        may_forward = fault == FAULT_SLVERR && forwardable.exists(line) &&
+            !line_fault.exists(line) && !line_poison.exists(line);
         rd_bytes[b.port] += b.bytes_per_beat();
         if (rresp == 2'b10) slverr_beats[b.port]++;
         if (fault == FAULT_NONE)
           check(rresp == 2'b00, $sformatf(
                 "%s beat %0d line 0x%0h: rresp %0d, expected OKAY", b.describe(), n, line, rresp));
-        else if (fault == FAULT_SLVERR)
+        else if (fault == FAULT_SLVERR && !may_forward)
           check(rresp == 2'b10, $sformatf(
                 "%s beat %0d line 0x%0h: rresp %0d, expected SLVERR", b.describe(), n, line, rresp
                 ));

@@ -355,6 +355,7 @@ function automatic void soak_set_fault(int sc, soak_fault_e mode);
   if (sc == 0) u_ddr0.clear_faults();
   else u_ddr1.clear_faults();
   model.sc_fault[sc] = FAULT_NONE;
+  model.forget_forwardable(sc);
   soak_fault[sc] = mode;
   case (mode)
     SOAK_KILL:
