@@ -2319,18 +2319,28 @@ module tb_sl_sched;
     int others[8] = '{0, 33, 1, 35, 3, 36, 4, 37};
     logic [`SL_FOLD_W-1:0] r = line_of(X, A, 2);
     logic [`SL_FOLD_W-1:0] first = line_of(others[0], A, 1);
+    logic [`SL_NUM_BANKS-1:0] agg_valid;
+    logic [`SL_NUM_BANKS*`SL_ROW_W-1:0] agg_row;
     longint u;
     longint pre_first = -1;
     rtn_ready_pct = 100;
     ur_watch = 1;
     vx_bank = X;
     vx_agg = A;
-    rh_agg_valid[X] <= 1;
-    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+
+    // The aggressor rows are set with one assignment of each vector. Verilator keeps only
+    // the last of the nonblocking assignments that one loop makes in a time step.
+    agg_valid = rh_agg_valid;
+    agg_row = rh_agg_row;
+    agg_valid[X] = 1;
+    agg_row[X*`SL_ROW_W+:`SL_ROW_W] = A;
     foreach (others[k]) begin
-      rh_agg_valid[others[k]] <= 1;
-      rh_agg_row[others[k]*`SL_ROW_W+:`SL_ROW_W] <= A;
+      agg_valid[others[k]] = 1;
+      agg_row[others[k]*`SL_ROW_W+:`SL_ROW_W] = A;
     end
+    rh_agg_valid <= agg_valid;
+    rh_agg_row <= agg_row;
+
     // the other banks of X's set are left open
     for (int g = 0; g < 8; g++) if (g != (X >> 2)) insert(0, 5, line_of((g << 2) | (X & 3), 5, g), 0, 0);
     wait_cycles(40);
@@ -2366,8 +2376,10 @@ module tb_sl_sched;
     end
     $display("forced REFsb of the set of bank %0d, %s urgent read in it: first PRE in cycle %0d, REFsb in cycle %0d, %0d urgent ACTs ahead of its PREs",
              X, in_set ? "with an" : "without", pre_first, vx_ref.size() ? vx_ref[0] : -1, ca_ahead);
-    foreach (others[k]) rh_agg_valid[others[k]] <= 0;
-    rh_agg_valid[X] <= 0;
+    agg_valid = rh_agg_valid;
+    foreach (others[k]) agg_valid[others[k]] = 0;
+    agg_valid[X] = 0;
+    rh_agg_valid <= agg_valid;
     vx_bank = -1;
     drain_all();
     ur_watch = 0;
