@@ -1028,16 +1028,21 @@ module tb_sl_sched;
     check(n < 2000, $sformatf("maintenance request of kind %0d not done", kind));
   endtask
 
-  task automatic t_retry_maint();
+  // With sweep set, a victim refresh is asked for one or three cycles after the
+  // second insert and the decode latency steps through 8 to 17 cycles, so the
+  // decode also meets the victim ACT while it waits for tRP.
+  task automatic t_retry_maint(bit sweep = 0);
     // kind 0 victim refresh, 1 refresh not forced, 2 forced refresh
     int offsets[6] = '{-1, 2, 8, 12, 15, 18};
+    int cases = sweep ? 20 : 18;
     lat_min  = 20;
     lat_span = 0;
-    for (int c = 0; c < 18; c++) begin
-      int kind = c % 3;
-      int offset = offsets[c/3];
+    for (int c = 0; c < cases; c++) begin
+      int kind = sweep ? 0 : c % 3;
+      int offset = sweep ? 1 + 2 * (c % 2) : offsets[c/3];
       int n = 0;
-      rm_bank      = 4 * c + 1;
+      if (sweep) lat_min = 8 + c / 2;
+      rm_bank      = (4 * c + 1) % 64;
       rm_line      = line_of(rm_bank, 5, c);
       rm_vr_row    = 77;
       rm_rd        = -1;
@@ -1090,7 +1095,7 @@ module tb_sl_sched;
           "retry and maintenance case %0d kind %0d offset %0d: RD %0d, decode %0d, retry RD %0d, REF %0d",
           c, kind, offset, rm_rd, rm_dec, rm_retry_rd, rm_ref);
     end
-    check(n_bad == 18 && n_slverr == 0, "retry outcomes");
+    check(n_bad == cases && n_slverr == 0, "retry outcomes");
   endtask
 
   // A read whose first decode is misaddressed while row-hammer control holds
@@ -2842,6 +2847,7 @@ module tb_sl_sched;
       "retry_drain":     t_retry_drain();
       "rmw_aged":        t_rmw_aged();
       "retry_maint":     t_retry_maint();
+      "retry_vr_sweep":  t_retry_maint(1);
       "ref_withdraw":    t_ref_withdraw();
       "ref_stream":      t_ref_stream();
       "sr_maint":        t_sr_maint();
