@@ -383,6 +383,7 @@ module tb_sl_port;
   longint unsigned m_wr_bytes;
   longint unsigned m_decerr;
   longint unsigned m_worst_lat;
+  longint unsigned last_lat, last_lat_cyc;
   longint unsigned rd_req_count;
   longint unsigned b_count;
 
@@ -790,6 +791,8 @@ module tb_sl_port;
       if (rvalid && exp_r.size() != 0 && exp_r[0].beat == 0 && !exp_r[0].lat_done) begin
         exp_r[0].lat_done = 1;
         if (cyc - exp_r[0].stamp > m_worst_lat) m_worst_lat = cyc - exp_r[0].stamp;
+        last_lat = cyc - exp_r[0].stamp;
+        last_lat_cyc = cyc;
       end
       if (rvalid && rready) on_r();
       if (bvalid && bready) on_b();
@@ -1017,6 +1020,22 @@ module tb_sl_port;
     wait_idle(60000);
   endtask
 
+  // A clear that acts in cycle r + 2 of a read, the cycle that takes its
+  // latency, leaves exactly that read's latency
+  task automatic clear_in_sample();
+    longint unsigned seen;
+    seen = last_lat_cyc;
+    directed(0, HOT_BASE + 64'h240, 1, 5, `SL_BURST_INCR, 1);
+    while (last_lat_cyc == seen) @(negedge clk);
+    @(negedge clk);
+    cnt_lat_clr = 1'b1;
+    @(negedge clk);
+    cnt_lat_clr = 1'b0;
+    m_worst_lat = last_lat;
+    wait_idle(20000);
+    check_counters();
+  endtask
+
   task automatic reset_mid_traffic();
     set_knobs(80, 90, 80, 80, 80);
     gen_on = 1;
@@ -1190,6 +1209,7 @@ module tb_sl_port;
     run_random(3000);
     wait_idle(60000);
     check_counters();
+    clear_in_sample();
     $display("stall done at %0d, checks %0d", cyc, checks);
 
     reset_mid_traffic();
