@@ -155,6 +155,7 @@ module tb_sl_rh;
 
   int triggers;
   int saturated;
+  int mg_held;
   int triggers_hot;
   int finishes;
   int rfms;
@@ -239,6 +240,7 @@ module tb_sl_rh;
     end
     if (hit >= 0) begin
       if (mg_cnt[b][hit] < MG_MAX) mg_cnt[b][hit]++;
+      else mg_held++;
     end else if (free >= 0) begin
       mg_row[b][free] = row;
       mg_cnt[b][free] = 1;
@@ -465,7 +467,7 @@ module tb_sl_rh;
     int r;
     if (b == hot_bank) begin
       case (test_name)
-        "single", "reset": r = hot_row;
+        "single", "reset", "mg_saturate": r = hot_row;
         "double": r = pick[0] ? hot_row + 1 : hot_row - 1;
         "edge": r = pick[0] ? 0 : row_top;
         "rows17": r = (cyc < phase_cycle || pick % 4 != 0) ? hot_row + (pick % 20) : hot_row + 100;
@@ -646,7 +648,7 @@ module tb_sl_rh;
           0, 99
       ) < 30);
       b = choose_hot ? hot_bank : $urandom_range(0, NB - 1);
-      if (test_name == "b2b") b = hot_bank;
+      if (test_name == "b2b" || test_name == "mg_saturate") b = hot_bank;
       if (is_open[b]) begin
         if (!maint_area[b] && cyc - last_act[b] >= 1) begin
           s_row_valid = 1;
@@ -768,6 +770,12 @@ module tb_sl_rh;
         refi = 31;
         refw_mult = 11;
       end
+      "mg_saturate": begin
+        thresh = 0;
+        rc = 2;
+        act_pct = 100;
+        vr_delay_max = 0;
+      end
       "saturate": begin
         imt = 1023;
         mmt = 0;
@@ -833,6 +841,7 @@ module tb_sl_rh;
     cnt_idx = 0;
     triggers = 0;
     saturated = 0;
+    mg_held = 0;
     triggers_hot = 0;
     finishes = 0;
     rfms = 0;
@@ -854,6 +863,17 @@ module tb_sl_rh;
     // the outputs of the next cycle at the following falling edge
     while (run_cyc < cycles || (maint_state != M_IDLE) || m_vr_valid || pending_agg()) begin
       if (run_cyc >= cycles) act_pct = 0;
+
+      // A count held at its limit meets a threshold equal to it. The ACTs pause
+      // around the change, which the design registers a cycle later.
+      if (test_name == "mg_saturate") begin
+        if (run_cyc == cycles - 1000) act_pct = 0;
+        if (run_cyc == cycles - 980) begin
+          thresh = MG_MAX;
+          apply_settings();
+        end
+        if (run_cyc == cycles - 960) act_pct = 100;
+      end
 
       // Row-hammer control switched off and on under traffic
       if (test_name == "toggle" && $urandom_range(0, 599) == 0) begin
@@ -925,6 +945,7 @@ module tb_sl_rh;
       "rfm": check(forced_rfms > 0 && rfms > forced_rfms, "both forced and normal RFMs");
       "disabled": check(triggers == 0 && rfms == 0, "no activity while disabled");
       "saturate": check(rfms > 2 && saturated > 20, "counts held at 1023");
+      "mg_saturate": check(mg_held > 20 && triggers_hot > 0, "row count held at its limit, then triggered");
       "toggle": check(toggles > 4 && triggers > 0 && rfms > 0, "toggles, triggers and RFMs");
       default: check(triggers > 0 && rfms > 0, "triggers and RFMs");
     endcase
