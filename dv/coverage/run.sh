@@ -3,7 +3,8 @@
 #
 # Usage: dv/coverage/run.sh [LIST...]   (from the repository root; default dv/tests/top.list)
 # COVERAGE_OUT names the build folder (default build/coverage), JOBS the parallel tests,
-# VERILATOR_JOBS the C++ compile jobs. COVERAGE_SKIP_BUILD=1 reuses the last build.
+# VERILATOR_JOBS the C++ compile jobs. COVERAGE_BUILD_ONLY=1 stops after the builds, and
+# COVERAGE_SKIP_BUILD=1 reuses the last build.
 # COVERAGE_UNITS names the unit benches (dv/unit/NAME) that are built and run as well, for
 # the lines that the top level cannot reach. COVERAGE_PART=FILE runs a part of the whole:
 # the file names its lists, its benches, and the units and bins that the part judges.
@@ -24,6 +25,11 @@ if [ -n "${COVERAGE_PART:-}" ]; then
 fi
 start=$(date +%s)
 
+# Every covergroup handle stays a member of its module. A handle whose sample calls are all
+# optimized away is otherwise made a local of the constructor, and the group is freed while
+# the coverage file still counts its bins, which then read as large counts.
+options="--coverage-line --coverage-user -fno-localize dv/coverage/coverage.vlt"
+
 # The unit benches build beside the top level, whose translation runs on one thread. They
 # count user coverage too, for the covergroups that a bench binds to its unit.
 if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
@@ -37,7 +43,7 @@ if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
         dir="$out/unit_$unit"
         [ "$top" = "tb_sl_$unit" ] || dir="$out/unit_${unit}_$top"
         VERILATOR_OUT="$dir" VERILATOR_FILES="${bench%%:*}" \
-          VERILATOR_TOP="$top" VERILATOR_EXTRA="--coverage-line --coverage-user dv/coverage/coverage.vlt" \
+          VERILATOR_TOP="$top" VERILATOR_EXTRA="$options" \
           bash dv/verilator/build.sh || exit 1
         if [ "$dir" != "$out/unit_$unit" ]; then
           mkdir -p "$out/unit_$unit/obj"
@@ -47,28 +53,32 @@ if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
     done
   ) > "$out/unit_build.log" 2>&1 &
   unit_build=$!
-  VERILATOR_OUT="$out" VERILATOR_EXTRA="--coverage-line --coverage-user dv/coverage/coverage.vlt" \
+  VERILATOR_OUT="$out" VERILATOR_EXTRA="$options" \
     bash dv/verilator/build.sh || { wait "$unit_build"; exit 1; }
   wait "$unit_build" || { cat "$out/unit_build.log"; exit 1; }
   grep -h "build done" "$out/unit_build.log"
 fi
+for dir in "$out"/obj "$out"/unit_*/obj; do
+  [ -L "$dir" ] || [ ! -d "$dir" ] || python3 dv/coverage/check_groups.py "$dir" || exit 1
+done
 built=$(date +%s)
+if [ "${COVERAGE_BUILD_ONLY:-0}" = 1 ]; then
+  echo "coverage build: $((built - start)) s"
+  exit 0
+fi
 
-# One coverage file per test, and the wall time of each. The unit benches run first because
-# they take minutes and give every unit a figure early.
+# One coverage file per test, and the wall time of each. Every test runs in one pool, the
+# top-level lists first because their tests are the longest. The simulator wrapper takes each
+# test's build from its file list.
 rm -rf "$out/dat"
 mkdir -p "$out/dat"
-export COVERAGE_TIMES="$out/times.txt"
+export COVERAGE_OUT="$out" COVERAGE_DAT="$out/dat" COVERAGE_TIMES="$out/times.txt"
 rm -f "$COVERAGE_TIMES"
 tests_status=0
-top_lists=("${lists[@]}")
 for unit in $units; do
-  VERILATOR_OUT="$out/unit_$unit" COVERAGE_DAT="$out/dat" SIM="bash dv/coverage/sim.sh" \
-    TEST_OUT="$out/test_$unit" bash dv/run_tests.sh "dv/unit/$unit/tests.list" || tests_status=1
   lists+=("dv/unit/$unit/tests.list")
 done
-VERILATOR_OUT="$out" COVERAGE_DAT="$out/dat" SIM="bash dv/coverage/sim.sh" TEST_OUT="$out/test" \
-  bash dv/run_tests.sh "${top_lists[@]}" || tests_status=1
+SIM="bash dv/coverage/sim.sh" TEST_OUT="$out/test" bash dv/run_tests.sh "${lists[@]}" || tests_status=1
 ran=$(date +%s)
 
 dat_count=$(find "$out/dat" -name '*.dat' | wc -l)
