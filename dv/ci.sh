@@ -1,17 +1,17 @@
 #!/usr/bin/env bash
 # The CI sequence: lint, elaboration, register header check, ECC vector check,
-# every simulation test, the formal proofs, the coverage run under Verilator and
+# every simulation test, the formal proofs, the coverage part under Verilator and
 # the mutants. Ends with "N passed, N failed".
 set -u
 cd "$(dirname "$0")/.."
 mkdir -p build/ci
 passed=0
 failed=0
+start=$(date +%s)
 
-step() {
-  local name=$1
-  shift
-  if "$@" > "build/ci/$name.log" 2>&1; then
+report() {
+  local name=$1 status=$2
+  if [ "$status" -eq 0 ]; then
     echo "PASS  $name"
     passed=$((passed + 1))
   else
@@ -32,33 +32,60 @@ count_results() {
   echo "$2: $p passed, $f failed, $(grep -c '^KNOWN' "$log") known issues"
 }
 
-step lint-verilator make -s lint-verilator
-step lint-slang make -s lint-slang
-step lint-format make -s lint-format
-step elab make -s elab
-step header-check make -s test-regs
-step ecc-vectors make -s test-ecc-vectors
+elapsed() {
+  echo "$(($(date +%s) - start))"
+}
 
-# The proofs run beside the simulations, three at a time, with a budget that
-# allows for the load of the simulations. The bounded scheduler checks took up
-# to 1,367 s and ecc_pipeline passed 1,500 s on a machine loaded by other runs.
+# The longest chains start first and run beside everything else. The coverage part
+# (dv/coverage/ci_part.txt) builds its Verilator models, whose top-level translation runs
+# on one thread for minutes, then runs its tests and unit benches three at a time and is
+# judged on the line, branch and bin targets of the units and bins it names, so a figure
+# below target fails the step. The proofs run three at a time with a budget that allows for
+# the load beside them (the bounded scheduler checks took up to 1,367 s and ecc_pipeline
+# passed 1,500 s on a loaded machine).
+nice -n 5 make -s coverage COVERAGE_PART=dv/coverage/ci_part.txt VERILATOR_JOBS=3 JOBS=3 \
+  > build/ci/coverage-part.log 2>&1 &
+coverage_pid=$!
 FORMAL_JOBS=3 FORMAL_BUDGET=2400 make -s formal > build/ci/formal.raw 2>&1 &
 formal_pid=$!
 
-make -s test-sim > build/ci/tests.log 2>&1
+# Lint, elaboration and the two checks at once, reported in order
+checks=(lint-verilator:lint-verilator lint-slang:lint-slang lint-format:lint-format elab:elab
+  header-check:test-regs ecc-vectors:test-ecc-vectors)
+check_pids=()
+for check in "${checks[@]}"; do
+  make -s "${check#*:}" > "build/ci/${check%%:*}.log" 2>&1 &
+  check_pids+=($!)
+done
+
+# Every simulation test, the top-level list first because its tests are the longest. The
+# simulations, the coverage part and the mutants run below the proofs' priority, so that the
+# proofs keep within their budget.
+nice -n 5 bash dv/run_tests.sh dv/tests/top.list dv/unit/*/tests.list > build/ci/tests.log 2>&1 &
+tests_pid=$!
+
+for index in "${!checks[@]}"; do
+  wait "${check_pids[$index]}"
+  report "${checks[$index]%%:*}" $?
+done
+
+wait "$tests_pid"
 if ! grep -qE '^(PASS|FAIL)' build/ci/tests.log; then
   echo "FAIL  tests (no test ran, build/ci/tests.log)"
   failed=$((failed + 1))
 fi
 count_results build/ci/tests.log tests
+tests_done=$(elapsed)
 
-# The part of make coverage that CI runs, defined in dv/coverage/ci_part.txt: its tests and unit
-# benches on the coverage builds, judged on the line, branch and bin targets of the units and bins
-# it names. A figure below target fails the step.
-step coverage-part make -s coverage COVERAGE_PART=dv/coverage/ci_part.txt VERILATOR_JOBS="$(nproc)" \
-  JOBS="$(nproc)"
+# The mutants take the cores that the simulations leave
+nice -n 5 make -s mutants > build/ci/mutants.log 2>&1 &
+mutants_pid=$!
+
+wait "$coverage_pid"
+report coverage-part $?
 sed -n '/^Line and branch/,/^coverage:/p' build/ci/coverage-part.log | grep -v '^ *[0-9]*  ' | sed 's/^/      /'
-grep '^coverage wall time' build/ci/coverage-part.log | sed 's/^/      /'
+grep -E '^(coverage wall time|covergroup check)' build/ci/coverage-part.log | sed 's/^/      /'
+coverage_done=$(elapsed)
 
 # A proof listed as a known issue (formal:UNIT/NAME) is reported as KNOWN
 wait "$formal_pid"
@@ -73,8 +100,9 @@ if ! grep -qE '^(PASS|FAIL|KNOWN)' build/ci/formal.log; then
   failed=$((failed + 1))
 fi
 count_results build/ci/formal.log formal
+formal_done=$(elapsed)
 
-make -s mutants > build/ci/mutants.log 2>&1
+wait "$mutants_pid"
 mut_rc=$?
 if ! grep -qE '^(PASS|FAIL|PROVED)' build/ci/mutants.log; then
   echo "FAIL  mutants (none ran, build/ci/mutants.log)"
@@ -86,5 +114,7 @@ elif [ $mut_rc -ne 0 ] && ! grep -q '^FAIL' build/ci/mutants.log; then
 fi
 count_results build/ci/mutants.log mutants
 
+echo "wall time: simulations done at $tests_done s, coverage part at $coverage_done s," \
+  "proofs at $formal_done s, all at $(elapsed) s"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
