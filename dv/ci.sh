@@ -36,16 +36,14 @@ elapsed() {
   echo "$(($(date +%s) - start))"
 }
 
-# The longest chains start first and run beside everything else. The coverage part
-# (dv/coverage/ci_part.txt) builds its Verilator models, whose top-level translation runs
-# on one thread for minutes, then runs its tests and unit benches three at a time and is
-# judged on the line, branch and bin targets of the units and bins it names, so a figure
-# below target fails the step. The proofs run three at a time with a budget that allows for
-# the load beside them (the bounded scheduler checks took up to 1,367 s and ecc_pipeline
-# passed 1,500 s on a loaded machine).
-nice -n 5 make -s coverage COVERAGE_PART=dv/coverage/ci_part.txt VERILATOR_JOBS=3 JOBS=3 \
-  > build/ci/coverage-part.log 2>&1 &
-coverage_pid=$!
+# The longest chains start first. The coverage part (dv/coverage/ci_part.txt) builds its
+# Verilator models beside the simulations, because the top-level translation runs on one
+# thread for minutes, and runs its tests once the simulations are done. The proofs run three
+# at a time with a budget that allows for the load beside them (the bounded scheduler checks
+# took up to 1,367 s and ecc_pipeline passed 1,500 s on a loaded machine).
+COVERAGE_BUILD_ONLY=1 nice -n 5 make -s coverage COVERAGE_PART=dv/coverage/ci_part.txt \
+  VERILATOR_JOBS=4 > build/ci/coverage-build.log 2>&1 &
+coverage_build_pid=$!
 FORMAL_JOBS=3 FORMAL_BUDGET=2400 make -s formal > build/ci/formal.raw 2>&1 &
 formal_pid=$!
 
@@ -77,14 +75,26 @@ fi
 count_results build/ci/tests.log tests
 tests_done=$(elapsed)
 
-# The mutants take the cores that the simulations leave
+# The coverage part's tests and the mutants share the cores that the simulations leave. The
+# part is judged on the line, branch and bin targets of the units and bins it names, so a
+# figure below target fails the step, as does a failed build.
+if wait "$coverage_build_pid"; then
+  COVERAGE_SKIP_BUILD=1 nice -n 5 make -s coverage COVERAGE_PART=dv/coverage/ci_part.txt \
+    JOBS="$(nproc)" > build/ci/coverage-part.log 2>&1 &
+  coverage_pid=$!
+else
+  cp build/ci/coverage-build.log build/ci/coverage-part.log
+  false &
+  coverage_pid=$!
+fi
 nice -n 5 make -s mutants > build/ci/mutants.log 2>&1 &
 mutants_pid=$!
 
 wait "$coverage_pid"
 report coverage-part $?
 sed -n '/^Line and branch/,/^coverage:/p' build/ci/coverage-part.log | grep -v '^ *[0-9]*  ' | sed 's/^/      /'
-grep -E '^(coverage wall time|covergroup check)' build/ci/coverage-part.log | sed 's/^/      /'
+grep -E '^(coverage build|covergroup check)' build/ci/coverage-build.log | sed 's/^/      /'
+grep '^coverage wall time' build/ci/coverage-part.log | sed 's/^/      /'
 coverage_done=$(elapsed)
 
 # A proof listed as a known issue (formal:UNIT/NAME) is reported as KNOWN
