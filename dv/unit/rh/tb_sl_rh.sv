@@ -823,6 +823,8 @@ module tb_sl_rh;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     choose_settings();
+    // +row_bits=N sets the map's row bits, 0 to 18
+    if ($value$plusargs("row_bits=%d", row_bits) && hot_row >= (1 << row_bits)) hot_row = 0;
     apply_settings();
     $display(
         "test %s: en %0d imt %0d mmt %0d thresh %0d refi %0d refw_mult %0d rc %0d bank %0d row %0d",
