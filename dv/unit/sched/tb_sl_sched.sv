@@ -1028,6 +1028,41 @@ module tb_sl_sched;
     check(n < 2000, $sformatf("maintenance request of kind %0d not done", kind));
   endtask
 
+  // Writes to an aggressor row are held with the row's ACTs: no ACT of the row
+  // while the hold lasts, and the writes land once it ends
+  bit aw_watch = 0;
+  int unsigned aw_acts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && aw_watch && m_row_valid && m_row_cmd == `SL_CMD_ACT &&
+        rh_agg_valid[{m_row_rank, m_row_bg, m_row_ba}] &&
+        m_row_row == rh_agg_row[{m_row_rank, m_row_bg, m_row_ba}*`SL_ROW_W+:`SL_ROW_W])
+      aw_acts++;
+  end
+
+  task automatic t_agg_write();
+    localparam int X = 10;
+    localparam int A = 7;
+    int wr_before;
+    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+    rh_agg_valid[X] <= 1;
+    wait_cycles(2);
+    aw_watch = 1;
+    for (int i = 0; i < 4; i++) insert(1, i, line_of(X, A, i), FULL, rand_line());
+    insert(1, 4, line_of(X, A + 3, 0), FULL, rand_line());
+    insert(1, 5, line_of(X + 1, A, 0), FULL, rand_line());
+    wr_before = n_wr_cmd;
+    wait_cycles(400);
+    check(aw_acts == 0, $sformatf("%0d ACTs to the aggressor row while it was held", aw_acts));
+    check(n_wr_cmd - wr_before <= 2, "writes to the aggressor row issued while it was held");
+    aw_watch = 0;
+    rh_agg_valid[X] <= 0;
+    drain_all();
+    check(n_wr_cmd - wr_before == 6, "writes to the aggressor row not placed after its release");
+    for (int i = 0; i < 4; i++) insert(0, i, line_of(X, A, i), 0, 0);
+    drain_all();
+  endtask
+
   // With sweep set, a victim refresh is asked for one or three cycles after the
   // second insert and the decode latency steps through 8 to 17 cycles, so the
   // decode also meets the victim ACT while it waits for tRP.
@@ -2848,6 +2883,7 @@ module tb_sl_sched;
       "rmw_aged":        t_rmw_aged();
       "retry_maint":     t_retry_maint();
       "retry_vr_sweep":  t_retry_maint(1);
+      "agg_write":       t_agg_write();
       "ref_withdraw":    t_ref_withdraw();
       "ref_stream":      t_ref_stream();
       "sr_maint":        t_sr_maint();
