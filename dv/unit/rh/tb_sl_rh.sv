@@ -25,6 +25,7 @@ module tb_sl_rh;
 
   // Design under test
   logic                               ctrl_enable;
+  logic [          `SL_NUM_BANKS-1:0] vr_prefer = '0;
   logic                               s_row_valid;
   logic [          `SL_DFI_CMD_W-1:0] s_row_cmd;
   logic [             `SL_RANK_W-1:0] s_row_rank;
@@ -76,7 +77,7 @@ module tb_sl_rh;
       .rh_act_hold (rh_act_hold),
       .rh_agg_valid(rh_agg_valid),
       .rh_agg_row  (rh_agg_row),
-      .vr_prefer   ({`SL_NUM_BANKS{1'b0}}),
+      .vr_prefer   (vr_prefer),
       .mit_charge  (mit_charge),
       .rfm_pend    (rfm_pend),
       .ref_soon    (ref_soon),
@@ -155,6 +156,10 @@ module tb_sl_rh;
 
   int triggers;
   int saturated;
+  // +prefer: banks that urgent streaming reads wait for, drawn anew only while no
+  // aggressor is pending, go first among the waiting victim refreshes
+  bit prefer_on;
+  int preferred_picks;
   int mg_held;
   int triggers_hot;
   int finishes;
@@ -476,6 +481,8 @@ module tb_sl_rh;
       endcase
     end else begin
       r = (test_name == "clear" || test_name == "random") ? hot_row + (pick % 24) : pick % (row_top + 1);
+      // With +prefer every bank has the hot row, so victim refreshes of many banks wait
+      if (prefer_on) r = hot_row;
     end
     if (r < 0) r = 0;
     if (r > row_top) r = row_top;
@@ -514,7 +521,13 @@ module tb_sl_rh;
     // Vr request contents: the first step is row - 1, or row + 1 when row is 0
     if (m_vr_valid && !vr_prev_valid) begin
       int lowest = -1;
-      for (int k = NB - 1; k >= 0; k--) if (agg_hist[hist(cyc-2)][k]) lowest = k;
+      int lowest_preferred = -1;
+      for (int k = NB - 1; k >= 0; k--) begin
+        if (agg_hist[hist(cyc-2)][k]) lowest = k;
+        if (agg_hist[hist(cyc-2)][k] && vr_prefer[k]) lowest_preferred = k;
+      end
+      if (lowest_preferred >= 0) lowest = lowest_preferred;
+      if (lowest_preferred >= 0 && lowest_preferred != lowest_any(hist(cyc-2))) preferred_picks++;
       check(m_vr_bank == lowest, $sformatf(
             "victim refresh of bank %0d, expected lowest bank %0d", m_vr_bank, lowest));
       check(exp_agg_valid[m_vr_bank], $sformatf(
@@ -843,6 +856,8 @@ module tb_sl_rh;
     cnt_idx = 0;
     triggers = 0;
     saturated = 0;
+    prefer_on = $test$plusargs("prefer");
+    preferred_picks = 0;
     mg_held = 0;
     triggers_hot = 0;
     finishes = 0;
@@ -883,6 +898,9 @@ module tb_sl_rh;
         apply_settings();
         toggles++;
       end
+      if (prefer_on && !pending_agg() && !m_vr_valid && maint_state == M_IDLE &&
+          $urandom_range(0, 49) == 0)
+        vr_prefer = {$urandom(), $urandom()} & {$urandom(), $urandom()};
       drive_cycle(vr_final, vr_bank);
       rfm_done_hist[hist(cyc)] = m_rfm_done;
       model_command(cyc, s_row_valid, s_row_cmd, {s_row_rank, s_row_bg, s_row_ba}, s_row_row,
@@ -940,6 +958,7 @@ module tb_sl_rh;
         triggers, triggers_hot, finishes, rfms, forced_rfms, holds_seen);
 
     // The stimulus must have reached what the test is about
+    if (prefer_on) check(preferred_picks > 0, "no preferred bank went ahead of a lower one");
     case (test_name)
       "single", "double", "edge", "b2b", "clear", "reset":
       check(triggers_hot > 2, "too few triggers");
@@ -959,6 +978,11 @@ module tb_sl_rh;
     end
     $finish;
   end
+
+  function automatic int lowest_any(int n);
+    for (int k = 0; k < NB; k++) if (agg_hist[n][k]) return k;
+    return -1;
+  endfunction
 
   function automatic bit pending_agg();
     for (int b = 0; b < NB; b++) if (exp_agg_valid[b]) return 1;
