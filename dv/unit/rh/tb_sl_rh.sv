@@ -25,6 +25,7 @@ module tb_sl_rh;
 
   // Design under test
   logic                               ctrl_enable;
+  logic [          `SL_NUM_BANKS-1:0] vr_prefer = '0;
   logic                               s_row_valid;
   logic [          `SL_DFI_CMD_W-1:0] s_row_cmd;
   logic [             `SL_RANK_W-1:0] s_row_rank;
@@ -76,7 +77,7 @@ module tb_sl_rh;
       .rh_act_hold (rh_act_hold),
       .rh_agg_valid(rh_agg_valid),
       .rh_agg_row  (rh_agg_row),
-      .vr_prefer   ({`SL_NUM_BANKS{1'b0}}),
+      .vr_prefer   (vr_prefer),
       .mit_charge  (mit_charge),
       .rfm_pend    (rfm_pend),
       .ref_soon    (ref_soon),
@@ -155,6 +156,11 @@ module tb_sl_rh;
 
   int triggers;
   int saturated;
+  // +prefer: banks that urgent streaming reads wait for, drawn anew only while no
+  // aggressor is pending, go first among the waiting victim refreshes
+  bit prefer_on;
+  int preferred_picks;
+  int mg_held;
   int triggers_hot;
   int finishes;
   int rfms;
@@ -239,6 +245,7 @@ module tb_sl_rh;
     end
     if (hit >= 0) begin
       if (mg_cnt[b][hit] < MG_MAX) mg_cnt[b][hit]++;
+      else mg_held++;
     end else if (free >= 0) begin
       mg_row[b][free] = row;
       mg_cnt[b][free] = 1;
@@ -465,7 +472,7 @@ module tb_sl_rh;
     int r;
     if (b == hot_bank) begin
       case (test_name)
-        "single", "reset": r = hot_row;
+        "single", "reset", "mg_saturate": r = hot_row;
         "double": r = pick[0] ? hot_row + 1 : hot_row - 1;
         "edge": r = pick[0] ? 0 : row_top;
         "rows17": r = (cyc < phase_cycle || pick % 4 != 0) ? hot_row + (pick % 20) : hot_row + 100;
@@ -474,6 +481,8 @@ module tb_sl_rh;
       endcase
     end else begin
       r = (test_name == "clear" || test_name == "random") ? hot_row + (pick % 24) : pick % (row_top + 1);
+      // With +prefer every bank has the hot row, so victim refreshes of many banks wait
+      if (prefer_on) r = hot_row;
     end
     if (r < 0) r = 0;
     if (r > row_top) r = row_top;
@@ -512,7 +521,13 @@ module tb_sl_rh;
     // Vr request contents: the first step is row - 1, or row + 1 when row is 0
     if (m_vr_valid && !vr_prev_valid) begin
       int lowest = -1;
-      for (int k = NB - 1; k >= 0; k--) if (agg_hist[hist(cyc-2)][k]) lowest = k;
+      int lowest_preferred = -1;
+      for (int k = NB - 1; k >= 0; k--) begin
+        if (agg_hist[hist(cyc-2)][k]) lowest = k;
+        if (agg_hist[hist(cyc-2)][k] && vr_prefer[k]) lowest_preferred = k;
+      end
+      if (lowest_preferred >= 0) lowest = lowest_preferred;
+      if (lowest_preferred >= 0 && lowest_preferred != lowest_any(hist(cyc-2))) preferred_picks++;
       check(m_vr_bank == lowest, $sformatf(
             "victim refresh of bank %0d, expected lowest bank %0d", m_vr_bank, lowest));
       check(exp_agg_valid[m_vr_bank], $sformatf(
@@ -646,7 +661,7 @@ module tb_sl_rh;
           0, 99
       ) < 30);
       b = choose_hot ? hot_bank : $urandom_range(0, NB - 1);
-      if (test_name == "b2b") b = hot_bank;
+      if (test_name == "b2b" || test_name == "mg_saturate") b = hot_bank;
       if (is_open[b]) begin
         if (!maint_area[b] && cyc - last_act[b] >= 1) begin
           s_row_valid = 1;
@@ -768,6 +783,12 @@ module tb_sl_rh;
         refi = 31;
         refw_mult = 11;
       end
+      "mg_saturate": begin
+        thresh = 0;
+        rc = 2;
+        act_pct = 100;
+        vr_delay_max = 0;
+      end
       "saturate": begin
         imt = 1023;
         mmt = 0;
@@ -815,6 +836,8 @@ module tb_sl_rh;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     choose_settings();
+    // +row_bits=N sets the map's row bits, 0 to 18
+    if ($value$plusargs("row_bits=%d", row_bits) && hot_row >= (1 << row_bits)) hot_row = 0;
     apply_settings();
     $display(
         "test %s: en %0d imt %0d mmt %0d thresh %0d refi %0d refw_mult %0d rc %0d bank %0d row %0d",
@@ -833,6 +856,9 @@ module tb_sl_rh;
     cnt_idx = 0;
     triggers = 0;
     saturated = 0;
+    prefer_on = $test$plusargs("prefer");
+    preferred_picks = 0;
+    mg_held = 0;
     triggers_hot = 0;
     finishes = 0;
     rfms = 0;
@@ -855,12 +881,26 @@ module tb_sl_rh;
     while (run_cyc < cycles || (maint_state != M_IDLE) || m_vr_valid || pending_agg()) begin
       if (run_cyc >= cycles) act_pct = 0;
 
+      // A count held at its limit meets a threshold equal to it. The ACTs pause
+      // around the change, which the design registers a cycle later.
+      if (test_name == "mg_saturate") begin
+        if (run_cyc == cycles - 1000) act_pct = 0;
+        if (run_cyc == cycles - 980) begin
+          thresh = MG_MAX;
+          apply_settings();
+        end
+        if (run_cyc == cycles - 960) act_pct = 100;
+      end
+
       // Row-hammer control switched off and on under traffic
       if (test_name == "toggle" && $urandom_range(0, 599) == 0) begin
         en = !en;
         apply_settings();
         toggles++;
       end
+      if (prefer_on && !pending_agg() && !m_vr_valid && maint_state == M_IDLE &&
+          $urandom_range(0, 49) == 0)
+        vr_prefer = {$urandom(), $urandom()} & {$urandom(), $urandom()};
       drive_cycle(vr_final, vr_bank);
       rfm_done_hist[hist(cyc)] = m_rfm_done;
       model_command(cyc, s_row_valid, s_row_cmd, {s_row_rank, s_row_bg, s_row_ba}, s_row_row,
@@ -918,6 +958,7 @@ module tb_sl_rh;
         triggers, triggers_hot, finishes, rfms, forced_rfms, holds_seen);
 
     // The stimulus must have reached what the test is about
+    if (prefer_on) check(preferred_picks > 0, "no preferred bank went ahead of a lower one");
     case (test_name)
       "single", "double", "edge", "b2b", "clear", "reset":
       check(triggers_hot > 2, "too few triggers");
@@ -925,6 +966,7 @@ module tb_sl_rh;
       "rfm": check(forced_rfms > 0 && rfms > forced_rfms, "both forced and normal RFMs");
       "disabled": check(triggers == 0 && rfms == 0, "no activity while disabled");
       "saturate": check(rfms > 2 && saturated > 20, "counts held at 1023");
+      "mg_saturate": check(mg_held > 20 && triggers_hot > 0, "row count held at its limit, then triggered");
       "toggle": check(toggles > 4 && triggers > 0 && rfms > 0, "toggles, triggers and RFMs");
       default: check(triggers > 0 && rfms > 0, "triggers and RFMs");
     endcase
@@ -936,6 +978,11 @@ module tb_sl_rh;
     end
     $finish;
   end
+
+  function automatic int lowest_any(int n);
+    for (int k = 0; k < NB; k++) if (agg_hist[n][k]) return k;
+    return -1;
+  endfunction
 
   function automatic bit pending_agg();
     for (int b = 0; b < NB; b++) if (exp_agg_valid[b]) return 1;
