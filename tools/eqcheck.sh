@@ -13,7 +13,7 @@
 set -u
 out=${1:-build/eq}
 shift || true
-units=${*:-sl_port sl_amap sl_qos sl_sched sl_bank sl_ecc sl_phy sl_init sl_csr sl_rtn_xbar sl_ref sl_rh sl_ras wiring}
+units=${*:-sl_port sl_amap sl_qos sl_sched sl_bank sl_ecc sl_phy sl_init sl_csr sl_rtn_xbar sl_ref sl_rh sl_ras sl_repair wiring}
 threads=${EQ_THREADS:-4}
 [ "$threads" -gt 4 ] && threads=4
 budget=${EQ_BUDGET_S:-1800}
