@@ -99,9 +99,10 @@ model:
 syn:
 	bash tools/syn.sh $(BUILD)/syn
 
-# Layout unit by unit at WC and BC (UNIT=sl_qos for one), then the table of figures
+# Layout unit by unit at WC and BC (UNIT=sl_qos for one), each with its abstract and
+# timing models for the block layout of the top, then the table of figures
 PNR_UNITS := sl_init sl_amap sl_rtn_xbar sl_csr sl_phy sl_ecc sl_ref sl_ras sl_qos \
-             sl_rh sl_bank sl_port sl_sched
+             sl_rh sl_bank sl_port sl_repair sl_sched
 UNIT      ?=
 
 PNR_SELECT = $(if $(UNIT),$(UNIT),$(PNR_UNITS))

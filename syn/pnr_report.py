@@ -23,6 +23,7 @@ COLUMNS = [
     ("unrouted", "{:>8}"),
     ("syn_s", "{:>6}"),
     ("layout_s", "{:>8}"),
+    ("abstract_s", "{:>10}"),
 ]
 
 
@@ -82,9 +83,20 @@ def figures(run_dir, unit):
         reports / "6_figures.rpt",
         ["setup_wns_WC", "setup_tns_WC", "hold_wns_BC", "instances", "macros", "unrouted_nets"],
     )
-    times = read_pairs(run_dir / "run_time.rpt", ["synthesis_s", "layout_s", "flow_exit"])
+    times = read_pairs(
+        run_dir / "run_time.rpt",
+        ["synthesis_s", "layout_s", "flow_exit", "abstract_s", "abstract_exit"],
+    )
     if times["flow_exit"] != 0:
         raise ReportError(f"{run_dir}: the flow exited with {int(times['flow_exit'])}")
+    if times["abstract_exit"] != 0:
+        raise ReportError(f"{run_dir}: the abstract step exited with {int(times['abstract_exit'])}")
+
+    # The block layout of the top reads these views
+    results = run_dir / "results" / "asap7" / unit / "base"
+    for view in [f"{unit}.lef", f"{unit}_WC.lib", f"{unit}_BC.lib"]:
+        if not (results / view).is_file() or (results / view).stat().st_size == 0:
+            raise ReportError(f"missing abstract view {results / view}")
     return {
         "unit": unit,
         "setup_wns_WC": f"{corner['setup_wns_WC']:.1f}",
@@ -99,6 +111,7 @@ def figures(run_dir, unit):
         "unrouted": f"{corner['unrouted_nets']:.0f}",
         "syn_s": f"{times['synthesis_s']:.0f}",
         "layout_s": f"{times['layout_s']:.0f}",
+        "abstract_s": f"{times['abstract_s']:.0f}",
     }, corner
 
 
