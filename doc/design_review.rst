@@ -887,3 +887,177 @@ endpoint is +3.8 ps, in its row tracker.
        cycles later, long before a sequence could start.
      - ``make syn``, ``make test-repair`` (``PPR_LEN`` against the sum),
        ``top_repair_refuse_debit_room``
+   * - 68
+     - ``make syn`` gave -173.7 ps before repair from the write queue's
+       registered row group winner through the row slot into the bank
+       timers' ACT registers, and the same start point left the refresh unit
+       at +124.8 ps and the victim-refresh unit at +86.2 ps. The row slot
+       selected the winner's bank and row first and then compared them with
+       the aggressor row of that bank, and the choice between maintenance
+       and the queue pick waited for that compare, for the urgent ACT's bank
+       compare with the offer and for the clearing of the command's bank by
+       its valid. The report then showed the winner's bank register driving
+       the bank selects of every winner through nets of 20 to 40 loads,
+       about 700 ps before the first check.
+     - medium
+     - Stage 2 runs the aggressor compare and the check of an urgent ACT
+       against a maintenance PRE per group winner, beside the other checks,
+       and takes every condition as the OR over the one-hot winners. An
+       urgent ACT is exempt from the aggressor compare, so the choice
+       between maintenance and the queue never waits for it, and a queue PRE
+       does not either. The row field carries its bank as two one-hot
+       halves, so each winner's hold, aggressor flag and aggressor row
+       selects start one AND gate after the register. The row command's
+       bank and row are not cleared in a cycle without a command. The issued
+       commands do not change in any cycle. With the per-winner checks
+       ``make syn`` gave -24.7 ps at the bank timers (``open_reg``), and
+       with the one-hot halves +47.2 ps there, +334.2 ps at the
+       victim-refresh unit and +374.9 ps at the refresh unit. Open: the bank
+       timers' path now starts at the pick's registered bank of the previous
+       row command, which every winner compares with its own, and stays
+       short of the margin.
+     - ``make syn``, ``make test-sched`` (with the new checks
+       ``a_row_win_onehot`` and ``a_col_win_onehot``), ``make test-bank``,
+       ``bank/bank_timing``, ``top_util_seq``, ``top_util_mix``,
+       ``top_stream_latency`` seeds 1 to 3, ``top_stream_latency_copy``,
+       ``top_rh_stream_rfm``, ``top_stream_vr_act_rd``, ``top_seq_rw``,
+       ``top_random_s1``, the ``top_repair_ppr_*`` tests
+
+Runs of the flat pass of ``make syn`` on the merged design put the write
+queue's byte masks at -125.4 ps and the address map at +26.1 ps, and the
+same RTL came out more than 200 ps apart on some paths from one run to the
+next (the repair unit's worst endpoint was +63.7 ps in one run and -186.0 ps
+in another). Rows 69 to 71 and 73 are the paths of the write queue, the
+address map and the repair unit that were restructured so that they keep
+the margin with room to spare. Row 72 is a fault of the copy write against a
+rule that the specification already gave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 38 12
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 69
+     - After rows 61 and 66 the arbiter's insert still searched the valid
+       bits for the lowest free entry in the cycle of its use, masked with
+       the copy write's entry while the reservation flag was set, and the
+       result selected the fields of every entry, all 64 mask bits of each:
+       -125.4 ps at ``u_wq.mask_reg`` from ``resv_any_reg``.
+     - high
+     - The write queue picks the insert's entry a cycle ahead into two
+       registers, one for a cycle with a copy write due, which passes over
+       the entry kept for it, and one for any other cycle. Both are worked
+       out for each outcome of the current cycle's host allocation and copy
+       write, so the late outcomes and the reservation flag only select. The
+       pick is the same entry as before, and the checks ``a_insert_free`` and
+       ``a_insert_lowest`` compare it with the lowest free entry in every
+       cycle. The copy write's own pick passes over the entry that the
+       insert of its cycle allocates.
+     - ``make syn``, ``make test-sched`` (the ``sched_copy_*`` tests and
+       ``sched_random_*``), ``top_repair_write_after_copy_insert``,
+       ``top_repair_copy_full_write_queue``, ``top_random_s1``
+   * - 70
+     - The address map's decoded fields loaded on the grant together with the
+       line, its byte mask and address, about 680 flops on one enable, so
+       the late grant of the arbiter ran through a deep buffer tree: +26.1
+       ps at ``u_amap3.spare_row_reg`` from ``u_amap2.sc_reg``.
+     - medium
+     - The decoded fields load on the ready alone, a net of their own with
+       about 70 loads. Without a line they take whatever the port drives,
+       which nothing reads while the register is empty.
+     - ``make syn``, ``make test-amap``, ``top_seq_rw``
+   * - 71
+     - The repair tracker's second stage looked up the valid bit of the
+       entry found in the first, then counted, compared with the thresholds
+       and decided the request, and the decision wrote the request FIFO in
+       the same cycle: -186.0 ps at ``u_repair.fifo_reg`` and -150.6 ps at
+       ``u_track.s2_bank_cnt_reg`` from ``u_track.s2_idx_reg``.
+     - medium
+     - The first stage works out whether the entry will still be valid,
+       from the clears of its own cycle, into a register. The automatic
+       request enters the FIFO from a register in the next cycle, its place
+       counted from the decision, so the room and the drops do not change,
+       and a software request of the cycle it enters goes first.
+     - ``make syn``, ``make test-repair`` (``a_track_ok``, ``a_fifo_count``,
+       ``a_fifo_sw_first``), ``top_repair_fifo_full``,
+       ``top_repair_sw_requests``
+   * - 72
+     - A partial write whose merge read is uncorrectable is poisoned, and a
+       copy read forwards from it. The copy write took an empty mask, so a
+       host partial write of the other bytes that coalesced into it never
+       filled the mask, and the line stayed poisoned (SLVERR on good data).
+     - medium
+     - Each write entry keeps a copy mask beside its byte mask, the bytes of
+       its old-line data that are good: all of a clean decode, none of a lost
+       one and the forwarding entry's byte mask for a forward. A coalescing
+       write that fills the union of both masks clears the poison. The data
+       stays where it was, so the byte mask still selects only the host's
+       bytes.
+     - ``sched_copy_fwd_poison`` (fails on the previous RTL),
+       ``sched_copy_fwd_part``, ``sched_copy_poison``,
+       ``top_repair_copy_forward_partial_write``
+   * - 73
+     - The copy write's search for the open write ahead of it, which sets its
+       predecessor, ran after the window slot selected the destination
+       compare of each entry, and that slot comes late from the forward's
+       read-queue lookup: +68.0 ps at ``u_wq.pred_valid_reg`` from
+       ``fwd_go_idx_reg`` in one run, +127.4 ps in another.
+     - low
+     - The open entries and the predecessor's index are found for every
+       window entry's destination, and the slot only selects among the four
+       results.
+     - ``make syn``, the ``sched_copy_*`` tests,
+       ``top_repair_write_after_copy_insert``
+   * - 74
+     - The write splitter's line update waited for the line grant, as the
+       read side's did before row 54. The last-beat test of the beat count,
+       the write request, the grant and the check stage's move all came
+       before the select of the next line and the clear of the accumulator.
+       Whole-block synthesis gave -195.4 ps at ``ws_line_reg`` from
+       ``ws_left_reg`` on this unchanged logic, where earlier runs gave
+       +191 to +260 ps.
+     - medium
+     - The splitter keeps the next line and a last-beat flag in registers, a
+       step ahead of the current beat. The source of every field is chosen
+       from register state (the check stage when idle or on the last beat),
+       the grant only enables the load, and the accumulator is cleared while
+       idle and at the last beat. Beats and bursts move in the same cycles as
+       before. ``make syn`` gives +275.6 ps at the port's worst endpoint
+       (``ws_line_next_reg`` from the read side's free pointer).
+     - ``make syn``, ``make test-port`` (the next line and the last flag
+       against the line and the count), ``port/port_rready`` (both are front
+       state), ``port/port_border``, ``port/port_rorder``, ``port/port_rbuf``,
+       ``top_seq_rw``, ``top_random_s1``
+   * - 75
+     - The done of the last victim comes from the scheduler's row pick late
+       in the cycle, and it cleared the aggressor flag through the bank
+       decode of the finish: +89.2 ps at ``u_vr.agg_valid_reg`` from the row
+       pick's winner field.
+     - medium
+     - Only the one-hot bank of the finish is registered in the done cycle,
+       and the flag is cleared from it a cycle later. The flags leave the
+       unit masked by that register, so the scheduler and the next victim
+       pick see the release in the same cycle as before. The set by the
+       tracker is not delayed, so no ACT to a held row can pass. ``make syn``
+       gives +301.1 ps at the worst row-hammer endpoint (the entry register
+       of the row command).
+     - ``make syn``, ``make test-rh`` (the flag is low in the cycle after a
+       finish), the ``top_rh_*`` tests, the M31 miter
+
+``make syn`` on the RTL with rows 69 to 72 gave +352.1 ps as the address
+map's worst endpoint and +311.2 ps as the repair unit's. A flat pass with
+path reports by unit (the first pass of ``make syn`` run alone) gave +127.4 ps as the write queue's worst endpoint, on the path of row
+73. The block's worst endpoints stayed on the read queue's row pick into the
+bank timers (-89.5 ps, total negative slack -7,335 ps), and the scheduler's
+own worst was the read queue's age matrix at insert (-75.6 ps at
+``u_rq.pair_older_reg`` from ``u_rq.valid_reg``), logic that these rows do
+not change. The same flat pass on the RTL with row 73 gave +248.5 ps as the
+write queue's worst endpoint (``u_wq.mask_reg`` from ``resv_any_reg``),
++375.1 ps for the address map and +266.8 ps for the repair unit, with -44.9
+ps worst in the block, again at ``u_rq.pair_older_reg`` (total negative
+slack -616 ps). The copy masks add 4,096 flops in the two write queues (140,109
+registers against 135,857 in the README's run, area +2.0%).
