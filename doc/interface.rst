@@ -1885,9 +1885,9 @@ word and ``KIND`` (bytes whose strobe is 0 count as 0), whatever the value.
      - Requests in the FIFO, 0 to 4.
 
 ``REP_CURRENT`` (0x0294, RO) holds the location word of the repair in
-progress, with ``VALID`` set while ``BUSY`` is 1. ``REP_RESULT`` (0x0298, RO)
-holds that of the last request that finished or was refused, with its
-``OUTCOME``. ``REP_CAND_ROW`` (0x029C, RO) and ``REP_CAND_BANK`` (0x02A0, RO)
+progress, with ``VALID`` set while ``BUSY`` is 1, and reads 0 while ``BUSY``
+is 0. ``REP_RESULT`` (0x0298, RO) holds that of the last request that
+finished or was refused, with its ``OUTCOME``. ``REP_CAND_ROW`` (0x029C, RO) and ``REP_CAND_BANK`` (0x02A0, RO)
 hold the last candidate row and bank. All four reset to 0.
 
 ``REP_DEV_FAIL`` (0x02A4, RO, reset 0): bit d (d = 0 to 9) is device d of
@@ -1930,8 +1930,9 @@ table are refused while ``REP_STATUS.BUSY`` is 1.
      - Cycles after the command (``WAIT + 1`` for a wait step).
 
 ``PPR_LEN`` (0x02B4, RO, reset 0) is the sum of ``WAIT + 1`` over the steps
-in use, saturating at ``0xFFFF_FFFF``. ``REP_DROPS`` (0x02B8, RO, reset 0)
-counts the requests dropped with the FIFO full, 32 bits, and wraps.
+in use, saturating at ``0xFFFF_FFFF`` (see `PPR`_ for when it follows a
+write). ``REP_DROPS`` (0x02B8, RO, reset 0) counts the requests dropped with
+the FIFO full, 32 bits, and wraps.
 
 ``REP_BANK_CNT`` (0x0540 + 4w, w = 0 to 15, RO, reset 0) holds the candidate
 row counts of banks ``8w`` to ``8w + 7``, bank ``8w + i`` in bits ``4i + 3``
@@ -2596,6 +2597,27 @@ Outcomes on one bank or resource
        part of that commit. It takes effect at the next commit.
    * - Two decode events in one cycle (both subchannels)
      - Both are counted and both are logged, subchannel 0 first.
+   * - Host or scrub request against a copy of its line
+     - See `Copy window`_. The request waits during the lock and is
+       otherwise served at the source before the copy read and at the
+       destination after the copy write's insertion.
+   * - Two repairs of one rank or one bank group
+     - One repair runs at a time, in FIFO order, and a request waits in the
+       FIFO until the one before it has finished or was refused. A PPR clears
+       its bank group's ``PPR_RES`` bit when its sequence starts, so a later
+       PPR of that bank group is refused with ``NO_RESOURCE`` unless software
+       has set the bit again. A PPR that ends with ``DEBIT`` or is refused
+       leaves the bit set. After a sparing of the rank, a PPR on it is
+       refused with ``SPARED_RANK`` and a second sparing with
+       ``RANK_TAKEN``.
+   * - PPR against refresh, RFM and victim refresh of its rank
+     - See `Refresh during repair`_. From the quiesce to the end of the
+       sequence they wait, and they catch up by the normal rules afterwards.
+   * - PPR against self-refresh of its rank
+     - The PPR waits in ``QUIESCE`` while ``CTRL.SR_REQ`` holds the rank in
+       self-refresh (see `Refresh during repair`_).
+   * - Software and automatic repair requests in one cycle
+     - The software request enters the FIFO first (see `Requests`_).
 
 DRAM timing rules
 -----------------
@@ -3442,11 +3464,20 @@ With ``REP_CFG.PPR_EN`` 1, a new candidate row whose bank group has a PPR
 resource and whose last CE did not come from a failed device makes a PPR
 request. With ``REP_CFG.SPARE_EN`` 1, a new candidate bank makes a sparing
 request. Software makes the same requests by writing a location word with its
-``KIND`` to ``REP_REQ``. Requests wait in a FIFO of four. A software request
-and an automatic one in the same cycle enter the FIFO software first. A
-request that finds the FIFO full is dropped, counted in ``REP_DROPS`` and sets
-``IRQ_STATUS.REP_DROP``. The row or bank of a dropped automatic request is not
-marked as a candidate, so its next error raises the request again.
+``KIND`` to ``REP_REQ``. When one event makes both a new candidate row and a
+new candidate bank, only the sparing request is made if ``SPARE_EN`` is 1.
+Requests wait in a FIFO of four. A software request and an automatic one
+that reach the FIFO in the same cycle enter software first, and with one
+place left the software request takes it. A request that finds the FIFO full
+is dropped, counted in ``REP_DROPS`` and sets ``IRQ_STATUS.REP_DROP``. The
+FIFO is full when the requests in it at the start of the cycle fill it, so
+the request taken from the head in that cycle makes no room. The row or bank
+of a dropped automatic request is not marked as a candidate, so its next
+error raises the request again, and sets ``IRQ_STATUS.REP_ROW`` or
+``REP_BANK`` and ``REP_CAND_ROW`` or ``REP_CAND_BANK`` again. A refused
+request leaves its row or bank marked as a candidate, so the policy does not
+ask for it again (a row only while its entry stays in the table). Software
+can still request it.
 
 The request at the head of the FIFO is taken when no repair runs. It is
 refused at once, with its outcome in ``REP_RESULT`` and
@@ -3487,8 +3518,9 @@ PPR, is given.
      - A sparing request on a rank that already has a spared bank.
    * - 7
      - ``RANGE``
-     - The row is in the reserve or at or above ``2^ROW_BITS``, or the rank
-       is 1 while ``MAP_CFG.RANK_EN`` is 0.
+     - The row of a PPR is in the reserve or at or above ``2^ROW_BITS``, or
+       the rank is 1 while ``MAP_CFG.RANK_EN`` is 0. The ``ROW`` field of a
+       sparing request is not checked.
 
 A repair that finishes writes ``DONE`` to ``REP_RESULT`` and sets
 ``IRQ_STATUS.REP_DONE``. A PPR refused for its debit room writes ``DEBIT``
@@ -3634,6 +3666,12 @@ copy read's data is known:
   copy read supplies the line. The copy write then carries that entry as it
   stands, data, byte mask and poison.
 
+The bytes of a copy write that hold good data are every byte of a clean
+decode, none of a UE, MISADDR or POISON decode, and the byte mask of the
+entry it was forwarded from. A host write that coalesces into a poisoned copy
+write clears its poison when its bytes, those of earlier coalesced writes and
+these good bytes together fill the line, as in the entry it was copied from.
+
 The insertion can come one cycle after that cycle when the decode path is
 busy, which only delays the copy. A copy write always takes its reserved
 entry and never coalesces into an older entry of its line. It stays behind
@@ -3767,10 +3805,11 @@ A PPR of row r of bank B runs through these states of ``REP_STATUS.STATE``:
    outcome is ``DONE``.
 
 ``PPR_LEN`` is the sum of ``WAIT + 1`` over the steps in use, saturating at
-``0xFFFF_FFFF``, and follows every table write within three cycles. The
-table and ``PPR_CFG`` are refused while ``REP_STATUS.BUSY`` is 1. The 16
-cycles added to ``PPR_LEN`` cover the issue of the first command and the end
-of the last wait.
+``0xFFFF_FFFF``. It follows a write of the table or ``PPR_CFG`` within six
+cycles of the write, and the ``WINDOW`` check of a request taken from the
+FIFO follows it one cycle later. The table and ``PPR_CFG`` are refused while
+``REP_STATUS.BUSY`` is 1. The 16 cycles added to ``PPR_LEN`` cover the issue
+of the first command and the end of the last wait.
 
 Refresh during repair
 ~~~~~~~~~~~~~~~~~~~~~
