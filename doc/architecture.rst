@@ -1884,7 +1884,8 @@ finish to the tracker. The done arrives late, after the scheduler's row pick,
 so only the one-hot bank of the finish is registered in that cycle and the
 aggressor flag is cleared from it a cycle later. The flags leave the unit
 masked by that register, so the scheduler and the next pick see the release
-in the same cycle as before and no ACT is let through or held differently. ``BANK_MIT`` counters sit in ``sl_rh`` and count every
+in the cycle after the done, as they would see a cleared flag, and no ACT is
+let through or held any longer. ``BANK_MIT`` counters sit in ``sl_rh`` and count every
 finished victim refresh and every RFM covering the bank.
 
 .. list-table:: Ports of ``sl_rh``
@@ -3209,10 +3210,15 @@ there is one, so the WR order is kept, and the reservation is released with
 that entry through ``m_wq_free_port`` 7. The write queue picks that entry a
 cycle ahead, in a register, and keeps it from the arbiter's inserts while a
 copy write is due. It is the highest free entry, and after a copy write the
-highest free entry beside the one just taken. An insert in that cycle cannot
-take the new one, because the cycle then holds a copy write, an insert and
-a further reservation, so at least three entries were free. From a decode the copy write takes
-the decoded line with a full mask. From a forward it takes the forwarding
+highest free entry beside the one just taken. The pick passes over the entry
+that the arbiter's insert of the same cycle allocates, although the
+reservations leave at least three entries free in a cycle with a copy write,
+an insert and a further reservation. The open write that a copy write stays
+behind is looked up for the destination of every window entry, and the
+window slot, which comes late from the decode, only selects among the
+results. From a decode the copy write takes
+the decoded line, with a full copy mask when the decode is clean. From a
+forward it takes the forwarding
 entry as it stands, with its data, byte mask and poison bit, so a host
 partial write that later coalesces into it keeps the poison rules of the
 entry it was copied from. The copied line sits in the old-line RAM like a
