@@ -1856,8 +1856,9 @@ location word.
      - 8
      - A device with CEs in more banks than this has failed (0 counts as 1).
 
-``REP_PACE`` (0x0288, RW) has one field, ``PACE`` in bits 15:0, reset 16: the
-cycles from the grant of a copy read to the next offer (0 counts as 1).
+``REP_PACE`` (0x0288, RW) has one field, ``PACE`` in bits 15:0, reset 16. The
+next copy read is offered ``PACE + 1`` cycles after the grant of the previous
+one at the earliest (0 counts as 1).
 
 ``REP_REQ`` (0x028C, WO): a write pushes a request with the written location
 word and ``KIND`` (bytes whose strobe is 0 count as 0), whatever the value.
@@ -3484,7 +3485,10 @@ refused at once, with its outcome in ``REP_RESULT`` and
 ``IRQ_STATUS.REP_REFUSED`` set, in the cases of the table. When several
 apply, the first of ``NO_RESERVE``, ``RANGE``, then ``RANK_TAKEN`` for a
 sparing request, or ``SPARED_RANK``, ``NO_RESOURCE`` and ``WINDOW`` for a
-PPR, is given.
+PPR, is given. Requests are taken and refused whether or not
+``CTRL.ENABLE`` is 1. A repair taken while ``ENABLE`` is 0 enters its first
+state (a sparing marks its bank in ``REP_SPARE`` at once), and its copy waits
+for ``ENABLE`` because the arbiter grants nothing.
 
 .. list-table:: Outcomes of a request
    :header-rows: 1
@@ -3545,7 +3549,9 @@ reset map meets this rule. The port answers a burst whose address has all of
 these *j* bits set with DECERR, like any other out-of-range burst, at the
 same point as the range check. The patrol scrubber's pass ends below the
 base, so it never reads the reserve directly. Any other setting of these
-selects gives undefined results.
+selects gives undefined results, and so does a write to ``MAP_CFG``,
+``MAP_SEL*`` or ``HASH_*`` while ``REP_STATUS.BUSY`` is 1, because the copy in
+progress and its redirect were computed with the old map.
 
 Redirect function
 ~~~~~~~~~~~~~~~~~
@@ -3649,8 +3655,9 @@ copies the 128 lines of one row to its staging row and later back. The copy
 engine walks the source lines in order, column by column and then row by
 row. It is requester 7 of the arbiter, a best-effort reader of weight
 ``QOS_CFG.COPY_WEIGHT`` (0 counts as 1) that takes no slot of the frame. It
-offers its next line ``REP_PACE.PACE`` cycles (0 counts as 1) after the grant
-of the previous one, and keeps at most four lines in flight, its window.
+offers its next line ``REP_PACE.PACE + 1`` cycles (``PACE`` 0 counts as 1)
+after the grant of the previous one at the earliest, and keeps at most four
+lines in flight, its window.
 
 A copy read is offered only when its subchannel has room for one read and one
 write. Its grant takes a read-queue entry, counted towards
@@ -4097,7 +4104,9 @@ Errors
        data with OKAY, otherwise SLVERR on every beat of the line and a second
        event.
    * - Read of a poisoned line in the DRAM
-     - Decodes UE, so the same as an uncorrectable read.
+     - Decodes POISON: SLVERR on every beat of the line, no retry, a POISON
+       event. With a further error in the line it decodes UE, so the same as
+       an uncorrectable read.
    * - Read forwarded from a poisoned write entry
      - SLVERR on every beat of the line, no event.
    * - Uncorrectable merge read of a partial write
