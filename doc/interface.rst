@@ -2143,6 +2143,10 @@ A port is eligible in a cycle when all of these hold:
 The scrubber is eligible when its request is valid, the read queue has room
 (free entries exceed the unused guarantees of all ports) and the best-effort
 reads in that queue are below ``BE_RD_CAP``. It has no limit and no guarantee.
+The copy engine is eligible under the same conditions, and it also needs
+room in the write queue of the same subchannel (free entries exceed the
+unused guarantees of all ports) for the entry that its grant reserves (see
+`Copy engine`_).
 
 Occupancy counts rise by one at each grant and fall by one at each entry
 release reported by the scheduler. A grant or release of cycle *t* counts in
