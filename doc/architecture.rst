@@ -3273,13 +3273,15 @@ A PPR runs in five states, shown in ``REP_STATUS.STATE``:
    ``s_ref_room`` of the rank, and for an automatic request also against
    ``s_win_left - PPR_SLACK``. If both fit, ``m_ppr_start`` pulses and the
    resource bit of the row's {sc, rank, bg} in ``PPR_RES`` clears. If the
-   window no longer fits, the hold drops and the unit goes back to
-   WAIT_WINDOW. If the debit room does not fit, the hold drops and the
-   request is refused with ``DEBIT`` after the row is copied back.
+   debit room does not fit, the hold drops and the request is refused with
+   ``DEBIT`` after the row is copied back, whether or not the window fits.
+   If only the window no longer fits, the hold drops and the unit goes back
+   to WAIT_WINDOW.
 #. SEQUENCE. The unit waits for ``s_ppr_done``. The hold drops with it.
 #. COPY_OUT. The phase is OUT, and the copy moves the staging row back to
-   the repaired row. At its end ``m_redir_valid`` clears, the row's table
-   entry is cleared, and the outcome goes to ``REP_RESULT``.
+   the repaired row. At its end ``m_redir_valid`` clears and the outcome
+   goes to ``REP_RESULT``. The row's table entry is cleared only with the
+   outcome DONE, so a row refused with ``DEBIT`` stays a candidate.
 
 The staging row is in the reserve of a lender in the same rank, so
 quiescing the rank also holds the reads of the repaired row, which are
