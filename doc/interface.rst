@@ -1897,7 +1897,10 @@ subchannel 0, and bit 16 + d device d of subchannel 1.
 ``REP_SPARE`` (0x02A8, RWE, reset 0) has one byte per (subchannel, rank),
 byte ``2 sc + rank``, with ``BANK`` (bits 4:0, the bank ``4 bg + ba``) and
 ``VALID`` (bit 7, the bank is spared). A bank sparing sets its byte. A write,
-while ``CTRL.ENABLE`` is 0, sets the bytes written at once, with no copy.
+while ``CTRL.ENABLE`` is 0, sets the bytes written at once, with no copy. It is
+meant for the restore after a reset, and a write while ``REP_STATUS.BUSY`` is
+1 gives undefined results, because the repair in progress relies on the
+redirects that it found.
 
 ``PPR_RES`` (0x02AC, RW, reset 0): bit ``16 sc + 8 rank + bg`` is 1 while the
 bank group has a PPR resource left. Software writes it from the device's
