@@ -3062,10 +3062,13 @@ or on a final UE or MISADDR, once per entry. An event takes two cycles, the
 compare and victim choice in the first and the update in the second, so the
 event of the next cycle may meet an entry that is still being updated. The
 first stage therefore sees the entry of the second with its new location and
-count.
+count. It also works out, from the clears of its own cycle, whether the entry
+it hit will still be valid in the second stage, and registers that flag, so
+the second stage looks up no valid bit.
 
-A new candidate row raises ``ev_row``, is written into ``REP_CAND_ROW`` and
-adds one to the 4-bit saturating count of its bank (128 banks, index ``{sc,
+A new candidate row raises ``ev_row``, is written into ``REP_CAND_ROW`` and,
+unless its request is dropped, adds one to the 4-bit saturating count of its
+bank (128 banks, index ``{sc,
 rank, bg, ba}``). When ``PPR_EN`` is 1, the row's bank group has a resource
 in ``PPR_RES`` and the device of its CEs has not failed, a PPR request is
 pushed. The bank becomes a candidate once its count reaches ``REP_THRESH.BANK``
