@@ -3366,7 +3366,9 @@ grant, and offers the next read ``SCRUB_INTERVAL`` cycles after that grant. A
 pass walks a counter whose fields are, from the most significant, the row
 (``ROW_BITS`` bits), the rank (when ``RANK_EN`` is 1), the bank group, the
 bank, the column and the subchannel. A pass therefore has
-``2^(RANGE_BITS - 6)`` reads, alternating between the subchannels.
+``2^(RANGE_BITS - 6)`` reads, alternating between the subchannels. With a
+spare reserve the pass ends with the last row below the reserve base, so it
+has ``base x 2^(RANGE_BITS - 6 - ROW_BITS)`` reads (see `Spare reserve`_).
 
 Read *i* of a pass (counting from 0) goes to subchannel ``i[0]``, column
 ``i[7:1]``, bank ``i[9:8]``, bank group ``i[12:10]``, and then rank ``i[13]``
