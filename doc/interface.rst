@@ -3334,7 +3334,8 @@ If the retry decodes OK or CE, the (corrected) data is returned with OKAY, and
 otherwise every beat of the line gets SLVERR. With ``RETRY_EN = 0`` the first
 bad decode gives SLVERR. A CE on the first decode is returned corrected
 without a retry. Misaddressed data is never returned with OKAY. Merge reads
-and scrub reads are never retried.
+and scrub reads are never retried. A copy read is retried like a host read,
+and a bad final decode poisons its copy write (see `Copy engine`_).
 
 For example, a read of a line that holds an intermittent fault produces a UE
 event (``RETRY = 0``) and, if the retry decodes clean, no further event. The
