@@ -2623,7 +2623,12 @@ Outcomes on one bank or resource
        sequence they wait, and they catch up by the normal rules afterwards.
    * - PPR against self-refresh of its rank
      - The PPR waits in ``QUIESCE`` while ``CTRL.SR_REQ`` holds the rank in
-       self-refresh (see `Refresh during repair`_).
+       self-refresh (see `Refresh during repair`_). When ``SR_REQ`` is set
+       while a PPR holds the rank (from the quiesce to the end of its
+       sequence), the rank's SRE is withheld like its refreshes until the
+       hold ends, so the sequence goes first. The copy back then waits while
+       the rank is in self-refresh, and ``STATUS.SR_ACTIVE`` rises only after
+       that SRE.
    * - Software and automatic repair requests in one cycle
      - The software request enters the FIFO first (see `Requests`_).
 
