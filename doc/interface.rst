@@ -3490,10 +3490,10 @@ FIFO is full when the requests in it at the start of the cycle fill it, so
 the request taken from the head in that cycle makes no room. The row or bank
 of a dropped automatic request is not marked as a candidate, so its next
 error raises the request again, and sets ``IRQ_STATUS.REP_ROW`` or
-``REP_BANK`` and ``REP_CAND_ROW`` or ``REP_CAND_BANK`` again. A refused
-request leaves its row or bank marked as a candidate, so the policy does not
-ask for it again (a row only while its entry stays in the table). Software
-can still request it.
+``REP_BANK`` and ``REP_CAND_ROW`` or ``REP_CAND_BANK`` again. An automatic
+request that is refused, or ends with ``DEBIT``, leaves its row or bank
+marked as a candidate, so the policy does not ask for it again (for a row,
+while its entry stays in the table). Software can still request it.
 
 The request at the head of the FIFO is taken when no repair runs. It is
 refused at once, with its outcome in ``REP_RESULT`` and
