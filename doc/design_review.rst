@@ -978,8 +978,9 @@ endpoint is +3.8 ps, in its row tracker.
        about 700 ps before the first check.
      - medium
      - open
-     - Open at +47.2 ps against the +150 ps margin at the bank timers
-       (``open_reg``, ``make syn``). Stage 2 runs the aggressor compare and
+     - Open: ``make syn`` on the RTL of this row, before its merge with
+       rows 69 to 75, gave +47.2 ps at the bank timers (``open_reg``) against
+       the +150 ps margin. Stage 2 runs the aggressor compare and
        the check of an urgent ACT against a maintenance PRE per group
        winner, beside the other checks, and takes every condition as the OR
        over the one-hot winners. An
