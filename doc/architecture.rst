@@ -2185,8 +2185,10 @@ its registers, for the redirect at the grant.
 
 Every event that leaves the queue is also handed to ``sl_repair`` on
 ``m_event_*``, registered in the cycle of its pulse, with the subchannel, the
-fold address, whether a retry follows (``final``) and bits 27:24 of the
-syndrome word, the located position, which names the failing device of a CE.
+fold address, whether a retry follows (``final``) and the device of the
+located position (bits 27:24 of the syndrome word). Positions 0 and 1 are the
+check symbols on devices 8 and 9 and position p of 2 to 9 is device p - 2, so
+a CE names its failing device. Other positions pass unchanged.
 A POISON event pulses ``ev_poison`` instead of ``ev_ue`` and goes to the log
 with its own type.
 
@@ -3593,7 +3595,7 @@ the existing port.
    * - ``s_event_dev``
      - in
      - 4
-     - Located position of the syndrome word (device 0 to 9 for a CE)
+     - Device of the located position (0 to 9 for a CE)
    * - ``m_copy_valid``
      - out
      - 1
@@ -4176,7 +4178,7 @@ the existing port.
    * - ``m_event_dev``
      - out
      - 4
-     - Syndrome word bits 27:24
+     - Device of the located position in syndrome word bits 27:24
    * - ``ev_poison``
      - out
      - 1
