@@ -1888,7 +1888,8 @@ word and ``KIND`` (bytes whose strobe is 0 count as 0), whatever the value.
 ``REP_CURRENT`` (0x0294, RO) holds the location word of the repair in
 progress, with ``VALID`` set while ``BUSY`` is 1, and reads 0 while ``BUSY``
 is 0. ``REP_RESULT`` (0x0298, RO) holds that of the last request that
-finished or was refused, with its ``OUTCOME``. ``REP_CAND_ROW`` (0x029C, RO) and ``REP_CAND_BANK`` (0x02A0, RO)
+finished or was refused, with its ``OUTCOME``. ``REP_CAND_ROW`` (0x029C, RO)
+and ``REP_CAND_BANK`` (0x02A0, RO)
 hold the last candidate row and bank. All four reset to 0.
 
 ``REP_DEV_FAIL`` (0x02A4, RO, reset 0): bit d (d = 0 to 9) is device d of
@@ -4119,9 +4120,9 @@ Errors
        data with OKAY, otherwise SLVERR on every beat of the line and a second
        event.
    * - Read of a poisoned line in the DRAM
-     - Decodes POISON: SLVERR on every beat of the line, no retry, a POISON
-       event. With a further error in the line it decodes UE, so the same as
-       an uncorrectable read.
+     - Decodes POISON, which gives SLVERR on every beat of the line with no
+       retry and a POISON event. With a further error in the line it decodes
+       UE, so the same as an uncorrectable read.
    * - Read forwarded from a poisoned write entry
      - SLVERR on every beat of the line, no event.
    * - Uncorrectable merge read of a partial write
