@@ -120,7 +120,7 @@ A burst still under its firewall check may take the slot and keeps its
 verdict there as the valid bit. When the grant takes the last line of a
 burst, the splitter loads the waiting burst, or the one leaving the check
 stage in that cycle, so a burst that follows another starts one cycle after
-its last line as before. The source of the splitter's next state is chosen
+its last line. The source of the splitter's next state is chosen
 from registers, and the grant only enables the load.
 
 The return buffer is a ring of 64 line slots. A slot is allocated in AR order,
@@ -3043,7 +3043,7 @@ the arbiter applies its redirect and lock at the grant, the scheduler inserts
 the copy writes and runs the PPR steps on a quiet rank, and ``sl_init`` walks
 the step table. With ``REP_CFG`` at its reset value and no software request,
 ``sl_repair`` never offers a copy read and every redirect input of the arbiter
-is 0, so the controller behaves as before.
+is 0, so the controller behaves as one without repair.
 
 Tracking and policy
 ~~~~~~~~~~~~~~~~~~~
