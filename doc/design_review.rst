@@ -980,10 +980,10 @@ endpoint is +3.8 ps, in its row tracker.
      - open
      - Open: ``make syn`` on the RTL of this row, before its merge with
        rows 69 to 75, gave +47.2 ps at the bank timers (``open_reg``) against
-       the +150 ps margin. Stage 2 runs the aggressor compare and
-       the check of an urgent ACT against a maintenance PRE per group
-       winner, beside the other checks, and takes every condition as the OR
-       over the one-hot winners. An
+       the +150 ps margin. Stage 2 runs the aggressor compare and the check
+       of an urgent ACT against a maintenance PRE per group winner, beside
+       the other checks, and takes every condition as the OR over the one-hot
+       winners. An
        urgent ACT is exempt from the aggressor compare, so the choice
        between maintenance and the queue never waits for it, and a queue PRE
        does not either. The row field carries its bank as two one-hot
@@ -1011,9 +1011,9 @@ next (the repair unit's worst endpoint was +63.7 ps in one run and -186.0 ps
 in another). Rows 69 to 71 and 73 are the paths of the write queue, the
 address map and the repair unit that were restructured so that they keep
 the margin with room to spare. Row 72 is a fault of the copy write against a
-rule that the specification already gave. Rows 74 and 75 are the write splitter and the
-victim-refresh release, and row 76 is the path that the runs after these
-rows left as the block's worst.
+rule that the specification already gave. Rows 74 and 75 are the write
+splitter and the victim-refresh release, and row 76 is the path that the runs
+with rows 69 to 73 left as the block's worst.
 
 .. list-table::
    :header-rows: 1
@@ -1146,7 +1146,7 @@ rows left as the block's worst.
        worst endpoint in that run.
      - medium
      - open
-     - No fix is in the design yet.
+     - No fix is in the design.
      - ``make syn``
 
 ``make syn`` on the RTL with rows 69 to 72 gave +352.1 ps as the address
