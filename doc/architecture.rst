@@ -120,7 +120,7 @@ A burst still under its firewall check may take the slot and keeps its
 verdict there as the valid bit. When the grant takes the last line of a
 burst, the splitter loads the waiting burst, or the one leaving the check
 stage in that cycle, so a burst that follows another starts one cycle after
-its last line as before. The source of the splitter's next state is chosen
+its last line. The source of the splitter's next state is chosen
 from registers, and the grant only enables the load.
 
 The return buffer is a ring of 64 line slots. A slot is allocated in AR order,
@@ -1884,7 +1884,8 @@ finish to the tracker. The done arrives late, after the scheduler's row pick,
 so only the one-hot bank of the finish is registered in that cycle and the
 aggressor flag is cleared from it a cycle later. The flags leave the unit
 masked by that register, so the scheduler and the next pick see the release
-in the same cycle as before and no ACT is let through or held differently. ``BANK_MIT`` counters sit in ``sl_rh`` and count every
+in the cycle after the done, as they would see a cleared flag, and no ACT is
+let through or held any longer. ``BANK_MIT`` counters sit in ``sl_rh`` and count every
 finished victim refresh and every RFM covering the bank.
 
 .. list-table:: Ports of ``sl_rh``
@@ -2184,8 +2185,10 @@ its registers, for the redirect at the grant.
 
 Every event that leaves the queue is also handed to ``sl_repair`` on
 ``m_event_*``, registered in the cycle of its pulse, with the subchannel, the
-fold address, whether a retry follows (``final``) and bits 27:24 of the
-syndrome word, the located position, which names the failing device of a CE.
+fold address, whether a retry follows (``final``) and the device of the
+located position (bits 27:24 of the syndrome word). Positions 0 and 1 are the
+check symbols on devices 8 and 9 and position p of 2 to 9 is device p - 2, so
+a CE names its failing device. Other positions pass unchanged.
 A POISON event pulses ``ev_poison`` instead of ``ev_ue`` and goes to the log
 with its own type.
 
@@ -3040,7 +3043,7 @@ the arbiter applies its redirect and lock at the grant, the scheduler inserts
 the copy writes and runs the PPR steps on a quiet rank, and ``sl_init`` walks
 the step table. With ``REP_CFG`` at its reset value and no software request,
 ``sl_repair`` never offers a copy read and every redirect input of the arbiter
-is 0, so the controller behaves as before.
+is 0, so the controller behaves as one without repair.
 
 Tracking and policy
 ~~~~~~~~~~~~~~~~~~~
@@ -3061,10 +3064,13 @@ or on a final UE or MISADDR, once per entry. An event takes two cycles, the
 compare and victim choice in the first and the update in the second, so the
 event of the next cycle may meet an entry that is still being updated. The
 first stage therefore sees the entry of the second with its new location and
-count.
+count. It also works out, from the clears of its own cycle, whether the entry
+it hit will still be valid in the second stage, and registers that flag, so
+the second stage looks up no valid bit.
 
-A new candidate row raises ``ev_row``, is written into ``REP_CAND_ROW`` and
-adds one to the 4-bit saturating count of its bank (128 banks, index ``{sc,
+A new candidate row raises ``ev_row``, is written into ``REP_CAND_ROW`` and,
+unless its request is dropped, adds one to the 4-bit saturating count of its
+bank (128 banks, index ``{sc,
 rank, bg, ba}``). When ``PPR_EN`` is 1, the row's bank group has a resource
 in ``PPR_RES`` and the device of its CEs has not failed, a PPR request is
 pushed. The bank becomes a candidate once its count reaches ``REP_THRESH.BANK``
@@ -3209,10 +3215,15 @@ there is one, so the WR order is kept, and the reservation is released with
 that entry through ``m_wq_free_port`` 7. The write queue picks that entry a
 cycle ahead, in a register, and keeps it from the arbiter's inserts while a
 copy write is due. It is the highest free entry, and after a copy write the
-highest free entry beside the one just taken. An insert in that cycle cannot
-take the new one, because the cycle then holds a copy write, an insert and
-a further reservation, so at least three entries were free. From a decode the copy write takes
-the decoded line with a full mask. From a forward it takes the forwarding
+highest free entry beside the one just taken. The pick passes over the entry
+that the arbiter's insert of the same cycle allocates, although the
+reservations leave at least three entries free in a cycle with a copy write,
+an insert and a further reservation. The open write that a copy write stays
+behind is looked up for the destination of every window entry, and the
+window slot, which comes late from the decode, only selects among the
+results. From a decode the copy write takes
+the decoded line, with a full copy mask when the decode is clean. From a
+forward it takes the forwarding
 entry as it stands, with its data, byte mask and poison bit, so a host
 partial write that later coalesces into it keeps the poison rules of the
 entry it was copied from. The copied line sits in the old-line RAM like a
@@ -3267,13 +3278,15 @@ A PPR runs in five states, shown in ``REP_STATUS.STATE``:
    ``s_ref_room`` of the rank, and for an automatic request also against
    ``s_win_left - PPR_SLACK``. If both fit, ``m_ppr_start`` pulses and the
    resource bit of the row's {sc, rank, bg} in ``PPR_RES`` clears. If the
-   window no longer fits, the hold drops and the unit goes back to
-   WAIT_WINDOW. If the debit room does not fit, the hold drops and the
-   request is refused with ``DEBIT`` after the row is copied back.
+   debit room does not fit, the hold drops and the request is refused with
+   ``DEBIT`` after the row is copied back, whether or not the window fits.
+   If only the window no longer fits, the hold drops and the unit goes back
+   to WAIT_WINDOW.
 #. SEQUENCE. The unit waits for ``s_ppr_done``. The hold drops with it.
 #. COPY_OUT. The phase is OUT, and the copy moves the staging row back to
-   the repaired row. At its end ``m_redir_valid`` clears, the row's table
-   entry is cleared, and the outcome goes to ``REP_RESULT``.
+   the repaired row. At its end ``m_redir_valid`` clears and the outcome
+   goes to ``REP_RESULT``. The row's table entry is cleared only with the
+   outcome DONE, so a row refused with ``DEBIT`` stays a candidate.
 
 The staging row is in the reserve of a lender in the same rank, so
 quiescing the rank also holds the reads of the repaired row, which are
@@ -3582,7 +3595,7 @@ the existing port.
    * - ``s_event_dev``
      - in
      - 4
-     - Located position of the syndrome word (device 0 to 9 for a CE)
+     - Device of the located position (0 to 9 for a CE)
    * - ``m_copy_valid``
      - out
      - 1
@@ -4165,7 +4178,7 @@ the existing port.
    * - ``m_event_dev``
      - out
      - 4
-     - Syndrome word bits 27:24
+     - Device of the located position in syndrome word bits 27:24
    * - ``ev_poison``
      - out
      - 1

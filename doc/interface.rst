@@ -1856,8 +1856,9 @@ location word.
      - 8
      - A device with CEs in more banks than this has failed (0 counts as 1).
 
-``REP_PACE`` (0x0288, RW) has one field, ``PACE`` in bits 15:0, reset 16: the
-cycles from the grant of a copy read to the next offer (0 counts as 1).
+``REP_PACE`` (0x0288, RW) has one field, ``PACE`` in bits 15:0, reset 16. The
+next copy read is offered ``PACE + 1`` cycles after the grant of the previous
+one at the earliest (0 counts as 1).
 
 ``REP_REQ`` (0x028C, WO): a write pushes a request with the written location
 word and ``KIND`` (bytes whose strobe is 0 count as 0), whatever the value.
@@ -1885,9 +1886,10 @@ word and ``KIND`` (bytes whose strobe is 0 count as 0), whatever the value.
      - Requests in the FIFO, 0 to 4.
 
 ``REP_CURRENT`` (0x0294, RO) holds the location word of the repair in
-progress, with ``VALID`` set while ``BUSY`` is 1. ``REP_RESULT`` (0x0298, RO)
-holds that of the last request that finished or was refused, with its
-``OUTCOME``. ``REP_CAND_ROW`` (0x029C, RO) and ``REP_CAND_BANK`` (0x02A0, RO)
+progress, with ``VALID`` set while ``BUSY`` is 1, and reads 0 while ``BUSY``
+is 0. ``REP_RESULT`` (0x0298, RO) holds that of the last request that
+finished or was refused, with its ``OUTCOME``. ``REP_CAND_ROW`` (0x029C, RO)
+and ``REP_CAND_BANK`` (0x02A0, RO)
 hold the last candidate row and bank. All four reset to 0.
 
 ``REP_DEV_FAIL`` (0x02A4, RO, reset 0): bit d (d = 0 to 9) is device d of
@@ -1896,7 +1898,10 @@ subchannel 0, and bit 16 + d device d of subchannel 1.
 ``REP_SPARE`` (0x02A8, RWE, reset 0) has one byte per (subchannel, rank),
 byte ``2 sc + rank``, with ``BANK`` (bits 4:0, the bank ``4 bg + ba``) and
 ``VALID`` (bit 7, the bank is spared). A bank sparing sets its byte. A write,
-while ``CTRL.ENABLE`` is 0, sets the bytes written at once, with no copy.
+while ``CTRL.ENABLE`` is 0, sets the bytes written at once, with no copy. It is
+meant for the restore after a reset, and a write while ``REP_STATUS.BUSY`` is
+1 gives undefined results, because the repair in progress relies on the
+redirects that it found.
 
 ``PPR_RES`` (0x02AC, RW, reset 0): bit ``16 sc + 8 rank + bg`` is 1 while the
 bank group has a PPR resource left. Software writes it from the device's
@@ -1930,8 +1935,9 @@ table are refused while ``REP_STATUS.BUSY`` is 1.
      - Cycles after the command (``WAIT + 1`` for a wait step).
 
 ``PPR_LEN`` (0x02B4, RO, reset 0) is the sum of ``WAIT + 1`` over the steps
-in use, saturating at ``0xFFFF_FFFF``. ``REP_DROPS`` (0x02B8, RO, reset 0)
-counts the requests dropped with the FIFO full, 32 bits, and wraps.
+in use, saturating at ``0xFFFF_FFFF`` (see `PPR`_ for when it follows a
+write). ``REP_DROPS`` (0x02B8, RO, reset 0) counts the requests dropped with
+the FIFO full, 32 bits, and wraps.
 
 ``REP_BANK_CNT`` (0x0540 + 4w, w = 0 to 15, RO, reset 0) holds the candidate
 row counts of banks ``8w`` to ``8w + 7``, bank ``8w + i`` in bits ``4i + 3``
@@ -2141,6 +2147,10 @@ A port is eligible in a cycle when all of these hold:
 The scrubber is eligible when its request is valid, the read queue has room
 (free entries exceed the unused guarantees of all ports) and the best-effort
 reads in that queue are below ``BE_RD_CAP``. It has no limit and no guarantee.
+The copy engine is eligible under the same conditions, and it also needs
+room in the write queue of the same subchannel (free entries exceed the
+unused guarantees of all ports) for the entry that its grant reserves (see
+`Copy engine`_).
 
 Occupancy counts rise by one at each grant and fall by one at each entry
 release reported by the scheduler. A grant or release of cycle *t* counts in
@@ -2596,6 +2606,32 @@ Outcomes on one bank or resource
        part of that commit. It takes effect at the next commit.
    * - Two decode events in one cycle (both subchannels)
      - Both are counted and both are logged, subchannel 0 first.
+   * - Host or scrub request against a copy of its line
+     - See `Copy window`_. The request waits during the lock and is
+       otherwise served at the source before the copy read and at the
+       destination after the copy write's insertion.
+   * - Two repairs of one rank or one bank group
+     - One repair runs at a time, in FIFO order, and a request waits in the
+       FIFO until the one before it has finished or was refused. A PPR clears
+       its bank group's ``PPR_RES`` bit when its sequence starts, so a later
+       PPR of that bank group is refused with ``NO_RESOURCE`` unless software
+       has set the bit again. A PPR that ends with ``DEBIT`` or is refused
+       leaves the bit set. After a sparing of the rank, a PPR on it is
+       refused with ``SPARED_RANK`` and a second sparing with
+       ``RANK_TAKEN``.
+   * - PPR against refresh, RFM and victim refresh of its rank
+     - See `Refresh during repair`_. From the quiesce to the end of the
+       sequence they wait, and they catch up by the normal rules afterwards.
+   * - PPR against self-refresh of its rank
+     - The PPR waits in ``QUIESCE`` while ``CTRL.SR_REQ`` holds the rank in
+       self-refresh (see `Refresh during repair`_). When ``SR_REQ`` is set
+       while a PPR holds the rank (from the quiesce to the end of its
+       sequence), the rank's SRE is withheld like its refreshes until the
+       hold ends, so the sequence goes first. The copy back then waits while
+       the rank is in self-refresh, and ``STATUS.SR_ACTIVE`` rises only after
+       that SRE.
+   * - Software and automatic repair requests in one cycle
+     - The software request enters the FIFO first (see `Requests`_).
 
 DRAM timing rules
 -----------------
@@ -3304,7 +3340,8 @@ If the retry decodes OK or CE, the (corrected) data is returned with OKAY, and
 otherwise every beat of the line gets SLVERR. With ``RETRY_EN = 0`` the first
 bad decode gives SLVERR. A CE on the first decode is returned corrected
 without a retry. Misaddressed data is never returned with OKAY. Merge reads
-and scrub reads are never retried.
+and scrub reads are never retried. A copy read is retried like a host read,
+and a bad final decode poisons its copy write (see `Copy engine`_).
 
 For example, a read of a line that holds an intermittent fault produces a UE
 event (``RETRY = 0``) and, if the retry decodes clean, no further event. The
@@ -3336,7 +3373,9 @@ grant, and offers the next read ``SCRUB_INTERVAL`` cycles after that grant. A
 pass walks a counter whose fields are, from the most significant, the row
 (``ROW_BITS`` bits), the rank (when ``RANK_EN`` is 1), the bank group, the
 bank, the column and the subchannel. A pass therefore has
-``2^(RANGE_BITS - 6)`` reads, alternating between the subchannels.
+``2^(RANGE_BITS - 6)`` reads, alternating between the subchannels. With a
+spare reserve the pass ends with the last row below the reserve base, so it
+has ``base x 2^(RANGE_BITS - 6 - ROW_BITS)`` reads (see `Spare reserve`_).
 
 Read *i* of a pass (counting from 0) goes to subchannel ``i[0]``, column
 ``i[7:1]``, bank ``i[9:8]``, bank group ``i[12:10]``, and then rank ``i[13]``
@@ -3442,18 +3481,30 @@ With ``REP_CFG.PPR_EN`` 1, a new candidate row whose bank group has a PPR
 resource and whose last CE did not come from a failed device makes a PPR
 request. With ``REP_CFG.SPARE_EN`` 1, a new candidate bank makes a sparing
 request. Software makes the same requests by writing a location word with its
-``KIND`` to ``REP_REQ``. Requests wait in a FIFO of four. A software request
-and an automatic one in the same cycle enter the FIFO software first. A
-request that finds the FIFO full is dropped, counted in ``REP_DROPS`` and sets
-``IRQ_STATUS.REP_DROP``. The row or bank of a dropped automatic request is not
-marked as a candidate, so its next error raises the request again.
+``KIND`` to ``REP_REQ``. When one event makes both a new candidate row and a
+new candidate bank, only the sparing request is made if ``SPARE_EN`` is 1.
+Requests wait in a FIFO of four. A software request and an automatic one
+that reach the FIFO in the same cycle enter software first, and with one
+place left the software request takes it. A request that finds the FIFO full
+is dropped, counted in ``REP_DROPS`` and sets ``IRQ_STATUS.REP_DROP``. The
+FIFO is full when the requests in it at the start of the cycle fill it, so
+the request taken from the head in that cycle makes no room. The row or bank
+of a dropped automatic request is not marked as a candidate, so its next
+error raises the request again, and sets ``IRQ_STATUS.REP_ROW`` or
+``REP_BANK`` and ``REP_CAND_ROW`` or ``REP_CAND_BANK`` again. An automatic
+request that is refused, or ends with ``DEBIT``, leaves its row or bank
+marked as a candidate, so the policy does not ask for it again (for a row,
+while its entry stays in the table). Software can still request it.
 
 The request at the head of the FIFO is taken when no repair runs. It is
 refused at once, with its outcome in ``REP_RESULT`` and
 ``IRQ_STATUS.REP_REFUSED`` set, in the cases of the table. When several
 apply, the first of ``NO_RESERVE``, ``RANGE``, then ``RANK_TAKEN`` for a
 sparing request, or ``SPARED_RANK``, ``NO_RESOURCE`` and ``WINDOW`` for a
-PPR, is given.
+PPR, is given. Requests are taken and refused whether or not
+``CTRL.ENABLE`` is 1. A repair taken while ``ENABLE`` is 0 enters its first
+state (a sparing marks its bank in ``REP_SPARE`` at once), and its copy waits
+for ``ENABLE`` because the arbiter grants nothing.
 
 .. list-table:: Outcomes of a request
    :header-rows: 1
@@ -3487,8 +3538,9 @@ PPR, is given.
      - A sparing request on a rank that already has a spared bank.
    * - 7
      - ``RANGE``
-     - The row is in the reserve or at or above ``2^ROW_BITS``, or the rank
-       is 1 while ``MAP_CFG.RANK_EN`` is 0.
+     - The row of a PPR is in the reserve or at or above ``2^ROW_BITS``, or
+       the rank is 1 while ``MAP_CFG.RANK_EN`` is 0. The ``ROW`` field of a
+       sparing request is not checked.
 
 A repair that finishes writes ``DONE`` to ``REP_RESULT`` and sets
 ``IRQ_STATUS.REP_DONE``. A PPR refused for its debit room writes ``DEBIT``
@@ -3513,7 +3565,9 @@ reset map meets this rule. The port answers a burst whose address has all of
 these *j* bits set with DECERR, like any other out-of-range burst, at the
 same point as the range check. The patrol scrubber's pass ends below the
 base, so it never reads the reserve directly. Any other setting of these
-selects gives undefined results.
+selects gives undefined results, and so does a write to ``MAP_CFG``,
+``MAP_SEL*`` or ``HASH_*`` while ``REP_STATUS.BUSY`` is 1, because the copy in
+progress and its redirect were computed with the old map.
 
 Redirect function
 ~~~~~~~~~~~~~~~~~
@@ -3617,8 +3671,9 @@ copies the 128 lines of one row to its staging row and later back. The copy
 engine walks the source lines in order, column by column and then row by
 row. It is requester 7 of the arbiter, a best-effort reader of weight
 ``QOS_CFG.COPY_WEIGHT`` (0 counts as 1) that takes no slot of the frame. It
-offers its next line ``REP_PACE.PACE`` cycles (0 counts as 1) after the grant
-of the previous one, and keeps at most four lines in flight, its window.
+offers its next line ``REP_PACE.PACE + 1`` cycles (``PACE`` 0 counts as 1)
+after the grant of the previous one at the earliest, and keeps at most four
+lines in flight, its window.
 
 A copy read is offered only when its subchannel has room for one read and one
 write. Its grant takes a read-queue entry, counted towards
@@ -3633,6 +3688,12 @@ copy read's data is known:
 * at its forward, when a write to the source line that was queued before the
   copy read supplies the line. The copy write then carries that entry as it
   stands, data, byte mask and poison.
+
+The bytes of a copy write that hold good data are every byte of a clean
+decode, none of a UE, MISADDR or POISON decode, and the byte mask of the
+entry it was forwarded from. A host write that coalesces into a poisoned copy
+write clears its poison when its bytes, those of earlier coalesced writes and
+these good bytes together fill the line, as in the entry it was copied from.
 
 The insertion can come one cycle after that cycle when the decode path is
 busy, which only delays the copy. A copy write always takes its reserved
@@ -3767,10 +3828,11 @@ A PPR of row r of bank B runs through these states of ``REP_STATUS.STATE``:
    outcome is ``DONE``.
 
 ``PPR_LEN`` is the sum of ``WAIT + 1`` over the steps in use, saturating at
-``0xFFFF_FFFF``, and follows every table write within three cycles. The
-table and ``PPR_CFG`` are refused while ``REP_STATUS.BUSY`` is 1. The 16
-cycles added to ``PPR_LEN`` cover the issue of the first command and the end
-of the last wait.
+``0xFFFF_FFFF``. It follows a write of the table or ``PPR_CFG`` within six
+cycles of the write, and the ``WINDOW`` check of a request taken from the
+FIFO follows it one cycle later. The table and ``PPR_CFG`` are refused while
+``REP_STATUS.BUSY`` is 1. The 16 cycles added to ``PPR_LEN`` cover the issue
+of the first command and the end of the last wait.
 
 Refresh during repair
 ~~~~~~~~~~~~~~~~~~~~~
@@ -4058,7 +4120,9 @@ Errors
        data with OKAY, otherwise SLVERR on every beat of the line and a second
        event.
    * - Read of a poisoned line in the DRAM
-     - Decodes UE, so the same as an uncorrectable read.
+     - Decodes POISON, which gives SLVERR on every beat of the line with no
+       retry and a POISON event. With a further error in the line it decodes
+       UE, so the same as an uncorrectable read.
    * - Read forwarded from a poisoned write entry
      - SLVERR on every beat of the line, no event.
    * - Uncorrectable merge read of a partial write
