@@ -539,8 +539,10 @@ a known issue fails on the design as it stands and is listed in the README.
        row slot's select (maintenance or queue) wait for the queue pick's
        aggressor and bank checks.
      - medium
-     - open
-     - Open. Letting the PRE yield one cycle later from a register took this
+     - closed
+     - Closed by rows 53 and 68: on the released RTL ``make syn`` gives
+       +314.6 ps at the bank timers' worst endpoint (``act_bg_free_reg``
+       from the row pick's winner field). Earlier, letting the PRE yield one cycle later from a register took this
        path to +337.2 ps, but whole-block synthesis then gave +112.9 ps in the
        scheduler and -145.2 ps on an unchanged path of ``sl_port``, and the
        change could not be laid out or proved in time, so it was taken out.
@@ -977,10 +979,12 @@ endpoint is +3.8 ps, in its row tracker.
        the bank selects of every winner through nets of 20 to 40 loads,
        about 700 ps before the first check.
      - medium
-     - open
-     - Open: ``make syn`` on the RTL of this row, before its merge with
-       rows 69 to 75, gave +47.2 ps at the bank timers (``open_reg``) against
-       the +150 ps margin. Stage 2 runs the aggressor compare and the check
+     - closed
+     - Closed: ``make syn`` on the released RTL (this row with rows 69 to
+       75) gives +314.6 ps at the bank timers' worst endpoint, +297.8 ps at
+       the refresh unit and +482.8 ps at the row-hammer unit; on the RTL of
+       this row before that merge it gave +47.2 ps at the bank timers
+       (``open_reg``). Stage 2 runs the aggressor compare and the check
        of an urgent ACT against a maintenance PRE per group winner, beside
        the other checks, and takes every condition as the OR over the one-hot
        winners. An
@@ -995,8 +999,7 @@ endpoint is +3.8 ps, in its row tracker.
        with the one-hot halves +47.2 ps there, +334.2 ps at the
        victim-refresh unit and +374.9 ps at the refresh unit. The bank
        timers' path now starts at the pick's registered bank of the previous
-       row command, which every winner compares with its own, and it stays
-       open, as row 42 does, until it keeps the margin.
+       row command, which every winner compares with its own.
      - ``make syn``, ``make test-sched`` (with the new checks
        ``a_row_win_onehot`` and ``a_col_win_onehot``), ``make test-bank``,
        ``bank/bank_timing``, ``top_util_seq``, ``top_util_mix``,
@@ -1006,14 +1009,15 @@ endpoint is +3.8 ps, in its row tracker.
 
 Runs of the flat pass of ``make syn`` on the merged design put the write
 queue's byte masks at -125.4 ps and the address map at +26.1 ps, and the
-same RTL came out more than 200 ps apart on some paths from one run to the
-next (the repair unit's worst endpoint was +63.7 ps in one run and -186.0 ps
+same paths came out more than 200 ps apart between runs of RTL that differed
+elsewhere (the repair unit's worst endpoint was +63.7 ps in one run and -186.0 ps
 in another). Rows 69 to 71 and 73 are the paths of the write queue, the
 address map and the repair unit that were restructured so that they keep
 the margin with room to spare. Row 72 is a fault of the copy write against a
 rule that the specification already gave. Rows 74 and 75 are the write
-splitter and the victim-refresh release, and row 76 is the path that the runs
-with rows 69 to 73 left as the block's worst.
+splitter and the victim-refresh release, and rows 76 and 77 are the paths that
+the runs with rows 69 to 73 and of the released RTL left as the block's
+worst.
 
 .. list-table::
    :header-rows: 1
@@ -1143,11 +1147,30 @@ with rows 69 to 73 left as the block's worst.
        logic that rows 69 to 75 do not change. The flat pass of ``make syn``
        gave -75.6 ps at ``u_rq.pair_older_reg`` from ``u_rq.valid_reg`` on
        the RTL with rows 69 to 72, and -44.9 ps with row 73, the block's
-       worst endpoint in that run.
+       worst endpoint in that run. On the released RTL it gives -9.9 ps
+       there (the lowest-free-entry search over the 64 valid bits into the
+       2,016 pair registers) and +54.5 ps at the entries' fields.
      - medium
      - open
      - No fix is in the design.
      - ``make syn``
+   * - 77
+     - Stage 1 of the read row pick stays short of the margin: the flat pass
+       of ``make syn`` on the released RTL gives -61.6 ps at
+       ``u_pick.u_rq_row.win_group_reg`` from ``u_rq.aged_reg`` and -59.5 ps
+       from ``u_rq.bank_reg``, the block's worst endpoints (391 endpoints
+       below +150 ps, 31 negative). An entry's aged flag sets its pick class
+       and fans out through the 64 x 64 order matrix, and its bank selects
+       one of 64 legality bits and is compared for the taken row, before the
+       group age pick and the one-hot select of the winner's field, mostly
+       the one-hot bank halves that row 68 added to the row field. The first
+       four or five stages of high fan-out take about 1,200 ps of the
+       2,500 ps cycle.
+     - medium
+     - open
+     - No fix is in the design. The scheduler's own layout is the timing
+       figure of this path (see the README's Layout).
+     - ``make syn``, ``make pnr``
 
 ``make syn`` on the RTL with rows 69 to 72 gave +352.1 ps as the address
 map's worst endpoint and +311.2 ps as the repair unit's. A flat pass with
@@ -1162,3 +1185,8 @@ write queue's worst endpoint (``u_wq.mask_reg`` from ``resv_any_reg``),
 ps worst in the block, again at ``u_rq.pair_older_reg`` (total negative
 slack -616 ps). The copy masks add 4,096 flops in the two write queues (140,109
 registers against 135,857 in the README's run, area +2.0%).
+
+Two runs of ``make syn`` on the released RTL gave byte-identical netlists:
+-61.6 ps worst (total negative slack -915.0 ps), 881,457 cells and 140,831
+registers. Every endpoint below +150 ps is in the scheduler (rows 76 and 77);
+every other unit keeps the margin, the port at +220.6 ps the closest.
