@@ -250,38 +250,50 @@ reset values and the device model's read latency of 8 cycles.
 `make syn` synthesizes the whole block at the ASAP7 slow corner (RVT, SS) with a
 2.5 ns clock, 30% of the period as input and output delay on every data port
 against a port clock, and the RAMs mapped onto the kit's 64 x 64 register-file
-macros. One run on this RTL (flat pass, 294 s of CPU on a loaded machine):
+macros. It was run twice on this RTL. Synthesis here is deterministic, and the two
+runs gave byte-identical netlists and the same figures (215 s and 421 s of wall
+time on a loaded machine, 2.4 GB at the peak):
 
 | figure | value |
 | --- | --- |
-| cells | 826,217 |
-| registers | 135,857 |
-| area | 133,745 um2 |
-| worst setup slack before repair (ideal clock, fan-out wires) | -173.7 ps (`sl_bank`), total negative slack -18,695 ps; target +150 ps, missed (known issue) |
+| cells (flat pass) | 881,457 |
+| registers (flat pass) | 140,831 |
+| area (flat pass) | 140,288 um2 |
+| worst setup slack before repair (ideal clock, fan-out wires) | -61.6 ps, total negative slack -915.0 ps; target +150 ps, missed (known issue) |
+| register endpoints below +150 ps | 841, all in the two `sl_sched` instances, 38 of them negative |
 
-The worst endpoints are the bank timers' ACT registers, reached from the registered
-group winner of the write queue's row pick through the row slot, whose select now
-also waits for whether an urgent read waits in the banks of the maintenance
-operation (design review row 50), and the write queue's byte masks, reached from
-the copy write's reservation flag (-125.4 ps). The worst endpoint of each unit that
-the run's report listed:
+Every endpoint below the target is a stage-1 register of the scheduler's command
+pick or the read queue's insert. The worst paths start at a read-queue entry's aged
+flag or bank field, fan out through the 64 x 64 age matrix or a 64:1 select of the
+bank legality bits per entry, and end in the registered group winner and winner
+field of the read row pick (`u_pick.u_rq_row`), mostly the one-hot bank halves of
+the row field (-61.6 ps). The read queue's lowest-free-entry search into the age
+pair registers follows at -9.9 ps. The path of design review row 42, from the row
+pick's registered winner through the row slot into the bank timers, now has
++314.6 ps. The worst endpoint of each unit:
 
-| unit | instances | worst endpoint |
-| --- | --- | --- |
-| sl_port | 6 | +238.6 ps |
-| sl_amap | 6 | +26.1 ps |
-| sl_qos | 1 | +167.9 ps |
-| sl_sched | 2 | -125.4 ps |
-| sl_bank | 2 | -173.7 ps |
-| sl_ecc | 2 | +929.9 ps |
-| sl_phy | 2 | +204.7 ps |
-| sl_init | 1 | +273.1 ps |
+| unit | instances | cells (grouped pass) | register bits | area (um2) | worst endpoint |
+| --- | --- | --- | --- | --- | --- |
+| sl_port | 6 | 189,672 | 46,542 | 37,965.7 | +220.6 ps |
+| sl_amap | 6 | 14,218 | 4,038 | 2,369.3 | +296.8 ps |
+| sl_qos | 1 | 12,904 | 2,097 | 1,812.3 | +291.3 ps |
+| sl_sched | 2 | 440,448 | 44,834 | 63,918.4 | -61.6 ps |
+| sl_bank | 2 | 63,904 | 10,714 | 8,150.2 | +314.6 ps |
+| sl_ecc | 2 | 21,685 | 3,996 | 3,270.6 | +909.9 ps |
+| sl_phy | 2 | 13,201 | 4,600 | 2,140.2 | +467.3 ps |
+| sl_init | 1 | 1,653 | 148 | 215.6 | +507.9 ps |
+| sl_csr | 1 | 18,703 | 4,649 | 2,830.7 | +275.9 ps |
+| sl_rtn_xbar | 1 | 2,106 | 1,047 | 430.5 | +1,817.8 ps |
+| sl_ref | 2 | 3,074 | 492 | 415.6 | +297.8 ps |
+| sl_rh | 2 | 61,466 | 12,692 | 12,849.9 | +482.8 ps |
+| sl_ras | 1 | 3,253 | 1,002 | 507.3 | +447.2 ps |
+| sl_repair | 1 | 21,073 | 4,988 | 3,079.9 | +301.7 ps |
+| top | - | 21,275 | 31 | 1,537.1 | +2,279.2 ps |
 
-The report of the remaining units had not been written when this was recorded.
-Before the repair merge, with the bank timers registered by factors (row 53), the
-port's read splitter holding its next burst in a second slot (row 54) and the
-victim-refresh pick registered (row 55), `make syn` gave +191.3 ps worst, on a
-port's write splitter, and every unit above +150 ps. Release 1.1 gave +47.7 ps.
+The grouped pass, which counts by unit, keeps 888,640 cells. Timed alone, the
+written netlist gives -105.4 ps (worst in the write queue's column pick), because
+the synthesis report counts buffers that it leaves to the layout; the layouts
+below are the timing figures that count.
 
 ### Layout
 
@@ -450,15 +462,14 @@ reported as KNOWN without failing it.
 
 | issue | reason |
 | --- | --- |
-| Synthesis margin before repair missed, negative on this RTL | the target is +150 ps at every register endpoint before repair. `make syn` gives -173.7 ps on this RTL (total negative slack -18,695 ps), so the block does not meet 400 MHz in synthesis: the write queue's row pick through the row slot into the bank timers, the maintenance block, the victim-refresh unit and the refresh unit (the row slot's select now also waits for whether an urgent read waits in the maintenance operation's banks, design review row 50), and the copy write's reservation flag into the write queue's byte masks (-125.4 ps). The path needs the register stage between the row slot and the bank timers that design review row 42 describes. Before the repair merge and that rule the RTL gave +191.3 ps, and two rounds of fixes of the merged design (rows 61 to 67) did not bring it back |
+| Synthesis margin before repair missed in the scheduler | the target is +150 ps at every register endpoint before repair. Two runs of `make syn` on this RTL give byte-identical netlists with -61.6 ps worst (total negative slack -915.0 ps): 841 endpoints of the two `sl_sched` instances are below +150 ps, 38 of them negative, on stage 1 of the read row pick (from a read-queue entry's aged flag or bank into the registered group winner and the one-hot bank halves of the winner field, -61.6 ps), the read queue's age matrix at insert (-9.9 ps) and the other stage-1 picks (+15.1 ps and up). Every other unit keeps the margin. The row slot into the bank timers (design review rows 42 and 68) now has +314.6 ps. Design review rows 76 and 77 stay open |
 | Sign-off of this RTL not run | `make pnr` of the changed units and of `sl_repair`, a layout of the top with the units as blocks, `make eqcheck` and `make test-netlist` were not run on this RTL; the figures under Layout and Equivalence are those of release 1.1. The top's own logic is in no layout (see Layout) |
 | Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass (228 cycles, or 253 with a drain WR, by the specification's sum; `top_stream_second_urgent` measures 195 at worst against 192 and stays listed), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), urgent reads held after the pass on two banks at once, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
 | A stream of urgent reads can hold a victim refresh | found by reasoning: a continuous stream of urgent reads on one bank, to its open row or another row, keeps that bank's victim refresh, and a read held by its aggressor row, waiting with no limit. The rule of release 1.1 (victim rows wait while an urgent read waits on the bank) had the same exposure |
 | `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials, and the ACT window and column terms in 15, worst 166 cycles against the table's 189. Two older urgent reads on the other rank cannot stand with the drain term (a read older than R ends the drain at its own urgency and then issues within about 40 cycles), and the REF offer of R's rank was not built, so the test's check that every term was built fails. The table's two column terms are upper bounds |
 | `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 874 s and to depth 20 in 2,193 s, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so it is listed and a failure of it is reported as KNOWN, which would also hide a real counterexample |
+| `rh_edge_rows0` fails in the row-hammer bench | with `ROW_BITS` 0 every ACT goes to row 0, whose two victims lie outside the rows. The interface specification (Row-hammer control) has that victim refresh issue no command and finish at once, and the design posts the charge and shows no hold, but the unit bench's model has no rule for the case and expects the hold until a victim refresh finishes, so it reports a mismatch from the first trigger. The bench model lacks the case, so the design's cycle timing of it is not judged |
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 19 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
-| `sched_urgent_close_other` fails on the coverage build | the unit test passes under the simulator, but on the Verilator coverage build the forced REFsb of the other set starts one cycle earlier and the test's urgent read finds no PRE to go ahead of; the bench's timing differs between the two simulators, not traced |
-| Copy write from a forward takes no byte mask | the specification says a copy write made from a forward takes the queued entry's byte mask and poison bit; the scheduler writes the forwarded line with an empty mask and the entry's poison bit. A poisoned partial write that is copied and then completed by coalescing host partial writes therefore stays poisoned (SLVERR on good data); data is never wrong |
 | Repair policy corners | found by reasoning or by the designers, no test: an automatic PPR waits in its window state without limit while no frame window fits, and the FIFO behind it waits; a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically; a `REP_SPARE` write while the controller is disabled in the middle of a sparing copy leaves the copy running on a bank that is no longer spared; refresh of a rank is held from the start of a PPR's drain, so a forced REF at the cap waits until the room check refuses the sequence; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit |
 | Repair test gaps | no top-level test compares the device of a CE (`REP_ROW.DEV`) or a device failure (`REP_DEV_FAIL`); the `WINDOW` and rank-1 `RANGE` refusals, a `REP_SPARE` write while enabled, copies with `RETRY_EN` 0 and a `PPR_RES` write racing a sequence start have no test; the port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
 | Covergroup counts under Verilator | a covergroup whose sample calls are optimized away can report very large counts, which read as hits; the repair unit's groups are sampled once after reset with a value outside every bin to avoid it, and the other groups were not checked for it |
