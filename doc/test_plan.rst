@@ -1203,10 +1203,13 @@ induction is listed in ``dv/known_issues.list``.
 
 The properties of the ECC, refresh, row-hammer and QoS proofs are also
 concurrent assertions in those units' bound checkers, so they run in every
-simulation. The debit bound of ``ref_cap`` is in ``sl_ref_cap_chk``, which is
-bound in the top-level testbench only, because it needs a scheduler that
-answers forced requests and the unit bench of ``sl_ref`` leaves them waiting
-on purpose. The bank timing rules are checked by the device model of the
+simulation. The debit bound of ``ref_cap`` is in ``sl_ref_chk`` with the
+proof's assumption as its condition: it stands down until reset once a forced
+request has waited so long that tREFI no longer covers the wait eight times
+over plus 32 cycles, or once a rank was held for a repair sequence, and after
+a new setting it waits until both debits are under the cap. In the unit bench
+of ``sl_ref``, which answers forced requests within 3 to 3 + ``close_max``
+cycles, it is armed wherever tREFI is long enough. The bank timing rules are checked by the device model of the
 top-level testbench instead of the bank checker.
 
 Some proofs run at reduced sizes, set on the ``read_slang`` line of the

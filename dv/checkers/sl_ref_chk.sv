@@ -2,28 +2,31 @@
 `include "sl_defs.vh"
 
 module sl_ref_chk (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     m_ref_valid,
-    input logic [`SL_DFI_CMD_W-1:0] m_ref_cmd,
-    input logic                     m_ref_ab,
-    input logic [   `SL_RANK_W-1:0] m_ref_rank,
-    input logic [     `SL_BA_W-1:0] m_ref_ba,
-    input logic                     m_ref_force,
-    input logic                     m_ref_done,
-    input logic                     sb_mode,
-    input logic                     fit,
-    input logic [  `SL_DEBIT_W-1:0] debit0,
-    input logic [  `SL_DEBIT_W-1:0] debit1,
-    input logic [  `SL_DEBIT_W-1:0] floor_level,
-    input logic [              1:0] sr_state0,
-    input logic [              1:0] sr_state1,
-    input logic [`SL_NUM_RANKS-1:0] rank_used,
-    input logic                     sr_active,
-    input logic [  `SL_DEBIT_W-1:0] cap_level,
-    input logic [`SL_NUM_RANKS-1:0] refreshing,
-    input logic [ `SL_T_LONG_W-1:0] window_left,
-    input logic [ `SL_T_LONG_W-1:0] rfc1
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        m_ref_valid,
+    input logic [   `SL_DFI_CMD_W-1:0] m_ref_cmd,
+    input logic                        m_ref_ab,
+    input logic [      `SL_RANK_W-1:0] m_ref_rank,
+    input logic [        `SL_BA_W-1:0] m_ref_ba,
+    input logic                        m_ref_force,
+    input logic                        m_ref_done,
+    input logic                        sb_mode,
+    input logic                        fit,
+    input logic [     `SL_DEBIT_W-1:0] debit0,
+    input logic [     `SL_DEBIT_W-1:0] debit1,
+    input logic [     `SL_DEBIT_W-1:0] floor_level,
+    input logic [                 1:0] sr_state0,
+    input logic [                 1:0] sr_state1,
+    input logic [   `SL_NUM_RANKS-1:0] rank_used,
+    input logic                        sr_active,
+    input logic [     `SL_DEBIT_W-1:0] cap_level,
+    input logic [   `SL_NUM_RANKS-1:0] refreshing,
+    input logic [    `SL_T_LONG_W-1:0] window_left,
+    input logic [    `SL_T_LONG_W-1:0] rfc1,
+    input logic [    `SL_T_LONG_W-1:0] refi_level,
+    input logic [   `SL_NUM_RANKS-1:0] ref_hold,
+    input logic [6*`SL_APB_DATA_W-1:0] settings
 );
 
   localparam logic [1:0] SR_RUN = 2'd0;
@@ -165,6 +168,51 @@ module sl_ref_chk (
       (age == 2'd3) && |(at_cap & at_cap_q & at_cap_qq) && !done_q && !done_qq |->
       (m_ref_valid && m_ref_force) || forced_q)
   else $error("sl_ref: a rank at its debit cap has no forced request");
+
+  // Debit cap. It holds while the scheduler answers every forced request
+  // within a latency that tREFI covers eight times (a round of four forced
+  // REFsb on each rank) and no rank is held for a repair sequence. We stand
+  // the check down until reset once a forced request has waited longer than
+  // that, or a rank was held. A new setting, such as a lowered cap, is not a
+  // fault either, so the check waits until both debits are under the cap it
+  // gives. The cap at the top of the debit loses ticks and is left out.
+  localparam int WAIT_W = `SL_T_LONG_W + 4;
+  logic [`SL_T_LONG_W-1:0] forced_wait;
+  logic [`SL_T_LONG_W-1:0] forced_wait_max;
+  logic [`SL_T_LONG_W-1:0] wait_worst;
+  logic held_seen;
+  logic settled;
+  logic cap_armed;
+  logic [6*`SL_APB_DATA_W-1:0] settings_q;
+  logic signed [`SL_DEBIT_W-1:0] debit_top;
+  assign debit_top = {1'b0, {(`SL_DEBIT_W - 1) {1'b1}}};
+  assign wait_worst = (forced_wait > forced_wait_max) ? forced_wait : forced_wait_max;
+  assign cap_armed = settled && !held_seen && (ref_hold == '0) && (cap_signed != debit_top) &&
+      ((WAIT_W'(wait_worst) << 3) + WAIT_W'(32) < WAIT_W'(refi_level));
+
+  always_ff @(posedge clk) begin
+    settings_q <= settings;
+    if (!rst_n) begin
+      forced_wait     <= '0;
+      forced_wait_max <= '0;
+      held_seen       <= 1'b0;
+      settled         <= 1'b1;
+    end else begin
+      if (!(m_ref_valid && m_ref_force) || m_ref_done) forced_wait <= '0;
+      else if (forced_wait != '1) forced_wait <= forced_wait + 1'b1;
+      forced_wait_max <= wait_worst;
+      if (ref_hold != '0) held_seen <= 1'b1;
+      if (settings != settings_q) settled <= 1'b0;
+      else if (d0 <= cap_signed && d1 <= cap_signed) settled <= 1'b1;
+    end
+  end
+
+  a_debit0_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_armed |-> d0 <= cap_signed)
+  else $error("sl_ref: rank 0 debit %0d above its cap %0d", d0, cap_signed);
+  a_debit1_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_armed |-> d1 <= cap_signed)
+  else $error("sl_ref: rank 1 debit %0d above its cap %0d", d1, cap_signed);
 
   // Forced refreshes served, counted for the top-level testbench. A request is counted at its
   // done when it was forced in the cycle before, so a forced REFab dropped at the window's end is

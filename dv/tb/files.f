@@ -13,7 +13,6 @@ dv/checkers/sl_ref_chk.sv
 dv/checkers/sl_rh_chk.sv
 dv/checkers/sl_rtn_xbar_chk.sv
 dv/checkers/sl_sched_chk.sv
-dv/checkers/sl_ref_cap_chk.sv
 dv/checkers/sl_repair_chk.sv
 dv/checkers/sl_repair_grant_chk.sv
 dv/checkers/sl_rst_view.sv
@@ -30,7 +29,6 @@ dv/checkers/sl_ref_bind.sv
 dv/checkers/sl_rh_bind.sv
 dv/checkers/sl_rtn_xbar_bind.sv
 dv/checkers/sl_sched_bind.sv
-dv/checkers/sl_ref_cap_bind.sv
 dv/checkers/sl_repair_bind.sv
 dv/checkers/sl_repair_grant_bind.sv
 dv/checkers/sl_port_cov.sv
