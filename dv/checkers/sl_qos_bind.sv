@@ -63,5 +63,12 @@ bind sl_qos sl_qos_chk u_sl_qos_chk (
     .credit(credit),
     .weight({copy_weight_reg, scrub_weight_reg, weight_reg}),
     .has_credit(u_wrr.has_credit_reg),
-    .has_weight(u_wrr.has_weight_reg)
+    .has_weight(u_wrr.has_weight_reg),
+    .wrr_take(wrr_take),
+    .wrr_waiting(u_wrr.waiting),
+    .wrr_hold(wrr_hold),
+    .wrr_pick(wrr_pick),
+    .wrr_above(u_wrr.above_reg),
+    .wrr_urgent({2'b00, class_reg}),
+    .wrr_hold_count(u_wrr.hold_count_reg)
 );

@@ -65,7 +65,16 @@ module sl_qos_chk (
     input wire [`SL_NUM_REQ*(`SL_WEIGHT_W+2)-1:0] credit,
     input wire [`SL_NUM_REQ*`SL_WEIGHT_W-1:0] weight,
     input wire [`SL_NUM_REQ-1:0] has_credit,
-    input wire [`SL_NUM_REQ-1:0] has_weight
+    input wire [`SL_NUM_REQ-1:0] has_weight,
+
+    // Round robin state
+    input wire wrr_take,
+    input wire wrr_waiting,
+    input wire wrr_hold,
+    input wire [`SL_NUM_REQ-1:0] wrr_pick,
+    input wire [`SL_NUM_REQ-1:0] wrr_above,
+    input wire [`SL_NUM_REQ-1:0] wrr_urgent,
+    input wire [9:0] wrr_hold_count
 );
 
   localparam NP = `SL_NUM_PORTS;
@@ -171,10 +180,72 @@ module sl_qos_chk (
       {s_scrub_sc, s_scrub_bank, s_scrub_row, s_scrub_col}
   ));
 
+  // Round robin. A requester with credit that is eligible in NR successive
+  // decisions is granted in one of them: the decisions it has lost in a row
+  // plus its distance from the last pick never pass NR - 1, because every
+  // other pick lands between the two. The last pick is kept as the mask of
+  // the requesters above it.
+  localparam [3:0] LOST_MAX = NR - 1;
+  localparam [10:0] HOLD_MAX = 11'd1023;
+
+  wire [NR-1:0] below = ~wrr_above;
+  wire [NR-1:0] candidate = eligible & has_credit;
+  logic [3:0] below_count;
+  logic [4*NR-1:0] distance;
+  logic [4*NR-1:0] lost;
+  logic [10:0] held;
+
+  always_comb begin
+    below_count = '0;
+    for (int n = 0; n < NR; n++) below_count = below_count + 4'(below[n]);
+    for (int n = 0; n < NR; n++) begin
+      distance[4*n+:4] = (4'(n) >= below_count) ? 4'(n) - below_count : 4'(n) + 4'(NR) - below_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost <= '0;
+      held <= '0;
+    end else begin
+      for (int n = 0; n < NR; n++) begin
+        if (wrr_take) lost[4*n+:4] <= (candidate[n] && !grant[n]) ? lost[4*n+:4] + 4'd1 : 4'd0;
+      end
+      if (qos_commit_ack) held <= '0;
+      else if (wrr_take) held <= wrr_waiting ? held + 11'd1 : 11'd0;
+    end
+  end
+
+  a_rr_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n) below[0] && ((below & (below + 1'b1)) == '0));
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      wrr_pick
+  ) && ((wrr_pick & ~eligible) == '0));
+
+  // A held round ends after at most HOLD_MAX decisions in a row, and is never
+  // held while a requester with credit or a streaming port is eligible
+  a_hold_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held == {1'b0, wrr_hold_count} && held <= HOLD_MAX);
+  a_hold_no_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n) wrr_waiting |-> candidate == '0);
+  a_hold_not_urgent :
+  assert property (@(posedge clk) disable iff (!rst_n) wrr_waiting |-> (eligible & wrr_urgent) == '0);
+  a_hold_no_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) wrr_hold |-> wrr_pick == '0);
+
   genvar p;
   genvar sc;
   genvar r;
   generate
+    for (r = 0; r < NR; r = r + 1) begin : g_rr
+      a_granted_within :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          {1'b0, lost[4*r+:4]} + {1'b0, distance[4*r+:4]} <= {1'b0, LOST_MAX})
+      else $error("sl_qos: requester %0d lost %0d decisions with credit", r, lost[4*r+:4]);
+    end
+
     for (r = 0; r < NR; r = r + 1) begin : g_flags
       a_has_credit :
       assert property (@(posedge clk) disable iff (!rst_n)
