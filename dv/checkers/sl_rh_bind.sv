@@ -15,6 +15,7 @@ bind sl_rh sl_rh_chk u_rh_chk (
     .s_row_cmd     (s_row_cmd),
     .s_row_bank    ({s_row_rank, s_row_bg, s_row_ba}),
     .s_row_row     (s_row_row),
+    .s_row_ab      (s_row_ab),
     .m_rfm_valid   (m_rfm_valid),
     .m_rfm_rank    (m_rfm_rank),
     .m_rfm_ba      (m_rfm_ba),

@@ -7,6 +7,7 @@ module sl_rh_chk (
     input logic                                               s_row_valid,
     input logic [                          `SL_DFI_CMD_W-1:0] s_row_cmd,
     input logic [                             `SL_BANK_W-1:0] s_row_bank,
+    input logic                                               s_row_ab,
     input logic [                              `SL_ROW_W-1:0] s_row_row,
     input logic                                               m_rfm_valid,
     input logic [                             `SL_RANK_W-1:0] m_rfm_rank,
@@ -165,6 +166,58 @@ module sl_rh_chk (
   a_tracker_below :
   assert property (@(posedge clk) disable iff (!rst_n)
       tracker_check && !trig_valid && (tracker_thresh != 0) |-> !word_over);
+
+  // Activation counts kept from the issue bus, one cycle behind it as the
+  // unit's entry register: an ACT adds one up to the top, a REF or RFM that
+  // covers the bank takes off RAA_IMT down to zero. The unit's counts must be
+  // these, so that the holds below rest on the ACTs really issued.
+  localparam logic [CW-1:0] COUNT_MAX = '1;
+  logic                     entry_valid;
+  logic [`SL_DFI_CMD_W-1:0] entry_cmd;
+  logic [   `SL_BANK_W-1:0] entry_bank;
+  logic                     entry_ab;
+  logic                     entry_en;
+  logic [           CW-1:0] imt_q;
+  logic [        NB*CW-1:0] shadow_count;
+  logic [        NB*CW-1:0] shadow_next;
+
+  always_comb begin
+    shadow_next = shadow_count;
+    for (int b = 0; b < NB; b++) begin
+      logic [CW-1:0] count;
+      logic covered;
+      count = shadow_count[b*CW+:CW];
+      covered = (entry_bank[`SL_BANK_RANK] == b[`SL_BANK_RANK]) &&
+          (entry_ab || entry_bank[`SL_BANK_BA] == b[`SL_BANK_BA]);
+      if (entry_valid && entry_en && entry_cmd == `SL_CMD_ACT && entry_bank == b[`SL_BANK_W-1:0]) begin
+        if (count != COUNT_MAX) shadow_next[b*CW+:CW] = count + 1'b1;
+      end else if (entry_valid && entry_en && covered &&
+                   (entry_cmd == `SL_CMD_REF || entry_cmd == `SL_CMD_RFM)) begin
+        shadow_next[b*CW+:CW] = (count > imt_q) ? count - imt_q : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_valid  <= 1'b0;
+      entry_en     <= 1'b0;
+      imt_q        <= '0;
+      shadow_count <= '0;
+    end else begin
+      entry_valid  <= s_row_valid;
+      entry_en     <= cfg_en;
+      imt_q        <= cfg_imt;
+      shadow_count <= shadow_next;
+    end
+    entry_cmd  <= s_row_cmd;
+    entry_bank <= s_row_bank;
+    entry_ab   <= s_row_ab;
+  end
+
+  a_act_count :
+  assert property (@(posedge clk) disable iff (!rst_n) act_count == shadow_count)
+  else $error("sl_rh: activation counts differ from the ACTs, REFs and RFMs issued");
 
   // Every count at or above the MMT holds its bank's ACTs in the same cycle,
   // and a group at the MMT that the refresh unit did not warn about gets the
