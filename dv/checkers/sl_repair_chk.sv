@@ -18,10 +18,15 @@ module sl_repair_chk #(
     input logic [`SL_NUM_SC*`SL_REP_WIN_W-1:0] s_copy_done_slot,
     input logic [             `SL_REP_WIN-1:0] m_lock_valid,
     input logic [             `SL_REP_WIN-1:0] m_lock_sc,
+    input logic [  `SL_REP_WIN*`SL_BANK_W-1:0] m_lock_bank,
     input logic [   `SL_REP_WIN*`SL_ROW_W-1:0] m_lock_row,
     input logic [   `SL_REP_WIN*`SL_COL_W-1:0] m_lock_col,
     input logic [               `SL_ROW_W-1:0] m_copy_next_row,
     input logic [               `SL_COL_W-1:0] m_copy_next_col,
+    input logic                                copy_start,
+    input logic                                copy_spare,
+    input logic [              `SL_BANK_W-1:0] copy_bank,
+    input logic [               `SL_ROW_W-1:0] copy_last_row,
     input logic [           `SL_REP_RANKS-1:0] m_spare_valid,
     input logic                                m_spare_busy,
     input logic [          `SL_REP_RANK_W-1:0] m_spare_sel,
@@ -103,6 +108,68 @@ module sl_repair_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           m_lock_valid[w] |-> {m_lock_row[w*`SL_ROW_W+:`SL_ROW_W], m_lock_col[w*`SL_COL_W+:`SL_COL_W]} <
           {m_copy_next_row, m_copy_next_col});
+    end
+  endgenerate
+
+  // Where a line's data is. The copy offers the line at its pointer, and each
+  // grant moves the pointer on by exactly one line, so the lines below it have
+  // been granted and the others are still at their source. A granted line is
+  // in flight, and locked under its own name in its window entry, until the
+  // copy write of that entry. The logical row of a PPR copy, either way, is
+  // the repaired row.
+  localparam int RW = `SL_ROW_W;
+  localparam int CW = `SL_COL_W;
+  localparam int BW = `SL_BANK_W;
+
+  wire [RW-1:0] offer_row = copy_spare ? m_copy_row : copy_last_row;
+  wire [RW+CW-1:0] pointer = {m_copy_next_row, m_copy_next_col};
+  logic [RW+CW-1:0] granted_line;
+  logic granted;
+  logic [WIN-1:0] in_flight;
+  logic [WIN-1:0] flight_sc;
+  logic [BW-1:0] flight_bank[WIN];
+  logic [RW+CW-1:0] flight_line[WIN];
+
+  always_ff @(posedge clk) begin
+    granted      <= rst_n && grant && !copy_start;
+    granted_line <= {offer_row, m_copy_col};
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      for (int w = 0; w < WIN; w++) begin
+        if ((s_copy_done[0] && s_copy_done_slot[0+:WW] == w) ||
+            (s_copy_done[1] && s_copy_done_slot[WW+:WW] == w))
+          in_flight[w] <= 1'b0;
+      end
+      if (grant) begin
+        in_flight[m_copy_slot]   <= 1'b1;
+        flight_sc[m_copy_slot]   <= m_copy_sc;
+        flight_bank[m_copy_slot] <= copy_bank;
+        flight_line[m_copy_slot] <= {offer_row, m_copy_col};
+      end
+    end
+  end
+
+  a_offer_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_copy_valid |-> {offer_row, m_copy_col} == pointer);
+  a_pointer_step :
+  assert property (@(posedge clk) disable iff (!rst_n) granted |-> pointer == granted_line + 1'b1);
+  a_pointer_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !grant && !copy_start |=> pointer == $past(
+      pointer
+  ));
+  a_moving_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) m_lock_valid == in_flight)
+  else $error("sl_repair: locks %b against lines in flight %b", m_lock_valid, in_flight);
+
+  generate
+    for (genvar w = 0; w < WIN; w++) begin : g_flight
+      a_lock_line :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          in_flight[w] |-> m_lock_sc[w] == flight_sc[w] &&
+          m_lock_bank[w*BW+:BW] == flight_bank[w] &&
+          {m_lock_row[w*RW+:RW], m_lock_col[w*CW+:CW]} == flight_line[w]);
     end
   endgenerate
 
