@@ -60,6 +60,10 @@ module sl_sched_chk (
     input logic [   `SL_WQ_DEPTH*`SL_ROW_W-1:0] wq_row,
     input logic [   `SL_WQ_DEPTH*`SL_COL_W-1:0] wq_col,
     input logic [`SL_WQ_DEPTH*`SL_WQ_DEPTH-1:0] wq_older,
+    input logic [               `SL_MASK_W-1:0] s_ins_mask,
+    input logic                                 wq_ins_placed,
+    input logic [             `SL_WQ_IDX_W-1:0] wq_ins_widx,
+    input logic [  `SL_WQ_DEPTH*`SL_MASK_W-1:0] wq_mask,
     input logic                                 maint_vr_pre,
     // Urgent streaming reads
     input logic [           `SL_APB_DATA_W-1:0] cfg_sched1,
@@ -243,12 +247,53 @@ module sl_sched_chk (
     end
   end
 
+  // A host write is placed in a write entry, new or coalesced, and stays in
+  // that entry, pending on its line with its bytes in the mask, until the
+  // entry's WR. One that coalesces in the cycle of its entry's WR goes out
+  // with it, because the WR data is read from the buffer later. The scheduler
+  // is never idle while a write waits.
+  wire [`SL_FOLD_W-1:0] ins_line = {s_ins_bank, s_ins_row, s_ins_col};
+  wire ins_host_write = s_ins_valid && s_ins_write && (s_ins_port < HOST_PORTS);
+  bit [WN-1:0] write_owed;
+  bit [`SL_FOLD_W-1:0] owed_line[WN];
+  bit [`SL_MASK_W-1:0] owed_mask[WN];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_owed <= '0;
+    end else begin
+      if (ins_host_write) begin
+        a_write_placed :
+        assert (wq_ins_placed)
+        else $error("host write of port %0d not placed in the write queue", s_ins_port);
+      end
+      a_write_kept :
+      assert (!idle || write_owed == '0)
+      else $error("idle with host writes %b not issued", write_owed);
+      for (int w = 0; w < WN; w++) begin
+        if (write_owed[w]) begin
+          a_write_entry :
+          assert (wq_valid[w] && wq_pending[w] &&
+                  {wq_bank[w*`SL_BANK_W+:`SL_BANK_W], wq_row[w*`SL_ROW_W+:`SL_ROW_W],
+                   wq_col[w*`SL_COL_W+:`SL_COL_W]} == owed_line[w] &&
+                  (wq_mask[w*`SL_MASK_W+:`SL_MASK_W] & owed_mask[w]) == owed_mask[w])
+          else $error("host write lost from write entry %0d", w);
+        end
+      end
+      if (col_wr) write_owed[col_widx] <= 1'b0;
+      if (ins_host_write && wq_ins_placed && !(col_wr && col_widx == wq_ins_widx)) begin
+        write_owed[wq_ins_widx] <= 1'b1;
+        owed_line[wq_ins_widx] <= ins_line;
+        owed_mask[wq_ins_widx]  <= (write_owed[wq_ins_widx] ? owed_mask[wq_ins_widx] : '0) | s_ins_mask;
+      end
+    end
+  end
+
   // Same-line order: a read that meets pending writes to its line is forwarded
   // from the youngest of them, and a read that goes to the DRAM issues its RD
   // only after every write pending on its line at its insert has issued its WR
-  wire [`SL_FOLD_W-1:0] ins_line = {s_ins_bank, s_ins_row, s_ins_col};
   bit [WN-1:0] line_pending;
-  bit [WN-1:0] rd_waits_on[RN];
+  bit [WN-1:0] rd_waits_on  [RN];
 
   always_comb begin
     for (int w = 0; w < WN; w++) begin
