@@ -14,6 +14,8 @@ bind sl_ecc sl_ecc_chk u_sl_ecc_chk (
     .m_wdata_valid(m_wdata_valid),
     .s_rd_valid   (s_rd_valid),
     .s_rd_half    (s_rd_half),
+    .s_rd_data    (s_rd_data),
+    .s_rd_fold    (s_rd_fold),
     .m_dec_valid  (m_dec_valid),
     .m_dec_result (m_dec_result),
     .m_dec_synd   (m_dec_synd),
