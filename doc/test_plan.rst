@@ -1201,16 +1201,65 @@ prints ``BOUNDED`` with its depth when no counterexample is found, counts
 neither as passed nor as failed, and is never reported as proved. Its missing
 induction is listed in ``dv/known_issues.list``.
 
-The properties of the ECC, refresh, row-hammer and QoS proofs are also
-concurrent assertions in those units' bound checkers, so they run in every
-simulation. The debit bound of ``ref_cap`` is in ``sl_ref_chk`` with the
-proof's assumption as its condition: it stands down until reset once a forced
-request has waited so long that tREFI no longer covers the wait eight times
-over plus 32 cycles, or once a rank was held for a repair sequence, and after
-a new setting it waits until both debits are under the cap. In the unit bench
-of ``sl_ref``, which answers forced requests within 3 to 3 + ``close_max``
-cycles, it is armed wherever tREFI is long enough. The bank timing rules are checked by the device model of the
-top-level testbench instead of the bank checker.
+Every property of the proofs is also a concurrent assertion in its unit's
+bound checker, so it runs in the unit bench and in every top-level test, with
+two exceptions given below. The table gives the assertions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - checker and assertions
+   * - ``port/port_border``, ``port/port_rorder``
+     - ``sl_port_chk``: ``a_b_order``, ``a_b_decerr``, ``a_r_order``,
+       ``a_r_decerr``
+   * - ``port/port_rready``
+     - ``sl_port_chk``: ``a_rd_own_room``, the single-run form of the
+       two-copy proof
+   * - ``port/port_rbuf``
+     - ``sl_port_chk``: ``a_rbuf_bound``, ``a_slot_reuse``,
+       ``a_slot_unused``, ``a_read_filled``, ``a_free_landed``
+   * - ``ecc/ecc_syndrome``, ``ecc/ecc_decode``, ``ecc/ecc_pipeline``
+     - ``sl_ecc_chk``: ``a_dec_code``, ``a_dec_valid``, ``a_dec_unchanged``,
+       ``a_dec_one_device``
+   * - ``qos/qos_commit``, ``qos/qos_rr``
+     - ``sl_qos_chk``: ``a_set_on_commit``, ``a_commit_at_wrap``,
+       ``a_stream_slot``, ``a_granted_within``, ``a_rr_pointer``,
+       ``a_pick_onehot``, ``a_hold_count``, ``a_hold_no_candidate``,
+       ``a_hold_not_urgent``, ``a_hold_no_pick``, ``a_credit_bound``
+   * - ``ref/ref_forced``, ``ref/ref_cap``
+     - ``sl_ref_chk``: ``a_forced_at_cap``, ``a_debit0_cap``,
+       ``a_debit1_cap``
+   * - ``rh/rh_raa``
+     - ``sl_rh_chk``: ``a_act_count``, ``a_count_held``, ``a_rfm_forced``,
+       ``a_rfm_force``
+   * - ``sched/sched_token``, ``sched/sched_order``
+     - ``sl_sched_chk``: ``a_rtn_once``, ``a_idle_empty``,
+       ``a_write_placed``, ``a_write_entry``, ``a_write_kept``,
+       ``a_wr_pending``, ``a_fwd_pending``, ``a_rd_after_wr``
+   * - ``sched/sched_agecap``
+     - ``sl_sched_chk``: ``a_urgent_bound`` at the reset configuration
+   * - ``repair/repair_redirect``
+     - ``sl_repair_chk``: ``a_offer_pointer``, ``a_pointer_step``,
+       ``a_pointer_hold``, ``a_moving_locked``, ``a_lock_line``,
+       ``a_lock_below``, and ``sl_repair_grant_chk`` (bound to ``sl_qos``):
+       ``a_not_locked``, ``a_redirect``
+
+The ECC assertion works out the syndromes of each read line from the code
+itself and expects a correction only where every erroneous codeword shows a
+single error at one device, and a misaddressed line only where all eight
+show the same single error at one virtual symbol. Other patterns are left to
+the decoder. The debit bound of ``ref_cap`` holds only under the proof's
+assumption, which is its condition in the checker: it stands down until reset
+once a forced request has waited so long that tREFI no longer covers eight
+times the wait plus 32 cycles, or once a rank was held for a repair sequence,
+and after a new setting it waits until both debits are under the cap. The
+unit bench of ``sl_ref`` answers forced requests within 3 to 3 +
+``close_max`` cycles, so there it is armed only where tREFI is long enough.
+
+The two exceptions are the bank timing rules, which the device model of the
+top-level testbench checks instead of the bank checker, and the two-copy
+property of ``port_rready``, which no single simulation can state.
 
 Some proofs run at reduced sizes, set on the ``read_slang`` line of the
 ``.sby`` through the guarded macros of ``rtl/sl_defs.vh``. The logic of those
