@@ -25,5 +25,11 @@ bind sl_bank sl_bank_chk u_sl_bank_chk (
     .bank_wr_ok  (bank_wr_ok),
     .bank_pre_ok (bank_pre_ok),
     .group_ref_ok(group_ref_ok),
-    .rank_ref_ok (rank_ref_ok)
+    .rank_ref_ok (rank_ref_ok),
+    .cfg_tim0    (cfg_tim0),
+    .cfg_tim1    (cfg_tim1),
+    .cfg_tim2    (cfg_tim2),
+    .cfg_tim3    (cfg_tim3),
+    .cfg_tim4    (cfg_tim4),
+    .cfg_tim5    (cfg_tim5)
 );
