@@ -1203,7 +1203,7 @@ induction is listed in ``dv/known_issues.list``.
 
 Every property of the proofs is also a concurrent assertion in its unit's
 bound checker, so it runs in the unit bench and in every top-level test, with
-two exceptions given below. The table gives the assertions.
+one exception given below. The table gives the assertions.
 
 .. list-table::
    :header-rows: 1
@@ -1216,6 +1216,15 @@ two exceptions given below. The table gives the assertions.
    * - ``port/port_rready``
      - ``sl_port_chk``: ``a_rd_own_room``, the single-run form of the
        two-copy proof
+   * - ``bank/bank_timing``
+     - ``sl_bank_chk``: ``a_act_after_act``, ``a_act_after_pre``,
+       ``a_act_after_act_l``, ``a_act_after_act_s``, ``a_act_faw``,
+       ``a_rd_after_act``, ``a_rd_after_rd_l``, ``a_rd_after_rd_s``,
+       ``a_rd_after_wr_l``, ``a_rd_after_wr_s``, ``a_wr_after_act``,
+       ``a_wr_after_wr_l``, ``a_wr_after_wr_s``, ``a_pre_after_act``,
+       ``a_pre_after_rd``, ``a_pre_after_wr``, ``a_ref_after_pre``,
+       ``a_cmd_after_refab``, ``a_cmd_after_srx``, ``a_cmd_after_refsb``,
+       ``a_cmd_after_rfmsb``, ``a_cmd_in_self_refresh``
    * - ``port/port_rbuf``
      - ``sl_port_chk``: ``a_rbuf_bound``, ``a_slot_reuse``,
        ``a_slot_unused``, ``a_read_filled``, ``a_free_landed``
@@ -1257,9 +1266,24 @@ and after a new setting it waits until both debits are under the cap. The
 unit bench of ``sl_ref`` answers forced requests within 3 to 3 +
 ``close_max`` cycles, so there it is armed only where tREFI is long enough.
 
-The two exceptions are the bank timing rules, which the device model of the
-top-level testbench checks instead of the bank checker, and the two-copy
-property of ``port_rready``, which no single simulation can state.
+The bank checker keeps the proof's shadow for every bank at once. Each bank
+has the age of its last ACT, PRE, RD and WR, each bank group the ages of ACT,
+RD and WR to itself and to the other groups of its rank, each refresh group
+(rank and bank address) those of REFsb and RFMsb, and each rank those of
+REFab and SRX, its last four ACTs and its self-refresh state. A PREab counts
+as a PRE to every bank of its rank, and a REF or RFM as a refresh of every
+bank it covers. One assertion per rule family checks every bank that a
+command of the cycle reaches against the timing registers of that cycle,
+with the proof's rules and the same command sets: a RD is spaced from RD by
+tCCD_S/L and from WR by tWTR_S/L, a WR from WR by tCCD_S and tCCD_L_WR, and
+refresh, SRX and self-refresh block the commands of their banks. The checker
+also counts the command of the previous cycle, which the proof assumes and
+the scheduler's drop rules keep, so it is the stricter of the two. The
+spacing of a RD and a WR on the data bus (tRTW) is not among the proof's
+rules and is not asserted here.
+
+The one exception is the two-copy property of ``port_rready``, which no
+single simulation can state.
 
 Some proofs run at reduced sizes, set on the ``read_slang`` line of the
 ``.sby`` through the guarded macros of ``rtl/sl_defs.vh``. The logic of those

@@ -382,9 +382,10 @@ RTL unless a row says otherwise. A proof passes only by k-induction or PDR, with
 its time budget (600 s, 2,400 s in CI, where the proofs share the machine with
 the simulations). A proof whose induction is missing runs as a bounded check,
 prints `BOUNDED` with its depth, and counts neither as passed nor as failed.
-Each property is also a concurrent assertion of a bound checker, except the
-bank timing rules, which the device model checks in every top-level test. The
-debit cap is checked in the top-level testbench only.
+Each property is also a concurrent assertion of a bound checker (the bank
+timing rules in the bank checker, for every bank, which the device model also
+checks in every top-level test). The debit cap is checked in the top-level
+testbench only.
 
 | proof | property | result |
 | --- | --- | --- |
