@@ -1282,6 +1282,15 @@ the scheduler's drop rules keep, so it is the stricter of the two. The
 spacing of a RD and a WR on the data bus (tRTW) is not among the proof's
 rules and is not asserted here.
 
+To show that the assertions fail on their own rules, we ran them on two
+copies of ``sl_bank`` with a planted fault, each a deliberate test bug that is
+not part of the repository. With the tRCD load one cycle short, the bank
+bench (``bank_s1``) and ``top_random_s1`` fire ``a_rd_after_act`` and
+``a_wr_after_act``, in the top-level test one cycle before the device model
+reports the ACT-to-RD spacing. With the tFAW load one cycle short, both fire
+``a_act_faw``, again one cycle ahead of the device model. No other assertion
+fires in these runs.
+
 The one exception is the two-copy property of ``port_rready``, which no
 single simulation can state.
 
