@@ -382,10 +382,17 @@ RTL unless a row says otherwise. A proof passes only by k-induction or PDR, with
 its time budget (600 s, 2,400 s in CI, where the proofs share the machine with
 the simulations). A proof whose induction is missing runs as a bounded check,
 prints `BOUNDED` with its depth, and counts neither as passed nor as failed.
-Each property is also a concurrent assertion of a bound checker (the bank
-timing rules in the bank checker, for every bank, which the device model also
-checks in every top-level test). The debit cap is checked in the top-level
-testbench only.
+Each property is also a concurrent assertion of its unit's bound checker, so it
+runs in the unit bench and in every top-level test (the test plan names the
+assertions). The bank checker shadows every spacing of the bank timing proof for
+every bank. The debit cap is asserted under the proof's own assumption: the check
+stands down until reset once a forced refresh has waited so long that tREFI is no
+longer more than eight times the wait plus 32 cycles, or once a rank was held for
+a repair sequence. Two properties are asserted in a narrower form. For the
+two-copy property of `port_rready`, the port checker asserts its single-run form,
+that a line ready in the splitter is offered whenever the port's own buffer has
+room, and the age bound of `sched_agecap` is asserted only at the reset
+configuration (`a_urgent_bound`).
 
 | proof | property | result |
 | --- | --- | --- |
