@@ -2781,9 +2781,25 @@ module tb_sl_sched;
   // and is released.
   // ------------------------------------------------------------------
   bit ppr_seen_quiet = 0;
-  int unsigned n_rank1_quiet = 0, n_steps_done = 0;
+  int unsigned n_rank1_quiet = 0, n_rank1_held = 0, n_steps_done = 0;
+  int unsigned rank1_read_wait = 0, rank1_read_wait_worst = 0;
 
+  // Rank 1 keeps going while rank 0 is held, but it may rest for the short sequence: the held
+  // reads of rank 0 are urgent, so the write queue issues only in a drain of a starved write, a
+  // best-effort read may wait up to its age cap, and the random stream stalls on a full write
+  // queue. A streaming read of rank 1 must still be served.
   always @(posedge clk) begin
+    if (rst_n && s_ppr_hold) begin
+      bit rank1_command, rank1_read;
+      rank1_command = (m_row_valid && m_row_rank == 1) || (m_col_valid && m_col_rank == 1);
+      rank1_read = 0;
+      for (int p = 0; p < 4; p++)
+        for (int q = 0; q < 64; q++)
+          if (slot_busy[p][q] && exp_fold[p][q][`SL_FOLD_RANK] == 1) rank1_read = 1;
+      if (rank1_command) n_rank1_held++;
+      rank1_read_wait = (rank1_read && !rank1_command) ? rank1_read_wait + 1 : 0;
+      if (rank1_read_wait > rank1_read_wait_worst) rank1_read_wait_worst = rank1_read_wait;
+    end
     if (rst_n && m_ppr_quiet) begin
       ppr_seen_quiet = 1;
       if (m_row_valid && m_row_rank == 1) n_rank1_quiet++;
@@ -2855,9 +2871,15 @@ module tb_sl_sched;
       maint_driver(12);
     join
     check(ppr_seen_quiet && n_steps_done == 4, "sequence not run");
-    check(n_rank1_quiet > 0, "the other rank stopped during the sequence");
+    check(n_rank1_held > 0, "the other rank stopped while rank 0 was held");
+    check(rank1_read_wait_worst < 100, $sformatf(
+          "a streaming read of rank 1 waited %0d cycles with no rank 1 command while rank 0 was held",
+          rank1_read_wait_worst));
     check(n_maint_done == n_maint_req, "maintenance requests not completed");
-    $display("commands to rank 1 while rank 0 was quiet: %0d", n_rank1_quiet);
+    $display("commands to rank 1 while rank 0 was held: %0d, quiet: %0d", n_rank1_held,
+             n_rank1_quiet);
+    $display("longest wait of a streaming read of rank 1 with no rank 1 command: %0d cycles",
+             rank1_read_wait_worst);
   endtask
 
   // A hold of a rank in self-refresh waits for its SRX, which the hold lets
