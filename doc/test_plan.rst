@@ -363,6 +363,32 @@ fires on the case it is meant to catch.
        its distance to the first sequence command, the used bit ends
        cleared and then set, set for every write from that command on, and a
        second PPR of the bank group agrees with it
+   * - ``top_repair_window_starved``
+     - an automatic PPR held in ``WAIT_WINDOW`` with no ``frame_sync`` and a
+       software request held in the FIFO behind it, while reads of the row
+       come from the staging row; with ``REF_WINDOW.LEN`` four cycles above
+       ``PPR_LEN + 16`` and row misses queued to the rank, the request goes from
+       ``QUIESCE`` back to ``WAIT_WINDOW`` in every frame, with no refusal
+       and no sequence; once ``LEN`` is raised both PPRs run, the automatic
+       one inside a window
+   * - ``top_repair_debit_candidate``
+     - an automatic PPR longer than any debit room refused with ``DEBIT``
+       after its copy back; its row stays a candidate, so four more CEs raise
+       its count with no new request and no ``IRQ_STATUS.REP_ROW``; a
+       software PPR with a short table then repairs it and clears its entry
+   * - ``top_repair_quiesce_forced_refresh``
+     - with ``DEBIT_CAP`` 1 and ``REFI`` 300, the quiesce of a software PPR
+       drains row-miss reads to one bank of the rank for longer than ``REFI``:
+       no REF reaches the rank from the start of the quiesce to the room
+       check, the check refuses the sequence with ``DEBIT``, a REF follows
+       the release within 400 cycles and refresh catches up; the device
+       model's refresh rule is paused meanwhile and checked again after
+   * - ``top_repair_poison_check_devices``
+     - devices 8 and 9 of a row inverted in every codeword, which is the
+       poison pattern: each read returns SLVERR and counts in
+       ``ERR_CNT_POISON``, and the row gets no table entry, no interrupt and
+       no request; device 8 alone on another row is a CE counted with its
+       device
 
 Each counterexample of the copy-window model has a top-level test.
 

@@ -59,6 +59,9 @@ module sl_tb_ddr5_model #(
 
   // Refresh interval rule, per rank and bank address
   bit refresh_check_on = 1;
+  // Set by a test whose rank has its refresh withheld past the cap on purpose (a PPR's quiesce):
+  // time still counts, so once it is cleared the rule holds only if refresh has caught up
+  bit refresh_check_paused = 0;
   bit [1:0] ranks_used = 2'b11;
   longint refresh_time[2];
   int refresh_done[2][4];
@@ -449,6 +452,15 @@ module sl_tb_ddr5_model #(
     ppr_rank = -1;
     ppr_quiet_until = 0;
     ppr_table_clear();
+  endfunction
+
+  // Refreshes of the worst bank address of a rank still owed beyond the rule's allowance
+  function automatic int refresh_shortfall(int rank);
+    int required = int'(refresh_time[rank] / (t_refi == 0 ? 1 : t_refi)) - debit_cap - 1;
+    int worst = -1 << 30;
+    for (int a = 0; a < 4; a++)
+    if (required - refresh_done[rank][a] > worst) worst = required - refresh_done[rank][a];
+    return worst;
   endfunction
 
   function automatic int maint_count(int from, int cmd, int ab = -1, int rank = -1);
@@ -1403,6 +1415,7 @@ module sl_tb_ddr5_model #(
       refresh_time[r]++;
       required = int'(refresh_time[r] / (t_refi == 0 ? 1 : t_refi)) - debit_cap - 1;
       for (int a = 0; a < 4; a++) begin
+        if (refresh_check_paused) continue;
         if (refresh_done[r][a] - required < refresh_worst_margin)
           refresh_worst_margin = refresh_done[r][a] - required;
         if (refresh_done[r][a] < required) begin

@@ -371,6 +371,7 @@ module tb_top;
   `include "sl_tb_tests_cover.svh"
   `include "sl_tb_tests_repair.svh"
   `include "sl_tb_tests_repair_rules.svh"
+  `include "sl_tb_tests_repair_corners.svh"
   `include "sl_tb_tests_latency.svh"
 
   initial begin

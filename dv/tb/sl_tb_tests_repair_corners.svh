@@ -1,0 +1,423 @@
+// Repair policy corners: an automatic PPR that no window fits, a debit refusal and its
+// candidate, refresh withheld through a long drain, and a poison-like check device pair
+
+// ---------------------------------------------------------------------------
+// Helpers
+
+// REP_STATUS read back to back for a number of cycles: the states seen, the returns from
+// QUIESCE to WAIT_WINDOW, and whether the FIFO count left the given value
+task automatic watch_repair_states(int cycles, int fifo, output int seen[8], output int returns,
+                                   output bit fifo_changed);
+  bit [31:0] status;
+  int last = -1;
+  longint stop_at = cycle + cycles;
+  foreach (seen[i]) seen[i] = 0;
+  returns = 0;
+  fifo_changed = 0;
+  while (cycle < stop_at) begin
+    csr_read(`SL_CSR_REP_STATUS, status);
+    seen[status[`SL_REP_STATUS_STATE]]++;
+    if (last == `SL_REP_STATE_QUIESCE && status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_WAIT_WINDOW)
+      returns++;
+    if (status[`SL_REP_STATUS_FIFO] != fifo) fifo_changed = 1;
+    last = status[`SL_REP_STATUS_STATE];
+  end
+endtask
+
+// Waits until REP_RESULT holds a location, returns it
+task automatic wait_result_of(bit [31:0] location, output bit [31:0] result, input int limit);
+  longint start = cycle;
+  do begin
+    repeat (20) @(posedge clk);
+    csr_read(`SL_CSR_REP_RESULT, result);
+  end while (location_of(result) != location_of(location) && cycle - start < limit);
+  check(location_of(result) == location_of(location), $sformatf(
+        "REP_RESULT %s after %0d cycles, expected %s", location_text(result), limit,
+        location_text(location)));
+endtask
+
+function automatic string state_counts(int seen[8]);
+  string text = "";
+  foreach (seen[i]) if (seen[i] > 0) text = {text, $sformatf(" state %0d x%0d", i, seen[i])};
+  return text;
+endfunction
+
+// ---------------------------------------------------------------------------
+// Automatic PPR that no frame window fits
+
+// An automatic PPR waits in WAIT_WINDOW with no frame_sync at all, and a software request behind
+// it waits in the FIFO, while reads of the row are served from the staging row. With the window
+// four cycles longer than PPR_LEN + 16 and row misses kept queued to the rank, the request
+// passes the WAIT_WINDOW check at the start of each window, but the quiesce drains the queued
+// reads and leaves too little of it, so it goes back to WAIT_WINDOW in every frame, is never
+// refused and runs no sequence. Once REF_WINDOW.LEN is
+// raised it runs in a window, and the software request follows.
+task automatic test_repair_window_starved();
+  bit [31:0] thresholds = `SL_REP_THRESH_RESET;
+  bit [31:0] window = ref_window;
+  bit [31:0] result;
+  bit [31:0] result_before;
+  bit [31:0] length;
+  bit fifo_changed;
+  int seen[8];
+  int returns;
+  int sc = 1;
+  int rank = 0, bg = 3, ba = 2, row = 6;
+  int queued_rank = 1, queued_bg = 5, queued_ba = 1, queued_row = 9;
+  bit [31:0] automatic_ppr = location_word(`SL_REP_KIND_PPR, sc, rank, bg, ba, row);
+  bit [31:0] software_ppr = location_word(`SL_REP_KIND_PPR, sc, queued_rank, queued_bg,
+                                          queued_ba, queued_row);
+  thresholds[`SL_REP_THRESH_PPR] = 2;
+  repair_cfg = 32'h1 << `SL_REP_CFG_PPR_EN;
+  frame_period = 0;
+  repair_boot(5, 5, 1, thresholds);
+  u_ddr1.ppr_window_check = 1;
+  csr_read(`SL_CSR_PPR_LEN, length);
+  preload_row(sc, rank, bg, ba, row);
+  preload_row(sc, queued_rank, queued_bg, queued_ba, queued_row);
+
+  // No frame_sync: the automatic request holds in WAIT_WINDOW, the software one in the FIFO
+  expect_ppr(sc, rank, bg, ba, row);
+  make_candidate(sc, rank, bg, ba, row);
+  wait_repair_state(`SL_REP_STATE_WAIT_WINDOW, 40000);
+  csr_read(`SL_CSR_REP_RESULT, result_before);
+  repair_request(`SL_REP_KIND_PPR, sc, queued_rank, queued_bg, queued_ba, queued_row);
+  read_row_back(2, sc, rank, bg, ba, row);
+  watch_repair_states(30000, 1, seen, returns, fifo_changed);
+  check(seen[`SL_REP_STATE_WAIT_WINDOW] > 0 && seen.sum() == seen[`SL_REP_STATE_WAIT_WINDOW],
+        $sformatf("automatic PPR with no frame window left WAIT_WINDOW:%s", state_counts(seen)));
+  check(!fifo_changed, "software request behind the waiting PPR left the FIFO");
+  csr_read(`SL_CSR_REP_RESULT, result);
+  check(result == result_before, $sformatf(
+        "REP_RESULT %s while the automatic PPR waited for a window", location_text(result)));
+  check(ppr_sequences(sc) == 0, "PPR sequence with no frame window");
+  $display("[tb] no frame window for 30000 cycles:%s", state_counts(seen));
+
+  // A window that passes WAIT_WINDOW but not the check after the quiesce
+  window[`SL_REF_WINDOW_LEN] = length + 16 + 4;
+  csr_write(`SL_CSR_REF_WINDOW, window);
+  frame_period = 4000;
+  fork
+    rank_traffic(4, sc, rank, 100000, 0);
+    rank_traffic(5, sc, rank, 100000, 0);
+  join_none
+  watch_repair_states(8 * frame_period, 1, seen, returns, fifo_changed);
+  disable fork;
+  $display("[tb] window of PPR_LEN + 20 cycles for 8 frames:%s, %0d returns to WAIT_WINDOW",
+           state_counts(seen), returns);
+  check(returns >= 4, $sformatf(
+        "%0d returns from QUIESCE to WAIT_WINDOW in 8 frames with the window at PPR_LEN + 20",
+        returns));
+  check(seen[`SL_REP_STATE_SEQUENCE] == 0 && seen[`SL_REP_STATE_COPY_OUT] == 0 &&
+            seen[`SL_REP_STATE_IDLE] == 0, $sformatf(
+        "automatic PPR left its window states with the window at PPR_LEN + 20:%s",
+        state_counts(seen)));
+  check(!fifo_changed, "software request behind the PPR left the FIFO during the frames");
+  csr_read(`SL_CSR_REP_RESULT, result);
+  check(result == result_before, $sformatf(
+        "REP_RESULT %s with the window at PPR_LEN + 20, expected no refusal", location_text(result)));
+  check(ppr_sequences(sc) == 0, "PPR sequence started in a window that the quiesce left too short");
+  wait_idle();
+
+  // LEN raised: the automatic PPR runs in a window, then the software request
+  csr_write(`SL_CSR_REF_WINDOW, ref_window);
+  wait_result_of(automatic_ppr, result, 4 * frame_period + 20000);
+  check_result(result, automatic_ppr, `SL_REP_OUT_DONE, "automatic PPR once LEN was raised");
+  check(result[`SL_REP_LOC_AUTO], "automatic PPR not flagged AUTO");
+  ppr_finished(sc, rank, bg, ba, row);
+  u_ddr1.ppr_window_check = 0;
+  expect_ppr(sc, queued_rank, queued_bg, queued_ba, queued_row);
+  repair_wait_idle(result, 100000);
+  check_result(result, software_ppr, `SL_REP_OUT_DONE, "software PPR queued behind it");
+  check(!result[`SL_REP_LOC_AUTO], "software PPR flagged AUTO");
+  check(ppr_sequences(sc) == 2, $sformatf("%0d PPR sequences, expected 2", ppr_sequences(sc)));
+  ppr_finished(sc, queued_rank, queued_bg, queued_ba, queued_row);
+  check_repair_irq(15'h1 << `SL_IRQ_REP_DONE, "both PPRs");
+  frame_period = 0;
+  wait_dram_idle();
+  clear_device_faults(sc);
+  read_row_back(2, sc, rank, bg, ba, row);
+  read_row_back(2, sc, queued_rank, queued_bg, queued_ba, queued_row);
+  ras_settle();
+  check_ras_registers("after the repairs");
+  check_repair_status("after the repairs");
+  repair_cfg = `SL_REP_CFG_RESET;
+endtask
+
+// ---------------------------------------------------------------------------
+// Candidate of a PPR refused for its debit room
+
+// An automatic PPR longer than any debit room ((DEBIT_CAP + PULLIN) x REFI) in a window long
+// enough for it is refused with DEBIT after its copy back. Its row stays a candidate in the row
+// table, so more CEs of the row raise its count but make no new request and no REP_ROW
+// interrupt. A software PPR of the row with a short table repairs it and clears its entry.
+task automatic test_repair_debit_candidate();
+  bit [31:0] thresholds = `SL_REP_THRESH_RESET;
+  bit [31:0] window = ref_window;
+  bit [31:0] result;
+  bit [31:0] length;
+  bit [31:0] word1;
+  bit [31:0] data;
+  bit found;
+  int count;
+  int sc = 0, rank = 1, bg = 2, ba = 1, row = 7;
+  bit [31:0] location = location_word(`SL_REP_KIND_PPR, sc, rank, bg, ba, row);
+  int room = (ref_cfg[`SL_REF_CFG_DEBIT_CAP] + ref_cfg[`SL_REF_CFG_PULLIN]) *
+      tim_value[6][`SL_TIM6_REFI];
+  thresholds[`SL_REP_THRESH_PPR] = 2;
+  repair_cfg = 32'h1 << `SL_REP_CFG_PPR_EN;
+  ppr_program_wait = room + 100;
+  window[`SL_REF_WINDOW_LEN] = ppr_table_length(ppr_program_wait) + 16 + 400;
+  ref_window = window;
+  frame_period = window[`SL_REF_WINDOW_LEN] + 3000;
+  repair_boot(5, 5, 1, thresholds);
+  csr_read(`SL_CSR_PPR_LEN, length);
+  check(length > room, $sformatf("PPR_LEN %0d not above the largest debit room %0d", length, room));
+
+  // Automatic request refused with DEBIT
+  preload_row(sc, rank, bg, ba, row);
+  expect_ppr(sc, rank, bg, ba, row, 0);
+  make_candidate(sc, rank, bg, ba, row);
+  repair_wait_idle(result, 3 * frame_period);
+  check_result(result, location, `SL_REP_OUT_DEBIT, "automatic PPR longer than the debit room");
+  check(result[`SL_REP_LOC_AUTO], "refused automatic PPR not flagged AUTO");
+  check(ppr_sequences(sc) == 0, "PPR sequence longer than the debit room was run");
+  model.spare.ppr_valid = 0;
+  model.copy_rows.delete();
+  check_repair_irq((15'h1 << `SL_IRQ_REP_ROW) | (15'h1 << `SL_IRQ_REP_REFUSED), "DEBIT refusal");
+  ras_settle();
+  row_entry(sc, rank, bg, ba, row, word1, found);
+  check(found && word1[`SL_REP_ROW_CAND], $sformatf(
+        "row refused with DEBIT: entry found %0d, REP_ROW word 1 0x%08h, expected a candidate",
+        found, word1));
+  count = word1[`SL_REP_ROW_COUNT];
+  check_repair_status("after the DEBIT refusal");
+
+  // More CEs of the row: counted, no new request
+  reads_of_row(5, sc, rank, bg, ba, row, 4, 40);
+  check_no_request(result, frame_period + 2000, "more CEs of a row refused with DEBIT");
+  row_entry(sc, rank, bg, ba, row, word1, found);
+  check(found && word1[`SL_REP_ROW_CAND] &&
+            word1[`SL_REP_ROW_COUNT] == (count + 4 > 255 ? 255 : count + 4), $sformatf(
+        "row refused with DEBIT after 4 more CEs: entry found %0d, word 1 0x%08h, expected count %0d",
+        found, word1, count + 4 > 255 ? 255 : count + 4));
+  read_irq_status(data);
+  check(!data[`SL_IRQ_REP_ROW], "IRQ_STATUS.REP_ROW set again by the row refused with DEBIT");
+  check(ppr_sequences(sc) == 0, "PPR sequence after the DEBIT refusal");
+  check_repair_status("after more CEs of the refused row");
+
+  // A software PPR with a short table repairs it
+  ppr_program_wait = 200;
+  write_ppr_table(ppr_program_wait);
+  expect_ppr(sc, rank, bg, ba, row);
+  repair_request(`SL_REP_KIND_PPR, sc, rank, bg, ba, row);
+  repair_wait_idle(result);
+  check_result(result, location, `SL_REP_OUT_DONE, "software PPR of the refused row");
+  check(ppr_sequences(sc) == 1, $sformatf("%0d PPR sequences, expected 1", ppr_sequences(sc)));
+  ppr_finished(sc, rank, bg, ba, row);
+  row_entry(sc, rank, bg, ba, row, word1, found);
+  check(!found, "row table entry of the repaired row not cleared");
+  frame_period = 0;
+  wait_dram_idle();
+  clear_device_faults(sc);
+  read_row_back(2, sc, rank, bg, ba, row);
+  ras_settle();
+  check_ras_registers("after the repair");
+  check_repair_status("after the repair");
+  ref_window = `SL_REF_WINDOW_RESET;
+  repair_cfg = `SL_REP_CFG_RESET;
+endtask
+
+// ---------------------------------------------------------------------------
+// Forced refresh withheld through a PPR's drain
+
+// With DEBIT_CAP 1 and a short REFI every timer step forces a refresh. Row-miss reads to one bank
+// of the rank keep its read queue deep, so the quiesce of a software PPR drains them for more
+// than a REFI. Writes are left out because a full write queue holds back the copy reads.
+// The forced refresh that falls in the drain is withheld: no REF reaches the rank from the start
+// of the quiesce until the room check, which then finds the debit at the cap and refuses the
+// sequence with DEBIT. The refresh issues as soon as the rank is released, and refresh of the
+// rank catches up. The device model's refresh rule is paused over the withheld refresh, with
+// its time still counted, and is checked again once the rank has caught up.
+task automatic test_repair_quiesce_forced_refresh();
+  bit [31:0] result;
+  bit [31:0] status;
+  int sc = 0, rank = 1, bg = 1, ba = 3, row = 14;
+  int drain_bg = 6, drain_ba = 0;
+  int refi = 300;
+  int ref_from;
+  int withheld = 0;
+  longint first_after = -1;
+  longint quiesce_start = -1;
+  longint released = -1;
+  longint start;
+  bit [31:0] location = location_word(`SL_REP_KIND_PPR, sc, rank, bg, ba, row);
+  tim_value[6][`SL_TIM6_REFI] = refi;
+  ref_cfg[`SL_REF_CFG_DEBIT_CAP] = 1;
+  rh_cfg0[`SL_RH_CFG0_EN] = 0;
+  repair_boot(5, 16, 1);
+  preload_row(sc, rank, bg, ba, row);
+  expect_ppr(sc, rank, bg, ba, row, 0);
+
+  // Queues of the rank kept deep in one bank
+  fork
+    bank_miss_reads(0, sc, rank, drain_bg, drain_ba);
+    bank_miss_reads(1, sc, rank, drain_bg, drain_ba);
+    bank_miss_reads(2, sc, rank, drain_bg, drain_ba);
+    bank_miss_reads(3, sc, rank, drain_bg, drain_ba);
+  join_none
+  repeat (1000) @(posedge clk);
+  u_ddr0.refresh_check_paused = 1;
+  ref_from = u_ddr0.maint_log.size();
+  repair_request(`SL_REP_KIND_PPR, sc, rank, bg, ba, row);
+
+  // Quiesce start and release, read back to back
+  start = cycle;
+  do begin
+    csr_read(`SL_CSR_REP_STATUS, status);
+  end while (status[`SL_REP_STATUS_STATE] inside {`SL_REP_STATE_IDLE, `SL_REP_STATE_COPY_IN} &&
+             cycle - start < 100000);
+  quiesce_start = cycle;
+  check(status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_QUIESCE, $sformatf(
+        "PPR went from COPY_IN to state %0d, expected QUIESCE", status[`SL_REP_STATUS_STATE]));
+  do begin
+    csr_read(`SL_CSR_REP_STATUS, status);
+  end while (status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_QUIESCE && cycle - start < 100000);
+  released = cycle;
+  disable fork;
+  check(status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_COPY_OUT, $sformatf(
+        "PPR left QUIESCE for state %0d, expected COPY_OUT after a DEBIT refusal",
+        status[`SL_REP_STATUS_STATE]));
+  $display("[tb] quiesce of rank %0d from cycle %0d to %0d (%0d cycles, REFI %0d)", rank,
+           quiesce_start, released, released - quiesce_start, refi);
+  check(released - quiesce_start > refi + 20, $sformatf(
+        "quiesce of %0d cycles, not longer than REFI %0d, so no forced refresh fell in it",
+        released - quiesce_start, refi));
+
+  // No REF of the rank between the two, one soon after. The margins cover the polling.
+  repair_wait_idle(result);
+  check_result(result, location, `SL_REP_OUT_DEBIT, "PPR whose quiesce outlasted the debit room");
+  check(ppr_sequences(sc) == 0, "PPR sequence run with the debit at the cap");
+  for (int i = ref_from; i < u_ddr0.maint_log.size(); i++) begin
+    if (u_ddr0.maint_log[i].cmd != `SL_CMD_REF || u_ddr0.maint_log[i].rank != rank) continue;
+    if (u_ddr0.maint_log[i].t >= quiesce_start + 3 && u_ddr0.maint_log[i].t <= released - 8)
+      withheld++;
+    if (u_ddr0.maint_log[i].t > released - 8 && first_after < 0)
+      first_after = u_ddr0.maint_log[i].t;
+  end
+  check(withheld == 0, $sformatf("%0d REF to rank %0d during its quiesce", withheld, rank));
+  $display("[tb] first REF of rank %0d %0d cycles after the release", rank, first_after - released);
+  check(first_after >= 0 && first_after - released <= 400, $sformatf(
+        "first REF of rank %0d after its release at cycle %0d came at %0d", rank, released,
+        first_after));
+  model.spare.ppr_valid = 0;
+  model.copy_rows.delete();
+
+  // Refresh catches up, then the device model's rule applies again
+  start = cycle;
+  while (u_ddr0.refresh_shortfall(rank) > 0 && cycle - start < 30000) @(posedge clk);
+  $display("[tb] refresh of rank %0d caught up %0d cycles after the repair ended", rank,
+           cycle - start);
+  check(u_ddr0.refresh_shortfall(rank) <= 0, $sformatf(
+        "rank %0d still %0d refreshes short 30000 cycles after the repair", rank,
+        u_ddr0.refresh_shortfall(rank)));
+  u_ddr0.refresh_check_paused = 0;
+  wait_idle();
+  wait_dram_idle();
+  read_row_back(5, sc, rank, bg, ba, row);
+  repeat (3 * refi) @(posedge clk);
+  report_maintenance();
+  tim_value[6] = `SL_TIM6_RESET;
+  ref_cfg = `SL_REF_CFG_RESET;
+  rh_cfg0 = `SL_RH_CFG0_RESET;
+endtask
+
+// ---------------------------------------------------------------------------
+// Both check devices failing as the poison pattern
+
+// Devices 8 and 9 of a row fail with every bit inverted, which turns both check symbols of each
+// codeword into the poison pattern: every read of the row decodes POISON and returns SLVERR, is
+// counted in ERR_CNT_POISON, and the repair unit counts none of them, so the row takes no table
+// entry and makes no request, though more reads than REP_THRESH.PPR were made. Device 8 alone on
+// another row is a CE that the unit counts with its device.
+task automatic test_repair_poison_check_devices();
+  bit [31:0] thresholds = `SL_REP_THRESH_RESET;
+  bit [31:0] result;
+  bit [31:0] word1;
+  bit [31:0] data;
+  bit found;
+  sl_tb_burst r;
+  int sc = 1, rank = 0, bg = 6, ba = 0, row = 11;
+  int other_row = 12;
+  int slverr = 0;
+  thresholds[`SL_REP_THRESH_PPR] = 4;
+  repair_cfg = 32'h1 << `SL_REP_CFG_PPR_EN;
+  frame_period = 12000;
+  repair_boot(5, 5, 1, thresholds);
+  preload_row(sc, rank, bg, ba, row);
+  preload_row(sc, rank, bg, ba, other_row);
+  u_ddr1.fault_row(bank_index(rank, bg, ba), row, 8, 64'hFFFF_FFFF_FFFF_FFFF);
+  u_ddr1.fault_row(bank_index(rank, bg, ba), row, 9, 64'hFFFF_FFFF_FFFF_FFFF);
+  for (int col = 0; col < 8; col++)
+  model.line_fault[address_at(sc, rank, bg, ba, row, col) >> 6] = FAULT_SLVERR;
+  csr_read(`SL_CSR_REP_RESULT, result);
+
+  // Eight reads of the row, one line each
+  for (int col = 0; col < 8; col++) begin
+    r = read_burst(5, address_at(sc, rank, bg, ba, row, col), 1);
+    wait_done(r);
+    if (r.resp == 2'b10) slverr++;
+  end
+  ras_settle();
+  check(slverr == 8, $sformatf("%0d of 8 reads of the row with both check devices inverted returned SLVERR",
+                               slverr));
+  check(model.err_count[4] == 8, $sformatf(
+        "%0d POISON decodes predicted for the 8 reads, expected 8", model.err_count[4]));
+  check_ras_registers("after the reads of the poison-like row");
+  row_entry(sc, rank, bg, ba, row, word1, found);
+  check(!found, $sformatf(
+        "row whose reads decoded POISON has a row table entry, word 1 0x%08h", word1));
+  read_irq_status(data);
+  check(data[`SL_IRQ_POISON] && !data[`SL_IRQ_REP_ROW], $sformatf(
+        "IRQ_STATUS 0x%08h after POISON reads, expected POISON and no REP_ROW", data));
+  check_no_request(result, frame_period + 2000, "row whose reads decoded POISON");
+  check(ppr_sequences(sc) == 0, "PPR sequence for a row whose reads decoded POISON");
+  check_repair_status("after the POISON reads");
+
+  // Device 8 alone: a CE of device 8, counted
+  u_ddr1.fault_row(bank_index(rank, bg, ba), other_row, 8, 64'hFFFF_FFFF_FFFF_FFFF);
+  reads_of_row(5, sc, rank, bg, ba, other_row, 2);
+  check_row_device(sc, rank, bg, ba, other_row, 8, "CE of check device 8");
+  row_entry(sc, rank, bg, ba, other_row, word1, found);
+  check(word1[`SL_REP_ROW_COUNT] == 2 && !word1[`SL_REP_ROW_CAND], $sformatf(
+        "row with check device 8 failing: REP_ROW word 1 0x%08h, expected count 2", word1));
+  check_ras_registers("after the CE reads");
+  check_repair_status("after the CE reads");
+  frame_period = 0;
+  repair_cfg = `SL_REP_CFG_RESET;
+endtask
+
+// ---------------------------------------------------------------------------
+
+task automatic run_repair_corner_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "repair_window_starved":
+    fork
+      test_repair_window_starved();
+    join
+    "repair_debit_candidate":
+    fork
+      test_repair_debit_candidate();
+    join
+    "repair_quiesce_forced_refresh":
+    fork
+      test_repair_quiesce_forced_refresh();
+    join
+    "repair_poison_check_devices":
+    fork
+      test_repair_poison_check_devices();
+    join
+    default: found = 0;
+  endcase
+endtask
