@@ -377,12 +377,15 @@ fires on the case it is meant to catch.
        its count with no new request and no ``IRQ_STATUS.REP_ROW``; a
        software PPR with a short table then repairs it and clears its entry
    * - ``top_repair_quiesce_forced_refresh``
-     - with ``DEBIT_CAP`` 1 and ``REFI`` 300, the quiesce of a software PPR
-       drains row-miss reads to one bank of the rank for longer than ``REFI``:
-       no REF reaches the rank from the start of the quiesce to the room
-       check, the check refuses the sequence with ``DEBIT``, a REF follows
-       the release within 400 cycles and refresh catches up; the device
-       model's refresh rule is paused meanwhile and checked again after
+     - with ``DEBIT_CAP`` 1 and ``REFI`` 300, row-miss reads of two
+       best-effort ports to one bank of the rank, started late in the copy
+       in, make the quiesce of a software PPR last longer than ``REFI``: no
+       REF reaches the rank from the start of the quiesce to the room check,
+       the check refuses the sequence with ``DEBIT``, a REF follows the
+       release within 400 cycles and refresh catches up; the device model's
+       refresh rule is paused meanwhile and checked again after (known
+       issue: the debit passes the cap in the drain, which the refresh
+       checkers do not allow)
    * - ``top_repair_poison_check_devices``
      - devices 8 and 9 of a row inverted in every codeword, which is the
        poison pattern: each read returns SLVERR and counts in

@@ -231,14 +231,23 @@ endtask
 // ---------------------------------------------------------------------------
 // Forced refresh withheld through a PPR's drain
 
-// With DEBIT_CAP 1 and a short REFI every timer step forces a refresh. Row-miss reads to one bank
-// of the rank keep its read queue deep, so the quiesce of a software PPR drains them for more
-// than a REFI. Writes are left out because a full write queue holds back the copy reads.
-// The forced refresh that falls in the drain is withheld: no REF reaches the rank from the start
-// of the quiesce until the room check, which then finds the debit at the cap and refuses the
-// sequence with DEBIT. The refresh issues as soon as the rank is released, and refresh of the
-// rank catches up. The device model's refresh rule is paused over the withheld refresh, with
-// its time still counted, and is checked again once the rank has caught up.
+// With DEBIT_CAP 1 and a short REFI every timer step forces a refresh. Row-miss reads of two
+// best-effort ports to one bank of the rank, started as the copy in nears its end, keep the read
+// queue deep, so the quiesce of a software PPR drains them for more than a REFI. Streaming reads
+// are left out because, held at the rank, they would keep every write waiting for a starved
+// write. The forced refresh that falls in the drain is withheld: no REF reaches the rank from
+// the start of the quiesce until the room check, which then finds the debit at the cap and
+// refuses the sequence with DEBIT. The refresh issues as soon as the rank is released, and
+// refresh of the rank catches up. The device model's refresh rule is paused over the withheld
+// refresh, with its time still counted, and is checked again once the rank has caught up.
+task automatic deep_bank_reads(int port, int sc, int rank, int bg, int ba, int depth);
+  forever begin
+    while (port_outstanding(port) >= depth) @(posedge clk);
+    void'(read_burst(port, address_at(sc, rank, bg, ba, $urandom_range(
+                     model.spare.reserve_first() - 1), $urandom_range(127)), 1));
+  end
+endtask
+
 task automatic test_repair_quiesce_forced_refresh();
   bit [31:0] result;
   bit [31:0] status;
@@ -246,6 +255,9 @@ task automatic test_repair_quiesce_forced_refresh();
   int drain_bg = 6, drain_ba = 0;
   int refi = 300;
   int ref_from;
+  int trace_from;
+  int copy_reads = 0;
+  int scanned;
   int withheld = 0;
   longint first_after = -1;
   longint quiesce_start = -1;
@@ -258,18 +270,26 @@ task automatic test_repair_quiesce_forced_refresh();
   repair_boot(5, 16, 1);
   preload_row(sc, rank, bg, ba, row);
   expect_ppr(sc, rank, bg, ba, row, 0);
-
-  // Queues of the rank kept deep in one bank
-  fork
-    bank_miss_reads(0, sc, rank, drain_bg, drain_ba);
-    bank_miss_reads(1, sc, rank, drain_bg, drain_ba);
-    bank_miss_reads(2, sc, rank, drain_bg, drain_ba);
-    bank_miss_reads(3, sc, rank, drain_bg, drain_ba);
-  join_none
-  repeat (1000) @(posedge clk);
-  u_ddr0.refresh_check_paused = 1;
   ref_from = u_ddr0.maint_log.size();
+  trace_from = ras_columns.size();
   repair_request(`SL_REP_KIND_PPR, sc, rank, bg, ba, row);
+
+  // Queued reads of the rank from the 100th copy read on
+  scanned = trace_from;
+  start = cycle;
+  while (copy_reads < 100 && cycle - start < 100000) begin
+    @(posedge clk);
+    for (; scanned < ras_columns.size(); scanned++)
+    if (ras_columns[scanned].sc == sc && !ras_columns[scanned].write &&
+        ras_columns[scanned].fold[30:7] == {rank[0], bg[2:0], ba[1:0], row[17:0]})
+      copy_reads++;
+  end
+  check(copy_reads >= 100, $sformatf("%0d copy reads of the row in 100000 cycles", copy_reads));
+  u_ddr0.refresh_check_paused = 1;
+  fork
+    deep_bank_reads(4, sc, rank, drain_bg, drain_ba, 20);
+    deep_bank_reads(5, sc, rank, drain_bg, drain_ba, 20);
+  join_none
 
   // Quiesce start and release, read back to back
   start = cycle;
@@ -278,13 +298,13 @@ task automatic test_repair_quiesce_forced_refresh();
   end while (status[`SL_REP_STATUS_STATE] inside {`SL_REP_STATE_IDLE, `SL_REP_STATE_COPY_IN} &&
              cycle - start < 100000);
   quiesce_start = cycle;
+  disable fork;
   check(status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_QUIESCE, $sformatf(
         "PPR went from COPY_IN to state %0d, expected QUIESCE", status[`SL_REP_STATUS_STATE]));
   do begin
     csr_read(`SL_CSR_REP_STATUS, status);
   end while (status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_QUIESCE && cycle - start < 100000);
   released = cycle;
-  disable fork;
   check(status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_COPY_OUT, $sformatf(
         "PPR left QUIESCE for state %0d, expected COPY_OUT after a DEBIT refusal",
         status[`SL_REP_STATUS_STATE]));
