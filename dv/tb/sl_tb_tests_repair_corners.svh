@@ -50,8 +50,8 @@ endfunction
 // four cycles longer than PPR_LEN + 16 and row misses kept queued to the rank, the request
 // passes the WAIT_WINDOW check at the start of each window, but the quiesce drains the queued
 // reads and leaves too little of it, so it goes back to WAIT_WINDOW in every frame, is never
-// refused and runs no sequence. Once REF_WINDOW.LEN is
-// raised it runs in a window, and the software request follows.
+// refused and runs no sequence. Once REF_WINDOW.LEN is raised it runs in a window, and the
+// software request follows.
 task automatic test_repair_window_starved();
   bit [31:0] thresholds = `SL_REP_THRESH_RESET;
   bit [31:0] window = ref_window;
