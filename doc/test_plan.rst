@@ -386,6 +386,12 @@ fires on the case it is meant to catch.
        refresh rule is paused meanwhile and checked again after (known
        issue: the debit passes the cap in the drain, which the refresh
        checkers do not allow)
+   * - ``top_repair_quiesce_rh_limit``
+     - with ``RAA_IMT`` 8 and ``RAA_MMT`` 16, the quiesce of a software PPR
+       drains about 40 row-miss reads of one bank of the rank, more ACTs than
+       ``RAA_MMT``; the quiesce must end within 20,000 cycles and the PPR
+       finish, because a request to the rank waits only for the drain, the
+       closing of the banks and the sequence
    * - ``top_repair_poison_check_devices``
      - devices 8 and 9 of a row inverted in every codeword, which is the
        poison pattern: each read returns SLVERR and counts in

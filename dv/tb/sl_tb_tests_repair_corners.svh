@@ -1,5 +1,6 @@
 // Repair policy corners: an automatic PPR that no window fits, a debit refusal and its
-// candidate, refresh withheld through a long drain, and a poison-like check device pair
+// candidate, refresh withheld through a long drain, the row-hammer limit met in a drain, and a
+// poison-like check device pair
 
 // ---------------------------------------------------------------------------
 // Helpers
@@ -353,6 +354,94 @@ task automatic test_repair_quiesce_forced_refresh();
 endtask
 
 // ---------------------------------------------------------------------------
+// Row-hammer limit reached in a PPR's drain
+
+// With RAA_IMT 8 and RAA_MMT 16, the quiesce of a software PPR drains about 40 row-miss reads of
+// one bank of the rank, more ACTs than RAA_MMT. The RFMsb of the rank waits until the sequence
+// ends and ACTs to a bank at RAA_MMT stay held, but every request queued before the quiesce
+// must leave and the wait of a request to the rank is bounded by the drain, the closing of the
+// banks and PPR_LEN (interface specification, Repair and sparing, Latency), so the quiesce must
+// end and the PPR finish.
+task automatic test_repair_quiesce_rh_limit();
+  bit [31:0] result;
+  bit [31:0] status;
+  int sc = 1, rank = 0, bg = 2, ba = 2, row = 21;
+  int drain_bg = 5, drain_ba = 1;
+  int trace_from;
+  int copy_reads = 0;
+  int scanned;
+  int drain_acts;
+  int drain_rfms = 0;
+  int rfm_from;
+  longint quiesce_start;
+  longint start;
+  bit [31:0] location = location_word(`SL_REP_KIND_PPR, sc, rank, bg, ba, row);
+  rh_cfg0[`SL_RH_CFG0_RAA_IMT] = 8;
+  rh_cfg0[`SL_RH_CFG0_RAA_MMT] = 16;
+  repair_boot(5, 16, 1);
+  preload_row(sc, rank, bg, ba, row);
+  expect_ppr(sc, rank, bg, ba, row);
+  trace_from = ras_columns.size();
+  repair_request(`SL_REP_KIND_PPR, sc, rank, bg, ba, row);
+
+  // Queued reads of one bank from the 100th copy read on
+  scanned = trace_from;
+  start = cycle;
+  while (copy_reads < 100 && cycle - start < 100000) begin
+    @(posedge clk);
+    for (; scanned < ras_columns.size(); scanned++)
+    if (ras_columns[scanned].sc == sc && !ras_columns[scanned].write &&
+        ras_columns[scanned].fold[30:7] == {rank[0], bg[2:0], ba[1:0], row[17:0]})
+      copy_reads++;
+  end
+  check(copy_reads >= 100, $sformatf("%0d copy reads of the row in 100000 cycles", copy_reads));
+  fork
+    deep_bank_reads(4, sc, rank, drain_bg, drain_ba, 20);
+    deep_bank_reads(5, sc, rank, drain_bg, drain_ba, 20);
+  join_none
+  start = cycle;
+  do begin
+    csr_read(`SL_CSR_REP_STATUS, status);
+  end while (status[`SL_REP_STATUS_STATE] inside {`SL_REP_STATE_IDLE, `SL_REP_STATE_COPY_IN} &&
+             cycle - start < 100000);
+  disable fork;
+  quiesce_start = cycle;
+  drain_acts = u_ddr1.bank_acts_since_reset[bank_index(rank, drain_bg, drain_ba)];
+  rfm_from = u_ddr1.maint_log.size();
+  check(status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_QUIESCE, $sformatf(
+        "PPR went from COPY_IN to state %0d, expected QUIESCE", status[`SL_REP_STATUS_STATE]));
+
+  // The quiesce ends well within the bound of the drain
+  do begin
+    csr_read(`SL_CSR_REP_STATUS, status);
+  end while (status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_QUIESCE &&
+             cycle - quiesce_start < 20000);
+  drain_acts = u_ddr1.bank_acts_since_reset[bank_index(rank, drain_bg, drain_ba)] - drain_acts;
+  for (int i = rfm_from; i < u_ddr1.maint_log.size(); i++)
+  if (u_ddr1.maint_log[i].cmd == `SL_CMD_RFM && u_ddr1.maint_log[i].rank == rank) drain_rfms++;
+  $display("[tb] quiesce of rank %0d: %0d cycles, %0d ACTs of the drained bank and %0d RFMsb of the rank in it, state %0d after it",
+           rank, cycle - quiesce_start, drain_acts, drain_rfms, status[`SL_REP_STATUS_STATE]);
+  check(drain_acts > 16, $sformatf(
+        "%0d ACTs of the drained bank in the quiesce, not above RAA_MMT, so the limit was not met",
+        drain_acts));
+  check(status[`SL_REP_STATUS_STATE] != `SL_REP_STATE_QUIESCE, $sformatf(
+        "quiesce of rank %0d still running 20000 cycles after it began", rank));
+  if (status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_QUIESCE) begin
+    report_axi_state();
+    return;
+  end
+  repair_wait_idle(result);
+  check_result(result, location, `SL_REP_OUT_DONE, "PPR with the row-hammer limit met in its drain");
+  check(ppr_sequences(sc) == 1, $sformatf("%0d PPR sequences, expected 1", ppr_sequences(sc)));
+  ppr_finished(sc, rank, bg, ba, row);
+  wait_idle();
+  wait_dram_idle();
+  read_row_back(5, sc, rank, bg, ba, row);
+  report_maintenance();
+  rh_cfg0 = `SL_RH_CFG0_RESET;
+endtask
+
+// ---------------------------------------------------------------------------
 // Both check devices failing as the poison pattern
 
 // Devices 8 and 9 of a row fail with every bit inverted, which turns both check symbols of each
@@ -433,6 +522,10 @@ task automatic run_repair_corner_test(string name, output bit found);
     "repair_quiesce_forced_refresh":
     fork
       test_repair_quiesce_forced_refresh();
+    join
+    "repair_quiesce_rh_limit":
+    fork
+      test_repair_quiesce_rh_limit();
     join
     "repair_poison_check_devices":
     fork
