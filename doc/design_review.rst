@@ -1190,3 +1190,34 @@ Two runs of ``make syn`` on the released RTL gave byte-identical netlists:
 -61.6 ps worst (total negative slack -915.0 ps), 881,457 cells and 140,831
 registers. Every endpoint below +150 ps is in the scheduler (rows 76 and 77);
 every other unit keeps the margin, the port at +220.6 ps the closest.
+
+A directed test of the repair corners showed one more fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 8 32 12
+
+   * - #
+     - Failing case
+     - Severity
+     - Status
+     - Fix
+     - Covering test
+   * - 78
+     - Refresh of a rank is withheld from the start of a PPR's quiesce,
+       forced requests included, but the room check against the debit runs
+       only once the rank is quiet. With ``DEBIT_CAP`` 1, ``REFI`` 300 and
+       about 40 best-effort row-miss reads to one bank queued at the end of
+       the copy-in, the drain took 796 cycles with no REF to the rank, the
+       debit passed ``DEBIT_CAP``, and the refresh checkers
+       (``a_debit0_cap``, ``a_forced_at_cap``) fired before the room check
+       refused the sequence with ``DEBIT``. At the reset values a long
+       drain can do the same, which postpones refresh past the cap.
+     - high
+     - open
+     - No fix is in the design. Withholding refresh only from the closing
+       of the rank's banks, as for RFM and victim refresh, or refusing the
+       sequence with ``DEBIT`` as soon as the debit reaches the cap during
+       the drain would keep the cap.
+     - ``top_repair_quiesce_forced_refresh`` (known issue)
+

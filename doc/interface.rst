@@ -3811,7 +3811,10 @@ A PPR of row r of bank B runs through these states of ``REP_STATUS.STATE``:
    only a little longer than ``PPR_LEN + 16`` can pass the check of
    ``WAIT_WINDOW`` and miss this one in every frame. Such a request is not
    refused. It waits, and the requests behind it in the FIFO wait too,
-   until ``REF_WINDOW.LEN`` is raised.
+   until ``REF_WINDOW.LEN`` is raised. The same holds for a window of
+   exactly ``PPR_LEN + 16`` cycles: it is not refused with ``WINDOW``, and
+   its cycles left never reach ``PPR_LEN + 16`` at the ``WAIT_WINDOW``
+   check.
 #. ``SEQUENCE`` (4). The bit of the rank and bank group of r in ``PPR_RES``
    clears, and steps 0 to ``PPR_CFG.STEPS - 1`` of the PPR table run on the
    rank. A step whose ``CMD`` is ACT, PRE or MRW issues that command to the
@@ -3840,10 +3843,13 @@ Refresh during repair
 Copies are ordinary reads and writes, so refresh, RFM and victim refresh go
 on as usual while they run. From the quiesce of a PPR to the end of its
 sequence, the rank's refresh requests are withheld, forced ones included,
-while its refresh timer and debit go on. The other rank is refreshed as
-usual. An RFM or victim refresh of the quiesced rank waits until the
-sequence ends, and because the row-hammer unit offers one request at a time,
-those of the other rank of the subchannel wait behind it. ACTs to a bank at
+while its refresh timer and debit go on. The drain of the quiesce has no
+bound of its own, so with a small debit room the debit can pass
+``DEBIT_CAP`` before the room check refuses the sequence. The other rank is refreshed as
+usual. An RFM or victim refresh of the rank issues as usual while the
+requests queued to the rank drain, and waits from the closing of its banks
+until the sequence ends. Because the row-hammer unit offers one request at a
+time, those of the other rank of the subchannel wait behind it. ACTs to a bank at
 its row-hammer limit stay held. The debit room check makes the sequence end
 before the debit of the rank reaches its cap, and after the sequence refresh
 of the rank catches up by the normal rules.
