@@ -228,7 +228,7 @@ requirement's figure is the target; none was changed to fit a result.
 | A second urgent streaming read to an aggressor row after its bank's pass, with forced REFsb of other groups due (the traced case of design review row 41), 8 trials | at most 192 cycles | 195 cycles at worst, 6 of 8 trials built (known issue; the case is outside the table) | `make test-top` (`top_stream_second_urgent`) |
 | Urgent reads sharing the pass ACT of their aggressor row while a victim pair of the bank is pending, 12 trials | no victim command on the bank between their ACT and RDs | 0 victim commands between, 6 of 12 trials built, worst latency 76 cycles | `make test-top` (`top_stream_vr_act_rd`) |
 | The requirement's streaming load (seed 1) with a bank spared at the reset pace | at most 192 cycles | 126 cycles at worst over all 8,888 requests, none over 192 (bursts to the copied bank: 119 at worst) | `make test-top` (`top_stream_latency_copy`) |
-| Repair and sparing under traffic: automatic PPR of a failing row at the end of a frame window, automatic sparing of a bank with many failing rows under random traffic from all six ports and a read of every line of the bank, host reads and writes at each step of the copy window, forwarded copies, an uncorrectable line copied as poison, refusals, a full request FIFO, PPR under saturating traffic to the other rank, resets in mid-copy and mid-sequence | every read returns the last write or a flagged error; the device model's PPR checks; the predicted error log and repair status | all 23 `top_repair_*` tests pass on this RTL | `make test-top` (`top_repair_*`) |
+| Repair and sparing under traffic: automatic PPR of a failing row at the end of a frame window, automatic sparing of a bank with many failing rows under random traffic from all six ports and a read of every line of the bank, host reads and writes at each step of the copy window, forwarded copies, an uncorrectable line copied as poison, refusals, a full request FIFO, PPR under saturating traffic to the other rank, resets in mid-copy and mid-sequence | every read returns the last write or a flagged error; the device model's PPR checks; the predicted error log and repair status | 33 of the 34 `top_repair_*` tests pass on this RTL; `top_repair_quiesce_forced_refresh` fails (known issue) | `make test-top` (`top_repair_*`) |
 | Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
 | Same load, every bucket at RATE 256, so that the weights and queue limits alone set the shares | within 5% | ports 0 and 1 0.249 to 0.251 against 0.250, ports 2 to 5 (two readers, the writer and the host port) 0.125 against 0.125, 81 windows | `make test-top` (`top_share_mix_weights`) |
 | Same, reader port 0 confined to subchannel 0 | within 5% | port 0 0.247 to 0.250 against 0.250, port 1 0.249 to 0.251, ports 2 to 5 0.125 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix_weights_one_sc`) |
@@ -237,7 +237,7 @@ requirement's figure is the target; none was changed to fit a result.
 | Same, one port on a single subchannel, with token-bucket rates | within 5% | port 0 0.246 to 0.248 against 0.250 | `make test-top` (`top_share_one_sc`) |
 | Firewall commits between bursts of saturated traffic | DECERR exactly by the window set in force | every response as predicted | `make test-top` (`top_fw_commit_load_s1`, `_s2`) |
 | REFab at the end of a frame window | its tRFC1 ends inside the window | a REFab with zero cycles to spare at LEN = RFC1 + 4, none at RFC1 + 3, and the forced REFsb round in its place when the window closes one to four cycles early | `make test-top` (`top_ref_fit_pullin`, `top_ref_fit_forced`) |
-| Soak: every feature at once, 20 seeds, hammer sized from each seed's thresholds | no failure | seeds 1, 3 and 5 pass in CI's list on this RTL; on release 1.1's RTL before its scheduler and arbiter changes 20 of 20 passed (45 to 410 RFMsb and 24 to 83 victim refreshes per seed); the other 17 seeds were not rerun on this RTL | `make soak` (CI runs `top_soak_s1`, `_s3`, `_s5`) |
+| Soak: every feature at once, 20 seeds, hammer sized from each seed's thresholds | no failure | 20 of 20 seeds pass on this RTL, with 58 to 403 RFMsb and 27 to 79 victim refreshes per seed (65 minutes for the 20 at two at a time on a loaded machine) | `make soak` (CI runs `top_soak_s1`, `_s3`, `_s5`) |
 | Scrub write-back with both write queues held full | no overflow, no lost write-back | 4,017 corrected scrub reads, 232 written back, 3,785 counted as dropped, no queue-bound assertion, every line read back correct | `make test-top` (`top_scrub_wb_queue_full`) |
 | Same-line protocol and pick pipeline models | no error, no deadlock, each run within five minutes | no error: 330,729 states in 24 s, 5,160,850 in 101 s (read wait) and 4,640,290 in 88 s (write wait), 352 s for the whole target on a loaded 8-core machine, on release 1.1 (not rerun); each rule switch cleared alone gives its counterexample | `make model` |
 | Repair copy-window model (a row copied to its staging row and back, host reads and full or partial writes, forwarding, coalescing, retry, poison and a scrub write-back on one line) | no error, no deadlock, within five minutes | no error: 630,529 and 691,230 states in 56 s and 44 s, 218 s for the model with its eight rule switches on a loaded machine; each switch cleared alone gives its counterexample, and each counterexample has a top-level test | `MODELS=copy_window make model` |
@@ -478,8 +478,8 @@ reported as KNOWN without failing it.
 | `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 874 s and to depth 20 in 2,193 s, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so it is listed and a failure of it is reported as KNOWN, which would also hide a real counterexample |
 | `rh_edge_rows0` fails in the row-hammer bench | with `ROW_BITS` 0 every ACT goes to row 0, whose two victims lie outside the rows. The interface specification (Row-hammer control) has that victim refresh issue no command and finish at once, and the design posts the charge and shows no hold, but the unit bench's model has no rule for the case and expects the hold until a victim refresh finishes, so it reports a mismatch from the first trigger. The bench model lacks the case, so the design's cycle timing of it is not judged |
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 19 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
-| Repair policy corners | found by reasoning or by the designers, no test: an automatic PPR waits in its window state without limit while no frame window fits, and the FIFO behind it waits; a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically; a `REP_SPARE` write while the controller is disabled in the middle of a sparing copy leaves the copy running on a bank that is no longer spared; refresh of a rank is held from the start of a PPR's drain, so a forced REF at the cap waits until the room check refuses the sequence; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit |
-| Repair test gaps | no top-level test compares the device of a CE (`REP_ROW.DEV`) or a device failure (`REP_DEV_FAIL`); the `WINDOW` and rank-1 `RANGE` refusals, a `REP_SPARE` write while enabled, copies with `RETRY_EN` 0 and a `PPR_RES` write racing a sequence start have no test; the port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
+| Repair policy corners | an automatic PPR that passes the `WINDOW` check but never fits a frame window (a window only a little longer than `PPR_LEN + 16`, or exactly that long) waits with no limit, and the FIFO behind it waits (`top_repair_window_starved`); a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically (`top_repair_debit_candidate`); a `REP_SPARE` or map write while a repair is busy is undefined by the specification; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit (`top_repair_poison_check_devices`); held urgent reads of a quiesced rank keep write drains of both ranks of the subchannel waiting until a write starves. Each is the specified behaviour and the tests pass |
+| PPR quiesce can pass the refresh debit cap | refresh of a rank is withheld from the start of a PPR's quiesce, forced requests included, and the debit room is checked only once the rank is quiet, so a long drain lets the debit pass `DEBIT_CAP` (design review row 78). `top_repair_quiesce_forced_refresh` (`DEBIT_CAP` 1, `REFI` 300, a 796-cycle drain) shows it and is listed; the refresh checkers fire. The port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
 | Covergroup counts under Verilator | a covergroup whose sample calls are optimized away can report very large counts, which read as hits; the repair unit's groups are sampled once after reset with a value outside every bin to avoid it, and the other groups were not checked for it |
 | CI time | a complete `.ci/run` on this RTL took 51 minutes on 8 cores with other runs beside it, within the 60-minute aim, but ended with two failures fixed afterwards, and no complete run was made after the fixes (see Building and testing) |
 | Complete coverage run not finished | see Coverage. CI judges its part, and the whole-list figures are interim |
