@@ -42,5 +42,14 @@ ifeq ($(UNIT),sl_sched)
 export HOLD_SLACK_MARGIN = 10
 endif
 
+# The scheduler's row payload is gated by the row command, which arrives late
+# from rh_agg_row. We place its pins beside the command's (sl_sched_pins.tcl)
+# and repair setup to a 20 ps margin, because the command's own outputs end
+# less than 40 ps above zero.
+ifeq ($(UNIT),sl_sched)
+export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/sl_sched_pins.tcl
+export SETUP_SLACK_MARGIN   = 20
+endif
+
 # Per-corner figures after the final extraction
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_figures.tcl
