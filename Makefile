@@ -11,7 +11,7 @@ PYTHON     ?= python3
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test test-unit test-top \
         test-regs test-ecc-vectors test-sim model mutants-prove syn pnr pnr-table mutants formal ci clean \
-        eqcheck test-netlist
+        eqcheck test-netlist pnr-top pnr-top-table
 
 all: lint elab test
 
@@ -121,6 +121,15 @@ pnr-table:
 	for unit in $(PNR_SELECT); do \
 	  $(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$$unit $$unit $$header || status=1; header=; \
 	done; exit $$status
+
+# Layout of the top with the units as blocks, from the unit layouts of make pnr
+# (UNIT_ABSTRACTS), then its figures
+pnr-top:
+	@status=0; bash tools/pnr_top.sh $(BUILD)/pnr_top || status=1; \
+	$(MAKE) -s pnr-top-table || status=1; exit $$status
+
+pnr-top-table:
+	$(PYTHON) syn/top/report.py $(BUILD)/pnr_top
 
 # Equivalence of every unit's routed netlist (make pnr first) with its RTL, and
 # of the top's own logic with the units as black boxes, outside CI (one line
