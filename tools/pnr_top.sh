@@ -71,7 +71,10 @@ fi
 synthesized=$(date +%s)
 
 # The flow takes the netlist and constraints as its own synthesis results.
-# pnr_align.tcl has the port clock clk_io follow the tree's latency.
+# pnr_align.tcl has the port clock clk_io follow the tree's latency. Global
+# placement skips its congestion check: laypnr routes the whole top for it once
+# the long nets between the blocks look overfull, which stalled placement for
+# over ten minutes, and the top's few cells need no room made for wires.
 mkdir -p "$results"
 cp "$out/syn/sl_ddrc.top.v" "$results/1_2_yosys.v"
 cp syn/sl_ddrc.sdc "$results/1_2_yosys.sdc"
@@ -88,6 +91,7 @@ make -C "$out" -f "$FLOW_HOME/Makefile" \
   OPENROAD_EXE="$(command -v "${PNR:-laypnr}")" \
   NUM_CORES="${PNR_CORES:-4}" \
   POST_SYNTH_TCL="$repo/tools/pnr_align.tcl" \
+  GLOBAL_PLACEMENT_ARGS="-skip_routability" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
   ${PNR_TOP_TARGET:-} \
   > "$out/flow.log" 2>&1 || status=$?
