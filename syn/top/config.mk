@@ -30,8 +30,17 @@ export MACRO_PLACEMENT_TCL = $(TOP_PLAN)/place_units.tcl
 export MACRO_PLACE_HALO    = 4 4
 export MACRO_ROWS_HALO_X   = 2
 export MACRO_ROWS_HALO_Y   = 2
-export PLACE_DENSITY      ?= 0.50
+# The top's own cells take under 1% of the channels, and the placer fills
+# the room up to the target density with stand-in cells, so a low target
+# keeps their number down.
+export PLACE_DENSITY      ?= 0.05
 export PDN_TCL             = $(TOP_DIR)/pdn.tcl
+
+# Global placement is by wire length alone, and repair follows it, because
+# timing- and routability-driven placement took far longer on the long nets
+# between the blocks.
+export GPL_TIMING_DRIVEN     ?= 0
+export GPL_ROUTABILITY_DRIVEN ?= 0
 
 # Top pins on the same layers as the unit pins
 export IO_PLACER_H     = M4 M6

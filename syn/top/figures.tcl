@@ -7,6 +7,31 @@ set die [$block getDieArea]
 set figures [open $::env(REPORTS_DIR)/6_figures.rpt a]
 set dbu [$block getDbUnitsPerMicron]
 puts $figures "die_um2 [expr {double([$die dx]) * [$die dy] / ($dbu * $dbu)}]"
+
+# Blocks with no power or ground strap of the top inside their outline
+set straps {}
+foreach net [$block getNets] {
+  if {[$net getSigType] ni {POWER GROUND}} { continue }
+  foreach swire [$net getSWires] {
+    foreach box [$swire getWires] {
+      lappend straps [list [$net getName] [$box xMin] [$box yMin] [$box xMax] [$box yMax]]
+    }
+  }
+}
+set unpowered 0
+foreach instance [$block getInsts] {
+  if {![[$instance getMaster] isBlock]} { continue }
+  set outline [$instance getBBox]
+  set reached {}
+  foreach strap $straps {
+    lassign $strap name x0 y0 x1 y1
+    if {$x0 < [$outline xMax] && $x1 > [$outline xMin] && $y0 < [$outline yMax] && $y1 > [$outline yMin]} {
+      dict set reached $name 1
+    }
+  }
+  if {[dict size $reached] < 2} { incr unpowered }
+}
+puts $figures "unpowered_blocks $unpowered"
 close $figures
 
 # Worst setup path at WC and hold path at BC ending at each block's inputs,

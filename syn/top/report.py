@@ -13,7 +13,7 @@ from collections import defaultdict
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
-from pnr_report import ReportError, figures, read_pairs, read_text  # noqa: E402
+from pnr_report import ReportError, read_metric, read_pairs, read_text, read_total_power  # noqa: E402
 
 DESIGN = "sl_ddrc"
 
@@ -97,6 +97,44 @@ def untimed(run_dir, reports):
     return counts, examples
 
 
+def figures(run_dir):
+    reports = run_dir / "reports" / "asap7" / DESIGN / "base"
+    logs = run_dir / "logs" / "asap7" / DESIGN / "base"
+    corner = read_pairs(
+        reports / "6_figures.rpt",
+        ["setup_wns_WC", "setup_tns_WC", "hold_wns_BC", "instances", "macros", "unrouted_nets",
+         "die_um2", "unpowered_blocks"],
+    )
+    times = read_pairs(run_dir / "run_time.rpt", ["synthesis_s", "layout_s", "flow_exit"])
+    if times["flow_exit"] != 0:
+        raise ReportError(f"{run_dir}: the flow exited with {int(times['flow_exit'])}")
+    report = logs / "6_report.json"
+    rows = [
+        ("setup WNS at WC (ps)", f"{corner['setup_wns_WC']:.1f}"),
+        ("setup TNS at WC (ps)", f"{corner['setup_tns_WC']:.1f}"),
+        ("hold WNS at BC (ps)", f"{corner['hold_wns_BC']:.1f}"),
+        ("die area (um2)", f"{corner['die_um2']:.0f}"),
+        ("core area (um2)", f"{read_metric(report, 'finish__design__core__area'):.0f}"),
+        ("utilization (%)",
+         f"{100 * read_metric(report, 'finish__design__instance__utilization'):.1f}"),
+        ("instances", f"{corner['instances']:.0f}"),
+        ("blocks", f"{corner['macros']:.0f}"),
+        ("blocks off the grid", f"{corner['unpowered_blocks']:.0f}"),
+        ("power at WC (mW)", f"{1000 * read_total_power(reports / '6_power_WC.rpt'):.3f}"),
+        ("router DRC", f"{read_metric(logs / '5_2_route.json', 'detailedroute__route__drc_errors'):.0f}"),
+        ("unrouted nets", f"{corner['unrouted_nets']:.0f}"),
+        ("synthesis and plan (s)", f"{times['synthesis_s']:.0f}"),
+        ("layout (s)", f"{times['layout_s']:.0f}"),
+    ]
+    met = (
+        corner["setup_wns_WC"] >= 0
+        and corner["hold_wns_BC"] >= 0
+        and corner["unrouted_nets"] == 0
+        and dict(rows)["router DRC"] == "0"
+    )
+    return rows, met
+
+
 def main():
     if len(sys.argv) != 2:
         print(__doc__.strip(), file=sys.stderr)
@@ -104,8 +142,7 @@ def main():
     run_dir = Path(sys.argv[1])
     reports = run_dir / "reports" / "asap7" / DESIGN / "base"
     try:
-        row, corner = figures(run_dir, DESIGN)
-        die = read_pairs(reports / "6_figures.rpt", ["die_um2"])["die_um2"]
+        rows, met = figures(run_dir)
         units = read_text(reports / "6_units.rpt")
         unconstrained = read_text(reports / "6_unconstrained.rpt")
         counts, examples = untimed(run_dir, reports)
@@ -113,24 +150,9 @@ def main():
         print(f"no figures: {error}")
         return 1
 
-    names = {
-        "setup_wns_WC": "setup WNS at WC (ps)",
-        "setup_tns_WC": "setup TNS at WC (ps)",
-        "hold_wns_BC": "hold WNS at BC (ps)",
-        "core_um2": "core area (um2)",
-        "util_pct": "utilization (%)",
-        "instances": "instances",
-        "macros": "blocks",
-        "power_WC_mW": "power at WC (mW)",
-        "drc": "router DRC",
-        "unrouted": "unrouted nets",
-        "syn_s": "synthesis (s)",
-        "layout_s": "layout (s)",
-    }
     print("top layout figures")
-    print(f"{'die area (um2)':<24} {die:.0f}")
-    for key, label in names.items():
-        print(f"{label:<24} {row[key]}")
+    for label, value in rows:
+        print(f"{label:<24} {value}")
     print()
     print("worst path into each block")
     print(units.rstrip())
@@ -153,13 +175,6 @@ def main():
     print()
     print("unconstrained endpoints")
     print(unconstrained.rstrip() or "none")
-
-    met = (
-        corner["setup_wns_WC"] >= 0
-        and corner["hold_wns_BC"] >= 0
-        and corner["unrouted_nets"] == 0
-        and row["drc"] == "0"
-    )
     return 0 if met else 3
 
 
