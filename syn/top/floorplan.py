@@ -20,39 +20,35 @@ CORE_MARGIN = 2.16
 GRID_X = 0.576
 GRID_Y = 0.192
 
-# Subchannel stack: scheduler, then its bank timers and row-hammer unit, then
-# the ECC codec, PHY port and refresh timer
+# Subchannel stack: the row-hammer unit and bank timers, the scheduler, then
+# the ECC codec, PHY port and refresh timer, so that the scheduler sits
+# between the two units it shares most nets with
 def subchannel(index):
     sc = f"g_sc[{index}]"
     return ("V", [
-        f"{sc}.u_sched",
         ("H", [f"{sc}.u_rh", f"{sc}.u_bank"]),
+        f"{sc}.u_sched",
         ("H", [f"{sc}.u_ecc", f"{sc}.u_phy", f"{sc}.u_ref"]),
     ])
 
 
-def ports(first):
-    return ("V", [
-        ("H", [f"u_amap{first + offset}" for offset in range(3)]),
-        f"u_port{first}",
-        f"u_port{first + 1}",
-        f"u_port{first + 2}",
-    ])
+# The arbiter in sl_qos is combinational from every map's request to every
+# port's ready, so the ports and maps are packed round it.
+PORTS = ("V", [
+    ("H", ["u_port0", "u_port1", "u_port2"]),
+    ("H", ["u_amap0", "u_amap1", "u_amap2", "u_qos", "u_amap3", "u_amap4", "u_amap5"]),
+    ("H", ["u_port3", "u_port4", "u_port5"]),
+])
 
-
-# Ports on both sides, the two subchannels inside them and the channel-wide
-# units in the middle
+# The two subchannels on either side of the ports, which both feed, with the
+# channel-wide units below the ports
 PLAN = ("H", [
-    ports(0),
     subchannel(0),
     ("V", [
-        ("H", ["u_qos", "u_rtn_xbar"]),
-        "u_csr",
-        "u_repair",
-        ("H", ["u_ras", "u_init"]),
+        ("H", ["u_repair", "u_csr", "u_rtn_xbar", "u_ras", "u_init"]),
+        PORTS,
     ]),
     subchannel(1),
-    ports(3),
 ])
 
 MODULE_OF = [
