@@ -13,7 +13,7 @@ abstracts=${UNIT_ABSTRACTS:-build/pnr}
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 results=$out/results/asap7/sl_ddrc/base
-rm -rf "$out/syn" "$out/plan" "$out/results" "$out/logs" "$out/reports" "$out/objects"
+rm -rf "$out/syn" "$out/plan" "$out/views" "$out/results" "$out/logs" "$out/reports" "$out/objects"
 export TMPDIR=/tmp
 
 start=$(date +%s)
@@ -51,17 +51,23 @@ for unit in $units; do
     echo "no finished layout and abstract of $unit ($times)"
     missing=1
   fi
-  lefs="$lefs $base/$unit.lef"
-  wc_libs="$wc_libs $base/${unit}_WC.lib"
-  bc_libs="$bc_libs $base/${unit}_BC.lib"
-  gds="$gds $base/6_final.gds"
 done
 [ "$missing" -eq 0 ] || exit 1
-# The views read, for the report
+
+# The views are copied, so that a unit laid out again meanwhile cannot change
+# them under the run
 for unit in $units; do
   override=UNIT_ABSTRACTS_$unit
   base=$(cd "${!override:-$abstracts}" && pwd)/$unit/results/asap7/$unit/base
-  echo "$unit $base $(cat "$base/$unit.lef" "$base/${unit}_WC.lib" "$base/${unit}_BC.lib" | sha1sum | cut -c1-12)"
+  copy=$out/views/$unit
+  mkdir -p "$copy"
+  cp "$base/$unit.lef" "$base/${unit}_WC.lib" "$base/${unit}_BC.lib" "$copy/"
+  cp "$base/6_final.gds" "$copy/$unit.gds"
+  echo "$unit $copy $(cat "$copy/$unit.lef" "$copy/${unit}_WC.lib" "$copy/${unit}_BC.lib" | sha1sum | cut -c1-12) $base"
+  lefs="$lefs $copy/$unit.lef"
+  wc_libs="$wc_libs $copy/${unit}_WC.lib"
+  bc_libs="$bc_libs $copy/${unit}_BC.lib"
+  gds="$gds $copy/$unit.gds"
 done > "$out/views.txt"
 
 if ! python3 syn/top/floorplan.py "$out/plan" $lefs; then
