@@ -66,7 +66,7 @@ def untimed(run_dir, reports):
     views = {}
     for line in read_text(run_dir / "views.txt").splitlines():
         fields = line.split()
-        if len(fields) != 3:
+        if len(fields) != 4:
             raise ReportError(f"views.txt: cannot parse line '{line}'")
         views[fields[0]] = Path(fields[1]) / f"{fields[0]}_WC.lib"
     classes = {unit: timing_classes(lib) for unit, lib in views.items()}
