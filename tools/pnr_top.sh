@@ -80,7 +80,10 @@ synthesized=$(date +%s)
 # pnr_align.tcl has the port clock clk_io follow the tree's latency. Global
 # placement skips its congestion check: laypnr routes the whole top for it once
 # the long nets between the blocks look overfull, which stalled placement for
-# over ten minutes, and the top's few cells need no room made for wires.
+# over ten minutes, and the top's few cells need no room made for wires. The
+# tree is held to 40 ps of skew: laypnr's default of a tenth of the period
+# left 240 ps between the blocks' clock pins, and every port input then missed
+# hold by about that much, because the port clock takes the soonest arrival.
 mkdir -p "$results"
 cp "$out/syn/sl_ddrc.top.v" "$results/1_2_yosys.v"
 cp syn/sl_ddrc.sdc "$results/1_2_yosys.sdc"
@@ -98,6 +101,7 @@ make -C "$out" -f "$FLOW_HOME/Makefile" \
   NUM_CORES="${PNR_CORES:-4}" \
   POST_SYNTH_TCL="$repo/tools/pnr_align.tcl" \
   GLOBAL_PLACEMENT_ARGS="-skip_routability" \
+  CTS_ARGS="-sink_clustering_enable -repair_clock_nets -max_skew ${PNR_TOP_SKEW:-40}" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
   ${PNR_TOP_TARGET:-} \
   > "$out/flow.log" 2>&1 || status=$?
