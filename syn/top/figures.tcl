@@ -56,7 +56,7 @@ set report [open $::env(REPORTS_DIR)/6_units.rpt w]
 puts $report [format "%-18s %9s %-18s %9s %-18s" Block Setup_WC From Hold_BC From]
 foreach instance [$block getInsts] {
   if {![[$instance getMaster] isBlock]} { continue }
-  set name [$instance getName]
+  set name [string map {\\ {}} [$instance getName]]
   set inputs {}
   foreach pin [get_pins -of_objects [get_cells $name]] {
     if {[get_property $pin direction] eq "input" && [get_name $pin] ne "clk"} {
@@ -91,7 +91,7 @@ foreach instance [$block getInsts] {
       }
       set ports [llength [$net getBTerms]]
     }
-    puts $pins "[$instance getName] [$master getName] [$mterm getName] [$mterm getIoType] $blocks $cells $ports"
+    puts $pins "[string map {\\ {}} [$instance getName]] [$master getName] [$mterm getName] [$mterm getIoType] $blocks $cells $ports"
   }
 }
 close $pins

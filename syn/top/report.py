@@ -46,7 +46,8 @@ def timing_classes(lib):
             elif kind in ("rising_edge", "falling_edge"):
                 launched.add(pin)
             elif kind.startswith("combinational"):
-                through.update((pin, related))
+                through.add(pin)
+                through.update(related.split())
             related = None
     if not pins:
         raise ReportError(f"{lib}: no pins")
