@@ -42,6 +42,11 @@ export PDN_TCL             = $(TOP_DIR)/pdn.tcl
 export GPL_TIMING_DRIVEN     ?= 0
 export GPL_ROUTABILITY_DRIVEN ?= 0
 
+# The abstracts block M1 to M7 over each unit, so the nets between the units
+# also take M8 and M9 over them.
+export MAX_ROUTING_LAYER = M9
+override export SET_RC_TCL = $(TOP_DIR)/set_rc.tcl
+
 # Top pins on the same layers as the unit pins
 export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
