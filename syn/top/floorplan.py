@@ -11,8 +11,11 @@ from pathlib import Path
 
 # Channel between blocks and between blocks and the die edge (um). The units
 # have their pins on every edge, so every block needs a channel on each side.
-CHANNEL = 20.0
-EDGE = 20.0
+# Channels of 20 um left the global router over 2 million tracks short,
+# because the nets between the units run round the blocks to pins placed
+# without regard to the top.
+CHANNEL = 40.0
+EDGE = 30.0
 CORE_MARGIN = 2.16
 
 # Unit origins sit on a multiple of every routing pitch of M4 to M7, so that
