@@ -146,6 +146,16 @@ counts them down in request order. B is sent when the count is zero and the
 last beat has arrived, in AW order. DECERR bursts drain their W beats and
 queue their B behind the earlier bursts.
 
+The write splitter's beat step waits for the same late line grant, so its
+state is kept in a form that the grant only has to enable. Beside the current
+line it holds the next line of the burst and a flag that the beat is the last
+one, both computed a step ahead from registers. The source of every field is
+chosen from register state alone. It is the check stage when the splitter is
+idle or on its last beat, and the step values otherwise. A last beat with no burst
+waiting loads the idle check stage, which does no harm because the splitter
+goes idle in the same cycle. A burst that follows another still starts on the
+beat after its last one.
+
 Firewall commit: while ``fw_commit_req`` is high the port holds ``arready``
 and ``awready`` low. It copies the four shadow windows into its working set
 and pulses ``fw_commit_ack`` in the first such cycle that does not follow an
@@ -441,7 +451,10 @@ reaches the decoded fields one cycle later, and the register write that sets
 ``CTRL.ENABLE`` again completes at least two cycles after it, so the first
 grant always sees the new map. With the controller enabled only the incoming
 request is decoded, and the decoder's input select does not wait for the
-grant.
+grant. The decoded fields load whenever the register is ready for a new
+request, whether or not the port offers one, so the late grant reaches only
+those fields and the request's own enable. Without a request they hold
+whatever the port drives, which nothing reads while the register is empty.
 ``m_req_oor`` flags a line with an address bit at or above ``RANGE_BITS - 6``,
 or whose row lies in the spare reserve. The port never sends such a line, and
 a bound assertion checks that. Beside the decoded fields the map registers the
@@ -851,7 +864,13 @@ compare on bank, row and column). A read that finds an open write to its line
 is matched to the youngest one and will be forwarded. A write that finds an
 open write with no matched read is coalesced into it, its data and mask merged
 into the existing entry through the buffer's byte enables. Entries whose WR
-has issued take no part in these compares. A write that finds a queued read
+has issued take no part in these compares. A write that is not coalesced
+takes the lowest free write entry, which the write queue picks a cycle
+ahead. It keeps two registered picks, one for a cycle in which a copy write
+is due, which passes over the entry kept for it, and one for any other
+cycle, and works both out for every outcome of the current cycle's
+allocation and copy write, so those late outcomes and the due flag only
+select. A write that finds a queued read
 to its line that goes to the DRAM is marked held until that read's final
 decode, and a read matched for forwarding holds nothing. A scrub read that
 finds an open write finishes at once, with no RD and no write-back.
@@ -969,6 +988,23 @@ aggressor compare. The victim refreshes of a subchannel run one at a time,
 and the streams can turn the same row of many banks into aggressors
 together, so holding an urgent read for its own pair would put the pairs of
 other banks in front of it too.
+
+The aggressor compare runs per group winner as well, each winner selecting
+the aggressor row of its own bank, and so does the check of an urgent ACT
+against a maintenance PRE to another bank. The row field carries its bank
+a second time as two one-hot halves (of the three low and the three high
+bits), and their AND gives each winner a one-hot bank one gate after its
+register. The hold, the aggressor flag and the 18 bits of the aggressor row
+are selected with it, where a binary bank in the register would drive all of
+these selects alone. At most one winner is marked, so every stage 2
+condition is the OR of its per-winner terms and none waits for the select.
+The choice between the maintenance offer and the queue pick then waits only
+for those ORs and the compare with the issued column command. An urgent ACT
+is exempt from the aggressor compare, so the choice never waits for it, and
+a queue PRE does not wait for it either. The bank and row of the row command
+are not cleared in a cycle without one, which lets the bank timers decode the
+bank before the issue decision settles. Every reader qualifies them with the
+valid and the command.
 
 To use the row slot in every cycle, stage 1 leaves out of its row candidates
 every entry in the bank of the row pick that stage 2 holds in the current
@@ -1844,7 +1880,11 @@ lowest bank with an aggressor and hands over one victim row per request on
 ``m_vr_*``, first the row below the aggressor and then the row above it. A
 victim outside the ``2^ROW_BITS`` rows in use is skipped. After the last
 ``m_vr_done`` it releases the hold, pulses ``mit_charge`` and reports the
-finish to the tracker. ``BANK_MIT`` counters sit in ``sl_rh`` and count every
+finish to the tracker. The done arrives late, after the scheduler's row pick,
+so only the one-hot bank of the finish is registered in that cycle and the
+aggressor flag is cleared from it a cycle later. The flags leave the unit
+masked by that register, so the scheduler and the next pick see the release
+in the same cycle as before and no ACT is let through or held differently. ``BANK_MIT`` counters sit in ``sl_rh`` and count every
 finished victim refresh and every RFM covering the bank.
 
 .. list-table:: Ports of ``sl_rh``
@@ -3045,12 +3085,15 @@ Request FIFO
 ~~~~~~~~~~~~
 
 Requests wait in a 4-entry FIFO, each with its kind (PPR or spare), its
-location and whether the automatic policy made it. A ``REP_REQ`` write and
-an automatic request can arrive in the same cycle. The software request then
-goes first. A request that finds the FIFO full is dropped, counted in
-``REP_DROPS`` and reported by ``ev_drop``. The FIFO counts as full when its
-entries at the start of the cycle, with a software request of the same cycle,
-make four, so a pop in that cycle does not make room. The next error of the row or bank
+location and whether the automatic policy made it. An automatic request
+enters from a register in the cycle after the tracker decides it, because
+that decision ends a long path, and its place is counted from the decision.
+A ``REP_REQ`` write and an automatic request can enter in the same cycle. The
+software request then goes first. A request that finds the FIFO full is
+dropped, counted in ``REP_DROPS`` and reported by ``ev_drop``. The FIFO counts
+as full when its entries at the start of the cycle, with an automatic request
+waiting in its register and a software request of the same cycle, make four,
+so a pop in that cycle does not make room. The next error of the row or bank
 raises it again, because a row or bank whose request was dropped keeps its
 candidate flag clear.
 
@@ -3172,7 +3215,14 @@ a further reservation, so at least three entries were free. From a decode the co
 the decoded line with a full mask. From a forward it takes the forwarding
 entry as it stands, with its data, byte mask and poison bit, so a host
 partial write that later coalesces into it keeps the poison rules of the
-entry it was copied from. A copy read inserted while a scrub read of its
+entry it was copied from. The copied line sits in the old-line RAM like a
+scrub write-back, so the entry's byte mask stays empty and only selects the
+bytes of host writes that coalesce into it. Beside it each write entry keeps
+a copy mask, the bytes of its old-line data that are good: all of a clean
+decode, none of a lost one, and the forwarding entry's byte mask for a
+forward. A coalescing write
+whose bytes fill the union of the two masks completes the line and clears
+the poison bit, as in the entry it was copied from. A copy read inserted while a scrub read of its
 source line is in flight, or while that line's scrub write-back waits, drops
 the write-back (counted in ``SCRUB_WB_DROPS``) as a host write to the line
 does, because the write-back still carries the source line as it was and

@@ -53,6 +53,7 @@ module sl_sched_wq (
     input  wire [ `SL_REP_WIN*`SL_COL_W-1:0] cp_dst_col,
     input  wire [         `SL_REP_WIN_W-1:0] cp_slot,
     input  wire                              cp_poison,
+    input  wire [            `SL_MASK_W-1:0] cp_mask,
     input  wire [          `SL_RQ_DEPTH-1:0] cp_hold,
     input  wire                              cp_open,
     input  wire                              cp_hit,
@@ -146,6 +147,7 @@ module sl_sched_wq (
   reg     [             N-1:0] tail_reg;
   reg     [             N-1:0] poison_reg;
   reg     [  N*`SL_MASK_W-1:0] mask_reg;
+  reg     [  N*`SL_MASK_W-1:0] copy_mask_reg;
   reg     [  N*`SL_PORT_W-1:0] port_reg;
   reg     [  N*`SL_BANK_W-1:0] bank_reg;
   reg     [   N*`SL_ROW_W-1:0] row_reg;
@@ -171,6 +173,7 @@ module sl_sched_wq (
   wire    [             N-1:0] needs_row;
   wire    [             N-1:0] row_taken;
   wire    [             N-1:0] coal_vec;
+  wire    [             N-1:0] fill_with;
   wire    [             N-1:0] report_vec;
   wire    [             N-1:0] clear_tail;
   wire    [             N-1:0] bank_hit_src;
@@ -182,7 +185,6 @@ module sl_sched_wq (
   wire                         alloc_full;
   wire                         coal_fill;
   wire                         report;
-  wire    [    `SL_MASK_W-1:0] src_mask;
   wire    [    `SL_BANK_W-1:0] cp_bank = cp_dst_bank[cp_slot*`SL_BANK_W+:`SL_BANK_W];
   wire    [     `SL_ROW_W-1:0] cp_row = cp_dst_row[cp_slot*`SL_ROW_W+:`SL_ROW_W];
   wire    [     `SL_COL_W-1:0] cp_col = cp_dst_col[cp_slot*`SL_COL_W+:`SL_COL_W];
@@ -204,44 +206,51 @@ module sl_sched_wq (
   assign ins_line = {ins_bank, ins_row, ins_col};
   assign ins_w    = ins_valid & ins_write;
 
-  // Lowest free and lowest released entry, and the open-hit source
+  // Lowest released entry, the open-hit source and the copy write's entry
   wire                    free_any;
   wire [           N-1:0] cp_line_hit;
-  wire [           N-1:0] cp_open_hit;
-  wire [           N-1:0] cp_free_rev;
-  wire [           N-1:0] cp_free_rev_hot;
-  wire [           N-1:0] cp_spare_rev;
-  wire [           N-1:0] cp_spare_rev_hot;
-  wire [           N-1:0] cp_first;
-  wire [           N-1:0] cp_spare;
+  wire [         2*N-1:0] cp_first;
+  wire [         2*N-1:0] cp_spare;
   reg  [           N-1:0] cp_hot_reg;
   wire [           N-1:0] cp_hot;
+  wire                    cp_keep;
   wire [           N-1:0] cp_new;
   wire [           N-1:0] cp_take;
-  wire [`SL_WQ_IDX_W-1:0] cp_free_rev_idx;
-  wire [`SL_WQ_IDX_W-1:0] cp_spare_rev_idx;
   wire [`SL_WQ_IDX_W-1:0] cp_src;
-  wire                    cp_free_any;
-  wire                    cp_spare_any;
   wire [           N-1:0] cp_idx_hot;
   wire                    cp_idx_any;
   wire                    cp_open_any;
-  wire [           N-1:0] cp_open_hot;
   wire                    release_any;
   wire [           N-1:0] open_hot;
   wire                    open_any;
+  wire [           N-1:0] free_hot_given;
+  wire                    free_hot_any;
 
-  // While a copy write is due, its entry is kept from the arbiter's insert
-  wire [           N-1:0] host_free = ~valid_reg & ~(cp_armed ? cp_hot_reg : {N{1'b0}});
+  // Entry of the arbiter's insert
+  //
+  // Both picks are made a cycle ahead from the next cycle's free entries, one
+  // for a cycle in which a copy write is due and one for any other cycle, so
+  // the due flag only selects between two registers. Each pick is the lowest
+  // entry that is free in its cycle, and the due pick passes over the entry
+  // kept for the next copy write.
+  reg  [           N-1:0] host_idle_reg;
+  reg  [           N-1:0] host_armed_reg;
+  wire [         4*N-1:0] host_idle_next;
+  wire [         4*N-1:0] host_armed_next;
+  wire [         4*N-1:0] cp_hot_next;
+
+  assign free_hot = cp_armed ? host_armed_reg : host_idle_reg;
+  assign free_any = |free_hot;
 
   sl_lowest_one #(
       .WIDTH  (N),
-      .INDEX_W(`SL_WQ_IDX_W)
+      .INDEX_W(`SL_WQ_IDX_W),
+      .ONE_HOT(1)
   ) u_free (
-      .vec   (host_free),
-      .onehot(free_hot),
+      .vec   (free_hot),
+      .onehot(free_hot_given),
       .index (free_idx_comb),
-      .valid (free_any)
+      .valid (free_hot_any)
   );
 
   sl_lowest_one #(
@@ -270,40 +279,8 @@ module sl_sched_wq (
   // The entry is picked a cycle ahead and registered, which keeps the priority
   // search off the field selects. It is the highest free entry and stays put
   // until a copy write takes it, since the arbiter's insert never gets it
-  // while a copy write is due. Then the highest free entry beside it follows,
-  // which the insert of the same cycle cannot take, because that cycle holds
-  // a copy write, an insert and another reservation, so at least two entries
-  // beside the taken one are free.
-  genvar r;
-  generate
-    for (r = 0; r < N; r = r + 1) begin : g_reverse
-      assign cp_free_rev[r]  = ~valid_reg[N-1-r];
-      assign cp_spare_rev[r] = ~valid_reg[N-1-r] & ~cp_hot_reg[N-1-r];
-      assign cp_first[r]     = cp_free_rev_hot[N-1-r];
-      assign cp_spare[r]     = cp_spare_rev_hot[N-1-r];
-    end
-  endgenerate
-
-  sl_lowest_one #(
-      .WIDTH  (N),
-      .INDEX_W(`SL_WQ_IDX_W)
-  ) u_cp_free (
-      .vec   (cp_free_rev),
-      .onehot(cp_free_rev_hot),
-      .index (cp_free_rev_idx),
-      .valid (cp_free_any)
-  );
-
-  sl_lowest_one #(
-      .WIDTH  (N),
-      .INDEX_W(`SL_WQ_IDX_W)
-  ) u_cp_spare (
-      .vec   (cp_spare_rev),
-      .onehot(cp_spare_rev_hot),
-      .index (cp_spare_rev_idx),
-      .valid (cp_spare_any)
-  );
-
+  // while a copy write is due. Then the highest free entry beside it follows.
+  // Neither pick takes the entry that the insert of the same cycle allocates.
   sl_lowest_one #(
       .WIDTH  (N),
       .INDEX_W(`SL_WQ_IDX_W),
@@ -315,33 +292,142 @@ module sl_sched_wq (
       .valid (cp_idx_any)
   );
 
-  assign cp_hot = cp_hot_reg & ~valid_reg;
+  assign cp_hot  = cp_hot_reg & ~valid_reg;
+  assign cp_keep = cp_armed & |cp_hot;
+
+  // Next picks for each outcome of this cycle's host allocation and copy
+  // write, which come late and only select the result
+  genvar r;
+  genvar v;
+  generate
+    for (v = 0; v < 2; v = v + 1) begin : g_cp_pick
+      wire [N-1:0] taken = (v != 0) ? free_hot : {N{1'b0}};
+      wire [N-1:0] first_rev;
+      wire [N-1:0] spare_rev;
+      wire [N-1:0] first_rev_hot;
+      wire [N-1:0] spare_rev_hot;
+      wire [`SL_WQ_IDX_W-1:0] first_idx;
+      wire [`SL_WQ_IDX_W-1:0] spare_idx;
+      wire first_any;
+      wire spare_any;
+
+      for (r = 0; r < N; r = r + 1) begin : g_reverse
+        assign first_rev[r] = ~valid_reg[N-1-r] & ~taken[N-1-r];
+        assign spare_rev[r] = ~valid_reg[N-1-r] & ~taken[N-1-r] & ~cp_hot_reg[N-1-r];
+        assign cp_first[v*N+r] = first_rev_hot[N-1-r];
+        assign cp_spare[v*N+r] = spare_rev_hot[N-1-r];
+      end
+
+      sl_lowest_one #(
+          .WIDTH  (N),
+          .INDEX_W(`SL_WQ_IDX_W)
+      ) u_first (
+          .vec   (first_rev),
+          .onehot(first_rev_hot),
+          .index (first_idx),
+          .valid (first_any)
+      );
+
+      sl_lowest_one #(
+          .WIDTH  (N),
+          .INDEX_W(`SL_WQ_IDX_W)
+      ) u_spare (
+          .vec   (spare_rev),
+          .onehot(spare_rev_hot),
+          .index (spare_idx),
+          .valid (spare_any)
+      );
+
+      wire unused_pick = &{1'b0, first_idx, spare_idx, first_any, spare_any};
+    end
+
+    for (v = 0; v < 4; v = v + 1) begin : g_host_pick
+      localparam ALLOC = v / 2;
+      localparam COPY = v % 2;
+      wire [N-1:0] taken = ((ALLOC != 0) ? free_hot : {N{1'b0}}) |
+                           ((COPY != 0) ? cp_hot : {N{1'b0}});
+      wire released = release_any & (~ins_w | (ALLOC != 0));
+      wire [N-1:0] free_next = (~valid_reg & ~taken) | (released ? report_hot : {N{1'b0}});
+      wire [N-1:0] cp_pick = (COPY != 0) ? cp_spare[ALLOC*N+:N] :
+                             (cp_keep ? cp_hot_reg : cp_first[ALLOC*N+:N]);
+      wire [`SL_WQ_IDX_W-1:0] idle_idx;
+      wire [`SL_WQ_IDX_W-1:0] armed_idx;
+      wire idle_any;
+      wire armed_any;
+
+      assign cp_hot_next[v*N+:N] = cp_pick;
+
+      sl_lowest_one #(
+          .WIDTH  (N),
+          .INDEX_W(`SL_WQ_IDX_W)
+      ) u_idle (
+          .vec   (free_next),
+          .onehot(host_idle_next[v*N+:N]),
+          .index (idle_idx),
+          .valid (idle_any)
+      );
+
+      sl_lowest_one #(
+          .WIDTH  (N),
+          .INDEX_W(`SL_WQ_IDX_W)
+      ) u_armed (
+          .vec   (free_next & ~cp_pick),
+          .onehot(host_armed_next[v*N+:N]),
+          .index (armed_idx),
+          .valid (armed_any)
+      );
+
+      wire unused_pick = &{1'b0, idle_idx, armed_idx, idle_any, armed_any};
+    end
+  endgenerate
+
+  wire [1:0] outcome = {alloc_any, cp_valid};
 
   always @(posedge clk) begin
-    if (!rst_n) cp_hot_reg <= {N{1'b0}};
-    else if (cp_valid) cp_hot_reg <= cp_spare;
-    else if (!cp_armed || !(|cp_hot)) cp_hot_reg <= cp_first;
+    if (!rst_n) begin
+      cp_hot_reg     <= {N{1'b0}};
+      host_idle_reg  <= {{(N - 1) {1'b0}}, 1'b1};
+      host_armed_reg <= {{(N - 1) {1'b0}}, 1'b1};
+    end else begin
+      cp_hot_reg     <= cp_hot_next[outcome*N+:N];
+      host_idle_reg  <= host_idle_next[outcome*N+:N];
+      host_armed_reg <= host_armed_next[outcome*N+:N];
+    end
   end
 
-  sl_lowest_one #(
-      .WIDTH  (N),
-      .INDEX_W(`SL_WQ_IDX_W),
-      .ONE_HOT(1)
-  ) u_cp_src (
-      .vec   (cp_open_hit),
-      .onehot(cp_open_hot),
-      .index (cp_src),
-      .valid (cp_open_any)
-  );
+  // Open write ahead of the copy write, found for every window entry's
+  // destination, so that the late slot only selects
+  wire [`SL_REP_WIN*N-1:0] cp_open_slot;
+  wire [`SL_REP_WIN*`SL_WQ_IDX_W-1:0] cp_src_slot;
+  wire [`SL_REP_WIN-1:0] cp_open_slot_any;
 
-  assign cp_room = |cp_hot;
-  assign cp_new  = cp_valid ? cp_hot : {N{1'b0}};
-  assign cp_take = cp_armed ? cp_hot : {N{1'b0}};
+  generate
+    for (w = 0; w < `SL_REP_WIN; w = w + 1) begin : g_cp_src
+      wire [N-1:0] open_hot_unused;
 
-  wire unused_open_hot = &{
-    1'b0, open_hot, cp_open_hot, cp_free_rev_idx, cp_spare_rev_idx, cp_free_any, cp_spare_any,
-    cp_idx_hot, cp_idx_any
-  };
+      sl_lowest_one #(
+          .WIDTH  (N),
+          .INDEX_W(`SL_WQ_IDX_W),
+          .ONE_HOT(1)
+      ) u_cp_src (
+          .vec   (cp_open_slot[w*N+:N]),
+          .onehot(open_hot_unused),
+          .index (cp_src_slot[w*`SL_WQ_IDX_W+:`SL_WQ_IDX_W]),
+          .valid (cp_open_slot_any[w])
+      );
+
+      wire unused_src = &{1'b0, open_hot_unused};
+    end
+  endgenerate
+
+  assign cp_src      = cp_src_slot[cp_slot*`SL_WQ_IDX_W+:`SL_WQ_IDX_W];
+  assign cp_open_any = cp_open_slot_any[cp_slot];
+
+  assign cp_room     = |cp_hot;
+  assign cp_new      = cp_valid ? cp_hot : {N{1'b0}};
+  assign cp_take     = cp_armed ? cp_hot : {N{1'b0}};
+
+  wire unused_open_hot = &{1'b0, open_hot, cp_idx_hot, cp_idx_any, free_hot_given, free_hot_any};
 
   always @* begin
     issuable_comb = {`SL_WQ_CNT_W{1'b0}};
@@ -352,23 +438,13 @@ module sl_sched_wq (
     end
   end
 
-  // A line has at most one open tail entry, so open_hit is one-hot or zero
-  genvar m;
-  generate
-    for (m = 0; m < `SL_MASK_W; m = m + 1) begin : g_src_mask
-      wire [N-1:0] column;
-      for (i = 0; i < N; i = i + 1) begin : g_entry_bit
-        assign column[i] = mask_reg[i*`SL_MASK_W+m];
-      end
-      assign src_mask[m] = |(open_hit & column);
-    end
-  endgenerate
   assign ins_fwd = ins_valid & ~ins_write & open_any;
   assign ins_src = src_comb;
   assign ins_coalesce = ins_w & |(open_hit & fwd_zero);
   assign ins_alloc = ins_w & ~ins_coalesce & free_any;
   assign ins_widx = ins_coalesce ? src_comb : free_idx_comb;
-  assign coal_fill = &(src_mask | ins_mask);
+  // A line has at most one open tail entry, so open_hit is one-hot or zero
+  assign coal_fill = |(open_hit & fill_with);
   assign wb_conflict = |(valid_reg & pending_reg & tail_reg & wb_tail_hit);
   assign free_idx = free_idx_comb;
   assign count = count_reg;
@@ -415,6 +491,7 @@ module sl_sched_wq (
       wire [   `SL_ROW_W-1:0] row = row_reg[i*`SL_ROW_W+:`SL_ROW_W];
       wire [   `SL_COL_W-1:0] col = col_reg[i*`SL_COL_W+:`SL_COL_W];
       wire [  `SL_MASK_W-1:0] mask = mask_reg[i*`SL_MASK_W+:`SL_MASK_W];
+      wire [  `SL_MASK_W-1:0] copy_mask = copy_mask_reg[i*`SL_MASK_W+:`SL_MASK_W];
       wire [   `SL_AGE_W-1:0] waited = now - arrival_reg[i*`SL_AGE_W+:`SL_AGE_W];
       wire [`SL_RQ_CNT_W-1:0] fwd_count = fwd_count_reg[i*`SL_RQ_CNT_W+:`SL_RQ_CNT_W];
       wire                    fwd_up = ins_fwd & open_hit[i];
@@ -433,6 +510,7 @@ module sl_sched_wq (
       assign tail_hit[i] = line_hit[i] & tail_reg[i];
       assign open_hit[i] = tail_hit[i] & pending_reg[i];
       assign fwd_zero[i] = fwd_count == {`SL_RQ_CNT_W{1'b0}};
+      assign fill_with[i] = &(mask | copy_mask | ins_mask);
       assign wb_tail_hit[i] = valid_reg[i] & ~release_reg[i] & ({bank, row, col} == wb_line);
       // Every window entry's destination is compared, and the slot, which
       // comes late from the decode tag, only selects
@@ -445,7 +523,10 @@ module sl_sched_wq (
         };
       end
       assign cp_line_hit[i] = valid_reg[i] & ~release_reg[i] & dst_hit[cp_slot];
-      assign cp_open_hit[i] = cp_line_hit[i] & tail_reg[i] & pending_reg[i];
+      for (w = 0; w < `SL_REP_WIN; w = w + 1) begin : g_open
+        assign cp_open_slot[w*N+i] = valid_reg[i] & ~release_reg[i] & dst_hit[w] & tail_reg[i] &
+                                     pending_reg[i];
+      end
 
       assign issuable[i]  = valid_reg[i] & pending_reg[i] & merged_reg[i] & ~rmw_busy_reg[i] &
                             ~pred_valid_reg[i] & ~|hold_reg[i*RN+:RN];
@@ -489,8 +570,11 @@ module sl_sched_wq (
           // which keeps the decode's late lookups off the field selects. That
           // entry is reserved, so no insert of the arbiter needs it. A copy
           // write is a full line whose data sits in the old-line RAM under an
-          // empty mask, like a scrub write-back. It is younger than every
-          // other entry but the arbiter's insert of the same cycle.
+          // empty mask, like a scrub write-back. Its copy mask keeps the bytes
+          // of that line that hold good data, the byte mask of the entry it
+          // was forwarded from, so host writes that coalesce into it complete
+          // the line as they would that entry. It is younger than every other
+          // entry but the arbiter's insert of the same cycle.
           valid_reg[i] <= cp_valid;
           pending_reg[i] <= 1'b1;
           merged_reg[i] <= 1'b1;
@@ -501,6 +585,7 @@ module sl_sched_wq (
           tail_reg[i] <= 1'b1;
           poison_reg[i] <= cp_poison;
           mask_reg[i*`SL_MASK_W+:`SL_MASK_W] <= {`SL_MASK_W{1'b0}};
+          copy_mask_reg[i*`SL_MASK_W+:`SL_MASK_W] <= cp_mask;
           port_reg[i*`SL_PORT_W+:`SL_PORT_W] <= `SL_REQ_COPY;
           bank_reg[i*`SL_BANK_W+:`SL_BANK_W] <= cp_bank;
           row_reg[i*`SL_ROW_W+:`SL_ROW_W] <= cp_row;
@@ -530,6 +615,7 @@ module sl_sched_wq (
           tail_reg[i] <= 1'b1;
           poison_reg[i] <= 1'b0;
           mask_reg[i*`SL_MASK_W+:`SL_MASK_W] <= ins_w ? ins_mask : {`SL_MASK_W{1'b0}};
+          copy_mask_reg[i*`SL_MASK_W+:`SL_MASK_W] <= {`SL_MASK_W{1'b0}};
           port_reg[i*`SL_PORT_W+:`SL_PORT_W] <= ins_w ? ins_port : `SL_REQ_SCRUB;
           bank_reg[i*`SL_BANK_W+:`SL_BANK_W] <= ins_w ? ins_bank : wb_line[`SL_FOLD_W-1-:`SL_BANK_W];
           row_reg[i*`SL_ROW_W+:`SL_ROW_W] <= ins_w ? ins_row : wb_line[`SL_FOLD_ROW];

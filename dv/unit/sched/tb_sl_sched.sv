@@ -1028,16 +1028,56 @@ module tb_sl_sched;
     check(n < 2000, $sformatf("maintenance request of kind %0d not done", kind));
   endtask
 
-  task automatic t_retry_maint();
+  // Writes to an aggressor row are held with the row's ACTs: no ACT of the row
+  // while the hold lasts, and the writes land once it ends
+  bit aw_watch = 0;
+  int unsigned aw_acts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && aw_watch && m_row_valid && m_row_cmd == `SL_CMD_ACT &&
+        rh_agg_valid[{m_row_rank, m_row_bg, m_row_ba}] &&
+        m_row_row == rh_agg_row[{m_row_rank, m_row_bg, m_row_ba}*`SL_ROW_W+:`SL_ROW_W])
+      aw_acts++;
+  end
+
+  task automatic t_agg_write();
+    localparam int X = 10;
+    localparam int A = 7;
+    int wr_before;
+    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+    rh_agg_valid[X] <= 1;
+    wait_cycles(2);
+    aw_watch = 1;
+    for (int i = 0; i < 4; i++) insert(1, i, line_of(X, A, i), FULL, rand_line());
+    insert(1, 4, line_of(X, A + 3, 0), FULL, rand_line());
+    insert(1, 5, line_of(X + 1, A, 0), FULL, rand_line());
+    wr_before = n_wr_cmd;
+    wait_cycles(400);
+    check(aw_acts == 0, $sformatf("%0d ACTs to the aggressor row while it was held", aw_acts));
+    check(n_wr_cmd - wr_before <= 2, "writes to the aggressor row issued while it was held");
+    aw_watch = 0;
+    rh_agg_valid[X] <= 0;
+    drain_all();
+    check(n_wr_cmd - wr_before == 6, "writes to the aggressor row not placed after its release");
+    for (int i = 0; i < 4; i++) insert(0, i, line_of(X, A, i), 0, 0);
+    drain_all();
+  endtask
+
+  // With sweep set, a victim refresh is asked for one or three cycles after the
+  // second insert and the decode latency steps through 8 to 17 cycles, so the
+  // decode also meets the victim ACT while it waits for tRP.
+  task automatic t_retry_maint(bit sweep = 0);
     // kind 0 victim refresh, 1 refresh not forced, 2 forced refresh
     int offsets[6] = '{-1, 2, 8, 12, 15, 18};
+    int cases = sweep ? 20 : 18;
     lat_min  = 20;
     lat_span = 0;
-    for (int c = 0; c < 18; c++) begin
-      int kind = c % 3;
-      int offset = offsets[c/3];
+    for (int c = 0; c < cases; c++) begin
+      int kind = sweep ? 0 : c % 3;
+      int offset = sweep ? 1 + 2 * (c % 2) : offsets[c/3];
       int n = 0;
-      rm_bank      = 4 * c + 1;
+      if (sweep) lat_min = 8 + c / 2;
+      rm_bank      = (4 * c + 1) % 64;
       rm_line      = line_of(rm_bank, 5, c);
       rm_vr_row    = 77;
       rm_rd        = -1;
@@ -1090,7 +1130,7 @@ module tb_sl_sched;
           "retry and maintenance case %0d kind %0d offset %0d: RD %0d, decode %0d, retry RD %0d, REF %0d",
           c, kind, offset, rm_rd, rm_dec, rm_retry_rd, rm_ref);
     end
-    check(n_bad == 18 && n_slverr == 0, "retry outcomes");
+    check(n_bad == cases && n_slverr == 0, "retry outcomes");
   endtask
 
   // A read whose first decode is misaddressed while row-hammer control holds
@@ -2319,18 +2359,28 @@ module tb_sl_sched;
     int others[8] = '{0, 33, 1, 35, 3, 36, 4, 37};
     logic [`SL_FOLD_W-1:0] r = line_of(X, A, 2);
     logic [`SL_FOLD_W-1:0] first = line_of(others[0], A, 1);
+    logic [`SL_NUM_BANKS-1:0] agg_valid;
+    logic [`SL_NUM_BANKS*`SL_ROW_W-1:0] agg_row;
     longint u;
     longint pre_first = -1;
     rtn_ready_pct = 100;
     ur_watch = 1;
     vx_bank = X;
     vx_agg = A;
-    rh_agg_valid[X] <= 1;
-    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+
+    // The aggressor rows are set with one assignment of each vector. Verilator keeps only
+    // the last of the nonblocking assignments that one loop makes in a time step.
+    agg_valid = rh_agg_valid;
+    agg_row = rh_agg_row;
+    agg_valid[X] = 1;
+    agg_row[X*`SL_ROW_W+:`SL_ROW_W] = A;
     foreach (others[k]) begin
-      rh_agg_valid[others[k]] <= 1;
-      rh_agg_row[others[k]*`SL_ROW_W+:`SL_ROW_W] <= A;
+      agg_valid[others[k]] = 1;
+      agg_row[others[k]*`SL_ROW_W+:`SL_ROW_W] = A;
     end
+    rh_agg_valid <= agg_valid;
+    rh_agg_row <= agg_row;
+
     // the other banks of X's set are left open
     for (int g = 0; g < 8; g++) if (g != (X >> 2)) insert(0, 5, line_of((g << 2) | (X & 3), 5, g), 0, 0);
     wait_cycles(40);
@@ -2366,8 +2416,10 @@ module tb_sl_sched;
     end
     $display("forced REFsb of the set of bank %0d, %s urgent read in it: first PRE in cycle %0d, REFsb in cycle %0d, %0d urgent ACTs ahead of its PREs",
              X, in_set ? "with an" : "without", pre_first, vx_ref.size() ? vx_ref[0] : -1, ca_ahead);
-    foreach (others[k]) rh_agg_valid[others[k]] <= 0;
-    rh_agg_valid[X] <= 0;
+    agg_valid = rh_agg_valid;
+    foreach (others[k]) agg_valid[others[k]] = 0;
+    agg_valid[X] = 0;
+    rh_agg_valid <= agg_valid;
     vx_bank = -1;
     drain_all();
     ur_watch = 0;
@@ -2589,6 +2641,39 @@ module tb_sl_sched;
     read_back(4);
     drain_all();
     check(n_copy_done == 4, "copy writes placed");
+  endtask
+
+  // A partial write whose merge read fails is poisoned, and a copy read
+  // forwards from it. The copy write carries the entry's byte mask, so a host
+  // partial write of the other bytes that coalesces into it completes the line
+  // and clears the poison: the destination then reads back OKAY with the
+  // copied bytes and the host's bytes.
+  int unsigned n_dst_coalesce = 0;
+  logic [`SL_FOLD_W-1:0] coalesce_watch = '1;
+
+  task automatic t_copy_fwd_poison();
+    logic [`SL_FOLD_W-1:0] f = line_of(8, 6, 10);
+    logic [`SL_FOLD_W-1:0] d = dst_of(0);
+    cfg_sched0 = 32'h0004_0818;
+    ue_rmw_line = f;
+    coalesce_watch = d;
+    for (int i = 0; i < 8; i++) insert(0, i % 4, line_of(40 + i, 9, i), 0, 0);
+    insert(1, 4, f, LOW8, rand_line());
+    copy_insert(0, f, d);
+    copy_wait_all();
+    check(n_copy_src_rd == 0, "copy read of a queued write's line went to the DRAM");
+    check(copy_exp_bad[0], "copied entry not poisoned by its merge read");
+    insert(1, 5, d, ~LOW8, rand_line());
+    wait_cycles(2);
+    check(n_dst_coalesce == 1, "host write did not coalesce into the copy write");
+    // The copied bytes and the host's bytes cover the line
+    ref_bad[d] = 0;
+    read_back(1);
+    drain_all();
+    check(!dram_poison[d], "destination written as poison after its line was completed");
+    read_back(1);
+    drain_all();
+    check(n_slverr == 0, $sformatf("%0d SLVERR on the completed destination", n_slverr));
   endtask
 
   // Twenty-eight host writes and four reserved copy writes fill the write
@@ -2830,6 +2915,8 @@ module tb_sl_sched;
       "retry_drain":     t_retry_drain();
       "rmw_aged":        t_rmw_aged();
       "retry_maint":     t_retry_maint();
+      "retry_vr_sweep":  t_retry_maint(1);
+      "agg_write":       t_agg_write();
       "ref_withdraw":    t_ref_withdraw();
       "ref_stream":      t_ref_stream();
       "sr_maint":        t_sr_maint();
@@ -2855,6 +2942,7 @@ module tb_sl_sched;
       "copy_fwd_part":   t_copy_fwd(1);
       "copy_full":       t_copy_full();
       "copy_poison":     t_copy_poison();
+      "copy_fwd_poison": t_copy_fwd_poison();
       "copy_scrub":      t_copy_scrub();
       "copy_random":     t_copy_random(3000);
       "ppr":             t_ppr();
@@ -2889,6 +2977,15 @@ module tb_sl_sched;
     $display("TEST FAILED errors=%0d checks=%0d", errors + 1, checks);
     $error("watchdog expired");
     $finish;
+  end
+
+  // Host writes that coalesce into the watched line, for copy_fwd_poison.
+  // Placed last so that the random streams of the processes above stay as
+  // they were.
+  always @(posedge clk) begin
+    if (rst_n && s_ins_valid && s_ins_write && dut.wq_ins_coalesce &&
+        {s_ins_bank, s_ins_row, s_ins_col} == coalesce_watch)
+      n_dst_coalesce++;
   end
 
 endmodule
