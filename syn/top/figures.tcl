@@ -32,6 +32,18 @@ foreach instance [$block getInsts] {
   if {[dict size $reached] < 2} { incr unpowered }
 }
 puts $figures "unpowered_blocks $unpowered"
+
+# Signal nets with two or more pins, and those of them with wires
+set signal_nets 0
+set routed_nets 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} { continue }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} { continue }
+  incr signal_nets
+  if {[$net getWire] ne "NULL"} { incr routed_nets }
+}
+puts $figures "signal_nets $signal_nets"
+puts $figures "routed_nets $routed_nets"
 close $figures
 
 # Worst setup path at WC and hold path at BC ending at each block's inputs,
@@ -68,6 +80,59 @@ foreach instance [$block getInsts] {
   puts $report [format "%-18s %9s %-18s %9s %-18s" $name $setup $setup_from $hold $hold_from]
 }
 close $report
+
+# Worst paths between units: launched at one block's clock pin and captured at
+# another block's input, named by the pin where the path leaves the first block
+proc block_pins {} {
+  set clocks {}
+  set inputs {}
+  foreach instance [[ord::get_db_block] getInsts] {
+    if {![[$instance getMaster] isBlock]} { continue }
+    set name [string map {\\ {}} [$instance getName]]
+    foreach pin [get_pins -of_objects [get_cells $name]] {
+      if {[get_property $pin direction] ne "input"} { continue }
+      if {[get_name $pin] eq "clk"} {
+        lappend clocks $pin
+      } else {
+        lappend inputs $pin
+      }
+    }
+  }
+  return [list $clocks $inputs]
+}
+
+proc worst_between {clocks inputs delay corner} {
+  set ends [find_timing_paths -from $clocks -to $inputs -path_delay $delay -corner $corner \
+    -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $ends] == 0} { return {} }
+  set path_end [lindex $ends 0]
+  set start [get_full_name [get_property $path_end startpoint]]
+  set leaves $start
+  set cells 0
+  set launch [get_full_name [get_property [get_property $path_end startpoint] instance]]
+  foreach pin [[$path_end path] pins] {
+    set instance [get_full_name [get_property $pin instance]]
+    if {$instance eq $launch && [get_property $pin direction] eq "output"} {
+      set leaves [get_full_name $pin]
+    }
+  }
+  set end [get_full_name [get_property $path_end endpoint]]
+  report_checks -from $clocks -to $end -path_delay $delay -corner $corner \
+    -fields {capacitance slew fanout} -digits 1 >> $::env(REPORTS_DIR)/6_between_paths.rpt
+  return [list [format %.1f [get_property $path_end slack]] \
+    [string map {\\ {}} $leaves] [string map {\\ {}} $end]]
+}
+
+file delete $::env(REPORTS_DIR)/6_between_paths.rpt
+lassign [block_pins] clocks inputs
+set between [open $::env(REPORTS_DIR)/6_between.rpt w]
+foreach {check delay corner} {setup_WC max WC hold_BC min BC} {
+  set worst [worst_between $clocks $inputs $delay $corner]
+  if {[llength $worst] == 3} {
+    puts $between "$check [join $worst { }]"
+  }
+}
+close $between
 
 check_setup -verbose -unconstrained_endpoints > $::env(REPORTS_DIR)/6_unconstrained.rpt
 

@@ -4,7 +4,8 @@
 Usage: syn/top/report.py RUN_DIR
 Exits non-zero when a report is missing or unreadable, and 3 when a criterion
 (every net routed, no router DRC, no negative setup slack at WC or hold slack
-at BC) is not met.
+at BC) is not met. A run with no timed path between two blocks is missing a
+report.
 """
 
 import re
@@ -98,13 +99,30 @@ def untimed(run_dir, reports):
     return counts, examples
 
 
+def between(reports):
+    """Worst setup path at WC and hold path at BC from one block to another."""
+    paths = {}
+    for line in read_text(reports / "6_between.rpt").splitlines():
+        fields = line.split()
+        if len(fields) != 4:
+            raise ReportError(f"6_between.rpt: cannot parse line '{line}'")
+        try:
+            paths[fields[0]] = (float(fields[1]), fields[2], fields[3])
+        except ValueError:
+            raise ReportError(f"6_between.rpt: cannot parse line '{line}'") from None
+    for check in ("setup_WC", "hold_BC"):
+        if check not in paths:
+            raise ReportError(f"6_between.rpt: no {check} path between blocks")
+    return paths
+
+
 def figures(run_dir):
     reports = run_dir / "reports" / "asap7" / DESIGN / "base"
     logs = run_dir / "logs" / "asap7" / DESIGN / "base"
     corner = read_pairs(
         reports / "6_figures.rpt",
         ["setup_wns_WC", "setup_tns_WC", "hold_wns_BC", "instances", "macros", "unrouted_nets",
-         "die_um2", "unpowered_blocks"],
+         "die_um2", "unpowered_blocks", "signal_nets", "routed_nets"],
     )
     times = read_pairs(run_dir / "run_time.rpt", ["synthesis_s", "layout_s", "flow_exit"])
     if times["flow_exit"] != 0:
@@ -123,6 +141,8 @@ def figures(run_dir):
         ("blocks off the grid", f"{corner['unpowered_blocks']:.0f}"),
         ("power at WC (mW)", f"{1000 * read_total_power(reports / '6_power_WC.rpt'):.3f}"),
         ("router DRC", f"{read_metric(logs / '5_2_route.json', 'detailedroute__route__drc_errors'):.0f}"),
+        ("signal nets", f"{corner['signal_nets']:.0f}"),
+        ("routed nets", f"{corner['routed_nets']:.0f}"),
         ("unrouted nets", f"{corner['unrouted_nets']:.0f}"),
         ("synthesis and plan (s)", f"{times['synthesis_s']:.0f}"),
         ("layout (s)", f"{times['layout_s']:.0f}"),
@@ -131,6 +151,7 @@ def figures(run_dir):
         corner["setup_wns_WC"] >= 0
         and corner["hold_wns_BC"] >= 0
         and corner["unrouted_nets"] == 0
+        and corner["routed_nets"] == corner["signal_nets"]
         and dict(rows)["router DRC"] == "0"
     )
     return rows, met
@@ -147,6 +168,7 @@ def main():
         units = read_text(reports / "6_units.rpt")
         unconstrained = read_text(reports / "6_unconstrained.rpt")
         counts, examples = untimed(run_dir, reports)
+        paths = between(reports)
     except ReportError as error:
         print(f"no figures: {error}")
         return 1
@@ -154,6 +176,11 @@ def main():
     print("top layout figures")
     for label, value in rows:
         print(f"{label:<24} {value}")
+    print()
+    print("worst path between blocks (ps, leaves, captured at)")
+    for check, label in (("setup_WC", "setup at WC"), ("hold_BC", "hold at BC")):
+        slack, start, end = paths[check]
+        print(f"{label:<12} {slack:>8.1f} {start} {end}")
     print()
     print("worst path into each block")
     print(units.rstrip())
