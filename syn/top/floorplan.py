@@ -35,22 +35,25 @@ def subchannel(index):
     ])
 
 
-# The arbiter in sl_qos is combinational from every map's request to every
-# port's ready, so the ports and maps are packed round it.
+# The channel-wide units sit in a row through the middle of the ports, with
+# the arbiter, the register file and the return crossbar at its centre, so
+# that the nets from the six ports and maps to these hubs come in from above
+# and below. With the hubs in a row under all six ports, global routing ended
+# with overflow round the register file and the crossbar. Each map sits
+# between its port and the arbiter.
+HUBS = ("H", ["u_init", "u_repair", "u_csr", "u_qos", "u_rtn_xbar", "u_ras"])
 PORTS = ("V", [
     ("H", ["u_port0", "u_port1", "u_port2"]),
-    ("H", ["u_amap0", "u_amap1", "u_amap2", "u_qos", "u_amap3", "u_amap4", "u_amap5"]),
+    ("H", ["u_amap0", "u_amap1", "u_amap2"]),
+    HUBS,
+    ("H", ["u_amap3", "u_amap4", "u_amap5"]),
     ("H", ["u_port3", "u_port4", "u_port5"]),
 ])
 
-# The two subchannels on either side of the ports, which both feed, with the
-# channel-wide units below the ports
+# The two subchannels on either side of the ports, which both feed
 PLAN = ("H", [
     subchannel(0),
-    ("V", [
-        ("H", ["u_repair", "u_csr", "u_rtn_xbar", "u_ras", "u_init"]),
-        PORTS,
-    ]),
+    PORTS,
     subchannel(1),
 ])
 
