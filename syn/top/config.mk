@@ -46,6 +46,7 @@ export GPL_ROUTABILITY_DRIVEN ?= 0
 # also take M8 and M9 over them.
 export MAX_ROUTING_LAYER = M9
 override export SET_RC_TCL = $(TOP_DIR)/set_rc.tcl
+export FASTROUTE_TCL = $(TOP_DIR)/fastroute.tcl
 
 # Top pins on the same layers as the unit pins
 export IO_PLACER_H     = M4 M6
