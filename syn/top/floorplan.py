@@ -9,7 +9,8 @@ import re
 import sys
 from pathlib import Path
 
-# Channel between blocks and between blocks and the die edge (um). The units
+# Channel between blocks and between blocks and the die edge (um), unless a
+# group of the plan gives its own as a third field. The units
 # have their pins on every edge, so every block needs a channel on each side.
 # Channels of 20 um left the global router over 2 million tracks short,
 # because the nets between the units run round the blocks to pins placed
@@ -40,7 +41,9 @@ def subchannel(index):
 # that the nets from the six ports and maps to these hubs come in from above
 # and below. With the hubs in a row under all six ports, global routing ended
 # with overflow round the register file and the crossbar. Each map sits
-# between its port and the arbiter.
+# between its port and the arbiter. The channels between these rows are wider,
+# because the nets to the hubs run along them, and at 40 um global routing
+# was most crowded between the maps and the hubs.
 HUBS = ("H", ["u_init", "u_repair", "u_csr", "u_qos", "u_rtn_xbar", "u_ras"])
 PORTS = ("V", [
     ("H", ["u_port0", "u_port1", "u_port2"]),
@@ -48,7 +51,7 @@ PORTS = ("V", [
     HUBS,
     ("H", ["u_amap3", "u_amap4", "u_amap5"]),
     ("H", ["u_port3", "u_port4", "u_port5"]),
-])
+], 60.0)
 
 # The two subchannels on either side of the ports, which both feed
 PLAN = ("H", [
@@ -87,12 +90,16 @@ def read_sizes(lefs):
     return sizes
 
 
+def channel_of(node):
+    return node[2] if len(node) > 2 else CHANNEL
+
+
 def measure(node, sizes):
     if isinstance(node, str):
         return sizes[module_of(node)]
-    kind, children = node
+    kind, children = node[:2]
     dims = [measure(child, sizes) for child in children]
-    gaps = CHANNEL * (len(children) - 1)
+    gaps = channel_of(node) * (len(children) - 1)
     if kind == "H":
         return (sum(w for w, _ in dims) + gaps, max(h for _, h in dims))
     return (max(w for w, _ in dims), sum(h for _, h in dims) + gaps)
@@ -103,16 +110,16 @@ def place(node, x, y, sizes, placed):
     if isinstance(node, str):
         placed.append((node, x, y))
         return
-    kind, children = node
+    kind, children = node[:2]
     width, height = measure(node, sizes)
     for child in children:
         child_w, child_h = measure(child, sizes)
         if kind == "H":
             place(child, x, y + (height - child_h) / 2, sizes, placed)
-            x += child_w + CHANNEL
+            x += child_w + channel_of(node)
         else:
             place(child, x + (width - child_w) / 2, y, sizes, placed)
-            y += child_h + CHANNEL
+            y += child_h + channel_of(node)
 
 
 def snap(value, grid):
