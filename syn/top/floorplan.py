@@ -41,15 +41,17 @@ def subchannel(index):
 # that the nets from the six ports and maps to these hubs come in from above
 # and below. With the hubs in a row under all six ports, global routing ended
 # with overflow round the register file and the crossbar. Each map sits
-# between its port and the arbiter. The channels between these rows are wider,
-# because the nets to the hubs run along them, and at 40 um global routing
-# was most crowded between the maps and the hubs.
-HUBS = ("H", ["u_init", "u_repair", "u_csr", "u_qos", "u_rtn_xbar", "u_ras"])
+# between its port and the arbiter. The channels between these rows and
+# between the hubs are wider, because the nets to the hubs run along them:
+# at 40 um global routing was most crowded between the maps and the hubs,
+# and then between the register file and the arbiter, which have over 5,000
+# pins each.
+HUBS = ("H", ["u_init", "u_repair", "u_csr", "u_qos", "u_rtn_xbar", "u_ras"], 80.0)
 PORTS = ("V", [
     ("H", ["u_port0", "u_port1", "u_port2"]),
-    ("H", ["u_amap0", "u_amap1", "u_amap2"]),
+    ("H", ["u_amap0", "u_amap1", "u_amap2"], 60.0),
     HUBS,
-    ("H", ["u_amap3", "u_amap4", "u_amap5"]),
+    ("H", ["u_amap3", "u_amap4", "u_amap5"], 60.0),
     ("H", ["u_port3", "u_port4", "u_port5"]),
 ], 60.0)
 
