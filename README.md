@@ -298,81 +298,114 @@ below are the timing figures that count.
 ### Layout
 
 `make pnr` lays the block out unit by unit, because the whole block is about
-730,000 cells. Every unit of the top goes through the stock OpenROAD flow on ASAP7
+880,000 cells. Every unit of the top goes through the stock OpenROAD flow on ASAP7
 from the same `syn/config.mk` and `syn/sl_ddrc.sdc`, at the WC corner for setup and
-the BC corner for hold, with each port given 30% of the period. `rst_n` is a false
-path in synthesis only; from placement on it is timed like any data input. The
-scheduler's hold repair keeps a 10 ps margin (a flow setting in `syn/config.mk`),
-because without it one output ended at -1.4 ps after detailed routing.
+the BC corner for hold, with each port given 30% of the period, and then writes its
+abstract (`U.lef`) and timing models at both corners for the layout of the top.
+`rst_n` is a false path in synthesis only; from placement on it is timed like any
+data input. The scheduler's layout places its 16 row payload outputs beside the
+row command outputs and repairs setup to a 20 ps margin (`syn/sl_sched_pins.tcl`
+and two settings in `syn/config.mk`): with the stock pin placement those outputs
+landed on the far edge of the die from the row command and the row-hammer unit's
+aggressor row input, and missed setup at WC by 64.0 ps (TNS -998.6 ps) with every
+other endpoint met. Its hold repair keeps a 10 ps margin, because without it one
+output ended at -1.4 ps after detailed routing.
 
-| unit | setup WNS at WC (ps) | TNS | hold WNS at BC (ps) | core area (um2) | utilization | instances | macros | power at WC (mW) | router DRC | layout time (s) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| sl_sched | +78.8 | 0 | +16.0 | 49,305 | 57.0% | 199,220 | 16 | 53.1 | 0 | 2,700 |
-| sl_port | +625.0 | 0 | +14.3 | 12,344 | 56.5% | 38,474 | 8 | 23.4 | 0 | 332 |
-| sl_bank | +949.0 | 0 | +12.1 | 8,191 | 53.4% | 34,613 | 0 | 6.74 | 0 | 245 |
-| sl_rh | +632.6 | 0 | +6.3 | 12,768 | 54.0% | 35,165 | 9 | 24.4 | 0 | 835 |
-| sl_qos | +212.2 | 0 | +9.3 | 3,289 | 66.8% | 18,778 | 0 | 3.47 | 0 | 550 |
-| sl_csr | +407.0 | 0 | +15.4 | 5,449 | 57.7% | 24,888 | 0 | 2.53 | 0 | 166 |
-| sl_ecc | +798.6 | 0 | +18.0 | 3,224 | 57.5% | 13,828 | 0 | 2.87 | 0 | 133 |
-| sl_rtn_xbar | +684.9 | 0 | +27.6 | 1,673 | 76.1% | 11,768 | 0 | 0.84 | 0 | 129 |
-| sl_phy | +1107.6 | 0 | +9.2 | 2,147 | 64.2% | 10,168 | 0 | 1.32 | 0 | 126 |
-| sl_amap | +746.0 | 0 | +15.5 | 885 | 65.7% | 5,030 | 0 | 0.53 | 0 | 110 |
-| sl_ras | +688.5 | 0 | +19.6 | 1,071 | 56.2% | 4,280 | 0 | 1.04 | 0 | 90 |
-| sl_ref | +728.1 | 0 | +17.4 | 329 | 55.7% | 1,463 | 0 | 0.21 | 0 | 355 |
-| sl_init | +1228.1 | 0 | +15.7 | 58 | 65.4% | 283 | 0 | 0.03 | 0 | 71 |
+`make pnr` on this RTL (every unit laid out again, `sl_repair` for the first time),
+the 13 other units one after another beside the scheduler, on a machine loaded by
+other runs:
 
-The rows are release 1.1's RTL. Since then every unit but `sl_rtn_xbar` has
-changed and `sl_repair` is new, and none of them has been laid out again (see Not
-run). On release 1.1 every unit routed with no unrouted net and no router DRC, and
-met setup at WC and hold at BC. Every row was the released RTL of its unit. The ten units whose RTL
-did not change in this release were laid out in one run before the scheduler,
-arbiter and refresh changes were merged (`make pnr UNIT="..."`, 1,747 s); their
-RTL files are byte-identical in the release, and their routed netlists were proved
-equal to the released RTL. The layout times were taken on a machine loaded by
-other runs (`sl_sched`: 2,974 s for its whole `make pnr`, 3.2 GB at its peak).
-Power is the flow's estimate at WC with its default switching activity.
+| unit | setup WNS at WC (ps) | TNS | hold WNS at BC (ps) | core area (um2) | utilization | instances | macros | power at WC (mW) | router DRC | unrouted nets | layout (s) | abstract (s) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| sl_sched | +54.1 | 0 | +14.5 | 62,186 | 58.6% | 269,919 | 16 | 56.7 | 0 | 0 | 2,385 | 773 |
+| sl_port | +583.5 | 0 | +14.2 | 12,689 | 56.4% | 40,016 | 8 | 23.4 | 0 | 0 | 207 | 80 |
+| sl_rh | +539.9 | 0 | +8.5 | 12,878 | 55.4% | 38,114 | 9 | 24.7 | 0 | 0 | 173 | 73 |
+| sl_bank | +1013.2 | 0 | +13.9 | 8,245 | 53.3% | 34,828 | 0 | 6.46 | 0 | 0 | 192 | 89 |
+| sl_csr | +387.3 | 0 | +12.9 | 6,491 | 58.0% | 30,957 | 0 | 2.89 | 0 | 0 | 219 | 175 |
+| sl_repair | +592.3 | 0 | +8.5 | 5,330 | 55.7% | 21,951 | 0 | 2.54 | 0 | 0 | 130 | 114 |
+| sl_qos | +81.5 | 0 | +9.0 | 3,900 | 65.1% | 21,061 | 0 | 4.40 | 0 | 0 | 152 | 404 |
+| sl_ecc | +884.3 | 0 | +19.0 | 3,230 | 57.4% | 13,891 | 0 | 2.90 | 0 | 0 | 161 | 91 |
+| sl_rtn_xbar | +684.9 | 0 | +27.6 | 1,673 | 76.1% | 11,768 | 0 | 0.84 | 0 | 0 | 111 | 40 |
+| sl_phy | +1106.1 | 0 | +9.2 | 2,162 | 63.5% | 10,237 | 0 | 1.32 | 0 | 0 | 126 | 45 |
+| sl_amap | +701.4 | 0 | +15.5 | 937 | 65.4% | 5,327 | 0 | 0.56 | 0 | 0 | 92 | 78 |
+| sl_ras | +460.5 | 0 | +15.1 | 1,168 | 57.0% | 4,809 | 0 | 1.15 | 0 | 0 | 139 | 62 |
+| sl_ref | +716.4 | 0 | +19.9 | 448 | 56.9% | 1,975 | 0 | 0.28 | 0 | 0 | 106 | 42 |
+| sl_init | +565.3 | 0 | +15.1 | 239 | 72.5% | 1,509 | 0 | 0.15 | 0 | 0 | 62 | 32 |
 
-The top's own logic (the 32 reset registers and about 2,600 cells of gating and
-wiring between the 29 unit instances) is not laid out. A layout with the units as
-blocks needs each unit's abstract view and timing models from its routed layout,
-3 to 16 minutes a unit after the scheduler's layout of about 50 minutes, which did
-not fit this release. That leaves untimed by any layout the path from each reset
-register to its unit's reset input, every path between units and the paths from
-the top's ports through its gating. They are timed only by `make syn`, flat, with
-an ideal clock and fan-out wires, and each unit's layout assumes 30% of the period
-outside it on every port, budgets that do not add up for a path between two units.
+Every unit routed with no unrouted net and no router DRC, and met setup at WC and
+hold at BC. The scheduler's whole `make pnr` took 3,238 s with 4.0 GB at its peak
+in detailed routing; every other unit stayed under 0.75 GB, and the 13 took 3,255 s
+one after another. Power is the flow's estimate at WC with its default switching
+activity. The router warns for every unit that the port clock's latency spans both
+corners, so paths through the ports read worse than they are; one timing mode per
+corner would remove that pessimism and was not tried.
+
+`make pnr-top` lays out the top with the 29 unit instances as blocks (their
+abstracts and WC and BC timing models from `make pnr`) and the top's own logic (the
+32 reset registers and about 2,600 cells of gating and wiring), from the same
+configuration and SDC, on a die of 1,380 x 689 um with the hub units (`u_csr`,
+`u_qos`, `u_rtn_xbar` and the other channel-wide units) in a row between the ports
+and the maps beside their ports (`syn/top`). It does not complete on this RTL (known
+issue). In two attempts, placement, the clock tree and global routing finished
+(global routing with 903 overflow after 12 minutes, in the second attempt), and
+detailed routing did not: the first run was stopped for lack of memory at 10.8 GB,
+and a run resumed from the global route at four threads still had 15,176 router
+violations after two iterations (26 minutes, 11.3 GB), mostly shorts on M8 and M9
+and spacing on M7 along the row of hub units, where global routing was allowed
+every track of M8 and M9. At the global-route stage, with its wire estimates, the
+top gave -427.8 ps of setup at WC (TNS -18,341 ps) and -472.7 ps of hold at BC,
+the worst setup path between units -378.6 ps (from the repair unit's lock valid
+through the arbiter's scrub ready into the scrubber) and the worst hold path
+between units -28.4 ps (a port's request data into its address map). These are
+estimates of an unfinished layout, not sign-off figures. Nearly every hold
+failure ends at a top port, where the port clock has one latency across both
+corners, and no strap of the top's power grid reaches into any block.
+
+No finished layout therefore times the paths between units, the paths from each
+reset register to its unit's reset input, or the paths from the top's ports
+through its gating. They are timed only by `make syn`, flat, with an ideal clock
+and fan-out wires, and each unit's layout assumes 30% of the period outside it on
+every port, budgets that do not add up for a path between two units (the
+global-route figures above show such paths through combinational logic of several
+units).
 
 ### Equivalence and netlist simulation
 
 `make eqcheck` proves each unit's routed netlist from `make pnr` equal to its RTL,
 and the top's wiring (synthesized, every unit a black box); the RAM macros are
-compared at their pins. Every entry exited 0 (equivalent) on release 1.1's RTL; it
-has not been run on this RTL, and the equivalence script does not yet list
-`sl_repair`.
+compared at their pins. On this RTL, with the layouts above, every entry exited 0
+(equivalent), `make eqcheck` as a whole exited 0, and it had also passed on the
+scheduler's first layout:
 
 | unit | cells | synthesis (s) | equivalence (s) |
 | --- | --- | --- | --- |
-| sl_init | 283 | 1 | 4 |
-| sl_amap | 5,030 | 4 | 10 |
-| sl_ras | 4,280 | 3 | 8 |
-| sl_phy | 10,168 | 5 | 12 |
-| sl_rtn_xbar | 11,768 | 4 | 4 |
-| sl_ecc | 13,828 | 5 | 10 |
-| sl_bank | 34,613 | 13 | 23 |
-| sl_csr | 24,888 | 15 | 89 |
-| sl_rh | 35,156 | 25 | 62 |
-| sl_port | 38,466 | 50 | 91 |
-| sl_qos | 18,778 | 34 | 228 |
-| sl_ref | 1,463 | 4 | 5 |
-| sl_sched | 199,204 | 183 | 565 |
-| top wiring (29 units as black boxes) | 2,590 | 8 | 19 |
+| sl_sched | 269,903 | 76 | 221 |
+| sl_port | 40,008 | 11 | 16 |
+| sl_rh | 38,105 | 6 | 14 |
+| sl_bank | 34,828 | 6 | 10 |
+| sl_csr | 30,957 | 6 | 22 |
+| sl_repair | 21,951 | 6 | 9 |
+| sl_qos | 21,061 | 4 | 20 |
+| sl_ecc | 13,891 | 2 | 5 |
+| sl_rtn_xbar | 11,768 | 1 | 3 |
+| sl_phy | 10,237 | 1 | 3 |
+| sl_amap | 5,327 | 1 | 3 |
+| sl_ras | 4,809 | 1 | 3 |
+| sl_ref | 1,975 | 1 | 4 |
+| sl_init | 1,509 | 1 | 1 |
+| top wiring (29 units as black boxes) | 2,591 | 2 | 2 |
 
 `make test-netlist` runs `netlist_boot`, `netlist_seq_rw`, `netlist_random_s1` and
 `netlist_reset_s1` on the whole block's netlist from `make syn`, with the kit's
 cell models (timing off) and the macro model of `dv/macros`, from unknown state. On
-release 1.1's RTL all four passed (408 s for the four on a loaded machine), and a
-bound check found every output of the block known once reset had taken effect. It
-has not been run on this RTL.
+this RTL all four passed (213 s for the four, two at a time, 1.6 GB at the peak):
+
+| test | checks | time (s) |
+| --- | --- | --- |
+| `netlist_boot` | 4,873 | 11 |
+| `netlist_seq_rw` | 128,295 | 80 |
+| `netlist_random_s1` | 608,834 | 201 |
+| `netlist_reset_s1` | 49,983 | 61 |
 
 ### Formal proofs
 
@@ -471,7 +504,7 @@ reported as KNOWN without failing it.
 | issue | reason |
 | --- | --- |
 | Synthesis margin before repair missed in the scheduler | the target is +150 ps at every register endpoint before repair. Two runs of `make syn` on this RTL give byte-identical netlists with -61.6 ps worst (total negative slack -915.0 ps): 841 endpoints of the two `sl_sched` instances are below +150 ps, 38 of them negative, on stage 1 of the read row pick (from a read-queue entry's aged flag or bank into the registered group winner and the one-hot bank halves of the winner field, -61.6 ps), the read queue's age matrix at insert (-9.9 ps) and the other stage-1 picks (+15.1 ps and up). Every other unit keeps the margin. The row slot into the bank timers (design review rows 42 and 68) now has +314.6 ps. Design review rows 76 and 77 stay open |
-| Sign-off of this RTL not run | `make pnr` of the changed units and of `sl_repair`, a layout of the top with the units as blocks, `make eqcheck` and `make test-netlist` were not run on this RTL; the figures under Layout and Equivalence are those of release 1.1. The top's own logic is in no layout (see Layout) |
+| Layout of the top does not complete | `make pnr-top` finishes placement, the clock tree and global routing, but detailed routing ends with about 15,000 router violations on M7 to M9 along the row of hub units (two attempts, the second resumed from its global route, up to 11.3 GB), so the paths between units, from the reset registers and through the top's gating have no layout timing; at the global-route stage they gave -427.8 ps setup at WC and -472.7 ps hold at BC (see Layout). A routing margin on M8 and M9 and a power grid that reaches the blocks are the next steps |
 | Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass (228 cycles, or 253 with a drain WR, by the specification's sum; `top_stream_second_urgent` measures 195 at worst against 192 and stays listed), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), urgent reads held after the pass on two banks at once, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
 | A stream of urgent reads can hold a victim refresh | found by reasoning: a continuous stream of urgent reads on one bank, to its open row or another row, keeps that bank's victim refresh, and a read held by its aggressor row, waiting with no limit. The rule of release 1.1 (victim rows wait while an urgent read waits on the bank) had the same exposure |
 | `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials, and the ACT window and column terms in 15, worst 166 cycles against the table's 189. Two older urgent reads on the other rank cannot stand with the drain term (a read older than R ends the drain at its own urgency and then issues within about 40 cycles), and the REF offer of R's rank was not built, so the test's check that every term was built fails. The table's two column terms are upper bounds |
