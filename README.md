@@ -1,8 +1,11 @@
 # Slamet-DDRC
 
-Release 1.1 with post-package repair and bank sparing added. The sign-off of this
-RTL (layout, equivalence and netlist simulation) has not been run yet; the layout,
-equivalence and netlist figures below are those of release 1.1 (see Not run).
+Release 1.2: release 1.1 with post-package repair and bank sparing added, signed
+off on this RTL with the misses listed under Known issues. Every unit meets setup
+and hold in its own layout and is proved equal to its RTL, the synthesized netlist
+passes its tests, and all 20 soak seeds pass. Synthesis misses its +150 ps margin in
+the scheduler (-61.6 ps), and the layout of the top with the units as blocks does not
+complete, so the paths between units are timed by synthesis only.
 
 Slamet-DDRC is a six-port DDR5-3200 RDIMM memory controller for one channel of two
 40-bit subchannels, written in Verilog-2005 with SystemVerilog checkers bound to it.
@@ -150,7 +153,7 @@ which `make test-regs` keeps in step.
 | `dv/` | bound checkers (`dv/checkers`), unit testbenches (`dv/unit/*`), the top-level testbench with its reference and device models (`dv/tb`), test lists (`dv/tests`), formal proofs (`dv/formal`), coverage build and waivers (`dv/coverage`, `dv/verilator`), RAM macro model (`dv/macros`), netlist simulation files (`dv/netlist`), ECC vector generator, mutant table and scripts |
 | `doc/` | interface specification, architecture, ordering models, design review, test plan |
 | `model/` | Murphi models of the same-line protocol, the pick pipeline and the repair copy window |
-| `syn/` | timing constraints, the layout flow's `config.mk`, its figure hook and report script |
+| `syn/` | timing constraints, the layout flow's `config.mk`, its figure hook and report script, the scheduler's pin placement, and the top layout's configuration, floorplan and report (`syn/top`) |
 | `sw/` | C register header |
 | `tools/` | the team's tool commands (simulator, synthesis, router, equivalence checker); `tools/README.rst` gives the versions and which tool runs each step |
 
@@ -239,8 +242,8 @@ requirement's figure is the target; none was changed to fit a result.
 | REFab at the end of a frame window | its tRFC1 ends inside the window | a REFab with zero cycles to spare at LEN = RFC1 + 4, none at RFC1 + 3, and the forced REFsb round in its place when the window closes one to four cycles early | `make test-top` (`top_ref_fit_pullin`, `top_ref_fit_forced`) |
 | Soak: every feature at once, 20 seeds, hammer sized from each seed's thresholds | no failure | 20 of 20 seeds pass on this RTL, with 58 to 403 RFMsb and 27 to 79 victim refreshes per seed (65 minutes for the 20 at two at a time on a loaded machine) | `make soak` (CI runs `top_soak_s1`, `_s3`, `_s5`) |
 | Scrub write-back with both write queues held full | no overflow, no lost write-back | 4,017 corrected scrub reads, 232 written back, 3,785 counted as dropped, no queue-bound assertion, every line read back correct | `make test-top` (`top_scrub_wb_queue_full`) |
-| Same-line protocol and pick pipeline models | no error, no deadlock, each run within five minutes | no error: 330,729 states in 24 s, 5,160,850 in 101 s (read wait) and 4,640,290 in 88 s (write wait), 352 s for the whole target on a loaded 8-core machine, on release 1.1 (not rerun); each rule switch cleared alone gives its counterexample | `make model` |
-| Repair copy-window model (a row copied to its staging row and back, host reads and full or partial writes, forwarding, coalescing, retry, poison and a scrub write-back on one line) | no error, no deadlock, within five minutes | no error: 630,529 and 691,230 states in 56 s and 44 s, 218 s for the model with its eight rule switches on a loaded machine; each switch cleared alone gives its counterexample, and each counterexample has a top-level test | `MODELS=copy_window make model` |
+| Same-line protocol and pick pipeline models | no error, no deadlock, each run within five minutes | no error: 330,729 states in 13 s, 5,160,850 in 75 s (read wait) and 4,640,290 in 79 s (write wait); `make model` with every model and its rule switches took 7 min 15 s on a loaded 8-core machine (the model files are unchanged in this release); each rule switch cleared alone gives its counterexample | `make model` |
+| Repair copy-window model (a row copied to its staging row and back, host reads and full or partial writes, forwarding, coalescing, retry, poison and a scrub write-back on one line) | no error, no deadlock, within five minutes | no error: 630,529 and 691,230 states in 35 s and 31 s in the same `make model` run; each switch cleared alone gives its counterexample, and each counterexample has a top-level test | `MODELS=copy_window make model` |
 
 The utilization and latency figures use the DDR5-3200 timing set of the register
 reset values and the device model's read latency of 8 cycles.
@@ -488,13 +491,8 @@ refresh unit's new hold input free in each copy; it now proves M29 by induction
 
 ## Not run on this RTL
 
-- `make pnr` of the units changed since release 1.1 and of `sl_repair`, a layout of
-  the top with the units as blocks, `make eqcheck` and `make test-netlist`. The
-  figures under Layout and Equivalence are those of release 1.1's RTL.
-- A complete `make coverage` over the whole list (see Coverage).
-- `make soak` on 20 seeds; CI runs seeds 1, 3 and 5.
-- `make model` as a whole: the copy-window model ran alone (`MODELS=copy_window make
-  model`), the two older models were not rerun.
+- A finished layout of the top (see Layout and Known issues).
+- `make mutants-prove` as a whole; the miters that CI runs are run.
 
 ## Known issues
 
