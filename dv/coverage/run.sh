@@ -3,8 +3,9 @@
 #
 # Usage: dv/coverage/run.sh [LIST...]   (from the repository root; default dv/tests/top.list)
 # COVERAGE_OUT names the build folder (default build/coverage), JOBS the parallel tests,
-# VERILATOR_JOBS the C++ compile jobs. COVERAGE_BUILD_ONLY=1 stops after the builds, and
-# COVERAGE_SKIP_BUILD=1 reuses the last build.
+# VERILATOR_JOBS the C++ compile jobs, VERILATOR_OPT the top level's C++ optimization (-O1
+# for the whole list, -O0 for a part, and the unit benches always -O0). COVERAGE_BUILD_ONLY=1
+# stops after the builds, and COVERAGE_SKIP_BUILD=1 reuses the last build.
 # COVERAGE_UNITS names the unit benches (dv/unit/NAME) that are built and run as well, for
 # the lines that the top level cannot reach. COVERAGE_PART=FILE runs a part of the whole:
 # the file names its lists, its benches, and the units and bins that the part judges.
@@ -42,7 +43,8 @@ if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
         top=${bench#*:}
         dir="$out/unit_$unit"
         [ "$top" = "tb_sl_$unit" ] || dir="$out/unit_${unit}_$top"
-        VERILATOR_OUT="$dir" VERILATOR_FILES="${bench%%:*}" \
+        # At -O1 a single function of the RAS bench compiled for over ten minutes
+        VERILATOR_OUT="$dir" VERILATOR_FILES="${bench%%:*}" VERILATOR_OPT=-O0 \
           VERILATOR_TOP="$top" VERILATOR_EXTRA="$options" \
           bash dv/verilator/build.sh || exit 1
         if [ "$dir" != "$out/unit_$unit" ]; then
@@ -53,7 +55,12 @@ if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
     done
   ) > "$out/unit_build.log" 2>&1 &
   unit_build=$!
-  VERILATOR_OUT="$out" VERILATOR_EXTRA="$options" \
+  # The whole list compiles the top level at -O1. Its compile takes about an hour on a loaded
+  # machine, several times the -O0 one, but the long top-level list then runs far faster. A
+  # part, whose few top-level tests are short, stays at -O0.
+  top_opt=-O1
+  [ ${#part[@]} -eq 0 ] || top_opt=-O0
+  VERILATOR_OUT="$out" VERILATOR_EXTRA="$options" VERILATOR_OPT="${VERILATOR_OPT:-$top_opt}" \
     bash dv/verilator/build.sh || { wait "$unit_build"; exit 1; }
   wait "$unit_build" || { cat "$out/unit_build.log"; exit 1; }
   grep -h "build done" "$out/unit_build.log"
