@@ -26,10 +26,9 @@ if [ -n "${COVERAGE_PART:-}" ]; then
 fi
 start=$(date +%s)
 
-# Every covergroup handle stays a member of its module. A handle whose sample calls are all
-# optimized away is otherwise made a local of the constructor, and the group is freed while
-# the coverage file still counts its bins, which then read as large counts.
-options="--coverage-line --coverage-user -fno-localize dv/coverage/coverage.vlt"
+# The covergroup handles are kept members by coverage.vlt, not by -fno-localize, which also
+# shares the automatic variables of a fork among all its processes.
+options="--coverage-line --coverage-user dv/coverage/coverage.vlt"
 
 # The unit benches build beside the top level, whose translation runs on one thread. They
 # count user coverage too, for the covergroups that a bench binds to its unit.
