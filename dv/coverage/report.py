@@ -237,8 +237,11 @@ def main():
         print(f"{count:>10}  {name}{note}")
     print(f"bins: {bin_totals[1]} of {bin_totals[0]} judged bins hit, {bin_totals[2]} waived, "
           f"{len(bins)} in all")
-    if part_bins is not None and not any(judged_bin(name) for name in bins):
-        failed.append("no functional coverage bin matches the part's patterns")
+    # A pattern that matches nothing would leave its group unjudged without a word
+    if part_bins is not None:
+        for pattern in part_bins:
+            if not any(pattern.fullmatch(name) for name in bins):
+                failed.append(f"no functional coverage bin matches the part's pattern {pattern.pattern}")
 
     # A waived point that was hit, or that no longer exists, fails in every run
     for (kind, where), (reason, number, used) in sorted(waivers.items(), key=lambda w: w[1][1]):
