@@ -1173,6 +1173,9 @@ that the other tests miss.
      - a map of one row, where every aggressor has no victim to refresh
    * - ``top_cover_init_ranks``
      - init steps aimed at one rank each
+   * - ``top_cover_init_preab_ranks``
+     - a PREab step aimed at each rank alone, which only the init table can
+       give, because the scheduler closes banks one at a time
    * - ``top_cover_decerr_ports``, ``top_cover_r_stall_ports``
      - DECERR on every port, and every port holding its R channel while
        another reads and writes

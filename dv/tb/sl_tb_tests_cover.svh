@@ -94,6 +94,27 @@ task automatic test_cover_init_ranks();
   check_port_counters(6'h20);
 endtask
 
+// A PREab step aimed at each rank alone, the only source of a one-rank PREab, because the
+// scheduler closes banks one at a time
+task automatic test_cover_init_preab_ranks();
+  init_table[1].ranks = 1;
+  init_table.insert(2, '{`SL_CMD_PRE, 2, 1, 0, 10});
+  apply_reset();
+  boot(0);
+  for (int sc = 0; sc < 2; sc++) begin
+    int index = 0;
+    check_init_log(sc, index);
+  end
+  csr_write(`SL_CSR_CTRL, 32'h1);
+  begin
+    sl_tb_burst w = write_burst(5, 40'h2000, 1);
+    wait_done(w);
+    void'(read_burst(5, 40'h2000, 1));
+    wait_idle();
+  end
+  check_port_counters(6'h20);
+endtask
+
 // Reads and writes past the range of the map on every port answer DECERR
 task automatic test_cover_decerr_ports();
   bit [39:0] top;
@@ -292,6 +313,10 @@ task automatic run_cover_test(string name, output bit found);
     "cover_init_ranks":
     fork
       test_cover_init_ranks();
+    join
+    "cover_init_preab_ranks":
+    fork
+      test_cover_init_preab_ranks();
     join
     "cover_decerr_ports":
     fork
