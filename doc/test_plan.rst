@@ -1185,6 +1185,110 @@ that the other tests miss.
      - one scrub pass that meets a corrected error of every device, an
        uncorrectable and a misaddressed line on both subchannels
 
+Results of the whole list
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first complete ``make coverage`` of this RTL ran the 146 tests of
+``dv/tests/top.list`` on a top-level build compiled at ``-O1``, and the 203
+unit tests on the unit builds of the same run. The unit tests' coverage files
+were taken from the CI part run on those builds, because the whole run was
+stopped after its top-level tests to meet the time available. That build
+still used ``-fno-localize``, which shares the automatic variables of a fork
+among its processes, so the per-port traffic of many top-level tests ran on
+port 5 alone. The figures below therefore understate what the tests reach.
+Line and branch coverage is counted with the waivers left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``sl_port``
+     - 405 of 405
+     - 240 of 240
+   * - ``sl_amap``
+     - 42 of 42
+     - 13 of 13
+   * - ``sl_qos``
+     - 315 of 315
+     - 145 of 145
+   * - ``sl_sched``
+     - 720 of 720
+     - 417 of 417
+   * - ``sl_bank``
+     - 245 of 245
+     - 83 of 83
+   * - ``sl_ecc``
+     - 138 of 138
+     - 47 of 47
+   * - ``sl_phy``
+     - 99 of 99
+     - 45 of 45
+   * - ``sl_init``
+     - 110 of 110
+     - 38 of 38
+   * - ``sl_csr``
+     - 279 of 279
+     - 222 of 222
+   * - ``sl_rtn_xbar``
+     - 17 of 17
+     - 13 of 13
+   * - ``sl_ref``
+     - 160 of 160
+     - 88 of 88
+   * - ``sl_rh``
+     - 314 of 314
+     - 114 of 114
+   * - ``sl_ras``
+     - 138 of 138
+     - 69 of 69
+   * - ``sl_repair``
+     - 500 of 500
+     - 227 of 227
+   * - ``sl_ram_1r1w``
+     - 8 of 8
+     - 6 of 6
+   * - ``sl_sync``
+     - 5 of 5
+     - 2 of 2
+   * - ``sl_ddrc``
+     - 16 of 16
+     - 0 of 0
+
+``sl_lowest_one`` has no procedural code and no points. 389 of the 402 bins
+were hit. The report still fails, for two reasons. The 13 unhit bins are the
+one-rank PREab bins of ``cg_dfi`` (four, which ``top_cover_init_preab_ranks``
+now aims at; it was added after this build and has run only under the
+simulator), the postponed REFab of ``cg_ref``, the RFMsb at MMT of ``cg_rh``
+and a full read queue in ``cg_sched`` (three each). The last three need
+several ports at full load and were not rerun on the corrected build. Also,
+12 of the 19 waived points were hit, each once per test and only on some
+seeds: the state case defaults of ``sl_ras_scrub``, ``sl_sched_maint`` and
+``sl_repair``, the third return line of ``sl_sched_rtn`` and the reserve row
+selects of ``sl_port_fw``. They are reached only before the first reset edge,
+where the coverage build starts every register at a random value of the seed.
+With ``VERILATOR_RESET=0`` the same test and seed hits none of them. The CI
+part runs seed 1 alone, which happens to reach none.
+
+Ten top-level tests failed on that build. ``top_stream_worst_bank`` is a
+listed known issue. ``top_share``, ``top_share_mix``, ``top_share_one_sc``,
+``top_share_mix_weights``, ``top_share_mix_weights_one_sc``,
+``top_share_commit``, ``top_util_mix`` and ``top_scrub_wb_queue_full`` failed
+because their per-port processes all drove port 5 (see above).
+``top_stream_latency_copy`` measured 202 cycles against 192 and the
+scheduler checker's urgent-read bound fired at 136 to 138 counted cycles
+against 135.
+
+The coverage build now keeps the covergroup handles as members through
+``dv/coverage/coverage.vlt`` instead, and the covergroup check finds none of
+the 15 groups of the top-level build freed. On that build, compiled at
+``-O0`` as CI builds its part, the CI part (``COVERAGE_PART`` run of ``make
+coverage``) passes: 212 tests passed and the two listed known issues failed,
+every unit is at 100% of lines and branches, and 64 of the 64 bins it judges
+were hit. ``top_util_mix`` (65.4% utilization) and
+``top_scrub_host_writes_s1`` pass on it as well.
+
 Formal proofs
 -------------
 
