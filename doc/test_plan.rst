@@ -1261,8 +1261,9 @@ were hit. The report still fails, for two reasons. The 13 unhit bins are the
 one-rank PREab bins of ``cg_dfi`` (four, which ``top_cover_init_preab_ranks``
 now aims at; it was added after this build and has run only under the
 simulator), the postponed REFab of ``cg_ref``, the RFMsb at MMT of ``cg_rh``
-and a full read queue in ``cg_sched`` (three each). The last three need
-several ports at full load and were not rerun on the corrected build. Also,
+and a full read queue in ``cg_sched`` (three each). These last nine were
+not hit either by the seven tests rerun on the corrected build described
+below, and they have no test and no waiver yet. Also,
 12 of the 19 waived points were hit, each once per test and only on some
 seeds: the state case defaults of ``sl_ras_scrub``, ``sl_sched_maint`` and
 ``sl_repair``, the third return line of ``sl_sched_rtn`` and the reserve row
@@ -1286,8 +1287,11 @@ the 15 groups of the top-level build freed. On that build, compiled at
 ``-O0`` as CI builds its part, the CI part (``COVERAGE_PART`` run of ``make
 coverage``) passes: 212 tests passed and the two listed known issues failed,
 every unit is at 100% of lines and branches, and 64 of the 64 bins it judges
-were hit. ``top_util_mix`` (65.4% utilization) and
-``top_scrub_host_writes_s1`` pass on it as well.
+were hit. ``top_util_mix`` (65.4% utilization), ``top_scrub_wb_queue_full``,
+``top_scrub_host_writes_s1``, ``top_random_s1``, ``top_ref_sb_mode0_s1`` and
+``top_rh_stream_rfm`` pass on it as well. ``top_stream_latency_copy`` fails
+on it exactly as before (the same burst at 202 cycles), although it passes
+under the simulator, so it is listed as a known issue.
 
 Formal proofs
 -------------
