@@ -1287,11 +1287,13 @@ the 15 groups of the top-level build freed. On that build, compiled at
 ``-O0`` as CI builds its part, the CI part (``COVERAGE_PART`` run of ``make
 coverage``) passes: 212 tests passed and the two listed known issues failed,
 every unit is at 100% of lines and branches, and 64 of the 64 bins it judges
-were hit. ``top_util_mix`` (65.4% utilization), ``top_scrub_wb_queue_full``,
+were hit. ``top_share`` (every port within 0.001 of its share),
+``top_util_mix`` (65.4% utilization), ``top_scrub_wb_queue_full``,
 ``top_scrub_host_writes_s1``, ``top_random_s1``, ``top_ref_sb_mode0_s1`` and
 ``top_rh_stream_rfm`` pass on it as well. ``top_stream_latency_copy`` fails
 on it exactly as before (the same burst at 202 cycles), although it passes
-under the simulator, so it is listed as a known issue.
+under the simulator with 126 cycles at worst, so it is listed as a known
+issue.
 
 Formal proofs
 -------------
