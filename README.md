@@ -450,28 +450,54 @@ configuration (`a_urgent_bound`).
 ### Coverage
 
 `make coverage` builds the top-level testbench once under Verilator with line and
-user coverage, runs the whole top-level list and every unit bench on their builds,
-merges the results with the coverage tool and judges line and branch coverage by
-unit against 95% and 90%, and every functional bin, with the 16 waivers of
-`dv/coverage/waivers.txt`; a waiver whose point is hit or gone fails it. A complete
-run over the whole list has not been made on this RTL or on release 1.1: on this
-machine under the load of the other runs the top-level tests took 150 to 260 s each
-on the unoptimized coverage build, several hours for the list.
+user coverage (at `-O1`; the unit benches and CI's part build at `-O0`), runs the
+whole top-level list and every unit bench on their builds, merges the results with
+the coverage tool and judges line and branch coverage by unit against 95% and 90%,
+and every functional bin, with the 19 waivers of `dv/coverage/waivers.txt`; a
+waiver whose point is hit or gone fails it.
 
-CI runs a part of it (`dv/coverage/ci_part.txt`, see Building and testing), whose
-figures are given under Building and testing for the CI run of this RTL. The repair
-unit joins it with its bench and with covergroups bound to `sl_repair` (request kind
-and source, every refusal, the PPR states, the copy window at one to four lines, the
-FIFO drops, device failure) and to the scheduler (copy writes at a decode, at a
-forward, after a decode and poisoned). Its unit bench alone reaches 491 of 491 lines
-and 225 of 225 branches of `sl_repair` and all 28 new bins (by hand, from the part's
-unit builds, on the repair unit before its last timing changes).
+One complete run was made on this RTL, and it does not pass (known issue). All 146
+tests of the top-level list as it then stood ran on the coverage build (67.5 minutes
+to build and 92 minutes to run at three to five at a time, on a loaded machine), and
+the 203 unit tests' results came from the CI part's run on the same unit builds,
+because the run was stopped after its top-level tests for time; the merge and the
+judgement are those of the script. Every unit reached 100% of its lines and
+branches (`sl_sched` 720 of 720 lines and 417 of 417 branches, `sl_port` 405 and
+240, `sl_repair` 500 and 227), and 389 of the 402 functional bins were hit. The
+report failed on 25 points:
 
-Release 1.1's widest interim figure, from the unit benches and 18 top-level tests,
-was 99.6% of lines and 99.4% of branches of `sl_sched`, 99.1% of the branches of
-`sl_rh` and 100% elsewhere, with 304 of 374 functional bins hit; the unhit bins
-belong to tests that were not in that run, and three reachable points in
-`sl_sched_wq`, `sl_sched_maint` and `sl_rh_mg` have no test yet.
+- 13 bins unhit: the four one-rank PREab bins of the DFI group, which only the
+  init table can give and which the new test `top_cover_init_preab_ranks` reaches
+  (it passes under the simulator and was not yet in that run), and the bins of a
+  postponed REFab, of an RFMsb at the MMT and of a full read queue (three each),
+  which have no test yet;
+- 12 waived points hit, each once and only on seeds other than 1, in the cycle
+  before the first reset edge, where the coverage build starts every register at a
+  random value of its seed; with every register starting at zero the same test and
+  seed hits none of them. The waivers stand, and how such a point is counted was not
+  changed.
+
+That build also shared the automatic variables of a fork among its processes
+(`-fno-localize`), so every per-port process of the share, utilization and scrub
+tests drove port 5 alone and eight of those tests failed on it. The build now keeps
+the covergroup handles through `dv/coverage/coverage.vlt` instead, and on the
+corrected build `top_share`, `top_util_mix` (65.4%) and `top_scrub_wb_queue_full`
+pass. The complete run's bins of those tests come from the faulty build, so they
+understate what the tests reach. Apart from those eight and the listed
+`top_stream_worst_bank`, one test failed on the coverage build:
+`top_stream_latency_copy` (known issue).
+
+`top_scrub_host_writes_s1` no longer reads `ERR_CNT_CE` one short under Verilator.
+Its forked host writers did not stop before the registers were compared, so they
+kept reading while the count was checked (a testbench race); they now stop through
+a module variable, and the test passes on both builds.
+
+CI runs a part of it (`dv/coverage/ci_part.txt`, see Building and testing): every
+unit bench and the tests of `dv/tests/coverage_ci.list`, judged against the same
+targets on every unit and on the bins the part reaches alone, and a bin pattern of
+the part that matches no bin fails it. On the corrected build it passed with 212
+tests passing and the two listed known issues failing, every unit at 100% of lines
+and branches and 64 of its 64 judged bins hit.
 
 ### Mutants
 
@@ -513,7 +539,8 @@ reported as KNOWN without failing it.
 | PPR quiesce can pass the refresh debit cap | refresh of a rank is withheld from the start of a PPR's quiesce, forced requests included, and the debit room is checked only once the rank is quiet, so a long drain lets the debit pass `DEBIT_CAP` (design review row 78). `top_repair_quiesce_forced_refresh` (`DEBIT_CAP` 1, `REFI` 300, a 796-cycle drain) shows it and is listed; the refresh checkers fire. The port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
 | Covergroup counts under Verilator | a covergroup whose sample calls are optimized away can report very large counts, which read as hits; the repair unit's groups are sampled once after reset with a value outside every bin to avoid it, and the other groups were not checked for it |
 | CI time | a complete `.ci/run` on this RTL took 51 minutes on 8 cores with other runs beside it, within the 60-minute aim, but ended with two failures fixed afterwards, and no complete run was made after the fixes (see Building and testing) |
-| Complete coverage run not finished | see Coverage. CI judges its part, and the whole-list figures are interim |
+| `top_stream_latency_copy` fails on the Verilator build | under the simulator the test meets 192 cycles (126 at worst), but on both Verilator coverage builds one read of port 2 (seed 1, sequence 8878) takes 202 cycles and the scheduler checker's urgent-read bound fires 18 times at 136 to 138 counted cycles against 135. The two simulators give different traffic or timing here; whether the testbench, a two-state difference or the design causes it was not traced |
+| Complete coverage run does not pass | the one complete `make coverage` of this RTL reached 100% of lines and branches in every unit and 389 of 402 bins, and failed on 13 unhit bins (four reached by a new test that was not in the run; postponed REFab, RFMsb at the MMT and a full read queue with no test) and 12 waived points hit before the first reset on random seeds (see Coverage). Its build shared fork variables, now corrected, so the figures of the multi-port tests are low; the complete run was not repeated on the corrected build |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 7,500 against 9,700 per run of `top_stream_latency`); writes never stall, and a starved write gets a WR through |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
 | Five double-device patterns miscorrect | two devices wrong in a single codeword can alias a single-symbol error; the measured detection is 99.2%, above the 90% target |
