@@ -537,7 +537,6 @@ reported as KNOWN without failing it.
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 19 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
 | Repair policy corners | an automatic PPR that passes the `WINDOW` check but never fits a frame window (a window only a little longer than `PPR_LEN + 16`, or exactly that long) waits with no limit, and the FIFO behind it waits (`top_repair_window_starved`); a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically (`top_repair_debit_candidate`); a `REP_SPARE` or map write while a repair is busy is undefined by the specification; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit (`top_repair_poison_check_devices`); held urgent reads of a quiesced rank keep write drains of both ranks of the subchannel waiting until a write starves. Each is the specified behaviour and the tests pass |
 | PPR quiesce can pass the refresh debit cap | refresh of a rank is withheld from the start of a PPR's quiesce, forced requests included, and the debit room is checked only once the rank is quiet, so a long drain lets the debit pass `DEBIT_CAP` (design review row 78). `top_repair_quiesce_forced_refresh` (`DEBIT_CAP` 1, `REFI` 300, a 796-cycle drain) shows it and is listed; the refresh checkers fire. The port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
-| Covergroup counts under Verilator | a covergroup whose sample calls are optimized away can report very large counts, which read as hits; the repair unit's groups are sampled once after reset with a value outside every bin to avoid it, and the other groups were not checked for it |
 | CI time | a complete `.ci/run` on this RTL took 51 minutes on 8 cores with other runs beside it, within the 60-minute aim, but ended with two failures fixed afterwards, and no complete run was made after the fixes (see Building and testing) |
 | `top_stream_latency_copy` fails on the Verilator build | under the simulator the test meets 192 cycles (126 at worst), but on both Verilator coverage builds one read of port 2 (seed 1, sequence 8878) takes 202 cycles and the scheduler checker's urgent-read bound fires 18 times at 136 to 138 counted cycles against 135. The two simulators give different traffic or timing here; whether the testbench, a two-state difference or the design causes it was not traced |
 | Complete coverage run does not pass | the one complete `make coverage` of this RTL reached 100% of lines and branches in every unit and 389 of 402 bins, and failed on 13 unhit bins (four reached by a new test that was not in the run; postponed REFab, RFMsb at the MMT and a full read queue with no test) and 12 waived points hit before the first reset on random seeds (see Coverage). Its build shared fork variables, now corrected, so the figures of the multi-port tests are low; the complete run was not repeated on the corrected build |
