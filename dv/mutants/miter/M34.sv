@@ -135,7 +135,7 @@ module sl_repair_track_miter (
       gold.s1_loc_reg == mutant.s1_loc_reg &&
       gold.s1_dev_reg == mutant.s1_dev_reg &&
       gold.s2_valid_reg == mutant.s2_valid_reg &&
-      gold.s2_hit_reg == mutant.s2_hit_reg &&
+      gold.s2_ok_reg == mutant.s2_ok_reg &&
       gold.s2_idx_reg == mutant.s2_idx_reg &&
       gold.s2_loc_reg == mutant.s2_loc_reg &&
       gold.s2_dev_reg == mutant.s2_dev_reg &&
