@@ -454,9 +454,14 @@ module sl_tb_ddr5_model #(
     ppr_table_clear();
   endfunction
 
+  // Refreshes each bank address of a rank must have had by now under the interval rule
+  function automatic int refresh_required(int rank);
+    return int'(refresh_time[rank] / (t_refi == 0 ? 1 : t_refi)) - debit_cap - 1;
+  endfunction
+
   // Refreshes of the worst bank address of a rank still owed beyond the rule's allowance
   function automatic int refresh_shortfall(int rank);
-    int required = int'(refresh_time[rank] / (t_refi == 0 ? 1 : t_refi)) - debit_cap - 1;
+    int required = refresh_required(rank);
     int worst = -1 << 30;
     for (int a = 0; a < 4; a++)
     if (required - refresh_done[rank][a] > worst) worst = required - refresh_done[rank][a];
@@ -1413,7 +1418,7 @@ module sl_tb_ddr5_model #(
           cycle < refresh_resume[r])
         continue;
       refresh_time[r]++;
-      required = int'(refresh_time[r] / (t_refi == 0 ? 1 : t_refi)) - debit_cap - 1;
+      required = refresh_required(r);
       for (int a = 0; a < 4; a++) begin
         if (refresh_check_paused) continue;
         if (refresh_done[r][a] - required < refresh_worst_margin)

@@ -73,11 +73,9 @@ task automatic test_cover_rh_edge_rows();
   finish_hammer(b);
 endtask
 
-// Init steps aimed at one rank each, checked on the DFI against the table
-task automatic test_cover_init_ranks();
-  init_table[2].ranks = 1;
-  init_table[3].ranks = 2;
-  init_table[5].ranks = 1;
+// Boot with the init table as the test set it, the DFI checked against the table, then a
+// write and a read
+task automatic boot_checked_init();
   apply_reset();
   boot(0);
   for (int sc = 0; sc < 2; sc++) begin
@@ -94,25 +92,20 @@ task automatic test_cover_init_ranks();
   check_port_counters(6'h20);
 endtask
 
+// Init steps aimed at one rank each, checked on the DFI against the table
+task automatic test_cover_init_ranks();
+  init_table[2].ranks = 1;
+  init_table[3].ranks = 2;
+  init_table[5].ranks = 1;
+  boot_checked_init();
+endtask
+
 // A PREab step aimed at each rank alone, the only source of a one-rank PREab, because the
 // scheduler closes banks one at a time
 task automatic test_cover_init_preab_ranks();
   init_table[1].ranks = 1;
   init_table.insert(2, '{`SL_CMD_PRE, 2, 1, 0, 10});
-  apply_reset();
-  boot(0);
-  for (int sc = 0; sc < 2; sc++) begin
-    int index = 0;
-    check_init_log(sc, index);
-  end
-  csr_write(`SL_CSR_CTRL, 32'h1);
-  begin
-    sl_tb_burst w = write_burst(5, 40'h2000, 1);
-    wait_done(w);
-    void'(read_burst(5, 40'h2000, 1));
-    wait_idle();
-  end
-  check_port_counters(6'h20);
+  boot_checked_init();
 endtask
 
 // Reads and writes past the range of the map on every port answer DECERR
