@@ -373,6 +373,7 @@ module tb_top;
   `include "sl_tb_tests_repair_rules.svh"
   `include "sl_tb_tests_repair_corners.svh"
   `include "sl_tb_tests_latency.svh"
+  `include "sl_tb_tests_cover_bins.svh"
 
   initial begin
     model = new();
