@@ -1220,6 +1220,49 @@ that the other tests miss.
      - one scrub pass that meets a corrected error of every device, an
        uncorrectable and a misaddressed line on both subchannels
 
+The ``top_bins_*`` tests aim at the postponed REFab of ``cg_ref``, the RFMsb
+at MMT of ``cg_rh`` and the full read queue of ``cg_sched``, on both
+subchannels. Each also checks at the ports what its bin stands for, and the
+device model checks every command's timing and every read's data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``top_bins_postponed_refab``
+     - ``SB_MODE`` 0, ``DEBIT_CAP`` 8 and ``REFI`` 400. Streaming row hits
+       to rank 0 of both subchannels for six intervals hold its postponable
+       REFab back, so the debit climbs without reaching the cap, and the
+       idle rank then catches up.
+     - at most two REFab of rank 0 in the last five intervals of the
+       reads; afterwards at least two REFab of rank 0, each at least tRFC1
+       and at most tRFC1 + 100 cycles after the one before; no REFsb;
+       preloaded lines of rank 0 read back
+   * - ``top_bins_rfm_at_mmt``
+     - ``RAA_IMT`` 4 and ``RAA_MMT`` 12. Streaming row misses to the eight
+       banks of rank 0, bank address 0 keep a streaming read to that set
+       queued, so its RFMsb is not issued until it is forced. ``STREAM_CAP``
+       is raised to 2000, because this load is far above the streaming load
+       of the latency bound.
+     - an RFMsb of the set in each subchannel whose bank's activation count,
+       as the device model counts it, is at ``RAA_MMT``; no ACT to the set
+       within tRFMsb of it, and ACTs to the set after it; no ACT to a bank
+       at ``RAA_MMT``; every streaming read OKAY; ``BANK_ACT`` and
+       ``BANK_MIT`` against the DFI
+   * - ``top_bins_rq_full``
+     - every port best-effort with no read guarantee and ``BE_RD_CAP`` 64.
+       Ports 2 to 5 read 96 rows of one bank, one subchannel after the
+       other, much faster than the bank serves them.
+     - at least 64 lines accepted at the ports ahead of their RD; every
+       line's data and OKAY response; one RD per line
+   * - ``top_bins_rq_one_port``
+     - the settings of ``top_bins_rq_full``, with port 5 alone reading 48
+       rows of one bank
+     - at least 40 of its lines accepted ahead of their RD, since a
+       saturated port can hold its ``RQ_LIMIT`` of 64 (fails, known issue)
+
 Results of the whole list
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -539,6 +539,7 @@ reported as KNOWN without failing it.
 | `top_stream_latency_copy` fails on the Verilator build | under the simulator the test meets 192 cycles (126 at worst), but on both Verilator coverage builds one read of port 2 (seed 1, sequence 8878) takes 202 cycles and the scheduler checker's urgent-read bound fires 18 times at 136 to 138 counted cycles against 135. The two simulators give different traffic or timing here; whether the testbench, a two-state difference or the design causes it was not traced |
 | New checks fail on the Verilator build of CI's coverage part | `sched_ppr_s1` and `_s2` pass under the simulator, but on the coverage build a streaming read of rank 1 waits 101 and 117 cycles with no rank 1 command while rank 0 is held for its PPR, against the test's own 100-cycle bound (the specification gives no bound for the other rank in a hold); `ref_overload_s1` passes under the simulator, but on that build the debit cap assertions fire in its recovery from the overload (debit 5 against a cap of 4), where the bench's model allows the cap plus one. Both checks are new in this release, and neither case was traced on that build |
 | Complete coverage run does not pass | the one complete `make coverage` of this RTL reached 100% of lines and branches in every unit and 389 of 402 bins, and failed on 13 unhit bins (four reached by a new test that was not in the run; postponed REFab, RFMsb at the MMT and a full read queue with no test) and 12 waived points hit before the first reset on random seeds (see Coverage). Its build shared fork variables, now corrected, so the figures of the multi-port tests are low; the complete run was not repeated on the corrected build |
+| One port holds about 16 read queue entries | with `RQ_LIMIT` 64, no read guarantees and `BE_RD_CAP` 64, a best-effort port reading 48 rows of one bank has at most 18 lines accepted ahead of their RD, and its further ARs wait for the bank, where the interface specification (Bandwidth shares) lets a saturated port hold its limit. Four ports together fill the 64-entry queue. `top_bins_rq_one_port` shows it and is listed; where the port stops was not traced |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 7,500 against 9,700 per run of `top_stream_latency`); writes never stall, and a starved write gets a WR through |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
 | Five double-device patterns miscorrect | two devices wrong in a single codeword can alias a single-symbol error; the measured detection is 99.2%, above the 90% target |
