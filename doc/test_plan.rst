@@ -1341,7 +1341,14 @@ now aims at; it was added after this build and has run only under the
 simulator), the postponed REFab of ``cg_ref``, the RFMsb at MMT of ``cg_rh``
 and a full read queue in ``cg_sched`` (three each). These last nine were
 not hit either by the seven tests rerun on the corrected build described
-below, and they have no test and no waiver yet. Also,
+below. The ``top_bins_*`` tests were written for them afterwards, and each
+hits its three bins on a coverage build of the four tests alone
+(``dv/coverage/run.sh``, which ``make coverage`` runs, with a list of these
+tests, no unit bench and the top level at ``-O0``): the postponed REFab 12
+times on each subchannel, the RFMsb at MMT twice on each and the full read
+queue 30 times on each. The three pass on that build and under the
+simulator, and ``top_bins_rq_one_port`` fails on both. The complete run was
+not repeated with them. Also,
 12 of the 19 waived points were hit, each once per test and only on some
 seeds: the state case defaults of ``sl_ras_scrub``, ``sl_sched_maint`` and
 ``sl_repair``, the third return line of ``sl_sched_rtn`` and the reserve row

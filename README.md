@@ -468,7 +468,7 @@ report failed on 25 points:
   init table can give and which the new test `top_cover_init_preab_ranks` reaches
   (it passes under the simulator and was not yet in that run), and the bins of a
   postponed REFab, of an RFMsb at the MMT and of a full read queue (three each),
-  which have no test yet;
+  which the `top_bins_*` tests now reach (see below);
 - 12 waived points hit, each once and only on seeds other than 1, in the cycle
   before the first reset edge, where the coverage build starts every register at a
   random value of its seed; with every register starting at zero the same test and
@@ -489,6 +489,14 @@ understate what the tests reach. Apart from those eight and the listed
 Its forked host writers did not stop before the registers were compared, so they
 kept reading while the count was checked (a testbench race); they now stop through
 a module variable, and the test passes on both builds.
+
+The tests `top_bins_postponed_refab`, `top_bins_rfm_at_mmt` and `top_bins_rq_full`
+were written for those nine bins. On a coverage build of these tests and
+`top_bins_rq_one_port` alone (`dv/coverage/run.sh`, which `make coverage` runs, with a
+list of the four, no unit bench and the top level at `-O0`) they hit the postponed
+REFab 12 times, the RFMsb at the MMT twice and the full read queue 30 times on each
+subchannel. The three pass there and under the simulator; `top_bins_rq_one_port`
+fails on both (known issue). The complete run was not repeated with them.
 
 CI runs a part of it (`dv/coverage/ci_part.txt`, see Building and testing): every
 unit bench and the tests of `dv/tests/coverage_ci.list`, judged against the same
@@ -538,7 +546,7 @@ reported as KNOWN without failing it.
 | PPR quiesce can pass the refresh debit cap | refresh of a rank is withheld from the start of a PPR's quiesce, forced requests included, and the debit room is checked only once the rank is quiet, so a long drain lets the debit pass `DEBIT_CAP` (design review row 78). `top_repair_quiesce_forced_refresh` (`DEBIT_CAP` 1, `REFI` 300, a 796-cycle drain) shows it and is listed; the refresh checkers fire. The port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
 | `top_stream_latency_copy` fails on the Verilator build | under the simulator the test meets 192 cycles (126 at worst), but on both Verilator coverage builds one read of port 2 (seed 1, sequence 8878) takes 202 cycles and the scheduler checker's urgent-read bound fires 18 times at 136 to 138 counted cycles against 135. The two simulators give different traffic or timing here; whether the testbench, a two-state difference or the design causes it was not traced |
 | New checks fail on the Verilator build of CI's coverage part | `sched_ppr_s1` and `_s2` pass under the simulator, but on the coverage build a streaming read of rank 1 waits 101 and 117 cycles with no rank 1 command while rank 0 is held for its PPR, against the test's own 100-cycle bound (the specification gives no bound for the other rank in a hold); `ref_overload_s1` passes under the simulator, but on that build the debit cap assertions fire in its recovery from the overload (debit 5 against a cap of 4), where the bench's model allows the cap plus one. Both checks are new in this release, and neither case was traced on that build |
-| Complete coverage run does not pass | the one complete `make coverage` of this RTL reached 100% of lines and branches in every unit and 389 of 402 bins, and failed on 13 unhit bins (four reached by a new test that was not in the run; postponed REFab, RFMsb at the MMT and a full read queue with no test) and 12 waived points hit before the first reset on random seeds (see Coverage). Its build shared fork variables, now corrected, so the figures of the multi-port tests are low; the complete run was not repeated on the corrected build |
+| Complete coverage run does not pass | the one complete `make coverage` of this RTL reached 100% of lines and branches in every unit and 389 of 402 bins, and failed on 13 unhit bins (four reached by a new test that was not in the run; postponed REFab, RFMsb at the MMT and a full read queue, which the `top_bins_*` tests added since reach on a build of their own) and 12 waived points hit before the first reset on random seeds (see Coverage). Its build shared fork variables, now corrected, so the figures of the multi-port tests are low; the complete run was not repeated on the corrected build |
 | One port holds about 16 read queue entries | with `RQ_LIMIT` 64, no read guarantees and `BE_RD_CAP` 64, a best-effort port reading 48 rows of one bank has at most 18 lines accepted ahead of their RD, and its further ARs wait for the bank, where the interface specification (Bandwidth shares) lets a saturated port hold its limit. Four ports together fill the 64-entry queue. `top_bins_rq_one_port` shows it and is listed; where the port stops was not traced |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 7,500 against 9,700 per run of `top_stream_latency`); writes never stall, and a starved write gets a WR through |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
