@@ -1236,7 +1236,7 @@ device model checks every command's timing and every read's data.
        to rank 0 of both subchannels for six intervals hold its postponable
        REFab back, so the debit climbs without reaching the cap, and the
        idle rank then catches up.
-     - at most two REFab of rank 0 in the last five intervals of the
+     - at most three REFab of rank 0 in the last five intervals of the
        reads; afterwards at least two REFab of rank 0, each at least tRFC1
        and at most tRFC1 + 100 cycles after the one before; no REFsb;
        preloaded lines of rank 0 read back
