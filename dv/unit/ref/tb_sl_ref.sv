@@ -83,6 +83,7 @@ module tb_sl_ref;
   // tick of that cycle counted in
   int room_debit[NR];
   int room_ahead[NR];
+  int prev_debit[NR];
 
   // Refresh accounting for the guarantee of the Frame window section
   int ticks[NR];
@@ -110,6 +111,18 @@ module tb_sl_ref;
   bit check_pullin;
   // With a tiny REFI no scheduler keeps up, so only the exact model checks run
   bit overload;
+
+  // Debit against the cap after a change of the settings, in phases whose
+  // stand-in serves a forced round of both ranks in less than half of REFI. A
+  // debit above the cap comes down to it by a payment at any phase of the
+  // timer, so its next round can miss the next step. It may then be one above
+  // the cap, once, and from the time it is below the cap it never passes it.
+  bit cap_track;
+  bit cap_reached[NR];
+  bit cap_below[NR];
+  bit cap_above[NR];
+  int cap_steps[NR];
+  int n_cap_steps = 0, n_cap_settles = 0;
 
   // Registered outputs as the model expects them next cycle
   bit all_in_prev_model;
@@ -369,11 +382,42 @@ module tb_sl_ref;
         end
       end
     end
+    if (cap_track) begin
+      for (int rr = 0; rr < NR; rr++) begin
+        if (cap_below[rr]) begin
+          check(debit[rr] <= cap_eff(), $sformatf(
+                "rank %0d debit %0d above the cap %0d after it was below it", rr, debit[rr],
+                cap_eff()));
+        end else if (cap_reached[rr]) begin
+          check(debit[rr] <= cap_eff() + 1, $sformatf(
+                "rank %0d debit %0d more than one above the cap %0d after reaching it", rr,
+                debit[rr], cap_eff()));
+          if (debit[rr] == cap_eff() + 1 && prev_debit[rr] == cap_eff()) begin
+            cap_steps[rr]++;
+            n_cap_steps++;
+            check(cap_steps[rr] == 1, $sformatf(
+                  "rank %0d debit stepped past the cap %0d twice before it came below it", rr,
+                  cap_eff()));
+          end
+        end
+        if (debit[rr] > cap_eff() && !cap_reached[rr]) cap_above[rr] = 1'b1;
+        if (debit[rr] <= cap_eff()) cap_reached[rr] = 1'b1;
+        if (debit[rr] < cap_eff() && !cap_below[rr]) begin
+          cap_below[rr] = 1'b1;
+          if (cap_above[rr]) n_cap_settles++;
+        end
+      end
+    end
+    for (int rr = 0; rr < NR; rr++) prev_debit[rr] = debit[rr];
     check(sr_active == all_in_prev_model, $sformatf("sr_active %b, model %b", sr_active,
                                                     all_in_prev_model));
-    for (int g = 0; g < `SL_NUM_SB; g++) begin
-      check(ref_soon[g] == soon_prev_model[g], $sformatf("ref_soon[%0d] %b, model %b", g,
-                                                         ref_soon[g], soon_prev_model[g]));
+    // The unit takes a new cap one cycle late, which shows in ref_soon of the
+    // cycle after a change while refresh runs
+    if (cfg_age > 1) begin
+      for (int g = 0; g < `SL_NUM_SB; g++) begin
+        check(ref_soon[g] == soon_prev_model[g], $sformatf("ref_soon[%0d] %b, model %b", g,
+                                                           ref_soon[g], soon_prev_model[g]));
+      end
     end
 
     // Requests against the rules
@@ -540,7 +584,26 @@ module tb_sl_ref;
     rank1_used = rank1_v;
     ref_en = 1'b1;
     if (cap_eff() > cap_seen) cap_seen = cap_eff();
+    cap_restart();
     drive_cfg();
+  endtask
+
+  function automatic void cap_restart();
+    for (int r = 0; r < NR; r++) begin
+      cap_reached[r] = 1'b0;
+      cap_below[r] = 1'b0;
+      cap_above[r] = 1'b0;
+      cap_steps[r] = 0;
+    end
+  endfunction
+
+  // DEBIT_CAP alone, which may be written while refresh runs
+  task automatic set_cap(int cap_v);
+    cap = cap_v;
+    if (cap_eff() > cap_seen) cap_seen = cap_eff();
+    cap_restart();
+    cfg_age = 0;
+    ref_cfg[7:4] = 4'(cap);
   endtask
 
   // Configuration changes are made with ENABLE low, as software does
@@ -846,8 +909,37 @@ module tb_sl_ref;
     rfm_pend = '0;
     // Back to a rate the stand-in can serve: the debit drains to the cap
     reconfigure(400, 10, 100, 4, 3, 1'b1, 1'b1);
+    cap_track = 1'b1;
     run(3000);
     check(debit[0] <= cap_eff() && debit[1] <= cap_eff(), "debit not drained after the overload");
+    check(cap_below[0] && cap_below[1], "debit not below the cap after the overload");
+  endtask
+
+  // DEBIT_CAP lowered from 8 to 4 while the debit sits at 7, at a sweep of
+  // cycles before the next timer step. The drain of three rounds reaches the
+  // new cap just before the step at some of them, and the step then takes the
+  // debit one above the cap for the rest of the round. The stand-in answers
+  // at once and only forced requests, so every simulator builds the same case.
+  task automatic test_lower_cap();
+    int guard;
+    take_pct = 0;
+    close_max = 0;
+    cap_track = 1'b1;
+    set_phase(300, 20, 100, 8, 2, 1'b1, 1'b0);
+    for (int lead = 40; lead <= 160; lead += 4) begin
+      set_cap(8);
+      guard = 0;
+      while (!(debit[0] == 7 && timer[0] == refi - lead) && guard < 5000) begin
+        step();
+        guard++;
+      end
+      check(guard < 5000, $sformatf("debit never at 7 with the step %0d cycles ahead", lead));
+      set_cap(4);
+      run(2 * refi);
+      check(cap_below[0], $sformatf("debit not below the lowered cap, step %0d cycles ahead",
+                                    lead));
+    end
+    check(n_cap_steps > 0, "the debit never stepped past the lowered cap after reaching it");
   endtask
 
   task automatic test_random();
@@ -927,6 +1019,7 @@ module tb_sl_ref;
       "rfm": test_rfm();
       "reset": test_reset();
       "overload": test_overload();
+      "lower_cap": test_lower_cap();
       "hold": test_hold();
       default: test_random();
     endcase
@@ -935,6 +1028,9 @@ module tb_sl_ref;
              n_refab, n_window_ab, n_refsb, n_sre, n_srx, n_forced, n_withdraw, n_resets);
     $display("room checks %0d, window checks %0d, holds %0d over %0d cycles", n_room_checks,
              n_window_checks, n_holds, n_held_cycles);
+    if (cap_track)
+      $display("debit down from above the cap %0d times, one step past it on the way %0d times",
+               n_cap_settles, n_cap_steps);
     check(n_room_checks > 0 && n_window_checks > 0, "start-check figures never compared");
     if (test_name == "fit")
       $display("fit probes: %0d issued with no cycle to spare, %0d let go one cycle late",
