@@ -966,7 +966,14 @@ within a bounded time. Each of these tests is in ``dv/unit/ref/tests.list``.
    * - ``ref_overload_s1``
      - ``REFI`` 0, 1 and 5, faster than any scheduler serves: the debit
        saturating at 15 cycle by cycle, every group due soon while ``REFI`` is
-       below tRFMsb, and the debit draining back to the cap afterwards
+       below tRFMsb, and the debit draining back under the cap afterwards,
+       at most once one above it after reaching it
+   * - ``ref_lower_cap_s1``
+     - ``DEBIT_CAP`` lowered from 8 to 4 while refresh runs with the debit at
+       7, at 31 phases of the timer. The debit may step one above the new cap
+       once, when the drain reaches the cap just before a step, and never
+       passes the cap after it has been below it. The test fails if no phase
+       gives that step
    * - ``ref_random_*``
      - random timing sets, caps, floors, window lengths, modes, rank maps and
        stand-in speeds with edges, ``SR_REQ`` toggles, resets, ``ENABLE``
