@@ -2,7 +2,9 @@
 
 `include "sl_defs.vh"
 
-module sl_ecc_chk (
+module sl_ecc_chk
+  import sl_tb_ecc_pkg::*;
+(
     input wire                      clk,
     input wire                      rst_n,
     input wire                      s_wdata_valid,
@@ -123,59 +125,52 @@ module sl_ecc_chk (
   // device, and one whose codewords all show the same single error at one
   // virtual symbol is reported as misaddressed and left alone. Neither ever
   // gives the poison result. Other patterns are the decoder's to judge.
-  localparam SYM_W = `SL_SYM_W;
-  localparam BEAT_W = 4 * `SL_DEV_PER_SC;
+  localparam EXPECT_W = `SL_ECC_RES_W + 12 + `SL_LINE_W;
 
-  function automatic logic [SYM_W-1:0] gf_mul(input logic [SYM_W-1:0] a, input logic [SYM_W-1:0] b);
-    logic [SYM_W-1:0] product = '0;
-    logic [SYM_W-1:0] shifted = a;
-    for (int i = 0; i < SYM_W; i++) begin
-      if (b[i]) product = product ^ shifted;
-      shifted = {shifted[SYM_W-2:0], 1'b0} ^ (shifted[SYM_W-1] ? 8'h1D : 8'h00);
-    end
-    return product;
-  endfunction
+  // Expected decode of a line from the package model's syndromes, with the
+  // flag in the top bit clear where the decoder is left to judge
+  function automatic logic [EXPECT_W:0] expect_line(
+      input image_t image, input bit [`SL_FOLD_W-1:0] fold0, input bit [`SL_FOLD_W-1:0] fold1);
+    bit [7:0] c[SYMBOLS];
+    bit [7:0] s1;
+    bit [7:0] s2;
+    bit [7:0] value[CODEWORDS];
+    bit [7:0] first_value = '0;
+    bit [7:0] mask = '0;
+    int position;
+    int common = -1;
+    bit single = 1'b1;
+    bit same_value = 1'b1;
+    line_t data = image_data(image);
 
-  function automatic logic [SYM_W-1:0] alpha_pow(input int power);
-    logic [SYM_W-1:0] value = 8'h01;
-    for (int i = 0; i < power; i++) value = gf_mul(value, 8'h02);
-    return value;
-  endfunction
-
-  // Position of the symbol of device dev
-  function automatic int device_pos(input int dev);
-    return (dev < `SL_DATA_DEV) ? dev + 2 : dev - `SL_DATA_DEV;
-  endfunction
-
-  // One codeword of a half: its single-error position (15 for none or more
-  // than one) and value, and whether its syndromes are zero
-  function automatic logic [12:0] locate(input logic [`SL_DFI_DATA_W-1:0] lanes,
-                                         input logic [`SL_FOLD_W-1:0] fold, input int cw);
-    logic [SYM_W-1:0] syndrome1 = '0;
-    logic [SYM_W-1:0] syndrome2 = '0;
-    logic [39:0] virt = 40'(fold);
-    logic [SYM_W-1:0] symbol;
-    for (int dev = 0; dev < `SL_DEV_PER_SC; dev++) begin
-      symbol = {lanes[(2*cw+1)*BEAT_W+4*dev+:4], lanes[(2*cw)*BEAT_W+4*dev+:4]};
-      syndrome1 = syndrome1 ^ gf_mul(symbol, alpha_pow(device_pos(dev)));
-      syndrome2 = syndrome2 ^ gf_mul(symbol, alpha_pow(2 * device_pos(dev)));
-    end
-    for (int v = 0; v < 5; v++) begin
-      syndrome1 = syndrome1 ^ gf_mul(virt[8*v+:8], alpha_pow(10 + v));
-      syndrome2 = syndrome2 ^ gf_mul(virt[8*v+:8], alpha_pow(2 * (10 + v)));
-    end
-    if (syndrome1 == '0 && syndrome2 == '0) return {1'b1, 4'd15, 8'd0};
-    if (syndrome1 != '0) begin
-      for (int pos = 0; pos < 15; pos++) begin
-        if (syndrome2 == gf_mul(syndrome1, alpha_pow(pos))) begin
-          // the error value is the first syndrome over alpha^pos
-          for (int value = 1; value < 256; value++) begin
-            if (gf_mul(8'(value), alpha_pow(pos)) == syndrome1) return {1'b0, 4'(pos), 8'(value)};
-          end
-        end
+    for (int k = 0; k < CODEWORDS; k++) begin
+      codeword_from_image(image, k, (k < `SL_CW_PER_HALF) ? fold0 : fold1, c);
+      syndromes(c, s1, s2);
+      value[k] = '0;
+      if (s1 == '0 && s2 == '0) continue;
+      mask[k]  = 1'b1;
+      position = error_position(s1, s2);
+      if (position < 0 || (common >= 0 && position != common)) begin
+        single = 1'b0;
+        continue;
+      end
+      value[k] = error_value(s1, position);
+      if (common < 0) begin
+        common = position;
+        first_value = value[k];
+      end else if (value[k] != first_value) begin
+        same_value = 1'b0;
       end
     end
-    return {1'b0, 4'd15, 8'd0};
+
+    if (mask == '0) return {1'b1, `SL_ECC_OK, 4'd15, mask, data};
+    if (single && common < 10) begin
+      if (common >= 2) for (int k = 0; k < CODEWORDS; k++) data[8*(8*k+common-2)+:8] ^= value[k];
+      return {1'b1, `SL_ECC_CE, 4'(common), mask, data};
+    end
+    if (single && same_value && mask == 8'hFF)
+      return {1'b1, `SL_ECC_MISADDR, 4'(common), mask, data};
+    return {1'b0, `SL_ECC_OK, 4'd15, mask, data};
   endfunction
 
   logic [`SL_DFI_DATA_W-1:0] half0_lanes;
@@ -188,68 +183,21 @@ module sl_ecc_chk (
     end
   end
 
-  // Expected decode of the line whose second half is on the port
-  logic                     expect_known;
-  logic [`SL_ECC_RES_W-1:0] expect_result;
-  logic [              3:0] expect_pos;
-  logic [              7:0] expect_mask;
-  logic [   `SL_LINE_W-1:0] expect_data;
-
-  always_comb begin
-    logic [12:0] found[`SL_CW_PER_LINE];
-    logic [`SL_DFI_DATA_W-1:0] lanes;
-    int pos;
-    bit single;
-    bit same_value;
-    for (int cw = 0; cw < `SL_CW_PER_LINE; cw++) begin
-      lanes = (cw < `SL_CW_PER_HALF) ? half0_lanes : s_rd_data;
-      found[cw] =
-          locate(lanes, (cw < `SL_CW_PER_HALF) ? half0_fold : s_rd_fold, cw % `SL_CW_PER_HALF);
-      for (int dev = 0; dev < `SL_DATA_DEV; dev++) begin
-        expect_data[cw*64+8*dev+:8] = {
-          lanes[(2*(cw%`SL_CW_PER_HALF)+1)*BEAT_W+4*dev+:4],
-          lanes[(2*(cw%`SL_CW_PER_HALF))*BEAT_W+4*dev+:4]
-        };
-      end
-    end
-    pos = 15;
-    single = 1'b1;
-    same_value = 1'b1;
-    for (int cw = 0; cw < `SL_CW_PER_LINE; cw++) begin
-      expect_mask[cw] = !found[cw][12];
-      if (!found[cw][12]) begin
-        if (found[cw][11:8] == 4'd15 || (pos != 15 && found[cw][11:8] != 4'(pos))) single = 1'b0;
-        if (pos != 15 && found[cw][7:0] != found[0][7:0]) same_value = 1'b0;
-        pos = int'(found[cw][11:8]);
-      end
-    end
-    expect_known = 1'b0;
-    expect_result = `SL_ECC_OK;
-    expect_pos = 4'd15;
-    if (expect_mask == '0) begin
-      expect_known = 1'b1;
-    end else if (single && pos < 10) begin
-      expect_known  = 1'b1;
-      expect_result = `SL_ECC_CE;
-      expect_pos    = 4'(pos);
-      for (int cw = 0; cw < `SL_CW_PER_LINE; cw++) begin
-        if (expect_mask[cw] && pos >= 2) expect_data[cw*64+8*(pos-2)+:8] ^= found[cw][7:0];
-      end
-    end else if (single && same_value && expect_mask == 8'hFF) begin
-      expect_known  = 1'b1;
-      expect_result = `SL_ECC_MISADDR;
-      expect_pos    = 4'(pos);
-    end
-  end
-
-  // Carried to the output with the decoder's latency
+  // Decoded only on the second half, then carried with the decoder's latency.
+  // A line with unknown bits is left to the decoder, because the model's
+  // two-state image would read them as zero.
   logic [DEC_LATENCY-1:0] expect_pipe;
-  logic [`SL_ECC_RES_W+12+`SL_LINE_W-1:0] expect_stage[DEC_LATENCY];
+  logic [EXPECT_W-1:0] expect_stage[DEC_LATENCY];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_expect
+    logic [EXPECT_W:0] expected;
+    expected = '0;
+    if (s_rd_valid && s_rd_half && !$isunknown({s_rd_data, s_rd_fold, half0_lanes, half0_fold}))
+      expected = expect_line({s_rd_data, half0_lanes}, half0_fold, s_rd_fold);
+
     if (!rst_n) expect_pipe <= '0;
-    else expect_pipe <= {expect_pipe[DEC_LATENCY-2:0], s_rd_valid && s_rd_half && expect_known};
-    expect_stage[0] <= {expect_result, expect_pos, expect_mask, expect_data};
+    else expect_pipe <= {expect_pipe[DEC_LATENCY-2:0], expected[EXPECT_W]};
+    expect_stage[0] <= expected[EXPECT_W-1:0];
     for (int i = 1; i < DEC_LATENCY; i++) expect_stage[i] <= expect_stage[i-1];
   end
 
@@ -258,6 +206,7 @@ module sl_ecc_chk (
   wire [7:0] due_mask = expect_stage[DEC_LATENCY-1][`SL_LINE_W+:8];
   wire [`SL_LINE_W-1:0] due_data = expect_stage[DEC_LATENCY-1][0+:`SL_LINE_W];
 
+  // The message prints sampled values, the ones the property judged
   a_dec_code :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_dec_valid && expect_pipe[DEC_LATENCY-1] |->
@@ -266,12 +215,24 @@ module sl_ecc_chk (
   else
     $error(
         "sl_ecc: result %0d position %0d mask %h against the code's %0d, %0d, %h",
-        m_dec_result,
-        m_dec_synd[27:24],
-        m_dec_synd[23:16],
-        due_result,
-        due_pos,
-        due_mask
+        $sampled(
+            m_dec_result
+        ),
+        $sampled(
+            m_dec_synd[27:24]
+        ),
+        $sampled(
+            m_dec_synd[23:16]
+        ),
+        $sampled(
+            due_result
+        ),
+        $sampled(
+            due_pos
+        ),
+        $sampled(
+            due_mask
+        )
     );
 
 endmodule

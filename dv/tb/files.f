@@ -1,5 +1,6 @@
 -f rtl/sl_ddrc.f
 +incdir+dv/tb
+dv/tb/sl_tb_ecc_model.sv
 dv/checkers/sl_amap_chk.sv
 dv/checkers/sl_bank_chk.sv
 dv/checkers/sl_csr_chk.sv
@@ -37,7 +38,6 @@ dv/checkers/sl_ref_cov.sv
 dv/checkers/sl_rh_cov.sv
 dv/checkers/sl_sched_cov.sv
 dv/checkers/sl_repair_cov.sv
-dv/tb/sl_tb_ecc_model.sv
 dv/tb/sl_tb_ref_model.sv
 dv/tb/sl_tb_axi_master.sv
 dv/tb/sl_tb_apb_master.sv

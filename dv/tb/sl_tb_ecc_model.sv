@@ -83,6 +83,17 @@ package sl_tb_ecc_pkg;
     end
   endfunction
 
+  // Single error of a codeword: the one position i with S2 = S1 alpha^i, or -1
+  function automatic int error_position(bit [7:0] s1, bit [7:0] s2);
+    if (s1 != 0) for (int i = 0; i < SYMBOLS; i++) if (gf_mul(s1, gf_pow_alpha(i)) == s2) return i;
+    return -1;
+  endfunction
+
+  // Its value, S1 / alpha^i
+  function automatic bit [7:0] error_value(bit [7:0] s1, int position);
+    return gf_mul(s1, gf_pow_alpha(-position));
+  endfunction
+
   // Symbol d of codeword k from a raw image (devices 0..9)
   function automatic bit [7:0] image_symbol(image_t image, int k, int device);
     bit [39:0] low_beat = image[40*(2*k)+:40];
@@ -151,18 +162,12 @@ package sl_tb_ecc_pkg;
       if (s1 == 0 && s2 == 0) continue;
       if (outcome.cw_mask == 0) outcome.syndrome[15:0] = {s2, s1};
       outcome.cw_mask[k] = 1;
-      location[k] = 99;
-      if (s1 != 0)
-        for (int i = 0; i < SYMBOLS; i++) if (gf_mul(s1, gf_pow_alpha(i)) == s2) location[k] = i;
-      if (location[k] == 99) consistent = 0;
+      location[k] = error_position(s1, s2);
+      if (location[k] < 0) consistent = 0;
       else if (common < 0) common = location[k];
       else if (common != location[k]) consistent = 0;
-      // Correction value at a located data symbol is S1 / alpha^i
-      if (location[k] >= 2 && location[k] < 10) begin
-        for (int v = 1; v < 256; v++)
-        if (gf_mul(v[7:0], gf_pow_alpha(location[k])) == s1)
-          outcome.data[8*(8*k+location[k]-2)+:8] ^= v[7:0];
-      end
+      if (location[k] >= 2 && location[k] < 10)
+        outcome.data[8*(8*k+location[k]-2)+:8] ^= error_value(s1, location[k]);
     end
     if (outcome.cw_mask == 0) outcome.result = DEC_OK;
     else if (poisoned) outcome.result = DEC_POISON;
