@@ -77,6 +77,11 @@ COV_UNITS ?= amap bank csr ecc init phy port qos ras ref repair rh sched xbar
 coverage:
 	COVERAGE_OUT=$(BUILD)/coverage COVERAGE_UNITS="$(COV_UNITS)" bash dv/coverage/run.sh $(COV_LIST)
 
+# One planted fault per ECC checker assertion, each on a copy of the tree, outside CI
+.PHONY: ecc-checker-faults
+ecc-checker-faults:
+	SIM="$(SIM)" FAULT_OUT=$(BUILD)/ecc_faults bash dv/unit/ecc/checker_faults.sh
+
 test-%:
 	SIM="$(SIM)" bash dv/run_tests.sh dv/unit/$*/tests.list
 

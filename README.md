@@ -204,6 +204,7 @@ Targets outside CI:
 | `make eqcheck` | equivalence of every unit's netlist with its RTL, and of the top's wiring |
 | `make test-netlist` | boot, traffic and reset tests on the synthesized netlist from unknown state |
 | `make mutants-prove` | the equivalence and miter proofs of the surviving mutants |
+| `make ecc-checker-faults` | one planted fault per assertion of the ECC checker, on copies of the tree, each passing only when its own assertion fires |
 | `make model` | the Murphi ordering models (needs the Debian package `rumur`) |
 
 Other targets: `make lint`, `make elab`, `make test`, `make test-<unit>`,
