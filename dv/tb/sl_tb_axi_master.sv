@@ -109,6 +109,17 @@ module sl_tb_axi_master #(
     return aw_queue.size() + b_expect.size();
   endfunction
 
+  function automatic string queue_state();
+    return $sformatf(
+        "aw %0d w %0d ar %0d b %0d r %0d",
+        aw_queue.size(),
+        w_queue.size(),
+        ar_queue.size(),
+        b_expect.size(),
+        r_expect.size()
+    );
+  endfunction
+
   // Bursts submitted and not yet accepted on the address channel
   function automatic int waiting_reads();
     return ar_queue.size();
@@ -143,6 +154,41 @@ module sl_tb_axi_master #(
     ar_wait = 0;
   endfunction
 
+  // Address channel beat of a burst, with random lock, cache, prot and qos
+  typedef struct packed {
+    logic [ID_W-1:0]            id;
+    logic [`SL_AXI_ADDR_W-1:0]  addr;
+    logic [`SL_AXI_LEN_W-1:0]   len;
+    logic [`SL_AXI_SIZE_W-1:0]  size;
+    logic [`SL_AXI_BURST_W-1:0] burst;
+    logic                       lock;
+    logic [3:0]                 cache;
+    logic [2:0]                 prot;
+    logic [3:0]                 qos;
+  } address_beat_t;
+
+  function automatic address_beat_t address_beat(sl_tb_burst b);
+    address_beat_t beat;
+    beat.id    = b.id;
+    beat.addr  = b.addr;
+    beat.len   = b.len;
+    beat.size  = b.size;
+    beat.burst = b.burst;
+    beat.lock  = $urandom_range(1, 0);
+    beat.cache = $urandom;
+    beat.prot  = $urandom;
+    beat.qos   = $urandom;
+    b.t_issue  = cycle + 1;
+    return beat;
+  endfunction
+
+  // Head of an address channel's queue once its delay has run out, else null
+  function automatic sl_tb_burst address_due(ref sl_tb_burst queue[$], ref int wait_cycles);
+    if (wait_cycles > 0) wait_cycles--;
+    else if (queue.size() > 0) return queue[0];
+    return null;
+  endfunction
+
   initial begin
     awvalid = 0;
     wvalid = 0;
@@ -171,21 +217,11 @@ module sl_tb_axi_master #(
         aw_wait = $urandom_range(aw_delay_max, 0);
       end
       if (!presenting) begin
+        automatic sl_tb_burst b = address_due(aw_queue, aw_wait);
         awvalid <= 0;
-        if (aw_wait > 0) aw_wait--;
-        else if (aw_queue.size() > 0) begin
-          automatic sl_tb_burst b = aw_queue[0];
-          awid <= b.id;
-          awaddr <= b.addr;
-          awlen <= b.len;
-          awsize <= b.size;
-          awburst <= b.burst;
-          awlock <= $urandom_range(1, 0);
-          awcache <= $urandom;
-          awprot <= $urandom;
-          awqos <= $urandom;
+        if (b != null) begin
+          {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos} <= address_beat(b);
           awvalid <= 1;
-          b.t_issue = cycle + 1;
         end
       end
     end
@@ -249,21 +285,11 @@ module sl_tb_axi_master #(
         ar_wait = $urandom_range(ar_delay_max, 0);
       end
       if (!presenting) begin
+        automatic sl_tb_burst b = address_due(ar_queue, ar_wait);
         arvalid <= 0;
-        if (ar_wait > 0) ar_wait--;
-        else if (ar_queue.size() > 0) begin
-          automatic sl_tb_burst b = ar_queue[0];
-          arid <= b.id;
-          araddr <= b.addr;
-          arlen <= b.len;
-          arsize <= b.size;
-          arburst <= b.burst;
-          arlock <= $urandom_range(1, 0);
-          arcache <= $urandom;
-          arprot <= $urandom;
-          arqos <= $urandom;
+        if (b != null) begin
+          {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos} <= address_beat(b);
           arvalid <= 1;
-          b.t_issue = cycle + 1;
         end
       end
     end

@@ -1083,11 +1083,7 @@ package sl_tb_pkg;
         b.resp   = rresp;
         bursts_done[b.port]++;
         if (b.got_decerr) decerr_bursts[b.port]++;
-        foreach (reads_outstanding[i])
-        if (reads_outstanding[i] == b) begin
-          reads_outstanding.delete(i);
-          break;
-        end
+        read_lost(b);
       end
     endfunction
 

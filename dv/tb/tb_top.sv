@@ -315,24 +315,15 @@ module tb_top;
   end
 
   function automatic void report_axi_state();
-    $display("[tb] port 0: aw %0d w %0d ar %0d b %0d r %0d", u_axi0.aw_queue.size(),
-             u_axi0.w_queue.size(), u_axi0.ar_queue.size(), u_axi0.b_expect.size(),
-             u_axi0.r_expect.size());
-    $display("[tb] port 1: aw %0d w %0d ar %0d b %0d r %0d", u_axi1.aw_queue.size(),
-             u_axi1.w_queue.size(), u_axi1.ar_queue.size(), u_axi1.b_expect.size(),
-             u_axi1.r_expect.size());
-    $display("[tb] port 2: aw %0d w %0d ar %0d b %0d r %0d", u_axi2.aw_queue.size(),
-             u_axi2.w_queue.size(), u_axi2.ar_queue.size(), u_axi2.b_expect.size(),
-             u_axi2.r_expect.size());
-    $display("[tb] port 3: aw %0d w %0d ar %0d b %0d r %0d", u_axi3.aw_queue.size(),
-             u_axi3.w_queue.size(), u_axi3.ar_queue.size(), u_axi3.b_expect.size(),
-             u_axi3.r_expect.size());
-    $display("[tb] port 4: aw %0d w %0d ar %0d b %0d r %0d", u_axi4.aw_queue.size(),
-             u_axi4.w_queue.size(), u_axi4.ar_queue.size(), u_axi4.b_expect.size(),
-             u_axi4.r_expect.size());
-    $display("[tb] port 5: aw %0d w %0d ar %0d b %0d r %0d", u_axi5.aw_queue.size(),
-             u_axi5.w_queue.size(), u_axi5.ar_queue.size(), u_axi5.b_expect.size(),
-             u_axi5.r_expect.size());
+    string state[6] = '{
+        u_axi0.queue_state(),
+        u_axi1.queue_state(),
+        u_axi2.queue_state(),
+        u_axi3.queue_state(),
+        u_axi4.queue_state(),
+        u_axi5.queue_state()
+    };
+    foreach (state[port]) $display("[tb] port %0d: %s", port, state[port]);
   endfunction
 
   function automatic void finish_test();
