@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit
 rtl/sl_repair_spare.v
 rtl/sl_amap.v
 dv/checkers/sl_amap_chk.sv

@@ -94,35 +94,9 @@ module tb_sl_amap;
   reg s_req_ready_q;
   always @(posedge clk) s_req_ready_q <= s_req_ready;
 
-  int unsigned checks;
-  int unsigned errors;
-  int unsigned cycles;
+  `include "sl_unit_report.svh"
 
   always #5 clk = !clk;
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG) begin
-      $display("watchdog expired");
-      finish_test(1);
-    end
-  end
-
-  task automatic fail(input string what);
-    errors++;
-    if (errors < 20) $display("ERROR %0t: %s", $time, what);
-  endtask
-
-  task automatic finish_test(input bit timeout);
-    if (timeout) errors++;
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-    end else begin
-      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
-      $error("sl_amap test failed");
-    end
-    $finish;
-  endtask
 
   // Random map: the used selects are a permutation of the low line-address bits
   task automatic new_map();
@@ -366,9 +340,6 @@ module tb_sl_amap;
   initial begin
     clk = 1'b0;
     rst_n = 1'b0;
-    cycles = 0;
-    checks = 0;
-    errors = 0;
     s_req_valid = 1'b0;
     s_req_write = 1'b0;
     s_req_addr = '0;
@@ -400,7 +371,9 @@ module tb_sl_amap;
     end
     run_full_rate();
     if (use_reserve && reserve_lines == 0) fail("no line checked with a reserve");
-    finish_test(0);
+    finish_test();
   end
+
+  initial watchdog(WATCHDOG);
 
 endmodule

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit
 rtl/sl_bank_cnt.v
 rtl/sl_bank.v
 dv/checkers/sl_bank_chk.sv

@@ -15,6 +15,8 @@ module tb_sl_bank;
   logic rst_n = 1'b0;
   always #1.25 clk = ~clk;
 
+  `include "sl_unit_report.svh"
+
   // DUT
   logic                     row_valid;
   logic [`SL_DFI_CMD_W-1:0] row_cmd;
@@ -84,8 +86,6 @@ module tb_sl_bank;
   int act_at[$];
   int act_bank_at[$];
 
-  int checks = 0;
-  int errors = 0;
   int issued[16];
   int over_restrict = 0;
 
@@ -549,16 +549,7 @@ module tb_sl_bank;
     col_ba = $urandom;
   endtask
 
-  // Watchdog
-  int cycles = 0;
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG) begin
-      $display("TEST FAILED errors=%0d checks=%0d (watchdog)", errors + 1, checks);
-      $error("watchdog");
-      $finish;
-    end
-  end
+  initial watchdog(WATCHDOG);
 
   initial begin
     int phase_cycles;
@@ -625,13 +616,7 @@ module tb_sl_bank;
       errors++;
       $display("ERROR a command type was never issued");
     end
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-    end else begin
-      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
-      $error("sl_bank test failed");
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

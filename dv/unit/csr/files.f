@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit
 rtl/sl_csr.v
 dv/checkers/sl_csr_chk.sv
 dv/checkers/sl_rst_view.sv

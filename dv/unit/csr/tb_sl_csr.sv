@@ -21,6 +21,8 @@ module tb_sl_csr;
   reg rst_n = 1'b0;
   always #1.25 clk = ~clk;
 
+  `include "sl_unit_report.svh"
+
   // APB
   reg                                psel = 1'b0;
   reg                                penable = 1'b0;
@@ -238,20 +240,6 @@ module tb_sl_csr;
   endfunction
 
   always @(posedge clk) rep_tab_data <= rep_tab_value(rep_tab_idx);
-
-  // Bookkeeping
-  integer checks = 0;
-  integer errors = 0;
-
-  task automatic fail(input string what);
-    errors = errors + 1;
-    if (errors <= 30) $display("ERROR %0t: %s", $time, what);
-  endtask
-
-  task automatic check(input bit ok, input string what);
-    checks = checks + 1;
-    if (!ok) fail(what);
-  endtask
 
   // Pulse counters
   integer init_start_pulses = 0;
@@ -1152,20 +1140,9 @@ module tb_sl_csr;
     check_all("after reset");
     write_all(1'b0, 1'b0);
     check_all("after reset written");
-
-    if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
-    else begin
-      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
-      $error("tb_sl_csr failed");
-    end
-    $finish;
+    finish_test();
   end
 
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("TEST FAILED errors=%0d checks=%0d", errors + 1, checks);
-    $error("tb_sl_csr watchdog expired");
-    $finish;
-  end
+  initial watchdog(WATCHDOG_CYCLES);
 
 endmodule

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit
 rtl/sl_ecc_enc.v
 rtl/sl_ecc_dec.v
 rtl/sl_ecc.v

@@ -20,6 +20,8 @@ module tb_sl_ecc;
   reg rst_n = 1'b0;
   always #1.25 clk = ~clk;
 
+  `include "sl_unit_report.svh"
+
   // Vectors
   reg     [               3:0] v_kind                [MAX_VEC];
   reg     [    `SL_FOLD_W-1:0] v_fold                [MAX_VEC];
@@ -93,8 +95,6 @@ module tb_sl_ecc;
   assign s_rd_fold  = v_rd_fold[enc_index_q];
 
   // Bookkeeping
-  integer checks = 0;
-  integer errors = 0;
   integer cycle = 0;
   integer line_in_cycle[MAX_VEC];
   integer expect_index = 0;
@@ -116,16 +116,6 @@ module tb_sl_ecc;
     cycle   <= cycle + 1;
     rst_n_q <= rst_n;
   end
-
-  task automatic fail(input string what);
-    errors = errors + 1;
-    if (errors <= 20) $display("ERROR %0t: %s", $time, what);
-  endtask
-
-  task automatic check(input bit ok, input string what);
-    checks = checks + 1;
-    if (!ok) fail(what);
-  endtask
 
   // Vector file
   task automatic load_vectors(input string path);
@@ -357,21 +347,9 @@ module tb_sl_ecc;
     check(double_total > 0 && double_detected * 10 >= double_total * 9,
           "double-device detection below 90%");
     check(double_wrong_ok == 0, "double-device fault returned OKAY");
-
-    if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
-    else begin
-      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
-      $error("tb_sl_ecc failed");
-    end
-    $finish;
+    finish_test();
   end
 
-  // Watchdog
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("TEST FAILED errors=%0d checks=%0d", errors + 1, checks);
-    $error("tb_sl_ecc watchdog expired");
-    $finish;
-  end
+  initial watchdog(WATCHDOG_CYCLES);
 
 endmodule

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit
 rtl/sl_phy.v
 dv/checkers/sl_phy_chk.sv
 dv/checkers/sl_rst_view.sv

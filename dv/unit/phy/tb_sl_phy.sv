@@ -11,6 +11,8 @@ module tb_sl_phy;
   logic rst_n = 1'b0;
   always #1.25 clk = ~clk;
 
+  `include "sl_unit_report.svh"
+
   logic ctrl_enable;
   logic row_valid, row_ab, col_valid, init_valid, init_ab, wdata_valid;
   logic [`SL_DFI_CMD_W-1:0] row_cmd, col_cmd, init_cmd;
@@ -115,8 +117,6 @@ module tb_sl_phy;
   } rd_t;
 
   int now;
-  int checks = 0;
-  int errors = 0;
   int wl;
   slot_t exp_slot0[int];
   slot_t exp_slot1[int];
@@ -134,11 +134,6 @@ module tb_sl_phy;
     for (int k = 0; k < DW; k += 32) value[k+:32] = $urandom;
     return value;
   endfunction
-
-  task automatic fail(string message);
-    errors++;
-    if (errors < 20) $display("%0t ERROR cycle %0d: %s", $time, now, message);
-  endtask
 
   // Output comparison for the current cycle
   task automatic check_outputs();
@@ -337,16 +332,7 @@ module tb_sl_phy;
     rst_n = 1;
   endtask
 
-  // Watchdog
-  int cycles = 0;
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG) begin
-      $display("TEST FAILED errors=%0d checks=%0d (watchdog)", errors + 1, checks);
-      $error("watchdog");
-      $finish;
-    end
-  end
+  initial watchdog(WATCHDOG);
 
   initial begin
     int rounds;
@@ -424,13 +410,7 @@ module tb_sl_phy;
              count_row, count_init, count_unexp, count_halves);
     if (count_rd == 0 || count_wr == 0 || count_init == 0 || count_unexp == 0 || count_halves == 0)
       fail("a stimulus class never ran");
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-    end else begin
-      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
-      $error("sl_phy test failed");
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

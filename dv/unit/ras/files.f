@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit
 rtl/sl_repair_spare.v
 rtl/sl_ras_log.v
 rtl/sl_ras_scrub.v

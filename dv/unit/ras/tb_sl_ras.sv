@@ -14,6 +14,8 @@ module tb_sl_ras;
   logic rst_n = 1'b0;
   always #1.25 clk = ~clk;
 
+  `include "sl_unit_report.svh"
+
   // Unit ports
   logic [`SL_NUM_SC-1:0] err_valid;
   logic [`SL_NUM_SC*`SL_ECC_RES_W-1:0] err_type;
@@ -111,18 +113,6 @@ module tb_sl_ras;
   } event_t;
 
   int now = 0;
-  int checks = 0;
-  int errors = 0;
-
-  task automatic fail(string message);
-    errors++;
-    if (errors < 20) $display("%0t ERROR cycle %0d: %s", $time, now, message);
-  endtask
-
-  task automatic check(bit ok, string message);
-    checks++;
-    if (!ok) fail(message);
-  endtask
 
   // -------------------------------------------------------------------------
   // Stimulus knobs, set per test
@@ -570,16 +560,7 @@ module tb_sl_ras;
     rst_n = 1;
   endtask
 
-  // Watchdog
-  int cycles = 0;
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG) begin
-      $display("TEST FAILED errors=%0d checks=%0d (watchdog)", errors + 1, checks);
-      $error("watchdog");
-      $finish;
-    end
-  end
+  initial watchdog(WATCHDOG);
 
   // -------------------------------------------------------------------------
   // Tests
@@ -911,13 +892,7 @@ module tb_sl_ras;
              count_events, count_both, count_drops_log, count_pop_push, count_pop_full);
     $display("write-back drops %0d, scrub grants %0d passes %0d restarts %0d lines checked %0d",
              count_swb, count_grants, count_passes, count_restarts, count_lines_checked);
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-    end else begin
-      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
-      $error("sl_ras test failed");
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

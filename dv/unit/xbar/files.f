@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit
 rtl/sl_rtn_xbar.v
 dv/checkers/sl_rtn_xbar_chk.sv
 dv/checkers/sl_rst_view.sv

@@ -49,9 +49,9 @@ module tb_sl_xbar;
   int unsigned seq         [NSC];
   int unsigned sent_total;
   int unsigned got_total;
-  int unsigned checks;
-  int unsigned errors;
-  int unsigned cycles;
+
+  `include "sl_unit_report.svh"
+
   // Clash bookkeeping: the winner of the previous clash
   int          last_winner;
   int unsigned clashes;
@@ -61,30 +61,6 @@ module tb_sl_xbar;
   int          one_port;
 
   always #5 clk = !clk;
-
-  task automatic fail(input string what);
-    errors++;
-    if (errors < 20) $display("ERROR %0t: %s", $time, what);
-  endtask
-
-  task automatic finish_test(input bit timeout);
-    if (timeout) errors++;
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-    end else begin
-      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
-      $error("sl_rtn_xbar test failed");
-    end
-    $finish;
-  endtask
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG) begin
-      $display("watchdog expired");
-      finish_test(1);
-    end
-  end
 
   function automatic line_t make_line(input int sc);
     line_t l;
@@ -193,9 +169,6 @@ module tb_sl_xbar;
   initial begin
     clk = 1'b0;
     rst_n = 1'b0;
-    cycles = 0;
-    checks = 0;
-    errors = 0;
     sent_total = 0;
     got_total = 0;
     clashes = 0;
@@ -239,7 +212,9 @@ module tb_sl_xbar;
     $display("lines sent %0d received %0d clashes %0d", sent_total, got_total, clashes);
     checks++;
     if (clashes == 0) fail("no clash was exercised");
-    finish_test(0);
+    finish_test();
   end
+
+  initial watchdog(WATCHDOG);
 
 endmodule
