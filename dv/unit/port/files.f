@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit
 rtl/sl_ram_1r1w.v
 rtl/sl_port_burst.v
 rtl/sl_port_fw.v

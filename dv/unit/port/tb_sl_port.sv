@@ -145,35 +145,11 @@ module tb_sl_port;
   // -------------------------------------------------------------------------
   // Bookkeeping
   // -------------------------------------------------------------------------
-  int unsigned checks;
-  int unsigned errors;
   longint unsigned cyc;
 
-  task automatic fail(input string what);
-    errors++;
-    if (errors < 30) $display("ERROR %0t: %s", $time, what);
-  endtask
-
-  task automatic finish_test(input bit timeout);
-    if (timeout) errors++;
-    if (reserve != 0 && m_reserve_bursts == 0) fail("no burst into the spare reserve");
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-    end else begin
-      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
-      $error("sl_port test failed");
-    end
-    $finish;
-  endtask
+  `include "sl_unit_report.svh"
 
   always #5 clk = !clk;
-
-  always @(posedge clk) begin
-    if (cyc > WATCHDOG) begin
-      $display("watchdog expired");
-      finish_test(1);
-    end
-  end
 
   // -------------------------------------------------------------------------
   // AXI reference model
@@ -1119,8 +1095,6 @@ module tb_sl_port;
     clk = 1'b0;
     rst_n = 1'b0;
     cyc = 0;
-    checks = 0;
-    errors = 0;
     arvalid = 1'b0;
     awvalid = 1'b0;
     wvalid = 1'b0;
@@ -1216,7 +1190,10 @@ module tb_sl_port;
     run_random(4000);
     wait_idle(60000);
     check_counters();
-    finish_test(0);
+    if (reserve != 0 && m_reserve_bursts == 0) fail("no burst into the spare reserve");
+    finish_test();
   end
+
+  initial watchdog(WATCHDOG);
 
 endmodule
