@@ -2788,7 +2788,16 @@ module tb_sl_sched;
   // reads of rank 0 are urgent, so the write queue issues only in a drain of a starved write, a
   // best-effort read may wait up to its age cap, and the random stream stalls on a full write
   // queue. A streaming read of rank 1 must still be served.
+  //
+  // The tRFC1 of a REFab of rank 1 is not counted, as in the scheduler checker's urgent bound,
+  // because no command can reach the rank then. A REFab issued just before a streaming read
+  // arrives would otherwise count up to 117 cycles of it.
+  longint rank1_refresh_end = 0;
+  int unsigned rank1_refresh_cycles = 0;
+
   always @(posedge clk) begin
+    if (rst_n && m_row_valid && m_row_rank == 1 && m_row_cmd == `SL_CMD_REF && m_row_ab)
+      rank1_refresh_end <= cycle + T_RFC1;
     if (rst_n && s_ppr_hold) begin
       bit rank1_command, rank1_read;
       rank1_command = (m_row_valid && m_row_rank == 1) || (m_col_valid && m_col_rank == 1);
@@ -2797,7 +2806,8 @@ module tb_sl_sched;
         for (int q = 0; q < 64; q++)
           if (slot_busy[p][q] && exp_fold[p][q][`SL_FOLD_RANK] == 1) rank1_read = 1;
       if (rank1_command) n_rank1_held++;
-      rank1_read_wait = (rank1_read && !rank1_command) ? rank1_read_wait + 1 : 0;
+      if (rank1_read && !rank1_command && cycle < rank1_refresh_end) rank1_refresh_cycles++;
+      else rank1_read_wait = (rank1_read && !rank1_command) ? rank1_read_wait + 1 : 0;
       if (rank1_read_wait > rank1_read_wait_worst) rank1_read_wait_worst = rank1_read_wait;
     end
     if (rst_n && m_ppr_quiet) begin
@@ -2880,6 +2890,8 @@ module tb_sl_sched;
              n_rank1_quiet);
     $display("longest wait of a streaming read of rank 1 with no rank 1 command: %0d cycles",
              rank1_read_wait_worst);
+    $display("cycles a streaming read of rank 1 waited in the tRFC1 of a rank 1 REFab: %0d",
+             rank1_refresh_cycles);
   endtask
 
   // A hold of a rank in self-refresh waits for its SRX, which the hold lets

@@ -485,6 +485,17 @@ understate what the tests reach. Apart from those eight and the listed
 `top_stream_worst_bank`, one test failed on the coverage build:
 `top_stream_latency_copy` (known issue).
 
+`sched_ppr_s1` and `_s2` failed on the coverage build only because its random
+stream differs from the simulator's (the two runs differ from the first insert),
+and that stream puts a REFab of rank 1 just before its streaming reads while rank 0
+is held. The bench counted the REFab's tRFC1 (101 and 117 cycles) against its own
+100-cycle bound for the other rank. The scheduler issued the rank's first command in
+the first cycle the timing allowed, and the simulator gave the same outputs in every
+cycle when it replayed the coverage build's scheduler inputs
+(`dv/verilator/tb_sl_sched_replay.sv`). The bench now leaves that tRFC1 out, as the
+scheduler checker's urgent-read bound does. Both seeds pass on both builds, with 44
+and 28 cycles at worst on the coverage build and 42 and 20 under the simulator.
+
 `top_scrub_host_writes_s1` no longer reads `ERR_CNT_CE` one short under Verilator.
 Its forked host writers did not stop before the registers were compared, so they
 kept reading while the count was checked (a testbench race); they now stop through
@@ -537,7 +548,7 @@ reported as KNOWN without failing it.
 | Repair policy corners | an automatic PPR that passes the `WINDOW` check but never fits a frame window (a window only a little longer than `PPR_LEN + 16`, or exactly that long) waits with no limit, and the FIFO behind it waits (`top_repair_window_starved`); a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically (`top_repair_debit_candidate`); a `REP_SPARE` or map write while a repair is busy is undefined by the specification; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit (`top_repair_poison_check_devices`); held urgent reads of a quiesced rank keep write drains of both ranks of the subchannel waiting until a write starves. Each is the specified behaviour and the tests pass |
 | PPR quiesce can pass the refresh debit cap | refresh of a rank is withheld from the start of a PPR's quiesce, forced requests included, and the debit room is checked only once the rank is quiet, so a long drain lets the debit pass `DEBIT_CAP` (design review row 78). `top_repair_quiesce_forced_refresh` (`DEBIT_CAP` 1, `REFI` 300, a 796-cycle drain) shows it and is listed; the refresh checkers fire. The port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
 | `top_stream_latency_copy` fails on the Verilator build | under the simulator the test meets 192 cycles (126 at worst), but on both Verilator coverage builds one read of port 2 (seed 1, sequence 8878) takes 202 cycles and the scheduler checker's urgent-read bound fires 18 times at 136 to 138 counted cycles against 135. The two simulators give different traffic or timing here; whether the testbench, a two-state difference or the design causes it was not traced |
-| New checks fail on the Verilator build of CI's coverage part | `sched_ppr_s1` and `_s2` pass under the simulator, but on the coverage build a streaming read of rank 1 waits 101 and 117 cycles with no rank 1 command while rank 0 is held for its PPR, against the test's own 100-cycle bound (the specification gives no bound for the other rank in a hold); `ref_overload_s1` passes under the simulator, but on that build the debit cap assertions fire in its recovery from the overload (debit 5 against a cap of 4), where the bench's model allows the cap plus one. Both checks are new in this release, and neither case was traced on that build |
+| A new check fails on the Verilator build of CI's coverage part | `ref_overload_s1` passes under the simulator, but on that build the debit cap assertions fire in its recovery from the overload (debit 5 against a cap of 4), where the bench's model allows the cap plus one. The check is new in this release, and the case was not traced on that build |
 | Complete coverage run does not pass | the one complete `make coverage` of this RTL reached 100% of lines and branches in every unit and 389 of 402 bins, and failed on 13 unhit bins (four reached by a new test that was not in the run; postponed REFab, RFMsb at the MMT and a full read queue with no test) and 12 waived points hit before the first reset on random seeds (see Coverage). Its build shared fork variables, now corrected, so the figures of the multi-port tests are low; the complete run was not repeated on the corrected build |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 7,500 against 9,700 per run of `top_stream_latency`); writes never stall, and a starved write gets a WR through |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
