@@ -228,7 +228,7 @@ requirement's figure is the target; none was changed to fit a result.
 | The worst case of the latency table built on one bank (a drain WR to the read's bank X at the urgency, one victim row of X, the forced REFsb of X alone in its round closing its set, four ACTs in the tFAW window, a column read of the other rank), 24 trials | at most 192 cycles | 166 cycles at worst against the table's 189; 22 of 24 trials build every term on X, no trial builds the two older urgent reads on the other rank and the REF offer, so the test's check that the whole case was built fails (known issue) | `make test-top` (`top_stream_worst_bank`) |
 | A second urgent streaming read to an aggressor row after its bank's pass, with forced REFsb of other groups due (the traced case of design review row 41), 8 trials | at most 192 cycles | 195 cycles at worst, 6 of 8 trials built (known issue; the case is outside the table) | `make test-top` (`top_stream_second_urgent`) |
 | Urgent reads sharing the pass ACT of their aggressor row while a victim pair of the bank is pending, 12 trials | no victim command on the bank between their ACT and RDs | 0 victim commands between, 6 of 12 trials built, worst latency 76 cycles | `make test-top` (`top_stream_vr_act_rd`) |
-| The requirement's streaming load (seed 1) with a bank spared at the reset pace | at most 192 cycles | 126 cycles at worst over all 8,888 requests, none over 192 (bursts to the copied bank: 119 at worst) | `make test-top` (`top_stream_latency_copy`) |
+| The requirement's streaming load (seed 1) with a bank spared at the reset pace | at most 192 cycles | 126 cycles at worst over all 8,888 requests, none over 192 (bursts to the copied bank: 119 at worst); the Verilator build's traffic gives 202 on one read (known issue) | `make test-top` (`top_stream_latency_copy`) |
 | Repair and sparing under traffic: automatic PPR of a failing row at the end of a frame window, automatic sparing of a bank with many failing rows under random traffic from all six ports and a read of every line of the bank, host reads and writes at each step of the copy window, forwarded copies, an uncorrectable line copied as poison, refusals, a full request FIFO, PPR under saturating traffic to the other rank, resets in mid-copy and mid-sequence | every read returns the last write or a flagged error; the device model's PPR checks; the predicted error log and repair status | 33 of the 34 `top_repair_*` tests pass on this RTL; `top_repair_quiesce_forced_refresh` fails (known issue) | `make test-top` (`top_repair_*`) |
 | Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
 | Same load, every bucket at RATE 256, so that the weights and queue limits alone set the shares | within 5% | ports 0 and 1 0.249 to 0.251 against 0.250, ports 2 to 5 (two readers, the writer and the host port) 0.125 against 0.125, 81 windows | `make test-top` (`top_share_mix_weights`) |
@@ -496,6 +496,13 @@ cycle when it replayed the coverage build's scheduler inputs
 scheduler checker's urgent-read bound does. Both seeds pass on both builds, with 44
 and 28 cycles at worst on the coverage build and 42 and 20 under the simulator.
 
+`top_stream_latency_copy` fails on the coverage build for the same reason, a
+different random stream, but there the stream builds a genuine latency case outside
+the table (202 cycles, see Known issues). The replay of that run's subchannel 0
+scheduler gives the same outputs and the same urgent-bound failures under the
+simulator, and the build gives the same result with every register starting at
+zero.
+
 `top_scrub_host_writes_s1` no longer reads `ERR_CNT_CE` one short under Verilator.
 Its forked host writers did not stop before the registers were compared, so they
 kept reading while the count was checked (a testbench race); they now stop through
@@ -547,7 +554,7 @@ reported as KNOWN without failing it.
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 19 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
 | Repair policy corners | an automatic PPR that passes the `WINDOW` check but never fits a frame window (a window only a little longer than `PPR_LEN + 16`, or exactly that long) waits with no limit, and the FIFO behind it waits (`top_repair_window_starved`); a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically (`top_repair_debit_candidate`); a `REP_SPARE` or map write while a repair is busy is undefined by the specification; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit (`top_repair_poison_check_devices`); held urgent reads of a quiesced rank keep write drains of both ranks of the subchannel waiting until a write starves. Each is the specified behaviour and the tests pass |
 | PPR quiesce can pass the refresh debit cap | refresh of a rank is withheld from the start of a PPR's quiesce, forced requests included, and the debit room is checked only once the rank is quiet, so a long drain lets the debit pass `DEBIT_CAP` (design review row 78). `top_repair_quiesce_forced_refresh` (`DEBIT_CAP` 1, `REFI` 300, a 796-cycle drain) shows it and is listed; the refresh checkers fire. The port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
-| `top_stream_latency_copy` fails on the Verilator build | under the simulator the test meets 192 cycles (126 at worst), but on both Verilator coverage builds one read of port 2 (seed 1, sequence 8878) takes 202 cycles and the scheduler checker's urgent-read bound fires 18 times at 136 to 138 counted cycles against 135. The two simulators give different traffic or timing here; whether the testbench, a two-state difference or the design causes it was not traced |
+| `top_stream_latency_copy` fails on the Verilator build | the two simulators draw different random traffic for this test, and the Verilator traffic (seed 1) builds a case outside the latency table, so one read of port 2 (sequence 8878) takes 202 cycles against 192 and the scheduler checker's urgent-read bound fires 18 times at 136 to 138 counted cycles against 135. Replayed under the simulator, that run's scheduler inputs give the same outputs in every cycle and the same assertion failures, and under the simulator the test meets 192 on seeds 1 to 3 (126, 159 and 140 cycles). The read goes to an aggressor row. A forced REFsb of its set closes its row between its ACT and its RD (the case of `sched_urgent_ref_act`), and its next ACT then waits for the second victim row of its bank, because its pass is used. That victim row should go ahead of forced work on other banks, but the read counts as held only after a refused ACT, 4 cycles after its bank's tRFCsb ends, so a forced REFsb of another set requested in that gap goes first and adds about 25 cycles |
 | A new check fails on the Verilator build of CI's coverage part | `ref_overload_s1` passes under the simulator, but on that build the debit cap assertions fire in its recovery from the overload (debit 5 against a cap of 4), where the bench's model allows the cap plus one. The check is new in this release, and the case was not traced on that build |
 | Complete coverage run does not pass | the one complete `make coverage` of this RTL reached 100% of lines and branches in every unit and 389 of 402 bins, and failed on 13 unhit bins (four reached by a new test that was not in the run; postponed REFab, RFMsb at the MMT and a full read queue with no test) and 12 waived points hit before the first reset on random seeds (see Coverage). Its build shared fork variables, now corrected, so the figures of the multi-port tests are low; the complete run was not repeated on the corrected build |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 7,500 against 9,700 per run of `top_stream_latency`); writes never stall, and a starved write gets a WR through |
