@@ -30,6 +30,11 @@ start=$(date +%s)
 # shares the automatic variables of a fork among all its processes.
 options="--coverage-line --coverage-user dv/coverage/coverage.vlt"
 
+# Counts start at the last clock of the first reset (sl_cov_reset_start). The C++ file is
+# named by its full path because the model is compiled from its own folder.
+options="$options dv/coverage/sl_cov_reset_start.sv dv/coverage/sl_cov_reset_start_bind.sv"
+options="$options $(pwd)/dv/coverage/sl_cov_reset_start.cpp"
+
 # The unit benches build beside the top level, whose translation runs on one thread. They
 # count user coverage too, for the covergroups that a bench binds to its unit.
 if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
