@@ -47,8 +47,9 @@ if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
         top=${bench#*:}
         dir="$out/unit_$unit"
         [ "$top" = "tb_sl_$unit" ] || dir="$out/unit_${unit}_$top"
-        # At -O1 a single function of the RAS bench compiled for over ten minutes
-        VERILATOR_OUT="$dir" VERILATOR_FILES="${bench%%:*}" VERILATOR_OPT=-O0 \
+        # At -O1 a single function of the RAS bench compiled for over ten minutes. One compile
+        # job each, beside the top level's VERILATOR_JOBS.
+        VERILATOR_OUT="$dir" VERILATOR_FILES="${bench%%:*}" VERILATOR_OPT=-O0 VERILATOR_JOBS=1 \
           VERILATOR_TOP="$top" VERILATOR_EXTRA="$options" \
           bash dv/verilator/build.sh || exit 1
         if [ "$dir" != "$out/unit_$unit" ]; then
@@ -65,10 +66,25 @@ if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
   top_opt=-O1
   [ ${#part[@]} -eq 0 ] || top_opt=-O0
   VERILATOR_OUT="$out" VERILATOR_EXTRA="$options" VERILATOR_OPT="${VERILATOR_OPT:-$top_opt}" \
-    bash dv/verilator/build.sh || { wait "$unit_build"; exit 1; }
+    bash dv/verilator/build.sh | tee "$out/top_build.log"
+  [ "${PIPESTATUS[0]}" -eq 0 ] || { wait "$unit_build"; exit 1; }
   wait "$unit_build" || { cat "$out/unit_build.log"; exit 1; }
   grep -h "build done" "$out/unit_build.log"
+
+  # What the build was made from, for the report of every run on it
+  commit=$(git rev-parse --short=12 HEAD 2> /dev/null || echo unknown)
+  changes=$(git status --porcelain -- rtl dv 2> /dev/null | wc -l)
+  [ "$changes" -eq 0 ] || commit="$commit with $changes uncommitted files in rtl/ and dv/"
+  {
+    echo "built from      $commit"
+    echo "built at        $(date -u '+%Y-%m-%d %H:%M UTC')"
+    echo "top level       ${VERILATOR_OPT:-$top_opt}, ${VERILATOR_JOBS:-2} compile jobs," \
+      "$(sed -n 's/^Verilator build done: //p' "$out/top_build.log")"
+    echo "unit benches    -O0, $(echo $units | wc -w) benches, built beside the top level"
+    echo "build wall time $(($(date +%s) - start)) s"
+  } > "$out/build_info.txt"
 fi
+[ -f "$out/build_info.txt" ] || { echo "no $out/build_info.txt, rebuild without COVERAGE_SKIP_BUILD"; exit 1; }
 for dir in "$out"/obj "$out"/unit_*/obj; do
   [ -L "$dir" ] || [ ! -d "$dir" ] || python3 dv/coverage/check_groups.py "$dir" || exit 1
 done
@@ -89,7 +105,8 @@ tests_status=0
 for unit in $units; do
   lists+=("dv/unit/$unit/tests.list")
 done
-SIM="bash dv/coverage/sim.sh" TEST_OUT="$out/test" bash dv/run_tests.sh "${lists[@]}" || tests_status=1
+SIM="bash dv/coverage/sim.sh" TEST_OUT="$out/test" bash dv/run_tests.sh "${lists[@]}" | tee "$out/tests.log"
+[ "${PIPESTATUS[0]}" -eq 0 ] || tests_status=1
 ran=$(date +%s)
 
 dat_count=$(find "$out/dat" -name '*.dat' | wc -l)
@@ -107,14 +124,30 @@ verilator_coverage --write "$out/merged.dat" "$out"/dat/*.dat > "$out/merge.log"
 rm -rf "$out/annotated"
 verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" > /dev/null 2>&1
 
+# The run's own record heads the report, so that a figure can name the run it came from
+{
+  echo "Coverage run"
+  cat "$out/build_info.txt"
+  echo "tests run from  $(git rev-parse --short=12 HEAD 2> /dev/null || echo unknown)," \
+    "$(date -u '+%Y-%m-%d %H:%M UTC') at the end"
+  echo "part            ${COVERAGE_PART:-none, the whole run}"
+  for list in "${lists[@]}"; do
+    printf '%-15s %s (%d tests)\n' "test list" "$list" "$(grep -v '^\s*#' "$list" | awk 'NF' | wc -l)"
+  done
+  echo "tests           $test_count listed, ${JOBS:-$(nproc)} at a time," \
+    "$(sed -n 's/^tests: //p' "$out/tests.log")"
+  echo "test wall time  $((ran - built)) s"
+  echo
+} > "$out/report.txt"
 python3 dv/coverage/report.py "$out/merged.dat" --waivers dv/coverage/waivers.txt --rtl rtl/sl_ddrc.f \
-  --detail "${part[@]}" > "$out/report.txt"
+  --detail "${part[@]}" >> "$out/report.txt"
 report_status=$?
+{
+  echo
+  echo "slowest tests (s)"
+  sort -k2 -n -r "$COVERAGE_TIMES" | head -n 10 | awk '{printf "%8d  %s\n", $2, $1}'
+  awk '{sum += $2} END {printf "%8d  sum over %d tests\n", sum, NR}' "$COVERAGE_TIMES"
+  echo "coverage wall time: $((built - start)) s build, $((ran - built)) s tests, $(($(date +%s) - ran)) s merge and report"
+} >> "$out/report.txt"
 cat "$out/report.txt"
-
-echo
-echo "slowest tests (s)"
-sort -k2 -n -r "$COVERAGE_TIMES" | head -n 10 | awk '{printf "%8d  %s\n", $2, $1}'
-awk '{sum += $2} END {printf "%8d  sum over %d tests\n", sum, NR}' "$COVERAGE_TIMES"
-echo "coverage wall time: $((built - start)) s build, $((ran - built)) s tests, $(($(date +%s) - ran)) s merge and report"
 [ $tests_status -eq 0 ] && [ $report_status -eq 0 ]
