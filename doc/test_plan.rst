@@ -1120,6 +1120,31 @@ functional bin must be hit. A point that no test can reach is waived in
 waived point that is hit or no longer exists fails the report, and so do a
 failing test, a missing coverage file and a unit without points.
 
+Counting from reset
+~~~~~~~~~~~~~~~~~~~
+
+Coverage counts from the end of the first reset. Before it the device has no
+defined state, and the specification defines its behaviour only from reset on.
+The coverage build starts every register at a random value of the test's seed,
+so in the cycles before the first reset edge a state register can hold a value
+that the logic never gives it, and a state case then takes its default. Such a
+hit says nothing about the design, yet it would fail the waiver of that default
+on some seeds and not on others.
+
+The coverage build binds ``sl_cov_reset_start`` (in ``dv/coverage``) to the top
+level and to every unit that a bench tests alone. At every falling clock edge
+while its reset is low, it clears every count of the model through Verilator's
+coverage API, from a DPI call. The first release of any bound reset stops the
+clearing for the rest of the test, so a point reached after that release always
+counts and still fails its waiver. In the top level the counts start at the
+release of ``rst_n``, and because each unit takes its reset through a register,
+the units' last reset edge is counted too. A bench that releases its unit's
+reset just after a rising edge keeps that last reset edge as well. A reset later
+in a test is counted in full. The hook is compiled into the coverage builds
+alone, so the simulator's runs are unchanged. Each test's log gives the time
+from which its counts start, for example ``coverage counted from time 6350,
+after 2 cleared edges of the first reset``.
+
 .. list-table::
    :header-rows: 1
 
