@@ -39,6 +39,12 @@ options="$options $(pwd)/dv/coverage/sl_cov_reset_start.cpp"
 # count user coverage too, for the covergroups that a bench binds to its unit.
 if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
   mkdir -p "$out"
+  rm -f "$out/build_info.txt"
+
+  # What the build is made from, for the report of every run on it
+  commit=$(git rev-parse --short=12 HEAD 2> /dev/null || echo unknown)
+  changes=$(git status --porcelain -- rtl dv 2> /dev/null | wc -l)
+  [ "$changes" -eq 0 ] || commit="$commit with $changes uncommitted files in rtl/ and dv/"
   (
     for unit in $units; do
       # A bench may name more than one top in its list. Each other top builds in a folder of
@@ -71,10 +77,6 @@ if [ "${COVERAGE_SKIP_BUILD:-0}" != 1 ]; then
   wait "$unit_build" || { cat "$out/unit_build.log"; exit 1; }
   grep -h "build done" "$out/unit_build.log"
 
-  # What the build was made from, for the report of every run on it
-  commit=$(git rev-parse --short=12 HEAD 2> /dev/null || echo unknown)
-  changes=$(git status --porcelain -- rtl dv 2> /dev/null | wc -l)
-  [ "$changes" -eq 0 ] || commit="$commit with $changes uncommitted files in rtl/ and dv/"
   {
     echo "built from      $commit"
     echo "built at        $(date -u '+%Y-%m-%d %H:%M UTC')"
