@@ -1120,31 +1120,6 @@ functional bin must be hit. A point that no test can reach is waived in
 waived point that is hit or no longer exists fails the report, and so do a
 failing test, a missing coverage file and a unit without points.
 
-Counting from reset
-~~~~~~~~~~~~~~~~~~~
-
-Coverage counts from the end of the first reset. Before it the device has no
-defined state, and the specification defines its behaviour only from reset on.
-The coverage build starts every register at a random value of the test's seed,
-so in the cycles before the first reset edge a state register can hold a value
-that the logic never gives it, and a state case then takes its default. Such a
-hit says nothing about the design, yet it would fail the waiver of that default
-on some seeds and not on others.
-
-The coverage build binds ``sl_cov_reset_start`` (in ``dv/coverage``) to the top
-level and to every unit that a bench tests alone. At every falling clock edge
-while its reset is low, it clears every count of the model through Verilator's
-coverage API, from a DPI call. The first release of any bound reset stops the
-clearing for the rest of the test, so a point reached after that release always
-counts and still fails its waiver. In the top level the counts start at the
-release of ``rst_n``, and because each unit takes its reset through a register,
-the units' last reset edge is counted too. A bench that releases its unit's
-reset just after a rising edge keeps that last reset edge as well. A reset later
-in a test is counted in full. The hook is compiled into the coverage builds
-alone, so the simulator's runs are unchanged. Each test's log gives the time
-from which its counts start, for example ``coverage counted from time 6350,
-after 2 cleared edges of the first reset``.
-
 .. list-table::
    :header-rows: 1
 
@@ -1245,6 +1220,88 @@ that the other tests miss.
      - one scrub pass that meets a corrected error of every device, an
        uncorrectable and a misaddressed line on both subchannels
 
+Counting from reset
+~~~~~~~~~~~~~~~~~~~
+
+Coverage counts from the end of the first reset. Before it the device has no
+defined state, and the specification defines its behaviour only from reset on.
+The coverage build starts every register at a random value of the test's seed,
+so in the cycles before the first reset edge a state register can hold a value
+that the logic never gives it, and a state case then takes its default. Such a
+hit says nothing about the design, yet it would fail the waiver of that default
+on some seeds and not on others.
+
+The coverage build binds ``sl_cov_reset_start`` (in ``dv/coverage``) to the top
+level and to every unit that a bench tests alone. At every falling clock edge
+while its reset is low, it clears every count of the model through Verilator's
+coverage API, from a DPI call. The first release of any bound reset stops the
+clearing for the rest of the test, so a point reached after that release always
+counts and still fails its waiver. In the top level the counts start at the
+release of ``rst_n``, and because each unit takes its reset through a register,
+the units' last reset edge is counted too. A bench that releases its unit's
+reset just after a rising edge keeps that last reset edge as well. A reset later
+in a test is counted in full. The hook is compiled into the coverage builds
+alone, so the simulator's runs are unchanged. Each test's log gives the time
+from which its counts start, for example ``coverage counted from time 6350,
+after 2 cleared edges of the first reset``.
+
+The rule was tried on copies of two benches, which are not kept. With the RAS
+bench's reset held off for its first two clock edges, 7 of 64 seeds of
+``+test=events`` reach the default of the scrubber's state case before reset
+on a build without the hook, and the report fails its waiver. On the coverage
+build the same seeds leave it at zero. A copy of ``sl_init.v`` whose reset
+state is the unused value 3 takes the default of the init state case at the
+first edge after each release, and on the coverage build the report fails that
+waiver with two hits, one for each of the bench's two resets.
+
+The rule has a cost. Verilator counts some points once, when the model settles
+at time zero, and never again: the statement lines of a combinational block
+whose statements it splits, and the arms of a conditional operator with a
+constant condition. ``sl_ras_log.v`` line 95, for example, counts 1 in a whole
+``ras_events_1`` run without the hook, although the block follows every new
+log head. Under the rule these points read as not hit. On this RTL the CI part
+leaves 19 of them: lines 95 to 100 of ``sl_ras_log.v``, 389 to 392 of
+``sl_ref.v``, the ``below`` function of ``sl_csr.v`` (322 and 325), and seven
+constant conditional branches of ``sl_sched_age_pick.v``, ``sl_sched_rq.v``
+and ``sl_sched_wq.v``. Every unit stays above its target. Before the rule the
+same settle counted them, whatever the tests did.
+
+On this RTL the CI part, run as ``dv/ci.sh`` runs it but with two compile jobs
+and three tests at a time, passes: 209 tests passed and the five listed known
+issues failed, 64 of the 64 bins it judges were hit, and every unit is at 100%
+of lines and branches except ``sl_ras`` (132 of 138 lines, 95.7%), ``sl_ref``
+(156 of 160, 97.5%), ``sl_csr`` (277 of 279, 99.3%) and ``sl_sched`` (410 of
+417 branches, 98.3%). Its build took 2,650 s and its tests 887 s on a loaded
+machine.
+
+Run time
+~~~~~~~~
+
+The top-level model dominates the build. Verilator translates it on one thread
+into 287 MB of C++ in 438 files, which took 450 s on a quiet machine and
+1,006 s on a loaded one, and the C++ compile then scales with
+``VERILATOR_JOBS``. At ``-O0`` the compile took 1,644 s with two jobs on the
+loaded machine. At ``-O1`` it takes two to three times the processor time of
+``-O0`` (the earlier complete run compiled for about an hour with two jobs). The
+15 unit builds run one after another beside the top level, with one compile job
+each, and took 2,607 s together on the same loaded machine, about as long as
+the whole ``-O0`` top-level build. A faster top-level compile therefore
+shortens the build little. The code runs far slower at ``-O0``: on the row
+hammer bench, ``rh_mg_saturate`` took 119.8 s of processor time at ``-O0`` and
+20.1 s at ``-O1``, and ``rh_random_3`` 39.4 s and 4.7 s. The top level was not
+timed at both levels, but its tests are the long ones, so the whole run keeps
+``-O1``.
+
+For the whole run we use six cores:
+
+.. code-block:: sh
+
+   nice -n 10 make coverage JOBS=6 VERILATOR_JOBS=5
+
+The top-level compile then takes five jobs and the unit builds the sixth, and
+the tests run six at a time once both builds are done. The report gives the
+build and test wall times of its own run, with the ten slowest tests.
+
 Results of the whole list
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1330,7 +1387,9 @@ seeds: the state case defaults of ``sl_ras_scrub``, ``sl_sched_maint`` and
 selects of ``sl_port_fw``. They are reached only before the first reset edge,
 where the coverage build starts every register at a random value of the seed.
 With ``VERILATOR_RESET=0`` the same test and seed hits none of them. The CI
-part runs seed 1 alone, which happens to reach none.
+part runs seed 1 alone, which happens to reach none. Coverage now counts from
+the end of the first reset (see Counting from reset), so such hits no longer
+count, but the complete run has not been repeated with that rule.
 
 Ten top-level tests failed on that build. ``top_stream_worst_bank`` is a
 listed known issue. ``top_share``, ``top_share_mix``, ``top_share_one_sc``,
