@@ -1278,7 +1278,7 @@ Run time
 ~~~~~~~~
 
 The top-level model dominates the build. Verilator translates it on one thread
-into 287 MB of C++ in 438 files, which took 450 s on a quiet machine and
+into 287 MB of C++ in 438 files, which took 450 s on a lightly loaded machine and
 1,006 s on a loaded one, and the C++ compile then scales with
 ``VERILATOR_JOBS``. At ``-O0`` the compile took 1,644 s with two jobs on the
 loaded machine. At ``-O1`` it takes two to three times the processor time of
@@ -1299,8 +1299,11 @@ For the whole run we use six cores:
    nice -n 10 make coverage JOBS=6 VERILATOR_JOBS=5
 
 The top-level compile then takes five jobs and the unit builds the sixth, and
-the tests run six at a time once both builds are done. The report gives the
-build and test wall times of its own run, with the ten slowest tests.
+the tests run six at a time once both builds are done. From the figures above
+we expect 35 to 45 minutes of build and, from the earlier run's 92 minutes at
+three to five tests at a time, 60 to 75 minutes of tests. This is an estimate,
+not a timed run. The report gives the build and test wall times of its own
+run, with the ten slowest tests.
 
 Results of the whole list
 ~~~~~~~~~~~~~~~~~~~~~~~~~
