@@ -91,8 +91,11 @@ module sl_port #(
     output wire                 ev_decerr
 );
 
-  localparam RD_BURSTS = 16;
-  localparam RD_BURST_IDX_W = 4;
+  // One read burst record per return-buffer slot. With fewer, a master whose
+  // bursts are single lines runs out of records before slots and cannot reach
+  // its RQ_LIMIT.
+  localparam RD_BURSTS = `SL_RTN_DEPTH;
+  localparam RD_BURST_IDX_W = `SL_RTN_SLOT_W;
   localparam Q_DEPTH = 2;
   localparam Q_CNT_W = 2;
   localparam BYTES_W = 6;

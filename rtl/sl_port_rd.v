@@ -12,8 +12,8 @@
 
 module sl_port_rd #(
     parameter ID_W = `SL_AXI_ID_W,
-    parameter BURSTS = 16,
-    parameter BURST_IDX_W = 4
+    parameter BURSTS = `SL_RTN_DEPTH,
+    parameter BURST_IDX_W = `SL_RTN_SLOT_W
 ) (
     input wire clk,
     input wire rst_n,

@@ -63,6 +63,11 @@ module sl_port_chk #(
     input wire [     `SL_RTN_SLOT_W:0] rbuf_used,
     input wire                         rd_line_ready,
     input wire                         rd_want,
+    // Read burst records, from inside the read side
+    input wire                         rec_room,
+    input wire [     `SL_RTN_SLOT_W:0] rec_count,
+    input wire [   `SL_RTN_SLOT_W-1:0] rec_head,
+    input wire [    `SL_RTN_DEPTH-1:0] rec_decerr,
     // Write splitter state, from inside the write side
     input wire                         ws_active,
     input wire                         ws_last,
@@ -206,6 +211,21 @@ module sl_port_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_line_ready && (rbuf_used < `SL_RTN_DEPTH) |-> rd_want);
 
+  // Burst records never overflow, and they stop AR only once the return
+  // buffer is full but for the two bursts the splitter holds, or DECERR
+  // bursts, which take no slot, hold the rest
+  int rec_decerr_count;
+  always_comb begin
+    rec_decerr_count = 0;
+    for (int i = 0; i < `SL_RTN_DEPTH; i++)
+    if (i < rec_count && rec_decerr[(rec_head+i)%`SL_RTN_DEPTH]) rec_decerr_count++;
+  end
+  a_rec_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_count <= `SL_RTN_DEPTH);
+  a_rec_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rec_room |-> rbuf_used + 2 + rec_decerr_count >= `SL_RTN_DEPTH);
+
   // The write splitter's registered last flag and next line match its count
   // and its current line in every active cycle
   wire [`SL_LINE_ADDR_W-1:0] ws_line_inc = ws_line + 1'b1;
@@ -288,7 +308,8 @@ module sl_port_chk #(
   endfunction
 
   // Expected R bursts in AR order and B responses in AW order
-  localparam EXP_DEPTH = 32;
+  // Deeper than the bursts a port can hold, so that a full model is an error
+  localparam EXP_DEPTH = 128;
 
   bit [ID_W-1:0] r_exp_id[EXP_DEPTH];
   bit [`SL_AXI_LEN_W-1:0] r_exp_len[EXP_DEPTH];
@@ -350,6 +371,13 @@ module sl_port_chk #(
         );
         b_exp_wr <= b_exp_wr + 1;
       end
+
+      a_r_exp_room :
+      assert (r_exp_wr - r_exp_rd < EXP_DEPTH)
+      else $error("more than %0d read bursts in flight", EXP_DEPTH);
+      a_b_exp_room :
+      assert (b_exp_wr - b_exp_rd < EXP_DEPTH)
+      else $error("more than %0d write bursts in flight", EXP_DEPTH);
 
       if (s_axi_rvalid && s_axi_rready) begin
         a_r_expected :

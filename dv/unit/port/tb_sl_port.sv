@@ -1020,6 +1020,28 @@ module tb_sl_port;
     wait_idle(60000);
   endtask
 
+  // Single-line reads with R held off: the port must release a line into
+  // every return-buffer slot (and a few more, whose beats wait in the R
+  // queue), so the burst records cannot run out before the slots
+  task automatic single_line_reads();
+    int unsigned slots = `SL_RTN_DEPTH;
+    longint unsigned reqs_before;
+    set_knobs(0, 100, 100, 100, 100);
+    r_stall = 1;
+    reqs_before = rd_req_count;
+    for (int i = 0; i < slots + 8; i++) directed(0, HOT_BASE + 64 * i, 0, 5, `SL_BURST_INCR, 1);
+    repeat (2000) @(negedge clk);
+    checks++;
+    if (rd_req_count - reqs_before < slots)
+      fail($sformatf(
+           "%0d single-line reads released with R held off, expected at least %0d",
+           rd_req_count - reqs_before,
+           slots
+           ));
+    r_stall = 0;
+    wait_idle(60000);
+  endtask
+
   // A clear that acts in cycle r + 2 of a read, the cycle that takes its
   // latency, leaves exactly that read's latency
   task automatic clear_in_sample();
@@ -1196,6 +1218,8 @@ module tb_sl_port;
     $display("commits done at %0d, checks %0d", cyc, checks);
 
     stalled_r();
+    check_counters();
+    single_line_reads();
     check_counters();
 
     // Worst latency clear
