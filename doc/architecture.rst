@@ -104,7 +104,8 @@ burst is checked against the working windows and ``MAP_CFG``. This gives the
 AXI input delay, the 40-bit add and the window compares a cycle each.
 ``arready`` looks only at the stages and is low while both hold a burst, so
 with both full a port takes at most two bursts every three cycles. A
-checked read burst is queued as a record in AR order (16 records), and a legal
+checked read burst is queued as a record in AR order (64 records, one per
+return-buffer slot, so that single-line bursts can fill the buffer), and a legal
 one is walked line by line by the splitter (INCR in address order, WRAP from
 the first line round the container, FIXED once per beat). A read line request
 carries an all-ones mask and zero data, and takes the next slot of the return

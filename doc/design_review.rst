@@ -1221,3 +1221,35 @@ A directed test of the repair corners showed one more fault.
        the drain would keep the cap.
      - ``top_repair_quiesce_forced_refresh`` (known issue)
 
+A directed test of a full read queue showed one more fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 8 32 12
+
+   * - #
+     - Failing case
+     - Severity
+     - Status
+     - Fix
+     - Covering test
+   * - 79
+     - A port kept a record of each read burst until its R beats began and had
+       16 records. A port alone with ``RQ_LIMIT`` 64, no read guarantees and
+       ``BE_RD_CAP`` 64, reading 48 single-line rows of one bank, had at most
+       18 lines accepted ahead of their RD, so it held about 16 read queue
+       entries and took one more AR per RD. A limit above 16 could not be
+       reached with single-line bursts, although the interface specification
+       (Bandwidth shares) lets every saturated port hold its limit.
+     - medium
+     - closed
+     - The port has a record for each of the 64 return-buffer slots. The
+       records stay in flops and are loaded by the same select as before,
+       so no stage is added. The port checker's ``a_rec_room`` fires when
+       the records stop AR while the buffer has room, and its model of the
+       AR order holds 128 bursts. Under the load of ``top_stream_latency``
+       ports 4 and 5 now get about a fifth more reads and a tenth fewer
+       writes accepted, and the worst streaming latency of seeds 1 to 10 is
+       147 cycles (141 before). Synthesis was not rerun on this change.
+     - ``top_bins_rq_one_port`` (45 lines ahead), ``top_bins_rq_full``,
+       the single-line phase of every ``port_*`` test

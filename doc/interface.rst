@@ -457,6 +457,12 @@ AR order, filled in any order as lines come back from either subchannel, and
 drained in allocation order. A narrow read serves all of its beats in one line
 from one slot.
 
+Behind its two check stages, a port queues up to 64 read bursts in AR order
+for their R beats, as many as the buffer has slots. A master whose bursts are
+single lines can therefore fill the buffer, and a port reaches an
+``RQ_LIMIT`` of up to 64 (see `Bandwidth shares`_) whatever the length of its
+bursts. A DECERR burst takes a place in that queue but no slot.
+
 R order: the R beats of every burst come out in the order of the AR
 handshakes of the port, whatever the IDs. This is stronger than the per-ID
 rule of AXI. Bursts are not interleaved, ``rid`` is the burst's ``arid`` and

@@ -1261,7 +1261,7 @@ device model checks every command's timing and every read's data.
      - the settings of ``top_bins_rq_full``, with port 5 alone reading 48
        rows of one bank
      - at least 40 of its lines accepted ahead of their RD, since a
-       saturated port can hold its ``RQ_LIMIT`` of 64 (fails, known issue)
+       saturated port can hold its ``RQ_LIMIT`` of 64
 
 Results of the whole list
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1347,7 +1347,9 @@ hits its three bins on a coverage build of the four tests alone
 tests, no unit bench and the top level at ``-O0``): the postponed REFab 12
 times on each subchannel, the RFMsb at MMT twice on each and the full read
 queue 30 times on each. The three pass on that build and under the
-simulator, and ``top_bins_rq_one_port`` fails on both. The complete run was
+simulator. ``top_bins_rq_one_port`` failed on both while a port had 16 read
+burst records, and with one record per return-buffer slot it passes under
+the simulator (not rerun on the coverage build). The complete run was
 not repeated with them. Also,
 12 of the 19 waived points were hit, each once per test and only on some
 seeds: the state case defaults of ``sl_ras_scrub``, ``sl_sched_maint`` and
@@ -1511,7 +1513,8 @@ The return buffer is proved at 16 lines, not 8, because a WRAP burst can hold
 8 lines. At 8 lines the induction counterexample starts the walker's next
 burst on a slot whose free is still pending, which cannot happen when the
 buffer is larger than one WRAP burst. We did not check with a bounded run
-whether that state is reachable at 8 lines.
+whether that state is reachable at 8 lines. The port has one read burst
+record per return slot, so these proofs also run with 16 records.
 
 The scheduler proofs drive ``sl_sched`` with reads and writes to two banks, two
 rows and two columns, keep to the arbiter's queue credits and return every

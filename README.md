@@ -221,14 +221,14 @@ requirement's figure is the target; none was changed to fit a result.
 | Double-device faults detected | at least 90% | 640 of 645 (99.2%), 5 miscorrected and printed, none returned OKAY | `make test-ecc` |
 | Poisoned lines (the poison pattern, alone, with a device error, with constant data or read at a wrong address) | reported as poisoned, never as data | 32 of 32 flagged, 12 of them reported as POISON and the rest as uncorrectable or misaddressed | `make test-ecc` (`ecc_vectors_s1`) |
 | Sequential streaming reads, data-bus utilization, refresh running | at least 85% | 99.1% | `make test-top` (`top_util_seq`) |
-| 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 66.6% | `make test-top` (`top_util_mix`) |
-| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR or AW valid in 100.0% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 125, 129, 136, 129, 135, 127, 128, 119, 141 and 139 cycles on seeds 1 to 10, 8,888 requests each, none over 192; per run 60 or 61 REFab and 447 or 448 REFsb, of which 128 forced, 14 to 19 RFMsb and 84 to 130 victim refreshes | `make test-top` (`top_stream_latency`, `_s2` to `_s10`) |
+| 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 67.0% | `make test-top` (`top_util_mix`) |
+| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR or AW valid in 100.0% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 130, 127, 127, 127, 138, 147, 137, 146, 130 and 135 cycles on seeds 1 to 10, 8,888 requests each, none over 192; per run 60 or 61 REFab and 447 or 448 REFsb, of which 128 forced, 15 to 24 RFMsb and 101 to 122 victim refreshes | `make test-top` (`top_stream_latency`, `_s2` to `_s10`) |
 | Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 93 cycles on the other requests, 80 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
 | Streaming reads on a bank due for RFMsb | at most 192 cycles | 92 cycles | `make test-top` (`top_rh_stream_rfm`) |
 | The worst case of the latency table built on one bank (a drain WR to the read's bank X at the urgency, one victim row of X, the forced REFsb of X alone in its round closing its set, four ACTs in the tFAW window, a column read of the other rank), 24 trials | at most 192 cycles | 166 cycles at worst against the table's 189; 22 of 24 trials build every term on X, no trial builds the two older urgent reads on the other rank and the REF offer, so the test's check that the whole case was built fails (known issue) | `make test-top` (`top_stream_worst_bank`) |
 | A second urgent streaming read to an aggressor row after its bank's pass, with forced REFsb of other groups due (the traced case of design review row 41), 8 trials | at most 192 cycles | 195 cycles at worst, 6 of 8 trials built (known issue; the case is outside the table) | `make test-top` (`top_stream_second_urgent`) |
 | Urgent reads sharing the pass ACT of their aggressor row while a victim pair of the bank is pending, 12 trials | no victim command on the bank between their ACT and RDs | 0 victim commands between, 6 of 12 trials built, worst latency 76 cycles | `make test-top` (`top_stream_vr_act_rd`) |
-| The requirement's streaming load (seed 1) with a bank spared at the reset pace | at most 192 cycles | 126 cycles at worst over all 8,888 requests, none over 192 (bursts to the copied bank: 119 at worst) | `make test-top` (`top_stream_latency_copy`) |
+| The requirement's streaming load (seed 1) with a bank spared at the reset pace | at most 192 cycles | 128 cycles at worst over all 8,888 requests, none over 192 (bursts to the copied bank: 117 at worst) | `make test-top` (`top_stream_latency_copy`) |
 | Repair and sparing under traffic: automatic PPR of a failing row at the end of a frame window, automatic sparing of a bank with many failing rows under random traffic from all six ports and a read of every line of the bank, host reads and writes at each step of the copy window, forwarded copies, an uncorrectable line copied as poison, refusals, a full request FIFO, PPR under saturating traffic to the other rank, resets in mid-copy and mid-sequence | every read returns the last write or a flagged error; the device model's PPR checks; the predicted error log and repair status | 33 of the 34 `top_repair_*` tests pass on this RTL; `top_repair_quiesce_forced_refresh` fails (known issue) | `make test-top` (`top_repair_*`) |
 | Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
 | Same load, every bucket at RATE 256, so that the weights and queue limits alone set the shares | within 5% | ports 0 and 1 0.249 to 0.251 against 0.250, ports 2 to 5 (two readers, the writer and the host port) 0.125 against 0.125, 81 windows | `make test-top` (`top_share_mix_weights`) |
@@ -495,8 +495,10 @@ were written for those nine bins. On a coverage build of these tests and
 `top_bins_rq_one_port` alone (`dv/coverage/run.sh`, which `make coverage` runs, with a
 list of the four, no unit bench and the top level at `-O0`) they hit the postponed
 REFab 12 times, the RFMsb at the MMT twice and the full read queue 30 times on each
-subchannel. The three pass there and under the simulator; `top_bins_rq_one_port`
-fails on both (known issue). The complete run was not repeated with them.
+subchannel. The three pass there and under the simulator. `top_bins_rq_one_port`
+failed on both while a port had 16 read burst records. With one record per
+return-buffer slot it passes under the simulator (45 lines ahead of their RD) and was
+not rerun on the coverage build. The complete run was not repeated with them.
 
 CI runs a part of it (`dv/coverage/ci_part.txt`, see Building and testing): every
 unit bench and the tests of `dv/tests/coverage_ci.list`, judged against the same
@@ -544,11 +546,10 @@ reported as KNOWN without failing it.
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 19 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
 | Repair policy corners | an automatic PPR that passes the `WINDOW` check but never fits a frame window (a window only a little longer than `PPR_LEN + 16`, or exactly that long) waits with no limit, and the FIFO behind it waits (`top_repair_window_starved`); a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically (`top_repair_debit_candidate`); a `REP_SPARE` or map write while a repair is busy is undefined by the specification; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit (`top_repair_poison_check_devices`); held urgent reads of a quiesced rank keep write drains of both ranks of the subchannel waiting until a write starves. Each is the specified behaviour and the tests pass |
 | PPR quiesce can pass the refresh debit cap | refresh of a rank is withheld from the start of a PPR's quiesce, forced requests included, and the debit room is checked only once the rank is quiet, so a long drain lets the debit pass `DEBIT_CAP` (design review row 78). `top_repair_quiesce_forced_refresh` (`DEBIT_CAP` 1, `REFI` 300, a 796-cycle drain) shows it and is listed; the refresh checkers fire. The port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
-| `top_stream_latency_copy` fails on the Verilator build | under the simulator the test meets 192 cycles (126 at worst), but on both Verilator coverage builds one read of port 2 (seed 1, sequence 8878) takes 202 cycles and the scheduler checker's urgent-read bound fires 18 times at 136 to 138 counted cycles against 135. The two simulators give different traffic or timing here; whether the testbench, a two-state difference or the design causes it was not traced |
+| `top_stream_latency_copy` fails on the Verilator build | under the simulator the test meets 192 cycles (128 at worst), but on both Verilator coverage builds of the RTL before the port's 64 read burst records one read of port 2 (seed 1, sequence 8878) takes 202 cycles and the scheduler checker's urgent-read bound fires 18 times at 136 to 138 counted cycles against 135. The two simulators give different traffic or timing here; whether the testbench, a two-state difference or the design causes it was not traced |
 | New checks fail on the Verilator build of CI's coverage part | `sched_ppr_s1` and `_s2` pass under the simulator, but on the coverage build a streaming read of rank 1 waits 101 and 117 cycles with no rank 1 command while rank 0 is held for its PPR, against the test's own 100-cycle bound (the specification gives no bound for the other rank in a hold); `ref_overload_s1` passes under the simulator, but on that build the debit cap assertions fire in its recovery from the overload (debit 5 against a cap of 4), where the bench's model allows the cap plus one. Both checks are new in this release, and neither case was traced on that build |
 | Complete coverage run does not pass | the one complete `make coverage` of this RTL reached 100% of lines and branches in every unit and 389 of 402 bins, and failed on 13 unhit bins (four reached by a new test that was not in the run; postponed REFab, RFMsb at the MMT and a full read queue, which the `top_bins_*` tests added since reach on a build of their own) and 12 waived points hit before the first reset on random seeds (see Coverage). Its build shared fork variables, now corrected, so the figures of the multi-port tests are low; the complete run was not repeated on the corrected build |
-| One port holds about 16 read queue entries | with `RQ_LIMIT` 64, no read guarantees and `BE_RD_CAP` 64, a best-effort port reading 48 rows of one bank has at most 18 lines accepted ahead of their RD, and its further ARs wait for the bank, where the interface specification (Bandwidth shares) lets a saturated port hold its limit. Four ports together fill the 64-entry queue. `top_bins_rq_one_port` shows it and is listed; where the port stops was not traced |
-| Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 7,500 against 9,700 per run of `top_stream_latency`); writes never stall, and a starved write gets a WR through |
+| Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 6,500 against 9,700 per run of `top_stream_latency`). Since each port has a read burst record per return slot, ports 4 and 5 get about a fifth more reads and a tenth fewer writes accepted under that load (seeds 7 and 9); writes never stall, and a starved write gets a WR through |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
 | Five double-device patterns miscorrect | two devices wrong in a single codeword can alias a single-symbol error; the measured detection is 99.2%, above the 90% target |
 
