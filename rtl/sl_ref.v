@@ -7,9 +7,10 @@
 // postponable REFsb (or REFab with SB_MODE 0) while the debit is positive.
 // A request keeps its fields while it is valid, and a change of mind always
 // passes through one cycle with valid low, so a done always belongs to the
-// fields on the port. A rank held for a repair sequence gets no request but an
-// SRX while its timer and debit go on, and we export each rank's room below its
-// cap and the cycles left in the frame window for the sequence's start check.
+// fields on the port. A rank held for a repair sequence gets no SRE from the
+// quiesce on, and no request but an SRX from the closing of its banks, while
+// its timer and debit go on. We export each rank's room below its cap and the
+// cycles left in the frame window for the sequence's start check.
 
 `include "sl_defs.vh"
 
@@ -33,7 +34,8 @@ module sl_ref (
     input  wire [`SL_NUM_SB-1:0] rfm_pend,
     output wire [`SL_NUM_SB-1:0] ref_soon,
 
-    // Repair sequence: refresh hold and start-check figures
+    // Repair sequence: holds and start-check figures
+    input  wire [               `SL_NUM_RANKS-1:0] sre_hold,
     input  wire [               `SL_NUM_RANKS-1:0] ref_hold,
     output wire [`SL_NUM_RANKS*`SL_REF_ROOM_W-1:0] m_ref_room,
     output wire [              `SL_REF_LEFT_W-1:0] m_win_left,
@@ -239,7 +241,8 @@ module sl_ref (
       want_ba[r]    = {`SL_BA_W{1'b0}};
       if (ctrl_enable && (sr_state_reg[r] == SR_IN) && !ctrl_sr_req) begin
         want_cmd[r] = `SL_CMD_SRX;
-      end else if (ctrl_enable && (sr_state_reg[r] == SR_RUN) && rank_used[r] && ctrl_sr_req) begin
+      end else if (ctrl_enable && (sr_state_reg[r] == SR_RUN) && rank_used[r] && ctrl_sr_req &&
+                   !sre_hold[r]) begin
         want_cmd[r] = `SL_CMD_SRE;
       end else if (refreshing[r] && at_cap[r]) begin
         want_ab[r] = ~sb_mode | fit;
@@ -258,9 +261,11 @@ module sl_ref (
         want_force[r] = 1'b0;
       end
 
-      // A held rank asks for nothing but the exit from self-refresh. The
-      // repair sequence cannot start on a rank in self-refresh, so holding
-      // the SRX back as well would keep both waiting for good.
+      // A rank whose banks a repair sequence has closed asks for nothing but
+      // the exit from self-refresh. The sequence cannot start on a rank in
+      // self-refresh, so holding the SRX back as well would keep both waiting
+      // for good. Before the closing the rank refreshes as usual, but its SRE
+      // waits for the end of the sequence.
       if (ref_hold[r] && (want_cmd[r] != `SL_CMD_SRX)) begin
         want_valid[r] = 1'b0;
         want_force[r] = 1'b0;
@@ -270,16 +275,18 @@ module sl_ref (
 
   // Request choice
   //
-  // A forced request stays until it is done. The one exception is a forced
-  // REFab that no longer fits in its window, which gives way to the forced
-  // REFsb of the round. A postponable request stays while its rank still wants
-  // exactly it and no other rank has a forced request.
+  // A forced request stays until it is done or a hold of its rank withdraws
+  // it. The one other exception is a forced REFab that no longer fits in its
+  // window, which gives way to the forced REFsb of the round. A postponable
+  // request stays while its rank still wants exactly it and no other rank has
+  // a forced request.
   wire cur_rank = req_rank_reg[0];
   wire other_forced = want_valid[~cur_rank] & want_force[~cur_rank];
   wire       cur_match = want_valid[cur_rank] & (want_cmd[cur_rank] == req_cmd_reg) &
                          (want_ab[cur_rank] == req_ab_reg) & (want_ba[cur_rank] == req_ba_reg);
   wire forced_ab_late = (req_cmd_reg == `SL_CMD_REF) & req_ab_reg & sb_mode & ~fit;
   wire       keep = (~ref_hold[cur_rank] | (req_cmd_reg == `SL_CMD_SRX)) &
+                    (~sre_hold[cur_rank] | (req_cmd_reg != `SL_CMD_SRE)) &
                     (req_force_reg ? ~forced_ab_late : (cur_match & (want_force[cur_rank] | ~other_forced)));
   wire prefer = ~last_rank_reg;
   wire any_forced = |(want_valid & want_force);

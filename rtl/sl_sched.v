@@ -141,6 +141,7 @@ module sl_sched (
     input  wire [        `SL_ROW_W-1:0] s_ppr_row,
     input  wire [`SL_DFI_PAYLOAD_W-1:0] s_ppr_payload,
     output wire                         m_ppr_cmd_done,
+    output wire [    `SL_NUM_RANKS-1:0] m_ref_hold,
 
     // Configuration and status
     input  wire [`SL_APB_DATA_W-1:0] cfg_sched0,
@@ -997,6 +998,8 @@ module sl_sched (
   // and the rank is quiet until the hold drops. A rank in self-refresh gets
   // quiet only after its SRX, which the hold lets through. The step commands
   // take the maintenance port of the pick ahead of the maintenance unit.
+  // Refresh of the rank goes on through the drain and stops from the closing,
+  // which m_ref_hold tells the refresh unit.
   localparam [2:0] PS_IDLE = 3'd0;
   localparam [2:0] PS_SNAP = 3'd1;
   localparam [2:0] PS_DRAIN = 3'd2;
@@ -1088,12 +1091,19 @@ module sl_sched (
 
   wire unused_ppr_close = &{1'b0, ppr_close_hot};
 
+  // A forced REF of the rank is served before the closing. Withheld from
+  // there, it would wait through the closing and the room check with the
+  // debit already at the cap, and a second interval step could pass it.
+  wire ppr_ref_forced = s_ref_valid & s_ref_force & (s_ref_cmd == `SL_CMD_REF) &
+                        (s_ref_rank == ppr_rank_reg);
+
   always @* begin
     ppr_state_next = ppr_state_reg;
     case (ppr_state_reg)
       PS_IDLE: if (s_ppr_hold) ppr_state_next = PS_SNAP;
       PS_SNAP: ppr_state_next = PS_DRAIN;
-      PS_DRAIN: if (~|ppr_rq_wait_reg && ~|ppr_wq_wait_reg) ppr_state_next = PS_CLOSE;
+      PS_DRAIN:
+      if (~|ppr_rq_wait_reg && ~|ppr_wq_wait_reg && !ppr_ref_forced) ppr_state_next = PS_CLOSE;
       PS_CLOSE:
       if (~|ppr_open && !maint_busy && !ppr_sel_reg && ~|(maint_block & ppr_rank_banks))
         ppr_state_next = PS_QUIET;
@@ -1132,6 +1142,14 @@ module sl_sched (
       end
     end
   end
+
+  // Refresh hold per rank, high in CLOSE and QUIET
+  genvar hold_rank;
+  generate
+    for (hold_rank = 0; hold_rank < `SL_NUM_RANKS; hold_rank = hold_rank + 1) begin : g_ref_hold
+      assign m_ref_hold[hold_rank] = ppr_block_reg[hold_rank*BANKS_PER_RANK];
+    end
+  endgenerate
 
   // Maintenance of the held rank waits while it is closed and quiet
   wire ppr_gate = (ppr_state_reg == PS_CLOSE) | (ppr_state_reg == PS_QUIET);

@@ -58,7 +58,7 @@ module tb_sl_init;
       .m_ppr_payload (),
       .s_ppr_quiet   (2'b00),
       .s_ppr_cmd_done(2'b00),
-      .m_ref_hold    ()
+      .m_sre_hold    ()
   );
 
   // Expected command per cycle {cmd, cs, ab, payload}

@@ -24,6 +24,7 @@ module tb_sl_ref;
   logic [`SL_NUM_SB-1:0] rfm_pend, ref_soon;
   logic [31:0] ref_cfg, ref_window, tim4, tim5, tim6, map_cfg;
   logic sr_active;
+  logic [NR-1:0] sre_hold = '0;
   logic [NR-1:0] ref_hold = '0;
   logic [NR*`SL_REF_ROOM_W-1:0] ref_room;
   logic [`SL_REF_LEFT_W-1:0] win_left;
@@ -43,6 +44,7 @@ module tb_sl_ref;
       .m_ref_done    (ref_done),
       .rfm_pend      (rfm_pend),
       .ref_soon      (ref_soon),
+      .sre_hold      (sre_hold),
       .ref_hold      (ref_hold),
       .m_ref_room    (ref_room),
       .m_win_left    (win_left),
@@ -586,9 +588,10 @@ module tb_sl_ref;
     run(120 * 10);
   endtask
 
-  // A held rank gets no request while its debit goes on. Each hold is as long
-  // as the room allows, as the repair unit's start check makes it.
-  int n_holds = 0, n_held_cycles = 0;
+  // A held rank refreshes as usual while its queued requests drain, then gets
+  // no request from the closing while its debit goes on. Each closed hold is
+  // as long as the room allows, as the repair unit's start check makes it.
+  int n_holds = 0, n_held_cycles = 0, n_drain_cycles = 0, n_drain_offers = 0;
 
   task automatic test_hold();
     take_pct = 30;
@@ -603,6 +606,14 @@ module tb_sl_ref;
         run(300);
         continue;
       end
+      sre_hold[r] = 1'b1;
+      repeat ($urandom_range(0, 400)) begin
+        if (ref_valid && ref_rank == r) n_drain_offers++;
+        n_drain_cycles++;
+        run(1);
+      end
+      room = ref_room[r*`SL_REF_ROOM_W+:`SL_REF_ROOM_W];
+      len  = int'(room / 2);
       ref_hold[r] = 1'b1;
       n_holds++;
       run(1);
@@ -611,10 +622,12 @@ module tb_sl_ref;
         n_held_cycles++;
         run(1);
       end
+      sre_hold[r] = 1'b0;
       ref_hold[r] = 1'b0;
       run($urandom_range(200, 1500));
     end
     check(n_holds > 4, $sformatf("only %0d holds", n_holds));
+    check(n_drain_offers > 0, "no request of a rank while its queued requests drained");
   endtask
 
   task automatic test_window();
@@ -933,8 +946,8 @@ module tb_sl_ref;
 
     $display("refab=%0d (in window %0d) refsb=%0d sre=%0d srx=%0d forced=%0d withdrawn=%0d resets=%0d",
              n_refab, n_window_ab, n_refsb, n_sre, n_srx, n_forced, n_withdraw, n_resets);
-    $display("room checks %0d, window checks %0d, holds %0d over %0d cycles", n_room_checks,
-             n_window_checks, n_holds, n_held_cycles);
+    $display("room checks %0d, window checks %0d, holds %0d over %0d cycles after %0d drain cycles",
+             n_room_checks, n_window_checks, n_holds, n_held_cycles, n_drain_cycles);
     check(n_room_checks > 0 && n_window_checks > 0, "start-check figures never compared");
     if (test_name == "fit")
       $display("fit probes: %0d issued with no cycle to spare, %0d let go one cycle late",

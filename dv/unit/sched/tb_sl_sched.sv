@@ -93,6 +93,7 @@ module tb_sl_sched;
   logic [`SL_ROW_W-1:0] s_ppr_row = 0;
   logic [`SL_DFI_PAYLOAD_W-1:0] s_ppr_payload = 0;
   wire m_ppr_quiet, m_ppr_cmd_done;
+  wire [`SL_NUM_RANKS-1:0] m_ref_hold;
 
   sl_sched dut (.*);
 
@@ -2800,8 +2801,10 @@ module tb_sl_sched;
       rank1_read_wait = (rank1_read && !rank1_command) ? rank1_read_wait + 1 : 0;
       if (rank1_read_wait > rank1_read_wait_worst) rank1_read_wait_worst = rank1_read_wait;
     end
+    if (rst_n && !s_ppr_hold) check(m_ref_hold == 0 || m_ppr_quiet, "refresh hold without a repair hold");
     if (rst_n && m_ppr_quiet) begin
       ppr_seen_quiet = 1;
+      check(m_ref_hold == 2'b01, "quiet rank 0 without its refresh hold");
       if (m_row_valid && m_row_rank == 1) n_rank1_quiet++;
       if (m_col_valid && m_col_rank == 1) n_rank1_quiet++;
       check(!(m_col_valid && m_col_rank == 0), "column command to the quiet rank");
