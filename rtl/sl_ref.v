@@ -380,15 +380,23 @@ module sl_ref (
     end
   end
 
-  // Start-check figures: (cap - debit) * tREFI per rank, 0 at or above the cap
+  // Start-check figures: the cycles left before the debit reaches its cap,
+  // (cap - debit) * tREFI less the cycles since the last timer step, less
+  // ROOM_MARGIN, and 0 below that
   //
-  // The room takes two stages, the difference and then the multiply. The first
-  // one counts this cycle's tick into the debit, so the room is never larger
-  // than the one of the debit a cycle before.
+  // The room takes three stages: the difference with this cycle's tick
+  // counted in, the multiply, and the subtraction. ROOM_MARGIN covers the
+  // stages, the repair unit's registered compare, the sequence's start and the
+  // release of the hold after its done, so a sequence that fits the room is
+  // released before the debit reaches the cap.
   localparam RW = `SL_REF_ROOM_W;
+  localparam [TW:0] ROOM_MARGIN = 32;
 
   reg        [DW-1:0] room_intervals_reg[0:NR-1];
+  reg        [TW-1:0] room_elapsed_reg  [0:NR-1];
   reg        [TW-1:0] refi_unit_reg;
+  reg        [RW-1:0] room_full_reg     [0:NR-1];
+  reg        [  TW:0] room_lag_reg      [0:NR-1];
   reg        [RW-1:0] room_reg          [0:NR-1];
   reg signed [  DW:0] room_ahead        [0:NR-1];
   reg signed [  DW:0] room_left         [0:NR-1];
@@ -405,10 +413,17 @@ module sl_ref (
     for (r = 0; r < NR; r = r + 1) begin
       if (!rst_n) begin
         room_intervals_reg[r] <= {DW{1'b0}};
+        room_elapsed_reg[r]   <= {TW{1'b0}};
+        room_full_reg[r]      <= {RW{1'b0}};
+        room_lag_reg[r]       <= {(TW + 1) {1'b0}};
         room_reg[r]           <= {RW{1'b0}};
       end else begin
         room_intervals_reg[r] <= (room_left[r] > 0) ? room_left[r][DW-1:0] : {DW{1'b0}};
-        room_reg[r]           <= room_intervals_reg[r] * refi_unit_reg;
+        room_elapsed_reg[r] <= tick[r] ? {TW{1'b0}} : interval_reg[r];
+        room_full_reg[r] <= room_intervals_reg[r] * refi_unit_reg;
+        room_lag_reg[r] <= {1'b0, room_elapsed_reg[r]} + ROOM_MARGIN;
+        room_reg[r]           <= (room_full_reg[r] > {{(RW - TW - 1) {1'b0}}, room_lag_reg[r]}) ?
+            room_full_reg[r] - {{(RW - TW - 1) {1'b0}}, room_lag_reg[r]} : {RW{1'b0}};
       end
     end
   end

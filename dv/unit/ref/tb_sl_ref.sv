@@ -81,10 +81,14 @@ module tb_sl_ref;
   int window_end;
   bit frame_prev;
 
-  // The room comes two cycles after the debit it is computed from, with the
-  // tick of that cycle counted in
+  // The room comes three cycles after the debit and timer it is computed
+  // from, with the tick of that cycle counted in
   int room_debit[NR];
+  int room_mid[NR];
   int room_ahead[NR];
+  int room_elapsed[NR];
+  int elapsed_mid[NR];
+  int elapsed_ahead[NR];
 
   // Refresh accounting for the guarantee of the Frame window section
   int ticks[NR];
@@ -186,8 +190,11 @@ module tb_sl_ref;
     for (int r = 0; r < NR; r++) begin
       debit[r] = 0;
       timer[r] = 0;
-      // The reset room stage holds no intervals
+      // The reset room stages hold no intervals
       room_ahead[r] = cap_eff();
+      room_mid[r] = cap_eff();
+      elapsed_ahead[r] = 0;
+      elapsed_mid[r] = 0;
       sr_state[r] = RUN;
       exit_at[r] = NEVER;
       ticks[r] = 0;
@@ -221,9 +228,12 @@ module tb_sl_ref;
   int cfg_age = 0;
   int n_room_checks = 0, n_window_checks = 0;
 
+  // Cycles left before the debit reaches the cap, less the 32-cycle margin
   function automatic longint room_model(int r);
     int unit = (refi == 0) ? 1 : refi;
-    return (room_debit[r] >= cap_eff()) ? 0 : longint'(cap_eff() - room_debit[r]) * unit;
+    longint full = (room_debit[r] >= cap_eff()) ? 0 : longint'(cap_eff() - room_debit[r]) * unit;
+    longint lag = room_elapsed[r] + 32;
+    return (full > lag) ? full - lag : 0;
   endfunction
 
   // Model: advance by the events of the current cycle, whose inputs are set
@@ -233,8 +243,12 @@ module tb_sl_ref;
     for (int rr = 0; rr < NR; rr++) begin
       refr[rr] = refreshing(rr);
       pay[rr]  = 1'b0;
-      room_debit[rr] = room_ahead[rr];
+      room_debit[rr] = room_mid[rr];
+      room_mid[rr] = room_ahead[rr];
       room_ahead[rr] = debit[rr] + ((refr[rr] && timer[rr] >= refi - 1) ? 1 : 0);
+      room_elapsed[rr] = elapsed_mid[rr];
+      elapsed_mid[rr] = elapsed_ahead[rr];
+      elapsed_ahead[rr] = (refr[rr] && timer[rr] >= refi - 1) ? 0 : timer[rr];
     end
 
     // What the registered outputs will show next cycle
