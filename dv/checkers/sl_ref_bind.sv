@@ -30,6 +30,7 @@ bind sl_ref sl_ref_chk u_sl_ref_chk (
     .window_left(window_left_reg),
     .rfc1       (rfc1),
     .refi_level (refi),
+    .sre_hold   (sre_hold),
     .ref_hold   (ref_hold),
     .settings   ({cfg_ref_cfg, cfg_ref_window, cfg_tim4, cfg_tim5, cfg_tim6, cfg_map_cfg})
 );

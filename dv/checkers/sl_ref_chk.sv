@@ -25,6 +25,7 @@ module sl_ref_chk (
     input logic [    `SL_T_LONG_W-1:0] window_left,
     input logic [    `SL_T_LONG_W-1:0] rfc1,
     input logic [    `SL_T_LONG_W-1:0] refi_level,
+    input logic [   `SL_NUM_RANKS-1:0] sre_hold,
     input logic [   `SL_NUM_RANKS-1:0] ref_hold,
     input logic [6*`SL_APB_DATA_W-1:0] settings
 );
@@ -49,6 +50,26 @@ module sl_ref_chk (
     fields_prev <= fields;
   end
 
+  // A hold withdraws a request of its rank: an SRE from the quiesce, any but
+  // an SRX from the closing of its banks
+  logic [`SL_NUM_RANKS-1:0] sre_hold_q;
+  logic [`SL_NUM_RANKS-1:0] ref_hold_q;
+  always_ff @(posedge clk) begin
+    sre_hold_q <= sre_hold;
+    ref_hold_q <= ref_hold;
+  end
+  wire held_now = (ref_hold[m_ref_rank] && (m_ref_cmd != `SL_CMD_SRX)) ||
+      (sre_hold[m_ref_rank] && (m_ref_cmd == `SL_CMD_SRE));
+
+  a_held_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_prev && m_ref_valid && ref_hold_q[m_ref_rank] |-> m_ref_cmd == `SL_CMD_SRX)
+  else $error("sl_ref: request to rank %0d after its banks were closed for a repair", m_ref_rank);
+  a_held_no_sre :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_prev && m_ref_valid && sre_hold_q[m_ref_rank] |-> m_ref_cmd != `SL_CMD_SRE)
+  else $error("sl_ref: SRE to rank %0d held for a repair", m_ref_rank);
+
   // Handshake
   a_fields_hold :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_prev && valid_prev |-> fields == fields_prev);
@@ -57,10 +78,11 @@ module sl_ref_chk (
       m_ref_valid && m_ref_force && !m_ref_done |=> !m_ref_valid || m_ref_force);
   a_forced_stays :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_ref_valid && m_ref_force && !m_ref_done && !forced_ab |=> m_ref_valid);
+      m_ref_valid && m_ref_force && !m_ref_done && !forced_ab && !held_now |=> m_ref_valid);
   a_forced_ab_leaves :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_ref_valid && m_ref_force && !m_ref_done && forced_ab |=> m_ref_valid || (sb_mode && !fit_prev));
+      m_ref_valid && m_ref_force && !m_ref_done && forced_ab && !held_now |=>
+      m_ref_valid || (sb_mode && !fit_prev));
   a_gap_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) m_ref_done |=> !m_ref_valid);
   a_done_offered :
@@ -133,7 +155,10 @@ module sl_ref_chk (
   // At the cap the request is forced: a rank that refreshes with its debit at
   // the cap for three cycles without a done has had a forced request offered
   // in one of the last two. The one gap is the cycle in which a forced REFab
-  // that no longer fits gives way to the forced REFsb.
+  // that no longer fits gives way to the forced REFsb. A rank whose banks a
+  // repair sequence has closed is left out, from the closing to the end of the
+  // sequence, since the rule withholds its refresh there. Through the drain
+  // before it the check holds as usual.
   logic signed [`SL_DEBIT_W-1:0] cap_signed;
   logic [1:0] at_cap;
   logic [1:0] at_cap_q;
@@ -143,7 +168,7 @@ module sl_ref_chk (
   logic forced_q;
   logic [1:0] age;
   assign cap_signed = cap_level;
-  assign at_cap = refreshing & {d1 >= cap_signed, d0 >= cap_signed};
+  assign at_cap = refreshing & ~ref_hold & {d1 >= cap_signed, d0 >= cap_signed};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -171,23 +196,22 @@ module sl_ref_chk (
 
   // Debit cap. It holds while the scheduler answers every forced request
   // within a latency that tREFI covers eight times (a round of four forced
-  // REFsb on each rank) and no rank is held for a repair sequence. We stand
-  // the check down until reset once a forced request has waited longer than
-  // that, or a rank was held. A new setting, such as a lowered cap, is not a
-  // fault either, so the check waits until both debits are under the cap it
-  // gives. The cap at the top of the debit loses ticks and is left out.
+  // REFsb on each rank), repair holds included. We stand the check down until
+  // reset once a forced request has waited longer than that. A new setting,
+  // such as a lowered cap, is not a fault either, so the check waits until
+  // both debits are under the cap it gives. The cap at the top of the debit
+  // loses ticks and is left out.
   localparam int WAIT_W = `SL_T_LONG_W + 4;
   logic [`SL_T_LONG_W-1:0] forced_wait;
   logic [`SL_T_LONG_W-1:0] forced_wait_max;
   logic [`SL_T_LONG_W-1:0] wait_worst;
-  logic held_seen;
   logic settled;
   logic cap_armed;
   logic [6*`SL_APB_DATA_W-1:0] settings_q;
   logic signed [`SL_DEBIT_W-1:0] debit_top;
   assign debit_top = {1'b0, {(`SL_DEBIT_W - 1) {1'b1}}};
   assign wait_worst = (forced_wait > forced_wait_max) ? forced_wait : forced_wait_max;
-  assign cap_armed = settled && !held_seen && (ref_hold == '0) && (cap_signed != debit_top) &&
+  assign cap_armed = settled && (cap_signed != debit_top) &&
       ((WAIT_W'(wait_worst) << 3) + WAIT_W'(32) < WAIT_W'(refi_level));
 
   always_ff @(posedge clk) begin
@@ -195,13 +219,11 @@ module sl_ref_chk (
     if (!rst_n) begin
       forced_wait     <= '0;
       forced_wait_max <= '0;
-      held_seen       <= 1'b0;
       settled         <= 1'b1;
     end else begin
       if (!(m_ref_valid && m_ref_force) || m_ref_done) forced_wait <= '0;
       else if (forced_wait != '1) forced_wait <= forced_wait + 1'b1;
       forced_wait_max <= wait_worst;
-      if (ref_hold != '0) held_seen <= 1'b1;
       if (settings != settings_q) settled <= 1'b0;
       else if (d0 <= cap_signed && d1 <= cap_signed) settled <= 1'b1;
     end

@@ -82,5 +82,18 @@ bind sl_sched sl_sched_chk u_sched_chk (
     .row_from_queue (u_pick.row_go),
     .row_from_wq    (u_pick.row_from_wq),
     .row_idx        (u_pick.row_idx),
-    .ppr_closed     ({ppr_block_reg[`SL_NUM_BANKS/2], ppr_block_reg[0]})
+    .ppr_closed     ({ppr_block_reg[`SL_NUM_BANKS/2], ppr_block_reg[0]}),
+    .ppr_state      (ppr_state_reg),
+    .ppr_rank       (ppr_rank_reg),
+    .m_ref_hold     (m_ref_hold),
+    .s_ref_valid    (s_ref_valid),
+    .s_ref_cmd      (s_ref_cmd),
+    .s_ref_rank     (s_ref_rank),
+    .s_ref_force    (s_ref_force),
+    .s_rfm_valid    (s_rfm_valid),
+    .s_vr_valid     (s_vr_valid),
+    .ref_offer      (ref_offer),
+    .rfm_offer      (rfm_offer),
+    .vr_offer       (vr_offer),
+    .vr_offer_rank  (vr_offer_rank)
 );

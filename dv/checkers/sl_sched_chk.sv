@@ -77,12 +77,76 @@ module sl_sched_chk (
     input logic                                 row_from_queue,
     input logic                                 row_from_wq,
     input logic [             `SL_RQ_IDX_W-1:0] row_idx,
-    input logic [            `SL_NUM_RANKS-1:0] ppr_closed
+    input logic [            `SL_NUM_RANKS-1:0] ppr_closed,
+    // Refresh of a rank held for a repair sequence
+    input logic [                          2:0] ppr_state,
+    input logic [               `SL_RANK_W-1:0] ppr_rank,
+    input logic [            `SL_NUM_RANKS-1:0] m_ref_hold,
+    input logic                                 s_ref_valid,
+    input logic [            `SL_DFI_CMD_W-1:0] s_ref_cmd,
+    input logic [               `SL_RANK_W-1:0] s_ref_rank,
+    input logic                                 s_ref_force,
+    input logic                                 s_rfm_valid,
+    input logic                                 s_vr_valid,
+    input logic                                 ref_offer,
+    input logic                                 rfm_offer,
+    input logic                                 vr_offer,
+    input logic                                 vr_offer_rank
 );
 
   wire [`SL_BANK_W-1:0] row_bank = {m_row_rank, m_row_bg, m_row_ba};
   wire [`SL_BANK_W-1:0] col_bank = {m_col_rank, m_col_bg, m_col_ba};
   wire row_bank_cmd = (m_row_cmd == `SL_CMD_ACT) || (m_row_cmd == `SL_CMD_PRE);
+
+  // Refresh of a held rank. It runs as usual through the drain, a forced REF
+  // of the rank is served before the closing, and from the closing to the end
+  // of the sequence the rank gets no REF and the refresh unit is told so.
+  localparam logic [2:0] PS_DRAIN = 3'd2;
+  localparam logic [2:0] PS_CLOSE = 3'd3;
+  localparam logic [2:0] PS_QUIET = 3'd4;
+
+  wire ppr_gated = (ppr_state == PS_CLOSE) || (ppr_state == PS_QUIET);
+  wire held_forced_ref = s_ref_valid && s_ref_force && (s_ref_cmd == `SL_CMD_REF) &&
+      (s_ref_rank == ppr_rank);
+  logic ppr_draining_q;
+  logic held_forced_ref_q;
+  logic [`SL_NUM_RANKS-1:0] ppr_closed_q;
+  always_ff @(posedge clk) begin
+    ppr_draining_q    <= (ppr_state == PS_DRAIN);
+    held_forced_ref_q <= held_forced_ref;
+    ppr_closed_q      <= ppr_closed;
+  end
+
+  a_ppr_ref_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ref_hold == (ppr_gated ? (`SL_NUM_RANKS'(1) << ppr_rank) : '0))
+  else $error("refresh hold %b in repair state %0d of rank %0d", m_ref_hold, ppr_state, ppr_rank);
+  a_ppr_drain_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ppr_gated |-> (ref_offer == s_ref_valid) && (rfm_offer == s_rfm_valid) &&
+      (vr_offer_rank == vr_offer))
+  else $error("maintenance of rank %0d withheld before its banks are closed", ppr_rank);
+  a_ppr_close_unforced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ppr_draining_q && (ppr_state == PS_CLOSE) |-> !held_forced_ref_q)
+  else $error("closing of rank %0d began with its forced REF still waiting", ppr_rank);
+  a_ppr_closed_no_ref :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_row_valid && (m_row_cmd == `SL_CMD_REF) |-> !(ppr_closed[m_row_rank] && ppr_closed_q[m_row_rank]))
+  else $error("REF to rank %0d after its banks were closed for a repair", m_row_rank);
+
+  // The longest closing seen, for the bound in the specification
+  int unsigned close_cycles = 0;
+  int unsigned close_worst = 0;
+  always_ff @(posedge clk) begin
+    if (ppr_state == PS_CLOSE) begin
+      close_cycles <= close_cycles + 1;
+      if (close_cycles + 1 > close_worst) close_worst <= close_cycles + 1;
+    end else begin
+      close_cycles <= 0;
+    end
+  end
+  final if (close_worst > 0) $display("sl_sched: longest repair closing %0d cycles", close_worst);
 
   // occupancy
   a_rq_bound :
