@@ -1214,10 +1214,13 @@ A directed test of the repair corners showed one more fault.
        refused the sequence with ``DEBIT``. At the reset values a long
        drain can do the same, which postpones refresh past the cap.
      - high
-     - open
-     - No fix is in the design. Withholding refresh only from the closing
-       of the rank's banks, as for RFM and victim refresh, or refusing the
-       sequence with ``DEBIT`` as soon as the debit reaches the cap during
-       the drain would keep the cap.
-     - ``top_repair_quiesce_forced_refresh`` (known issue)
+     - closed
+     - The rank is now refreshed by the normal rules through the drain,
+       which also waits for a forced REF of the rank, and refresh is withheld
+       only from the closing of its banks, which takes at most 155 cycles at
+       reset values. The debit room now subtracts the cycles since the last
+       timer step and a 32-cycle margin, so a sequence that fits is released
+       before the debit reaches the cap.
+     - ``top_repair_quiesce_forced_refresh``, the refresh checker's debit
+       cap assertions
 

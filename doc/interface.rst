@@ -2620,14 +2620,16 @@ Outcomes on one bank or resource
        refused with ``SPARED_RANK`` and a second sparing with
        ``RANK_TAKEN``.
    * - PPR against refresh, RFM and victim refresh of its rank
-     - See `Refresh during repair`_. From the quiesce to the end of the
-       sequence they wait, and they catch up by the normal rules afterwards.
+     - See `Refresh during repair`_. They go on as usual while the requests
+       queued to the rank drain, wait from the closing of its banks to the end
+       of the sequence, and catch up by the normal rules afterwards.
    * - PPR against self-refresh of its rank
      - The PPR waits in ``QUIESCE`` while ``CTRL.SR_REQ`` holds the rank in
        self-refresh (see `Refresh during repair`_). When ``SR_REQ`` is set
        while a PPR holds the rank (from the quiesce to the end of its
-       sequence), the rank's SRE is withheld like its refreshes until the
-       hold ends, so the sequence goes first. The copy back then waits while
+       sequence), the rank's SRE is withheld until the hold ends, so the
+       sequence goes first, and the rank is refreshed meanwhile as the hold
+       allows. The copy back then waits while
        the rank is in self-refresh, and ``STATUS.SR_ACTIVE`` rises only after
        that SRE.
    * - Software and automatic repair requests in one cycle
@@ -3800,9 +3802,14 @@ A PPR of row r of bank B runs through these states of ``REP_STATUS.STATE``:
    every bank of the rank is closed. No new request can reach row r, because
    all its lines are redirected by then. Once the rank is quiet the
    sequence's room is checked. It must fit the refresh debit room of the
-   rank, ``PPR_LEN <= (REF_CFG.DEBIT_CAP - debit) x TIM6.REFI`` (0 when the
-   debit is at the cap, and ``DEBIT_CAP`` or ``REFI`` 0 count as 1) with the
-   values of the cycle before, and for an automatic request it must also end
+   rank, the cycles left before its debit reaches the cap less 32,
+   ``PPR_LEN <= (REF_CFG.DEBIT_CAP - debit) x TIM6.REFI - t - 32``, where t
+   is the count of the rank's refresh timer, the cycles since its last step
+   (``DEBIT_CAP`` or ``REFI`` 0 count as 1, and the room is 0 when this is
+   not positive). The check uses values up to four cycles old, and the
+   32 cycles cover them, the start of the sequence and the release after it,
+   so a sequence that fits is released before the debit reaches the cap.
+   For an automatic request the sequence must also end
    in the frame window, ``PPR_LEN + 16 <=`` the window's cycles left. If the
    room is too small the rank is released, an automatic request that misses
    only the window goes back to ``WAIT_WINDOW``, and one that misses the
@@ -3841,18 +3848,54 @@ Refresh during repair
 ~~~~~~~~~~~~~~~~~~~~~
 
 Copies are ordinary reads and writes, so refresh, RFM and victim refresh go
-on as usual while they run. From the quiesce of a PPR to the end of its
-sequence, the rank's refresh requests are withheld, forced ones included,
-while its refresh timer and debit go on. The drain of the quiesce has no
-bound of its own, so with a small debit room the debit can pass
-``DEBIT_CAP`` before the room check refuses the sequence. The other rank is refreshed as
-usual. An RFM or victim refresh of the rank issues as usual while the
-requests queued to the rank drain, and waits from the closing of its banks
-until the sequence ends. Because the row-hammer unit offers one request at a
-time, those of the other rank of the subchannel wait behind it. ACTs to a bank at
-its row-hammer limit stay held. The debit room check makes the sequence end
-before the debit of the rank reaches its cap, and after the sequence refresh
-of the rank catches up by the normal rules.
+on as usual while they run. A PPR holds its rank from the start of
+``QUIESCE`` to the end of ``SEQUENCE``, or to its release when the room check
+refuses it, and refresh of the rank is treated differently in the two parts
+of that hold.
+
+While the requests queued to the rank drain, the rank is refreshed by the
+normal rules. REFab and REFsb, forced ones included, RFM and victim refresh
+issue to it as usual, and only new requests to the rank are kept out of the
+queues. The drain ends once the last request that was queued at the start of
+the quiesce has left its queue and the rank has no forced REF waiting, so a
+forced REF that comes up during the drain always issues before the closing.
+
+From the closing of the rank's banks (the end of the drain) to the end of the
+sequence, the rank gets no REFab, REFsb, RFM or victim refresh, while its
+refresh timer and debit go on. A REF that the scheduler had already begun on
+the rank is withdrawn when the closing starts, and an RFM or victim refresh
+that had already begun finishes in it. The other rank is refreshed as usual.
+Because the row-hammer unit offers one request at a time, those of the other
+rank of the subchannel wait behind one of the held rank. ACTs to a bank at
+its row-hammer limit stay held. After the sequence, or after the release of a
+refused one, refresh of the rank catches up by the normal rules.
+
+The closing ends in the first cycle in which every bank of the rank is closed
+and no maintenance operation runs. With no read retry waiting, it takes at
+most ``WR + 4 x 32 + RP + 2`` cycles from the end of the drain. The 32 banks
+of the rank close one PRE at a time, two cycles apart, the first at most
+``WR`` after the last WR of the drain. One operation of the other rank can
+finish after them, at worst a REFab that closes its own 32 banks in
+``2 x 32 + RP + 2`` cycles (see `Inside a frame`_). At reset values the bound
+is ``19 + 128 + 6 + 2 = 155`` cycles, well below tREFI (``REFI`` 1,560), so
+at most one step of the debit falls into the closing. A rank in
+self-refresh closes only after its SRX and tXS, and its debit does not move
+while it is in self-refresh.
+
+The debit of the rank never passes ``DEBIT_CAP``, a hold included. When the
+closing starts, the rank has no forced REF offered to the scheduler. Its debit
+can still be at the cap, if the step that brought it there came in the last
+cycles of the drain or while the refresh unit was serving a forced request
+of the other rank, and otherwise at most one step falls into the closing.
+Either way the room is 0 at the check once the debit is at the cap, so the
+sequence is refused with ``DEBIT``, the rank is released and its forced
+refresh follows the release. Counted from the step, that refresh issues
+within the latency of a forced refresh of the other rank, the closing bound,
+a few cycles of check and release, and its own latency (see `Inside a
+frame`_), about ``207 + 155 + 207`` cycles at reset values, well inside the
+tREFI before the next step. A sequence that fits the room is released before
+the debit reaches the cap (see `PPR`_), and the normal rules take over from
+there.
 
 Self-refresh and a PPR of the same rank do not overlap. A rank in
 self-refresh is not quiet, so a PPR on it waits in ``QUIESCE`` while
