@@ -1093,7 +1093,10 @@ module sl_sched (
 
   // A forced REF of the rank is served before the closing. Withheld from
   // there, it would wait through the closing and the room check with the
-  // debit already at the cap, and a second interval step could pass it.
+  // debit already at the cap, and a second interval step could pass it. A
+  // refresh late in the drain leaves the rank busy for tRFC, so the rank is
+  // quiet only once a rank-wide command is legal again, and the sequence's
+  // first command and the start checks do not carry that wait.
   wire ppr_ref_forced = s_ref_valid & s_ref_force & (s_ref_cmd == `SL_CMD_REF) &
                         (s_ref_rank == ppr_rank_reg);
 
@@ -1105,7 +1108,8 @@ module sl_sched (
       PS_DRAIN:
       if (~|ppr_rq_wait_reg && ~|ppr_wq_wait_reg && !ppr_ref_forced) ppr_state_next = PS_CLOSE;
       PS_CLOSE:
-      if (~|ppr_open && !maint_busy && !ppr_sel_reg && ~|(maint_block & ppr_rank_banks))
+      if (~|ppr_open && !maint_busy && !ppr_sel_reg && ~|(maint_block & ppr_rank_banks) &&
+          rank_ref_ok[ppr_rank_reg])
         ppr_state_next = PS_QUIET;
       default: ;
     endcase
