@@ -1217,7 +1217,7 @@ A directed test of the repair corners showed one more fault.
      - closed
      - The rank is now refreshed by the normal rules through the drain,
        which also waits for a forced REF of the rank, and refresh is withheld
-       only from the closing of its banks, which takes at most 155 cycles at
+       only from the closing of its banks, which takes at most 190 cycles at
        reset values. The debit room now subtracts the cycles since the last
        timer step and a 32-cycle margin, so a sequence that fits is released
        before the debit reaches the cap.

@@ -3870,14 +3870,18 @@ rank of the subchannel wait behind one of the held rank. ACTs to a bank at
 its row-hammer limit stay held. After the sequence, or after the release of a
 refused one, refresh of the rank catches up by the normal rules.
 
-The closing ends in the first cycle in which every bank of the rank is closed
-and no maintenance operation runs. With no read retry waiting, it takes at
-most ``WR + 4 x 32 + RP + 2`` cycles from the end of the drain. The 32 banks
-of the rank close one PRE at a time, two cycles apart, the first at most
-``WR`` after the last WR of the drain. One operation of the other rank can
-finish after them, at worst a REFab that closes its own 32 banks in
+The closing ends in the first cycle in which every bank of the rank is
+closed, a rank-wide command to the rank is legal again and no maintenance
+operation runs, so that the sequence's first command does not wait for the
+tRFC of a refresh late in the drain. With no read retry waiting, the closing
+takes at most the larger of ``WR + 4 x 32 + RP + 2`` and
+``RFC1 + 2 x 32 + RP + 2`` cycles from the end of the drain. The 32 banks of
+the rank close one PRE at a time, two cycles apart, the first at most ``WR``
+after the last WR of the drain, or the rank waits out the tRFC1 of a REFab
+issued at the end of the drain. One operation of the other rank can finish
+after that, at worst a REFab that closes its own 32 banks in
 ``2 x 32 + RP + 2`` cycles (see `Inside a frame`_). At reset values the bound
-is ``19 + 128 + 6 + 2 = 155`` cycles, well below tREFI (``REFI`` 1,560), so
+is ``118 + 64 + 6 + 2 = 190`` cycles, well below tREFI (``REFI`` 1,560), so
 at most one step of the debit falls into the closing. A rank in
 self-refresh closes only after its SRX and tXS, and its debit does not move
 while it is in self-refresh.
@@ -3892,7 +3896,7 @@ sequence is refused with ``DEBIT``, the rank is released and its forced
 refresh follows the release. Counted from the step, that refresh issues
 within the latency of a forced refresh of the other rank, the closing bound,
 a few cycles of check and release, and its own latency (see `Inside a
-frame`_), about ``207 + 155 + 207`` cycles at reset values, well inside the
+frame`_), about ``207 + 190 + 207`` cycles at reset values, well inside the
 tREFI before the next step. A sequence that fits the room is released before
 the debit reaches the cap (see `PPR`_), and the normal rules take over from
 there.
