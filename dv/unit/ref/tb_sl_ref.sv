@@ -24,6 +24,7 @@ module tb_sl_ref;
   logic [`SL_NUM_SB-1:0] rfm_pend, ref_soon;
   logic [31:0] ref_cfg, ref_window, tim4, tim5, tim6, map_cfg;
   logic sr_active;
+  logic [NR-1:0] sre_hold = '0;
   logic [NR-1:0] ref_hold = '0;
   logic [NR*`SL_REF_ROOM_W-1:0] ref_room;
   logic [`SL_REF_LEFT_W-1:0] win_left;
@@ -43,6 +44,7 @@ module tb_sl_ref;
       .m_ref_done    (ref_done),
       .rfm_pend      (rfm_pend),
       .ref_soon      (ref_soon),
+      .sre_hold      (sre_hold),
       .ref_hold      (ref_hold),
       .m_ref_room    (ref_room),
       .m_win_left    (win_left),
@@ -79,11 +81,15 @@ module tb_sl_ref;
   int window_end;
   bit frame_prev;
 
-  // The room comes two cycles after the debit it is computed from, with the
-  // tick of that cycle counted in
+  // The room comes three cycles after the debit and timer it is computed
+  // from, with the tick of that cycle counted in
   int room_debit[NR];
+  int room_mid[NR];
   int room_ahead[NR];
   int prev_debit[NR];
+  int room_elapsed[NR];
+  int elapsed_mid[NR];
+  int elapsed_ahead[NR];
 
   // Refresh accounting for the guarantee of the Frame window section
   int ticks[NR];
@@ -197,8 +203,11 @@ module tb_sl_ref;
     for (int r = 0; r < NR; r++) begin
       debit[r] = 0;
       timer[r] = 0;
-      // The reset room stage holds no intervals
+      // The reset room stages hold no intervals
       room_ahead[r] = cap_eff();
+      room_mid[r] = cap_eff();
+      elapsed_ahead[r] = 0;
+      elapsed_mid[r] = 0;
       sr_state[r] = RUN;
       exit_at[r] = NEVER;
       ticks[r] = 0;
@@ -232,9 +241,12 @@ module tb_sl_ref;
   int cfg_age = 0;
   int n_room_checks = 0, n_window_checks = 0;
 
+  // Cycles left before the debit reaches the cap, less the 32-cycle margin
   function automatic longint room_model(int r);
     int unit = (refi == 0) ? 1 : refi;
-    return (room_debit[r] >= cap_eff()) ? 0 : longint'(cap_eff() - room_debit[r]) * unit;
+    longint full = (room_debit[r] >= cap_eff()) ? 0 : longint'(cap_eff() - room_debit[r]) * unit;
+    longint lag = room_elapsed[r] + 32;
+    return (full > lag) ? full - lag : 0;
   endfunction
 
   // Model: advance by the events of the current cycle, whose inputs are set
@@ -244,8 +256,12 @@ module tb_sl_ref;
     for (int rr = 0; rr < NR; rr++) begin
       refr[rr] = refreshing(rr);
       pay[rr]  = 1'b0;
-      room_debit[rr] = room_ahead[rr];
+      room_debit[rr] = room_mid[rr];
+      room_mid[rr] = room_ahead[rr];
       room_ahead[rr] = debit[rr] + ((refr[rr] && timer[rr] >= refi - 1) ? 1 : 0);
+      room_elapsed[rr] = elapsed_mid[rr];
+      elapsed_mid[rr] = elapsed_ahead[rr];
+      elapsed_ahead[rr] = (refr[rr] && timer[rr] >= refi - 1) ? 0 : timer[rr];
     end
 
     // What the registered outputs will show next cycle
@@ -649,9 +665,10 @@ module tb_sl_ref;
     run(120 * 10);
   endtask
 
-  // A held rank gets no request while its debit goes on. Each hold is as long
-  // as the room allows, as the repair unit's start check makes it.
-  int n_holds = 0, n_held_cycles = 0;
+  // A held rank refreshes as usual while its queued requests drain, then gets
+  // no request from the closing while its debit goes on. Each closed hold is
+  // as long as the room allows, as the repair unit's start check makes it.
+  int n_holds = 0, n_held_cycles = 0, n_drain_cycles = 0, n_drain_offers = 0;
 
   task automatic test_hold();
     take_pct = 30;
@@ -666,6 +683,14 @@ module tb_sl_ref;
         run(300);
         continue;
       end
+      sre_hold[r] = 1'b1;
+      repeat ($urandom_range(0, 400)) begin
+        if (ref_valid && ref_rank == r) n_drain_offers++;
+        n_drain_cycles++;
+        run(1);
+      end
+      room = ref_room[r*`SL_REF_ROOM_W+:`SL_REF_ROOM_W];
+      len  = int'(room / 2);
       ref_hold[r] = 1'b1;
       n_holds++;
       run(1);
@@ -674,10 +699,12 @@ module tb_sl_ref;
         n_held_cycles++;
         run(1);
       end
+      sre_hold[r] = 1'b0;
       ref_hold[r] = 1'b0;
       run($urandom_range(200, 1500));
     end
     check(n_holds > 4, $sformatf("only %0d holds", n_holds));
+    check(n_drain_offers > 0, "no request of a rank while its queued requests drained");
   endtask
 
   task automatic test_window();
@@ -1026,8 +1053,8 @@ module tb_sl_ref;
 
     $display("refab=%0d (in window %0d) refsb=%0d sre=%0d srx=%0d forced=%0d withdrawn=%0d resets=%0d",
              n_refab, n_window_ab, n_refsb, n_sre, n_srx, n_forced, n_withdraw, n_resets);
-    $display("room checks %0d, window checks %0d, holds %0d over %0d cycles", n_room_checks,
-             n_window_checks, n_holds, n_held_cycles);
+    $display("room checks %0d, window checks %0d, holds %0d over %0d cycles after %0d drain cycles",
+             n_room_checks, n_window_checks, n_holds, n_held_cycles, n_drain_cycles);
     if (cap_track)
       $display("debit down from above the cap %0d times, one step past it on the way %0d times",
                n_cap_settles, n_cap_steps);
