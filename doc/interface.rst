@@ -2826,6 +2826,13 @@ most four REFsb within ``4 x 207 = 828`` cycles. That is well inside the
 1,560 cycles (``REFI``) before the next step of the debit, so the debit
 does not pass ``DEBIT_CAP``.
 
+That argument holds for a debit that reaches the cap by a step of its timer.
+A debit above the cap, after an overload or after ``DEBIT_CAP`` was lowered,
+comes down to it by a payment at any phase of the timer, so the next step can
+come before the forced round has ended and take the debit one above the cap
+until that round ends. This happens at most once after each such change.
+From the time the debit of a rank is below the cap, it never passes it.
+
 With ``SB_MODE = 0`` the same rules apply with one REFab per unit in place of
 a round.
 

@@ -198,20 +198,26 @@ module sl_ref_chk (
   // within a latency that tREFI covers eight times (a round of four forced
   // REFsb on each rank), repair holds included. We stand the check down until
   // reset once a forced request has waited longer than that. A new setting,
-  // such as a lowered cap, is not a fault either, so the check waits until
-  // both debits are under the cap it gives. The cap at the top of the debit
-  // loses ticks and is left out.
+  // such as a lowered cap, is not a fault either, so the check of a rank waits
+  // until its debit is at or under the cap it gives. A debit that comes down
+  // to the cap from above may then take one more step, because its next round
+  // starts at any phase of the timer, and it is held to the cap from the time
+  // it is below it. The cap at the top of the debit loses ticks and is left
+  // out.
   localparam int WAIT_W = `SL_T_LONG_W + 4;
   logic [`SL_T_LONG_W-1:0] forced_wait;
   logic [`SL_T_LONG_W-1:0] forced_wait_max;
   logic [`SL_T_LONG_W-1:0] wait_worst;
-  logic settled;
+  logic [1:0] settled;
+  logic [1:0] below;
+  logic signed [`SL_DEBIT_W-1:0] cap_next;
   logic cap_armed;
   logic [6*`SL_APB_DATA_W-1:0] settings_q;
   logic signed [`SL_DEBIT_W-1:0] debit_top;
   assign debit_top = {1'b0, {(`SL_DEBIT_W - 1) {1'b1}}};
   assign wait_worst = (forced_wait > forced_wait_max) ? forced_wait : forced_wait_max;
-  assign cap_armed = settled && (cap_signed != debit_top) &&
+  assign cap_next = cap_signed + `SL_DEBIT_W'(1);
+  assign cap_armed = (cap_signed != debit_top) &&
       ((WAIT_W'(wait_worst) << 3) + WAIT_W'(32) < WAIT_W'(refi_level));
 
   always_ff @(posedge clk) begin
@@ -219,21 +225,29 @@ module sl_ref_chk (
     if (!rst_n) begin
       forced_wait     <= '0;
       forced_wait_max <= '0;
-      settled         <= 1'b1;
+      settled         <= 2'b11;
+      below           <= 2'b11;
     end else begin
       if (!(m_ref_valid && m_ref_force) || m_ref_done) forced_wait <= '0;
       else if (forced_wait != '1) forced_wait <= forced_wait + 1'b1;
       forced_wait_max <= wait_worst;
-      if (settings != settings_q) settled <= 1'b0;
-      else if (d0 <= cap_signed && d1 <= cap_signed) settled <= 1'b1;
+      if (settings != settings_q) begin
+        settled <= 2'b00;
+        below   <= 2'b00;
+      end else begin
+        settled <= settled | {d1 <= cap_signed, d0 <= cap_signed};
+        below   <= below | {d1 < cap_signed, d0 < cap_signed};
+      end
     end
   end
 
   a_debit0_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) cap_armed |-> d0 <= cap_signed)
+  assert property (@(posedge clk) disable iff (!rst_n) cap_armed && settled[0] |->
+                                                  d0 <= (below[0] ? cap_signed : cap_next))
   else $error("sl_ref: rank 0 debit %0d above its cap %0d", d0, cap_signed);
   a_debit1_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) cap_armed |-> d1 <= cap_signed)
+  assert property (@(posedge clk) disable iff (!rst_n) cap_armed && settled[1] |->
+                                                  d1 <= (below[1] ? cap_signed : cap_next))
   else $error("sl_ref: rank 1 debit %0d above its cap %0d", d1, cap_signed);
 
   // Forced refreshes served, counted for the top-level testbench. A request is counted at its

@@ -567,7 +567,6 @@ reported as KNOWN without failing it.
 | PPR quiesce can pass the refresh debit cap | refresh of a rank is withheld from the start of a PPR's quiesce, forced requests included, and the debit room is checked only once the rank is quiet, so a long drain lets the debit pass `DEBIT_CAP` (design review row 78). `top_repair_quiesce_forced_refresh` (`DEBIT_CAP` 1, `REFI` 300, a 796-cycle drain) shows it and is listed; the refresh checkers fire. The port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
 | `top_repair_auto_window_wait` misses its frame window | under the revised refresh rule of design review row 78 the held rank is refreshed through the drain, and an automatic PPR's quiesce starts with the frame window, when a REFab of the rank is pulled into it. In a traced run the drain takes 468 cycles against 131 before (the REFab, its tRFC1 and the row misses after it), the rank is quiet with 1,469 window cycles left, fewer than the 1,565 the sequence needs, and the request goes back to `WAIT_WINDOW`; with no later frame in the test it waits until the watchdog. This is the corner of a window only a little longer than `PPR_LEN + 16` (Repair policy corners), which at reset values now reaches about 500 cycles; the test's 500-cycle margin predates the rule |
 | `top_stream_latency_copy` fails on the Verilator build | the two simulators draw different random traffic for this test, and the Verilator traffic (seed 1) builds a case outside the latency table, so one read of port 2 (sequence 8878) takes 202 cycles against 192 and the scheduler checker's urgent-read bound fires 18 times at 136 to 138 counted cycles against 135. Replayed under the simulator, that run's scheduler inputs give the same outputs in every cycle and the same assertion failures, and under the simulator the test meets 192 on seeds 1 to 3 (126, 159 and 140 cycles). The read goes to an aggressor row. A forced REFsb of its set closes its row between its ACT and its RD (the case of `sched_urgent_ref_act`), and its next ACT then waits for the second victim row of its bank, because its pass is used. That victim row should go ahead of forced work on other banks, but the read counts as held only after a refused ACT, 4 cycles after its bank's tRFCsb ends, so a forced REFsb of another set requested in that gap goes first and adds about 25 cycles |
-| Refresh checker counts the debit's last step of a recovery as a fault | a debit above `DEBIT_CAP` (after an overload or a lowered cap) comes down to the cap by a payment at any phase of the timer, so the next timer step can take it one above the cap before the following round ends. The design and the unit bench's model agree there, but the refresh checker's cap assertions arm as soon as both debits are at or under the cap and fire. `ref_overload_s1` hits the case on some seeds (13 of 40 under the simulator, 17 of 40 on the Verilator coverage build, seed 1 among them, because the two simulators draw different stimulus from a seed) and `ref_lower_cap_s1` builds it on both. The checker must allow the cap plus one until the rank's debit has been below the cap |
 | Complete coverage run does not pass | the one complete `make coverage` of this RTL reached 100% of lines and branches in every unit and 389 of 402 bins, and failed on 13 unhit bins (four reached by a new test that was not in the run; postponed REFab, RFMsb at the MMT and a full read queue, which the `top_bins_*` tests added since reach on a build of their own) and 12 waived points hit before the first reset on random seeds (see Coverage). Its build shared fork variables, now corrected, so the figures of the multi-port tests are low; the complete run was not repeated on the corrected build |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 6,500 against 9,700 per run of `top_stream_latency`). Since each port has a read burst record per return slot, ports 4 and 5 get about a fifth more reads and a tenth fewer writes accepted under that load (seeds 7 and 9); writes never stall, and a starved write gets a WR through |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
