@@ -437,7 +437,7 @@ module sl_ddrc #(
   wire [                      `SL_DFI_PAYLOAD_W-1:0] ppr_payload;
   wire [                             `SL_NUM_SC-1:0] ppr_quiet;
   wire [                             `SL_NUM_SC-1:0] ppr_cmd_done;
-  wire [               `SL_NUM_SC*`SL_NUM_RANKS-1:0] sre_hold;
+  wire [               `SL_NUM_SC*`SL_NUM_RANKS-1:0] quiesce_hold;
   wire [               `SL_NUM_SC*`SL_NUM_RANKS-1:0] ref_hold;
   wire [`SL_NUM_SC*`SL_NUM_RANKS*`SL_REF_ROOM_W-1:0] ref_room;
   wire [              `SL_NUM_SC*`SL_REF_LEFT_W-1:0] win_left;
@@ -1658,7 +1658,7 @@ module sl_ddrc #(
           .cfg_tim5      (cfg_tim[5*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
           .cfg_tim6      (cfg_tim[6*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
           .cfg_map_cfg   (cfg_map_cfg),
-          .sre_hold      (sre_hold[sc*`SL_NUM_RANKS+:`SL_NUM_RANKS]),
+          .quiesce_hold  (quiesce_hold[sc*`SL_NUM_RANKS+:`SL_NUM_RANKS]),
           .ref_hold      (ref_hold[sc*`SL_NUM_RANKS+:`SL_NUM_RANKS]),
           .m_ref_room    (ref_room[sc*`SL_NUM_RANKS*`SL_REF_ROOM_W+:`SL_NUM_RANKS*`SL_REF_ROOM_W]),
           .m_win_left    (win_left[sc*`SL_REF_LEFT_W+:`SL_REF_LEFT_W]),
@@ -1800,7 +1800,7 @@ module sl_ddrc #(
       .m_ppr_payload  (ppr_payload),
       .s_ppr_quiet    (ppr_quiet),
       .s_ppr_cmd_done (ppr_cmd_done),
-      .m_sre_hold     (sre_hold)
+      .m_quiesce_hold (quiesce_hold)
   );
 
   // Frame boundary synchronizer, consumed by refresh

@@ -62,7 +62,7 @@ module sl_init (
     output wire [       `SL_DFI_PAYLOAD_W-1:0] m_ppr_payload,
     input  wire [              `SL_NUM_SC-1:0] s_ppr_quiet,
     input  wire [              `SL_NUM_SC-1:0] s_ppr_cmd_done,
-    output wire [`SL_NUM_SC*`SL_NUM_RANKS-1:0] m_sre_hold
+    output wire [`SL_NUM_SC*`SL_NUM_RANKS-1:0] m_quiesce_hold
 );
 
   localparam STEP_CNT_W = `SL_INIT_IDX_W + 1;
@@ -278,7 +278,7 @@ module sl_init (
     for (sc_i = 0; sc_i < `SL_NUM_SC; sc_i = sc_i + 1) begin : g_ppr_sc
       assign m_ppr_hold[sc_i] = ppr_hold_reg && (ppr_sc_reg == sc_i);
       assign m_ppr_cmd_valid[sc_i] = ppr_cmd_valid_reg && (ppr_sc_reg == sc_i);
-      assign m_sre_hold[sc_i*`SL_NUM_RANKS+:`SL_NUM_RANKS] = {
+      assign m_quiesce_hold[sc_i*`SL_NUM_RANKS+:`SL_NUM_RANKS] = {
         ppr_hold_reg && (ppr_sc_reg == sc_i) && ppr_rank_reg,
         ppr_hold_reg && (ppr_sc_reg == sc_i) && !ppr_rank_reg
       };

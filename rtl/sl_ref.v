@@ -7,10 +7,11 @@
 // postponable REFsb (or REFab with SB_MODE 0) while the debit is positive.
 // A request keeps its fields while it is valid, and a change of mind always
 // passes through one cycle with valid low, so a done always belongs to the
-// fields on the port. A rank held for a repair sequence gets no SRE from the
-// quiesce on, and no request but an SRX from the closing of its banks, while
-// its timer and debit go on. We export each rank's room below its cap and the
-// cycles left in the frame window for the sequence's start check.
+// fields on the port. A rank held for a repair sequence gets only forced
+// refresh from the quiesce on, with no SRE, and no request but an SRX from the
+// closing of its banks, while its timer and debit go on. We export each rank's
+// room below its cap and the cycles left in the frame window for the
+// sequence's start check.
 
 `include "sl_defs.vh"
 
@@ -35,7 +36,7 @@ module sl_ref (
     output wire [`SL_NUM_SB-1:0] ref_soon,
 
     // Repair sequence: holds and start-check figures
-    input  wire [               `SL_NUM_RANKS-1:0] sre_hold,
+    input  wire [               `SL_NUM_RANKS-1:0] quiesce_hold,
     input  wire [               `SL_NUM_RANKS-1:0] ref_hold,
     output wire [`SL_NUM_RANKS*`SL_REF_ROOM_W-1:0] m_ref_room,
     output wire [              `SL_REF_LEFT_W-1:0] m_win_left,
@@ -242,17 +243,19 @@ module sl_ref (
       if (ctrl_enable && (sr_state_reg[r] == SR_IN) && !ctrl_sr_req) begin
         want_cmd[r] = `SL_CMD_SRX;
       end else if (ctrl_enable && (sr_state_reg[r] == SR_RUN) && rank_used[r] && ctrl_sr_req &&
-                   !sre_hold[r]) begin
+                   !quiesce_hold[r]) begin
         want_cmd[r] = `SL_CMD_SRE;
       end else if (refreshing[r] && at_cap[r]) begin
         want_ab[r] = ~sb_mode | fit;
         want_ba[r] = want_ab[r] ? {`SL_BA_W{1'b0}} : sb_ba[r];
       end else if (refreshing[r] && sb_mode && |rfm_set[r]) begin
         want_ba[r] = sb_ba[r];
-      end else if (refreshing[r] && rank_free[r] && fit && (debit_reg[r] > floor_reg)) begin
+      end else if (refreshing[r] && rank_free[r] && !quiesce_hold[r] && fit &&
+                   (debit_reg[r] > floor_reg)) begin
         want_force[r] = 1'b0;
         want_ab[r]    = 1'b1;
-      end else if (refreshing[r] && rank_free[r] && (debit_reg[r] >= DEBIT_ONE)) begin
+      end else if (refreshing[r] && rank_free[r] && !quiesce_hold[r] &&
+                   (debit_reg[r] >= DEBIT_ONE)) begin
         want_force[r] = 1'b0;
         want_ab[r]    = ~sb_mode;
         want_ba[r]    = sb_mode ? sb_ba[r] : {`SL_BA_W{1'b0}};
@@ -264,8 +267,9 @@ module sl_ref (
       // A rank whose banks a repair sequence has closed asks for nothing but
       // the exit from self-refresh. The sequence cannot start on a rank in
       // self-refresh, so holding the SRX back as well would keep both waiting
-      // for good. Before the closing the rank refreshes as usual, but its SRE
-      // waits for the end of the sequence.
+      // for good. Before the closing, while its queued requests drain, the
+      // rank takes only forced refresh. Its postponable refresh and its SRE
+      // wait for the end of the sequence, so they do not lengthen the drain.
       if (ref_hold[r] && (want_cmd[r] != `SL_CMD_SRX)) begin
         want_valid[r] = 1'b0;
         want_force[r] = 1'b0;
@@ -286,7 +290,7 @@ module sl_ref (
                          (want_ab[cur_rank] == req_ab_reg) & (want_ba[cur_rank] == req_ba_reg);
   wire forced_ab_late = (req_cmd_reg == `SL_CMD_REF) & req_ab_reg & sb_mode & ~fit;
   wire       keep = (~ref_hold[cur_rank] | (req_cmd_reg == `SL_CMD_SRX)) &
-                    (~sre_hold[cur_rank] | (req_cmd_reg != `SL_CMD_SRE)) &
+                    (~quiesce_hold[cur_rank] | (req_cmd_reg != `SL_CMD_SRE)) &
                     (req_force_reg ? ~forced_ab_late : (cur_match & (want_force[cur_rank] | ~other_forced)));
   wire prefer = ~last_rank_reg;
   wire any_forced = |(want_valid & want_force);

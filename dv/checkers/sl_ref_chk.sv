@@ -25,7 +25,7 @@ module sl_ref_chk (
     input logic [    `SL_T_LONG_W-1:0] window_left,
     input logic [    `SL_T_LONG_W-1:0] rfc1,
     input logic [    `SL_T_LONG_W-1:0] refi_level,
-    input logic [   `SL_NUM_RANKS-1:0] sre_hold,
+    input logic [   `SL_NUM_RANKS-1:0] quiesce_hold,
     input logic [   `SL_NUM_RANKS-1:0] ref_hold,
     input logic [6*`SL_APB_DATA_W-1:0] settings
 );
@@ -50,25 +50,26 @@ module sl_ref_chk (
     fields_prev <= fields;
   end
 
-  // A hold withdraws a request of its rank: an SRE from the quiesce, any but
-  // an SRX from the closing of its banks
-  logic [`SL_NUM_RANKS-1:0] sre_hold_q;
+  // A hold withdraws a request of its rank: an SRE or a postponable refresh
+  // from the quiesce, any but an SRX from the closing of its banks
+  logic [`SL_NUM_RANKS-1:0] quiesce_hold_q;
   logic [`SL_NUM_RANKS-1:0] ref_hold_q;
   always_ff @(posedge clk) begin
-    sre_hold_q <= sre_hold;
-    ref_hold_q <= ref_hold;
+    quiesce_hold_q <= quiesce_hold;
+    ref_hold_q     <= ref_hold;
   end
   wire held_now = (ref_hold[m_ref_rank] && (m_ref_cmd != `SL_CMD_SRX)) ||
-      (sre_hold[m_ref_rank] && (m_ref_cmd == `SL_CMD_SRE));
+      (quiesce_hold[m_ref_rank] && (m_ref_cmd == `SL_CMD_SRE));
 
   a_held_none :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n_prev && m_ref_valid && ref_hold_q[m_ref_rank] |-> m_ref_cmd == `SL_CMD_SRX)
   else $error("sl_ref: request to rank %0d after its banks were closed for a repair", m_ref_rank);
-  a_held_no_sre :
+  a_quiesced_forced_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_prev && m_ref_valid && sre_hold_q[m_ref_rank] |-> m_ref_cmd != `SL_CMD_SRE)
-  else $error("sl_ref: SRE to rank %0d held for a repair", m_ref_rank);
+      rst_n_prev && m_ref_valid && quiesce_hold_q[m_ref_rank] |->
+      m_ref_force && (m_ref_cmd != `SL_CMD_SRE))
+  else $error("sl_ref: SRE or postponable request to rank %0d after its quiesce", m_ref_rank);
 
   // Handshake
   a_fields_hold :

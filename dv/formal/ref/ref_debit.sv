@@ -82,7 +82,7 @@ module sl_ref_fv (
       .m_ref_done    (m_ref_done),
       .rfm_pend      (rfm_pend),
       .ref_soon      (ref_soon),
-      .sre_hold      ({`SL_NUM_RANKS{1'b0}}),
+      .quiesce_hold  ({`SL_NUM_RANKS{1'b0}}),
       .ref_hold      ({`SL_NUM_RANKS{1'b0}}),
       .m_ref_room    (),
       .m_win_left    (),

@@ -58,7 +58,7 @@ module tb_sl_init;
       .m_ppr_payload (),
       .s_ppr_quiet   (2'b00),
       .s_ppr_cmd_done(2'b00),
-      .m_sre_hold    ()
+      .m_quiesce_hold()
   );
 
   // Expected command per cycle {cmd, cs, ab, payload}

@@ -24,7 +24,7 @@ module tb_sl_init_ppr;
   logic [1:0] ba_out;
   logic [17:0] row_out;
   logic [15:0] payload_out;
-  logic [3:0] sre_hold;
+  logic [3:0] quiesce_hold;
 
   sl_init dut (
       .clk            (clk),
@@ -64,7 +64,7 @@ module tb_sl_init_ppr;
       .m_ppr_payload  (payload_out),
       .s_ppr_quiet    (quiet_in),
       .s_ppr_cmd_done (cmd_done),
-      .m_sre_hold     (sre_hold)
+      .m_quiesce_hold (quiesce_hold)
   );
 
   int errors = 0;
@@ -121,7 +121,7 @@ module tb_sl_init_ppr;
     if (rst_n) begin
       check(cmd_valid == 0 || cmd_valid == (2'b01 << sc), "command to the other subchannel");
       check(hold_out == 0 || hold_out == (2'b01 << sc), "hold of the other subchannel");
-      check(sre_hold == (hold_out[sc] ? (4'b0001 << (2 * sc + rank)) : 4'b0000), "SRE hold of the rank");
+      check(quiesce_hold == (hold_out[sc] ? (4'b0001 << (2 * sc + rank)) : 4'b0000), "quiesce hold of the rank");
       if (cmd_valid != 0) begin
         check(hold_out[sc], "command without the hold");
         check(exp_cmd.size() > 0, "command beyond the table");
@@ -205,7 +205,7 @@ module tb_sl_init_ppr;
     check(done_seen == earliest, $sformatf("done at %0d, expected at %0d", done_seen, earliest));
     hold = 0;
     repeat (3) @(negedge clk);
-    check(hold_out == 0 && sre_hold == 0 && !quiet_out, "hold released");
+    check(hold_out == 0 && quiesce_hold == 0 && !quiet_out, "hold released");
   endtask
 
   initial begin

@@ -24,7 +24,7 @@ module tb_sl_ref;
   logic [`SL_NUM_SB-1:0] rfm_pend, ref_soon;
   logic [31:0] ref_cfg, ref_window, tim4, tim5, tim6, map_cfg;
   logic sr_active;
-  logic [NR-1:0] sre_hold = '0;
+  logic [NR-1:0] quiesce_hold = '0;
   logic [NR-1:0] ref_hold = '0;
   logic [NR*`SL_REF_ROOM_W-1:0] ref_room;
   logic [`SL_REF_LEFT_W-1:0] win_left;
@@ -44,7 +44,7 @@ module tb_sl_ref;
       .m_ref_done    (ref_done),
       .rfm_pend      (rfm_pend),
       .ref_soon      (ref_soon),
-      .sre_hold      (sre_hold),
+      .quiesce_hold  (quiesce_hold),
       .ref_hold      (ref_hold),
       .m_ref_room    (ref_room),
       .m_win_left    (win_left),
@@ -128,6 +128,7 @@ module tb_sl_ref;
   int checks = 0;
   int errors = 0;
   int n_refab = 0, n_refsb = 0, n_sre = 0, n_srx = 0, n_forced = 0, n_withdraw = 0;
+  int n_drain_forced = 0;
   int n_window_ab = 0, n_resets = 0;
   string test_name;
   bit trace;
@@ -339,8 +340,10 @@ module tb_sl_ref;
   // next cycle are checked and the stand-in sets that cycle's done
   task automatic step();
     logic [`SL_DFI_CMD_W+3:0] fields;
+    logic [NR-1:0] quiesced;
     int r;
     if (rst_n) model_cycle();
+    quiesced = quiesce_hold;
     @(posedge clk);
     #0.1;
     now++;
@@ -435,6 +438,13 @@ module tb_sl_ref;
         check(used(r) && sr_state[r] == RUN, "SRE of a rank not running");
       end else begin
         check(ref_cmd == `SL_CMD_SRX && sr_state[r] == SELF, "SRX of a rank not in self-refresh");
+      end
+
+      // From the quiesce a rank takes forced refresh and SRX only
+      if (quiesced[r]) begin
+        check(ref_force && ref_cmd != `SL_CMD_SRE, $sformatf(
+              "%s request of rank %0d after its quiesce", ref_force ? "SRE" : "postponable", r));
+        if (!ref_hold[r] && ref_force && ref_cmd == `SL_CMD_REF) n_drain_forced++;
       end
     end
     if (prev_valid && !ref_valid && !ref_done_prev) n_withdraw++;
@@ -602,10 +612,12 @@ module tb_sl_ref;
     run(120 * 10);
   endtask
 
-  // A held rank refreshes as usual while its queued requests drain, then gets
-  // no request from the closing while its debit goes on. Each closed hold is
-  // as long as the room allows, as the repair unit's start check makes it.
-  int n_holds = 0, n_held_cycles = 0, n_drain_cycles = 0, n_drain_offers = 0;
+  // A held rank takes only forced refresh while its queued requests drain,
+  // then gets no request from the closing while its debit goes on. Some
+  // drains outlast several intervals, so the debit reaches the cap in them.
+  // Each closed hold is as long as the room allows, as the repair unit's
+  // start check makes it.
+  int n_holds = 0, n_held_cycles = 0, n_drain_cycles = 0;
 
   task automatic test_hold();
     take_pct = 30;
@@ -620,9 +632,8 @@ module tb_sl_ref;
         run(300);
         continue;
       end
-      sre_hold[r] = 1'b1;
-      repeat ($urandom_range(0, 400)) begin
-        if (ref_valid && ref_rank == r) n_drain_offers++;
+      quiesce_hold[r] = 1'b1;
+      repeat ($urandom_range(0, 1) ? $urandom_range(0, 400) : $urandom_range(1000, 2000)) begin
         n_drain_cycles++;
         run(1);
       end
@@ -636,12 +647,12 @@ module tb_sl_ref;
         n_held_cycles++;
         run(1);
       end
-      sre_hold[r] = 1'b0;
+      quiesce_hold[r] = 1'b0;
       ref_hold[r] = 1'b0;
       run($urandom_range(200, 1500));
     end
     check(n_holds > 4, $sformatf("only %0d holds", n_holds));
-    check(n_drain_offers > 0, "no request of a rank while its queued requests drained");
+    check(n_drain_forced > 0, "no forced refresh of a rank while its queued requests drained");
   endtask
 
   task automatic test_window();
@@ -962,6 +973,7 @@ module tb_sl_ref;
              n_refab, n_window_ab, n_refsb, n_sre, n_srx, n_forced, n_withdraw, n_resets);
     $display("room checks %0d, window checks %0d, holds %0d over %0d cycles after %0d drain cycles",
              n_room_checks, n_window_checks, n_holds, n_held_cycles, n_drain_cycles);
+    $display("forced refresh offered in %0d drain cycles", n_drain_forced);
     check(n_room_checks > 0 && n_window_checks > 0, "start-check figures never compared");
     if (test_name == "fit")
       $display("fit probes: %0d issued with no cycle to spare, %0d let go one cycle late",
