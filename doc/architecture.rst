@@ -3317,14 +3317,25 @@ only after COPY_IN, when every line of the row is redirected.
 ``m_ppr_quiet`` rises, registered, once every request queued to the rank
 before the hold has left the queues, every bank of the rank is closed, no
 maintenance operation is running and the rank is not in self-refresh, and it
-stays high while the hold lasts. The scheduler starts no maintenance
-operation on a held rank but an SRX, and the other rank goes on as before.
-``m_ref_hold`` of the rank follows the hold from its rise to the end of the
-sequence. While it is high, ``sl_ref`` withdraws any request of the rank but
-an SRX, forced ones included, offers none but an SRX, and offers the other
-rank's as usual. The SRX must pass, because a rank held in self-refresh is
-never quiet. The rank's timer and debit go on. A forced request at the cap can only meet a hold that is then
-refused for its debit room, so it waits no longer than the quiesce.
+stays high while the hold lasts. Maintenance of the held rank goes on
+through the drain, and the drain also waits until the rank has no forced REF
+waiting. From the closing of its banks the scheduler starts no maintenance
+operation on the rank but an SRX, and the other rank goes on as before.
+
+Two holds reach ``sl_ref``. ``m_quiesce_hold`` of ``sl_init`` is high from
+the rise of the hold to the end of the sequence. While it is high, ``sl_ref``
+offers the rank only forced refresh (at the cap, or a REFsb for a waiting
+RFMsb) and SRX, and withdraws a postponable request of the rank, so that the
+pulled-in REFab of a frame window or a REFab or REFsb while the debit is
+positive waits to the end of the sequence with the SRE and does not lengthen
+the drain. ``m_ref_hold`` of the scheduler is high while the rank's banks are
+closed for the sequence (its CLOSE and QUIET phases). While it is high,
+``sl_ref`` withdraws any request of the rank but an SRX, forced ones
+included, offers none but an SRX, and offers the other rank's as usual. The
+SRX must pass, because a rank held in self-refresh is never quiet. The
+rank's timer and debit go on throughout. A forced request that comes up
+during the closing waits for the room check, which refuses the sequence once
+the debit is at the cap, so it waits no longer than the closing.
 
 From ``s_ppr_start`` ``sl_init`` walks steps 0 to ``STEPS - 1``. A command step (MRW, ACT or
 PRE in ``CMD``) drives ``m_ppr_cmd_valid`` of the subchannel with the
@@ -3336,22 +3347,26 @@ in which it is on ``m_row_*``, with the payload on ``m_row_payload``. The
 issued command loads the bank timers and the row-hammer counts like any
 other. The step's wait then counts ``WAIT`` cycles from the cycle after the
 done. Any other ``CMD`` value is a pure wait of ``WAIT + 1`` cycles. After
-the last step's wait, ``m_ppr_done`` pulses and ``m_ref_hold`` drops.
+the last step's wait, ``m_ppr_done`` pulses and both holds drop.
 ``sl_phy`` puts ``m_row_payload`` on ``cmd0_payload`` for an MRW from the
 scheduler, as it already does for one from the init sequence.
 
-``sl_ref`` keeps, per rank, ``m_ref_room = (DEBIT_CAP - debit) * REFI``
-(0 at or above the cap, ``DEBIT_CAP`` and ``REFI`` 0 counting as 1), and
-``m_win_left``, the window counter, 0 outside a window. The window counter
-is registered, and the room takes two stages, the difference and then the
-multiply, whose first stage counts the tick of its own cycle into the debit.
-``sl_repair`` registers the result of each compare once more to keep the
-compares off its state machine, so the checks use values a few cycles old. The
-window compare asks for one cycle more to make up for it, and the room can be
-one ``REFI`` out of date for two cycles after a tick. A sequence that fits the room ends before the debit passes the cap, and the device
-model's interval check allows the one extra interval that the command
-latencies can add. ``PPR_SLACK`` (16 cycles) covers the issue path of the
-first command and the return of the last done.
+``sl_ref`` keeps, per rank, ``m_ref_room``, the cycles left before the
+debit reaches the cap less a margin of 32,
+``(DEBIT_CAP - debit) * REFI - t - 32``, where t is the count of the rank's
+refresh timer (0 when this is not positive, ``DEBIT_CAP`` and ``REFI`` 0
+counting as 1), and ``m_win_left``, the window counter, 0 outside a window.
+The window counter is registered, and the room takes three stages: the
+difference, whose stage counts the tick of its own cycle into the debit, the
+multiply, and the subtraction. ``sl_repair`` registers the result of each
+compare once more to keep the compares off its state machine, so the checks
+use values a few cycles old, and the window compare asks for one cycle more
+to make up for it. The 32 cycles cover the room's stages, that compare, the
+start of the sequence and the release of the hold after its done, so a
+sequence that fits the room is released before the debit reaches the cap,
+and the device model's interval check allows the one extra interval that the
+command latencies can add. ``PPR_SLACK`` (16 cycles) covers the issue path of
+the first command and the return of the last done.
 
 Poisoned lines
 ~~~~~~~~~~~~~~
@@ -3380,14 +3395,15 @@ Connections
 offers its copy reads and its redirect and lock state to ``sl_qos``, gives the
 window's destinations to both schedulers and takes their ``m_copy_done``, and
 drives ``sl_init`` with the PPR hold and start. ``sl_init`` drives
-``s_ppr_*`` of both schedulers and ``ref_hold`` of both ``sl_ref``, whose
-``m_ref_room`` and ``m_win_left`` go to ``sl_repair``. Each scheduler's
+``s_ppr_*`` of both schedulers and ``quiesce_hold`` of both ``sl_ref``, and
+each scheduler drives ``ref_hold`` of its ``sl_ref``, whose ``m_ref_room``
+and ``m_win_left`` go to ``sl_repair``. Each scheduler's
 ``m_row_payload`` goes to its ``sl_phy``. The register file connects as listed
 below. ``sl_repair`` gets its own reset register like every other unit.
 
 An RFMsb or a victim refresh that ``sl_rh`` offers for a held rank is not
-started until the sequence ends, and ``sl_rh`` offers one request at a time,
-so those of the other rank wait behind it. Row-hammer safety holds, because
+started from the closing of its banks until the sequence ends, and ``sl_rh``
+offers one request at a time, so those of the other rank wait behind it. Row-hammer safety holds, because
 ``rh_act_hold`` still stops the ACTs of a bank at its limit, but the other
 rank can lose bandwidth during a long sequence.
 
@@ -4107,6 +4123,10 @@ the existing port.
      - out
      - 1
      - Pulse in the cycle the step command is on ``m_row_*``
+   * - ``m_ref_hold``
+     - out
+     - 2
+     - Per rank, the banks of the held rank are closed for the sequence, to ``ref_hold`` of ``sl_ref``
    * - ``m_row_payload``
      - out
      - 16
@@ -4121,14 +4141,18 @@ the existing port.
      - Dir
      - Width
      - Function
+   * - ``quiesce_hold``
+     - in
+     - 2
+     - Per rank, from the quiesce to the end of a sequence, no SRE and no postponable refresh for the rank while high
    * - ``ref_hold``
      - in
      - 2
-     - Per rank, no refresh request for the rank while high
+     - Per rank, from the closing of the banks to the end of a sequence, no request but an SRX for the rank while high
    * - ``m_ref_room``
      - out
      - 2 x 21
-     - Registered per rank, ``(DEBIT_CAP - debit) * REFI`` cycles, 0 at or above the cap
+     - Registered per rank, ``(DEBIT_CAP - debit) * REFI - t - 32`` cycles, 0 when not positive
    * - ``m_win_left``
      - out
      - 16
@@ -4299,10 +4323,10 @@ the existing port.
      - in
      - 2
      - ``m_ppr_cmd_done`` of each scheduler
-   * - ``m_ref_hold``
+   * - ``m_quiesce_hold``
      - out
      - 2 x 2
-     - Per subchannel and rank, to ``sl_ref``
+     - Per subchannel and rank, from the quiesce to the end of the sequence, to ``quiesce_hold`` of ``sl_ref``
 
 
 .. list-table:: New port of ``sl_phy``
@@ -4432,7 +4456,8 @@ The maintenance and reliability units are connected like this:
   its redirect and lock state to the arbiter, gives the window's destinations
   to both schedulers and takes their ``m_copy_done`` back, and holds and
   starts the repair sequence through ``sl_init``, which drives ``s_ppr_*`` of
-  the schedulers and ``ref_hold`` of both ``sl_ref``. The section Repair and
+  the schedulers and ``quiesce_hold`` of both ``sl_ref``. Each scheduler
+  drives ``ref_hold`` of its ``sl_ref``. The section Repair and
   sparing lists every signal.
 
 Wrappers

@@ -1215,12 +1215,17 @@ A directed test of the repair corners showed one more fault.
        drain can do the same, which postpones refresh past the cap.
      - high
      - closed
-     - The rank is now refreshed by the normal rules through the drain,
-       which also waits for a forced REF of the rank, and refresh is withheld
-       only from the closing of its banks, which takes at most 190 cycles at
-       reset values. The debit room now subtracts the cycles since the last
-       timer step and a 32-cycle margin, so a sequence that fits is released
-       before the debit reaches the cap.
-     - ``top_repair_quiesce_forced_refresh``, the refresh checker's debit
-       cap assertions
+     - Through the drain the rank now gets its forced refresh (at the
+       cap, and a REFsb forced by a waiting RFMsb), and the drain also waits
+       for a forced REF of the rank. Postponable refresh of the rank waits
+       with its SRE to the end of the sequence, so it does not lengthen the
+       drain, for example a REFab pulled into the frame window in which an
+       automatic PPR starts. All refresh is withheld from the closing of its
+       banks, which takes at most 190 cycles at reset values. The debit room
+       now subtracts the cycles since the last timer step and a 32-cycle
+       margin, so a sequence that fits is released before the debit reaches
+       the cap.
+     - ``top_repair_quiesce_forced_refresh``,
+       ``top_repair_auto_window_wait``, the refresh checker's debit cap
+       assertions and ``a_quiesced_forced_only``
 

@@ -2620,16 +2620,19 @@ Outcomes on one bank or resource
        refused with ``SPARED_RANK`` and a second sparing with
        ``RANK_TAKEN``.
    * - PPR against refresh, RFM and victim refresh of its rank
-     - See `Refresh during repair`_. They go on as usual while the requests
-       queued to the rank drain, wait from the closing of its banks to the end
-       of the sequence, and catch up by the normal rules afterwards.
+     - See `Refresh during repair`_. While the requests queued to the rank
+       drain, its forced refresh, RFM and victim refresh go on as usual and
+       its postponable refresh waits, with its SRE, to the end of the
+       sequence. From the closing of its banks to the end of the sequence all
+       of them wait, and they catch up by the normal rules afterwards.
    * - PPR against self-refresh of its rank
      - The PPR waits in ``QUIESCE`` while ``CTRL.SR_REQ`` holds the rank in
        self-refresh (see `Refresh during repair`_). When ``SR_REQ`` is set
        while a PPR holds the rank (from the quiesce to the end of its
-       sequence), the rank's SRE is withheld until the hold ends, so the
-       sequence goes first, and the rank is refreshed meanwhile as the hold
-       allows. The copy back then waits while
+       sequence), the rank's SRE is withheld until the hold ends, together
+       with its postponable refresh, so the sequence goes first. The rank
+       gets forced refresh meanwhile as the hold allows. The copy back then
+       waits while
        the rank is in self-refresh, and ``STATUS.SR_ACTIVE`` rises only after
        that SRE.
    * - Software and automatic repair requests in one cycle
@@ -3853,12 +3856,25 @@ on as usual while they run. A PPR holds its rank from the start of
 refuses it, and refresh of the rank is treated differently in the two parts
 of that hold.
 
-While the requests queued to the rank drain, the rank is refreshed by the
-normal rules. REFab and REFsb, forced ones included, RFM and victim refresh
-issue to it as usual, and only new requests to the rank are kept out of the
-queues. The drain ends once the last request that was queued at the start of
-the quiesce has left its queue and the rank has no forced REF waiting, so a
-forced REF that comes up during the drain always issues before the closing.
+While the requests queued to the rank drain, the rank gets only forced
+refresh: a REFab or REFsb forced at ``DEBIT_CAP`` (REFsb when no REFab fits
+the window) and a REFsb forced by a waiting RFMsb. RFM and victim refresh
+issue to it as usual, and new requests to the rank are kept out of the
+queues. Its postponable refresh (a REFab pulled into a frame window while the
+debit is above the floor, or a REFab or REFsb while the debit is positive)
+waits to the end of the sequence, as its SRE does, so that optional
+refreshes do not lengthen the drain. A postponable request that is offered
+when the quiesce starts is withdrawn unless it issues in that cycle. The debit can therefore climb during the
+drain, and the room check at the quiet point sees the higher debit, but a
+forced refresh still issues when the debit reaches the cap. The drain ends
+once the last request that was queued at the start of the quiesce has left
+its queue and the rank has no forced REF waiting, so a forced REF that comes
+up during the drain always issues before the closing.
+
+For example, an automatic PPR's quiesce starts when its frame window opens,
+which is also when a REFab of the rank is pulled into the window. That REFab
+is postponable, so it waits to the end of the sequence instead of adding
+tRFC1 and the row misses after it to the drain.
 
 From the closing of the rank's banks (the end of the drain) to the end of the
 sequence, the rank gets no REFab, REFsb, RFM or victim refresh, while its
