@@ -932,7 +932,9 @@ window with ``t + RFC1`` at or before its end, a forced REFsb only when no
 REFab fits, the guarantee ``floor(T / REFI) - DEBIT_CAP - 1`` for every
 ``{rank, ba}``, ``ref_soon`` and ``SR_ACTIVE`` cycle by cycle, and that a
 rank at the cap or a group with a waiting RFMsb gets its forced refresh
-within a bounded time. Each of these tests is in ``dv/unit/ref/tests.list``.
+within a bounded time. A rank whose quiesce hold was high in the cycle before
+may be offered only a forced refresh or an SRX. Each of these tests is in
+``dv/unit/ref/tests.list``.
 
 .. list-table::
    :header-rows: 1
@@ -971,6 +973,12 @@ within a bounded time. Each of these tests is in ``dv/unit/ref/tests.list``.
      - random timing sets, caps, floors, window lengths, modes, rank maps and
        stand-in speeds with edges, ``SR_REQ`` toggles, resets, ``ENABLE``
        and ``REF_CFG.EN`` drops and RFMsb requests
+   * - ``ref_hold_*``
+     - twelve repair holds on random ranks with frame edges: a drain of up to
+       400 cycles or of 1,000 to 2,000 cycles, in which the rank gets only
+       forced refresh and the longer drains can reach the cap, then a closing as
+       long as half the room with no request to the rank; the test fails
+       unless some drain saw a forced refresh
 
 Row-hammer unit tests
 ---------------------
