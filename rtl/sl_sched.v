@@ -998,8 +998,8 @@ module sl_sched (
   // and the rank is quiet until the hold drops. A rank in self-refresh gets
   // quiet only after its SRX, which the hold lets through. The step commands
   // take the maintenance port of the pick ahead of the maintenance unit.
-  // Refresh of the rank goes on through the drain and stops from the closing,
-  // which m_ref_hold tells the refresh unit.
+  // Forced refresh of the rank goes on through the drain and stops from the
+  // closing, which m_ref_hold tells the refresh unit.
   localparam [2:0] PS_IDLE = 3'd0;
   localparam [2:0] PS_SNAP = 3'd1;
   localparam [2:0] PS_DRAIN = 3'd2;
