@@ -379,13 +379,29 @@ fires on the case it is meant to catch.
    * - ``top_repair_quiesce_forced_refresh``
      - with ``DEBIT_CAP`` 1 and ``REFI`` 300, row-miss reads of two
        best-effort ports to one bank of the rank, started late in the copy
-       in, make the quiesce of a software PPR last longer than ``REFI``: no
-       REF reaches the rank from the start of the quiesce to the room check,
-       the check refuses the sequence with ``DEBIT``, a REF follows the
-       release within 400 cycles and refresh catches up; the device model's
-       refresh rule is paused meanwhile and checked again after (known
-       issue: the debit passes the cap in the drain, which the refresh
-       checkers do not allow)
+       in, make the drain of a software PPR's quiesce longer than two
+       ``REFI``: at least one REF reaches the rank in the drain, none and no
+       RFM or victim-refresh ACT from the closing of its banks to the end of
+       the sequence or the refusal, the outcome is the one the room check
+       gives with the refreshes missing at the quiet point, refresh catches up
+       within two ``REFI`` and the device model never counts more than
+       ``DEBIT_CAP`` refreshes missing for the rank (known issue: this RTL
+       still withholds refresh through the drain)
+   * - ``top_repair_drain_refresh_forced``
+     - with ``DEBIT_CAP`` 1 and ``REFI`` 500, the held rank's debit reaches
+       the cap in a drain longer than ``REFI``: a REF with the debit at the
+       cap (forced) issues to the rank in the drain, the debit never passes
+       the cap, and the sequence then has room and ends ``DONE``; an attempt
+       that a timer step next to the quiet point leaves with no room must be
+       refused with ``DEBIT`` and is repeated, up to six in all (known issue)
+   * - ``top_repair_close_at_cap``
+     - with ``DEBIT_CAP`` 1, ``REFI`` 300 and ``RP`` raised to 60 cycles so
+       that the closing of the banks is long, the PPR is requested again on
+       new rows until the debit reaches the cap between the closing and the
+       quiet point (at most 30 attempts): that attempt is refused with
+       ``DEBIT`` and a REF follows the release within 400 cycles, and every
+       attempt obeys the checks of ``top_repair_quiesce_forced_refresh``
+       (known issue)
    * - ``top_repair_quiesce_rh_limit``
      - with ``RAA_IMT`` 8 and ``RAA_MMT`` 16, the quiesce of a software PPR
        drains about 40 row-miss reads of one bank of the rank, more ACTs than

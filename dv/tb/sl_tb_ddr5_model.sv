@@ -59,9 +59,11 @@ module sl_tb_ddr5_model #(
 
   // Refresh interval rule, per rank and bank address
   bit refresh_check_on = 1;
-  // Set by a test whose rank has its refresh withheld past the cap on purpose (a PPR's quiesce):
-  // time still counts, so once it is cleared the rule holds only if refresh has caught up
-  bit refresh_check_paused = 0;
+  // Stricter rule set by the tests of a PPR's hold: no refresh is postponed past DEBIT_CAP, so at
+  // most DEBIT_CAP refreshes are missing at any time. The hold has no exception.
+  bit refresh_cap_check[2] = '{0, 0};
+  int refresh_missing_most[2] = '{0, 0};
+  int refresh_missing_last[2] = '{0, 0};
   bit [1:0] ranks_used = 2'b11;
   longint refresh_time[2];
   int refresh_done[2][4];
@@ -457,6 +459,12 @@ module sl_tb_ddr5_model #(
   // Refreshes each bank address of a rank must have had by now under the interval rule
   function automatic int refresh_required(int rank);
     return int'(refresh_time[rank] / (t_refi == 0 ? 1 : t_refi)) - debit_cap - 1;
+  endfunction
+
+  // Refreshes the worst bank address of a rank is missing, floor(T / REFI) less those it had. It
+  // follows the rank's debit while no frame window pulls refresh in.
+  function automatic int refresh_missing(int rank);
+    return refresh_shortfall(rank) + debit_cap + 1;
   endfunction
 
   // Refreshes of the worst bank address of a rank still owed beyond the rule's allowance
@@ -1414,13 +1422,24 @@ module sl_tb_ddr5_model #(
     ctrl_enable_late = ctrl_enable;
     for (int r = 0; r < 2; r++) begin
       int required;
+      int missing;
       if (!(refresh_check_on && ctrl_enable && ref_enable && ranks_used[r] && !rank_sr[r]) ||
           cycle < refresh_resume[r])
         continue;
       refresh_time[r]++;
       required = refresh_required(r);
+      missing = refresh_missing(r);
+      if (missing > refresh_missing_most[r]) refresh_missing_most[r] = missing;
+      if (refresh_cap_check[r] && missing > debit_cap && missing > refresh_missing_last[r])
+        fail($sformatf(
+             "rank %0d: %0d refreshes missing after %0d cycles of refresh, above DEBIT_CAP %0d",
+             r,
+             missing,
+             refresh_time[r],
+             debit_cap
+             ));
+      refresh_missing_last[r] = missing;
       for (int a = 0; a < 4; a++) begin
-        if (refresh_check_paused) continue;
         if (refresh_done[r][a] - required < refresh_worst_margin)
           refresh_worst_margin = refresh_done[r][a] - required;
         if (refresh_done[r][a] < required) begin

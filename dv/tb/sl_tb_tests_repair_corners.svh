@@ -1,5 +1,5 @@
 // Repair policy corners: an automatic PPR that no window fits, a debit refusal and its
-// candidate, refresh withheld through a long drain, the row-hammer limit met in a drain, and a
+// candidate, refresh through a PPR's drain and closing, the row-hammer limit met in a drain, and a
 // poison-like check device pair
 
 // ---------------------------------------------------------------------------
@@ -230,17 +230,11 @@ task automatic test_repair_debit_candidate();
 endtask
 
 // ---------------------------------------------------------------------------
-// Forced refresh withheld through a PPR's drain
+// Refresh through a PPR's drain and its closing
 
-// With DEBIT_CAP 1 and a short REFI every timer step forces a refresh. Row-miss reads of two
-// best-effort ports to one bank of the rank, started as the copy in nears its end, keep the read
-// queue deep, so the quiesce of a software PPR drains them for more than a REFI. Streaming reads
-// are left out because, held at the rank, they would keep every write waiting for a starved
-// write. The forced refresh that falls in the drain is withheld: no REF reaches the rank from
-// the start of the quiesce until the room check, which then finds the debit at the cap and
-// refuses the sequence with DEBIT. The refresh issues as soon as the rank is released, and
-// refresh of the rank catches up. The device model's refresh rule is paused over the withheld
-// refresh, with its time still counted, and is checked again once the rank has caught up.
+// Row-miss reads of one bank of the rank from two best-effort ports, kept queued until the
+// quiesce, make the drain. Streaming reads are left out because, held at the rank, they would
+// keep every write waiting for a starved write.
 task automatic deep_bank_reads(int port, int sc, int rank, int bg, int ba, int depth);
   forever begin
     while (port_outstanding(port) >= depth) @(posedge clk);
@@ -249,29 +243,82 @@ task automatic deep_bank_reads(int port, int sc, int rank, int bg, int ba, int d
   end
 endtask
 
-task automatic test_repair_quiesce_forced_refresh();
-  bit [31:0] result;
+// One hold of a rank by a software PPR on subchannel 0, as seen on its DFI. The drain is every
+// column command to the rank from the quiesce on that belongs neither to the copy out (RD of
+// the staging row, WR of the repaired row) nor to a later request. The closing of its banks
+// starts at the first PRE to the rank after the drain's last column command, or at the
+// sequence's first command if no PRE comes before it, and the rank is quiet RP after the last
+// PRE of the closing, where the room check falls. The hold ends with the sequence's last wait,
+// or for a refusal at the start of the last REP_STATUS read that still showed QUIESCE.
+typedef struct {
+  longint quiesce;
+  longint released;
+  longint held_until;
+  longint last_column;
+  longint closing;
+  longint quiet;
+  longint sequence_start;
+  longint sequence_end;
+  longint first_ref_after;
+  int state_after;
+  int outcome;
+  int drain_refs;
+  int drain_forced;
+  int held_commands;
+  int missing_before;
+  int missing_early;
+  int missing_late;
+} hold_t;
+
+// Missing refreshes of the held rank after each cycle's commands, by cycle
+int hold_missing[longint];
+bit hold_watching = 0;
+bit hold_feeding = 0;
+
+task automatic watch_missing(int rank);
+  while (hold_watching) begin
+    @(negedge clk);
+    hold_missing[cycle-1] = u_ddr0.refresh_missing(rank);
+  end
+endtask
+
+function automatic int missing_at(longint t);
+  return hold_missing.exists(t) ? hold_missing[t] : -100;
+endfunction
+
+function automatic bit trace_to_rank(int i, int rank);
+  return (u_ddr0.trace[i].cs >> rank) & 1;
+endfunction
+
+// The room check of the specification: PPR_LEN <= (DEBIT_CAP - debit) x REFI
+function automatic bit hold_room(int missing, int cap, int refi, longint length);
+  longint room = (missing >= cap) ? 0 : longint'(cap - missing) * refi;
+  return length <= room;
+endfunction
+
+task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int drain_ba, int depth,
+                        output hold_t hold);
   bit [31:0] status;
-  int sc = 0, rank = 1, bg = 1, ba = 3, row = 14;
-  int drain_bg = 6, drain_ba = 0;
-  int refi = 300;
-  int ref_from;
-  int trace_from;
+  bit [31:0] result;
+  int sc = 0;
   int copy_reads = 0;
   int scanned;
-  int withheld = 0;
-  longint first_after = -1;
-  longint quiesce_start = -1;
-  longint released = -1;
+  int trace_from;
+  int log_from = u_ddr0.ppr_log.size();
+  int staged_bank, staged_row;
+  longint poll_start;
+  longint last_held_poll;
+  longint stop;
+  longint last_pre = -1;
+  longint decided;
   longint start;
   bit [31:0] location = location_word(`SL_REP_KIND_PPR, sc, rank, bg, ba, row);
-  tim_value[6][`SL_TIM6_REFI] = refi;
-  ref_cfg[`SL_REF_CFG_DEBIT_CAP] = 1;
-  rh_cfg0[`SL_RH_CFG0_EN] = 0;
-  repair_boot(5, 16, 1);
-  preload_row(sc, rank, bg, ba, row);
-  expect_ppr(sc, rank, bg, ba, row, 0);
-  ref_from = u_ddr0.maint_log.size();
+  hold = '{default: -1};
+  hold.drain_refs = 0;
+  hold.drain_forced = 0;
+  hold.held_commands = 0;
+  model.spare.redirect(bg * 4 + ba, row, staged_bank, staged_row);
+  expect_ppr(sc, rank, bg, ba, row);
   trace_from = ras_columns.size();
   repair_request(`SL_REP_KIND_PPR, sc, rank, bg, ba, row);
 
@@ -286,71 +333,289 @@ task automatic test_repair_quiesce_forced_refresh();
       copy_reads++;
   end
   check(copy_reads >= 100, $sformatf("%0d copy reads of the row in 100000 cycles", copy_reads));
-  u_ddr0.refresh_check_paused = 1;
+  u_ddr0.trace.delete();
+  u_ddr0.trace_on = 1;
+
+  // The readers are stopped from their own parent, so that the watch of the missing refreshes
+  // goes on
+  hold_feeding = 1;
   fork
-    deep_bank_reads(4, sc, rank, drain_bg, drain_ba, 20);
-    deep_bank_reads(5, sc, rank, drain_bg, drain_ba, 20);
+    begin
+      fork
+        deep_bank_reads(4, sc, rank, drain_bg, drain_ba, depth);
+        deep_bank_reads(5, sc, rank, drain_bg, drain_ba, depth);
+      join_none
+      wait (!hold_feeding);
+      disable fork;
+    end
   join_none
 
-  // Quiesce start and release, read back to back
+  // Quiesce and release, REP_STATUS read back to back
   start = cycle;
   do begin
     csr_read(`SL_CSR_REP_STATUS, status);
   end while (status[`SL_REP_STATUS_STATE] inside {`SL_REP_STATE_IDLE, `SL_REP_STATE_COPY_IN} &&
              cycle - start < 100000);
-  quiesce_start = cycle;
-  disable fork;
+  hold.quiesce = cycle;
+  hold_feeding = 0;
   check(status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_QUIESCE, $sformatf(
         "PPR went from COPY_IN to state %0d, expected QUIESCE", status[`SL_REP_STATUS_STATE]));
+  last_held_poll = cycle;
   do begin
+    poll_start = cycle;
     csr_read(`SL_CSR_REP_STATUS, status);
-  end while (status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_QUIESCE && cycle - start < 100000);
-  released = cycle;
-  check(status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_COPY_OUT, $sformatf(
-        "PPR left QUIESCE for state %0d, expected COPY_OUT after a DEBIT refusal",
-        status[`SL_REP_STATUS_STATE]));
-  $display("[tb] quiesce of rank %0d from cycle %0d to %0d (%0d cycles, REFI %0d)", rank,
-           quiesce_start, released, released - quiesce_start, refi);
-  check(released - quiesce_start > refi + 20, $sformatf(
-        "quiesce of %0d cycles, not longer than REFI %0d, so no forced refresh fell in it",
-        released - quiesce_start, refi));
-
-  // No REF of the rank between the two, one soon after. The margins cover the polling.
+    if (status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_QUIESCE) last_held_poll = poll_start;
+  end while (status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_QUIESCE &&
+             cycle - hold.quiesce < 40000);
+  hold.released = cycle;
+  hold.state_after = status[`SL_REP_STATUS_STATE];
+  check(hold.state_after != `SL_REP_STATE_QUIESCE, $sformatf(
+        "quiesce of rank %0d still running 40000 cycles after it began", rank));
   repair_wait_idle(result);
-  check_result(result, location, `SL_REP_OUT_DEBIT, "PPR whose quiesce outlasted the debit room");
-  check(ppr_sequences(sc) == 0, "PPR sequence run with the debit at the cap");
-  for (int i = ref_from; i < u_ddr0.maint_log.size(); i++) begin
-    if (u_ddr0.maint_log[i].cmd != `SL_CMD_REF || u_ddr0.maint_log[i].rank != rank) continue;
-    if (u_ddr0.maint_log[i].t >= quiesce_start + 3 && u_ddr0.maint_log[i].t <= released - 8)
-      withheld++;
-    if (u_ddr0.maint_log[i].t > released - 8 && first_after < 0)
-      first_after = u_ddr0.maint_log[i].t;
+  u_ddr0.trace_on = 0;
+  hold.outcome = result[`SL_REP_LOC_OUTCOME];
+  check(location_of(result) == location_of(location), $sformatf(
+        "REP_RESULT %s, expected %s", location_text(result), location_text(location)));
+  if (u_ddr0.ppr_log.size() > log_from) begin
+    hold.sequence_start = u_ddr0.ppr_log[log_from].start;
+    hold.sequence_end   = u_ddr0.ppr_log[log_from].finish;
   end
-  check(withheld == 0, $sformatf("%0d REF to rank %0d during its quiesce", withheld, rank));
-  $display("[tb] first REF of rank %0d %0d cycles after the release", rank, first_after - released);
-  check(first_after >= 0 && first_after - released <= 400, $sformatf(
-        "first REF of rank %0d after its release at cycle %0d came at %0d", rank, released,
-        first_after));
-  model.spare.ppr_valid = 0;
-  model.copy_rows.delete();
 
-  // Refresh catches up, then the device model's rule applies again
+  // End of the drain: the sequence, the copy out or the release, whichever comes first
+  stop = (hold.sequence_start >= 0) ? hold.sequence_start : hold.released;
+  foreach (u_ddr0.trace[i]) begin
+    bit [23:0] line_row = u_ddr0.trace[i].fold[30:7];
+    if (u_ddr0.trace[i].t < hold.quiesce || !trace_to_rank(i, rank)) continue;
+    if (u_ddr0.trace[i].cmd == `SL_CMD_RD &&
+            line_row == {rank[0], staged_bank[4:0], staged_row[17:0]} ||
+        u_ddr0.trace[i].cmd == `SL_CMD_WR && line_row == {rank[0], bg[2:0], ba[1:0], row[17:0]}) begin
+      if (u_ddr0.trace[i].t < stop) stop = u_ddr0.trace[i].t;
+      break;
+    end
+  end
+  hold.last_column = hold.quiesce;
+  foreach (u_ddr0.trace[i])
+  if (u_ddr0.trace[i].t >= hold.quiesce && u_ddr0.trace[i].t < stop && trace_to_rank(i, rank) &&
+      u_ddr0.trace[i].cmd inside {`SL_CMD_RD, `SL_CMD_WR})
+    hold.last_column = u_ddr0.trace[i].t;
+  foreach (u_ddr0.trace[i])
+  if (u_ddr0.trace[i].t > hold.last_column && u_ddr0.trace[i].t < stop &&
+      trace_to_rank(i, rank) && u_ddr0.trace[i].cmd == `SL_CMD_PRE) begin
+    if (hold.closing < 0) hold.closing = u_ddr0.trace[i].t;
+    last_pre = u_ddr0.trace[i].t;
+  end
+  if (hold.closing < 0) hold.closing = stop;
+  hold.quiet = (last_pre >= 0) ? last_pre + u_ddr0.t_rp : hold.closing;
+  hold.held_until = (hold.sequence_start >= 0) ? hold.sequence_end : last_held_poll;
+
+  // Maintenance of the rank in the drain, in the hold and after it
+  foreach (u_ddr0.trace[i]) begin
+    longint t = u_ddr0.trace[i].t;
+    int cmd = u_ddr0.trace[i].cmd;
+    bit own_act = hold.sequence_start >= 0 && t >= hold.sequence_start &&
+        t <= hold.sequence_end && u_ddr0.trace[i].bank == bg * 4 + ba &&
+        u_ddr0.trace[i].addr == row;
+    if (!trace_to_rank(i, rank) || t < hold.quiesce) continue;
+    if (cmd == `SL_CMD_REF && t < hold.closing) begin
+      hold.drain_refs++;
+      if (missing_at(t - 1) >= u_ddr0.debit_cap) hold.drain_forced++;
+    end
+    if (t >= hold.closing && t <= hold.held_until &&
+        (cmd inside {`SL_CMD_REF, `SL_CMD_RFM} || cmd == `SL_CMD_ACT && !own_act)) begin
+      hold.held_commands++;
+      $display("[tb] %s to rank %0d bg %0d ba %0d at cycle %0d, %0d cycles into the closing",
+               u_ddr0.command_name(cmd), rank, u_ddr0.trace[i].bank / 4,
+               u_ddr0.trace[i].bank % 4, t, t - hold.closing);
+    end
+    if (cmd == `SL_CMD_REF && t > hold.held_until && hold.first_ref_after < 0)
+      hold.first_ref_after = t;
+  end
+  // Refreshes missing around the quiet point, never past the decision the ports show
+  decided = (hold.sequence_start >= 0) ? hold.sequence_start - 1 : hold.released;
+  hold.missing_before = missing_at(hold.closing - 1);
+  hold.missing_early = missing_at((hold.quiet - 4 < decided) ? hold.quiet - 4 : decided);
+  hold.missing_late = missing_at((hold.quiet + 8 < decided) ? hold.quiet + 8 : decided);
+  $display(
+      "[tb] hold of rank %0d: quiesce %0d, drain to %0d with %0d REF (%0d at the cap), closing %0d, quiet %0d, missing %0d/%0d/%0d, sequence %0d to %0d, released %0d, outcome %0d, next REF %0d",
+      rank, hold.quiesce, hold.last_column, hold.drain_refs, hold.drain_forced, hold.closing,
+      hold.quiet, hold.missing_before, hold.missing_early, hold.missing_late, hold.sequence_start,
+      hold.sequence_end, hold.released, hold.outcome, hold.first_ref_after);
+
+  // Bookkeeping of the row
+  if (hold.outcome == `SL_REP_OUT_DONE) ppr_finished(sc, rank, bg, ba, row);
+  else begin
+    model.spare.ppr_valid = 0;
+    model.copy_rows.delete();
+    u_ddr0.ppr_expected.delete();
+  end
+endtask
+
+// Checks of one hold under the rule of the interface specification (Refresh during repair)
+task automatic check_hold(hold_t hold, int rank, int sequences_before, string where);
+  int cap = u_ddr0.debit_cap;
+  int refi = u_ddr0.t_refi;
+  bit [31:0] length;
+  bit room_early, room_late;
+  longint start;
+  csr_read(`SL_CSR_PPR_LEN, length);
+  check(hold.held_commands == 0, $sformatf(
+        "%s: %0d REF, RFM or ACT to rank %0d between the closing of its banks at cycle %0d and the end of the hold at %0d",
+        where, hold.held_commands, rank, hold.closing, hold.held_until));
+
+  // Outcome of the room check at the quiet point; a timer step next to it leaves both open
+  room_early = hold_room(hold.missing_early, cap, refi, length);
+  room_late = hold_room(hold.missing_late, cap, refi, length);
+  check(hold.missing_early >= 0 && hold.missing_late >= 0, $sformatf(
+        "%s: missing refreshes of rank %0d not sampled at the quiet point", where, rank));
+  if (room_early == room_late)
+    check(hold.outcome == (room_late ? `SL_REP_OUT_DONE : `SL_REP_OUT_DEBIT), $sformatf(
+          "%s: outcome %0d with %0d refreshes of rank %0d missing at the quiet point, DEBIT_CAP %0d, REFI %0d and PPR_LEN %0d, expected %0d",
+          where, hold.outcome, hold.missing_late, rank, cap, refi, length,
+          room_late ? `SL_REP_OUT_DONE : `SL_REP_OUT_DEBIT));
+  else begin
+    $display("[tb] %s: a timer step next to the quiet point, DONE and DEBIT both allowed", where);
+    check(hold.outcome inside {`SL_REP_OUT_DONE, `SL_REP_OUT_DEBIT}, $sformatf(
+          "%s: outcome %0d, expected DONE or DEBIT", where, hold.outcome));
+  end
+  check(ppr_sequences(0) == sequences_before + (hold.outcome == `SL_REP_OUT_DONE), $sformatf(
+        "%s: %0d PPR sequences with outcome %0d, %0d before", where, ppr_sequences(0),
+        hold.outcome, sequences_before));
+  check((hold.outcome == `SL_REP_OUT_DONE) == (hold.state_after == `SL_REP_STATE_SEQUENCE),
+        $sformatf("%s: state %0d after QUIESCE with outcome %0d", where, hold.state_after,
+                  hold.outcome));
+
+  // A rank left at the cap is refreshed right after the release
+  if (hold.outcome != `SL_REP_OUT_DONE && hold.missing_late >= cap)
+    check(hold.first_ref_after >= 0 && hold.first_ref_after - hold.released <= 400, $sformatf(
+          "%s: rank %0d released at its cap at cycle %0d, next REF at %0d", where, rank,
+          hold.released, hold.first_ref_after));
+
+  // Refresh catches up: no refresh missing again within two intervals
   start = cycle;
-  while (u_ddr0.refresh_shortfall(rank) > 0 && cycle - start < 30000) @(posedge clk);
-  $display("[tb] refresh of rank %0d caught up %0d cycles after the repair ended", rank,
-           cycle - start);
-  check(u_ddr0.refresh_shortfall(rank) <= 0, $sformatf(
-        "rank %0d still %0d refreshes short 30000 cycles after the repair", rank,
-        u_ddr0.refresh_shortfall(rank)));
-  u_ddr0.refresh_check_paused = 0;
+  while (u_ddr0.refresh_missing(rank) > 0 && cycle - start < 2 * refi + 400) @(posedge clk);
+  check(u_ddr0.refresh_missing(rank) <= 0, $sformatf(
+        "%s: rank %0d still %0d refreshes short %0d cycles after the hold", where, rank,
+        u_ddr0.refresh_missing(rank), cycle - start));
+  check(u_ddr0.refresh_missing_most[rank] <= cap, $sformatf(
+        "%s: up to %0d refreshes of rank %0d missing, DEBIT_CAP %0d", where,
+        u_ddr0.refresh_missing_most[rank], rank, cap));
+endtask
+
+task automatic hold_boot(int rank, int refi, int rp = -1);
+  tim_value[6][`SL_TIM6_REFI] = refi;
+  if (rp >= 0) begin
+    tim_value[0][`SL_TIM0_RP] = rp;
+    tim_value[0][`SL_TIM0_RC] = tim_value[0][`SL_TIM0_RAS] + rp;
+  end
+  ref_cfg[`SL_REF_CFG_DEBIT_CAP] = 1;
+  rh_cfg0[`SL_RH_CFG0_EN] = 0;
+  repair_boot(5, 16, 1);
+  u_ddr0.refresh_cap_check[rank] = 1;
+  u_ddr0.refresh_missing_most[rank] = 0;
+  hold_missing.delete();
+  hold_watching = 1;
+  fork
+    watch_missing(rank);
+  join_none
+endtask
+
+task automatic hold_done(int sc, int rank, int bg, int ba, int row);
+  hold_watching = 0;
+  u_ddr0.refresh_cap_check[rank] = 0;
   wait_idle();
   wait_dram_idle();
   read_row_back(5, sc, rank, bg, ba, row);
-  repeat (3 * refi) @(posedge clk);
   report_maintenance();
+  tim_value[0] = `SL_TIM0_RESET;
   tim_value[6] = `SL_TIM6_RESET;
   ref_cfg = `SL_REF_CFG_RESET;
   rh_cfg0 = `SL_RH_CFG0_RESET;
+endtask
+
+// With DEBIT_CAP 1 and a short REFI every timer step forces a refresh. Row-miss reads of one bank
+// of the rank, started as the copy in nears its end, keep the read queue deep, so the quiesce of
+// a software PPR drains them for more than two REFI. The rank is refreshed as usual through the
+// drain, nothing refreshes it from the closing of its banks to the end of the hold, and the
+// outcome is the one the room check gives with the refreshes missing at the quiet point.
+task automatic test_repair_quiesce_forced_refresh();
+  hold_t hold;
+  int sc = 0, rank = 1, bg = 1, ba = 3, row = 14;
+  int refi = 300;
+  hold_boot(rank, refi);
+  preload_row(sc, rank, bg, ba, row);
+  ppr_hold(rank, bg, ba, row, 6, 0, 20, hold);
+  check(hold.closing - hold.quiesce > 2 * refi, $sformatf(
+        "drain of %0d cycles, not longer than two REFI (%0d)", hold.closing - hold.quiesce, refi));
+  check(hold.drain_refs > 0, $sformatf(
+        "no REF to rank %0d in a drain of %0d cycles with REFI %0d", rank,
+        hold.closing - hold.quiesce, refi));
+  check_hold(hold, rank, 0, "PPR after a long drain");
+  hold_done(sc, rank, bg, ba, row);
+endtask
+
+// The debit of the held rank reaches DEBIT_CAP 1 in the drain (more than REFI long), so a forced
+// REF must issue to the rank while the drain goes on. After it the debit room holds PPR_LEN and
+// the sequence runs to DONE. A timer step falling between the last forced REF and the quiet point
+// leaves no room, and the room check then refuses with DEBIT; that attempt is checked as well
+// and the PPR is requested again, up to six times.
+task automatic test_repair_drain_refresh_forced();
+  hold_t hold;
+  int sc = 0, rank = 1, bg = 2, ba = 1, row = 23;
+  int refi = 500;
+  int attempts = 0;
+  hold_boot(rank, refi);
+  preload_row(sc, rank, bg, ba, row);
+  do begin
+    ppr_hold(rank, bg, ba, row, 6, 0, 20, hold);
+    check_hold(hold, rank, 0, $sformatf("attempt %0d", attempts));
+    attempts++;
+    wait_idle();
+  end while (hold.outcome == `SL_REP_OUT_DEBIT && attempts < 6);
+  check(hold.outcome == `SL_REP_OUT_DONE, $sformatf(
+        "PPR of rank %0d refused %0d times after a forced REF in its drain", rank, attempts));
+  check(hold.closing - hold.quiesce > refi, $sformatf(
+        "drain of %0d cycles, not longer than REFI %0d", hold.closing - hold.quiesce, refi));
+  check(hold.drain_forced > 0, $sformatf(
+        "no REF to rank %0d with its debit at the cap in a drain of %0d cycles", rank,
+        hold.closing - hold.quiesce));
+  hold_done(sc, rank, bg, ba, row);
+endtask
+
+// The debit reaches DEBIT_CAP 1 while the banks of the held rank close. RP is raised to 60
+// cycles so that the closing spans a fair part of REFI 300, and the PPR is requested until an
+// attempt sees the timer step between the closing and the quiet point, each time on a new row
+// with PPR_RES refilled. That attempt must be refused with DEBIT and the forced REF follow the
+// release.
+task automatic test_repair_close_at_cap();
+  hold_t hold;
+  int sc = 0, rank = 1, bg = 4, ba = 2, row = 30;
+  int refi = 300;
+  int attempts = 0;
+  int sequences = 0;
+  bit at_cap = 0;
+  watchdog_limit = cycle + 600000;
+  hold_boot(rank, refi, 60);
+  do begin
+    preload_row(sc, rank, bg, ba, row + attempts);
+    csr_write(`SL_CSR_PPR_RES, 32'hFFFF_FFFF);
+    sequences = ppr_sequences(sc);
+    ppr_hold(rank, bg, ba, row + attempts, 6, 0, 8, hold);
+    check_hold(hold, rank, sequences, $sformatf("attempt %0d", attempts));
+    at_cap = hold.missing_before >= 0 && hold.missing_before < u_ddr0.debit_cap &&
+        hold.missing_early >= u_ddr0.debit_cap;
+    attempts++;
+    wait_idle();
+  end while (!at_cap && attempts < 30);
+  $display("[tb] %0d attempts, the last with the debit %sat the cap in its closing", attempts,
+           at_cap ? "" : "not ");
+  check(at_cap, $sformatf("no timer step of rank %0d fell in the closing in %0d attempts", rank,
+                          attempts));
+  if (at_cap)
+    check(hold.outcome == `SL_REP_OUT_DEBIT && hold.first_ref_after >= 0 &&
+              hold.first_ref_after - hold.released <= 400, $sformatf(
+          "debit at the cap in the closing: outcome %0d, released at %0d, next REF at %0d",
+          hold.outcome, hold.released, hold.first_ref_after));
+  hold_done(sc, rank, bg, ba, row + attempts - 1);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -522,6 +787,14 @@ task automatic run_repair_corner_test(string name, output bit found);
     "repair_quiesce_forced_refresh":
     fork
       test_repair_quiesce_forced_refresh();
+    join
+    "repair_drain_refresh_forced":
+    fork
+      test_repair_drain_refresh_forced();
+    join
+    "repair_close_at_cap":
+    fork
+      test_repair_close_at_cap();
     join
     "repair_quiesce_rh_limit":
     fork
