@@ -383,25 +383,27 @@ fires on the case it is meant to catch.
        ``REFI``: at least one REF reaches the rank in the drain, none and no
        RFM or victim-refresh ACT from the closing of its banks to the end of
        the sequence or the refusal, the outcome is the one the room check
-       gives with the refreshes missing at the quiet point, refresh catches up
-       within two ``REFI`` and the device model never counts more than
-       ``DEBIT_CAP`` refreshes missing for the rank (known issue: this RTL
-       still withholds refresh through the drain)
+       gives with the debit and refresh timer at the quiet point, refresh
+       catches up within two ``REFI`` and the device model never counts more
+       than ``DEBIT_CAP`` refreshes missing for the rank. At the ports the
+       closing starts with the first PRE to the rank after the drain's last
+       column command and ends at its last PRE (known issue)
    * - ``top_repair_drain_refresh_forced``
      - with ``DEBIT_CAP`` 1 and ``REFI`` 500, the held rank's debit reaches
        the cap in a drain longer than ``REFI``: a REF with the debit at the
        cap (forced) issues to the rank in the drain, the debit never passes
        the cap, and the sequence then has room and ends ``DONE``; an attempt
-       that a timer step next to the quiet point leaves with no room must be
-       refused with ``DEBIT`` and is repeated, up to six in all (known issue)
+       whose quiet point falls too late in the refresh interval must be
+       refused with ``DEBIT`` and is repeated, up to twelve in all, each with
+       the checks of ``top_repair_quiesce_forced_refresh`` (known issue)
    * - ``top_repair_close_at_cap``
-     - with ``DEBIT_CAP`` 1, ``REFI`` 300 and ``RP`` raised to 60 cycles so
-       that the closing of the banks is long, the PPR is requested again on
-       new rows until the debit reaches the cap between the closing and the
-       quiet point (at most 30 attempts): that attempt is refused with
-       ``DEBIT`` and a REF follows the release within 400 cycles, and every
-       attempt obeys the checks of ``top_repair_quiesce_forced_refresh``
-       (known issue)
+     - with ``DEBIT_CAP`` 1 and ``REFI`` 300 and the drain's reads spread over
+       seven bank groups, so that the closing takes one PRE every two cycles
+       for many banks, the PPR is requested again on new rows until the debit
+       reaches the cap between the start of the closing and the quiet point
+       (at most 30 attempts): that attempt is refused with ``DEBIT`` and a
+       REF follows the release within 400 cycles, and every attempt has the
+       checks of ``top_repair_quiesce_forced_refresh`` (known issue)
    * - ``top_repair_quiesce_rh_limit``
      - with ``RAA_IMT`` 8 and ``RAA_MMT`` 16, the quiesce of a software PPR
        drains about 40 row-miss reads of one bank of the rank, more ACTs than

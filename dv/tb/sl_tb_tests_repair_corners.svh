@@ -234,11 +234,17 @@ endtask
 
 // Row-miss reads of one bank of the rank from two best-effort ports, kept queued until the
 // quiesce, make the drain. Streaming reads are left out because, held at the rank, they would
-// keep every write waiting for a starved write.
+// keep every write waiting for a starved write. A negative bank group spreads the reads over
+// the banks of every other bank group, so that many banks are open when the drain ends.
 task automatic deep_bank_reads(int port, int sc, int rank, int bg, int ba, int depth);
   forever begin
+    int read_bg = bg, read_ba = ba;
     while (port_outstanding(port) >= depth) @(posedge clk);
-    void'(read_burst(port, address_at(sc, rank, bg, ba, $urandom_range(
+    if (bg < 0) begin
+      read_bg = (-bg - 1 + $urandom_range(7, 1)) % 8;
+      read_ba = $urandom_range(3);
+    end
+    void'(read_burst(port, address_at(sc, rank, read_bg, read_ba, $urandom_range(
                      model.spare.reserve_first() - 1), $urandom_range(127)), 1));
   end
 endtask
@@ -247,9 +253,11 @@ endtask
 // column command to the rank from the quiesce on that belongs neither to the copy out (RD of
 // the staging row, WR of the repaired row) nor to a later request. The closing of its banks
 // starts at the first PRE to the rank after the drain's last column command, or at the
-// sequence's first command if no PRE comes before it, and the rank is quiet RP after the last
-// PRE of the closing, where the room check falls. The hold ends with the sequence's last wait,
-// or for a refusal at the start of the last REP_STATUS read that still showed QUIESCE.
+// sequence's first command if no PRE comes before it. The closing ends, and the room check
+// falls, once every bank of the rank is closed and no maintenance operation runs: at the last
+// PRE to the rank or the last REF or RFM to the other rank in it. The hold ends with the
+// sequence's last wait, or for a refusal at the start of the last REP_STATUS read that still
+// showed QUIESCE.
 typedef struct {
   longint quiesce;
   longint released;
@@ -268,10 +276,14 @@ typedef struct {
   int missing_before;
   int missing_early;
   int missing_late;
+  longint early;
+  longint late;
 } hold_t;
 
-// Missing refreshes of the held rank after each cycle's commands, by cycle
+// Missing refreshes of the held rank and the count of its refresh timer after each cycle's
+// commands, by cycle, from the device model
 int hold_missing[longint];
+int hold_timer[longint];
 bit hold_watching = 0;
 bit hold_feeding = 0;
 
@@ -279,6 +291,7 @@ task automatic watch_missing(int rank);
   while (hold_watching) begin
     @(negedge clk);
     hold_missing[cycle-1] = u_ddr0.refresh_missing(rank);
+    hold_timer[cycle-1] = u_ddr0.refresh_time[rank] % (u_ddr0.t_refi == 0 ? 1 : u_ddr0.t_refi);
   end
 endtask
 
@@ -290,10 +303,12 @@ function automatic bit trace_to_rank(int i, int rank);
   return (u_ddr0.trace[i].cs >> rank) & 1;
 endfunction
 
-// The room check of the specification: PPR_LEN <= (DEBIT_CAP - debit) x REFI
-function automatic bit hold_room(int missing, int cap, int refi, longint length);
-  longint room = (missing >= cap) ? 0 : longint'(cap - missing) * refi;
-  return length <= room;
+// The room check at cycle t: PPR_LEN <= (DEBIT_CAP - debit) x REFI - timer - 32
+function automatic bit hold_room(longint t, int cap, int refi, longint length);
+  longint room;
+  if (!hold_missing.exists(t)) return 0;
+  room = longint'(cap - hold_missing[t]) * refi - hold_timer[t] - 32;
+  return room > 0 && length <= room;
 endfunction
 
 task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int drain_ba, int depth,
@@ -309,7 +324,6 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
   longint poll_start;
   longint last_held_poll;
   longint stop;
-  longint last_pre = -1;
   longint decided;
   longint start;
   bit [31:0] location = location_word(`SL_REP_KIND_PPR, sc, rank, bg, ba, row);
@@ -401,11 +415,16 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
   foreach (u_ddr0.trace[i])
   if (u_ddr0.trace[i].t > hold.last_column && u_ddr0.trace[i].t < stop &&
       trace_to_rank(i, rank) && u_ddr0.trace[i].cmd == `SL_CMD_PRE) begin
-    if (hold.closing < 0) hold.closing = u_ddr0.trace[i].t;
-    last_pre = u_ddr0.trace[i].t;
+    hold.closing = u_ddr0.trace[i].t;
+    break;
   end
   if (hold.closing < 0) hold.closing = stop;
-  hold.quiet = (last_pre >= 0) ? last_pre + u_ddr0.t_rp : hold.closing;
+  hold.quiet = hold.closing;
+  foreach (u_ddr0.trace[i])
+  if (u_ddr0.trace[i].t >= hold.closing && u_ddr0.trace[i].t < stop &&
+      (trace_to_rank(i, rank) && u_ddr0.trace[i].cmd == `SL_CMD_PRE ||
+       trace_to_rank(i, 1 - rank) && u_ddr0.trace[i].cmd inside {`SL_CMD_REF, `SL_CMD_RFM}))
+    hold.quiet = u_ddr0.trace[i].t;
   hold.held_until = (hold.sequence_start >= 0) ? hold.sequence_end : last_held_poll;
 
   // Maintenance of the rank in the drain, in the hold and after it
@@ -430,11 +449,14 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
     if (cmd == `SL_CMD_REF && t > hold.held_until && hold.first_ref_after < 0)
       hold.first_ref_after = t;
   end
-  // Refreshes missing around the quiet point, never past the decision the ports show
+  // The check uses values up to four cycles old, and the testbench's timer may be a cycle or
+  // two off the controller's; never past the decision the ports show
   decided = (hold.sequence_start >= 0) ? hold.sequence_start - 1 : hold.released;
+  hold.early = (hold.quiet - 6 < decided) ? hold.quiet - 6 : decided;
+  hold.late = (hold.quiet + 4 < decided) ? hold.quiet + 4 : decided;
   hold.missing_before = missing_at(hold.closing - 1);
-  hold.missing_early = missing_at((hold.quiet - 4 < decided) ? hold.quiet - 4 : decided);
-  hold.missing_late = missing_at((hold.quiet + 8 < decided) ? hold.quiet + 8 : decided);
+  hold.missing_early = missing_at(hold.early);
+  hold.missing_late = missing_at(hold.late);
   $display(
       "[tb] hold of rank %0d: quiesce %0d, drain to %0d with %0d REF (%0d at the cap), closing %0d, quiet %0d, missing %0d/%0d/%0d, sequence %0d to %0d, released %0d, outcome %0d, next REF %0d",
       rank, hold.quiesce, hold.last_column, hold.drain_refs, hold.drain_forced, hold.closing,
@@ -462,18 +484,21 @@ task automatic check_hold(hold_t hold, int rank, int sequences_before, string wh
         "%s: %0d REF, RFM or ACT to rank %0d between the closing of its banks at cycle %0d and the end of the hold at %0d",
         where, hold.held_commands, rank, hold.closing, hold.held_until));
 
-  // Outcome of the room check at the quiet point; a timer step next to it leaves both open
-  room_early = hold_room(hold.missing_early, cap, refi, length);
-  room_late = hold_room(hold.missing_late, cap, refi, length);
+  // Outcome of the room check at the quiet point; a room that crosses PPR_LEN next to it leaves
+  // both open
+  room_early = hold_room(hold.early, cap, refi, length);
+  room_late = hold_room(hold.late, cap, refi, length);
   check(hold.missing_early >= 0 && hold.missing_late >= 0, $sformatf(
         "%s: missing refreshes of rank %0d not sampled at the quiet point", where, rank));
   if (room_early == room_late)
     check(hold.outcome == (room_late ? `SL_REP_OUT_DONE : `SL_REP_OUT_DEBIT), $sformatf(
-          "%s: outcome %0d with %0d refreshes of rank %0d missing at the quiet point, DEBIT_CAP %0d, REFI %0d and PPR_LEN %0d, expected %0d",
-          where, hold.outcome, hold.missing_late, rank, cap, refi, length,
+          "%s: outcome %0d with %0d refreshes of rank %0d missing and its timer at %0d at the quiet point, DEBIT_CAP %0d, REFI %0d and PPR_LEN %0d, expected %0d",
+          where, hold.outcome, hold.missing_late, rank,
+          hold_timer.exists(hold.late) ? hold_timer[hold.late] : -1, cap, refi, length,
           room_late ? `SL_REP_OUT_DONE : `SL_REP_OUT_DEBIT));
   else begin
-    $display("[tb] %s: a timer step next to the quiet point, DONE and DEBIT both allowed", where);
+    $display("[tb] %s: room crosses PPR_LEN next to the quiet point, DONE and DEBIT both allowed",
+             where);
     check(hold.outcome inside {`SL_REP_OUT_DONE, `SL_REP_OUT_DEBIT}, $sformatf(
           "%s: outcome %0d, expected DONE or DEBIT", where, hold.outcome));
   end
@@ -501,12 +526,8 @@ task automatic check_hold(hold_t hold, int rank, int sequences_before, string wh
         u_ddr0.refresh_missing_most[rank], rank, cap));
 endtask
 
-task automatic hold_boot(int rank, int refi, int rp = -1);
+task automatic hold_boot(int rank, int refi);
   tim_value[6][`SL_TIM6_REFI] = refi;
-  if (rp >= 0) begin
-    tim_value[0][`SL_TIM0_RP] = rp;
-    tim_value[0][`SL_TIM0_RC] = tim_value[0][`SL_TIM0_RAS] + rp;
-  end
   ref_cfg[`SL_REF_CFG_DEBIT_CAP] = 1;
   rh_cfg0[`SL_RH_CFG0_EN] = 0;
   repair_boot(5, 16, 1);
@@ -526,7 +547,6 @@ task automatic hold_done(int sc, int rank, int bg, int ba, int row);
   wait_dram_idle();
   read_row_back(5, sc, rank, bg, ba, row);
   report_maintenance();
-  tim_value[0] = `SL_TIM0_RESET;
   tim_value[6] = `SL_TIM6_RESET;
   ref_cfg = `SL_REF_CFG_RESET;
   rh_cfg0 = `SL_RH_CFG0_RESET;
@@ -536,7 +556,7 @@ endtask
 // of the rank, started as the copy in nears its end, keep the read queue deep, so the quiesce of
 // a software PPR drains them for more than two REFI. The rank is refreshed as usual through the
 // drain, nothing refreshes it from the closing of its banks to the end of the hold, and the
-// outcome is the one the room check gives with the refreshes missing at the quiet point.
+// outcome is the one the room check gives with the debit and timer count at the quiet point.
 task automatic test_repair_quiesce_forced_refresh();
   hold_t hold;
   int sc = 0, rank = 1, bg = 1, ba = 3, row = 14;
@@ -555,9 +575,9 @@ endtask
 
 // The debit of the held rank reaches DEBIT_CAP 1 in the drain (more than REFI long), so a forced
 // REF must issue to the rank while the drain goes on. After it the debit room holds PPR_LEN and
-// the sequence runs to DONE. A timer step falling between the last forced REF and the quiet point
-// leaves no room, and the room check then refuses with DEBIT; that attempt is checked as well
-// and the PPR is requested again, up to six times.
+// the sequence runs to DONE. The room also shrinks with the count of the refresh timer, so an
+// attempt whose quiet point falls late in the interval is refused with DEBIT; that attempt is
+// checked as well and the PPR is requested again, up to twelve times.
 task automatic test_repair_drain_refresh_forced();
   hold_t hold;
   int sc = 0, rank = 1, bg = 2, ba = 1, row = 23;
@@ -570,7 +590,7 @@ task automatic test_repair_drain_refresh_forced();
     check_hold(hold, rank, 0, $sformatf("attempt %0d", attempts));
     attempts++;
     wait_idle();
-  end while (hold.outcome == `SL_REP_OUT_DEBIT && attempts < 6);
+  end while (hold.outcome == `SL_REP_OUT_DEBIT && attempts < 12);
   check(hold.outcome == `SL_REP_OUT_DONE, $sformatf(
         "PPR of rank %0d refused %0d times after a forced REF in its drain", rank, attempts));
   check(hold.closing - hold.quiesce > refi, $sformatf(
@@ -581,11 +601,11 @@ task automatic test_repair_drain_refresh_forced();
   hold_done(sc, rank, bg, ba, row);
 endtask
 
-// The debit reaches DEBIT_CAP 1 while the banks of the held rank close. RP is raised to 60
-// cycles so that the closing spans a fair part of REFI 300, and the PPR is requested until an
-// attempt sees the timer step between the closing and the quiet point, each time on a new row
-// with PPR_RES refilled. That attempt must be refused with DEBIT and the forced REF follow the
-// release.
+// The debit reaches DEBIT_CAP 1 while the banks of the held rank close. The drain's reads are
+// spread over the banks of seven bank groups, so that the closing, one PRE every two cycles,
+// spans a fair part of REFI 300, and the PPR is requested until an attempt sees the timer step
+// between the closing and the quiet point, each time on a new row with PPR_RES refilled. That
+// attempt must be refused with DEBIT and the forced REF follow the release.
 task automatic test_repair_close_at_cap();
   hold_t hold;
   int sc = 0, rank = 1, bg = 4, ba = 2, row = 30;
@@ -594,12 +614,12 @@ task automatic test_repair_close_at_cap();
   int sequences = 0;
   bit at_cap = 0;
   watchdog_limit = cycle + 600000;
-  hold_boot(rank, refi, 60);
+  hold_boot(rank, refi);
   do begin
     preload_row(sc, rank, bg, ba, row + attempts);
     csr_write(`SL_CSR_PPR_RES, 32'hFFFF_FFFF);
     sequences = ppr_sequences(sc);
-    ppr_hold(rank, bg, ba, row + attempts, 6, 0, 8, hold);
+    ppr_hold(rank, bg, ba, row + attempts, -1 - bg, 0, 20, hold);
     check_hold(hold, rank, sequences, $sformatf("attempt %0d", attempts));
     at_cap = hold.missing_before >= 0 && hold.missing_before < u_ddr0.debit_cap &&
         hold.missing_early >= u_ddr0.debit_cap;
