@@ -387,7 +387,8 @@ fires on the case it is meant to catch.
        catches up within two ``REFI`` and the device model never counts more
        than ``DEBIT_CAP`` refreshes missing for the rank. At the ports the
        closing starts with the first PRE to the rank after the drain's last
-       column command and ends at its last PRE (known issue)
+       column command and ends when a rank-wide command is legal after its
+       last PRE and refresh (known issue)
    * - ``top_repair_drain_refresh_forced``
      - with ``DEBIT_CAP`` 1 and ``REFI`` 500, the held rank's debit reaches
        the cap in a drain longer than ``REFI``: a REF with the debit at the
@@ -395,7 +396,9 @@ fires on the case it is meant to catch.
        the cap, and the sequence then has room and ends ``DONE``; an attempt
        whose quiet point falls too late in the refresh interval must be
        refused with ``DEBIT`` and is repeated, up to twelve in all, each with
-       the checks of ``top_repair_quiesce_forced_refresh`` (known issue)
+       the checks of ``top_repair_quiesce_forced_refresh``; row-hammer control
+       is on with ``RAA_IMT`` 8 and ``RAA_MMT`` 16, so that RFMs issue in the
+       drain (known issue)
    * - ``top_repair_close_at_cap``
      - with ``DEBIT_CAP`` 1 and ``REFI`` 300 and the drain's reads spread over
        seven bank groups, so that the closing takes one PRE every two cycles

@@ -254,10 +254,11 @@ endtask
 // the staging row, WR of the repaired row) nor to a later request. The closing of its banks
 // starts at the first PRE to the rank after the drain's last column command, or at the
 // sequence's first command if no PRE comes before it. The closing ends, and the room check
-// falls, once every bank of the rank is closed and no maintenance operation runs: at the last
-// PRE to the rank or the last REF or RFM to the other rank in it. The hold ends with the
-// sequence's last wait, or for a refusal at the start of the last REP_STATUS read that still
-// showed QUIESCE.
+// falls, once every bank of the rank is closed, a rank-wide command to it is legal and no
+// maintenance operation runs: RP after its last PRE, the end of the tRFC of its last refresh,
+// or the last REF or RFM of the other rank in the closing, whichever comes last. The hold ends
+// with the sequence's last wait, or for a refusal at the start of the last REP_STATUS read that
+// still showed QUIESCE.
 typedef struct {
   longint quiesce;
   longint released;
@@ -272,6 +273,7 @@ typedef struct {
   int outcome;
   int drain_refs;
   int drain_forced;
+  int drain_rfms;
   int held_commands;
   int missing_before;
   int missing_early;
@@ -330,6 +332,7 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
   hold = '{default: -1};
   hold.drain_refs = 0;
   hold.drain_forced = 0;
+  hold.drain_rfms = 0;
   hold.held_commands = 0;
   model.spare.redirect(bg * 4 + ba, row, staged_bank, staged_row);
   expect_ppr(sc, rank, bg, ba, row);
@@ -380,11 +383,18 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
     csr_read(`SL_CSR_REP_STATUS, status);
     if (status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_QUIESCE) last_held_poll = poll_start;
   end while (status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_QUIESCE &&
-             cycle - hold.quiesce < 40000);
+             cycle - hold.quiesce < 20000);
   hold.released = cycle;
   hold.state_after = status[`SL_REP_STATUS_STATE];
   check(hold.state_after != `SL_REP_STATE_QUIESCE, $sformatf(
-        "quiesce of rank %0d still running 40000 cycles after it began", rank));
+        "quiesce of rank %0d still running 20000 cycles after it began", rank));
+
+  // A quiesce that does not end leaves the outcome at -1 and the test ends here
+  if (hold.state_after == `SL_REP_STATE_QUIESCE) begin
+    u_ddr0.trace_on = 0;
+    report_axi_state();
+    return;
+  end
   repair_wait_idle(result);
   u_ddr0.trace_on = 0;
   hold.outcome = result[`SL_REP_LOC_OUTCOME];
@@ -421,11 +431,27 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
   if (hold.closing < 0) hold.closing = stop;
   hold.quiet = hold.closing;
   foreach (u_ddr0.trace[i])
-  if (u_ddr0.trace[i].t >= hold.closing && u_ddr0.trace[i].t < stop &&
-      (trace_to_rank(i, rank) && u_ddr0.trace[i].cmd == `SL_CMD_PRE ||
-       trace_to_rank(i, 1 - rank) && u_ddr0.trace[i].cmd inside {`SL_CMD_REF, `SL_CMD_RFM}))
-    hold.quiet = u_ddr0.trace[i].t;
+  if (u_ddr0.trace[i].t >= hold.closing && u_ddr0.trace[i].t < stop && trace_to_rank(i, rank) &&
+      u_ddr0.trace[i].cmd == `SL_CMD_PRE && u_ddr0.trace[i].t + u_ddr0.t_rp > hold.quiet)
+    hold.quiet = u_ddr0.trace[i].t + u_ddr0.t_rp;
+  foreach (u_ddr0.maint_log[i]) begin
+    longint t = u_ddr0.maint_log[i].t;
+    longint busy_until = t;
+    if (t < hold.quiesce || t >= stop) continue;
+    if (u_ddr0.maint_log[i].rank == rank && t < hold.closing)
+      busy_until = t + (u_ddr0.maint_log[i].ab ? u_ddr0.t_rfc1 :
+          u_ddr0.maint_log[i].cmd == `SL_CMD_RFM ? u_ddr0.t_rfmsb : u_ddr0.t_rfcsb);
+    else if (u_ddr0.maint_log[i].rank == rank || t < hold.closing) continue;
+    if (busy_until > hold.quiet) hold.quiet = busy_until;
+  end
   hold.held_until = (hold.sequence_start >= 0) ? hold.sequence_end : last_held_poll;
+
+  if ($test$plusargs("HOLD_TRACE"))
+    foreach (u_ddr0.trace[i])
+    if (u_ddr0.trace[i].t >= hold.last_column - 60 && u_ddr0.trace[i].t <= hold.quiet + 40)
+      $display("[tb] cycle %0d: %s cs %0d bg %0d ba %0d addr 0x%0h", u_ddr0.trace[i].t,
+               u_ddr0.command_name(u_ddr0.trace[i].cmd), u_ddr0.trace[i].cs,
+               u_ddr0.trace[i].bank / 4, u_ddr0.trace[i].bank % 4, u_ddr0.trace[i].addr);
 
   // Maintenance of the rank in the drain, in the hold and after it
   foreach (u_ddr0.trace[i]) begin
@@ -439,6 +465,7 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
       hold.drain_refs++;
       if (missing_at(t - 1) >= u_ddr0.debit_cap) hold.drain_forced++;
     end
+    if (cmd == `SL_CMD_RFM && t < hold.closing) hold.drain_rfms++;
     if (t >= hold.closing && t <= hold.held_until &&
         (cmd inside {`SL_CMD_REF, `SL_CMD_RFM} || cmd == `SL_CMD_ACT && !own_act)) begin
       hold.held_commands++;
@@ -458,8 +485,9 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
   hold.missing_early = missing_at(hold.early);
   hold.missing_late = missing_at(hold.late);
   $display(
-      "[tb] hold of rank %0d: quiesce %0d, drain to %0d with %0d REF (%0d at the cap), closing %0d, quiet %0d, missing %0d/%0d/%0d, sequence %0d to %0d, released %0d, outcome %0d, next REF %0d",
-      rank, hold.quiesce, hold.last_column, hold.drain_refs, hold.drain_forced, hold.closing,
+      "[tb] hold of rank %0d: quiesce %0d, drain to %0d with %0d REF (%0d at the cap) and %0d RFM, closing %0d, quiet %0d, missing %0d/%0d/%0d, sequence %0d to %0d, released %0d, outcome %0d, next REF %0d",
+      rank, hold.quiesce, hold.last_column, hold.drain_refs, hold.drain_forced, hold.drain_rfms,
+      hold.closing,
       hold.quiet, hold.missing_before, hold.missing_early, hold.missing_late, hold.sequence_start,
       hold.sequence_end, hold.released, hold.outcome, hold.first_ref_after);
 
@@ -526,10 +554,15 @@ task automatic check_hold(hold_t hold, int rank, int sequences_before, string wh
         u_ddr0.refresh_missing_most[rank], rank, cap));
 endtask
 
-task automatic hold_boot(int rank, int refi);
+// With hammer set, RAA_IMT 8 and RAA_MMT 16 make the drain's row misses of one bank ask for RFMs
+task automatic hold_boot(int rank, int refi, bit hammer = 0);
   tim_value[6][`SL_TIM6_REFI] = refi;
   ref_cfg[`SL_REF_CFG_DEBIT_CAP] = 1;
-  rh_cfg0[`SL_RH_CFG0_EN] = 0;
+  rh_cfg0[`SL_RH_CFG0_EN] = hammer;
+  if (hammer) begin
+    rh_cfg0[`SL_RH_CFG0_RAA_IMT] = 8;
+    rh_cfg0[`SL_RH_CFG0_RAA_MMT] = 16;
+  end
   repair_boot(5, 16, 1);
   u_ddr0.refresh_cap_check[rank] = 1;
   u_ddr0.refresh_missing_most[rank] = 0;
@@ -564,6 +597,7 @@ task automatic test_repair_quiesce_forced_refresh();
   hold_boot(rank, refi);
   preload_row(sc, rank, bg, ba, row);
   ppr_hold(rank, bg, ba, row, 6, 0, 20, hold);
+  if (hold.outcome < 0) return;
   check(hold.closing - hold.quiesce > 2 * refi, $sformatf(
         "drain of %0d cycles, not longer than two REFI (%0d)", hold.closing - hold.quiesce, refi));
   check(hold.drain_refs > 0, $sformatf(
@@ -577,16 +611,19 @@ endtask
 // REF must issue to the rank while the drain goes on. After it the debit room holds PPR_LEN and
 // the sequence runs to DONE. The room also shrinks with the count of the refresh timer, so an
 // attempt whose quiet point falls late in the interval is refused with DEBIT; that attempt is
-// checked as well and the PPR is requested again, up to twelve times.
+// checked as well and the PPR is requested again, up to twelve times. Row-hammer control is on
+// with low thresholds, so RFMsb of the drained bank issue in the drain and must stop from the
+// closing too.
 task automatic test_repair_drain_refresh_forced();
   hold_t hold;
   int sc = 0, rank = 1, bg = 2, ba = 1, row = 23;
   int refi = 500;
   int attempts = 0;
-  hold_boot(rank, refi);
+  hold_boot(rank, refi, 1);
   preload_row(sc, rank, bg, ba, row);
   do begin
     ppr_hold(rank, bg, ba, row, 6, 0, 20, hold);
+    if (hold.outcome < 0) return;
     check_hold(hold, rank, 0, $sformatf("attempt %0d", attempts));
     attempts++;
     wait_idle();
@@ -620,6 +657,7 @@ task automatic test_repair_close_at_cap();
     csr_write(`SL_CSR_PPR_RES, 32'hFFFF_FFFF);
     sequences = ppr_sequences(sc);
     ppr_hold(rank, bg, ba, row + attempts, -1 - bg, 0, 20, hold);
+    if (hold.outcome < 0) return;
     check_hold(hold, rank, sequences, $sformatf("attempt %0d", attempts));
     at_cap = hold.missing_before >= 0 && hold.missing_before < u_ddr0.debit_cap &&
         hold.missing_early >= u_ddr0.debit_cap;

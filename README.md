@@ -535,7 +535,7 @@ reported as KNOWN without failing it.
 | `rh_edge_rows0` fails in the row-hammer bench | with `ROW_BITS` 0 every ACT goes to row 0, whose two victims lie outside the rows. The interface specification (Row-hammer control) has that victim refresh issue no command and finish at once, and the design posts the charge and shows no hold, but the unit bench's model has no rule for the case and expects the hold until a victim refresh finishes, so it reports a mismatch from the first trigger. The bench model lacks the case, so the design's cycle timing of it is not judged |
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 19 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
 | Repair policy corners | an automatic PPR that passes the `WINDOW` check but never fits a frame window (a window only a little longer than `PPR_LEN + 16`, or exactly that long) waits with no limit, and the FIFO behind it waits (`top_repair_window_starved`); a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically (`top_repair_debit_candidate`); a `REP_SPARE` or map write while a repair is busy is undefined by the specification; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit (`top_repair_poison_check_devices`); held urgent reads of a quiesced rank keep write drains of both ranks of the subchannel waiting until a write starves. Each is the specified behaviour and the tests pass |
-| PPR quiesce can pass the refresh debit cap | refresh of a rank is withheld from the start of a PPR's quiesce, forced requests included, and the debit room is checked only once the rank is quiet, so a long drain lets the debit pass `DEBIT_CAP` (design review row 78). `top_repair_quiesce_forced_refresh` (`DEBIT_CAP` 1, `REFI` 300, a 781-cycle drain), `top_repair_drain_refresh_forced` and `top_repair_close_at_cap` check the revised rule (refresh through the drain, none from the closing of the banks) and are listed; on this RTL no REF reaches the rank in the drain, the device model counts up to 3 refreshes missing and the refresh checkers fire. The port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
+| PPR quiesce can pass the refresh debit cap | refresh of a rank is withheld from the start of a PPR's quiesce, forced requests included, and the debit room is checked only once the rank is quiet, so a long drain lets the debit pass `DEBIT_CAP` (design review row 78). `top_repair_quiesce_forced_refresh` (`DEBIT_CAP` 1, `REFI` 300, a 781-cycle drain), `top_repair_drain_refresh_forced` and `top_repair_close_at_cap` check the revised rule (refresh through the drain, none from the closing of the banks) and are listed; on this RTL no REF reaches the rank in the drain, the device model counts up to 3 refreshes missing and the refresh checkers fire. With row-hammer control on, `top_repair_drain_refresh_forced` also sees an ACT to the drained bank in the closing whose read is served only after the release, which the revised rule does not remove. The port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
 | `top_stream_latency_copy` fails on the Verilator build | under the simulator the test meets 192 cycles (126 at worst), but on both Verilator coverage builds one read of port 2 (seed 1, sequence 8878) takes 202 cycles and the scheduler checker's urgent-read bound fires 18 times at 136 to 138 counted cycles against 135. The two simulators give different traffic or timing here; whether the testbench, a two-state difference or the design causes it was not traced |
 | New checks fail on the Verilator build of CI's coverage part | `sched_ppr_s1` and `_s2` pass under the simulator, but on the coverage build a streaming read of rank 1 waits 101 and 117 cycles with no rank 1 command while rank 0 is held for its PPR, against the test's own 100-cycle bound (the specification gives no bound for the other rank in a hold); `ref_overload_s1` passes under the simulator, but on that build the debit cap assertions fire in its recovery from the overload (debit 5 against a cap of 4), where the bench's model allows the cap plus one. Both checks are new in this release, and neither case was traced on that build |
 | Complete coverage run does not pass | the one complete `make coverage` of this RTL reached 100% of lines and branches in every unit and 389 of 402 bins, and failed on 13 unhit bins (four reached by a new test that was not in the run; postponed REFab, RFMsb at the MMT and a full read queue with no test) and 12 waived points hit before the first reset on random seeds (see Coverage). Its build shared fork variables, now corrected, so the figures of the multi-port tests are low; the complete run was not repeated on the corrected build |
