@@ -251,8 +251,8 @@ endtask
 
 // One hold of a rank by a software PPR on subchannel 0, as seen on its DFI. The drain is every
 // column command to the rank from the quiesce on that belongs neither to the copy out (RD of
-// the staging row, WR of the repaired row) nor to a later request. The closing of its banks
-// starts at the first PRE to the rank after the drain's last column command, or at the
+// the staging row, WR of the repaired row) nor to a later request, and the forced REFs it waits
+// for. The closing of its banks starts at the first PRE to the rank after that, or at the
 // sequence's first command if no PRE comes before it. The closing ends, and the room check
 // falls, once every bank of the rank is closed, a rank-wide command to it is legal and no
 // maintenance operation runs: RP after its last PRE, the end of the tRFC of its last refresh,
@@ -327,6 +327,7 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
   longint last_held_poll;
   longint stop;
   longint decided;
+  longint drain_end;
   longint start;
   bit [31:0] location = location_word(`SL_REP_KIND_PPR, sc, rank, bg, ba, row);
   hold = '{default: -1};
@@ -422,9 +423,24 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
   if (u_ddr0.trace[i].t >= hold.quiesce && u_ddr0.trace[i].t < stop && trace_to_rank(i, rank) &&
       u_ddr0.trace[i].cmd inside {`SL_CMD_RD, `SL_CMD_WR})
     hold.last_column = u_ddr0.trace[i].t;
+
+  // The drain also waits for a forced REF of the rank that was raised while it ran, so it takes
+  // in the REFs issued at the cap from a timer step at least four cycles before its end
+  drain_end = hold.last_column;
+  foreach (u_ddr0.trace[i]) begin
+    longint t = u_ddr0.trace[i].t;
+    longint step = t - 1;
+    if (t <= hold.last_column || t >= stop || !trace_to_rank(i, rank) ||
+        u_ddr0.trace[i].cmd != `SL_CMD_REF)
+      continue;
+    if (missing_at(t - 1) < u_ddr0.debit_cap) break;
+    while (missing_at(step - 1) >= u_ddr0.debit_cap) step--;
+    if (step > drain_end - 4) break;
+    drain_end = t;
+  end
   foreach (u_ddr0.trace[i])
-  if (u_ddr0.trace[i].t > hold.last_column && u_ddr0.trace[i].t < stop &&
-      trace_to_rank(i, rank) && u_ddr0.trace[i].cmd == `SL_CMD_PRE) begin
+  if (u_ddr0.trace[i].t > drain_end && u_ddr0.trace[i].t < stop && trace_to_rank(i, rank) &&
+      u_ddr0.trace[i].cmd == `SL_CMD_PRE) begin
     hold.closing = u_ddr0.trace[i].t;
     break;
   end
