@@ -404,7 +404,7 @@ fires on the case it is meant to catch.
        seven bank groups, so that the closing takes one PRE every two cycles
        for many banks, the PPR is requested again on new rows until the debit
        reaches the cap between the start of the closing and the quiet point
-       (at most 30 attempts): that attempt is refused with ``DEBIT`` and a
+       (at most 60 attempts): that attempt is refused with ``DEBIT`` and a
        REF follows the release within 400 cycles, and every attempt has the
        checks of ``top_repair_quiesce_forced_refresh`` (known issue)
    * - ``top_repair_quiesce_rh_limit``

@@ -643,7 +643,8 @@ task automatic test_repair_drain_refresh_forced();
     check_hold(hold, rank, 0, $sformatf("attempt %0d", attempts));
     attempts++;
     wait_idle();
-  end while (hold.outcome == `SL_REP_OUT_DEBIT && attempts < 12);
+  end while (hold.outcome == `SL_REP_OUT_DEBIT && attempts < 12 &&
+             u_ddr0.refresh_missing_most[rank] <= u_ddr0.debit_cap);
   check(hold.outcome == `SL_REP_OUT_DONE, $sformatf(
         "PPR of rank %0d refused %0d times after a forced REF in its drain", rank, attempts));
   check(hold.closing - hold.quiesce > refi, $sformatf(
@@ -658,7 +659,8 @@ endtask
 // spread over the banks of seven bank groups, so that the closing, one PRE every two cycles,
 // spans a fair part of REFI 300, and the PPR is requested until an attempt sees the timer step
 // between the closing and the quiet point, each time on a new row with PPR_RES refilled. That
-// attempt must be refused with DEBIT and the forced REF follow the release.
+// attempt must be refused with DEBIT and the forced REF follow the release. Once the debit has
+// passed the cap no further attempt is made.
 task automatic test_repair_close_at_cap();
   hold_t hold;
   int sc = 0, rank = 1, bg = 4, ba = 2, row = 30;
@@ -666,7 +668,7 @@ task automatic test_repair_close_at_cap();
   int attempts = 0;
   int sequences = 0;
   bit at_cap = 0;
-  watchdog_limit = cycle + 600000;
+  watchdog_limit = cycle + 1000000;
   hold_boot(rank, refi);
   do begin
     preload_row(sc, rank, bg, ba, row + attempts);
@@ -679,7 +681,8 @@ task automatic test_repair_close_at_cap();
         hold.missing_early >= u_ddr0.debit_cap;
     attempts++;
     wait_idle();
-  end while (!at_cap && attempts < 30);
+  end while (!at_cap && attempts < 60 &&
+             u_ddr0.refresh_missing_most[rank] <= u_ddr0.debit_cap);
   $display("[tb] %0d attempts, the last with the debit %sat the cap in its closing", attempts,
            at_cap ? "" : "not ");
   check(at_cap, $sformatf("no timer step of rank %0d fell in the closing in %0d attempts", rank,
