@@ -1116,8 +1116,14 @@ module sl_sched (
     if (!s_ppr_hold) ppr_state_next = PS_IDLE;
   end
 
+  // Once the queued requests have left, the rank's banks take no new ACT or
+  // column command, also while the drain still waits for a forced REF. Only
+  // the closing and the quiet phase hold the rank's refresh.
+  wire ppr_drained = (ppr_state_next == PS_DRAIN) & ~|ppr_rq_wait_reg & ~|ppr_wq_wait_reg;
   wire ppr_closed = (ppr_state_next == PS_CLOSE) | (ppr_state_next == PS_QUIET);
-  wire [`SL_NUM_BANKS-1:0] ppr_block_next = ppr_closed ? ppr_rank_banks : {`SL_NUM_BANKS{1'b0}};
+  wire [`SL_NUM_BANKS-1:0] ppr_block_next =
+      (ppr_closed | ppr_drained) ? ppr_rank_banks : {`SL_NUM_BANKS{1'b0}};
+  reg ppr_ref_hold_reg;
   integer rank_index;
 
   always @(posedge clk) begin
@@ -1128,7 +1134,9 @@ module sl_sched (
       ppr_wq_wait_reg    <= {WN{1'b0}};
       ppr_block_reg      <= {`SL_NUM_BANKS{1'b0}};
       ppr_block_rise_reg <= {`SL_NUM_RANKS{1'b0}};
+      ppr_ref_hold_reg   <= 1'b0;
     end else begin
+      ppr_ref_hold_reg <= ppr_closed;
       ppr_state_reg <= ppr_state_next;
       if (ppr_state_reg == PS_IDLE) ppr_rank_reg <= s_ppr_rank;
       if (ppr_state_reg == PS_SNAP) begin
@@ -1151,7 +1159,7 @@ module sl_sched (
   genvar hold_rank;
   generate
     for (hold_rank = 0; hold_rank < `SL_NUM_RANKS; hold_rank = hold_rank + 1) begin : g_ref_hold
-      assign m_ref_hold[hold_rank] = ppr_block_reg[hold_rank*BANKS_PER_RANK];
+      assign m_ref_hold[hold_rank] = ppr_ref_hold_reg & (ppr_rank_reg == hold_rank);
     end
   endgenerate
 

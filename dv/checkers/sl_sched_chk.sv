@@ -78,6 +78,7 @@ module sl_sched_chk (
     input logic                                 row_from_wq,
     input logic [             `SL_RQ_IDX_W-1:0] row_idx,
     input logic [            `SL_NUM_RANKS-1:0] ppr_closed,
+    input logic [            `SL_NUM_RANKS-1:0] ppr_blocked,
     // Refresh of a rank held for a repair sequence
     input logic [                          2:0] ppr_state,
     input logic [               `SL_RANK_W-1:0] ppr_rank,
@@ -111,10 +112,12 @@ module sl_sched_chk (
   logic ppr_draining_q;
   logic held_forced_ref_q;
   logic [`SL_NUM_RANKS-1:0] ppr_closed_q;
+  logic [`SL_NUM_RANKS-1:0] ppr_blocked_q;
   always_ff @(posedge clk) begin
     ppr_draining_q    <= (ppr_state == PS_DRAIN);
     held_forced_ref_q <= held_forced_ref;
     ppr_closed_q      <= ppr_closed;
+    ppr_blocked_q     <= ppr_blocked;
   end
 
   a_ppr_ref_hold :
@@ -134,6 +137,17 @@ module sl_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_row_valid && (m_row_cmd == `SL_CMD_REF) |-> !(ppr_closed[m_row_rank] && ppr_closed_q[m_row_rank]))
   else $error("REF to rank %0d after its banks were closed for a repair", m_row_rank);
+  // Once the requests queued at the quiesce have left, the queues give the
+  // held rank no ACT or column command until the hold ends
+  a_ppr_drained_no_act :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_row_valid && row_from_queue && (m_row_cmd == `SL_CMD_ACT) |->
+      !(ppr_blocked[m_row_rank] && ppr_blocked_q[m_row_rank]))
+  else $error("queue ACT to rank %0d after its queued requests left for a repair", m_row_rank);
+  a_ppr_drained_no_col :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_col_valid |-> !(ppr_blocked[m_col_rank] && ppr_blocked_q[m_col_rank]))
+  else $error("column command to rank %0d after its queued requests left for a repair", m_col_rank);
 
   // The longest closing seen, for the bound in the specification
   int unsigned close_cycles = 0;
