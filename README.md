@@ -1,11 +1,14 @@
 # Slamet-DDRC
 
 Release 1.2: release 1.1 with post-package repair and bank sparing added, signed
-off on this RTL with the misses listed under Known issues. Every unit meets setup
-and hold in its own layout and is proved equal to its RTL, the synthesized netlist
-passes its tests, and all 20 soak seeds pass. Synthesis misses its +150 ps margin in
-the scheduler (-61.6 ps), and the layout of the top with the units as blocks does not
-complete, so the paths between units are timed by synthesis only.
+off with the misses listed under Known issues. Since its first sign-off, refresh of
+a rank held for a PPR goes on with its forced requests through the drain, so the
+debit never passes its cap (design review row 78), each port queues 64 read bursts
+so that a port of single-line reads reaches its queue limit (row 79), and coverage
+counts from the end of the first reset. The units changed by these fixes were laid
+out and proved equal to their RTL again. Synthesis misses its +150 ps margin in the
+scheduler, and the layout of the top with the units as blocks does not complete, so
+the paths between units are timed by synthesis only.
 
 Slamet-DDRC is a six-port DDR5-3200 RDIMM memory controller for one channel of two
 40-bit subchannels, written in Verilog-2005 with SystemVerilog checkers bound to it.
@@ -69,7 +72,8 @@ projection data while a write-back port and a host port share the same DIMMs.
 - Four firewall windows per port with shadow registers and a commit between bursts;
   firewall misses and out-of-range addresses answer DECERR without reaching the DRAM.
 - A 64-line read-return buffer per port, reserved before a read is released, so a
-  port that stalls its R channel blocks nobody else.
+  port that stalls its R channel blocks nobody else, and a record per slot for the
+  read bursts behind the address checks, so single-line reads can fill it.
 - CSR-programmed address map with XOR bank hashing.
 - One channel arbiter with a repeating slot frame for the streaming class, weighted
   round robin for best effort, token buckets, per-port queue limits, guaranteed
@@ -119,7 +123,8 @@ projection data while a write-back port and a host port share the same DIMMs.
   traffic goes on. The arbiter redirects each request at its grant. A PPR runs its
   CSR step table on a drained and quiet rank through the scheduler's own pick,
   only when it fits in the refresh debit room (and, when automatic, in the frame
-  window). A line that cannot be copied is written as poison and read back as
+  window). The rank keeps its forced refresh through the drain and is held only
+  from the closing of its banks, while its postponable refresh and SRE wait. A line that cannot be copied is written as poison and read back as
   SLVERR, and the decoder reports the poison pattern as its own outcome.
 - CSR-programmed initialization sequencer and an APB4 register file with a C header
   (`sw/sl_ddrc_regs.h`), per-port bandwidth and worst-latency counters and per-bank
@@ -422,8 +427,10 @@ runs in the unit bench and in every top-level test (the test plan names the
 assertions). The bank checker shadows every spacing of the bank timing proof for
 every bank. The debit cap is asserted under the proof's own assumption: the check
 stands down until reset once a forced refresh has waited so long that tREFI is no
-longer more than eight times the wait plus 32 cycles, or once a rank was held for
-a repair sequence. Two properties are asserted in a narrower form. For the
+longer more than eight times the wait plus 32 cycles. A hold for a repair sequence
+no longer stands it down, and after a change of the refresh settings a debit that
+comes down to the cap from above may take one step past it until it has been below
+it, as the interface specification (Inside a frame) states. Two properties are asserted in a narrower form. For the
 two-copy property of `port_rready`, the port checker asserts its single-run form,
 that a line ready in the splitter is offered whenever the port's own buffer has
 room, and the age bound of `sched_agecap` is asserted only at the reset
