@@ -1261,3 +1261,22 @@ A directed test of a full read queue showed one more fault.
        147 cycles (141 before). Synthesis was not rerun on this change.
      - ``top_bins_rq_one_port`` (45 lines ahead), ``top_bins_rq_full``,
        the single-line phase of every ``port_*`` test
+   * - 80
+     - Once the requests queued at a PPR's quiesce had left, the scheduler's
+       drain could still wait for a forced REF of the rank, and in that time
+       a request to the held rank that was not among the drained ones got an
+       ACT. The closing then shut its row without a column command, and the
+       read was served after the release (``top_repair_drain_refresh_forced``,
+       seed 1: ACT at cycle 4226, closing PRE at 4239, ACT and RD again at
+       4250 and 4256). The interface specification issues no new ACT or
+       column command to the rank once the queued requests have left.
+     - low
+     - closed
+     - The rank's banks take no ACT or column command from the queues from
+       the cycle the drained requests have left, also while the drain waits
+       for the forced REF. The refresh hold still starts only with the
+       closing. The scheduler checker's ``a_ppr_drained_no_act`` and
+       ``a_ppr_drained_no_col`` check it. How that request reached the queue
+       (in the cycle of the quiesce or after it) was not traced.
+     - ``top_repair_drain_refresh_forced`` (fails on its port-side closing
+       boundary, known issue), the sched unit bench's PPR tests
