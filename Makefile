@@ -134,9 +134,11 @@ pnr-top-table:
 
 # Equivalence of every unit's routed netlist (make pnr first) with its RTL, and
 # of the top's own logic with the units as black boxes, outside CI (one line
-# per unit)
+# per unit; EQ_UNITS="sl_ref wiring" for some)
+EQ_UNITS ?=
+
 eqcheck:
-	EQ_ROUTED=$(BUILD)/pnr bash tools/eqcheck.sh $(BUILD)/eq
+	EQ_ROUTED=$(BUILD)/pnr bash tools/eqcheck.sh $(BUILD)/eq $(EQ_UNITS)
 
 # Boot, sequential and random traffic and a mid-traffic reset on the netlist of
 # make syn, from unknown state, outside CI; fails when the netlist is missing
