@@ -1214,10 +1214,45 @@ A directed test of the repair corners showed one more fault.
        refused the sequence with ``DEBIT``. At the reset values a long
        drain can do the same, which postpones refresh past the cap.
      - high
-     - open
-     - No fix is in the design. Withholding refresh only from the closing
-       of the rank's banks, as for RFM and victim refresh, or refusing the
-       sequence with ``DEBIT`` as soon as the debit reaches the cap during
-       the drain would keep the cap.
-     - ``top_repair_quiesce_forced_refresh`` (known issue)
+     - closed
+     - The rank is now refreshed by the normal rules through the drain,
+       which also waits for a forced REF of the rank, and refresh is withheld
+       only from the closing of its banks, which takes at most 190 cycles at
+       reset values. The debit room now subtracts the cycles since the last
+       timer step and a 32-cycle margin, so a sequence that fits is released
+       before the debit reaches the cap.
+     - ``top_repair_quiesce_forced_refresh``, the refresh checker's debit
+       cap assertions
 
+A directed test of a full read queue showed one more fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 8 32 12
+
+   * - #
+     - Failing case
+     - Severity
+     - Status
+     - Fix
+     - Covering test
+   * - 79
+     - A port kept a record of each read burst until its R beats began and had
+       16 records. A port alone with ``RQ_LIMIT`` 64, no read guarantees and
+       ``BE_RD_CAP`` 64, reading 48 single-line rows of one bank, had at most
+       18 lines accepted ahead of their RD, so it held about 16 read queue
+       entries and took one more AR per RD. A limit above 16 could not be
+       reached with single-line bursts, although the interface specification
+       (Bandwidth shares) lets every saturated port hold its limit.
+     - medium
+     - closed
+     - The port has a record for each of the 64 return-buffer slots. The
+       records stay in flops and are loaded by the same select as before,
+       so no stage is added. The port checker's ``a_rec_room`` fires when
+       the records stop AR while the buffer has room, and its model of the
+       AR order holds 128 bursts. Under the load of ``top_stream_latency``
+       ports 4 and 5 now get about a fifth more reads and a tenth fewer
+       writes accepted, and the worst streaming latency of seeds 1 to 10 is
+       147 cycles (141 before). Synthesis was not rerun on this change.
+     - ``top_bins_rq_one_port`` (45 lines ahead), ``top_bins_rq_full``,
+       the single-line phase of every ``port_*`` test

@@ -966,7 +966,14 @@ within a bounded time. Each of these tests is in ``dv/unit/ref/tests.list``.
    * - ``ref_overload_s1``
      - ``REFI`` 0, 1 and 5, faster than any scheduler serves: the debit
        saturating at 15 cycle by cycle, every group due soon while ``REFI`` is
-       below tRFMsb, and the debit draining back to the cap afterwards
+       below tRFMsb, and the debit draining back under the cap afterwards,
+       at most once one above it after reaching it
+   * - ``ref_lower_cap_s1``
+     - ``DEBIT_CAP`` lowered from 8 to 4 while refresh runs with the debit at
+       7, at 31 phases of the timer. The debit may step one above the new cap
+       once, when the drain reaches the cap just before a step, and never
+       passes the cap after it has been below it. The test fails if no phase
+       gives that step
    * - ``ref_random_*``
      - random timing sets, caps, floors, window lengths, modes, rank maps and
        stand-in speeds with edges, ``SR_REQ`` toggles, resets, ``ENABLE``
@@ -1220,6 +1227,134 @@ that the other tests miss.
      - one scrub pass that meets a corrected error of every device, an
        uncorrectable and a misaddressed line on both subchannels
 
+The ``top_bins_*`` tests aim at the postponed REFab of ``cg_ref``, the RFMsb
+at MMT of ``cg_rh`` and the full read queue of ``cg_sched``, on both
+subchannels. Each also checks at the ports what its bin stands for, and the
+device model checks every command's timing and every read's data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``top_bins_postponed_refab``
+     - ``SB_MODE`` 0, ``DEBIT_CAP`` 8 and ``REFI`` 400. Streaming row hits
+       to rank 0 of both subchannels for six intervals hold its postponable
+       REFab back, so the debit climbs without reaching the cap, and the
+       idle rank then catches up.
+     - at most three REFab of rank 0 in the last five intervals of the
+       reads; afterwards at least two REFab of rank 0, each at least tRFC1
+       and at most tRFC1 + 100 cycles after the one before; no REFsb;
+       preloaded lines of rank 0 read back
+   * - ``top_bins_rfm_at_mmt``
+     - ``RAA_IMT`` 4 and ``RAA_MMT`` 12. Streaming row misses to the eight
+       banks of rank 0, bank address 0 keep a streaming read to that set
+       queued, so its RFMsb is not issued until it is forced. ``STREAM_CAP``
+       is raised to 2000, because this load is far above the streaming load
+       of the latency bound.
+     - an RFMsb of the set in each subchannel whose bank's activation count,
+       as the device model counts it, is at ``RAA_MMT``; no ACT to the set
+       within tRFMsb of it, and ACTs to the set after it; no ACT to a bank
+       at ``RAA_MMT``; every streaming read OKAY; ``BANK_ACT`` and
+       ``BANK_MIT`` against the DFI
+   * - ``top_bins_rq_full``
+     - every port best-effort with no read guarantee and ``BE_RD_CAP`` 64.
+       Ports 2 to 5 read 96 rows of one bank, one subchannel after the
+       other, much faster than the bank serves them.
+     - at least 64 lines accepted at the ports ahead of their RD; every
+       line's data and OKAY response; one RD per line
+   * - ``top_bins_rq_one_port``
+     - the settings of ``top_bins_rq_full``, with port 5 alone reading 48
+       rows of one bank
+     - at least 40 of its lines accepted ahead of their RD, since a
+       saturated port can hold its ``RQ_LIMIT`` of 64
+
+Counting from reset
+~~~~~~~~~~~~~~~~~~~
+
+Coverage counts from the end of the first reset. Before it the device has no
+defined state, and the specification defines its behaviour only from reset on.
+The coverage build starts every register at a random value of the test's seed,
+so in the cycles before the first reset edge a state register can hold a value
+that the logic never gives it, and a state case then takes its default. Such a
+hit says nothing about the design, yet it would fail the waiver of that default
+on some seeds and not on others.
+
+The coverage build binds ``sl_cov_reset_start`` (in ``dv/coverage``) to the top
+level and to every unit that a bench tests alone. At every falling clock edge
+while its reset is low, it clears every count of the model through Verilator's
+coverage API, from a DPI call. The first release of any bound reset stops the
+clearing for the rest of the test, so a point reached after that release always
+counts and still fails its waiver. In the top level the counts start at the
+release of ``rst_n``, and because each unit takes its reset through a register,
+the units' last reset edge is counted too. A bench that releases its unit's
+reset just after a rising edge keeps that last reset edge as well. A reset later
+in a test is counted in full. The hook is compiled into the coverage builds
+alone, so the simulator's runs are unchanged. Each test's log gives the time
+from which its counts start, for example ``coverage counted from time 6350,
+after 2 cleared edges of the first reset``.
+
+The rule was tried on copies of two benches, which are not kept. With the RAS
+bench's reset held off for its first two clock edges, 7 of 64 seeds of
+``+test=events`` reach the default of the scrubber's state case before reset
+on a build without the hook, and the report fails its waiver. On the coverage
+build the same seeds leave it at zero. A copy of ``sl_init.v`` whose reset
+state is the unused value 3 takes the default of the init state case at the
+first edge after each release, and on the coverage build the report fails that
+waiver with two hits, one for each of the bench's two resets.
+
+The rule has a cost. Verilator counts some points once, when the model settles
+at time zero, and never again: the statement lines of a combinational block
+whose statements it splits, and the arms of a conditional operator with a
+constant condition. ``sl_ras_log.v`` line 95, for example, counts 1 in a whole
+``ras_events_1`` run without the hook, although the block follows every new
+log head. Under the rule these points read as not hit. On this RTL the CI part
+leaves 19 of them: lines 95 to 100 of ``sl_ras_log.v``, 389 to 392 of
+``sl_ref.v``, the ``below`` function of ``sl_csr.v`` (322 and 325), and seven
+constant conditional branches of ``sl_sched_age_pick.v``, ``sl_sched_rq.v``
+and ``sl_sched_wq.v``. Every unit stays above its target. Before the rule the
+same settle counted them, whatever the tests did.
+
+On this RTL the CI part, run as ``dv/ci.sh`` runs it but with two compile jobs
+and three tests at a time, passes: 209 tests passed and the five listed known
+issues failed, 64 of the 64 bins it judges were hit, and every unit is at 100%
+of lines and branches except ``sl_ras`` (132 of 138 lines, 95.7%), ``sl_ref``
+(156 of 160, 97.5%), ``sl_csr`` (277 of 279, 99.3%) and ``sl_sched`` (410 of
+417 branches, 98.3%). Its build took 2,650 s and its tests 887 s on a loaded
+machine.
+
+Run time
+~~~~~~~~
+
+The top-level model dominates the build. Verilator translates it on one thread
+into 287 MB of C++ in 438 files, which took 450 s on a lightly loaded machine and
+1,006 s on a loaded one, and the C++ compile then scales with
+``VERILATOR_JOBS``. At ``-O0`` the compile took 1,644 s with two jobs on the
+loaded machine. At ``-O1`` it takes two to three times the processor time of
+``-O0`` (the earlier complete run compiled for about an hour with two jobs). The
+15 unit builds run one after another beside the top level, with one compile job
+each, and took 2,607 s together on the same loaded machine, about as long as
+the whole ``-O0`` top-level build. A faster top-level compile therefore
+shortens the build little. The code runs far slower at ``-O0``: on the row
+hammer bench, ``rh_mg_saturate`` took 119.8 s of processor time at ``-O0`` and
+20.1 s at ``-O1``, and ``rh_random_3`` 39.4 s and 4.7 s. The top level was not
+timed at both levels, but its tests are the long ones, so the whole run keeps
+``-O1``.
+
+For the whole run we use six cores:
+
+.. code-block:: sh
+
+   nice -n 10 make coverage JOBS=6 VERILATOR_JOBS=5
+
+The top-level compile then takes five jobs and the unit builds the sixth, and
+the tests run six at a time once both builds are done. From the figures above
+we expect 35 to 45 minutes of build and, from the earlier run's 92 minutes at
+three to five tests at a time, 60 to 75 minutes of tests. This is an estimate,
+not a timed run. The report gives the build and test wall times of its own
+run, with the ten slowest tests.
+
 Results of the whole list
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1298,14 +1433,25 @@ now aims at; it was added after this build and has run only under the
 simulator), the postponed REFab of ``cg_ref``, the RFMsb at MMT of ``cg_rh``
 and a full read queue in ``cg_sched`` (three each). These last nine were
 not hit either by the seven tests rerun on the corrected build described
-below, and they have no test and no waiver yet. Also,
+below. The ``top_bins_*`` tests were written for them afterwards, and each
+hits its three bins on a coverage build of the four tests alone
+(``dv/coverage/run.sh``, which ``make coverage`` runs, with a list of these
+tests, no unit bench and the top level at ``-O0``): the postponed REFab 12
+times on each subchannel, the RFMsb at MMT twice on each and the full read
+queue 30 times on each. The three pass on that build and under the
+simulator. ``top_bins_rq_one_port`` failed on both while a port had 16 read
+burst records, and with one record per return-buffer slot it passes under
+the simulator (not rerun on the coverage build). The complete run was
+not repeated with them. Also,
 12 of the 19 waived points were hit, each once per test and only on some
 seeds: the state case defaults of ``sl_ras_scrub``, ``sl_sched_maint`` and
 ``sl_repair``, the third return line of ``sl_sched_rtn`` and the reserve row
 selects of ``sl_port_fw``. They are reached only before the first reset edge,
 where the coverage build starts every register at a random value of the seed.
 With ``VERILATOR_RESET=0`` the same test and seed hits none of them. The CI
-part runs seed 1 alone, which happens to reach none.
+part runs seed 1 alone, which happens to reach none. Coverage now counts from
+the end of the first reset (see Counting from reset), so such hits no longer
+count, but the complete run has not been repeated with that rule.
 
 Ten top-level tests failed on that build. ``top_stream_worst_bank`` is a
 listed known issue. ``top_share``, ``top_share_mix``, ``top_share_one_sc``,
@@ -1461,7 +1607,8 @@ The return buffer is proved at 16 lines, not 8, because a WRAP burst can hold
 8 lines. At 8 lines the induction counterexample starts the walker's next
 burst on a slot whose free is still pending, which cannot happen when the
 buffer is larger than one WRAP burst. We did not check with a bounded run
-whether that state is reachable at 8 lines.
+whether that state is reachable at 8 lines. The port has one read burst
+record per return slot, so these proofs also run with 16 records.
 
 The scheduler proofs drive ``sl_sched`` with reads and writes to two banks, two
 rows and two columns, keep to the arbiter's queue credits and return every

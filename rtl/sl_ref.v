@@ -7,9 +7,10 @@
 // postponable REFsb (or REFab with SB_MODE 0) while the debit is positive.
 // A request keeps its fields while it is valid, and a change of mind always
 // passes through one cycle with valid low, so a done always belongs to the
-// fields on the port. A rank held for a repair sequence gets no request but an
-// SRX while its timer and debit go on, and we export each rank's room below its
-// cap and the cycles left in the frame window for the sequence's start check.
+// fields on the port. A rank held for a repair sequence gets no SRE from the
+// quiesce on, and no request but an SRX from the closing of its banks, while
+// its timer and debit go on. We export each rank's room below its cap and the
+// cycles left in the frame window for the sequence's start check.
 
 `include "sl_defs.vh"
 
@@ -33,7 +34,8 @@ module sl_ref (
     input  wire [`SL_NUM_SB-1:0] rfm_pend,
     output wire [`SL_NUM_SB-1:0] ref_soon,
 
-    // Repair sequence: refresh hold and start-check figures
+    // Repair sequence: holds and start-check figures
+    input  wire [               `SL_NUM_RANKS-1:0] sre_hold,
     input  wire [               `SL_NUM_RANKS-1:0] ref_hold,
     output wire [`SL_NUM_RANKS*`SL_REF_ROOM_W-1:0] m_ref_room,
     output wire [              `SL_REF_LEFT_W-1:0] m_win_left,
@@ -239,7 +241,8 @@ module sl_ref (
       want_ba[r]    = {`SL_BA_W{1'b0}};
       if (ctrl_enable && (sr_state_reg[r] == SR_IN) && !ctrl_sr_req) begin
         want_cmd[r] = `SL_CMD_SRX;
-      end else if (ctrl_enable && (sr_state_reg[r] == SR_RUN) && rank_used[r] && ctrl_sr_req) begin
+      end else if (ctrl_enable && (sr_state_reg[r] == SR_RUN) && rank_used[r] && ctrl_sr_req &&
+                   !sre_hold[r]) begin
         want_cmd[r] = `SL_CMD_SRE;
       end else if (refreshing[r] && at_cap[r]) begin
         want_ab[r] = ~sb_mode | fit;
@@ -258,9 +261,11 @@ module sl_ref (
         want_force[r] = 1'b0;
       end
 
-      // A held rank asks for nothing but the exit from self-refresh. The
-      // repair sequence cannot start on a rank in self-refresh, so holding
-      // the SRX back as well would keep both waiting for good.
+      // A rank whose banks a repair sequence has closed asks for nothing but
+      // the exit from self-refresh. The sequence cannot start on a rank in
+      // self-refresh, so holding the SRX back as well would keep both waiting
+      // for good. Before the closing the rank refreshes as usual, but its SRE
+      // waits for the end of the sequence.
       if (ref_hold[r] && (want_cmd[r] != `SL_CMD_SRX)) begin
         want_valid[r] = 1'b0;
         want_force[r] = 1'b0;
@@ -270,16 +275,18 @@ module sl_ref (
 
   // Request choice
   //
-  // A forced request stays until it is done. The one exception is a forced
-  // REFab that no longer fits in its window, which gives way to the forced
-  // REFsb of the round. A postponable request stays while its rank still wants
-  // exactly it and no other rank has a forced request.
+  // A forced request stays until it is done or a hold of its rank withdraws
+  // it. The one other exception is a forced REFab that no longer fits in its
+  // window, which gives way to the forced REFsb of the round. A postponable
+  // request stays while its rank still wants exactly it and no other rank has
+  // a forced request.
   wire cur_rank = req_rank_reg[0];
   wire other_forced = want_valid[~cur_rank] & want_force[~cur_rank];
   wire       cur_match = want_valid[cur_rank] & (want_cmd[cur_rank] == req_cmd_reg) &
                          (want_ab[cur_rank] == req_ab_reg) & (want_ba[cur_rank] == req_ba_reg);
   wire forced_ab_late = (req_cmd_reg == `SL_CMD_REF) & req_ab_reg & sb_mode & ~fit;
   wire       keep = (~ref_hold[cur_rank] | (req_cmd_reg == `SL_CMD_SRX)) &
+                    (~sre_hold[cur_rank] | (req_cmd_reg != `SL_CMD_SRE)) &
                     (req_force_reg ? ~forced_ab_late : (cur_match & (want_force[cur_rank] | ~other_forced)));
   wire prefer = ~last_rank_reg;
   wire any_forced = |(want_valid & want_force);
@@ -373,15 +380,23 @@ module sl_ref (
     end
   end
 
-  // Start-check figures: (cap - debit) * tREFI per rank, 0 at or above the cap
+  // Start-check figures: the cycles left before the debit reaches its cap,
+  // (cap - debit) * tREFI less the cycles since the last timer step, less
+  // ROOM_MARGIN, and 0 below that
   //
-  // The room takes two stages, the difference and then the multiply. The first
-  // one counts this cycle's tick into the debit, so the room is never larger
-  // than the one of the debit a cycle before.
+  // The room takes three stages: the difference with this cycle's tick
+  // counted in, the multiply, and the subtraction. ROOM_MARGIN covers the
+  // stages, the repair unit's registered compare, the sequence's start and the
+  // release of the hold after its done, so a sequence that fits the room is
+  // released before the debit reaches the cap.
   localparam RW = `SL_REF_ROOM_W;
+  localparam [TW:0] ROOM_MARGIN = 32;
 
   reg        [DW-1:0] room_intervals_reg[0:NR-1];
+  reg        [TW-1:0] room_elapsed_reg  [0:NR-1];
   reg        [TW-1:0] refi_unit_reg;
+  reg        [RW-1:0] room_full_reg     [0:NR-1];
+  reg        [  TW:0] room_lag_reg      [0:NR-1];
   reg        [RW-1:0] room_reg          [0:NR-1];
   reg signed [  DW:0] room_ahead        [0:NR-1];
   reg signed [  DW:0] room_left         [0:NR-1];
@@ -398,10 +413,17 @@ module sl_ref (
     for (r = 0; r < NR; r = r + 1) begin
       if (!rst_n) begin
         room_intervals_reg[r] <= {DW{1'b0}};
+        room_elapsed_reg[r]   <= {TW{1'b0}};
+        room_full_reg[r]      <= {RW{1'b0}};
+        room_lag_reg[r]       <= {(TW + 1) {1'b0}};
         room_reg[r]           <= {RW{1'b0}};
       end else begin
         room_intervals_reg[r] <= (room_left[r] > 0) ? room_left[r][DW-1:0] : {DW{1'b0}};
-        room_reg[r]           <= room_intervals_reg[r] * refi_unit_reg;
+        room_elapsed_reg[r] <= tick[r] ? {TW{1'b0}} : interval_reg[r];
+        room_full_reg[r] <= room_intervals_reg[r] * refi_unit_reg;
+        room_lag_reg[r] <= {1'b0, room_elapsed_reg[r]} + ROOM_MARGIN;
+        room_reg[r]           <= (room_full_reg[r] > {{(RW - TW - 1) {1'b0}}, room_lag_reg[r]}) ?
+            room_full_reg[r] - {{(RW - TW - 1) {1'b0}}, room_lag_reg[r]} : {RW{1'b0}};
       end
     end
   end

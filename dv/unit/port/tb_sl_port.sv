@@ -145,35 +145,11 @@ module tb_sl_port;
   // -------------------------------------------------------------------------
   // Bookkeeping
   // -------------------------------------------------------------------------
-  int unsigned checks;
-  int unsigned errors;
   longint unsigned cyc;
 
-  task automatic fail(input string what);
-    errors++;
-    if (errors < 30) $display("ERROR %0t: %s", $time, what);
-  endtask
-
-  task automatic finish_test(input bit timeout);
-    if (timeout) errors++;
-    if (reserve != 0 && m_reserve_bursts == 0) fail("no burst into the spare reserve");
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-    end else begin
-      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
-      $error("sl_port test failed");
-    end
-    $finish;
-  endtask
+  `include "sl_unit_report.svh"
 
   always #5 clk = !clk;
-
-  always @(posedge clk) begin
-    if (cyc > WATCHDOG) begin
-      $display("watchdog expired");
-      finish_test(1);
-    end
-  end
 
   // -------------------------------------------------------------------------
   // AXI reference model
@@ -1020,6 +996,28 @@ module tb_sl_port;
     wait_idle(60000);
   endtask
 
+  // Single-line reads with R held off: the port must release a line into
+  // every return-buffer slot (and a few more, whose beats wait in the R
+  // queue), so the burst records cannot run out before the slots
+  task automatic single_line_reads();
+    int unsigned slots = `SL_RTN_DEPTH;
+    longint unsigned reqs_before;
+    set_knobs(0, 100, 100, 100, 100);
+    r_stall = 1;
+    reqs_before = rd_req_count;
+    for (int i = 0; i < slots + 8; i++) directed(0, HOT_BASE + 64 * i, 0, 5, `SL_BURST_INCR, 1);
+    repeat (2000) @(negedge clk);
+    checks++;
+    if (rd_req_count - reqs_before < slots)
+      fail($sformatf(
+           "%0d single-line reads released with R held off, expected at least %0d",
+           rd_req_count - reqs_before,
+           slots
+           ));
+    r_stall = 0;
+    wait_idle(60000);
+  endtask
+
   // A clear that acts in cycle r + 2 of a read, the cycle that takes its
   // latency, leaves exactly that read's latency
   task automatic clear_in_sample();
@@ -1119,8 +1117,6 @@ module tb_sl_port;
     clk = 1'b0;
     rst_n = 1'b0;
     cyc = 0;
-    checks = 0;
-    errors = 0;
     arvalid = 1'b0;
     awvalid = 1'b0;
     wvalid = 1'b0;
@@ -1197,6 +1193,8 @@ module tb_sl_port;
 
     stalled_r();
     check_counters();
+    single_line_reads();
+    check_counters();
 
     // Worst latency clear
     @(negedge clk);
@@ -1216,7 +1214,10 @@ module tb_sl_port;
     run_random(4000);
     wait_idle(60000);
     check_counters();
-    finish_test(0);
+    if (reserve != 0 && m_reserve_bursts == 0) fail("no burst into the spare reserve");
+    finish_test();
   end
+
+  initial watchdog(WATCHDOG);
 
 endmodule
