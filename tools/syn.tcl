@@ -135,6 +135,41 @@ if {$top eq "sl_ddrc" && $mode eq "flat"} {
   close $report
   if {$count < 10} { error "endpoints.rpt holds $count endpoints, not 10" }
 
+  # Endpoints under the +150 ps margin, counted by unit
+  report_checks -path_count 1000000 -slack_max 150 -format end > $out/margin_endpoints.rpt
+  set below [dict create]
+  set negative [dict create]
+  foreach {label pattern module} $present {
+    dict set below $module 0
+    dict set negative $module 0
+  }
+  foreach name {top output} {
+    dict set below $name 0
+    dict set negative $name 0
+  }
+  set channel [open $out/margin_endpoints.rpt]
+  while {[gets $channel line] >= 0} {
+    if {[string trim $line] eq ""} { continue }
+    if {![regexp {^Endpoint (\S+), slack (\S+),} $line -> endpoint slack]} {
+      error "margin_endpoints.rpt: unread line: $line"
+    }
+    set unit [unit_of $endpoint]
+    dict incr below $unit
+    if {$slack < 0} { dict incr negative $unit }
+  }
+  close $channel
+  set report [open $out/margin.rpt w]
+  puts $report [format "%-12s %10s %10s" Unit "Below+150" Negative]
+  set total 0
+  set total_negative 0
+  dict for {unit count} $below {
+    puts $report [format "%-12s %10d %10d" $unit $count [dict get $negative $unit]]
+    incr total $count
+    incr total_negative [dict get $negative $unit]
+  }
+  puts $report [format "%-12s %10d %10d" total $total $total_negative]
+  close $report
+
   # Register bits by unit in the flat netlist
   set unit_registers [dict create]
   foreach {label pattern module} $present { dict set unit_registers $module 0 }
