@@ -235,7 +235,7 @@ requirement's figure is the target; none was changed to fit a result.
 | A second urgent streaming read to an aggressor row after its bank's pass, with forced REFsb of other groups due (the traced case of design review row 41), 8 trials | at most 192 cycles | 195 cycles at worst, 6 of 8 trials built (known issue; the case is outside the table) | `make test-top` (`top_stream_second_urgent`) |
 | Urgent reads sharing the pass ACT of their aggressor row while a victim pair of the bank is pending, 12 trials | no victim command on the bank between their ACT and RDs | 0 victim commands between, 6 of 12 trials built, worst latency 76 cycles | `make test-top` (`top_stream_vr_act_rd`) |
 | The requirement's streaming load (seed 1) with a bank spared at the reset pace | at most 192 cycles | 128 cycles at worst over all 8,888 requests, none over 192 (bursts to the copied bank: 117 at worst); on the Verilator build's traffic one read took 202 on the RTL before the port's 64 read burst records (known issue) | `make test-top` (`top_stream_latency_copy`) |
-| Repair and sparing under traffic: automatic PPR of a failing row at the end of a frame window, automatic sparing of a bank with many failing rows under random traffic from all six ports and a read of every line of the bank, host reads and writes at each step of the copy window, forwarded copies, an uncorrectable line copied as poison, refusals, a full request FIFO, PPR under saturating traffic to the other rank, resets in mid-copy and mid-sequence | every read returns the last write or a flagged error; the device model's PPR checks; the predicted error log and repair status | 33 of the 34 `top_repair_*` tests pass on this RTL; `top_repair_quiesce_forced_refresh` fails (known issue) | `make test-top` (`top_repair_*`) |
+| Repair and sparing under traffic: automatic PPR of a failing row at the end of a frame window, automatic sparing of a bank with many failing rows under random traffic from all six ports and a read of every line of the bank, host reads and writes at each step of the copy window, forwarded copies, an uncorrectable line copied as poison, refusals, a full request FIFO, PPR under saturating traffic to the other rank, resets in mid-copy and mid-sequence | every read returns the last write or a flagged error; the device model's PPR checks; the predicted error log and repair status | 34 of the 36 `top_repair_*` tests pass on this RTL, among them `top_repair_quiesce_forced_refresh` (16 forced REFs through a 1,015-cycle drain, the debit never past `DEBIT_CAP` 1); `top_repair_drain_refresh_forced` and `top_repair_close_at_cap` fail on their port-side boundary of the closing (known issue) | `make test-top` (`top_repair_*`) |
 | Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
 | Same load, every bucket at RATE 256, so that the weights and queue limits alone set the shares | within 5% | ports 0 and 1 0.249 to 0.251 against 0.250, ports 2 to 5 (two readers, the writer and the host port) 0.125 against 0.125, 81 windows | `make test-top` (`top_share_mix_weights`) |
 | Same, reader port 0 confined to subchannel 0 | within 5% | port 0 0.247 to 0.250 against 0.250, port 1 0.249 to 0.251, ports 2 to 5 0.125 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix_weights_one_sc`) |
@@ -244,7 +244,7 @@ requirement's figure is the target; none was changed to fit a result.
 | Same, one port on a single subchannel, with token-bucket rates | within 5% | port 0 0.246 to 0.248 against 0.250 | `make test-top` (`top_share_one_sc`) |
 | Firewall commits between bursts of saturated traffic | DECERR exactly by the window set in force | every response as predicted | `make test-top` (`top_fw_commit_load_s1`, `_s2`) |
 | REFab at the end of a frame window | its tRFC1 ends inside the window | a REFab with zero cycles to spare at LEN = RFC1 + 4, none at RFC1 + 3, and the forced REFsb round in its place when the window closes one to four cycles early | `make test-top` (`top_ref_fit_pullin`, `top_ref_fit_forced`) |
-| Soak: every feature at once, 20 seeds, hammer sized from each seed's thresholds | no failure | 20 of 20 seeds pass on this RTL, with 58 to 403 RFMsb and 27 to 79 victim refreshes per seed (65 minutes for the 20 at two at a time on a loaded machine) | `make soak` (CI runs `top_soak_s1`, `_s3`, `_s5`) |
+| Soak: every feature at once, 20 seeds, hammer sized from each seed's thresholds | no failure | 20 of 20 seeds passed on the RTL of the first sign-off, with 58 to 403 RFMsb and 27 to 79 victim refreshes per seed (65 minutes for the 20 at two at a time on a loaded machine); on this RTL only the three seeds of CI were run, and they pass | `make soak` (CI runs `top_soak_s1`, `_s3`, `_s5`) |
 | Scrub write-back with both write queues held full | no overflow, no lost write-back | 4,017 corrected scrub reads, 232 written back, 3,785 counted as dropped, no queue-bound assertion, every line read back correct | `make test-top` (`top_scrub_wb_queue_full`) |
 | Same-line protocol and pick pipeline models | no error, no deadlock, each run within five minutes | no error: 330,729 states in 13 s, 5,160,850 in 75 s (read wait) and 4,640,290 in 79 s (write wait); `make model` with every model and its rule switches took 7 min 15 s on a loaded 8-core machine (the model files are unchanged in this release); each rule switch cleared alone gives its counterexample | `make model` |
 | Repair copy-window model (a row copied to its staging row and back, host reads and full or partial writes, forwarding, coalescing, retry, poison and a scrub write-back on one line) | no error, no deadlock, within five minutes | no error: 630,529 and 691,230 states in 35 s and 31 s in the same `make model` run; each switch cleared alone gives its counterexample, and each counterexample has a top-level test | `MODELS=copy_window make model` |
@@ -258,54 +258,56 @@ reset values and the device model's read latency of 8 cycles.
 2.5 ns clock, 30% of the period as input and output delay on every data port
 against a port clock, and the RAMs mapped onto the kit's 64 x 64 register-file
 macros. It was run twice on this RTL. Synthesis here is deterministic, and the two
-runs gave byte-identical netlists and the same figures (215 s and 421 s of wall
-time on a loaded machine, 2.4 GB at the peak):
+runs gave identical figures (about 160 s of CPU time each, 2.6 GB at the peak). It
+now also writes `margin.rpt`, the endpoints below +150 ps and below zero by unit:
 
 | figure | value |
 | --- | --- |
-| cells (flat pass) | 881,457 |
-| registers (flat pass) | 140,831 |
-| area (flat pass) | 140,288 um2 |
-| worst setup slack before repair (ideal clock, fan-out wires) | -61.6 ps, total negative slack -915.0 ps; target +150 ps, missed (known issue) |
-| register endpoints below +150 ps | 841, all in the two `sl_sched` instances, 38 of them negative |
+| cells (flat pass) | 957,022 |
+| registers (flat pass) | 162,685 |
+| area (flat pass) | 151,544 um2 |
+| worst setup slack before repair (ideal clock, fan-out wires) | -21.5 ps, total negative slack -26.5 ps; target +150 ps, missed (known issue) |
+| register endpoints below +150 ps | 933: 554 in `sl_amap`, 378 in `sl_sched` (3 of them negative), 1 in `sl_port` |
 
-Every endpoint below the target is a stage-1 register of the scheduler's command
-pick or the read queue's insert. The worst paths start at a read-queue entry's aged
-flag or bank field, fan out through the 64 x 64 age matrix or a 64:1 select of the
-bank legality bits per entry, and end in the registered group winner and winner
-field of the read row pick (`u_pick.u_rq_row`), mostly the one-hot bank halves of
-the row field (-61.6 ps). The read queue's lowest-free-entry search into the age
-pair registers follows at -9.9 ps. The path of design review row 42, from the row
-pick's registered winner through the row slot into the bank timers, now has
-+314.6 ps. The worst endpoint of each unit:
+The registers grew by 21,854 over the first sign-off, nearly all in the ports'
+read burst records (design review row 79). The worst paths in the scheduler are
+still stage 1 of the read row pick, from a read-queue entry's bank field into the
+one-hot bank halves of the row pick's winner field (`u_pick.u_rq_row`, -21.5 ps),
+followed by the read queue's age pairs at insert (+33.0 ps). The new misses in the
+address maps and the ports are paths between units: they start at the copy
+engine's window registers in `sl_repair`, pass the port's request path and end in
+the map's request register (+101.5 ps in `sl_amap`, +114.4 ps in `sl_port`). The
+flat pass moves by 100 ps or more on small RTL changes. On the RTL of the first
+sign-off it gave -61.6 ps, and on two intermediate commits of these fixes -157.4 ps
+and -152.4 ps on the same stage-1 paths. The path of design review row 42, from the row
+pick's registered winner through the row slot into the bank timers, has +369.1 ps.
+The worst endpoint of each unit:
 
 | unit | instances | cells (grouped pass) | register bits | area (um2) | worst endpoint |
 | --- | --- | --- | --- | --- | --- |
-| sl_port | 6 | 189,672 | 46,542 | 37,965.7 | +220.6 ps |
-| sl_amap | 6 | 14,218 | 4,038 | 2,369.3 | +296.8 ps |
-| sl_qos | 1 | 12,904 | 2,097 | 1,812.3 | +291.3 ps |
-| sl_sched | 2 | 440,448 | 44,834 | 63,918.4 | -61.6 ps |
-| sl_bank | 2 | 63,904 | 10,714 | 8,150.2 | +314.6 ps |
-| sl_ecc | 2 | 21,685 | 3,996 | 3,270.6 | +909.9 ps |
-| sl_phy | 2 | 13,201 | 4,600 | 2,140.2 | +467.3 ps |
-| sl_init | 1 | 1,653 | 148 | 215.6 | +507.9 ps |
-| sl_csr | 1 | 18,703 | 4,649 | 2,830.7 | +275.9 ps |
-| sl_rtn_xbar | 1 | 2,106 | 1,047 | 430.5 | +1,817.8 ps |
-| sl_ref | 2 | 3,074 | 492 | 415.6 | +297.8 ps |
-| sl_rh | 2 | 61,466 | 12,692 | 12,849.9 | +482.8 ps |
-| sl_ras | 1 | 3,253 | 1,002 | 507.3 | +447.2 ps |
-| sl_repair | 1 | 21,073 | 4,988 | 3,079.9 | +301.7 ps |
-| top | - | 21,275 | 31 | 1,537.1 | +2,279.2 ps |
+| sl_port | 6 | 267,528 | 68,178 | 49,614.8 | +114.4 ps |
+| sl_amap | 6 | 14,057 | 4,038 | 2,357.0 | +101.5 ps |
+| sl_qos | 1 | 12,801 | 2,097 | 1,807.8 | +310.5 ps |
+| sl_sched | 2 | 438,010 | 44,834 | 63,666.9 | -21.5 ps |
+| sl_bank | 2 | 63,814 | 10,714 | 8,136.4 | +369.1 ps |
+| sl_ecc | 2 | 21,580 | 3,996 | 3,275.6 | +916.4 ps |
+| sl_phy | 2 | 13,237 | 4,600 | 2,140.4 | +439.2 ps |
+| sl_init | 1 | 1,876 | 148 | 227.1 | +486.8 ps |
+| sl_csr | 1 | 18,866 | 4,649 | 2,837.9 | +324.9 ps |
+| sl_rtn_xbar | 1 | 2,105 | 1,047 | 430.5 | +1,770.2 ps |
+| sl_ref | 2 | 3,685 | 708 | 521.3 | +314.0 ps |
+| sl_rh | 2 | 61,592 | 12,692 | 12,860.9 | +504.7 ps |
+| sl_ras | 1 | 3,151 | 1,002 | 502.0 | +435.6 ps |
+| sl_repair | 1 | 21,064 | 4,993 | 3,086.0 | +210.8 ps |
+| top | - | 21,445 | 31 | 1,549.7 | no endpoint below +150 ps |
 
-The grouped pass, which counts by unit, keeps 888,640 cells. Timed alone, the
-written netlist gives -105.4 ps (worst in the write queue's column pick), because
-the synthesis report counts buffers that it leaves to the layout; the layouts
-below are the timing figures that count.
+The grouped pass, which counts by unit, keeps 964,816 cells. The layouts below are
+the timing figures that count for each unit.
 
 ### Layout
 
 `make pnr` lays the block out unit by unit, because the whole block is about
-880,000 cells. Every unit of the top goes through the stock OpenROAD flow on ASAP7
+960,000 cells. Every unit of the top goes through the stock OpenROAD flow on ASAP7
 from the same `syn/config.mk` and `syn/sl_ddrc.sdc`, at the WC corner for setup and
 the BC corner for hold, with each port given 30% of the period, and then writes its
 abstract (`U.lef`) and timing models at both corners for the layout of the top.
@@ -318,14 +320,19 @@ aggressor row input, and missed setup at WC by 64.0 ps (TNS -998.6 ps) with ever
 other endpoint met. Its hold repair keeps a 10 ps margin, because without it one
 output ended at -1.4 ps after detailed routing.
 
-`make pnr` on this RTL (every unit laid out again, `sl_repair` for the first time),
-the 13 other units one after another beside the scheduler, on a machine loaded by
-other runs:
+`make pnr` at the first sign-off laid out every unit, `sl_repair` for the first
+time. The fixes since then changed `sl_sched`, `sl_port`, `sl_ref` and `sl_init`
+(and the top's wiring), and those four were laid out again on this RTL with
+`make pnr UNIT=...` on a machine loaded by other runs; the other ten rows are those
+of the first sign-off, whose RTL has not changed. The scheduler's pin script now
+holds the payload to the span of all five row command pins, on the edge that holds
+most of them, clamped to the die's own extent (on the RTL before the fixes it gave
++64.3 ps against +54.1 ps with the old script, one run each):
 
 | unit | setup WNS at WC (ps) | TNS | hold WNS at BC (ps) | core area (um2) | utilization | instances | macros | power at WC (mW) | router DRC | unrouted nets | layout (s) | abstract (s) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| sl_sched | +54.1 | 0 | +14.5 | 62,186 | 58.6% | 269,919 | 16 | 56.7 | 0 | 0 | 2,385 | 773 |
-| sl_port | +583.5 | 0 | +14.2 | 12,689 | 56.4% | 40,016 | 8 | 23.4 | 0 | 0 | 207 | 80 |
+| sl_sched | +59.7 | 0 | +15.5 | 63,228 | 57.4% | 271,013 | 16 | 56.1 | 0 | 0 | 547 | 430 |
+| sl_port | +543.5 | 0 | +14.1 | 16,275 | 56.5% | 55,047 | 8 | 25.4 | 0 | 0 | 272 | 58 |
 | sl_rh | +539.9 | 0 | +8.5 | 12,878 | 55.4% | 38,114 | 9 | 24.7 | 0 | 0 | 173 | 73 |
 | sl_bank | +1013.2 | 0 | +13.9 | 8,245 | 53.3% | 34,828 | 0 | 6.46 | 0 | 0 | 192 | 89 |
 | sl_csr | +387.3 | 0 | +12.9 | 6,491 | 58.0% | 30,957 | 0 | 2.89 | 0 | 0 | 219 | 175 |
@@ -336,13 +343,14 @@ other runs:
 | sl_phy | +1106.1 | 0 | +9.2 | 2,162 | 63.5% | 10,237 | 0 | 1.32 | 0 | 0 | 126 | 45 |
 | sl_amap | +701.4 | 0 | +15.5 | 937 | 65.4% | 5,327 | 0 | 0.56 | 0 | 0 | 92 | 78 |
 | sl_ras | +460.5 | 0 | +15.1 | 1,168 | 57.0% | 4,809 | 0 | 1.15 | 0 | 0 | 139 | 62 |
-| sl_ref | +716.4 | 0 | +19.9 | 448 | 56.9% | 1,975 | 0 | 0.28 | 0 | 0 | 106 | 42 |
-| sl_init | +565.3 | 0 | +15.1 | 239 | 72.5% | 1,509 | 0 | 0.15 | 0 | 0 | 62 | 32 |
+| sl_ref | +702.6 | 0 | +7.7 | 554 | 55.5% | 2,246 | 0 | 0.40 | 0 | 0 | 38 | 11 |
+| sl_init | +565.3 | 0 | +15.1 | 239 | 72.5% | 1,509 | 0 | 0.15 | 0 | 0 | 35 | 9 |
 
 Every unit routed with no unrouted net and no router DRC, and met setup at WC and
-hold at BC. The scheduler's whole `make pnr` took 3,238 s with 4.0 GB at its peak
-in detailed routing; every other unit stayed under 0.75 GB, and the 13 took 3,255 s
-one after another. Power is the flow's estimate at WC with its default switching
+hold at BC. At the first sign-off the scheduler's whole `make pnr` took 3,238 s
+with 4.0 GB at its peak in detailed routing; every other unit stayed under 0.75 GB,
+and the 13 took 3,255 s one after another. The hold margin of `sl_ref` fell from
++19.9 ps to +7.7 ps with its new room stage. Power is the flow's estimate at WC with its default switching
 activity. The router warns for every unit that the port clock's latency spans both
 corners, so paths through the ports read worse than they are; one timing mode per
 corner would remove that pessimism and was not tried.
@@ -380,14 +388,16 @@ units).
 
 `make eqcheck` proves each unit's routed netlist from `make pnr` equal to its RTL,
 and the top's wiring (synthesized, every unit a black box); the RAM macros are
-compared at their pins. On this RTL, with the layouts above, every entry exited 0
-(equivalent), `make eqcheck` as a whole exited 0, and it had also passed on the
-scheduler's first layout:
+compared at their pins. `EQ_UNITS` picks some units (for example
+`EQ_UNITS="sl_ref wiring"`). At the first sign-off every entry exited 0
+(equivalent). On this RTL the four units laid out again and the top's wiring were
+proved again with the layouts above, and each exited 0; the other rows are those of
+the first sign-off:
 
 | unit | cells | synthesis (s) | equivalence (s) |
 | --- | --- | --- | --- |
-| sl_sched | 269,903 | 76 | 221 |
-| sl_port | 40,008 | 11 | 16 |
+| sl_sched | 270,997 | 38 | 80 |
+| sl_port | 55,039 | 22 | 35 |
 | sl_rh | 38,105 | 6 | 14 |
 | sl_bank | 34,828 | 6 | 10 |
 | sl_csr | 30,957 | 6 | 22 |
@@ -398,14 +408,15 @@ scheduler's first layout:
 | sl_phy | 10,237 | 1 | 3 |
 | sl_amap | 5,327 | 1 | 3 |
 | sl_ras | 4,809 | 1 | 3 |
-| sl_ref | 1,975 | 1 | 4 |
-| sl_init | 1,509 | 1 | 1 |
-| top wiring (29 units as black boxes) | 2,591 | 2 | 2 |
+| sl_ref | 2,246 | 1 | 4 |
+| sl_init | 1,509 | 0 | 1 |
+| top wiring (29 units as black boxes) | 2,592 | 2 | 2 |
 
 `make test-netlist` runs `netlist_boot`, `netlist_seq_rw`, `netlist_random_s1` and
 `netlist_reset_s1` on the whole block's netlist from `make syn`, with the kit's
 cell models (timing off) and the macro model of `dv/macros`, from unknown state. On
-this RTL all four passed (213 s for the four, two at a time, 1.6 GB at the peak):
+this RTL all four passed, with the same check counts as at the first sign-off (107
+to 204 s each, two at a time); the times below are those of the first sign-off:
 
 | test | checks | time (s) |
 | --- | --- | --- |
@@ -562,7 +573,7 @@ reported as KNOWN without failing it.
 
 | issue | reason |
 | --- | --- |
-| Synthesis margin before repair missed in the scheduler | the target is +150 ps at every register endpoint before repair. Two runs of `make syn` on this RTL give byte-identical netlists with -61.6 ps worst (total negative slack -915.0 ps): 841 endpoints of the two `sl_sched` instances are below +150 ps, 38 of them negative, on stage 1 of the read row pick (from a read-queue entry's aged flag or bank into the registered group winner and the one-hot bank halves of the winner field, -61.6 ps), the read queue's age matrix at insert (-9.9 ps) and the other stage-1 picks (+15.1 ps and up). Every other unit keeps the margin. The row slot into the bank timers (design review rows 42 and 68) now has +314.6 ps. Design review rows 76 and 77 stay open |
+| Synthesis margin before repair missed in the scheduler and between units | the target is +150 ps at every register endpoint before repair. Two runs of `make syn` on this RTL give -21.5 ps worst (total negative slack -26.5 ps) and 933 endpoints below +150 ps: 378 in the two `sl_sched` instances (3 negative) on stage 1 of the read row pick and the read queue's age pairs at insert, and 554 in `sl_amap` and one in `sl_port` on paths from the copy engine's window registers in `sl_repair` through the port's request path into the map (+101.5 ps at worst). The flat pass swings by over 100 ps between small RTL changes (-61.6 ps at the first sign-off, -152.4 ps on an intermediate commit). Every unit meets setup in its own layout. Design review rows 76 and 77 stay open |
 | Layout of the top does not complete | `make pnr-top` finishes placement, the clock tree and global routing, but detailed routing ends with about 15,000 router violations on M7 to M9 along the row of hub units (two attempts, the second resumed from its global route, up to 11.3 GB), so the paths between units, from the reset registers and through the top's gating have no layout timing; at the global-route stage they gave -427.8 ps setup at WC and -472.7 ps hold at BC (see Layout). A routing margin on M8 and M9 and a power grid that reaches the blocks are the next steps |
 | Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass (228 cycles, or 253 with a drain WR, by the specification's sum; `top_stream_second_urgent` measures 195 at worst against 192 and stays listed), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), urgent reads held after the pass on two banks at once, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
 | A stream of urgent reads can hold a victim refresh | found by reasoning: a continuous stream of urgent reads on one bank, to its open row or another row, keeps that bank's victim refresh, and a read held by its aggressor row, waiting with no limit. The rule of release 1.1 (victim rows wait while an urgent read waits on the bank) had the same exposure |
