@@ -582,6 +582,8 @@ reported as KNOWN without failing it.
 | `rh_edge_rows0` fails in the row-hammer bench | with `ROW_BITS` 0 every ACT goes to row 0, whose two victims lie outside the rows. The interface specification (Row-hammer control) has that victim refresh issue no command and finish at once, and the design posts the charge and shows no hold, but the unit bench's model has no rule for the case and expects the hold until a victim refresh finishes, so it reports a mismatch from the first trigger. The bench model lacks the case, so the design's cycle timing of it is not judged |
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 19 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
 | Repair policy corners | an automatic PPR that passes the `WINDOW` check but never fits a frame window (a window only a little longer than `PPR_LEN + 16`, or exactly that long) waits with no limit, and the FIFO behind it waits (`top_repair_window_starved`); a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically (`top_repair_debit_candidate`); a `REP_SPARE` or map write while a repair is busy is undefined by the specification; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit (`top_repair_poison_check_devices`); held urgent reads of a quiesced rank keep write drains of both ranks of the subchannel waiting until a write starves. Each is the specified behaviour and the tests pass |
+| Two repair tests misplace the closing | `top_repair_drain_refresh_forced` and `top_repair_close_at_cap` find the closing of a held rank from the DFI as the first PRE after the drain's last column command, taking in only forced REFs whose timer step came at least four cycles before that command. A forced REF whose step falls in the last cycles of the drain is issued by the scheduler inside its drain, as the interface specification (Refresh during repair) requires, and its own PRE is then taken as the closing, so the tests count the REF as one in the closing (seed 1: PRE 4405, REF 4411; in the other test attempt 15: PRE 82006, REF 82021). The scheduler checker's assertions on the closing stay silent. The specification gives no cycle relation between a request's last column command and its leaving the queue that a port-side boundary could use |
+| A request to a held rank outside the drain | in one run of `top_repair_drain_refresh_forced` on an intermediate commit, a read to the held rank that was not among the drained requests was in the queue once they had left (design review row 80). Whether it entered in the cycle of the quiesce or after it was not traced; the interface specification keeps new requests to the rank out of the queues and drains every request queued before the quiesce. Such a request now waits, with no ACT, until the hold ends |
 | Port proofs leave out the reserve | the port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
 | `top_stream_latency_copy` fails on the Verilator build | the two simulators draw different random traffic for this test, and the Verilator traffic (seed 1) builds a case outside the latency table, so one read of port 2 (sequence 8878) takes 202 cycles against 192 and the scheduler checker's urgent-read bound fires 18 times at 136 to 138 counted cycles against 135. Replayed under the simulator, that run's scheduler inputs give the same outputs in every cycle and the same assertion failures, and under the simulator the test meets 192 on seeds 1 to 3 (126, 159 and 140 cycles). The read goes to an aggressor row. A forced REFsb of its set closes its row between its ACT and its RD (the case of `sched_urgent_ref_act`), and its next ACT then waits for the second victim row of its bank, because its pass is used. That victim row should go ahead of forced work on other banks, but the read counts as held only after a refused ACT, 4 cycles after its bank's tRFCsb ends, so a forced REFsb of another set requested in that gap goes first and adds about 25 cycles |
 | Complete coverage run does not pass | the one complete `make coverage` of this RTL reached 100% of lines and branches in every unit and 389 of 402 bins, and failed on 13 unhit bins (four reached by a new test that was not in the run; postponed REFab, RFMsb at the MMT and a full read queue, which the `top_bins_*` tests added since reach on a build of their own) and 12 waived points hit before the first reset on random seeds (see Coverage). Its build shared fork variables, now corrected, so the figures of the multi-port tests are low; the complete run was not repeated on the corrected build |
