@@ -852,6 +852,15 @@ is neither urgent nor a retry. Each test is in ``dv/unit/sched/tests.list``.
      - a partial write inserted in the cycle in which the open write to its
        line (kept from coalescing by a forwarded read) issues its WR does not
        wait on that WR, and every write completes
+   * - ``sched_ppr_late_s1``, ``sched_ppr_late_s2``
+     - a hold of rank 0 whose drain waits for a forced REFsb of the rank
+       after the recorded reads and write have left, with new reads and
+       writes of the rank inserted once they are gone: no queue ACT and no
+       RD or WR to rank 0 from the leaving of the recorded requests (the
+       write leaves at its free) to the release, apart from the sequence's
+       own steps, and every new request served after the release with its
+       data in admission order. The test fails when the drain never waited
+       with a new request queued.
 
 Reliability unit tests
 ----------------------

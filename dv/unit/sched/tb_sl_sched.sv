@@ -2925,6 +2925,151 @@ module tb_sl_sched;
     check(sr_bad == 0, $sformatf("%0d commands to a rank in self-refresh", sr_bad));
   endtask
 
+  // A hold whose drain waits for a forced REFsb of the held rank after the
+  // queued requests have left. Requests of the rank inserted after the
+  // snapshot are not waited for, and their banks must stay blocked from the
+  // leaving of the queued ones to the release. Port 4 carries only the queued
+  // write until then, so its free marks the write's leaving.
+  localparam int LATE_BA = 1;
+
+  bit late_watch = 0;
+  longint late_released = -1;
+  longint late_window_start = -1;
+  int unsigned late_drain_wait = 0;
+  int unsigned late_bad = 0;
+  int unsigned late_old_cols = 0;
+  logic [`SL_FOLD_W-1:0] late_old[$];
+
+  wire late_unrecorded =
+      |(dut.rq_valid_vec & ~dut.rq_gone_vec & dut.rq_rank_vec & ~dut.ppr_rq_wait_reg) |
+      |((dut.wq_merged_vec | dut.wq_unmerged_vec) & dut.wq_rank_vec & ~dut.ppr_wq_wait_reg);
+
+  always @(posedge clk) begin
+    if (rst_n && late_watch) begin
+      // A read leaves at its RD, the write at its free after the data
+      if (late_window_start < 0) begin
+        if (m_col_valid && m_col_rank == 0 && m_col_cmd == `SL_CMD_RD)
+          foreach (late_old[i]) if (m_col_fold == late_old[i]) late_old_cols++;
+        if (m_wq_free_valid && m_wq_free_port == 4) late_old_cols++;
+        if (late_old_cols == late_old.size()) late_window_start = cycle;
+      end
+
+      // Held rank blocked until the release
+      if (late_window_start >= 0 && cycle > late_window_start && late_released < 0) begin
+        if (m_col_valid && m_col_rank == 0) begin
+          late_bad++;
+          fail($sformatf(
+               "column command %0d to held rank 0 after its queued requests left", m_col_cmd));
+        end
+        if (m_row_valid && m_row_rank == 0 && m_row_cmd == `SL_CMD_ACT && !m_ppr_cmd_done) begin
+          late_bad++;
+          fail("ACT to held rank 0 after its queued requests left");
+        end
+      end
+
+      if (dut.ppr_state_reg == 3'd2 && ~|dut.ppr_rq_wait_reg && ~|dut.ppr_wq_wait_reg &&
+          late_unrecorded)
+        late_drain_wait++;
+    end
+  end
+
+  task automatic t_ppr_late();
+    logic [`SL_FOLD_W-1:0] late_lines[$];
+    int n, late_bank, recorded;
+    int row = $urandom_range(16, 31);
+    late_watch = 1;
+
+    // Queued before the hold, the write last to its bank address
+    late_old.push_back(line_of(5, row, 1));
+    late_old.push_back(line_of(2, row, 2));
+    late_old.push_back(line_of(9 + 4 * $urandom_range(0, 1), row, 3));
+    late_old.push_back(line_of(1, row, 0));
+    insert(0, 0, late_old[0], 0, 0);
+    insert(0, 1, late_old[1], 0, 0);
+    insert(0, 2, late_old[2], 0, 0);
+    insert(1, 4, late_old[3], FULL, rand_line());
+    s_ppr_rank <= 0;
+    s_ppr_hold <= 1;
+    step();
+    n = 0;
+    while (dut.ppr_state_reg != 3'd2 && n < 10) begin
+      step();
+      n++;
+    end
+    recorded = $countones(dut.ppr_rq_wait_reg) + $countones(dut.ppr_wq_wait_reg);
+    check(recorded == late_old.size(), $sformatf(
+          "%0d of %0d requests recorded at the hold", recorded, late_old.size()));
+
+    // Forced REFsb from the recorded write on
+    n = 0;
+    while (!(m_col_valid && m_col_cmd == `SL_CMD_WR && m_col_fold == late_old[3]) && n < 2000) begin
+      step();
+      n++;
+    end
+    check(n < 2000, "recorded write not issued");
+    s_ref_valid <= 1;
+    s_ref_cmd   <= `SL_CMD_REF;
+    s_ref_ab    <= 0;
+    s_ref_rank  <= 0;
+    s_ref_ba    <= LATE_BA;
+    s_ref_force <= 1;
+
+    // New requests of the held rank once the recorded ones are gone, to rows
+    // that need an ACT, away from the refreshed bank address
+    n = 0;
+    while (late_window_start < 0 && n < 2000) begin
+      @(posedge clk);
+      n++;
+    end
+    check(late_window_start >= 0, "recorded requests did not leave");
+    for (int i = 0; i < 3 + $urandom_range(0, 2); i++) begin
+      late_bank = 4 * $urandom_range(0, 7) + (($urandom_range(0, 1) == 0) ? 0 : 2 + (i % 2));
+      late_lines.push_back(line_of(late_bank, 18'h200 + $urandom_range(0, 255), i));
+    end
+    foreach (late_lines[i]) begin
+      if (i % 2) insert(1, 3, late_lines[i], FULL, rand_line());
+      else insert(0, i % 4, late_lines[i], 0, 0);
+    end
+    insert(0, 5, late_lines[1], 0, 0);
+    insert(1, 4, late_lines[0], FULL, rand_line());
+    insert(0, 1, late_lines[0], 0, 0);
+    step();
+
+    n = 0;
+    while (!s_ref_done && n < 2000) begin
+      @(posedge clk);
+      n++;
+    end
+    check(s_ref_done, "forced REFsb of the held rank not issued");
+    s_ref_valid <= 0;
+    s_ref_force <= 0;
+
+    // Closing and a short sequence
+    n = 0;
+    do begin
+      @(posedge clk);
+      n++;
+    end while (!m_ppr_quiet && n < 2000);
+    check(m_ppr_quiet, "rank not quiet");
+    ppr_step(`SL_CMD_MRW, 0, 0, 0, 16'h5A3C, 8);
+    ppr_step(`SL_CMD_ACT, 1, 2, 18'h2AA, 0, 30);
+    ppr_step(`SL_CMD_PRE, 1, 2, 0, 0, 6);
+    s_ppr_hold <= 0;
+    late_released = cycle;
+    drain_all();
+
+    // Read back what the late writes left
+    foreach (late_lines[i]) insert(0, i % 4, late_lines[i], 0, 0);
+    drain_all();
+    late_watch = 0;
+    check(late_drain_wait > 0,
+          "drain never waited with the recorded requests gone and a new one queued");
+    check(late_bad == 0, $sformatf("%0d commands to the held rank while blocked", late_bad));
+    check(n_steps_done == 3, "sequence not run");
+    $display("late requests %0d, drain wait with the recorded requests gone: %0d cycles",
+             late_lines.size() + 3, late_drain_wait);
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
     bank_reset();
@@ -2984,6 +3129,7 @@ module tb_sl_sched;
       "copy_random":     t_copy_random(3000);
       "ppr":             t_ppr();
       "ppr_sr":          t_ppr_sr();
+      "ppr_late":        t_ppr_late();
       "urgent_vr_act":   t_urgent_vr_act();
       "urgent_vr_forced": t_urgent_vr_forced();
       "urgent_ref_act":  t_urgent_ref_act();
