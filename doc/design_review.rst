@@ -1278,5 +1278,7 @@ A directed test of a full read queue showed one more fault.
        closing. The scheduler checker's ``a_ppr_drained_no_act`` and
        ``a_ppr_drained_no_col`` check it. How that request reached the queue
        (in the cycle of the quiesce or after it) was not traced.
-     - ``top_repair_drain_refresh_forced`` (fails on its port-side closing
-       boundary, known issue), the sched unit bench's PPR tests
+     - ``sched_ppr_late_s1`` and ``_s2`` (new requests of the held rank
+       inserted once the drained ones have left, while a forced REF keeps
+       the drain waiting; on a copy without the block both fail and
+       ``a_ppr_drained_no_act`` fires)
