@@ -25,29 +25,29 @@ module sl_ref_miter (
 
   always @(posedge clk) started_reg <= 1'b1;
 
-  wire                     rst_n = started_reg & rst_in;
+  wire                                    rst_n = started_reg & rst_in;
 
-  wire                     gold_valid;
-  wire [`SL_DFI_CMD_W-1:0] gold_cmd;
-  wire                     gold_ab;
-  wire [   `SL_RANK_W-1:0] gold_rank;
-  wire [     `SL_BA_W-1:0] gold_ba;
-  wire                     gold_force;
-  wire [   `SL_NUM_SB-1:0] gold_soon;
-  wire                     gold_sr_active;
+  wire                                    gold_valid;
+  wire [               `SL_DFI_CMD_W-1:0] gold_cmd;
+  wire                                    gold_ab;
+  wire [                  `SL_RANK_W-1:0] gold_rank;
+  wire [                    `SL_BA_W-1:0] gold_ba;
+  wire                                    gold_force;
+  wire [                  `SL_NUM_SB-1:0] gold_soon;
+  wire                                    gold_sr_active;
   wire [`SL_NUM_RANKS*`SL_REF_ROOM_W-1:0] gold_room;
-  wire [`SL_REF_LEFT_W-1:0] gold_win_left;
+  wire [              `SL_REF_LEFT_W-1:0] gold_win_left;
 
-  wire                     mutant_valid;
-  wire [`SL_DFI_CMD_W-1:0] mutant_cmd;
-  wire                     mutant_ab;
-  wire [   `SL_RANK_W-1:0] mutant_rank;
-  wire [     `SL_BA_W-1:0] mutant_ba;
-  wire                     mutant_force;
-  wire [   `SL_NUM_SB-1:0] mutant_soon;
-  wire                     mutant_sr_active;
+  wire                                    mutant_valid;
+  wire [               `SL_DFI_CMD_W-1:0] mutant_cmd;
+  wire                                    mutant_ab;
+  wire [                  `SL_RANK_W-1:0] mutant_rank;
+  wire [                    `SL_BA_W-1:0] mutant_ba;
+  wire                                    mutant_force;
+  wire [                  `SL_NUM_SB-1:0] mutant_soon;
+  wire                                    mutant_sr_active;
   wire [`SL_NUM_RANKS*`SL_REF_ROOM_W-1:0] mutant_room;
-  wire [`SL_REF_LEFT_W-1:0] mutant_win_left;
+  wire [              `SL_REF_LEFT_W-1:0] mutant_win_left;
 
   sl_ref gold (
       .clk           (clk),
@@ -164,9 +164,13 @@ module sl_ref_miter (
        mutant.sr_state_reg[1], mutant.exit_wait_reg[1], mutant.rfc_wait_reg[1]});
   a_room_stages :
   assert property (@(posedge clk) !started_reg ||
-      {gold.room_intervals_reg[0], gold.room_intervals_reg[1], gold.room_reg[0],
-       gold.room_reg[1], gold.refi_unit_reg} ==
-      {mutant.room_intervals_reg[0], mutant.room_intervals_reg[1], mutant.room_reg[0],
-       mutant.room_reg[1], mutant.refi_unit_reg});
+      {gold.room_intervals_reg[0], gold.room_intervals_reg[1], gold.room_elapsed_reg[0],
+       gold.room_elapsed_reg[1], gold.room_full_reg[0], gold.room_full_reg[1],
+       gold.room_lag_reg[0], gold.room_lag_reg[1], gold.room_reg[0], gold.room_reg[1],
+       gold.refi_unit_reg} ==
+      {mutant.room_intervals_reg[0], mutant.room_intervals_reg[1], mutant.room_elapsed_reg[0],
+       mutant.room_elapsed_reg[1], mutant.room_full_reg[0], mutant.room_full_reg[1],
+       mutant.room_lag_reg[0], mutant.room_lag_reg[1], mutant.room_reg[0], mutant.room_reg[1],
+       mutant.refi_unit_reg});
 
 endmodule
