@@ -234,7 +234,7 @@ requirement's figure is the target; none was changed to fit a result.
 | The worst case of the latency table built on one bank (a drain WR to the read's bank X at the urgency, one victim row of X, the forced REFsb of X alone in its round closing its set, four ACTs in the tFAW window, a column read of the other rank), 24 trials | at most 192 cycles | 166 cycles at worst against the table's 189; 22 of 24 trials build every term on X, no trial builds the two older urgent reads on the other rank and the REF offer, so the test's check that the whole case was built fails (known issue) | `make test-top` (`top_stream_worst_bank`) |
 | A second urgent streaming read to an aggressor row after its bank's pass, with forced REFsb of other groups due (the traced case of design review row 41), 8 trials | at most 192 cycles | 195 cycles at worst, 6 of 8 trials built (known issue; the case is outside the table) | `make test-top` (`top_stream_second_urgent`) |
 | Urgent reads sharing the pass ACT of their aggressor row while a victim pair of the bank is pending, 12 trials | no victim command on the bank between their ACT and RDs | 0 victim commands between, 6 of 12 trials built, worst latency 76 cycles | `make test-top` (`top_stream_vr_act_rd`) |
-| The requirement's streaming load (seed 1) with a bank spared at the reset pace | at most 192 cycles | 128 cycles at worst over all 8,888 requests, none over 192 (bursts to the copied bank: 117 at worst); on the Verilator build's traffic one read took 202 on the RTL before the port's 64 read burst records (known issue) | `make test-top` (`top_stream_latency_copy`) |
+| The requirement's streaming load (seed 1) with a bank spared at the reset pace | at most 192 cycles | 128 cycles at worst over all 8,888 requests, none over 192 (bursts to the copied bank: 117 at worst); on the Verilator coverage build, whose random traffic differs, one read took 202 cycles on the RTL before the port's 64 read burst records, and the test passes there since | `make test-top` (`top_stream_latency_copy`) |
 | Repair and sparing under traffic: automatic PPR of a failing row at the end of a frame window, automatic sparing of a bank with many failing rows under random traffic from all six ports and a read of every line of the bank, host reads and writes at each step of the copy window, forwarded copies, an uncorrectable line copied as poison, refusals, a full request FIFO, PPR under saturating traffic to the other rank, resets in mid-copy and mid-sequence | every read returns the last write or a flagged error; the device model's PPR checks; the predicted error log and repair status | 34 of the 36 `top_repair_*` tests pass on this RTL, among them `top_repair_quiesce_forced_refresh` (16 forced REFs through a 1,015-cycle drain, the debit never past `DEBIT_CAP` 1); `top_repair_drain_refresh_forced` and `top_repair_close_at_cap` fail on their port-side boundary of the closing (known issue) | `make test-top` (`top_repair_*`) |
 | Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
 | Same load, every bucket at RATE 256, so that the weights and queue limits alone set the shares | within 5% | ports 0 and 1 0.249 to 0.251 against 0.250, ports 2 to 5 (two readers, the writer and the host port) 0.125 against 0.125, 81 windows | `make test-top` (`top_share_mix_weights`) |
@@ -585,7 +585,6 @@ reported as KNOWN without failing it.
 | Two repair tests misplace the closing | `top_repair_drain_refresh_forced` and `top_repair_close_at_cap` find the closing of a held rank from the DFI as the first PRE after the drain's last column command, taking in only forced REFs whose timer step came at least four cycles before that command. A forced REF whose step falls in the last cycles of the drain is issued by the scheduler inside its drain, as the interface specification (Refresh during repair) requires, and its own PRE is then taken as the closing, so the tests count the REF as one in the closing (seed 1: PRE 4405, REF 4411; in the other test attempt 15: PRE 82006, REF 82021). The scheduler checker's assertions on the closing stay silent. The specification gives no cycle relation between a request's last column command and its leaving the queue that a port-side boundary could use |
 | A request to a held rank outside the drain | in one run of `top_repair_drain_refresh_forced` on an intermediate commit, a read to the held rank that was not among the drained requests was in the queue once they had left (design review row 80). Whether it entered in the cycle of the quiesce or after it was not traced; the interface specification keeps new requests to the rank out of the queues and drains every request queued before the quiesce. Such a request now waits, with no ACT, until the hold ends |
 | Port proofs leave out the reserve | the port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
-| `top_stream_latency_copy` fails on the Verilator build | the two simulators draw different random traffic for this test, and the Verilator traffic (seed 1) builds a case outside the latency table, so one read of port 2 (sequence 8878) takes 202 cycles against 192 and the scheduler checker's urgent-read bound fires 18 times at 136 to 138 counted cycles against 135. Replayed under the simulator, that run's scheduler inputs give the same outputs in every cycle and the same assertion failures, and under the simulator the test meets 192 on seeds 1 to 3 (126, 159 and 140 cycles). The read goes to an aggressor row. A forced REFsb of its set closes its row between its ACT and its RD (the case of `sched_urgent_ref_act`), and its next ACT then waits for the second victim row of its bank, because its pass is used. That victim row should go ahead of forced work on other banks, but the read counts as held only after a refused ACT, 4 cycles after its bank's tRFCsb ends, so a forced REFsb of another set requested in that gap goes first and adds about 25 cycles |
 | Complete coverage run does not pass | the one complete `make coverage` of this RTL reached 100% of lines and branches in every unit and 389 of 402 bins, and failed on 13 unhit bins (four reached by a new test that was not in the run; postponed REFab, RFMsb at the MMT and a full read queue, which the `top_bins_*` tests added since reach on a build of their own) and 12 waived points hit before the first reset on random seeds (see Coverage). Its build shared fork variables, now corrected, so the figures of the multi-port tests are low; the complete run was not repeated on the corrected build |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 6,500 against 9,700 per run of `top_stream_latency`). Since each port has a read burst record per return slot, ports 4 and 5 get about a fifth more reads and a tenth fewer writes accepted under that load (seeds 7 and 9); writes never stall, and a starved write gets a WR through |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
