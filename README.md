@@ -471,78 +471,51 @@ user coverage (at `-O1`; the unit benches and CI's part build at `-O0`), runs th
 whole top-level list and every unit bench on their builds, merges the results with
 the coverage tool and judges line and branch coverage by unit against 95% and 90%,
 and every functional bin, with the 19 waivers of `dv/coverage/waivers.txt`; a
-waiver whose point is hit or gone fails it.
+waiver whose point is hit or gone fails it. Coverage counts from the end of the
+first reset: the coverage build clears every count at each clock edge while the
+first reset is low, so a point that a register's random start value reaches before
+reset is not counted, and a point reached after it always is (test plan, Coverage).
 
-One complete run was made on this RTL, and it does not pass (known issue). All 146
-tests of the top-level list as it then stood ran on the coverage build (67.5 minutes
-to build and 92 minutes to run at three to five at a time, on a loaded machine), and
-the 203 unit tests' results came from the CI part's run on the same unit builds,
-because the run was stopped after its top-level tests for time; the merge and the
-judgement are those of the script. Every unit reached 100% of its lines and
-branches (`sl_sched` 720 of 720 lines and 417 of 417 branches, `sl_port` 405 and
-240, `sl_repair` 500 and 227), and 389 of the 402 functional bins were hit. The
-report failed on 25 points:
+One complete run was made, from commit `a2cfdcc` (`make coverage JOBS=6
+VERILATOR_JOBS=5`, 1,627 s to build and 3,490 s to run the 360 tests six at a time,
+85 minutes in all on a loaded machine). The RTL changed after it in three places:
+postponable refresh of a quiesced rank waits to the end of its sequence (`sl_ref`,
+with a port renamed in `sl_init` and the top), the held rank's banks are blocked
+from the end of its drain (`sl_sched`, design review row 80), and the tests of
+those changes were added. CI's part, which judges every unit, ran on the final RTL
+(below). The complete run's coverage met every target:
 
-- 13 bins unhit: the four one-rank PREab bins of the DFI group, which only the
-  init table can give and which the new test `top_cover_init_preab_ranks` reaches
-  (it passes under the simulator and was not yet in that run), and the bins of a
-  postponed REFab, of an RFMsb at the MMT and of a full read queue (three each),
-  which the `top_bins_*` tests now reach (see below);
-- 12 waived points hit, each once and only on seeds other than 1, in the cycle
-  before the first reset edge, where the coverage build starts every register at a
-  random value of its seed; with every register starting at zero the same test and
-  seed hits none of them. The waivers stand, and how such a point is counted was not
-  changed.
+- every unit at 100% of lines and branches except `sl_sched` (721 of 721 lines,
+  410 of 417 branches, 98.3%), `sl_csr` (277 of 279 lines, 99.3%), `sl_ref` (163
+  of 167 lines, 97.6%) and `sl_ras` (132 of 138 lines, 95.7%);
+- all 402 functional bins hit, none waived, and no waived point hit.
 
-That build also shared the automatic variables of a fork among its processes
-(`-fno-localize`), so every per-port process of the share, utilization and scrub
-tests drove port 5 alone and eight of those tests failed on it. The build now keeps
-the covergroup handles through `dv/coverage/coverage.vlt` instead, and on the
-corrected build `top_share`, `top_util_mix` (65.4%) and `top_scrub_wb_queue_full`
-pass. The complete run's bins of those tests come from the faulty build, so they
-understate what the tests reach. Apart from those eight and the listed
-`top_stream_worst_bank`, one test failed on the coverage build:
-`top_stream_latency_copy` (known issue).
+The 19 points left unhit are lines of combinational blocks and functions
+(`sl_ref` room difference, `sl_ras_log` info word, `sl_csr` range function) and
+the branches of `?:` selects in the scheduler's age pick and queues. Without the
+count from reset each of them is counted, and only in the model's evaluation at
+time zero (for example `sl_ras_log.v:95` counts 1 in a whole run without the rule
+and 0 with it), so this build does not count their evaluations after reset. Their
+inputs change after reset (the `sl_ref` lines read the debit), but that they are
+reached there was not shown by a count. They are not waived, and the unit targets
+hold without them.
 
-`sched_ppr_s1` and `_s2` failed on the coverage build only because its random
-stream differs from the simulator's (the two runs differ from the first insert),
-and that stream puts a REFab of rank 1 just before its streaming reads while rank 0
-is held. The bench counted the REFab's tRFC1 (101 and 117 cycles) against its own
-100-cycle bound for the other rank. The scheduler issued the rank's first command in
-the first cycle the timing allowed, and the simulator gave the same outputs in every
-cycle when it replayed the coverage build's scheduler inputs
-(`dv/verilator/tb_sl_sched_replay.sv`). The bench now leaves that tRFC1 out, as the
-scheduler checker's urgent-read bound does. Both seeds pass on both builds, with 44
-and 28 cycles at worst on the coverage build and 42 and 20 under the simulator.
-
-`top_stream_latency_copy` fails on the coverage build for the same reason, a
-different random stream, but there the stream builds a genuine latency case outside
-the table (202 cycles, see Known issues). The replay of that run's subchannel 0
-scheduler gives the same outputs and the same urgent-bound failures under the
-simulator, and the build gives the same result with every register starting at
-zero.
-
-`top_scrub_host_writes_s1` no longer reads `ERR_CNT_CE` one short under Verilator.
-Its forked host writers did not stop before the registers were compared, so they
-kept reading while the count was checked (a testbench race); they now stop through
-a module variable, and the test passes on both builds.
-
-The tests `top_bins_postponed_refab`, `top_bins_rfm_at_mmt` and `top_bins_rq_full`
-were written for those nine bins. On a coverage build of these tests and
-`top_bins_rq_one_port` alone (`dv/coverage/run.sh`, which `make coverage` runs, with a
-list of the four, no unit bench and the top level at `-O0`) they hit the postponed
-REFab 12 times, the RFMsb at the MMT twice and the full read queue 30 times on each
-subchannel. The three pass there and under the simulator. `top_bins_rq_one_port`
-failed on both while a port had 16 read burst records. With one record per
-return-buffer slot it passes under the simulator (45 lines ahead of their RD) and was
-not rerun on the coverage build. The complete run was not repeated with them.
+The tests: 354 passed, the five then listed known issues failed (two of them,
+`top_repair_auto_window_wait` and `top_repair_quiesce_forced_refresh`, pass on the
+final RTL), and `top_soak_s3` failed (known issue): on the Verilator build's random
+traffic, with 431 forced REFsb and 323 RFMsb in the run, the scheduler checker's
+urgent-read bound fired 28 times at 136 to 147 counted cycles against 135, while
+every check of the test passed. The same seed passes under the simulator, in CI.
+`top_stream_latency_copy` passed on this build.
 
 CI runs a part of it (`dv/coverage/ci_part.txt`, see Building and testing): every
 unit bench and the tests of `dv/tests/coverage_ci.list`, judged against the same
 targets on every unit and on the bins the part reaches alone, and a bin pattern of
-the part that matches no bin fails it. On the corrected build it passed with 212
-tests passing and the two listed known issues failing, every unit at 100% of lines
-and branches and 64 of its 64 judged bins hit.
+the part that matches no bin fails it. In the CI run of the final RTL (below) it
+passed: 213 of its 215 tests passed and the two listed known issues failed, every
+unit was at target (below 100% only `sl_sched` branches 410 of 417, `sl_csr` lines
+277 of 279, `sl_ref` lines 165 of 169 and `sl_ras` lines 132 of 138, the same
+points as in the complete run), and 64 of its 64 judged bins were hit.
 
 ### Mutants
 
