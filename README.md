@@ -532,12 +532,24 @@ is proved unobservable by the miter of `sl_repair_track` by induction in 95 s
 passed (killed, equivalent, waived or proved) and the M34 miter did not elaborate,
 because it compared a tracker flag that the timing change of design review row 71
 had replaced; the miter now compares the new flag and proves M34 unobservable
-again. In the CI run of the released commit all 34 passed.
+again. In the CI run of the released commit all 34 passed. After the fixes of
+design review rows 78 to 80 the M29 miter (a reset value of the refresh unit's
+request rank) timed out at 600 s in the first CI run, because its induction lemmas
+did not cover the refresh room's new stages; with them it proves M29 unobservable
+by induction in under a minute again (its proof run alone; CI runs it with the
+other mutants).
 
 ## Not run on this RTL
 
-- A finished layout of the top (see Layout and Known issues).
+- A finished layout of the top (see Layout and Known issues); `make pnr-top` was
+  not run again after the fixes.
+- `make pnr` of the ten units whose RTL did not change since the first sign-off;
+  their rows are those of that run.
+- `make soak` on all 20 seeds; the three seeds of CI ran and pass.
+- `make model`; the model files did not change.
 - `make mutants-prove` as a whole; the miters that CI runs are run.
+- The complete `make coverage` on the final RTL; it ran on the commit before the
+  last `sl_ref` and `sl_sched` changes, and CI's part ran on the final RTL.
 
 ## Known issues
 
@@ -558,7 +570,7 @@ reported as KNOWN without failing it.
 | Two repair tests misplace the closing | `top_repair_drain_refresh_forced` and `top_repair_close_at_cap` find the closing of a held rank from the DFI as the first PRE after the drain's last column command, taking in only forced REFs whose timer step came at least four cycles before that command. A forced REF whose step falls in the last cycles of the drain is issued by the scheduler inside its drain, as the interface specification (Refresh during repair) requires, and its own PRE is then taken as the closing, so the tests count the REF as one in the closing (seed 1: PRE 4405, REF 4411; in the other test attempt 15: PRE 82006, REF 82021). The scheduler checker's assertions on the closing stay silent. The specification gives no cycle relation between a request's last column command and its leaving the queue that a port-side boundary could use |
 | A request to a held rank outside the drain | in one run of `top_repair_drain_refresh_forced` on an intermediate commit, a read to the held rank that was not among the drained requests was in the queue once they had left (design review row 80). Whether it entered in the cycle of the quiesce or after it was not traced; the interface specification keeps new requests to the rank out of the queues and drains every request queued before the quiesce. Such a request now waits, with no ACT, until the hold ends |
 | Port proofs leave out the reserve | the port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
-| Complete coverage run does not pass | the one complete `make coverage` of this RTL reached 100% of lines and branches in every unit and 389 of 402 bins, and failed on 13 unhit bins (four reached by a new test that was not in the run; postponed REFab, RFMsb at the MMT and a full read queue, which the `top_bins_*` tests added since reach on a build of their own) and 12 waived points hit before the first reset on random seeds (see Coverage). Its build shared fork variables, now corrected, so the figures of the multi-port tests are low; the complete run was not repeated on the corrected build |
+| Complete coverage run fails on one test | the complete `make coverage` (from `a2cfdcc`, before the last changes to `sl_ref` and `sl_sched`) met every unit's line and branch target and hit all 402 bins, but `top_soak_s3` failed on its Verilator build: on that build's random traffic (431 forced REFsb and 323 RFMsb in the run) the scheduler checker's urgent-read bound fired 28 times at 136 to 147 counted cycles against 135, while every check of the test passed. The seed passes under the simulator in CI. The case was not traced; it belongs with the streaming latency cases outside the worst-case table. 19 lines and branches of combinational blocks are counted by that build only at time zero and stay unhit under the count from reset (see Coverage) |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 6,500 against 9,700 per run of `top_stream_latency`). Since each port has a read burst record per return slot, ports 4 and 5 get about a fifth more reads and a tenth fewer writes accepted under that load (seeds 7 and 9); writes never stall, and a starved write gets a WR through |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
 | Five double-device patterns miscorrect | two devices wrong in a single codeword can alias a single-symbol error; the measured detection is 99.2%, above the 90% target |
