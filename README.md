@@ -185,17 +185,14 @@ It runs, and ends with one line `N passed, N failed`:
 Tests, proofs and mutants named in `dv/known_issues.list` still run and are reported
 as KNOWN without failing CI. A complete `.ci/run` from a clean clone with an empty
 HOME, on the commit that carries this RTL and its testbench (only this README changed
-after it), took 2,047 s (34 minutes) on this 8-core machine with nothing else
-running, and ended `406 passed, 0 failed`: lint, elaboration and the two checks
-first, the 357 simulations (352 passed, the five listed known issues failed) done at
-1,486 s with the 17 proofs beside them (13 proved, the four listed bounded checks
-`BOUNDED`, `sched_agecap` the longest at 983 s), then the coverage part and the 34
-mutants (all killed, equivalent, waived or proved). The coverage part ran 214 tests
-(209 passed and five listed known issues failed on the coverage build) and gave
-every unit 100% of its lines and branches (`sl_sched` 720 of 720 and 417 of 417,
-`sl_repair` 500 of 500 and 227 of 227) and 64 of its 64 judged bins. An earlier run
-of this RTL took 1,824 s and failed twice, on the new checks of the coverage part
-and on the M34 miter (see Mutants and Known issues).
+after it), took 1,654 s (28 minutes) on this 8-core machine with little else
+running, and ended `414 passed, 0 failed`: lint, elaboration and the two checks
+first, the 366 simulations (360 passed, the six listed known issues failed) done at
+1,020 s with the 17 proofs beside them (13 proved, the four listed bounded checks
+`BOUNDED`, `sched_agecap` the longest at 671 s), then the coverage part (215 tests,
+213 passed and the two listed known issues failed) and the 34 mutants (all killed,
+equivalent, waived or proved). The run before it, on the same RTL with a loaded
+machine, took 2,513 s and failed once: the M29 miter timed out (see Mutants).
 
 Targets outside CI:
 
@@ -459,9 +456,9 @@ configuration (`a_urgent_bound`).
 | `qos/qos_rr` | the same grant bound on the round robin alone, carried credit at most three weights, no held round while a streaming port is eligible | proved, k = 4 |
 | `ref/ref_forced` | at the debit cap the request is forced | proved, k = 8 |
 | `rh/rh_raa` | an activation count never passes the MMT without the bank's ACTs held | proved, k = 4 |
-| `ref/ref_cap` | the debit never passes its cap | bounded, depth 70 (two of the shortest tREFI), 67 s; PDR undecided in 600 s |
-| `sched/sched_token`, `sched/sched_order` | no request lost or duplicated; no read older than a queued write to its line | bounded, depth 10 each (533 s, 450 s); induction not decided with the queue invariants |
-| `sched/sched_agecap` | an urgent streaming read issues within the table's terms from the urgency on, 13 cycles with every command legal, `STREAM_CAP` 0 and the smallest timing values | bounded, depth 19 (a counterexample needs at least 18), no counterexample in 876 s (to depth 20 in 2,193 s on the scheduler before the review's rules); listed as a known issue because an earlier run on a loaded machine timed out at depth 17 within 2,400 s; induction not decided |
+| `ref/ref_cap` | the debit never passes its cap | bounded, depth 70 (two of the shortest tREFI), 45 s; PDR undecided in 600 s |
+| `sched/sched_token`, `sched/sched_order` | no request lost or duplicated; no read older than a queued write to its line | bounded, depth 10 each (368 s, 287 s); induction not decided with the queue invariants |
+| `sched/sched_agecap` | an urgent streaming read issues within the table's terms from the urgency on, 13 cycles with every command legal, `STREAM_CAP` 0 and the smallest timing values | bounded, depth 19 (a counterexample needs at least 18), no counterexample in 671 s (to depth 20 in 2,193 s on the scheduler before the review's rules); listed as a known issue because an earlier run on a loaded machine timed out at depth 17 within 2,400 s; induction not decided |
 | `repair/repair_redirect` | a host request to a line is locked while the copy moves it, and otherwise goes where its data is, on the copy engine at full width with 5 to 7 row bits | proved, k = 6 |
 
 ### Coverage
@@ -511,7 +508,7 @@ every check of the test passed. The same seed passes under the simulator, in CI.
 CI runs a part of it (`dv/coverage/ci_part.txt`, see Building and testing): every
 unit bench and the tests of `dv/tests/coverage_ci.list`, judged against the same
 targets on every unit and on the bins the part reaches alone, and a bin pattern of
-the part that matches no bin fails it. In the CI run of the final RTL (below) it
+the part that matches no bin fails it. In the CI run of the final RTL (above) it
 passed: 213 of its 215 tests passed and the two listed known issues failed, every
 unit was at target (below 100% only `sl_sched` branches 410 of 417, `sl_csr` lines
 277 of 279, `sl_ref` lines 165 of 169 and `sl_ras` lines 132 of 138, the same
@@ -563,7 +560,7 @@ reported as KNOWN without failing it.
 | Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass (228 cycles, or 253 with a drain WR, by the specification's sum; `top_stream_second_urgent` measures 195 at worst against 192 and stays listed), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), urgent reads held after the pass on two banks at once, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
 | A stream of urgent reads can hold a victim refresh | found by reasoning: a continuous stream of urgent reads on one bank, to its open row or another row, keeps that bank's victim refresh, and a read held by its aggressor row, waiting with no limit. The rule of release 1.1 (victim rows wait while an urgent read waits on the bank) had the same exposure |
 | `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials, and the ACT window and column terms in 15, worst 166 cycles against the table's 189. Two older urgent reads on the other rank cannot stand with the drain term (a read older than R ends the drain at its own urgency and then issues within about 40 cycles), and the REF offer of R's rank was not built, so the test's check that every term was built fails. The table's two column terms are upper bounds |
-| `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 876 s in the CI run of this RTL and to depth 20 in 2,193 s earlier, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so it is listed and a failure of it is reported as KNOWN, which would also hide a real counterexample |
+| `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 671 s in the CI run of this RTL and to depth 20 in 2,193 s earlier, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so it is listed and a failure of it is reported as KNOWN, which would also hide a real counterexample |
 | `rh_edge_rows0` fails in the row-hammer bench | with `ROW_BITS` 0 every ACT goes to row 0, whose two victims lie outside the rows. The interface specification (Row-hammer control) has that victim refresh issue no command and finish at once, and the design posts the charge and shows no hold, but the unit bench's model has no rule for the case and expects the hold until a victim refresh finishes, so it reports a mismatch from the first trigger. The bench model lacks the case, so the design's cycle timing of it is not judged |
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 19 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
 | Repair policy corners | an automatic PPR that passes the `WINDOW` check but never fits a frame window (a window only a little longer than `PPR_LEN + 16`, or exactly that long) waits with no limit, and the FIFO behind it waits (`top_repair_window_starved`); a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically (`top_repair_debit_candidate`); a `REP_SPARE` or map write while a repair is busy is undefined by the specification; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit (`top_repair_poison_check_devices`); held urgent reads of a quiesced rank keep write drains of both ranks of the subchannel waiting until a write starves. Each is the specified behaviour and the tests pass |
