@@ -189,8 +189,8 @@ after it), took 1,654 s (28 minutes) on this 8-core machine with little else
 running, and ended `414 passed, 0 failed`: lint, elaboration and the two checks
 first, the 366 simulations (360 passed, the six listed known issues failed) done at
 1,020 s with the 17 proofs beside them (13 proved, the four listed bounded checks
-`BOUNDED`, `sched_agecap` the longest at 671 s), then the coverage part (215 tests,
-213 passed and the two listed known issues failed) and the 34 mutants (all killed,
+`BOUNDED`, `sched_agecap` the longest at 671 s), then the coverage part (217 tests,
+215 passed and the two listed known issues failed) and the 34 mutants (all killed,
 equivalent, waived or proved). The run before it, on the same RTL with a loaded
 machine, took 2,513 s and failed once: the M29 miter timed out (see Mutants).
 
@@ -509,7 +509,7 @@ CI runs a part of it (`dv/coverage/ci_part.txt`, see Building and testing): ever
 unit bench and the tests of `dv/tests/coverage_ci.list`, judged against the same
 targets on every unit and on the bins the part reaches alone, and a bin pattern of
 the part that matches no bin fails it. In the CI run of the final RTL (above) it
-passed: 213 of its 215 tests passed and the two listed known issues failed, every
+passed: 215 of its 217 tests passed and the two listed known issues failed, every
 unit was at target (below 100% only `sl_sched` branches 410 of 417, `sl_csr` lines
 277 of 279, `sl_ref` lines 165 of 169 and `sl_ras` lines 132 of 138, the same
 points as in the complete run), and 64 of its 64 judged bins were hit.
