@@ -107,5 +107,6 @@ bind sl_sched sl_sched_io_dump u_io_dump (
     .m_vr_prefer(m_vr_prefer),
     .m_ppr_quiet(m_ppr_quiet),
     .m_ppr_cmd_done(m_ppr_cmd_done),
-    .idle(idle)
+    .idle(idle),
+    .m_ref_hold(m_ref_hold)
 );

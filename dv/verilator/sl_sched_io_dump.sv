@@ -1,5 +1,6 @@
 // Writes the ports of a scheduler once a cycle, for a replay on another simulator
 `include "sl_defs.vh"
+`include "sl_sched_io_fields.svh"
 
 module sl_sched_io_dump (
     input wire clk,
@@ -109,7 +110,8 @@ module sl_sched_io_dump (
     input wire [`SL_NUM_BANKS-1:0] m_vr_prefer,
     input wire m_ppr_quiet,
     input wire m_ppr_cmd_done,
-    input wire idle
+    input wire idle,
+    input wire [`SL_NUM_RANKS-1:0] m_ref_hold
 );
 
   integer file = 0;
@@ -127,122 +129,7 @@ module sl_sched_io_dump (
 
   // Inputs and outputs as they stand between the clock edges
   always @(negedge clk) begin
-    if (file != 0)
-      $fdisplay(
-          file,
-          "%h %h",
-          {
-            rst_n,
-            ctrl_enable,
-            s_ins_valid,
-            s_ins_write,
-            s_ins_port,
-            s_ins_stream,
-            s_ins_bank,
-            s_ins_row,
-            s_ins_col,
-            s_ins_slot,
-            s_ins_mask,
-            s_ins_data,
-            s_copy_dst_bank,
-            s_copy_dst_row,
-            s_copy_dst_col,
-            bank_act_ok,
-            bank_rd_ok,
-            bank_wr_ok,
-            bank_pre_ok,
-            group_ref_ok,
-            rank_ref_ok,
-            s_dec_valid,
-            s_dec_tag,
-            s_dec_data,
-            s_dec_result,
-            s_dec_synd,
-            s_dec_fold,
-            m_rtn_ready,
-            s_ref_valid,
-            s_ref_cmd,
-            s_ref_ab,
-            s_ref_rank,
-            s_ref_ba,
-            s_ref_force,
-            s_rfm_valid,
-            s_rfm_rank,
-            s_rfm_ba,
-            s_rfm_force,
-            s_vr_valid,
-            s_vr_bank,
-            s_vr_row,
-            rh_act_hold,
-            rh_agg_valid,
-            rh_agg_row,
-            s_ppr_hold,
-            s_ppr_rank,
-            s_ppr_cmd_valid,
-            s_ppr_cmd,
-            s_ppr_bg,
-            s_ppr_ba,
-            s_ppr_row,
-            s_ppr_payload,
-            cfg_sched0,
-            cfg_sched1,
-            cfg_sched2,
-            cfg_tim4,
-            cfg_ras
-          },
-          {
-            m_copy_done,
-            m_copy_done_slot,
-            m_rq_free_valid,
-            m_rq_free_port,
-            m_wq_free_valid,
-            m_wq_free_port,
-            m_wq_alloc_valid,
-            m_wq_alloc_port,
-            m_row_valid,
-            m_row_cmd,
-            m_row_rank,
-            m_row_bg,
-            m_row_ba,
-            m_row_row,
-            m_row_ab,
-            m_row_payload,
-            m_col_valid,
-            m_col_cmd,
-            m_col_rank,
-            m_col_bg,
-            m_col_ba,
-            m_col_col,
-            m_col_tag,
-            m_col_fold,
-            m_wdata_valid,
-            m_wdata_half,
-            m_wdata,
-            m_wdata_fold,
-            m_wdata_poison,
-            m_rtn_valid,
-            m_rtn_port,
-            m_rtn_slot,
-            m_rtn_data,
-            m_rtn_resp,
-            m_err_valid,
-            m_err_type,
-            m_err_port,
-            m_err_retry,
-            m_err_final,
-            m_err_fold,
-            m_err_synd,
-            m_scrub_done,
-            m_swb_drop,
-            s_ref_done,
-            s_rfm_done,
-            s_vr_done,
-            m_vr_prefer,
-            m_ppr_quiet,
-            m_ppr_cmd_done,
-            idle
-          }
-      );
+    if (file != 0) $fdisplay(file, "%h %h", `SL_SCHED_IO_IN, `SL_SCHED_IO_OUT);
   end
 
 endmodule
