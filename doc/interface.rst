@@ -461,7 +461,9 @@ Behind its two check stages, a port queues up to 64 read bursts in AR order
 for their R beats, as many as the buffer has slots. A master whose bursts are
 single lines can therefore fill the buffer, and a port reaches an
 ``RQ_LIMIT`` of up to 64 (see `Bandwidth shares`_) whatever the length of its
-bursts. A DECERR burst takes a place in that queue but no slot.
+bursts. A DECERR burst takes a place in that queue but no slot. With R
+stalled, a port accepts up to 71 single-line bursts and fetches up to 68
+lines, four of them held in its R output queue beyond the buffer.
 
 R order: the R beats of every burst come out in the order of the AR
 handshakes of the port, whatever the IDs. This is stronger than the per-ID
@@ -533,8 +535,9 @@ out-of-range burst never reaches the DRAM:
 * a read gets DECERR on every beat, ``rdata`` zero, in its place in R order.
 
 Each DECERR burst increments ``PORT_DECERR`` of its port and sets
-``IRQ_STATUS.DECERR`` when it is judged, shortly after its address handshake,
-not when its response goes out. A read and a write judged DECERR in the same
+``IRQ_STATUS.DECERR`` when it is judged, not when its response goes out. For a
+handshake in cycle h, the event is in cycle h + 3, the status bit is set in
+h + 4 and ``irq`` rises in h + 5. A read and a write judged DECERR in the same
 cycle count 2.
 
 The windows are written into shadow registers, which can be written at any
@@ -645,7 +648,9 @@ The bank-group and bank bits are then hashed with row bits:
 
 The bank index used by the counters and the scheduler is ``{rank, bg, ba}``
 (6 bits). The map and hash registers can be written only while
-``CTRL.ENABLE`` is 0.
+``CTRL.ENABLE`` is 0. A line is mapped with the map in force at its grant, so
+a map written while ``ENABLE`` is 0 also applies to the bursts waiting for it.
+Requests already queued keep their mapping.
 
 Reset map
 ~~~~~~~~~
@@ -1896,7 +1901,9 @@ progress, with ``VALID`` set while ``BUSY`` is 1, and reads 0 while ``BUSY``
 is 0. ``REP_RESULT`` (0x0298, RO) holds that of the last request that
 finished or was refused, with its ``OUTCOME``. ``REP_CAND_ROW`` (0x029C, RO)
 and ``REP_CAND_BANK`` (0x02A0, RO)
-hold the last candidate row and bank. All four reset to 0.
+hold the last candidate row and bank, with ``VALID`` 1 and ``AUTO`` 0 in both,
+``KIND`` 0 in ``REP_CAND_ROW``, and ``KIND`` 1 with ``ROW`` 0 in
+``REP_CAND_BANK``. All four reset to 0.
 
 ``REP_DEV_FAIL`` (0x02A4, RO, reset 0): bit d (d = 0 to 9) is device d of
 subchannel 0, and bit 16 + d device d of subchannel 1.
@@ -2044,7 +2051,8 @@ Port p has ``PORT_RD_BYTES`` at ``0x0800 + 16 p``, ``PORT_WR_BYTES`` at
 (RO, 32 bits, wrap) belong to bank i, where ``i = {sc, rank, bg, ba}`` (bit 6
 is the subchannel). ``BANK_ACT`` counts every ACT issued to the bank, victim
 ACTs included, and a read returns the count of every ACT that appeared on the
-DFI before the read's setup cycle. ``BANK_MIT`` counts every RFM command that
+DFI before the read's setup cycle. ACTs of init steps are not counted.
+``BANK_MIT`` counts every RFM command that
 covers the bank and every victim refresh whose aggressor row is in the bank.
 
 Arbitration and QoS
@@ -2203,7 +2211,9 @@ shares follow the weights and slots only if all of these hold:
   ``BE_RD_CAP``, and those of all ports to at most the read queue depth of 64
   when streaming ports read too (the ``WQ_LIMIT`` values to at most the write
   queue depth of 32);
-* every guarantee is at most its port's limit.
+* every guarantee is at most its port's limit;
+* with writing ports, ``SCHED_CFG0.WR_HIGH`` is at most a quarter of the sum
+  of their ``WQ_LIMIT`` values, such as 8 with ``WR_LOW`` 2.
 
 Because a limit counts the port's entries in both subchannels, each saturated
 port then holds its limit, and these sums keep every limit reachable even when
@@ -2939,7 +2949,8 @@ Refresh management
 ~~~~~~~~~~~~~~~~~~
 
 Each bank has an activation count (10 bits, saturating). Every ACT to the bank
-adds 1, victim ACTs included. A REFsb or RFMsb covering the bank, or a REFab of
+adds 1, victim ACTs included. ACTs of init steps are not counted. A REFsb
+or RFMsb covering the bank, or a REFab of
 its rank, takes ``RAA_IMT`` from it (not below 0).
 
 When a bank's count reaches ``RAA_IMT``, an RFMsb for its ``{rank, ba}`` is
@@ -2977,15 +2988,17 @@ has left it. No ACT issues meanwhile, so the counts do not change.
 Frequent-row tracker
 ~~~~~~~~~~~~~~~~~~~~
 
-Each bank has a 16-entry Misra-Gries table of (row, count). On every ACT to
-the bank (victim ACTs included):
+Each bank has a 16-entry Misra-Gries table of (row, count). ACTs of init steps
+are not counted. On every ACT to the bank (victim ACTs included):
 
 * if the row is in the table, its count rises by 1;
 * otherwise, if an entry has count 0, the row takes it with count 1;
 * otherwise every count falls by 1.
 
-When a count reaches ``MG_THRESH`` (M), the row is an aggressor. Its count is
-set to 0, and a victim refresh is handed to the scheduler at mitigation
+When a count is at or above ``MG_THRESH`` (M) at an ACT to its bank, the row
+is an aggressor. With several such entries, the lowest-numbered one is
+taken. Its count is set to 0, and a victim refresh is handed to the
+scheduler at mitigation
 priority: ACT and PRE of row - 1, then ACT and PRE of row + 1, skipping a
 victim outside rows 0 to ``2^ROW_BITS - 1``. It needs no queue entry and waits
 for no QoS slot. ACTs to the aggressor row are held until both victims have
@@ -3452,8 +3465,10 @@ channel. A repair moves data with a copy engine that reads each line of the
 source and writes it to its destination, while host traffic goes on. Every
 read still returns the last write admitted before it, or SLVERR, across every
 copy. With ``REP_CFG`` and ``MAP_CFG.RESERVE`` at their reset values and no
-write to ``REP_REQ`` or ``REP_SPARE``, nothing of this chapter acts and the
-controller behaves as without it.
+write to ``REP_REQ`` or ``REP_SPARE``, nothing of this chapter but error
+tracking acts (the row table, the bank counts, ``REP_DEV_FAIL``,
+``REP_CAND_*`` and their status bits), and the controller behaves as without
+it.
 
 Error tracking
 ~~~~~~~~~~~~~~
