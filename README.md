@@ -223,7 +223,7 @@ requirement's figure is the target; none was changed to fit a result.
 | Single-symbol address mismatches flagged | 100% | 80 of 80 | `make test-ecc` |
 | Double-device faults detected | at least 90% | 640 of 645 (99.2%), 5 miscorrected and printed, none returned OKAY | `make test-ecc` |
 | Poisoned lines (the poison pattern, alone, with a device error, with constant data or read at a wrong address) | reported as poisoned, never as data | 32 of 32 flagged, 12 of them reported as POISON and the rest as uncorrectable or misaddressed | `make test-ecc` (`ecc_vectors_s1`) |
-| Sequential streaming reads, data-bus utilization, refresh running | at least 85% | 99.1% | `make test-top` (`top_util_seq`) |
+| Sequential streaming reads (one sequential address stream, its 512-byte bursts taken by the four streaming ports in turn), data-bus utilization, refresh running | at least 85% | 99.1% | `make test-top` (`top_util_seq`) |
 | 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 67.0% | `make test-top` (`top_util_mix`) |
 | Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR or AW valid in 100.0% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 130, 127, 127, 127, 138, 147, 137, 146, 130 and 135 cycles on seeds 1 to 10, 8,888 requests each, none over 192; per run 60 or 61 REFab and 447 or 448 REFsb, of which 128 forced, 15 to 24 RFMsb and 101 to 122 victim refreshes | `make test-top` (`top_stream_latency`, `_s2` to `_s10`) |
 | Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 93 cycles on the other requests, 80 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
