@@ -2052,8 +2052,8 @@ Port p has ``PORT_RD_BYTES`` at ``0x0800 + 16 p``, ``PORT_WR_BYTES`` at
 is the subchannel). ``BANK_ACT`` counts every ACT issued to the bank, victim
 ACTs included, and a read returns the count of every ACT that appeared on the
 DFI before the read's setup cycle. ACTs of init steps are not counted.
-``BANK_MIT`` counts every RFM command that
-covers the bank and every victim refresh whose aggressor row is in the bank.
+``BANK_MIT`` counts every RFM command that covers the bank and every victim
+refresh whose aggressor row is in the bank.
 
 Arbitration and QoS
 -------------------
@@ -2950,8 +2950,8 @@ Refresh management
 
 Each bank has an activation count (10 bits, saturating). Every ACT to the bank
 adds 1, victim ACTs included. ACTs of init steps are not counted. A REFsb
-or RFMsb covering the bank, or a REFab of
-its rank, takes ``RAA_IMT`` from it (not below 0).
+or RFMsb covering the bank, or a REFab of its rank, takes ``RAA_IMT`` from it
+(not below 0).
 
 When a bank's count reaches ``RAA_IMT``, an RFMsb for its ``{rank, ba}`` is
 requested. It is not forced, so it follows the rules of `Outcomes on one bank
@@ -2998,8 +2998,7 @@ are not counted. On every ACT to the bank (victim ACTs included):
 When a count is at or above ``MG_THRESH`` (M) at an ACT to its bank, the row
 is an aggressor. With several such entries, the lowest-numbered one is
 taken. Its count is set to 0, and a victim refresh is handed to the
-scheduler at mitigation
-priority: ACT and PRE of row - 1, then ACT and PRE of row + 1, skipping a
+scheduler at mitigation priority: ACT and PRE of row - 1, then ACT and PRE of row + 1, skipping a
 victim outside rows 0 to ``2^ROW_BITS - 1``. It needs no queue entry and waits
 for no QoS slot. ACTs to the aggressor row are held until both victims have
 been activated and precharged, except one ACT per pending victim refresh,
