@@ -429,12 +429,69 @@ task automatic test_stream_vr_act_rd();
   check_port_counters();
 endtask
 
+// Streaming reads with the tracker alone
+// Four streaming ports at about 60% of peak, each walking upward through its own region, with
+// Misra-Gries victim refresh at a low threshold and no other traffic
+task automatic held_stream_source(int port, int period, int bursts);
+  bit [39:0] base = (40'(port) << 28) + 64 * $urandom_range(1 << 20, 0);
+  repeat (7 * port) @(posedge clk);
+  for (int i = 0; i < bursts; i++) begin
+    sl_tb_burst b = new(port, 0, base + 256 * i, 7, 5, 1, port);
+    b.streaming = 1;
+    submit(b);
+    stream_bursts.push_back(b);
+    repeat (period) @(posedge clk);
+  end
+endtask
+
+task automatic test_stream_rh_held();
+  int cycles = 14000;
+  int period = 27;
+  int over = 0;
+  int victims;
+  void'($value$plusargs("CYCLES=%d", cycles));
+  rh_cfg0 = 32'h0000_0001;
+  rh_cfg1 = 32'hFFFF_0010;
+  apply_reset();
+  boot();
+  aggressor_acts_passed = 0;
+  stream_bursts.delete();
+  fork
+    held_stream_source(0, period, cycles / period);
+    held_stream_source(1, period, cycles / period);
+    held_stream_source(2, period, cycles / period);
+    held_stream_source(3, period, cycles / period);
+  join
+  wait_idle();
+  foreach (stream_bursts[i]) begin
+    check(stream_bursts[i].done && stream_bursts[i].latency >= 0, $sformatf(
+          "streaming read %s not answered", stream_bursts[i].describe()));
+    if (stream_bursts[i].latency > 192) over++;
+  end
+  victims = u_ddr0.victim_refreshes.sum() + u_ddr1.victim_refreshes.sum();
+  $display(
+      "[tb] streaming requests %0d, worst AR-to-first-R latency %0d cycles (target 192), %0d over 192, %0d victim refreshes",
+      model.streaming_count, model.streaming_worst, over, victims);
+  check(model.streaming_count == stream_bursts.size(), $sformatf(
+        "%0d streaming requests measured of %0d", model.streaming_count, stream_bursts.size()));
+  check(victims > 0, "no victim refresh during the run");
+  check(model.streaming_worst <= 192, $sformatf(
+        "streaming latency %0d cycles exceeds 192", model.streaming_worst));
+  report_stream_misses();
+  report_maintenance();
+  check_port_counters();
+endtask
+
 task automatic run_latency_test(string name, output bit found);
   found = 1;
   case (name)
     "stream_second_urgent":
     fork
       test_stream_second_urgent();
+    join
+    "stream_rh_held":
+    fork
+      test_stream_rh_held();
     join
     "stream_vr_act_rd":
     fork
