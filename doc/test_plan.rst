@@ -152,6 +152,16 @@ Top-level tests
        the case when the ACT is the pass, a victim row of X is still to come
        after it and the lower pairs are done before the last RD, and at least
        one trial must build it. Every latency must be at most 192 cycles
+   * - ``top_stream_rh_held``
+     - streaming reads on banks with victim refreshes pending. ``RH_CFG0`` is
+       0x1 (tracker only) and ``MG_THRESH`` is 16, the rest at reset. Ports 0
+       to 3 each present an INCR read of eight 32-byte beats every 27 cycles,
+       port n walking upward from n x 2^28 plus a random line offset, the
+       ports 7 cycles apart, for 14,000 cycles with no other traffic. Every
+       read must be answered with correct data within 192 cycles of its AR,
+       with the device model's row-hammer and timing checks on, and at least
+       one victim refresh must be seen. The worst latency, the count over 192
+       and the victim refreshes are printed (two seeds)
    * - ``top_util_seq``, ``top_util_mix``
      - data-bus utilization for sequential streaming reads and a 2:1 random mix
    * - ``top_share``, ``top_share_one_sc``
