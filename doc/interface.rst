@@ -2998,8 +2998,8 @@ are not counted. On every ACT to the bank (victim ACTs included):
 When a count is at or above ``MG_THRESH`` (M) at an ACT to its bank, the row
 is an aggressor. With several such entries, the lowest-numbered one is
 taken. Its count is set to 0, and a victim refresh is handed to the
-scheduler at mitigation priority: ACT and PRE of row - 1, then ACT and PRE of row + 1, skipping a
-victim outside rows 0 to ``2^ROW_BITS - 1``. It needs no queue entry and waits
+scheduler at mitigation priority: ACT and PRE of row - 1, then ACT and PRE of
+row + 1, skipping a victim outside rows 0 to ``2^ROW_BITS - 1``. It needs no queue entry and waits
 for no QoS slot. ACTs to the aggressor row are held until both victims have
 been activated and precharged, except one ACT per pending victim refresh,
 which the scheduler gives to an urgent streaming read (see `Command
