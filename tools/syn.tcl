@@ -71,6 +71,8 @@ if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
 }
 
 read_rtl -top $top -include rtl -define SL_RAM_MACROS=1 {*}$boxes {*}$files
+# The constraints tell the block from a unit by DESIGN_NAME, as in layout
+set ::env(DESIGN_NAME) $top
 read_sdc syn/sl_ddrc.sdc
 set_thread_count $threads
 synthesize {*}$stages
