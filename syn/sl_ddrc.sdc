@@ -35,11 +35,15 @@ if {![info exists ::env(TECH_LEF)]} {
   set_false_path -from [get_ports rst_n]
 }
 
-# frame_sync is asynchronous and enters through the synchronizer. A unit
-# laid out alone has no such port.
-set frame_sync [get_ports -quiet frame_sync]
-if {[llength $frame_sync] > 0} {
-  set_false_path -from $frame_sync
+# frame_sync of the block is asynchronous and enters through the
+# synchronizer. sl_ref has an input of the same name, but it carries the
+# synchronizer's output and is timed like any other input. Synthesis and
+# layout set DESIGN_NAME to the design they read this file for.
+if {![info exists ::env(DESIGN_NAME)]} {
+  error "DESIGN_NAME must name the design these constraints are read for"
+}
+if {$::env(DESIGN_NAME) eq "sl_ddrc"} {
+  set_false_path -from [get_ports frame_sync]
 }
 
 set_load 5 [all_outputs]
