@@ -11,7 +11,7 @@ export DESIGN_NICKNAME     = $(UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE            = $(SYN_DIR)/sl_ddrc.sdc
 
-# Corners: setup at WC, hold at BC, both timed through the whole flow
+# Corners: setup and hold at WC and BC, both timed through the whole flow
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -1,12 +1,12 @@
 # Figures of the finished layout by corner, for syn/pnr_report.py
 
 set figures [open $::env(REPORTS_DIR)/6_figures.rpt w]
-puts $figures "setup_wns_WC [worst_slack -max -corner WC]"
-puts $figures "setup_tns_WC [total_negative_slack -max -corner WC]"
-puts $figures "hold_wns_BC [worst_slack -min -corner BC]"
-puts $figures "hold_tns_BC [total_negative_slack -min -corner BC]"
-puts $figures "setup_wns_BC [worst_slack -max -corner BC]"
-puts $figures "hold_wns_WC [worst_slack -min -corner WC]"
+foreach {check delay} {setup max hold min} {
+  foreach corner {WC BC} {
+    puts $figures "${check}_wns_$corner [worst_slack -$delay -corner $corner]"
+    puts $figures "${check}_tns_$corner [total_negative_slack -$delay -corner $corner]"
+  }
+}
 
 set block [ord::get_db_block]
 set instances 0

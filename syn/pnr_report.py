@@ -2,7 +2,9 @@
 """Prints the figures of one unit's layout from the flow's reports.
 
 Usage: syn/pnr_report.py RUN_DIR UNIT [--header]
-Exits non-zero when a report, a section or a line is missing or unreadable.
+Exits 1 when a report, a section or a line is missing or unreadable, and 3
+when the layout misses sign-off: a negative setup or hold WNS or TNS at WC or
+BC, an unrouted net or a router DRC.
 """
 
 import json
@@ -11,9 +13,14 @@ from pathlib import Path
 
 COLUMNS = [
     ("unit", "{:<12}"),
-    ("setup_wns_WC", "{:>9}"),
-    ("setup_tns_WC", "{:>10}"),
-    ("hold_wns_BC", "{:>9}"),
+    ("setup_wns_WC", "{:>12}"),
+    ("setup_tns_WC", "{:>12}"),
+    ("setup_wns_BC", "{:>12}"),
+    ("setup_tns_BC", "{:>12}"),
+    ("hold_wns_WC", "{:>11}"),
+    ("hold_tns_WC", "{:>11}"),
+    ("hold_wns_BC", "{:>11}"),
+    ("hold_tns_BC", "{:>11}"),
     ("core_um2", "{:>9}"),
     ("util_pct", "{:>6}"),
     ("instances", "{:>9}"),
@@ -24,6 +31,15 @@ COLUMNS = [
     ("syn_s", "{:>6}"),
     ("layout_s", "{:>8}"),
     ("abstract_s", "{:>10}"),
+]
+
+
+# Slack figures of the finished layout, each judged against zero
+SLACKS = [
+    f"{check}_{kind}_{corner}"
+    for check in ("setup", "hold")
+    for corner in ("WC", "BC")
+    for kind in ("wns", "tns")
 ]
 
 
@@ -81,7 +97,7 @@ def figures(run_dir, unit):
     logs = run_dir / "logs" / "asap7" / unit / "base"
     corner = read_pairs(
         reports / "6_figures.rpt",
-        ["setup_wns_WC", "setup_tns_WC", "hold_wns_BC", "instances", "macros", "unrouted_nets"],
+        SLACKS + ["instances", "macros", "unrouted_nets"],
     )
     times = read_pairs(
         run_dir / "run_time.rpt",
@@ -97,11 +113,9 @@ def figures(run_dir, unit):
     for view in [f"{unit}.lef", f"{unit}_WC.lib", f"{unit}_BC.lib"]:
         if not (results / view).is_file() or (results / view).stat().st_size == 0:
             raise ReportError(f"missing abstract view {results / view}")
-    return {
+    row = {name: f"{corner[name]:.1f}" for name in SLACKS}
+    row.update({
         "unit": unit,
-        "setup_wns_WC": f"{corner['setup_wns_WC']:.1f}",
-        "setup_tns_WC": f"{corner['setup_tns_WC']:.1f}",
-        "hold_wns_BC": f"{corner['hold_wns_BC']:.1f}",
         "core_um2": f"{read_metric(logs / '6_report.json', 'finish__design__core__area'):.0f}",
         "util_pct": f"{100 * read_metric(logs / '6_report.json', 'finish__design__instance__utilization'):.1f}",
         "instances": f"{corner['instances']:.0f}",
@@ -112,7 +126,8 @@ def figures(run_dir, unit):
         "syn_s": f"{times['synthesis_s']:.0f}",
         "layout_s": f"{times['layout_s']:.0f}",
         "abstract_s": f"{times['abstract_s']:.0f}",
-    }, corner
+    })
+    return row, corner
 
 
 def main():
@@ -131,8 +146,7 @@ def main():
         return 1
     print(" ".join(form.format(row[name]) for name, form in COLUMNS))
     met = (
-        corner["setup_wns_WC"] >= 0
-        and corner["hold_wns_BC"] >= 0
+        all(corner[name] >= 0 for name in SLACKS)
         and corner["unrouted_nets"] == 0
         and row["drc"] == "0"
     )

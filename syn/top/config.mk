@@ -13,7 +13,7 @@ export DESIGN_NICKNAME     = sl_ddrc
 export SYNTH_NETLIST_FILES = $(TOP_NETLIST)
 export SDC_FILE            = $(SYN_DIR)/sl_ddrc.sdc
 
-# Corners: setup at WC, hold at BC, both timed through the whole flow
+# Corners: setup and hold at WC and BC, both timed through the whole flow
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(UNIT_WC_LIBS)

@@ -46,8 +46,8 @@ puts $figures "signal_nets $signal_nets"
 puts $figures "routed_nets $routed_nets"
 close $figures
 
-# Worst setup path at WC and hold path at BC ending at each block's inputs,
-# with the instance that launches it
+# Worst setup and hold paths at both corners ending at each block's inputs,
+# with the instance that launches them
 proc worst_into {pins delay corner} {
   set ends [find_timing_paths -to $pins -path_delay $delay -corner $corner \
     -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
@@ -64,8 +64,13 @@ proc worst_into {pins delay corner} {
     [get_full_name [get_property $path_end endpoint]]]
 }
 
+set checks {Setup_WC max WC Setup_BC max BC Hold_WC min WC Hold_BC min BC}
 set report [open $::env(REPORTS_DIR)/6_units.rpt w]
-puts $report [format "%-18s %9s %-18s %9s %-18s" Block Setup_WC From Hold_BC From]
+set line [format %-18s Block]
+foreach {check delay corner} $checks {
+  append line [format " %9s %-18s" $check From]
+}
+puts $report $line
 foreach instance [$block getInsts] {
   if {![[$instance getMaster] isBlock]} { continue }
   set name [string map {\\ {}} [$instance getName]]
@@ -75,9 +80,12 @@ foreach instance [$block getInsts] {
       lappend inputs $pin
     }
   }
-  lassign [worst_into $inputs max WC] setup setup_from
-  lassign [worst_into $inputs min BC] hold hold_from
-  puts $report [format "%-18s %9s %-18s %9s %-18s" $name $setup $setup_from $hold $hold_from]
+  set line [format %-18s $name]
+  foreach {check delay corner} $checks {
+    lassign [worst_into $inputs $delay $corner] slack from
+    append line [format " %9s %-18s" $slack $from]
+  }
+  puts $report $line
 }
 close $report
 
@@ -126,7 +134,7 @@ proc worst_between {clocks inputs delay corner} {
 file delete $::env(REPORTS_DIR)/6_between_paths.rpt
 lassign [block_pins] clocks inputs
 set between [open $::env(REPORTS_DIR)/6_between.rpt w]
-foreach {check delay corner} {setup_WC max WC hold_BC min BC} {
+foreach {check delay corner} {setup_WC max WC setup_BC max BC hold_WC min WC hold_BC min BC} {
   set worst [worst_between $clocks $inputs $delay $corner]
   if {[llength $worst] == 3} {
     puts $between "$check [join $worst { }]"

@@ -3,9 +3,9 @@
 
 Usage: syn/top/report.py RUN_DIR
 Exits non-zero when a report is missing or unreadable, and 3 when a criterion
-(every net routed, no router DRC, no negative setup slack at WC or hold slack
-at BC) is not met. A run with no timed path between two blocks is missing a
-report.
+(every net routed, no router DRC, no negative setup or hold WNS or TNS at WC
+or BC) is not met. A run with no timed path between two blocks at some corner
+is missing a report.
 """
 
 import re
@@ -14,9 +14,17 @@ from collections import defaultdict
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
-from pnr_report import ReportError, read_metric, read_pairs, read_text, read_total_power  # noqa: E402
+from pnr_report import (  # noqa: E402
+    SLACKS,
+    ReportError,
+    read_metric,
+    read_pairs,
+    read_text,
+    read_total_power,
+)
 
 DESIGN = "sl_ddrc"
+CHECKS = [("setup", "WC"), ("setup", "BC"), ("hold", "WC"), ("hold", "BC")]
 
 PIN_START = re.compile(r'^\s*pin\("?([^")]+)"?\)\s*\{')
 RELATED = re.compile(r'^\s*related_pin\s*:\s*"?([^";]+)"?\s*;')
@@ -100,7 +108,7 @@ def untimed(run_dir, reports):
 
 
 def between(reports):
-    """Worst setup path at WC and hold path at BC from one block to another."""
+    """Worst setup and hold paths at both corners from one block to another."""
     paths = {}
     for line in read_text(reports / "6_between.rpt").splitlines():
         fields = line.split()
@@ -110,7 +118,7 @@ def between(reports):
             paths[fields[0]] = (float(fields[1]), fields[2], fields[3])
         except ValueError:
             raise ReportError(f"6_between.rpt: cannot parse line '{line}'") from None
-    for check in ("setup_WC", "hold_BC"):
+    for check in (f"{kind}_{corner}" for kind, corner in CHECKS):
         if check not in paths:
             raise ReportError(f"6_between.rpt: no {check} path between blocks")
     return paths
@@ -121,17 +129,19 @@ def figures(run_dir):
     logs = run_dir / "logs" / "asap7" / DESIGN / "base"
     corner = read_pairs(
         reports / "6_figures.rpt",
-        ["setup_wns_WC", "setup_tns_WC", "hold_wns_BC", "instances", "macros", "unrouted_nets",
-         "die_um2", "unpowered_blocks", "signal_nets", "routed_nets"],
+        SLACKS + ["instances", "macros", "unrouted_nets", "die_um2", "unpowered_blocks",
+                  "signal_nets", "routed_nets"],
     )
     times = read_pairs(run_dir / "run_time.rpt", ["synthesis_s", "layout_s", "flow_exit"])
     if times["flow_exit"] != 0:
         raise ReportError(f"{run_dir}: the flow exited with {int(times['flow_exit'])}")
     report = logs / "6_report.json"
     rows = [
-        ("setup WNS at WC (ps)", f"{corner['setup_wns_WC']:.1f}"),
-        ("setup TNS at WC (ps)", f"{corner['setup_tns_WC']:.1f}"),
-        ("hold WNS at BC (ps)", f"{corner['hold_wns_BC']:.1f}"),
+        (f"{kind} {figure.upper()} at {where} (ps)", f"{corner[f'{kind}_{figure}_{where}']:.1f}")
+        for kind, where in CHECKS
+        for figure in ("wns", "tns")
+    ]
+    rows += [
         ("die area (um2)", f"{corner['die_um2']:.0f}"),
         ("core area (um2)", f"{read_metric(report, 'finish__design__core__area'):.0f}"),
         ("utilization (%)",
@@ -148,8 +158,7 @@ def figures(run_dir):
         ("layout (s)", f"{times['layout_s']:.0f}"),
     ]
     met = (
-        corner["setup_wns_WC"] >= 0
-        and corner["hold_wns_BC"] >= 0
+        all(corner[name] >= 0 for name in SLACKS)
         and corner["unrouted_nets"] == 0
         and corner["routed_nets"] == corner["signal_nets"]
         and dict(rows)["router DRC"] == "0"
@@ -178,9 +187,9 @@ def main():
         print(f"{label:<24} {value}")
     print()
     print("worst path between blocks (ps, leaves, captured at)")
-    for check, label in (("setup_WC", "setup at WC"), ("hold_BC", "hold at BC")):
-        slack, start, end = paths[check]
-        print(f"{label:<12} {slack:>8.1f} {start} {end}")
+    for kind, where in CHECKS:
+        slack, start, end = paths[f"{kind}_{where}"]
+        print(f"{kind + ' at ' + where:<12} {slack:>8.1f} {start} {end}")
     print()
     print("worst path into each block")
     print(units.rstrip())
