@@ -1718,8 +1718,11 @@ register, the one in ``sl_rh``, the scheduler's latch and offer registers and
 the closing of its banks after a last WR (WL, tWR, tRP). When ``sl_rh`` has an RFMsb waiting for that group
 (``rfm_pend[g]``), ``sl_ref`` offers the REFsb as forced instead, and
 ``sl_rh`` holds its RFMsb until the REFsb has lowered the activation counts.
-``ref_soon`` lags the round by a cycle, so the round's own done bits mask it
-in that use.
+``ref_soon`` lags the round and the debit by a cycle, so the forced REFsb
+also needs the group's soon bit of the current cycle. In the cycle after a
+round is paid the registered bit of its last group is still high, and without
+that term a waiting RFMsb of the group would force a REFsb of the next round
+with the debit below the cap.
 
 Self-refresh entry is a forced SRE per rank in use. The scheduler closes the
 rank's banks before it issues it. SRX follows when ``SR_REQ`` clears, and the
@@ -1730,8 +1733,10 @@ timer and round restart from zero. ``sr_active`` is registered and goes to
 The bound checker ``sl_ref_chk`` asserts the handshake (fields steady while
 valid, force never falls, forced requests stay, one idle cycle after a done,
 a done only after a valid cycle), the contents of a request against the
-self-refresh state, ``sr_active`` against that state, and that the debit moves
-by one step at a time and a payment never takes it below the floor.
+self-refresh state, ``sr_active`` against that state, that the debit moves
+by one step at a time and a payment never takes it below the floor, and
+that a REFsb forced below the cap belongs to a group with a waiting RFMsb
+that was due soon in the cycle of the decision (``a_refsb_for_rfm``).
 
 .. list-table:: Ports of ``sl_ref``
    :header-rows: 1

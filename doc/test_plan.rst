@@ -1002,6 +1002,14 @@ may be offered only a forced refresh or an SRX. Each of these tests is in
    * - ``ref_rfm_s1``
      - RFMsb requests raised at random against groups whose REFsb is due
        soon, each answered by a forced REFsb of that group
+   * - ``ref_rfm_round_*``
+     - forced rounds only, with RFMsb requests that fall two cycles after
+       the REFsb covering their group, as ``sl_rh`` lowers them, at
+       ``DEBIT_CAP`` 1 and 3 on one rank and at 1 on two ranks. A forced
+       REFsb below the cap must follow a waiting RFMsb of a group that was
+       due soon in the cycle before, so a REFsb forced by the stale soon bit
+       of a round just paid fails. The test also fails unless at least 20
+       rounds were paid with the last group's RFMsb still waiting
    * - ``ref_reset_s1``
      - reset in the middle of a REFab, of a forced REFsb round and of
        self-refresh

@@ -210,9 +210,10 @@ module sl_ref (
         soon_set[r][b] = refreshing[r] & sb_mode & ~round_reg[r][b] &
                          (at_cap[r] | ((debit_reg[r] == cap_less1_reg) &
                                        (interval_reg[r] >= soon_from_reg)));
-        // ref_soon_reg is a cycle behind the round, so a REFsb done in the
-        // previous cycle is masked here
-        rfm_set[r][b] = ref_soon_reg[r*NBA+b] & rfm_pend[r*NBA+b] & ~round_reg[r][b];
+        // ref_soon_reg is what sl_rh sees, but it is a cycle behind the round
+        // and the debit. We also require the current soon bit, so that a
+        // group whose round was just paid gets no forced REFsb for an RFMsb.
+        rfm_set[r][b] = ref_soon_reg[r*NBA+b] & soon_set[r][b] & rfm_pend[r*NBA+b];
         pend_set[r][b] = rfm_pend[r*NBA+b] & ~round_reg[r][b];
       end
 

@@ -32,5 +32,7 @@ bind sl_ref sl_ref_chk u_sl_ref_chk (
     .refi_level  (refi),
     .quiesce_hold(quiesce_hold),
     .ref_hold    (ref_hold),
+    .rfm_pend    (rfm_pend),
+    .soon        ({soon_set[1], soon_set[0]}),
     .settings    ({cfg_ref_cfg, cfg_ref_window, cfg_tim4, cfg_tim5, cfg_tim6, cfg_map_cfg})
 );

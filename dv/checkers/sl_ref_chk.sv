@@ -27,6 +27,8 @@ module sl_ref_chk (
     input logic [    `SL_T_LONG_W-1:0] refi_level,
     input logic [   `SL_NUM_RANKS-1:0] quiesce_hold,
     input logic [   `SL_NUM_RANKS-1:0] ref_hold,
+    input logic [      `SL_NUM_SB-1:0] rfm_pend,
+    input logic [      `SL_NUM_SB-1:0] soon,
     input logic [6*`SL_APB_DATA_W-1:0] settings
 );
 
@@ -194,6 +196,23 @@ module sl_ref_chk (
       (age == 2'd3) && |(at_cap & at_cap_q & at_cap_qq) && !done_q && !done_qq |->
       (m_ref_valid && m_ref_force) || forced_q)
   else $error("sl_ref: a rank at its debit cap has no forced request");
+
+  // A REFsb forced below the cap goes in place of an RFMsb, so in the cycle
+  // of the decision its group had an RFMsb waiting and was due soon in that
+  // very cycle. A stale soon bit after the round's payment does not count.
+  logic [`SL_NUM_SB-1:0] rfm_soon_prev;
+  logic [`SL_NUM_RANKS-1:0] full_prev;
+  always_ff @(posedge clk) begin
+    rfm_soon_prev <= rfm_pend & soon;
+    full_prev     <= {d1 >= cap_signed, d0 >= cap_signed};
+  end
+  wire [`SL_RANK_W+`SL_BA_W-1:0] group = {m_ref_rank, m_ref_ba};
+
+  a_refsb_for_rfm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_prev && m_ref_valid && m_ref_force && !forced_q && (m_ref_cmd == `SL_CMD_REF) &&
+      !m_ref_ab && !full_prev[m_ref_rank] |-> rfm_soon_prev[group])
+  else $error("sl_ref: REFsb of group %0d forced below the cap, no RFMsb due soon", group);
 
   // Debit cap. It holds while the scheduler answers every forced request
   // within a latency that tREFI covers eight times (a round of four forced

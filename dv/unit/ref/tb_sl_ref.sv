@@ -142,6 +142,7 @@ module tb_sl_ref;
   int errors = 0;
   int n_refab = 0, n_refsb = 0, n_sre = 0, n_srx = 0, n_forced = 0, n_withdraw = 0;
   int n_drain_forced = 0;
+  int n_rfm_refsb = 0, n_round_pend = 0;
   int n_window_ab = 0, n_resets = 0;
   string test_name;
   bit trace;
@@ -469,8 +470,11 @@ module tb_sl_ref;
         end
         if (ref_force && (!prev_valid || !prev_force)) begin
           int g = r * NBA + ref_ba;
-          bit rfm_case = !ref_ab && rfm_pend_prev[g] && ref_soon_prev[g];
+          // The decision was made in the cycle before, when sl_rh saw
+          // ref_soon_prev and the group had to be due soon in that cycle too
+          bit rfm_case = !ref_ab && rfm_pend_prev[g] && ref_soon_prev[g] && soon_prev_model[g];
           n_forced++;
+          if (rfm_case && debit[r] < cap_eff()) n_rfm_refsb++;
           check(debit[r] >= cap_eff() || rfm_case || (prev_valid && prev_force),
                 "forced refresh below the cap");
           if (sb_mode && !ref_ab && !rfm_case)
@@ -658,6 +662,43 @@ module tb_sl_ref;
                  (ref_ab || ref_ba == g % NBA))
           rfm_pend[g] = 1'b0;
         else if (rfm_pend[g] && !ref_soon[g] && $urandom_range(0, 99) < 2) rfm_pend[g] = 1'b0;
+      end
+      step();
+    end
+  endtask
+
+  // rfm_pend with the lag of sl_rh, whose counts take a REF two cycles after
+  // its done, so the group's flag is still high in the cycle after it. An
+  // RFMsb of its own clears the flag now and then while ref_soon is low.
+  localparam int RH_LAG = 2;
+  int pend_clear_at[`SL_NUM_SB];
+
+  task automatic rfm_traffic_lagged(int cycles, int per_mille);
+    for (int g = 0; g < `SL_NUM_SB; g++) pend_clear_at[g] = NEVER;
+    repeat (cycles) begin
+      for (int g = 0; g < `SL_NUM_SB; g++) begin
+        int rk = g / NBA;
+        bit covers = ref_done && ref_cmd == `SL_CMD_REF && ref_rank == rk &&
+            (ref_ab || ref_ba == g % NBA);
+        if (covers && rfm_pend[g]) begin
+          pend_clear_at[g] = now + RH_LAG;
+          // The last REFsb of a round, with the group's flag left high over
+          // the payment
+          if (!ref_ab) begin
+            bit last = 1'b1;
+            for (int b = 0; b < NBA; b++) if (b != g % NBA && !round_done[rk][b]) last = 1'b0;
+            if (last) n_round_pend++;
+          end
+        end
+        if (pend_clear_at[g] != NEVER && now >= pend_clear_at[g]) begin
+          rfm_pend[g] = 1'b0;
+          pend_clear_at[g] = NEVER;
+        end else if (!rfm_pend[g] && $urandom_range(0, 999) < per_mille) begin
+          rfm_pend[g] = 1'b1;
+        end else if (rfm_pend[g] && pend_clear_at[g] == NEVER && !ref_soon[g] &&
+                     $urandom_range(0, 99) < 2) begin
+          rfm_pend[g] = 1'b0;
+        end
       end
       step();
     end
@@ -887,6 +928,29 @@ module tb_sl_ref;
     run(200);
   endtask
 
+  // Forced rounds only, with RFMsb requests raised often and lowered with the
+  // lag of sl_rh. The group of a round's last REFsb still has its flag up as
+  // the round is paid, and it must not get a forced REFsb of the next round
+  // until it is due soon again. DEBIT_CAP 1 with no pull-in leaves the debit
+  // at 0 after each round, and DEBIT_CAP 3 leaves it one below the cap.
+  task automatic test_rfm_round();
+    take_pct = 0;
+    close_max = 8;
+    reconfigure(300, 25, 300, 1, 0, 1'b1, 1'b0);
+    rfm_traffic_lagged(15000, 10);
+    reconfigure(250, 25, 300, 3, 2, 1'b1, 1'b0);
+    rfm_traffic_lagged(15000, 10);
+    close_max = 0;
+    reconfigure(250, 25, 300, 1, 0, 1'b1, 1'b1);
+    rfm_traffic_lagged(15000, 3);
+    rfm_pend = '0;
+    run(200);
+    $display("rounds paid with the last group's RFMsb waiting %0d, REFsb below the cap for an RFMsb %0d",
+             n_round_pend, n_rfm_refsb);
+    check(n_round_pend >= 20, $sformatf("only %0d rounds paid with an RFMsb waiting", n_round_pend));
+    check(n_rfm_refsb > 0, "no REFsb forced below the cap for an RFMsb");
+  endtask
+
   task automatic test_reset();
     take_pct = 30;
     close_max = 30;
@@ -1055,6 +1119,7 @@ module tb_sl_ref;
       "sb0": test_sb0();
       "sr": test_sr();
       "rfm": test_rfm();
+      "rfm_round": test_rfm_round();
       "reset": test_reset();
       "overload": test_overload();
       "lower_cap": test_lower_cap();
