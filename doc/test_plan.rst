@@ -679,6 +679,14 @@ ACTs.
        forced round, and during self-refresh (the init table then starts with
        an SRX), each followed by an AXI write, an AXI read and an APB read in
        the first cycle after reset
+   * - ``top_ref_rfm_round``, ``top_ref_rfm_round_s2``
+     - ``TIM6.REFI`` 700, ``DEBIT_CAP`` 1 with ``PULLIN`` 0, ``RAA_IMT`` 6
+       and the tracker off, with all six ports keeping six single lines
+       outstanding at random over 2^28 lines, 30% of them writes, for
+       30,000 cycles. The refresh checker's ``a_refsb_for_rfm`` fails the
+       run on a REFsb forced below the cap without an RFMsb waiting for a
+       group due soon in the cycle of the decision. Every rank gets its
+       REFsb rounds and each subchannel at least one RFM
    * - ``top_rh_single``, ``top_rh_double``
      - two rows far apart, and the two rows on either side of a victim, read
        in turn: RFMsb and victim refreshes as the tables expect, and

@@ -941,6 +941,63 @@ task automatic test_ref_fit_forced();
   report_maintenance();
 endtask
 
+// Single lines at random over 2^28 lines, keeping a number of them outstanding
+task automatic random_line_traffic(int port, int write_pct, int max_outstanding);
+  while (maint_traffic) begin
+    bit [39:0] where = 40'($urandom_range((1 << 28) - 1, 0)) << `SL_LINE_OFS_W;
+    while (maint_traffic && port_outstanding(port) >= max_outstanding) @(posedge clk);
+    if (!maint_traffic) break;
+    if ($urandom_range(99, 0) < write_pct) void'(write_burst(port, where, 1));
+    else void'(read_burst(port, where, 1));
+    @(posedge clk);
+  end
+endtask
+
+// DEBIT_CAP 1 with no pull-in leaves the debit at 0 after every round, and RAA_IMT 6 under random
+// traffic keeps RFMsb requests waiting as the rounds end. The refresh checker's a_refsb_for_rfm
+// fails the test on a REFsb forced below the cap whose group did not have an RFMsb waiting and
+// was not due soon in the cycle of the decision, such as one forced by the soon bit of a round
+// just paid.
+task automatic test_ref_rfm_round();
+  int cycles = 30000;
+  int refi = 700;
+  int from0, from1;
+  void'($value$plusargs("CYCLES=%d", cycles));
+  tim_value[6][`SL_TIM6_REFI] = refi;
+  ref_cfg = ref_cfg_value(1, 1, 0);
+  rh_cfg0 = 32'h0000_0061;
+  rh_cfg1 = 32'hFFFF_0000;
+  apply_reset();
+  boot();
+  // MG_THRESH 0 turns the tracker off, and the device models' neighbour bound is the tracker's
+  // guarantee, so it is not checked here
+  u_ddr0.hammer_check_on = 0;
+  u_ddr1.hammer_check_on = 0;
+  from0 = u_ddr0.maint_log.size();
+  from1 = u_ddr1.maint_log.size();
+  maint_traffic = 1;
+  for (int p = 0; p < 6; p++)
+  fork
+    automatic int port = p;
+    random_line_traffic(port, 30, 6);
+  join_none
+  repeat (cycles) @(posedge clk);
+  stop_traffic();
+  disable fork;
+  u_ddr0.hammer_check_on = 1;
+  u_ddr1.hammer_check_on = 1;
+  for (int sc = 0; sc < 2; sc++) begin
+    int from = sc ? from1 : from0;
+    for (int rank = 0; rank < 2; rank++)
+      check(maint_count(sc, from, `SL_CMD_REF, 0, rank) >= 4 * (cycles / refi - 1), $sformatf(
+            "subchannel %0d rank %0d: %0d REFsb in %0d cycles", sc, rank,
+            maint_count(sc, from, `SL_CMD_REF, 0, rank), cycles));
+    check(maint_count(sc, from, `SL_CMD_RFM) > 0, $sformatf("subchannel %0d: no RFM", sc));
+  end
+  report_maintenance();
+  check_port_counters();
+endtask
+
 task automatic run_refresh_test(string name, output bit found);
   found = 1;
   case (name)
@@ -999,6 +1056,10 @@ task automatic run_refresh_test(string name, output bit found);
     "ref_reset_self_refresh":
     fork
       test_ref_reset(RESET_IN_SELF_REFRESH);
+    join
+    "ref_rfm_round":
+    fork
+      test_ref_rfm_round();
     join
     default: found = 0;
   endcase
