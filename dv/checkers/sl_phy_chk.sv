@@ -36,16 +36,19 @@ module sl_phy_chk #(
   localparam int PENDING_MAX = 256;
 
   logic from_row;
+  logic from_init;
   logic wr_second;
   int   wr_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       from_row   <= 1'b0;
+      from_init  <= 1'b0;
       wr_second  <= 1'b0;
       wr_pending <= 0;
     end else begin
-      from_row <= s_row_valid;
+      from_row  <= s_row_valid;
+      from_init <= s_init_valid;
       if (m_dfi_wrdata_en) wr_second <= !wr_second;
       wr_pending <= wr_pending + ((m_dfi_cmd1_valid && m_dfi_cmd1_cmd == `SL_CMD_WR) ? 2 : 0) -
           (m_dfi_wrdata_en ? 1 : 0);
@@ -56,10 +59,11 @@ module sl_phy_chk #(
   a_slot1_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_dfi_cmd1_valid |-> (m_dfi_cmd1_cmd inside {`SL_CMD_RD, `SL_CMD_WR}));
+
+  // An init step may carry any code but NOP, the scheduler only its own row codes
   a_slot0_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_dfi_cmd0_valid |-> (m_dfi_cmd0_cmd inside {`SL_CMD_ACT, `SL_CMD_PRE, `SL_CMD_REF,
-          `SL_CMD_RFM, `SL_CMD_SRE, `SL_CMD_SRX, `SL_CMD_MRW, `SL_CMD_MPC}));
+      m_dfi_cmd0_valid |-> (from_row || from_init) && (m_dfi_cmd0_cmd != `SL_CMD_NOP));
   a_slot0_sched_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_dfi_cmd0_valid && from_row |-> (m_dfi_cmd0_cmd inside {`SL_CMD_ACT, `SL_CMD_PRE,
