@@ -48,16 +48,18 @@ module sl_csr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_penable |-> s_apb_psel)
   else $error("sl_csr: penable without psel");
 
+  // A requester reset with the block may drop its transfer at the edge that
+  // samples rst_n low. The unit's reset is registered one edge later, so a
+  // dropped or changed transfer fails only when no reset follows.
   a_hold_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_apb_psel && !(s_apb_penable && s_apb_pready) |=>
-      s_apb_psel && $stable(
+      s_apb_psel && !(s_apb_penable && s_apb_pready) ##1 !(s_apb_psel && $stable(
       s_apb_paddr
   ) && $stable(
       s_apb_pwrite
   ) && (!s_apb_pwrite || $stable(
       s_apb_pwdata
-  )))
+  ))) |=> !rst_n)
   else $error("sl_csr: transfer dropped or changed before pready");
 
   // Completer side: writes take no wait state, reads exactly one
@@ -70,10 +72,11 @@ module sl_csr_chk (
       s_apb_psel && s_apb_penable && s_apb_pwrite |-> s_apb_pready)
   else $error("sl_csr: write access not ready in its first cycle");
 
+  // A read that its requester drops is judged by a_hold_until_ready
   a_read_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       s_apb_penable
-  ) && !s_apb_pwrite |-> !s_apb_pready ##1 s_apb_pready)
+  ) && !s_apb_pwrite |-> !s_apb_pready ##1 (s_apb_pready || !s_apb_psel))
   else $error("sl_csr: read not ready in exactly its second access cycle");
 
   a_slverr_with_ready :

@@ -104,25 +104,24 @@ module sl_port_chk #(
       {m_req_write, m_req_addr, m_req_slot, m_req_mask, m_req_data}
   ));
 
-  // The manager side keeps the same rules
+  // The manager side keeps the same rules. A master may drop a transfer at the
+  // edge that samples rst_n low, and the unit's reset is registered one edge
+  // later, so a dropped or changed transfer fails only when no reset follows.
   a_ar_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid &&
-      $stable(
+      s_axi_arvalid && !s_axi_arready ##1 !(s_axi_arvalid && $stable(
       {s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst}
-  ));
+  )) |=> !rst_n);
   a_aw_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid &&
-      $stable(
+      s_axi_awvalid && !s_axi_awready ##1 !(s_axi_awvalid && $stable(
       {s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}
-  ));
+  )) |=> !rst_n);
   a_w_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid &&
-      $stable(
+      s_axi_wvalid && !s_axi_wready ##1 !(s_axi_wvalid && $stable(
       {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
-  ));
+  )) |=> !rst_n);
 
   // No AR or AW in the commit cycle
   a_commit_quiet :
