@@ -268,15 +268,19 @@ module sl_qos_chk (
       assert property (@(posedge clk) disable iff (!rst_n)
           tokens_ok[p] == |bucket_level[p*(`SL_BURST_TOK_W+8)+8+:`SL_BURST_TOK_W]);
 
-      // Requests hold until accepted
+      // Requests hold until accepted. The mapped fields follow a map written
+      // while the controller is disabled.
       a_req_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
           s_req_valid[p] && !s_req_ready[p] |=> s_req_valid[p] && $stable(
-          {s_req_write[p], s_req_sc[p], s_req_bank[p*`SL_BANK_W+:`SL_BANK_W],
-           s_req_row[p*`SL_ROW_W+:`SL_ROW_W], s_req_col[p*`SL_COL_W+:`SL_COL_W],
-           s_req_slot[p*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W], s_req_mask[p*`SL_MASK_W+:`SL_MASK_W],
-           s_req_data[p*`SL_LINE_W+:`SL_LINE_W]}
-      ));
+          {s_req_write[p], s_req_slot[p*`SL_RTN_SLOT_W+:`SL_RTN_SLOT_W],
+           s_req_mask[p*`SL_MASK_W+:`SL_MASK_W], s_req_data[p*`SL_LINE_W+:`SL_LINE_W]}
+      ) && (!$past(
+          ctrl_enable
+      ) || $stable(
+          {s_req_sc[p], s_req_bank[p*`SL_BANK_W+:`SL_BANK_W],
+           s_req_row[p*`SL_ROW_W+:`SL_ROW_W], s_req_col[p*`SL_COL_W+:`SL_COL_W]}
+      )));
 
       // A grant never takes a port over its limit, counted over both subchannels
       a_rq_limit :
