@@ -1682,12 +1682,15 @@ Refresh and row-hammer registers
      - 13:4
      - ``RAA_IMT``
      - 32
-     - Activation count that requests an RFMsb
+     - Activation count that requests an RFMsb. The request follows a new
+       value three cycles after the register does.
    * -
      - 25:16
      - ``RAA_MMT``
      - 96
-     - Activation count that holds ACTs and forces the RFMsb
+     - Activation count that holds ACTs and forces the RFMsb. The hold
+       follows a new value two cycles and the request three cycles after the
+       register does.
    * - ``RH_CFG1``
      - 15:0
      - ``MG_THRESH``

@@ -121,6 +121,34 @@ module sl_rh_chk (
   a_charge :
   assert property (@(posedge clk) disable iff (!rst_n) mit_charge == fin_q);
 
+  // Thresholds as the unit uses them. It registers the settings on entry and
+  // its compares once more, so the ACT hold follows a new RAA_MMT two cycles
+  // after the register, and the RFM request a new RAA_IMT or RAA_MMT three.
+  logic [CW-1:0] imt_d1;
+  logic [CW-1:0] imt_d2;
+  logic [CW-1:0] imt_d3;
+  logic [CW-1:0] mmt_d1;
+  logic [CW-1:0] mmt_d2;
+  logic [CW-1:0] mmt_d3;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      imt_d1 <= cfg_imt;
+      imt_d2 <= cfg_imt;
+      imt_d3 <= cfg_imt;
+      mmt_d1 <= cfg_mmt;
+      mmt_d2 <= cfg_mmt;
+      mmt_d3 <= cfg_mmt;
+    end else begin
+      imt_d1 <= cfg_imt;
+      imt_d2 <= imt_d1;
+      imt_d3 <= imt_d2;
+      mmt_d1 <= cfg_mmt;
+      mmt_d2 <= mmt_d1;
+      mmt_d3 <= mmt_d2;
+    end
+  end
+
   // RFM request: a count of the group at the threshold, never while the
   // refresh unit warned about the group in the cycle before
   logic [NG-1:0] group_need;
@@ -129,8 +157,8 @@ module sl_rh_chk (
     group_need  = '0;
     group_force = '0;
     for (int b = 0; b < NB; b++) begin
-      if (act_count[b*CW+:CW] >= cfg_imt) group_need[{b[5], b[1:0]}] = 1'b1;
-      if (act_count[b*CW+:CW] >= cfg_mmt) group_force[{b[5], b[1:0]}] = 1'b1;
+      if (act_count[b*CW+:CW] >= imt_d3) group_need[{b[5], b[1:0]}] = 1'b1;
+      if (act_count[b*CW+:CW] >= mmt_d3) group_force[{b[5], b[1:0]}] = 1'b1;
     end
   end
 
@@ -298,7 +326,7 @@ module sl_rh_chk (
 
       a_hold_count :
       assert property (@(posedge clk) disable iff (!rst_n)
-          rh_act_hold[n] |-> act_count[n*CW+:CW] >= cfg_mmt);
+          rh_act_hold[n] |-> act_count[n*CW+:CW] >= mmt_d2);
       a_agg_row_stable :
       assert property (@(posedge clk) disable iff (!rst_n)
           rh_agg_valid[n] && valid_q |-> row == row_q);
