@@ -67,6 +67,10 @@ module sl_sched_chk (
     input logic                                 maint_vr_pre,
     // Urgent streaming reads
     input logic [           `SL_APB_DATA_W-1:0] cfg_sched1,
+    input logic [           `SL_APB_DATA_W-1:0] cfg_tim0,
+    input logic [           `SL_APB_DATA_W-1:0] cfg_tim1,
+    input logic [           `SL_APB_DATA_W-1:0] cfg_tim3,
+    input logic [           `SL_APB_DATA_W-1:0] cfg_tim4,
     input logic                                 rq_ins_take,
     input logic                                 s_ins_stream,
     input logic                                 retry_wait,
@@ -408,14 +412,46 @@ module sl_sched_chk (
   // Urgent streaming reads. A streaming read is urgent from STREAM_CAP + 1
   // cycles after its insert until its RD. From the third cycle of urgency its
   // bank sees no command of a write and none of a read that is neither urgent
-  // nor a retry. The oldest urgent read issues its RD within URGENT_MAX
-  // counted cycles, the worst case of the latency table at reset values from
-  // the first cycle of urgency. Cycles in which the controller is disabled, a
-  // retry waits, or rank-wide maintenance (REFab, self-refresh and their
-  // tRFC1 or tXS) covers the read's rank are not counted, because the table
-  // leaves them out.
-  localparam int URGENT_MAX = 135;
+  // nor a retry. The oldest urgent read issues its RD within urgent_max
+  // counted cycles, the worst case of the latency table from the first cycle
+  // of urgency. Cycles in which the controller is disabled, a retry waits, or
+  // rank-wide maintenance (REFab, self-refresh and their tRFC1 or tXS) covers
+  // the read's rank are not counted, because the table leaves them out.
   localparam int BANKS_PER_RANK = `SL_NUM_BANKS / `SL_NUM_RANKS;
+  localparam int URGENT_TERMS = 9;
+
+  // Terms of the latency table from the urgency to the RD
+  function automatic int urgent_term(input int k, input logic [31:0] tim0, input logic [31:0] tim1,
+                                     input logic [31:0] tim3, input logic [31:0] tim4);
+    int rfcsb = int'(tim4[`SL_TIM4_RFCSB]);
+    int rfmsb = int'(tim4[`SL_TIM4_RFMSB]);
+    case (k)
+      0: return 1;  // WR or merge read picked before the urgency
+      1: return int'(tim3[`SL_TIM3_WR]) + int'(tim0[`SL_TIM0_RP]);  // write recovery, precharge
+      2: return int'(tim0[`SL_TIM0_RC]);  // victim row
+      3: return 2 * 7 + 2;  // forced REFsb closing its set
+      4: return (rfcsb > rfmsb) ? rfcsb : rfmsb;  // forced REFsb or RFMsb
+      5: return 2;  // hand-over
+      6: return int'(tim3[`SL_TIM3_FAW]) - 3 * int'(tim1[`SL_TIM1_RRD_S]);  // ACT window
+      7: return int'(tim0[`SL_TIM0_RCD]);  // ACT to RD
+      default: return 3 * int'(tim3[`SL_TIM3_RTR]) - 1 + 2;  // column slot
+    endcase
+  endfunction
+
+  // The table is worked out at the reset values, and a larger value adds its
+  // increase to the sum. A smaller value keeps the reset term, because the
+  // table's reasoning does not cover it.
+  int urgent_max;
+  always_comb begin
+    urgent_max = 0;
+    for (int k = 0; k < URGENT_TERMS; k++) begin
+      int programmed;
+      int at_reset;
+      programmed = urgent_term(k, cfg_tim0, cfg_tim1, cfg_tim3, cfg_tim4);
+      at_reset   = urgent_term(k, `SL_TIM0_RESET, `SL_TIM1_RESET, `SL_TIM3_RESET, `SL_TIM4_RESET);
+      urgent_max += (programmed > at_reset) ? programmed : at_reset;
+    end
+  end
 
   // The age counts from the cycle before the insert, so STREAM_CAP 0 acts as 1
   wire [11:0] stream_cap_field = cfg_sched1[`SL_SCHED_STREAM_CAP];
@@ -487,13 +523,13 @@ module sl_sched_chk (
         if (ur_oldest[i] && ctrl_enable && !retry_wait && !wide_hold[rq_bank_of(i)/BANKS_PER_RANK])
           ur_count[i] <= ur_count[i] + 1;
         a_urgent_bound :
-        assert (ur_count[i] <= URGENT_MAX)
+        assert (ur_count[i] <= urgent_max)
         else
           $error(
               "urgent streaming read in entry %0d waited %0d counted cycles, bound %0d",
               i,
               ur_count[i],
-              URGENT_MAX
+              urgent_max
           );
       end
       if (col_rd) ur_waiting[col_ridx] <= 1'b0;

@@ -30,6 +30,8 @@ dv/checkers/sl_ref_bind.sv
 dv/checkers/sl_rh_bind.sv
 dv/checkers/sl_rtn_xbar_bind.sv
 dv/checkers/sl_sched_bind.sv
+dv/checkers/sl_sched_tim_view.sv
+dv/checkers/sl_sched_tim_bind.sv
 dv/checkers/sl_repair_bind.sv
 dv/checkers/sl_repair_grant_bind.sv
 dv/checkers/sl_port_cov.sv

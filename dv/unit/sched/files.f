@@ -12,6 +12,8 @@ rtl/sl_sched.v
 dv/checkers/sl_sched_chk.sv
 dv/checkers/sl_rst_view.sv
 dv/checkers/sl_sched_bind.sv
+dv/checkers/sl_sched_tim_view.sv
+dv/checkers/sl_sched_tim_reset_bind.sv
 dv/checkers/sl_sched_rep_chk.sv
 dv/checkers/sl_sched_rep_bind.sv
 dv/checkers/sl_repair_cov.sv
