@@ -207,6 +207,10 @@ module sl_tb_ddr5_model #(
 
   // Command log, enabled for the init sequence check
   bit log_on = 0;
+
+  // Set by a test whose init table holds codes that are no DRAM row command (RD, WR, 11 to 15).
+  // Such a step on slot 0 is logged and has no effect on the device.
+  bit init_any_code = 0;
   typedef struct {
     int t;
     int cmd;
@@ -718,7 +722,8 @@ module sl_tb_ddr5_model #(
       hammer_max_where = $sformatf("bank %0d row 0x%0h", bank, row);
       hammer_threshold = hammer_limit(bank);
     end
-    if (hammer_check_on && rh_enable && count == hammer_limit(bank) + 1)
+    // With MG_THRESH 0 no row becomes an aggressor, so there is no neighbour bound
+    if (hammer_check_on && rh_enable && mg_thresh > 0 && count == hammer_limit(bank) + 1)
       fail($sformatf(
            "row 0x%0h of %s saw %0d neighbour activations since its refresh, limit %0d",
            row,
@@ -1243,6 +1248,18 @@ module sl_tb_ddr5_model #(
     if (log_on) command_log.push_back('{t, cmd, cs, payload, ab, addr});
     if (trace_on) trace.push_back('{t, cmd, cs, bg * 4 + ba, addr, '0});
     check(cs != 0, "slot 0 command with no chip select");
+    if (init_any_code && (cmd inside {`SL_CMD_RD, `SL_CMD_WR} || cmd > `SL_CMD_MPC)) begin
+      check(bg == 0 && ba == 0 && addr == 0 && !ab && payload == 0, $sformatf(
+            "init step with command %0d: bg %0d ba %0d addr 0x%0h ab %0d payload 0x%0h",
+            cmd,
+            bg,
+            ba,
+            addr,
+            ab,
+            payload
+            ));
+      return;
+    end
     check(!(cmd inside {`SL_CMD_RD, `SL_CMD_WR, `SL_CMD_NOP}), $sformatf(
           "command %0d on slot 0", cmd));
     check(cmd inside {`SL_CMD_MRW, `SL_CMD_MPC} || payload == 0, $sformatf(
