@@ -1205,6 +1205,7 @@ task automatic run_test(string name);
       if (!found) run_repair_corner_test(name, found);
       if (!found) run_latency_test(name, found);
       if (!found) run_cover_bins_test(name, found);
+      if (!found) run_legal_test(name, found);
       if (!found) fail($sformatf("unknown test %s", name));
     end
   endcase

@@ -365,6 +365,7 @@ module tb_top;
   `include "sl_tb_tests_repair_corners.svh"
   `include "sl_tb_tests_latency.svh"
   `include "sl_tb_tests_cover_bins.svh"
+  `include "sl_tb_tests_legal.svh"
 
   initial begin
     model = new();
