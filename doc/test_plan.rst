@@ -201,6 +201,59 @@ Top-level tests
        takes no address in the cycle after the commit write, and
        ``FW_PENDING`` reads 0 at the next read. DECERR counters are compared
        at the end
+   * - ``top_legal_init_codes``
+     - an init table of seven steps with codes 2, 3 and 11 to 15, rank mask 1
+       and ``WAIT`` 2, run with ``CTRL`` = 0x2. Each step must appear on slot
+       0 of both subchannels with its code, ``cs`` 1 and every other field 0,
+       step *k* in cycle *w* + 4 + 3\ *k* after the ``CTRL`` write's access
+       cycle *w*, with no other command during init. A line is then written
+       and read back through the enabled block
+   * - ``top_legal_reset_axi``
+     - port 0 presents an INCR write of eight 32-byte beats with its AW held
+       back, so four W beats fill the W queue and the fifth waits with
+       ``wvalid`` high and ``wready`` low. ``rst_n`` is then sampled low at
+       the same edge as ``awvalid``, ``wvalid`` and ``arvalid`` low. The cut
+       write gets no response, and after the reset the block boots, ID reads
+       its value and a new write of a line at the same address reads back
+       with its own data and ``WR_BYTES``
+   * - ``top_legal_reset_apb``
+     - an APB read of ``ID`` is cut after its first access cycle (``pready``
+       low), with ``psel`` and ``penable`` low at the edge that samples
+       ``rst_n`` low. After the reset the block boots, ID reads its value and
+       a line is written and read back
+   * - ``top_legal_urgent_timing_s1``, ``_s2``
+     - ``TIM4`` = 0x3478_0006 (``RFCSB`` 120) and ``REF_CFG`` = 0x413
+       (``DEBIT_CAP`` 1), the rest at reset. All six ports keep six random
+       INCR bursts of one to four 32-byte beats outstanding over the first
+       2^30 bytes, 10% of them writes, for 8,000 cycles, and every written
+       burst is read back. Data, responses and counters must be correct and
+       at least one forced REFsb must be served. The worst streaming
+       AR-to-first-R latency is printed beside the latency table's sum at
+       the programmed timing values (257 cycles). It is not held to that sum,
+       because the streaming ports send faster than the load of the
+       requirements
+   * - ``top_legal_map_disabled_s1``, ``_s2``
+     - with ``ENABLE`` 0 after boot, port 2 writes two 32-byte beats at
+       0x12_3440 and 20 cycles later port 3 reads two beats there. Once both
+       are accepted, ``MAP_SEL0`` to ``MAP_SEL7`` get a random permutation of
+       line bits 0 to 29, the five ``HASH_*`` masks random values and
+       ``MAP_CFG`` ``ROW_BITS`` 16 and ``RANK_EN`` 1, and then ``ENABLE`` is
+       set. The write's WR must go to the line's location under the new map
+       and no column command to its location under the old one. The read
+       must return the old line if its RD came before that WR and the
+       written line otherwise, a read after the B the written line, and
+       random traffic under the new map must reach both subchannels with
+       correct data
+   * - ``top_legal_raa_raise``
+     - ``RH_CFG0`` = 0x81 (``RAA_IMT`` 8, ``RAA_MMT`` 0) and ``RH_CFG1`` = 0.
+       Ports 0 to 3 keep streaming reads queued to bank address 1 of bank
+       groups 1, 3, 5 and 7 of rank 0, two rows in turn, while port 4 reads
+       ten single lines of bank X (bank group 0, bank address 1), alternating
+       between two rows. X's activation count must reach 8 with no RFMsb of
+       its set. ``RH_CFG0`` is then written with ``RAA_IMT`` 200, port 4
+       makes ten more ACTs to X and the streams stop. No RFMsb of X's set may
+       reach the DFI from two cycles after the write's access cycle on, and
+       the data must be correct
 
 Ordering-model counterexamples
 ------------------------------
