@@ -252,8 +252,8 @@ Top-level tests
        between two rows. X's activation count must reach 8 with no RFMsb of
        its set. ``RH_CFG0`` is then written with ``RAA_IMT`` 200, port 4
        makes ten more ACTs to X and the streams stop. No RFMsb of X's set may
-       reach the DFI from two cycles after the write's access cycle on, and
-       the data must be correct
+       reach the DFI later than two cycles after the write's access cycle,
+       and the data must be correct
 
 Ordering-model counterexamples
 ------------------------------
