@@ -571,7 +571,6 @@ reported as KNOWN without failing it.
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 6,500 against 9,700 per run of `top_stream_latency`). Since each port has a read burst record per return slot, ports 4 and 5 get about a fifth more reads and a tenth fewer writes accepted under that load (seeds 7 and 9); writes never stall, and a starved write gets a WR through |
 | Scheduler source past the house limit | `rtl/sl_sched.v` holds about 1,400 lines, of which well over the house limit of about 600 are logic (the PPR block, the maintenance offers and the queue wiring). It was not split in this release, because a split moves the scheduler's layout and pin script, which were signed off on this file |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
-| Bound checkers that stop legal input | five assertions fire on input that the interface specification allows, each built by top-level tests that fail on it and are listed: the PHY checker's `a_slot0_cmd` on init steps with codes 2, 3 and 11 to 15 (`top_legal_init_codes`), the port checker's `a_w_held` and the register checker's `a_hold_until_ready` and `a_read_one_wait` when a master drops its valids or `psel` at the edge that samples `rst_n` low (`top_legal_reset_axi`, `top_legal_reset_apb`), the scheduler checker's `a_urgent_bound` with tRFCsb at 120 cycles (`top_legal_urgent_timing_s1` and `_s2`), the QoS checker's `a_req_hold` when a map written while `ENABLE` is 0 applies to requests waiting at the arbiter (`top_legal_map_disabled_s1` and `_s2`) and the row-hammer checker's `a_rfm_need` when `RAA_IMT` is raised while an RFMsb is asked for (`top_legal_raa_raise`). Every other check of these tests passes |
 | Five double-device patterns miscorrect | two devices wrong in a single codeword can alias a single-symbol error; the measured detection is 99.2%, above the 90% target |
 
 Thresholds of real DDR5 parts that a 16-entry frequent-row table cannot protect at
