@@ -247,6 +247,7 @@ module sl_sched (
   wire                      wq_cp_room;
   wire [            WN-1:0] wq_aged_vec;
   wire [ `SL_NUM_BANKS-1:0] wq_hit_bank;
+  wire [ `SL_NUM_BANKS-1:0] wq_keep_bank;
   wire [  `SL_WQ_CNT_W-1:0] wq_issuable;
   wire                      wq_work;
   wire                      wq_aged_write;
@@ -802,6 +803,7 @@ module sl_sched (
       .bank_refresh       (refresh_wait_reg),
       .bank_hit           (rq_hit_bank | wq_hit_bank),
       .bank_agg_passed    (agg_passed_reg),
+      .bank_wr_keep       (wq_keep_bank),
       .col_cand           (rq_col_cand),
       .drain_keep         (rq_drain_keep),
       .row_cand           (rq_row_cand),
@@ -920,6 +922,7 @@ module sl_sched (
       .unmerged_vec    (wq_unmerged_vec),
       .aged_vec        (wq_aged_vec),
       .hit_bank_reg    (wq_hit_bank),
+      .keep_bank_reg   (wq_keep_bank),
       .issuable_reg    (wq_issuable),
       .work_reg        (wq_work),
       .aged_write_reg  (wq_aged_write)

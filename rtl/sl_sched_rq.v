@@ -94,6 +94,7 @@ module sl_sched_rq (
     input wire [`SL_NUM_BANKS-1:0] bank_refresh,
     input wire [`SL_NUM_BANKS-1:0] bank_hit,
     input wire [`SL_NUM_BANKS-1:0] bank_agg_passed,
+    input wire [`SL_NUM_BANKS-1:0] bank_wr_keep,
 
     // Candidates
     output wire [             `SL_RQ_DEPTH-1:0] col_cand,
@@ -288,6 +289,27 @@ module sl_sched_rq (
   // that is neither urgent nor a retry
   wire [`SL_NUM_BANKS-1:0] bank_low_ok = ~urgent_bank_reg;
 
+  // Row hits that an aged read or a retry must not precharge, and ranks with
+  // an urgent read that waits only for its column slot
+  reg  [`SL_NUM_BANKS-1:0] keep_bank_reg;
+  reg  [`SL_NUM_RANKS-1:0] urgent_hit_rank_reg;
+  wire [`SL_NUM_BANKS-1:0] bank_pre_keep = bank_pre_any & ~keep_bank_reg & ~bank_wr_keep;
+
+  // Such a rank keeps the reads that are neither urgent nor retries off the
+  // column slot of the other ranks. A stream of them, one RD every tCCD_S,
+  // would otherwise never leave the tRTR gap that the urgent read needs.
+  wire [`SL_NUM_BANKS-1:0] bank_low_col_ok;
+
+  genvar bank_index;
+  generate
+    for (bank_index = 0; bank_index < `SL_NUM_BANKS; bank_index = bank_index + 1) begin : g_low_col
+      localparam [`SL_BANK_W-1:0] BANK = bank_index;
+      wire [`SL_NUM_RANKS-1:0] own_rank = {{(`SL_NUM_RANKS - 1) {1'b0}}, 1'b1} << BANK[`SL_BANK_RANK];
+      assign bank_low_col_ok[bank_index] = bank_low_ok[bank_index] &
+                                           ~|(urgent_hit_rank_reg & ~own_rank);
+    end
+  endgenerate
+
   // Per-entry candidates and compares
   generate
     for (i = 0; i < N; i = i + 1) begin : g_entry
@@ -299,6 +321,7 @@ module sl_sched_rq (
       wire [           1:0] state = state_reg[i*2+:2];
       wire                  free_now = rd_issue & (rd_issue_idx == i);
       wire                  last_here = last_bank == bank;
+      wire                  last_act_here = last_act & last_here;
 
       // Bank state with the previous cycle's row command applied
       assign open_now[i] = (last_act & last_here) | (open_reg[i] & ~(last_pre & last_here));
@@ -314,14 +337,17 @@ module sl_sched_rq (
       assign top[i] = aged_stream[i] | retried_reg[i];
       assign exempt[i] = aged_stream[i] & ~bank_agg_passed[bank];
       assign rd_cand[i] = needs_rd[i] & hit_now[i] & bank_col_ok[bank] &
-                          (top[i] | bank_low_ok[bank]);
+                          (top[i] | bank_low_col_ok[bank]);
       assign row_taken[i] = row_live & ((row_live_bank == bank) |
                             (row_live_act & ~open_now[i] &
                              (row_live_bank[`SL_BANK_RANK] == bank[`SL_BANK_RANK])));
-      // An urgent streaming read is not held by an aggressor row
+      // An urgent streaming read is not held by an aggressor row. No PRE goes
+      // to the bank of the previous cycle's ACT, whose new row hits the bank
+      // summaries do not show yet.
       assign row_cand[i] = needs_rd[i] & ~row_taken[i] & (top[i] | bank_low_ok[bank]) &
                            (open_now[i] ?
-                           (~hit_now[i] & (urgent[i] ? bank_pre_any[bank] : bank_pre_free[bank])) :
+                           (~hit_now[i] & ~last_act_here &
+                            (urgent[i] ? bank_pre_keep[bank] : bank_pre_free[bank])) :
                            (bank_act_free[bank] & (~agg_block_reg[i] | exempt[i])));
       assign fwd_rdy[i] = valid_reg[i] & (state == ST_FWD) & src_merged_reg[i];
       assign cam_hold[i] = valid_reg[i] & ((state == ST_WAIT) | (state == ST_ISSUED)) &
@@ -467,6 +493,41 @@ module sl_sched_rq (
           urgent_unheld_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
         end
       end
+    end
+  end
+
+  // Row hits of aged reads and retries whose RD can go on, by bank, and of
+  // urgent reads and retries outside maintenance, by rank
+  localparam BANKS_PER_RANK = `SL_NUM_BANKS / `SL_NUM_RANKS;
+
+  reg  [`SL_NUM_BANKS-1:0] top_hit_comb;
+  reg  [`SL_NUM_BANKS-1:0] aged_hit_comb;
+  reg  [`SL_NUM_RANKS-1:0] urgent_hit_rank_comb;
+  wire [`SL_NUM_BANKS-1:0] top_hit_free = top_hit_comb & ~bank_block;
+
+  always @* begin
+    top_hit_comb  = {`SL_NUM_BANKS{1'b0}};
+    aged_hit_comb = {`SL_NUM_BANKS{1'b0}};
+    for (k = 0; k < N; k = k + 1) begin
+      if (needs_rd[k] && hit_now[k] && top[k]) begin
+        top_hit_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
+      end
+      if (needs_rd[k] && hit_now[k] && aged_reg[k] && !top[k]) begin
+        aged_hit_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
+      end
+    end
+    for (k = 0; k < `SL_NUM_RANKS; k = k + 1) begin
+      urgent_hit_rank_comb[k] = |top_hit_free[k*BANKS_PER_RANK+:BANKS_PER_RANK];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      keep_bank_reg       <= {`SL_NUM_BANKS{1'b0}};
+      urgent_hit_rank_reg <= {`SL_NUM_RANKS{1'b0}};
+    end else begin
+      keep_bank_reg       <= top_hit_comb | (aged_hit_comb & bank_low_ok);
+      urgent_hit_rank_reg <= urgent_hit_rank_comb;
     end
   end
 

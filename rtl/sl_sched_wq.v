@@ -128,6 +128,7 @@ module sl_sched_wq (
     output wire [             `SL_WQ_DEPTH-1:0] unmerged_vec,
     output wire [             `SL_WQ_DEPTH-1:0] aged_vec,
     output reg  [            `SL_NUM_BANKS-1:0] hit_bank_reg,
+    output reg  [            `SL_NUM_BANKS-1:0] keep_bank_reg,
     output reg  [             `SL_WQ_CNT_W-1:0] issuable_reg,
     output reg                                  work_reg,
     output reg                                  aged_write_reg
@@ -477,7 +478,7 @@ module sl_sched_wq (
   wire [`SL_NUM_BANKS-1:0] bank_wr_free = bank_wr_ok & ~bank_off;
   wire [`SL_NUM_BANKS-1:0] bank_rd_free = bank_rd_ok & ~bank_off;
   wire [`SL_NUM_BANKS-1:0] bank_act_free = bank_act_ok & ~bank_off;
-  wire [`SL_NUM_BANKS-1:0] bank_pre_any = bank_pre_ok & ~bank_off;
+  wire [`SL_NUM_BANKS-1:0] bank_pre_any = bank_pre_ok & ~bank_off & ~keep_bank_reg;
   wire [`SL_NUM_BANKS-1:0] bank_pre_free = bank_pre_ok & ~bank_off & ~bank_hit;
 
   // A write can go on unless its bank is blocked, in its refresh time or held
@@ -500,6 +501,7 @@ module sl_sched_wq (
       wire                    dec_poison = dec_here & rmw_dec_bad & ~&mask;
 
       wire                    last_here = last_bank == bank;
+      wire                    last_act_here = last_act & last_here;
 
       // Bank state with the previous cycle's row command applied
       assign open_now[i] = (last_act & last_here) | (open_reg[i] & ~(last_pre & last_here));
@@ -539,8 +541,11 @@ module sl_sched_wq (
       assign row_taken[i] = row_live & ((row_live_bank == bank) |
                             (row_live_act & ~open_now[i] &
                              (row_live_bank[`SL_BANK_RANK] == bank[`SL_BANK_RANK])));
+      // No PRE goes to the bank of the previous cycle's ACT, whose new row
+      // hits the bank summaries do not show yet
       assign row_w[i]     = needs_row[i] & ~row_taken[i] & (open_now[i] ?
-                            (~hit_now[i] & (aged_reg[i] ? bank_pre_any[bank] : bank_pre_free[bank])) :
+                            (~hit_now[i] & ~last_act_here &
+                             (aged_reg[i] ? bank_pre_any[bank] : bank_pre_free[bank])) :
                             (bank_act_free[bank] & ~agg_block_reg[i]));
       assign bank_hit_src[i] = hit_now[i] & (rmw_ready[i] | (drain & issuable[i]));
       assign live[i] = (issuable[i] | rmw_ready[i]) & ~bank_stuck[bank] &
@@ -690,6 +695,13 @@ module sl_sched_wq (
   assign merged_vec   = merged_reg & valid_reg;
   assign unmerged_vec = ~merged_reg & valid_reg;
   assign aged_vec     = aged_reg;
+
+  // Row hits of a drain whose column command can go on, which no aged write
+  // and no aged read or retry precharges
+  always @(posedge clk) begin
+    if (!rst_n) keep_bank_reg <= {`SL_NUM_BANKS{1'b0}};
+    else keep_bank_reg <= (drain & ~hold) ? (hit_bank_comb & ~bank_off) : {`SL_NUM_BANKS{1'b0}};
+  end
 
   // Summaries and releases
   always @(posedge clk) begin
