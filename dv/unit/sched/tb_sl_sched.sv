@@ -12,6 +12,9 @@ module tb_sl_sched;
   localparam int T_RFCSB = 52, T_RFMSB = 52, T_RFC1 = 118;
   localparam int WL = 6;
 
+  // tRAS of the bank model, lowered by the tests of rows kept open
+  int t_ras = T_RAS;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic ctrl_enable = 1'b0;
@@ -224,7 +227,7 @@ module tb_sl_sched;
           act_t[b] = t + T_RC;
           rd_t[b] = t + T_RCD;
           wr_t[b] = t + T_RCD;
-          pre_t[b] = t + T_RAS;
+          pre_t[b] = t + t_ras;
           last_act_rank[r] = t;
           last_act_bg[r][m_row_bg] = t;
           for (int f = 0; f < 3; f++) faw_hist[r][f] = faw_hist[r][f+1];
@@ -3070,6 +3073,163 @@ module tb_sl_sched;
              late_lines.size() + 3, late_drain_wait);
   endtask
 
+
+  // ------------------------------------------------------------------
+  // Open rows kept for waiting hits, and rank switches
+  // ------------------------------------------------------------------
+  // Two requests past their caps to two rows of bank X, the younger one
+  // needing a PRE as soon as the older one's ACT has issued. With tRAS below
+  // tRCD that PRE is legal before the older one's column command, so each
+  // would close the other's row for good if nothing kept the hit open. Kinds:
+  // 0 two urgent streaming reads, 1 two best-effort reads past BE_CAP, 2 two
+  // writes past WR_CAP in a drain, 3 a drain write and a best-effort read
+  // past BE_CAP.
+  longint kr_act[$];
+  longint kr_pre[$];
+  int kr_bank = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && kr_bank >= 0 && m_row_valid && {m_row_rank, m_row_bg, m_row_ba} == kr_bank) begin
+      if (m_row_cmd == `SL_CMD_ACT) kr_act.push_back(cycle);
+      if (m_row_cmd == `SL_CMD_PRE) kr_pre.push_back(cycle);
+    end
+  end
+
+  task automatic t_two_rows(int kind, int ras);
+    localparam int X = 8;
+    logic [`SL_FOLD_W-1:0] older = line_of(X, 0, 0);
+    logic [`SL_FOLD_W-1:0] younger = line_of(X, 1, 0);
+    int n = 0;
+    t_ras = ras;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    kr_bank = X;
+    case (kind)
+      0: cfg_sched1 = 32'h0190_0000;
+      1: cfg_sched1 = 32'h0001_0FFF;
+      default: begin
+        cfg_sched1 = 32'h0001_0FFF;
+        cfg_sched2 = 32'h0000_0001;
+      end
+    endcase
+    case (kind)
+      0, 1: begin
+        insert(0, 0, older, 0, 0, kind == 0);
+        insert(0, 1, younger, 0, 0, kind == 0);
+      end
+      2: begin
+        insert(1, 4, older, FULL, rand_line());
+        insert(1, 5, younger, FULL, rand_line());
+      end
+      default: begin
+        insert(1, 4, younger, FULL, rand_line());
+        insert(0, 0, older, 0, 0, 0);
+      end
+    endcase
+    step();
+    while (n < 600 && !(idle && rd_q.size() == 0 && wd_q.size() == 0)) begin
+      step();
+      n++;
+    end
+    check(idle, $sformatf("two rows of one bank not served in %0d cycles (ACTs %s, PREs %s)", n,
+                          cycle_list(kr_act), cycle_list(kr_pre)));
+    check(kr_act.size() == 2, $sformatf("%0d ACTs to bank %0d for two rows (cycles %s)",
+                                        kr_act.size(), X, cycle_list(kr_act)));
+    if (kind < 2)
+      check(ur_rd.exists(older) && ur_rd.exists(younger) && ur_rd[older] < ur_rd[younger],
+            "the older read did not issue its RD first");
+    $display("two rows of bank %0d, kind %0d, tRAS %0d: ACTs %s, PREs %s", X, kind, ras,
+             cycle_list(kr_act), cycle_list(kr_pre));
+    kr_bank = -1;
+    t_ras = T_RAS;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
+  // Best-effort reads (or scrub reads) stream through rank 0, one RD every
+  // tCCD_S, while a streaming read to rank 1 hits its open row. From the third
+  // cycle of its urgency, and from the cycle its RD is legal but for the rank
+  // switch, at most one column command of another request may go before it.
+  longint rk_col[$];
+  int rk_rank = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && rk_rank >= 0 && m_col_valid && m_col_rank != rk_rank) rk_col.push_back(cycle);
+  end
+
+  task automatic t_urgent_rank(bit scrub);
+    localparam int X = 37;
+    logic [`SL_FOLD_W-1:0] r = line_of(X, 7, 9);
+    longint legal;
+    int n_low = 0, in_window = 0;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    kr_bank = X;
+    rk_rank = X >> 5;
+    for (int i = 0; i < 1200; i++) begin
+      if (i == 300) begin
+        insert(0, 0, r, 0, 0, 1);
+      end else if (rq_occ < 40) begin
+        insert(0, scrub ? `SL_REQ_SCRUB : 4 + (n_low % 2),
+               line_of((n_low % 8) << 2, 3 + n_low / 1024, (n_low / 8) % 128), 0, 0, 0);
+        n_low++;
+      end else begin
+        step();
+      end
+    end
+    wait_rd(r);
+    check(kr_act.size() == 1, "streaming read to rank 1 not opened once");
+    legal = urgent_at(r) + 2;
+    if (kr_act.size() > 0 && kr_act[0] + T_RCD > legal) legal = kr_act[0] + T_RCD;
+    foreach (rk_col[k]) if (rk_col[k] >= legal && rk_col[k] < ur_rd[r]) in_window++;
+    check(in_window <= 1, $sformatf(
+          "%0d column commands to the other rank after the urgent RD was legal but for the rank switch",
+          in_window));
+    check(ur_rd[r] - urgent_at(r) <= 2 + 2 * T_RTR, $sformatf(
+          "urgent read on the other rank issued its RD %0d cycles after urgency", ur_rd[r] - urgent_at(r)));
+    $display("%s stream on rank 0: urgent rank-1 RD %0d cycles after urgency, %0d other-rank commands in the window",
+             scrub ? "scrub" : "best-effort", ur_rd[r] - urgent_at(r), in_window);
+    kr_bank = -1;
+    rk_rank = -1;
+    drain_all(50000);
+    ur_watch = 0;
+  endtask
+
+  // Best-effort streams and streaming reads on both ranks, with writes. An
+  // urgent read on each rank holds the other rank's reads at once, and every
+  // request must still be served.
+  task automatic t_urgent_rank_both();
+    int worst = 0;
+    logic [`SL_FOLD_W-1:0] st[$];
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    // streaming reads to rows 4 to 7, each line once, writes to rows 8 to 11
+    for (int i = 0; i < 4000; i++) begin
+      if (i % 37 == 0) begin
+        logic [`SL_FOLD_W-1:0] f;
+        do f = line_of($urandom_range(0, 63), $urandom_range(4, 7), $urandom_range(0, 127));
+        while (ur_ins.exists(f));
+        insert(0, i % 4, f, 0, 0, 1);
+        st.push_back(f);
+      end else if (i % 11 == 0) begin
+        insert(1, 4, line_of($urandom_range(0, 63), $urandom_range(8, 11), $urandom_range(0, 127)), FULL,
+               rand_line());
+      end else if (rq_occ < 48) begin
+        insert(0, 5, line_of(((i % 2) << 5) | ((i / 2) % 8) << 2, 3, (i / 16) % 128), 0, 0, 0);
+      end else begin
+        step();
+      end
+    end
+    drain_all(50000);
+    foreach (st[k])
+      if (ur_rd.exists(st[k]) && ur_rd[st[k]] - urgent_at(st[k]) > worst)
+        worst = ur_rd[st[k]] - urgent_at(st[k]);
+    check(worst <= 135, $sformatf("streaming read issued its RD %0d cycles after urgency", worst));
+    $display("urgent reads on both ranks: worst RD %0d cycles after urgency over %0d streaming reads",
+             worst, st.size());
+    ur_watch = 0;
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
     bank_reset();
@@ -3139,6 +3299,14 @@ module tb_sl_sched;
       "urgent_close_acts": t_urgent_close_acts(1);
       "urgent_close_other": t_urgent_close_acts(0);
       "urgent_vr_raa":   t_urgent_vr_raa();
+      "two_rows_urgent": t_two_rows(0, 3);
+      "two_rows_urgent_ras2": t_two_rows(0, 2);
+      "two_rows_aged":   t_two_rows(1, 3);
+      "two_rows_writes": t_two_rows(2, 3);
+      "two_rows_drain_read": t_two_rows(3, 3);
+      "urgent_rank":     t_urgent_rank(0);
+      "urgent_rank_scrub": t_urgent_rank(1);
+      "urgent_rank_both": t_urgent_rank_both();
       default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
