@@ -1047,6 +1047,28 @@ retry. The vector is registered from the entries' aged flags, so the rules
 act from the third cycle of urgency, and a WR picked before that can still
 issue.
 
+Two more registered summaries keep an open row and the column slot for the
+requests that wait longest. The read queue marks by bank the row hits of
+retries and of reads past their cap whose RD no retry or urgent read holds,
+and the write queue marks the row hits of a drain's writes whose WR or merge
+read can go on. A retry or a read past its cap takes a PRE only on a bank
+that neither queue marks, and a write past ``WR_CAP`` only on one that the
+write queue leaves free. With tRAS below tRCD two such requests to two rows
+of a bank would otherwise close each other's row before its column command,
+over and over. The marks are a cycle behind the hit flags, so no PRE
+candidate is made for the bank of the previous cycle's ACT, whose new hits
+they do not show yet.
+
+The read queue also registers, per rank, whether an urgent read or a retry
+hits its open row in a bank that maintenance does not block. That flag is
+folded into the column legality of the other ranks' banks for every read
+that is neither urgent nor a retry, because an RD to the other rank every
+tCCD_S would otherwise never leave the urgent read its tRTR. Writes need no
+such hold, because a drain ends at the third cycle of urgency and the write
+queue issues nothing outside a drain while an urgent read waits. The one
+exception is the first WR of a starved drain, and holding that WR would let
+the drain and the urgent read wait for each other.
+
 When a drain ends, the read queue marks the streaming reads that wait, and
 a write past ``WR_CAP`` starts no new drain until every
 marked read has issued its RD. Under a saturating write load some write is

@@ -2340,7 +2340,15 @@ free within these rules, and a testbench must not depend on more:
   because the other requests could then delay the retry without bound.
 * A PRE for a queued request is not issued to a bank that still has a queued
   row hit, unless the request that needs the PRE is a retry or is past its age
-  cap.
+  cap. Even then a read waits for its PRE while another retry hits the open
+  row, or another read past its age cap that neither a waiting retry nor an
+  urgent read on the bank holds. During a drain a read past its age cap and a
+  write past ``WR_CAP`` also wait while an issuable write, or a partial write
+  ready for its merge read, hits the open row, unless maintenance, an urgent
+  read on the bank or a waiting retry holds that write. With ``RAS`` below
+  ``RCD`` the PRE would otherwise close the row before the column command of
+  the request that opened it, and the two requests could take turns on the
+  bank for good.
 * A streaming-class read that waits for its RD becomes urgent in the cycle
   after its age reaches ``STREAM_CAP`` and stays urgent until its RD issues.
   A read matched to an open write (forwarded, or waiting for a partial
@@ -2364,6 +2372,13 @@ free within these rules, and a testbench must not depend on more:
   urgent read goes ahead of a maintenance PRE to another bank, except while
   an urgent read waits in the banks of that maintenance operation, whose
   REF or victim row each such ACT would push back a cycle.
+* While an urgent read hits its open row on one rank and maintenance does
+  not block its bank, no RD is issued to another rank of the subchannel for
+  a read that is neither urgent nor a retry. A stream of such RDs, one every
+  tCCD_S, would otherwise never leave the urgent read the ``RTR`` it needs
+  for the rank switch. The rule holds from the third cycle of urgency, but
+  not before the third cycle after the read's ACT, so an RD picked before
+  can still issue.
 * While an urgent read waits, the write queue issues nothing outside a
   drain: no merge read and no ACT or PRE for a write, to any bank. Their
   commands to other banks would otherwise fill the cycles in which the
@@ -4482,7 +4497,8 @@ exceeds 192 cycles in these cases:
   control off (``RH_CFG0.EN`` 0), ``STREAM_CAP`` may be up to 53.
 * Urgent reads to different rows of bank X. Each older one to another row
   adds about ``RC`` (19 cycles), because the rows are opened one after the
-  other. The streams of the requirement's load read the same rows at the
+  other, and an urgent read that hits the open row issues its RD before the
+  read's PRE. The streams of the requirement's load read the same rows at the
   same time, so they meet this case only at row boundaries.
 * A forced REFab (tRFC1, 118 cycles) in front of the read. All-bank refresh
   is made only inside a frame window, so this needs streaming reads queued
