@@ -853,6 +853,28 @@ is neither urgent nor a retry. Each test is in ``dv/unit/sched/tests.list``.
      - streaming reads that become urgent two cycles after insert keep
        cutting drains, and writes past ``WR_CAP`` (64) still see a WR at least
        every ``2 x WR_CAP + 100`` cycles
+   * - ``sched_two_rows_*``
+     - two requests past their caps to two rows of one bank with ``RAS`` 3
+       below ``RCD`` 6: two urgent streaming reads (also at ``RAS`` 2, where
+       the PRE is legal in the cycle after the ACT), two best-effort reads
+       past ``BE_CAP``, two writes past ``WR_CAP`` in a drain, and a drain
+       write with a best-effort read past ``BE_CAP``. Each pair is served
+       within 600 cycles with exactly two ACTs, the older read's RD first.
+       All fail on the scheduler before the open-row rule, with an ACT and a
+       PRE every ``RC``
+   * - ``sched_urgent_rank``, ``sched_urgent_rank_scrub``
+     - best-effort (or scrub) reads keep rank 0 busy at one RD every
+       ``CCD_S`` while a streaming read to rank 1 turns urgent on its open
+       row: at most one column command of another rank between the cycle its
+       RD is legal but for the rank switch (and the third cycle of urgency)
+       and its RD, and the RD within ``2 + 2 x RTR`` cycles of the urgency.
+       Both fail on the scheduler before the rank rule, where the scheduler
+       checker's urgent bound fires
+   * - ``sched_urgent_rank_both``
+     - best-effort streams on both ranks, writes, and a streaming read every
+       37 cycles to random banks: every request served and every streaming
+       RD within 135 cycles of its urgency (214 on the scheduler before the
+       rank rule)
    * - ``sched_swb_margin``
      - the write queue filled to its 32 entries by an arbiter that counts the
        write-back a cycle late, while 120 scrub reads decode CE: every
