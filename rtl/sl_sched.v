@@ -208,7 +208,8 @@ module sl_sched (
   wire                      rq_urgent_pending;
   wire                      rq_be_aged_pending;
   wire [ `SL_NUM_BANKS-1:0] rq_urgent_bank;
-  wire [ `SL_NUM_BANKS-1:0] rq_urgent_unheld;
+  wire [ `SL_NUM_BANKS-1:0] rq_urgent_held;
+  wire [ `SL_NUM_BANKS-1:0] rq_vr_clear;
   wire [            RN-1:0] rq_exempt_vec;
   wire                      rq_after_drain;
   wire [  `SL_RQ_CNT_W-1:0] rq_count;
@@ -529,26 +530,25 @@ module sl_sched (
     end else begin
       agg_passed_reg <= (agg_passed_reg & rh_agg_valid) |
                         ({{(`SL_NUM_BANKS - 1) {1'b0}}, agg_pass} << last_bank_reg);
-      vr_prefer_reg <= rq_urgent_bank & agg_passed_reg & ~rq_urgent_unheld;
+      vr_prefer_reg <= rq_urgent_held;
     end
   end
 
   // A victim refresh of a bank on which an urgent streaming read waits does
   // not start before that read's RD, because it would stand in front of it
-  // with a second pair behind. Once the bank's pass is used, the urgent read
-  // is held by the aggressor again and its bank's victim refresh is asked for
-  // first. It still waits while an urgent read on the bank is not held by the
-  // aggressor: the read that took the pass and hits the open row needs its RD
-  // before the victim rows close the bank, and a read to another row would
-  // otherwise find the whole pair in front of it.
+  // with a second pair behind. Once the bank's pass is used, an urgent read
+  // to the aggressor row is held again and asks for its bank's victim refresh
+  // first. From then on the refresh waits only for the urgent reads that the
+  // queue marked when the read was held, or when the refresh was handed over
+  // while a read was held. Reads that turn urgent later may find the pair in
+  // front of them, which bounds the held read's wait.
   // A waiting retry may need the victim refresh, so it lifts the wait.
   //
   // No victim refresh starts on a bank whose ACTs are held at RAA_MMT. Its
   // victim ACTs pass the hold, so two rows would take the count two past the
   // MMT before the forced RFMsb, which may wait behind another group's.
   wire vr_offer = s_vr_valid & ~act_hold_reg[s_vr_bank] &
-                  (~rq_urgent_bank[s_vr_bank] |
-                   (agg_passed_reg[s_vr_bank] & ~rq_urgent_unheld[s_vr_bank]) | retry_wait);
+                  (~rq_urgent_bank[s_vr_bank] | rq_vr_clear[s_vr_bank] | retry_wait);
   assign m_vr_prefer = vr_prefer_reg;
 
   // Scrub write-back, held until the insert port and the old-data RAM are free
@@ -791,6 +791,8 @@ module sl_sched (
       .agg_set            (agg_rq),
       .agg_set_idx        (agg_idx),
       .rh_agg_valid       (rh_agg_valid),
+      .vr_valid           (s_vr_valid),
+      .vr_bank            (s_vr_bank),
       .row_live           (row_live),
       .row_live_bank      (row_live_bank),
       .row_live_act       (row_live_act),
@@ -819,7 +821,8 @@ module sl_sched (
       .urgent_pending_reg (rq_urgent_pending),
       .be_aged_pending_reg(rq_be_aged_pending),
       .urgent_bank_reg    (rq_urgent_bank),
-      .urgent_unheld_reg  (rq_urgent_unheld),
+      .urgent_held_reg    (rq_urgent_held),
+      .vr_clear_reg       (rq_vr_clear),
       .drain_end          (drain_reg & drain_stop),
       .after_drain_reg    (rq_after_drain),
       .count              (rq_count)

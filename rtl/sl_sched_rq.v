@@ -80,6 +80,10 @@ module sl_sched_rq (
     input wire [ `SL_RQ_IDX_W-1:0] agg_set_idx,
     input wire [`SL_NUM_BANKS-1:0] rh_agg_valid,
 
+    // Victim refresh handed over by row-hammer control
+    input wire                  vr_valid,
+    input wire [`SL_BANK_W-1:0] vr_bank,
+
     // Row pick in stage 2 this cycle
     input wire                  row_live,
     input wire [`SL_BANK_W-1:0] row_live_bank,
@@ -113,7 +117,8 @@ module sl_sched_rq (
     output reg                                  urgent_pending_reg,
     output reg                                  be_aged_pending_reg,
     output reg  [            `SL_NUM_BANKS-1:0] urgent_bank_reg,
-    output reg  [            `SL_NUM_BANKS-1:0] urgent_unheld_reg,
+    output reg  [            `SL_NUM_BANKS-1:0] urgent_held_reg,
+    output reg  [            `SL_NUM_BANKS-1:0] vr_clear_reg,
     input  wire                                 drain_end,
     output reg                                  after_drain_reg,
     output wire [             `SL_RQ_CNT_W-1:0] count
@@ -178,7 +183,8 @@ module sl_sched_rq (
   reg     [   `SL_NUM_BANKS-1:0] hit_bank_comb;
   reg     [   `SL_NUM_BANKS-1:0] stream_bank_comb;
   reg     [   `SL_NUM_BANKS-1:0] urgent_bank_comb;
-  reg     [   `SL_NUM_BANKS-1:0] urgent_unheld_comb;
+  reg     [   `SL_NUM_BANKS-1:0] urgent_held_comb;
+  reg     [   `SL_NUM_BANKS-1:0] vr_marked_comb;
 
   integer                        k;
   genvar i;
@@ -448,12 +454,46 @@ module sl_sched_rq (
   assign open_vec   = open_now;
   assign exempt_vec = exempt;
 
+  // Victim refresh waits. When an urgent read on bank X is first held by its
+  // aggressor after the pass, the urgent reads of X that are not held are
+  // marked, and the victim refresh of X waits only for their RDs. Reads that
+  // turn urgent later do not extend the wait, which would otherwise last as
+  // long as other streams keep urgent reads on X. The victim refresh that is
+  // handed over while a read is held anywhere is marked the same way, because
+  // the held read's own pair can only follow it.
+  wire [N-1:0] urgent_wait = wait_vec & aged_stream & ~retried_reg;
+  wire [N-1:0] urgent_held = urgent_wait & agg_block_reg & ~hit_now & ~exempt;
+  wire [N-1:0] urgent_unheld = urgent_wait & ~urgent_held;
+  wire [N-1:0] vr_mark_next;
+  reg [N-1:0] vr_mark_reg;
+  reg [`SL_NUM_BANKS-1:0] vr_snap_reg;
+
+  wire [`SL_NUM_BANKS-1:0] vr_hot = {{(`SL_NUM_BANKS - 1) {1'b0}}, vr_valid} << vr_bank;
+  wire [`SL_NUM_BANKS-1:0] vr_snap_set = ~vr_snap_reg & rh_agg_valid &
+      (urgent_held_reg | (vr_hot & {`SL_NUM_BANKS{|urgent_held_reg}}));
+  wire [`SL_NUM_BANKS-1:0] vr_snap_next = (vr_snap_reg | vr_snap_set) & rh_agg_valid;
+
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_vr_mark
+      wire [`SL_BANK_W-1:0] bank = bank_reg[i*`SL_BANK_W+:`SL_BANK_W];
+
+      assign vr_mark_next[i] = urgent_unheld[i] &
+                               ((vr_mark_reg[i] & vr_snap_reg[bank]) | vr_snap_set[bank]);
+
+      always @(posedge clk) begin
+        if (!rst_n) vr_mark_reg[i] <= 1'b0;
+        else vr_mark_reg[i] <= vr_mark_next[i];
+      end
+    end
+  endgenerate
+
   // Bank summaries
   always @* begin
     hit_bank_comb    = {`SL_NUM_BANKS{1'b0}};
     stream_bank_comb = {`SL_NUM_BANKS{1'b0}};
     urgent_bank_comb = {`SL_NUM_BANKS{1'b0}};
-    urgent_unheld_comb = {`SL_NUM_BANKS{1'b0}};
+    urgent_held_comb = {`SL_NUM_BANKS{1'b0}};
+    vr_marked_comb   = {`SL_NUM_BANKS{1'b0}};
     for (k = 0; k < N; k = k + 1) begin
       if (valid_reg[k] && (state_reg[k*2+:2] == ST_WAIT) && hit_now[k]) begin
         hit_bank_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
@@ -461,11 +501,14 @@ module sl_sched_rq (
       if (valid_reg[k] && (state_reg[k*2+:2] == ST_WAIT) && stream_reg[k]) begin
         stream_bank_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
       end
-      if (valid_reg[k] && (state_reg[k*2+:2] == ST_WAIT) && aged_stream[k] && !retried_reg[k]) begin
+      if (urgent_wait[k]) begin
         urgent_bank_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
-        if (hit_now[k] || !agg_block_reg[k]) begin
-          urgent_unheld_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
-        end
+      end
+      if (urgent_held[k]) begin
+        urgent_held_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
+      end
+      if (vr_mark_next[k]) begin
+        vr_marked_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
       end
     end
   end
@@ -505,7 +548,9 @@ module sl_sched_rq (
       hit_bank_reg        <= {`SL_NUM_BANKS{1'b0}};
       stream_bank_reg     <= {`SL_NUM_BANKS{1'b0}};
       urgent_bank_reg     <= {`SL_NUM_BANKS{1'b0}};
-      urgent_unheld_reg   <= {`SL_NUM_BANKS{1'b0}};
+      urgent_held_reg     <= {`SL_NUM_BANKS{1'b0}};
+      vr_snap_reg         <= {`SL_NUM_BANKS{1'b0}};
+      vr_clear_reg        <= {`SL_NUM_BANKS{1'b0}};
       read_pending_reg    <= 1'b0;
       aged_pending_reg    <= 1'b0;
       urgent_pending_reg  <= 1'b0;
@@ -515,7 +560,9 @@ module sl_sched_rq (
       hit_bank_reg <= hit_bank_comb;
       stream_bank_reg <= stream_bank_comb;
       urgent_bank_reg <= urgent_bank_comb;
-      urgent_unheld_reg <= urgent_unheld_comb;
+      urgent_held_reg <= urgent_held_comb;
+      vr_snap_reg <= vr_snap_next;
+      vr_clear_reg <= vr_snap_next & ~vr_marked_comb;
       read_pending_reg <= |wait_vec;
       aged_pending_reg <= |(wait_vec & aged_reg);
       urgent_pending_reg <= |(wait_vec & aged_stream & ~retried_reg);
