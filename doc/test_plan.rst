@@ -843,6 +843,17 @@ is neither urgent nor a retry. Each test is in ``dv/unit/sched/tests.list``.
        victim ACT of the bank under the hold, the RFMsb commands of both
        groups first (fails on the scheduler before the rule with both victim
        ACTs under the hold)
+   * - ``sched_urgent_held_stream``
+     - after an urgent read has used the pass of bank X (aggressor row 16), a
+       second read to that row (port 1) is held while ports 2 and 3 keep
+       streaming reads to rows 40 and 41 of X coming, faster than tRC serves
+       them, with ``STREAM_CAP`` 4. The pair of X is handed over with the held
+       read's insert. The first victim ACT must come within
+       ``RAS + RP + 6`` cycles of the later of the hold and the last RD of the
+       reads urgent two cycles after it, the held read's RD within
+       ``RC + RCD + 6`` of the second victim ACT and before the streams' last
+       RD (fails on the scheduler before the rule: RD 496 cycles after
+       urgency, after the streams had ended)
    * - ``sched_agecap_trace``
      - the counterexample of ``sched/sched_agecap`` replayed with every
        command legal and ``STREAM_CAP`` 0: no merge read and no write row

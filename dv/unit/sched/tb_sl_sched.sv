@@ -2489,6 +2489,94 @@ module tb_sl_sched;
     ur_watch = 0;
   endtask
 
+  // Two more streams keep urgent reads to their own rows of X coming while a
+  // read to X's aggressor row is held after the pass. The victim pair of X
+  // waits only for the urgent reads that waited when the read was held, so
+  // the held read is served long before the streams end.
+  longint hs_pick = -1;
+  bit hs_watch = 0;
+
+  // The held read's ACT is picked and refused at the aggressor compare
+  always @(posedge clk) begin
+    if (rst_n && hs_watch && hs_pick < 0 && dut.agg_rq && dut.row_bank == 42) hs_pick = cycle;
+  end
+
+  task automatic t_urgent_held_stream();
+    localparam int X = 42;
+    localparam int A = 16;
+    localparam int READS = 64;
+    logic [`SL_FOLD_W-1:0] r1 = line_of(X, A, 6);
+    logic [`SL_FOLD_W-1:0] r2 = line_of(X, A, 7);
+    logic [`SL_FOLD_W-1:0] others[$];
+    longint u;
+    longint held;
+    longint last_marked = -1;
+    longint last_other = -1;
+    int marked = 0;
+    cfg_sched1 = (`SL_SCHED_CFG1_RESET & ~32'hFFF) | 32'd4;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    rh_agg_valid[X] <= 1;
+    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+    wait_cycles(2);
+
+    // the first urgent read uses the pass, and a read to another row closes it
+    insert(0, 0, r1, 0, 0, 1);
+    wait_rd(r1, 400);
+    insert(0, 5, line_of(X, 30, 1), 0, 0, 0);
+    wait_cycles(60);
+    vx_bank = X;
+    vx_agg = A;
+
+    // Ports 2 and 3 read rows 40 and 41 of X by turns, faster than tRC
+    // serves them. The pair of X is handed over with the held read's insert.
+    for (int i = 0; i < READS; i++) begin
+      logic [`SL_FOLD_W-1:0] f = line_of(X, 40 + (i % 2), i / 2);
+      if (i == 20) begin
+        insert(0, 1, r2, 0, 0, 1);
+        hs_watch = 1;
+        fork
+          vr_pair(X, A);
+        join_none
+      end
+      insert(0, 2 + (i % 2), f, 0, 0, 1);
+      others.push_back(f);
+      wait_cycles(8);
+    end
+    wait_rd(r2, 2000);
+    wait fork;
+    foreach (others[k]) wait_rd(others[k], 4000);
+    u = urgent_at(r2);
+    held = hs_pick < 0 ? -1 : max2(hs_pick, u);
+
+    // Reads urgent two cycles after the hold may be marked, the later ones not
+    foreach (others[k]) begin
+      if (held >= 0 && urgent_at(others[k]) <= held + 2 && ur_rd[others[k]] > held) begin
+        if (ur_rd[others[k]] > last_marked) last_marked = ur_rd[others[k]];
+        marked++;
+      end
+      if (ur_rd[others[k]] > last_other) last_other = ur_rd[others[k]];
+    end
+    check(held >= 0, "the read to the aggressor row was never held after the pass");
+    check(vx_act.size() == 2, $sformatf("%0d victim ACTs of bank %0d, two expected", vx_act.size(), X));
+    if (vx_act.size() == 2 && held >= 0) begin
+      check(vx_act[0] <= max2(last_marked, held) + T_RAS + T_RP + 6, $sformatf(
+            "first victim ACT in cycle %0d, the reads urgent at the hold in cycle %0d had their last RD in cycle %0d",
+            vx_act[0], held, last_marked));
+      check(ur_rd[r2] <= vx_act[1] + T_RC + T_RCD + 6, $sformatf(
+            "held read's RD in cycle %0d, second victim ACT in cycle %0d", ur_rd[r2], vx_act[1]));
+    end
+    check(ur_rd[r2] < last_other, $sformatf(
+          "held read's RD in cycle %0d after the last RD of the other streams in cycle %0d",
+          ur_rd[r2], last_other));
+    $display("held read with two other streams on its bank: held in cycle %0d with %0d reads urgent, their last RD %0d, victim ACTs %s, RD %0d cycles after urgency, streams' last RD %0d",
+             held, marked, last_marked, cycle_list(vx_act), ur_rd[r2] - u, last_other);
+    hs_watch = 0;
+    vx_bank = -1;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
   // Counterexample of the age-cap check, replayed with every command legal and
   // STREAM_CAP 0. Two streaming reads to row 1 of bank 1 turn urgent while
   // partial writes to both banks wait for their merges. From the third cycle
@@ -3139,6 +3227,7 @@ module tb_sl_sched;
       "urgent_close_acts": t_urgent_close_acts(1);
       "urgent_close_other": t_urgent_close_acts(0);
       "urgent_vr_raa":   t_urgent_vr_raa();
+      "urgent_held_stream": t_urgent_held_stream();
       default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
