@@ -1047,6 +1047,19 @@ retry. The vector is registered from the entries' aged flags, so the rules
 act from the third cycle of urgency, and a WR picked before that can still
 issue.
 
+Two more bank vectors tell the scheduler when a victim refresh may start on
+such a bank. The first has the banks where an urgent read is held by its
+aggressor row after the pass (its ACT was refused and the pass is used). In
+the next cycle the queue marks the urgent reads of that bank that are not
+held, and it does the same for the bank of the victim refresh that
+row-hammer control presents while any read is held. One flag per entry and
+per bank keeps the mark until the read's RD, or until the bank's aggressor
+is released. The second vector has the marked banks whose marked reads have
+all issued their RDs, and the victim refresh of such a bank is offered
+whatever urgent reads came after the mark. We keep the mark per entry
+rather than counting reads, because a marked read that is later held by the
+aggressor must leave the wait, or it would wait for itself.
+
 When a drain ends, the read queue marks the streaming reads that wait, and
 a write past ``WR_CAP`` starts no new drain until every
 marked read has issued its RD. Under a saturating write load some write is

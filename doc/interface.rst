@@ -2302,9 +2302,9 @@ free within these rules, and a testbench must not depend on more:
   they are closed. A read retry to one of those banks waits for it too, its
   ACT included. While the forced REF or RFM is ready to issue, no column
   command goes to any bank of its rank.
-* Victim rows go after forced work, with one exception. While the urgent
-  reads on bank X are all held by its aggressor row after the pass (see
-  below), a victim row of X goes ahead of a forced REF or RFM that does not
+* Victim rows go after forced work, with one exception. While an urgent
+  read on bank X is held by its aggressor row after the pass (see below), a
+  victim row of X goes ahead of a forced REF or RFM that does not
   cover X, at most two victim rows for each forced request. A forced REFsb
   or RFMsb of other banks would otherwise take maintenance between the two
   victim rows of X and stand in front of the held read. The forced request
@@ -2353,17 +2353,29 @@ free within these rules, and a testbench must not depend on more:
   issue in the first two. One ACT per pending victim refresh of X may go to
   the aggressor row of X, and it is given to an urgent read (see
   `Frequent-row tracker`_). No victim row of X starts while an urgent read
-  waits on X, unless a retry waits. Each victim row is a request of its own,
-  so the second row of a pair whose first row was done before the urgency
-  waits as well. Once the pass is used, an urgent read to the aggressor row
-  is held again, and the wait is lifted only while every urgent read on X is
-  held that way. The victim refresh of X is then handed over before those of
-  other banks. An urgent read on X that finds its row open (the read that
-  took the pass) or that needs an ACT to another row of X keeps the wait, so
-  it issues its RD before the victim rows close the bank. The ACT of an
-  urgent read goes ahead of a maintenance PRE to another bank, except while
-  an urgent read waits in the banks of that maintenance operation, whose
-  REF or victim row each such ACT would push back a cycle.
+  waits on X, unless a retry waits or the wait of X is marked as below. Each
+  victim row is a request of its own, so the second row of a pair whose
+  first row was done before the urgency waits as well. Once the pass is
+  used, an urgent read to the aggressor row is held again, and the victim
+  refresh of X is then handed over before those of other banks. In the
+  cycle after the first such read is held on X (at its refused ACT, or at
+  its urgency if the ACT was refused earlier), the urgent reads on X that
+  are not held are marked, and from then on the victim rows of X wait only
+  for the RDs of the marked reads. A marked read that is later held drops
+  its mark. The read that took the pass, if it still waits for its RD on the
+  open row, and urgent reads to other rows of X are marked in this way and
+  issue their RDs before the victim rows close the bank. Reads that turn
+  urgent later do not extend the wait, because a stream of them could
+  otherwise keep the held read waiting without limit, and they can find both
+  victim rows in front of them (see `Streaming latency`_). A victim refresh
+  of another bank that row-hammer control has handed over while an urgent
+  read is held after its pass is marked the same way, in the first cycle in
+  which both are true, so the held read's own pair, which follows it, does
+  not wait for a stream of urgent reads on that bank either. The marks of a
+  bank are cleared when its victim refresh is done. The ACT of an urgent
+  read goes ahead of a maintenance PRE to another bank, except while an
+  urgent read waits in the banks of that maintenance operation, whose REF or
+  victim row each such ACT would push back a cycle.
 * While an urgent read waits, the write queue issues nothing outside a
   drain: no merge read and no ACT or PRE for a write, to any bank. Their
   commands to other banks would otherwise fill the cycles in which the
@@ -4321,7 +4333,8 @@ cycle after its age reaches ``STREAM_CAP``. From then on the rules of
   X while the read waits;
 * one victim row of X that maintenance took before the urgency. No other
   victim row of X starts until the read's RD, so the second row of its pair
-  waits;
+  waits, unless the wait of X was marked before the read turned urgent (see
+  the cases below);
 * one forced REFsb or forced RFMsb covering X. When it becomes the
   maintenance operation after that victim row, it first closes the other
   seven banks of its set;
@@ -4346,7 +4359,8 @@ Maintenance cannot stack beyond that for these reasons:
   refresh, so the victim refreshes of other banks do not stand in front of
   it, and no victim row of X starts between that ACT and the read's RD;
 * once an earlier read has used that pass, no victim row of X starts while
-  the read waits for its ACT to another row of X.
+  the read waits for its ACT to another row of X, if the read was urgent
+  when the wait of X was marked.
 
 Maintenance of other banks can run while the read waits, but it does not
 delay it. A victim refresh of another bank in progress when the forced REFsb
@@ -4394,7 +4408,8 @@ read is not behind forced work of its own while that operation runs.
    * - Victim row on X
      - 19
      - ``RC``, from the victim ACT to the next ACT of X. The row started
-       before the urgency, and the second row of its pair waits for the RD
+       before the urgency, and the second row of its pair waits for the RD,
+       because the wait of X was not marked before the urgency
    * - Forced REFsb closing the rest of its set
      - 16
      - Seven maintenance PREs two cycles apart and the hand-over, after the
@@ -4496,19 +4511,32 @@ exceeds 192 cycles in these cases:
   refresh is still pending, after the first has used the pass. It is held
   until both victim rows of X are done. Its pair is handed over before other
   banks' victim refreshes and its two rows go ahead of forced work on other
-  banks, so in front of the first row stands only the maintenance operation
-  in progress (up to 46 cycles, a victim row of another bank after a WR). A
-  forced REFsb of X still goes before the pair or follows it, with the
-  closing of its set. With X closed when the pair starts the sum is
+  banks. In front of the first row stand the maintenance operation in
+  progress (up to 46 cycles, a victim row of another bank after a WR) and
+  the RDs of the reads marked when the read was held. A forced REFsb of X
+  still goes before the pair or follows it, with the closing of its set.
+  With X closed when the pair starts and no marked read the sum is
   ``34 + 2 x 19 + 52 + 16 + 2 + 4 + 6 + 10 + 20 + 46 = 228`` cycles. The
   held read is not urgent before its cap, so a drain WR to X can issue just
   before the first victim row and add up to ``WR + RP`` (25), 253 cycles in
-  all. An urgent read to another row of X is not held, and the pair waits
-  for its RD, so it stays inside the table while the held read also waits
-  for it. A REFab in progress (72 cycles) needs a frame window, like the
-  forced REFab above. If row-hammer control is in the middle of another
-  bank's pair when the read is held, that bank's second row comes first,
-  and forced work may go ahead of it.
+  all. Each marked read to a row of X other than the open one adds about
+  ``RC`` (19) in front of the first victim row. Reads that turn urgent after
+  the marking add nothing. At the requirement's load the other three
+  streaming ports have at most one row of X each outside row boundaries, so
+  the held read waits at most about ``253 + 3 x 19 = 310`` cycles. A REFab
+  in progress (72 cycles) needs a frame window, like the forced REFab above.
+  If row-hammer control has already handed over another bank's victim
+  refresh when the read is held, that pair comes first. It waits only for
+  the urgent reads of its own bank that were marked in the cycle after the
+  read was held, and forced work may go ahead of it.
+* An urgent read on a bank whose wait was marked before the read turned
+  urgent, while that bank's victim refresh is still pending. The victim
+  rows do not wait for it, so both rows of the pair can stand in front of it
+  where the table counts one, which adds ``RC`` (19), 208 cycles in all.
+  The held read's own ACT follows the pair, and when the held read is the
+  older, a read to another row of the bank also waits for that row, as in
+  the case of urgent reads to different rows above. The case needs a read held after the pass on that
+  bank, or on another bank while this bank's victim refresh is handed over.
 * A forced REFsb of X that becomes the maintenance operation between the
   read's ACT and its RD, behind the victim row of the table. It closes the
   read's row once tRAS has passed, so the read takes a second ACT after
@@ -4517,9 +4545,15 @@ exceeds 192 cycles in these cases:
   closing its set to the overlap with tRAS, for about 196 cycles in all.
   The rule that a forced refresh stops column commands to its banks from
   the cycle it is forced leaves no room for the read's RD.
-* Urgent reads held after the pass on two banks at once. Row-hammer control
-  hands over the lower bank's pair first, so the read on the higher bank
-  also waits for that pair.
+* Urgent reads held after the pass on several banks at once. Row-hammer
+  control hands over one pair at a time, the lowest such bank first, and a
+  pair takes about ``2 x RC`` (38 cycles), so a read held on the k-th bank
+  of that order also waits for ``k - 1`` pairs. With a low ``MG_THRESH``
+  the streams bring the rows of many banks to M together. For example, four
+  streaming ports at about 60% of peak with ``MG_THRESH`` 16 hold reads on
+  up to 39 banks of a subchannel at once, and pairs run back to back for
+  about 2,300 cycles, so the worst read takes 2,146 cycles from AR to its
+  first R beat (``top_stream_rh_held`` in ``make test-top``, seed 1).
 * Timing values, a slot table with longer gaps between the port's own slots,
   or a device and PHY read latency above the values used in the table. Each
   adds its increase to the sum.
