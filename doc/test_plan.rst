@@ -781,8 +781,10 @@ It keeps its own bank timers and legality vectors, a DRAM with an abstracted
 decoder that can return CE, UE or MISADDR per read, and a reference memory in
 admission order that predicts every returned line and response. The bound
 checker runs in every test, including its urgent-read assertions: the oldest
-urgent streaming read issues its RD within 135 counted cycles of its urgency
-(the table's terms after the urgency at reset values), and from the third
+urgent streaming read issues its RD within the table's terms after the
+urgency, worked out from the programmed timing set with no term below its
+reset value (135 counted cycles at reset, which the unit bench keeps), and
+from the third
 cycle of urgency its bank sees no command of a write and none of a read that
 is neither urgent nor a retry. Each test is in ``dv/unit/sched/tests.list``.
 
@@ -1691,7 +1693,8 @@ one exception given below. The table gives the assertions.
        ``a_write_placed``, ``a_write_entry``, ``a_write_kept``,
        ``a_wr_pending``, ``a_fwd_pending``, ``a_rd_after_wr``
    * - ``sched/sched_agecap``
-     - ``sl_sched_chk``: ``a_urgent_bound`` at the reset configuration
+     - ``sl_sched_chk``: ``a_urgent_bound``, with its bound worked out from
+       the programmed timing set
    * - ``repair/repair_redirect``
      - ``sl_repair_chk``: ``a_offer_pointer``, ``a_pointer_step``,
        ``a_pointer_hold``, ``a_moving_locked``, ``a_lock_line``,
@@ -1873,8 +1876,10 @@ and firewall verdict, slot allocation, fill and free, a line request offered
 whenever the port's own buffer has room, reads returned once and none left at
 idle, WRs only of pending entries and the same-line order. The age-cap bound
 is ``a_urgent_bound`` of ``sl_sched_chk``: the oldest urgent streaming read
-issues its RD within 135 counted cycles, the terms of the worst case from the
-urgency on with maintenance included, which is the form of the bound that
+issues its RD within the terms of the worst case from the urgency on with
+maintenance included, worked out from the programmed timing set with no term
+below its reset value (135 counted cycles at reset, 203 with ``RFCSB`` 120),
+which is the form of the bound that
 holds with the DRAM timing and maintenance of a simulation.
 
 .. list-table::

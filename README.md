@@ -441,8 +441,10 @@ comes down to the cap from above may take one step past it until it has been bel
 it, as the interface specification (Inside a frame) states. Two properties are asserted in a narrower form. For the
 two-copy property of `port_rready`, the port checker asserts its single-run form,
 that a line ready in the splitter is offered whenever the port's own buffer has
-room, and the age bound of `sched_agecap` is asserted only at the reset
-configuration (`a_urgent_bound`).
+room, and the age bound of `sched_agecap` is asserted as `a_urgent_bound`, the
+latency table's terms from the urgency to the RD worked out from the programmed
+timing set with no term below its reset value (135 counted cycles at reset, 203
+with `RFCSB` 120).
 
 | proof | property | result |
 | --- | --- | --- |
