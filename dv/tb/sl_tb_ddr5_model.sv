@@ -126,6 +126,7 @@ module sl_tb_ddr5_model #(
     int rank;
     bit ab;
     int ba;
+    // Highest activation count of the banks of a REFsb or RFMsb before it
     int count;
   } maint_t;
   maint_t maint_log[$];
@@ -982,11 +983,10 @@ module sl_tb_ddr5_model #(
         rfm_count[b]++;
         if (rfm_refreshes_victims) mitigate_bank(b);
       end else refresh_rows(b);
-      if (is_rfm && !ab && ctrl_enable && rh_enable && raa_count[b] > raa_due)
-        raa_due = raa_count[b];
+      if (!ab && ctrl_enable && rh_enable && raa_count[b] > raa_due) raa_due = raa_count[b];
       raa_count[b] = (raa_count[b] > raa_imt) ? raa_count[b] - raa_imt : 0;
     end
-    if (is_rfm) maint_log[$].count = raa_due;
+    if (!ab) maint_log[$].count = raa_due;
     if (maint_print && is_rfm)
       $display(
           "[ddr%0d] cycle %0d: highest activation count of the RFMsb's banks %0d", SC, t, raa_due
