@@ -482,6 +482,212 @@ task automatic test_stream_rh_held();
   check_port_counters();
 endtask
 
+// Two streaming reads to two rows of one bank with tRAS below tRCD
+// Both arrive in one cycle on an idle controller, so the older one finds its row closed and the
+// younger one needs that bank for another row. On subchannel 0 the bank must see exactly the
+// older read's ACT and RD, then the younger read's PRE, ACT and RD.
+task automatic test_stream_ras_livelock();
+  bit [39:0] addr[2] = '{40'h00_0100, 40'h10_0100};
+  int row[2] = '{0, 1};
+  int bank = 2 * 4 + 0;
+  bit [511:0] data[2];
+  sl_tb_burst reads[2];
+  int seen[$];
+  int older;
+  string text = "";
+
+  tim_value[0] = 32'h1303_0606;
+  apply_reset();
+  boot(0);
+  csr_write(`SL_CSR_SCHED_CFG1, 32'h0190_0000);
+  foreach (addr[i]) begin
+    data[i] = random_line();
+    preload_line(addr[i][39:6], data[i]);
+    check(addr[i] == address_at(0, 0, 2, 0, row[i], 0), $sformatf(
+          "address 0x%0h is not row %0d of bank group 2, bank 0, rank 0, subchannel 0", addr[i],
+          row[i]));
+  end
+  u_ddr0.trace_on = 1;
+  csr_write(`SL_CSR_CTRL, 32'h1);
+
+  // Both reads in one cycle
+  foreach (reads[i]) begin
+    reads[i] = new(i, 0, addr[i], 0, 5, 1, 0);
+    reads[i].streaming = 1;
+    submit(reads[i]);
+  end
+  for (int waited = 0; waited < 2000 && !(reads[0].done && reads[1].done); waited++)
+    @(posedge clk);
+  check(reads[0].t_accept >= 0 && reads[0].t_accept == reads[1].t_accept, $sformatf(
+        "reads accepted in cycles %0d and %0d, not together", reads[0].t_accept,
+        reads[1].t_accept));
+
+  // Answers
+  foreach (reads[i]) begin
+    check(reads[i].done, $sformatf("%s not answered within 2000 cycles", reads[i].describe()));
+    if (!reads[i].done) continue;
+    check(reads[i].resp == 0 && reads[i].rdata.size() == 1 && reads[i].rdata[0] == data[i][255:0],
+          $sformatf("%s answered resp %0d with wrong data", reads[i].describe(), reads[i].resp));
+    check(reads[i].latency <= 192, $sformatf(
+          "%s: AR-to-first-R latency %0d cycles, limit 192", reads[i].describe(),
+          reads[i].latency));
+  end
+
+  // Commands to the bank, which must be ACT, RD, PRE, ACT, RD
+  foreach (u_ddr0.trace[i])
+  if (u_ddr0.trace[i].cs[0] && u_ddr0.trace[i].bank == bank &&
+      u_ddr0.trace[i].cmd inside {`SL_CMD_ACT, `SL_CMD_PRE, `SL_CMD_RD}) begin
+    seen.push_back(i);
+    if (seen.size() <= 12)
+      text = {
+        text,
+        $sformatf(
+            " %0d:%s%s",
+            u_ddr0.trace[i].t,
+            u_ddr0.trace[i].cmd == `SL_CMD_ACT ? "ACT" : u_ddr0.trace[i].cmd == `SL_CMD_PRE ? "PRE" : "RD",
+            u_ddr0.trace[i].cmd == `SL_CMD_ACT ? $sformatf("(row %0d)", u_ddr0.trace[i].addr) : ""
+        )
+      };
+  end
+  $display("[tb] bank group 2, bank 0: %0d commands,%s", seen.size(), text);
+  older = (seen.size() > 0 && u_ddr0.trace[seen[0]].addr == row[1]) ? 1 : 0;
+  check(seen.size() == 5, $sformatf(
+        "%0d ACT, PRE and RD commands to the bank, expected 5 (ACT, RD, PRE, ACT, RD)", seen.size()));
+  if (seen.size() >= 5) begin
+    check(u_ddr0.trace[seen[0]].cmd == `SL_CMD_ACT && u_ddr0.trace[seen[1]].cmd == `SL_CMD_RD &&
+              u_ddr0.trace[seen[1]].fold == fold_of(addr[older]), $sformatf(
+          "the read of row %0d, whose ACT came first, is not the next RD to the bank", row[older]));
+    check(u_ddr0.trace[seen[2]].cmd == `SL_CMD_PRE, "no PRE after the first read's RD");
+    check(u_ddr0.trace[seen[3]].cmd == `SL_CMD_ACT && u_ddr0.trace[seen[3]].addr == row[1-older],
+          $sformatf("no ACT of row %0d after the PRE", row[1-older]));
+    check(u_ddr0.trace[seen[4]].cmd == `SL_CMD_RD &&
+              u_ddr0.trace[seen[4]].fold == fold_of(addr[1-older]), $sformatf(
+          "the read of row %0d is not the RD after its ACT", row[1-older]));
+  end
+  $display("[tb] latency port 0 %0d, port 1 %0d cycles (limit 192)", reads[0].latency,
+           reads[1].latency);
+  u_ddr0.trace_on = 0;
+endtask
+
+// Urgent reads to rank 1 against a column stream on rank 0
+// Ports 4 and 5 take turns along one sequential stream of 512-byte bursts over rank 0 (byte
+// address bit 19 is the rank under the reset map, so every address with it set is skipped).
+bit rank_stream_on = 0;
+
+task automatic rank0_stream(int outstanding);
+  bit [39:0] addr = 0;
+  int port = 4;
+  while (rank_stream_on) begin
+    while (rank_stream_on && port_outstanding(port) >= outstanding) @(posedge clk);
+    if (!rank_stream_on) break;
+    void'(read_burst(port, addr, 15, 5, 1));
+    addr += 512;
+    if (addr[19]) addr += 40'h8_0000;
+    port = port == 4 ? 5 : 4;
+  end
+endtask
+
+// Single-beat streaming reads of random rank-1 lines, each line preloaded
+task automatic rank1_reads(int port, int period, int count);
+  for (int i = 0; i < count; i++) begin
+    bit [33:0] line = model.map.line_of(
+        $urandom_range(1, 0),
+        1,
+        $urandom_range(7, 0),
+        $urandom_range(3, 0),
+        $urandom_range((1 << model.map.row_bits) - 1, 0),
+        $urandom_range(127, 0)
+    );
+    bit [39:0] addr = {line, 6'd0} + 32 * $urandom_range(1, 0);
+    sl_tb_burst b;
+    check(addr[19] == 1, $sformatf("rank-1 line at 0x%0h without byte address bit 19", addr));
+    preload_line(line, random_line());
+    b = new(port, 0, addr, 0, 5, 1, 0);
+    b.streaming = 1;
+    submit(b);
+    stream_bursts.push_back(b);
+    repeat (period) @(posedge clk);
+  end
+endtask
+
+function automatic void check_rank1_reads(string what);
+  int over = 0;
+  foreach (stream_bursts[i]) begin
+    check(stream_bursts[i].done && stream_bursts[i].latency >= 0, $sformatf(
+          "streaming read %s not answered", stream_bursts[i].describe()));
+    check(stream_bursts[i].latency <= 192, $sformatf(
+          "%s: %s took %0d cycles from AR to first R, limit 192", what,
+          stream_bursts[i].describe(), stream_bursts[i].latency));
+    if (stream_bursts[i].latency > 192) over++;
+  end
+  check(model.streaming_count == stream_bursts.size(), $sformatf(
+        "%0d streaming requests measured of %0d", model.streaming_count, stream_bursts.size()));
+  $display(
+      "[tb] %s: %0d streaming reads of rank 1, worst AR-to-first-R latency %0d cycles (limit 192), %0d over 192",
+      what, stream_bursts.size(), model.streaming_worst, over);
+  report_stream_misses();
+endfunction
+
+// Input A: best-effort bursts on rank 0, an urgent read of rank 1 every 100 cycles
+task automatic test_stream_rank_starve_a();
+  int count = 40;
+  int period = 100;
+  int rd_before[2];
+  int rank0_rd[2];
+  apply_reset();
+  boot();
+  stream_bursts.delete();
+  rank_stream_on = 1;
+  fork
+    rank0_stream(16);
+  join_none
+  repeat (200) @(posedge clk);
+  rd_before = '{u_ddr0.command_count[`SL_CMD_RD], u_ddr1.command_count[`SL_CMD_RD]};
+  rank1_reads(0, period, count);
+  rank0_rd = '{u_ddr0.command_count[`SL_CMD_RD] - rd_before[0],
+               u_ddr1.command_count[`SL_CMD_RD] - rd_before[1]};
+  rank_stream_on = 0;
+  wait_idle();
+
+  // The stream must have held rank 0 busy: RDs in at least 85% of the tCCD_S slots
+  for (int sc = 0; sc < 2; sc++) begin
+    real share = real'(rank0_rd[sc]) * u_ddr0.t_ccd_s / real'(count * period);
+    $display("[tb] subchannel %0d: %0d RDs in %0d cycles, %0.1f%% of the tCCD_S slots", sc,
+             rank0_rd[sc], count * period, 100.0 * share);
+    check(share >= 0.85, $sformatf(
+          "subchannel %0d: the rank-0 stream took only %0.1f%% of the column slots", sc,
+          100.0 * share));
+  end
+  check_rank1_reads("input A");
+  report_maintenance();
+  check_port_counters();
+endtask
+
+// Input B: the scrubber at interval 0 walking rank 0, an urgent read of rank 1 every 300 cycles
+task automatic test_stream_rank_starve_b();
+  int count = 19;
+  int period = 300;
+  int rd_before;
+  int scrub_rd;
+  apply_reset();
+  boot(0);
+  csr_write(`SL_CSR_SCRUB_INTERVAL, 0);
+  csr_write(`SL_CSR_RAS_CFG, 32'h7);
+  csr_write(`SL_CSR_CTRL, 32'h1);
+  stream_bursts.delete();
+  rd_before = u_ddr0.command_count[`SL_CMD_RD] + u_ddr1.command_count[`SL_CMD_RD];
+  repeat (period) @(posedge clk);
+  rank1_reads(0, period, count);
+  wait_idle();
+  scrub_rd = u_ddr0.command_count[`SL_CMD_RD] + u_ddr1.command_count[`SL_CMD_RD] - rd_before -
+      count;
+  $display("[tb] %0d scrub RDs in %0d cycles", scrub_rd, (count + 1) * period);
+  check(scrub_rd > 0, "the scrubber issued no RD");
+  check_rank1_reads("input B");
+  report_maintenance();
+  check_port_counters(6'h01);
+endtask
+
 task automatic run_latency_test(string name, output bit found);
   found = 1;
   case (name)
@@ -496,6 +702,18 @@ task automatic run_latency_test(string name, output bit found);
     "stream_vr_act_rd":
     fork
       test_stream_vr_act_rd();
+    join
+    "stream_ras_livelock":
+    fork
+      test_stream_ras_livelock();
+    join
+    "stream_rank_starve_a":
+    fork
+      test_stream_rank_starve_a();
+    join
+    "stream_rank_starve_b":
+    fork
+      test_stream_rank_starve_b();
     join
     default: found = 0;
   endcase
