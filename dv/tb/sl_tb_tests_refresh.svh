@@ -941,6 +941,173 @@ task automatic test_ref_fit_forced();
   report_maintenance();
 endtask
 
+// ---------------------------------------------------------------------------
+// REFsb rounds against the debit, with RFMsb pending
+
+// Timer steps of every rank as the device model counts them, by DFI cycle
+longint timer_steps[2][2][$];
+
+task automatic record_timer_steps();
+  longint last[2][2] = '{'{0, 0}, '{0, 0}};
+  forever begin
+    @(negedge clk);
+    for (int sc = 0; sc < 2; sc++)
+    for (int rank = 0; rank < 2; rank++) begin
+      longint elapsed = sc ? u_ddr1.refresh_time[rank] : u_ddr0.refresh_time[rank];
+      int refi = u_ddr0.t_refi == 0 ? 1 : u_ddr0.t_refi;
+      if (elapsed != last[sc][rank] && elapsed > 0 && elapsed % refi == 0)
+        timer_steps[sc][rank].push_back((sc ? u_ddr1.cycle : u_ddr0.cycle) - 1);
+      last[sc][rank] = elapsed;
+    end
+  end
+endtask
+
+// Single lines at random over 2^line_bits lines
+task automatic random_line_traffic(int port, int write_pct, int outstanding, int line_bits);
+  while (maint_traffic) begin
+    bit [39:0] addr;
+    while (maint_traffic && port_outstanding(port) >= outstanding) @(posedge clk);
+    if (!maint_traffic) break;
+    addr = {{$urandom, $urandom} & ((64'd1 << line_bits) - 1), 6'd0};
+    if ($urandom_range(99, 0) < write_pct) void'(write_burst(port, addr, 1));
+    else void'(read_burst(port, addr, 1));
+    @(posedge clk);
+  end
+endtask
+
+// The debit of each rank replayed by the rules of the specification over the device model's log:
+// a timer step adds 1, a REFab and the fourth REFsb of a round take 1 unless the debit is at
+// -PULLIN. A REFsb that finds the debit at 0 or below is needless, unless it stands in for a
+// pending RFMsb of its group (a count of its banks at RAA_IMT or more) with the next step at
+// most window cycles away. Steps up to slack cycles after a command are taken as before it,
+// because the device model's timer and the refresh unit's may differ by a cycle or two.
+function automatic void check_refsb_debit(int sc, int window, int slack, inout int substitutes,
+                                          inout int needless);
+  int size = sc ? u_ddr1.maint_log.size() : u_ddr0.maint_log.size();
+  int refi = u_ddr0.t_refi == 0 ? 1 : u_ddr0.t_refi;
+  int debit_floor = -int'(ref_cfg[`SL_REF_CFG_PULLIN]);
+  int imt = rh_cfg0[`SL_RH_CFG0_RAA_IMT];
+  for (int rank = 0; rank < 2; rank++) begin
+    int debit = 0;
+    bit [3:0] round = 0;
+    int k = 0;
+    int refsb = 0;
+    int rfmsb = 0;
+    int own_substitutes = 0;
+    int own_needless = 0;
+    int after_rfm = 0;
+    int earliest = 0;
+    longint round_end = -1;
+    longint rfm_time[4] = '{-1, -1, -1, -1};
+    for (int i = 0; i < size; i++) begin
+      int cmd = sc ? u_ddr1.maint_log[i].cmd : u_ddr0.maint_log[i].cmd;
+      int r = sc ? u_ddr1.maint_log[i].rank : u_ddr0.maint_log[i].rank;
+      bit ab = sc ? u_ddr1.maint_log[i].ab : u_ddr0.maint_log[i].ab;
+      int ba = sc ? u_ddr1.maint_log[i].ba : u_ddr0.maint_log[i].ba;
+      int count = sc ? u_ddr1.maint_log[i].count : u_ddr0.maint_log[i].count;
+      longint t = sc ? u_ddr1.maint_log[i].t : u_ddr0.maint_log[i].t;
+      longint next;
+      if (r != rank || !(cmd inside {`SL_CMD_REF, `SL_CMD_RFM})) continue;
+      while (k < timer_steps[sc][rank].size() && timer_steps[sc][rank][k] <= t + slack) begin
+        if (debit < 15) debit++;
+        k++;
+      end
+      if (cmd == `SL_CMD_RFM) begin
+        rfmsb++;
+        rfm_time[ba] = t;
+        continue;
+      end
+      if (ab) begin
+        if (debit > debit_floor) debit--;
+        continue;
+      end
+
+      // REFsb
+      refsb++;
+      next = k < timer_steps[sc][rank].size() ? timer_steps[sc][rank][k] :
+          (k > 0 ? timer_steps[sc][rank][k-1] : 0) + refi;
+      if (debit <= 0) begin
+        if (next - t <= window && count >= imt) begin
+          own_substitutes++;
+          if (next - t > earliest) earliest = next - t;
+        end else begin
+          own_needless++;
+          if (rfm_time[ba] >= 0 && t - rfm_time[ba] <= u_ddr0.t_rfmsb + 8) after_rfm++;
+          fail($sformatf(
+               "subchannel %0d rank %0d: REFsb to bank address %0d in cycle %0d with the debit at %0d, %0d cycles after the last round ended and %0d before the next timer step (at most %0d in place of an RFMsb), highest activation count of its banks %0d (RAA_IMT %0d), last RFMsb of the group %s",
+               sc, rank, ba, t, debit, t - round_end, next - t, window, count, imt,
+               rfm_time[ba] < 0 ? "none" : $sformatf("%0d cycles before", t - rfm_time[ba])));
+        end
+      end
+      check(!round[ba], $sformatf(
+            "subchannel %0d rank %0d: second REFsb to bank address %0d in one round, cycle %0d",
+            sc, rank, ba, t));
+      round[ba] = 1;
+      if (&round) begin
+        round = 0;
+        round_end = t;
+        if (debit > debit_floor) debit--;
+      end
+    end
+    $display(
+        "[tb] subchannel %0d rank %0d: %0d timer steps, %0d REFsb, %0d RFMsb, %0d REFsb in place of an RFMsb before a step (the earliest %0d cycles before), %0d needless REFsb (%0d of them right after an RFMsb of their group)",
+        sc, rank, timer_steps[sc][rank].size(), refsb, rfmsb, own_substitutes, earliest,
+        own_needless, after_rfm);
+    substitutes += own_substitutes;
+    needless += own_needless;
+  end
+endfunction
+
+task automatic test_ref_rfm_round();
+  int cycles = 30000;
+  int substitutes = 0;
+  int needless = 0;
+  int rfmsb;
+  int window;
+  void'($value$plusargs("CYCLES=%d", cycles));
+  tim_value[6] = 700;
+  ref_cfg = 32'h13;
+  rh_cfg0 = 32'h61;
+  rh_cfg1 = 32'hFFFF_0000;
+  apply_reset();
+
+  // The tracker is off (MG_THRESH 0), so the device model's bound on neighbour activations,
+  // which is the tracker's guarantee, does not apply
+  u_ddr0.hammer_check_on = 0;
+  u_ddr1.hammer_check_on = 0;
+  fork
+    record_timer_steps();
+  join_none
+  boot();
+
+  maint_traffic = 1;
+  for (int p = 0; p < 6; p++)
+  fork
+    automatic int port = p;
+    random_line_traffic(port, 30, 6, 28);
+  join_none
+  repeat (cycles) @(posedge clk);
+  stop_traffic();
+
+  // An RFMsb would end at most tRFMsb after the forced bound of Inside a frame (a REFab in
+  // progress, two victim rows and the closing of the set, 207 cycles at reset values)
+  window = 2 * 32 + u_ddr0.t_rp + 2 + 2 * (u_ddr0.t_wr + u_ddr0.t_rp + u_ddr0.t_rc + 2) +
+      u_ddr0.t_wr + 2 * 8 + u_ddr0.t_rp + 2 + u_ddr0.t_rfmsb;
+  for (int sc = 0; sc < 2; sc++) check_refsb_debit(sc, window, 4, substitutes, needless);
+  rfmsb = u_ddr0.rfm_sb_count + u_ddr1.rfm_sb_count;
+  $display("[tb] %0d RFMsb, %0d REFsb in place of an RFMsb, %0d needless REFsb", rfmsb,
+           substitutes, needless);
+  check(rfmsb > 0, "no RFMsb during the run");
+  check(substitutes > 0, "no REFsb in place of an RFMsb during the run");
+  for (int sc = 0; sc < 2; sc++)
+  for (int rank = 0; rank < 2; rank++)
+  check(timer_steps[sc][rank].size() >= cycles / 700 - 1, $sformatf(
+        "subchannel %0d rank %0d: %0d timer steps in %0d cycles", sc, rank,
+        timer_steps[sc][rank].size(), cycles));
+  report_maintenance();
+  check_port_counters();
+endtask
+
 task automatic run_refresh_test(string name, output bit found);
   found = 1;
   case (name)
@@ -975,6 +1142,10 @@ task automatic run_refresh_test(string name, output bit found);
     "ref_fit_forced":
     fork
       test_ref_fit_forced();
+    join
+    "ref_rfm_round":
+    fork
+      test_ref_rfm_round();
     join
     "self_refresh":
     fork
