@@ -7,7 +7,10 @@ testbench in ``dv/tb``, whose reference model predicts every AXI response and
 read value and whose DDR5 device model checks every DRAM timing rule. The lists
 ``dv/unit/*/tests.list`` and ``dv/tests/top.list`` name every test with its
 seed. Tests that fail for a known reason are listed in ``dv/known_issues.list``
-and still run.
+and still run. ``dv/tests/figures.list`` repeats the lines of the tests whose
+streaming latency, utilization and share figures are quoted under Measured
+results in the Slamet-DDRC overview, so that they can be run alone with
+``make test-top TOP_LIST=dv/tests/figures.list``.
 
 Top-level tests
 ---------------
@@ -162,6 +165,29 @@ Top-level tests
        with the device model's row-hammer and timing checks on, and at least
        one victim refresh must be seen. The worst latency, the count over 192
        and the victim refreshes are printed (two seeds)
+   * - ``top_stream_ras_livelock``
+     - two streaming reads to two rows of one bank with ``RAS`` below
+       ``RCD``. ``TIM0`` is 0x1303_0606 (RCD 6, RAS 3) and ``SCHED_CFG1``
+       0x0190_0000 (``STREAM_CAP`` 0). In one cycle after the enable, port 0
+       reads one preloaded beat at 0x100 (subchannel 0, rank 0, bank group 2,
+       bank 0, row 0) and port 1 one at 0x10_0100 (row 1 of the same bank).
+       Both must be accepted in that cycle and answered with their data
+       within 192 cycles, and the bank must see exactly ACT and RD of the
+       read whose row opened first, then PRE, ACT and RD of the other
+   * - ``top_stream_rank_starve_a``, ``top_stream_rank_starve_a_s2``
+     - an urgent read on one rank against a column stream on the other.
+       Ports 4 and 5 (best effort) keep 16 reads of 512 bytes each
+       outstanding, in turn along one sequential stream over rank 0 (byte
+       address bit 19 clear). From cycle 200 port 0 reads one preloaded beat
+       of a random rank-1 line every 100 cycles, 40 reads. The stream must
+       take at least 85% of the tCCD_S column slots of each subchannel, and
+       every rank-1 read must be answered within 192 cycles (two seeds)
+   * - ``top_stream_rank_starve_b``, ``top_stream_rank_starve_b_s2``
+     - the same read on rank 1 against the patrol scrubber walking rank 0,
+       with ``SCRUB_INTERVAL`` 0 and ``RAS_CFG`` 0x7 and no other traffic.
+       Port 0 reads one preloaded beat of a random rank-1 line every 300
+       cycles, 19 reads, and each must be answered within 192 cycles. The
+       scrubber must issue RDs meanwhile (two seeds)
    * - ``top_util_seq``, ``top_util_mix``
      - data-bus utilization for sequential streaming reads and a 2:1 random mix
    * - ``top_share``, ``top_share_one_sc``
@@ -637,6 +663,19 @@ ACTs.
        REFab issued at the tick: a forced REFab with zero cycles to spare when
        the close is exactly at its end, and the forced REFsb round of the rank
        in its place when the window is one to four cycles short
+   * - ``top_ref_rfm_round``, ``top_ref_rfm_round_s2``
+     - REFsb against the debit while RFMsb are pending. ``TIM6.REFI`` is
+       700, ``REF_CFG`` 0x13 (``DEBIT_CAP`` 1, ``PULLIN`` 0), ``RH_CFG0``
+       0x61 (``RAA_IMT`` 6, ``RAA_MMT`` 0) and ``RH_CFG1`` 0xFFFF_0000
+       (tracker off). Every port keeps six single-line bursts outstanding to
+       random lines over 2^28 lines, 30% writes, for 30,000 cycles. The test
+       replays each rank's debit from the device model's timer steps and its
+       log of REF and RFM commands by the rules of the specification. A
+       REFsb that finds the debit at 0 fails unless a count of its banks is
+       at ``RAA_IMT`` or more and the next step is at most 259 cycles away
+       (``RFMSB`` after the specification's 207-cycle bound on a forced
+       REFsb), and a second REFsb to one bank address within a round fails.
+       At least one RFMsb must be seen (two seeds)
    * - ``top_ref_window``
      - ten intervals without a window under streaming reads on every bank
        address (REFsb only, forced at the cap), an edge inside a window after
