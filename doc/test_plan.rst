@@ -663,7 +663,7 @@ ACTs.
        REFab issued at the tick: a forced REFab with zero cycles to spare when
        the close is exactly at its end, and the forced REFsb round of the rank
        in its place when the window is one to four cycles short
-   * - ``top_ref_rfm_round``, ``top_ref_rfm_round_s2``
+   * - ``top_ref_debit_replay``, ``top_ref_debit_replay_s2``
      - REFsb against the debit while RFMsb are pending. ``TIM6.REFI`` is
        700, ``REF_CFG`` 0x13 (``DEBIT_CAP`` 1, ``PULLIN`` 0), ``RH_CFG0``
        0x61 (``RAA_IMT`` 6, ``RAA_MMT`` 0) and ``RH_CFG1`` 0xFFFF_0000

@@ -963,7 +963,7 @@ task automatic record_timer_steps();
 endtask
 
 // Single lines at random over 2^line_bits lines
-task automatic random_line_traffic(int port, int write_pct, int outstanding, int line_bits);
+task automatic single_line_traffic(int port, int write_pct, int outstanding, int line_bits);
   while (maint_traffic) begin
     bit [39:0] addr;
     while (maint_traffic && port_outstanding(port) >= outstanding) @(posedge clk);
@@ -1058,7 +1058,7 @@ function automatic void check_refsb_debit(int sc, int window, int slack, inout i
   end
 endfunction
 
-task automatic test_ref_rfm_round();
+task automatic test_ref_debit_replay();
   int cycles = 30000;
   int substitutes = 0;
   int needless = 0;
@@ -1084,7 +1084,7 @@ task automatic test_ref_rfm_round();
   for (int p = 0; p < 6; p++)
   fork
     automatic int port = p;
-    random_line_traffic(port, 30, 6, 28);
+    single_line_traffic(port, 30, 6, 28);
   join_none
   repeat (cycles) @(posedge clk);
   stop_traffic();
@@ -1143,9 +1143,9 @@ task automatic run_refresh_test(string name, output bit found);
     fork
       test_ref_fit_forced();
     join
-    "ref_rfm_round":
+    "ref_debit_replay":
     fork
-      test_ref_rfm_round();
+      test_ref_debit_replay();
     join
     "self_refresh":
     fork
