@@ -1723,8 +1723,10 @@ cycle, with the old fields, before anything else is offered. The force bit
 may rise on the same request, for example when a postponable REFsb reaches
 the cap. A postponable request is dropped when its rank no longer wants
 exactly it or the other rank has a forced one. A forced request stays until
-``m_ref_done``, except a forced REFab whose window no longer fits it, which is
-dropped and replaced by the forced REFsb of the round. The scheduler gives up
+``m_ref_done``, with two exceptions. A forced REFab whose window no longer
+fits it is dropped and replaced by the forced REFsb of the round, and a REFsb
+forced below the cap in place of an RFMsb is dropped once that RFMsb no
+longer waits (see below). The scheduler gives up
 a request in any cycle in which valid is low and issues only in a cycle that
 follows one with valid high, so ``m_ref_done`` always belongs to the fields on
 the port. After a done, valid stays low for one cycle while the debit and the
@@ -1758,6 +1760,23 @@ round is paid the registered bit of its last group is still high, and without
 that term a waiting RFMsb of the group would force a REFsb of the next round
 with the debit below the cap.
 
+The scheduler can take an RFMsb in the cycles before ``ref_soon`` of its
+group rises, and it issues it once its banks are closed. The REFsb that
+``sl_ref`` forces for the still waiting RFMsb is then no longer needed, and
+issued after the RFMsb it would pay a refresh that the debit does not owe yet.
+We mark a request forced for an RFMsb (``req_rfm_reg``) and withdraw it when
+``rfm_pend`` of its group falls while the rank is below its cap. The flag
+clears when the debit reaches the cap, because the REFsb is then owed anyway.
+The withdrawal counts as the rank's turn in the request choice, so a forced
+request of the other rank goes next.
+``rfm_pend`` falls two cycles after the RFMsb issues, and the REFsb cannot
+issue before tRFMsb has passed, so the withdrawal always comes first. For
+example, with ``DEBIT_CAP`` 1 an RFMsb taken just before the group became due
+soon issues, the forced REFsb is withdrawn three cycles later, and the group's
+REFsb of the round follows the next timer step. If the RFMsb leaves a count
+of the group at ``RAA_IMT`` or above, ``rfm_pend`` stays high and the REFsb
+goes in place of the next RFMsb as before.
+
 Self-refresh entry is a forced SRE per rank in use. The scheduler closes the
 rank's banks before it issues it. SRX follows when ``SR_REQ`` clears, and the
 rank waits ``XS`` cycles after the SRX reaches the DFI before its debit,
@@ -1768,9 +1787,11 @@ The bound checker ``sl_ref_chk`` asserts the handshake (fields steady while
 valid, force never falls, forced requests stay, one idle cycle after a done,
 a done only after a valid cycle), the contents of a request against the
 self-refresh state, ``sr_active`` against that state, that the debit moves
-by one step at a time and a payment never takes it below the floor, and
-that a REFsb forced below the cap belongs to a group with a waiting RFMsb
-that was due soon in the cycle of the decision (``a_refsb_for_rfm``).
+by one step at a time and a payment never takes it below the floor, that a
+REFsb forced below the cap belongs to a group with a waiting RFMsb that was
+due soon in the cycle of the decision (``a_refsb_for_rfm``), and that such a
+REFsb is withdrawn in the cycle after its group's RFMsb stops waiting while
+the debit is below the cap (``a_refsb_rfm_over``).
 
 .. list-table:: Ports of ``sl_ref``
    :header-rows: 1

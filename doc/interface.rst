@@ -3010,7 +3010,10 @@ The refresh unit tells row-hammer control, per ``{rank, ba}``, when the REFsb
 of that group could become forced before an RFMsb would end. The RFMsb of that
 group, forced or not, is then not presented, and the refresh unit issues the
 REFsb as forced in its place. The RFMsb is requested again after the REFsb if
-a count of the group is still at ``RAA_IMT`` or above.
+a count of the group is still at ``RAA_IMT`` or above. An RFMsb that the
+scheduler has already taken when this happens still issues, and the REFsb of
+its group is then issued before the debit calls for it only in place of a
+further RFMsb of the group.
 
 An RFMsb or a victim refresh of a rank in self-refresh waits until the rank
 has left it. No ACT issues meanwhile, so the counts do not change.

@@ -1145,6 +1145,18 @@ may be offered only a forced refresh or an SRX. Each of these tests is in
        due soon in the cycle before, so a REFsb forced by the stale soon bit
        of a round just paid fails. The test also fails unless at least 20
        rounds were paid with the last group's RFMsb still waiting
+   * - ``ref_rfm_taken_*``
+     - a stand-in for the scheduler's RFMsb, which takes a group's RFMsb
+       while the group is not due soon and issues it 3 to 40 cycles later,
+       holding every refresh until then and a REF of the group for tRFMsb
+       after it. ``rfm_pend`` falls two cycles after the RFMsb, as ``sl_rh``
+       lowers it. It runs at ``DEBIT_CAP`` 1 and 3 on one rank and at 1 on two
+       ranks. A REFsb with the debit below 1 fails unless its group's RFMsb
+       still waited two cycles before the done, and the checker's
+       ``a_refsb_rfm_over`` fails a REFsb forced in place of an RFMsb that is
+       kept after the RFMsb has gone. The test also fails unless at least 20
+       RFMsb issue with the REFsb of their group forced in their place and at
+       least 20 of those REFsb are withdrawn
    * - ``ref_reset_s1``
      - reset in the middle of a REFab, of a forced REFsb round and of
        self-refresh

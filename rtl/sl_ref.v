@@ -154,6 +154,7 @@ module sl_ref (
   reg        [   `SL_RANK_W-1:0] req_rank_reg;
   reg        [     `SL_BA_W-1:0] req_ba_reg;
   reg                            req_force_reg;
+  reg                            req_rfm_reg;
   reg                            last_rank_reg;
   reg        [        2*NBA-1:0] ref_soon_reg;
   reg                            sr_active_reg;
@@ -172,6 +173,7 @@ module sl_ref (
   reg        [           NR-1:0] want_valid;
   reg        [           NR-1:0] want_force;
   reg        [           NR-1:0] want_ab;
+  reg        [           NR-1:0] want_rfm;
   reg        [`SL_DFI_CMD_W-1:0] want_cmd      [0:NR-1];
   reg        [     `SL_BA_W-1:0] want_ba       [0:NR-1];
 
@@ -239,6 +241,7 @@ module sl_ref (
       want_valid[r] = 1'b1;
       want_force[r] = 1'b1;
       want_ab[r]    = 1'b0;
+      want_rfm[r]   = 1'b0;
       want_cmd[r]   = `SL_CMD_REF;
       want_ba[r]    = {`SL_BA_W{1'b0}};
       if (ctrl_enable && (sr_state_reg[r] == SR_IN) && !ctrl_sr_req) begin
@@ -250,7 +253,8 @@ module sl_ref (
         want_ab[r] = ~sb_mode | fit;
         want_ba[r] = want_ab[r] ? {`SL_BA_W{1'b0}} : sb_ba[r];
       end else if (refreshing[r] && sb_mode && |rfm_set[r]) begin
-        want_ba[r] = sb_ba[r];
+        want_ba[r]  = sb_ba[r];
+        want_rfm[r] = 1'b1;
       end else if (refreshing[r] && rank_free[r] && !quiesce_hold[r] && fit &&
                    (debit_reg[r] > floor_reg)) begin
         want_force[r] = 1'b0;
@@ -281,18 +285,26 @@ module sl_ref (
   // Request choice
   //
   // A forced request stays until it is done or a hold of its rank withdraws
-  // it. The one other exception is a forced REFab that no longer fits in its
-  // window, which gives way to the forced REFsb of the round. A postponable
-  // request stays while its rank still wants exactly it and no other rank has
-  // a forced request.
+  // it. There are two other exceptions. A forced REFab that no longer fits in
+  // its window gives way to the forced REFsb of the round. A REFsb forced
+  // below the cap in place of an RFMsb is dropped once that RFMsb no longer
+  // waits. A postponable request stays while its rank still wants exactly it
+  // and no other rank has a forced request.
   wire cur_rank = req_rank_reg[0];
   wire other_forced = want_valid[~cur_rank] & want_force[~cur_rank];
   wire       cur_match = want_valid[cur_rank] & (want_cmd[cur_rank] == req_cmd_reg) &
                          (want_ab[cur_rank] == req_ab_reg) & (want_ba[cur_rank] == req_ba_reg);
   wire forced_ab_late = (req_cmd_reg == `SL_CMD_REF) & req_ab_reg & sb_mode & ~fit;
+
+  // The scheduler may have taken the RFMsb just before ref_soon rose, and it
+  // still issues it. rfm_pend then drops two cycles after the issue and we
+  // withdraw the REFsb, which cannot start before tRFMsb has passed. Issuing
+  // it after the RFMsb would pay for a refresh the debit does not owe yet.
+  wire rfm_over = req_rfm_reg & ~at_cap[cur_rank] & ~rfm_pend[{cur_rank, req_ba_reg}];
   wire       keep = (~ref_hold[cur_rank] | (req_cmd_reg == `SL_CMD_SRX)) &
                     (~quiesce_hold[cur_rank] | (req_cmd_reg != `SL_CMD_SRE)) &
-                    (req_force_reg ? ~forced_ab_late : (cur_match & (want_force[cur_rank] | ~other_forced)));
+                    (req_force_reg ? ~forced_ab_late & ~rfm_over :
+                                     (cur_match & (want_force[cur_rank] | ~other_forced)));
   wire prefer = ~last_rank_reg;
   wire any_forced = |(want_valid & want_force);
   wire       pick = any_forced ? ((want_valid[prefer] & want_force[prefer]) ? prefer : ~prefer) :
@@ -306,17 +318,28 @@ module sl_ref (
       req_rank_reg  <= 1'b0;
       req_ba_reg    <= {`SL_BA_W{1'b0}};
       req_force_reg <= 1'b0;
+      req_rfm_reg   <= 1'b0;
       last_rank_reg <= 1'b1;
     end else if (m_ref_done) begin
       req_valid_reg <= 1'b0;
       req_force_reg <= 1'b0;
+      req_rfm_reg   <= 1'b0;
       last_rank_reg <= req_rank_reg[0];
     end else if (req_valid_reg) begin
       if (!keep) begin
         req_valid_reg <= 1'b0;
         req_force_reg <= 1'b0;
-      end else if (want_force[cur_rank] && cur_match) begin
-        req_force_reg <= 1'b1;
+        req_rfm_reg   <= 1'b0;
+
+        // A withdrawn REFsb counts as the rank's turn, so that the other rank
+        // at its cap is not kept waiting behind a second one
+        if (rfm_over) last_rank_reg <= req_rank_reg[0];
+      end else begin
+        if (want_force[cur_rank] && cur_match) req_force_reg <= 1'b1;
+
+        // At the cap the REFsb is owed, whatever forced it
+        req_rfm_reg <= (req_rfm_reg | (~req_force_reg & cur_match & want_rfm[cur_rank])) &
+                       ~at_cap[cur_rank];
       end
     end else if (|want_valid) begin
       req_valid_reg <= 1'b1;
@@ -325,6 +348,7 @@ module sl_ref (
       req_rank_reg  <= pick;
       req_ba_reg    <= want_ba[pick];
       req_force_reg <= want_force[pick];
+      req_rfm_reg   <= want_rfm[pick];
     end
   end
 

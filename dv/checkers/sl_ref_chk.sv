@@ -63,6 +63,19 @@ module sl_ref_chk (
   wire held_now = (ref_hold[m_ref_rank] && (m_ref_cmd != `SL_CMD_SRX)) ||
       (quiesce_hold[m_ref_rank] && (m_ref_cmd == `SL_CMD_SRE));
 
+  // A REFsb forced below the cap in place of an RFMsb, from its first forced
+  // cycle to its done, its withdrawal or the debit reaching the cap
+  logic [`SL_NUM_SB-1:0] rfm_soon_prev;
+  logic [`SL_NUM_RANKS-1:0] full_prev;
+  logic [`SL_NUM_RANKS-1:0] full_now;
+  logic forced_q;
+  logic in_place_q;
+  wire [`SL_RANK_W+`SL_BA_W-1:0] group = {m_ref_rank, m_ref_ba};
+  wire refsb_forced = m_ref_valid && m_ref_force && (m_ref_cmd == `SL_CMD_REF) && !m_ref_ab;
+  wire in_place_start = rst_n_prev && refsb_forced && !forced_q && !full_prev[m_ref_rank];
+  wire in_place = in_place_start || in_place_q;
+  wire rfm_over = refsb_forced && in_place && !full_now[m_ref_rank] && !rfm_pend[group];
+
   a_held_none :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n_prev && m_ref_valid && ref_hold_q[m_ref_rank] |-> m_ref_cmd == `SL_CMD_SRX)
@@ -81,7 +94,8 @@ module sl_ref_chk (
       m_ref_valid && m_ref_force && !m_ref_done |=> !m_ref_valid || m_ref_force);
   a_forced_stays :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_ref_valid && m_ref_force && !m_ref_done && !forced_ab && !held_now |=> m_ref_valid);
+      m_ref_valid && m_ref_force && !m_ref_done && !forced_ab && !held_now && !rfm_over |=>
+      m_ref_valid);
   a_forced_ab_leaves :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_ref_valid && m_ref_force && !m_ref_done && forced_ab && !held_now |=>
@@ -168,7 +182,6 @@ module sl_ref_chk (
   logic [1:0] at_cap_qq;
   logic done_q;
   logic done_qq;
-  logic forced_q;
   logic [1:0] age;
   assign cap_signed = cap_level;
   assign at_cap = refreshing & ~ref_hold & {d1 >= cap_signed, d0 >= cap_signed};
@@ -200,19 +213,24 @@ module sl_ref_chk (
   // A REFsb forced below the cap goes in place of an RFMsb, so in the cycle
   // of the decision its group had an RFMsb waiting and was due soon in that
   // very cycle. A stale soon bit after the round's payment does not count.
-  logic [`SL_NUM_SB-1:0] rfm_soon_prev;
-  logic [`SL_NUM_RANKS-1:0] full_prev;
+  assign full_now = {d1 >= cap_signed, d0 >= cap_signed};
   always_ff @(posedge clk) begin
     rfm_soon_prev <= rfm_pend & soon;
-    full_prev     <= {d1 >= cap_signed, d0 >= cap_signed};
+    full_prev     <= full_now;
+    if (!rst_n) in_place_q <= 1'b0;
+    else in_place_q <= refsb_forced && !m_ref_done && in_place && !full_now[m_ref_rank];
   end
-  wire [`SL_RANK_W+`SL_BA_W-1:0] group = {m_ref_rank, m_ref_ba};
 
   a_refsb_for_rfm :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_prev && m_ref_valid && m_ref_force && !forced_q && (m_ref_cmd == `SL_CMD_REF) &&
-      !m_ref_ab && !full_prev[m_ref_rank] |-> rfm_soon_prev[group])
+  assert property (@(posedge clk) disable iff (!rst_n) in_place_start |-> rfm_soon_prev[group])
   else $error("sl_ref: REFsb of group %0d forced below the cap, no RFMsb due soon", group);
+
+  // The scheduler can still issue an RFMsb it took just before the group
+  // became due soon. Once that RFMsb no longer waits, the REFsb in its place
+  // is withdrawn in the next cycle, so it cannot issue below the cap after it.
+  a_refsb_rfm_over :
+  assert property (@(posedge clk) disable iff (!rst_n) rfm_over && !m_ref_done |=> !m_ref_valid)
+  else $error("sl_ref: REFsb of group %0d kept below the cap after its RFMsb", group);
 
   // Debit cap. It holds while the scheduler answers every forced request
   // within a latency that tREFI covers eight times (a round of four forced

@@ -135,9 +135,9 @@ module sl_ref_miter (
   a_request :
   assert property (@(posedge clk) !started_reg ||
       {gold.req_valid_reg, gold.req_cmd_reg, gold.req_ab_reg, gold.req_ba_reg,
-       gold.req_force_reg, gold.last_rank_reg} ==
+       gold.req_force_reg, gold.req_rfm_reg, gold.last_rank_reg} ==
       {mutant.req_valid_reg, mutant.req_cmd_reg, mutant.req_ab_reg, mutant.req_ba_reg,
-       mutant.req_force_reg, mutant.last_rank_reg});
+       mutant.req_force_reg, mutant.req_rfm_reg, mutant.last_rank_reg});
   a_thresholds :
   assert property (@(posedge clk) !started_reg ||
       {gold.cap_reg, gold.cap_less1_reg, gold.floor_reg, gold.refi_last_reg,

@@ -135,6 +135,7 @@ module tb_sl_ref;
   bit soon_prev_model[`SL_NUM_SB];
   bit ref_soon_prev[`SL_NUM_SB];
   bit rfm_pend_prev[`SL_NUM_SB];
+  bit rfm_pend_prev2[`SL_NUM_SB];
   bit ref_done_prev;
   logic [`SL_DFI_CMD_W+3:0] done_fields;
 
@@ -143,6 +144,16 @@ module tb_sl_ref;
   int n_refab = 0, n_refsb = 0, n_sre = 0, n_srx = 0, n_forced = 0, n_withdraw = 0;
   int n_drain_forced = 0;
   int n_rfm_refsb = 0, n_round_pend = 0;
+
+  // RFMsb stand-in: the group whose RFMsb the scheduler has taken, its issue
+  // cycle, and the end of tRFMsb per group
+  int rfm_taken = -1;
+  int rfm_issue_at;
+  int rfm_end[`SL_NUM_SB];
+  int n_rfm_issued = 0, n_rfm_slipped = 0, n_rfm_withdrawn = 0;
+  // Longest time a taken RFMsb holds every refresh, 0 without the stand-in
+  int rfm_hold_max = 0;
+  bit slip_watch[`SL_NUM_SB];
   int n_window_ab = 0, n_resets = 0;
   string test_name;
   bit trace;
@@ -236,7 +247,11 @@ module tb_sl_ref;
       soon_prev_model[g] = 1'b0;
       ref_soon_prev[g] = 1'b0;
       rfm_pend_prev[g] = 1'b0;
+      rfm_pend_prev2[g] = 1'b0;
+      rfm_end[g] = NEVER;
+      slip_watch[g] = 1'b0;
     end
+    rfm_taken = -1;
   endtask
 
   // Cycles since the last configuration change
@@ -290,6 +305,12 @@ module tb_sl_ref;
         pay[rk] = 1'b1;
         rfc1_end_at[rk] = now + rfc1;
       end else if (c == `SL_CMD_REF) begin
+        // A REFsb that the debit does not owe yet goes only in place of an
+        // RFMsb that still waited when the request was last decided, two
+        // cycles before the done
+        check(debit[rk] >= 1 || rfm_pend_prev2[rk*NBA+ba], $sformatf(
+              "REFsb of rank %0d ba %0d with the debit at %0d and no RFMsb waiting", rk, ba,
+              debit[rk]));
         n_refsb++;
         refreshes[rk][ba]++;
         round_done[rk][ba] = 1'b1;
@@ -342,6 +363,7 @@ module tb_sl_ref;
     frame_prev = frame_sync;
     for (int g = 0; g < `SL_NUM_SB; g++) begin
       ref_soon_prev[g] = ref_soon[g];
+      rfm_pend_prev2[g] = rfm_pend_prev[g];
       rfm_pend_prev[g] = rfm_pend[g];
     end
     prev_valid = ref_valid;
@@ -512,7 +534,7 @@ module tb_sl_ref;
     for (int g = 0; g < `SL_NUM_SB; g++) begin
       if (rfm_pend[g] && ref_soon[g] && !ctrl_sr_req && refreshing(g / NBA) && !overload) begin
         if (rfm_since[g] == NEVER) rfm_since[g] = now;
-        check(now - rfm_since[g] < 4 * (close_max + 8), $sformatf(
+        check(now - rfm_since[g] < 4 * (close_max + 8) + rfm_hold_max, $sformatf(
               "REFsb of group %0d not forced while an RFMsb waits", g));
       end else begin
         rfm_since[g] = NEVER;
@@ -569,7 +591,8 @@ module tb_sl_ref;
       end
     end else if (busy) begin
       check(!prev_valid || !ref_valid || fields == taken_fields, "request changed while valid");
-      if (now >= issue_at && prev_valid && prev_fields == taken_fields && ctrl_enable) begin
+      if (now >= issue_at && prev_valid && prev_fields == taken_fields && ctrl_enable &&
+          !rfm_blocks(taken_fields)) begin
         ref_done = 1'b1;
         done_fields = taken_fields;
         busy = 1'b0;
@@ -588,6 +611,18 @@ module tb_sl_ref;
       issue_at = now + 3 + $urandom_range(0, close_max);
     end
   endtask
+
+  // The scheduler runs one maintenance operation at a time, so a taken RFMsb
+  // holds every refresh until it issues, and a REF of its group until tRFMsb
+  // has passed
+  function automatic bit rfm_blocks(logic [`SL_DFI_CMD_W+3:0] f);
+    if (rfm_taken >= 0) return 1'b1;
+    for (int b = 0; b < NBA; b++) begin
+      int g = int'(f[2]) * NBA + b;
+      if ((f[3] || f[1:0] == b) && rfm_end[g] != NEVER && now < rfm_end[g]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   task automatic run(int cycles);
     repeat (cycles) step();
@@ -698,6 +733,53 @@ module tb_sl_ref;
         end else if (rfm_pend[g] && pend_clear_at[g] == NEVER && !ref_soon[g] &&
                      $urandom_range(0, 99) < 2) begin
           rfm_pend[g] = 1'b0;
+        end
+      end
+      step();
+    end
+  endtask
+
+  // rfm_pend with an RFMsb stand-in. The scheduler takes an RFMsb while the
+  // group is not due soon, as sl_rh shows it, and issues it after closing the
+  // banks, so ref_soon may rise in between. The RFMsb then still issues, its
+  // counts fall with the lag of sl_rh, and the REFsb forced in its place must
+  // be withdrawn rather than follow it below the cap.
+  task automatic rfm_traffic_taken(int cycles, int per_mille, int take_per_mille);
+    for (int g = 0; g < `SL_NUM_SB; g++) pend_clear_at[g] = NEVER;
+    repeat (cycles) begin
+      // The taken RFMsb issues
+      if (rfm_taken >= 0 && now >= rfm_issue_at) begin
+        rfm_end[rfm_taken] = now + rfmsb;
+        pend_clear_at[rfm_taken] = now + RH_LAG;
+        n_rfm_issued++;
+        if (ref_valid && ref_force && !ref_ab && ref_cmd == `SL_CMD_REF &&
+            ref_rank * NBA + ref_ba == rfm_taken && debit[ref_rank] < cap_eff()) begin
+          n_rfm_slipped++;
+          slip_watch[rfm_taken] = 1'b1;
+        end
+        rfm_taken = -1;
+      end
+      for (int g = 0; g < `SL_NUM_SB; g++) begin
+        int rk = g / NBA;
+        bit covers = ref_done && ref_cmd == `SL_CMD_REF && ref_rank == rk &&
+            (ref_ab || ref_ba == g % NBA);
+        if (covers && rfm_pend[g]) pend_clear_at[g] = now + RH_LAG;
+        if (covers) slip_watch[g] = 1'b0;
+        if (slip_watch[g] && !(ref_valid && ref_rank * NBA + ref_ba == g)) begin
+          n_rfm_withdrawn++;
+          slip_watch[g] = 1'b0;
+        end
+        if (pend_clear_at[g] != NEVER && now >= pend_clear_at[g]) begin
+          rfm_pend[g] = 1'b0;
+          pend_clear_at[g] = NEVER;
+        end else if (!rfm_pend[g] && $urandom_range(0, 999) < per_mille) begin
+          rfm_pend[g] = 1'b1;
+        end
+        if (rfm_taken < 0 && !busy && rfm_pend[g] && !ref_soon[g] && pend_clear_at[g] == NEVER &&
+            (rfm_end[g] == NEVER || now >= rfm_end[g]) && ctrl_enable &&
+            $urandom_range(0, 999) < take_per_mille) begin
+          rfm_taken = g;
+          rfm_issue_at = now + $urandom_range(3, SOON_LEAD);
         end
       end
       step();
@@ -951,6 +1033,31 @@ module tb_sl_ref;
     check(n_rfm_refsb > 0, "no REFsb forced below the cap for an RFMsb");
   endtask
 
+  // RFMsb requests that the scheduler takes just before their group becomes
+  // due soon, at DEBIT_CAP 1 with no pull-in, so a REFsb after the RFMsb
+  // would find the debit at 0, at DEBIT_CAP 3, and on two ranks with fewer
+  // requests, because every REFsb then waits for the other rank's as well
+  task automatic test_rfm_taken();
+    take_pct = 0;
+    close_max = 8;
+    rfm_hold_max = SOON_LEAD;
+    reconfigure(300, 25, 300, 1, 0, 1'b1, 1'b0);
+    rfm_traffic_taken(30000, 20, 30);
+    reconfigure(250, 25, 300, 3, 2, 1'b1, 1'b0);
+    rfm_traffic_taken(20000, 20, 30);
+    reconfigure(250, 25, 300, 1, 0, 1'b1, 1'b1);
+    rfm_traffic_taken(20000, 4, 30);
+    while (rfm_taken >= 0) rfm_traffic_taken(1, 0, 0);
+    rfm_pend = '0;
+    run(200);
+    $display("RFMsb issued %0d, with the REFsb of their group forced in their place %0d, withdrawn %0d",
+             n_rfm_issued, n_rfm_slipped, n_rfm_withdrawn);
+    check(n_rfm_slipped >= 20, $sformatf("only %0d RFMsb issued with a REFsb forced in their place",
+                                         n_rfm_slipped));
+    check(n_rfm_withdrawn >= 20, $sformatf("only %0d REFsb withdrawn after their RFMsb",
+                                           n_rfm_withdrawn));
+  endtask
+
   task automatic test_reset();
     take_pct = 30;
     close_max = 30;
@@ -1120,6 +1227,7 @@ module tb_sl_ref;
       "sr": test_sr();
       "rfm": test_rfm();
       "rfm_round": test_rfm_round();
+      "rfm_taken": test_rfm_taken();
       "reset": test_reset();
       "overload": test_overload();
       "lower_cap": test_lower_cap();
