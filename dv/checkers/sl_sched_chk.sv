@@ -409,10 +409,10 @@ module sl_sched_chk (
   end
 
 
-  // Urgent streaming reads. A streaming read is urgent from STREAM_CAP + 1
-  // cycles after its insert until its RD. From the third cycle of urgency its
-  // bank sees no command of a write and none of a read that is neither urgent
-  // nor a retry. The oldest urgent read issues its RD within urgent_max
+  // Urgent streaming reads. A streaming read is urgent from the cycle after
+  // its age first reaches STREAM_CAP until its RD. From the third cycle of
+  // urgency its bank sees no command of a write and none of a read that is
+  // neither urgent nor a retry. The oldest urgent read issues its RD within urgent_max
   // counted cycles, the worst case of the latency table from the first cycle
   // of urgency. Cycles in which the controller is disabled, a retry waits, or
   // rank-wide maintenance (REFab, self-refresh and their tRFC1 or tXS) covers
@@ -453,11 +453,16 @@ module sl_sched_chk (
     end
   end
 
-  // The age counts from the cycle before the insert, so STREAM_CAP 0 acts as 1
+  // Each cycle's age is compared with that cycle's STREAM_CAP and the flag is
+  // kept, because a cap written below the age makes the read urgent only in
+  // the second cycle after the write, and raising the cap leaves it urgent.
+  // The age counts from the cycle before the insert, so STREAM_CAP 0 acts as 1.
   wire [11:0] stream_cap_field = cfg_sched1[`SL_SCHED_STREAM_CAP];
   wire [11:0] stream_cap = (stream_cap_field == 12'd0) ? 12'd1 : stream_cap_field;
   longint now;
   longint ur_insert[RN];
+  longint ur_since[RN];
+  bit [RN-1:0] ur_aged;
   bit [RN-1:0] ur_stream;
   bit [RN-1:0] ur_waiting;
   int unsigned ur_count[RN];
@@ -480,9 +485,8 @@ module sl_sched_chk (
                      ppr_closed[r];
     end
     for (int i = 0; i < RN; i++) begin
-      ur_urgent[i] = ur_waiting[i] && ur_stream[i] && !rq_retried[i] &&
-          (now >= ur_insert[i] + stream_cap + 1);
-      ur_ruled[i] = ur_urgent[i] && (now >= ur_insert[i] + stream_cap + 3);
+      ur_urgent[i] = ur_waiting[i] && ur_stream[i] && !rq_retried[i] && ur_aged[i];
+      ur_ruled[i]  = ur_urgent[i] && (now >= ur_since[i] + 2);
       if (ur_ruled[i]) ur_bank[rq_bank_of(i)] = 1'b1;
     end
     for (int i = 0; i < RN; i++) begin
@@ -504,6 +508,7 @@ module sl_sched_chk (
     if (!rst_n) begin
       now <= 0;
       ur_waiting <= '0;
+      ur_aged <= '0;
       wide_wait <= '0;
       for (int i = 0; i < RN; i++) ur_count[i] <= 0;
       for (int r = 0; r < `SL_NUM_RANKS; r++) wide_settle[r] <= 0;
@@ -532,11 +537,18 @@ module sl_sched_chk (
               urgent_max
           );
       end
+      for (int i = 0; i < RN; i++) begin
+        if (ur_waiting[i] && !ur_aged[i] && (now - ur_insert[i] >= stream_cap)) begin
+          ur_aged[i]  <= 1'b1;
+          ur_since[i] <= now + 1;
+        end
+      end
       if (col_rd) ur_waiting[col_ridx] <= 1'b0;
       if (s_ins_valid && !s_ins_write && rq_ins_take) begin
         ur_insert[rq_ins_idx] <= now;
         ur_stream[rq_ins_idx] <= s_ins_stream;
         ur_waiting[rq_ins_idx] <= !wq_ins_fwd;
+        ur_aged[rq_ins_idx] <= 1'b0;
         ur_count[rq_ins_idx] <= 0;
         ur_bank_reg[rq_ins_idx*`SL_BANK_W+:`SL_BANK_W] <= s_ins_bank;
       end
