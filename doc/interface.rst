@@ -1584,7 +1584,11 @@ Scheduler registers
 ~~~~~~~~~~~~~~~~~~~
 
 All three are RW and act from the next cycle in both subchannels. Ages count
-cycles since the entry was inserted into its queue.
+cycles since the entry was inserted into its queue. An age cap is compared
+with the ages from the next cycle, so an entry already at or past a newly
+written cap is past it (urgent, for a streaming read) from the second cycle
+after the write, and an entry that is past its cap stays so when the cap is
+raised.
 
 .. list-table:: ``SCHED_CFG0`` to ``SCHED_CFG2`` (0x0180 to 0x0188, RW)
    :header-rows: 1
