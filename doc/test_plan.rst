@@ -278,8 +278,10 @@ Top-level tests
        between two rows. X's activation count must reach 8 with no RFMsb of
        its set. ``RH_CFG0`` is then written with ``RAA_IMT`` 200, port 4
        makes ten more ACTs to X and the streams stop. No RFMsb of X's set may
-       reach the DFI later than two cycles after the write's access cycle,
-       and the data must be correct
+       reach the DFI later than five cycles after the write's access cycle
+       *w*. The RFM request follows the new ``RAA_IMT`` in cycle *w* + 4, so
+       the last pick on the old request is made in *w* + 3 and is on the DFI
+       in *w* + 5. The data must be correct
 
 Ordering-model counterexamples
 ------------------------------

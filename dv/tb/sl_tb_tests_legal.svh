@@ -442,9 +442,10 @@ task automatic test_legal_raa_raise();
   $display(
       "[tb] RH_CFG0 written in cycle %0d, X's activation count now %0d, %0d RFMsb of its set after the write",
       access, u_ddr0.raa_count[x], rfm_from(ba, access + 1));
-  // The new value acts from the cycle after the access cycle, and an RFMsb taken before it is
-  // on the DFI two cycles after it was chosen
-  check(rfm_from(ba, access + 3) == 0, $sformatf(
+  // The register holds the new value from the cycle after the access cycle w and the RFM
+  // request three cycles later, so the old request can last to cycle w + 3. A pick on it reaches
+  // the DFI two cycles after the pick, in w + 5 at the latest.
+  check(rfm_from(ba, access + 6) == 0, $sformatf(
         "RFMsb of X's set after RAA_IMT rose to 200 in cycle %0d", access));
   report_maintenance();
   check_port_counters();
