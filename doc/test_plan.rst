@@ -282,6 +282,26 @@ Top-level tests
        *w*. The RFM request follows the new ``RAA_IMT`` in cycle *w* + 4, so
        the last pick on the old request is made in *w* + 3 and is on the DFI
        in *w* + 5. The data must be correct
+   * - ``top_legal_stream_cap_lower``, ``_s2``
+     - ``SCHED_CFG1`` is written after boot with ``STREAM_CAP`` 200 and
+       ``BE_CAP`` at reset, and all six ports run the random traffic of
+       ``top_legal_urgent_timing`` (ports 0 to 3 streaming) for 8,000 cycles.
+       ``STREAM_CAP`` is written 0 after 30% of the run and 200 again after
+       65%, and streaming reads must be in flight at both writes. The cap acts
+       from the cycle after the access cycle, so the waiting streaming reads
+       turn urgent within a few cycles of the first write, and those still
+       urgent at the second write stay urgent until their RDs. The
+       scheduler checker judges the urgency rules through both changes.
+       Data and responses of every read, the read-back of every written
+       burst and the counters must be correct, and every phase must have
+       streaming reads. The worst AR-to-first-R latency of the reads
+       accepted under each cap is printed, with that read's RD on the DFI
+       and the last beat of its port's previous burst, beside the latency
+       table's sum at ``STREAM_CAP`` 0 (175 cycles, the cap acting as 1). It
+       is not held to that sum, because every port sends faster than the
+       load of the requirements and the urgent reads go to random rows, two
+       cases that the specification leaves outside the bound (interface
+       specification, Streaming latency)
 
 Ordering-model counterexamples
 ------------------------------

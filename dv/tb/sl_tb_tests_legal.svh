@@ -185,6 +185,7 @@ endtask
 // A timing set above the latency table's
 
 sl_tb_burst legal_writes[$];
+sl_tb_burst legal_stream_reads[$];
 
 task automatic legal_random_source(int port, longint stop);
   while (cycle < stop) begin
@@ -199,7 +200,10 @@ task automatic legal_random_source(int port, longint stop);
     if (write) begin
       b.fill_random();
       legal_writes.push_back(b);
-    end else b.streaming = port < 4;
+    end else begin
+      b.streaming = port < 4;
+      if (b.streaming) legal_stream_reads.push_back(b);
+    end
     submit(b);
     if ($urandom_range(3, 0) == 0) @(posedge clk);
   end
@@ -451,6 +455,137 @@ task automatic test_legal_raa_raise();
   check_port_counters();
 endtask
 
+// ---------------------------------------------------------------------------
+// STREAM_CAP lowered and raised under random traffic
+
+// Streaming reads in flight in a cycle: accepted by then, first R beat later
+function automatic int streams_in_flight_at(longint t);
+  int n = 0;
+  foreach (legal_stream_reads[i]) begin
+    sl_tb_burst b = legal_stream_reads[i];
+    if (b.t_accept >= 0 && b.t_accept <= t && (b.t_first_valid < 0 || b.t_first_valid > t)) n++;
+  end
+  return n;
+endfunction
+
+// Worst AR-to-first-R latency of the streaming reads accepted in cycles from to to
+function automatic void stream_phase(longint from, longint to, output int count,
+                                     output sl_tb_burst worst);
+  count = 0;
+  worst = null;
+  foreach (legal_stream_reads[i]) begin
+    sl_tb_burst b = legal_stream_reads[i];
+    if (b.t_accept < from || b.t_accept > to) continue;
+    count++;
+    if (worst == null || b.latency > worst.latency) worst = b;
+  end
+endfunction
+
+// Where a streaming read's cycles went: its first line's RD on the DFI, and the last beat of the
+// port's previous read burst, in front of it in R order
+function automatic void stream_read_trace(sl_tb_burst b);
+  int sc = model.map.subchannel(b.addr[39:6]);
+  bit [30:0] fold = fold_of(b.addr);
+  longint rd = -1;
+  longint previous_done = -1;
+  int size = sc ? u_ddr1.trace.size() : u_ddr0.trace.size();
+  for (int i = 0; i < size && rd < 0; i++) begin
+    int t = sc ? u_ddr1.trace[i].t : u_ddr0.trace[i].t;
+    int cmd = sc ? u_ddr1.trace[i].cmd : u_ddr0.trace[i].cmd;
+    bit [30:0] line = sc ? u_ddr1.trace[i].fold : u_ddr0.trace[i].fold;
+    if (cmd == `SL_CMD_RD && line == fold && t > b.t_accept) rd = t;
+  end
+  foreach (legal_stream_reads[i])
+  if (legal_stream_reads[i].port == b.port && legal_stream_reads[i].t_accept < b.t_accept &&
+      legal_stream_reads[i].t_done > previous_done)
+    previous_done = legal_stream_reads[i].t_done;
+  $display(
+      "[tb]   %s: AR %0d, first line's RD on subchannel %0d at AR + %0d, previous burst of the port done at AR + %0d, first R at AR + %0d",
+      b.describe(), b.t_accept, sc, rd - b.t_accept, previous_done - b.t_accept, b.latency);
+endfunction
+
+task automatic set_stream_cap(int cap, output longint access);
+  bit [31:0] value = `SL_SCHED_CFG1_RESET;
+  value[`SL_SCHED_STREAM_CAP] = cap;
+  csr_write(`SL_CSR_SCHED_CFG1, value);
+  access = u_apb.last_access_cycle;
+endtask
+
+task automatic test_legal_stream_cap_lower();
+  int cycles = 8000;
+  int high_cap = 200;
+  longint start, stop, lowered, raised;
+  int in_flight[2];
+  int counts[3];
+  sl_tb_burst worst[3];
+  string names[3] = '{
+      "STREAM_CAP 200 before the write of 0",
+      "STREAM_CAP 0",
+      "STREAM_CAP 200 again"
+  };
+  void'($value$plusargs("CYCLES=%d", cycles));
+  apply_reset();
+  boot();
+  set_stream_cap(high_cap, start);
+  legal_writes.delete();
+  legal_stream_reads.delete();
+  start = cycle;
+  stop = start + cycles;
+  u_ddr0.trace_on = 1;
+  u_ddr1.trace_on = 1;
+
+  // The cap falls to 0 after 30% of the run and rises again after 65%
+  fork
+    legal_random_source(0, stop);
+    legal_random_source(1, stop);
+    legal_random_source(2, stop);
+    legal_random_source(3, stop);
+    legal_random_source(4, stop);
+    legal_random_source(5, stop);
+    begin
+      while (cycle < start + cycles * 3 / 10) @(posedge clk);
+      set_stream_cap(0, lowered);
+      while (cycle < start + cycles * 65 / 100) @(posedge clk);
+      set_stream_cap(high_cap, raised);
+    end
+  join
+  wait_idle();
+
+  // Every written burst reads back
+  foreach (legal_writes[i]) begin
+    while (port_outstanding(5) >= 8) @(posedge clk);
+    void'(read_burst(5, legal_writes[i].addr, legal_writes[i].len));
+  end
+  wait_idle();
+
+  // Reads in flight when the cap changed have their data checked like every other read
+  // by the model. Latency is printed by the cap in force at the AR and not held to the table,
+  // because this load is above that of the requirements.
+  in_flight[0] = streams_in_flight_at(lowered);
+  in_flight[1] = streams_in_flight_at(raised);
+  $display(
+      "[tb] STREAM_CAP 0 written in cycle %0d with %0d streaming reads in flight, 200 in cycle %0d with %0d in flight",
+      lowered, in_flight[0], raised, in_flight[1]);
+  stream_phase(start, lowered, counts[0], worst[0]);
+  stream_phase(lowered + 1, raised, counts[1], worst[1]);
+  stream_phase(raised + 1, stop, counts[2], worst[2]);
+  for (int i = 0; i < 3; i++) begin
+    check(counts[i] > 0, $sformatf("no streaming read accepted with %s", names[i]));
+    if (counts[i] == 0) continue;
+    $display("[tb] %s: %0d streaming reads, worst AR-to-first-R latency %0d cycles", names[i],
+             counts[i], worst[i].latency);
+    stream_read_trace(worst[i]);
+  end
+  $display("[tb] latency table at STREAM_CAP 0 (acts as 1): %0d cycles",
+           stream_table_sum() - (`SL_SCHED_CFG1_RESET & 32'hFFF) + 1);
+  check(in_flight[0] > 0, "no streaming read in flight when STREAM_CAP fell to 0");
+  check(in_flight[1] > 0, "no streaming read in flight when STREAM_CAP rose to 200");
+  check(legal_writes.size() > 0, "no write in the run");
+  $display("[tb] %0d writes read back", legal_writes.size());
+  report_maintenance();
+  check_port_counters();
+endtask
+
 task automatic run_legal_test(string name, output bit found);
   found = 1;
   case (name)
@@ -477,6 +612,10 @@ task automatic run_legal_test(string name, output bit found);
     "legal_raa_raise":
     fork
       test_legal_raa_raise();
+    join
+    "legal_stream_cap_lower":
+    fork
+      test_legal_stream_cap_lower();
     join
     default: found = 0;
   endcase
