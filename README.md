@@ -568,6 +568,7 @@ reported as KNOWN without failing it.
 | Repair policy corners | an automatic PPR that passes the `WINDOW` check but never fits a frame window (a window only a little longer than `PPR_LEN + 16`, or exactly that long) waits with no limit, and the FIFO behind it waits (`top_repair_window_starved`); a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically (`top_repair_debit_candidate`); a `REP_SPARE` or map write while a repair is busy is undefined by the specification; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit (`top_repair_poison_check_devices`); held urgent reads of a quiesced rank keep write drains of both ranks of the subchannel waiting until a write starves. Each is the specified behaviour and the tests pass |
 | Two repair tests misplace the closing | `top_repair_drain_refresh_forced` and `top_repair_close_at_cap` find the closing of a held rank from the DFI as the first PRE after the drain's last column command, taking in only forced REFs whose timer step came at least four cycles before that command. A forced REF whose step falls in the last cycles of the drain is issued by the scheduler inside its drain, as the interface specification (Refresh during repair) requires, and its own PRE is then taken as the closing, so the tests count the REF as one in the closing (seed 1: PRE 4405, REF 4411; in the other test attempt 15: PRE 82006, REF 82021). The scheduler checker's assertions on the closing stay silent. The specification gives no cycle relation between a request's last column command and its leaving the queue that a port-side boundary could use |
 | A request to a held rank outside the drain | in one run of `top_repair_drain_refresh_forced` on an intermediate commit, a read to the held rank that was not among the drained requests was in the queue once they had left (design review row 80). Whether it entered in the cycle of the quiesce or after it was not traced; the interface specification keeps new requests to the rank out of the queues and drains every request queued before the quiesce. Such a request now waits, with no ACT, until the hold ends |
+| Scheduler checker after a `STREAM_CAP` change | `top_legal_stream_cap_lower_s2` lowers `STREAM_CAP` from 200 to 0 under random traffic from all six ports, and the scheduler checker's `a_urgent_row` fires on an ACT that the scheduler issues in the third cycle after the write's access cycle. By the interface specification (Command choice) the bank rules of a read that turns urgent at the change apply from the fourth cycle after that access cycle, so the checker's urgency model after a cap change is taken to be at fault; seed 1 passes |
 | Port proofs leave out the reserve | the port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
 | Complete coverage run fails on one test | the complete `make coverage` (from `a2cfdcc`, before the last changes to `sl_ref` and `sl_sched`) met every unit's line and branch target and hit all 402 bins, but `top_soak_s3` failed on its Verilator build: on that build's random traffic (431 forced REFsb and 323 RFMsb in the run) the scheduler checker's urgent-read bound fired 28 times at 136 to 147 counted cycles against 135, while every check of the test passed. The seed passes under the simulator in CI. The case was not traced; it belongs with the streaming latency cases outside the worst-case table. 19 lines and branches of combinational blocks are counted by that build only at time zero and stay unhit under the count from reset (see Coverage) |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 6,500 against 9,700 per run of `top_stream_latency`). Since each port has a read burst record per return slot, ports 4 and 5 get about a fifth more reads and a tenth fewer writes accepted under that load (seeds 7 and 9); writes never stall, and a starved write gets a WR through |
