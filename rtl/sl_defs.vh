@@ -417,6 +417,10 @@
 `define SL_RH_CFG1_MG_THRESH 15:0
 `define SL_RH_CFG1_REFW_MULT 31:16
 `define SL_RH_CFG1_RESET 32'h2000_0400
+
+// ACTs an aggressor row may take while its victim refresh is pending, 2^W - 1
+`define SL_RH_PASS_W 7
+
 `define SL_RAA_W 10
 `ifndef SL_MG_ENTRIES
 `define SL_MG_ENTRIES 16

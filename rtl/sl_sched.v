@@ -517,20 +517,40 @@ module sl_sched (
   end
 
   // One ACT to a held aggressor row passes per pending victim refresh of the
-  // bank, taken by an urgent streaming read. The registered issued row
-  // command marks the bank, and the mark clears with the aggressor.
+  // bank, taken by an urgent streaming read. Further urgent ACTs to the row
+  // pass while row-hammer control serves another bank's victim refresh,
+  // because the bank's own pair may be many pairs away. They stop at
+  // 2^SL_RH_PASS_W - 1 ACTs in all, which bounds the row's count. The
+  // registered issued row command counts them, and the count clears with the
+  // aggressor.
+  localparam PW = `SL_RH_PASS_W;
+
   reg [`SL_NUM_BANKS-1:0] agg_passed_reg;
+  reg [`SL_NUM_BANKS-1:0] agg_full_reg;
+  reg [`SL_NUM_BANKS*PW-1:0] agg_count_reg;
   reg [`SL_NUM_BANKS-1:0] vr_prefer_reg;
   wire [`SL_ROW_W-1:0] last_agg_row = rh_agg_row[last_bank_reg*`SL_ROW_W+:`SL_ROW_W];
   wire agg_pass = last_act_reg & rh_agg_valid[last_bank_reg] & (last_agg_row == last_row_reg);
+  wire [`SL_NUM_BANKS-1:0] agg_pass_hot = {{(`SL_NUM_BANKS - 1) {1'b0}}, agg_pass} << last_bank_reg;
+  integer p;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       agg_passed_reg <= {`SL_NUM_BANKS{1'b0}};
+      agg_full_reg   <= {`SL_NUM_BANKS{1'b0}};
+      agg_count_reg  <= {`SL_NUM_BANKS * PW{1'b0}};
       vr_prefer_reg  <= {`SL_NUM_BANKS{1'b0}};
     end else begin
-      agg_passed_reg <= (agg_passed_reg & rh_agg_valid) |
-                        ({{(`SL_NUM_BANKS - 1) {1'b0}}, agg_pass} << last_bank_reg);
+      agg_passed_reg <= (agg_passed_reg & rh_agg_valid) | agg_pass_hot;
+      for (p = 0; p < `SL_NUM_BANKS; p = p + 1) begin
+        if (!rh_agg_valid[p]) begin
+          agg_count_reg[p*PW+:PW] <= {PW{1'b0}};
+          agg_full_reg[p]         <= 1'b0;
+        end else if (agg_pass_hot[p] & ~agg_full_reg[p]) begin
+          agg_count_reg[p*PW+:PW] <= agg_count_reg[p*PW+:PW] + 1'b1;
+          agg_full_reg[p]         <= &agg_count_reg[p*PW+1+:PW-1];
+        end
+      end
       vr_prefer_reg <= rq_urgent_held;
     end
   end
@@ -538,11 +558,12 @@ module sl_sched (
   // A victim refresh of a bank on which an urgent streaming read waits does
   // not start before that read's RD, because it would stand in front of it
   // with a second pair behind. Once the bank's pass is used, an urgent read
-  // to the aggressor row is held again and asks for its bank's victim refresh
-  // first. From then on the refresh waits only for the urgent reads that the
-  // queue marked when the read was held, or when the refresh was handed over
-  // while a read was held. Reads that turn urgent later may find the pair in
-  // front of them, which bounds the held read's wait.
+  // to the aggressor row is held again while no other bank's victim refresh
+  // is handed over, and asks for its bank's victim refresh first. From then
+  // on the refresh waits only for the urgent reads that the queue marked when
+  // the read was held, or when the refresh was handed over while a read was
+  // held. Reads that turn urgent later may find the pair in front of them,
+  // which bounds the held read's wait.
   // A waiting retry may need the victim refresh, so it lifts the wait.
   //
   // No victim refresh starts on a bank whose ACTs are held at RAA_MMT. Its
@@ -805,6 +826,7 @@ module sl_sched (
       .bank_refresh       (refresh_wait_reg),
       .bank_hit           (rq_hit_bank | wq_hit_bank),
       .bank_agg_passed    (agg_passed_reg),
+      .bank_agg_full      (agg_full_reg),
       .bank_wr_keep       (wq_keep_bank),
       .col_cand           (rq_col_cand),
       .drain_keep         (rq_drain_keep),

@@ -98,6 +98,7 @@ module sl_sched_rq (
     input wire [`SL_NUM_BANKS-1:0] bank_refresh,
     input wire [`SL_NUM_BANKS-1:0] bank_hit,
     input wire [`SL_NUM_BANKS-1:0] bank_agg_passed,
+    input wire [`SL_NUM_BANKS-1:0] bank_agg_full,
     input wire [`SL_NUM_BANKS-1:0] bank_wr_keep,
 
     // Candidates
@@ -341,7 +342,8 @@ module sl_sched_rq (
       assign urgent[i] = aged_reg[i] | retried_reg[i];
       assign aged_stream[i] = aged_reg[i] & stream_reg[i];
       assign top[i] = aged_stream[i] | retried_reg[i];
-      assign exempt[i] = aged_stream[i] & ~bank_agg_passed[bank];
+      assign exempt[i] = aged_stream[i] & ~bank_agg_full[bank] &
+                         (~bank_agg_passed[bank] | (vr_valid & (vr_bank != bank)));
       assign rd_cand[i] = needs_rd[i] & hit_now[i] & bank_col_ok[bank] &
                           (top[i] | bank_low_col_ok[bank]);
       assign row_taken[i] = row_live & ((row_live_bank == bank) |
