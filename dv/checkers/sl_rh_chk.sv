@@ -78,19 +78,46 @@ module sl_rh_chk (
       s_row_valid && (s_row_cmd == `SL_CMD_ACT) && rh_act_hold[s_row_bank] |->
       m_vr_valid && (m_vr_bank == s_row_bank) && (m_vr_row == s_row_row));
 
-  // An aggressor row takes at most one ACT while its victim refresh is
-  // pending, which the scheduler gives to an urgent streaming read
-  logic [NB-1:0] agg_passed;
+  // An aggressor row takes at most 2^SL_RH_PASS_W - 1 ACTs while its victim
+  // refresh is pending, all for urgent streaming reads. After the first, an
+  // ACT passes only while another bank's victim refresh is handed over, which
+  // the scheduler sees one to three cycles before the ACT issues.
+  localparam int PW = `SL_RH_PASS_W;
+  localparam int PassMax = (1 << PW) - 1;
+
+  logic [NB-1:0][PW:0] agg_count;
+  logic [2:0] vr_valid_hist;
+  logic [2:0][`SL_BANK_W-1:0] vr_bank_hist;
   wire agg_act = s_row_valid && (s_row_cmd == `SL_CMD_ACT) && rh_agg_valid[s_row_bank] &&
       (rh_agg_row[s_row_bank*RW+:RW] == s_row_row);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) agg_passed <= '0;
-    else agg_passed <= (agg_passed | (agg_act ? NB'(1) << s_row_bank : '0)) & rh_agg_valid;
+    if (!rst_n) begin
+      agg_count     <= '0;
+      vr_valid_hist <= '0;
+    end else begin
+      for (int b = 0; b < NB; b++) begin
+        if (!rh_agg_valid[b]) agg_count[b] <= '0;
+        else if (agg_act && (s_row_bank == b)) agg_count[b] <= agg_count[b] + 1'b1;
+      end
+      vr_valid_hist <= {vr_valid_hist[1:0], m_vr_valid};
+    end
+    vr_bank_hist <= {vr_bank_hist[1:0], m_vr_bank};
   end
 
+  logic other_vr;
+
+  always_comb begin
+    other_vr = 1'b0;
+    for (int k = 0; k < 3; k++)
+    if (vr_valid_hist[k] && (vr_bank_hist[k] != s_row_bank)) other_vr = 1'b1;
+  end
+
+  a_agg_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) agg_act |-> agg_count[s_row_bank] < PassMax);
   a_agg_held :
-  assert property (@(posedge clk) disable iff (!rst_n) agg_act |-> !agg_passed[s_row_bank]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agg_act && (agg_count[s_row_bank] != 0) |-> other_vr);
 
   // Victim refresh request: stable until done, only for a held aggressor,
   // and always a neighbour of it
