@@ -2361,14 +2361,17 @@ free within these rules, and a testbench must not depend on more:
   retry. A row-missing write therefore opens no row on X, and a stream of row
   hits to X cannot keep the urgent read's PRE off. These bank rules apply
   from the third cycle of urgency, so a command picked before can still
-  issue in the first two. One ACT per pending victim refresh of X may go to
-  the aggressor row of X, and it is given to an urgent read (see
-  `Frequent-row tracker`_). No victim row of X starts while an urgent read
+  issue in the first two. While the victim refresh of X is pending, ACTs to
+  the aggressor row of X go only to urgent reads, within the count given
+  under `Frequent-row tracker`_. The first of them is the pass, and each
+  later one passes only while row-hammer control has handed over the victim
+  refresh of another bank. No victim row of X starts while an urgent read
   waits on X, unless a retry waits or the wait of X is marked as below. Each
   victim row is a request of its own, so the second row of a pair whose
   first row was done before the urgency waits as well. Once the pass is
-  used, an urgent read to the aggressor row is held again, and the victim
-  refresh of X is then handed over before those of other banks. In the
+  used, an urgent read to the aggressor row is held again whenever no other
+  bank's victim refresh is handed over, and the victim refresh of X is then
+  handed over before those of other banks. In the
   cycle after the first such read is held on X (at its refused ACT, or at
   its urgency if the ACT was refused earlier), the urgent reads on X that
   are not held are marked, and from then on the victim rows of X wait only
@@ -2627,12 +2630,14 @@ Outcomes on one bank or resource
        rank.
    * - Victim refresh against requests to the aggressor row
      - ACTs to the aggressor row are held until both victim rows have been
-       activated and precharged, except one ACT per pending victim refresh,
-       given to an urgent streaming read. That read issues its RD before a
-       victim row of its bank starts. An urgent read held after the pass is
-       used asks for its bank's victim refresh, whose rows then go ahead of
-       other banks' victim refreshes and of forced work on other banks.
-       Requests to other rows of the bank are not held.
+       activated and precharged, except those given to urgent streaming
+       reads: the pass, then one whenever another bank's victim refresh is
+       handed over, up to E = 127 in all. The read that takes the pass
+       issues its RD before a victim row of its bank starts. An urgent read
+       held after the pass is used asks for its bank's victim refresh, whose
+       rows then go ahead of other banks' victim refreshes and of forced
+       work on other banks. Requests to other rows of the bank are not
+       held.
    * - Firewall commit against an arriving burst
      - The port copies its windows in a cycle in which ``arready`` and
        ``awready`` are low. A burst accepted before that cycle uses the old
@@ -3031,14 +3036,20 @@ taken. Its count is set to 0, and a victim refresh is handed to the
 scheduler at mitigation priority: ACT and PRE of row - 1, then ACT and PRE of
 row + 1, skipping a victim outside rows 0 to ``2^ROW_BITS - 1``. It needs no queue entry and waits
 for no QoS slot. ACTs to the aggressor row are held until both victims have
-been activated and precharged, except one ACT per pending victim refresh,
-which the scheduler gives to an urgent streaming read (see `Command
-choice`_). Victim refreshes of different banks run one at a time, and the
-stream of the requirements' load brings the same row of every bank to M at
-about the same rate, so a held streaming read would wait for the victim
-refreshes of several other banks. Once a bank's pass is used, a streaming
-read held again by its aggressor asks for that bank's victim refresh, which
-is then handed over before those of the other banks. One victim refresh per bank is pending at a
+been activated and precharged, except ACTs that the scheduler gives to
+urgent streaming reads (see `Command choice`_). Victim refreshes of
+different banks run one at a time, and the stream of the requirements' load
+brings the same row of every bank to M at about the same rate, so a held
+streaming read would wait for the victim refreshes of many other banks. The
+first ACT to the row while its victim refresh is pending therefore passes
+(the pass), and so does each later one while the victim refresh of another
+bank is handed over. The row takes at most E = 127 ACTs in all while one
+victim refresh is pending, and further ACTs to it are held. We chose E as
+the pass plus two ACTs for each of the other 63 banks of the subchannel,
+because a pair of victim rows takes about ``2 x RC`` and ACTs to one bank
+are tRC apart. Once a bank's pass is used, a streaming read held again by
+its aggressor asks for that bank's victim refresh, which is then handed over
+before those of the other banks. One victim refresh per bank is pending at a
 time. Another entry of the bank that reaches M meanwhile keeps its count and
 triggers when the first one is done. When a victim refresh is done, one
 mitigation charge is posted to the arbiter and consumes the next mitigation
@@ -3085,13 +3096,14 @@ threshold T of its neighbours between refreshes only when
 
    \frac{2N}{17} + 2M \le T
 
-An aggressor row can take one more ACT while its victim refresh is pending,
-the pass given to an urgent streaming read, so each neighbour reaches at most
-M + 1 + N/17 activations before its victim refresh. The relation is
+An aggressor row can take up to E = 127 more ACTs while its victim refresh
+is pending, given to urgent streaming reads (see `Frequent-row tracker`_), so
+each neighbour reaches at most M + E + N/17 activations before its victim
+refresh. The relation is
 
 .. math::
 
-   \frac{2N}{17} + 2(M + 1) \le T
+   \frac{2N}{17} + 2(M + E) \le T
 
 The testbench
 programs values that meet this relation.
@@ -3101,9 +3113,9 @@ window is ``8192 x 1560 = 12,779,520`` cycles. In each tREFI a bank is blocked
 for tRFCsb (52 cycles), and ACTs to one bank are at least tRC (19 cycles)
 apart, so a bank takes at most ``(1560 - 52) / 19 = 79`` ACTs per tREFI, and N
 is at most ``8192 x 79 = 647,168``. Then 2N/17 is about 76,137, and with
-``M = 1024`` the tracker protects parts with T of at least 78,186. The other
+``M = 1024`` the tracker protects parts with T of at least 78,440. The other
 way round, a threshold T is protected at full rate only for
-``N <= 17 (T - 2M) / 2``.
+``N <= 17 (T - 2M - 2E) / 2``.
 
 .. list-table:: Protection of a 16-entry tracker (M = 1024)
    :header-rows: 1
@@ -3112,21 +3124,21 @@ way round, a threshold T is protected at full rate only for
    * - Threshold T
      - Largest N per bank per tREFW
      - Share of the full ACT rate
-   * - 78,186
+   * - 78,440
      - 647,168
      - 100%
    * - 50,000
-     - 407,592
+     - 405,433
      - 63%
    * - 20,000
-     - 152,592
-     - 24%
+     - 150,433
+     - 23%
    * - 10,000
-     - 67,592
+     - 65,433
      - 10%
    * - 4,800
-     - 23,392
-     - 4%
+     - 21,233
+     - 3%
 
 Below ``T = 2N/17`` no choice of M helps, so at the full ACT rate the table
 cannot protect a part whose threshold is below about 76,000 activations. We
@@ -4527,8 +4539,10 @@ exceeds 192 cycles in these cases:
 * A streaming read to a line with an open partial write. It is forwarded
   after the merge read of that write, which has no urgency.
 * A second urgent read to the aggressor row of X while the same victim
-  refresh is still pending, after the first has used the pass. It is held
-  until both victim rows of X are done. Its pair is handed over before other
+  refresh is still pending, after the first has used the pass, in a cycle in
+  which no victim refresh of another bank is handed over (row-hammer control
+  has that of X or none). It is held until both victim rows of X are done.
+  Its pair is handed over before other
   banks' victim refreshes and its two rows go ahead of forced work on other
   banks. In front of the first row stand the maintenance operation in
   progress (up to 46 cycles, a victim row of another bank after a WR) and
@@ -4544,10 +4558,11 @@ exceeds 192 cycles in these cases:
   streaming ports have at most one row of X each outside row boundaries, so
   the held read waits at most about ``253 + 3 x 19 = 310`` cycles. A REFab
   in progress (72 cycles) needs a frame window, like the forced REFab above.
-  If row-hammer control has already handed over another bank's victim
-  refresh when the read is held, that pair comes first. It waits only for
-  the urgent reads of its own bank that were marked in the cycle after the
-  read was held, and forced work may go ahead of it.
+  If row-hammer control hands over another bank's victim refresh while the
+  read is held, the read's ACT passes again, unless the aggressor row has
+  already taken E ACTs. In that case the other pair comes first. It waits
+  only for the urgent reads of its own bank that were marked in the cycle
+  after the read was held, and forced work may go ahead of it.
 * An urgent read on a bank whose wait was marked before the read turned
   urgent, while that bank's victim refresh is still pending. The victim
   rows do not wait for it, so both rows of the pair can stand in front of it
@@ -4564,15 +4579,17 @@ exceeds 192 cycles in these cases:
   closing its set to the overlap with tRAS, for about 196 cycles in all.
   The rule that a forced refresh stops column commands to its banks from
   the cycle it is forced leaves no room for the read's RD.
-* Urgent reads held after the pass on several banks at once. Row-hammer
-  control hands over one pair at a time, the lowest such bank first, and a
-  pair takes about ``2 x RC`` (38 cycles), so a read held on the k-th bank
-  of that order also waits for ``k - 1`` pairs. With a low ``MG_THRESH``
-  the streams bring the rows of many banks to M together. For example, four
-  streaming ports at about 60% of peak with ``MG_THRESH`` 16 hold reads on
-  up to 39 banks of a subchannel at once, and pairs run back to back for
-  about 2,300 cycles, so the worst read takes 2,146 cycles from AR to its
-  first R beat (``top_stream_rh_held`` in ``make test-top``, seed 1).
+* An aggressor row that has taken E ACTs while its victim refresh is
+  pending. Row-hammer control hands over one pair at a time, the lowest
+  bank first, and a pair takes about ``2 x RC`` (38 cycles). An urgent read
+  to the row is then held while the pairs of other banks run, so a read
+  held on the k-th bank of that order also waits for ``k - 1`` pairs. With
+  a low ``MG_THRESH`` the streams bring the rows of many banks to M
+  together, but their reads stay far below E. For example, four streaming
+  ports at about 60% of peak with ``MG_THRESH`` 16 keep victim refreshes
+  pending on up to 39 banks of a subchannel at once, and the worst read
+  takes 95 cycles from AR to its first R beat (``top_stream_rh_held`` in
+  ``make test-top``, seed 1).
 * Timing values, a slot table with longer gaps between the port's own slots,
   or a device and PHY read latency above the values used in the table. Each
   adds its increase to the sum.
