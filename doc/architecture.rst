@@ -990,6 +990,15 @@ and the streams can turn the same row of many banks into aggressors
 together, so holding an urgent read for its own pair would put the pairs of
 other banks in front of it too.
 
+The bit is set for the first ACT to the aggressor row while its victim
+refresh is pending (the pass), and after that while row-hammer control
+presents the victim refresh of another bank. Each entry compares its bank
+with the presented one, which comes straight from a register of row-hammer
+control. A 7-bit count per bank, cleared with the aggressor, clears the bit
+for good at 127 ACTs. It counts the registered issued ACTs to the aggressor
+row, two cycles late, but ACTs to one bank are tRC apart, so the count
+never falls behind an ACT that could pass.
+
 The aggressor compare runs per group winner as well, each winner selecting
 the aggressor row of its own bank, and so does the check of an urgent ACT
 against a maintenance PRE to another bank. The row field carries its bank
