@@ -17,8 +17,10 @@ row 42 from synthesis. Rows 43 to 48 came from tracing the counterexample of
 the age-cap bounded check and from working the open cases of the latency
 table through the rules again. Rows 49 to 52 came from a review of those
 fixes and of the revised table by a reviewer who had no part in them, and
-rows 53 to 55 from synthesis of that design. The specification gives the
-resulting rules in full.
+rows 53 to 55 from synthesis of that design. Rows 81 to 87 came from faults
+found at the ports and in the layout files of release 1.2, and from bound
+checkers that stopped a simulation on input that the specification allows.
+The specification gives the resulting rules in full.
 
 The status of a row is closed when the fix is in the design and the covering
 test or run shows it, open when the fault remains, and listed when the case
@@ -1282,3 +1284,117 @@ A directed test of a full read queue showed one more fault.
        inserted once the drained ones have left, while a forced REF keeps
        the drain waiting; on a copy without the block both fail and
        ``a_ppr_drained_no_act`` fires)
+   * - 81
+     - With ``TIM0.RAS`` below ``TIM0.RCD``, two urgent streaming reads to two
+       rows of one bank closed each other's row before its RD, for good
+       (``TIM0`` = ``0x1303_0606``, reads at ``0x100`` and ``0x10_0100``: ACT
+       and PRE every tRC, no RD, the scheduler checker stopped the run at 136
+       counted cycles). The PRE of an aged read or retry ignored every queued
+       row hit. The same cause held for two best-effort reads past
+       ``BE_CAP``, two aged writes of a drain, and a drain write against an
+       aged read. With data-sheet values it closed the older read's row
+       whenever its RD waited more than RAS - RCD, at the cost of another
+       tRC.
+     - high
+     - closed
+     - The read queue registers by bank the row hits of retries and aged
+       reads whose RD can go on, and the write queue those of a drain's
+       writes that can go on. These mask the PRE candidates of aged
+       requests. No PRE candidate is made for the bank of the previous
+       cycle's ACT, whose new hits the registered summaries do not show yet.
+     - ``top_stream_ras_livelock`` (RDs 34 and 53 cycles after AR),
+       ``sched_two_rows_urgent``, ``_urgent_ras2``, ``_aged``, ``_writes``,
+       ``_drain_read``
+   * - 82
+     - An urgent streaming read that hit its open row waited for a tRTR gap
+       that a stream of best-effort or scrub RDs to the other rank, one every
+       tCCD_S, never left: 437 cycles from AR to R with two best-effort ports
+       streaming over rank 0, and 3,099 with the scrubber walking rank 0.
+       Nothing held low-priority RDs off the other rank.
+     - high
+     - closed
+     - The read queue registers per rank whether an urgent read or a retry
+       hits its open row in a bank that maintenance does not block, and
+       meanwhile issues no RD to another rank for a read that is neither
+       urgent nor a retry, scrub reads included. Writes need no such hold,
+       because a drain ends at the third cycle of urgency.
+     - ``top_stream_rank_starve_a`` (worst 83 and 47 cycles),
+       ``top_stream_rank_starve_b`` (46), ``sched_urgent_rank``,
+       ``_rank_scrub``, ``_rank_both``
+   * - 83
+     - A streaming read held by its aggressor row after its bank's pass
+       waited as long as other streams kept urgent reads to their own rows of
+       the bank, because the victim refresh waited for every urgent read on
+       the bank that was not held (3,100 cycles with the tracker alone at
+       ``MG_THRESH`` 16). With that wait bounded, the pairs of up to 39 banks
+       that reached the threshold together ran one at a time, about 38
+       cycles each, and the last held read waited for all of them (2,146
+       cycles).
+     - high
+     - closed
+     - The victim refresh of a bank waits only for the urgent reads marked
+       when a read of the bank is first held after its pass. After the pass,
+       an urgent read's ACT to the aggressor row also passes while another
+       bank's victim refresh is handed over, up to E = 127 ACTs per pending
+       victim refresh, counted per bank. The tracker guarantee becomes
+       2N/17 + 2(M + E) <= T, and the device model and the row-hammer
+       checker hold the new bound.
+     - ``top_stream_rh_held`` and ``_s2`` (worst 95 and 99 cycles),
+       ``sched_urgent_held_stream``
+   * - 84
+     - With ``SB_MODE`` 1 a pending RFMsb asked for a forced REFsb of a group
+       whose round had just been paid, because the request took the soon bit
+       of the previous cycle, and a forced request stays until done (a fifth
+       REFsb about 50 cycles after a round with the debit at 0). A second
+       form: the scheduler took an RFMsb before its group was due soon, the
+       group became due soon while the RFMsb's banks closed, and the REFsb
+       forced in its place followed the RFMsb tRFMsb later with the debit
+       at 0.
+     - medium
+     - closed
+     - An RFMsb asks for a REFsb in its place only while its group is due
+       soon in the current cycle. A REFsb forced in place of an RFMsb is
+       withdrawn when that RFMsb stops waiting while the rank is below its
+       cap. The refresh checker's ``a_refsb_for_rfm`` and
+       ``a_refsb_rfm_over`` hold both rules.
+     - ``ref_rfm_round_s1``, ``_s2``, ``ref_rfm_taken_s1``, ``_s2``,
+       ``top_ref_rfm_round``, ``top_ref_debit_replay`` (0 REFsb at debit 0
+       outside an RFMsb, 16 and 24 before)
+   * - 85
+     - The constraints false-pathed every port named ``frame_sync``. The
+       refresh unit has one, driven by the synchronizer inside the block, so
+       its layout timed none of the paths from it.
+     - medium
+     - closed
+     - The false path applies only when the whole block is laid out, and
+       ``sl_ref`` was laid out again with ``frame_sync`` timed like its other
+       inputs.
+     - ``make pnr UNIT=sl_ref``
+   * - 86
+     - Layout sign-off judged setup only at WC and hold only at BC, while
+       the requirement asks for no negative slack of either at both corners.
+     - medium
+     - closed
+     - The figures script writes setup and hold WNS and TNS at both corners,
+       and both layout reports fail on any negative or missing figure. Every
+       unit was laid out again and meets all eight.
+     - ``make pnr``, ``make pnr-table``
+   * - 87
+     - Bound checkers stopped simulations on input that the specification
+       allows: init steps with codes that are no scheduler command, masters
+       that drop a transfer at the edge that samples reset, the urgent-read
+       bound fixed at the reset timing set, a map written while disabled
+       with a burst waiting, and thresholds (``RAA_IMT``, ``RAA_MMT``,
+       ``STREAM_CAP``) written while the unit used the old value. The
+       scheduler's repair checker was bound in its unit bench only.
+     - medium
+     - closed
+     - Each assertion now holds what the specification states. The
+       specification gives the delays with which the RFM request and the ACT
+       hold follow new thresholds, and the cycle in which a lowered age cap
+       takes effect. The urgent-read bound is worked out from the programmed
+       timing set. The repair checker is bound in the top-level testbench.
+     - ``top_legal_init_codes``, ``top_legal_reset_axi``, ``_apb``,
+       ``top_legal_urgent_timing_s1``, ``_s2``, ``top_legal_map_disabled_s1``,
+       ``_s2``, ``top_legal_raa_raise``, ``top_legal_stream_cap_lower``,
+       ``_s2``
