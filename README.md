@@ -89,9 +89,13 @@ projection data while a write-back port and a host port share the same DIMMs.
   partial lines with poison, and one retry of an uncorrectable read that holds other
   traffic only while it can itself issue. A streaming read past its age cap is
   urgent: it ends a write drain at once, keeps writes and other reads off its bank
-  and the write queue off the command slots, defers its bank's victim refresh until
-  its RD, and may pass an aggressor hold once per pending victim refresh, after
-  which its bank's victim rows go ahead of forced maintenance of other banks. A
+  and the write queue off the command slots, keeps low-priority RDs off the other
+  rank while it hits its open row, and no aged request's PRE closes a row that it
+  or a retry still waits on. Its bank's victim refresh waits only for the urgent
+  reads marked when a read there is first held by its aggressor row. The read may
+  pass that hold once, and again while another bank's victim refresh runs (127
+  ACTs at most per pending victim refresh), after which its bank's victim rows go
+  ahead of forced maintenance of other banks. A
   drain counts only the writes that can go on, so one whose writes
   wait on maintenance ends at once, and once a write past its age cap has seen no WR
   for another `WR_CAP` cycles, the next drain issues one WR before an urgent read
