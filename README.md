@@ -258,51 +258,47 @@ reset values and the device model's read latency of 8 cycles.
 `make syn` synthesizes the whole block at the ASAP7 slow corner (RVT, SS) with a
 2.5 ns clock, 30% of the period as input and output delay on every data port
 against a port clock, and the RAMs mapped onto the kit's 64 x 64 register-file
-macros. It was run twice on this RTL. Synthesis here is deterministic, and the two
-runs gave identical figures (about 160 s of CPU time each, 2.6 GB at the peak). It
-now also writes `margin.rpt`, the endpoints below +150 ps and below zero by unit:
+macros. It was run once on this RTL (420 s of CPU time, 2.7 GB at the peak) and
+writes `margin.rpt`, the endpoints below +150 ps and below zero by unit:
 
 | figure | value |
 | --- | --- |
-| cells (flat pass) | 957,022 |
-| registers (flat pass) | 162,685 |
-| area (flat pass) | 151,544 um2 |
-| worst setup slack before repair (ideal clock, fan-out wires) | -21.5 ps, total negative slack -26.5 ps; target +150 ps, missed (known issue) |
-| register endpoints below +150 ps | 933: 554 in `sl_amap`, 378 in `sl_sched` (3 of them negative), 1 in `sl_port` |
+| cells (flat pass) | 985,718 |
+| registers (flat pass) | 164,355 |
+| area (flat pass) | 155,667 um2 |
+| worst setup slack before repair (ideal clock, fan-out wires) | -127.4 ps, total negative slack -314.5 ps; target +150 ps, missed (known issue) |
+| register endpoints below +150 ps | 548: 449 in `sl_sched` (14 of them negative), 96 in `sl_port`, 3 in `sl_qos` |
 
-The registers grew by 21,854 over the first sign-off, nearly all in the ports'
-read burst records (design review row 79). The worst paths in the scheduler are
-still stage 1 of the read row pick, from a read-queue entry's bank field into the
-one-hot bank halves of the row pick's winner field (`u_pick.u_rq_row`, -21.5 ps),
-followed by the read queue's age pairs at insert (+33.0 ps). The new misses in the
-address maps and the ports are paths between units: they start at the copy
-engine's window registers in `sl_repair`, pass the port's request path and end in
-the map's request register (+101.5 ps in `sl_amap`, +114.4 ps in `sl_port`). The
-flat pass moves by 100 ps or more on small RTL changes. On the RTL of the first
-sign-off it gave -61.6 ps, and on two intermediate commits of these fixes -157.4 ps
-and -152.4 ps on the same stage-1 paths. The path of design review row 42, from the row
-pick's registered winner through the row slot into the bank timers, has +369.1 ps.
-The worst endpoint of each unit:
+The worst paths are still stage 1 of the read row pick, from a read-queue entry's
+bank field into the one-hot bank group of the row pick's winner
+(`u_pick.u_rq_row`, -127.4 ps in subchannel 0 and -33.1 ps in subchannel 1),
+followed by the entries' aged flags into the winner field (-42.8 ps). The new
+urgent-hit and victim-refresh summaries of the read queue add their terms to the
+aged flags there. The flat pass moves by 100 ps or more on small RTL changes: the
+release 1.2 RTL gave -21.5 ps, and its first sign-off -61.6 ps, on the same
+stage-1 paths. The misses of release 1.2 between the copy engine and the address
+maps are gone (+379.3 ps in `sl_amap`); the port's worst endpoint is now its read
+burst record's DECERR flag (+3.9 ps). The worst endpoint of each unit:
 
 | unit | instances | cells (grouped pass) | register bits | area (um2) | worst endpoint |
 | --- | --- | --- | --- | --- | --- |
-| sl_port | 6 | 267,528 | 68,178 | 49,614.8 | +114.4 ps |
-| sl_amap | 6 | 14,057 | 4,038 | 2,357.0 | +101.5 ps |
-| sl_qos | 1 | 12,801 | 2,097 | 1,807.8 | +310.5 ps |
-| sl_sched | 2 | 438,010 | 44,834 | 63,666.9 | -21.5 ps |
-| sl_bank | 2 | 63,814 | 10,714 | 8,136.4 | +369.1 ps |
-| sl_ecc | 2 | 21,580 | 3,996 | 3,275.6 | +916.4 ps |
-| sl_phy | 2 | 13,237 | 4,600 | 2,140.4 | +439.2 ps |
-| sl_init | 1 | 1,876 | 148 | 227.1 | +486.8 ps |
-| sl_csr | 1 | 18,866 | 4,649 | 2,837.9 | +324.9 ps |
-| sl_rtn_xbar | 1 | 2,105 | 1,047 | 430.5 | +1,770.2 ps |
-| sl_ref | 2 | 3,685 | 708 | 521.3 | +314.0 ps |
-| sl_rh | 2 | 61,592 | 12,692 | 12,860.9 | +504.7 ps |
-| sl_ras | 1 | 3,151 | 1,002 | 502.0 | +435.6 ps |
-| sl_repair | 1 | 21,064 | 4,993 | 3,086.0 | +210.8 ps |
-| top | - | 21,445 | 31 | 1,549.7 | no endpoint below +150 ps |
+| sl_port | 6 | 268,020 | 68,178 | 49,647.6 | +3.9 ps |
+| sl_amap | 6 | 13,800 | 4,038 | 2,339.1 | +379.3 ps |
+| sl_qos | 1 | 12,766 | 2,097 | 1,805.1 | +121.4 ps |
+| sl_sched | 2 | 464,332 | 46,504 | 67,701.8 | -127.4 ps |
+| sl_bank | 2 | 64,426 | 10,714 | 8,184.3 | +339.3 ps |
+| sl_ecc | 2 | 20,457 | 3,996 | 3,224.6 | +909.9 ps |
+| sl_phy | 2 | 13,225 | 4,600 | 2,140.7 | +662.4 ps |
+| sl_init | 1 | 1,641 | 148 | 216.1 | +582.0 ps |
+| sl_csr | 1 | 19,192 | 4,649 | 2,854.6 | +326.0 ps |
+| sl_rtn_xbar | 1 | 2,107 | 1,047 | 430.6 | +1,793.5 ps |
+| sl_ref | 2 | 3,752 | 710 | 528.6 | +297.7 ps |
+| sl_rh | 2 | 61,540 | 12,692 | 12,853.7 | +450.1 ps |
+| sl_ras | 1 | 3,298 | 1,002 | 513.2 | +459.1 ps |
+| sl_repair | 1 | 21,107 | 4,980 | 3,078.1 | +196.3 ps |
+| top | - | 22,034 | 31 | 1,567.9 | no endpoint below +150 ps |
 
-The grouped pass, which counts by unit, keeps 964,816 cells. The layouts below are
+The grouped pass, which counts by unit, keeps 991,702 cells. The layouts below are
 the timing figures that count for each unit.
 
 ### Layout
