@@ -557,7 +557,7 @@ reported as KNOWN without failing it.
 
 | issue | reason |
 | --- | --- |
-| Synthesis margin before repair missed in the scheduler and between units | the target is +150 ps at every register endpoint before repair. Two runs of `make syn` on this RTL give -21.5 ps worst (total negative slack -26.5 ps) and 933 endpoints below +150 ps: 378 in the two `sl_sched` instances (3 negative) on stage 1 of the read row pick and the read queue's age pairs at insert, and 554 in `sl_amap` and one in `sl_port` on paths from the copy engine's window registers in `sl_repair` through the port's request path into the map (+101.5 ps at worst). The flat pass swings by over 100 ps between small RTL changes (-61.6 ps at the first sign-off, -152.4 ps on an intermediate commit). Every unit meets setup in its own layout. Design review rows 76 and 77 stay open |
+| Synthesis margin before repair missed in the scheduler | the target is +150 ps at every register endpoint before repair. `make syn` on this RTL gives -127.4 ps worst (total negative slack -314.5 ps) and 548 endpoints below +150 ps: 449 in the two `sl_sched` instances (14 negative) on stage 1 of the read row pick, 96 in `sl_port` (+3.9 ps at worst, the read burst record's DECERR flag) and 3 in `sl_qos`. The flat pass swings by over 100 ps between small RTL changes (-21.5 ps on the release 1.2 RTL, -61.6 ps at its first sign-off). Every unit meets setup and hold at both corners in its own layout. Design review rows 76 and 77 stay open |
 | Layout of the top does not complete | `make pnr-top` finishes placement, the clock tree and global routing, but detailed routing ends with about 15,000 router violations on M7 to M9 along the row of hub units (two attempts, the second resumed from its global route, up to 11.3 GB), so the paths between units, from the reset registers and through the top's gating have no layout timing; at the global-route stage they gave -427.8 ps setup at WC and -472.7 ps hold at BC (see Layout). A routing margin on M8 and M9 and a power grid that reaches the blocks are the next steps |
 | Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass (228 cycles, or 253 with a drain WR, by the specification's sum, and about 19 more for each marked urgent read to another row of the bank, about 310 at the requirement's load; `top_stream_second_urgent` measures 195 at worst against 192 and stays listed), an urgent read that turns urgent after its bank's victim-refresh wait was marked (both victim rows in front, 208 cycles), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), urgent reads held after the pass on several banks at once (next row), a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
 | Victim refreshes of many banks come due together | a bank's victim refresh waits only for the urgent reads marked when a read of the bank was held after its pass, but row-hammer control hands over one pair at a time (about 38 cycles each, lowest bank first). `top_stream_rh_held` runs four streaming ports at about 60% of peak with the tracker alone at `MG_THRESH` 16, which brings the rows of nearly every bank to the threshold together: reads are held on up to 39 banks of a subchannel at once and the pairs run back to back for about 2,300 cycles, worst 2,146 cycles with 165 of 2,072 requests over 192 (seed 1), 1,008 cycles with 128 over 192 (seed 2, `make test-top`). Both seeds are listed known issues. Meeting 192 there needs victim refreshes of several banks at a time or more than one pass per pending victim refresh |
