@@ -689,17 +689,40 @@ them, fed with the ACTs on the DFI and emptied every ``REFW_MULT x REFI``
 enabled cycles. It fails an ACT to a bank whose count is at ``RAA_MMT`` (victim
 ACTs excepted), an RFMsb whose banks are all below ``RAA_IMT``, an ACT to an
 aggressor row before both of its victims have been activated and precharged
-(except one ACT per pending victim refresh of the bank, for which a streaming
-read to that row must be outstanding and accepted at least ``6 + STREAM_CAP``
-cycles earlier, so that it can be urgent), and a victim refresh that the
+(except as below), and a victim refresh that the
 tables do not expect. A victim refresh is seen
 as an ACT and a PRE with no column command between them, on the rows next to
-the expected aggressor. The model also counts the neighbour activations of
+the expected aggressor.
+
+While a victim refresh is pending, its aggressor row may take up to E = 127
+ACTs. For each of them a streaming read to that row must be outstanding and
+accepted at least ``6 + STREAM_CAP`` cycles earlier, so that it can be urgent.
+The first (the pass) needs nothing more, and each later one needs the victim
+refresh of another bank handed over. The DFI shows a hand-over only through
+the victim rows that follow it, so the model accepts a later ACT in these
+cases:
+
+* another bank's pair has its first victim row done and its second still to
+  come;
+* another bank's pair ended fewer than four cycles before the ACT, the delay
+  that the specification gives for the aggressor hold;
+* the next victim row of the subchannel is of another bank whose victim
+  refresh was already pending at the ACT. The ACT is judged at that row.
+
+A cycle in which row-hammer control hands over nothing, between two pairs,
+cannot be told from the start of the next pair's hand-over, so a later ACT
+in such a cycle passes. A later ACT that no victim row follows before a
+reset or the end of the test fails as not judged. With ``TIM0.RC`` below 4,
+an ACT in the four cycles after the row became an aggressor comes before the
+hold and needs no streaming read, but it counts towards E.
+
+The model also counts the neighbour activations of
 every row since its last refresh or activation, and fails when one passes
 ``2N/17 + 2M`` (N the ACTs to the bank since reset, M the programmed
-``MG_THRESH``) plus ``2(M - 1)`` for each table clear, and plus 2 once an
-urgent read has passed an aggressor hold of the bank. An RFM refreshes no row
-in the model, so this bound rests on the tables alone.
+``MG_THRESH``) plus ``2(M - 1)`` for each table clear, and plus twice the
+most ACTs that one aggressor row of the bank took while its victim refresh
+was pending (at most 2E). An RFM refreshes no row in the model, so this bound rests on the
+tables alone.
 
 Each test prints the REFab, REFsb, RFMsb and victim refreshes that the device
 models saw, and fails if the event it is about never happened. ``DEBIT_CAP``

@@ -77,9 +77,9 @@ module sl_tb_ddr5_model #(
   bit rfm_refreshes_victims = 0;
   int hammer_extra = 0;
 
-  // ACTs to a row whose victim refresh is pending. One per pending victim refresh of the bank is
-  // allowed, for an urgent streaming read, and the testbench matches it against the streaming
-  // reads it has outstanding. That ACT widens the bank's neighbour bound by 2.
+  // ACTs to a row whose victim refresh is pending. The testbench matches each one against the
+  // urgent streaming reads it has outstanding. The most ACTs seen on one such row of a bank widen
+  // its neighbour bound by twice their number.
   typedef struct {
     longint t;
     int bank;
@@ -88,6 +88,20 @@ module sl_tb_ddr5_model #(
   aggressor_act_t aggressor_acts[$];
   int aggressor_act_run[NUM_BANKS];
   int aggressor_act_most[NUM_BANKS];
+
+  // Hand-over of victim refreshes
+  // An aggressor row takes at most AGGRESSOR_ACTS_MAX ACTs per pending victim refresh. After the
+  // first ACT under the hold (the pass), each one needs the victim refresh of another bank handed
+  // over. The DFI shows a hand-over only through the victim rows that follow it, so an ACT with
+  // no other bank's victim row in progress is judged at the next victim row of the subchannel.
+  localparam int AGGRESSOR_ACTS_MAX = 127;
+  localparam int HOLD_DELAY = 4;
+  int aggressor_held_run[NUM_BANKS];
+  longint aggressor_since[NUM_BANKS];
+  bit victim_row_done[NUM_BANKS];
+  int victim_last_bank = -1;
+  longint victim_last_done = NEVER;
+  aggressor_act_t handover_unjudged[$];
   int stream_cap = 15;
   int hammer_threshold = 0;
   int hammer_max = 0;
@@ -540,8 +554,14 @@ module sl_tb_ddr5_model #(
       mg_triggers[b] = 0;
       mg_done[b] = 0;
       aggressor_act_run[b] = 0;
+      aggressor_held_run[b] = 0;
+      aggressor_since[b] = NEVER;
+      victim_row_done[b] = 0;
       raa_count[b] = 0;
     end
+    victim_last_bank = -1;
+    victim_last_done = NEVER;
+    handover_left_unjudged("the controller was reset");
   endfunction
 
   function automatic void tracker_trigger(int b, int i);
@@ -559,6 +579,70 @@ module sl_tb_ddr5_model #(
     mg_pending_row[b] = mg_row[b][i];
     mg_count[b][i] = 0;
     mg_triggers[b]++;
+    aggressor_since[b] = cycle;
+  endfunction
+
+  // A later ACT to the aggressor row of bank b, after its pass
+  // Row-hammer control ends a hand-over at the last victim PRE and, as with the hold, an ACT in
+  // the next HOLD_DELAY - 1 cycles may still have been passed under it. A bank whose first victim
+  // row is done has its pair handed over until the second one is, because pairs run one at a time.
+  function automatic void handover_act(int b, int row);
+    string text = $sformatf(
+        "ACT %0d to aggressor row 0x%0h of %s after its pass",
+        aggressor_held_run[b],
+        row,
+        bank_name(
+            b
+        )
+    );
+    if (victim_last_bank >= 0 && victim_last_bank != b && cycle - victim_last_done < HOLD_DELAY)
+      return;
+    for (int y = 0; y < NUM_BANKS; y++)
+    if (victim_row_done[y]) begin
+      check(y != b, $sformatf("%s while its own victim pair is handed over", text));
+      return;
+    end
+    handover_unjudged.push_back('{cycle, b, row});
+  endfunction
+
+  // The bank of the next victim row is the one handed over when the waiting ACTs issued, or the
+  // next one handed over if none was. The DFI cannot tell those two apart, so such an ACT passes
+  // when that bank's victim refresh was already pending.
+  function automatic void handover_victim_row(int b);
+    foreach (handover_unjudged[i])
+    check(b != handover_unjudged[i].bank && aggressor_since[b] < handover_unjudged[i].t, $sformatf(
+          "ACT in cycle %0d to aggressor row 0x%0h of %s after its pass, but the next victim row is of %s, pending since cycle %0d",
+          handover_unjudged[i].t,
+          handover_unjudged[i].row,
+          bank_name(
+              handover_unjudged[i].bank
+          ),
+          bank_name(
+              b
+          ),
+          aggressor_since[b]
+          ));
+    handover_unjudged.delete();
+    victim_row_done[b] = 1;
+  endfunction
+
+  // An ACT that no victim row followed cannot be judged, so it fails
+  function automatic void handover_left_unjudged(string reason);
+    foreach (handover_unjudged[i])
+    fail($sformatf(
+         "ACT in cycle %0d to aggressor row 0x%0h of %s after its pass not judged: %s before the next victim row",
+         handover_unjudged[i].t,
+         handover_unjudged[i].row,
+         bank_name(
+             handover_unjudged[i].bank
+         ),
+         reason
+         ));
+    handover_unjudged.delete();
+  endfunction
+
+  function automatic void end_checks();
+    handover_left_unjudged("the test ended");
   endfunction
 
   function automatic void tracker_act(int b, int row);
@@ -571,17 +655,24 @@ module sl_tb_ddr5_model #(
             "ACT to %s with its activation count at RAA_MMT %0d", bank_name(b), raa_mmt));
     if (raa_count[b] < 1023) raa_count[b]++;
     if (row == mg_pending_row[b]) begin
-      aggressor_acts.push_back('{cycle, b, row});
       aggressor_act_run[b]++;
       if (aggressor_act_run[b] > aggressor_act_most[b]) aggressor_act_most[b] = aggressor_act_run[b];
-      check(aggressor_act_run[b] <= 1, $sformatf(
-            "ACT %0d to aggressor row 0x%0h of %s while one victim refresh is pending",
+      check(aggressor_act_run[b] <= AGGRESSOR_ACTS_MAX, $sformatf(
+            "ACT %0d to aggressor row 0x%0h of %s while one victim refresh is pending (limit %0d)",
             aggressor_act_run[b],
             row,
             bank_name(
                 b
-            )
+            ),
+            AGGRESSOR_ACTS_MAX
             ));
+
+      // With RC below HOLD_DELAY one ACT can issue before the hold, for any request
+      if (cycle - aggressor_since[b] >= HOLD_DELAY) begin
+        aggressor_acts.push_back('{cycle, b, row});
+        aggressor_held_run[b]++;
+        if (aggressor_held_run[b] > 1) handover_act(b, row);
+      end
     end
     // An entry with count 0 is empty whatever row it held
     for (int i = 0; i < 16 && entry < 0; i++)
@@ -639,6 +730,10 @@ module sl_tb_ddr5_model #(
       );
     mg_done[b]++;
     aggressor_act_run[b] = 0;
+    aggressor_held_run[b] = 0;
+    victim_row_done[b] = 0;
+    victim_last_bank = b;
+    victim_last_done = cycle;
     if (tracker_exact())
       check(aggressor == mg_pending_row[b], $sformatf(
             "victim refresh around row 0x%0h of %s, the tracker expects row 0x%0h",
@@ -652,8 +747,10 @@ module sl_tb_ddr5_model #(
     tracker_next(b);
   endfunction
 
-  // Neighbour activations a row may see under the tracker guarantee, 2N/17 + 2M, plus M - 1
-  // per aggressor for every table clear that can have passed
+  // Neighbour activations a row may see under the tracker guarantee, 2N/17 + 2(M + E), with E
+  // the most ACTs seen on one aggressor row of the bank while its victim refresh was pending
+  // (at most AGGRESSOR_ACTS_MAX), plus M - 1 per aggressor for every table clear that can have
+  // passed
   function automatic int hammer_limit(int bank);
     longint refw = longint'(refw_mult) * t_refi;
     longint clears = (refw > 0) ? hammer_time / refw : 0;
@@ -858,10 +955,14 @@ module sl_tb_ddr5_model #(
     if (tracker_exact()) begin
       if (aggressor < 0) return;
       if (row == aggressor - 1) begin
+        handover_victim_row(b);
         if (aggressor == last_row) complete = 1;
         else empty_act_row[b] = row;
-      end else if (row == aggressor + 1 && (aggressor == 0 || empty_act_row[b] == aggressor - 1))
+      end else if (row == aggressor + 1 &&
+                   (aggressor == 0 || empty_act_row[b] == aggressor - 1)) begin
+        handover_victim_row(b);
         complete = 1;
+      end
     end else if (empty_act_row[b] == row - 2) begin
       aggressor = row - 1;
       complete  = 1;

@@ -340,6 +340,8 @@ module tb_top;
              u_ddr1.command_count[`SL_CMD_REF], u_ddr1.command_count[`SL_CMD_RFM],
              u_ddr1.hammer_max, u_ddr1.hammer_max_where, u_ddr1.hammer_threshold);
     if (u_apb.timed_out) fail("APB transfer never completed");
+    u_ddr0.end_checks();
+    u_ddr1.end_checks();
     total_errors = sl_tb_tally::errors + model.errors + u_ddr0.errors + u_ddr1.errors;
     total_checks = sl_tb_tally::checks + model.checks + u_ddr0.checks + u_ddr1.checks;
     $display("[tb] checks: tb %0d model %0d ddr0 %0d ddr1 %0d", sl_tb_tally::checks, model.checks,

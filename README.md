@@ -559,8 +559,7 @@ reported as KNOWN without failing it.
 | --- | --- |
 | Synthesis margin before repair missed in the scheduler and between units | the target is +150 ps at every register endpoint before repair. Two runs of `make syn` on this RTL give -21.5 ps worst (total negative slack -26.5 ps) and 933 endpoints below +150 ps: 378 in the two `sl_sched` instances (3 negative) on stage 1 of the read row pick and the read queue's age pairs at insert, and 554 in `sl_amap` and one in `sl_port` on paths from the copy engine's window registers in `sl_repair` through the port's request path into the map (+101.5 ps at worst). The flat pass swings by over 100 ps between small RTL changes (-61.6 ps at the first sign-off, -152.4 ps on an intermediate commit). Every unit meets setup in its own layout. Design review rows 76 and 77 stay open |
 | Layout of the top does not complete | `make pnr-top` finishes placement, the clock tree and global routing, but detailed routing ends with about 15,000 router violations on M7 to M9 along the row of hub units (two attempts, the second resumed from its global route, up to 11.3 GB), so the paths between units, from the reset registers and through the top's gating have no layout timing; at the global-route stage they gave -427.8 ps setup at WC and -472.7 ps hold at BC (see Layout). A routing margin on M8 and M9 and a power grid that reaches the blocks are the next steps |
-| Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass (228 cycles, or 253 with a drain WR, by the specification's sum, and about 19 more for each marked urgent read to another row of the bank, about 310 at the requirement's load; `top_stream_second_urgent` measures 195 at worst against 192 and stays listed), an urgent read that turns urgent after its bank's victim-refresh wait was marked (both victim rows in front, 208 cycles), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), urgent reads held after the pass on several banks at once (next row), a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
-| Victim refreshes of many banks come due together | a bank's victim refresh waits only for the urgent reads marked when a read of the bank was held after its pass, but row-hammer control hands over one pair at a time (about 38 cycles each, lowest bank first). `top_stream_rh_held` runs four streaming ports at about 60% of peak with the tracker alone at `MG_THRESH` 16, which brings the rows of nearly every bank to the threshold together: reads are held on up to 39 banks of a subchannel at once and the pairs run back to back for about 2,300 cycles, worst 2,146 cycles with 165 of 2,072 requests over 192 (seed 1), 1,008 cycles with 128 over 192 (seed 2, `make test-top`). Both seeds are listed known issues. Meeting 192 there needs victim refreshes of several banks at a time or more than one pass per pending victim refresh |
+| Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass (228 cycles, or 253 with a drain WR, by the specification's sum, and about 19 more for each marked urgent read to another row of the bank, about 310 at the requirement's load; `top_stream_second_urgent` measures 195 at worst against 192 and stays listed), an urgent read that turns urgent after its bank's victim-refresh wait was marked (both victim rows in front, 208 cycles), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), urgent reads held after the pass on several banks at once, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
 | `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials, and the ACT window and column terms in 15, worst 166 cycles against the table's 189. Two older urgent reads on the other rank cannot stand with the drain term (a read older than R ends the drain at its own urgency and then issues within about 40 cycles), and the REF offer of R's rank was not built, so the test's check that every term was built fails. The table's two column terms are upper bounds |
 | `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 671 s in the CI run of this RTL and to depth 20 in 2,193 s earlier, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so it is listed and a failure of it is reported as KNOWN, which would also hide a real counterexample |
 | `rh_edge_rows0` fails in the row-hammer bench | with `ROW_BITS` 0 every ACT goes to row 0, whose two victims lie outside the rows. The interface specification (Row-hammer control) has that victim refresh issue no command and finish at once, and the design posts the charge and shows no hold, but the unit bench's model has no rule for the case and expects the hold until a victim refresh finishes, so it reports a mismatch from the first trigger. The bench model lacks the case, so the design's cycle timing of it is not judged |
