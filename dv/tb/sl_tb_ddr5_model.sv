@@ -102,6 +102,9 @@ module sl_tb_ddr5_model #(
   int victim_last_bank = -1;
   longint victim_last_done = NEVER;
   aggressor_act_t handover_unjudged[$];
+  int handover_after_pair = 0;
+  int handover_in_pair = 0;
+  int handover_at_next_row = 0;
   int stream_cap = 15;
   int hammer_threshold = 0;
   int hammer_max = 0;
@@ -595,11 +598,14 @@ module sl_tb_ddr5_model #(
             b
         )
     );
-    if (victim_last_bank >= 0 && victim_last_bank != b && cycle - victim_last_done < HOLD_DELAY)
+    if (victim_last_bank >= 0 && victim_last_bank != b && cycle - victim_last_done < HOLD_DELAY) begin
+      handover_after_pair++;
       return;
+    end
     for (int y = 0; y < NUM_BANKS; y++)
     if (victim_row_done[y]) begin
       check(y != b, $sformatf("%s while its own victim pair is handed over", text));
+      handover_in_pair++;
       return;
     end
     handover_unjudged.push_back('{cycle, b, row});
@@ -609,6 +615,7 @@ module sl_tb_ddr5_model #(
   // next one handed over if none was. The DFI cannot tell those two apart, so such an ACT passes
   // when that bank's victim refresh was already pending.
   function automatic void handover_victim_row(int b);
+    handover_at_next_row += handover_unjudged.size();
     foreach (handover_unjudged[i])
     check(b != handover_unjudged[i].bank && aggressor_since[b] < handover_unjudged[i].t, $sformatf(
           "ACT in cycle %0d to aggressor row 0x%0h of %s after its pass, but the next victim row is of %s, pending since cycle %0d",
@@ -642,6 +649,11 @@ module sl_tb_ddr5_model #(
   endfunction
 
   function automatic void end_checks();
+    int most = 0;
+    foreach (aggressor_act_most[b]) if (aggressor_act_most[b] > most) most = aggressor_act_most[b];
+    $display(
+        "[ddr%0d] aggressor ACTs after a pass: %0d after another pair, %0d inside another pair, %0d judged at the next victim row, most on one row %0d",
+        SC, handover_after_pair, handover_in_pair, handover_at_next_row, most);
     handover_left_unjudged("the test ended");
   endfunction
 
