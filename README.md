@@ -1,14 +1,18 @@
 # Slamet-DDRC
 
-Release 1.2: release 1.1 with post-package repair and bank sparing added, signed
-off with the misses listed under Known issues. Since its first sign-off, refresh of
-a rank held for a PPR goes on with its forced requests through the drain, so the
-debit never passes its cap (design review row 78), each port queues 64 read bursts
-so that a port of single-line reads reaches its queue limit (row 79), and coverage
-counts from the end of the first reset. The units changed by these fixes were laid
-out and proved equal to their RTL again. Synthesis misses its +150 ps margin in the
-scheduler, and the layout of the top with the units as blocks does not complete, so
-the paths between units are timed by synthesis only.
+Release 1.3: release 1.2 with its streaming latency, refresh and sign-off faults
+mended and the RTL signed off again. The scheduler keeps an open row for an older
+urgent read or retry that still waits on it and holds low-priority RDs off the
+other rank while an urgent read hits its row (design review rows 81 and 82). A
+victim refresh waits only for the urgent reads marked when a read of its bank is
+held, and a held streaming read passes its aggressor again while other banks'
+victim refreshes run, up to 127 ACTs (row 83). The refresh unit no longer forces a
+REFsb for an RFMsb that needs none (row 84). The layouts time `frame_sync` of the
+refresh unit and are judged on setup and hold at both corners (rows 85 and 86), and
+five bound checkers no longer stop legal input (row 87). Every unit was laid out
+and proved equal to its RTL again. Synthesis misses its +150 ps margin in the
+scheduler, and the layout of the top with the units as blocks does not complete,
+so the paths between units are timed by synthesis only.
 
 Slamet-DDRC is a six-port DDR5-3200 RDIMM memory controller for one channel of two
 40-bit subchannels, written in Verilog-2005 with SystemVerilog checkers bound to it.
@@ -559,7 +563,7 @@ reported as KNOWN without failing it.
 | --- | --- |
 | Synthesis margin before repair missed in the scheduler | the target is +150 ps at every register endpoint before repair. `make syn` on this RTL gives -127.4 ps worst (total negative slack -314.5 ps) and 548 endpoints below +150 ps: 449 in the two `sl_sched` instances (14 negative) on stage 1 of the read row pick, 96 in `sl_port` (+3.9 ps at worst, the read burst record's DECERR flag) and 3 in `sl_qos`. The flat pass swings by over 100 ps between small RTL changes (-21.5 ps on the release 1.2 RTL, -61.6 ps at its first sign-off). Every unit meets setup and hold at both corners in its own layout. Design review rows 76 and 77 stay open |
 | Layout of the top does not complete | `make pnr-top` finishes placement, the clock tree and global routing, but detailed routing ends with about 15,000 router violations on M7 to M9 along the row of hub units (two attempts, the second resumed from its global route, up to 11.3 GB), so the paths between units, from the reset registers and through the top's gating have no layout timing; at the global-route stage they gave -427.8 ps setup at WC and -472.7 ps hold at BC (see Layout). A routing margin on M8 and M9 and a power grid that reaches the blocks are the next steps |
-| Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass (228 cycles, or 253 with a drain WR, by the specification's sum, and about 19 more for each marked urgent read to another row of the bank, about 310 at the requirement's load; `top_stream_second_urgent` measures 195 at worst against 192 and stays listed), an urgent read that turns urgent after its bank's victim-refresh wait was marked (both victim rows in front, 208 cycles), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), urgent reads held after the pass on several banks at once, a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
+| Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass while no other bank's victim refresh is handed over (228 cycles, or 253 with a drain WR, by the specification's sum, and about 19 more for each marked urgent read to another row of the bank, about 310 at the requirement's load), an urgent read that turns urgent after its bank's victim-refresh wait was marked (both victim rows in front, 208 cycles), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), an aggressor row that has taken its 127 ACTs while its victim refresh is pending (one pair of each bank served before it), a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
 | `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials, and the ACT window and column terms in 15, worst 166 cycles against the table's 189. Two older urgent reads on the other rank cannot stand with the drain term (a read older than R ends the drain at its own urgency and then issues within about 40 cycles), and the REF offer of R's rank was not built, so the test's check that every term was built fails. The table's two column terms are upper bounds |
 | `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 671 s in the CI run of this RTL and to depth 20 in 2,193 s earlier, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so it is listed and a failure of it is reported as KNOWN, which would also hide a real counterexample |
 | `rh_edge_rows0` fails in the row-hammer bench | with `ROW_BITS` 0 every ACT goes to row 0, whose two victims lie outside the rows. The interface specification (Row-hammer control) has that victim refresh issue no command and finish at once, and the design posts the charge and shows no hold, but the unit bench's model has no rule for the case and expects the hold until a victim refresh finishes, so it reports a mismatch from the first trigger. The bench model lacks the case, so the design's cycle timing of it is not judged |
@@ -569,6 +573,9 @@ reported as KNOWN without failing it.
 | A request to a held rank outside the drain | in one run of `top_repair_drain_refresh_forced` on an intermediate commit, a read to the held rank that was not among the drained requests was in the queue once they had left (design review row 80). Whether it entered in the cycle of the quiesce or after it was not traced; the interface specification keeps new requests to the rank out of the queues and drains every request queued before the quiesce. Such a request now waits, with no ACT, until the hold ends |
 | Port proofs leave out the reserve | the port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
 | Complete coverage run fails on one test | the complete `make coverage` (from `a2cfdcc`, before the last changes to `sl_ref` and `sl_sched`) met every unit's line and branch target and hit all 402 bins, but `top_soak_s3` failed on its Verilator build: on that build's random traffic (431 forced REFsb and 323 RFMsb in the run) the scheduler checker's urgent-read bound fired 28 times at 136 to 147 counted cycles against 135, while every check of the test passed. The seed passes under the simulator in CI. The case was not traced; it belongs with the streaming latency cases outside the worst-case table. 19 lines and branches of combinational blocks are counted by that build only at time zero and stay unhit under the count from reset (see Coverage) |
+| An older urgent read behind younger row hits | a younger urgent read that hits the open row issues its RD before an older urgent read's PRE to another row of the bank, because no aged request's PRE closes a row that an urgent read or retry still waits on. A stream of such hits, each turning urgent in time, could delay the older read as long as it lasts. Found by reasoning, no test builds it, and no test fails on it |
+| Best-effort reads behind urgent reads | the specification bounds no best-effort read against urgent streaming reads. In a probe with four streaming ports sending row hits at full rate (eight bursts outstanding each, far above the requirement's load) a best-effort read of port 4 got its ACT and no RD within 400,000 cycles, because urgent reads took every column slot. The probe was not kept as a test |
+| Testbench latency helpers read the current `STREAM_CAP` | `judge_aggressor_acts` and `urgent_from` in the top-level testbench take the age cap in force when they judge, not the one in force when a read aged, so a test that writes `STREAM_CAP` while reads are queued could be misjudged by them. The tests that write it mid-run (`top_legal_stream_cap_lower`) do not use them |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 6,500 against 9,700 per run of `top_stream_latency`). Since each port has a read burst record per return slot, ports 4 and 5 get about a fifth more reads and a tenth fewer writes accepted under that load (seeds 7 and 9); writes never stall, and a starved write gets a WR through |
 | Scheduler source past the house limit | `rtl/sl_sched.v` holds about 1,400 lines, of which well over the house limit of about 600 are logic (the PPR block, the maintenance offers and the queue wiring). It was not split in this release, because a split moves the scheduler's layout and pin script, which were signed off on this file |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
