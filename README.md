@@ -232,21 +232,22 @@ requirement's figure is the target; none was changed to fit a result.
 | Double-device faults detected | at least 90% | 640 of 645 (99.2%), 5 miscorrected and printed, none returned OKAY | `make test-ecc` |
 | Poisoned lines (the poison pattern, alone, with a device error, with constant data or read at a wrong address) | reported as poisoned, never as data | 32 of 32 flagged, 12 of them reported as POISON and the rest as uncorrectable or misaddressed | `make test-ecc` (`ecc_vectors_s1`) |
 | Sequential streaming reads (one sequential address stream, its 512-byte bursts taken by the four streaming ports in turn), data-bus utilization, refresh running | at least 85% | 99.1% | `make test-top` (`top_util_seq`) |
-| 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 67.0% | `make test-top` (`top_util_mix`) |
-| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR or AW valid in 100.0% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 130, 127, 127, 127, 138, 147, 137, 146, 130 and 135 cycles on seeds 1 to 10, 8,888 requests each, none over 192; per run 60 or 61 REFab and 447 or 448 REFsb, of which 128 forced, 15 to 24 RFMsb and 101 to 122 victim refreshes | `make test-top` (`top_stream_latency`, `_s2` to `_s10`) |
-| Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 93 cycles on the other requests, 80 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
+| 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 66.6% | `make test-top` (`top_util_mix`) |
+| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR or AW valid in 100.0% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 130, 134, 152, 123, 129, 131, 131, 142, 148 and 128 cycles on seeds 1 to 10, 8,888 requests each, none over 192; per run 60 REFab and 448 REFsb, of which 128 forced, 13 to 20 RFMsb and 94 to 130 victim refreshes | `make test-top` (`top_stream_latency`, `_s2` to `_s10`) |
+| Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 91 cycles on the other requests, 80 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
 | Streaming reads on a bank due for RFMsb | at most 192 cycles | 92 cycles | `make test-top` (`top_rh_stream_rfm`) |
-| The worst case of the latency table built on one bank (a drain WR to the read's bank X at the urgency, one victim row of X, the forced REFsb of X alone in its round closing its set, four ACTs in the tFAW window, a column read of the other rank), 24 trials | at most 192 cycles | 166 cycles at worst against the table's 189; 22 of 24 trials build every term on X, no trial builds the two older urgent reads on the other rank and the REF offer, so the test's check that the whole case was built fails (known issue) | `make test-top` (`top_stream_worst_bank`) |
-| A second urgent streaming read to an aggressor row after its bank's pass, with forced REFsb of other groups due (the traced case of design review row 41), 8 trials | at most 192 cycles | 195 cycles at worst, 6 of 8 trials built (known issue; the case is outside the table) | `make test-top` (`top_stream_second_urgent`) |
+| The worst case of the latency table built on one bank (a drain WR to the read's bank X at the urgency, one victim row of X, the forced REFsb of X alone in its round closing its set, four ACTs in the tFAW window, a column read of the other rank), 24 trials | at most 192 cycles | 164 cycles at worst against the table's 189; 22 of 24 trials build every term on X and 15 the ACT window, no trial builds the column slot term (the rank hold of design review row 82 keeps low-priority RDs off the other rank) or the REF offer, so the test's check that the whole case was built fails (known issue) | `make test-top` (`top_stream_worst_bank`) |
+| A second urgent streaming read to an aggressor row after its bank's pass, with forced REFsb of other groups due (the traced case of design review row 41), 8 trials | at most 192 cycles | 137 cycles at worst, 2 of 8 trials built the case (98 cycles at worst among them) | `make test-top` (`top_stream_second_urgent`) |
 | Urgent reads sharing the pass ACT of their aggressor row while a victim pair of the bank is pending, 12 trials | no victim command on the bank between their ACT and RDs | 0 victim commands between, 6 of 12 trials built, worst latency 76 cycles | `make test-top` (`top_stream_vr_act_rd`) |
-| The requirement's streaming load (seed 1) with a bank spared at the reset pace | at most 192 cycles | 128 cycles at worst over all 8,888 requests, none over 192 (bursts to the copied bank: 117 at worst); on the Verilator coverage build, whose random traffic differs, one read took 202 cycles on the RTL before the port's 64 read burst records, and the test passes there since | `make test-top` (`top_stream_latency_copy`) |
+| Four streaming ports at about 60% of peak with the tracker alone at `MG_THRESH` 16, which brings the rows of many banks to the threshold together | at most 192 cycles | 95 and 99 cycles on seeds 1 and 2, 2,072 requests each, none over 192, with 286 and 221 victim refreshes | `make test-top` (`top_stream_rh_held`, `_s2`) |
+| The requirement's streaming load (seed 1) with a bank spared at the reset pace | at most 192 cycles | 132 cycles at worst over all 8,888 requests, none over 192 (bursts to the copied bank: 116 at worst) | `make test-top` (`top_stream_latency_copy`) |
 | Repair and sparing under traffic: automatic PPR of a failing row at the end of a frame window, automatic sparing of a bank with many failing rows under random traffic from all six ports and a read of every line of the bank, host reads and writes at each step of the copy window, forwarded copies, an uncorrectable line copied as poison, refusals, a full request FIFO, PPR under saturating traffic to the other rank, resets in mid-copy and mid-sequence | every read returns the last write or a flagged error; the device model's PPR checks; the predicted error log and repair status | 34 of the 36 `top_repair_*` tests pass on this RTL, among them `top_repair_quiesce_forced_refresh` (16 forced REFs through a 1,015-cycle drain, the debit never past `DEBIT_CAP` 1); `top_repair_drain_refresh_forced` and `top_repair_close_at_cap` fail on their port-side boundary of the closing (known issue) | `make test-top` (`top_repair_*`) |
 | Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
 | Same load, every bucket at RATE 256, so that the weights and queue limits alone set the shares | within 5% | ports 0 and 1 0.249 to 0.251 against 0.250, ports 2 to 5 (two readers, the writer and the host port) 0.125 against 0.125, 81 windows | `make test-top` (`top_share_mix_weights`) |
-| Same, reader port 0 confined to subchannel 0 | within 5% | port 0 0.247 to 0.250 against 0.250, port 1 0.249 to 0.251, ports 2 to 5 0.125 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix_weights_one_sc`) |
+| Same, reader port 0 confined to subchannel 0 | within 5% | ports 0 and 1 0.249 to 0.251 against 0.250, ports 2 to 5 0.124 to 0.125 against 0.125, 81 windows | `make test-top` (`top_share_mix_weights_one_sc`) |
 | Same, with new shares committed mid-run, from the first whole window after the commit | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125 | `make test-top` (`top_share_commit`) |
 | Delivered share, six saturated readers, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.125 against 0.125 | `make test-top` (`top_share`) |
-| Same, one port on a single subchannel, with token-bucket rates | within 5% | port 0 0.246 to 0.248 against 0.250 | `make test-top` (`top_share_one_sc`) |
+| Same, one port on a single subchannel, with token-bucket rates | within 5% | port 0 0.249 to 0.250 against 0.250 | `make test-top` (`top_share_one_sc`) |
 | Firewall commits between bursts of saturated traffic | DECERR exactly by the window set in force | every response as predicted | `make test-top` (`top_fw_commit_load_s1`, `_s2`) |
 | REFab at the end of a frame window | its tRFC1 ends inside the window | a REFab with zero cycles to spare at LEN = RFC1 + 4, none at RFC1 + 3, and the forced REFsb round in its place when the window closes one to four cycles early | `make test-top` (`top_ref_fit_pullin`, `top_ref_fit_forced`) |
 | Soak: every feature at once, 20 seeds, hammer sized from each seed's thresholds | no failure | 20 of 20 seeds passed on the RTL of the first sign-off, with 58 to 403 RFMsb and 27 to 79 victim refreshes per seed (65 minutes for the 20 at two at a time on a loaded machine); on this RTL only the three seeds of CI were run, and they pass | `make soak` (CI runs `top_soak_s1`, `_s3`, `_s5`) |
@@ -564,7 +565,7 @@ reported as KNOWN without failing it.
 | Synthesis margin before repair missed in the scheduler | the target is +150 ps at every register endpoint before repair. `make syn` on this RTL gives -127.4 ps worst (total negative slack -314.5 ps) and 548 endpoints below +150 ps: 449 in the two `sl_sched` instances (14 negative) on stage 1 of the read row pick, 96 in `sl_port` (+3.9 ps at worst, the read burst record's DECERR flag) and 3 in `sl_qos`. The flat pass swings by over 100 ps between small RTL changes (-21.5 ps on the release 1.2 RTL, -61.6 ps at its first sign-off). Every unit meets setup and hold at both corners in its own layout. Design review rows 76 and 77 stay open |
 | Layout of the top does not complete | `make pnr-top` finishes placement, the clock tree and global routing, but detailed routing ends with about 15,000 router violations on M7 to M9 along the row of hub units (two attempts, the second resumed from its global route, up to 11.3 GB), so the paths between units, from the reset registers and through the top's gating have no layout timing; at the global-route stage they gave -427.8 ps setup at WC and -472.7 ps hold at BC (see Layout). A routing margin on M8 and M9 and a power grid that reaches the blocks are the next steps |
 | Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass while no other bank's victim refresh is handed over (228 cycles, or 253 with a drain WR, by the specification's sum, and about 19 more for each marked urgent read to another row of the bank, about 310 at the requirement's load), an urgent read that turns urgent after its bank's victim-refresh wait was marked (both victim rows in front, 208 cycles), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), an aggressor row that has taken its 127 ACTs while its victim refresh is pending (one pair of each bank served before it), a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
-| `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials, and the ACT window and column terms in 15, worst 166 cycles against the table's 189. Two older urgent reads on the other rank cannot stand with the drain term (a read older than R ends the drain at its own urgency and then issues within about 40 cycles), and the REF offer of R's rank was not built, so the test's check that every term was built fails. The table's two column terms are upper bounds |
+| `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials and the ACT window in 15, worst 164 cycles against the table's 189. No trial builds the column slot term: with the rank hold of design review row 82, a low-priority RD no longer takes the other rank's column slot while the urgent read hits its row, and two older urgent reads on the other rank cannot stand with the drain term (a read older than R ends the drain at its own urgency and then issues within about 40 cycles). The REF offer of R's rank was not built either, so the test's check that every term was built fails. The table's two column terms are upper bounds |
 | `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 671 s in the CI run of this RTL and to depth 20 in 2,193 s earlier, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so it is listed and a failure of it is reported as KNOWN, which would also hide a real counterexample |
 | `rh_edge_rows0` fails in the row-hammer bench | with `ROW_BITS` 0 every ACT goes to row 0, whose two victims lie outside the rows. The interface specification (Row-hammer control) has that victim refresh issue no command and finish at once, and the design posts the charge and shows no hold, but the unit bench's model has no rule for the case and expects the hold until a victim refresh finishes, so it reports a mismatch from the first trigger. The bench model lacks the case, so the design's cycle timing of it is not judged |
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 19 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
