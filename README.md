@@ -546,14 +546,16 @@ other mutants).
 ## Not run on this RTL
 
 - A finished layout of the top (see Layout and Known issues); `make pnr-top` was
-  not run again after the fixes.
-- `make pnr` of the ten units whose RTL did not change since the first sign-off;
-  their rows are those of that run.
-- `make soak` on all 20 seeds; the three seeds of CI ran and pass.
+  not run on this RTL, so the four-corner part of its figures script
+  (`syn/top/figures.tcl`, worst paths into and between blocks) has run only on a
+  unit layout, whose RAM macros stood in for blocks and stopped its
+  between-blocks section, and `syn/top/report.py` only on a missing report.
+- `make soak` on all 20 seeds; the three seeds of CI ran.
 - `make model`; the model files did not change.
 - `make mutants-prove` as a whole; the miters that CI runs are run.
-- The complete `make coverage` on the final RTL; it ran on the commit before the
-  last `sl_ref` and `sl_sched` changes, and CI's part ran on the final RTL.
+- The complete `make coverage`; CI's part ran on this RTL.
+- `make test-top-verilator`; the Verilator builds of CI's coverage part compile
+  the same testbench.
 
 ## Known issues
 
