@@ -307,6 +307,7 @@
 #define SL_RH_CFG1_REFW_MULT_SHIFT         16u
 #define SL_RH_CFG1_REFW_MULT_MASK          0xFFFF0000u
 #define SL_RH_CFG1_RESET                   0x20000400u
+#define SL_RH_PASS_W                       7u
 #define SL_RAA_W                           10u
 #define SL_MG_ENTRIES                      16u
 #define SL_MG_CNT_W                        16u
