@@ -309,61 +309,63 @@ the timing figures that count for each unit.
 ### Layout
 
 `make pnr` lays the block out unit by unit, because the whole block is about
-960,000 cells. Every unit of the top goes through the stock OpenROAD flow on ASAP7
-from the same `syn/config.mk` and `syn/sl_ddrc.sdc`, at the WC corner for setup and
-the BC corner for hold, with each port given 30% of the period, and then writes its
-abstract (`U.lef`) and timing models at both corners for the layout of the top.
-`rst_n` is a false path in synthesis only; from placement on it is timed like any
-data input. The scheduler's layout places its 16 row payload outputs beside the
-row command outputs and repairs setup to a 20 ps margin (`syn/sl_sched_pins.tcl`
-and two settings in `syn/config.mk`): with the stock pin placement those outputs
-landed on the far edge of the die from the row command and the row-hammer unit's
-aggressor row input, and missed setup at WC by 64.0 ps (TNS -998.6 ps) with every
-other endpoint met. Its hold repair keeps a 10 ps margin, because without it one
-output ended at -1.4 ps after detailed routing.
+990,000 cells. Every unit of the top goes through the stock OpenROAD flow on ASAP7
+from the same `syn/config.mk` and `syn/sl_ddrc.sdc`, timed for setup and hold at
+both the WC and the BC corner, with each port given 30% of the period, and then
+writes its abstract (`U.lef`) and timing models at both corners for the layout of
+the top. `syn/pnr_report.py` fails a unit on any negative or missing WNS or TNS of
+the four checks. `rst_n` is a false path in synthesis only; from placement on it is
+timed like any data input. `frame_sync`, the block's asynchronous input, is a false
+path only when the whole block is laid out, so the refresh unit's `frame_sync`
+input, which the synchronizer inside the block drives, is timed like its other
+inputs. The scheduler's layout places its 16 row payload outputs beside the row
+command outputs, on the edge that holds most of the five row command pins, and
+repairs setup to a 20 ps margin (`syn/sl_sched_pins.tcl` and two settings in
+`syn/config.mk`): with the stock pin placement those outputs landed on the far edge
+of the die from the row command and the row-hammer unit's aggressor row input, and
+missed setup at WC by 64.0 ps. Its hold repair keeps a 10 ps margin, because
+without it one output ended at -1.4 ps after detailed routing.
 
-`make pnr` at the first sign-off laid out every unit, `sl_repair` for the first
-time. The fixes since then changed `sl_sched`, `sl_port`, `sl_ref` and `sl_init`
-(and the top's wiring), and those four were laid out again on this RTL with
-`make pnr UNIT=...` on a machine loaded by other runs; the other ten rows are those
-of the first sign-off, whose RTL has not changed. The scheduler's pin script now
-holds the payload to the span of all five row command pins, on the edge that holds
-most of them, clamped to the die's own extent (on the RTL before the fixes it gave
-+64.3 ps against +54.1 ps with the old script, one run each):
+Every unit was laid out again on this RTL with `make pnr UNIT=...`, one at a time
+on a machine loaded by simulations: `sl_sched` and `sl_ref`, whose RTL changed,
+and the twelve others with the four-corner figures script (their area, instances
+and setup at WC and hold at BC are those of their earlier layouts, to the
+figure). Every unit routed with no unrouted net and no router DRC, and met setup
+and hold at both corners with every TNS 0 (`make pnr-table`):
 
-| unit | setup WNS at WC (ps) | TNS | hold WNS at BC (ps) | core area (um2) | utilization | instances | macros | power at WC (mW) | router DRC | unrouted nets | layout (s) | abstract (s) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| sl_sched | +59.7 | 0 | +15.5 | 63,228 | 57.4% | 271,013 | 16 | 56.1 | 0 | 0 | 547 | 430 |
-| sl_port | +543.5 | 0 | +14.1 | 16,275 | 56.5% | 55,047 | 8 | 25.4 | 0 | 0 | 272 | 58 |
-| sl_rh | +539.9 | 0 | +8.5 | 12,878 | 55.4% | 38,114 | 9 | 24.7 | 0 | 0 | 173 | 73 |
-| sl_bank | +1013.2 | 0 | +13.9 | 8,245 | 53.3% | 34,828 | 0 | 6.46 | 0 | 0 | 192 | 89 |
-| sl_csr | +387.3 | 0 | +12.9 | 6,491 | 58.0% | 30,957 | 0 | 2.89 | 0 | 0 | 219 | 175 |
-| sl_repair | +592.3 | 0 | +8.5 | 5,330 | 55.7% | 21,951 | 0 | 2.54 | 0 | 0 | 130 | 114 |
-| sl_qos | +81.5 | 0 | +9.0 | 3,900 | 65.1% | 21,061 | 0 | 4.40 | 0 | 0 | 152 | 404 |
-| sl_ecc | +884.3 | 0 | +19.0 | 3,230 | 57.4% | 13,891 | 0 | 2.90 | 0 | 0 | 161 | 91 |
-| sl_rtn_xbar | +684.9 | 0 | +27.6 | 1,673 | 76.1% | 11,768 | 0 | 0.84 | 0 | 0 | 111 | 40 |
-| sl_phy | +1106.1 | 0 | +9.2 | 2,162 | 63.5% | 10,237 | 0 | 1.32 | 0 | 0 | 126 | 45 |
-| sl_amap | +701.4 | 0 | +15.5 | 937 | 65.4% | 5,327 | 0 | 0.56 | 0 | 0 | 92 | 78 |
-| sl_ras | +460.5 | 0 | +15.1 | 1,168 | 57.0% | 4,809 | 0 | 1.15 | 0 | 0 | 139 | 62 |
-| sl_ref | +702.6 | 0 | +7.7 | 554 | 55.5% | 2,246 | 0 | 0.40 | 0 | 0 | 38 | 11 |
-| sl_init | +565.3 | 0 | +15.1 | 239 | 72.5% | 1,509 | 0 | 0.15 | 0 | 0 | 35 | 9 |
+| unit | setup WNS at WC (ps) | setup WNS at BC (ps) | hold WNS at WC (ps) | hold WNS at BC (ps) | core area (um2) | utilization | instances | macros | power at WC (mW) | layout (s) | abstract (s) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| sl_sched | +23.7 | +364.4 | +41.3 | +15.1 | 68,083 | 59.7% | 310,315 | 16 | 58.6 | 2,436 | 2,841 |
+| sl_port | +543.5 | +683.8 | +23.0 | +14.1 | 16,275 | 56.5% | 55,047 | 8 | 25.4 | 192 | 126 |
+| sl_rh | +539.9 | +1032.1 | +43.4 | +8.5 | 12,878 | 55.4% | 38,114 | 9 | 24.7 | 149 | 57 |
+| sl_bank | +1013.2 | +1278.0 | +57.1 | +13.9 | 8,245 | 53.3% | 34,828 | 0 | 6.46 | 123 | 56 |
+| sl_csr | +387.3 | +634.8 | +28.4 | +12.9 | 6,491 | 58.0% | 30,957 | 0 | 2.89 | 169 | 103 |
+| sl_repair | +592.3 | +1132.1 | +32.5 | +8.5 | 5,330 | 55.7% | 21,951 | 0 | 2.54 | 126 | 73 |
+| sl_qos | +81.5 | +494.2 | +19.2 | +9.0 | 3,900 | 65.1% | 21,061 | 0 | 4.40 | 114 | 321 |
+| sl_ecc | +884.3 | +1241.8 | +23.5 | +19.0 | 3,230 | 57.4% | 13,891 | 0 | 2.90 | 91 | 57 |
+| sl_rtn_xbar | +684.9 | +790.6 | +15.3 | +27.6 | 1,673 | 76.1% | 11,768 | 0 | 0.84 | 235 | 150 |
+| sl_phy | +1106.1 | +1354.5 | +21.3 | +9.2 | 2,162 | 63.5% | 10,237 | 0 | 1.32 | 84 | 32 |
+| sl_amap | +701.4 | +805.0 | +2.7 | +15.5 | 937 | 65.4% | 5,327 | 0 | 0.56 | 188 | 362 |
+| sl_ras | +460.5 | +683.3 | +21.9 | +15.1 | 1,168 | 57.0% | 4,809 | 0 | 1.15 | 78 | 38 |
+| sl_ref | +686.3 | +1170.7 | +18.9 | +12.9 | 558 | 55.9% | 2,300 | 0 | 0.40 | 143 | 59 |
+| sl_init | +565.3 | +1116.4 | +14.4 | +15.1 | 239 | 72.5% | 1,509 | 0 | 0.15 | 221 | 56 |
 
-Every unit routed with no unrouted net and no router DRC, and met setup at WC and
-hold at BC. At the first sign-off the scheduler's whole `make pnr` took 3,238 s
-with 4.0 GB at its peak in detailed routing; every other unit stayed under 0.75 GB,
-and the 13 took 3,255 s one after another. The hold margin of `sl_ref` fell from
-+19.9 ps to +7.7 ps with its new room stage. Power is the flow's estimate at WC with its default switching
-activity. The router warns for every unit that the port clock's latency spans both
-corners, so paths through the ports read worse than they are; one timing mode per
-corner would remove that pessimism and was not tried.
+The lowest margins are the hold of `sl_amap` at WC (+2.7 ps) and the scheduler's
+setup at WC (+23.7 ps, +86.7 ps on an intermediate commit with the first of its
+two victim-refresh changes). The scheduler's layout took 2,436 s and its abstract
+2,841 s with six threads beside the CI run; at the first sign-off they took 547 s
+and 430 s on a quieter machine. Power is the flow's estimate at WC with its
+default switching activity. The router warns for every unit that the port clock's
+latency spans both corners, so paths through the ports read worse than they are;
+one timing mode per corner would remove that pessimism and was not tried.
 
 `make pnr-top` lays out the top with the 29 unit instances as blocks (their
 abstracts and WC and BC timing models from `make pnr`) and the top's own logic (the
 32 reset registers and about 2,600 cells of gating and wiring), from the same
 configuration and SDC, on a die of 1,380 x 689 um with the hub units (`u_csr`,
 `u_qos`, `u_rtn_xbar` and the other channel-wide units) in a row between the ports
-and the maps beside their ports (`syn/top`). It does not complete on this RTL (known
-issue). In two attempts, placement, the clock tree and global routing finished
+and the maps beside their ports (`syn/top`). It did not complete on the release
+1.2 RTL (known issue) and was not run again on this one. In two attempts there, placement, the clock tree and global routing finished
 (global routing with 903 overflow after 12 minutes, in the second attempt), and
 detailed routing did not: the first run was stopped for lack of memory at 10.8 GB,
 and a run resumed from the global route at four threads still had 15,176 router
@@ -374,7 +376,8 @@ top gave -427.8 ps of setup at WC (TNS -18,341 ps) and -472.7 ps of hold at BC,
 the worst setup path between units -378.6 ps (from the repair unit's lock valid
 through the arbiter's scrub ready into the scrubber) and the worst hold path
 between units -28.4 ps (a port's request data into its address map). These are
-estimates of an unfinished layout, not sign-off figures. Nearly every hold
+estimates of an unfinished layout on the release 1.2 RTL, not sign-off figures,
+and they judged setup only at WC and hold only at BC. Nearly every hold
 failure ends at a top port, where the port clock has one latency across both
 corners, and no strap of the top's power grid reaches into any block.
 
@@ -391,41 +394,39 @@ units).
 `make eqcheck` proves each unit's routed netlist from `make pnr` equal to its RTL,
 and the top's wiring (synthesized, every unit a black box); the RAM macros are
 compared at their pins. `EQ_UNITS` picks some units (for example
-`EQ_UNITS="sl_ref wiring"`). At the first sign-off every entry exited 0
-(equivalent). On this RTL the four units laid out again and the top's wiring were
-proved again with the layouts above, and each exited 0; the other rows are those of
-the first sign-off:
+`EQ_UNITS="sl_ref wiring"`). On this RTL every unit's layout above and the top's
+wiring were proved, and every entry exited 0 (equivalent), one unit at a time on a
+loaded machine:
 
-| unit | cells | synthesis (s) | equivalence (s) |
-| --- | --- | --- | --- |
-| sl_sched | 270,997 | 38 | 80 |
-| sl_port | 55,039 | 22 | 35 |
-| sl_rh | 38,105 | 6 | 14 |
-| sl_bank | 34,828 | 6 | 10 |
-| sl_csr | 30,957 | 6 | 22 |
-| sl_repair | 21,951 | 6 | 9 |
-| sl_qos | 21,061 | 4 | 20 |
-| sl_ecc | 13,891 | 2 | 5 |
-| sl_rtn_xbar | 11,768 | 1 | 3 |
-| sl_phy | 10,237 | 1 | 3 |
-| sl_amap | 5,327 | 1 | 3 |
-| sl_ras | 4,809 | 1 | 3 |
-| sl_ref | 2,246 | 1 | 4 |
-| sl_init | 1,509 | 0 | 1 |
-| top wiring (29 units as black boxes) | 2,592 | 2 | 2 |
+| unit | cells | equivalence (s) |
+| --- | --- | --- |
+| sl_sched | 310,299 | 583 |
+| sl_port | 55,039 | 26 |
+| sl_rh | 38,105 | 21 |
+| sl_bank | 34,828 | 12 |
+| sl_csr | 30,957 | 35 |
+| sl_repair | 21,951 | 31 |
+| sl_qos | 21,061 | 21 |
+| sl_ecc | 13,891 | 10 |
+| sl_rtn_xbar | 11,768 | 14 |
+| sl_phy | 10,237 | 6 |
+| sl_amap | 5,327 | 11 |
+| sl_ras | 4,809 | 3 |
+| sl_ref | 2,300 | 7 |
+| sl_init | 1,509 | 3 |
+| top wiring (29 units as black boxes) | 2,592 | 12 |
 
 `make test-netlist` runs `netlist_boot`, `netlist_seq_rw`, `netlist_random_s1` and
-`netlist_reset_s1` on the whole block's netlist from `make syn`, with the kit's
-cell models (timing off) and the macro model of `dv/macros`, from unknown state. On
-this RTL all four passed, with the same check counts as at the first sign-off (107
-to 204 s each, two at a time); the times below are those of the first sign-off:
+`netlist_reset_s1` on the whole block's netlist from `make syn` of this RTL, with
+the kit's cell models (timing off) and the macro model of `dv/macros`, from unknown
+state. All four passed (80 to 270 s each, four at a time on a loaded machine):
 
-| test | checks | time (s) |
-| --- | --- | --- |
-| `netlist_boot` | 4,873 | 11 |
-| `netlist_seq_rw` | 128,295 | 80 |
-| `netlist_random_s1` | 608,834 | 201 |
-| `netlist_reset_s1` | 49,983 | 61 |
+| test | checks |
+| --- | --- |
+| `netlist_boot` | 4,873 |
+| `netlist_seq_rw` | 128,295 |
+| `netlist_random_s1` | 608,160 |
+| `netlist_reset_s1` | 49,983 |
 
 ### Formal proofs
 
