@@ -1201,7 +1201,11 @@ may be offered only a forced refresh or an SRX. Each of these tests is in
        ``a_refsb_rfm_over`` fails a REFsb forced in place of an RFMsb that is
        kept after the RFMsb has gone. The test also fails unless at least 20
        RFMsb issue with the REFsb of their group forced in their place and at
-       least 20 of those REFsb are withdrawn
+       least 20 of those REFsb are withdrawn. The stand-in can take a further
+       RFMsb in the cycle between two requests, so each REFsb ahead of a
+       waiting group's own can wait for one. The bench's bound on that wait
+       therefore counts the cycles held by every RFMsb taken during it, on
+       top of 40 cycles for one already taken when the wait starts
    * - ``ref_reset_s1``
      - reset in the middle of a REFab, of a forced REFsb round and of
        self-refresh

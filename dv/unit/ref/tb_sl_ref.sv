@@ -113,6 +113,7 @@ module tb_sl_ref;
   int cap_since[NR];
   int rfc1_end_at[NR];
   int rfm_since[`SL_NUM_SB];
+  int rfm_held[`SL_NUM_SB];
   int sr_req_since;
   bit check_pullin;
   // With a tiny REFI no scheduler keeps up, so only the exact model checks run
@@ -149,6 +150,7 @@ module tb_sl_ref;
   // cycle, and the end of tRFMsb per group
   int rfm_taken = -1;
   int rfm_issue_at;
+  int rfm_taken_at;
   int rfm_end[`SL_NUM_SB];
   int n_rfm_issued = 0, n_rfm_slipped = 0, n_rfm_withdrawn = 0;
   // Longest time a taken RFMsb holds every refresh, 0 without the stand-in
@@ -231,7 +233,10 @@ module tb_sl_ref;
         refreshes[r][b] = 0;
       end
     end
-    for (int g = 0; g < `SL_NUM_SB; g++) rfm_since[g] = NEVER;
+    for (int g = 0; g < `SL_NUM_SB; g++) begin
+      rfm_since[g] = NEVER;
+      rfm_held[g] = 0;
+    end
     frame_edge_at = NEVER;
     window_end = NEVER;
     frame_prev = 1'b0;
@@ -533,11 +538,17 @@ module tb_sl_ref;
     end
     for (int g = 0; g < `SL_NUM_SB; g++) begin
       if (rfm_pend[g] && ref_soon[g] && !ctrl_sr_req && refreshing(g / NBA) && !overload) begin
+        // Every REFsb ahead of the group's own can wait for an RFMsb that the
+        // stand-in took in the cycle between two requests. The cycles held by
+        // RFMsb taken during the wait are added to the longest hold of the one
+        // that may already be in progress when it starts.
         if (rfm_since[g] == NEVER) rfm_since[g] = now;
-        check(now - rfm_since[g] < 4 * (close_max + 8) + rfm_hold_max, $sformatf(
-              "REFsb of group %0d not forced while an RFMsb waits", g));
+        else if (rfm_taken >= 0 && rfm_taken_at >= rfm_since[g]) rfm_held[g]++;
+        check(now - rfm_since[g] < 4 * (close_max + 8) + rfm_hold_max + rfm_held[g],
+              $sformatf("REFsb of group %0d not forced while an RFMsb waits", g));
       end else begin
         rfm_since[g] = NEVER;
+        rfm_held[g] = 0;
       end
     end
     if (ctrl_sr_req && ctrl_enable) begin
@@ -780,6 +791,7 @@ module tb_sl_ref;
             $urandom_range(0, 999) < take_per_mille) begin
           rfm_taken = g;
           rfm_issue_at = now + $urandom_range(3, SOON_LEAD);
+          rfm_taken_at = now;
         end
       end
       step();
