@@ -578,6 +578,7 @@ reported as KNOWN without failing it.
 | An older urgent read behind younger row hits | a younger urgent read that hits the open row issues its RD before an older urgent read's PRE to another row of the bank, because no aged request's PRE closes a row that an urgent read or retry still waits on. A stream of such hits, each turning urgent in time, could delay the older read as long as it lasts. Found by reasoning, no test builds it, and no test fails on it |
 | Best-effort reads behind urgent reads | the specification bounds no best-effort read against urgent streaming reads. In a probe with four streaming ports sending row hits at full rate (eight bursts outstanding each, far above the requirement's load) a best-effort read of port 4 got its ACT and no RD within 400,000 cycles, because urgent reads took every column slot. The probe was not kept as a test |
 | Testbench latency helpers read the current `STREAM_CAP` | `judge_aggressor_acts` and `urgent_from` in the top-level testbench take the age cap in force when they judge, not the one in force when a read aged, so a test that writes `STREAM_CAP` while reads are queued could be misjudged by them. The tests that write it mid-run (`top_legal_stream_cap_lower`) do not use them |
+| Refresh bench's liveness bound for a REFsb in place of an RFMsb | `ref_rfm_taken` lets a group wait for its forced REFsb as long as the RFMsb holds that the bench's stand-in takes during the wait, which the specification allows before every REFsb of a round. The bound failed on the Verilator coverage build's random stream (three holds in one wait, 104 cycles, with no fault of the design traced) and was widened by those holds. A planted fault that never forces a REFsb below the cap is then first caught in the two-rank phase of the test, no longer in the one-rank phases, and the tRFMsb that follows an RFMsb of the REFsb's own group rests on the bound's slack, not on a proof |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 6,500 against 9,700 per run of `top_stream_latency`). Since each port has a read burst record per return slot, ports 4 and 5 get about a fifth more reads and a tenth fewer writes accepted under that load (seeds 7 and 9); writes never stall, and a starved write gets a WR through |
 | Scheduler source past the house limit | `rtl/sl_sched.v` holds about 1,450 lines, of which well over the house limit of about 600 are logic (the PPR block, the maintenance offers and the queue wiring). It was not split in this release, because a split moves the scheduler's layout and pin script, which were signed off on this file |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
