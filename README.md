@@ -193,14 +193,16 @@ It runs, and ends with one line `N passed, N failed`:
 Tests, proofs and mutants named in `dv/known_issues.list` still run and are reported
 as KNOWN without failing CI. A complete `.ci/run` from a clean clone with an empty
 HOME, on the commit that carries this RTL and its testbench (only this README changed
-after it), took 1,654 s (28 minutes) on this 8-core machine with little else
-running, and ended `414 passed, 0 failed`: lint, elaboration and the two checks
-first, the 366 simulations (360 passed, the six listed known issues failed) done at
-1,020 s with the 17 proofs beside them (13 proved, the four listed bounded checks
-`BOUNDED`, `sched_agecap` the longest at 671 s), then the coverage part (217 tests,
-215 passed and the two listed known issues failed) and the 34 mutants (all killed,
-equivalent, waived or proved). The run before it, on the same RTL with a loaded
-machine, took 2,513 s and failed once: the M29 miter timed out (see Mutants).
+after it), took 4,130 s (69 minutes) on this 8-core machine with nothing else
+running, over the 60 minutes that CI should take (see Known issues), and ended
+`449 passed, 0 failed`: lint, elaboration and the two checks first, the 400
+simulations (395 passed, the five listed known issues failed) done at 2,820 s with
+the 17 proofs beside them (13 proved, the four listed bounded checks `BOUNDED`,
+`sched_agecap` the longest at 1,432 s), then the coverage part (230 tests, 228
+passed and the two listed known issues failed) and the 34 mutants (all killed,
+equivalent, waived or proved). The run before it, on the commit before the
+refresh bench's last change, failed once: `ref_rfm_taken_s1` failed on the
+coverage build's random stream (see Known issues).
 
 Targets outside CI:
 
@@ -464,9 +466,9 @@ with `RFCSB` 120).
 | `qos/qos_rr` | the same grant bound on the round robin alone, carried credit at most three weights, no held round while a streaming port is eligible | proved, k = 4 |
 | `ref/ref_forced` | at the debit cap the request is forced | proved, k = 8 |
 | `rh/rh_raa` | an activation count never passes the MMT without the bank's ACTs held | proved, k = 4 |
-| `ref/ref_cap` | the debit never passes its cap | bounded, depth 70 (two of the shortest tREFI), 108 s; PDR undecided in 600 s |
-| `sched/sched_token`, `sched/sched_order` | no request lost or duplicated; no read older than a queued write to its line | bounded, depth 10 each (742 s, 634 s); induction not decided with the queue invariants |
-| `sched/sched_agecap` | an urgent streaming read issues within the table's terms from the urgency on, 13 cycles with every command legal, `STREAM_CAP` 0 and the smallest timing values | bounded, depth 19 (a counterexample needs at least 18), no counterexample in 1,485 s (to depth 20 in 2,193 s on the scheduler before the review's rules); listed as a known issue because an earlier run on a loaded machine timed out at depth 17 within 2,400 s; induction not decided |
+| `ref/ref_cap` | the debit never passes its cap | bounded, depth 70 (two of the shortest tREFI), 88 s; PDR undecided in 600 s |
+| `sched/sched_token`, `sched/sched_order` | no request lost or duplicated; no read older than a queued write to its line | bounded, depth 10 each (677 s, 442 s); induction not decided with the queue invariants |
+| `sched/sched_agecap` | an urgent streaming read issues within the table's terms from the urgency on, 13 cycles with every command legal, `STREAM_CAP` 0 and the smallest timing values | bounded, depth 19 (a counterexample needs at least 18), no counterexample in 1,432 s (to depth 20 in 2,193 s on the scheduler before the review's rules); listed as a known issue because an earlier run on a loaded machine timed out at depth 17 within 2,400 s; induction not decided |
 | `repair/repair_redirect` | a host request to a line is locked while the copy moves it, and otherwise goes where its data is, on the copy engine at full width with 5 to 7 row bits | proved, k = 6 |
 
 ### Coverage
@@ -514,11 +516,11 @@ every check of the test passed. The same seed passes under the simulator, in CI.
 CI runs a part of it (`dv/coverage/ci_part.txt`, see Building and testing): every
 unit bench and the tests of `dv/tests/coverage_ci.list`, judged against the same
 targets on every unit and on the bins the part reaches alone, and a bin pattern of
-the part that matches no bin fails it. In the CI run of the final RTL (above) it
-passed: 215 of its 217 tests passed and the two listed known issues failed, every
-unit was at target (below 100% only `sl_sched` branches 410 of 417, `sl_csr` lines
-277 of 279, `sl_ref` lines 165 of 169 and `sl_ras` lines 132 of 138, the same
-points as in the complete run), and 64 of its 64 judged bins were hit.
+the part that matches no bin fails it. In the CI run of this RTL (above) it
+passed: 228 of its 230 tests passed and the two listed known issues failed, every
+unit was at target (below 100% only `sl_sched` branches 427 of 434, `sl_csr` lines
+277 of 279, `sl_ref` lines 173 of 177 and `sl_ras` lines 132 of 138), and 64 of
+its 64 judged bins were hit.
 
 ### Mutants
 
@@ -541,6 +543,9 @@ request rank) timed out at 600 s in the first CI run, because its induction lemm
 did not cover the refresh room's new stages; with them it proves M29 unobservable
 by induction in under a minute again (its proof run alone; CI runs it with the
 other mutants).
+The refresh unit's withdrawal of a REFsb forced for an RFMsb (design review row 84)
+added a register, which the M29 miter's request lemma now covers. In both CI runs
+of this RTL all 34 passed, M29, M31 and M34 proved unobservable by their miters.
 
 ## Not run on this RTL
 
@@ -567,7 +572,7 @@ reported as KNOWN without failing it.
 | Layout of the top does not complete | `make pnr-top` finishes placement, the clock tree and global routing, but detailed routing ends with about 15,000 router violations on M7 to M9 along the row of hub units (two attempts, the second resumed from its global route, up to 11.3 GB), so the paths between units, from the reset registers and through the top's gating have no layout timing; at the global-route stage they gave -427.8 ps setup at WC and -472.7 ps hold at BC (see Layout). A routing margin on M8 and M9 and a power grid that reaches the blocks are the next steps |
 | Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass while no other bank's victim refresh is handed over (228 cycles, or 253 with a drain WR, by the specification's sum, and about 19 more for each marked urgent read to another row of the bank, about 310 at the requirement's load), an urgent read that turns urgent after its bank's victim-refresh wait was marked (both victim rows in front, 208 cycles), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), an aggressor row that has taken its 127 ACTs while its victim refresh is pending (one pair of each bank served before it), a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
 | `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials and the ACT window in 15, worst 164 cycles against the table's 189. No trial builds the column slot term: with the rank hold of design review row 82, a low-priority RD no longer takes the other rank's column slot while the urgent read hits its row, and two older urgent reads on the other rank cannot stand with the drain term (a read older than R ends the drain at its own urgency and then issues within about 40 cycles). The REF offer of R's rank was not built either, so the test's check that every term was built fails. The table's two column terms are upper bounds |
-| `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 1,485 s in the CI run of this RTL and to depth 20 in 2,193 s earlier, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so it is listed and a failure of it is reported as KNOWN, which would also hide a real counterexample |
+| `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 1,432 s in the CI run of this RTL and to depth 20 in 2,193 s earlier, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so it is listed and a failure of it is reported as KNOWN, which would also hide a real counterexample |
 | `rh_edge_rows0` fails in the row-hammer bench | with `ROW_BITS` 0 every ACT goes to row 0, whose two victims lie outside the rows. The interface specification (Row-hammer control) has that victim refresh issue no command and finish at once, and the design posts the charge and shows no hold, but the unit bench's model has no rule for the case and expects the hold until a victim refresh finishes, so it reports a mismatch from the first trigger. The bench model lacks the case, so the design's cycle timing of it is not judged |
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 19 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
 | Repair policy corners | an automatic PPR that passes the `WINDOW` check but never fits a frame window (a window only a little longer than `PPR_LEN + 16`, or exactly that long) waits with no limit, and the FIFO behind it waits (`top_repair_window_starved`); a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically (`top_repair_debit_candidate`); a `REP_SPARE` or map write while a repair is busy is undefined by the specification; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit (`top_repair_poison_check_devices`); held urgent reads of a quiesced rank keep write drains of both ranks of the subchannel waiting until a write starves. Each is the specified behaviour and the tests pass |
@@ -579,6 +584,7 @@ reported as KNOWN without failing it.
 | Best-effort reads behind urgent reads | the specification bounds no best-effort read against urgent streaming reads. In a probe with four streaming ports sending row hits at full rate (eight bursts outstanding each, far above the requirement's load) a best-effort read of port 4 got its ACT and no RD within 400,000 cycles, because urgent reads took every column slot. The probe was not kept as a test |
 | Testbench latency helpers read the current `STREAM_CAP` | `judge_aggressor_acts` and `urgent_from` in the top-level testbench take the age cap in force when they judge, not the one in force when a read aged, so a test that writes `STREAM_CAP` while reads are queued could be misjudged by them. The tests that write it mid-run (`top_legal_stream_cap_lower`) do not use them |
 | Refresh bench's liveness bound for a REFsb in place of an RFMsb | `ref_rfm_taken` lets a group wait for its forced REFsb as long as the RFMsb holds that the bench's stand-in takes during the wait, which the specification allows before every REFsb of a round. The bound failed on the Verilator coverage build's random stream (three holds in one wait, 104 cycles, with no fault of the design traced) and was widened by those holds. A planted fault that never forces a REFsb below the cap is then first caught in the two-rank phase of the test, no longer in the one-rank phases, and the tRFMsb that follows an RFMsb of the REFsb's own group rests on the bound's slack, not on a proof |
+| CI over its 60 minutes | the CI run of this RTL took 4,130 s (69 minutes) from a clean clone on this 8-core machine with nothing else running, over the 60 minutes that it should take and within the hard limit of 120; the run before it took 3,975 s. The simulations were done at 2,820 s against 1,020 s in the run of release 1.2 (1,654 s in all), and the Verilator translation of the top-level testbench for the coverage part, on one thread beside them, took 2,278 s of wall time for 401 s of CPU. The cause was not established: `top_stream_latency` alone takes 11% more CPU than on the release 1.2 RTL (182 s against 164 s, 51 s and 49 s of wall time), and the lists hold 34 more tests, which together do not explain the factor; machine load from outside the run was not measured. Splitting the coverage build from the simulations or fewer simulations at a time are the next steps |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 6,500 against 9,700 per run of `top_stream_latency`). Since each port has a read burst record per return slot, ports 4 and 5 get about a fifth more reads and a tenth fewer writes accepted under that load (seeds 7 and 9); writes never stall, and a starved write gets a WR through |
 | Scheduler source past the house limit | `rtl/sl_sched.v` holds about 1,450 lines, of which well over the house limit of about 600 are logic (the PPR block, the maintenance offers and the queue wiring). It was not split in this release, because a split moves the scheduler's layout and pin script, which were signed off on this file |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
