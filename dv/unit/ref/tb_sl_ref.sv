@@ -698,15 +698,19 @@ module tb_sl_ref;
     frame_sync = 1'b0;
   endtask
 
+  // A refresh done in this cycle that covers the banks of group g
+  function automatic bit refresh_covers(int g);
+    return ref_done && ref_cmd == `SL_CMD_REF && ref_rank == g / NBA &&
+        (ref_ab || ref_ba == g % NBA);
+  endfunction
+
   // rfm_pend as sl_rh drives it: raised now and then, cleared once a
   // refresh has covered the group
   task automatic rfm_traffic(int cycles, int per_mille);
     repeat (cycles) begin
       for (int g = 0; g < `SL_NUM_SB; g++) begin
         if (!rfm_pend[g] && $urandom_range(0, 999) < per_mille) rfm_pend[g] = 1'b1;
-        else if (rfm_pend[g] && ref_done && ref_cmd == `SL_CMD_REF && ref_rank == g / NBA &&
-                 (ref_ab || ref_ba == g % NBA))
-          rfm_pend[g] = 1'b0;
+        else if (rfm_pend[g] && refresh_covers(g)) rfm_pend[g] = 1'b0;
         else if (rfm_pend[g] && !ref_soon[g] && $urandom_range(0, 99) < 2) rfm_pend[g] = 1'b0;
       end
       step();
@@ -724,8 +728,7 @@ module tb_sl_ref;
     repeat (cycles) begin
       for (int g = 0; g < `SL_NUM_SB; g++) begin
         int rk = g / NBA;
-        bit covers = ref_done && ref_cmd == `SL_CMD_REF && ref_rank == rk &&
-            (ref_ab || ref_ba == g % NBA);
+        bit covers = refresh_covers(g);
         if (covers && rfm_pend[g]) begin
           pend_clear_at[g] = now + RH_LAG;
           // The last REFsb of a round, with the group's flag left high over
@@ -771,9 +774,7 @@ module tb_sl_ref;
         rfm_taken = -1;
       end
       for (int g = 0; g < `SL_NUM_SB; g++) begin
-        int rk = g / NBA;
-        bit covers = ref_done && ref_cmd == `SL_CMD_REF && ref_rank == rk &&
-            (ref_ab || ref_ba == g % NBA);
+        bit covers = refresh_covers(g);
         if (covers && rfm_pend[g]) pend_clear_at[g] = now + RH_LAG;
         if (covers) slip_watch[g] = 1'b0;
         if (slip_watch[g] && !(ref_valid && ref_rank * NBA + ref_ba == g)) begin
