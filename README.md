@@ -192,8 +192,9 @@ It runs, and ends with one line `N passed, N failed`:
 
 Tests, proofs and mutants named in `dv/known_issues.list` still run and are reported
 as KNOWN without failing CI. A complete `.ci/run` from a clean clone with an empty
-HOME, on the commit that carries this RTL and its testbench (only this README changed
-after it), took 4,130 s (69 minutes) on this 8-core machine with nothing else
+HOME, on the commit that carries this RTL and its testbench (after it only this README
+changed, and the refresh unit bench took one function for a test written out three
+times, after which its 21 tests passed with the same check counts), took 4,130 s (69 minutes) on this 8-core machine with nothing else
 running, over the 60 minutes that CI should take (see Known issues), and ended
 `449 passed, 0 failed`: lint, elaboration and the two checks first, the 400
 simulations (395 passed, the five listed known issues failed) done at 2,820 s with
