@@ -1,4 +1,4 @@
-// Reads beside urgent row hits on the other rank
+// Reads beside urgent row hits on the other rank, and aged writes behind younger row hits
 
 // Stop flag of the streams, a module variable because Verilator gives processes forked with
 // join_none their own copy of the task's automatic variables
@@ -210,6 +210,130 @@ task automatic test_stream_be_other_rank_two_banks();
   be_beside_urgent_hits("two banks", plan);
 endtask
 
+// ---------------------------------------------------------------------------
+// Aged write behind younger row hits
+
+// Single-line full writes to one row of bank Y, up to 8 waiting for admission
+task automatic y_row_writes(int port, int rank, int bg, int ba, int row, int first_column,
+                            int columns);
+  int column = 0;
+  while (share_streams_on) begin
+    while (share_streams_on && port_outstanding(port) >= 8) @(posedge clk);
+    if (!share_streams_on) break;
+    void'(write_burst(port, address_at(0, rank, bg, ba, row, first_column + column), 1));
+    column = (column + 1) % columns;
+  end
+endtask
+
+// Bank Y (rank 0, bank group 3, bank 1) has row 20 open from four writes, and a write to row 30
+// arrives before a stream of writes to row 20 starts. Once that older write is past WR_CAP, no WR
+// of a younger write may reach Y ahead of the PRE it needs. Refresh is off, because a REFsb of Y
+// would close the row and serve the older write whatever the order of the WRs.
+task automatic wr_aged_row_order(bit both_ports);
+  int write_cap = 64;
+  int bound = 600;
+  int rank = 0;
+  int bg = 3;
+  int ba = 1;
+  int bank = bg * 4 + ba;
+  int open_row = 20;
+  int old_row = 30;
+  int from;
+  int younger = 0;
+  longint t_act;
+  longint t_wr;
+  longint t_aged;
+  longint t_old_act;
+  longint t_pre = -1;
+  longint stop;
+  bit opener_fold[bit [30:0]];
+  sl_tb_burst openers[$];
+  sl_tb_burst older;
+  sl_tb_burst check_read;
+  string what = both_ports ? "both ports" : "port 4";
+
+  ref_cfg[`SL_REF_CFG_EN] = 0;
+  apply_reset();
+  boot_with_schedule(`SL_SCHED_CFG0_RESET, write_cap);
+  u_ddr0.trace_on = 1;
+  from = u_ddr0.trace.size();
+
+  // Row 20 opened, then the older write to row 30
+  for (int c = 0; c < 4; c++) begin
+    openers.push_back(write_burst(4, address_at(0, rank, bg, ba, open_row, c), 1));
+    opener_fold[fold_of(openers[c].addr)] = 1;
+  end
+  wait_row_command(from, `SL_CMD_ACT, rank, bank, open_row, 0, 400, t_act);
+  check(t_act >= 0, $sformatf("%s: no ACT of row %0d", what, open_row));
+  older = write_burst(5, address_at(0, rank, bg, ba, old_row, 3), 1);
+  for (int waited = 0; waited < bound && !older.done; waited++) @(posedge clk);
+  check(older.done && older.resp == 0, $sformatf(
+        "%s: no OKAY B for the older write within %0d cycles", what, bound));
+
+  // Younger writes to row 20 until the older write's WR or the bound
+  share_streams_on = 1;
+  fork
+    y_row_writes(4, rank, bg, ba, open_row, 4, both_ports ? 62 : 124);
+    if (both_ports) y_row_writes(5, rank, bg, ba, open_row, 66, 62);
+  join_none
+  wait_column(from, `SL_CMD_WR, fold_of(older.addr), bound, t_wr);
+  stop = cycle;
+  share_streams_on = 0;
+  for (int waited = 0; waited < 3000 && !(port_idle(4) && port_idle(5)); waited++) @(posedge clk);
+  check(port_idle(4) && port_idle(5), $sformatf(
+        "%s: writes still outstanding 3000 cycles after the stream stopped", what));
+  wait_dram_idle();
+
+  // The older write's PRE and ACT, and the younger WRs to Y between its cap and that PRE. The
+  // B comes after the insert, so t_aged is never early; picks in flight get 3 more cycles.
+  t_aged = older.t_done + write_cap + 1;
+  t_old_act = row_command_at(from, `SL_CMD_ACT, rank, bank, old_row, older.t_done);
+  if (t_old_act >= 0)
+    for (int i = from; i < u_ddr0.trace.size() && u_ddr0.trace[i].t < t_old_act; i++)
+      if (u_ddr0.trace[i].cmd == `SL_CMD_PRE && u_ddr0.trace[i].cs[rank] &&
+        u_ddr0.trace[i].bank == bank && u_ddr0.trace[i].t > older.t_done)
+        t_pre = u_ddr0.trace[i].t;
+  for (int i = from; i < u_ddr0.trace.size(); i++) begin
+    if (u_ddr0.trace[i].t <= t_aged + 3 || t_pre >= 0 && u_ddr0.trace[i].t >= t_pre) continue;
+    if (u_ddr0.trace[i].cmd != `SL_CMD_WR || !u_ddr0.trace[i].cs[rank] ||
+        u_ddr0.trace[i].bank != bank || opener_fold.exists(
+            u_ddr0.trace[i].fold
+        ))
+      continue;
+    younger++;
+  end
+  $display(
+      "[tb] %s: older write B in cycle %0d, past WR_CAP %0d from %0d; PRE %s, ACT of row %0d %s, WR %s after its B; stream stopped %s; %0d WRs of younger writes to Y from its cap to its PRE",
+      what, older.t_done, write_cap, t_aged, after_tick(t_pre, older.t_done), old_row, after_tick(
+      t_old_act, older.t_done), after_tick(column_time(from, `SL_CMD_WR, fold_of(older.addr), 0),
+                                           older.t_done), after_tick(stop, older.t_done), younger);
+  check(t_wr >= 0, $sformatf(
+        "%s: the older write to row %0d has no WR %0d cycles after its B while younger writes hit row %0d",
+        what,
+        old_row,
+        bound,
+        open_row
+        ));
+  check(t_pre < 0 || t_pre > t_aged, $sformatf(
+        "%s: the older write's PRE in cycle %0d, before it was past WR_CAP (%0d), so the case was not built",
+        what,
+        t_pre,
+        t_aged
+        ));
+  check(younger == 0, $sformatf(
+        "%s: %0d WRs of younger writes to row %0d after the older write passed WR_CAP and before its PRE",
+        what,
+        younger,
+        open_row
+        ));
+
+  // The older write reached the DRAM
+  check_read = read_burst(3, older.addr, 1);
+  wait_done(check_read);
+  check_line_read(check_read, merged_line(0, older), 0, "read of the older write");
+  u_ddr0.trace_on = 0;
+endtask
+
 task automatic run_rank_share_test(string name, output bit found);
   found = 1;
   case (name)
@@ -228,6 +352,14 @@ task automatic run_rank_share_test(string name, output bit found);
     "stream_be_other_rank_two_banks":
     fork
       test_stream_be_other_rank_two_banks();
+    join
+    "wr_aged_row_order":
+    fork
+      wr_aged_row_order(0);
+    join
+    "wr_aged_row_order_two_ports":
+    fork
+      wr_aged_row_order(1);
     join
     default: found = 0;
   endcase
