@@ -1206,6 +1206,7 @@ task automatic run_test(string name);
       if (!found) run_latency_test(name, found);
       if (!found) run_cover_bins_test(name, found);
       if (!found) run_legal_test(name, found);
+      if (!found) run_starve_test(name, found);
       if (!found) fail($sformatf("unknown test %s", name));
     end
   endcase

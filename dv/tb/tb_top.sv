@@ -368,6 +368,7 @@ module tb_top;
   `include "sl_tb_tests_latency.svh"
   `include "sl_tb_tests_cover_bins.svh"
   `include "sl_tb_tests_legal.svh"
+  `include "sl_tb_tests_starve.svh"
 
   initial begin
     model = new();
