@@ -223,6 +223,21 @@ task automatic starve_after_streams();
   end
 endtask
 
+// Row commands to one bank of subchannel 0, with +STARVE_TRACE
+function automatic void starve_print_rows(starve_bank_t bank);
+  if (!$test$plusargs("STARVE_TRACE")) return;
+  foreach (u_ddr0.trace[i])
+  if (u_ddr0.trace[i].cmd inside {`SL_CMD_ACT, `SL_CMD_PRE, `SL_CMD_REF} &&
+      u_ddr0.trace[i].cs[bank.rank] && u_ddr0.trace[i].bank == bank.bg * 4 + bank.ba)
+    $display(
+        "[tb]   cycle %0d: %s row %0d",
+        u_ddr0.trace[i].t,
+        u_ddr0.trace[i].cmd == `SL_CMD_ACT ? "ACT" :
+             u_ddr0.trace[i].cmd == `SL_CMD_PRE ? "PRE" : "REF",
+        u_ddr0.trace[i].addr
+    );
+endfunction
+
 function automatic bit starve_ports_idle();
   for (int p = 0; p < 6; p++) if (!port_idle(p)) return 0;
   return 1;
@@ -512,6 +527,7 @@ task automatic test_starve_paced();
            ));
   end
   $display("[tb] %0d streaming reads, %0d over 192 cycles", starve_stream_reads.size(), over);
+  starve_print_rows(x);
   starve_close("requirement's load");
   disable fork;
 endtask
@@ -614,6 +630,9 @@ endtask
 // Writes to the bank of an urgent stream: 24 of port 4 to X, more than the write queue keeps for
 // one port, a partial one among them, and two host writes to Y as the control
 task automatic test_starve_write_bank();
+  sl_tb_burst writes[$];
+  int answered = 0;
+  int written = 0;
   watchdog_limit = 20000;
   tim_value[1]   = starve_tim1(6, 2);
   apply_reset();
@@ -622,18 +641,22 @@ task automatic test_starve_write_bank();
   starve_reset_state();
   starve_start_streams(starve_x);
   repeat (400) @(posedge clk);
-  for (int i = 0; i < 24; i++)
-    void'(starve_write(
-        4,
-        starve_at(
-            starve_x, i < 4 ? starve_x.row : 9, i < 4 ? 120 + i : i
-        ),
-        i < 4 ? "write, stream row of X" : "write, another row of X",
-        i == 5 ? 60 : 100
-    ));
+  for (int i = 0; i < 24; i++) begin
+    bit [39:0] addr = starve_at(starve_x, i < 4 ? starve_x.row : 9, i < 4 ? 120 + i : i);
+    writes.push_back(
+        starve_write(
+        4, addr, i < 4 ? "write, stream row of X" : "write, another row of X", i == 5 ? 60 : 100));
+  end
   for (int i = 0; i < 2; i++)
     void'(starve_write(5, starve_at(starve_y, starve_y.row, i), "host write of Y"));
   starve_wait_served();
+  foreach (writes[i]) begin
+    bit [30:0] fold = fold_of(writes[i].addr);
+    if (writes[i].done) answered++;
+    if (starve_wr_time.exists(fold)) written++;
+  end
+  $display("[tb] writes to X: %0d of %0d with their B, %0d with their WR", answered, writes.size(),
+           written);
   starve_close("writes on X");
   disable fork;
 endtask
