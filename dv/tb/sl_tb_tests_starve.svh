@@ -533,11 +533,14 @@ task automatic test_starve_paced();
 endtask
 
 // Above the requirement: row-hit streams past STREAM_CAP on one or two banks of rank 0 and the
-// requests beside them, with timing and caps drawn at random
+// requests beside them, with timing and caps drawn at random. A refresh that is not forced waits
+// while streaming reads to its banks are queued, so tREFI is shortened to have forced refreshes
+// within the run.
 task automatic test_starve_mix();
   starve_bank_t streams[$];
   int ccd_l, ccd_s, rtr, rcd, rp, ras;
   int stream_cap, be_cap, wr_cap;
+  int refi;
   watchdog_limit = 30000;
   ccd_l = $urandom_range(8, 2);
   ccd_s = $urandom_range(ccd_l < 4 ? ccd_l : 4, 2);
@@ -548,12 +551,14 @@ task automatic test_starve_mix();
   stream_cap = $urandom_range(40, 0);
   be_cap = $urandom_range(400, 16);
   wr_cap = $urandom_range(250, 64);
+  refi = $urandom_range(600, 250);
   $display(
-      "[tb] CCD_L %0d CCD_S %0d RTR %0d RCD %0d RP %0d RAS %0d, STREAM_CAP %0d BE_CAP %0d WR_CAP %0d",
-      ccd_l, ccd_s, rtr, rcd, rp, ras, stream_cap, be_cap, wr_cap);
+      "[tb] CCD_L %0d CCD_S %0d RTR %0d RCD %0d RP %0d RAS %0d REFI %0d, STREAM_CAP %0d BE_CAP %0d WR_CAP %0d",
+      ccd_l, ccd_s, rtr, rcd, rp, ras, refi, stream_cap, be_cap, wr_cap);
   tim_value[0] = {8'(ras + rp + $urandom_range(3, 0)), 8'(ras), 8'(rp), 8'(rcd)};
   tim_value[1] = starve_tim1(ccd_l, ccd_s);
   tim_value[3][31:24] = rtr;
+  tim_value[6][15:0] = refi;
   apply_reset();
   boot();
   starve_sched_caps(stream_cap, be_cap, wr_cap);
