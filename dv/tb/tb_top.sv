@@ -370,6 +370,7 @@ module tb_top;
   `include "sl_tb_tests_legal.svh"
   `include "sl_tb_tests_urgent_order.svh"
   `include "sl_tb_tests_rank_share.svh"
+  `include "sl_tb_tests_starve.svh"
 
   initial begin
     model = new();
