@@ -136,6 +136,7 @@ module sl_sched_wq (
 
   localparam N = `SL_WQ_DEPTH;
   localparam RN = `SL_RQ_DEPTH;
+  localparam PAIRS = N * (N - 1) / 2;
 
   // Entry state
   reg     [             N-1:0] valid_reg;
@@ -162,6 +163,9 @@ module sl_sched_wq (
   reg     [             N-1:0] open_reg;
   reg     [             N-1:0] agg_block_reg;
   reg     [           N*N-1:0] older_reg;
+  reg     [         PAIRS-1:0] same_bank_reg;
+  reg     [             N-1:0] pre_keep_reg;
+  reg     [             N-1:0] pre_wait_reg;
   reg     [  `SL_WQ_CNT_W-1:0] count_reg;
 
   wire    [             N-1:0] line_hit;
@@ -180,6 +184,8 @@ module sl_sched_wq (
   wire    [             N-1:0] bank_hit_src;
   wire    [             N-1:0] open_now;
   wire    [             N-1:0] hit_now;
+  wire    [           N*N-1:0] same_bank;
+  wire    [             N-1:0] pre_need;
   wire    [    `SL_FOLD_W-1:0] ins_line;
   wire                         ins_w;
   wire                         alloc_any;
@@ -201,6 +207,7 @@ module sl_sched_wq (
 
   integer                      k;
   genvar i;
+  genvar j;
   genvar w;
 
   // Line compare and selections
@@ -430,6 +437,22 @@ module sl_sched_wq (
 
   wire unused_open_hot = &{1'b0, open_hot, cp_idx_hot, cp_idx_any, free_hot_given, free_hot_any};
 
+  // Banks of this cycle's entry writes against every entry's bank. As for
+  // the line compare, each window entry is compared and the late slot only
+  // selects.
+  wire [N-1:0] host_write = free_hot & ~cp_take;
+  wire [`SL_BANK_W-1:0] host_bank = ins_w ? ins_bank : wb_line[`SL_FOLD_W-1-:`SL_BANK_W];
+  wire [N-1:0] host_bank_eq;
+  wire [N-1:0] cp_bank_eq;
+  wire [`SL_REP_WIN-1:0] host_cp_eq_slot;
+  wire host_cp_eq = host_cp_eq_slot[cp_slot];
+
+  generate
+    for (w = 0; w < `SL_REP_WIN; w = w + 1) begin : g_host_cp
+      assign host_cp_eq_slot[w] = host_bank == cp_dst_bank[w*`SL_BANK_W+:`SL_BANK_W];
+    end
+  endgenerate
+
   always @* begin
     issuable_comb = {`SL_WQ_CNT_W{1'b0}};
     hit_bank_comb = {`SL_NUM_BANKS{1'b0}};
@@ -478,7 +501,7 @@ module sl_sched_wq (
   wire [`SL_NUM_BANKS-1:0] bank_wr_free = bank_wr_ok & ~bank_off;
   wire [`SL_NUM_BANKS-1:0] bank_rd_free = bank_rd_ok & ~bank_off;
   wire [`SL_NUM_BANKS-1:0] bank_act_free = bank_act_ok & ~bank_off;
-  wire [`SL_NUM_BANKS-1:0] bank_pre_any = bank_pre_ok & ~bank_off & ~keep_bank_reg;
+  wire [`SL_NUM_BANKS-1:0] bank_pre_aged = bank_pre_ok & ~bank_off;
   wire [`SL_NUM_BANKS-1:0] bank_pre_free = bank_pre_ok & ~bank_off & ~bank_hit;
 
   // A write can go on unless its bank is blocked, in its refresh time or held
@@ -517,14 +540,16 @@ module sl_sched_wq (
       // Every window entry's destination is compared, and the slot, which
       // comes late from the decode tag, only selects
       wire [`SL_REP_WIN-1:0] dst_hit;
+      wire [`SL_REP_WIN-1:0] dst_bank_hit;
       for (w = 0; w < `SL_REP_WIN; w = w + 1) begin : g_dst
-        assign dst_hit[w] = {bank, row, col} == {
-          cp_dst_bank[w*`SL_BANK_W+:`SL_BANK_W],
-          cp_dst_row[w*`SL_ROW_W+:`SL_ROW_W],
-          cp_dst_col[w*`SL_COL_W+:`SL_COL_W]
-        };
+        assign dst_bank_hit[w] = bank == cp_dst_bank[w*`SL_BANK_W+:`SL_BANK_W];
+        assign dst_hit[w] = dst_bank_hit[w] & ({row, col} == {
+          cp_dst_row[w*`SL_ROW_W+:`SL_ROW_W], cp_dst_col[w*`SL_COL_W+:`SL_COL_W]
+        });
       end
-      assign cp_line_hit[i] = valid_reg[i] & ~release_reg[i] & dst_hit[cp_slot];
+      assign cp_bank_eq[i]   = dst_bank_hit[cp_slot];
+      assign host_bank_eq[i] = bank == host_bank;
+      assign cp_line_hit[i]  = valid_reg[i] & ~release_reg[i] & dst_hit[cp_slot];
       for (w = 0; w < `SL_REP_WIN; w = w + 1) begin : g_open
         assign cp_open_slot[w*N+i] = valid_reg[i] & ~release_reg[i] & dst_hit[w] & tail_reg[i] &
                                      pending_reg[i];
@@ -536,8 +561,8 @@ module sl_sched_wq (
                             ~pred_valid_reg[i];
       // The hold joins after the bank select, beside it rather than ahead of it
       assign needs_row[i] = ((issuable[i] & (drain | aged_reg[i])) | rmw_ready[i]) & ~hold;
-      assign col_wr[i] = issuable[i] & hit_now[i] & bank_wr_free[bank] & ~hold;
-      assign col_rmw[i] = rmw_ready[i] & hit_now[i] & bank_rd_free[bank] & ~hold;
+      assign col_wr[i] = issuable[i] & hit_now[i] & bank_wr_free[bank] & ~hold & ~pre_wait_reg[i];
+      assign col_rmw[i] = rmw_ready[i] & hit_now[i] & bank_rd_free[bank] & ~hold & ~pre_wait_reg[i];
       assign row_taken[i] = row_live & ((row_live_bank == bank) |
                             (row_live_act & ~open_now[i] &
                              (row_live_bank[`SL_BANK_RANK] == bank[`SL_BANK_RANK])));
@@ -545,9 +570,36 @@ module sl_sched_wq (
       // hits the bank summaries do not show yet
       assign row_w[i]     = needs_row[i] & ~row_taken[i] & (open_now[i] ?
                             (~hit_now[i] & ~last_act_here &
-                             (aged_reg[i] ? bank_pre_any[bank] : bank_pre_free[bank])) :
+                             (aged_reg[i] ? (bank_pre_aged[bank] & ~pre_keep_reg[i]) :
+                              bank_pre_free[bank])) :
                             (bank_act_free[bank] & ~agg_block_reg[i]));
       assign bank_hit_src[i] = hit_now[i] & (rmw_ready[i] | (drain & issuable[i]));
+
+      // An aged write that needs the PRE of its bank and can go on
+      assign pre_need[i] = aged_reg[i] & needs_row[i] & open_now[i] & ~hit_now[i] &
+                           ~agg_block_reg[i] & ~bank_stuck[bank];
+
+      // PRE order on the bank. The PRE of an aged write waits only for the
+      // older drain writes and merge reads that hit the open row. Younger
+      // writes issue no WR and no merge RD to the bank while an older aged
+      // write needs its PRE, since each of them would push the PRE back by
+      // tWR or tRTP. A written entry takes its row of the matrices only at
+      // the clock edge, so its hold comes from the bank compare at the write.
+      wire [N-1:0] older_same = older_reg[i*N+:N] & same_bank[i*N+:N];
+      wire written = free_hot[i] | cp_take[i];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pre_keep_reg[i] <= 1'b0;
+          pre_wait_reg[i] <= 1'b0;
+        end else begin
+          pre_keep_reg[i] <= drain & |(older_same & bank_hit_src);
+          pre_wait_reg[i] <= (~written & |(older_same & pre_need)) |
+                             (host_write[i] & |(host_bank_eq & pre_need)) |
+                             (cp_take[i] & |(cp_bank_eq & pre_need));
+        end
+      end
+
       assign live[i] = (issuable[i] | rmw_ready[i]) & ~bank_stuck[bank] &
                        (hit_now[i] | ~open_now[i] | aged_reg[i] | ~bank_hit[bank]);
 
@@ -687,6 +739,34 @@ module sl_sched_wq (
     end
   endgenerate
 
+  // Same-bank pairs are kept up to date at every entry write. A pair whose
+  // two entries are written together compares the two new banks.
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_pair_row
+      assign same_bank[i*N+i] = 1'b0;
+      for (j = 0; j < i; j = j + 1) begin : g_pair
+        localparam P = i * (i - 1) / 2 + j;
+
+        always @(posedge clk) begin
+          if ((host_write[i] & cp_take[j]) | (cp_take[i] & host_write[j])) begin
+            same_bank_reg[P] <= host_cp_eq;
+          end else if (host_write[i]) begin
+            same_bank_reg[P] <= host_bank_eq[j];
+          end else if (cp_take[i]) begin
+            same_bank_reg[P] <= cp_bank_eq[j];
+          end else if (host_write[j]) begin
+            same_bank_reg[P] <= host_bank_eq[i];
+          end else if (cp_take[j]) begin
+            same_bank_reg[P] <= cp_bank_eq[i];
+          end
+        end
+
+        assign same_bank[i*N+j] = same_bank_reg[P];
+        assign same_bank[j*N+i] = same_bank_reg[P];
+      end
+    end
+  endgenerate
+
   assign older        = older_reg;
   assign bank_flat    = bank_reg;
   assign row_flat     = row_reg;
@@ -696,8 +776,8 @@ module sl_sched_wq (
   assign unmerged_vec = ~merged_reg & valid_reg;
   assign aged_vec     = aged_reg;
 
-  // Row hits of a drain whose column command can go on, which no aged write
-  // and no aged read or retry precharges
+  // Row hits of a drain whose column command can go on, which no aged read
+  // or retry precharges
   always @(posedge clk) begin
     if (!rst_n) keep_bank_reg <= {`SL_NUM_BANKS{1'b0}};
     else keep_bank_reg <= (drain & ~hold) ? (hit_bank_comb & ~bank_off) : {`SL_NUM_BANKS{1'b0}};

@@ -15,6 +15,7 @@ dv/checkers/sl_rh_chk.sv
 dv/checkers/sl_rtn_xbar_chk.sv
 dv/checkers/sl_sched_chk.sv
 dv/checkers/sl_sched_rep_chk.sv
+dv/checkers/sl_sched_wq_chk.sv
 dv/checkers/sl_repair_chk.sv
 dv/checkers/sl_repair_grant_chk.sv
 dv/checkers/sl_rst_view.sv
@@ -32,6 +33,7 @@ dv/checkers/sl_rh_bind.sv
 dv/checkers/sl_rtn_xbar_bind.sv
 dv/checkers/sl_sched_bind.sv
 dv/checkers/sl_sched_rep_bind.sv
+dv/checkers/sl_sched_wq_bind.sv
 dv/checkers/sl_sched_tim_view.sv
 dv/checkers/sl_sched_tim_bind.sv
 dv/checkers/sl_repair_bind.sv

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit/sched
 rtl/sl_ram_1r1w.v
 rtl/sl_lowest_one.v
 rtl/sl_sched_age_pick.v
@@ -15,6 +16,8 @@ dv/checkers/sl_sched_bind.sv
 dv/checkers/sl_sched_tim_view.sv
 dv/checkers/sl_sched_tim_reset_bind.sv
 dv/checkers/sl_sched_rep_chk.sv
+dv/checkers/sl_sched_wq_chk.sv
 dv/checkers/sl_sched_rep_bind.sv
+dv/checkers/sl_sched_wq_bind.sv
 dv/checkers/sl_repair_cov.sv
 dv/unit/sched/tb_sl_sched.sv

@@ -3318,6 +3318,8 @@ module tb_sl_sched;
     ur_watch = 0;
   endtask
 
+  `include "tb_sl_sched_wq_order.svh"
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
     bank_reset();
@@ -3396,6 +3398,9 @@ module tb_sl_sched;
       "urgent_rank_scrub": t_urgent_rank(1);
       "urgent_rank_both": t_urgent_rank_both();
       "urgent_held_stream": t_urgent_held_stream();
+      "wq_aged_row":     t_wq_aged_row(0);
+      "wq_aged_merge":   t_wq_aged_row(1);
+      "wq_aged_behind":  t_wq_aged_row(1, 1);
       default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(

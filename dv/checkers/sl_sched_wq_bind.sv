@@ -1,0 +1,26 @@
+// Checker binding of the write queue's row order
+bind sl_sched sl_sched_wq_chk u_sched_wq_chk (
+    .clk          (u_rst_view.clk_checked),
+    .rst_n        (u_rst_view.rst_n_seen),
+    .drain        (u_wq.drain),
+    .valid        (u_wq.valid_reg),
+    .bank_flat    (u_wq.bank_reg),
+    .older        (u_wq.older_reg),
+    .same_bank    (u_wq.same_bank),
+    .aged         (u_wq.aged_reg),
+    .needs_row    (u_wq.needs_row),
+    .open_now     (u_wq.open_now),
+    .hit_now      (u_wq.hit_now),
+    .hit_src      (u_wq.bank_hit_src),
+    .agg_block    (u_wq.agg_block_reg),
+    .bank_stuck   (u_wq.bank_stuck),
+    .bank_pre_ok  (u_wq.bank_pre_ok),
+    .bank_off     (u_wq.bank_off),
+    .last_act     (u_wq.last_act),
+    .last_bank    (u_wq.last_bank),
+    .row_live     (u_wq.row_live),
+    .row_live_bank(u_wq.row_live_bank),
+    .row_w        (u_wq.row_w),
+    .col_wr       (u_wq.col_wr),
+    .col_rmw      (u_wq.col_rmw)
+);
