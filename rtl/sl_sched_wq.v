@@ -444,12 +444,19 @@ module sl_sched_wq (
   wire [`SL_BANK_W-1:0] host_bank = ins_w ? ins_bank : wb_line[`SL_FOLD_W-1-:`SL_BANK_W];
   wire [N-1:0] host_bank_eq;
   wire [N-1:0] cp_bank_eq;
+  wire [`SL_REP_WIN*N-1:0] cp_bank_eq_slot;
   wire [`SL_REP_WIN-1:0] host_cp_eq_slot;
+  wire [`SL_REP_WIN-1:0] cp_wait_slot;
   wire host_cp_eq = host_cp_eq_slot[cp_slot];
+
+  // Older aged writes that need the PRE of the bank of a written entry
+  wire host_wait = |(host_bank_eq & pre_need);
+  wire cp_wait = cp_wait_slot[cp_slot];
 
   generate
     for (w = 0; w < `SL_REP_WIN; w = w + 1) begin : g_host_cp
       assign host_cp_eq_slot[w] = host_bank == cp_dst_bank[w*`SL_BANK_W+:`SL_BANK_W];
+      assign cp_wait_slot[w] = |(cp_bank_eq_slot[w*N+:N] & pre_need);
     end
   endgenerate
 
@@ -543,6 +550,7 @@ module sl_sched_wq (
       wire [`SL_REP_WIN-1:0] dst_bank_hit;
       for (w = 0; w < `SL_REP_WIN; w = w + 1) begin : g_dst
         assign dst_bank_hit[w] = bank == cp_dst_bank[w*`SL_BANK_W+:`SL_BANK_W];
+        assign cp_bank_eq_slot[w*N+i] = dst_bank_hit[w];
         assign dst_hit[w] = dst_bank_hit[w] & ({row, col} == {
           cp_dst_row[w*`SL_ROW_W+:`SL_ROW_W], cp_dst_col[w*`SL_COL_W+:`SL_COL_W]
         });
@@ -595,8 +603,7 @@ module sl_sched_wq (
         end else begin
           pre_keep_reg[i] <= drain & |(older_same & bank_hit_src);
           pre_wait_reg[i] <= (~written & |(older_same & pre_need)) |
-                             (host_write[i] & |(host_bank_eq & pre_need)) |
-                             (cp_take[i] & |(cp_bank_eq & pre_need));
+                             (host_write[i] & host_wait) | (cp_take[i] & cp_wait);
         end
       end
 

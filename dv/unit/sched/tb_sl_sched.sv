@@ -3401,6 +3401,7 @@ module tb_sl_sched;
       "wq_aged_row":     t_wq_aged_row(0);
       "wq_aged_merge":   t_wq_aged_row(1);
       "wq_aged_behind":  t_wq_aged_row(1, 1);
+      "wq_be_read":      t_wq_be_read();
       default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(

@@ -90,3 +90,44 @@
              wo_first_wr - wo_ins, wo_pre - wo_ins, n);
     wo_watch = 0;
   endtask
+
+  // A best-effort read to row 9 of X under the same write stream to row 5,
+  // with the writes past WR_CAP. The read must be answered while the stream
+  // goes on.
+  logic [`SL_FOLD_W-1:0] wo_read;
+  longint wo_read_rd = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && wo_read_rd < 0 && m_col_valid && m_col_cmd == `SL_CMD_RD && m_col_fold == wo_read)
+      wo_read_rd = cycle;
+  end
+
+  task automatic t_wq_be_read();
+    localparam int WR_CAP = 64;
+    localparam int BE_CAP = 100;
+    localparam int STREAM = 3000;
+    longint ins;
+    int n = 0;
+    cfg_sched1 = (BE_CAP << 16) | 15;
+    cfg_sched2 = WR_CAP;
+    wo_read = line_of(WO_X, WO_OTHER, 5);
+
+    for (int i = 0; i < 4; i++) insert(1, 4, line_of(WO_X, WO_OPEN, i), FULL, rand_line());
+    while (!(m_row_valid && m_row_cmd == `SL_CMD_ACT && m_row_row == WO_OPEN)) step();
+    for (int i = 0; i < 200; i++) begin
+      insert(1, 4, line_of(WO_X, WO_OPEN, 8 + n % 120), FULL, rand_line());
+      n++;
+    end
+    insert(0, 0, wo_read, 0, 0, 0);
+    ins = cycle;
+    while (cycle < ins + STREAM) begin
+      insert(1, 4, line_of(WO_X, WO_OPEN, 8 + n % 120), FULL, rand_line());
+      n++;
+    end
+    drain_all();
+    check(wo_read_rd >= 0 && wo_read_rd < ins + STREAM, $sformatf(
+          "best-effort read to row %0d issued its RD %0d cycles after its insert, the write stream lasting %0d",
+          WO_OTHER, wo_read_rd - ins, STREAM));
+    $display("best-effort read to row %0d: RD %0d cycles after its insert, %0d writes", WO_OTHER,
+             wo_read_rd - ins, n);
+  endtask
