@@ -184,9 +184,10 @@ task automatic starve_stream(int port, starve_bank_t bank, int first_col, int co
   int n = 0;
   while (starve_streams_on) begin
     sl_tb_burst b;
+    bit [39:0] addr;
     while (starve_streams_on && port_outstanding(port) >= outstanding) @(posedge clk);
     if (!starve_streams_on) break;
-    bit [39:0] addr = address_at(0, bank.rank, bank.bg, bank.ba, bank.row, first_col + n % cols);
+    addr = address_at(0, bank.rank, bank.bg, bank.ba, bank.row, first_col + n % cols);
     b = new(port, 0, addr, 1, 5, 1, 0);
     b.streaming = 1;
     submit(b);
