@@ -11,6 +11,9 @@
 // one cycle later, and in their own cycle they only clear the legality bits
 // that they block two or more cycles ahead. Those bits are registered as
 // separate bank, group and rank factors, and the vectors are their AND.
+// Beside legality we tell per bank whether a column command to another rank
+// two cycles on would push back the bank's earliest RD, from a second set of
+// counters that only the bank's own rank loads.
 
 `include "sl_defs.vh"
 
@@ -38,6 +41,10 @@ module sl_bank (
     output wire [`SL_NUM_BANKS-1:0] bank_pre_ok,
     output wire [   `SL_NUM_SB-1:0] group_ref_ok,
     output wire [`SL_NUM_RANKS-1:0] rank_ref_ok,
+
+    // Own-rank RD timing ends within the rank switch of a column command to
+    // another rank in the cycle after next
+    output wire [`SL_NUM_BANKS-1:0] bank_rd_near,
 
     // Timing set
     input wire [`SL_APB_DATA_W-1:0] cfg_tim0,
@@ -73,6 +80,22 @@ module sl_bank (
     end
   endfunction
 
+  function [`SL_T_W-1:0] beyond;
+    input [`SL_T_W-1:0] value;
+    input [`SL_T_W-1:0] base;
+    begin
+      beyond = (value > base) ? value - base : {`SL_T_W{1'b0}};
+    end
+  endfunction
+
+  function [`SL_T_LONG_W-1:0] beyond_long;
+    input [`SL_T_LONG_W-1:0] value;
+    input [`SL_T_LONG_W-1:0] base;
+    begin
+      beyond_long = (value > base) ? value - base : {`SL_T_LONG_W{1'b0}};
+    end
+  endfunction
+
   function [`SL_T_LONG_W-1:0] less2_long;
     input [`SL_T_LONG_W-1:0] distance;
     begin
@@ -102,6 +125,26 @@ module sl_bank (
   wire [`SL_T_LONG_W-1:0] load_rfc1_next = less2_long(cfg_tim5[`SL_TIM5_RFC1]);
   wire [`SL_T_LONG_W-1:0] load_xs_next = less2_long(cfg_tim5[`SL_TIM5_XS]);
   wire [`SL_T_W-1:0] load_rtw_rank_next = (load_rtw_next > load_rtr_next) ? load_rtw_next : load_rtr_next;
+
+  // Near loads. A column command to another rank in cycle t+2 holds this
+  // rank's RDs up to cycle t+1+RTR (RTR taken as at least 2, because no two
+  // column commands are adjacent). Counting against the load value of RTR, a
+  // load D-2 is near once it has come down to RTR+1, so the near counters
+  // take every load less RTR and read free at the same threshold of 1.
+  wire [`SL_T_W-1:0] near_base_next = load_rtr_next + TWO;
+  wire [`SL_T_W-1:0] load_rcd_far_next = beyond(load_rcd_next, near_base_next);
+  wire [`SL_T_W-1:0] load_ccd_s_far_next = beyond(load_ccd_s_next, near_base_next);
+  wire [`SL_T_W-1:0] load_ccd_l_far_next = beyond(load_ccd_l_next, near_base_next);
+  wire [`SL_T_W-1:0] load_wtr_s_far_next = beyond(load_wtr_s_next, near_base_next);
+  wire [`SL_T_W-1:0] load_wtr_l_far_next = beyond(load_wtr_l_next, near_base_next);
+  wire [`SL_T_W-1:0] load_rfcsb_far_next = beyond(load_rfcsb_next, near_base_next);
+  wire [`SL_T_W-1:0] load_rfmsb_far_next = beyond(load_rfmsb_next, near_base_next);
+  wire [`SL_T_LONG_W-1:0] load_rfc1_far_next = beyond_long(
+      load_rfc1_next, {{(`SL_T_LONG_W - `SL_T_W) {1'b0}}, near_base_next}
+  );
+  wire [`SL_T_LONG_W-1:0] load_xs_far_next = beyond_long(
+      load_xs_next, {{(`SL_T_LONG_W - `SL_T_W) {1'b0}}, near_base_next}
+  );
   reg [`SL_T_W-1:0] load_rcd_reg;
   reg [`SL_T_W-1:0] load_rp_reg;
   reg [`SL_T_W-1:0] load_ras_reg;
@@ -123,6 +166,15 @@ module sl_bank (
   reg [`SL_T_LONG_W-1:0] load_rfc1_reg;
   reg [`SL_T_LONG_W-1:0] load_xs_reg;
   reg [`SL_T_W-1:0] load_rtw_rank_reg;
+  reg [`SL_T_W-1:0] load_rcd_far_reg;
+  reg [`SL_T_W-1:0] load_ccd_s_far_reg;
+  reg [`SL_T_W-1:0] load_ccd_l_far_reg;
+  reg [`SL_T_W-1:0] load_wtr_s_far_reg;
+  reg [`SL_T_W-1:0] load_wtr_l_far_reg;
+  reg [`SL_T_W-1:0] load_rfcsb_far_reg;
+  reg [`SL_T_W-1:0] load_rfmsb_far_reg;
+  reg [`SL_T_LONG_W-1:0] load_rfc1_far_reg;
+  reg [`SL_T_LONG_W-1:0] load_xs_far_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -147,6 +199,15 @@ module sl_bank (
       load_rfc1_reg <= {`SL_T_LONG_W{1'b0}};
       load_xs_reg <= {`SL_T_LONG_W{1'b0}};
       load_rtw_rank_reg <= {`SL_T_W{1'b0}};
+      load_rcd_far_reg <= {`SL_T_W{1'b0}};
+      load_ccd_s_far_reg <= {`SL_T_W{1'b0}};
+      load_ccd_l_far_reg <= {`SL_T_W{1'b0}};
+      load_wtr_s_far_reg <= {`SL_T_W{1'b0}};
+      load_wtr_l_far_reg <= {`SL_T_W{1'b0}};
+      load_rfcsb_far_reg <= {`SL_T_W{1'b0}};
+      load_rfmsb_far_reg <= {`SL_T_W{1'b0}};
+      load_rfc1_far_reg <= {`SL_T_LONG_W{1'b0}};
+      load_xs_far_reg <= {`SL_T_LONG_W{1'b0}};
     end else begin
       load_rcd_reg <= load_rcd_next;
       load_rp_reg <= load_rp_next;
@@ -169,6 +230,15 @@ module sl_bank (
       load_rfc1_reg <= load_rfc1_next;
       load_xs_reg <= load_xs_next;
       load_rtw_rank_reg <= load_rtw_rank_next;
+      load_rcd_far_reg <= load_rcd_far_next;
+      load_ccd_s_far_reg <= load_ccd_s_far_next;
+      load_ccd_l_far_reg <= load_ccd_l_far_next;
+      load_wtr_s_far_reg <= load_wtr_s_far_next;
+      load_wtr_l_far_reg <= load_wtr_l_far_next;
+      load_rfcsb_far_reg <= load_rfcsb_far_next;
+      load_rfmsb_far_reg <= load_rfmsb_far_next;
+      load_rfc1_far_reg <= load_rfc1_far_next;
+      load_xs_far_reg <= load_xs_far_next;
     end
   end
 
@@ -215,6 +285,15 @@ module sl_bank (
   wire                    block_rfc1 = load_rfc1 != {`SL_T_LONG_W{1'b0}};
   wire                    block_xs = load_xs != {`SL_T_LONG_W{1'b0}};
   wire                    block_rtw_rank = load_rtw_rank != {`SL_T_W{1'b0}};
+  wire                    far_rcd = load_rcd_far_reg != {`SL_T_W{1'b0}};
+  wire                    far_ccd_s = load_ccd_s_far_reg != {`SL_T_W{1'b0}};
+  wire                    far_ccd_l = load_ccd_l_far_reg != {`SL_T_W{1'b0}};
+  wire                    far_wtr_s = load_wtr_s_far_reg != {`SL_T_W{1'b0}};
+  wire                    far_wtr_l = load_wtr_l_far_reg != {`SL_T_W{1'b0}};
+  wire                    far_rfcsb = load_rfcsb_far_reg != {`SL_T_W{1'b0}};
+  wire                    far_rfmsb = load_rfmsb_far_reg != {`SL_T_W{1'b0}};
+  wire                    far_rfc1 = load_rfc1_far_reg != {`SL_T_LONG_W{1'b0}};
+  wire                    far_xs = load_xs_far_reg != {`SL_T_LONG_W{1'b0}};
 
   // Command decode of this cycle
   wire                    row_act = s_row_valid && (s_row_cmd == `SL_CMD_ACT);
@@ -311,6 +390,7 @@ module sl_bank (
 
   // Rank state
   wire [`SL_NUM_RANKS-1:0] rank_free;
+  wire [`SL_NUM_RANKS-1:0] rank_near;
   wire [`SL_NUM_RANKS-1:0] rank_count_free;
   wire [`SL_NUM_RANKS-1:0] rank_sr_next;
   wire [`SL_NUM_RANKS-1:0] faw_free;
@@ -379,6 +459,22 @@ module sl_bank (
       end
 
       assign rank_free[r] = rank_count_free[r] && !block_now && !rank_sr_next[r];
+
+      // Refresh and self-refresh exit blocks, measured against the rank switch
+      wire near_count_free;
+      wire far_now = rank_hit && ((row_refresh && s_row_ab && far_rfc1) || (row_srx && far_xs));
+
+      sl_bank_cnt #(
+          .W(`SL_T_LONG_W)
+      ) u_block_near (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .load      (block_load),
+          .load_value(last_srx_reg ? load_xs_far_reg : load_rfc1_far_reg),
+          .free_next (near_count_free)
+      );
+
+      assign rank_near[r] = near_count_free && !far_now && !rank_sr_next[r];
     end
   endgenerate
 
@@ -386,6 +482,7 @@ module sl_bank (
   wire [`SL_NUM_SB-1:0] group_free;
   wire [`SL_NUM_SB-1:0] group_rank_free;
   wire [`SL_NUM_SB-1:0] group_count_free;
+  wire [`SL_NUM_SB-1:0] group_near;
 
   genvar g;
   generate
@@ -409,6 +506,21 @@ module sl_bank (
 
       assign group_free[g] = group_count_free[g] && !block_now;
       assign group_rank_free[g] = group_free[g] && rank_free[group_id[`SL_BA_W]];
+
+      wire near_count_free;
+      wire far_now = group_hit && !s_row_ab && ((row_ref && far_rfcsb) || (row_rfm && far_rfmsb));
+
+      sl_bank_cnt #(
+          .W(`SL_T_W)
+      ) u_block_near (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(last_refresh && !last_ab_reg && last_hit),
+          .load_value(last_ref_reg ? load_rfcsb_far_reg : load_rfmsb_far_reg),
+          .free_next(near_count_free)
+      );
+
+      assign group_near[g] = near_count_free && !far_now;
     end
   endgenerate
 
@@ -416,6 +528,7 @@ module sl_bank (
   wire [NUM_BG_ALL-1:0] act_bg_free;
   wire [NUM_BG_ALL-1:0] rd_bg_free;
   wire [NUM_BG_ALL-1:0] wr_bg_free;
+  wire [NUM_BG_ALL-1:0] rd_bg_near;
 
   genvar j;
   generate
@@ -502,6 +615,26 @@ module sl_bank (
           faw_free[bg_id[`SL_BG_W]] && rank_free[bg_id[`SL_BG_W]];
       assign rd_bg_free[j] = rd_count_free && !(col_any && rd_block) && rank_free[bg_id[`SL_BG_W]];
       assign wr_bg_free[j] = wr_count_free && !(col_any && wr_block) && rank_free[bg_id[`SL_BG_W]];
+
+      // RD spacing after the rank's own column commands, against the rank switch
+      wire near_count_free;
+      wire far_now = col_rank_hit &&
+          (col_rd ? (col_bg_hit ? far_ccd_l : far_ccd_s) : (col_bg_hit ? far_wtr_l : far_wtr_s));
+      wire [`SL_T_W-1:0] far_value = last_rd_reg ?
+          (last_col_bg_hit ? load_ccd_l_far_reg : load_ccd_s_far_reg) :
+          (last_col_bg_hit ? load_wtr_l_far_reg : load_wtr_s_far_reg);
+
+      sl_bank_cnt #(
+          .W(`SL_T_W)
+      ) u_rd_near (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .load      (last_col && last_col_rank_hit),
+          .load_value(far_value),
+          .free_next (near_count_free)
+      );
+
+      assign rd_bg_near[j] = near_count_free && !(col_any && far_now) && rank_near[bg_id[`SL_BG_W]];
     end
   endgenerate
 
@@ -509,6 +642,7 @@ module sl_bank (
   reg  [`SL_NUM_BANKS-1:0] open_reg;
   wire [`SL_NUM_BANKS-1:0] act_free_next;
   wire [`SL_NUM_BANKS-1:0] rcd_free_next;
+  wire [`SL_NUM_BANKS-1:0] rcd_near_next;
   wire [`SL_NUM_BANKS-1:0] pre_free_next;
   wire [`SL_NUM_BANKS-1:0] ready_base;
   wire [`SL_NUM_BANKS-1:0] act_hot_next;
@@ -592,6 +726,21 @@ module sl_bank (
 
       assign act_free_next[b] = act_free;
       assign rcd_free_next[b] = rcd_free;
+
+      // tRCD against the rank switch
+      wire rcd_near_count_free;
+
+      sl_bank_cnt #(
+          .W(`SL_T_W)
+      ) u_rcd_near (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .load      (last_act),
+          .load_value(load_rcd_far_reg),
+          .free_next (rcd_near_count_free)
+      );
+
+      assign rcd_near_next[b] = rcd_near_count_free && !(act_hit && far_rcd);
       assign pre_free_next[b] = pre_free;
 
       // Ready for a refresh once closed, up to the previous cycle's commands
@@ -780,6 +929,9 @@ module sl_bank (
   reg [   NUM_BG_ALL-1:0] wr_bg_free_reg;
   reg [   `SL_NUM_SB-1:0] group_free_reg;
   reg [   `SL_NUM_SB-1:0] group_rank_free_reg;
+  reg [`SL_NUM_BANKS-1:0] rcd_near_reg;
+  reg [   NUM_BG_ALL-1:0] rd_bg_near_reg;
+  reg [   `SL_NUM_SB-1:0] group_near_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -791,6 +943,9 @@ module sl_bank (
       wr_bg_free_reg      <= {NUM_BG_ALL{1'b0}};
       group_free_reg      <= {`SL_NUM_SB{1'b0}};
       group_rank_free_reg <= {`SL_NUM_SB{1'b0}};
+      rcd_near_reg        <= {`SL_NUM_BANKS{1'b0}};
+      rd_bg_near_reg      <= {NUM_BG_ALL{1'b0}};
+      group_near_reg      <= {`SL_NUM_SB{1'b0}};
     end else begin
       act_free_reg        <= act_free_next;
       rcd_free_reg        <= rcd_free_next;
@@ -800,6 +955,9 @@ module sl_bank (
       wr_bg_free_reg      <= wr_bg_free;
       group_free_reg      <= group_free;
       group_rank_free_reg <= group_rank_free;
+      rcd_near_reg        <= rcd_near_next;
+      rd_bg_near_reg      <= rd_bg_near;
+      group_near_reg      <= group_near;
     end
   end
 
@@ -816,6 +974,8 @@ module sl_bank (
       assign bank_wr_ok[b] = rcd_free_reg[b] && wr_bg_free_reg[bg_index] &&
           group_free_reg[group_index];
       assign bank_pre_ok[b] = pre_free_reg[b] && group_rank_free_reg[group_index];
+      assign bank_rd_near[b] = rcd_near_reg[b] && rd_bg_near_reg[bg_index] &&
+          group_near_reg[group_index];
     end
   endgenerate
 

@@ -26,6 +26,7 @@ bind sl_bank sl_bank_chk u_sl_bank_chk (
     .bank_pre_ok (bank_pre_ok),
     .group_ref_ok(group_ref_ok),
     .rank_ref_ok (rank_ref_ok),
+    .bank_rd_near(bank_rd_near),
     .cfg_tim0    (cfg_tim0),
     .cfg_tim1    (cfg_tim1),
     .cfg_tim2    (cfg_tim2),

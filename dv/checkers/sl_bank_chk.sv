@@ -26,6 +26,7 @@ module sl_bank_chk (
     input logic [ `SL_NUM_BANKS-1:0] bank_pre_ok,
     input logic [    `SL_NUM_SB-1:0] group_ref_ok,
     input logic [ `SL_NUM_RANKS-1:0] rank_ref_ok,
+    input logic [ `SL_NUM_BANKS-1:0] bank_rd_near,
     input logic [`SL_APB_DATA_W-1:0] cfg_tim0,
     input logic [`SL_APB_DATA_W-1:0] cfg_tim1,
     input logic [`SL_APB_DATA_W-1:0] cfg_tim2,
@@ -156,6 +157,12 @@ module sl_bank_chk (
   localparam int SB_INDEX_W = `SL_RANK_W + `SL_BA_W;
   localparam int FAW_ACTS = 4;
 
+  // Distance met by cycle t + 1 + RTR, for an age seen in cycle t
+  function automatic logic near(input logic [AGE_W-1:0] age, input logic [AGE_W-1:0] distance,
+                                input logic [AGE_W-1:0] rtr);
+    return {1'b0, distance} <= {1'b0, age} + {1'b0, rtr} + 1'b1;
+  endfunction
+
   function automatic logic [AGE_W-1:0] older(input logic [AGE_W-1:0] age, input logic hit);
     if (hit) return 1;
     if (age != AGE_MAX) return age + 1'b1;
@@ -166,7 +173,7 @@ module sl_bank_chk (
   logic [AGE_W-1:0] t_rcd, t_rp, t_ras, t_rc;
   logic [AGE_W-1:0] t_rrd_s, t_rrd_l, t_ccd_s, t_ccd_l;
   logic [AGE_W-1:0] t_ccd_l_wr, t_wtr_s, t_wtr_l, t_rtp;
-  logic [AGE_W-1:0] t_wr, t_faw, t_rfcsb, t_rfmsb, t_rfc1, t_xs;
+  logic [AGE_W-1:0] t_wr, t_faw, t_rfcsb, t_rfmsb, t_rfc1, t_xs, t_rtr;
 
   assign t_rcd      = AGE_W'(cfg_tim0[`SL_TIM0_RCD]);
   assign t_rp       = AGE_W'(cfg_tim0[`SL_TIM0_RP]);
@@ -186,6 +193,11 @@ module sl_bank_chk (
   assign t_rfmsb    = AGE_W'(cfg_tim4[`SL_TIM4_RFMSB]);
   assign t_rfc1     = AGE_W'(cfg_tim5[`SL_TIM5_RFC1]);
   assign t_xs       = AGE_W'(cfg_tim5[`SL_TIM5_XS]);
+  assign t_rtr      = AGE_W'(cfg_tim3[`SL_TIM3_RTR]);
+
+  // No two column commands are adjacent, so a rank switch costs at least two
+  logic [AGE_W-1:0] t_switch;
+  assign t_switch = (t_rtr > AGE_W'(2)) ? t_rtr : AGE_W'(2);
 
   // Commands of this cycle
   logic issue_act, issue_pre, issue_refab, issue_refsb, issue_rfmsb;
@@ -304,6 +316,7 @@ module sl_bank_chk (
   logic [`SL_NUM_BANKS-1:0] met_ccd_l_wr, met_ccd_s_wr;
   logic [`SL_NUM_BANKS-1:0] met_ras, met_rtp, met_wr;
   logic [`SL_NUM_BANKS-1:0] met_rfc1, met_xs, met_rfcsb, met_rfmsb, awake;
+  logic [`SL_NUM_BANKS-1:0] rd_near;
 
   for (genvar bank = 0; bank < `SL_NUM_BANKS; bank++) begin : g_bank
     localparam logic [`SL_BANK_W-1:0] ID = `SL_BANK_W'(bank);
@@ -355,7 +368,26 @@ module sl_bank_chk (
     assign met_rfcsb[bank] = age_refsb[SB_INDEX] >= t_rfcsb;
     assign met_rfmsb[bank] = age_rfmsb[SB_INDEX] >= t_rfmsb;
     assign awake[bank] = !in_self_refresh[RANK];
+
+    // The own rank's RD timing of the bank ends by cycle t + 1 + RTR, the
+    // last cycle that a column command to another rank in cycle t + 2 holds
+    logic [8:0] near_terms;
+
+    assign near_terms[0] = near(age_act[bank], t_rcd, t_switch);
+    assign near_terms[1] = near(age_rd_l[BG_INDEX], t_ccd_l, t_switch);
+    assign near_terms[2] = near(age_rd_s[BG_INDEX], t_ccd_s, t_switch);
+    assign near_terms[3] = near(age_wr_l[BG_INDEX], t_wtr_l, t_switch);
+    assign near_terms[4] = near(age_wr_s[BG_INDEX], t_wtr_s, t_switch);
+    assign near_terms[5] = near(age_refab[RANK], t_rfc1, t_switch);
+    assign near_terms[6] = near(age_srx[RANK], t_xs, t_switch);
+    assign near_terms[7] = near(age_refsb[SB_INDEX], t_rfcsb, t_switch);
+    assign near_terms[8] = near(age_rfmsb[SB_INDEX], t_rfmsb, t_switch);
+    assign rd_near[bank] = awake[bank] && &near_terms;
   end
+
+  a_rd_near :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> bank_rd_near == rd_near)
+  else $error("RD near vector %h, expected %h", bank_rd_near, rd_near);
 
   // Spacings of ACT
   a_act_after_act :

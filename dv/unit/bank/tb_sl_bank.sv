@@ -29,7 +29,7 @@ module tb_sl_bank;
   logic [   `SL_RANK_W-1:0] col_rank;
   logic [     `SL_BG_W-1:0] col_bg;
   logic [     `SL_BA_W-1:0] col_ba;
-  logic [NB-1:0] act_ok, rd_ok, wr_ok, pre_ok;
+  logic [NB-1:0] act_ok, rd_ok, wr_ok, pre_ok, rd_near;
   logic [`SL_NUM_SB-1:0] group_ref_ok;
   logic [NR-1:0] rank_ref_ok;
   logic [31:0] tim0, tim1, tim2, tim3, tim4, tim5;
@@ -56,6 +56,7 @@ module tb_sl_bank;
       .bank_pre_ok (pre_ok),
       .group_ref_ok(group_ref_ok),
       .rank_ref_ok (rank_ref_ok),
+      .bank_rd_near(rd_near),
       .cfg_tim0    (tim0),
       .cfg_tim1    (tim1),
       .cfg_tim2    (tim2),
@@ -142,6 +143,28 @@ module tb_sl_bank;
           ok &= after(last_wr_bg[rr][g], (g == bg_of(b)) ? t_wtr_l : t_wtr_s);
         end
       end
+    end
+    return ok;
+  endfunction
+
+  // A column command to another rank in cycle now + 2 holds this rank's RDs
+  // up to now + 1 + tRTR (at least now + 3, as no two column commands are
+  // adjacent). It delays the bank's RD when the own rank's timing alone
+  // would allow that RD by then.
+  function automatic bit by(int last, int distance, int rtr);
+    return last + distance <= now + 1 + rtr;
+  endfunction
+
+  function automatic bit model_rd_near(int b);
+    int r = rank_of(b);
+    int g = group_of(b);
+    int rtr = (t_rtr > 2) ? t_rtr : 2;
+    bit ok = !in_sr[r] && by(last_rank_ref[r], t_rfc1, rtr) && by(last_srx[r], t_xs, rtr) &&
+        by(last_refsb[g], t_rfcsb, rtr) && by(last_rfmsb[g], t_rfmsb, rtr) &&
+        by(last_act[b], t_rcd, rtr);
+    for (int k = 0; k < NG; k++) begin
+      ok &= by(last_rd_bg[r][k], (k == bg_of(b)) ? t_ccd_l : t_ccd_s, rtr);
+      ok &= by(last_wr_bg[r][k], (k == bg_of(b)) ? t_wtr_l : t_wtr_s, rtr);
     end
     return ok;
   endfunction
@@ -308,6 +331,7 @@ module tb_sl_bank;
       compare("RD", b, model_rd(b), rd_ok[b]);
       compare("WR", b, model_wr(b), wr_ok[b]);
       compare("PRE", b, model_pre(b), pre_ok[b]);
+      compare("RD near", b, model_rd_near(b), rd_near[b]);
     end
     for (int g = 0; g < `SL_NUM_SB; g++) compare("REFsb", g, model_group_ref(g), group_ref_ok[g]);
     for (int r = 0; r < NR; r++) compare("REFab", 8 + r, model_rank_ref(r), rank_ref_ok[r]);
