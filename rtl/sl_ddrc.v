@@ -1399,6 +1399,7 @@ module sl_ddrc #(
       wire [    `SL_NUM_BANKS-1:0] bank_rd_ok;
       wire [    `SL_NUM_BANKS-1:0] bank_wr_ok;
       wire [    `SL_NUM_BANKS-1:0] bank_pre_ok;
+      wire [    `SL_NUM_BANKS-1:0] bank_rd_near;
       wire [       `SL_NUM_SB-1:0] group_ref_ok;
       wire [    `SL_NUM_RANKS-1:0] rank_ref_ok;
       wire                         ref_valid;
@@ -1490,6 +1491,7 @@ module sl_ddrc #(
           .bank_rd_ok      (bank_rd_ok),
           .bank_wr_ok      (bank_wr_ok),
           .bank_pre_ok     (bank_pre_ok),
+          .bank_rd_near    (bank_rd_near),
           .group_ref_ok    (group_ref_ok),
           .rank_ref_ok     (rank_ref_ok),
           .m_row_valid     (row_valid),
@@ -1593,6 +1595,7 @@ module sl_ddrc #(
           .bank_pre_ok (bank_pre_ok),
           .group_ref_ok(group_ref_ok),
           .rank_ref_ok (rank_ref_ok),
+          .bank_rd_near(bank_rd_near),
           .cfg_tim0    (cfg_tim[0*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
           .cfg_tim1    (cfg_tim[1*`SL_APB_DATA_W+:`SL_APB_DATA_W]),
           .cfg_tim2    (cfg_tim[2*`SL_APB_DATA_W+:`SL_APB_DATA_W]),

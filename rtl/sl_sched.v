@@ -49,6 +49,7 @@ module sl_sched (
     input wire [`SL_NUM_BANKS-1:0] bank_rd_ok,
     input wire [`SL_NUM_BANKS-1:0] bank_wr_ok,
     input wire [`SL_NUM_BANKS-1:0] bank_pre_ok,
+    input wire [`SL_NUM_BANKS-1:0] bank_rd_near,
     input wire [   `SL_NUM_SB-1:0] group_ref_ok,
     input wire [`SL_NUM_RANKS-1:0] rank_ref_ok,
 
@@ -828,6 +829,7 @@ module sl_sched (
       .bank_agg_passed    (agg_passed_reg),
       .bank_agg_full      (agg_full_reg),
       .bank_wr_keep       (wq_keep_bank),
+      .bank_rd_near       (bank_rd_near),
       .col_cand           (rq_col_cand),
       .drain_keep         (rq_drain_keep),
       .row_cand           (rq_row_cand),

@@ -100,6 +100,7 @@ module sl_sched_rq (
     input wire [`SL_NUM_BANKS-1:0] bank_agg_passed,
     input wire [`SL_NUM_BANKS-1:0] bank_agg_full,
     input wire [`SL_NUM_BANKS-1:0] bank_wr_keep,
+    input wire [`SL_NUM_BANKS-1:0] bank_rd_near,
 
     // Candidates
     output wire [             `SL_RQ_DEPTH-1:0] col_cand,
@@ -153,6 +154,7 @@ module sl_sched_rq (
   reg     [     N*`SL_AGE_W-1:0] arrival_reg;
   reg     [  N*`SL_WQ_IDX_W-1:0] src_reg;
   reg     [       N*(N-1)/2-1:0] pair_older_reg;
+  reg     [       N*(N-1)/2-1:0] same_bank_reg;
   reg     [    `SL_RQ_CNT_W-1:0] count_reg;
 
   wire    [               N-1:0] needs_rd;
@@ -295,27 +297,20 @@ module sl_sched_rq (
   // The bank of a waiting urgent streaming read takes no command of a read
   // that is neither urgent nor a retry
   wire [`SL_NUM_BANKS-1:0] bank_low_ok = ~urgent_bank_reg;
+  wire [`SL_NUM_BANKS-1:0] bank_pre_keep = bank_pre_any & ~bank_wr_keep;
+  wire [`SL_NUM_BANKS-1:0] bank_near_free = bank_rd_near & ~bank_block;
 
-  // Row hits that an aged read or a retry must not precharge, and ranks with
-  // an urgent read that waits only for its column slot
-  reg  [`SL_NUM_BANKS-1:0] keep_bank_reg;
-  reg  [`SL_NUM_RANKS-1:0] urgent_hit_rank_reg;
-  wire [`SL_NUM_BANKS-1:0] bank_pre_keep = bank_pre_any & ~keep_bank_reg & ~bank_wr_keep;
-
-  // Such a rank keeps the reads that are neither urgent nor retries off the
-  // column slot of the other ranks. A stream of them, one RD every tCCD_S,
-  // would otherwise never leave the tRTR gap that the urgent read needs.
-  wire [`SL_NUM_BANKS-1:0] bank_low_col_ok;
-
-  genvar bank_index;
-  generate
-    for (bank_index = 0; bank_index < `SL_NUM_BANKS; bank_index = bank_index + 1) begin : g_low_col
-      localparam [`SL_BANK_W-1:0] BANK = bank_index;
-      wire [`SL_NUM_RANKS-1:0] own_rank = {{(`SL_NUM_RANKS - 1) {1'b0}}, 1'b1} << BANK[`SL_BANK_RANK];
-      assign bank_low_col_ok[bank_index] = bank_low_ok[bank_index] &
-                                           ~|(urgent_hit_rank_reg & ~own_rank);
-    end
-  endgenerate
+  // Holds between entries, one flop each, worked out a cycle ahead
+  reg [N-1:0] pre_hold_reg;
+  reg [N-1:0] rd_hold_reg;
+  reg [N-1:0] rank_hold_reg;
+  reg [N-1:0] agg_room_reg;
+  reg [N-1:0] agg_fresh_reg;
+  wire [N-1:0] aged_next;
+  wire [N-1:0] retried_next;
+  wire [N-1:0] top_next;
+  wire [N-1:0] agg_held;
+  wire [N-1:0] ins_same;
 
   // Per-entry candidates and compares
   generate
@@ -342,10 +337,11 @@ module sl_sched_rq (
       assign urgent[i] = aged_reg[i] | retried_reg[i];
       assign aged_stream[i] = aged_reg[i] & stream_reg[i];
       assign top[i] = aged_stream[i] | retried_reg[i];
-      assign exempt[i] = aged_stream[i] & ~bank_agg_full[bank] &
-                         (~bank_agg_passed[bank] | (vr_valid & (vr_bank != bank)));
-      assign rd_cand[i] = needs_rd[i] & hit_now[i] & bank_col_ok[bank] &
-                          (top[i] | bank_low_col_ok[bank]);
+      assign exempt[i] = aged_stream[i] & agg_room_reg[i] &
+                         (agg_fresh_reg[i] | (vr_valid & (vr_bank != bank)));
+      assign agg_held[i] = agg_block_reg[i] & ~exempt[i];
+      assign rd_cand[i] = needs_rd[i] & hit_now[i] & bank_col_ok[bank] & ~rd_hold_reg[i] &
+                          ~rank_hold_reg[i] & (top[i] | bank_low_ok[bank]);
       assign row_taken[i] = row_live & ((row_live_bank == bank) |
                             (row_live_act & ~open_now[i] &
                              (row_live_bank[`SL_BANK_RANK] == bank[`SL_BANK_RANK])));
@@ -355,11 +351,33 @@ module sl_sched_rq (
       assign row_cand[i] = needs_rd[i] & ~row_taken[i] & (top[i] | bank_low_ok[bank]) &
                            (open_now[i] ?
                            (~hit_now[i] & ~last_act_here &
-                            (urgent[i] ? bank_pre_keep[bank] : bank_pre_free[bank])) :
+                            (urgent[i] ? (bank_pre_keep[bank] & ~pre_hold_reg[i]) :
+                                        bank_pre_free[bank])) :
                            (bank_act_free[bank] & (~agg_block_reg[i] | exempt[i])));
       assign fwd_rdy[i] = valid_reg[i] & (state == ST_FWD) & src_merged_reg[i];
       assign cam_hold[i] = valid_reg[i] & ((state == ST_WAIT) | (state == ST_ISSUED)) &
                            ({bank, row, col} == cam_line);
+      assign ins_same[i] = ins_bank == bank;
+
+      // Class of the next cycle, so that a read holds others from its first
+      // cycle of urgency
+      assign aged_next[i] = ~ins_vec[i] & (aged_reg[i] | (valid_reg[i] & (waited >= cap)));
+      assign retried_next[i] = ~ins_vec[i] &
+                               (retried_reg[i] | (dec_valid & dec_retry & (dec_idx == i)));
+      assign top_next[i] = (aged_next[i] & stream_reg[i]) | retried_next[i];
+
+      // The aggressor pass terms of the bank, a cycle late. They change only
+      // through an ACT to the bank, which keeps it open for tRAS, or when the
+      // aggressor clears, which also clears agg_block_reg.
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          agg_room_reg[i]  <= 1'b0;
+          agg_fresh_reg[i] <= 1'b0;
+        end else begin
+          agg_room_reg[i]  <= ~bank_agg_full[bank];
+          agg_fresh_reg[i] <= ~bank_agg_passed[bank];
+        end
+      end
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -424,8 +442,9 @@ module sl_sched_rq (
     end
   endgenerate
 
-  // Age order, one flop per pair of entries. Bit (i, j) with i < j is set when
-  // j is the older of the two, and it is written only by an insert of i or j.
+  // Age order and bank equality, one flop each per pair of entries. Bit (i, j)
+  // with i < j of the age order is set when j is the older of the two. Both
+  // are written only by an insert of i or j.
   genvar j;
   generate
     for (i = 0; i < N - 1; i = i + 1) begin : g_pair_row
@@ -433,13 +452,93 @@ module sl_sched_rq (
         localparam integer P = i * (2 * N - i - 1) / 2 + j - i - 1;
 
         always @(posedge clk) begin
-          if (!rst_n) pair_older_reg[P] <= 1'b0;
-          else if (ins_vec[i]) pair_older_reg[P] <= 1'b1;
-          else if (ins_vec[j]) pair_older_reg[P] <= 1'b0;
+          if (!rst_n) begin
+            pair_older_reg[P] <= 1'b0;
+            same_bank_reg[P]  <= 1'b0;
+          end else if (ins_vec[i]) begin
+            pair_older_reg[P] <= 1'b1;
+            same_bank_reg[P]  <= ins_same[j];
+          end else if (ins_vec[j]) begin
+            pair_older_reg[P] <= 1'b0;
+            same_bank_reg[P]  <= ins_same[i];
+          end
         end
       end
     end
   endgenerate
+
+  // Holds between entries. Entry j holds entry i only if j goes first: j is
+  // older, or j is urgent or a retry and i is neither. A retry is held only
+  // by retries, because every other read waits for the retries to issue.
+  //  - PRE hold: an urgent read or retry, or a read past its age cap on a
+  //    bank without urgent reads, that hits the open row keeps the PRE of an
+  //    older-ranked read off. A read that its aggressor row holds has no use
+  //    for the PRE, so every such hit keeps it off.
+  //  - RD hold: an urgent read or retry that waits for its PRE keeps the RDs
+  //    of the reads behind it off its bank, unless its aggressor row holds it.
+  //  - Rank hold: an urgent read or retry that hits its open row outside
+  //    maintenance keeps the RDs of the reads behind it off the other rank
+  //    while such an RD would push back its own.
+  // An inserted entry is the youngest and neither urgent nor a retry.
+  wire [N-1:0] pre_holder;
+  wire [N-1:0] rd_blocker;
+  wire [N-1:0] rank_blocker;
+  wire [N-1:0] pre_hold_next;
+  wire [N-1:0] rd_hold_next;
+  wire [N-1:0] rank_hold_next;
+
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_holder
+      wire [`SL_BANK_W-1:0] bank = bank_reg[i*`SL_BANK_W+:`SL_BANK_W];
+
+      assign pre_holder[i] = wait_vec[i] & hit_now[i] &
+                             (top[i] | (aged_reg[i] & bank_low_ok[bank]));
+      assign rd_blocker[i] = wait_vec[i] & top_next[i] & ~hit_now[i] & ~agg_held[i];
+      assign rank_blocker[i] = wait_vec[i] & top_next[i] & hit_now[i] & bank_near_free[bank] &
+                               ~rd_hold_reg[i];
+    end
+
+    for (i = 0; i < N; i = i + 1) begin : g_hold
+      wire rank = ins_vec[i] ? ins_bank[`SL_BANK_RANK] : bank_reg[i*`SL_BANK_W+`SL_BANK_RANK];
+      wire [N-1:0] older;
+      wire [N-1:0] same;
+      wire [N-1:0] other_rank;
+
+      for (j = 0; j < N; j = j + 1) begin : g_pair_bit
+        if (i == j) begin : g_self
+          assign older[j] = 1'b0;
+          assign same[j] = 1'b0;
+          assign other_rank[j] = 1'b0;
+        end else begin : g_other
+          localparam integer LO = (i < j) ? i : j;
+          localparam integer HI = (i < j) ? j : i;
+          localparam integer P = LO * (2 * N - LO - 1) / 2 + HI - LO - 1;
+          assign older[j] = ins_vec[i] | ((i < j) ? pair_older_reg[P] : ~pair_older_reg[P]);
+          assign same[j] = ins_vec[i] ? ins_same[j] : same_bank_reg[P];
+          assign other_rank[j] = rank != bank_reg[j*`SL_BANK_W+`SL_BANK_RANK];
+        end
+      end
+
+      wire [N-1:0] allowed = retried_next[i] ? retried_reg : {N{1'b1}};
+      wire [N-1:0] ahead = older | {N{~top_next[i]}};
+
+      assign pre_hold_next[i]  = |(same & allowed & pre_holder & (older |{N{agg_held[i]}}));
+      assign rd_hold_next[i]   = |(same & allowed & ahead & rd_blocker);
+      assign rank_hold_next[i] = |(other_rank & allowed & ahead & rank_blocker);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pre_hold_reg  <= {N{1'b0}};
+      rd_hold_reg   <= {N{1'b0}};
+      rank_hold_reg <= {N{1'b0}};
+    end else begin
+      pre_hold_reg  <= pre_hold_next;
+      rd_hold_reg   <= rd_hold_next;
+      rank_hold_reg <= rank_hold_next;
+    end
+  end
 
   // Pick order. Entry j beats entry i when its class is higher, or when the
   // class is the same and j is older. The classes are, from the highest,
@@ -538,41 +637,6 @@ module sl_sched_rq (
       if (vr_mark_next[k]) begin
         vr_marked_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
       end
-    end
-  end
-
-  // Row hits of aged reads and retries whose RD can go on, by bank, and of
-  // urgent reads and retries outside maintenance, by rank
-  localparam BANKS_PER_RANK = `SL_NUM_BANKS / `SL_NUM_RANKS;
-
-  reg  [`SL_NUM_BANKS-1:0] top_hit_comb;
-  reg  [`SL_NUM_BANKS-1:0] aged_hit_comb;
-  reg  [`SL_NUM_RANKS-1:0] urgent_hit_rank_comb;
-  wire [`SL_NUM_BANKS-1:0] top_hit_free = top_hit_comb & ~bank_block;
-
-  always @* begin
-    top_hit_comb  = {`SL_NUM_BANKS{1'b0}};
-    aged_hit_comb = {`SL_NUM_BANKS{1'b0}};
-    for (k = 0; k < N; k = k + 1) begin
-      if (needs_rd[k] && hit_now[k] && top[k]) begin
-        top_hit_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
-      end
-      if (needs_rd[k] && hit_now[k] && aged_reg[k] && !top[k]) begin
-        aged_hit_comb[bank_reg[k*`SL_BANK_W+:`SL_BANK_W]] = 1'b1;
-      end
-    end
-    for (k = 0; k < `SL_NUM_RANKS; k = k + 1) begin
-      urgent_hit_rank_comb[k] = |top_hit_free[k*BANKS_PER_RANK+:BANKS_PER_RANK];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      keep_bank_reg       <= {`SL_NUM_BANKS{1'b0}};
-      urgent_hit_rank_reg <= {`SL_NUM_RANKS{1'b0}};
-    end else begin
-      keep_bank_reg       <= top_hit_comb | (aged_hit_comb & bank_low_ok);
-      urgent_hit_rank_reg <= urgent_hit_rank_comb;
     end
   end
 

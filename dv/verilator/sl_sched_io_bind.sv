@@ -20,6 +20,7 @@ bind sl_sched sl_sched_io_dump u_io_dump (
     .bank_rd_ok(bank_rd_ok),
     .bank_wr_ok(bank_wr_ok),
     .bank_pre_ok(bank_pre_ok),
+    .bank_rd_near(bank_rd_near),
     .group_ref_ok(group_ref_ok),
     .rank_ref_ok(rank_ref_ok),
     .s_dec_valid(s_dec_valid),

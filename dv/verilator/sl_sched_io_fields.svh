@@ -23,6 +23,7 @@
     bank_rd_ok,\
     bank_wr_ok,\
     bank_pre_ok,\
+    bank_rd_near,\
     group_ref_ok,\
     rank_ref_ok,\
     s_dec_valid,\

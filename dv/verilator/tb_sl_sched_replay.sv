@@ -31,6 +31,7 @@ module tb_sl_sched_replay;
   logic [`SL_NUM_BANKS-1:0] bank_rd_ok;
   logic [`SL_NUM_BANKS-1:0] bank_wr_ok;
   logic [`SL_NUM_BANKS-1:0] bank_pre_ok;
+  logic [`SL_NUM_BANKS-1:0] bank_rd_near;
   logic [`SL_NUM_SB-1:0] group_ref_ok;
   logic [`SL_NUM_RANKS-1:0] rank_ref_ok;
   logic s_dec_valid;

@@ -53,7 +53,7 @@ module sched_agecap (
     assume (cfg_tim4[31:8] == `SL_TIM4_RESET >> 8);
     assume (cfg_tim4[`SL_TIM4_WL] == T_WL);
     assume (cfg_ras == `SL_RAS_CFG_RESET);
-    assume (&bank_act_ok && &bank_rd_ok && &bank_wr_ok && &bank_pre_ok);
+    assume (&bank_act_ok && &bank_rd_ok && &bank_wr_ok && &bank_pre_ok && &bank_rd_near);
     assume (rh_act_hold == 0 && rh_agg_valid == 0);
     assume (dec_result == `SL_ECC_OK);
   end

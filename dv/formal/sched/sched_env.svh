@@ -95,6 +95,7 @@
       .bank_rd_ok      (bank_rd_ok),
       .bank_wr_ok      (bank_wr_ok),
       .bank_pre_ok     (bank_pre_ok),
+      .bank_rd_near    (bank_rd_near),
       .group_ref_ok    (group_ref_ok),
       .rank_ref_ok     (rank_ref_ok),
       .m_row_valid     (m_row_valid),

@@ -14,6 +14,7 @@
     input wire [ `SL_NUM_BANKS-1:0] bank_rd_ok,
     input wire [ `SL_NUM_BANKS-1:0] bank_wr_ok,
     input wire [ `SL_NUM_BANKS-1:0] bank_pre_ok,
+    input wire [ `SL_NUM_BANKS-1:0] bank_rd_near,
     input wire [    `SL_NUM_SB-1:0] group_ref_ok,
     input wire [`SL_NUM_RANKS-1:0] rank_ref_ok,
     input wire                      dec_go,

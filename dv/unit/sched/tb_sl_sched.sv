@@ -12,8 +12,10 @@ module tb_sl_sched;
   localparam int T_RFCSB = 52, T_RFMSB = 52, T_RFC1 = 118;
   localparam int WL = 6;
 
-  // tRAS of the bank model, lowered by the tests of rows kept open
+  // tRAS of the bank model, lowered by the tests of rows kept open, and
+  // tCCD_L, raised by the test of a slow urgent stream
   int t_ras = T_RAS;
+  int t_ccd_l = T_CCD_L;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -34,6 +36,7 @@ module tb_sl_sched;
   wire m_wq_free_valid, m_wq_alloc_valid;
   wire [`SL_PORT_W-1:0] m_wq_free_port, m_wq_alloc_port;
   logic [`SL_NUM_BANKS-1:0] bank_act_ok = 0, bank_rd_ok = 0, bank_wr_ok = 0, bank_pre_ok = 0;
+  logic [`SL_NUM_BANKS-1:0] bank_rd_near = 0;
   logic [`SL_NUM_SB-1:0] group_ref_ok = 0;
   logic [`SL_NUM_RANKS-1:0] rank_ref_ok = 0;
   wire m_row_valid, m_row_ab, m_col_valid;
@@ -188,11 +191,22 @@ module tb_sl_sched;
     if (!open_b[b] || now < last_col_any + 2) return 0;
     if (last_col_rank != r && now < last_col_any + T_RTR) return 0;
     if (!wr) begin
-      return now >= rd_t[b] && now >= last_rd_rank[r] + T_CCD_S && now >= last_rd_bg[r][g] + T_CCD_L &&
+      return now >= rd_t[b] && now >= last_rd_rank[r] + T_CCD_S && now >= last_rd_bg[r][g] + t_ccd_l &&
              now >= last_wr_rank[r] + T_WTR_S && now >= last_wr_bg[r][g] + T_WTR_L;
     end
     return now >= wr_t[b] && now >= last_wr_rank[r] + T_CCD_S && now >= last_wr_bg[r][g] + T_CCD_L_WR &&
            now >= last_rd_rank[r] + T_RTW;
+  endfunction
+
+  // A column command to another rank in cycle now + 1 holds this rank's RDs
+  // up to now + tRTR. It delays the bank's RD if the own rank's timing alone
+  // would allow that RD by then.
+  function automatic bit near_rd(int b, longint now);
+    int r = b >> 5, g = (b >> 2) & 7;
+    longint horizon = now + (T_RTR > 2 ? T_RTR : 2);
+    return rd_t[b] <= horizon && last_rd_rank[r] + T_CCD_S <= horizon &&
+           last_rd_bg[r][g] + t_ccd_l <= horizon && last_wr_rank[r] + T_WTR_S <= horizon &&
+           last_wr_bg[r][g] + T_WTR_L <= horizon;
   endfunction
 
   function automatic bit legal_pre(int b, longint now);
@@ -281,6 +295,7 @@ module tb_sl_sched;
       bank_rd_ok  <= '1;
       bank_wr_ok  <= '1;
       bank_pre_ok <= '1;
+      bank_rd_near <= '1;
       return;
     end
     for (int b = 0; b < 64; b++) begin
@@ -288,6 +303,7 @@ module tb_sl_sched;
       bank_rd_ok[b]  <= legal_col(b, 0, now);
       bank_wr_ok[b]  <= legal_col(b, 1, now);
       bank_pre_ok[b] <= legal_pre(b, now);
+      bank_rd_near[b] <= near_rd(b, now);
     end
     for (int s = 0; s < 8; s++) group_ref_ok[s] <= legal_ref_group(s >> 2, s & 3, now);
     for (int r = 0; r < 2; r++) rank_ref_ok[r] <= legal_ref_rank(r, now);
