@@ -467,6 +467,12 @@ module sl_sched_rq (
     end
   endgenerate
 
+  // Urgent streaming reads waiting for their RD, and those held by their
+  // aggressor row
+  wire [N-1:0] urgent_wait = wait_vec & aged_stream & ~retried_reg;
+  wire [N-1:0] urgent_held = urgent_wait & agg_block_reg & ~hit_now & ~exempt;
+  wire [N-1:0] urgent_unheld = urgent_wait & ~urgent_held;
+
   // Holds between entries. Entry j holds entry i only if j goes first: j is
   // older, or j is urgent or a retry and i is neither. A retry is held only
   // by retries, because every other read waits for the retries to issue.
@@ -486,6 +492,7 @@ module sl_sched_rq (
   wire [N-1:0] pre_hold_next;
   wire [N-1:0] rd_hold_next;
   wire [N-1:0] rank_hold_next;
+  wire [N-1:0] held_younger;
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_holder
@@ -518,6 +525,14 @@ module sl_sched_rq (
           assign other_rank[j] = rank != bank_reg[j*`SL_BANK_W+`SL_BANK_RANK];
         end
       end
+
+      // A younger urgent read that its aggressor row holds, on this bank or
+      // anywhere while the victim refresh of this bank is handed over
+      wire [`SL_BANK_W-1:0] bank = bank_reg[i*`SL_BANK_W+:`SL_BANK_W];
+      wire handed = vr_valid & (vr_bank == bank);
+      wire [N-1:0] younger = ~older & ~({{(N - 1) {1'b0}}, 1'b1} << i) & {N{~ins_vec[i]}};
+
+      assign held_younger[i] = |(younger & urgent_held & (same |{N{handed}}));
 
       wire [N-1:0] allowed = retried_next[i] ? retried_reg : {N{1'b1}};
       wire [N-1:0] ahead = older | {N{~top_next[i]}};
@@ -582,15 +597,14 @@ module sl_sched_rq (
   assign exempt_vec = exempt;
 
   // Victim refresh waits. When an urgent read on bank X is first held by its
-  // aggressor after the pass, the urgent reads of X that are not held are
-  // marked, and the victim refresh of X waits only for their RDs. Reads that
-  // turn urgent later do not extend the wait, which would otherwise last as
-  // long as other streams keep urgent reads on X. The victim refresh that is
-  // handed over while a read is held anywhere is marked the same way, because
-  // the held read's own pair can only follow it.
-  wire [N-1:0] urgent_wait = wait_vec & aged_stream & ~retried_reg;
-  wire [N-1:0] urgent_held = urgent_wait & agg_block_reg & ~hit_now & ~exempt;
-  wire [N-1:0] urgent_unheld = urgent_wait & ~urgent_held;
+  // aggressor after the pass, the urgent reads of X that are older than a
+  // held read and not held themselves are marked, and the victim refresh of X
+  // waits only for their RDs. Reads that turn urgent later do not extend the
+  // wait, which would otherwise last as long as other streams keep urgent
+  // reads on X, and younger reads do not either, because they follow the held
+  // read in age order and would each take a row cycle of X. The victim
+  // refresh that is handed over while a read is held anywhere is marked the
+  // same way, because the held read's own pair can only follow it.
   wire [N-1:0] vr_mark_next;
   reg [N-1:0] vr_mark_reg;
   reg [`SL_NUM_BANKS-1:0] vr_snap_reg;
@@ -604,8 +618,8 @@ module sl_sched_rq (
     for (i = 0; i < N; i = i + 1) begin : g_vr_mark
       wire [`SL_BANK_W-1:0] bank = bank_reg[i*`SL_BANK_W+:`SL_BANK_W];
 
-      assign vr_mark_next[i] = urgent_unheld[i] &
-                               ((vr_mark_reg[i] & vr_snap_reg[bank]) | vr_snap_set[bank]);
+      assign vr_mark_next[i] = urgent_unheld[i] & ((vr_mark_reg[i] & vr_snap_reg[bank]) |
+                                                   (vr_snap_set[bank] & held_younger[i]));
 
       always @(posedge clk) begin
         if (!rst_n) vr_mark_reg[i] <= 1'b0;
