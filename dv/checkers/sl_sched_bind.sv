@@ -102,5 +102,10 @@ bind sl_sched sl_sched_chk u_sched_chk (
     .ref_offer(ref_offer),
     .rfm_offer(rfm_offer),
     .vr_offer(vr_offer),
-    .vr_offer_rank(vr_offer_rank)
+    .vr_offer_rank(vr_offer_rank),
+    .m_row_row(m_row_row),
+    .bank_rd_near(bank_rd_near),
+    .queue_block(queue_block),
+    .rq_agg_held(u_rq.agg_held),
+    .rq_rd_hold(u_rq.rd_hold_reg)
 );

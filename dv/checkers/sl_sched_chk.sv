@@ -96,7 +96,13 @@ module sl_sched_chk (
     input logic                                 ref_offer,
     input logic                                 rfm_offer,
     input logic                                 vr_offer,
-    input logic                                 vr_offer_rank
+    input logic                                 vr_offer_rank,
+    // Holds between read entries
+    input logic [                `SL_ROW_W-1:0] m_row_row,
+    input logic [            `SL_NUM_BANKS-1:0] bank_rd_near,
+    input logic [            `SL_NUM_BANKS-1:0] queue_block,
+    input logic [             `SL_RQ_DEPTH-1:0] rq_agg_held,
+    input logic [             `SL_RQ_DEPTH-1:0] rq_rd_hold
 );
 
   wire [`SL_BANK_W-1:0] row_bank = {m_row_rank, m_row_bg, m_row_ba};
@@ -565,6 +571,105 @@ module sl_sched_chk (
         assert (!row_from_wq && (ur_urgent[row_idx] || rq_retried[row_idx]))
         else
           $error("row command of another request to bank %0d of a waiting urgent read", row_bank);
+      end
+    end
+  end
+
+  // Holds between read entries. An urgent read U that waits for its RD holds
+  // other reads from the cycle after its state is seen, so the checks take
+  // U's state two cycles before the command they judge:
+  //  - no PRE to U's bank for a read younger than U while U hits the open row;
+  //  - no RD to U's bank for a read younger than U while U waits for its PRE
+  //    or ACT and its aggressor row does not hold it;
+  //  - no RD to the other rank for a read younger than U while U hits the
+  //    open row outside maintenance, is not held by an older read on its
+  //    bank, and an RD of the other rank would push back its own.
+  // Retries are held by retries alone, so the RDs and PREs of retries are
+  // left out. U's urgency counts from its first cycle, so the RD and rank
+  // checks take the class that U has one cycle later.
+  bit [`SL_NUM_BANKS-1:0] open_bank;
+  bit [`SL_ROW_W-1:0] open_row[`SL_NUM_BANKS];
+  bit [`SL_ROW_W-1:0] ur_row[RN];
+  bit [RN-1:0] pre_holder, rd_blocker, rank_blocker;
+  bit [RN-1:0] pre_holder_q, rd_blocker_q, rank_blocker_q;
+  bit [RN-1:0] pre_holder_q2, rd_blocker_q2, rank_blocker_q2;
+
+  always_comb begin
+    for (int i = 0; i < RN; i++) begin
+      int b = rq_bank_of(i);
+      bit hit = open_bank[b] && open_row[b] == ur_row[i];
+      bit aged_next = ur_aged[i] || (now - ur_insert[i] >= stream_cap);
+      bit urgent_next = ur_waiting[i] && ur_stream[i] && !rq_retried[i] && aged_next;
+      pre_holder[i]   = ur_urgent[i] && hit;
+      rd_blocker[i]   = urgent_next && !hit && !rq_agg_held[i];
+      rank_blocker[i] = urgent_next && hit && bank_rd_near[b] && !queue_block[b] && !rq_rd_hold[i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_bank       <= '0;
+      pre_holder_q    <= '0;
+      rd_blocker_q    <= '0;
+      rank_blocker_q  <= '0;
+      pre_holder_q2   <= '0;
+      rd_blocker_q2   <= '0;
+      rank_blocker_q2 <= '0;
+    end else begin
+      pre_holder_q    <= pre_holder;
+      rd_blocker_q    <= rd_blocker;
+      rank_blocker_q  <= rank_blocker;
+      pre_holder_q2   <= pre_holder_q;
+      rd_blocker_q2   <= rd_blocker_q;
+      rank_blocker_q2 <= rank_blocker_q;
+      if (m_row_valid && m_row_cmd == `SL_CMD_ACT) begin
+        open_bank[row_bank] <= 1'b1;
+        open_row[row_bank]  <= m_row_row;
+      end else if (m_row_valid && m_row_cmd == `SL_CMD_PRE) begin
+        for (int b = 0; b < `SL_NUM_BANKS; b++) begin
+          if (m_row_ab ? (b / BANKS_PER_RANK == m_row_rank) : (b == row_bank)) open_bank[b] <= 1'b0;
+        end
+      end
+      if (s_ins_valid && !s_ins_write && rq_ins_take) ur_row[rq_ins_idx] <= s_ins_row;
+
+      if (row_from_queue && !row_from_wq && m_row_cmd == `SL_CMD_PRE && !rq_retried[row_idx]) begin
+        for (int u = 0; u < RN; u++) begin
+          a_pre_hold :
+          assert (!(pre_holder_q2[u] && rq_bank_of(
+              u
+          ) == row_bank && ur_insert[u] < ur_insert[row_idx]))
+          else
+            $error(
+                "PRE to bank %0d for read entry %0d while the older urgent read %0d hits",
+                row_bank,
+                row_idx,
+                u
+            );
+        end
+      end
+      if (col_rd && !rq_retried[col_ridx]) begin
+        for (int u = 0; u < RN; u++) begin
+          if (u != col_ridx && ur_insert[u] < ur_insert[col_ridx]) begin
+            a_rd_hold :
+            assert (!(rd_blocker_q2[u] && rq_bank_of(u) == col_bank))
+            else
+              $error(
+                  "RD to bank %0d for read entry %0d while the older urgent read %0d waits for its row",
+                  col_bank,
+                  col_ridx,
+                  u
+              );
+            a_rank_hold :
+            assert (!(rank_blocker_q2[u] && rq_bank_of(u) / BANKS_PER_RANK != m_col_rank))
+            else
+              $error(
+                  "RD to rank %0d for read entry %0d while the older urgent read %0d waits for the rank switch",
+                  m_col_rank,
+                  col_ridx,
+                  u
+              );
+          end
+        end
       end
     end
   end
