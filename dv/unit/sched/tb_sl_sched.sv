@@ -3334,6 +3334,124 @@ module tb_sl_sched;
     ur_watch = 0;
   endtask
 
+  // ------------------------------------------------------------------
+  // Urgent streams against an older read
+  // ------------------------------------------------------------------
+  // Insert cycle of every read entry, for the age of an issued RD
+  longint entry_ins[64];
+
+  always @(posedge clk) begin
+    if (rst_n && s_ins_valid && !s_ins_write && dut.u_rq.ins_take) entry_ins[dut.rq_free_idx] = cycle;
+  end
+
+  // RDs of reads younger than the watched line w, to bank ys_bank, or to
+  // rank ys_rank when ys_bank is negative
+  longint ys_rd[$];
+  longint ys_older_last = -1;
+  logic [`SL_FOLD_W-1:0] ys_line;
+  int ys_bank = -1;
+  int ys_rank = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && (ys_bank >= 0 || ys_rank >= 0) && ur_ins.exists(ys_line) && !ur_rd.exists(ys_line) &&
+        m_col_valid && m_col_cmd == `SL_CMD_RD && !m_col_tag[`SL_TAG_RMW] && m_col_fold != ys_line) begin
+      if (entry_ins[m_col_tag[`SL_RQ_IDX_W-1:0]] < ur_ins[ys_line]) ys_older_last = cycle;
+      else if (ys_bank >= 0 ? {m_col_rank, m_col_bg, m_col_ba} == ys_bank : m_col_rank == ys_rank)
+        ys_rd.push_back(cycle);
+    end
+  end
+
+  // Ports 0 and 2 keep streaming reads to row 5 of bank 8 (rank 0) queued, so
+  // that they turn urgent while they hit the open row, one RD every tCCD_L.
+  // Another streaming read, to row 9 of bank 8 (same_bank) or of bank 52 on
+  // rank 1, is inserted among them. Once it is urgent, the younger reads give
+  // it its PRE or its rank switch, and it issues its RD soon after the last
+  // older read. At tCCD_L 6 the PRE would be legal between two RDs, so the
+  // older reads' hits must keep it off.
+  task automatic t_urgent_stream(bit same_bank, int ccd_l = 2);
+    localparam int X = 8;
+    int other = same_bank ? X : 52;
+    logic [`SL_FOLD_W-1:0] r = line_of(other, 9, 5);
+    longint start, act_at = -1, bound;
+    int n = 0, late = 0;
+    t_ccd_l = ccd_l;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    kr_bank = other;
+    ys_line = r;
+    if (same_bank) ys_bank = X;
+    else ys_rank = 0;
+    for (int i = 0; i < 1500; i++) begin
+      if (i == 300) begin
+        insert(0, 1, r, 0, 0, 1);
+      end else if (rq_occ < 32) begin
+        insert(0, (n % 2) ? 2 : 0, line_of(X, 5, (n % 2) ? 64 + (n / 2) % 64 : (n / 2) % 64), 0, 0, 1);
+        n++;
+      end else begin
+        step();
+      end
+    end
+    wait_rd(r);
+    foreach (kr_act[k]) if (kr_act[k] > ur_ins[r] && act_at < 0) act_at = kr_act[k];
+    start = urgent_at(r) + 1;
+    if (!same_bank && act_at >= 0 && act_at + T_RCD - T_RTR + 1 > start)
+      start = act_at + T_RCD - T_RTR + 1;
+    foreach (ys_rd[k]) if (ys_rd[k] >= start && ys_rd[k] < ur_rd[r]) late++;
+    check(late == 0, $sformatf("%0d RDs of younger reads to %s before the urgent read's RD", late,
+                               same_bank ? "its bank" : "the other rank"));
+    if (same_bank) check(kr_pre.size() == 0 || kr_pre[kr_pre.size()-1] > ys_older_last,
+                         "PRE of the urgent read's bank before the last RD of an older read");
+    if (same_bank) bound = max2(ys_older_last, urgent_at(r)) + T_RTP + T_RP + T_RCD + 6;
+    else bound = max2(max2(ys_older_last + T_RTR, act_at + T_RCD), urgent_at(r) + 1) + 2;
+    check(ur_rd[r] <= bound, $sformatf(
+          "urgent read issued its RD in cycle %0d, %0d cycles after urgency, bound cycle %0d",
+          ur_rd[r], ur_rd[r] - urgent_at(r), bound));
+    $display("urgent stream on bank %0d at tCCD_L %0d: read to %s RD %0d cycles after urgency, %0d after the last older RD",
+             X, ccd_l, same_bank ? "another row" : "the other rank", ur_rd[r] - urgent_at(r),
+             ur_rd[r] - ys_older_last);
+    ys_bank = -1;
+    ys_rank = -1;
+    kr_bank = -1;
+    kr_act.delete();
+    kr_pre.delete();
+    drain_all(50000);
+    t_ccd_l = T_CCD_L;
+    ur_watch = 0;
+  endtask
+
+  // The same stream at tCCD_L 6 leaves the data bus free four cycles in six.
+  // A best-effort read to rank 1 gets its RD in one of the cycles in which an
+  // RD to rank 1 cannot delay the next urgent RD.
+  task automatic t_best_effort_rank();
+    localparam int X = 8;
+    logic [`SL_FOLD_W-1:0] r = line_of(52, 9, 5);
+    longint stream_end;
+    int n = 0;
+    t_ccd_l = 6;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    for (int i = 0; i < 1500; i++) begin
+      if (i == 300) begin
+        insert(0, 4, r, 0, 0, 0);
+      end else if (rq_occ < 32) begin
+        insert(0, (n % 2) ? 2 : 0, line_of(X, 5, (n % 2) ? 64 + (n / 2) % 64 : (n / 2) % 64), 0, 0, 1);
+        n++;
+      end else begin
+        step();
+      end
+    end
+    stream_end = cycle;
+    wait_rd(r, 20000);
+    check(ur_rd.exists(r) && ur_rd[r] < stream_end && ur_rd[r] - ur_ins[r] <= 60, $sformatf(
+          "best-effort read on rank 1 issued its RD %0d cycles after its insert, the stream ended in cycle %0d",
+          ur_rd.exists(r) ? ur_rd[r] - ur_ins[r] : -1, stream_end));
+    $display("best-effort read beside an urgent stream at tCCD_L 6: RD %0d cycles after insert",
+             ur_rd[r] - ur_ins[r]);
+    drain_all(50000);
+    t_ccd_l = T_CCD_L;
+    ur_watch = 0;
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
     bank_reset();
@@ -3412,6 +3530,10 @@ module tb_sl_sched;
       "urgent_rank_scrub": t_urgent_rank(1);
       "urgent_rank_both": t_urgent_rank_both();
       "urgent_held_stream": t_urgent_held_stream();
+      "urgent_stream_row": t_urgent_stream(1);
+      "urgent_stream_row_slow": t_urgent_stream(1, 6);
+      "urgent_stream_rank": t_urgent_stream(0);
+      "best_effort_rank": t_best_effort_rank();
       default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
