@@ -307,7 +307,6 @@ module sl_sched_rq (
   reg [N-1:0] agg_room_reg;
   reg [N-1:0] agg_fresh_reg;
   wire [N-1:0] aged_next;
-  wire [N-1:0] retried_next;
   wire [N-1:0] top_next;
   wire [N-1:0] agg_held;
   wire [N-1:0] ins_same;
@@ -360,11 +359,11 @@ module sl_sched_rq (
       assign ins_same[i] = ins_bank == bank;
 
       // Class of the next cycle, so that a read holds others from its first
-      // cycle of urgency
-      assign aged_next[i] = ~ins_vec[i] & (aged_reg[i] | (valid_reg[i] & (waited >= cap)));
-      assign retried_next[i] = ~ins_vec[i] &
-                               (retried_reg[i] | (dec_valid & dec_retry & (dec_idx == i)));
-      assign top_next[i] = (aged_next[i] & stream_reg[i]) | retried_next[i];
+      // cycle of urgency. An entry inserted in this cycle takes the insert's
+      // holds below instead. A read that becomes a retry in this cycle is
+      // seen as one a cycle later, which keeps the decode off these flops.
+      assign aged_next[i] = aged_reg[i] | (valid_reg[i] & (waited >= cap));
+      assign top_next[i] = (aged_next[i] & stream_reg[i]) | retried_reg[i];
 
       // The aggressor pass terms of the bank, a cycle late. They change only
       // through an ACT to the bank, which keeps it open for tRAS, or when the
@@ -492,7 +491,21 @@ module sl_sched_rq (
   wire [N-1:0] pre_hold_next;
   wire [N-1:0] rd_hold_next;
   wire [N-1:0] rank_hold_next;
-  wire [N-1:0] held_younger;
+  wire [N-1:0] held_younger_next;
+  reg  [N-1:0] held_younger_reg;
+
+  // Every other entry is older than an inserted one
+  wire [N-1:0] ins_other_rank;
+
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_ins_rank
+      assign ins_other_rank[i] = ins_bank[`SL_BANK_RANK] != bank_reg[i*`SL_BANK_W+`SL_BANK_RANK];
+    end
+  endgenerate
+
+  wire ins_pre_hold = |(ins_same & pre_holder);
+  wire ins_rd_hold = |(ins_same & rd_blocker);
+  wire ins_rank_hold = |(ins_other_rank & rank_blocker);
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_holder
@@ -506,52 +519,57 @@ module sl_sched_rq (
     end
 
     for (i = 0; i < N; i = i + 1) begin : g_hold
-      wire rank = ins_vec[i] ? ins_bank[`SL_BANK_RANK] : bank_reg[i*`SL_BANK_W+`SL_BANK_RANK];
+      wire [`SL_BANK_W-1:0] bank = bank_reg[i*`SL_BANK_W+:`SL_BANK_W];
+      wire handed = vr_valid & (vr_bank == bank);
       wire [N-1:0] older;
+      wire [N-1:0] younger;
       wire [N-1:0] same;
       wire [N-1:0] other_rank;
 
       for (j = 0; j < N; j = j + 1) begin : g_pair_bit
         if (i == j) begin : g_self
           assign older[j] = 1'b0;
+          assign younger[j] = 1'b0;
           assign same[j] = 1'b0;
           assign other_rank[j] = 1'b0;
         end else begin : g_other
           localparam integer LO = (i < j) ? i : j;
           localparam integer HI = (i < j) ? j : i;
           localparam integer P = LO * (2 * N - LO - 1) / 2 + HI - LO - 1;
-          assign older[j] = ins_vec[i] | ((i < j) ? pair_older_reg[P] : ~pair_older_reg[P]);
-          assign same[j] = ins_vec[i] ? ins_same[j] : same_bank_reg[P];
-          assign other_rank[j] = rank != bank_reg[j*`SL_BANK_W+`SL_BANK_RANK];
+          assign older[j] = (i < j) ? pair_older_reg[P] : ~pair_older_reg[P];
+          assign younger[j] = ~older[j];
+          assign same[j] = same_bank_reg[P];
+          assign other_rank[j] = bank[`SL_BANK_RANK] != bank_reg[j*`SL_BANK_W+`SL_BANK_RANK];
         end
       end
 
+      wire [N-1:0] allowed = retried_reg[i] ? retried_reg : {N{1'b1}};
+      wire [N-1:0] ahead = older | {N{~top_next[i]}};
+      wire pre_hold = |(same & allowed & pre_holder & (older |{N{agg_held[i]}}));
+      wire rd_hold = |(same & allowed & ahead & rd_blocker);
+      wire rank_hold = |(other_rank & allowed & ahead & rank_blocker);
+
+      assign pre_hold_next[i] = ins_vec[i] ? ins_pre_hold : pre_hold;
+      assign rd_hold_next[i] = ins_vec[i] ? ins_rd_hold : rd_hold;
+      assign rank_hold_next[i] = ins_vec[i] ? ins_rank_hold : rank_hold;
+
       // A younger urgent read that its aggressor row holds, on this bank or
       // anywhere while the victim refresh of this bank is handed over
-      wire [`SL_BANK_W-1:0] bank = bank_reg[i*`SL_BANK_W+:`SL_BANK_W];
-      wire handed = vr_valid & (vr_bank == bank);
-      wire [N-1:0] younger = ~older & ~({{(N - 1) {1'b0}}, 1'b1} << i) & {N{~ins_vec[i]}};
-
-      assign held_younger[i] = |(younger & urgent_held & (same |{N{handed}}));
-
-      wire [N-1:0] allowed = retried_next[i] ? retried_reg : {N{1'b1}};
-      wire [N-1:0] ahead = older | {N{~top_next[i]}};
-
-      assign pre_hold_next[i]  = |(same & allowed & pre_holder & (older |{N{agg_held[i]}}));
-      assign rd_hold_next[i]   = |(same & allowed & ahead & rd_blocker);
-      assign rank_hold_next[i] = |(other_rank & allowed & ahead & rank_blocker);
+      assign held_younger_next[i] = ~ins_vec[i] & |(younger & urgent_held & (same |{N{handed}}));
     end
   endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pre_hold_reg  <= {N{1'b0}};
-      rd_hold_reg   <= {N{1'b0}};
-      rank_hold_reg <= {N{1'b0}};
+      pre_hold_reg     <= {N{1'b0}};
+      rd_hold_reg      <= {N{1'b0}};
+      rank_hold_reg    <= {N{1'b0}};
+      held_younger_reg <= {N{1'b0}};
     end else begin
-      pre_hold_reg  <= pre_hold_next;
-      rd_hold_reg   <= rd_hold_next;
-      rank_hold_reg <= rank_hold_next;
+      pre_hold_reg     <= pre_hold_next;
+      rd_hold_reg      <= rd_hold_next;
+      rank_hold_reg    <= rank_hold_next;
+      held_younger_reg <= held_younger_next;
     end
   end
 
@@ -619,7 +637,7 @@ module sl_sched_rq (
       wire [`SL_BANK_W-1:0] bank = bank_reg[i*`SL_BANK_W+:`SL_BANK_W];
 
       assign vr_mark_next[i] = urgent_unheld[i] & ((vr_mark_reg[i] & vr_snap_reg[bank]) |
-                                                   (vr_snap_set[bank] & held_younger[i]));
+                                                   (vr_snap_set[bank] & held_younger_reg[i]));
 
       always @(posedge clk) begin
         if (!rst_n) vr_mark_reg[i] <= 1'b0;
