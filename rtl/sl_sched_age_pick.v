@@ -1,13 +1,13 @@
 // Age-matrix pick with registered group winners
 //
 // Every cycle we find the oldest candidate inside each group of entries and
-// whether a candidate of another group is older than it, which names the one
-// winning group. The fields of every group's winner and the one-hot winning
-// group are registered, so the next cycle only selects among a few groups.
-// The enable joins the winning group just ahead of its register, so a late
-// choice between queues stays off the age compare. With ALT set a second
-// candidate vector is picked beside the first, and use_alt chooses between
-// the two results at the register for the same reason.
+// the one candidate that no other candidate beats, whose group wins. The
+// fields of every group's winner and the one-hot winning group are
+// registered, so the next cycle only selects among a few groups. The enable
+// joins the winning group just ahead of its register, so a late choice
+// between queues stays off the age compare. With ALT set a second candidate
+// vector is picked beside the first, and use_alt chooses between the two
+// results at the register for the same reason.
 
 `include "sl_defs.vh"
 
@@ -50,14 +50,14 @@ module sl_sched_age_pick #(
     for (c = 0; c < COPIES; c = c + 1) begin : g_copy
       wire [N-1:0] pick_cand = (c == 0) ? cand : cand_alt;
       wire [N-1:0] local_win;
-      wire [N-1:0] outside_beaten;
+      wire [N-1:0] unbeaten;
 
-      // Per entry
+      // Per entry, against its group and against every candidate
       for (i = 0; i < N; i = i + 1) begin : g_entry
         localparam [N-1:0] GROUP_MASK = {{(N - SIZE) {1'b0}}, {SIZE{1'b1}}} << ((i / SIZE) * SIZE);
         wire [N-1:0] older_cand = pick_cand & older[i*N+:N];
-        assign local_win[i]      = pick_cand[i] & ~|(older_cand & GROUP_MASK);
-        assign outside_beaten[i] = |(older_cand & ~GROUP_MASK);
+        assign local_win[i] = pick_cand[i] & ~|(older_cand & GROUP_MASK);
+        assign unbeaten[i]  = pick_cand[i] & ~|older_cand;
       end
 
       // Per group, winner fields by a one-hot AND-OR
@@ -72,7 +72,11 @@ module sl_sched_age_pick #(
           assign copy_field[(c*GROUPS+g)*W+e] = |(member_win & column);
         end
 
-        assign copy_win[c*GROUPS+g] = |member_win & ~|(member_win & outside_beaten[g*SIZE+:SIZE]);
+        // The order is strict and total over the candidates, so at most one
+        // of them is unbeaten, and it is also its group's local winner. Its
+        // group is flagged from that test alone rather than from the local
+        // winner, which would put the two compares in series.
+        assign copy_win[c*GROUPS+g] = |unbeaten[g*SIZE+:SIZE];
       end
     end
 

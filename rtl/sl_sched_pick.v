@@ -95,27 +95,9 @@ module sl_sched_pick (
   localparam IW = `SL_RQ_IDX_W;
   localparam COL_W = BW + RW + CW + IW + 1;
   localparam NB = `SL_NUM_BANKS;
-  localparam LO_W = BW / 2;
-  localparam LO_N = 1 << LO_W;
-  localparam HI_N = 1 << (BW - LO_W);
-  localparam ROW_SEL_W = BW + RW + IW + 2;
-  localparam ROW_W = ROW_SEL_W + LO_N + HI_N;
+  localparam ROW_W = BW + RW + IW + 2;
 
   integer k;
-
-  // The row field also carries its bank as two one-hot halves. Stage 2 selects
-  // the hold, the aggressor flag and the aggressor row of the bank of every
-  // group winner, and a binary bank in the winner register would drive all of
-  // these selects.
-  function [LO_N+HI_N-1:0] bank_halves;
-    input [BW-1:0] bank;
-    begin
-      bank_halves = {
-        {{(HI_N - 1) {1'b0}}, 1'b1} << bank[BW-1:LO_W],
-        {{(LO_N - 1) {1'b0}}, 1'b1} << bank[LO_W-1:0]
-      };
-    end
-  endfunction
 
   // Stage 1, queue choice. The read classes are ordered by rq_beaten_by, so
   // only the queue choice needs an OR over the candidates.
@@ -129,10 +111,14 @@ module sl_sched_pick (
   // and not at all while an urgent streaming read waits. Its merge reads and
   // row commands to other banks would otherwise fill the cycles in which the
   // pick pipeline keeps the urgent read out, and push its ACT and RD back.
-  wire col_take_wq = drain_next ? (any_col_wr | any_col_rmw) :
-                                  (~any_col_read & any_col_rmw & ~urgent_wait);
+  // An enable only matters when its own pick has a winner, and so a
+  // candidate, so it leaves out the OR over its own candidates. The read
+  // enables then wait for no candidate at all.
+  wire rq_col_enable = ~(drain_next & (any_col_wr | any_col_rmw));
+  wire wq_col_enable = drain_next | (~any_col_read & ~urgent_wait);
   wire col_write_next = drain_next & any_col_wr;
-  wire row_take_wq = any_row_w & (drain_next | (~any_row_read & ~urgent_wait));
+  wire rq_row_enable = ~(drain_next & any_row_w);
+  wire wq_row_enable = drain_next | (~any_row_read & ~urgent_wait);
 
   // The queue choice and the choice between WR and merge read depend on the OR
   // of every write candidate, so they act on the picks at their register
@@ -152,12 +138,7 @@ module sl_sched_pick (
         rq_bank[k*BW+:BW], rq_row[k*RW+:RW], rq_col[k*CW+:CW], k[IW-1:0], rq_retried[k]
       };
       rq_row_field[k*ROW_W+:ROW_W] = {
-        bank_halves(rq_bank[k*BW+:BW]),
-        rq_bank[k*BW+:BW],
-        rq_row[k*RW+:RW],
-        k[IW-1:0],
-        rq_exempt[k],
-        rq_open[k]
+        rq_bank[k*BW+:BW], rq_row[k*RW+:RW], k[IW-1:0], rq_exempt[k], rq_open[k]
       };
     end
     for (k = 0; k < WN; k = k + 1) begin
@@ -165,12 +146,7 @@ module sl_sched_pick (
         wq_bank[k*BW+:BW], wq_rowaddr[k*RW+:RW], wq_col[k*CW+:CW], k[IW-1:0], 1'b0
       };
       wq_row_field[k*ROW_W+:ROW_W] = {
-        bank_halves(wq_bank[k*BW+:BW]),
-        wq_bank[k*BW+:BW],
-        wq_rowaddr[k*RW+:RW],
-        k[IW-1:0],
-        1'b0,
-        wq_open[k]
+        wq_bank[k*BW+:BW], wq_rowaddr[k*RW+:RW], k[IW-1:0], 1'b0, wq_open[k]
       };
     end
   end
@@ -192,7 +168,7 @@ module sl_sched_pick (
   ) u_rq_col (
       .clk      (clk),
       .rst_n    (rst_n),
-      .enable   (~col_take_wq),
+      .enable   (rq_col_enable),
       .cand     (rq_col_pick),
       .cand_alt ({RN{1'b0}}),
       .use_alt  (1'b0),
@@ -210,7 +186,7 @@ module sl_sched_pick (
   ) u_wq_col (
       .clk      (clk),
       .rst_n    (rst_n),
-      .enable   (col_take_wq),
+      .enable   (wq_col_enable),
       .cand     (wq_col_rmw),
       .cand_alt (wq_col_wr),
       .use_alt  (col_write_next),
@@ -227,7 +203,7 @@ module sl_sched_pick (
   ) u_rq_row (
       .clk      (clk),
       .rst_n    (rst_n),
-      .enable   (~row_take_wq),
+      .enable   (rq_row_enable),
       .cand     (rq_row_cand),
       .cand_alt ({RN{1'b0}}),
       .use_alt  (1'b0),
@@ -244,7 +220,7 @@ module sl_sched_pick (
   ) u_wq_row (
       .clk      (clk),
       .rst_n    (rst_n),
-      .enable   (row_take_wq),
+      .enable   (wq_row_enable),
       .cand     (wq_row),
       .cand_alt ({WN{1'b0}}),
       .use_alt  (1'b0),
@@ -299,7 +275,7 @@ module sl_sched_pick (
   wire [SLOTS-1:0] row_slot_act_ok;
   wire [SLOTS-1:0] row_slot_urgent;
   wire [COL_W-1:0] col_sel;
-  wire [ROW_SEL_W-1:0] row_sel;
+  wire [ROW_W-1:0] row_sel;
   wire [RW*NB-1:0] agg_row_plane;
 
   genvar s;
@@ -318,11 +294,12 @@ module sl_sched_pick (
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
       wire [BW-1:0] col_slot_bank = col_slot_field[s*COL_W+COL_W-1-:BW];
-      wire [BW-1:0] row_slot_bank = row_slot_field[s*ROW_W+ROW_SEL_W-1-:BW];
-      wire [LO_N-1:0] row_slot_lo = row_slot_field[s*ROW_W+ROW_SEL_W+:LO_N];
-      wire [HI_N-1:0] row_slot_hi = row_slot_field[s*ROW_W+ROW_SEL_W+LO_N+:HI_N];
+      wire [BW-1:0] row_slot_bank = row_slot_field[s*ROW_W+ROW_W-1-:BW];
       wire [RW-1:0] row_slot_row = row_slot_field[s*ROW_W+IW+2+:RW];
-      wire [NB-1:0] row_slot_hot;
+      // The one-hot bank is decoded here from the registered bank rather than
+      // carried in the group fields, because stage 1 has no time for the
+      // wider field select and stage 2 has.
+      wire [NB-1:0] row_slot_hot = {{(NB - 1) {1'b0}}, 1'b1} << row_slot_bank;
       wire [RW-1:0] row_slot_agg_row;
       wire row_slot_exempt = row_slot_field[s*ROW_W+1];
       wire row_slot_act = ~row_slot_field[s*ROW_W];
@@ -335,10 +312,7 @@ module sl_sched_pick (
             (prev_row_wide_reg &
              (prev_row_bank_reg[`SL_BANK_RANK] == col_slot_bank[`SL_BANK_RANK]))));
 
-      // Bank selects from the one-hot halves
-      for (b = 0; b < HI_N; b = b + 1) begin : g_hot
-        assign row_slot_hot[b*LO_N+:LO_N] = row_slot_lo & {LO_N{row_slot_hi[b]}};
-      end
+      // Bank selects
       for (b = 0; b < RW; b = b + 1) begin : g_agg_bit
         assign row_slot_agg_row[b] = |(row_slot_hot & agg_row_plane[b*NB+:NB]);
       end
@@ -370,7 +344,7 @@ module sl_sched_pick (
       assign col_sel[b] = |(col_slot_win & column);
     end
 
-    for (b = 0; b < ROW_SEL_W; b = b + 1) begin : g_row_bit
+    for (b = 0; b < ROW_W; b = b + 1) begin : g_row_bit
       wire [SLOTS-1:0] column;
       for (s = 0; s < SLOTS; s = s + 1) begin : g_slot_bit
         assign column[s] = row_slot_field[s*ROW_W+b];
@@ -385,7 +359,7 @@ module sl_sched_pick (
   wire [CW-1:0] col_col_sel = col_sel[IW+1+:CW];
   wire [IW-1:0] col_idx = col_sel[1+:IW];
   wire          col_retry_sel = col_sel[0];
-  wire [BW-1:0] row_bank_sel = row_sel[ROW_SEL_W-1-:BW];
+  wire [BW-1:0] row_bank_sel = row_sel[ROW_W-1-:BW];
   wire [RW-1:0] row_row_sel = row_sel[IW+2+:RW];
   wire [IW-1:0] row_idx = row_sel[2+:IW];
   wire          row_open_sel = row_sel[0];
