@@ -3,7 +3,9 @@
 // Every cycle we find the oldest candidate inside each group of entries and
 // the one candidate that no other candidate beats, whose group wins. The
 // fields of every group's winner and the one-hot winning group are
-// registered, so the next cycle only selects among a few groups. The enable
+// registered, so the next cycle only selects among a few groups. The local
+// winners are registered as well, one-hot in each group, so that a user can
+// select the fields that hold still for a cycle there instead. The enable
 // joins the winning group just ahead of its register, so a late choice
 // between queues stays off the age compare. With ALT set a second candidate
 // vector is picked beside the first, and use_alt chooses between the two
@@ -26,7 +28,8 @@ module sl_sched_age_pick #(
     input  wire [     N*N-1:0] older,
     input  wire [     N*W-1:0] field,
     output wire [  GROUPS-1:0] win_group,
-    output wire [GROUPS*W-1:0] win_field
+    output wire [GROUPS*W-1:0] win_field,
+    output wire [       N-1:0] win_member
 );
 
   localparam SIZE = N / GROUPS;
@@ -34,11 +37,14 @@ module sl_sched_age_pick #(
 
   reg  [         GROUPS-1:0] win_group_reg;
   reg  [       GROUPS*W-1:0] win_field_reg;
+  reg  [              N-1:0] win_member_reg;
 
   wire [  COPIES*GROUPS-1:0] copy_win;
   wire [COPIES*GROUPS*W-1:0] copy_field;
   wire [         GROUPS-1:0] group_win;
   wire [       GROUPS*W-1:0] group_field;
+  wire [       COPIES*N-1:0] copy_member;
+  wire [              N-1:0] group_member;
 
   genvar c;
   genvar i;
@@ -59,6 +65,8 @@ module sl_sched_age_pick #(
         assign local_win[i] = pick_cand[i] & ~|(older_cand & GROUP_MASK);
         assign unbeaten[i]  = pick_cand[i] & ~|older_cand;
       end
+
+      assign copy_member[c*N+:N] = local_win;
 
       // Per group, winner fields by a one-hot AND-OR
       for (g = 0; g < GROUPS; g = g + 1) begin : g_group
@@ -82,12 +90,14 @@ module sl_sched_age_pick #(
 
     // Choice between the two picks
     if (ALT != 0) begin : g_alt
-      assign group_win   = use_alt ? copy_win[GROUPS+:GROUPS] : copy_win[0+:GROUPS];
+      assign group_win = use_alt ? copy_win[GROUPS+:GROUPS] : copy_win[0+:GROUPS];
       assign group_field = use_alt ? copy_field[GROUPS*W+:GROUPS*W] : copy_field[0+:GROUPS*W];
+      assign group_member = use_alt ? copy_member[N+:N] : copy_member[0+:N];
     end else begin : g_single
       wire unused_alt = &{1'b0, cand_alt, use_alt};
-      assign group_win   = copy_win;
+      assign group_win = copy_win;
       assign group_field = copy_field;
+      assign group_member = copy_member;
     end
   endgenerate
 
@@ -100,10 +110,12 @@ module sl_sched_age_pick #(
   end
 
   always @(posedge clk) begin
-    win_field_reg <= group_field;
+    win_field_reg  <= group_field;
+    win_member_reg <= group_member;
   end
 
-  assign win_group = win_group_reg;
-  assign win_field = win_field_reg;
+  assign win_group  = win_group_reg;
+  assign win_field  = win_field_reg;
+  assign win_member = win_member_reg;
 
 endmodule

@@ -95,7 +95,10 @@ module sl_sched_pick (
   localparam IW = `SL_RQ_IDX_W;
   localparam COL_W = BW + RW + CW + IW + 1;
   localparam NB = `SL_NUM_BANKS;
-  localparam ROW_W = BW + RW + IW + 2;
+  localparam KEY_W = RW + IW;
+  localparam CARRY_W = BW + 2;
+  localparam ROW_W = BW + KEY_W + 2;
+  localparam SIZE = RN / RG;
 
   integer k;
 
@@ -129,7 +132,8 @@ module sl_sched_pick (
   // Stage 1, entry fields
   reg [RN*COL_W-1:0] rq_col_field;
   reg [WN*COL_W-1:0] wq_col_field;
-  reg [RN*ROW_W-1:0] rq_row_field;
+  reg [RN*KEY_W-1:0] rq_row_key;
+  reg [RN*CARRY_W-1:0] rq_row_carry;
   reg [WN*ROW_W-1:0] wq_row_field;
 
   always @* begin
@@ -137,9 +141,8 @@ module sl_sched_pick (
       rq_col_field[k*COL_W+:COL_W] = {
         rq_bank[k*BW+:BW], rq_row[k*RW+:RW], rq_col[k*CW+:CW], k[IW-1:0], rq_retried[k]
       };
-      rq_row_field[k*ROW_W+:ROW_W] = {
-        rq_bank[k*BW+:BW], rq_row[k*RW+:RW], k[IW-1:0], rq_exempt[k], rq_open[k]
-      };
+      rq_row_key[k*KEY_W+:KEY_W] = {rq_row[k*RW+:RW], k[IW-1:0]};
+      rq_row_carry[k*CARRY_W+:CARRY_W] = {rq_bank[k*BW+:BW], rq_exempt[k], rq_open[k]};
     end
     for (k = 0; k < WN; k = k + 1) begin
       wq_col_field[k*COL_W+:COL_W] = {
@@ -152,30 +155,37 @@ module sl_sched_pick (
   end
 
   // Stage 1, one age pick per queue and slot
-  wire [   RG-1:0] rq_col_win;
-  wire [   WG-1:0] wq_col_win;
-  wire [   RG-1:0] rq_row_win;
-  wire [   WG-1:0] wq_row_win;
-  wire [RG*COL_W-1:0] rq_col_group;
-  wire [WG*COL_W-1:0] wq_col_group;
-  wire [RG*ROW_W-1:0] rq_row_group;
-  wire [WG*ROW_W-1:0] wq_row_group;
+  wire [        RG-1:0] rq_col_win;
+  wire [        WG-1:0] wq_col_win;
+  wire [        RG-1:0] rq_row_win;
+  wire [        WG-1:0] wq_row_win;
+  wire [  RG*COL_W-1:0] rq_col_group;
+  wire [  WG*COL_W-1:0] wq_col_group;
+  wire [  RG*ROW_W-1:0] rq_row_group;
+  wire [  WG*ROW_W-1:0] wq_row_group;
+  wire [RG*CARRY_W-1:0] rq_row_carry_group;
+  wire [        RN-1:0] rq_row_member;
+  wire [        RN-1:0] rq_col_member;
+  wire [        WN-1:0] wq_col_member;
+  wire [        WN-1:0] wq_row_member;
+  wire                  unused_member = &{1'b0, rq_col_member, wq_col_member, wq_row_member};
 
   sl_sched_age_pick #(
       .N     (RN),
       .GROUPS(RG),
       .W     (COL_W)
   ) u_rq_col (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .enable   (rq_col_enable),
-      .cand     (rq_col_pick),
-      .cand_alt ({RN{1'b0}}),
-      .use_alt  (1'b0),
-      .older    (rq_beaten_by),
-      .field    (rq_col_field),
-      .win_group(rq_col_win),
-      .win_field(rq_col_group)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (rq_col_enable),
+      .cand      (rq_col_pick),
+      .cand_alt  ({RN{1'b0}}),
+      .use_alt   (1'b0),
+      .older     (rq_beaten_by),
+      .field     (rq_col_field),
+      .win_group (rq_col_win),
+      .win_field (rq_col_group),
+      .win_member(rq_col_member)
   );
 
   sl_sched_age_pick #(
@@ -184,33 +194,35 @@ module sl_sched_pick (
       .W     (COL_W),
       .ALT   (1)
   ) u_wq_col (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .enable   (wq_col_enable),
-      .cand     (wq_col_rmw),
-      .cand_alt (wq_col_wr),
-      .use_alt  (col_write_next),
-      .older    (wq_older),
-      .field    (wq_col_field),
-      .win_group(wq_col_win),
-      .win_field(wq_col_group)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (wq_col_enable),
+      .cand      (wq_col_rmw),
+      .cand_alt  (wq_col_wr),
+      .use_alt   (col_write_next),
+      .older     (wq_older),
+      .field     (wq_col_field),
+      .win_group (wq_col_win),
+      .win_field (wq_col_group),
+      .win_member(wq_col_member)
   );
 
   sl_sched_age_pick #(
       .N     (RN),
       .GROUPS(RG),
-      .W     (ROW_W)
+      .W     (CARRY_W)
   ) u_rq_row (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .enable   (rq_row_enable),
-      .cand     (rq_row_cand),
-      .cand_alt ({RN{1'b0}}),
-      .use_alt  (1'b0),
-      .older    (rq_beaten_by),
-      .field    (rq_row_field),
-      .win_group(rq_row_win),
-      .win_field(rq_row_group)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (rq_row_enable),
+      .cand      (rq_row_cand),
+      .cand_alt  ({RN{1'b0}}),
+      .use_alt   (1'b0),
+      .older     (rq_beaten_by),
+      .field     (rq_row_carry),
+      .win_group (rq_row_win),
+      .win_field (rq_row_carry_group),
+      .win_member(rq_row_member)
   );
 
   sl_sched_age_pick #(
@@ -218,16 +230,17 @@ module sl_sched_pick (
       .GROUPS(WG),
       .W     (ROW_W)
   ) u_wq_row (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .enable   (wq_row_enable),
-      .cand     (wq_row),
-      .cand_alt ({WN{1'b0}}),
-      .use_alt  (1'b0),
-      .older    (wq_older),
-      .field    (wq_row_field),
-      .win_group(wq_row_win),
-      .win_field(wq_row_group)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (wq_row_enable),
+      .cand      (wq_row),
+      .cand_alt  ({WN{1'b0}}),
+      .use_alt   (1'b0),
+      .older     (wq_older),
+      .field     (wq_row_field),
+      .win_group (wq_row_win),
+      .win_field (wq_row_group),
+      .win_member(wq_row_member)
   );
 
   reg col_write_reg;
@@ -281,6 +294,30 @@ module sl_sched_pick (
   genvar s;
   genvar b;
   genvar n;
+
+  // Stage 2, fields of the read row winners. A row candidate is a valid entry,
+  // and the read queue writes the row of an entry only at its insert, which
+  // takes an entry that is not valid. So the registered local winner selects
+  // the same row here as it would have in stage 1, where the late row
+  // candidates would have to drive the wide field select. The bank stays in
+  // stage 1 for the bank selects of stage 2, and so do the exempt and open
+  // flags, which change every cycle.
+  generate
+    for (s = 0; s < RG; s = s + 1) begin : g_rq_row_group
+      wire [SIZE-1:0] member = rq_row_member[s*SIZE+:SIZE];
+
+      for (b = 0; b < KEY_W; b = b + 1) begin : g_key_bit
+        wire [SIZE-1:0] column;
+        for (n = 0; n < SIZE; n = n + 1) begin : g_member
+          assign column[n] = rq_row_key[(s*SIZE+n)*KEY_W+b];
+        end
+        assign rq_row_group[s*ROW_W+2+b] = |(member & column);
+      end
+
+      assign rq_row_group[s*ROW_W+KEY_W+2+:BW] = rq_row_carry_group[s*CARRY_W+2+:BW];
+      assign rq_row_group[s*ROW_W+:2] = rq_row_carry_group[s*CARRY_W+:2];
+    end
+  endgenerate
 
   // Aggressor rows by bit, for the one-hot bank selects
   generate
