@@ -906,10 +906,20 @@ reads and retries, then best-effort reads past ``BE_CAP``, then streaming
 reads, then best-effort reads, then merge reads. The
 row slot takes the rows of writes first in a drain, and otherwise those of
 the reads in the same class order and then writes. Each queue uses its age
-matrix to find the winning candidate of every group of eight entries, and
-whether a candidate that beats it sits in another group. The fields of each
-group's winner and the one-hot winning group are registered. The read queue
-has eight groups and the write queue four.
+matrix to find the winning candidate of every group of eight entries, and the
+one candidate that no other candidate beats, whose group wins. The two
+compares run side by side from the candidates. Because the pick order is
+strict and total, the unbeaten candidate is always its own group's winner.
+The fields of each group's winner and the one-hot winning group are
+registered. The read queue has eight groups and the write queue four.
+
+The read row pick registers only the bank, the exempt bit and the open bit of
+each group winner, together with the one-hot winner inside each group, and
+stage 2 selects the winner's row and index from the entries with that one-hot.
+A read entry's row is written only at its insert, which takes an entry that
+is not valid, and a candidate is always valid, so the row is the same in both
+cycles. This keeps the wide row select off the row candidates, which come
+late from their bank selects.
 
 The read queue has no class select in front of its age pick. Choosing the
 class first needs an OR over all 64 candidates, and each candidate is already
@@ -939,13 +949,16 @@ retry's own command illegal, as a drain of WRs to the other rank would. The
 pick field of a read carries its retried flag, so the retry count drops
 exactly when a retry's RD issues.
 
-The choice between the two queues depends on the OR of every write
-candidate, and that OR comes late because each candidate first selects its
-bank's legality bit. We therefore run both age picks of a slot on their own
-queue's category and apply the queue choice to the winning groups just ahead
-of their register, which keeps it off the age compare. At most one of the
-twelve registered group winners of a slot is marked. Maintenance requests are
-registered beside them and take the row slot whenever one is offered.
+The choice between the two queues depends on the OR of every write candidate,
+and that OR comes late because each candidate first selects its bank's
+legality bit. We therefore run both age picks of a slot on their own queue's
+category and apply the queue choice to the winning groups just ahead of their
+register, which keeps it off the age compare. A pick's enable only matters
+when that pick has a winner, so it leaves out the OR over the pick's own
+candidates, and the enables of the read picks wait for no candidate. At most
+one of the twelve registered group winners of a slot is marked. Maintenance
+requests are registered beside them and take the row slot whenever one is
+offered.
 
 Stage 2 is a one-hot AND-OR select over the twelve registered group winners,
 so no priority chain lies between the pick and the bank timers or the DFI.
@@ -999,22 +1012,20 @@ for good at 127 ACTs. It counts the registered issued ACTs to the aggressor
 row, two cycles late, but ACTs to one bank are tRC apart, so the count
 never falls behind an ACT that could pass.
 
-The aggressor compare runs per group winner as well, each winner selecting
-the aggressor row of its own bank, and so does the check of an urgent ACT
-against a maintenance PRE to another bank. The row field carries its bank
-a second time as two one-hot halves (of the three low and the three high
-bits), and their AND gives each winner a one-hot bank one gate after its
-register. The hold, the aggressor flag and the 18 bits of the aggressor row
-are selected with it, where a binary bank in the register would drive all of
-these selects alone. At most one winner is marked, so every stage 2
-condition is the OR of its per-winner terms and none waits for the select.
-The choice between the maintenance offer and the queue pick then waits only
-for those ORs and the compare with the issued column command. An urgent ACT
-is exempt from the aggressor compare, so the choice never waits for it, and
-a queue PRE does not wait for it either. The bank and row of the row command
-are not cleared in a cycle without one, which lets the bank timers decode the
-bank before the issue decision settles. Every reader qualifies them with the
-valid and the command.
+The aggressor compare runs per group winner as well, each winner selecting the
+aggressor row of its own bank, and so does the check of an urgent ACT against
+a maintenance PRE to another bank. Each winner decodes its registered bank
+into a one-hot bank, which selects the hold, the aggressor flag and the 18
+bits of the aggressor row. Stage 2 has time for the decode, and carrying the
+one-hot bank in the group fields would load every local winner of stage 1 with
+16 more bits. At most one winner is marked, so every stage 2 condition is the
+OR of its per-winner terms and none waits for the select. The choice between
+the maintenance offer and the queue pick then waits only for those ORs and the
+compare with the issued column command. An urgent ACT is exempt from the
+aggressor compare, so the choice never waits for it, and a queue PRE does not
+wait for it either. The bank and row of the row command are not cleared in a
+cycle without one, which lets the bank timers decode the bank before the issue
+decision settles. Every reader qualifies them with the valid and the command.
 
 To use the row slot in every cycle, stage 1 leaves out of its row candidates
 every entry in the bank of the row pick that stage 2 holds in the current
