@@ -95,27 +95,12 @@ module sl_sched_pick (
   localparam IW = `SL_RQ_IDX_W;
   localparam COL_W = BW + RW + CW + IW + 1;
   localparam NB = `SL_NUM_BANKS;
-  localparam LO_W = BW / 2;
-  localparam LO_N = 1 << LO_W;
-  localparam HI_N = 1 << (BW - LO_W);
-  localparam ROW_SEL_W = BW + RW + IW + 2;
-  localparam ROW_W = ROW_SEL_W + LO_N + HI_N;
+  localparam KEY_W = RW + IW;
+  localparam CARRY_W = BW + 2;
+  localparam ROW_W = BW + KEY_W + 2;
+  localparam SIZE = RN / RG;
 
   integer k;
-
-  // The row field also carries its bank as two one-hot halves. Stage 2 selects
-  // the hold, the aggressor flag and the aggressor row of the bank of every
-  // group winner, and a binary bank in the winner register would drive all of
-  // these selects.
-  function [LO_N+HI_N-1:0] bank_halves;
-    input [BW-1:0] bank;
-    begin
-      bank_halves = {
-        {{(HI_N - 1) {1'b0}}, 1'b1} << bank[BW-1:LO_W],
-        {{(LO_N - 1) {1'b0}}, 1'b1} << bank[LO_W-1:0]
-      };
-    end
-  endfunction
 
   // Stage 1, queue choice. The read classes are ordered by rq_beaten_by, so
   // only the queue choice needs an OR over the candidates.
@@ -129,10 +114,14 @@ module sl_sched_pick (
   // and not at all while an urgent streaming read waits. Its merge reads and
   // row commands to other banks would otherwise fill the cycles in which the
   // pick pipeline keeps the urgent read out, and push its ACT and RD back.
-  wire col_take_wq = drain_next ? (any_col_wr | any_col_rmw) :
-                                  (~any_col_read & any_col_rmw & ~urgent_wait);
+  // An enable only matters when its own pick has a winner, and so a
+  // candidate, so it leaves out the OR over its own candidates. The read
+  // enables then wait for no candidate at all.
+  wire rq_col_enable = ~(drain_next & (any_col_wr | any_col_rmw));
+  wire wq_col_enable = drain_next | (~any_col_read & ~urgent_wait);
   wire col_write_next = drain_next & any_col_wr;
-  wire row_take_wq = any_row_w & (drain_next | (~any_row_read & ~urgent_wait));
+  wire rq_row_enable = ~(drain_next & any_row_w);
+  wire wq_row_enable = drain_next | (~any_row_read & ~urgent_wait);
 
   // The queue choice and the choice between WR and merge read depend on the OR
   // of every write candidate, so they act on the picks at their register
@@ -143,7 +132,8 @@ module sl_sched_pick (
   // Stage 1, entry fields
   reg [RN*COL_W-1:0] rq_col_field;
   reg [WN*COL_W-1:0] wq_col_field;
-  reg [RN*ROW_W-1:0] rq_row_field;
+  reg [RN*KEY_W-1:0] rq_row_key;
+  reg [RN*CARRY_W-1:0] rq_row_carry;
   reg [WN*ROW_W-1:0] wq_row_field;
 
   always @* begin
@@ -151,55 +141,51 @@ module sl_sched_pick (
       rq_col_field[k*COL_W+:COL_W] = {
         rq_bank[k*BW+:BW], rq_row[k*RW+:RW], rq_col[k*CW+:CW], k[IW-1:0], rq_retried[k]
       };
-      rq_row_field[k*ROW_W+:ROW_W] = {
-        bank_halves(rq_bank[k*BW+:BW]),
-        rq_bank[k*BW+:BW],
-        rq_row[k*RW+:RW],
-        k[IW-1:0],
-        rq_exempt[k],
-        rq_open[k]
-      };
+      rq_row_key[k*KEY_W+:KEY_W] = {rq_row[k*RW+:RW], k[IW-1:0]};
+      rq_row_carry[k*CARRY_W+:CARRY_W] = {rq_bank[k*BW+:BW], rq_exempt[k], rq_open[k]};
     end
     for (k = 0; k < WN; k = k + 1) begin
       wq_col_field[k*COL_W+:COL_W] = {
         wq_bank[k*BW+:BW], wq_rowaddr[k*RW+:RW], wq_col[k*CW+:CW], k[IW-1:0], 1'b0
       };
       wq_row_field[k*ROW_W+:ROW_W] = {
-        bank_halves(wq_bank[k*BW+:BW]),
-        wq_bank[k*BW+:BW],
-        wq_rowaddr[k*RW+:RW],
-        k[IW-1:0],
-        1'b0,
-        wq_open[k]
+        wq_bank[k*BW+:BW], wq_rowaddr[k*RW+:RW], k[IW-1:0], 1'b0, wq_open[k]
       };
     end
   end
 
   // Stage 1, one age pick per queue and slot
-  wire [   RG-1:0] rq_col_win;
-  wire [   WG-1:0] wq_col_win;
-  wire [   RG-1:0] rq_row_win;
-  wire [   WG-1:0] wq_row_win;
-  wire [RG*COL_W-1:0] rq_col_group;
-  wire [WG*COL_W-1:0] wq_col_group;
-  wire [RG*ROW_W-1:0] rq_row_group;
-  wire [WG*ROW_W-1:0] wq_row_group;
+  wire [        RG-1:0] rq_col_win;
+  wire [        WG-1:0] wq_col_win;
+  wire [        RG-1:0] rq_row_win;
+  wire [        WG-1:0] wq_row_win;
+  wire [  RG*COL_W-1:0] rq_col_group;
+  wire [  WG*COL_W-1:0] wq_col_group;
+  wire [  RG*ROW_W-1:0] rq_row_group;
+  wire [  WG*ROW_W-1:0] wq_row_group;
+  wire [RG*CARRY_W-1:0] rq_row_carry_group;
+  wire [        RN-1:0] rq_row_member;
+  wire [        RN-1:0] rq_col_member;
+  wire [        WN-1:0] wq_col_member;
+  wire [        WN-1:0] wq_row_member;
+  wire                  unused_member = &{1'b0, rq_col_member, wq_col_member, wq_row_member};
 
   sl_sched_age_pick #(
       .N     (RN),
       .GROUPS(RG),
       .W     (COL_W)
   ) u_rq_col (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .enable   (~col_take_wq),
-      .cand     (rq_col_pick),
-      .cand_alt ({RN{1'b0}}),
-      .use_alt  (1'b0),
-      .older    (rq_beaten_by),
-      .field    (rq_col_field),
-      .win_group(rq_col_win),
-      .win_field(rq_col_group)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (rq_col_enable),
+      .cand      (rq_col_pick),
+      .cand_alt  ({RN{1'b0}}),
+      .use_alt   (1'b0),
+      .older     (rq_beaten_by),
+      .field     (rq_col_field),
+      .win_group (rq_col_win),
+      .win_field (rq_col_group),
+      .win_member(rq_col_member)
   );
 
   sl_sched_age_pick #(
@@ -208,33 +194,35 @@ module sl_sched_pick (
       .W     (COL_W),
       .ALT   (1)
   ) u_wq_col (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .enable   (col_take_wq),
-      .cand     (wq_col_rmw),
-      .cand_alt (wq_col_wr),
-      .use_alt  (col_write_next),
-      .older    (wq_older),
-      .field    (wq_col_field),
-      .win_group(wq_col_win),
-      .win_field(wq_col_group)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (wq_col_enable),
+      .cand      (wq_col_rmw),
+      .cand_alt  (wq_col_wr),
+      .use_alt   (col_write_next),
+      .older     (wq_older),
+      .field     (wq_col_field),
+      .win_group (wq_col_win),
+      .win_field (wq_col_group),
+      .win_member(wq_col_member)
   );
 
   sl_sched_age_pick #(
       .N     (RN),
       .GROUPS(RG),
-      .W     (ROW_W)
+      .W     (CARRY_W)
   ) u_rq_row (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .enable   (~row_take_wq),
-      .cand     (rq_row_cand),
-      .cand_alt ({RN{1'b0}}),
-      .use_alt  (1'b0),
-      .older    (rq_beaten_by),
-      .field    (rq_row_field),
-      .win_group(rq_row_win),
-      .win_field(rq_row_group)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (rq_row_enable),
+      .cand      (rq_row_cand),
+      .cand_alt  ({RN{1'b0}}),
+      .use_alt   (1'b0),
+      .older     (rq_beaten_by),
+      .field     (rq_row_carry),
+      .win_group (rq_row_win),
+      .win_field (rq_row_carry_group),
+      .win_member(rq_row_member)
   );
 
   sl_sched_age_pick #(
@@ -242,16 +230,17 @@ module sl_sched_pick (
       .GROUPS(WG),
       .W     (ROW_W)
   ) u_wq_row (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .enable   (row_take_wq),
-      .cand     (wq_row),
-      .cand_alt ({WN{1'b0}}),
-      .use_alt  (1'b0),
-      .older    (wq_older),
-      .field    (wq_row_field),
-      .win_group(wq_row_win),
-      .win_field(wq_row_group)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (wq_row_enable),
+      .cand      (wq_row),
+      .cand_alt  ({WN{1'b0}}),
+      .use_alt   (1'b0),
+      .older     (wq_older),
+      .field     (wq_row_field),
+      .win_group (wq_row_win),
+      .win_field (wq_row_group),
+      .win_member(wq_row_member)
   );
 
   reg col_write_reg;
@@ -299,12 +288,36 @@ module sl_sched_pick (
   wire [SLOTS-1:0] row_slot_act_ok;
   wire [SLOTS-1:0] row_slot_urgent;
   wire [COL_W-1:0] col_sel;
-  wire [ROW_SEL_W-1:0] row_sel;
+  wire [ROW_W-1:0] row_sel;
   wire [RW*NB-1:0] agg_row_plane;
 
   genvar s;
   genvar b;
   genvar n;
+
+  // Stage 2, fields of the read row winners. A row candidate is a valid entry,
+  // and the read queue writes the row of an entry only at its insert, which
+  // takes an entry that is not valid. So the registered local winner selects
+  // the same row here as it would have in stage 1, where the late row
+  // candidates would have to drive the wide field select. The bank stays in
+  // stage 1 for the bank selects of stage 2, and so do the exempt and open
+  // flags, which change every cycle.
+  generate
+    for (s = 0; s < RG; s = s + 1) begin : g_rq_row_group
+      wire [SIZE-1:0] member = rq_row_member[s*SIZE+:SIZE];
+
+      for (b = 0; b < KEY_W; b = b + 1) begin : g_key_bit
+        wire [SIZE-1:0] column;
+        for (n = 0; n < SIZE; n = n + 1) begin : g_member
+          assign column[n] = rq_row_key[(s*SIZE+n)*KEY_W+b];
+        end
+        assign rq_row_group[s*ROW_W+2+b] = |(member & column);
+      end
+
+      assign rq_row_group[s*ROW_W+KEY_W+2+:BW] = rq_row_carry_group[s*CARRY_W+2+:BW];
+      assign rq_row_group[s*ROW_W+:2] = rq_row_carry_group[s*CARRY_W+:2];
+    end
+  endgenerate
 
   // Aggressor rows by bit, for the one-hot bank selects
   generate
@@ -318,11 +331,12 @@ module sl_sched_pick (
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
       wire [BW-1:0] col_slot_bank = col_slot_field[s*COL_W+COL_W-1-:BW];
-      wire [BW-1:0] row_slot_bank = row_slot_field[s*ROW_W+ROW_SEL_W-1-:BW];
-      wire [LO_N-1:0] row_slot_lo = row_slot_field[s*ROW_W+ROW_SEL_W+:LO_N];
-      wire [HI_N-1:0] row_slot_hi = row_slot_field[s*ROW_W+ROW_SEL_W+LO_N+:HI_N];
+      wire [BW-1:0] row_slot_bank = row_slot_field[s*ROW_W+ROW_W-1-:BW];
       wire [RW-1:0] row_slot_row = row_slot_field[s*ROW_W+IW+2+:RW];
-      wire [NB-1:0] row_slot_hot;
+      // The one-hot bank is decoded here from the registered bank rather than
+      // carried in the group fields, because stage 1 has no time for the
+      // wider field select and stage 2 has.
+      wire [NB-1:0] row_slot_hot = {{(NB - 1) {1'b0}}, 1'b1} << row_slot_bank;
       wire [RW-1:0] row_slot_agg_row;
       wire row_slot_exempt = row_slot_field[s*ROW_W+1];
       wire row_slot_act = ~row_slot_field[s*ROW_W];
@@ -335,10 +349,7 @@ module sl_sched_pick (
             (prev_row_wide_reg &
              (prev_row_bank_reg[`SL_BANK_RANK] == col_slot_bank[`SL_BANK_RANK]))));
 
-      // Bank selects from the one-hot halves
-      for (b = 0; b < HI_N; b = b + 1) begin : g_hot
-        assign row_slot_hot[b*LO_N+:LO_N] = row_slot_lo & {LO_N{row_slot_hi[b]}};
-      end
+      // Bank selects
       for (b = 0; b < RW; b = b + 1) begin : g_agg_bit
         assign row_slot_agg_row[b] = |(row_slot_hot & agg_row_plane[b*NB+:NB]);
       end
@@ -370,7 +381,7 @@ module sl_sched_pick (
       assign col_sel[b] = |(col_slot_win & column);
     end
 
-    for (b = 0; b < ROW_SEL_W; b = b + 1) begin : g_row_bit
+    for (b = 0; b < ROW_W; b = b + 1) begin : g_row_bit
       wire [SLOTS-1:0] column;
       for (s = 0; s < SLOTS; s = s + 1) begin : g_slot_bit
         assign column[s] = row_slot_field[s*ROW_W+b];
@@ -385,7 +396,7 @@ module sl_sched_pick (
   wire [CW-1:0] col_col_sel = col_sel[IW+1+:CW];
   wire [IW-1:0] col_idx = col_sel[1+:IW];
   wire          col_retry_sel = col_sel[0];
-  wire [BW-1:0] row_bank_sel = row_sel[ROW_SEL_W-1-:BW];
+  wire [BW-1:0] row_bank_sel = row_sel[ROW_W-1-:BW];
   wire [RW-1:0] row_row_sel = row_sel[IW+2+:RW];
   wire [IW-1:0] row_idx = row_sel[2+:IW];
   wire          row_open_sel = row_sel[0];
