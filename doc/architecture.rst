@@ -1005,9 +1005,14 @@ other banks in front of it too.
 
 The bit is set for the first ACT to the aggressor row while its victim
 refresh is pending (the pass), and after that while row-hammer control
-presents the victim refresh of another bank. Each entry compares its bank
+presents the victim refresh of another bank. A maintenance PRE that closes
+the bank while an urgent read waits there gives the pass back, because a
+forced REFsb can close the row between the pass ACT and the read's RD, and
+the read would then wait for the whole pair. Each entry compares its bank
 with the presented one, which comes straight from a register of row-hammer
-control. A 7-bit count per bank, cleared with the aggressor, clears the bit
+control. The pass and count terms reach the entries through flops of their
+own, a cycle late, which is safe because they change only through an ACT to
+the bank or a PRE before it. A 7-bit count per bank, cleared with the aggressor, clears the bit
 for good at 127 ACTs. It counts the registered issued ACTs to the aggressor
 row, two cycles late, but ACTs to one bank are tRC apart, so the count
 never falls behind an ACT that could pass.
@@ -1067,33 +1072,56 @@ retry. The vector is registered from the entries' aged flags, so the rules
 act from the third cycle of urgency, and a WR picked before that can still
 issue.
 
-Two more registered summaries keep an open row and the column slot for the
-requests that wait longest. The read queue marks by bank the row hits of
-retries and of reads past their cap whose RD no retry or urgent read holds,
-and the write queue marks the row hits of a drain's writes whose WR or merge
-read can go on. A retry or a read past its cap takes a PRE only on a bank
-that neither queue marks, and a write past ``WR_CAP`` only on one that the
-write queue leaves free. With tRAS below tRCD two such requests to two rows
-of a bank would otherwise close each other's row before its column command,
-over and over. The marks are a cycle behind the hit flags, so no PRE
-candidate is made for the bank of the previous cycle's ACT, whose new hits
-they do not show yet.
+Three holds per entry keep the open row, the PRE and the column slot for the
+requests that wait longest, and each comes only from requests that go first.
+Both queues keep a pair matrix of bank equality beside their age order,
+written at an insert from one row of bank compares, and each hold is an
+AND-OR over the other entries of these two matrices and the entries'
+registered state, registered a cycle ahead of the pick. The candidates
+therefore see one flop per entry and no new bank select.
 
-The read queue also registers, per rank, whether an urgent read or a retry
-hits its open row in a bank that maintenance does not block. That flag is
-folded into the column legality of the other ranks' banks for every read
-that is neither urgent nor a retry, because an RD to the other rank every
-tCCD_S would otherwise never leave the urgent read its tRTR. Writes need no
-such hold, because a drain ends at the third cycle of urgency and the write
-queue issues nothing outside a drain while an urgent read waits. The one
-exception is the first WR of a starved drain, and holding that WR would let
-the drain and the urgent read wait for each other.
+* The PRE hold of a retry or a read past its cap is set while an older
+  retry, urgent read or read past its cap (the last only with no urgent
+  read on the bank) hits the open row, and that of a write past ``WR_CAP``
+  while an older drain write or merge-ready partial write hits it. With
+  tRAS below tRCD two such requests to two rows of a bank would otherwise
+  close each other's row before its column command, over and over. Younger
+  hits do not count, because a stream of them would keep the PRE off for
+  good. No PRE candidate is made for the bank of the previous cycle's ACT,
+  whose new hits the holds do not show yet. During a drain the write queue
+  still marks by bank the row hits whose WR or merge read can go on, and a
+  read past its cap takes no PRE on such a bank.
+* The column hold keeps the RD of every younger read, and of every read that
+  is neither urgent nor a retry, off a bank on which an older urgent read or
+  retry waits for its PRE or ACT and is not held by its aggressor row. In
+  the write queue it keeps the WR and merge read of a younger write off a
+  bank on which an older write past ``WR_CAP`` needs the PRE and can go on.
+  Each such command would restart tRTP or tWR. The read hold is worked out
+  from the next value of the aged flag, so it is in place in the first cycle
+  of urgency.
+* The rank hold keeps the RDs of younger reads, and of reads that are
+  neither urgent nor retries, off the other rank while an urgent read or a
+  retry hits its open row outside maintenance and an RD there would push
+  back its earliest RD. The bank timers give that as a vector
+  (``bank_rd_near``) from a second set of counters per rank and bank group,
+  loaded only by the rank's own commands, each load less ``RTR``. An RD to
+  the other rank every tCCD_S would otherwise never leave the urgent read
+  its tRTR, and a hold that ignored the timing would starve the other rank
+  while the urgent read waits for its own tCCD_L. Writes need no such hold,
+  because a drain ends at the third cycle of urgency and the write queue
+  issues nothing outside a drain while an urgent read waits. The one
+  exception is the first WR of a starved drain, and holding that WR would
+  let the drain and the urgent read wait for each other.
+
+A retry is held only by older retries, so no retry waits for a read that the
+retry hold stops.
 Two more bank vectors tell the scheduler when a victim refresh may start on
 such a bank. The first has the banks where an urgent read is held by its
 aggressor row after the pass (its ACT was refused and the pass is used). In
-the next cycle the queue marks the urgent reads of that bank that are not
-held, and it does the same for the bank of the victim refresh that
-row-hammer control presents while any read is held. One flag per entry and
+the next cycle the queue marks the urgent reads of that bank that are older
+than a held read and not held themselves, and it does the same for the bank
+of the victim refresh that row-hammer control presents while any read is
+held. Younger reads follow the held read in age order anyway. One flag per entry and
 per bank keeps the mark until the read's RD, or until the bank's aggressor
 is released. The second vector has the marked banks whose marked reads have
 all issued their RDs, and the victim refresh of such a bank is offered

@@ -1398,3 +1398,79 @@ A directed test of a full read queue showed one more fault.
        ``top_legal_urgent_timing_s1``, ``_s2``, ``top_legal_map_disabled_s1``,
        ``_s2``, ``top_legal_raa_raise``, ``top_legal_stream_cap_lower``,
        ``_s2``
+   * - 88
+     - An urgent read to another row of a bank waited for as long as younger
+       urgent reads kept hitting the open row: with two streaming ports
+       keeping 16 reads each on row 5 of one bank, a read of row 9 was
+       answered 3,674 cycles after its AR, after the streams stopped. Every
+       urgent row hit held the PRE of the older read whatever its age, and
+       every urgent read's RD could go to the bank, each restarting tRTP.
+       The write queue had the same fault: during a drain a write past
+       ``WR_CAP`` waited for every drain write that hit the open row, and
+       younger writes kept their WRs to the bank.
+     - high
+     - closed
+     - Both queues keep a pair matrix of bank equality, and each entry
+       registers a PRE hold from older hits only and a column hold that
+       keeps younger reads (or writes) off a bank on which an older urgent
+       read or retry (or an aged write) needs its PRE. The victim refresh
+       of a bank with a held read waits only for the urgent reads older
+       than the held read.
+     - ``top_stream_urgent_row_order`` (``_s2``, ``_early``, ``_late``),
+       ``top_starve_vr_other_row``, ``top_wr_aged_row_order``,
+       ``_two_ports``, ``sched_urgent_stream_row``, ``_row_slow``,
+       ``sched_wq_aged_row``, ``_merge``, ``_behind``
+   * - 89
+     - The other-rank hold of row 82 kept only reads that are neither urgent
+       nor retries off the other rank. Younger urgent reads there took an RD
+       every tCCD_L and never left an older urgent read its tRTR: 3,662
+       cycles from AR to R, and with urgent streams on both ranks one rank
+       got no RD at all.
+     - high
+     - closed
+     - The rank hold is per entry and comes from the older urgent reads and
+       retries of the other rank, so younger urgent reads are held as well.
+     - ``top_stream_urgent_rank_order``, ``_rank_two_banks``,
+       ``top_starve_two_ranks``, ``sched_urgent_stream_rank``
+   * - 90
+     - The same hold applied while the urgent read's own RD still waited for
+       tCCD_L of its bank group, when an RD to the other rank could not delay
+       it. A best-effort read on the other rank got its ACT and no RD while
+       an urgent stream lasted (3,788 cycles), with the data bus idle four
+       cycles in six.
+     - high
+     - closed
+     - The bank timers give per bank whether an RD to another rank would push
+       back the bank's earliest RD by its own rank's timing
+       (``bank_rd_near``), and the hold applies only then. The specification
+       states what bounds a best-effort read against urgent reads.
+     - ``top_stream_be_other_rank`` (``_host``, ``_offsets``,
+       ``_two_banks``), ``sched_best_effort_rank``, bank unit test
+       ``bank_s1``
+   * - 91
+     - With the holds of rows 88 and 89, a forced REFsb that became the
+       maintenance operation between an urgent read's pass ACT and its RD
+       closed the row, and the read, its pass used, then waited for the
+       whole victim pair of its bank: 201 cycles in the requirement's load
+       with a bank copy in progress.
+     - high
+     - closed
+     - A maintenance PRE that closes a bank while an urgent read waits there
+       gives the bank's pass back. Its ACTs count towards the 127 of the
+       row's limit.
+     - ``top_stream_latency_copy`` (136 cycles)
+   * - 92
+     - Requests that are neither urgent reads nor retries have no bound on a
+       bank where urgent reads wait without a break, or on the other rank
+       while urgent RDs leave no gap of ``RTR``, and a best-effort read to
+       another row of a bank under a steady write stream can wait as long as
+       the stream lasts. Probes at the requirement's rates with the traffic
+       of all ports concentrated on one bank build the first case.
+     - medium
+     - open
+     - Listed among the known issues. Giving such requests a turn changes the
+       class order that the streaming latency bound rests on.
+     - ``top_starve_mix`` (four seeds), ``top_starve_paced`` (``_s2``),
+       ``top_starve_be_bank``, ``top_starve_write_bank``,
+       ``top_starve_vr_chain``, ``top_stream_urgent_rank_best_effort``,
+       ``sched_wq_be_read``

@@ -2347,15 +2347,33 @@ free within these rules, and a testbench must not depend on more:
   because the other requests could then delay the retry without bound.
 * A PRE for a queued request is not issued to a bank that still has a queued
   row hit, unless the request that needs the PRE is a retry or is past its age
-  cap. Even then a read waits for its PRE while another retry hits the open
-  row, or another read past its age cap that neither a waiting retry nor an
-  urgent read on the bank holds. During a drain a read past its age cap and a
-  write past ``WR_CAP`` also wait while an issuable write, or a partial write
-  ready for its merge read, hits the open row, unless maintenance, an urgent
-  read on the bank or a waiting retry holds that write. With ``RAS`` below
-  ``RCD`` the PRE would otherwise close the row before the column command of
-  the request that opened it, and the two requests could take turns on the
-  bank for good.
+  cap. Even then it waits while an older request of its own queue hits the
+  open row. For a read these are older retries, older urgent reads and older
+  reads past their age cap while no urgent read waits on the bank. A retry
+  waits only for older retries, and a read that its aggressor row holds
+  waits for such hits whatever their age. For a write past ``WR_CAP`` they
+  are older issuable writes and older partial writes ready for their merge
+  read. During a drain a read past its age cap also waits while an issuable
+  write, or a partial write ready for its merge read, hits the open row,
+  unless maintenance, an urgent read on the bank or a waiting retry holds
+  that write. The hold counts the hits of two cycles before the PRE, and no
+  PRE goes to a bank in the cycle after its ACT. With ``RAS`` below ``RCD``
+  the PRE would otherwise close the row before the column command of the
+  request that opened it, and the two requests could take turns on the bank
+  for good. Younger hits do not hold the PRE, because a stream of them could
+  keep it off for as long as it lasts.
+* While an urgent read or a retry waits for the PRE or the ACT of bank X and
+  its aggressor row does not hold it, no RD is issued to X for a younger read
+  or for a read that is neither urgent nor a retry. A retry is held only by
+  older retries. The rule applies from the second cycle of urgency, from the
+  third cycle after a read becomes a retry and from the third cycle after the
+  PRE or ACT that changes the open row of X. In the same way, while a write
+  past ``WR_CAP`` needs the PRE of X and can go on (no maintenance block or
+  refresh wait on X, no urgent read on X, no aggressor hold of its ACT and no
+  waiting retry), no WR and no merge read of a younger write is issued to X,
+  from the third cycle in which the write needs the PRE. Each such command
+  would restart tRTP or tWR and push the PRE back. A command picked before
+  the rule applies can still issue.
 * A streaming-class read that waits for its RD becomes urgent in the cycle
   after its age reaches ``STREAM_CAP`` and stays urgent until its RD issues.
   A read matched to an open write (forwarded, or waiting for a partial
@@ -2375,17 +2393,21 @@ free within these rules, and a testbench must not depend on more:
   first row was done before the urgency waits as well. Once the pass is
   used, an urgent read to the aggressor row is held again whenever no other
   bank's victim refresh is handed over, and the victim refresh of X is then
-  handed over before those of other banks. In the
+  handed over before those of other banks. A maintenance PRE that closes X
+  while an urgent read waits there gives the pass back, so a read whose row
+  maintenance closed between its pass ACT and its RD can pass again. In the
   cycle after the first such read is held on X (at its refused ACT, or at
   its urgency if the ACT was refused earlier), the urgent reads on X that
-  are not held are marked, and from then on the victim rows of X wait only
-  for the RDs of the marked reads. A marked read that is later held drops
-  its mark. The read that took the pass, if it still waits for its RD on the
-  open row, and urgent reads to other rows of X are marked in this way and
-  issue their RDs before the victim rows close the bank. Reads that turn
-  urgent later do not extend the wait, because a stream of them could
-  otherwise keep the held read waiting without limit, and they can find both
-  victim rows in front of them (see `Streaming latency`_). A victim refresh
+  are older than a held read and not held themselves are marked, and from
+  then on the victim rows of X wait only for the RDs of the marked reads. A
+  marked read that is later held drops its mark. The read that took the
+  pass, if it still waits for its RD on the open row, and older urgent reads
+  to other rows of X are marked in this way and issue their RDs before the
+  victim rows close the bank. Reads that turn urgent later, and younger
+  reads, do not extend the wait, because a stream of them could otherwise
+  keep the held read waiting without limit. Younger urgent reads follow the
+  held read in age order, and they can find both victim rows in front of
+  them (see `Streaming latency`_). A victim refresh
   of another bank that row-hammer control has handed over while an urgent
   read is held after its pass is marked the same way, in the first cycle in
   which both are true, so the held read's own pair, which follows it, does
@@ -2394,13 +2416,22 @@ free within these rules, and a testbench must not depend on more:
   read goes ahead of a maintenance PRE to another bank, except while an
   urgent read waits in the banks of that maintenance operation, whose REF or
   victim row each such ACT would push back a cycle.
-* While an urgent read hits its open row on one rank and maintenance does
-  not block its bank, no RD is issued to another rank of the subchannel for
-  a read that is neither urgent nor a retry. A stream of such RDs, one every
-  tCCD_S, would otherwise never leave the urgent read the ``RTR`` it needs
-  for the rank switch. The rule holds from the third cycle of urgency, but
-  not before the third cycle after the read's ACT, so an RD picked before
-  can still issue.
+* While an urgent read or a retry R hits its open row outside maintenance,
+  is not held by the rule above, and an RD to another rank would push back
+  the earliest RD of R, no RD is issued to another rank for a read younger
+  than R or for a read that is neither urgent nor a retry. A retry is held
+  only by older retries. The earliest RD of R counts only the timing of its
+  own rank: ``RCD``, the column spacing after the rank's own column commands
+  (``CCD_S``, ``CCD_L``, ``WTR_S``, ``WTR_L``) and the ``RFCSB``, ``RFMSB``,
+  ``RFC1`` or ``XS`` of a refresh or self-refresh exit covering its bank. An
+  RD of another rank in cycle t holds the rank of R to cycle t + ``RTR`` - 1
+  (``RTR`` taken as at least 2), so the rule applies while that earliest RD
+  is no later than t + ``RTR`` - 1. It applies from the second cycle of
+  urgency and from the third cycle after the ACT of R, so an RD picked
+  before can still issue. Of two urgent reads on different ranks the older
+  goes first. An RD that cannot delay the RD of R, for example while R
+  waits for ``CCD_L``, is not held. A stream of RDs to the other rank, one
+  every tCCD_S, would otherwise never leave R the ``RTR`` it needs.
 * While an urgent read waits, the write queue issues nothing outside a
   drain: no merge read and no ACT or PRE for a write, to any bank. Their
   commands to other banks would otherwise fill the cycles in which the
@@ -2457,10 +2488,27 @@ free within these rules, and a testbench must not depend on more:
   writes fall to ``WR_LOW`` or below while a read is pending and no write is
   older than ``WR_CAP``.
 
-These rules give every request a bound. An urgent read is bounded as shown
-under `Streaming latency`_. A best-effort read past ``BE_CAP`` outranks
-everything but retries, maintenance and urgent reads, and every drain issues
-at least ``WR_MIN_BURST`` WRs (or all it can) before such a read ends it. A
+These rules bound an urgent read as shown under `Streaming latency`_. Within
+a class, and between urgent reads and retries, a request is held only by
+requests that go before it, so none waits for a younger one. A best-effort
+read past ``BE_CAP`` outranks everything but retries, maintenance and urgent
+reads, and every drain issues at least ``WR_MIN_BURST`` WRs (or all it can)
+before such a read ends it. Urgent reads hold a best-effort read in two ways
+only: on their own bank for as long as one of them waits there, and on
+another rank in the cycles in which its RD would push back the earliest RD
+of an urgent read. A best-effort read therefore has no bound while urgent
+reads wait on its bank without a break, or while urgent RDs on the other
+rank follow each other closer than ``RTR`` apart, and streams of urgent
+reads that a bank cannot serve as fast as they arrive build both. The same
+holds for a write to the bank of such a stream, whose commands wait for the
+urgent reads as well. A best-effort read has no bound either in two more
+cases. A steady stream of writes to the open row of its bank, with a write
+past ``WR_CAP``, lets each drain end on the read after ``WR_MIN_BURST`` WRs
+and the next one start at once, and inside every drain the writes' row hits
+hold its PRE (the drain hold above). A read to an aggressor row waits for
+its victim refresh, and row-hammer control hands the victim refreshes over
+one at a time, so one whose victim row waits for an urgent stream on its own
+bank keeps the others waiting. A
 write older than ``WR_CAP`` starts a drain as soon as no urgent read waits and
 the streaming reads left over from the previous drain have issued, and the low
 watermark does not end that drain. If urgent reads keep cutting drains before
@@ -2636,7 +2684,8 @@ Outcomes on one bank or resource
      - ACTs to the aggressor row are held until both victim rows have been
        activated and precharged, except those given to urgent streaming
        reads: the pass, then one whenever another bank's victim refresh is
-       handed over, up to E = 127 in all. The read that takes the pass
+       handed over or after a maintenance PRE has closed the bank while an
+       urgent read waited there, up to E = 127 in all. The read that takes the pass
        issues its RD before a victim row of its bank starts. An urgent read
        held after the pass is used asks for its bank's victim refresh, whose
        rows then go ahead of other banks' victim refreshes and of forced
@@ -3050,7 +3099,9 @@ brings the same row of every bank to M at about the same rate, so a held
 streaming read would wait for the victim refreshes of many other banks. The
 first ACT to the row while its victim refresh is pending therefore passes
 (the pass), and so does each later one while the victim refresh of another
-bank is handed over. The row takes at most E = 127 ACTs in all while one
+bank is handed over, or after a maintenance PRE closed the bank while an
+urgent read waited there (a forced REFsb may close the row between the
+pass ACT and the read's RD). The row takes at most E = 127 ACTs in all while one
 victim refresh is pending, and further ACTs to it are held. We chose E as
 the pass plus two ACTs for each of the other 63 banks of the subchannel,
 because a pair of victim rows takes about ``2 x RC`` and ACTs to one bank
@@ -4376,8 +4427,8 @@ cycle after its age reaches ``STREAM_CAP``. From then on the rules of
   maintenance operation after that victim row, it first closes the other
   seven banks of its set;
 * at the column slot, older urgent reads and retries, one REF offer of the
-  rank, and one column command of another request to another bank issued
-  just before the read's RD is legal.
+  rank, and one column command of another request to another bank, picked
+  before the rank hold applies.
 
 Maintenance cannot stack beyond that for these reasons:
 
@@ -4471,8 +4522,10 @@ read is not behind forced work of its own while that operation runs.
      - 10
      - Two older urgent reads, on the other rank at worst (``2 x RTR``), one
        column command of another request on the other rank issued in the
-       cycle before the read's RD is legal (``RTR - 1``), and one REF offer
-       of the rank holding the column pick (2)
+       read's first cycle of urgency, before its RD is legal (``RTR - 1``),
+       and one REF offer of the rank holding the column pick (2). An RD of
+       the other rank picked in the two cycles after the read's ACT costs
+       nothing while ``RCD`` is at least ``RTR + 3``, as at reset
    * - RD to first R beat
      - 20
      - Unloaded path, from the PHY command register on, and one cycle of the
@@ -4510,9 +4563,11 @@ follows, all times counted from the cycle in which the read R turns urgent
 4. Four ACTs of other requests to R's rank issue just before R's ACT is
    legal, after tRFCsb.
 5. Two older streaming reads to other banks on the other rank are urgent
-   when R's RD becomes legal, a best-effort read on the other rank issues
-   its RD in the cycle before, and a REF offer of R's rank holds the column
-   pick for two cycles.
+   when R's RD becomes legal, and a REF offer of R's rank holds the column
+   pick for two cycles. The column command of another request that the
+   table counts needs R's RD to be legal in its first cycle of urgency,
+   which steps 1 to 3 rule out, so in this build that term is an upper
+   bound.
 
 Steps 1 to 3 make 121 of the 135 cycles after the urgency at reset values,
 and steps 4 and 5 the other 14.
@@ -4533,10 +4588,17 @@ exceeds 192 cycles in these cases:
 * ``STREAM_CAP`` above 18 while victim refreshes can run. With row-hammer
   control off (``RH_CFG0.EN`` 0), ``STREAM_CAP`` may be up to 53.
 * Urgent reads to different rows of bank X. Each older one to another row
-  adds about ``RC`` (19 cycles), because the rows are opened one after the
-  other, and an urgent read that hits the open row issues its RD before the
-  read's PRE. The streams of the requirement's load read the same rows at the
-  same time, so they meet this case only at row boundaries.
+  adds about ``RC`` (19 cycles), because the rows are opened in age order,
+  and an older urgent read that hits the open row issues its RD before the
+  read's PRE. Younger reads take no RD on X from the read's second cycle of
+  urgency until its RD, so they add nothing. The streams of the
+  requirement's load read the same rows at the same time, so they meet this
+  case only at row boundaries.
+* An urgent read on X that is younger than a read held by its aggressor row
+  after the pass. The victim refresh of X waits only for the reads older
+  than the held read, so both victim rows and the held read's row cycle can
+  stand in front of the younger read, about ``2 x RC`` over the table (about
+  227 cycles).
 * A forced REFab (tRFC1, 118 cycles) in front of the read. All-bank refresh
   is made only inside a frame window, so this needs streaming reads queued
   while a window is open.
