@@ -1474,3 +1474,18 @@ A directed test of a full read queue showed one more fault.
        ``top_starve_be_bank``, ``top_starve_write_bank``,
        ``top_starve_vr_chain``, ``top_stream_urgent_rank_best_effort``,
        ``sched_wq_be_read``
+   * - 93
+     - The repairs of release 1.3 put their terms into stage 1 of the read
+       row pick, and synthesis gave -127.4 ps worst (total -314.5 ps, 14
+       negative endpoints, all in that stage), against -21.5 ps for release
+       1.2.
+     - medium
+     - open
+     - The winning group is the OR of the candidates that no other candidate
+       beats, beside the local compare, the bank's one-hot is decoded in
+       stage 2, and stage 2 selects the winner's row. The new holds reach the
+       candidates as one flop per entry. The scheduler's worst endpoint is
+       now -15.2 ps, but the block's worst is -66.5 ps in the port's read
+       burst record, whose RTL did not change (a listed miss, with rows 76
+       and 77).
+     - ``make syn``

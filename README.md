@@ -274,47 +274,52 @@ reset values and the device model's read latency of 8 cycles.
 `make syn` synthesizes the whole block at the ASAP7 slow corner (RVT, SS) with a
 2.5 ns clock, 30% of the period as input and output delay on every data port
 against a port clock, and the RAMs mapped onto the kit's 64 x 64 register-file
-macros. It was run once on this RTL (420 s of CPU time, 2.7 GB at the peak) and
+macros. It was run once on this RTL (170 s of CPU time, 3.6 GB at the peak) and
 writes `margin.rpt`, the endpoints below +150 ps and below zero by unit:
 
 | figure | value |
 | --- | --- |
-| cells (flat pass) | 985,718 |
-| registers (flat pass) | 164,355 |
-| area (flat pass) | 155,667 um2 |
-| worst setup slack before repair (ideal clock, fan-out wires) | -127.4 ps, total negative slack -314.5 ps; target +150 ps, missed (known issue) |
-| register endpoints below +150 ps | 548: 449 in `sl_sched` (14 of them negative), 96 in `sl_port`, 3 in `sl_qos` |
+| cells (flat pass) | 1,100,591 |
+| registers (flat pass) | 171,363 |
+| area (flat pass) | 168,194 um2 |
+| worst setup slack before repair (ideal clock, fan-out wires) | -66.5 ps, total negative slack -730.0 ps; target +150 ps, missed (known issue) |
+| register endpoints below +150 ps | 744: 660 in `sl_sched` (12 of them negative), 84 in `sl_port` (25 negative) |
 
-The worst paths are still stage 1 of the read row pick, from a read-queue entry's
-bank field into the one-hot bank group of the row pick's winner
-(`u_pick.u_rq_row`, -127.4 ps in subchannel 0 and -33.1 ps in subchannel 1),
-followed by the entries' aged flags into the winner field (-42.8 ps). The new
-urgent-hit and victim-refresh summaries of the read queue add their terms to the
-aged flags there. The flat pass moves by 100 ps or more on small RTL changes: the
-release 1.2 RTL gave -21.5 ps, and its first sign-off -61.6 ps, on the same
-stage-1 paths. The misses of release 1.2 between the copy engine and the address
-maps are gone (+379.3 ps in `sl_amap`); the port's worst endpoint is now its read
-burst record's DECERR flag (+3.9 ps). The worst endpoint of each unit:
+The stage-1 paths of the read row pick, the worst of release 1.3 (-127.4 ps from
+a read-queue entry's bank field into the row pick's winning group), are gone: the
+winning group is now the OR of each group's candidates that no other candidate
+beats, in parallel with the local compare, the bank's one-hot is decoded in stage
+2, and stage 2 selects the winner's row from the registered one-hot of its group.
+The new holds of the read and write queues reach the candidates as one flop per
+entry. The scheduler's worst endpoint is now the read column pick's winner field,
+from an entry's aged flag (-15.2 ps), above release 1.2's -21.5 ps. The block's
+worst is the port's read burst record (`u_port3.u_rd`, -66.5 ps, +3.9 ps on release
+1.3), whose RTL did not change: the flat pass moves untouched units by 100 ps and
+more on small RTL changes. Of the runs made while the scheduler was repaired, one
+intermediate merge gave +1.5 ps with no negative endpoint, and a further change
+that moves the column pick's row, column and index into stage 2 gave -90.6 ps
+worst and -269.8 ps total, 5 negative endpoints, on top of this RTL. It was not
+taken, because the scheduler had been laid out and proved on this RTL. The worst endpoint of each unit:
 
 | unit | instances | cells (grouped pass) | register bits | area (um2) | worst endpoint |
 | --- | --- | --- | --- | --- | --- |
-| sl_port | 6 | 268,020 | 68,178 | 49,647.6 | +3.9 ps |
-| sl_amap | 6 | 13,800 | 4,038 | 2,339.1 | +379.3 ps |
-| sl_qos | 1 | 12,766 | 2,097 | 1,805.1 | +121.4 ps |
-| sl_sched | 2 | 464,332 | 46,504 | 67,701.8 | -127.4 ps |
-| sl_bank | 2 | 64,426 | 10,714 | 8,184.3 | +339.3 ps |
-| sl_ecc | 2 | 20,457 | 3,996 | 3,224.6 | +909.9 ps |
-| sl_phy | 2 | 13,225 | 4,600 | 2,140.7 | +662.4 ps |
-| sl_init | 1 | 1,641 | 148 | 216.1 | +582.0 ps |
-| sl_csr | 1 | 19,192 | 4,649 | 2,854.6 | +326.0 ps |
-| sl_rtn_xbar | 1 | 2,107 | 1,047 | 430.6 | +1,793.5 ps |
-| sl_ref | 2 | 3,752 | 710 | 528.6 | +297.7 ps |
-| sl_rh | 2 | 61,540 | 12,692 | 12,853.7 | +450.1 ps |
-| sl_ras | 1 | 3,298 | 1,002 | 513.2 | +459.1 ps |
-| sl_repair | 1 | 21,107 | 4,980 | 3,078.1 | +196.3 ps |
-| top | - | 22,034 | 31 | 1,567.9 | no endpoint below +150 ps |
+| sl_port | 6 | 267,870 | 68,178 | 49,615.0 | -66.5 ps |
+| sl_amap | 6 | 17,191 | 4,038 | 2,492.0 | +405.2 ps |
+| sl_qos | 1 | 13,360 | 2,100 | 1,811.6 | +305.7 ps |
+| sl_sched | 2 | 571,140 | 51,688 | 78,712.1 | -15.2 ps |
+| sl_bank | 2 | 79,222 | 12,538 | 9,915.3 | +310.9 ps |
+| sl_ecc | 2 | 21,882 | 3,996 | 3,298.0 | +909.9 ps |
+| sl_phy | 2 | 13,338 | 4,600 | 2,146.5 | +462.0 ps |
+| sl_init | 1 | 1,593 | 148 | 214.0 | +340.2 ps |
+| sl_csr | 1 | 19,529 | 4,649 | 2,861.7 | +197.7 ps |
+| sl_rtn_xbar | 1 | 2,104 | 1,047 | 430.4 | +1,789.0 ps |
+| sl_ref | 2 | 3,759 | 710 | 529.8 | +313.5 ps |
+| sl_rh | 2 | 61,770 | 12,692 | 12,871.0 | +417.8 ps |
+| sl_ras | 1 | 3,108 | 1,002 | 502.8 | +518.4 ps |
+| sl_repair | 1 | 21,252 | 4,990 | 3,087.7 | +295.9 ps |
+| top | - | 16,169 | 31 | 1,235.3 | no endpoint below +150 ps |
 
-The grouped pass, which counts by unit, keeps 991,702 cells. The layouts below are
+The grouped pass, which counts by unit, keeps 1,113,292 cells. The layouts below are
 the timing figures that count for each unit.
 
 ### Layout
@@ -337,19 +342,18 @@ of the die from the row command and the row-hammer unit's aggressor row input, a
 missed setup at WC by 64.0 ps. Its hold repair keeps a 10 ps margin, because
 without it one output ended at -1.4 ps after detailed routing.
 
-Every unit was laid out again on this RTL with `make pnr UNIT=...`, one at a time
-on a machine loaded by simulations: `sl_sched` and `sl_ref`, whose RTL changed,
-and the twelve others with the four-corner figures script (their area, instances
-and setup at WC and hold at BC are those of their earlier layouts, to the
-figure). Every unit routed with no unrouted net and no router DRC, and met setup
-and hold at both corners with every TNS 0 (`make pnr-table`):
+`sl_sched` and `sl_bank`, whose RTL changed in this release, were laid out again
+on this RTL with `make pnr UNIT=...`, on a machine loaded by simulations and a
+CI run. The twelve other units are unchanged since their layouts of release 1.3,
+whose figures are given. Every unit routed with no unrouted net and no router
+DRC, and met setup and hold at both corners with every TNS 0 (`make pnr-table`):
 
 | unit | setup WNS at WC (ps) | setup WNS at BC (ps) | hold WNS at WC (ps) | hold WNS at BC (ps) | core area (um2) | utilization | instances | macros | power at WC (mW) | layout (s) | abstract (s) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| sl_sched | +23.7 | +364.4 | +41.3 | +15.1 | 68,083 | 59.7% | 310,315 | 16 | 58.6 | 2,436 | 2,841 |
+| sl_sched | +28.6 | +400.3 | +44.1 | +15.3 | 78,788 | 57.6% | 356,379 | 16 | 61.2 | 889 | 744 |
 | sl_port | +543.5 | +683.8 | +23.0 | +14.1 | 16,275 | 56.5% | 55,047 | 8 | 25.4 | 192 | 126 |
 | sl_rh | +539.9 | +1032.1 | +43.4 | +8.5 | 12,878 | 55.4% | 38,114 | 9 | 24.7 | 149 | 57 |
-| sl_bank | +1013.2 | +1278.0 | +57.1 | +13.9 | 8,245 | 53.3% | 34,828 | 0 | 6.46 | 123 | 56 |
+| sl_bank | +634.1 | +1116.1 | +53.8 | +15.4 | 9,723 | 52.8% | 40,755 | 0 | 7.86 | 61 | 28 |
 | sl_csr | +387.3 | +634.8 | +28.4 | +12.9 | 6,491 | 58.0% | 30,957 | 0 | 2.89 | 169 | 103 |
 | sl_repair | +592.3 | +1132.1 | +32.5 | +8.5 | 5,330 | 55.7% | 21,951 | 0 | 2.54 | 126 | 73 |
 | sl_qos | +81.5 | +494.2 | +19.2 | +9.0 | 3,900 | 65.1% | 21,061 | 0 | 4.40 | 114 | 321 |
@@ -362,10 +366,9 @@ and hold at both corners with every TNS 0 (`make pnr-table`):
 | sl_init | +565.3 | +1116.4 | +14.4 | +15.1 | 239 | 72.5% | 1,509 | 0 | 0.15 | 221 | 56 |
 
 The lowest margins are the hold of `sl_amap` at WC (+2.7 ps) and the scheduler's
-setup at WC (+23.7 ps, +86.7 ps on an intermediate commit with the first of its
-two victim-refresh changes). The scheduler's layout took 2,436 s and its abstract
-2,841 s with six threads beside the CI run; at the first sign-off they took 547 s
-and 430 s on a quieter machine. Power is the flow's estimate at WC with its
+setup at WC (+28.6 ps). The scheduler's layout took 889 s and its abstract 744 s
+with four threads beside simulations; it has 356,379 instances against 310,315 on
+release 1.3, for the pair matrices and the hold flops of the two queues. Power is the flow's estimate at WC with its
 default switching activity. The router warns for every unit that the port clock's
 latency spans both corners, so paths through the ports read worse than they are;
 one timing mode per corner would remove that pessimism and was not tried.
@@ -533,8 +536,9 @@ its 64 judged bins were hit.
 
 ### Mutants
 
-34 one-line faults drawn across every unit (`dv/mutants/mutants.tsv`), M33 to M36
-drawn for the repair unit by the same script, whose table rows are only added.
+38 one-line faults drawn across every unit (`dv/mutants/mutants.tsv`), M33 to M36
+drawn for the repair unit by the same script and M37 to M40 written for the holds
+of the read and write queues, whose table rows are only added.
 These are deliberate test bugs applied to copies. On release 1.1's RTL 25 were
 killed by their tests, M16 proved equivalent, M29 and M31 proved unobservable by a
 miter of their unit and its mutant with the outputs qualified by their valid bits,
@@ -553,8 +557,11 @@ did not cover the refresh room's new stages; with them it proves M29 unobservabl
 by induction in under a minute again (its proof run alone; CI runs it with the
 other mutants).
 The refresh unit's withdrawal of a REFsb forced for an RFMsb (design review row 84)
-added a register, which the M29 miter's request lemma now covers. In both CI runs
-of this RTL all 34 passed, M29, M31 and M34 proved unobservable by their miters.
+added a register, which the M29 miter's request lemma now covers. M37 to M39
+switch off the read queue's PRE, RD and rank holds and M40 the write queue's
+column wait, and each is killed by the unit test written for its hold
+(`sched_urgent_stream_row_slow`, `sched_urgent_stream_row`,
+`sched_urgent_stream_rank`, `sched_wq_aged_row`).
 
 ## Not run on this RTL
 
@@ -563,6 +570,8 @@ of this RTL all 34 passed, M29, M31 and M34 proved unobservable by their miters.
   (`syn/top/figures.tcl`, worst paths into and between blocks) has run only on a
   unit layout, whose RAM macros stood in for blocks and stopped its
   between-blocks section, and `syn/top/report.py` only on a missing report.
+- `make pnr` and `make eqcheck` of the twelve units whose RTL did not change;
+  their layouts and proofs of release 1.3 stand.
 - `make soak` on all 20 seeds; the three seeds of CI ran.
 - `make model`; the model files did not change.
 - `make mutants-prove` as a whole; the miters that CI runs are run.
@@ -577,7 +586,7 @@ reported as KNOWN without failing it.
 
 | issue | reason |
 | --- | --- |
-| Synthesis margin before repair missed in the scheduler | the target is +150 ps at every register endpoint before repair. `make syn` on this RTL gives -127.4 ps worst (total negative slack -314.5 ps) and 548 endpoints below +150 ps: 449 in the two `sl_sched` instances (14 negative) on stage 1 of the read row pick, 96 in `sl_port` (+3.9 ps at worst, the read burst record's DECERR flag) and 3 in `sl_qos`. The flat pass swings by over 100 ps between small RTL changes (-21.5 ps on the release 1.2 RTL, -61.6 ps at its first sign-off). Every unit meets setup and hold at both corners in its own layout. Design review rows 76 and 77 stay open |
+| Synthesis margin before repair missed | the target is +150 ps at every register endpoint before repair. `make syn` on this RTL gives -66.5 ps worst (total negative slack -730.0 ps) and 744 endpoints below +150 ps: 660 in the two `sl_sched` instances (12 negative, -15.2 ps at worst, the read column pick's winner field from an entry's aged flag) and 84 in `sl_port` (25 negative, -66.5 ps at worst, the read burst record, whose RTL is that of release 1.3, where it gave +3.9 ps). The flat pass moves untouched units by 100 ps and more between small RTL changes; the runs made while the scheduler was repaired ranged from +1.5 ps to -130.4 ps. The release 1.2 figure (-21.5 ps) is met by the scheduler but not by the block. Every unit meets setup and hold at both corners in its own layout. Design review rows 76 and 77 stay open |
 | Layout of the top does not complete | `make pnr-top` finishes placement, the clock tree and global routing, but detailed routing ends with about 15,000 router violations on M7 to M9 along the row of hub units (two attempts, the second resumed from its global route, up to 11.3 GB), so the paths between units, from the reset registers and through the top's gating have no layout timing; at the global-route stage they gave -427.8 ps setup at WC and -472.7 ps hold at BC (see Layout). A routing margin on M8 and M9 and a power grid that reaches the blocks are the next steps |
 | Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass while no other bank's victim refresh is handed over (228 cycles, or 253 with a drain WR, by the specification's sum, and about 19 more for each marked urgent read to another row of the bank, about 310 at the requirement's load), an urgent read that turns urgent after its bank's victim-refresh wait was marked (both victim rows in front, 208 cycles), an urgent read younger than a read held by its aggressor row after the pass (both victim rows and the held read's row cycle in front, about 227 cycles), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), an aggressor row that has taken its 127 ACTs while its victim refresh is pending (one pair of each bank served before it), a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
 | `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials and the ACT window in 15, worst 164 cycles against the table's 189. No trial builds the column slot term: the rank hold keeps the other rank's RDs off from the read's second cycle of urgency whenever they would push its RD back, so only an RD picked in its first cycle of urgency could take the term, and two older urgent reads on the other rank cannot stand with the drain term (a read older than R ends the drain at its own urgency and then issues within about 40 cycles). The REF offer of R's rank was not built either, so the test's check that every term was built fails. The table's two column terms are upper bounds |
