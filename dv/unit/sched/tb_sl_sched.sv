@@ -1976,6 +1976,7 @@ module tb_sl_sched;
   // Victim rows of bank X seen on the row output, and the REFsb commands
   longint vx_act[$];
   longint vx_ref[$];
+  longint vx_agg_act[$];
   longint vx_first_act = -1;
   int vx_bank = -1, vx_agg = -1;
 
@@ -1983,7 +1984,10 @@ module tb_sl_sched;
     if (rst_n && vx_bank >= 0 && m_row_valid) begin
       if (m_row_cmd == `SL_CMD_ACT && {m_row_rank, m_row_bg, m_row_ba} == vx_bank) begin
         if (m_row_row == vx_agg - 1 || m_row_row == vx_agg + 1) vx_act.push_back(cycle);
-        else if (m_row_row == vx_agg && vx_first_act < 0) vx_first_act = cycle;
+        else if (m_row_row == vx_agg) begin
+          if (vx_first_act < 0) vx_first_act = cycle;
+          vx_agg_act.push_back(cycle);
+        end
       end
       if (m_row_cmd == `SL_CMD_REF) vx_ref.push_back(cycle);
     end
@@ -2354,6 +2358,65 @@ module tb_sl_sched;
           "urgent RD %0d cycles after its ACT with a forced REFsb behind it", ur_rd[r] - vx_first_act));
     $display("urgent ACT in cycle %0d, RD in cycle %0d, forced REFsb in cycle %0d", vx_first_act,
              ur_rd[r], vx_ref.size() ? vx_ref[0] : -1);
+    vx_bank = -1;
+    drain_all();
+    ur_watch = 0;
+  endtask
+
+  // As urgent_ref_act, but the victim refresh of X is handed over and waits
+  // for the read. The maintenance PRE of the forced REFsb closes the pass row
+  // before the RD and gives the pass back, so the read opens row A again right
+  // after the REFsb instead of waiting for both victim rows.
+  task automatic t_urgent_pass_return();
+    localparam int X = 6;
+    localparam int A = 50;
+    logic [`SL_FOLD_W-1:0] r = line_of(X, A, 1);
+    // RD after the REFsb: tRFCsb to the ACT, tRCD to the RD, plus the issue
+    // pipeline of the row and column picks
+    int bound = T_RFCSB + T_RCD + 6;
+    longint t_ref = -1, act2 = -1, vr_first = -1;
+    rtn_ready_pct = 100;
+    ur_watch = 1;
+    vx_bank = X;
+    vx_agg = A;
+    rh_agg_valid[X] <= 1;
+    rh_agg_row[X*`SL_ROW_W+:`SL_ROW_W] <= A;
+    wait_cycles(2);
+    insert(0, 0, r, 0, 0, 1);
+    while (!ur_ins.exists(r) || cycle < urgent_at(r) + 1) step();
+    fork
+      vr_pair(X, A);
+    join_none
+
+    // forced REFsb of X's set right behind the pass ACT
+    while (vx_first_act < 0) step();
+    s_ref_valid <= 1;
+    s_ref_cmd   <= `SL_CMD_REF;
+    s_ref_ab    <= 0;
+    s_ref_rank  <= X >> 5;
+    s_ref_ba    <= X & 3;
+    s_ref_force <= 1;
+    while (!s_ref_done) step();
+    s_ref_valid <= 0;
+    s_ref_force <= 0;
+    wait_rd(r, 600);
+    wait fork;
+
+    // the case needs the REFsb between the pass ACT and the RD
+    if (vx_ref.size() > 0) t_ref = vx_ref[0];
+    foreach (vx_agg_act[k]) if (act2 < 0 && vx_agg_act[k] > t_ref) act2 = vx_agg_act[k];
+    foreach (vx_act[k]) if (vr_first < 0 && vx_act[k] > t_ref) vr_first = vx_act[k];
+    $display("pass ACT %0d, REFsb %0d, second ACT %0d, RD %0d (%0d after the REFsb, bound %0d), victim ACTs %s",
+             vx_first_act, t_ref, act2, ur_rd[r], ur_rd[r] - t_ref, bound, cycle_list(vx_act));
+    check(vx_ref.size() == 1 && t_ref > vx_first_act && t_ref < ur_rd[r], $sformatf(
+          "forced REFsb in cycle %0d not between the pass ACT in cycle %0d and the RD in cycle %0d",
+          t_ref, vx_first_act, ur_rd[r]));
+    check(act2 > t_ref && act2 < ur_rd[r], "no ACT of the aggressor row between the REFsb and the RD");
+    check(vx_act.size() == 2, $sformatf("%0d victim ACTs of X, two expected", vx_act.size()));
+    check(vr_first < 0 || ur_rd[r] < vr_first, $sformatf(
+          "victim ACT in cycle %0d ahead of the RD in cycle %0d after the REFsb", vr_first, ur_rd[r]));
+    check(ur_rd[r] - t_ref <= bound, $sformatf(
+          "RD %0d cycles after the REFsb that closed its pass row, bound %0d", ur_rd[r] - t_ref, bound));
     vx_bank = -1;
     drain_all();
     ur_watch = 0;
@@ -3517,6 +3580,7 @@ module tb_sl_sched;
       "urgent_vr_act":   t_urgent_vr_act();
       "urgent_vr_forced": t_urgent_vr_forced();
       "urgent_ref_act":  t_urgent_ref_act();
+      "urgent_pass_return": t_urgent_pass_return();
       "agecap_trace":    t_agecap_trace();
       "urgent_pass_other": t_urgent_pass_other(1);
       "urgent_pass_other_noref": t_urgent_pass_other(0);
