@@ -1456,9 +1456,12 @@ A directed test of a full read queue showed one more fault.
      - high
      - closed
      - A maintenance PRE that closes a bank while an urgent read waits there
-       gives the bank's pass back. Its ACTs count towards the 127 of the
-       row's limit.
-     - ``top_stream_latency_copy`` (136 cycles)
+       gives the bank's pass back, and the read queue takes it from the
+       cycle after the PRE, so the read never counts as held in between and
+       the bank's victim refresh is not offered ahead of it. Its ACTs count
+       towards the 127 of the row's limit.
+     - ``top_stream_latency_copy``, ``sched_urgent_pass_return`` (RD 58
+       cycles after the REFsb, 96 behind both victim rows before)
    * - 92
      - Requests that are neither urgent reads nor retries have no bound on a
        bank where urgent reads wait without a break, or on the other rank
