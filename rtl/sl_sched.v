@@ -836,7 +836,6 @@ module sl_sched (
       .bank_refresh       (refresh_wait_reg),
       .bank_hit           (rq_hit_bank | wq_hit_bank),
       .bank_agg_passed    (agg_passed_reg),
-      .agg_return         (agg_return),
       .bank_agg_full      (agg_full_reg),
       .bank_wr_keep       (wq_keep_bank),
       .bank_rd_near       (bank_rd_near),

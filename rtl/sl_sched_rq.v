@@ -98,7 +98,6 @@ module sl_sched_rq (
     input wire [`SL_NUM_BANKS-1:0] bank_refresh,
     input wire [`SL_NUM_BANKS-1:0] bank_hit,
     input wire [`SL_NUM_BANKS-1:0] bank_agg_passed,
-    input wire                     agg_return,
     input wire [`SL_NUM_BANKS-1:0] bank_agg_full,
     input wire [`SL_NUM_BANKS-1:0] bank_wr_keep,
     input wire [`SL_NUM_BANKS-1:0] bank_rd_near,
@@ -338,8 +337,7 @@ module sl_sched_rq (
       assign aged_stream[i] = aged_reg[i] & stream_reg[i];
       assign top[i] = aged_stream[i] | retried_reg[i];
       assign exempt[i] = aged_stream[i] & agg_room_reg[i] &
-                         (agg_fresh_reg[i] | (agg_return & last_here) |
-                          (vr_valid & (vr_bank != bank)));
+                         (agg_fresh_reg[i] | (vr_valid & (vr_bank != bank)));
       assign agg_held[i] = agg_block_reg[i] & ~exempt[i];
       assign rd_cand[i] = needs_rd[i] & hit_now[i] & bank_col_ok[bank] & ~rd_hold_reg[i] &
                           ~rank_hold_reg[i] & (top[i] | bank_low_ok[bank]);
@@ -369,16 +367,14 @@ module sl_sched_rq (
 
       // The aggressor pass terms of the bank, a cycle late. They change only
       // through an ACT to the bank, which keeps it open for tRAS, or when the
-      // aggressor clears, which also clears agg_block_reg. A pass given back
-      // by a maintenance PRE counts from the cycle after the PRE, so the read
-      // is not taken as held while the flags catch up.
+      // aggressor clears, which also clears agg_block_reg.
       always @(posedge clk) begin
         if (!rst_n) begin
           agg_room_reg[i]  <= 1'b0;
           agg_fresh_reg[i] <= 1'b0;
         end else begin
           agg_room_reg[i]  <= ~bank_agg_full[bank];
-          agg_fresh_reg[i] <= ~bank_agg_passed[bank] | (agg_return & last_here);
+          agg_fresh_reg[i] <= ~bank_agg_passed[bank];
         end
       end
 
