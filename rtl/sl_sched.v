@@ -331,22 +331,19 @@ module sl_sched (
   reg last_act_reg;
   reg last_pre_reg;
   reg last_maint_reg;
-  reg last_maint_pre_reg;
   reg last_wide_reg;
   reg [`SL_BANK_W-1:0] last_bank_reg;
   reg [`SL_ROW_W-1:0] last_row_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_act_reg <= 1'b0;
-      last_pre_reg <= 1'b0;
+      last_act_reg   <= 1'b0;
+      last_pre_reg   <= 1'b0;
       last_maint_reg <= 1'b0;
-      last_maint_pre_reg <= 1'b0;
     end else begin
-      last_act_reg <= row_valid & (row_cmd == `SL_CMD_ACT);
-      last_pre_reg <= row_valid & (row_cmd == `SL_CMD_PRE);
+      last_act_reg   <= row_valid & (row_cmd == `SL_CMD_ACT);
+      last_pre_reg   <= row_valid & (row_cmd == `SL_CMD_PRE);
       last_maint_reg <= row_valid & (row_cmd != `SL_CMD_ACT) & (row_cmd != `SL_CMD_PRE);
-      last_maint_pre_reg <= maint_taken & row_valid & (row_cmd == `SL_CMD_PRE);
     end
   end
 
@@ -526,10 +523,7 @@ module sl_sched (
   // because the bank's own pair may be many pairs away. They stop at
   // 2^SL_RH_PASS_W - 1 ACTs in all, which bounds the row's count. The
   // registered issued row command counts them, and the count clears with the
-  // aggressor. A maintenance PRE that closes the bank while an urgent read
-  // waits there gives the pass back, since the read that took it may not
-  // have had its RD and would otherwise wait for the whole victim refresh.
-  // Its ACTs still count towards the limit.
+  // aggressor.
   localparam PW = `SL_RH_PASS_W;
 
   reg [`SL_NUM_BANKS-1:0] agg_passed_reg;
@@ -539,9 +533,6 @@ module sl_sched (
   wire [`SL_ROW_W-1:0] last_agg_row = rh_agg_row[last_bank_reg*`SL_ROW_W+:`SL_ROW_W];
   wire agg_pass = last_act_reg & rh_agg_valid[last_bank_reg] & (last_agg_row == last_row_reg);
   wire [`SL_NUM_BANKS-1:0] agg_pass_hot = {{(`SL_NUM_BANKS - 1) {1'b0}}, agg_pass} << last_bank_reg;
-  wire agg_return = last_maint_pre_reg & rq_urgent_bank[last_bank_reg];
-  wire [`SL_NUM_BANKS-1:0] agg_return_hot = {{(`SL_NUM_BANKS - 1) {1'b0}}, agg_return} <<
-      last_bank_reg;
   integer p;
 
   always @(posedge clk) begin
@@ -551,7 +542,7 @@ module sl_sched (
       agg_count_reg  <= {`SL_NUM_BANKS * PW{1'b0}};
       vr_prefer_reg  <= {`SL_NUM_BANKS{1'b0}};
     end else begin
-      agg_passed_reg <= (agg_passed_reg & rh_agg_valid & ~agg_return_hot) | agg_pass_hot;
+      agg_passed_reg <= (agg_passed_reg & rh_agg_valid) | agg_pass_hot;
       for (p = 0; p < `SL_NUM_BANKS; p = p + 1) begin
         if (!rh_agg_valid[p]) begin
           agg_count_reg[p*PW+:PW] <= {PW{1'b0}};
