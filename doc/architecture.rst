@@ -1005,14 +1005,11 @@ other banks in front of it too.
 
 The bit is set for the first ACT to the aggressor row while its victim
 refresh is pending (the pass), and after that while row-hammer control
-presents the victim refresh of another bank. A maintenance PRE that closes
-the bank while an urgent read waits there gives the pass back, because a
-forced REFsb can close the row between the pass ACT and the read's RD, and
-the read would then wait for the whole pair. Each entry compares its bank
+presents the victim refresh of another bank. Each entry compares its bank
 with the presented one, which comes straight from a register of row-hammer
 control. The pass and count terms reach the entries through flops of their
 own, a cycle late, which is safe because they change only through an ACT to
-the bank or a PRE before it. A 7-bit count per bank, cleared with the aggressor, clears the bit
+the bank, which then stays open for tRAS, or when the aggressor clears. A 7-bit count per bank, cleared with the aggressor, clears the bit
 for good at 127 ACTs. It counts the registered issued ACTs to the aggressor
 row, two cycles late, but ACTs to one bank are tRC apart, so the count
 never falls behind an ACT that could pass.

@@ -1448,20 +1448,20 @@ A directed test of a full read queue showed one more fault.
        ``_two_banks``), ``sched_best_effort_rank``, bank unit test
        ``bank_s1``
    * - 91
-     - With the holds of rows 88 and 89, a forced REFsb that became the
-       maintenance operation between an urgent read's pass ACT and its RD
-       closed the row, and the read, its pass used, then waited for the
-       whole victim pair of its bank: 201 cycles in the requirement's load
-       with a bank copy in progress.
-     - high
-     - closed
-     - A maintenance PRE that closes a bank while an urgent read waits there
-       gives the bank's pass back, and the read queue takes it from the
-       cycle after the PRE, so the read never counts as held in between and
-       the bank's victim refresh is not offered ahead of it. Its ACTs count
-       towards the 127 of the row's limit.
-     - ``top_stream_latency_copy``, ``sched_urgent_pass_return`` (RD 58
-       cycles after the REFsb, 96 behind both victim rows before)
+     - With the holds of rows 88 and 89 on the RTL before the pick of row 93,
+       a forced REFsb that became the maintenance operation between an urgent
+       read's pass ACT and its RD closed the row, and the read, its pass
+       used, then waited for the whole victim pair of its bank: 201 cycles in
+       the requirement's load with a bank copy in progress. Giving the pass
+       back at the maintenance PRE let an urgent read ACT its aggressor row
+       while its own pair was handed over, against the rule of row-hammer
+       control, and was withdrawn.
+     - medium
+     - open
+     - With the final pick the copy load meets 192 cycles again. The case
+       stays outside the worst-case table, with its unit test listed.
+     - ``top_stream_latency_copy``, ``sched_urgent_pass_return`` (listed,
+       RD 96 cycles after the REFsb, behind both victim rows)
    * - 92
      - Requests that are neither urgent reads nor retries have no bound on a
        bank where urgent reads wait without a break, or on the other rank

@@ -2393,9 +2393,7 @@ free within these rules, and a testbench must not depend on more:
   first row was done before the urgency waits as well. Once the pass is
   used, an urgent read to the aggressor row is held again whenever no other
   bank's victim refresh is handed over, and the victim refresh of X is then
-  handed over before those of other banks. A maintenance PRE that closes X
-  while an urgent read waits there gives the pass back, so a read whose row
-  maintenance closed between its pass ACT and its RD can pass again. In the
+  handed over before those of other banks. In the
   cycle after the first such read is held on X (at its refused ACT, or at
   its urgency if the ACT was refused earlier), the urgent reads on X that
   are older than a held read and not held themselves are marked, and from
@@ -2684,8 +2682,7 @@ Outcomes on one bank or resource
      - ACTs to the aggressor row are held until both victim rows have been
        activated and precharged, except those given to urgent streaming
        reads: the pass, then one whenever another bank's victim refresh is
-       handed over or after a maintenance PRE has closed the bank while an
-       urgent read waited there, up to E = 127 in all. The read that takes the pass
+       handed over, up to E = 127 in all. The read that takes the pass
        issues its RD before a victim row of its bank starts. An urgent read
        held after the pass is used asks for its bank's victim refresh, whose
        rows then go ahead of other banks' victim refreshes and of forced
@@ -3099,9 +3096,7 @@ brings the same row of every bank to M at about the same rate, so a held
 streaming read would wait for the victim refreshes of many other banks. The
 first ACT to the row while its victim refresh is pending therefore passes
 (the pass), and so does each later one while the victim refresh of another
-bank is handed over, or after a maintenance PRE closed the bank while an
-urgent read waited there (a forced REFsb may close the row between the
-pass ACT and the read's RD). The row takes at most E = 127 ACTs in all while one
+bank is handed over. The row takes at most E = 127 ACTs in all while one
 victim refresh is pending, and further ACTs to it are held. We chose E as
 the pass plus two ACTs for each of the other 63 banks of the subchannel,
 because a pair of victim rows takes about ``2 x RC`` and ACTs to one bank
@@ -4599,6 +4594,11 @@ exceeds 192 cycles in these cases:
   than the held read, so both victim rows and the held read's row cycle can
   stand in front of the younger read, about ``2 x RC`` over the table (about
   227 cycles).
+* A forced REFsb of the read's set that becomes the maintenance operation
+  between its ACT and its RD. It closes the row, and the read needs
+  ``RFCSB``, ``RP`` and a second ACT (about 196 cycles). If that ACT was the
+  read's aggressor pass, the pass is used, and both victim rows of X can
+  stand in front of the second ACT as well.
 * A forced REFab (tRFC1, 118 cycles) in front of the read. All-bank refresh
   is made only inside a frame window, so this needs streaming reads queued
   while a window is open.

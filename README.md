@@ -6,8 +6,7 @@ only by requests that go before it: the PRE of an aged read or write waits only
 for older row hits, younger reads and writes keep off a bank whose older urgent
 read, retry or aged write needs its PRE, and the other-rank hold comes from the
 older urgent reads and applies only while an RD of the other rank would push
-their RD back (design review rows 88 to 90). A maintenance PRE that closes a bank
-with an urgent read gives the bank's aggressor pass back (row 91). The read row
+their RD back (design review rows 88 to 90). The read row
 pick's stage 1 was shortened, which brings the synthesis slack back above the
 release 1.2 figure. Requests that are neither urgent reads nor retries still have
 no bound where urgent reads wait on their bank without a break (row 92, see Known
@@ -100,9 +99,8 @@ projection data while a write-back port and a host port share the same DIMMs.
   whose older urgent read, retry or aged write needs its PRE. Its bank's victim
   refresh waits only for the older urgent reads marked when a read there is first
   held by its aggressor row. The read may
-  pass that hold once, again while another bank's victim refresh runs and again
-  after maintenance has closed its bank (127 ACTs at most per pending victim
-  refresh), after which its bank's victim rows go
+  pass that hold once, and again while another bank's victim refresh runs (127
+  ACTs at most per pending victim refresh), after which its bank's victim rows go
   ahead of forced maintenance of other banks. A
   drain counts only the writes that can go on, so one whose writes
   wait on maintenance ends at once, and once a write past its age cap has seen no WR
@@ -373,7 +371,7 @@ default switching activity. The router warns for every unit that the port clock'
 latency spans both corners, so paths through the ports read worse than they are;
 one timing mode per corner would remove that pessimism and was not tried.
 
-`make pnr-top` lays out the top with the 29 unit instances as blocks (their
+`make pnr-top` lays out the top with the 30 unit instances as blocks (their
 abstracts and WC and BC timing models from `make pnr`) and the top's own logic (the
 32 reset registers and about 2,600 cells of gating and wiring), from the same
 configuration and SDC, on a die of 1,380 x 689 um with the hub units (`u_csr`,
@@ -588,7 +586,7 @@ reported as KNOWN without failing it.
 | --- | --- |
 | Synthesis margin before repair missed | the target is +150 ps at every register endpoint before repair. `make syn` on this RTL gives -66.5 ps worst (total negative slack -730.0 ps) and 744 endpoints below +150 ps: 660 in the two `sl_sched` instances (12 negative, -15.2 ps at worst, the read column pick's winner field from an entry's aged flag) and 84 in `sl_port` (25 negative, -66.5 ps at worst, the read burst record, whose RTL is that of release 1.3, where it gave +3.9 ps). The flat pass moves untouched units by 100 ps and more between small RTL changes; the runs made while the scheduler was repaired ranged from +1.5 ps to -130.4 ps. The release 1.2 figure (-21.5 ps) is met by the scheduler but not by the block. Every unit meets setup and hold at both corners in its own layout. Design review rows 76 and 77 stay open |
 | Layout of the top does not complete | `make pnr-top` finishes placement, the clock tree and global routing, but detailed routing ends with about 15,000 router violations on M7 to M9 along the row of hub units (two attempts, the second resumed from its global route, up to 11.3 GB), so the paths between units, from the reset registers and through the top's gating have no layout timing; at the global-route stage they gave -427.8 ps setup at WC and -472.7 ps hold at BC (see Layout). A routing margin on M8 and M9 and a power grid that reaches the blocks are the next steps |
-| Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass while no other bank's victim refresh is handed over (228 cycles, or 253 with a drain WR, by the specification's sum, and about 19 more for each marked urgent read to another row of the bank, about 310 at the requirement's load), an urgent read that turns urgent after its bank's victim-refresh wait was marked (both victim rows in front, 208 cycles), an urgent read younger than a read held by its aggressor row after the pass (both victim rows and the held read's row cycle in front, about 227 cycles), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), an aggressor row that has taken its 127 ACTs while its victim refresh is pending (one pair of each bank served before it), a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
+| Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass while no other bank's victim refresh is handed over (228 cycles, or 253 with a drain WR, by the specification's sum, and about 19 more for each marked urgent read to another row of the bank, about 310 at the requirement's load), an urgent read that turns urgent after its bank's victim-refresh wait was marked (both victim rows in front, 208 cycles), an urgent read younger than a read held by its aggressor row after the pass (both victim rows and the held read's row cycle in front, about 227 cycles), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), and, when that ACT was the read's aggressor pass, both victim rows of its bank after the REFsb as well, because the pass is used (the unit test `sched_urgent_pass_return` builds it, RD 96 cycles after the REFsb, and stays listed; giving the pass back at the maintenance PRE let the read ACT its aggressor row while its own pair was handed over, which row-hammer control's rule forbids, and was withdrawn), an aggressor row that has taken its 127 ACTs while its victim refresh is pending (one pair of each bank served before it), a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
 | `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials and the ACT window in 15, worst 164 cycles against the table's 189. No trial builds the column slot term: the rank hold keeps the other rank's RDs off from the read's second cycle of urgency whenever they would push its RD back, so only an RD picked in its first cycle of urgency could take the term, and two older urgent reads on the other rank cannot stand with the drain term (a read older than R ends the drain at its own urgency and then issues within about 40 cycles). The REF offer of R's rank was not built either, so the test's check that every term was built fails. The table's two column terms are upper bounds |
 | `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 1,432 s in the CI run of this RTL and to depth 20 in 2,193 s earlier, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so it is listed and a failure of it is reported as KNOWN, which would also hide a real counterexample |
 | `rh_edge_rows0` fails in the row-hammer bench | with `ROW_BITS` 0 every ACT goes to row 0, whose two victims lie outside the rows. The interface specification (Row-hammer control) has that victim refresh issue no command and finish at once, and the design posts the charge and shows no hold, but the unit bench's model has no rule for the case and expects the hold until a victim refresh finishes, so it reports a mismatch from the first trigger. The bench model lacks the case, so the design's cycle timing of it is not judged |
