@@ -188,6 +188,78 @@ Top-level tests
        Port 0 reads one preloaded beat of a random rank-1 line every 300
        cycles, 19 reads, and each must be answered within 192 cycles. The
        scrubber must issue RDs meanwhile (two seeds)
+   * - ``top_stream_urgent_row_order``, ``_s2``, ``_early``, ``_late``
+     - an urgent read to another row of a bank behind younger urgent row hits.
+       Ports 0 and 2 keep 16 single-line reads each outstanding to row 5 of
+       bank X (subchannel 0, rank 0, bank group 2, bank 0), port 0 over
+       columns 0 to 63 and port 2 over 64 to 127, with R always ready, so the
+       reads turn urgent while they hit. 400 cycles after the streams start
+       (200 and 700 in the variants, start phases drawn in ``_s2``) port 1
+       reads row 9 of X, column 5. It must be answered within 192 cycles
+       while the streams run, and from its AR + 32 (path to the queue,
+       ``STREAM_CAP``, the picks made before the rule applies) until the PRE
+       of X no RD for a row-5 read accepted more than 7 cycles after it may
+       issue. The streams stop at a bound, so a starved read fails the test
+   * - ``top_stream_urgent_rank_order``, ``top_stream_urgent_rank_two_banks``
+     - the same streams (on one bank, or on bank groups 2 and 3), the older
+       read to rank 1, bank group 5, bank 0, row 9. It must be answered within
+       192 cycles while the streams run, with at most one rank-0 RD of a
+       younger read between max(ACT + ``RCD``, AR + 32) and its RD
+   * - ``top_stream_urgent_rank_best_effort``
+     - the same streams at reset timing with the data bus full, and a
+       best-effort read of port 4 to rank 1: it must be answered while the
+       streams run. It fails and is listed, because every RD to rank 1 would
+       push back an urgent RD on rank 0
+   * - ``top_stream_be_other_rank``, ``_host``, ``_offsets``, ``_two_banks``
+     - ``TIM1`` 0x0602_0202 (``CCD_L`` 6), the same streams on X, and one
+       best-effort read to rank 1 (port 4, port 5 in ``_host``; six reads
+       101 cycles apart over every phase of X's RD pattern in ``_offsets``;
+       two reads to two banks in ``_two_banks``): each answered within 500
+       cycles of its AR while the streams run, X taking at least one RD in
+       every 7 cycles from the first read until 200 cycles after the last
+       answer, and the streams' latency beside the reads no worse than before
+       them by more than ``CCD_L``
+   * - ``top_wr_aged_row_order``, ``_two_ports``
+     - bank Y (rank 0, bank group 3, bank 1): four writes open row 20, a port
+       5 write to row 30 follows, and port 4 (ports 4 and 5 in ``_two_ports``)
+       streams writes to row 20, with ``WR_CAP`` 64 and refresh off. The
+       older write's WR must reach the DFI within 600 cycles of its B, no
+       younger WR may go to Y from its cap (B + 68) until its PRE, and the
+       line must read back
+   * - ``top_starve_mix``, ``_s2`` to ``_s4``
+     - probes of the command choice beyond the requirement's load: row-hit
+       streams past ``STREAM_CAP`` on one or two rank-0 banks, streaming and
+       host reads to other rows of those banks, reads on rank 1, best-effort
+       reads of other banks and full and partial writes, with ``CCD_L``,
+       ``CCD_S``, ``RTR``, ``RCD``, ``RP``, ``RAS``, tREFI and the caps drawn
+       per seed. Every read must see its first R beat within 2,000 cycles of
+       its AR and every write its WR within 2,000 + 2 x ``WR_CAP`` cycles of
+       its AW while the streams run; a request past its bound stops the test
+       (listed, see the known issues)
+   * - ``top_starve_paced``, ``_s2``
+     - the requirement's rates on one bank: two streaming ports read one line
+       every 5 to 9 cycles each from one row of X, two more read rank 1 every
+       20 to 60 cycles, and ports 4 and 5 send random traffic with half of its
+       rows in X at other rows. Every request must be served within the same
+       bounds and every streaming read within 192 cycles (listed)
+   * - ``top_starve_be_bank``, ``top_starve_write_bank``
+     - best-effort reads past ``BE_CAP`` 64 (to X's open row and to another
+       row) and 24 writes to X (``WR_CAP`` 200) beside an urgent stream on X
+       at ``CCD_L`` 6, with a read and writes of another bank as controls
+       (listed)
+   * - ``top_starve_two_ranks``
+     - urgent row-hit streams on both ranks at once, twelve reads outstanding
+       on each of four ports: both ranks must be served within 2,000 cycles
+   * - ``top_starve_retry``
+     - reads whose first decode is uncorrectable beside an urgent stream,
+       with an urgent read queued behind the retry: every bad line read
+       exactly twice and every request served
+   * - ``top_starve_vr_chain``, ``top_starve_vr_other_row``
+     - ``MG_THRESH`` 16, row 5 of X one ACT short of it so that the stream's
+       own ACT makes it an aggressor. ``_vr_chain`` then triggers bank Y and
+       reads Y's aggressor row with a best-effort read (listed); ``_vr_other_row``
+       sends an urgent read to row 9 of X while X's victim refresh is pending.
+       Each request must be served within 2,000 cycles
    * - ``top_util_seq``, ``top_util_mix``
      - data-bus utilization for sequential streaming reads and a 2:1 random mix
    * - ``top_share``, ``top_share_one_sc``
@@ -1033,6 +1105,35 @@ is neither urgent nor a retry. Each test is in ``dv/unit/sched/tests.list``.
        37 cycles to random banks: every request served and every streaming
        RD within 135 cycles of its urgency (214 on the scheduler before the
        rank rule)
+   * - ``sched_urgent_stream_row``, ``_row_slow``, ``sched_urgent_stream_rank``
+     - ports 0 and 2 keep streaming reads to row 5 of bank 8 queued so that
+       they turn urgent while they hit, and another streaming read to row 9
+       of bank 8 (at ``CCD_L`` 2, and at 6, where its PRE would be legal
+       between two older RDs) or of bank 52 on rank 1 is inserted among them.
+       From its second cycle of urgency no younger read may take an RD on the
+       bank (on the other rank), and its RD must follow the last older RD
+       within its PRE, ACT and ``RCD`` (the rank switch)
+   * - ``sched_best_effort_rank``
+     - the stream at ``CCD_L`` 6 and a best-effort read on rank 1, served
+       within 60 cycles while the stream goes on
+   * - ``sched_wq_aged_row``, ``_merge``, ``_behind``
+     - a steady stream of writes to the open row of a bank in a drain and an
+       older write to another row (full writes, partial writes with their
+       merge reads, and older partial writes that opened the row and must
+       write before the PRE): the older write is written within its bound
+       while the stream goes on, and no younger WR or merge read goes to the
+       bank while it needs the PRE
+   * - ``sched_wq_be_read``
+     - the same write stream with a write past ``WR_CAP`` and a best-effort
+       read to another row of the bank, which must be answered while the
+       stream goes on (listed)
+   * - ``sched_urgent_pass_return``
+     - bank 6 with aggressor row 50 and its victim refresh handed over, an
+       urgent read to row 50 taking the pass ACT, and a forced REFsb of its
+       set requested right after it, so that the REFsb issues between the
+       ACT and the RD. The read must ACT row 50 again after the REFsb and
+       take its RD within 64 cycles of the REFsb, before any victim row of
+       the bank (listed: the pass is used, so both victim rows go first)
    * - ``sched_swb_margin``
      - the write queue filled to its 32 entries by an arbiter that counts the
        write-back a cycle late, while 120 scrub reads decode CE: every
