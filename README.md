@@ -597,6 +597,7 @@ reported as KNOWN without failing it.
 | Port proofs leave out the reserve | the port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
 | Complete coverage run fails on one test | the complete `make coverage` (from `a2cfdcc`, before the last changes to `sl_ref` and `sl_sched`) met every unit's line and branch target and hit all 402 bins, but `top_soak_s3` failed on its Verilator build: on that build's random traffic (431 forced REFsb and 323 RFMsb in the run) the scheduler checker's urgent-read bound fired 28 times at 136 to 147 counted cycles against 135, while every check of the test passed. The seed passes under the simulator in CI. The case was not traced; it belongs with the streaming latency cases outside the worst-case table. 19 lines and branches of combinational blocks are counted by that build only at time zero and stay unhit under the count from reset (see Coverage) |
 | Requests beside urgent streams have no bound | the interface specification (Command choice) issues no command to a bank for a request that is neither an urgent read nor a retry while an urgent read waits there, and holds RDs off the other rank in the cycles in which they would push an urgent RD back. Streams of urgent reads that a bank cannot serve as fast as they arrive therefore hold best-effort reads and writes to their bank, and, with the data bus full, best-effort reads on the other rank, for as long as they last. Ten top-level tests build it and fail (known issue): `top_starve_mix` (four seeds, drawn timing and caps), `top_starve_paced` and `_s2` (two streaming ports at about 60% of the subchannel's peak on one bank, with half of the best-effort traffic at other rows of that bank: once a best-effort read passes `BE_CAP` its PRE closes the bank and the stream's urgent reads take the next ACT back), `top_starve_be_bank`, `top_starve_write_bank`, `top_stream_urgent_rank_best_effort`, and `top_starve_vr_chain` (a victim pair waiting for such a stream keeps other banks' victim refreshes waiting, since they are handed over one at a time). No test at the requirement's spread of addresses shows it. Giving such requests a turn changes the class order on which the streaming latency bound rests (design review row 92) |
+| `top_repair_auto_window_wait` fails on this RTL | the test passed on release 1.3. Its automatic PPR quiesces rank 1 of subchannel 1 at a frame pulse and must fit a sequence that ends close to the window's end into the one full window the test gives. On this RTL the quiesce takes 444 cycles against 203: two drained writes to one bank miss its open row while the rank's best-effort reads keep hitting it, so they are not drain work before `WR_CAP`, and the write drains that start end before their ACT. The sequence then misses the window by a few cycles (it fitted by 236 on release 1.3), the repair waits for another window, and with no further frame pulse the test's watchdog ends it. The holds of this release are not active in the trace (no urgent read and no aged write there); the changed read timing moves the drain. The specification puts no bound on the quiesce. Letting drained writes of a held rank take their PRE like writes past `WR_CAP` would bound it, and was not done in this release |
 | A best-effort read under a steady write stream to its bank | with a write past `WR_CAP` and writes streaming to the open row of a bank, every drain ends on a best-effort read past `BE_CAP` after `WR_MIN_BURST` WRs and the aged write starts the next one at once, while inside each drain the writes' row hits hold the read's PRE; the unit test `sched_wq_be_read` answers the read only after the stream ends (3,279 cycles after its insert) and stays listed. Marking best-effort reads past their cap at the end of a drain, as the streaming reads are, would bound it but lets a read that urgent reads hold keep writes waiting, and was not done |
 | Testbench latency helpers read the current `STREAM_CAP` | `judge_aggressor_acts` and `urgent_from` in the top-level testbench take the age cap in force when they judge, not the one in force when a read aged, so a test that writes `STREAM_CAP` while reads are queued could be misjudged by them. The tests that write it mid-run (`top_legal_stream_cap_lower`) do not use them |
 | Refresh bench's liveness bound for a REFsb in place of an RFMsb | `ref_rfm_taken` lets a group wait for its forced REFsb as long as the RFMsb holds that the bench's stand-in takes during the wait, which the specification allows before every REFsb of a round. The bound failed on the Verilator coverage build's random stream (three holds in one wait, 104 cycles, with no fault of the design traced) and was widened by those holds. A planted fault that never forces a REFsb below the cap is then first caught in the two-rank phase of the test, no longer in the one-rank phases, and the tRFMsb that follows an RFMsb of the REFsb's own group rests on the bound's slack, not on a proof |
