@@ -189,23 +189,22 @@ It runs, and ends with one line `N passed, N failed`:
   the Verilator coverage builds, judged against 95% of lines and 90% of branches on
   every unit and on the functional bins that the part reaches alone (among them
   every bin of the repair unit's groups), so a figure below target fails CI;
-- the 34 mutants, each against its test, with the miter proofs of the three that no
+- the 38 mutants, each against its test, with the miter proofs of the three that no
   test can see (M29, M31, M34).
 
 Tests, proofs and mutants named in `dv/known_issues.list` still run and are reported
 as KNOWN without failing CI. A complete `.ci/run` from a clean clone with an empty
-HOME, on the commit that carries this RTL and its testbench (after it only this README
-changed, and the refresh unit bench took one function for a test written out three
-times, after which its 21 tests passed with the same check counts), took 4,130 s (69 minutes) on this 8-core machine with nothing else
-running, over the 60 minutes that CI should take (see Known issues), and ended
-`449 passed, 0 failed`: lint, elaboration and the two checks first, the 400
-simulations (395 passed, the five listed known issues failed) done at 2,820 s with
-the 17 proofs beside them (13 proved, the four listed bounded checks `BOUNDED`,
-`sched_agecap` the longest at 1,432 s), then the coverage part (230 tests, 228
-passed and the two listed known issues failed) and the 34 mutants (all killed,
-equivalent, waived or proved). The run before it, on the commit before the
-refresh bench's last change, failed once: `ref_rfm_taken_s1` failed on the
-coverage build's random stream (see Known issues).
+HOME, on the commit that carries this RTL and its testbench, took 3,730 s (62
+minutes) on this 8-core machine while the scheduler's layout ran beside it, and
+ended `475 passed, 1 failed`: lint, elaboration and the two checks first, the 434
+simulations (417 passed, 16 listed known issues failed) done at 3,009 s with the
+17 proofs beside them (13 proved, the four listed bounded checks `BOUNDED`,
+`sched_agecap` the longest at 1,134 s), then the coverage part (239 tests, 235
+passed and the four listed known issues failed, every unit at target and every
+judged bin hit) and the 38 mutants (all killed, equivalent, waived or proved). The
+one failure was `top_repair_auto_window_wait`, which passed on release 1.3; it was
+then traced and listed (see Known issues), and after that commit only the known-
+issues list and the documents changed. CI was not run again.
 
 Targets outside CI:
 
@@ -250,7 +249,7 @@ requirement's figure is the target; none was changed to fit a result.
 | A write past `WR_CAP` to another row of a bank behind a steady stream of younger writes to its open row (one port, two ports) | its WR while the stream runs, no younger WR to the bank between its cap and its PRE | WR 91 cycles after its B, 0 younger WRs between | `make test-top` (`top_wr_aged_row_order`, `_two_ports`) |
 | Four streaming ports at about 60% of peak with the tracker alone at `MG_THRESH` 16, which brings the rows of many banks to the threshold together | at most 192 cycles | 85 and 88 cycles on seeds 1 and 2, 2,072 requests each, none over 192, with 286 and 244 victim refreshes | `make test-top` (`top_stream_rh_held`, `_s2`) |
 | The requirement's streaming load (seed 1) with a bank spared at the reset pace | at most 192 cycles | 136 cycles at worst over all 8,888 requests, none over 192 (bursts to the copied bank: 118 at worst) | `make test-top` (`top_stream_latency_copy`) |
-| Repair and sparing under traffic: automatic PPR of a failing row at the end of a frame window, automatic sparing of a bank with many failing rows under random traffic from all six ports and a read of every line of the bank, host reads and writes at each step of the copy window, forwarded copies, an uncorrectable line copied as poison, refusals, a full request FIFO, PPR under saturating traffic to the other rank, resets in mid-copy and mid-sequence | every read returns the last write or a flagged error; the device model's PPR checks; the predicted error log and repair status | 34 of the 36 `top_repair_*` tests pass on this RTL, among them `top_repair_quiesce_forced_refresh` (16 forced REFs through a 1,015-cycle drain, the debit never past `DEBIT_CAP` 1); `top_repair_drain_refresh_forced` and `top_repair_close_at_cap` fail on their port-side boundary of the closing (known issue) | `make test-top` (`top_repair_*`) |
+| Repair and sparing under traffic: automatic PPR of a failing row at the end of a frame window, automatic sparing of a bank with many failing rows under random traffic from all six ports and a read of every line of the bank, host reads and writes at each step of the copy window, forwarded copies, an uncorrectable line copied as poison, refusals, a full request FIFO, PPR under saturating traffic to the other rank, resets in mid-copy and mid-sequence | every read returns the last write or a flagged error; the device model's PPR checks; the predicted error log and repair status | 34 of the 36 `top_repair_*` tests pass on this RTL, among them `top_repair_quiesce_forced_refresh` and `top_repair_close_at_cap`; `top_repair_drain_refresh_forced` fails on its port-side boundary of the closing, and `top_repair_auto_window_wait`, which passed on release 1.3, fails because its quiesce no longer fits its one frame window (known issues) | `make test-top` (`top_repair_*`) |
 | Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
 | Same load, every bucket at RATE 256, so that the weights and queue limits alone set the shares | within 5% | ports 0 and 1 0.249 to 0.251 against 0.250, ports 2 to 5 (two readers, the writer and the host port) 0.125 against 0.125, 81 windows | `make test-top` (`top_share_mix_weights`) |
 | Same, reader port 0 confined to subchannel 0 | within 5% | ports 0 and 1 0.249 to 0.251 against 0.250, ports 2 to 5 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix_weights_one_sc`) |
@@ -272,52 +271,53 @@ reset values and the device model's read latency of 8 cycles.
 `make syn` synthesizes the whole block at the ASAP7 slow corner (RVT, SS) with a
 2.5 ns clock, 30% of the period as input and output delay on every data port
 against a port clock, and the RAMs mapped onto the kit's 64 x 64 register-file
-macros. It was run once on this RTL (170 s of CPU time, 3.6 GB at the peak) and
+macros. It was run once on this RTL (201 s of CPU time, 3.4 GB at the peak) and
 writes `margin.rpt`, the endpoints below +150 ps and below zero by unit:
 
 | figure | value |
 | --- | --- |
-| cells (flat pass) | 1,100,591 |
-| registers (flat pass) | 171,363 |
-| area (flat pass) | 168,194 um2 |
-| worst setup slack before repair (ideal clock, fan-out wires) | -66.5 ps, total negative slack -730.0 ps; target +150 ps, missed (known issue) |
-| register endpoints below +150 ps | 744: 660 in `sl_sched` (12 of them negative), 84 in `sl_port` (25 negative) |
+| cells (flat pass) | 1,104,199 |
+| registers (flat pass) | 171,361 |
+| area (flat pass) | 168,355 um2 |
+| worst setup slack before repair (ideal clock, fan-out wires) | -32.4 ps, total negative slack -40.4 ps; target +150 ps, missed (known issue) |
+| register endpoints below +150 ps | 257: 242 in `sl_sched` (3 of them negative), 14 in `sl_port`, and one output |
 
 The stage-1 paths of the read row pick, the worst of release 1.3 (-127.4 ps from
-a read-queue entry's bank field into the row pick's winning group), are gone: the
-winning group is now the OR of each group's candidates that no other candidate
-beats, in parallel with the local compare, the bank's one-hot is decoded in stage
-2, and stage 2 selects the winner's row from the registered one-hot of its group.
-The new holds of the read and write queues reach the candidates as one flop per
-entry. The scheduler's worst endpoint is now the read column pick's winner field,
-from an entry's aged flag (-15.2 ps), above release 1.2's -21.5 ps. The block's
-worst is the port's read burst record (`u_port3.u_rd`, -66.5 ps, +3.9 ps on release
-1.3), whose RTL did not change: the flat pass moves untouched units by 100 ps and
-more on small RTL changes. Of the runs made while the scheduler was repaired, one
-intermediate merge gave +1.5 ps with no negative endpoint, and a further change
-that moves the column pick's row, column and index into stage 2 gave -90.6 ps
-worst and -269.8 ps total, 5 negative endpoints, on top of this RTL. It was not
-taken, because the scheduler had been laid out and proved on this RTL. The worst endpoint of each unit:
+a read-queue entry's bank field into the row pick's winning group), are shorter:
+the winning group is now the OR of each group's candidates that no other
+candidate beats, in parallel with the local compare, the bank's one-hot is
+decoded in stage 2, and stage 2 selects the winner's row from the registered
+one-hot of its group. The new holds of the read and write queues reach the
+candidates as one flop per entry. The row pick's worst endpoint is now -4.0 ps
+(an entry's aged flag into the winning group). The block's worst, -32.4 ps, is
+a path between units, from the victim-refresh bank of row-hammer control into
+the maintenance unit's block-rise flag (`g_sc[1]`; +10.8 ps on its second bit).
+It misses the release 1.2 figure (-21.5 ps) by 10.9 ps. The flat pass moves
+untouched units by 100 ps and more on small RTL changes: the runs made while
+the scheduler was repaired ranged from +1.5 ps to -130.4 ps, the port's read
+burst record among the worst in some of them, and one further change that
+moves the column pick's row, column and index into stage 2 gave -90.6 ps on an
+intermediate commit and was not taken. The worst endpoint of each unit:
 
 | unit | instances | cells (grouped pass) | register bits | area (um2) | worst endpoint |
 | --- | --- | --- | --- | --- | --- |
-| sl_port | 6 | 267,870 | 68,178 | 49,615.0 | -66.5 ps |
-| sl_amap | 6 | 17,191 | 4,038 | 2,492.0 | +405.2 ps |
-| sl_qos | 1 | 13,360 | 2,100 | 1,811.6 | +305.7 ps |
-| sl_sched | 2 | 571,140 | 51,688 | 78,712.1 | -15.2 ps |
-| sl_bank | 2 | 79,222 | 12,538 | 9,915.3 | +310.9 ps |
-| sl_ecc | 2 | 21,882 | 3,996 | 3,298.0 | +909.9 ps |
-| sl_phy | 2 | 13,338 | 4,600 | 2,146.5 | +462.0 ps |
-| sl_init | 1 | 1,593 | 148 | 214.0 | +340.2 ps |
-| sl_csr | 1 | 19,529 | 4,649 | 2,861.7 | +197.7 ps |
-| sl_rtn_xbar | 1 | 2,104 | 1,047 | 430.4 | +1,789.0 ps |
-| sl_ref | 2 | 3,759 | 710 | 529.8 | +313.5 ps |
-| sl_rh | 2 | 61,770 | 12,692 | 12,871.0 | +417.8 ps |
-| sl_ras | 1 | 3,108 | 1,002 | 502.8 | +518.4 ps |
-| sl_repair | 1 | 21,252 | 4,990 | 3,087.7 | +295.9 ps |
-| top | - | 16,169 | 31 | 1,235.3 | no endpoint below +150 ps |
+| sl_port | 6 | 267,804 | 68,178 | 49,643.0 | +111.0 ps |
+| sl_amap | 6 | 14,398 | 4,038 | 2,368.0 | +413.5 ps |
+| sl_qos | 1 | 12,806 | 2,100 | 1,790.1 | +319.9 ps |
+| sl_sched | 2 | 567,704 | 51,686 | 78,476.3 | -32.4 ps |
+| sl_bank | 2 | 79,246 | 12,538 | 9,922.9 | +354.5 ps |
+| sl_ecc | 2 | 21,784 | 3,996 | 3,275.8 | +909.9 ps |
+| sl_phy | 2 | 13,299 | 4,600 | 2,143.6 | +535.8 ps |
+| sl_init | 1 | 1,583 | 148 | 214.1 | +212.9 ps |
+| sl_csr | 1 | 19,625 | 4,649 | 2,868.8 | +245.0 ps |
+| sl_rtn_xbar | 1 | 2,104 | 1,047 | 430.4 | +1,789.2 ps |
+| sl_ref | 2 | 3,792 | 710 | 531.3 | +314.0 ps |
+| sl_rh | 2 | 61,676 | 12,692 | 12,861.6 | +406.9 ps |
+| sl_ras | 1 | 3,101 | 1,002 | 502.5 | +393.9 ps |
+| sl_repair | 1 | 21,246 | 4,997 | 3,092.5 | +298.4 ps |
+| top | - | 19,669 | 31 | 1,388.8 | no endpoint below +150 ps |
 
-The grouped pass, which counts by unit, keeps 1,113,292 cells. The layouts below are
+The grouped pass, which counts by unit, keeps 1,109,842 cells. The layouts below are
 the timing figures that count for each unit.
 
 ### Layout
@@ -348,7 +348,7 @@ DRC, and met setup and hold at both corners with every TNS 0 (`make pnr-table`):
 
 | unit | setup WNS at WC (ps) | setup WNS at BC (ps) | hold WNS at WC (ps) | hold WNS at BC (ps) | core area (um2) | utilization | instances | macros | power at WC (mW) | layout (s) | abstract (s) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| sl_sched | +28.6 | +400.3 | +44.1 | +15.3 | 78,788 | 57.6% | 356,379 | 16 | 61.2 | 889 | 744 |
+| sl_sched | +68.3 | +427.8 | +31.3 | +15.1 | 78,470 | 57.6% | 350,760 | 16 | 59.7 | 2,561 | 915 |
 | sl_port | +543.5 | +683.8 | +23.0 | +14.1 | 16,275 | 56.5% | 55,047 | 8 | 25.4 | 192 | 126 |
 | sl_rh | +539.9 | +1032.1 | +43.4 | +8.5 | 12,878 | 55.4% | 38,114 | 9 | 24.7 | 149 | 57 |
 | sl_bank | +634.1 | +1116.1 | +53.8 | +15.4 | 9,723 | 52.8% | 40,755 | 0 | 7.86 | 61 | 28 |
@@ -364,9 +364,12 @@ DRC, and met setup and hold at both corners with every TNS 0 (`make pnr-table`):
 | sl_init | +565.3 | +1116.4 | +14.4 | +15.1 | 239 | 72.5% | 1,509 | 0 | 0.15 | 221 | 56 |
 
 The lowest margins are the hold of `sl_amap` at WC (+2.7 ps) and the scheduler's
-setup at WC (+28.6 ps). The scheduler's layout took 889 s and its abstract 744 s
-with four threads beside simulations; it has 356,379 instances against 310,315 on
-release 1.3, for the pair matrices and the hold flops of the two queues. Power is the flow's estimate at WC with its
+setup at WC (+68.3 ps). The scheduler's layout took 2,561 s and its abstract
+915 s with four threads beside a CI run; it has 350,760 instances against 310,315
+on release 1.3, for the pair matrices and the hold flops of the two queues. The
+flow left five slew violations in it that the figures script does not judge:
+hold buffers reach up to 337.1 ps against the 320 ps limit (the worst -17.1 ps,
+the others -2.4 ps and less; see Known issues). Power is the flow's estimate at WC with its
 default switching activity. The router warns for every unit that the port clock's
 latency spans both corners, so paths through the ports read worse than they are;
 one timing mode per corner would remove that pessimism and was not tried.
@@ -406,16 +409,18 @@ units).
 `make eqcheck` proves each unit's routed netlist from `make pnr` equal to its RTL,
 and the top's wiring (synthesized, every unit a black box); the RAM macros are
 compared at their pins. `EQ_UNITS` picks some units (for example
-`EQ_UNITS="sl_ref wiring"`). On this RTL every unit's layout above and the top's
-wiring were proved, and every entry exited 0 (equivalent), one unit at a time on a
-loaded machine:
+`EQ_UNITS="sl_ref wiring"`). The scheduler's layout of this RTL, the bank
+timers' layout and the top's wiring were proved on this RTL (the bank timers and
+the wiring on a commit whose `sl_bank` and `sl_ddrc` are those of this RTL), and
+every entry exited 0 (equivalent); the other units' rows are those of release 1.3,
+whose RTL and layouts they keep:
 
 | unit | cells | equivalence (s) |
 | --- | --- | --- |
-| sl_sched | 310,299 | 583 |
+| sl_sched | 350,744 | 122 |
 | sl_port | 55,039 | 26 |
 | sl_rh | 38,105 | 21 |
-| sl_bank | 34,828 | 12 |
+| sl_bank | 40,755 | 10 |
 | sl_csr | 30,957 | 35 |
 | sl_repair | 21,951 | 31 |
 | sl_qos | 21,061 | 21 |
@@ -426,19 +431,19 @@ loaded machine:
 | sl_ras | 4,809 | 3 |
 | sl_ref | 2,300 | 7 |
 | sl_init | 1,509 | 3 |
-| top wiring (29 units as black boxes) | 2,592 | 12 |
+| top wiring (30 units as black boxes) | 2,591 | 2 |
 
 `make test-netlist` runs `netlist_boot`, `netlist_seq_rw`, `netlist_random_s1` and
 `netlist_reset_s1` on the whole block's netlist from `make syn` of this RTL, with
 the kit's cell models (timing off) and the macro model of `dv/macros`, from unknown
-state. All four passed (80 to 270 s each, four at a time on a loaded machine):
+state. All four passed on this RTL (78 s for the four at once, beside a CI run):
 
 | test | checks |
 | --- | --- |
 | `netlist_boot` | 4,873 |
 | `netlist_seq_rw` | 128,295 |
-| `netlist_random_s1` | 608,160 |
-| `netlist_reset_s1` | 49,983 |
+| `netlist_random_s1` | 598,913 |
+| `netlist_reset_s1` | 48,695 |
 
 ### Formal proofs
 
@@ -476,9 +481,9 @@ with `RFCSB` 120).
 | `qos/qos_rr` | the same grant bound on the round robin alone, carried credit at most three weights, no held round while a streaming port is eligible | proved, k = 4 |
 | `ref/ref_forced` | at the debit cap the request is forced | proved, k = 8 |
 | `rh/rh_raa` | an activation count never passes the MMT without the bank's ACTs held | proved, k = 4 |
-| `ref/ref_cap` | the debit never passes its cap | bounded, depth 70 (two of the shortest tREFI), 88 s; PDR undecided in 600 s |
-| `sched/sched_token`, `sched/sched_order` | no request lost or duplicated; no read older than a queued write to its line | bounded, depth 10 each (677 s, 442 s); induction not decided with the queue invariants |
-| `sched/sched_agecap` | an urgent streaming read issues within the table's terms from the urgency on, 13 cycles with every command legal, `STREAM_CAP` 0 and the smallest timing values | bounded, depth 19 (a counterexample needs at least 18), no counterexample in 1,432 s (to depth 20 in 2,193 s on the scheduler before the review's rules); listed as a known issue because an earlier run on a loaded machine timed out at depth 17 within 2,400 s; induction not decided |
+| `ref/ref_cap` | the debit never passes its cap | bounded, depth 70 (two of the shortest tREFI), 45 s; PDR undecided in 600 s |
+| `sched/sched_token`, `sched/sched_order` | no request lost or duplicated; no read older than a queued write to its line | bounded, depth 10 each (552 s, 392 s); induction not decided with the queue invariants |
+| `sched/sched_agecap` | an urgent streaming read issues within the table's terms from the urgency on, 13 cycles with every command legal, `STREAM_CAP` 0 and the smallest timing values | bounded, depth 19 (a counterexample needs at least 18), no counterexample in 1,134 s (to depth 20 in 2,193 s on the scheduler before the review's rules); listed as a known issue because an earlier run on a loaded machine timed out at depth 17 within 2,400 s; induction not decided |
 | `repair/repair_redirect` | a host request to a line is locked while the copy moves it, and otherwise goes where its data is, on the copy engine at full width with 5 to 7 row bits | proved, k = 6 |
 
 ### Coverage
@@ -584,11 +589,12 @@ reported as KNOWN without failing it.
 
 | issue | reason |
 | --- | --- |
-| Synthesis margin before repair missed | the target is +150 ps at every register endpoint before repair. `make syn` on this RTL gives -66.5 ps worst (total negative slack -730.0 ps) and 744 endpoints below +150 ps: 660 in the two `sl_sched` instances (12 negative, -15.2 ps at worst, the read column pick's winner field from an entry's aged flag) and 84 in `sl_port` (25 negative, -66.5 ps at worst, the read burst record, whose RTL is that of release 1.3, where it gave +3.9 ps). The flat pass moves untouched units by 100 ps and more between small RTL changes; the runs made while the scheduler was repaired ranged from +1.5 ps to -130.4 ps. The release 1.2 figure (-21.5 ps) is met by the scheduler but not by the block. Every unit meets setup and hold at both corners in its own layout. Design review rows 76 and 77 stay open |
+| Synthesis margin before repair missed | the target is +150 ps at every register endpoint before repair. `make syn` on this RTL gives -32.4 ps worst (total negative slack -40.4 ps) and 257 endpoints below +150 ps: 242 in the two `sl_sched` instances (3 negative: -32.4 ps on a path between units, from row-hammer control's victim-refresh bank into the maintenance unit's block-rise flag, and -4.0 ps twice in the read row pick), 14 in `sl_port` and one output. The release 1.2 figure (-21.5 ps), which this release set out to reach again, is missed by 10.9 ps after two attempts at the row pick. The flat pass moves untouched units by 100 ps and more between small RTL changes; the runs made while the scheduler was repaired ranged from +1.5 ps to -130.4 ps. Every unit meets setup and hold at both corners in its own layout. Design review rows 76, 77 and 93 stay open |
+| Slew not judged in the unit layouts | `syn/pnr_report.py` judges setup and hold WNS and TNS, DRC and unrouted nets, not slew. The scheduler's layout of this RTL ends with five hold buffers over the 320 ps slew limit (337.1 ps at worst, the others within 2.4 ps of it); an earlier layout of the same unit drove eight mask bits of a write-buffer macro from such a buffer. The other units' reports were not read for slew |
 | Layout of the top does not complete | `make pnr-top` finishes placement, the clock tree and global routing, but detailed routing ends with about 15,000 router violations on M7 to M9 along the row of hub units (two attempts, the second resumed from its global route, up to 11.3 GB), so the paths between units, from the reset registers and through the top's gating have no layout timing; at the global-route stage they gave -427.8 ps setup at WC and -472.7 ps hold at BC (see Layout). A routing margin on M8 and M9 and a power grid that reaches the blocks are the next steps |
 | Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass while no other bank's victim refresh is handed over (228 cycles, or 253 with a drain WR, by the specification's sum, and about 19 more for each marked urgent read to another row of the bank, about 310 at the requirement's load), an urgent read that turns urgent after its bank's victim-refresh wait was marked (both victim rows in front, 208 cycles), an urgent read younger than a read held by its aggressor row after the pass (both victim rows and the held read's row cycle in front, about 227 cycles), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), and, when that ACT was the read's aggressor pass, both victim rows of its bank after the REFsb as well, because the pass is used (the unit test `sched_urgent_pass_return` builds it, RD 96 cycles after the REFsb, and stays listed; giving the pass back at the maintenance PRE let the read ACT its aggressor row while its own pair was handed over, which row-hammer control's rule forbids, and was withdrawn), an aggressor row that has taken its 127 ACTs while its victim refresh is pending (one pair of each bank served before it), a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
 | `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials and the ACT window in 15, worst 164 cycles against the table's 189. No trial builds the column slot term: the rank hold keeps the other rank's RDs off from the read's second cycle of urgency whenever they would push its RD back, so only an RD picked in its first cycle of urgency could take the term, and two older urgent reads on the other rank cannot stand with the drain term (a read older than R ends the drain at its own urgency and then issues within about 40 cycles). The REF offer of R's rank was not built either, so the test's check that every term was built fails. The table's two column terms are upper bounds |
-| `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 1,432 s in the CI run of this RTL and to depth 20 in 2,193 s earlier, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so it is listed and a failure of it is reported as KNOWN, which would also hide a real counterexample |
+| `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 1,134 s in the CI run of this RTL and to depth 20 in 2,193 s earlier, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so it is listed and a failure of it is reported as KNOWN, which would also hide a real counterexample |
 | `rh_edge_rows0` fails in the row-hammer bench | with `ROW_BITS` 0 every ACT goes to row 0, whose two victims lie outside the rows. The interface specification (Row-hammer control) has that victim refresh issue no command and finish at once, and the design posts the charge and shows no hold, but the unit bench's model has no rule for the case and expects the hold until a victim refresh finishes, so it reports a mismatch from the first trigger. The bench model lacks the case, so the design's cycle timing of it is not judged |
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 19 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
 | Repair policy corners | an automatic PPR that passes the `WINDOW` check but never fits a frame window (a window only a little longer than `PPR_LEN + 16`, or exactly that long) waits with no limit, and the FIFO behind it waits (`top_repair_window_starved`); a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically (`top_repair_debit_candidate`); a `REP_SPARE` or map write while a repair is busy is undefined by the specification; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit (`top_repair_poison_check_devices`); held urgent reads of a quiesced rank keep write drains of both ranks of the subchannel waiting until a write starves. Each is the specified behaviour and the tests pass |
@@ -601,7 +607,7 @@ reported as KNOWN without failing it.
 | A best-effort read under a steady write stream to its bank | with a write past `WR_CAP` and writes streaming to the open row of a bank, every drain ends on a best-effort read past `BE_CAP` after `WR_MIN_BURST` WRs and the aged write starts the next one at once, while inside each drain the writes' row hits hold the read's PRE; the unit test `sched_wq_be_read` answers the read only after the stream ends (3,279 cycles after its insert) and stays listed. Marking best-effort reads past their cap at the end of a drain, as the streaming reads are, would bound it but lets a read that urgent reads hold keep writes waiting, and was not done |
 | Testbench latency helpers read the current `STREAM_CAP` | `judge_aggressor_acts` and `urgent_from` in the top-level testbench take the age cap in force when they judge, not the one in force when a read aged, so a test that writes `STREAM_CAP` while reads are queued could be misjudged by them. The tests that write it mid-run (`top_legal_stream_cap_lower`) do not use them |
 | Refresh bench's liveness bound for a REFsb in place of an RFMsb | `ref_rfm_taken` lets a group wait for its forced REFsb as long as the RFMsb holds that the bench's stand-in takes during the wait, which the specification allows before every REFsb of a round. The bound failed on the Verilator coverage build's random stream (three holds in one wait, 104 cycles, with no fault of the design traced) and was widened by those holds. A planted fault that never forces a REFsb below the cap is then first caught in the two-rank phase of the test, no longer in the one-rank phases, and the tRFMsb that follows an RFMsb of the REFsb's own group rests on the bound's slack, not on a proof |
-| CI over its 60 minutes | the CI run of this RTL took 4,130 s (69 minutes) from a clean clone on this 8-core machine with nothing else running, over the 60 minutes that it should take and within the hard limit of 120; the run before it took 3,975 s. The simulations were done at 2,820 s against 1,020 s in the run of release 1.2 (1,654 s in all), and the Verilator translation of the top-level testbench for the coverage part, on one thread beside them, took 2,278 s of wall time for 401 s of CPU. The cause was not established: `top_stream_latency` alone takes 11% more CPU than on the release 1.2 RTL (182 s against 164 s, 51 s and 49 s of wall time), and the lists hold 34 more tests, which together do not explain the factor; machine load from outside the run was not measured. Splitting the coverage build from the simulations or fewer simulations at a time are the next steps |
+| CI over its 60 minutes | the CI run of release 1.3 took 4,130 s (69 minutes) from a clean clone on this 8-core machine with nothing else running, over the 60 minutes that it should take and within the hard limit of 120. The run of this RTL took 3,730 s with the scheduler's layout running beside it, its simulations done at 3,009 s. The cause of the growth since release 1.2 (1,654 s in all) was not established, and the 34 tests added in this release add to it. Splitting the coverage build from the simulations or fewer simulations at a time are the next steps; neither was tried |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 6,500 against 9,700 per run of `top_stream_latency`). Since each port has a read burst record per return slot, ports 4 and 5 get about a fifth more reads and a tenth fewer writes accepted under that load (seeds 7 and 9); writes never stall, and a starved write gets a WR through |
 | Scheduler source past the house limit | `rtl/sl_sched.v` holds about 1,450 lines, of which well over the house limit of about 600 are logic (the PPR block, the maintenance offers and the queue wiring). It was not split in this release, because a split moves the scheduler's layout and pin script, which were signed off on this file |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
