@@ -1487,8 +1487,10 @@ A directed test of a full read queue showed one more fault.
      - The winning group is the OR of the candidates that no other candidate
        beats, beside the local compare, the bank's one-hot is decoded in
        stage 2, and stage 2 selects the winner's row. The new holds reach the
-       candidates as one flop per entry. The scheduler's worst endpoint is
-       now -15.2 ps, but the block's worst is -66.5 ps in the port's read
-       burst record, whose RTL did not change (a listed miss, with rows 76
-       and 77).
+       candidates as one flop per entry. The row pick's worst endpoint is
+       now -4.0 ps, and the block's worst is -32.4 ps (total -40.4 ps, three
+       negative endpoints), on a path from row-hammer control's
+       victim-refresh bank into the maintenance unit's block-rise flag. It
+       misses the release 1.2 figure by 10.9 ps (a listed miss, with rows
+       76 and 77).
      - ``make syn``
