@@ -594,7 +594,7 @@ endtask
 // ---------------------------------------------------------------------------
 // Directed probes
 
-// Bank X of the fault report's streams (rank 0, bank group 2, bank 0, row 5), a quiet bank Y of
+// Bank X of the urgent-order tests' streams (rank 0, bank group 2, bank 0, row 5), a quiet bank Y of
 // the same rank and a bank V of rank 1
 starve_bank_t starve_x = '{0, 2, 0, 5};
 starve_bank_t starve_y = '{0, 5, 1, 9};
