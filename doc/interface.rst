@@ -2353,15 +2353,19 @@ free within these rules, and a testbench must not depend on more:
   waits only for older retries, and a read that its aggressor row holds
   waits for such hits whatever their age. For a write past ``WR_CAP`` they
   are older issuable writes and older partial writes ready for their merge
-  read. During a drain a read past its age cap also waits while an issuable
-  write, or a partial write ready for its merge read, hits the open row,
-  unless maintenance, an urgent read on the bank or a waiting retry holds
-  that write. The hold counts the hits of two cycles before the PRE, and no
+  read, and also older retries, older urgent reads and older reads past their
+  age cap that hit the open row and can issue their RD. During a drain a read
+  past its age cap also waits while an older issuable write, or an older
+  partial write ready for its merge read, hits the open row, unless
+  maintenance, an urgent read on the bank or a waiting retry holds that
+  write. A read and a write are ordered by the cycle in which each entered
+  its queue. The hold counts the hits of two cycles before the PRE, and no
   PRE goes to a bank in the cycle after its ACT. With ``RAS`` below ``RCD``
   the PRE would otherwise close the row before the column command of the
   request that opened it, and the two requests could take turns on the bank
-  for good. Younger hits do not hold the PRE, because a stream of them could
-  keep it off for as long as it lasts.
+  for good. Of two such requests the younger always yields. Younger hits do
+  not hold the PRE, because a stream of them could keep it off for as long as
+  it lasts.
 * While an urgent read or a retry waits for the PRE or the ACT of bank X and
   its aggressor row does not hold it, no RD is issued to X for a younger read
   or for a read that is neither urgent nor a retry. A retry is held only by
@@ -2371,9 +2375,13 @@ free within these rules, and a testbench must not depend on more:
   past ``WR_CAP`` needs the PRE of X and can go on (no maintenance block or
   refresh wait on X, no urgent read on X, no aggressor hold of its ACT and no
   waiting retry), no WR and no merge read of a younger write is issued to X,
-  from the third cycle in which the write needs the PRE. Each such command
-  would restart tRTP or tWR and push the PRE back. A command picked before
-  the rule applies can still issue.
+  from the third cycle in which the write needs the PRE. Likewise, while a
+  read past its age cap needs the PRE of X and can go on (no maintenance
+  block or refresh wait on X, no urgent read on X, no aggressor hold of its
+  ACT and no waiting retry), no WR and no merge read of a write younger than
+  the read is issued to X, from the third cycle in which the read needs the
+  PRE. Each such command would restart tRTP or tWR and push the PRE back. A
+  command picked before the rule applies can still issue.
 * A streaming-class read that waits for its RD becomes urgent in the cycle
   after its age reaches ``STREAM_CAP`` and stays urgent until its RD issues.
   A read matched to an open write (forwarded, or waiting for a partial
@@ -2469,8 +2477,10 @@ free within these rules, and a testbench must not depend on more:
   starts when no read is pending, or when the issuable writes reach
   ``WR_HIGH`` and no read past its age cap is pending. It also starts when a
   write is older than ``WR_CAP``, but not while a streaming-class read that
-  was waiting when the previous drain ended still has its RD to issue, and
-  not while an urgent read waits unless a write is starved. A write is
+  was waiting when the previous drain ended still has its RD to issue, not
+  while a best-effort read past ``BE_CAP`` that was waiting when the previous
+  drain ended still has its RD to issue unless a write is starved, and not
+  while an urgent read waits unless a write is starved. A write is
   starved when some write has been older than ``WR_CAP`` and no WR has issued
   for a further ``WR_CAP`` cycles. Under a steady write load writes pass ``WR_CAP`` all
   the time, and drains would otherwise follow each other with only a read or
@@ -2499,14 +2509,23 @@ reads wait on its bank without a break, or while urgent RDs on the other
 rank follow each other closer than ``RTR`` apart, and streams of urgent
 reads that a bank cannot serve as fast as they arrive build both. The same
 holds for a write to the bank of such a stream, whose commands wait for the
-urgent reads as well. A best-effort read has no bound either in two more
-cases. A steady stream of writes to the open row of its bank, with a write
-past ``WR_CAP``, lets each drain end on the read after ``WR_MIN_BURST`` WRs
-and the next one start at once, and inside every drain the writes' row hits
-hold its PRE (the drain hold above). A read to an aggressor row waits for
-its victim refresh, and row-hammer control hands the victim refreshes over
-one at a time, so one whose victim row waits for an urgent stream on its own
-bank keeps the others waiting. A
+urgent reads as well. A best-effort read to an aggressor row has no bound
+either. It waits for its victim refresh, and row-hammer control hands the
+victim refreshes over one at a time, so one whose victim row waits for an
+urgent stream on its own bank keeps the others waiting.
+
+A steady stream of writes to the open row of a best-effort read's bank holds
+the read only by the writes older than it. Once the read is past ``BE_CAP``,
+a drain in progress ends after ``WR_MIN_BURST`` WRs, and no drain starts
+again on a write past ``WR_CAP`` before the read's RD unless a write is
+starved. Inside a drain, younger writes give no WR to its bank from the third
+cycle in which it needs its PRE. For example, with ``BE_CAP`` 100,
+``WR_CAP`` 64 and a port keeping 16 writes to one row of bank X outstanding,
+a read of another row of X passes its cap, the drain in progress ends after
+at most four more WRs, the PRE follows once the last WR's write recovery has
+passed, and the read is answered while the writes go on.
+
+A
 write older than ``WR_CAP`` starts a drain as soon as no urgent read waits and
 the streaming reads left over from the previous drain have issued, and the low
 watermark does not end that drain. If urgent reads keep cutting drains before
