@@ -175,6 +175,12 @@ function automatic void wr_stream_judge(inout wr_stream_read_t r, input wr_strea
   longint rd = column_time(0, `SL_CMD_RD, fold_of(r.b.addr), 0);
   longint end_of_wait;
   longint rd_bound;
+  longint older_rd;
+  longint older_act;
+  longint behind;
+  longint after_refresh;
+  longint t;
+  int n;
   longint refresh_at;
   longint younger_from;
   longint rule_start;
@@ -204,9 +210,9 @@ function automatic void wr_stream_judge(inout wr_stream_read_t r, input wr_strea
   // read's commands count at most at its own bound, so that its lateness is not passed on. A
   // drain that starts after the older read's RD opens the stream row again before its WRs.
   if (has_older) begin
-    longint older_rd = older.rd < 0 || older.rd > older.rd_bound ? older.rd_bound : older.rd;
-    longint older_act = older.act < 0 || older.act > older_rd - rcd ? older_rd - rcd : older.act;
-    longint behind = (older_rd + rtp > older_act + ras ? older_rd + rtp : older_act + ras) + 2 +
+    older_rd = older.rd < 0 || older.rd > older.rd_bound ? older.rd_bound : older.rd;
+    older_act = older.act < 0 || older.act > older_rd - rcd ? older_rd - rcd : older.act;
+    behind = (older_rd + rtp > older_act + ras ? older_rd + rtp : older_act + ras) + 2 +
         2 + rp + 2 + rcd + 2;
     rd_bound += rp + 2 + rcd + 2;
     if (behind > rd_bound) rd_bound = behind;
@@ -217,7 +223,7 @@ function automatic void wr_stream_judge(inout wr_stream_read_t r, input wr_strea
   refresh_at =
       wr_stream_refresh(a, end_of_wait < rd_bound ? end_of_wait : rd_bound + 1, refresh_length);
   if (refresh_at >= 0) begin
-    longint after_refresh = refresh_at + refresh_length + 2 + ras + 2 + rp + 2 + rcd + 2 +
+    after_refresh = refresh_at + refresh_length + 2 + ras + 2 + rp + 2 + rcd + 2 +
         (wr_min_burst - 1) * ccd_l_wr + write_recovery + 2 + rp + 2 + rcd + 2;
     if (after_refresh > rd_bound) rd_bound = after_refresh;
   end
@@ -235,12 +241,11 @@ function automatic void wr_stream_judge(inout wr_stream_read_t r, input wr_strea
   younger_from = a + wr_stream_entry_latest - 5 + 1;
   rule_start   = r.cap + 2;
   foreach (wr_stream_writes[i]) begin
-    longint t = wr_stream_wr_time[i];
+    t = wr_stream_wr_time[i];
     if (t >= 0 && t < end_of_wait && wr_stream_writes[i].t_accept > a) younger_before_rd++;
   end
   foreach (u_ddr0.trace[i]) begin
-    longint t = u_ddr0.trace[i].t;
-    int n;
+    t = u_ddr0.trace[i].t;
     if (t < r.cap + 2 || t >= end_of_wait || !wr_stream_on_x(i)) continue;
     if (u_ddr0.trace[i].cmd == `SL_CMD_ACT && u_ddr0.trace[i].addr != r.row) rule_start = t + 2;
     if (u_ddr0.trace[i].cmd != `SL_CMD_WR || !wr_stream_trace_write.exists(i)) continue;
@@ -253,7 +258,7 @@ function automatic void wr_stream_judge(inout wr_stream_read_t r, input wr_strea
   // WRs of subchannel 0 from the cap to the read's RD: WR_MIN_BURST for the drain in progress,
   // and a new allowance only after WR_CAP cycles with no WR (a starved write)
   foreach (u_ddr0.trace[i]) begin
-    longint t = u_ddr0.trace[i].t;
+    t = u_ddr0.trace[i].t;
     if (u_ddr0.trace[i].cmd != `SL_CMD_WR) continue;
     if (t > r.cap && t < end_of_wait) begin
       after_cap++;
@@ -324,6 +329,8 @@ task automatic wr_stream_case(int be_cap, int wr_cap, int rows[$]);
   bit [31:0] cfg0 = `SL_SCHED_CFG0_RESET;
   int wr_min_burst = cfg0[`SL_SCHED_WR_MIN_BURST];
   wr_stream_read_t reads[$];
+  wr_stream_read_t r;
+  sl_tb_burst b;
   longint start;
   longint stop;
   int pres;
@@ -348,7 +355,6 @@ task automatic wr_stream_case(int be_cap, int wr_cap, int rows[$]);
   join_none
   repeat (400) @(posedge clk);
   foreach (rows[i]) begin
-    wr_stream_read_t r;
     if (i > 0) repeat (50) @(posedge clk);
     r.row = rows[i];
     r.b   = read_burst(wr_stream_reader_port, wr_stream_at(rows[i], 5));
@@ -370,7 +376,7 @@ task automatic wr_stream_case(int be_cap, int wr_cap, int rows[$]);
     check(wr_stream_writes[i].done && wr_stream_writes[i].resp == 0, $sformatf(
           "%s: no OKAY B", wr_stream_writes[i].describe()));
   foreach (reads[i]) begin
-    wr_stream_read_t r = reads[i];
+    r = reads[i];
     if (i == 0) wr_stream_judge(r, r, 0, be_cap, wr_cap, wr_min_burst, stop);
     else wr_stream_judge(r, reads[i-1], 1, be_cap, wr_cap, wr_min_burst, stop);
     reads[i] = r;
@@ -380,7 +386,7 @@ task automatic wr_stream_case(int be_cap, int wr_cap, int rows[$]);
   foreach (rows[i]) lines.push_back(wr_stream_at(rows[i], 5));
   for (int i = 0; i < 16; i++) lines.push_back(wr_stream_at(wr_stream_row, $urandom_range(127, 0)));
   foreach (lines[i]) begin
-    sl_tb_burst b = read_burst(wr_stream_reader_port, lines[i]);
+    b = read_burst(wr_stream_reader_port, lines[i]);
     wait_done(b);
     check_line_read(b, model.settled_line(lines[i][39:6]), 2'b00, "read back after the stream");
   end
