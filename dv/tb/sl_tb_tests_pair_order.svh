@@ -470,7 +470,9 @@ endtask
 //
 // One drain start under urgent reads: the starved state and the drain start are registered (3
 // cycles), an RD picked before issues (2), the WR waits RTW after that RD, the row of Y may need
-// RP and RCD (the first write of the row), and one more RD holds the column slot (2).
+// RP and RCD (the first write of the row), and one more RD holds the column slot (2). The
+// streaming reads left over from the previous drain, which also keep a drain from starting, are
+// 16 at most and have issued (one RD per CCD_L) long before the write starves.
 //
 // Streaming latency: the streams queue 16 reads on one bank at one RD per CCD_L (64 cycles), the
 // port, slot and entry take 13, a starved write adds at most RTW + RP + RCD + WTR_L (32), and the
