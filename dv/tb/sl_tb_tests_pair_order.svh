@@ -39,8 +39,11 @@ task automatic pair_boot(bit [31:0] cfg0, int stream_cap, int be_cap, int wr_cap
   cfg1[`SL_SCHED_STREAM_CAP] = stream_cap;
   cfg1[`SL_SCHED_BE_CAP] = be_cap;
 
-  // Refresh off, so that every PRE and ACT of X belongs to the requests of the test
+  // Refresh off and RFM thresholds out of reach, so that every PRE and ACT of X belongs to the
+  // requests of the test
   ref_cfg[`SL_REF_CFG_EN] = 0;
+  rh_cfg0[`SL_RH_CFG0_RAA_IMT] = 500;
+  rh_cfg0[`SL_RH_CFG0_RAA_MMT] = 1000;
   apply_reset();
   boot_with_schedule(cfg0, wr_cap, cfg1);
   u_ddr0.trace.delete();
@@ -105,6 +108,21 @@ function automatic string pair_bank_log(int from, longint origin, longint last);
     endcase
   end
   return text;
+endfunction
+
+// Every traced command of the round, with +PAIR_TRACE
+function automatic void pair_dump(int from, longint origin);
+  if (!$test$plusargs("PAIR_TRACE")) return;
+  for (int i = from; i < u_ddr0.trace.size(); i++)
+  $display(
+      "[tb]   %0d: cmd %0d rank %0d bg %0d ba %0d addr %0d",
+      u_ddr0.trace[i].t - origin,
+      u_ddr0.trace[i].cmd,
+      u_ddr0.trace[i].cs[1],
+      u_ddr0.trace[i].bank / 4,
+      u_ddr0.trace[i].bank % 4,
+      u_ddr0.trace[i].addr
+  );
 endfunction
 
 function automatic longint pair_max(longint a, longint b);
@@ -287,6 +305,7 @@ task automatic test_pair_order(bit read_older);
         t_wr, start), (read_older ? bound_young : bound_old) - start, acts,
         t_old - (read_older ? r_aged_lo : w_aged_lo),
         t_young - (read_older ? w_aged_lo : r_aged_lo));
+    pair_dump(from, start);
     if (acts > worst_acts) worst_acts = acts;
     if (t_old - (read_older ? r_aged_lo : w_aged_lo) > worst_older)
       worst_older = t_old - (read_older ? r_aged_lo : w_aged_lo);
