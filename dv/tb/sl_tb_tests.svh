@@ -1209,6 +1209,7 @@ task automatic run_test(string name);
       if (!found) run_urgent_order_test(name, found);
       if (!found) run_rank_share_test(name, found);
       if (!found) run_starve_test(name, found);
+      if (!found) run_wr_shapes_test(name, found);
       if (!found) fail($sformatf("unknown test %s", name));
     end
   endcase

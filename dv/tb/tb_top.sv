@@ -371,6 +371,7 @@ module tb_top;
   `include "sl_tb_tests_urgent_order.svh"
   `include "sl_tb_tests_rank_share.svh"
   `include "sl_tb_tests_starve.svh"
+  `include "sl_tb_tests_wr_shapes.svh"
 
   initial begin
     model = new();
