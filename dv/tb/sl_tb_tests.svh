@@ -1211,6 +1211,7 @@ task automatic run_test(string name);
       if (!found) run_starve_test(name, found);
       if (!found) run_wr_stream_test(name, found);
       if (!found) run_pair_order_test(name, found);
+      if (!found) run_wr_shapes_test(name, found);
       if (!found) fail($sformatf("unknown test %s", name));
     end
   endcase

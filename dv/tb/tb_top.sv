@@ -373,6 +373,7 @@ module tb_top;
   `include "sl_tb_tests_starve.svh"
   `include "sl_tb_tests_wr_stream.svh"
   `include "sl_tb_tests_pair_order.svh"
+  `include "sl_tb_tests_wr_shapes.svh"
 
   initial begin
     model = new();
