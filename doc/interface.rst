@@ -2359,7 +2359,8 @@ free within these rules, and a testbench must not depend on more:
   partial write ready for its merge read, hits the open row, unless
   maintenance, an urgent read on the bank or a waiting retry holds that
   write. A read and a write are ordered by the cycle in which each entered
-  its queue. The hold counts the hits of two cycles before the PRE, and no
+  its queue, and a write that enters in the cycle of a read's insert (a
+  scrub write-back or a copy write) is the older. The hold counts the hits of two cycles before the PRE, and no
   PRE goes to a bank in the cycle after its ACT. With ``RAS`` below ``RCD``
   the PRE would otherwise close the row before the column command of the
   request that opened it, and the two requests could take turns on the bank
@@ -2376,12 +2377,14 @@ free within these rules, and a testbench must not depend on more:
   refresh wait on X, no urgent read on X, no aggressor hold of its ACT and no
   waiting retry), no WR and no merge read of a younger write is issued to X,
   from the third cycle in which the write needs the PRE. Likewise, while a
-  read past its age cap needs the PRE of X and can go on (no maintenance
-  block or refresh wait on X, no urgent read on X, no aggressor hold of its
-  ACT and no waiting retry), no WR and no merge read of a write younger than
-  the read is issued to X, from the third cycle in which the read needs the
-  PRE. Each such command would restart tRTP or tWR and push the PRE back. A
-  command picked before the rule applies can still issue.
+  read past its age cap needs the PRE or the ACT of X and can go on (no
+  maintenance block or refresh wait on X, no urgent read on X, no aggressor
+  hold of its ACT and no waiting retry), no WR, no merge read and no ACT of a
+  write younger than the read is issued to X, from the third cycle in which
+  the read needs the PRE or the ACT. Each such WR or merge read would restart
+  tRTP or tWR and push the PRE back, and such an ACT would take the bank back
+  to the write's row before the read's ACT. A command picked before the rule
+  applies can still issue.
 * A streaming-class read that waits for its RD becomes urgent in the cycle
   after its age reaches ``STREAM_CAP`` and stays urgent until its RD issues.
   A read matched to an open write (forwarded, or waiting for a partial
