@@ -40,5 +40,6 @@ rtl/sl_sched_rq.v
 rtl/sl_sched_rtn.v
 rtl/sl_sched_wbuf.v
 rtl/sl_sched_wq.v
+rtl/sl_sched_xq.v
 rtl/sl_sync.v
 rtl/sl_ddrc.v

@@ -213,7 +213,13 @@ module sl_sched (
   wire [ `SL_NUM_BANKS-1:0] rq_vr_clear;
   wire [            RN-1:0] rq_exempt_vec;
   wire                      rq_after_drain;
+  wire                      rq_be_after_drain;
   wire [  `SL_RQ_CNT_W-1:0] rq_count;
+  wire [            RN-1:0] rq_ins_hot;
+  wire [            RN-1:0] rq_ins_same;
+  wire [            RN-1:0] rq_pre_holder;
+  wire [            RN-1:0] rq_pre_need;
+  wire [            RN-1:0] xq_rq_wr_keep;
 
   wire                      wq_ins_fwd;
   wire [  `SL_WQ_IDX_W-1:0] wq_ins_src;
@@ -249,7 +255,11 @@ module sl_sched (
   wire                      wq_cp_room;
   wire [            WN-1:0] wq_aged_vec;
   wire [ `SL_NUM_BANKS-1:0] wq_hit_bank;
-  wire [ `SL_NUM_BANKS-1:0] wq_keep_bank;
+  wire [            WN-1:0] wq_host_write;
+  wire [            WN-1:0] wq_cp_take;
+  wire [            WN-1:0] wq_drain_hit;
+  wire [            WN-1:0] xq_wq_rd_keep;
+  wire [            WN-1:0] xq_wq_rd_wait;
   wire [  `SL_WQ_CNT_W-1:0] wq_issuable;
   wire                      wq_work;
   wire                      wq_aged_write;
@@ -448,9 +458,10 @@ module sl_sched (
   end
 
   // An aged read keeps a drain from starting unless a write is past its own
-  // cap. Such a write waits too while the streaming reads left over from the
-  // previous drain have not issued, or under a steady write load drains would
-  // follow each other with a read or two between them. An urgent streaming
+  // cap. Such a write waits too while the streaming reads or best-effort reads
+  // past BE_CAP left over from the previous drain have not issued, or under a
+  // steady write load drains would follow each other with a read or two
+  // between them. A starved write does not wait for the best-effort reads. An urgent streaming
   // read ends a drain at once and keeps any from starting, unless a write is
   // starved, whose drain then issues one WR first. Work counts only the
   // writes that can go on, so a drain whose writes wait on maintenance ends
@@ -459,7 +470,8 @@ module sl_sched (
   wire drain_start = wq_work &
                      ((~rq_urgent_pending & ((wq_issuable >= wr_high) | ~rq_read_pending) &
                        ~rq_aged_pending) |
-                      (wq_aged_write & ~rq_after_drain & (~rq_urgent_pending | starve_reg)));
+                      (wq_aged_write & ~rq_after_drain & (~rq_be_after_drain | starve_reg) &
+                       (~rq_urgent_pending | starve_reg)));
   wire drain_stop  = ~wq_work | urgent_stop |
                      ((wq_issuable <= wr_low) & rq_read_pending & ~wq_aged_write) |
                      (rq_be_aged_pending & (burst_reg >= wr_min));
@@ -828,8 +840,8 @@ module sl_sched (
       .bank_hit           (rq_hit_bank | wq_hit_bank),
       .bank_agg_passed    (agg_passed_reg),
       .bank_agg_full      (agg_full_reg),
-      .bank_wr_keep       (wq_keep_bank),
       .bank_rd_near       (bank_rd_near),
+      .wr_keep            (xq_rq_wr_keep),
       .col_cand           (rq_col_cand),
       .drain_keep         (rq_drain_keep),
       .row_cand           (rq_row_cand),
@@ -851,7 +863,12 @@ module sl_sched (
       .vr_clear_reg       (rq_vr_clear),
       .drain_end          (drain_reg & drain_stop),
       .after_drain_reg    (rq_after_drain),
-      .count              (rq_count)
+      .be_after_drain_reg (rq_be_after_drain),
+      .count              (rq_count),
+      .ins_vec            (rq_ins_hot),
+      .ins_same           (rq_ins_same),
+      .pre_holder         (rq_pre_holder),
+      .pre_need           (rq_pre_need)
   );
 
   sl_sched_wq u_wq (
@@ -937,6 +954,8 @@ module sl_sched (
       .bank_urgent     (rq_urgent_bank),
       .hold            (retry_hold),
       .bank_hit        (rq_hit_bank | wq_hit_bank),
+      .rd_keep         (xq_wq_rd_keep),
+      .rd_wait         (xq_wq_rd_wait),
       .col_wr          (wq_col_wr),
       .col_rmw         (wq_col_rmw),
       .row_w           (wq_row),
@@ -949,10 +968,34 @@ module sl_sched (
       .unmerged_vec    (wq_unmerged_vec),
       .aged_vec        (wq_aged_vec),
       .hit_bank_reg    (wq_hit_bank),
-      .keep_bank_reg   (wq_keep_bank),
       .issuable_reg    (wq_issuable),
       .work_reg        (wq_work),
-      .aged_write_reg  (wq_aged_write)
+      .aged_write_reg  (wq_aged_write),
+      .host_write      (wq_host_write),
+      .cp_take         (wq_cp_take),
+      .drain_hit       (wq_drain_hit)
+  );
+
+  sl_sched_xq u_xq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rq_ins        (rq_ins_hot),
+      .ins_bank      (s_ins_bank),
+      .rq_ins_same   (rq_ins_same),
+      .wq_host_write (wq_host_write),
+      .wq_cp_take    (wq_cp_take),
+      .ins_write     (ins_wr),
+      .wb_bank       (wb_line_reg[`SL_FOLD_W-1-:`SL_BANK_W]),
+      .cp_dst_bank   (s_copy_dst_bank),
+      .cp_slot       (cp_slot),
+      .rq_bank_flat  (rq_bank_flat),
+      .wq_bank_flat  (wq_bank_flat),
+      .wq_drain_hit  (wq_drain_hit),
+      .rq_pre_holder (rq_pre_holder),
+      .rq_pre_need   (rq_pre_need),
+      .rq_wr_keep_reg(xq_rq_wr_keep),
+      .wq_rd_keep_reg(xq_wq_rd_keep),
+      .wq_rd_wait_reg(xq_wq_rd_wait)
   );
 
   sl_sched_wbuf u_wbuf (

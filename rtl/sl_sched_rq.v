@@ -99,8 +99,10 @@ module sl_sched_rq (
     input wire [`SL_NUM_BANKS-1:0] bank_hit,
     input wire [`SL_NUM_BANKS-1:0] bank_agg_passed,
     input wire [`SL_NUM_BANKS-1:0] bank_agg_full,
-    input wire [`SL_NUM_BANKS-1:0] bank_wr_keep,
     input wire [`SL_NUM_BANKS-1:0] bank_rd_near,
+
+    // Holds by older writes
+    input wire [`SL_RQ_DEPTH-1:0] wr_keep,
 
     // Candidates
     output wire [             `SL_RQ_DEPTH-1:0] col_cand,
@@ -124,7 +126,14 @@ module sl_sched_rq (
     output reg  [            `SL_NUM_BANKS-1:0] vr_clear_reg,
     input  wire                                 drain_end,
     output reg                                  after_drain_reg,
-    output wire [             `SL_RQ_CNT_W-1:0] count
+    output reg                                  be_after_drain_reg,
+    output wire [             `SL_RQ_CNT_W-1:0] count,
+
+    // Per-entry state towards the write queue's holds
+    output wire [`SL_RQ_DEPTH-1:0] ins_vec,
+    output wire [`SL_RQ_DEPTH-1:0] ins_same,
+    output wire [`SL_RQ_DEPTH-1:0] pre_holder,
+    output wire [`SL_RQ_DEPTH-1:0] pre_need
 );
 
   localparam N = `SL_RQ_DEPTH;
@@ -167,7 +176,6 @@ module sl_sched_rq (
   wire    [               N-1:0] aged_stream;
   wire    [               N-1:0] exempt;
   wire    [               N-1:0] fwd_rdy;
-  wire    [               N-1:0] ins_vec;
   wire    [               N-1:0] free_vec;
   wire    [               N-1:0] fwd_done_vec;
   wire                           ins_take;
@@ -297,7 +305,6 @@ module sl_sched_rq (
   // The bank of a waiting urgent streaming read takes no command of a read
   // that is neither urgent nor a retry
   wire [`SL_NUM_BANKS-1:0] bank_low_ok = ~urgent_bank_reg;
-  wire [`SL_NUM_BANKS-1:0] bank_pre_keep = bank_pre_any & ~bank_wr_keep;
   wire [`SL_NUM_BANKS-1:0] bank_near_free = bank_rd_near & ~bank_block;
 
   // Holds between entries, one flop each, worked out a cycle ahead
@@ -309,7 +316,6 @@ module sl_sched_rq (
   wire [N-1:0] aged_next;
   wire [N-1:0] top_next;
   wire [N-1:0] agg_held;
-  wire [N-1:0] ins_same;
 
   // Per-entry candidates and compares
   generate
@@ -350,7 +356,7 @@ module sl_sched_rq (
       assign row_cand[i] = needs_rd[i] & ~row_taken[i] & (top[i] | bank_low_ok[bank]) &
                            (open_now[i] ?
                            (~hit_now[i] & ~last_act_here &
-                            (urgent[i] ? (bank_pre_keep[bank] & ~pre_hold_reg[i]) :
+                            (urgent[i] ? (bank_pre_any[bank] & ~pre_hold_reg[i] & ~wr_keep[i]) :
                                         bank_pre_free[bank])) :
                            (bank_act_free[bank] & (~agg_block_reg[i] | exempt[i])));
       assign fwd_rdy[i] = valid_reg[i] & (state == ST_FWD) & src_merged_reg[i];
@@ -485,7 +491,6 @@ module sl_sched_rq (
   //    maintenance keeps the RDs of the reads behind it off the other rank
   //    while such an RD would push back its own.
   // An inserted entry is the youngest and neither urgent nor a retry.
-  wire [N-1:0] pre_holder;
   wire [N-1:0] rd_blocker;
   wire [N-1:0] rank_blocker;
   wire [N-1:0] pre_hold_next;
@@ -516,6 +521,12 @@ module sl_sched_rq (
       assign rd_blocker[i] = wait_vec[i] & top_next[i] & ~hit_now[i] & ~agg_held[i];
       assign rank_blocker[i] = wait_vec[i] & top_next[i] & hit_now[i] & bank_near_free[bank] &
                                ~rd_hold_reg[i];
+
+      // A read past its age cap that needs the PRE of its bank and can go on.
+      // The write queue holds the WRs and merge reads of younger writes to
+      // the bank meanwhile.
+      assign pre_need[i] = wait_vec[i] & ~retry_hold & aged_reg[i] & open_now[i] & ~hit_now[i] &
+                           ~agg_held[i] & bank_in_use[bank] & bank_low_ok[bank];
     end
 
     for (i = 0; i < N; i = i + 1) begin : g_hold
@@ -685,6 +696,22 @@ module sl_sched_rq (
     end else begin
       after_drain_vec_reg <= after_drain_next;
       after_drain_reg     <= |after_drain_next;
+    end
+  end
+
+  // Best-effort reads past BE_CAP that wait when a drain ends, marked apart
+  // from the streaming reads above
+  reg [N-1:0] be_after_vec_reg;
+  wire [N-1:0] be_after_next = drain_end ? (wait_vec & aged_reg & ~stream_reg) :
+                                           (be_after_vec_reg & wait_vec);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      be_after_vec_reg   <= {N{1'b0}};
+      be_after_drain_reg <= 1'b0;
+    end else begin
+      be_after_vec_reg   <= be_after_next;
+      be_after_drain_reg <= |be_after_next;
     end
   end
 

@@ -115,6 +115,10 @@ module sl_sched_wq (
     input wire                     hold,
     input wire [`SL_NUM_BANKS-1:0] bank_hit,
 
+    // Holds by older reads
+    input wire [`SL_WQ_DEPTH-1:0] rd_keep,
+    input wire [`SL_WQ_DEPTH-1:0] rd_wait,
+
     // Candidates
     output wire [             `SL_WQ_DEPTH-1:0] col_wr,
     output wire [             `SL_WQ_DEPTH-1:0] col_rmw,
@@ -128,10 +132,14 @@ module sl_sched_wq (
     output wire [             `SL_WQ_DEPTH-1:0] unmerged_vec,
     output wire [             `SL_WQ_DEPTH-1:0] aged_vec,
     output reg  [            `SL_NUM_BANKS-1:0] hit_bank_reg,
-    output reg  [            `SL_NUM_BANKS-1:0] keep_bank_reg,
     output reg  [             `SL_WQ_CNT_W-1:0] issuable_reg,
     output reg                                  work_reg,
-    output reg                                  aged_write_reg
+    output reg                                  aged_write_reg,
+
+    // Entry writes and drain hits towards the read queue's holds
+    output wire [`SL_WQ_DEPTH-1:0] host_write,
+    output wire [`SL_WQ_DEPTH-1:0] cp_take,
+    output wire [`SL_WQ_DEPTH-1:0] drain_hit
 );
 
   localparam N = `SL_WQ_DEPTH;
@@ -223,7 +231,6 @@ module sl_sched_wq (
   wire [           N-1:0] cp_hot;
   wire                    cp_keep;
   wire [           N-1:0] cp_new;
-  wire [           N-1:0] cp_take;
   wire [`SL_WQ_IDX_W-1:0] cp_src;
   wire [           N-1:0] cp_idx_hot;
   wire                    cp_idx_any;
@@ -440,7 +447,7 @@ module sl_sched_wq (
   // Banks of this cycle's entry writes against every entry's bank. As for
   // the line compare, each window entry is compared and the late slot only
   // selects.
-  wire [N-1:0] host_write = free_hot & ~cp_take;
+  assign host_write = free_hot & ~cp_take;
   wire [`SL_BANK_W-1:0] host_bank = ins_w ? ins_bank : wb_line[`SL_FOLD_W-1-:`SL_BANK_W];
   wire [N-1:0] host_bank_eq;
   wire [N-1:0] cp_bank_eq;
@@ -512,8 +519,11 @@ module sl_sched_wq (
   wire [`SL_NUM_BANKS-1:0] bank_pre_free = bank_pre_ok & ~bank_off & ~bank_hit;
 
   // A write can go on unless its bank is blocked, in its refresh time or held
-  // by an urgent read, or it needs a PRE that queued hits forbid. Timing
-  // waits do not count, so a drain waiting on them keeps going.
+  // by an urgent read, it needs a PRE that queued hits forbid, or an older
+  // aged request holds its PRE or its column command. Timing waits do not
+  // count, so a drain waiting on them keeps going. A drain whose writes all
+  // wait behind aged reads ends, because those reads issue their RDs only
+  // after the drain.
   wire [`SL_NUM_BANKS-1:0] bank_stuck = bank_off | bank_refresh;
 
   generate
@@ -569,8 +579,10 @@ module sl_sched_wq (
                             ~pred_valid_reg[i];
       // The hold joins after the bank select, beside it rather than ahead of it
       assign needs_row[i] = ((issuable[i] & (drain | aged_reg[i])) | rmw_ready[i]) & ~hold;
-      assign col_wr[i] = issuable[i] & hit_now[i] & bank_wr_free[bank] & ~hold & ~pre_wait_reg[i];
-      assign col_rmw[i] = rmw_ready[i] & hit_now[i] & bank_rd_free[bank] & ~hold & ~pre_wait_reg[i];
+      assign col_wr[i] = issuable[i] & hit_now[i] & bank_wr_free[bank] & ~hold & ~pre_wait_reg[i] &
+                         ~rd_wait[i];
+      assign col_rmw[i] = rmw_ready[i] & hit_now[i] & bank_rd_free[bank] & ~hold &
+                          ~pre_wait_reg[i] & ~rd_wait[i];
       assign row_taken[i] = row_live & ((row_live_bank == bank) |
                             (row_live_act & ~open_now[i] &
                              (row_live_bank[`SL_BANK_RANK] == bank[`SL_BANK_RANK])));
@@ -578,21 +590,23 @@ module sl_sched_wq (
       // hits the bank summaries do not show yet
       assign row_w[i]     = needs_row[i] & ~row_taken[i] & (open_now[i] ?
                             (~hit_now[i] & ~last_act_here &
-                             (aged_reg[i] ? (bank_pre_aged[bank] & ~pre_keep_reg[i]) :
+                             (aged_reg[i] ? (bank_pre_aged[bank] & ~pre_keep_reg[i] & ~rd_keep[i]) :
                               bank_pre_free[bank])) :
                             (bank_act_free[bank] & ~agg_block_reg[i]));
       assign bank_hit_src[i] = hit_now[i] & (rmw_ready[i] | (drain & issuable[i]));
+      assign drain_hit[i] = drain & ~hold & bank_hit_src[i] & ~bank_off[bank];
 
       // An aged write that needs the PRE of its bank and can go on
       assign pre_need[i] = aged_reg[i] & needs_row[i] & open_now[i] & ~hit_now[i] &
                            ~agg_block_reg[i] & ~bank_stuck[bank];
 
       // PRE order on the bank. The PRE of an aged write waits only for the
-      // older drain writes and merge reads that hit the open row. Younger
-      // writes issue no WR and no merge RD to the bank while an older aged
-      // write needs its PRE, since each of them would push the PRE back by
-      // tWR or tRTP. A written entry takes its row of the matrices only at
-      // the clock edge, so its hold comes from the bank compare at the write.
+      // older drain writes, merge reads and aged reads that hit the open row.
+      // Younger writes issue no WR and no merge RD to the bank while an older
+      // aged write or read needs its PRE, since each of them would push the
+      // PRE back by tWR or tRTP. The holds by reads come from the cross-queue
+      // order. A written entry takes its row of the matrices only at the
+      // clock edge, so its hold comes from the bank compare at the write.
       wire [N-1:0] older_same = older_reg[i*N+:N] & same_bank[i*N+:N];
       wire written = free_hot[i] | cp_take[i];
 
@@ -607,8 +621,9 @@ module sl_sched_wq (
         end
       end
 
-      assign live[i] = (issuable[i] | rmw_ready[i]) & ~bank_stuck[bank] &
-                       (hit_now[i] | ~open_now[i] | aged_reg[i] | ~bank_hit[bank]);
+      assign live[i] = (issuable[i] | rmw_ready[i]) & ~bank_stuck[bank] & ~pre_wait_reg[i] &
+                       ~rd_wait[i] &
+                       (hit_now[i] | ~open_now[i] | (aged_reg[i] & ~rd_keep[i]) | ~bank_hit[bank]);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -782,13 +797,6 @@ module sl_sched_wq (
   assign merged_vec   = merged_reg & valid_reg;
   assign unmerged_vec = ~merged_reg & valid_reg;
   assign aged_vec     = aged_reg;
-
-  // Row hits of a drain whose column command can go on, which no aged read
-  // or retry precharges
-  always @(posedge clk) begin
-    if (!rst_n) keep_bank_reg <= {`SL_NUM_BANKS{1'b0}};
-    else keep_bank_reg <= (drain & ~hold) ? (hit_bank_comb & ~bank_off) : {`SL_NUM_BANKS{1'b0}};
-  end
 
   // Summaries and releases
   always @(posedge clk) begin

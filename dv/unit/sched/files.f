@@ -5,6 +5,7 @@ rtl/sl_lowest_one.v
 rtl/sl_sched_age_pick.v
 rtl/sl_sched_rq.v
 rtl/sl_sched_wq.v
+rtl/sl_sched_xq.v
 rtl/sl_sched_wbuf.v
 rtl/sl_sched_rtn.v
 rtl/sl_sched_maint.v
