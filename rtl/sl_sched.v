@@ -218,8 +218,9 @@ module sl_sched (
   wire [            RN-1:0] rq_ins_hot;
   wire [            RN-1:0] rq_ins_same;
   wire [            RN-1:0] rq_pre_holder;
-  wire [            RN-1:0] rq_pre_need;
+  wire [            RN-1:0] rq_row_need;
   wire [            RN-1:0] xq_rq_wr_keep;
+  wire [            RN-1:0] xq_rq_wr_aged;
 
   wire                      wq_ins_fwd;
   wire [  `SL_WQ_IDX_W-1:0] wq_ins_src;
@@ -258,6 +259,7 @@ module sl_sched (
   wire [            WN-1:0] wq_host_write;
   wire [            WN-1:0] wq_cp_take;
   wire [            WN-1:0] wq_drain_hit;
+  wire [            WN-1:0] wq_aged_pending;
   wire [            WN-1:0] xq_wq_rd_keep;
   wire [            WN-1:0] xq_wq_rd_wait;
   wire [  `SL_WQ_CNT_W-1:0] wq_issuable;
@@ -461,11 +463,12 @@ module sl_sched (
   // cap. Such a write waits too while the streaming reads or best-effort reads
   // past BE_CAP left over from the previous drain have not issued, or under a
   // steady write load drains would follow each other with a read or two
-  // between them. A starved write does not wait for the best-effort reads. An urgent streaming
-  // read ends a drain at once and keeps any from starting, unless a write is
-  // starved, whose drain then issues one WR first. Work counts only the
-  // writes that can go on, so a drain whose writes wait on maintenance ends
-  // instead of holding the reads.
+  // between them. A best-effort read behind an older write past WR_CAP on
+  // its bank does not hold the drain, and a starved write waits for no
+  // best-effort read. An urgent streaming read ends a drain at once and keeps
+  // any from starting, unless a write is starved, whose drain then issues one
+  // WR first. Work counts only the writes that can go on, so a drain whose
+  // writes wait on maintenance ends instead of holding the reads.
   wire urgent_stop = rq_urgent_pending & ~(starve_reg & (burst_reg == {`SL_WQ_CNT_W{1'b0}}));
   wire drain_start = wq_work &
                      ((~rq_urgent_pending & ((wq_issuable >= wr_high) | ~rq_read_pending) &
@@ -842,6 +845,7 @@ module sl_sched (
       .bank_agg_full      (agg_full_reg),
       .bank_rd_near       (bank_rd_near),
       .wr_keep            (xq_rq_wr_keep),
+      .wr_aged            (xq_rq_wr_aged),
       .col_cand           (rq_col_cand),
       .drain_keep         (rq_drain_keep),
       .row_cand           (rq_row_cand),
@@ -868,7 +872,7 @@ module sl_sched (
       .ins_vec            (rq_ins_hot),
       .ins_same           (rq_ins_same),
       .pre_holder         (rq_pre_holder),
-      .pre_need           (rq_pre_need)
+      .row_need           (rq_row_need)
   );
 
   sl_sched_wq u_wq (
@@ -973,29 +977,32 @@ module sl_sched (
       .aged_write_reg  (wq_aged_write),
       .host_write      (wq_host_write),
       .cp_take         (wq_cp_take),
-      .drain_hit       (wq_drain_hit)
+      .drain_hit       (wq_drain_hit),
+      .aged_pending    (wq_aged_pending)
   );
 
   sl_sched_xq u_xq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .rq_ins        (rq_ins_hot),
-      .ins_bank      (s_ins_bank),
-      .rq_ins_same   (rq_ins_same),
-      .wq_host_write (wq_host_write),
-      .wq_cp_take    (wq_cp_take),
-      .ins_write     (ins_wr),
-      .wb_bank       (wb_line_reg[`SL_FOLD_W-1-:`SL_BANK_W]),
-      .cp_dst_bank   (s_copy_dst_bank),
-      .cp_slot       (cp_slot),
-      .rq_bank_flat  (rq_bank_flat),
-      .wq_bank_flat  (wq_bank_flat),
-      .wq_drain_hit  (wq_drain_hit),
-      .rq_pre_holder (rq_pre_holder),
-      .rq_pre_need   (rq_pre_need),
-      .rq_wr_keep_reg(xq_rq_wr_keep),
-      .wq_rd_keep_reg(xq_wq_rd_keep),
-      .wq_rd_wait_reg(xq_wq_rd_wait)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rq_ins         (rq_ins_hot),
+      .ins_bank       (s_ins_bank),
+      .rq_ins_same    (rq_ins_same),
+      .wq_host_write  (wq_host_write),
+      .wq_cp_take     (wq_cp_take),
+      .ins_write      (ins_wr),
+      .wb_bank        (wb_line_reg[`SL_FOLD_W-1-:`SL_BANK_W]),
+      .cp_dst_bank    (s_copy_dst_bank),
+      .cp_slot        (cp_slot),
+      .rq_bank_flat   (rq_bank_flat),
+      .wq_bank_flat   (wq_bank_flat),
+      .wq_drain_hit   (wq_drain_hit),
+      .wq_aged_pending(wq_aged_pending),
+      .rq_pre_holder  (rq_pre_holder),
+      .rq_row_need    (rq_row_need),
+      .rq_wr_keep_reg (xq_rq_wr_keep),
+      .rq_wr_aged_reg (xq_rq_wr_aged),
+      .wq_rd_keep_reg (xq_wq_rd_keep),
+      .wq_rd_wait_reg (xq_wq_rd_wait)
   );
 
   sl_sched_wbuf u_wbuf (

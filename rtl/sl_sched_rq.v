@@ -103,6 +103,7 @@ module sl_sched_rq (
 
     // Holds by older writes
     input wire [`SL_RQ_DEPTH-1:0] wr_keep,
+    input wire [`SL_RQ_DEPTH-1:0] wr_aged,
 
     // Candidates
     output wire [             `SL_RQ_DEPTH-1:0] col_cand,
@@ -133,7 +134,7 @@ module sl_sched_rq (
     output wire [`SL_RQ_DEPTH-1:0] ins_vec,
     output wire [`SL_RQ_DEPTH-1:0] ins_same,
     output wire [`SL_RQ_DEPTH-1:0] pre_holder,
-    output wire [`SL_RQ_DEPTH-1:0] pre_need
+    output wire [`SL_RQ_DEPTH-1:0] row_need
 );
 
   localparam N = `SL_RQ_DEPTH;
@@ -522,11 +523,13 @@ module sl_sched_rq (
       assign rank_blocker[i] = wait_vec[i] & top_next[i] & hit_now[i] & bank_near_free[bank] &
                                ~rd_hold_reg[i];
 
-      // A read past its age cap that needs the PRE of its bank and can go on.
-      // The write queue holds the WRs and merge reads of younger writes to
-      // the bank meanwhile.
-      assign pre_need[i] = wait_vec[i] & ~retry_hold & aged_reg[i] & open_now[i] & ~hit_now[i] &
-                           ~agg_held[i] & bank_in_use[bank] & bank_low_ok[bank];
+      // A read past its age cap that needs the PRE or the ACT of its bank and
+      // can go on. The write queue holds the WRs, merge reads and ACTs of
+      // younger writes to the bank meanwhile. A younger write's ACT right
+      // after the read's PRE would otherwise take the row back in a drain,
+      // and the read would close it again before the write's held WR.
+      assign row_need[i] = wait_vec[i] & ~retry_hold & aged_reg[i] & ~hit_now[i] & ~agg_held[i] &
+                           (open_now[i] | ~act_held[i]) & bank_in_use[bank] & bank_low_ok[bank];
     end
 
     for (i = 0; i < N; i = i + 1) begin : g_hold
@@ -700,9 +703,10 @@ module sl_sched_rq (
   end
 
   // Best-effort reads past BE_CAP that wait when a drain ends, marked apart
-  // from the streaming reads above
+  // from the streaming reads above. A read behind an older write past
+  // WR_CAP on its bank is not marked, because that write goes first.
   reg [N-1:0] be_after_vec_reg;
-  wire [N-1:0] be_after_next = drain_end ? (wait_vec & aged_reg & ~stream_reg) :
+  wire [N-1:0] be_after_next = drain_end ? (wait_vec & aged_reg & ~stream_reg & ~wr_aged) :
                                            (be_after_vec_reg & wait_vec);
 
   always @(posedge clk) begin

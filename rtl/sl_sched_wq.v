@@ -139,7 +139,8 @@ module sl_sched_wq (
     // Entry writes and drain hits towards the read queue's holds
     output wire [`SL_WQ_DEPTH-1:0] host_write,
     output wire [`SL_WQ_DEPTH-1:0] cp_take,
-    output wire [`SL_WQ_DEPTH-1:0] drain_hit
+    output wire [`SL_WQ_DEPTH-1:0] drain_hit,
+    output wire [`SL_WQ_DEPTH-1:0] aged_pending
 );
 
   localparam N = `SL_WQ_DEPTH;
@@ -592,7 +593,7 @@ module sl_sched_wq (
                             (~hit_now[i] & ~last_act_here &
                              (aged_reg[i] ? (bank_pre_aged[bank] & ~pre_keep_reg[i] & ~rd_keep[i]) :
                               bank_pre_free[bank])) :
-                            (bank_act_free[bank] & ~agg_block_reg[i]));
+                            (bank_act_free[bank] & ~agg_block_reg[i] & ~rd_wait[i]));
       assign bank_hit_src[i] = hit_now[i] & (rmw_ready[i] | (drain & issuable[i]));
       assign drain_hit[i] = drain & ~hold & bank_hit_src[i] & ~bank_off[bank];
 
@@ -605,8 +606,9 @@ module sl_sched_wq (
       // Younger writes issue no WR and no merge RD to the bank while an older
       // aged write or read needs its PRE, since each of them would push the
       // PRE back by tWR or tRTP. The holds by reads come from the cross-queue
-      // order. A written entry takes its row of the matrices only at the
-      // clock edge, so its hold comes from the bank compare at the write.
+      // order, and they keep a younger write's ACT off as well while the read
+      // needs the ACT. A written entry takes its row of the matrices only at
+      // the clock edge, so its hold comes from the bank compare at the write.
       wire [N-1:0] older_same = older_reg[i*N+:N] & same_bank[i*N+:N];
       wire written = free_hot[i] | cp_take[i];
 
@@ -797,6 +799,7 @@ module sl_sched_wq (
   assign merged_vec   = merged_reg & valid_reg;
   assign unmerged_vec = ~merged_reg & valid_reg;
   assign aged_vec     = aged_reg;
+  assign aged_pending = valid_reg & pending_reg & aged_reg;
 
   // Summaries and releases
   always @(posedge clk) begin
@@ -814,7 +817,7 @@ module sl_sched_wq (
       hit_bank_reg <= hit_bank_comb;
       issuable_reg <= issuable_comb;
       work_reg <= |live;
-      aged_write_reg <= |(valid_reg & pending_reg & aged_reg);
+      aged_write_reg <= |aged_pending;
       count_reg      <= count_reg + {{(`SL_WQ_CNT_W - 1) {1'b0}}, alloc_any}
                       + {{(`SL_WQ_CNT_W - 1) {1'b0}}, cp_valid}
                       - {{(`SL_WQ_CNT_W - 1) {1'b0}}, report};

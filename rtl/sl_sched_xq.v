@@ -33,11 +33,13 @@ module sl_sched_xq (
 
     // Per-entry state
     input wire [`SL_WQ_DEPTH-1:0] wq_drain_hit,
+    input wire [`SL_WQ_DEPTH-1:0] wq_aged_pending,
     input wire [`SL_RQ_DEPTH-1:0] rq_pre_holder,
-    input wire [`SL_RQ_DEPTH-1:0] rq_pre_need,
+    input wire [`SL_RQ_DEPTH-1:0] rq_row_need,
 
     // Holds
     output reg [`SL_RQ_DEPTH-1:0] rq_wr_keep_reg,
+    output reg [`SL_RQ_DEPTH-1:0] rq_wr_aged_reg,
     output reg [`SL_WQ_DEPTH-1:0] wq_rd_keep_reg,
     output reg [`SL_WQ_DEPTH-1:0] wq_rd_wait_reg
 );
@@ -87,7 +89,7 @@ module sl_sched_xq (
 
       assign ins_cp_eq_slot[w] = ins_bank == cp_dst_bank[w*`SL_BANK_W+:`SL_BANK_W];
       assign cp_keep_slot[w]   = |(eq & rq_pre_holder);
-      assign cp_wait_slot[w]   = |(eq & rq_pre_need);
+      assign cp_wait_slot[w]   = |(eq & rq_row_need);
     end
   endgenerate
 
@@ -120,16 +122,20 @@ module sl_sched_xq (
     end
   endgenerate
 
-  // Holds of a read: older drain hits on its bank. Every write is older
+  // Holds of a read: older drain hits on its bank, and older writes past
+  // WR_CAP on its bank, which a drain may serve first. Every write is older
   // than an inserted read.
   wire ins_wr_keep = |(wq_drain_hit & ins_wq_eq);
+  wire ins_wr_aged = |(wq_aged_pending & ins_wq_eq);
   wire [RN-1:0] rq_wr_keep_next;
+  wire [RN-1:0] rq_wr_aged_next;
 
   generate
     for (i = 0; i < RN; i = i + 1) begin : g_rq_hold
-      wire keep = |(wq_drain_hit & wr_older_reg[i*WN+:WN]);
+      wire [WN-1:0] older = wr_older_reg[i*WN+:WN];
 
-      assign rq_wr_keep_next[i] = rq_ins[i] ? ins_wr_keep : keep;
+      assign rq_wr_keep_next[i] = rq_ins[i] ? ins_wr_keep : |(wq_drain_hit & older);
+      assign rq_wr_aged_next[i] = rq_ins[i] ? ins_wr_aged : |(wq_aged_pending & older);
     end
   endgenerate
 
@@ -138,7 +144,7 @@ module sl_sched_xq (
   // Every read is older than a written write but the one inserted with it,
   // which is not valid yet.
   wire host_keep = |(rq_pre_holder & host_rq_eq);
-  wire host_wait = |(rq_pre_need & host_rq_eq);
+  wire host_wait = |(rq_row_need & host_rq_eq);
   wire cp_keep = cp_keep_slot[cp_slot];
   wire cp_wait = cp_wait_slot[cp_slot];
   wire [WN-1:0] wq_rd_keep_next;
@@ -155,17 +161,19 @@ module sl_sched_xq (
       assign wq_rd_keep_next[j] = wq_host_write[j] ? host_keep :
                                   (wq_cp_take[j] ? cp_keep : |(rq_pre_holder & column));
       assign wq_rd_wait_next[j] = wq_host_write[j] ? host_wait :
-                                  (wq_cp_take[j] ? cp_wait : |(rq_pre_need & column));
+                                  (wq_cp_take[j] ? cp_wait : |(rq_row_need & column));
     end
   endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rq_wr_keep_reg <= {RN{1'b0}};
+      rq_wr_aged_reg <= {RN{1'b0}};
       wq_rd_keep_reg <= {WN{1'b0}};
       wq_rd_wait_reg <= {WN{1'b0}};
     end else begin
       rq_wr_keep_reg <= rq_wr_keep_next;
+      rq_wr_aged_reg <= rq_wr_aged_next;
       wq_rd_keep_reg <= wq_rd_keep_next;
       wq_rd_wait_reg <= wq_rd_wait_next;
     end
