@@ -22,5 +22,6 @@ bind sl_sched sl_sched_wq_chk u_sched_wq_chk (
     .row_live_bank(u_wq.row_live_bank),
     .row_w        (u_wq.row_w),
     .col_wr       (u_wq.col_wr),
-    .col_rmw      (u_wq.col_rmw)
+    .col_rmw      (u_wq.col_rmw),
+    .rd_keep      (u_xq.wq_rd_keep_reg)
 );

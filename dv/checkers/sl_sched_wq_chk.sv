@@ -22,7 +22,8 @@ module sl_sched_wq_chk (
     input logic [               `SL_BANK_W-1:0] row_live_bank,
     input logic [             `SL_WQ_DEPTH-1:0] row_w,
     input logic [             `SL_WQ_DEPTH-1:0] col_wr,
-    input logic [             `SL_WQ_DEPTH-1:0] col_rmw
+    input logic [             `SL_WQ_DEPTH-1:0] col_rmw,
+    input logic [             `SL_WQ_DEPTH-1:0] rd_keep
 );
 
   localparam N = `SL_WQ_DEPTH;
@@ -80,14 +81,15 @@ module sl_sched_wq_chk (
   else $error("sl_sched_wq: same-bank pair differs from the entries' banks");
 
   // The PRE of an aged write waits for the older drain writes and merge reads
-  // that hit the open row, and for no other write
+  // that hit the open row, and for no other write. The holds by older reads
+  // are checked with the cross-queue order.
   a_pre_older_hit :
   assert property (@(posedge clk) disable iff (!rst_n) (row_w & aged & open_now & older_hit) == '0)
   else $error("sl_sched_wq: PRE of an aged write while an older write hits the open row");
 
   a_pre_younger_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (pre_ready & valid & ~older_hit & ~row_w) == '0)
+      (pre_ready & valid & ~older_hit & ~rd_keep & ~row_w) == '0)
   else $error("sl_sched_wq: PRE of an aged write held with no older write hitting the open row");
 
   // No WR and no merge RD of a younger write while an older aged write needs

@@ -16,6 +16,7 @@ dv/checkers/sl_rtn_xbar_chk.sv
 dv/checkers/sl_sched_chk.sv
 dv/checkers/sl_sched_rep_chk.sv
 dv/checkers/sl_sched_wq_chk.sv
+dv/checkers/sl_sched_xq_chk.sv
 dv/checkers/sl_repair_chk.sv
 dv/checkers/sl_repair_grant_chk.sv
 dv/checkers/sl_rst_view.sv
@@ -34,6 +35,7 @@ dv/checkers/sl_rtn_xbar_bind.sv
 dv/checkers/sl_sched_bind.sv
 dv/checkers/sl_sched_rep_bind.sv
 dv/checkers/sl_sched_wq_bind.sv
+dv/checkers/sl_sched_xq_bind.sv
 dv/checkers/sl_sched_tim_view.sv
 dv/checkers/sl_sched_tim_bind.sv
 dv/checkers/sl_repair_bind.sv

@@ -18,7 +18,9 @@ dv/checkers/sl_sched_tim_view.sv
 dv/checkers/sl_sched_tim_reset_bind.sv
 dv/checkers/sl_sched_rep_chk.sv
 dv/checkers/sl_sched_wq_chk.sv
+dv/checkers/sl_sched_xq_chk.sv
 dv/checkers/sl_sched_rep_bind.sv
 dv/checkers/sl_sched_wq_bind.sv
+dv/checkers/sl_sched_xq_bind.sv
 dv/checkers/sl_repair_cov.sv
 dv/unit/sched/tb_sl_sched.sv

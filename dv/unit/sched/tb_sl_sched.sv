@@ -3249,8 +3249,9 @@ module tb_sl_sched;
   // tRCD that PRE is legal before the older one's column command, so each
   // would close the other's row for good if nothing kept the hit open. Kinds:
   // 0 two urgent streaming reads, 1 two best-effort reads past BE_CAP, 2 two
-  // writes past WR_CAP in a drain, 3 a drain write and a best-effort read
-  // past BE_CAP.
+  // writes past WR_CAP in a drain, 3 a drain write and a younger best-effort
+  // read past BE_CAP, 4 the same with the read older. Of a read and a write
+  // the younger yields, so the older issues its column command first.
   longint kr_act[$];
   longint kr_pre[$];
   int kr_bank = -1;
@@ -3288,9 +3289,13 @@ module tb_sl_sched;
         insert(1, 4, older, FULL, rand_line());
         insert(1, 5, younger, FULL, rand_line());
       end
-      default: begin
+      3: begin
         insert(1, 4, younger, FULL, rand_line());
         insert(0, 0, older, 0, 0, 0);
+      end
+      default: begin
+        insert(0, 0, older, 0, 0, 0);
+        insert(1, 4, younger, FULL, rand_line());
       end
     endcase
     step();
@@ -3305,6 +3310,12 @@ module tb_sl_sched;
     if (kind < 2)
       check(ur_rd.exists(older) && ur_rd.exists(younger) && ur_rd[older] < ur_rd[younger],
             "the older read did not issue its RD first");
+    if (kind >= 3)
+      check(ur_rd.exists(older) && ur_wr_cycles.size() == 1 &&
+            ((kind == 3) == (ur_wr_cycles[0] < ur_rd[older])), $sformatf(
+            "the younger of a read and a write went first (RD %0d, WR %0d)",
+            ur_rd.exists(older) ? ur_rd[older] : -1,
+            ur_wr_cycles.size() > 0 ? ur_wr_cycles[0] : -1));
     $display("two rows of bank %0d, kind %0d, tRAS %0d: ACTs %s, PREs %s", X, kind, ras,
              cycle_list(kr_act), cycle_list(kr_pre));
     kr_bank = -1;
@@ -3516,6 +3527,7 @@ module tb_sl_sched;
   endtask
 
   `include "tb_sl_sched_wq_order.svh"
+  `include "tb_sl_sched_xq_order.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
@@ -3592,6 +3604,7 @@ module tb_sl_sched;
       "two_rows_aged":   t_two_rows(1, 3);
       "two_rows_writes": t_two_rows(2, 3);
       "two_rows_drain_read": t_two_rows(3, 3);
+      "two_rows_read_drain": t_two_rows(4, 3);
       "urgent_rank":     t_urgent_rank(0);
       "urgent_rank_scrub": t_urgent_rank(1);
       "urgent_rank_both": t_urgent_rank_both();
@@ -3605,6 +3618,10 @@ module tb_sl_sched;
       "wq_aged_merge":   t_wq_aged_row(1);
       "wq_aged_behind":  t_wq_aged_row(1, 1);
       "wq_be_read":      t_wq_be_read();
+      "xq_older_write":  t_xq_older_write();
+      "xq_younger_write": t_xq_younger_write();
+      "xq_drain_restart": t_xq_drain_restart();
+      "xq_copy_scrub":   t_xq_copy_scrub();
       default:           fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
