@@ -1455,6 +1455,7 @@ module sl_ddrc #(
       wire                     rfm_done;
       wire                     vr_valid;
       wire [   `SL_BANK_W-1:0] vr_bank;
+      wire [`SL_NUM_BANKS-1:0] vr_hot;
       wire [    `SL_ROW_W-1:0] vr_row;
       wire                     vr_done;
       wire [`SL_NUM_BANKS-1:0] act_hold;
@@ -1550,6 +1551,7 @@ module sl_ddrc #(
           .s_rfm_done      (rfm_done),
           .s_vr_valid      (vr_valid),
           .s_vr_bank       (vr_bank),
+          .s_vr_hot        (vr_hot),
           .s_vr_row        (vr_row),
           .s_vr_done       (vr_done),
           .rh_act_hold     (act_hold),
@@ -1625,6 +1627,7 @@ module sl_ddrc #(
           .m_vr_valid  (vr_valid),
           .m_vr_bank   (vr_bank),
           .m_vr_row    (vr_row),
+          .m_vr_hot    (vr_hot),
           .m_vr_done   (vr_done),
           .rh_act_hold (act_hold),
           .rh_agg_valid(agg_valid),

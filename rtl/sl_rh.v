@@ -30,10 +30,11 @@ module sl_rh (
     input  wire                  m_rfm_done,
 
     // Victim refresh
-    output wire                  m_vr_valid,
-    output wire [`SL_BANK_W-1:0] m_vr_bank,
-    output wire [ `SL_ROW_W-1:0] m_vr_row,
-    input  wire                  m_vr_done,
+    output wire                     m_vr_valid,
+    output wire [   `SL_BANK_W-1:0] m_vr_bank,
+    output wire [    `SL_ROW_W-1:0] m_vr_row,
+    output wire [`SL_NUM_BANKS-1:0] m_vr_hot,
+    input  wire                     m_vr_done,
 
     // Holds towards the scheduler
     output wire [          `SL_NUM_BANKS-1:0] rh_act_hold,
@@ -171,6 +172,7 @@ module sl_rh (
       .m_vr_bank (m_vr_bank),
       .m_vr_row  (m_vr_row),
       .m_vr_done (m_vr_done),
+      .m_vr_hot  (m_vr_hot),
       .agg_valid (rh_agg_valid),
       .agg_row   (rh_agg_row),
       .fin_valid (fin_valid),

@@ -29,6 +29,9 @@ module sl_rh_vr (
     output reg  [ `SL_ROW_W-1:0] m_vr_row,
     input  wire                  m_vr_done,
 
+    // Bank of the request, one-hot
+    output wire [`SL_NUM_BANKS-1:0] m_vr_hot,
+
     // Aggressor rows held
     output wire [          `SL_NUM_BANKS-1:0] agg_valid,
     output wire [`SL_NUM_BANKS*`SL_ROW_W-1:0] agg_row,
@@ -82,6 +85,11 @@ module sl_rh_vr (
   // pick, and the row is selected in the load cycle, to keep the priority pick
   // and the row select out of one cycle. The tracker never writes the row of a
   // held bank, so it is the row seen at the pick.
+  //
+  // The one-hot bank also goes to the scheduler, which selects and compares
+  // by it instead of by m_vr_bank, whose fan-out was on the maintenance path.
+  // It resets to bank 0 as m_vr_bank does, so it is that bank's decode in
+  // every cycle.
   wire [RW-1:0] aggressor;
 
   generate
@@ -107,7 +115,7 @@ module sl_rh_vr (
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg    <= ST_IDLE;
-      load_hot_reg <= {NB{1'b0}};
+      load_hot_reg <= {{(NB - 1) {1'b0}}, 1'b1};
       high_row_reg <= {RW{1'b0}};
       high_ok_reg  <= 1'b0;
       m_vr_valid   <= 1'b0;
@@ -192,5 +200,6 @@ module sl_rh_vr (
   assign agg_row   = agg_row_reg;
   assign fin_valid = finish;
   assign fin_bank  = m_vr_bank;
+  assign m_vr_hot  = load_hot_reg;
 
 endmodule

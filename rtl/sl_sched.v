@@ -124,6 +124,7 @@ module sl_sched (
     output wire                               s_rfm_done,
     input  wire                               s_vr_valid,
     input  wire [             `SL_BANK_W-1:0] s_vr_bank,
+    input  wire [          `SL_NUM_BANKS-1:0] s_vr_hot,
     input  wire [              `SL_ROW_W-1:0] s_vr_row,
     output wire                               s_vr_done,
     input  wire [          `SL_NUM_BANKS-1:0] rh_act_hold,
@@ -570,8 +571,11 @@ module sl_sched (
   // No victim refresh starts on a bank whose ACTs are held at RAA_MMT. Its
   // victim ACTs pass the hold, so two rows would take the count two past the
   // MMT before the forced RFMsb, which may wait behind another group's.
-  wire vr_offer = s_vr_valid & ~act_hold_reg[s_vr_bank] &
-                  (~rq_urgent_bank[s_vr_bank] | rq_vr_clear[s_vr_bank] | retry_wait);
+  //
+  // The bank is selected by its one-hot copy, which row-hammer control
+  // registers beside the index to keep these selects off the index's fan-out.
+  wire vr_offer = s_vr_valid & ~|(act_hold_reg & s_vr_hot) &
+                  (~|(rq_urgent_bank & s_vr_hot) | |(rq_vr_clear & s_vr_hot) | retry_wait);
   assign m_vr_prefer = vr_prefer_reg;
 
   // Scrub write-back, held until the insert port and the old-data RAM are free
@@ -815,7 +819,7 @@ module sl_sched (
       .agg_set_idx        (agg_idx),
       .rh_agg_valid       (rh_agg_valid),
       .vr_valid           (s_vr_valid),
-      .vr_bank            (s_vr_bank),
+      .vr_hot             (s_vr_hot),
       .row_live           (row_live),
       .row_live_bank      (row_live_bank),
       .row_live_act       (row_live_act),
@@ -1278,8 +1282,9 @@ module sl_sched (
       .s_rfm_done     (s_rfm_done),
       .s_vr_valid     (vr_offer_rank),
       .s_vr_bank      (s_vr_bank),
+      .s_vr_hot       (s_vr_hot),
       .s_vr_row       (s_vr_row),
-      .s_vr_urgent    (vr_prefer_reg[s_vr_bank]),
+      .s_vr_urgent    (|(vr_prefer_reg & s_vr_hot)),
       .s_vr_done      (s_vr_done),
       .bank_open      (open_now),
       .bank_act_ok    (bank_act_ok),

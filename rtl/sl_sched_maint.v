@@ -31,6 +31,7 @@ module sl_sched_maint (
     output wire                     s_rfm_done,
     input  wire                     s_vr_valid,
     input  wire [   `SL_BANK_W-1:0] s_vr_bank,
+    input  wire [`SL_NUM_BANKS-1:0] s_vr_hot,
     input  wire [    `SL_ROW_W-1:0] s_vr_row,
     input  wire                     s_vr_urgent,
     output wire                     s_vr_done,
@@ -112,6 +113,7 @@ module sl_sched_maint (
 
   integer                     b;
   integer                     k;
+  genvar bank_index;
 
   // Banks touched by each request
   always @* begin
@@ -126,14 +128,25 @@ module sl_sched_maint (
     end
   end
 
-  assign vr_area = {{(`SL_NUM_BANKS - 1) {1'b0}}, 1'b1} << s_vr_bank;
+  // Ranks in self-refresh by bank
+  wire [`SL_NUM_BANKS-1:0] self_refresh_bank;
+
+  generate
+    for (bank_index = 0; bank_index < `SL_NUM_BANKS; bank_index = bank_index + 1) begin : g_sr_bank
+      localparam [`SL_BANK_W-1:0] BANK = bank_index;
+      assign self_refresh_bank[bank_index] = self_refresh_reg[BANK[`SL_BANK_RANK]];
+    end
+  endgenerate
+
+  // The victim refresh bank is selected by its one-hot copy, whose fan-out
+  // stays off the index that the operation registers
+  assign vr_area = s_vr_hot;
   assign ref_go = s_ref_valid &
                   (s_ref_force | ((~retry_wait | retry_rh) & ~|(ref_area & stream_bank)));
   // An RFM or a victim refresh of a rank in self-refresh waits until it has left it
   assign rfm_go = s_rfm_valid & ~self_refresh_reg[s_rfm_rank] &
                   (s_rfm_force | ((~retry_wait | retry_rh) & ~|(rfm_area & stream_bank)));
-  assign vr_go = s_vr_valid & (~retry_wait | retry_rh) &
-                 ~self_refresh_reg[s_vr_bank[`SL_BANK_RANK]];
+  assign vr_go = s_vr_valid & (~retry_wait | retry_rh) & ~|(self_refresh_bank & s_vr_hot);
 
   // Forced work first, then a victim refresh, whose aggressor row may hold
   // streaming reads, then refresh and RFM that can still be postponed
@@ -145,8 +158,8 @@ module sl_sched_maint (
   // banks do not raise the counts of a forced RFMsb's banks.
   assign forced_pending = (s_ref_valid & s_ref_force) | (s_rfm_valid & s_rfm_force);
   assign vr_first = vr_go & s_vr_urgent & (vr_ahead_reg != 2'd2) &
-                    ~(s_ref_valid & s_ref_force & ref_area[s_vr_bank]) &
-                    ~(s_rfm_valid & s_rfm_force & rfm_area[s_vr_bank]);
+                    ~(s_ref_valid & s_ref_force & |(ref_area & s_vr_hot)) &
+                    ~(s_rfm_valid & s_rfm_force & |(rfm_area & s_vr_hot));
   assign take_ref = ref_go & ~vr_first & (s_ref_force | ~(rfm_go & s_rfm_force) & ~vr_go);
   assign take_rfm = rfm_go & ~vr_first & ~take_ref & (s_rfm_force | ~vr_go);
   assign take_vr = vr_go & ~take_ref & ~take_rfm;

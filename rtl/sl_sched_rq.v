@@ -81,8 +81,8 @@ module sl_sched_rq (
     input wire [`SL_NUM_BANKS-1:0] rh_agg_valid,
 
     // Victim refresh handed over by row-hammer control
-    input wire                  vr_valid,
-    input wire [`SL_BANK_W-1:0] vr_bank,
+    input wire                     vr_valid,
+    input wire [`SL_NUM_BANKS-1:0] vr_hot,
 
     // Row pick in stage 2 this cycle
     input wire                  row_live,
@@ -337,7 +337,7 @@ module sl_sched_rq (
       assign aged_stream[i] = aged_reg[i] & stream_reg[i];
       assign top[i] = aged_stream[i] | retried_reg[i];
       assign exempt[i] = aged_stream[i] & agg_room_reg[i] &
-                         (agg_fresh_reg[i] | (vr_valid & (vr_bank != bank)));
+                         (agg_fresh_reg[i] | (vr_valid & ~vr_hot[bank]));
       assign agg_held[i] = agg_block_reg[i] & ~exempt[i];
       assign rd_cand[i] = needs_rd[i] & hit_now[i] & bank_col_ok[bank] & ~rd_hold_reg[i] &
                           ~rank_hold_reg[i] & (top[i] | bank_low_ok[bank]);
@@ -520,7 +520,7 @@ module sl_sched_rq (
 
     for (i = 0; i < N; i = i + 1) begin : g_hold
       wire [`SL_BANK_W-1:0] bank = bank_reg[i*`SL_BANK_W+:`SL_BANK_W];
-      wire handed = vr_valid & (vr_bank == bank);
+      wire handed = vr_valid & vr_hot[bank];
       wire [N-1:0] older;
       wire [N-1:0] younger;
       wire [N-1:0] same;
@@ -627,9 +627,8 @@ module sl_sched_rq (
   reg [N-1:0] vr_mark_reg;
   reg [`SL_NUM_BANKS-1:0] vr_snap_reg;
 
-  wire [`SL_NUM_BANKS-1:0] vr_hot = {{(`SL_NUM_BANKS - 1) {1'b0}}, vr_valid} << vr_bank;
   wire [`SL_NUM_BANKS-1:0] vr_snap_set = ~vr_snap_reg & rh_agg_valid &
-      (urgent_held_reg | (vr_hot & {`SL_NUM_BANKS{|urgent_held_reg}}));
+      (urgent_held_reg | (vr_hot & {`SL_NUM_BANKS{vr_valid & |urgent_held_reg}}));
   wire [`SL_NUM_BANKS-1:0] vr_snap_next = (vr_snap_reg | vr_snap_set) & rh_agg_valid;
 
   generate

@@ -22,6 +22,7 @@ bind sl_rh sl_rh_chk u_rh_chk (
     .m_rfm_force   (m_rfm_force),
     .m_vr_valid    (m_vr_valid),
     .m_vr_bank     (m_vr_bank),
+    .m_vr_hot      (m_vr_hot),
     .m_vr_row      (m_vr_row),
     .m_vr_done     (m_vr_done),
     .rh_act_hold   (rh_act_hold),

@@ -15,6 +15,7 @@ module sl_rh_chk (
     input logic                                               m_rfm_force,
     input logic                                               m_vr_valid,
     input logic [                             `SL_BANK_W-1:0] m_vr_bank,
+    input logic [                          `SL_NUM_BANKS-1:0] m_vr_hot,
     input logic [                              `SL_ROW_W-1:0] m_vr_row,
     input logic                                               m_vr_done,
     input logic [                          `SL_NUM_BANKS-1:0] rh_act_hold,
@@ -134,6 +135,12 @@ module sl_rh_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_vr_valid |-> ((m_vr_row + 1'b1) == rh_agg_row[m_vr_bank*RW+:RW]) ||
                      (m_vr_row == (rh_agg_row[m_vr_bank*RW+:RW] + 1'b1)));
+
+  // The one-hot bank that the scheduler selects by is the decode of the
+  // request's bank in every cycle, whether or not a request is valid
+  a_vr_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_vr_hot == ({{(NB - 1) {1'b0}}, 1'b1} << m_vr_bank));
 
   // A finish waits at most until the next one, which needs another victim
   // ACT and PRE

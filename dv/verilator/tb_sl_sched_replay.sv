@@ -53,6 +53,7 @@ module tb_sl_sched_replay;
   logic s_rfm_force;
   logic s_vr_valid;
   logic [`SL_BANK_W-1:0] s_vr_bank;
+  wire [`SL_NUM_BANKS-1:0] s_vr_hot = {{(`SL_NUM_BANKS - 1) {1'b0}}, 1'b1} << s_vr_bank;
   logic [`SL_ROW_W-1:0] s_vr_row;
   logic [`SL_NUM_BANKS-1:0] rh_act_hold;
   logic [`SL_NUM_BANKS-1:0] rh_agg_valid;

@@ -40,6 +40,7 @@ module tb_sl_rh;
   logic                               m_rfm_done;
   logic                               m_vr_valid;
   logic [             `SL_BANK_W-1:0] m_vr_bank;
+  logic [          `SL_NUM_BANKS-1:0] m_vr_hot;
   logic [              `SL_ROW_W-1:0] m_vr_row;
   logic                               m_vr_done;
   logic [          `SL_NUM_BANKS-1:0] rh_act_hold;
@@ -72,6 +73,7 @@ module tb_sl_rh;
       .m_rfm_done  (m_rfm_done),
       .m_vr_valid  (m_vr_valid),
       .m_vr_bank   (m_vr_bank),
+      .m_vr_hot    (m_vr_hot),
       .m_vr_row    (m_vr_row),
       .m_vr_done   (m_vr_done),
       .rh_act_hold (rh_act_hold),

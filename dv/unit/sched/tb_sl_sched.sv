@@ -73,6 +73,7 @@ module tb_sl_sched;
   logic [`SL_BA_W-1:0] s_ref_ba = 0, s_rfm_ba = 0;
   logic s_rfm_valid = 0, s_rfm_force = 0, s_vr_valid = 0;
   logic [`SL_BANK_W-1:0] s_vr_bank = 0;
+  wire [`SL_NUM_BANKS-1:0] s_vr_hot = {{(`SL_NUM_BANKS - 1) {1'b0}}, 1'b1} << s_vr_bank;
   logic [ `SL_ROW_W-1:0] s_vr_row = 0;
   wire s_ref_done, s_rfm_done, s_vr_done;
   logic [`SL_NUM_BANKS-1:0] rh_act_hold = 0, rh_agg_valid = 0;
