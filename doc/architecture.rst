@@ -1512,6 +1512,10 @@ the count further while the forced RFMsb that releases it waits.
      - in
      - 6
      - Bank index
+   * - ``s_vr_hot``
+     - in
+     - 64
+     - Bank one-hot, always the decode of ``s_vr_bank``
    * - ``s_vr_row``
      - in
      - 18
@@ -1994,6 +1998,14 @@ in the cycle after the done, as they would see a cleared flag, and no ACT is
 let through or held any longer. ``BANK_MIT`` counters sit in ``sl_rh`` and count every
 finished victim refresh and every RFM covering the bank.
 
+The request's bank also leaves the unit one-hot on ``m_vr_hot``, from the
+register that selects the aggressor row. That register resets to bank 0, so it
+always matches ``m_vr_bank``. The scheduler selects its per-bank flags and
+compares its read-queue entries by the one-hot vector rather than by the
+index, because the index would otherwise fan out to every read-queue entry and
+to several 64-way selects on the maintenance path, which is short of setup
+margin.
+
 .. list-table:: Ports of ``sl_rh``
    :header-rows: 1
    :widths: 30 7 12 51
@@ -2070,6 +2082,10 @@ finished victim refresh and every RFM covering the bank.
      - out
      - 6
      - Bank index
+   * - ``m_vr_hot``
+     - out
+     - 64
+     - Bank one-hot, a register that always holds the decode of ``m_vr_bank``
    * - ``m_vr_row``
      - out
      - 18
