@@ -2482,8 +2482,10 @@ free within these rules, and a testbench must not depend on more:
   write is older than ``WR_CAP``, but not while a streaming-class read that
   was waiting when the previous drain ended still has its RD to issue, not
   while a best-effort read past ``BE_CAP`` that was waiting when the previous
-  drain ended still has its RD to issue unless a write is starved, and not
-  while an urgent read waits unless a write is starved. A write is
+  drain ended still has its RD to issue, and not while an urgent read waits.
+  A starved write lifts the last two conditions, and a write past ``WR_CAP``
+  that is older than such a best-effort read and on its bank lifts the one of
+  that read, because the older write goes first. A write is
   starved when some write has been older than ``WR_CAP`` and no WR has issued
   for a further ``WR_CAP`` cycles. Under a steady write load writes pass ``WR_CAP`` all
   the time, and drains would otherwise follow each other with only a read or
@@ -2518,15 +2520,18 @@ victim refreshes over one at a time, so one whose victim row waits for an
 urgent stream on its own bank keeps the others waiting.
 
 A steady stream of writes to the open row of a best-effort read's bank holds
-the read only by the writes older than it. Once the read is past ``BE_CAP``,
-a drain in progress ends after ``WR_MIN_BURST`` WRs, and no drain starts
-again on a write past ``WR_CAP`` before the read's RD unless a write is
-starved. Inside a drain, younger writes give no WR to its bank from the third
-cycle in which it needs its PRE. For example, with ``BE_CAP`` 100,
-``WR_CAP`` 64 and a port keeping 16 writes to one row of bank X outstanding,
-a read of another row of X passes its cap, the drain in progress ends after
-at most four more WRs, the PRE follows once the last WR's write recovery has
-passed, and the read is answered while the writes go on.
+the read only by the writes older than it, of which there are at most the 32
+entries of the write queue. Once the read is past ``BE_CAP``, a drain in
+progress ends after ``WR_MIN_BURST`` WRs, and a drain starts again before the
+read's RD only for a starved write or for an older write past ``WR_CAP`` on
+its bank. Inside a drain, the older writes' hits hold its PRE, and younger
+writes give no WR and no ACT to its bank from the third cycle in which it
+needs its PRE or ACT. For example, with ``BE_CAP`` 100, ``WR_CAP`` 64 and a
+port keeping 16 writes to one row of bank X outstanding, a read of another
+row of X passes its cap, the writes queued before it are written one every
+``CCD_L_WR``, the PRE follows once the last one's write recovery has passed,
+and the read is answered while the writes go on, with no write accepted
+after it written before it.
 
 A
 write older than ``WR_CAP`` starts a drain as soon as no urgent read waits and
