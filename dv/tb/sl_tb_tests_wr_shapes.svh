@@ -43,6 +43,7 @@ typedef struct {
   int drain;
   int extra;
   bit same_bank;
+  bit partial;
 } shapes_bound_t;
 
 class shapes_read;
@@ -58,6 +59,12 @@ bit [511:0] shapes_image[bit [33:0]];
 
 // Stream lines by fold, with the port that writes them
 int shapes_stream_port[bit [30:0]];
+
+// Stream writes in submission order, their banks, and the DFI cycle of each one's WR
+sl_tb_burst shapes_writes[$];
+shapes_bank_t shapes_write_bank[$];
+longint shapes_wr_time[$];
+int shapes_match_from[2];
 
 bit shapes_streams_on = 0;
 int shapes_stream_writes[6];
@@ -179,6 +186,10 @@ task automatic shapes_setup(int be_cap, int wr_cap);
   shapes_timing.rfmsb = tim_value[4][`SL_TIM4_RFMSB];
   shapes_image.delete();
   shapes_stream_port.delete();
+  shapes_writes.delete();
+  shapes_write_bank.delete();
+  shapes_wr_time.delete();
+  shapes_match_from = '{-1, -1};
   shapes_overdue.delete();
   foreach (shapes_stream_writes[p]) shapes_stream_writes[p] = 0;
   shapes_answered = 0;
@@ -227,10 +238,14 @@ task automatic shapes_stream(int port, shapes_bank_t bank, int rows[$], int run,
     bit [39:0] addr;
     while (shapes_streams_on && shapes_writes_outstanding(port) >= outstanding) @(posedge clk);
     if (!shapes_streams_on) break;
+    if (shapes_match_from[bank.sc] < 0) shapes_match_from[bank.sc] = shapes_trace_size(bank.sc);
     addr = shapes_address(bank, rows[(n/run)%rows.size()], first_col + n % cols);
     b = new(port, 1, addr, 1, 5, 1, $urandom);
     b.fill_random($urandom_range(strobe_high, strobe_low));
     submit(b);
+    shapes_writes.push_back(b);
+    shapes_write_bank.push_back(bank);
+    shapes_wr_time.push_back(-1);
     shapes_image[addr[39:6]] = merged_line(shapes_image[addr[39:6]], b);
     shapes_stream_writes[port]++;
     n++;
@@ -259,8 +274,17 @@ endtask
 // Command choice, the steady stream of writes to the open row of a best-effort read's bank):
 //   admission   AR acceptance to queue entry, per shape
 //   BE_CAP + 1  the read is past its cap from the cycle after its age reaches BE_CAP
-//   drain       the drain in progress ends after at most WR_MIN_BURST more WRs, and one WR picked
-//               before its end can still issue, per shape
+//   drain       with the stream on the read's bank, the writes older than the read hold it, at
+//               most the 32 entries of the write queue: the n of them written after its earliest
+//               cap, and the WRs of younger writes picked before the hold applies, each
+//               CCD_L_WR after the one before (per shape, with merge reads for partial writes).
+//               Each drain issues at least WR_MIN_BURST of them, and each of the ceil(n /
+//               WR_MIN_BURST) drain starts adds up to 4 cycles (the drain ends in the cycle after
+//               its WR_MIN_BURST-th WR, the next starts in the following cycle, and its first WR
+//               takes the two pick stages). With the stream on another bank no write is older
+//               than the read on its bank, so no drain starts again for it, and the drain in
+//               progress ends after at most WR_MIN_BURST more WRs, one picked before its end
+//               still issuing.
 //   WR          the PRE follows once the last WR's write recovery has passed
 //   RP + RCD    PRE to ACT and ACT to RD of the read's row
 //   3 x 2       the two pick stages of the PRE, ACT and RD
@@ -268,29 +292,97 @@ endtask
 //               1 + 2 + 3 + 3 + 2 cycles after it (Streaming latency, Unloaded path)
 // With the stream on another bank the read needs no write recovery, but other reads wait during
 // a drain, so its PRE, ACT and RD follow the drain's last WR, and the RD also waits WTR_L after
-// it. At reset timing the same-bank bound is admission + BE_CAP + drain + 57.
+// it. At reset timing the same-bank bound of full-line writes is admission + BE_CAP + 57 + 8 n +
+// 4 ceil(n / 4).
+localparam int shapes_drain_start = 4;
+localparam int shapes_queue_depth = 32;
+
 function automatic int shapes_read_path();
   return u_ddr0.read_latency + 1 + 2 + 3 + 3 + 2;
 endfunction
 
-function automatic int shapes_base_bound(shapes_bound_t p);
+// Drain term for n WRs ahead of the read on its bank
+function automatic int shapes_drain_term(shapes_bound_t p, int writes);
+  int starts = (writes + shapes_min_burst - 1) / shapes_min_burst * shapes_drain_start;
+  int each;
+  int batch;
+  if (!p.same_bank) return p.drain;
+  if (!p.partial) return writes * shapes_timing.ccd_l_wr + starts;
+
+  // Partial writes: each WR waits for its own merge read, which waits WTR_L after a WR of the
+  // bank group and is back and decoded within the 19 cycles of the RD-to-R path, or the drain
+  // first issues the merge reads of all older writes (at most the 32 entries of the write queue,
+  // two cycles apart) and its WRs follow the last of them
+  each  = writes * (shapes_timing.wtr_l + shapes_read_path());
+  batch = shapes_queue_depth * 2 + shapes_read_path() + writes * shapes_timing.ccd_l_wr;
+  return (each > batch ? each : batch) + starts;
+endfunction
+
+function automatic int shapes_base_bound(shapes_bound_t p, int writes);
   int after_drain;
   int row_path = shapes_timing.rp + shapes_timing.rcd + 3 * 2;
-  if (p.same_bank) after_drain = p.drain + shapes_timing.wr + row_path;
+  int drain = shapes_drain_term(p, writes);
+  if (p.same_bank) after_drain = drain + shapes_timing.wr + row_path;
   else
-    after_drain = p.drain + (shapes_timing.wtr_l + 2 > row_path ? shapes_timing.wtr_l + 2 :
-      row_path);
+    after_drain = drain + (shapes_timing.wtr_l + 2 > row_path ? shapes_timing.wtr_l + 2 : row_path);
   return p.admission + shapes_be_cap + 1 + after_drain + shapes_read_path() + p.extra;
 endfunction
 
 // Each REF or RFM that covers the read's bank in its wait adds the closing of its set (Refresh,
-// Inside a frame: WR + 2 x 8 + RP + 2 = 43 at reset timing), its tRFCsb or tRFMsb, and one drain
-// of a write starved meanwhile with its write recovery. Each one of another set of the rank can
-// stop column commands to the rank while it is ready to issue, for 2 cycles.
+// Inside a frame: WR + 2 x 8 + RP + 2 = 43 at reset timing) and its tRFCsb or tRFMsb. With the
+// stream on the read's bank, a command picked before the hold applies again, or an older write
+// past WR_CAP, can then open a stream row ahead of the read or close the read's row after tRAS,
+// and the drain cut by the refresh starts again: 2 + RAS + 2 + RP + 2 + RCD + 4 more cycles. With
+// the stream on another bank it adds one drain of a write starved meanwhile with its write
+// recovery. Each one of another set of the rank can stop column commands to the rank while it
+// is ready to issue, for 2 cycles.
 function automatic int shapes_maint_allowance(shapes_bound_t p, int covering, int others);
   int block = shapes_timing.rfcsb > shapes_timing.rfmsb ? shapes_timing.rfcsb : shapes_timing.rfmsb;
   int close = shapes_timing.wr + 2 * 8 + shapes_timing.rp + 2;
+  int reopen = 2 + shapes_timing.ras + 2 + shapes_timing.rp + 2 + shapes_timing.rcd +
+      shapes_drain_start;
+  if (p.same_bank) return covering * (close + block + reopen) + others * 2;
   return covering * (close + block + p.drain + shapes_timing.wr) + others * 2;
+endfunction
+
+// Stream WRs of one subchannel matched to their writes. WRs to one line issue in admission
+// order, the writes of a line come from one port and so are admitted in AW order, and no two
+// writes of a line are open together (at most 16 outstanding and 32 queued per port against 48
+// or more lines per port), so none coalesces and the k-th WR of a line belongs to its k-th write.
+function automatic void shapes_match(int sc, ref int trace_write[int]);
+  int queued[bit [30:0]][$];
+  trace_write.delete();
+  foreach (shapes_writes[n]) begin
+    shapes_wr_time[n] = -1;
+    if (shapes_write_bank[n].sc == sc) queued[fold_of(shapes_writes[n].addr)].push_back(n);
+  end
+  if (shapes_match_from[sc] < 0) return;
+  for (int i = shapes_match_from[sc]; i < shapes_trace_size(sc); i++) begin
+    shapes_command_t c = shapes_trace_at(sc, i);
+    int n;
+    if (c.cmd != `SL_CMD_WR || !queued.exists(c.fold)) continue;
+    if (queued[c.fold].size() == 0) continue;
+    n = queued[c.fold].pop_front();
+    shapes_wr_time[n] = c.t;
+    trace_write[i] = n;
+  end
+endfunction
+
+// Age of stream write n against a read accepted in cycle accept: 0 older, 1 either, 2 younger.
+// The read enters its queue by accept + admission. A write whose B came before the read's AR was
+// admitted before it (Ordering seen by the masters). A write enters at the earliest 5 cycles after
+// its AW handshake (port 3, map 1, grant 1), so one whose AW comes at accept + admission - 4 or
+// later enters after the read. A write in between may be granted ahead of the read by the round
+// robin, so it counts as older for the bound and is left out of the younger-write check.
+function automatic int shapes_age(int n, longint accept, int admission);
+  sl_tb_burst w = shapes_writes[n];
+  if (w.t_done >= 0 && w.t_done < accept) return 0;
+  if (w.t_accept < 0 || w.t_accept >= accept + admission - 5 + 1) return 2;
+  return 1;
+endfunction
+
+function automatic bit shapes_same_bank(shapes_bank_t a, shapes_bank_t b);
+  return a.sc == b.sc && a.rank == b.rank && a.bg == b.bg && a.ba == b.ba;
 endfunction
 
 function automatic shapes_read shapes_issue_read(int port, shapes_bank_t bank, int row, int col,
@@ -305,10 +397,12 @@ function automatic shapes_read shapes_issue_read(int port, shapes_bank_t bank, i
   return e;
 endfunction
 
-// Waits for an aged read while the streams go on. A read not answered within its base bound
-// plus 4,000 cycles is reported and left for shapes_close.
+// Waits for an aged read while the streams go on. A read not answered within its base bound,
+// with the most WRs that bound can count, plus 4,000 cycles is reported and left for
+// shapes_close.
 task automatic shapes_wait_read(shapes_read e, shapes_bound_t p, int stream_ports[$]);
-  int limit = shapes_base_bound(p) + 4000;
+  int most = shapes_base_bound(p, shapes_queue_depth + shapes_min_burst + 1);
+  int limit = most + 4000;
   wait_accepted(e.b);
   while (!e.b.done && cycle - e.b.t_accept <= limit) @(posedge clk);
   if (!e.b.done) begin
@@ -321,9 +415,7 @@ task automatic shapes_wait_read(shapes_read e, shapes_bound_t p, int stream_port
          ),
          e.b.t_accept,
          limit,
-         shapes_base_bound(
-             p
-         )
+         most
          ));
     return;
   end
@@ -355,6 +447,15 @@ function automatic void shapes_check_read(shapes_read e, shapes_bound_t p);
   string pre_text, gap_text;
   int block = shapes_timing.rfcsb > shapes_timing.rfmsb ? shapes_timing.rfcsb : shapes_timing.rfmsb;
   int bound;
+  int trace_write[int];
+  longint rule_starts[$];
+  longint rule_start;
+  int certainly_older = 0;
+  int either = 0;
+  int owed = 0;
+  int let_through = 0;
+  int younger_in_rule = 0;
+  int younger_before_rd = 0;
 
   // The read's RD, the ACT of its row and the PRE before that ACT
   for (int i = e.trace_from; i < size && rd < 0; i++) begin
@@ -402,25 +503,79 @@ function automatic void shapes_check_read(shapes_read e, shapes_bound_t p);
     if (shapes_covers(m, x)) covering++;
     else others++;
   end
-  bound = shapes_base_bound(p) + shapes_maint_allowance(p, covering, others);
 
-  // WRs of the subchannel from the latest cycle at which the read is past its cap to its RD:
-  // the drain in progress issues at most WR_MIN_BURST more, one picked before its end can still
-  // issue, and no drain starts on a write past WR_CAP before the RD. A gap of WR_CAP cycles
-  // without a WR can starve a write, which may start a drain, so the count stops there.
+  // Stream writes against the read's age: still to be written at its AR, and written to its
+  // bank after its earliest cap
+  shapes_match(x.sc, trace_write);
+  foreach (shapes_writes[n]) begin
+    int age;
+    if (!shapes_same_bank(shapes_write_bank[n], x)) continue;
+    age = shapes_age(n, accept, p.admission);
+    if (age == 2 && shapes_wr_time[n] >= 0 && shapes_wr_time[n] < rd) younger_before_rd++;
+    if (shapes_wr_time[n] >= 0 && shapes_wr_time[n] < accept) continue;
+    if (age == 0) certainly_older++;
+    if (age == 1) either++;
+    if (age < 2 && shapes_wr_time[n] >= cap_early && shapes_wr_time[n] < rd) owed++;
+  end
+  if (owed > shapes_queue_depth) owed = shapes_queue_depth;
+
+  // WRs of younger writes to the read's bank from the third cycle in which it needs its PRE or
+  // ACT, at the latest cap_late + 2, and from the third cycle in which the bank is ready for an
+  // ACT again after a refresh covering it; a WR picked before each start can issue within three
+  // cycles of it (two pick stages and the PHY command register)
+  rule_starts.push_back(cap_late + 2);
+  for (int i = 0; i < shapes_maint_size(x.sc); i++) begin
+    shapes_maint_t m = shapes_maint_at(x.sc, i);
+    if (m.t < cap_early || m.t >= rd || !shapes_covers(m, x)) continue;
+    rule_starts.push_back(m.t + (m.ab ? tim_value[5][15:0] : block) + 2);
+  end
+  foreach (trace_write[i]) begin
+    shapes_command_t c = shapes_trace_at(x.sc, i);
+    int n = trace_write[i];
+    if (c.t < cap_early || c.t >= rd || !shapes_on_bank(c, x)) continue;
+    if (shapes_age(n, accept, p.admission) < 2) continue;
+    rule_start = rule_starts[0];
+    foreach (rule_starts[k]) if (rule_starts[k] <= c.t) rule_start = rule_starts[k];
+    if (c.t <= rule_start + 3) let_through++;
+    else younger_in_rule++;
+  end
+  check(younger_in_rule == 0, $sformatf(
+        "%s: %0d WRs of writes younger than it went to its bank from the third cycle in which it needed its PRE or ACT (cycle %0d at the latest) to its RD (%0d)",
+        e.what,
+        younger_in_rule,
+        cap_late + 2,
+        rd
+        ));
+
+  bound = shapes_base_bound(p, owed + let_through) + shapes_maint_allowance(p, covering, others);
+
+  // WRs of the subchannel from the latest cycle at which the read is past its cap to its RD,
+  // other than those of writes that can be older than the read on its bank: the drain in
+  // progress issues at most WR_MIN_BURST more, one picked before its end can still issue, and
+  // a drain starts again before the RD only for an older write past WR_CAP on the read's bank.
+  // Every stream here writes the read's bank or none does, so the drains for its older writes
+  // carry no other WRs. A gap of WR_CAP cycles without a WR can starve a write, which may start
+  // a drain, so the count stops there.
   for (int i = 0; i < size; i++) begin
     shapes_command_t c = shapes_trace_at(x.sc, i);
     if (c.t >= rd) break;
     if (c.cmd != `SL_CMD_WR) continue;
     if (c.t >= cap_late && !starved) begin
       if (last_wr >= 0 && c.t - last_wr >= shapes_wr_cap) starved = 1;
-      else wrs_after_cap++;
+      else if (!trace_write.exists(
+              i
+          ) || !shapes_on_bank(
+              c, x
+          ) || shapes_age(
+              trace_write[i], accept, p.admission
+          ) == 2)
+        wrs_after_cap++;
     end
     last_wr = c.t;
   end
   if (!starved && last_wr >= 0 && rd - last_wr >= shapes_wr_cap) starved = 1;
   check(wrs_after_cap <= shapes_min_burst + 1, $sformatf(
-        "%s: %0d WRs between cycle %0d, when it is past BE_CAP, and its RD in cycle %0d, expected at most WR_MIN_BURST + 1 = %0d",
+        "%s: %0d WRs other than those of older writes to its bank between cycle %0d, when it is past BE_CAP, and its RD in cycle %0d, expected at most WR_MIN_BURST + 1 = %0d",
         e.what,
         wrs_after_cap,
         cap_late,
@@ -472,9 +627,13 @@ function automatic void shapes_check_read(shapes_read e, shapes_bound_t p);
   pre_text = pre >= accept ? $sformatf("%0d", pre - cap_early) : "none";
   gap_text = (pre >= accept && last_col >= 0) ? $sformatf("%0d", pre - last_col) : "-";
   $display(
-      "[tb] %s: AR %0d, latency %0d (bound %0d), %0d WRs to its bank before the cap, PRE %s, ACT %0d, RD %0d after the cap, %0d WRs after the cap%s, last column on the bank %s before the PRE, %0d REF/RFM covering the bank in the wait",
+      "[tb] %s: AR %0d, latency %0d (bound %0d), %0d WRs to its bank before the cap, PRE %s, ACT %0d, RD %0d after the cap, %0d WRs after the cap not owed to older writes%s, last column on the bank %s before the PRE, %0d REF/RFM covering the bank in the wait",
       e.what, accept, e.b.latency, bound, wrs_before_cap, pre_text, act - cap_early, rd - cap_early,
       wrs_after_cap, starved ? " (count stopped at a gap of WR_CAP)" : "", gap_text, covering_wait);
+  $display(
+      "[tb] %s: at its AR %0d older writes (B before it) and %0d of either age unwritten on its bank, %0d WRs of them after its cap (bound counts %0d with %0d let through); %0d younger writes written before its RD, %0d while the hold applied",
+      e.what, certainly_older, either, owed, owed + let_through, let_through, younger_before_rd,
+      younger_in_rule);
   if ($test$plusargs("SHAPES_TRACE")) shapes_print_bank(x, accept, e.b.t_first_valid);
 endfunction
 
@@ -559,13 +718,9 @@ endfunction
 localparam int shapes_admission = 3 + 1 + 7 + 1;
 
 // Partial writes (40% to 90% of the strobes on) from port 4, 16 outstanding, over 64 lines of one
-// row of X, and aged reads from port 5 to another row of X. Each WR of the drain needs its merge
-// read. When each WR waits for its own merge read, a merge read after a WR of the bank group
-// waits WTR_L, and its WR follows once the line is back and decoded, within the 19 cycles of the
-// RD-to-R path: (WR_MIN_BURST + 1) x (WTR_L + 19) = 155 cycles at reset timing. When the drain
-// first issues the merge reads of all older writes (at most the 32 entries of the write queue,
-// two cycles apart), its WRs follow the last of them: 32 x 2 + 19 + WR_MIN_BURST x CCD_L_WR = 115
-// cycles. The drain term is the larger of the two.
+// row of X, and aged reads from port 5 to another row of X. Each WR ahead of the read needs its
+// merge read, so the drain term is the larger of n x (WTR_L + 19) and 32 x 2 + 19 + n x CCD_L_WR
+// (see shapes_drain_term).
 task automatic test_wr_shapes_partial();
   shapes_bank_t x = '{0, 0, 3, 1, 40};
   int read_rows[$] = '{900};
@@ -575,15 +730,11 @@ task automatic test_wr_shapes_partial();
   shapes_bound_t p;
   int from;
   int merges;
-  int merge_each;
-  int merge_batch;
   shapes_setup(100, 64);
   for (int i = 0; i < 8; i++) lines.push_back(shapes_address(x, read_rows[0], i));
   shapes_stream_lines(4, x, stream_rows, 0, 64, lines);
   shapes_preload(lines);
-  merge_each = (shapes_min_burst + 1) * (shapes_timing.wtr_l + shapes_read_path());
-  merge_batch = 32 * 2 + shapes_read_path() + shapes_min_burst * shapes_timing.ccd_l_wr;
-  p = '{shapes_admission, merge_each > merge_batch ? merge_each : merge_batch, 0, 1};
+  p = '{shapes_admission, 0, 0, 1, 1};
   from = shapes_trace_size(x.sc);
   shapes_streams_on = 1;
   fork
@@ -618,12 +769,7 @@ task automatic test_wr_shapes_two_ports();
   shapes_stream_lines(4, x, stream_rows, 0, 48, lines);
   shapes_stream_lines(5, x, stream_rows, 64, 48, lines);
   shapes_preload(lines);
-  p = '{
-      shapes_admission + 2 * shapes_timing.ccd_l_wr + 8 + 7,
-      shapes_min_burst * shapes_timing.ccd_l_wr,
-      0,
-      1
-  };
+  p = '{shapes_admission + 2 * shapes_timing.ccd_l_wr + 8 + 7, 0, 0, 1, 0};
   from = shapes_trace_size(x.sc);
   shapes_streams_on = 1;
   fork
@@ -662,7 +808,7 @@ task automatic test_wr_shapes_refresh();
   for (int i = 0; i < 8; i++) lines.push_back(shapes_address(x, read_rows[0], i));
   shapes_stream_lines(4, x, stream_rows, 0, 64, lines);
   shapes_preload(lines);
-  p = '{shapes_admission, shapes_min_burst * shapes_timing.ccd_l_wr, 0, 1};
+  p = '{shapes_admission, 0, 0, 1, 0};
   maint_from = shapes_maint_size(x.sc);
   shapes_streams_on = 1;
   fork
@@ -699,9 +845,11 @@ task automatic test_wr_shapes_refresh();
 endtask
 
 // Full-line writes from port 4 alternating between rows A and B of X in runs of 48, so that the
-// drains also switch rows, and aged reads in pairs to a third row C. A row switch of older writes
-// in progress when the read passes its cap can put their ACT and its tRCD before the drain's WRs:
-// RCD + 2 more cycles.
+// drains also switch rows, and aged reads in pairs to a third row C. The writes ahead of a read
+// (at most 32, and the few picked before the hold) lie in at most two runs, so they switch rows
+// at most once among themselves and once from the row open at the cap. Each switch adds the
+// write recovery of the last WR, the PRE, RP, the ACT and RCD with their pick stages: 2 x (WR + 2
+// + RP + 2 + RCD + 2) more cycles.
 task automatic test_wr_shapes_rows();
   shapes_bank_t x = '{0, 0, 1, 2, 200};
   int read_row = 600;
@@ -715,7 +863,13 @@ task automatic test_wr_shapes_rows();
   for (int i = 0; i < 8; i++) lines.push_back(shapes_address(x, read_row, i));
   shapes_stream_lines(4, x, stream_rows, 0, 48, lines);
   shapes_preload(lines);
-  p = '{shapes_admission, shapes_min_burst * shapes_timing.ccd_l_wr, shapes_timing.rcd + 2, 1};
+  p = '{
+      shapes_admission,
+      0,
+      2 * (shapes_timing.wr + 2 + shapes_timing.rp + 2 + shapes_timing.rcd + 2),
+      1,
+      0
+  };
   from = shapes_trace_size(x.sc);
   shapes_streams_on = 1;
   fork
@@ -766,7 +920,7 @@ task automatic test_wr_shapes_other_bank();
   shapes_stream_lines(4, y, stream_rows, 0, 64, lines);
   lines.push_back(shapes_address(x, x.row - 1, 0));
   shapes_preload(lines);
-  p = '{shapes_admission, shapes_min_burst * shapes_timing.ccd_l_wr, 0, 0};
+  p = '{shapes_admission, shapes_min_burst * shapes_timing.ccd_l_wr, 0, 0, 0};
   from = shapes_trace_size(x.sc);
   shapes_streams_on = 1;
   fork

@@ -84,19 +84,28 @@ function automatic int wr_stream_count(int cmd, int row, longint from, longint t
   return n;
 endfunction
 
-// Last refresh or RFM of rank 0 covering X in [from, to), with its tRFC; -1 when there is none
+// Refresh or RFM of rank 0 covering X, with its tRFC
+function automatic bit wr_stream_covers(int i, output int length);
+  length = 0;
+  if (!(u_ddr0.maint_log[i].cmd inside {`SL_CMD_REF, `SL_CMD_RFM})) return 0;
+  if (u_ddr0.maint_log[i].rank != 0 || !u_ddr0.maint_log[i].ab && u_ddr0.maint_log[i].ba != 0)
+    return 0;
+  if (u_ddr0.maint_log[i].ab) length = tim_value[5][15:0];
+  else if (u_ddr0.maint_log[i].cmd == `SL_CMD_RFM) length = tim_value[4][31:24];
+  else length = tim_value[4][23:16];
+  return 1;
+endfunction
+
+// Last refresh or RFM covering X in [from, to), with its tRFC; -1 when there is none
 function automatic longint wr_stream_refresh(longint from, longint to, output int length);
   longint t = -1;
+  int this_length;
   length = 0;
   foreach (u_ddr0.maint_log[i]) begin
     if (u_ddr0.maint_log[i].t < from || u_ddr0.maint_log[i].t >= to) continue;
-    if (!(u_ddr0.maint_log[i].cmd inside {`SL_CMD_REF, `SL_CMD_RFM})) continue;
-    if (u_ddr0.maint_log[i].rank != 0 || !u_ddr0.maint_log[i].ab && u_ddr0.maint_log[i].ba != 0)
-      continue;
+    if (!wr_stream_covers(i, this_length)) continue;
     t = u_ddr0.maint_log[i].t;
-    if (u_ddr0.maint_log[i].ab) length = tim_value[5][15:0];
-    else if (u_ddr0.maint_log[i].cmd == `SL_CMD_RFM) length = tim_value[4][31:24];
-    else length = tim_value[4][23:16];
+    length = this_length;
   end
   return t;
 endfunction
@@ -136,31 +145,67 @@ typedef struct {
 } wr_stream_read_t;
 
 // Interface specification, Command choice: a steady stream of writes to the open row of a
-// best-effort read's bank holds the read only by the writes older than it. Once the read is past
-// BE_CAP, the drain in progress ends after WR_MIN_BURST WRs, no drain starts again on a write
-// past WR_CAP before the read's RD unless a write is starved, and from the third cycle in which
-// the read needs its PRE no WR of a younger write is issued to X.
+// best-effort read's bank holds the read only by the writes older than it, at most the 32
+// entries of the write queue. Once the read is past BE_CAP, the drain in progress ends after
+// WR_MIN_BURST WRs, a drain starts again before the read's RD only for a starved write or for an
+// older write past WR_CAP on X, and from the third cycle in which the read needs its PRE or ACT
+// no WR and no ACT of a younger write is issued to X.
+//
+// Age of a stream write against the read, from the ports. Reads and writes are ordered by the
+// cycle in which they enter their queues. The read enters by A + 13 (A + 6 on the unloaded path,
+// Latency, Unloaded path, plus at most 7 cycles of grant wait: its port has credit, so it is
+// granted within 7 cycles in which the round robin decides, and one of them can be a mitigation
+// slot). A write whose B came before A was admitted before A (Ordering seen by the masters), so
+// it is older. A write enters at the earliest 5 cycles after its AW handshake (port 3, map 1,
+// grant 1), so one whose AW comes at A + 9 or later is younger. A write with its AW at or before
+// A + 8 and its B at A or later can be either, because the round robin may grant it ahead of the
+// read. We count it as older for the bound and leave it out of the younger-write check.
 //
 // Bound on the RD, in cycles from the AR handshake A with the configured timing:
-//   entry       A + 6 on the unloaded path (Latency, Unloaded path), plus at most 7 cycles of
-//               grant wait: the read's port has credit, so it is granted within 7 cycles in
-//               which the round robin decides, and one of them can be a mitigation slot
-//   past cap    entry + BE_CAP + 1, and one more cycle to the DFI
-//   drain end   at most WR_MIN_BURST more WRs to X, CCD_L_WR apart, the first within CCD_L_WR
-//               of the cap, because every queued write hits X's open row
+//   past cap    A + 13 + BE_CAP + 1, and one more cycle to the DFI
+//   older WRs   n WRs to X, where n is the number of writes that can be older than the read and
+//               are written after its earliest cap (at most 32), plus the WRs of younger writes
+//               picked before the hold applies, each CCD_L_WR after the one before
+//   drains      each drain issues at least WR_MIN_BURST of those WRs, so ceil(n / WR_MIN_BURST)
+//               drain starts, each adding up to 4 cycles (the drain ends in the cycle after its
+//               WR_MIN_BURST-th WR, the next one starts in the following cycle, and its first WR
+//               takes the two pick stages)
 //   PRE         last WR + WR, then ACT after RP and RD after RCD, each command on the DFI within
 //               two cycles of being legal (two pick stages)
 // The first R beat follows the RD after the read latency and 11 cycles (second data cycle 1, PHY
 // read registers 2, decode 3, return crossbar 3, return buffer and R register 2). At reset
-// timing, with BE_CAP 100 and read latency 8, that is A + 203.
+// timing, with BE_CAP 100 and read latency 8, that is A + 171 + 8 n + 4 ceil(n / 4), at most A + 459
+// with a full write queue of older writes.
 //
-// At most WR + RP + RCD + 6 cycles (37 at reset timing) pass with no WR from the drain end to
-// the read's RD, less than every WR_CAP tested here, so no write becomes starved and every WR
-// after the drain end is a drain restart. A refresh of X inside the wait is another case. After
-// its REF and tRFC the read takes its ACT, but the WR-less gap can by then exceed WR_CAP, and a
-// starved drain may close the read's row after tRAS, open the stream row and issue its
-// WR_MIN_BURST WRs before the read's PRE, ACT and RD.
+// At most WR + RP + RCD + 6 cycles (37 at reset timing) pass with no WR from the last older WR to
+// the read's RD, less than every WR_CAP tested here, so no write becomes starved then. A refresh
+// of X inside the wait closes the bank. After its REF and tRFC a command picked before the hold
+// applies can open the stream row again (an older write's ACT may also close the read's row
+// after tRAS), so the read can need one more PRE and ACT, and the older writes left then need
+// their own ACT, WRs and write recovery.
 localparam int wr_stream_entry_latest = 6 + 7;
+localparam int wr_stream_younger_from = wr_stream_entry_latest - 5 + 1;
+localparam int wr_stream_drain_start = 4;
+localparam int wr_stream_queue_depth = 32;
+
+// 0 older, 1 either, 2 younger than a read whose AR handshake was in cycle a
+function automatic int wr_stream_age(int n, longint a);
+  if (wr_stream_writes[n].t_done >= 0 && wr_stream_writes[n].t_done < a) return 0;
+  if (wr_stream_writes[n].t_accept >= a + wr_stream_younger_from) return 2;
+  return 1;
+endfunction
+
+// WRs in [from, to) of writes that can be older than the read, at most a queue's worth
+function automatic int wr_stream_owed(longint a, longint from, longint to);
+  int n = 0;
+  foreach (wr_stream_writes[i])
+  if (wr_stream_age(i, a) < 2 && wr_stream_wr_time[i] >= from && wr_stream_wr_time[i] < to) n++;
+  return n < wr_stream_queue_depth ? n : wr_stream_queue_depth;
+endfunction
+
+function automatic int wr_stream_drain_cycles(int writes, int wr_min_burst, int ccd_l_wr);
+  return writes * ccd_l_wr + (writes + wr_min_burst - 1) / wr_min_burst * wr_stream_drain_start;
+endfunction
 
 function automatic void wr_stream_judge(inout wr_stream_read_t r, input wr_stream_read_t older,
                                         input bit has_older, input int be_cap, input int wr_cap,
@@ -173,25 +218,34 @@ function automatic void wr_stream_judge(inout wr_stream_read_t r, input wr_strea
   int write_recovery = tim_value[3][7:0];
   longint a = r.b.t_accept;
   longint rd = column_time(0, `SL_CMD_RD, fold_of(r.b.addr), 0);
+  longint cap_early = a + 6 + be_cap + 1;
   longint end_of_wait;
   longint rd_bound;
   longint older_rd;
   longint older_act;
+  longint pre_ready;
   longint behind;
   longint after_refresh;
   longint t;
-  int n;
   longint refresh_at;
-  longint younger_from;
   longint rule_start;
   longint previous_wr = -1;
+  longint rule_starts[$];
   int refresh_length;
-  int budget = wr_min_burst;
+  int n;
+  int owed;
+  int owed_behind;
+  int owed_refresh;
   int row_acts;
+  int stream_acts = 0;
+  int certainly_older = 0;
+  int either = 0;
+  int older_after_cap = 0;
   int younger_before_rd = 0;
   int younger_in_rule = 0;
   int let_through = 0;
   int after_cap = 0;
+  int budget = wr_min_burst + 1;
   int restarts = 0;
   int starved_starts = 0;
 
@@ -201,30 +255,85 @@ function automatic void wr_stream_judge(inout wr_stream_read_t r, input wr_strea
   r.act = wr_stream_last(`SL_CMD_ACT, r.row, end_of_wait);
   r.pre = wr_stream_last(`SL_CMD_PRE, -1, r.act < 0 ? end_of_wait : r.act);
   row_acts = wr_stream_count(`SL_CMD_ACT, r.row, a, end_of_wait);
+  stream_acts = wr_stream_count(`SL_CMD_ACT, wr_stream_row, r.cap + 2, end_of_wait);
+
+  // Older writes still to be written at the read's AR, and at its cap
+  foreach (wr_stream_writes[i]) begin
+    t = wr_stream_wr_time[i];
+    if (t >= 0 && t < a) continue;
+    if (wr_stream_age(i, a) == 0) certainly_older++;
+    if (wr_stream_age(i, a) == 1) either++;
+  end
+  owed = wr_stream_owed(a, cap_early, end_of_wait);
+
+  // Hold restarts: the third cycle past the cap, and the third cycle in which X is ready for an
+  // ACT again after a refresh covering it
+  rule_starts.push_back(r.cap + 2);
+  foreach (u_ddr0.maint_log[i]) begin
+    int length;
+    t = u_ddr0.maint_log[i].t;
+    if (t < r.cap || t >= end_of_wait) continue;
+    if (wr_stream_covers(i, length)) rule_starts.push_back(t + length + 2);
+  end
+
+  // WRs of younger writes to X from the third cycle of the hold to the RD; a WR picked before a
+  // (re)start of the hold can issue within three cycles of it (two pick stages and the PHY
+  // command register)
+  foreach (u_ddr0.trace[i]) begin
+    t = u_ddr0.trace[i].t;
+    if (t < r.cap || t >= end_of_wait || !wr_stream_on_x(i)) continue;
+    if (u_ddr0.trace[i].cmd != `SL_CMD_WR || !wr_stream_trace_write.exists(i)) continue;
+    n = wr_stream_trace_write[i];
+    if (wr_stream_age(n, a) < 2) begin
+      older_after_cap++;
+      continue;
+    end
+    rule_start = rule_starts[0];
+    foreach (rule_starts[k]) if (rule_starts[k] <= t) rule_start = rule_starts[k];
+    if (t <= rule_start + 3) let_through++;
+    else younger_in_rule++;
+  end
+  foreach (wr_stream_writes[i]) begin
+    t = wr_stream_wr_time[i];
+    if (t >= 0 && t < end_of_wait && wr_stream_age(i, a) == 2) younger_before_rd++;
+  end
 
   // Bound from the cap
-  rd_bound = r.cap + 1 + wr_min_burst * ccd_l_wr + write_recovery + 2 + rp + 2 + rcd + 2;
+  rd_bound = r.cap + 1 + wr_stream_drain_cycles(owed + let_through, wr_min_burst, ccd_l_wr) +
+      write_recovery + 2 + rp + 2 + rcd + 2;
 
-  // Behind an older read to another row: its RD, this read's PRE after RTP and RAS and after
-  // the older read's queued hit, counted two cycles before the PRE, then RP and RCD. The older
-  // read's commands count at most at its own bound, so that its lateness is not passed on. A
-  // drain that starts after the older read's RD opens the stream row again before its WRs.
+  // Behind an older read to another row: its RD, then this read's PRE after RTP and RAS and
+  // after the older read's queued hit, counted two cycles before the PRE. Writes older than
+  // this read that the older read held go next: the stream row opens again (PRE, RP, ACT, RCD)
+  // and they are written. Then PRE, RP, ACT, RCD and the RD. The older read's commands count at
+  // most at its own bound, so that its lateness is not passed on.
   if (has_older) begin
     older_rd = older.rd < 0 || older.rd > older.rd_bound ? older.rd_bound : older.rd;
     older_act = older.act < 0 || older.act > older_rd - rcd ? older_rd - rcd : older.act;
-    behind = (older_rd + rtp > older_act + ras ? older_rd + rtp : older_act + ras) + 2 +
-        2 + rp + 2 + rcd + 2;
+    pre_ready = (older_rd + rtp > older_act + ras ? older_rd + rtp : older_act + ras) + 2;
+    owed_behind = wr_stream_owed(a, older_rd, end_of_wait);
+    behind = pre_ready;
+    if (owed_behind > 0)
+      behind += 2 + rp + 2 + rcd + wr_stream_drain_cycles(
+          owed_behind, wr_min_burst, ccd_l_wr
+      ) + write_recovery;
+    behind += 2 + rp + 2 + rcd + 2;
     rd_bound += rp + 2 + rcd + 2;
     if (behind > rd_bound) rd_bound = behind;
   end
 
-  // Refresh of X before that bound, and the starved drain that can follow it. A refresh after
-  // it finds the read already late and extends nothing.
+  // Refresh of X before that bound. A refresh after it finds the read already late and extends
+  // nothing.
   refresh_at =
       wr_stream_refresh(a, end_of_wait < rd_bound ? end_of_wait : rd_bound + 1, refresh_length);
   if (refresh_at >= 0) begin
-    after_refresh = refresh_at + refresh_length + 2 + ras + 2 + rp + 2 + rcd + 2 +
-        (wr_min_burst - 1) * ccd_l_wr + write_recovery + 2 + rp + 2 + rcd + 2;
+    owed_refresh  = wr_stream_owed(a, refresh_at, end_of_wait);
+    after_refresh = refresh_at + refresh_length + 2 + ras + 2 + rp + 2;
+    if (owed_refresh > 0)
+      after_refresh += rcd + wr_stream_drain_cycles(
+          owed_refresh, wr_min_burst, ccd_l_wr
+      ) + wr_stream_drain_start + write_recovery + 2 + rp + 2;
+    after_refresh += rcd + 2;
     if (after_refresh > rd_bound) rd_bound = after_refresh;
   end
   r.rd_bound = rd_bound;
@@ -234,29 +343,9 @@ function automatic void wr_stream_judge(inout wr_stream_read_t r, input wr_strea
   if (has_older && older.b.t_accept + older.bound + 2 - a > r.bound)
     r.bound = older.b.t_accept + older.bound + 2 - a;
 
-  // Writes younger than the read: it enters its queue by A + 13, and a write at the earliest 5
-  // cycles after its AW handshake (port 3, map 1, grant 1). The rule starts again at each ACT
-  // of the stream row, and a WR picked before a start can issue within three cycles of it (two
-  // pick stages and the PHY command register).
-  younger_from = a + wr_stream_entry_latest - 5 + 1;
-  rule_start   = r.cap + 2;
-  foreach (wr_stream_writes[i]) begin
-    t = wr_stream_wr_time[i];
-    if (t >= 0 && t < end_of_wait && wr_stream_writes[i].t_accept > a) younger_before_rd++;
-  end
-  foreach (u_ddr0.trace[i]) begin
-    t = u_ddr0.trace[i].t;
-    if (t < r.cap + 2 || t >= end_of_wait || !wr_stream_on_x(i)) continue;
-    if (u_ddr0.trace[i].cmd == `SL_CMD_ACT && u_ddr0.trace[i].addr != r.row) rule_start = t + 2;
-    if (u_ddr0.trace[i].cmd != `SL_CMD_WR || !wr_stream_trace_write.exists(i)) continue;
-    n = wr_stream_trace_write[i];
-    if (wr_stream_writes[n].t_accept < younger_from) continue;
-    if (t <= rule_start + 3) let_through++;
-    else younger_in_rule++;
-  end
-
-  // WRs of subchannel 0 from the cap to the read's RD: WR_MIN_BURST for the drain in progress,
-  // and a new allowance only after WR_CAP cycles with no WR (a starved write)
+  // WRs of subchannel 0 from the cap to the read's RD other than those of writes that can be
+  // older than it: WR_MIN_BURST for the drain in progress and one picked before its end, and a
+  // new allowance only after WR_CAP cycles with no WR (a starved write)
   foreach (u_ddr0.trace[i]) begin
     t = u_ddr0.trace[i].t;
     if (u_ddr0.trace[i].cmd != `SL_CMD_WR) continue;
@@ -264,10 +353,12 @@ function automatic void wr_stream_judge(inout wr_stream_read_t r, input wr_strea
       after_cap++;
       if (previous_wr >= 0 && t - previous_wr >= wr_cap) begin
         starved_starts++;
-        budget = wr_min_burst;
+        budget = wr_min_burst + 1;
       end
-      if (budget > 0) budget--;
-      else restarts++;
+      if (!wr_stream_trace_write.exists(i) || wr_stream_age(wr_stream_trace_write[i], a) == 2) begin
+        if (budget > 0) budget--;
+        else restarts++;
+      end
     end
     previous_wr = t;
   end
@@ -277,9 +368,13 @@ function automatic void wr_stream_judge(inout wr_stream_read_t r, input wr_strea
       r.row, a, r.cap, r.pre, r.act, row_acts, r.rd, r.b.t_first_valid, r.b.latency, r.bound,
       stream_stop);
   $display(
-      "[tb] read of row %0d: %0d writes accepted after its AR written before its RD; %0d WRs of younger writes to X while it needed its PRE, %0d let through; %0d WRs after its cap, %0d beyond WR_MIN_BURST, %0d after a starved gap; refresh of X in the wait at %0d",
-      r.row, younger_before_rd, younger_in_rule, let_through, after_cap, restarts, starved_starts,
-      refresh_at);
+      "[tb] read of row %0d: at its AR %0d older writes (B before it) and %0d of either age unwritten; %0d WRs after its cap of writes that can be older (%0d counted in the bound, %0d drain starts)",
+      r.row, certainly_older, either, older_after_cap, owed,
+      (owed + let_through + wr_min_burst - 1) / wr_min_burst);
+  $display(
+      "[tb] read of row %0d: %0d writes accepted after its AR written before its RD; %0d WRs of younger writes to X while the hold applied, %0d let through; %0d ACTs of the stream row from its cap; %0d WRs after its cap, %0d not owed beyond WR_MIN_BURST + 1, %0d after a starved gap; refresh of X in the wait at %0d",
+      r.row, younger_before_rd, younger_in_rule, let_through, stream_acts, after_cap, restarts,
+      starved_starts, refresh_at);
 
   check(r.b.done && line_read_is(r.b, model.settled_line(r.b.addr[39:6]), 2'b00), $sformatf(
         "read of row %0d: %s returned%s, expected OKAY with the line's data",
@@ -305,19 +400,19 @@ function automatic void wr_stream_judge(inout wr_stream_read_t r, input wr_strea
         r.rd
         ));
   check(younger_in_rule == 0, $sformatf(
-        "read of row %0d: %0d WRs of writes younger than it went to X from the third cycle in which it needed its PRE (first %0d) to its RD (%0d)",
+        "read of row %0d: %0d WRs of writes younger than it went to X from the third cycle in which it needed its PRE or ACT (first %0d) to its RD (%0d)",
         r.row,
         younger_in_rule,
         r.cap + 2,
         r.rd
         ));
   check(restarts == 0, $sformatf(
-        "read of row %0d: %0d WRs after the drain in progress at its cap (cycle %0d) had issued WR_MIN_BURST %0d, before its RD (%0d), with no starved write",
+        "read of row %0d: %0d WRs between its cap (cycle %0d) and its RD (%0d) beyond the WR_MIN_BURST + 1 = %0d of the drain in progress, other than those of writes that can be older than it, with no starved write",
         r.row,
         restarts,
         r.cap,
-        wr_min_burst,
-        r.rd
+        r.rd,
+        wr_min_burst + 1
         ));
 endfunction
 
