@@ -4008,8 +4008,10 @@ of that hold.
 While the requests queued to the rank drain, the rank gets only forced
 refresh: a REFab or REFsb forced at ``DEBIT_CAP`` (REFsb when no REFab fits
 the window) and a REFsb forced by a waiting RFMsb. RFM and victim refresh
-issue to it as usual, and new requests to the rank are kept out of the
-queues. Its postponable refresh (a REFab pulled into a frame window while the
+issue to it as usual. New requests to the rank still enter the queues and
+can issue while the drain goes on, but the drain does not wait for them, and
+from its end they get no ACT or column command until the hold ends. Its
+postponable refresh (a REFab pulled into a frame window while the
 debit is above the floor, or a REFab or REFsb while the debit is positive)
 waits to the end of the sequence, as its SRE does, so that optional
 refreshes do not lengthen the drain. A postponable request that is offered
