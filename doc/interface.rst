@@ -2473,8 +2473,12 @@ free within these rules, and a testbench must not depend on more:
   while its bank is blocked by maintenance (a REF, RFM or victim refresh that
   has started, or self-refresh), while the bank is within tRFCsb, tRFC1,
   tRFMsb or tXS of a REF, RFM, SRE or SRX covering it, while an urgent read
-  waits on the bank, or while it needs a PRE of a bank with a queued read hit
-  and is not older than ``WR_CAP``. A write that waits on an ACT, WR or PRE
+  waits on the bank, while it needs a PRE of a bank with a queued read hit
+  and is not older than ``WR_CAP``, or while an older request holds it by the
+  rules above: an older write past ``WR_CAP`` or an older read past its age
+  cap that needs the PRE (or, for the read, the ACT) of its bank, or, for a
+  write past ``WR_CAP`` that needs the PRE, an older read's hit. A drain whose
+  remaining writes are all held this way therefore ends. A write that waits on an ACT, WR or PRE
   timing can go on.
 * A drain starts only when it has work. With no urgent read waiting it
   starts when no read is pending, or when the issuable writes reach
