@@ -1465,32 +1465,52 @@ A directed test of a full read queue showed one more fault.
    * - 92
      - Requests that are neither urgent reads nor retries have no bound on a
        bank where urgent reads wait without a break, or on the other rank
-       while urgent RDs leave no gap of ``RTR``, and a best-effort read to
-       another row of a bank under a steady write stream can wait as long as
-       the stream lasts. Probes at the requirement's rates with the traffic
-       of all ports concentrated on one bank build the first case.
+       while urgent RDs leave no gap of ``RTR``. Probes at the requirement's
+       rates with the traffic of all ports concentrated on one bank build the
+       first case.
      - medium
      - open
      - Listed among the known issues. Giving such requests a turn changes the
        class order that the streaming latency bound rests on.
      - ``top_starve_mix`` (four seeds), ``top_starve_paced`` (``_s2``),
        ``top_starve_be_bank``, ``top_starve_write_bank``,
-       ``top_starve_vr_chain``, ``top_stream_urgent_rank_best_effort``,
-       ``sched_wq_be_read``
+       ``top_starve_vr_chain``, ``top_stream_urgent_rank_best_effort``
    * - 93
      - The repairs of release 1.3 put their terms into stage 1 of the read
        row pick, and synthesis gave -127.4 ps worst (total -314.5 ps, 14
        negative endpoints, all in that stage), against -21.5 ps for release
-       1.2.
+       1.2. After the row pick was shortened, the worst was -32.4 ps, on a
+       path from row-hammer control's victim-refresh bank into the
+       maintenance unit's block-rise flag, whose net also fed a bank compare
+       in every read-queue entry and the scheduler's selects by bank.
      - medium
-     - open
+     - closed
      - The winning group is the OR of the candidates that no other candidate
        beats, beside the local compare, the bank's one-hot is decoded in
-       stage 2, and stage 2 selects the winner's row. The new holds reach the
-       candidates as one flop per entry. The row pick's worst endpoint is
-       now -4.0 ps, and the block's worst is -32.4 ps (total -40.4 ps, three
-       negative endpoints), on a path from row-hammer control's
-       victim-refresh bank into the maintenance unit's block-rise flag. It
-       misses the release 1.2 figure by 10.9 ps (a listed miss, with rows
-       76 and 77).
-     - ``make syn``
+       stage 2, and stage 2 selects the winner's row. Row-hammer control
+       sends its registered one-hot of the victim-refresh bank beside the
+       index, and the scheduler's selects and per-entry compares use it. The
+       block's worst setup slack is now +64.5 ps with no negative endpoint
+       (the +150 ps target stays a listed miss, with rows 76 and 77).
+     - ``make syn``, row-hammer checker ``a_vr_hot``
+   * - 94
+     - A best-effort read past ``BE_CAP`` to another row of a bank that a
+       steady stream of writes hit waited as long as the stream lasted
+       (3,863 cycles from AR to R, with 427 writes accepted after it written
+       first). During a drain every write hit held its PRE whatever its age,
+       and the drain that the read ended started again in the next cycle on
+       a write past ``WR_CAP``, while the last WR's write recovery still kept
+       the PRE illegal.
+     - high
+     - closed
+     - A cross-queue order keeps, for every pair of a read and a write entry,
+       which is older and whether they share a bank. An aged read's PRE
+       waits only for older write hits, an aged write's PRE also for older
+       aged reads' hits, and younger writes get no WR, merge read or ACT on
+       a bank whose older aged read needs its PRE or ACT. A best-effort read
+       past ``BE_CAP`` left waiting by a drain keeps the next one from
+       starting unless a write is starved or an older write past ``WR_CAP``
+       waits on its bank.
+     - ``top_wr_stream_be_read`` (``_be400``, ``_be200``, ``_cap200``,
+       ``_two``), ``top_wr_shapes_*``, ``top_pair_order_*``,
+       ``sched_wq_be_read``, ``sched_xq_*``, ``sched_two_rows_read_drain``

@@ -226,6 +226,37 @@ Top-level tests
        older write's WR must reach the DFI within 600 cycles of its B, no
        younger WR may go to Y from its cap (B + 68) until its PRE, and the
        line must read back
+   * - ``top_wr_stream_be_read``, ``_be400``, ``_be200``, ``_cap200``,
+       ``_two``
+     - bank X (subchannel 0, rank 0, bank group 2, bank 0): port 4 keeps 16
+       full writes to row 5 of X outstanding for 4,000 cycles, and 400 cycles
+       in port 5 reads row 9 (``BE_CAP`` / ``WR_CAP`` 100 / 64, 400 / 128, 200
+       / 100, 100 / 200; two reads to rows 9 and 11 in ``_two``). Each read
+       must be answered while the stream runs, within the bound of the writes
+       that can be older than it (written one every ``CCD_L_WR``), their drain
+       starts, write recovery, ``RP``, ``RCD`` and the read latency, and no
+       WR of a write that is certainly younger (AW after the read's entry)
+       may go to X between the read's cap and its RD
+   * - ``top_wr_shapes_partial`` (``_s2``), ``_two_ports``, ``_refresh``,
+       ``_rows`` (``_s2``), ``_other_bank``
+     - the same situation with partial writes and their merge reads, with
+       ports 4 and 5 both streaming, on rank 1 of subchannel 1 with REFsb of
+       X's set between cap and RD, with the stream switching between two rows
+       of X, and with the stream on another bank (control): each aged read
+       within its bound, data of every read and streamed line checked
+   * - ``top_pair_order_read_older``, ``_write_older``
+     - ``TIM0`` with ``RAS`` 4 below ``RCD`` 20, an aged best-effort read and
+       an aged write to two rows of one bank during a drain, in both age
+       orders: at most three ACTs on the bank before both column commands,
+       the older request's column command first, both within their bounds
+   * - ``top_pair_order_young_reads``, ``_write_bound``,
+       ``_older_write_holds``
+     - an aged write older than a stream of aged best-effort reads to another
+       row of its bank, written within the write bound; urgent streams keeping
+       an aged best-effort read waiting while writes to other banks stay
+       within one WR per ``WR_CAP`` plus a drain start; an aged read during a
+       drain whose older writes hit the open row, with no WR of a younger
+       write between its hold and its PRE
    * - ``top_starve_mix``, ``_s2`` to ``_s4``
      - probes of the command choice beyond the requirement's load: row-hit
        streams past ``STREAM_CAP`` on one or two rank-0 banks, streaming and
@@ -1126,7 +1157,23 @@ is neither urgent nor a retry. Each test is in ``dv/unit/sched/tests.list``.
    * - ``sched_wq_be_read``
      - the same write stream with a write past ``WR_CAP`` and a best-effort
        read to another row of the bank, which must be answered while the
-       stream goes on (listed)
+       stream goes on
+   * - ``sched_xq_older_write``, ``sched_xq_younger_write``
+     - writes round robin over eight banks, X taking every eighth WR, and a
+       best-effort read past ``BE_CAP`` to another row of X: older drain
+       writes hitting the open row hold its PRE until their last WR, younger
+       ones do not, their WRs to X stop from the third cycle and the PRE
+       follows the last WR to X by tWR
+   * - ``sched_xq_drain_restart``
+     - the write stream against an aged read: no drain start before the
+       read's RD once the writes older than it have issued, and, with the
+       read's ACT held by row-hammer control, drains that start only once a
+       write is starved
+   * - ``sched_xq_copy_scrub``
+     - copy writes and scrub write-backs entering on banks where aged reads
+       hit or need the PRE, with reads inserted in the same cycles: the
+       scheduler checker compares every cross-queue hold flop with the
+       entries' ages and banks
    * - ``sched_urgent_pass_return``
      - bank 6 with aggressor row 50 and its victim refresh handed over, an
        urgent read to row 50 taking the pass ACT, and a forced REFsb of its
