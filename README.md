@@ -1,17 +1,20 @@
 # Slamet-DDRC
 
-Release 1.4: release 1.3 with four faults of the scheduler's command choice
-mended and the scheduler laid out and signed off again. A request is now held
-only by requests that go before it: the PRE of an aged read or write waits only
-for older row hits, younger reads and writes keep off a bank whose older urgent
-read, retry or aged write needs its PRE, and the other-rank hold comes from the
-older urgent reads and applies only while an RD of the other rank would push
-their RD back (design review rows 88 to 90). The read row
-pick's stage 1 was shortened, which brings the synthesis slack back above the
-release 1.2 figure. Requests that are neither urgent reads nor retries still have
-no bound where urgent reads wait on their bank without a break (row 92, see Known
-issues), and the layout of the top with the units as blocks does not complete,
-so the paths between units are timed by synthesis only.
+Release 1.5: release 1.4 with a best-effort read's wait under a write stream to
+its bank mended, the synthesis slack repaired, and the scheduler and row-hammer
+control laid out and signed off again. Reads and writes are now ordered against
+each other: an aged read's PRE waits only for older write hits, an aged write's
+also for older aged reads' hits, younger writes keep their WR, merge read and ACT
+off a bank whose older aged read needs its PRE or ACT, and a best-effort read
+left waiting by a drain holds the next one until its RD unless a write is starved
+or an older aged write waits on its bank (design review row 94). Row-hammer
+control sends the victim-refresh bank also as a one-hot, and synthesis gives
++64.5 ps worst with no negative endpoint, against -32.4 ps on release 1.4 and
+-21.5 ps on release 1.2 (the +150 ps target stays missed, row 93). Requests that
+are neither urgent reads nor retries still have no bound where urgent reads wait
+on their bank without a break (row 92, see Known issues), and the layout of the
+top with the units as blocks does not complete, so the paths between units are
+timed by synthesis only.
 
 Slamet-DDRC is a six-port DDR5-3200 RDIMM memory controller for one channel of two
 40-bit subchannels, written in Verilog-2005 with SystemVerilog checkers bound to it.
@@ -95,8 +98,10 @@ projection data while a write-back port and a host port share the same DIMMs.
   and the write queue off the command slots, and keeps younger and low-priority
   RDs off the other rank while it hits its open row and such an RD would push its
   own RD back. Every hold comes from requests that go first: an aged request's PRE
-  waits only for older row hits, and younger reads and writes keep off a bank
-  whose older urgent read, retry or aged write needs its PRE. Its bank's victim
+  waits only for older row hits of either queue, and younger reads and writes
+  keep off a bank whose older urgent read, retry, aged read or aged write needs
+  its PRE (younger writes also off its ACT), by a pair matrix of age and bank
+  between every read and write entry. Its bank's victim
   refresh waits only for the older urgent reads marked when a read there is first
   held by its aggressor row. The read may
   pass that hold once, and again while another bank's victim refresh runs (127
@@ -189,7 +194,7 @@ It runs, and ends with one line `N passed, N failed`:
   the Verilator coverage builds, judged against 95% of lines and 90% of branches on
   every unit and on the functional bins that the part reaches alone (among them
   every bin of the repair unit's groups), so a figure below target fails CI;
-- the 38 mutants, each against its test, with the miter proofs of the three that no
+- the 42 mutants, each against its test, with the miter proofs of the three that no
   test can see (M29, M31, M34).
 
 Tests, proofs and mutants named in `dv/known_issues.list` still run and are reported
@@ -247,6 +252,9 @@ requirement's figure is the target; none was changed to fit a result.
 | Same streams, the older read on the other rank (streams on one bank or two) | within 192 cycles while the streams run, at most one RD of the other rank's younger reads after its RD needs only the rank switch | 62 cycles, 0 younger RDs | `make test-top` (`top_stream_urgent_rank_order`, `top_stream_urgent_rank_two_banks`) |
 | A best-effort read on the other rank beside urgent row hits at `CCD_L` 6 (one, six at several phases of the pattern, two to two banks, the host port) | answered while the streams run, the urgent bank's RD pace kept | 34 to 45 cycles, one RD of the urgent bank every 6 cycles throughout | `make test-top` (`top_stream_be_other_rank`, `_host`, `_offsets`, `_two_banks`) |
 | A write past `WR_CAP` to another row of a bank behind a steady stream of younger writes to its open row (one port, two ports) | its WR while the stream runs, no younger WR to the bank between its cap and its PRE | WR 91 cycles after its B, 0 younger WRs between | `make test-top` (`top_wr_aged_row_order`, `_two_ports`) |
+| A best-effort read past `BE_CAP` to another row of a bank whose open row a steady write stream hits (16 writes outstanding on port 4; `BE_CAP`/`WR_CAP` 100/64, 200/100, 400/128, two reads) | answered while the stream runs, within the bound of the writes older than it, no younger write's WR to the bank between its cap and its RD | 221, 253 and 453 cycles against bounds of 255, 271 and 471 (221 and 261 for the two reads), 0 younger WRs | `make test-top` (`top_wr_stream_be_read`, `_be200`, `_be400`, `_two`) |
+| Same with partial writes, two write ports, refresh on rank 1, a stream switching rows, a stream on another bank | within each bound while the stream runs | worst 360, 374, 506, 245 and 137 cycles against 809, 524, 605, 343 and 182, 0 younger WRs | `make test-top` (`top_wr_shapes_*`) |
+| An aged read and an aged write to two rows of one bank in a drain with `RAS` 4 below `RCD` 20, both age orders | no turns on the bank (at most three ACTs on it per pair before both column commands) | at most 3 ACTs per pair with the read older and 2 with the write older, 7 pairs each, the older's column command at most 105 cycles after its cap | `make test-top` (`top_pair_order_read_older`, `_write_older`) |
 | Four streaming ports at about 60% of peak with the tracker alone at `MG_THRESH` 16, which brings the rows of many banks to the threshold together | at most 192 cycles | 85 and 88 cycles on seeds 1 and 2, 2,072 requests each, none over 192, with 286 and 244 victim refreshes | `make test-top` (`top_stream_rh_held`, `_s2`) |
 | The requirement's streaming load (seed 1) with a bank spared at the reset pace | at most 192 cycles | 136 cycles at worst over all 8,888 requests, none over 192 (bursts to the copied bank: 118 at worst) | `make test-top` (`top_stream_latency_copy`) |
 | Repair and sparing under traffic: automatic PPR of a failing row at the end of a frame window, automatic sparing of a bank with many failing rows under random traffic from all six ports and a read of every line of the bank, host reads and writes at each step of the copy window, forwarded copies, an uncorrectable line copied as poison, refusals, a full request FIFO, PPR under saturating traffic to the other rank, resets in mid-copy and mid-sequence | every read returns the last write or a flagged error; the device model's PPR checks; the predicted error log and repair status | 34 of the 36 `top_repair_*` tests pass on this RTL, among them `top_repair_quiesce_forced_refresh` and `top_repair_close_at_cap`; `top_repair_drain_refresh_forced` fails on its port-side boundary of the closing, and `top_repair_auto_window_wait`, which passed on release 1.3, fails because its quiesce no longer fits its one frame window (known issues) | `make test-top` (`top_repair_*`) |
@@ -271,53 +279,51 @@ reset values and the device model's read latency of 8 cycles.
 `make syn` synthesizes the whole block at the ASAP7 slow corner (RVT, SS) with a
 2.5 ns clock, 30% of the period as input and output delay on every data port
 against a port clock, and the RAMs mapped onto the kit's 64 x 64 register-file
-macros. It was run once on this RTL (201 s of CPU time, 3.4 GB at the peak) and
+macros. It was run once on this RTL (493 s of CPU time, 3.9 GB at the peak) and
 writes `margin.rpt`, the endpoints below +150 ps and below zero by unit:
 
 | figure | value |
 | --- | --- |
-| cells (flat pass) | 1,104,199 |
-| registers (flat pass) | 171,361 |
-| area (flat pass) | 168,355 um2 |
-| worst setup slack before repair (ideal clock, fan-out wires) | -32.4 ps, total negative slack -40.4 ps; target +150 ps, missed (known issue) |
-| register endpoints below +150 ps | 257: 242 in `sl_sched` (3 of them negative), 14 in `sl_port`, and one output |
+| cells (flat pass) | 1,194,263 |
+| registers (flat pass) | 179,939 |
+| area (flat pass) | 178,904 um2 |
+| worst setup slack before repair (ideal clock, fan-out wires) | +64.5 ps, total negative slack 0; target +150 ps, missed (known issue) |
+| register endpoints below +150 ps | 187, all in `sl_sched`, none negative |
 
-The stage-1 paths of the read row pick, the worst of release 1.3 (-127.4 ps from
-a read-queue entry's bank field into the row pick's winning group), are shorter:
-the winning group is now the OR of each group's candidates that no other
-candidate beats, in parallel with the local compare, the bank's one-hot is
-decoded in stage 2, and stage 2 selects the winner's row from the registered
-one-hot of its group. The new holds of the read and write queues reach the
-candidates as one flop per entry. The row pick's worst endpoint is now -4.0 ps
-(an entry's aged flag into the winning group). The block's worst, -32.4 ps, is
-a path between units, from the victim-refresh bank of row-hammer control into
-the maintenance unit's block-rise flag (`g_sc[1]`; +10.8 ps on its second bit).
-It misses the release 1.2 figure (-21.5 ps) by 10.9 ps. The flat pass moves
-untouched units by 100 ps and more on small RTL changes: the runs made while
-the scheduler was repaired ranged from +1.5 ps to -130.4 ps, the port's read
-burst record among the worst in some of them, and one further change that
-moves the column pick's row, column and index into stage 2 gave -90.6 ps on an
-intermediate commit and was not taken. The worst endpoint of each unit:
+The worst path of release 1.4 (-32.4 ps) ran from row-hammer control's
+victim-refresh bank into the maintenance unit's block-rise flag, on a net that
+also fed a bank compare in every read-queue entry and the scheduler's 64-way
+selects by bank. Row-hammer control now sends its registered one-hot of that
+bank beside the index (the register it already kept, reset to bank 0 so that it
+is the index's decode in every cycle, which the row-hammer checker asserts), and
+the selects and compares use it; that path is now above +150 ps. The cross-queue
+order adds 8,578 registers to the flat pass and about 92,800 cells to the two
+schedulers. The worst endpoints are now its hold flops (+64.5 ps, a read entry's
+bank field into the flop that holds a younger write behind an aged read) and the
+write queue's column pick (+83.5 ps); the read row pick, -4.0 ps on release 1.4,
+is at +140.2 ps. The flat pass moves untouched units by 100 ps and more
+on small RTL changes, and one trial that sent one-hots of the bank's fields
+instead gave -43.3 ps and was not taken. The worst endpoint of each unit:
 
 | unit | instances | cells (grouped pass) | register bits | area (um2) | worst endpoint |
 | --- | --- | --- | --- | --- | --- |
-| sl_port | 6 | 267,804 | 68,178 | 49,643.0 | +111.0 ps |
-| sl_amap | 6 | 14,398 | 4,038 | 2,368.0 | +413.5 ps |
-| sl_qos | 1 | 12,806 | 2,100 | 1,790.1 | +319.9 ps |
-| sl_sched | 2 | 567,704 | 51,686 | 78,476.3 | -32.4 ps |
-| sl_bank | 2 | 79,246 | 12,538 | 9,922.9 | +354.5 ps |
-| sl_ecc | 2 | 21,784 | 3,996 | 3,275.8 | +909.9 ps |
-| sl_phy | 2 | 13,299 | 4,600 | 2,143.6 | +535.8 ps |
-| sl_init | 1 | 1,583 | 148 | 214.1 | +212.9 ps |
-| sl_csr | 1 | 19,625 | 4,649 | 2,868.8 | +245.0 ps |
-| sl_rtn_xbar | 1 | 2,104 | 1,047 | 430.4 | +1,789.2 ps |
-| sl_ref | 2 | 3,792 | 710 | 531.3 | +314.0 ps |
-| sl_rh | 2 | 61,676 | 12,692 | 12,861.6 | +406.9 ps |
-| sl_ras | 1 | 3,101 | 1,002 | 502.5 | +393.9 ps |
-| sl_repair | 1 | 21,246 | 4,997 | 3,092.5 | +298.4 ps |
-| top | - | 19,669 | 31 | 1,388.8 | no endpoint below +150 ps |
+| sl_port | 6 | 267,156 | 68,178 | 49,618.5 | +212.7 ps |
+| sl_amap | 6 | 15,473 | 4,038 | 2,416.2 | +264.4 ps |
+| sl_qos | 1 | 13,023 | 2,100 | 1,802.3 | +258.0 ps |
+| sl_sched | 2 | 660,512 | 60,264 | 89,204.5 | +64.5 ps |
+| sl_bank | 2 | 79,522 | 12,538 | 9,939.7 | +199.8 ps |
+| sl_ecc | 2 | 21,608 | 3,996 | 3,277.7 | +916.4 ps |
+| sl_phy | 2 | 13,196 | 4,600 | 2,138.4 | +613.5 ps |
+| sl_init | 1 | 1,581 | 148 | 213.1 | +611.5 ps |
+| sl_csr | 1 | 19,501 | 4,643 | 2,855.2 | +431.4 ps |
+| sl_rtn_xbar | 1 | 2,105 | 1,047 | 430.4 | +1,693.9 ps |
+| sl_ref | 2 | 3,750 | 710 | 528.2 | +318.3 ps |
+| sl_rh | 2 | 61,496 | 12,692 | 12,852.6 | +295.4 ps |
+| sl_ras | 1 | 3,043 | 1,002 | 497.8 | +465.0 ps |
+| sl_repair | 1 | 21,108 | 4,990 | 3,081.3 | +328.4 ps |
+| top | - | 18,362 | 31 | 1,334.5 | no endpoint below +150 ps |
 
-The grouped pass, which counts by unit, keeps 1,109,842 cells. The layouts below are
+The grouped pass, which counts by unit, keeps 1,201,441 cells. The layouts below are
 the timing figures that count for each unit.
 
 ### Layout
@@ -539,9 +545,11 @@ its 64 judged bins were hit.
 
 ### Mutants
 
-38 one-line faults drawn across every unit (`dv/mutants/mutants.tsv`), M33 to M36
-drawn for the repair unit by the same script and M37 to M40 written for the holds
-of the read and write queues, whose table rows are only added.
+42 one-line faults drawn across every unit (`dv/mutants/mutants.tsv`), M33 to M36
+drawn for the repair unit by the same script and M37 to M44 written for the holds
+of the read and write queues and of the cross-queue order, whose table rows are
+only added (M40's row follows its source line, which also carries the new column
+hold).
 These are deliberate test bugs applied to copies. On release 1.1's RTL 25 were
 killed by their tests, M16 proved equivalent, M29 and M31 proved unobservable by a
 miter of their unit and its mutant with the outputs qualified by their valid bits,
@@ -564,7 +572,12 @@ added a register, which the M29 miter's request lemma now covers. M37 to M39
 switch off the read queue's PRE, RD and rank holds and M40 the write queue's
 column wait, and each is killed by the unit test written for its hold
 (`sched_urgent_stream_row_slow`, `sched_urgent_stream_row`,
-`sched_urgent_stream_rank`, `sched_wq_aged_row`).
+`sched_urgent_stream_rank`, `sched_wq_aged_row`). M41 to M43 set the three hold
+flops of the cross-queue order to zero (an aged read's PRE by older drain hits,
+an aged write's PRE by older aged reads' hits, and younger writes behind an aged
+read that needs its row) and M44 drops the drain-start term of a best-effort read
+left by a drain; they are killed by `sched_xq_older_write`,
+`sched_two_rows_read_drain`, `sched_xq_younger_write` and `sched_xq_drain_restart`.
 
 ## Not run on this RTL
 
@@ -589,7 +602,7 @@ reported as KNOWN without failing it.
 
 | issue | reason |
 | --- | --- |
-| Synthesis margin before repair missed | the target is +150 ps at every register endpoint before repair. `make syn` on this RTL gives -32.4 ps worst (total negative slack -40.4 ps) and 257 endpoints below +150 ps: 242 in the two `sl_sched` instances (3 negative: -32.4 ps on a path between units, from row-hammer control's victim-refresh bank into the maintenance unit's block-rise flag, and -4.0 ps twice in the read row pick), 14 in `sl_port` and one output. The release 1.2 figure (-21.5 ps), which this release set out to reach again, is missed by 10.9 ps after two attempts at the row pick. The flat pass moves untouched units by 100 ps and more between small RTL changes; the runs made while the scheduler was repaired ranged from +1.5 ps to -130.4 ps. Every unit meets setup and hold at both corners in its own layout. Design review rows 76, 77 and 93 stay open |
+| Synthesis margin before repair missed | the target is +150 ps at every register endpoint before repair. `make syn` on this RTL gives +64.5 ps worst with no negative endpoint, and 187 endpoints below +150 ps, all in the two `sl_sched` instances: the hold flops of the cross-queue order (+64.5 ps, a read entry's bank field into the flop that holds a younger write behind an aged read), the write queue's column pick and the read queue's age matrix. No fix for them is in the design. Every unit meets setup and hold at both corners in its own layout. Design review rows 76 and 77 stay open |
 | Slew not judged in the unit layouts | `syn/pnr_report.py` judges setup and hold WNS and TNS, DRC and unrouted nets, not slew. The scheduler's layout of this RTL ends with five hold buffers over the 320 ps slew limit (337.1 ps at worst, the others within 2.4 ps of it); an earlier layout of the same unit drove eight mask bits of a write-buffer macro from such a buffer. The other units' reports were not read for slew |
 | Layout of the top does not complete | `make pnr-top` finishes placement, the clock tree and global routing, but detailed routing ends with about 15,000 router violations on M7 to M9 along the row of hub units (two attempts, the second resumed from its global route, up to 11.3 GB), so the paths between units, from the reset registers and through the top's gating have no layout timing; at the global-route stage they gave -427.8 ps setup at WC and -472.7 ps hold at BC (see Layout). A routing margin on M8 and M9 and a power grid that reaches the blocks are the next steps |
 | Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass while no other bank's victim refresh is handed over (228 cycles, or 253 with a drain WR, by the specification's sum, and about 19 more for each marked urgent read to another row of the bank, about 310 at the requirement's load), an urgent read that turns urgent after its bank's victim-refresh wait was marked (both victim rows in front, 208 cycles), an urgent read younger than a read held by its aggressor row after the pass (both victim rows and the held read's row cycle in front, about 227 cycles), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), and, when that ACT was the read's aggressor pass, both victim rows of its bank after the REFsb as well, because the pass is used (the unit test `sched_urgent_pass_return` builds it, RD 96 cycles after the REFsb, and stays listed; giving the pass back at the maintenance PRE let the read ACT its aggressor row while its own pair was handed over, which row-hammer control's rule forbids, and was withdrawn), an aggressor row that has taken its 127 ACTs while its victim refresh is pending (one pair of each bank served before it), a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
@@ -599,12 +612,11 @@ reported as KNOWN without failing it.
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 19 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
 | Repair policy corners | an automatic PPR that passes the `WINDOW` check but never fits a frame window (a window only a little longer than `PPR_LEN + 16`, or exactly that long) waits with no limit, and the FIFO behind it waits (`top_repair_window_starved`); a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically (`top_repair_debit_candidate`); a `REP_SPARE` or map write while a repair is busy is undefined by the specification; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit (`top_repair_poison_check_devices`); held urgent reads of a quiesced rank keep write drains of both ranks of the subchannel waiting until a write starves. Each is the specified behaviour and the tests pass |
 | Two repair tests misplace the closing | `top_repair_drain_refresh_forced` and `top_repair_close_at_cap` find the closing of a held rank from the DFI as the first PRE after the drain's last column command, taking in only forced REFs whose timer step came at least four cycles before that command. The specification gives no cycle relation between a request's last column command and its leaving the queue that a port-side boundary could use. In `top_repair_close_at_cap` (attempt 15: PRE 82006, REF 82021) a forced REF whose step fell in the last cycles of the drain is issued inside the drain, as the interface specification (Refresh during repair) requires, and counted as one in the closing. In `top_repair_drain_refresh_forced` (seed 1, attempt 0) this RTL puts an ACT to the held rank 6 cycles after the PRE that the test takes as the closing (drain to 4344, PRE 4351, ACT 4357); the scheduler checker's drain and closing assertions stay silent, and whether that ACT belongs to a drained request was not traced |
-| A request to a held rank outside the drain | in one run of `top_repair_drain_refresh_forced` on an intermediate commit, a read to the held rank that was not among the drained requests was in the queue once they had left (design review row 80). Whether it entered in the cycle of the quiesce or after it was not traced; the interface specification keeps new requests to the rank out of the queues and drains every request queued before the quiesce. Such a request now waits, with no ACT, until the hold ends |
+| A request to a held rank outside the drain | a request that reaches a held rank after its quiesce started enters the queues and can issue while the drain goes on, as the interface specification (Refresh during repair) now states (it said before that such requests were kept out of the queues). The drain does not wait for it, and from the drain's end it gets no ACT or column command until the hold ends. On a trial RTL the ACT that `top_repair_quiesce_forced_refresh` took for one in the closing (6 cycles after the PRE it took as the closing) was traced to such a read, which precharged and activated its bank while the last drained read waited for its decode; whether the ACTs of the two listed repair tests are the same case was not traced on this RTL |
 | Port proofs leave out the reserve | the port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
 | Complete coverage run fails on one test | the complete `make coverage` (from `a2cfdcc`, before the last changes to `sl_ref` and `sl_sched`) met every unit's line and branch target and hit all 402 bins, but `top_soak_s3` failed on its Verilator build: on that build's random traffic (431 forced REFsb and 323 RFMsb in the run) the scheduler checker's urgent-read bound fired 28 times at 136 to 147 counted cycles against 135, while every check of the test passed. The seed passes under the simulator in CI. The case was not traced; it belongs with the streaming latency cases outside the worst-case table. 19 lines and branches of combinational blocks are counted by that build only at time zero and stay unhit under the count from reset (see Coverage) |
 | Requests beside urgent streams have no bound | the interface specification (Command choice) issues no command to a bank for a request that is neither an urgent read nor a retry while an urgent read waits there, and holds RDs off the other rank in the cycles in which they would push an urgent RD back. Streams of urgent reads that a bank cannot serve as fast as they arrive therefore hold best-effort reads and writes to their bank, and, with the data bus full, best-effort reads on the other rank, for as long as they last. Ten top-level tests build it and fail (known issue): `top_starve_mix` (four seeds, drawn timing and caps), `top_starve_paced` and `_s2` (two streaming ports at about 60% of the subchannel's peak on one bank, with half of the best-effort traffic at other rows of that bank: once a best-effort read passes `BE_CAP` its PRE closes the bank and the stream's urgent reads take the next ACT back), `top_starve_be_bank`, `top_starve_write_bank`, `top_stream_urgent_rank_best_effort`, and `top_starve_vr_chain` (a victim pair waiting for such a stream keeps other banks' victim refreshes waiting, since they are handed over one at a time). No test at the requirement's spread of addresses shows it. Giving such requests a turn changes the class order on which the streaming latency bound rests (design review row 92) |
-| `top_repair_auto_window_wait` fails on this RTL | the test passed on release 1.3. Its automatic PPR quiesces rank 1 of subchannel 1 at a frame pulse and must fit a sequence that ends close to the window's end into the one full window the test gives. On this RTL the quiesce takes 444 cycles against 203: two drained writes to one bank miss its open row while the rank's best-effort reads keep hitting it, so they are not drain work before `WR_CAP`, and the write drains that start end before their ACT. The sequence then misses the window by a few cycles (it fitted by 236 on release 1.3), the repair waits for another window, and with no further frame pulse the test's watchdog ends it. The holds of this release are not active in the trace (no urgent read and no aged write there); the changed read timing moves the drain. The specification puts no bound on the quiesce. Letting drained writes of a held rank take their PRE like writes past `WR_CAP` would bound it, and was not done in this release |
-| A best-effort read under a steady write stream to its bank | with a write past `WR_CAP` and writes streaming to the open row of a bank, every drain ends on a best-effort read past `BE_CAP` after `WR_MIN_BURST` WRs and the aged write starts the next one at once, while inside each drain the writes' row hits hold the read's PRE; the unit test `sched_wq_be_read` answers the read only after the stream ends (3,279 cycles after its insert) and stays listed. Marking best-effort reads past their cap at the end of a drain, as the streaming reads are, would bound it but lets a read that urgent reads hold keep writes waiting, and was not done |
+| `top_repair_auto_window_wait` fails on this RTL | the test passed on release 1.3. Its automatic PPR quiesces rank 1 of subchannel 1 at a frame pulse and must fit a sequence that ends close to the window's end into the one full window the test gives. Since release 1.4 the quiesce takes about 440 cycles against 203, the sequence misses the window, the repair waits for another one, and with no further frame pulse the test's watchdog ends it. Traced: the three writes queued to one bank at the hold are written only in short drains, because a drain starts only when no read is pending and ends at `WR_LOW` as soon as a read comes in, and reads that reach the rank after the hold precharge the rows those writes opened. Counting the writes queued at the hold as past `WR_CAP` while the rank drains brought the quiesce to 185 cycles, but made `top_repair_quiesce_forced_refresh`, which passes, fail on its port-side boundary of the closing (the case of the row below) and lengthened a rank-1 streaming read's wait beside the held rank in `sched_ppr_s1` from 19 to 65 cycles, so it was not taken. The specification puts no bound on the quiesce |
 | Testbench latency helpers read the current `STREAM_CAP` | `judge_aggressor_acts` and `urgent_from` in the top-level testbench take the age cap in force when they judge, not the one in force when a read aged, so a test that writes `STREAM_CAP` while reads are queued could be misjudged by them. The tests that write it mid-run (`top_legal_stream_cap_lower`) do not use them |
 | Refresh bench's liveness bound for a REFsb in place of an RFMsb | `ref_rfm_taken` lets a group wait for its forced REFsb as long as the RFMsb holds that the bench's stand-in takes during the wait, which the specification allows before every REFsb of a round. The bound failed on the Verilator coverage build's random stream (three holds in one wait, 104 cycles, with no fault of the design traced) and was widened by those holds. A planted fault that never forces a REFsb below the cap is then first caught in the two-rank phase of the test, no longer in the one-rank phases, and the tRFMsb that follows an RFMsb of the REFsb's own group rests on the bound's slack, not on a proof |
 | CI over its 60 minutes | the CI run of release 1.3 took 4,130 s (69 minutes) from a clean clone on this 8-core machine with nothing else running, over the 60 minutes that it should take and within the hard limit of 120. The run of this RTL took 3,730 s with the scheduler's layout running beside it, its simulations done at 3,009 s. The cause of the growth since release 1.2 (1,654 s in all) was not established, and the 34 tests added in this release add to it. Splitting the coverage build from the simulations or fewer simulations at a time are the next steps; neither was tried |
