@@ -1049,7 +1049,8 @@ write, or some partial write whose merge read can issue, can go on. A write
 cannot go on while its bank is blocked by maintenance, still within the
 refresh time that the scheduler marks after a REF, RFM, SRE or SRX, holds
 an urgent streaming read, or needs a PRE that the queued hits of the bank
-forbid. Waits for ordinary timings do not count. A drain whose writes all
+forbid, or is held by an older request (see the cross-queue order below).
+Waits for ordinary timings do not count. A drain whose writes all
 wait on a REFsb therefore ends in a cycle or two, and the reads to the other
 banks go on.
 
@@ -1085,15 +1086,19 @@ therefore see one flop per entry and no new bank select.
   close each other's row before its column command, over and over. Younger
   hits do not count, because a stream of them would keep the PRE off for
   good. No PRE candidate is made for the bank of the previous cycle's ACT,
-  whose new hits the holds do not show yet. During a drain the write queue
-  still marks by bank the row hits whose WR or merge read can go on, and a
-  read past its cap takes no PRE on such a bank.
+  whose new hits the holds do not show yet. Between the queues the holds
+  come from the cross-queue order below: during a drain a read past its cap
+  takes no PRE while an older drain write hits, and a write past
+  ``WR_CAP`` none while an older retry, urgent read or read past its cap
+  hits.
 * The column hold keeps the RD of every younger read, and of every read that
   is neither urgent nor a retry, off a bank on which an older urgent read or
   retry waits for its PRE or ACT and is not held by its aggressor row. In
   the write queue it keeps the WR and merge read of a younger write off a
-  bank on which an older write past ``WR_CAP`` needs the PRE and can go on.
-  Each such command would restart tRTP or tWR. The read hold is worked out
+  bank on which an older write past ``WR_CAP`` needs the PRE and can go on,
+  or on which an older read past its cap needs the PRE or the ACT (the ACT
+  too, because a younger write's ACT after the read's PRE would take the row
+  back). Each such command would restart tRTP or tWR. The read hold is worked out
   from the next value of the aged flag, so it is in place in the first cycle
   of urgency.
 * The rank hold keeps the RDs of younger reads, and of reads that are
@@ -1109,6 +1114,22 @@ therefore see one flop per entry and no new bank select.
   issues nothing outside a drain while an urgent read waits. The one
   exception is the first WR of a starved drain, and holding that WR would
   let the drain and the urgent read wait for each other.
+
+``sl_sched_xq`` keeps the cross-queue order: for every pair of a read entry
+and a write entry one flop says that the write is the older and in the same
+bank and one that the read is. A pair is written only when one of its entries
+is, from one row of bank compares against the other queue (a write that enters
+in the cycle of a read insert, a scrub write-back or a copy write, is the
+older). From these matrices and the other queue's per-entry state it registers
+three flops per entry, a cycle ahead like the queues' own holds: the read's PRE
+hold by older drain hits, the write's PRE hold by older aged reads' hits, and
+the write's column and ACT hold behind an older aged read that needs its row.
+A write held in any of these ways is no drain work, so a drain whose remaining
+writes all wait for older requests ends. The read queue also marks the
+best-effort reads past ``BE_CAP`` that wait when a drain ends, apart from the
+streaming reads, and the next drain waits for their RDs unless a write is
+starved or an older write past ``WR_CAP`` waits on the read's bank. The two
+matrices are 4,096 flops per scheduler.
 
 A retry is held only by older retries, so no retry waits for a read that the
 retry hold stops.

@@ -346,17 +346,18 @@ of the die from the row command and the row-hammer unit's aggressor row input, a
 missed setup at WC by 64.0 ps. Its hold repair keeps a 10 ps margin, because
 without it one output ended at -1.4 ps after detailed routing.
 
-`sl_sched` and `sl_bank`, whose RTL changed in this release, were laid out again
-on this RTL with `make pnr UNIT=...`, on a machine loaded by simulations and a
-CI run. The twelve other units are unchanged since their layouts of release 1.3,
-whose figures are given. Every unit routed with no unrouted net and no router
+`sl_sched` and `sl_rh`, whose RTL changed in this release, were laid out again
+on this RTL with `make pnr UNIT=...` (the scheduler's first attempt was ended by
+the machine running out of memory during its clock tree, beside a CI run, and
+the second ran alone). `sl_bank` keeps its layout of release 1.4 and the eleven
+other units theirs of release 1.3, whose figures are given. Every unit routed with no unrouted net and no router
 DRC, and met setup and hold at both corners with every TNS 0 (`make pnr-table`):
 
 | unit | setup WNS at WC (ps) | setup WNS at BC (ps) | hold WNS at WC (ps) | hold WNS at BC (ps) | core area (um2) | utilization | instances | macros | power at WC (mW) | layout (s) | abstract (s) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| sl_sched | +68.3 | +427.8 | +31.3 | +15.1 | 78,470 | 57.6% | 350,760 | 16 | 59.7 | 2,561 | 915 |
+| sl_sched | +11.9 | +375.4 | +30.7 | +15.8 | 88,402 | 57.9% | 405,158 | 16 | 63.6 | 1,967 | 2,660 |
 | sl_port | +543.5 | +683.8 | +23.0 | +14.1 | 16,275 | 56.5% | 55,047 | 8 | 25.4 | 192 | 126 |
-| sl_rh | +539.9 | +1032.1 | +43.4 | +8.5 | 12,878 | 55.4% | 38,114 | 9 | 24.7 | 149 | 57 |
+| sl_rh | +629.4 | +1077.9 | +44.1 | +10.5 | 12,878 | 55.2% | 37,696 | 9 | 24.6 | 111 | 54 |
 | sl_bank | +634.1 | +1116.1 | +53.8 | +15.4 | 9,723 | 52.8% | 40,755 | 0 | 7.86 | 61 | 28 |
 | sl_csr | +387.3 | +634.8 | +28.4 | +12.9 | 6,491 | 58.0% | 30,957 | 0 | 2.89 | 169 | 103 |
 | sl_repair | +592.3 | +1132.1 | +32.5 | +8.5 | 5,330 | 55.7% | 21,951 | 0 | 2.54 | 126 | 73 |
@@ -370,12 +371,14 @@ DRC, and met setup and hold at both corners with every TNS 0 (`make pnr-table`):
 | sl_init | +565.3 | +1116.4 | +14.4 | +15.1 | 239 | 72.5% | 1,509 | 0 | 0.15 | 221 | 56 |
 
 The lowest margins are the hold of `sl_amap` at WC (+2.7 ps) and the scheduler's
-setup at WC (+68.3 ps). The scheduler's layout took 2,561 s and its abstract
-915 s with four threads beside a CI run; it has 350,760 instances against 310,315
-on release 1.3, for the pair matrices and the hold flops of the two queues. The
-flow left five slew violations in it that the figures script does not judge:
-hold buffers reach up to 337.1 ps against the 320 ps limit (the worst -17.1 ps,
-the others -2.4 ps and less; see Known issues). Power is the flow's estimate at WC with its
+setup at WC (+11.9 ps, against +68.3 ps on release 1.4), a path from the
+`rh_agg_row` input through the row payload gating to the `m_row_payload` output,
+whose pins `syn/sl_sched_pins.tcl` places together; the worst path inside the
+scheduler is +37.6 ps (a read-queue entry's bank field into the column pick's
+winning group). The scheduler has 405,158 instances against 350,760 on release
+1.4, for the cross-queue order. The flow left seven slew violations in it that
+the figures script does not judge: a hold buffer at 354.5 ps against the 320 ps
+limit, the others within 0.6 ps of it (see Known issues). Power is the flow's estimate at WC with its
 default switching activity. The router warns for every unit that the port clock's
 latency spans both corners, so paths through the ports read worse than they are;
 one timing mode per corner would remove that pessimism and was not tried.
@@ -415,17 +418,19 @@ units).
 `make eqcheck` proves each unit's routed netlist from `make pnr` equal to its RTL,
 and the top's wiring (synthesized, every unit a black box); the RAM macros are
 compared at their pins. `EQ_UNITS` picks some units (for example
-`EQ_UNITS="sl_ref wiring"`). The scheduler's layout of this RTL, the bank
-timers' layout and the top's wiring were proved on this RTL (the bank timers and
-the wiring on a commit whose `sl_bank` and `sl_ddrc` are those of this RTL), and
-every entry exited 0 (equivalent); the other units' rows are those of release 1.3,
-whose RTL and layouts they keep:
+`EQ_UNITS="sl_ref wiring"`). The layouts of the scheduler and of row-hammer
+control and the top's wiring were proved on this RTL, and every entry exited 0
+(equivalent). The scheduler's first attempt ended undecided at its 1,800 s
+budget while a CI run loaded the machine; a second, with `EQ_BUDGET_S=5400`,
+proved it in 451 s once the machine was free. The bank timers' row is that of
+release 1.4, and the other units' rows those of release 1.3, whose RTL and
+layouts they keep:
 
 | unit | cells | equivalence (s) |
 | --- | --- | --- |
-| sl_sched | 350,744 | 122 |
+| sl_sched | 405,142 | 451 |
 | sl_port | 55,039 | 26 |
-| sl_rh | 38,105 | 21 |
+| sl_rh | 37,687 | 21 |
 | sl_bank | 40,755 | 10 |
 | sl_csr | 30,957 | 35 |
 | sl_repair | 21,951 | 31 |
@@ -437,12 +442,14 @@ whose RTL and layouts they keep:
 | sl_ras | 4,809 | 3 |
 | sl_ref | 2,300 | 7 |
 | sl_init | 1,509 | 3 |
-| top wiring (30 units as black boxes) | 2,591 | 2 |
+| top wiring (30 units as black boxes) | 2,591 | 4 |
 
 `make test-netlist` runs `netlist_boot`, `netlist_seq_rw`, `netlist_random_s1` and
 `netlist_reset_s1` on the whole block's netlist from `make syn` of this RTL, with
 the kit's cell models (timing off) and the macro model of `dv/macros`, from unknown
-state. All four passed on this RTL (78 s for the four at once, beside a CI run):
+state. All four passed on this RTL, run four at once beside the scheduler's layout
+(a first run timed out on `netlist_random_s1` at its 1,200 s limit on a machine
+loaded by a CI run as well, and passed when run again with `TEST_TIMEOUT=3600`):
 
 | test | checks |
 | --- | --- |
@@ -587,7 +594,8 @@ left by a drain; they are killed by `sched_xq_older_write`,
   unit layout, whose RAM macros stood in for blocks and stopped its
   between-blocks section, and `syn/top/report.py` only on a missing report.
 - `make pnr` and `make eqcheck` of the twelve units whose RTL did not change;
-  their layouts and proofs of release 1.3 stand.
+  the bank timers' layout and proof of release 1.4 and the others' of release
+  1.3 stand.
 - `make soak` on all 20 seeds; the three seeds of CI ran.
 - `make model`; the model files did not change.
 - `make mutants-prove` as a whole; the miters that CI runs are run.
@@ -603,7 +611,8 @@ reported as KNOWN without failing it.
 | issue | reason |
 | --- | --- |
 | Synthesis margin before repair missed | the target is +150 ps at every register endpoint before repair. `make syn` on this RTL gives +64.5 ps worst with no negative endpoint, and 187 endpoints below +150 ps, all in the two `sl_sched` instances: the hold flops of the cross-queue order (+64.5 ps, a read entry's bank field into the flop that holds a younger write behind an aged read), the write queue's column pick and the read queue's age matrix. No fix for them is in the design. Every unit meets setup and hold at both corners in its own layout. Design review rows 76 and 77 stay open |
-| Slew not judged in the unit layouts | `syn/pnr_report.py` judges setup and hold WNS and TNS, DRC and unrouted nets, not slew. The scheduler's layout of this RTL ends with five hold buffers over the 320 ps slew limit (337.1 ps at worst, the others within 2.4 ps of it); an earlier layout of the same unit drove eight mask bits of a write-buffer macro from such a buffer. The other units' reports were not read for slew |
+| Slew not judged in the unit layouts | `syn/pnr_report.py` judges setup and hold WNS and TNS, DRC and unrouted nets, not slew. The scheduler's layout of this RTL ends with seven slew violations over the 320 ps limit (a hold buffer at 354.5 ps, the others within 0.6 ps of it); an earlier layout of the same unit drove eight mask bits of a write-buffer macro from such a buffer. The other units' reports were not read for slew |
+| Scheduler's layout margin at WC lower than release 1.4 | the scheduler's layout of this RTL meets setup at WC by +11.9 ps, against +68.3 ps on release 1.4. The worst path runs from the `rh_agg_row` input through the row payload gating to the `m_row_payload` output (the port pair that `syn/sl_sched_pins.tcl` places together), and the worst path inside the unit is +37.6 ps. The cross-queue order adds about 54,000 instances and 10,000 um2 of core, which moves the placement. Only one complete layout of this RTL was made (an earlier one ran out of memory during its clock tree), so no attempt to regain the margin was made |
 | Layout of the top does not complete | `make pnr-top` finishes placement, the clock tree and global routing, but detailed routing ends with about 15,000 router violations on M7 to M9 along the row of hub units (two attempts, the second resumed from its global route, up to 11.3 GB), so the paths between units, from the reset registers and through the top's gating have no layout timing; at the global-route stage they gave -427.8 ps setup at WC and -472.7 ps hold at BC (see Layout). A routing margin on M8 and M9 and a power grid that reaches the blocks are the next steps |
 | Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass while no other bank's victim refresh is handed over (228 cycles, or 253 with a drain WR, by the specification's sum, and about 19 more for each marked urgent read to another row of the bank, about 310 at the requirement's load), an urgent read that turns urgent after its bank's victim-refresh wait was marked (both victim rows in front, 208 cycles), an urgent read younger than a read held by its aggressor row after the pass (both victim rows and the held read's row cycle in front, about 227 cycles), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), and, when that ACT was the read's aggressor pass, both victim rows of its bank after the REFsb as well, because the pass is used (the unit test `sched_urgent_pass_return` builds it, RD 96 cycles after the REFsb, and stays listed; giving the pass back at the maintenance PRE let the read ACT its aggressor row while its own pair was handed over, which row-hammer control's rule forbids, and was withdrawn), an aggressor row that has taken its 127 ACTs while its victim refresh is pending (one pair of each bank served before it), a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
 | `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials and the ACT window in 15, worst 164 cycles against the table's 189. No trial builds the column slot term: the rank hold keeps the other rank's RDs off from the read's second cycle of urgency whenever they would push its RD back, so only an RD picked in its first cycle of urgency could take the term, and two older urgent reads on the other rank cannot stand with the drain term (a read older than R ends the drain at its own urgency and then issues within about 40 cycles). The REF offer of R's rank was not built either, so the test's check that every term was built fails. The table's two column terms are upper bounds |
