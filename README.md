@@ -198,18 +198,23 @@ It runs, and ends with one line `N passed, N failed`:
   test can see (M29, M31, M34).
 
 Tests, proofs and mutants named in `dv/known_issues.list` still run and are reported
-as KNOWN without failing CI. A complete `.ci/run` from a clean clone with an empty
-HOME, on the commit that carries this RTL and its testbench, took 3,730 s (62
-minutes) on this 8-core machine while the scheduler's layout ran beside it, and
-ended `475 passed, 1 failed`: lint, elaboration and the two checks first, the 434
-simulations (417 passed, 16 listed known issues failed) done at 3,009 s with the
-17 proofs beside them (13 proved, the four listed bounded checks `BOUNDED`,
-`sched_agecap` the longest at 1,134 s), then the coverage part (239 tests, 235
-passed and the four listed known issues failed, every unit at target and every
-judged bin hit) and the 38 mutants (all killed, equivalent, waived or proved). The
-one failure was `top_repair_auto_window_wait`, which passed on release 1.3; it was
-then traced and listed (see Known issues), and after that commit only the known-
-issues list and the documents changed. CI was not run again.
+as KNOWN without failing CI. A complete `.ci/run` was not made on this RTL. The
+run from a clean clone with an empty HOME on the commit that carries this RTL and
+its testbench (the documents since then changed only) was started on a machine
+with nothing else running and stopped after 62 minutes, unfinished: lint,
+elaboration and the two checks passed, the 17 proofs ended as on release 1.4 (13
+proved, the four listed bounded checks `BOUNDED`, `sched_agecap` at 1,306 s),
+and 136 of the 456 simulations had ended, 135 passed and the listed
+`top_stream_worst_bank` failed; the coverage part and the mutants had not run.
+The tests that had not run in it ran outside CI on this RTL or on the commit
+before the one-hot victim-refresh port, whose logs are identical (the scheduler
+and row-hammer unit benches, the 17 new top-level tests and every `top_stream_*`,
+`top_rh_*`, `top_repair_*`, `top_starve_*`, `top_wr_*`, `top_util_*` and
+`top_share_mix` test), with no failure other than listed known issues; the
+remaining top-level tests, the other unit benches, the coverage part and the
+mutants M01 to M36 did not run on this RTL. Two earlier runs, beside the
+scheduler's layout and an equivalence check, ran out of time: in one every
+`top_stream_latency` seed passed its 1,200 s test limit (87 s when run alone).
 
 Targets outside CI:
 
@@ -242,7 +247,7 @@ requirement's figure is the target; none was changed to fit a result.
 | Poisoned lines (the poison pattern, alone, with a device error, with constant data or read at a wrong address) | reported as poisoned, never as data | 32 of 32 flagged, 12 of them reported as POISON and the rest as uncorrectable or misaddressed | `make test-ecc` (`ecc_vectors_s1`) |
 | Sequential streaming reads (one sequential address stream, its 512-byte bursts taken by the four streaming ports in turn), data-bus utilization, refresh running | at least 85% | 99.1% | `make test-top` (`top_util_seq`) |
 | 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 65.9% | `make test-top` (`top_util_mix`) |
-| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR or AW valid in 100.0% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 127, 145, 130, 136, 128, 130, 125, 128, 132 and 148 cycles on seeds 1 to 10, 8,888 requests each, none over 192; per run 60 or 62 REFab and 448 or 444 REFsb, of which 128 forced, 13 to 22 RFMsb and 90 to 130 victim refreshes | `make test-top` (`top_stream_latency`, `_s2` to `_s10`) |
+| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR or AW valid in 100.0% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 126, 130, 131, 136, 134, 134, 137, 129, 129 and 129 cycles on seeds 1 to 10, 8,888 requests each, none over 192; per run 60 or 61 REFab and 448 or 447 REFsb, of which 128 forced, 16 to 23 RFMsb and 83 to 123 victim refreshes (seeds 1 to 8 in the CI run of this RTL; seeds 9 and 10 on the commit before the one-hot victim-refresh port, whose logs of seeds 1 to 8 give the same latencies and check counts) | `make test-top` (`top_stream_latency`, `_s2` to `_s10`) |
 | Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 92 cycles on the other requests, 79 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
 | Streaming reads on a bank due for RFMsb | at most 192 cycles | 92 cycles | `make test-top` (`top_rh_stream_rfm`) |
 | The worst case of the latency table built on one bank (a drain WR to the read's bank X at the urgency, one victim row of X, the forced REFsb of X alone in its round closing its set, four ACTs in the tFAW window, a column read of the other rank), 24 trials | at most 192 cycles | 164 cycles at worst against the table's 189; 22 of 24 trials build every term on X and 15 the ACT window, no trial builds the column slot term (the rank hold keeps RDs of the other rank off once the read is urgent) or the REF offer, so the test's check that the whole case was built fails (known issue) | `make test-top` (`top_stream_worst_bank`) |
@@ -256,7 +261,7 @@ requirement's figure is the target; none was changed to fit a result.
 | Same with partial writes, two write ports, refresh on rank 1, a stream switching rows, a stream on another bank | within each bound while the stream runs | worst 360, 374, 506, 245 and 137 cycles against 809, 524, 605, 343 and 182, 0 younger WRs | `make test-top` (`top_wr_shapes_*`) |
 | An aged read and an aged write to two rows of one bank in a drain with `RAS` 4 below `RCD` 20, both age orders | no turns on the bank (at most three ACTs on it per pair before both column commands) | at most 3 ACTs per pair with the read older and 2 with the write older, 7 pairs each, the older's column command at most 105 cycles after its cap | `make test-top` (`top_pair_order_read_older`, `_write_older`) |
 | Four streaming ports at about 60% of peak with the tracker alone at `MG_THRESH` 16, which brings the rows of many banks to the threshold together | at most 192 cycles | 85 and 88 cycles on seeds 1 and 2, 2,072 requests each, none over 192, with 286 and 244 victim refreshes | `make test-top` (`top_stream_rh_held`, `_s2`) |
-| The requirement's streaming load (seed 1) with a bank spared at the reset pace | at most 192 cycles | 136 cycles at worst over all 8,888 requests, none over 192 (bursts to the copied bank: 118 at worst) | `make test-top` (`top_stream_latency_copy`) |
+| The requirement's streaming load (seed 1) with a bank spared at the reset pace | at most 192 cycles | 119 cycles at worst over all 8,888 requests, none over 192 (bursts to the copied bank: 133 at worst), on the commit before the one-hot victim-refresh port | `make test-top` (`top_stream_latency_copy`) |
 | Repair and sparing under traffic: automatic PPR of a failing row at the end of a frame window, automatic sparing of a bank with many failing rows under random traffic from all six ports and a read of every line of the bank, host reads and writes at each step of the copy window, forwarded copies, an uncorrectable line copied as poison, refusals, a full request FIFO, PPR under saturating traffic to the other rank, resets in mid-copy and mid-sequence | every read returns the last write or a flagged error; the device model's PPR checks; the predicted error log and repair status | 34 of the 36 `top_repair_*` tests pass on this RTL, among them `top_repair_quiesce_forced_refresh` and `top_repair_close_at_cap`; `top_repair_drain_refresh_forced` fails on its port-side boundary of the closing, and `top_repair_auto_window_wait`, which passed on release 1.3, fails because its quiesce no longer fits its one frame window (known issues) | `make test-top` (`top_repair_*`) |
 | Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
 | Same load, every bucket at RATE 256, so that the weights and queue limits alone set the shares | within 5% | ports 0 and 1 0.249 to 0.251 against 0.250, ports 2 to 5 (two readers, the writer and the host port) 0.125 against 0.125, 81 windows | `make test-top` (`top_share_mix_weights`) |
@@ -273,6 +278,11 @@ requirement's figure is the target; none was changed to fit a result.
 
 The utilization and latency figures use the DDR5-3200 timing set of the register
 reset values and the device model's read latency of 8 cycles.
+The utilization, share and spare-copy figures of this release, and seeds 9 and 10
+of the streaming latency, were measured on the commit before the one-hot
+victim-refresh port (a timing repair whose scheduler and row-hammer tests gave
+identical logs); the CI run of this RTL had not reached them when it was
+stopped (see Building and testing).
 
 ### Synthesis
 
@@ -596,12 +606,14 @@ left by a drain; they are killed by `sched_xq_older_write`,
 - `make pnr` and `make eqcheck` of the twelve units whose RTL did not change;
   the bank timers' layout and proof of release 1.4 and the others' of release
   1.3 stand.
-- `make soak` on all 20 seeds; the three seeds of CI ran.
+- A complete `.ci/run` (see Building and testing): 136 of its 456 simulations,
+  the coverage part and the mutants did not run in it.
+- `make soak`; the three seeds of CI did not run either.
 - `make model`; the model files did not change.
 - `make mutants-prove` as a whole; the miters that CI runs are run.
-- The complete `make coverage`; CI's part ran on this RTL.
-- `make test-top-verilator`; the Verilator builds of CI's coverage part compile
-  the same testbench.
+- `make coverage`, complete or CI's part.
+- `make test-top-verilator`, nor any Verilator build of the top-level testbench
+  with the new test files.
 
 ## Known issues
 
@@ -628,9 +640,9 @@ reported as KNOWN without failing it.
 | `top_repair_auto_window_wait` fails on this RTL | the test passed on release 1.3. Its automatic PPR quiesces rank 1 of subchannel 1 at a frame pulse and must fit a sequence that ends close to the window's end into the one full window the test gives. Since release 1.4 the quiesce takes about 440 cycles against 203, the sequence misses the window, the repair waits for another one, and with no further frame pulse the test's watchdog ends it. Traced: the three writes queued to one bank at the hold are written only in short drains, because a drain starts only when no read is pending and ends at `WR_LOW` as soon as a read comes in, and reads that reach the rank after the hold precharge the rows those writes opened. Counting the writes queued at the hold as past `WR_CAP` while the rank drains brought the quiesce to 185 cycles, but made `top_repair_quiesce_forced_refresh`, which passes, fail on its port-side boundary of the closing (the case of the row below) and lengthened a rank-1 streaming read's wait beside the held rank in `sched_ppr_s1` from 19 to 65 cycles, so it was not taken. The specification puts no bound on the quiesce |
 | Testbench latency helpers read the current `STREAM_CAP` | `judge_aggressor_acts` and `urgent_from` in the top-level testbench take the age cap in force when they judge, not the one in force when a read aged, so a test that writes `STREAM_CAP` while reads are queued could be misjudged by them. The tests that write it mid-run (`top_legal_stream_cap_lower`) do not use them |
 | Refresh bench's liveness bound for a REFsb in place of an RFMsb | `ref_rfm_taken` lets a group wait for its forced REFsb as long as the RFMsb holds that the bench's stand-in takes during the wait, which the specification allows before every REFsb of a round. The bound failed on the Verilator coverage build's random stream (three holds in one wait, 104 cycles, with no fault of the design traced) and was widened by those holds. A planted fault that never forces a REFsb below the cap is then first caught in the two-rank phase of the test, no longer in the one-rank phases, and the tRFMsb that follows an RFMsb of the REFsb's own group rests on the bound's slack, not on a proof |
-| CI over its 60 minutes | the CI run of release 1.3 took 4,130 s (69 minutes) from a clean clone on this 8-core machine with nothing else running, over the 60 minutes that it should take and within the hard limit of 120. The run of this RTL took 3,730 s with the scheduler's layout running beside it, its simulations done at 3,009 s. The cause of the growth since release 1.2 (1,654 s in all) was not established, and the 34 tests added in this release add to it. Splitting the coverage build from the simulations or fewer simulations at a time are the next steps; neither was tried |
+| CI over its 60 minutes | the CI run of release 1.3 took 4,130 s (69 minutes) from a clean clone on this 8-core machine with nothing else running, over the 60 minutes that it should take and within the hard limit of 120. On this RTL a run alone had ended 136 of its 456 simulations after 62 minutes, far slower than release 1.4's run (434 simulations in 3,009 s beside a layout); `top_stream_latency` takes 87 s alone and over 1,200 s among CI's parallel jobs beside a layout. The cause (the larger scheduler in simulation, the coverage build and proofs running beside the simulations, memory pressure) was not established. Splitting the coverage build from the simulations or fewer simulations at a time are the next steps; neither was tried |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 6,500 against 9,700 per run of `top_stream_latency`). Since each port has a read burst record per return slot, ports 4 and 5 get about a fifth more reads and a tenth fewer writes accepted under that load (seeds 7 and 9); writes never stall, and a starved write gets a WR through |
-| Scheduler source past the house limit | `rtl/sl_sched.v` holds about 1,450 lines, of which well over the house limit of about 600 are logic (the PPR block, the maintenance offers and the queue wiring). It was not split in this release, because a split moves the scheduler's layout and pin script, which were signed off on this file |
+| Scheduler source past the house limit | `rtl/sl_sched.v` holds about 1,500 lines, of which well over the house limit of about 600 are logic (the PPR block, the maintenance offers and the queue wiring). It was not split in this release, because a split moves the scheduler's layout and pin script, which were signed off on this file |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
 | Five double-device patterns miscorrect | two devices wrong in a single codeword can alias a single-symbol error; the measured detection is 99.2%, above the 90% target |
 
