@@ -606,9 +606,10 @@ left by a drain; they are killed by `sched_xq_older_write`,
 - `make pnr` and `make eqcheck` of the twelve units whose RTL did not change;
   the bank timers' layout and proof of release 1.4 and the others' of release
   1.3 stand.
-- A complete `.ci/run` (see Building and testing): 136 of its 456 simulations,
-  the coverage part and the mutants did not run in it.
-- `make soak`; the three seeds of CI did not run either.
+- A complete `.ci/run` (see Building and testing): only 136 of its 456 simulations
+  ended in it, and the coverage part and the mutants did not run.
+- `make soak` on all 20 seeds; the three seeds of CI ran in its unfinished run and
+  passed.
 - `make model`; the model files did not change.
 - `make mutants-prove` as a whole; the miters that CI runs are run.
 - `make coverage`, complete or CI's part.
