@@ -1,7 +1,10 @@
 # Team tool commands. Every other file reaches the simulator, synthesis,
 # the router and the equivalence checker through these variables.
 
-SIM          ?= poppy sim
+# One simulation thread and one build thread a test: CI and the lists run a test per
+# core, and the simulator's own threads then cost more CPU than they save.
+SIM          ?= poppy sim --threads 1 --build-threads 1
+SIM_NETLIST  ?= poppy sim
 SIM_BATCH    ?= poppy batch
 SIM_VERSION  ?= poppy --version
 ELAB         ?= gatesyn lint --rules chip --no-latches
@@ -10,4 +13,4 @@ SYN_VERSION  ?= gatesyn --version
 PNR          ?= laypnr
 EQCHECK      ?= eqcheck
 
-export SIM ELAB SYN PNR EQCHECK
+export SIM SIM_NETLIST ELAB SYN PNR EQCHECK
