@@ -148,7 +148,7 @@ eqcheck:
 # Boot, sequential and random traffic and a mid-traffic reset on the netlist of
 # make syn, from unknown state, outside CI; fails when the netlist is missing
 test-netlist:
-	SIM="$(SIM)" bash tools/netlist_sim.sh $(BUILD)/syn/$(TOP).syn.v
+	SIM="$(SIM_NETLIST)" bash tools/netlist_sim.sh $(BUILD)/syn/$(TOP).syn.v
 
 # Mutants of the units whose tests pass
 mutants:
