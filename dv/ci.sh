@@ -37,13 +37,21 @@ elapsed() {
 }
 
 # The longest chains start first. The coverage part (dv/coverage/ci_part.txt) builds its
-# Verilator models beside the simulations, because the top-level translation runs on one
-# thread for minutes, and runs its tests once the simulations are done. The proofs run three
-# at a time with a budget that allows for the load beside them (the bounded scheduler checks
-# took up to 1,367 s and ecc_pipeline passed 1,500 s on a loaded machine).
-COVERAGE_BUILD_ONLY=1 nice -n 5 make -s coverage COVERAGE_PART=dv/coverage/ci_part.txt \
-  VERILATOR_JOBS=4 > build/ci/coverage-build.log 2>&1 &
-coverage_build_pid=$!
+# Verilator models at full priority, because the top-level translation runs on one thread for
+# about nine minutes and is the longest chain, then runs its tests beside the simulations, four
+# at a time. The proofs run three at a time with a budget that allows for the load beside them
+# (the bounded scheduler checks took up to 1,367 s and ecc_pipeline passed 1,500 s on a loaded
+# machine).
+(
+  COVERAGE_BUILD_ONLY=1 make -s coverage COVERAGE_PART=dv/coverage/ci_part.txt \
+    VERILATOR_JOBS=4 > build/ci/coverage-build.log 2>&1 || {
+    cp build/ci/coverage-build.log build/ci/coverage-part.log
+    exit 1
+  }
+  COVERAGE_SKIP_BUILD=1 nice -n 5 make -s coverage COVERAGE_PART=dv/coverage/ci_part.txt \
+    JOBS=4 > build/ci/coverage-part.log 2>&1
+) &
+coverage_pid=$!
 FORMAL_JOBS=3 FORMAL_BUDGET=2400 make -s formal > build/ci/formal.raw 2>&1 &
 formal_pid=$!
 
@@ -57,8 +65,8 @@ for check in "${checks[@]}"; do
 done
 
 # Every simulation test, the top-level list first because its tests are the longest. The
-# simulations, the coverage part and the mutants run below the proofs' priority, so that the
-# proofs keep within their budget.
+# simulations, the coverage part's tests and the mutants run below the priority of the proofs
+# and of the coverage build, so that the proofs keep within their budget.
 nice -n 5 bash dv/run_tests.sh dv/tests/top.list dv/unit/*/tests.list > build/ci/tests.log 2>&1 &
 tests_pid=$!
 
@@ -75,18 +83,7 @@ fi
 count_results build/ci/tests.log tests
 tests_done=$(elapsed)
 
-# The coverage part's tests and the mutants share the cores that the simulations leave. The
-# part is judged on the line, branch and bin targets of the units and bins it names, so a
-# figure below target fails the step, as does a failed build.
-if wait "$coverage_build_pid"; then
-  COVERAGE_SKIP_BUILD=1 nice -n 5 make -s coverage COVERAGE_PART=dv/coverage/ci_part.txt \
-    JOBS="$(nproc)" > build/ci/coverage-part.log 2>&1 &
-  coverage_pid=$!
-else
-  cp build/ci/coverage-build.log build/ci/coverage-part.log
-  false &
-  coverage_pid=$!
-fi
+# The mutants take the cores that the simulations leave
 nice -n 5 make -s mutants > build/ci/mutants.log 2>&1 &
 mutants_pid=$!
 
