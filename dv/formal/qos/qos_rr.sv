@@ -23,7 +23,7 @@ module sl_qos_wrr_fv (
 
   always @(posedge clk) started_reg <= 1'b1;
 
-  wire rst_n = started_reg & rst_in;
+  wire             rst_n = started_reg & rst_in;
 
   // The weights in force change only with a commit, as in the arbiter
   reg  [NR*WW-1:0] weight_reg;

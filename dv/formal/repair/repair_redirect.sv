@@ -4,12 +4,12 @@
 `include "sl_defs.vh"
 
 module sl_repair_copy_fv (
-    input wire                                  clk,
-    input wire                                  rst_in,
-    input wire                                  m_copy_ready,
-    input wire [                `SL_NUM_SC-1:0] s_copy_done,
+    input wire                                clk,
+    input wire                                rst_in,
+    input wire                                m_copy_ready,
+    input wire [              `SL_NUM_SC-1:0] s_copy_done,
     input wire [`SL_NUM_SC*`SL_REP_WIN_W-1:0] s_copy_done_slot,
-    input wire [            `SL_REP_PACE_W-1:0] cfg_pace
+    input wire [          `SL_REP_PACE_W-1:0] cfg_pace
 );
 
   localparam WIN = `SL_REP_WIN;
@@ -68,8 +68,11 @@ module sl_repair_copy_fv (
     assume (reserve_on);
     assume (!(spare_reg && back_reg));
     assume (row_reg < base);
-    if (spare_reg) assume (line_row_reg < base);
-    else assume (line_row_reg == row_reg);
+    if (spare_reg) begin
+      assume (line_row_reg < base);
+    end else begin
+      assume (line_row_reg == row_reg);
+    end
   end
 
   // Reset in the first cycle, the copy starts in the next one
@@ -85,23 +88,23 @@ module sl_repair_copy_fv (
 
   always @* assume (rst_in || !started_reg);
 
-  wire                     done;
-  wire                     m_copy_valid;
-  wire                     m_copy_sc;
-  wire [           BW-1:0] m_copy_bank;
-  wire [           RW-1:0] m_copy_row;
-  wire [           CW-1:0] m_copy_col;
-  wire [           WW-1:0] m_copy_slot;
-  wire [          WIN-1:0] lock_valid;
-  wire [          WIN-1:0] lock_sc;
-  wire [       WIN*BW-1:0] lock_bank;
-  wire [       WIN*RW-1:0] lock_row;
-  wire [       WIN*CW-1:0] lock_col;
-  wire [       WIN*BW-1:0] dst_bank;
-  wire [       WIN*RW-1:0] dst_row;
-  wire [       WIN*CW-1:0] dst_col;
-  wire [           RW-1:0] next_row;
-  wire [           CW-1:0] next_col;
+  wire              done;
+  wire              m_copy_valid;
+  wire              m_copy_sc;
+  wire [    BW-1:0] m_copy_bank;
+  wire [    RW-1:0] m_copy_row;
+  wire [    CW-1:0] m_copy_col;
+  wire [    WW-1:0] m_copy_slot;
+  wire [   WIN-1:0] lock_valid;
+  wire [   WIN-1:0] lock_sc;
+  wire [WIN*BW-1:0] lock_bank;
+  wire [WIN*RW-1:0] lock_row;
+  wire [WIN*CW-1:0] lock_col;
+  wire [WIN*BW-1:0] dst_bank;
+  wire [WIN*RW-1:0] dst_row;
+  wire [WIN*CW-1:0] dst_col;
+  wire [    RW-1:0] next_row;
+  wire [    CW-1:0] next_col;
 
   sl_repair_copy dut (
       .clk             (clk),
@@ -214,13 +217,16 @@ module sl_repair_copy_fv (
 
   always @(posedge clk) begin
     if (rst_n && started_reg && !start_reg) begin
-      a_param : assert ((dut.sc_reg == sc_reg) && (dut.bank_reg == bank_reg) && (dut.spare_reg == spare_reg) &&
+      a_param :
+      assert ((dut.sc_reg == sc_reg) && (dut.bank_reg == bank_reg) && (dut.spare_reg == spare_reg) &&
                         (dut.back_reg == back_reg) && (dut.last_row_reg == last_row) &&
                         (dut.dst_bank_reg == dst_bank_reg) && (dut.dst_row_reg == dst_row_reg));
       a_pointer : assert (in_copy_ptr);
-      a_issued : assert (dut.issued_all_reg == ({1'b0, next_row, next_col} == {end_row, {CW{1'b0}}}));
+      a_issued :
+      assert (dut.issued_all_reg == ({1'b0, next_row, next_col} == {end_row, {CW{1'b0}}}));
       a_offer_live : assert (!m_copy_valid || (dut.active_reg && !dut.issued_all_reg));
-      a_idle : assert (dut.active_reg || (lock_valid == {WIN{1'b0}} && dut.issued_all_reg && !m_copy_valid));
+      a_idle :
+      assert (dut.active_reg || (lock_valid == {WIN{1'b0}} && dut.issued_all_reg && !m_copy_valid));
     end
   end
 
@@ -231,7 +237,8 @@ module sl_repair_copy_fv (
       always @(posedge clk) begin
         if (rst_n && started_reg && !start_reg && lock_valid[g]) begin
           a_lock_below : assert ({lock_row[g*RW+:RW], lock_col[g*CW+:CW]} < {next_row, next_col});
-          a_lock_copy : assert ((lock_sc[g] == sc_reg) && (lock_bank[g*BW+:BW] == bank_reg) &&
+          a_lock_copy :
+          assert ((lock_sc[g] == sc_reg) && (lock_bank[g*BW+:BW] == bank_reg) &&
                                 (spare_reg ? (lock_row[g*RW+:RW] <= last_row) :
                                              (lock_row[g*RW+:RW] == row_reg)));
         end

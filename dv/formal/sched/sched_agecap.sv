@@ -67,7 +67,7 @@ module sched_agecap (
   always @(*) begin
     stream_waiting = {`SL_RQ_CNT_W{1'b0}};
     for (k = 0; k < RN; k = k + 1)
-      stream_waiting = stream_waiting + (u_sched.u_rq.stream_reg[k] & u_sched.u_rq.wait_vec[k]);
+    stream_waiting = stream_waiting + (u_sched.u_rq.stream_reg[k] & u_sched.u_rq.wait_vec[k]);
   end
 
   always @(*) begin

@@ -62,8 +62,8 @@ module sched_token (
   end
 
   wire [`SL_BANK_W-1:0] w_bank = u_sched.u_wq.bank_reg[w_idx_reg*`SL_BANK_W+:`SL_BANK_W];
-  wire [ `SL_ROW_W-1:0] w_row = u_sched.u_wq.row_reg[w_idx_reg*`SL_ROW_W+:`SL_ROW_W];
-  wire [ `SL_COL_W-1:0] w_col = u_sched.u_wq.col_reg[w_idx_reg*`SL_COL_W+:`SL_COL_W];
+  wire [`SL_ROW_W-1:0] w_row = u_sched.u_wq.row_reg[w_idx_reg*`SL_ROW_W+:`SL_ROW_W];
+  wire [`SL_COL_W-1:0] w_col = u_sched.u_wq.col_reg[w_idx_reg*`SL_COL_W+:`SL_COL_W];
   wire [`SL_MASK_W-1:0] w_mask = u_sched.u_wq.mask_reg[w_idx_reg*`SL_MASK_W+:`SL_MASK_W];
 
   // The followed read is in exactly one place: its read entry, the head or

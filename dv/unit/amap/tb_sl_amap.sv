@@ -40,32 +40,32 @@ module tb_sl_amap;
   reg  [`SL_APB_DATA_W*5-1:0] cfg_hash;
 
   sl_amap dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ctrl_enable(ctrl_enable),
-      .s_req_valid(s_req_valid),
-      .s_req_ready(s_req_ready),
-      .s_req_write(s_req_write),
-      .s_req_addr (s_req_addr),
-      .s_req_slot (s_req_slot),
-      .s_req_mask (s_req_mask),
-      .s_req_data (s_req_data),
-      .m_req_valid(m_req_valid),
-      .m_req_ready(m_req_ready),
-      .m_req_write(m_req_write),
-      .m_req_sc   (m_req_sc),
-      .m_req_bank (m_req_bank),
-      .m_req_row  (m_req_row),
-      .m_req_col  (m_req_col),
-      .m_req_slot (m_req_slot),
-      .m_req_mask (m_req_mask),
-      .m_req_data (m_req_data),
-      .m_req_oor  (m_req_oor),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctrl_enable    (ctrl_enable),
+      .s_req_valid    (s_req_valid),
+      .s_req_ready    (s_req_ready),
+      .s_req_write    (s_req_write),
+      .s_req_addr     (s_req_addr),
+      .s_req_slot     (s_req_slot),
+      .s_req_mask     (s_req_mask),
+      .s_req_data     (s_req_data),
+      .m_req_valid    (m_req_valid),
+      .m_req_ready    (m_req_ready),
+      .m_req_write    (m_req_write),
+      .m_req_sc       (m_req_sc),
+      .m_req_bank     (m_req_bank),
+      .m_req_row      (m_req_row),
+      .m_req_col      (m_req_col),
+      .m_req_slot     (m_req_slot),
+      .m_req_mask     (m_req_mask),
+      .m_req_data     (m_req_data),
+      .m_req_oor      (m_req_oor),
       .m_req_spare_idx(m_req_spare_idx),
       .m_req_spare_row(m_req_spare_row),
-      .cfg_map_cfg(cfg_map_cfg),
-      .cfg_map_sel(cfg_map_sel),
-      .cfg_hash   (cfg_hash)
+      .cfg_map_cfg    (cfg_map_cfg),
+      .cfg_map_sel    (cfg_map_sel),
+      .cfg_hash       (cfg_hash)
   );
 
   // Model state: one select per mapped bit, row bits, rank enable, hash masks
@@ -242,8 +242,14 @@ module tb_sl_amap;
             checks++;
             reserve_lines++;
             if ({m_req_spare_idx, m_req_spare_row} !== {e_idx, e_spare_row})
-              fail($sformatf("row %h: spare index %0d row %h, expected %0d %h", e_row,
-                             m_req_spare_idx, m_req_spare_row, e_idx, e_spare_row));
+              fail($sformatf(
+                   "row %h: spare index %0d row %h, expected %0d %h",
+                   e_row,
+                   m_req_spare_idx,
+                   m_req_spare_row,
+                   e_idx,
+                   e_spare_row
+                   ));
           end
         end
       end

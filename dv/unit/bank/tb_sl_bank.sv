@@ -159,9 +159,17 @@ module tb_sl_bank;
     int r = rank_of(b);
     int g = group_of(b);
     int rtr = (t_rtr > 2) ? t_rtr : 2;
-    bit ok = !in_sr[r] && by(last_rank_ref[r], t_rfc1, rtr) && by(last_srx[r], t_xs, rtr) &&
-        by(last_refsb[g], t_rfcsb, rtr) && by(last_rfmsb[g], t_rfmsb, rtr) &&
-        by(last_act[b], t_rcd, rtr);
+    bit ok = !in_sr[r] && by(
+        last_rank_ref[r], t_rfc1, rtr
+    ) && by(
+        last_srx[r], t_xs, rtr
+    ) && by(
+        last_refsb[g], t_rfcsb, rtr
+    ) && by(
+        last_rfmsb[g], t_rfmsb, rtr
+    ) && by(
+        last_act[b], t_rcd, rtr
+    );
     for (int k = 0; k < NG; k++) begin
       ok &= by(last_rd_bg[r][k], (k == bg_of(b)) ? t_ccd_l : t_ccd_s, rtr);
       ok &= by(last_wr_bg[r][k], (k == bg_of(b)) ? t_wtr_l : t_wtr_s, rtr);

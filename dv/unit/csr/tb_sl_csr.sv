@@ -24,104 +24,104 @@ module tb_sl_csr;
   `include "sl_unit_report.svh"
 
   // APB
-  reg                                psel = 1'b0;
-  reg                                penable = 1'b0;
-  reg                                pwrite = 1'b0;
-  reg  [         `SL_APB_ADDR_W-1:0] paddr = '0;
-  reg  [         `SL_APB_DATA_W-1:0] pwdata = '0;
-  reg  [                        3:0] pstrb = '0;
-  reg  [                        2:0] pprot = '0;
-  wire [         `SL_APB_DATA_W-1:0] prdata;
-  wire                               pready;
-  wire                               pslverr;
+  reg                                 psel = 1'b0;
+  reg                                 penable = 1'b0;
+  reg                                 pwrite = 1'b0;
+  reg  [          `SL_APB_ADDR_W-1:0] paddr = '0;
+  reg  [          `SL_APB_DATA_W-1:0] pwdata = '0;
+  reg  [                         3:0] pstrb = '0;
+  reg  [                         2:0] pprot = '0;
+  wire [          `SL_APB_DATA_W-1:0] prdata;
+  wire                                pready;
+  wire                                pslverr;
 
   // Unit side
-  wire                               ctrl_enable;
-  wire                               ctrl_sr_req;
-  wire                               init_start;
-  wire [       7*`SL_APB_DATA_W-1:0] cfg_tim;
-  wire [         `SL_APB_DATA_W-1:0] cfg_map_cfg;
-  wire [       8*`SL_APB_DATA_W-1:0] cfg_map_sel;
-  wire [       5*`SL_APB_DATA_W-1:0] cfg_hash;
-  wire [PORTS*`SL_FW_WINDOWS*32-1:0] cfg_fw_base;
-  wire [PORTS*`SL_FW_WINDOWS*32-1:0] cfg_fw_limit;
-  wire [                  PORTS-1:0] fw_commit_req;
-  reg  [                  PORTS-1:0] fw_commit_ack = '0;
-  wire [         `SL_APB_DATA_W-1:0] cfg_qos_cfg;
-  wire [         `SL_APB_DATA_W-1:0] cfg_qos_class;
-  wire [       8*`SL_APB_DATA_W-1:0] cfg_qos_slot;
-  wire [   PORTS*`SL_APB_DATA_W-1:0] cfg_qos_port;
-  wire [   PORTS*`SL_APB_DATA_W-1:0] cfg_qos_bucket;
-  wire                               qos_commit_req;
-  reg                                qos_commit_ack = 1'b0;
-  wire [       3*`SL_APB_DATA_W-1:0] cfg_sched;
-  wire [         `SL_APB_DATA_W-1:0] cfg_ref_cfg;
-  wire [         `SL_APB_DATA_W-1:0] cfg_ref_window;
-  wire [       2*`SL_APB_DATA_W-1:0] cfg_rh;
-  wire [         `SL_APB_DATA_W-1:0] cfg_ras;
-  wire [         `SL_APB_DATA_W-1:0] cfg_scrub_interval;
-  wire [         `SL_APB_DATA_W-1:0] cfg_init_cfg;
-  reg  [         `SL_INIT_IDX_W-1:0] init_step_idx = '0;
-  wire [         `SL_APB_DATA_W-1:0] init_step_word0;
-  wire [         `SL_APB_DATA_W-1:0] init_step_word1;
-  reg                                phy_ready = 1'b0;
-  reg                                init_busy = 1'b0;
-  reg                                init_done = 1'b0;
-  reg  [             `SL_NUM_SC-1:0] sr_active = '0;
-  reg  [             `SL_NUM_SC-1:0] sched_idle = '0;
-  reg                                ev_ce = 1'b0;
-  reg                                ev_ue = 1'b0;
-  reg                                ev_misaddr = 1'b0;
-  reg                                ev_log_ovf = 1'b0;
-  reg  [             `SL_NUM_SC-1:0] ev_rd_unexp = '0;
-  reg                                ev_scrub_pass = 1'b0;
-  reg                                ev_swb_drop = 1'b0;
-  reg  [                  PORTS-1:0] ev_decerr = '0;
-  wire                               irq;
-  reg  [       `SL_ERRLOG_CNT_W-1:0] log_count = '0;
-  reg                                log_ovf = 1'b0;
-  reg  [         `SL_APB_DATA_W-1:0] log_info = '0;
-  reg  [         `SL_APB_DATA_W-1:0] log_addr = '0;
-  reg  [         `SL_APB_DATA_W-1:0] log_synd = '0;
-  wire                               log_pop;
-  wire                               log_ovf_clr;
-  reg  [        PORTS*`SL_CNT_W-1:0] port_rd_bytes = '0;
-  reg  [        PORTS*`SL_CNT_W-1:0] port_wr_bytes = '0;
-  reg  [        PORTS*`SL_LAT_W-1:0] port_worst_lat = '0;
-  reg  [        PORTS*`SL_CNT_W-1:0] port_decerr = '0;
-  wire [                  PORTS-1:0] port_lat_clr;
-  wire [             `SL_BANK_W-1:0] bank_cnt_idx;
-  reg  [   `SL_NUM_SC*`SL_CNT_W-1:0] bank_act_cnt = '0;
-  reg  [   `SL_NUM_SC*`SL_CNT_W-1:0] bank_mit_cnt = '0;
-  wire [         `SL_APB_DATA_W-1:0] cfg_rep_cfg;
-  wire [         `SL_APB_DATA_W-1:0] cfg_rep_thresh;
-  wire [         `SL_APB_DATA_W-1:0] cfg_rep_pace;
-  wire [         `SL_APB_DATA_W-1:0] cfg_ppr_cfg;
-  wire [ PPR_WORDS*`SL_APB_DATA_W-1:0] cfg_ppr_step;
-  wire                               rep_req_valid;
-  wire                               rep_spare_wr;
-  wire                               rep_ppr_res_wr;
-  wire [         `SL_APB_DATA_W-1:0] rep_wr_data;
-  wire [                        3:0] rep_wr_strb;
-  reg  [         `SL_APB_DATA_W-1:0] rep_status = '0;
-  reg  [         `SL_APB_DATA_W-1:0] rep_current = '0;
-  reg  [         `SL_APB_DATA_W-1:0] rep_result = '0;
-  reg  [         `SL_APB_DATA_W-1:0] rep_cand_row = '0;
-  reg  [         `SL_APB_DATA_W-1:0] rep_cand_bank = '0;
-  reg  [         `SL_APB_DATA_W-1:0] rep_dev_fail = '0;
-  reg  [         `SL_APB_DATA_W-1:0] rep_spare = '0;
-  reg  [         `SL_APB_DATA_W-1:0] rep_ppr_res = '0;
-  reg  [         `SL_APB_DATA_W-1:0] rep_ppr_len = '0;
-  reg  [         `SL_APB_DATA_W-1:0] rep_drops = '0;
-  wire [      `SL_REP_TAB_IDX_W-1:0] rep_tab_idx;
-  reg  [         `SL_APB_DATA_W-1:0] rep_tab_data = '0;
-  reg                                ev_rep_row = 1'b0;
-  reg                                ev_rep_bank = 1'b0;
-  reg                                ev_rep_dev = 1'b0;
-  reg                                ev_rep_done = 1'b0;
-  reg                                ev_rep_refused = 1'b0;
-  reg                                ev_rep_drop = 1'b0;
-  reg                                ev_poison = 1'b0;
+  wire                                ctrl_enable;
+  wire                                ctrl_sr_req;
+  wire                                init_start;
+  wire [        7*`SL_APB_DATA_W-1:0] cfg_tim;
+  wire [          `SL_APB_DATA_W-1:0] cfg_map_cfg;
+  wire [        8*`SL_APB_DATA_W-1:0] cfg_map_sel;
+  wire [        5*`SL_APB_DATA_W-1:0] cfg_hash;
+  wire [ PORTS*`SL_FW_WINDOWS*32-1:0] cfg_fw_base;
+  wire [ PORTS*`SL_FW_WINDOWS*32-1:0] cfg_fw_limit;
+  wire [                   PORTS-1:0] fw_commit_req;
+  reg  [                   PORTS-1:0] fw_commit_ack = '0;
+  wire [          `SL_APB_DATA_W-1:0] cfg_qos_cfg;
+  wire [          `SL_APB_DATA_W-1:0] cfg_qos_class;
+  wire [        8*`SL_APB_DATA_W-1:0] cfg_qos_slot;
+  wire [    PORTS*`SL_APB_DATA_W-1:0] cfg_qos_port;
+  wire [    PORTS*`SL_APB_DATA_W-1:0] cfg_qos_bucket;
+  wire                                qos_commit_req;
+  reg                                 qos_commit_ack = 1'b0;
+  wire [        3*`SL_APB_DATA_W-1:0] cfg_sched;
+  wire [          `SL_APB_DATA_W-1:0] cfg_ref_cfg;
+  wire [          `SL_APB_DATA_W-1:0] cfg_ref_window;
+  wire [        2*`SL_APB_DATA_W-1:0] cfg_rh;
+  wire [          `SL_APB_DATA_W-1:0] cfg_ras;
+  wire [          `SL_APB_DATA_W-1:0] cfg_scrub_interval;
+  wire [          `SL_APB_DATA_W-1:0] cfg_init_cfg;
+  reg  [          `SL_INIT_IDX_W-1:0] init_step_idx = '0;
+  wire [          `SL_APB_DATA_W-1:0] init_step_word0;
+  wire [          `SL_APB_DATA_W-1:0] init_step_word1;
+  reg                                 phy_ready = 1'b0;
+  reg                                 init_busy = 1'b0;
+  reg                                 init_done = 1'b0;
+  reg  [              `SL_NUM_SC-1:0] sr_active = '0;
+  reg  [              `SL_NUM_SC-1:0] sched_idle = '0;
+  reg                                 ev_ce = 1'b0;
+  reg                                 ev_ue = 1'b0;
+  reg                                 ev_misaddr = 1'b0;
+  reg                                 ev_log_ovf = 1'b0;
+  reg  [              `SL_NUM_SC-1:0] ev_rd_unexp = '0;
+  reg                                 ev_scrub_pass = 1'b0;
+  reg                                 ev_swb_drop = 1'b0;
+  reg  [                   PORTS-1:0] ev_decerr = '0;
+  wire                                irq;
+  reg  [        `SL_ERRLOG_CNT_W-1:0] log_count = '0;
+  reg                                 log_ovf = 1'b0;
+  reg  [          `SL_APB_DATA_W-1:0] log_info = '0;
+  reg  [          `SL_APB_DATA_W-1:0] log_addr = '0;
+  reg  [          `SL_APB_DATA_W-1:0] log_synd = '0;
+  wire                                log_pop;
+  wire                                log_ovf_clr;
+  reg  [         PORTS*`SL_CNT_W-1:0] port_rd_bytes = '0;
+  reg  [         PORTS*`SL_CNT_W-1:0] port_wr_bytes = '0;
+  reg  [         PORTS*`SL_LAT_W-1:0] port_worst_lat = '0;
+  reg  [         PORTS*`SL_CNT_W-1:0] port_decerr = '0;
+  wire [                   PORTS-1:0] port_lat_clr;
+  wire [              `SL_BANK_W-1:0] bank_cnt_idx;
+  reg  [    `SL_NUM_SC*`SL_CNT_W-1:0] bank_act_cnt = '0;
+  reg  [    `SL_NUM_SC*`SL_CNT_W-1:0] bank_mit_cnt = '0;
+  wire [          `SL_APB_DATA_W-1:0] cfg_rep_cfg;
+  wire [          `SL_APB_DATA_W-1:0] cfg_rep_thresh;
+  wire [          `SL_APB_DATA_W-1:0] cfg_rep_pace;
+  wire [          `SL_APB_DATA_W-1:0] cfg_ppr_cfg;
+  wire [PPR_WORDS*`SL_APB_DATA_W-1:0] cfg_ppr_step;
+  wire                                rep_req_valid;
+  wire                                rep_spare_wr;
+  wire                                rep_ppr_res_wr;
+  wire [          `SL_APB_DATA_W-1:0] rep_wr_data;
+  wire [                         3:0] rep_wr_strb;
+  reg  [          `SL_APB_DATA_W-1:0] rep_status = '0;
+  reg  [          `SL_APB_DATA_W-1:0] rep_current = '0;
+  reg  [          `SL_APB_DATA_W-1:0] rep_result = '0;
+  reg  [          `SL_APB_DATA_W-1:0] rep_cand_row = '0;
+  reg  [          `SL_APB_DATA_W-1:0] rep_cand_bank = '0;
+  reg  [          `SL_APB_DATA_W-1:0] rep_dev_fail = '0;
+  reg  [          `SL_APB_DATA_W-1:0] rep_spare = '0;
+  reg  [          `SL_APB_DATA_W-1:0] rep_ppr_res = '0;
+  reg  [          `SL_APB_DATA_W-1:0] rep_ppr_len = '0;
+  reg  [          `SL_APB_DATA_W-1:0] rep_drops = '0;
+  wire [       `SL_REP_TAB_IDX_W-1:0] rep_tab_idx;
+  reg  [          `SL_APB_DATA_W-1:0] rep_tab_data = '0;
+  reg                                 ev_rep_row = 1'b0;
+  reg                                 ev_rep_bank = 1'b0;
+  reg                                 ev_rep_dev = 1'b0;
+  reg                                 ev_rep_done = 1'b0;
+  reg                                 ev_rep_refused = 1'b0;
+  reg                                 ev_rep_drop = 1'b0;
+  reg                                 ev_poison = 1'b0;
 
   sl_csr dut (
       .clk               (clk),
@@ -1002,20 +1002,20 @@ module tb_sl_csr;
   task automatic rep_write(input [15:0] addr, input [31:0] data, input [3:0] strb,
                            input bit expect_err);
     integer kind, own, total;
-    kind = addr == `SL_CSR_REP_REQ ? 0 : addr == `SL_CSR_REP_SPARE ? 1 : 2;
-    own = rep_pulses(kind);
+    kind  = addr == `SL_CSR_REP_REQ ? 0 : addr == `SL_CSR_REP_SPARE ? 1 : 2;
+    own   = rep_pulses(kind);
     total = rep_req_pulses + rep_spare_pulses + rep_ppr_res_pulses;
     write_reg(addr, data, strb, expect_err);
     @(negedge clk);
     check(rep_pulses(kind) == own + (expect_err ? 0 : 1), $sformatf(
           "write %04h gave %0d pulses", addr, rep_pulses(kind) - own));
-    check(rep_req_pulses + rep_spare_pulses + rep_ppr_res_pulses ==
-          total + (expect_err ? 0 : 1), $sformatf("write %04h pulsed another repair write", addr));
+    check(rep_req_pulses + rep_spare_pulses + rep_ppr_res_pulses == total + (expect_err ? 0 : 1),
+          $sformatf("write %04h pulsed another repair write", addr));
     if (!expect_err) begin
       check(rep_pulse_data == (data & strobe_mask(strb)), $sformatf(
             "write %04h passed data %08h", addr, rep_pulse_data));
-      check(rep_pulse_strb == strb, $sformatf("write %04h passed strobes %h", addr,
-                                              rep_pulse_strb));
+      check(rep_pulse_strb == strb, $sformatf("write %04h passed strobes %h", addr, rep_pulse_strb
+            ));
     end
   endtask
 
@@ -1025,7 +1025,7 @@ module tb_sl_csr;
       data = $urandom;
       rep_write(`SL_CSR_REP_REQ, data, 4'($urandom), 1'b0);
       read_check(`SL_CSR_REP_REQ, 0, 1'b0);
-      rep_spare = $urandom;
+      rep_spare   = $urandom;
       rep_ppr_res = $urandom;
       rep_write(`SL_CSR_REP_SPARE, $urandom, n == 0 ? 4'hF : 4'($urandom), 1'b0);
       read_check(`SL_CSR_REP_SPARE, rep_spare, 1'b0);
@@ -1051,12 +1051,12 @@ module tb_sl_csr;
     rep_status[`SL_REP_STATUS_BUSY] = 1'b1;
     write_reg(`SL_CSR_PPR_CFG, 32'h8, 4'hF, 1'b1);
     write_reg(`SL_CSR_PPR_STEP0 + 4, 32'h1234_5678, 4'hF, 1'b1);
-    read_check(`SL_CSR_PPR_STEP0 + 4, model[find_reg(`SL_CSR_PPR_STEP0 + 4)], 1'b0);
+    read_check(`SL_CSR_PPR_STEP0 + 4, model[find_reg(`SL_CSR_PPR_STEP0+4)], 1'b0);
     write_reg(`SL_CSR_REP_CFG, 32'h3, 4'hF, 1'b0);
     model[find_reg(`SL_CSR_REP_CFG)] = 32'h3;
-    rep_status[`SL_REP_STATUS_BUSY] = 1'b0;
+    rep_status[`SL_REP_STATUS_BUSY]  = 1'b0;
     write_reg(`SL_CSR_PPR_STEP0 + 4, 32'h1234_5678, 4'hF, 1'b0);
-    model[find_reg(`SL_CSR_PPR_STEP0 + 4)] = 32'h1234_5678;
+    model[find_reg(`SL_CSR_PPR_STEP0+4)] = 32'h1234_5678;
     check(cfg_ppr_step[63:32] == 32'h1234_5678, "step 0 wait output");
 
     // Table reads follow the index from the setup cycle
@@ -1067,7 +1067,9 @@ module tb_sl_csr;
   endtask
 
   task automatic randomize_repair_inputs();
-    {rep_current, rep_result, rep_cand_row, rep_cand_bank} = {$urandom, $urandom, $urandom, $urandom};
+    {rep_current, rep_result, rep_cand_row, rep_cand_bank} = {
+      $urandom, $urandom, $urandom, $urandom
+    };
     {rep_dev_fail, rep_ppr_len, rep_drops} = {$urandom, $urandom, $urandom};
     rep_status = $urandom & ~(32'd1 << `SL_REP_STATUS_BUSY);
   endtask

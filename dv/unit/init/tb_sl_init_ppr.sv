@@ -11,8 +11,8 @@ module tb_sl_init_ppr;
   always #1.25 clk = ~clk;
 
   logic hold, start, sc, rank;
-  logic [2:0] bg;
-  logic [1:0] ba;
+  logic [ 2:0] bg;
+  logic [ 1:0] ba;
   logic [17:0] row;
   logic quiet_out, done_out;
   logic [31:0] ppr_cfg;
@@ -101,7 +101,8 @@ module tb_sl_init_ppr;
     end else begin
       quiet_in <= hold_out;
       cmd_done <= 2'b00;
-      if ((cmd_valid != 0) && pending_done < 0 && cmd_done == 0) pending_done = now + ($urandom % done_lat_max);
+      if ((cmd_valid != 0) && pending_done < 0 && cmd_done == 0)
+        pending_done = now + ($urandom % done_lat_max);
       if (pending_done >= 0 && now >= pending_done) begin
         cmd_done <= cmd_valid;
         pending_done = -1;
@@ -121,15 +122,19 @@ module tb_sl_init_ppr;
     if (rst_n) begin
       check(cmd_valid == 0 || cmd_valid == (2'b01 << sc), "command to the other subchannel");
       check(hold_out == 0 || hold_out == (2'b01 << sc), "hold of the other subchannel");
-      check(quiesce_hold == (hold_out[sc] ? (4'b0001 << (2 * sc + rank)) : 4'b0000), "quiesce hold of the rank");
+      check(quiesce_hold == (hold_out[sc] ? (4'b0001 << (2 * sc + rank)) : 4'b0000),
+            "quiesce hold of the rank");
       if (cmd_valid != 0) begin
         check(hold_out[sc], "command without the hold");
         check(exp_cmd.size() > 0, "command beyond the table");
         if (exp_cmd.size() > 0) begin
-          check(cmd_out == exp_cmd[0] && payload_out == exp_payload[0], "command or payload of the step");
-          check(bg_out == bg && ba_out == ba && row_out == row && rank_out == rank, "target of the command");
+          check(cmd_out == exp_cmd[0] && payload_out == exp_payload[0],
+                "command or payload of the step");
+          check(bg_out == bg && ba_out == ba && row_out == row && rank_out == rank,
+                "target of the command");
         end
-        if (last_issue != now - 1) check(now == earliest, $sformatf("command at %0d, expected at %0d", now, earliest));
+        if (last_issue != now - 1)
+          check(now == earliest, $sformatf("command at %0d, expected at %0d", now, earliest));
         last_issue = now;
       end
     end
@@ -156,7 +161,7 @@ module tb_sl_init_ppr;
 
   task automatic run(int steps_field, int cmd_pct, int wait_max);
     int steps, t_start, t_expect;
-    steps = steps_field > 8 ? 8 : steps_field;
+    steps   = steps_field > 8 ? 8 : steps_field;
     ppr_cfg = steps_field;
     exp_cmd.delete();
     exp_payload.delete();
@@ -174,11 +179,11 @@ module tb_sl_init_ppr;
         exp_wait.push_back(w);
       end
     end
-    sc = $urandom;
+    sc   = $urandom;
     rank = $urandom;
-    bg = $urandom;
-    ba = $urandom;
-    row = $urandom;
+    bg   = $urandom;
+    ba   = $urandom;
+    row  = $urandom;
     @(negedge clk);
     hold = 1;
     while (!quiet_out) @(negedge clk);
@@ -196,7 +201,7 @@ module tb_sl_init_ppr;
       void'(exp_wait.pop_front());
     end
     last_issue = -10;
-    done_seen = -1;
+    done_seen  = -1;
     while (done_seen < 0) begin
       @(negedge clk);
       check(hold_out[sc] || done_seen >= 0, "hold dropped in the sequence");

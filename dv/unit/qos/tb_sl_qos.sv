@@ -41,7 +41,7 @@ module tb_sl_qos;
   logic [                   `SL_ROW_W-1:0] s_scrub_row;
   logic [                   `SL_COL_W-1:0] s_scrub_col;
   logic [`SL_NUM_PORTS*`SL_REP_BANK_W-1:0] s_req_spare_idx;
-  logic [    `SL_NUM_PORTS*`SL_ROW_W-1:0] s_req_spare_row;
+  logic [     `SL_NUM_PORTS*`SL_ROW_W-1:0] s_req_spare_row;
   logic [              `SL_REP_BANK_W-1:0] s_scrub_spare_idx;
   logic [                   `SL_ROW_W-1:0] s_scrub_spare_row;
   logic                                    s_copy_valid;
@@ -96,25 +96,25 @@ module tb_sl_qos;
   logic                                    qos_commit_ack;
 
   sl_qos u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ctrl_enable     (ctrl_enable),
-      .s_req_valid     (s_req_valid),
-      .s_req_ready     (s_req_ready),
-      .s_req_write     (s_req_write),
-      .s_req_sc        (s_req_sc),
-      .s_req_bank      (s_req_bank),
-      .s_req_row       (s_req_row),
-      .s_req_col       (s_req_col),
-      .s_req_slot      (s_req_slot),
-      .s_req_mask      (s_req_mask),
-      .s_req_data      (s_req_data),
-      .s_scrub_valid   (s_scrub_valid),
-      .s_scrub_ready   (s_scrub_ready),
-      .s_scrub_sc      (s_scrub_sc),
-      .s_scrub_bank    (s_scrub_bank),
-      .s_scrub_row     (s_scrub_row),
-      .s_scrub_col     (s_scrub_col),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctrl_enable      (ctrl_enable),
+      .s_req_valid      (s_req_valid),
+      .s_req_ready      (s_req_ready),
+      .s_req_write      (s_req_write),
+      .s_req_sc         (s_req_sc),
+      .s_req_bank       (s_req_bank),
+      .s_req_row        (s_req_row),
+      .s_req_col        (s_req_col),
+      .s_req_slot       (s_req_slot),
+      .s_req_mask       (s_req_mask),
+      .s_req_data       (s_req_data),
+      .s_scrub_valid    (s_scrub_valid),
+      .s_scrub_ready    (s_scrub_ready),
+      .s_scrub_sc       (s_scrub_sc),
+      .s_scrub_bank     (s_scrub_bank),
+      .s_scrub_row      (s_scrub_row),
+      .s_scrub_col      (s_scrub_col),
       .s_req_spare_idx  (s_req_spare_idx),
       .s_req_spare_row  (s_req_spare_row),
       .s_scrub_spare_idx(s_scrub_spare_idx),
@@ -132,43 +132,43 @@ module tb_sl_qos;
       .s_spare_sel      (s_spare_sel),
       .s_copy_next_row  (s_copy_next_row),
       .s_copy_next_col  (s_copy_next_col),
-      .s_redir_valid      (s_redir_valid),
-      .s_redir_sc         (s_redir_sc),
-      .s_redir_bank       (s_redir_bank),
-      .s_redir_row        (s_redir_row),
-      .s_redir_phase      (s_redir_phase),
-      .s_redir_dst_bank   (s_redir_dst_bank),
-      .s_redir_dst_row    (s_redir_dst_row),
+      .s_redir_valid    (s_redir_valid),
+      .s_redir_sc       (s_redir_sc),
+      .s_redir_bank     (s_redir_bank),
+      .s_redir_row      (s_redir_row),
+      .s_redir_phase    (s_redir_phase),
+      .s_redir_dst_bank (s_redir_dst_bank),
+      .s_redir_dst_row  (s_redir_dst_row),
       .s_lock_valid     (s_lock_valid),
       .s_lock_sc        (s_lock_sc),
       .s_lock_bank      (s_lock_bank),
       .s_lock_row       (s_lock_row),
       .s_lock_col       (s_lock_col),
-      .m_ins_valid     (m_ins_valid),
-      .m_ins_write     (m_ins_write),
-      .m_ins_port      (m_ins_port),
-      .m_ins_stream    (m_ins_stream),
-      .m_ins_bank      (m_ins_bank),
-      .m_ins_row       (m_ins_row),
-      .m_ins_col       (m_ins_col),
-      .m_ins_slot      (m_ins_slot),
-      .m_ins_mask      (m_ins_mask),
-      .m_ins_data      (m_ins_data),
-      .wr_admit        (wr_admit),
-      .s_rq_free_valid (s_rq_free_valid),
-      .s_rq_free_port  (s_rq_free_port),
-      .s_wq_free_valid (s_wq_free_valid),
-      .s_wq_free_port  (s_wq_free_port),
-      .s_wq_alloc_valid(s_wq_alloc_valid),
-      .s_wq_alloc_port (s_wq_alloc_port),
-      .mit_charge      (mit_charge),
-      .cfg_qos_cfg     (cfg_qos_cfg),
-      .cfg_qos_class   (cfg_qos_class),
-      .cfg_qos_slot    (cfg_qos_slot),
-      .cfg_qos_port    (cfg_qos_port),
-      .cfg_qos_bucket  (cfg_qos_bucket),
-      .qos_commit_req  (qos_commit_req),
-      .qos_commit_ack  (qos_commit_ack)
+      .m_ins_valid      (m_ins_valid),
+      .m_ins_write      (m_ins_write),
+      .m_ins_port       (m_ins_port),
+      .m_ins_stream     (m_ins_stream),
+      .m_ins_bank       (m_ins_bank),
+      .m_ins_row        (m_ins_row),
+      .m_ins_col        (m_ins_col),
+      .m_ins_slot       (m_ins_slot),
+      .m_ins_mask       (m_ins_mask),
+      .m_ins_data       (m_ins_data),
+      .wr_admit         (wr_admit),
+      .s_rq_free_valid  (s_rq_free_valid),
+      .s_rq_free_port   (s_rq_free_port),
+      .s_wq_free_valid  (s_wq_free_valid),
+      .s_wq_free_port   (s_wq_free_port),
+      .s_wq_alloc_valid (s_wq_alloc_valid),
+      .s_wq_alloc_port  (s_wq_alloc_port),
+      .mit_charge       (mit_charge),
+      .cfg_qos_cfg      (cfg_qos_cfg),
+      .cfg_qos_class    (cfg_qos_class),
+      .cfg_qos_slot     (cfg_qos_slot),
+      .cfg_qos_port     (cfg_qos_port),
+      .cfg_qos_bucket   (cfg_qos_bucket),
+      .qos_commit_req   (qos_commit_req),
+      .qos_commit_ack   (qos_commit_ack)
   );
 
   always #5 clk = ~clk;
@@ -391,7 +391,7 @@ module tb_sl_qos;
     end
     for (int k = 0; k < 4; k++) begin
       spare_valid[k] = $urandom_range(2, 0) == 0;
-      spare_bank[k] = POOL_BANK[$urandom_range(3, 0)][`SL_REP_BANK_W-1:0];
+      spare_bank[k]  = POOL_BANK[$urandom_range(3, 0)][`SL_REP_BANK_W-1:0];
     end
     spare_busy = $urandom_range(1, 0);
     spare_sel = $urandom_range(3, 0);
@@ -558,7 +558,8 @@ module tb_sl_qos;
     bit any_held;
     int owner;
     for (int r = 0; r < NR; r++) elig[r] = model_eligible(r);
-    for (int r = 0; r < COPY; r++) if (ctrl_enable && req_valid[r] && model_locked(r)) count_locked++;
+    for (int r = 0; r < COPY; r++)
+      if (ctrl_enable && req_valid[r] && model_locked(r)) count_locked++;
     for (int r = 0; r < NR; r++) m_elig[r] = elig[r];
     owner = set_slot[1][m_ptr];
     d_grant = -1;
@@ -584,8 +585,11 @@ module tb_sl_qos;
       if (elig[r] && weight_of(1, r) > 0) any_weight = 1;
       // A port at its own read or write limit, or eligible in one of the last
       // GAP_CYCLES cycles, keeps the round open while it has tokens and credit
-      if (r < NP && ctrl_enable && m_credit[r] > 0 && m_level[r] >= 256 &&
-          (at_limit(r) || seen_recent(r)))
+      if (r < NP && ctrl_enable && m_credit[r] > 0 && m_level[r] >= 256 && (at_limit(
+              r
+          ) || seen_recent(
+              r
+          )))
         any_held = 1;
     end
     // An eligible streaming port ends the hold
@@ -863,7 +867,7 @@ module tb_sl_qos;
       exp_port = g;
       exp_stream = g < NP && set_class[1][g];
       model_location(g, exp_bank, exp_row);
-      exp_col = req_col[g];
+      exp_col  = req_col[g];
       exp_slot = req_slot[g];
       exp_mask = req_mask[g];
       exp_data = req_data[g];
@@ -893,8 +897,8 @@ module tb_sl_qos;
       // A reload carries what is left of each credit, at most two weights
       if (d_reload)
         for (int r = 0; r < NR; r++)
-        m_credit[r] = weight_of(1, r) + ((m_credit[r] > 2 * weight_of(1, r)) ?
-            2 * weight_of(1, r) : m_credit[r]);
+        m_credit[r] = weight_of(1, r) +
+            ((m_credit[r] > 2 * weight_of(1, r)) ? 2 * weight_of(1, r) : m_credit[r]);
       if (m_credit[g] > 0) m_credit[g]--;
       m_last_pick = g;
     end
@@ -1142,8 +1146,8 @@ module tb_sl_qos;
           phase = 2;
           phase_cycle = cycle;
         end else if (phase == 2 && cycle == phase_cycle + 200) begin
-          check(grants_total[0] == 2, $sformatf("port 0 took %0d grants at a limit of 2",
-                                                grants_total[0]));
+          check(grants_total[0] == 2, $sformatf(
+                "port 0 took %0d grants at a limit of 2", grants_total[0]));
           mark = grants_total[1] + grants_total[2] + grants_total[3] + grants_total[4] +
               grants_total[5];
           phase = 3;
@@ -1428,9 +1432,10 @@ module tb_sl_qos;
     end
 
     if (phase != 99 && test_name != "random") fail($sformatf("scenario ended in phase %0d", phase));
-    $display("grants per requester: %0d %0d %0d %0d %0d %0d scrub %0d copy %0d, charges %0d, commits %0d",
-             grants_total[0], grants_total[1], grants_total[2], grants_total[3], grants_total[4],
-             grants_total[5], grants_total[SCRUB], grants_total[COPY], charges_total, commits_done);
+    $display(
+        "grants per requester: %0d %0d %0d %0d %0d %0d scrub %0d copy %0d, charges %0d, commits %0d",
+        grants_total[0], grants_total[1], grants_total[2], grants_total[3], grants_total[4],
+        grants_total[5], grants_total[SCRUB], grants_total[COPY], charges_total, commits_done);
     if (repair_mode) begin
       $display("repair: %0d locked decisions, %0d spare and %0d row redirects", count_locked,
                count_spared, count_row);

@@ -173,7 +173,7 @@ module tb_sl_ras;
       count_pop_empty_push++;
     end
     pushed = 0;
-    drop = 0;
+    drop   = 0;
     if (pulses != 0) begin
       if (expected_events.size() == 0) begin
         fail("decode pulse with no event pending");
@@ -183,17 +183,38 @@ module tb_sl_ras;
         checks++;
         if (ev_ce !== (rec.kind == `SL_ECC_CE) || ev_ue !== (rec.kind == `SL_ECC_UE) ||
             ev_misaddr !== (rec.kind == `SL_ECC_MISADDR) || ev_poison !== (rec.kind == `SL_ECC_POISON))
-          fail($sformatf("pulse ce %b ue %b misaddr %b poison %b, expected type %0d", ev_ce, ev_ue,
-                         ev_misaddr, ev_poison, rec.kind));
+          fail($sformatf(
+               "pulse ce %b ue %b misaddr %b poison %b, expected type %0d",
+               ev_ce,
+               ev_ue,
+               ev_misaddr,
+               ev_poison,
+               rec.kind
+               ));
         if (rec.kind == `SL_ECC_POISON) count_poison++;
         // The repair unit gets the same event with its location and device
         checks++;
         if ({event_type, event_port, event_sc, event_final, event_fold, event_dev} !==
-            {rec.kind, rec.port, rec.sc, rec.final_decode, rec.fold, device_of(rec.synd[27:24])})
-          fail($sformatf("repair event type %0d port %0d sc %0d final %0d fold %h dev %0d, expected %0d %0d %0d %0d %h %0d",
-                         event_type, event_port, event_sc, event_final, event_fold, event_dev,
-                         rec.kind, rec.port, rec.sc, rec.final_decode, rec.fold,
-                         device_of(rec.synd[27:24])));
+            {rec.kind, rec.port, rec.sc, rec.final_decode, rec.fold, device_of(
+                rec.synd[27:24]
+            )})
+          fail($sformatf(
+               "repair event type %0d port %0d sc %0d final %0d fold %h dev %0d, expected %0d %0d %0d %0d %h %0d",
+               event_type,
+               event_port,
+               event_sc,
+               event_final,
+               event_fold,
+               event_dev,
+               rec.kind,
+               rec.port,
+               rec.sc,
+               rec.final_decode,
+               rec.fold,
+               device_of(
+                   rec.synd[27:24]
+               )
+               ));
         if (model_log.size() < LOG_DEPTH) begin
           model_log.push_back(rec);
           pushed = 1;
@@ -216,8 +237,8 @@ module tb_sl_ras;
       check(log_info === 0 && log_addr === 0 && log_synd === 0, "empty log shows a record");
     end else begin
       rec = model_log[0];
-      check(log_info === info_word(rec), $sformatf(
-            "INFO %h, expected %h", log_info, info_word(rec)));
+      check(log_info === info_word(rec), $sformatf("INFO %h, expected %h", log_info, info_word(rec)
+            ));
       check(log_addr === {1'b0, rec.fold}, $sformatf(
             "ADDR %h, expected %h", log_addr, {1'b0, rec.fold}));
       check(log_synd === rec.synd, $sformatf("SYND %h, expected %h", log_synd, rec.synd));
@@ -236,8 +257,8 @@ module tb_sl_ras;
       rec.port = 3'($urandom_range(0, 7));
       rec.final_decode = 1'($urandom_range(0, 1));
     end
-    rec.fold  = 31'($urandom);
-    rec.synd  = $urandom;
+    rec.fold = 31'($urandom);
+    rec.synd = $urandom;
     return rec;
   endfunction
 
@@ -348,12 +369,12 @@ module tb_sl_ras;
     logic [2:0] bg;
     logic rank;
     logic [17:0] row;
-    sc = i[0];
-    col = i[7:1];
-    ba = i[9:8];
-    bg = i[12:10];
+    sc   = i[0];
+    col  = i[7:1];
+    ba   = i[9:8];
+    bg   = i[12:10];
     rank = rank_en ? i[13] : 1'b0;
-    row = rank_en ? i[31:14] : i[30:13];
+    row  = rank_en ? i[31:14] : i[30:13];
     return {sc, rank, bg, ba, row, col};
   endfunction
 
@@ -379,11 +400,11 @@ module tb_sl_ras;
       return;
     end
     want_valid = (walk == WALK_ON) && (now >= offer_at);
-    want_pass = (pass_at == now);
+    want_pass  = (pass_at == now);
     check(scrub_valid === want_valid, $sformatf(
           "scrub valid %b, expected %b (offer due at %0d)", scrub_valid, want_valid, offer_at));
-    check(ev_scrub_pass === want_pass, $sformatf("pass pulse %b, expected %b", ev_scrub_pass,
-                                                 want_pass));
+    check(ev_scrub_pass === want_pass, $sformatf(
+          "pass pulse %b, expected %b", ev_scrub_pass, want_pass));
     if (ev_scrub_pass && want_pass) count_passes++;
     if (scrub_valid && want_valid && reserve_rows() != 0) begin
       // Lender index and reserve row of the offered line
@@ -398,16 +419,29 @@ module tb_sl_ras;
       count_reserve_offers++;
       if (scrub_spare_idx !== 5'(scrub_row >> shift) ||
           scrub_spare_row !== (base | (scrub_row & share_mask)))
-        fail($sformatf("row %h gives spare index %0d row %h, expected %0d %h", scrub_row,
-                       scrub_spare_idx, scrub_spare_row, scrub_row >> shift,
-                       base | (scrub_row & share_mask)));
+        fail($sformatf(
+             "row %h gives spare index %0d row %h, expected %0d %h",
+             scrub_row,
+             scrub_spare_idx,
+             scrub_spare_row,
+             scrub_row >> shift,
+             base | (scrub_row & share_mask)
+             ));
       check(scrub_row < base, "scrub line in the reserve");
     end
     if (scrub_valid && want_valid) begin
       checks++;
       if (got !== line_fields(line_index))
-        fail($sformatf("scrub offers %s, expected line %0d: %s", fields_text(got), line_index,
-                       fields_text(line_fields(line_index))));
+        fail($sformatf(
+             "scrub offers %s, expected line %0d: %s",
+             fields_text(
+                 got
+             ),
+             line_index,
+             fields_text(
+                 line_fields(line_index)
+             )
+             ));
       count_lines_checked++;
     end
     if (offered_last && !granted_last && scrub_valid)
@@ -436,7 +470,7 @@ module tb_sl_ras;
     offered_fields = {scrub_sc, scrub_bank, scrub_row, scrub_col};
     if (grant) begin
       count_grants++;
-      sc = scrub_sc;
+      sc  = scrub_sc;
       lat = $urandom_range(1, done_lat_max);
       if (done_at[sc].size() != 0) lat = max_int(now + lat, done_at[sc][$] + 1) - now;
       done_at[sc].push_back(now + lat);
@@ -525,7 +559,7 @@ module tb_sl_ras;
   task automatic clear_model();
     expected_events.delete();
     model_log.delete();
-    model_ovf = 0;
+    model_ovf  = 0;
     event_last = 0;
     drop_cycles.delete();
     done_at[0].delete();
@@ -581,8 +615,8 @@ module tb_sl_ras;
   task automatic test_events(int rounds);
     for (int round = 0; round < rounds; round++) begin
       event_pct = $urandom_range(5, 50);
-      pop_pct = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(5, 60);
-      clr_pct = $urandom_range(0, 20);
+      pop_pct   = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(5, 60);
+      clr_pct   = $urandom_range(0, 20);
       run_cycles(400);
       event_max_rate = 1;
       run_cycles($urandom_range(4, 40));
@@ -671,8 +705,12 @@ module tb_sl_ras;
     end
     settle();
     if (count_pop_full == 0 || count_clr_drop == 0 || count_pop_empty_push == 0)
-      fail($sformatf("a same-cycle log case never ran: %0d %0d %0d", count_pop_full,
-                     count_clr_drop, count_pop_empty_push));
+      fail($sformatf(
+           "a same-cycle log case never ran: %0d %0d %0d",
+           count_pop_full,
+           count_clr_drop,
+           count_pop_empty_push
+           ));
   endtask
 
   // Dropped write-backs from both subchannels
@@ -699,8 +737,8 @@ module tb_sl_ras;
   task automatic scrub_config(int rows, bit ranks, int gap, int res = 0);
     step();
     row_bits = rows;
-    rank_en = ranks;
-    reserve = res;
+    rank_en  = ranks;
+    reserve  = res;
     interval = gap;
     repeat (3) step();
   endtask
@@ -741,7 +779,9 @@ module tb_sl_ras;
       step();
       scrub_en = 1;
       interval = $urandom_range(0, 3);
-      case ($urandom_range(0, 3))
+      case ($urandom_range(
+          0, 3
+      ))
         0: run_cycles($urandom_range(1, 30));
         1: run_cycles($urandom_range(100, 3000));
         2: begin
@@ -768,8 +808,8 @@ module tb_sl_ras;
     for (int round = 0; round < 3; round++) begin
       scrub_config(0, 1'(round % 2), round);
       event_pct = 20;
-      pop_pct = 10;
-      drop_pct = 10;
+      pop_pct   = 10;
+      drop_pct  = 10;
       step();
       scrub_en = 1;
       run_cycles($urandom_range(500, 6000));
@@ -777,7 +817,7 @@ module tb_sl_ras;
       check(!scrub_valid && log_count == 0 && !log_ovf, "state left after reset");
     end
     event_pct = 0;
-    drop_pct = 0;
+    drop_pct  = 0;
     test_scrub(0, 1, 1, 1);
   endtask
 
@@ -827,9 +867,9 @@ module tb_sl_ras;
   // Everything at once
   task automatic test_mixed();
     event_pct = 25;
-    pop_pct = 20;
-    clr_pct = 5;
-    drop_pct = 15;
+    pop_pct   = 20;
+    clr_pct   = 5;
+    drop_pct  = 15;
     test_scrub(0, 0, 0, 2);
     test_toggle(6);
     settle();

@@ -195,7 +195,9 @@ module tb_sl_ref;
 
   function automatic bit soon(int r, int b);
     bit tick_soon = (refi - 1 - timer[r]) <= rfmsb + SOON_LEAD;
-    return refreshing(r) && sb_mode && !round_done[r][b] &&
+    return refreshing(
+        r
+    ) && sb_mode && !round_done[r][b] &&
         ((debit[r] >= cap_eff()) || ((debit[r] == cap_eff() - 1) && tick_soon));
   endfunction
 
@@ -230,12 +232,12 @@ module tb_sl_ref;
       rfc1_end_at[r] = NEVER;
       for (int b = 0; b < NBA; b++) begin
         round_done[r][b] = 1'b0;
-        refreshes[r][b] = 0;
+        refreshes[r][b]  = 0;
       end
     end
     for (int g = 0; g < `SL_NUM_SB; g++) begin
       rfm_since[g] = NEVER;
-      rfm_held[g] = 0;
+      rfm_held[g]  = 0;
     end
     frame_edge_at = NEVER;
     window_end = NEVER;
@@ -274,10 +276,10 @@ module tb_sl_ref;
   // Model: advance by the events of the current cycle, whose inputs are set
   task automatic model_cycle();
     bit refr[NR];
-    bit pay[NR];
+    bit pay [NR];
     for (int rr = 0; rr < NR; rr++) begin
       refr[rr] = refreshing(rr);
-      pay[rr]  = 1'b0;
+      pay[rr] = 1'b0;
       room_debit[rr] = room_mid[rr];
       room_mid[rr] = room_ahead[rr];
       room_ahead[rr] = debit[rr] + ((refr[rr] && timer[rr] >= refi - 1) ? 1 : 0);
@@ -304,8 +306,11 @@ module tb_sl_ref;
         n_refab++;
         if (refab_fits(now)) n_window_ab++;
         check(!sb_mode || refab_fits(now), $sformatf(
-              "REFab issued in cycle %0d outside its window (end %0d, RFC1 %0d)", now,
-              window_end, rfc1));
+              "REFab issued in cycle %0d outside its window (end %0d, RFC1 %0d)",
+              now,
+              window_end,
+              rfc1
+              ));
         for (int b = 0; b < NBA; b++) refreshes[rk][b]++;
         pay[rk] = 1'b1;
         rfc1_end_at[rk] = now + rfc1;
@@ -313,9 +318,10 @@ module tb_sl_ref;
         // A REFsb that the debit does not owe yet goes only in place of an
         // RFMsb that still waited when the request was last decided, two
         // cycles before the done
-        check(debit[rk] >= 1 || rfm_pend_prev2[rk*NBA+ba], $sformatf(
-              "REFsb of rank %0d ba %0d with the debit at %0d and no RFMsb waiting", rk, ba,
-              debit[rk]));
+        check(
+            debit[rk] >= 1 || rfm_pend_prev2[rk*NBA+ba], $sformatf(
+            "REFsb of rank %0d ba %0d with the debit at %0d and no RFMsb waiting", rk, ba, debit[rk]
+            ));
         n_refsb++;
         refreshes[rk][ba]++;
         round_done[rk][ba] = 1'b1;
@@ -331,7 +337,7 @@ module tb_sl_ref;
         sr_state[rk] = EXITING;
         // The SRX is on the DFI one cycle after its done, and the rank refreshes
         // again once tXS has passed from there
-        exit_at[rk] = now + 1 + ((txs < 1) ? 1 : txs);
+        exit_at[rk]  = now + 1 + ((txs < 1) ? 1 : txs);
       end
     end
 
@@ -355,7 +361,7 @@ module tb_sl_ref;
         ticks[rr] = 0;
         for (int b = 0; b < NBA; b++) begin
           round_done[rr][b] = 1'b0;
-          refreshes[rr][b] = 0;
+          refreshes[rr][b]  = 0;
         end
       end
     end
@@ -367,9 +373,9 @@ module tb_sl_ref;
     end
     frame_prev = frame_sync;
     for (int g = 0; g < `SL_NUM_SB; g++) begin
-      ref_soon_prev[g] = ref_soon[g];
+      ref_soon_prev[g]  = ref_soon[g];
       rfm_pend_prev2[g] = rfm_pend_prev[g];
-      rfm_pend_prev[g] = rfm_pend[g];
+      rfm_pend_prev[g]  = rfm_pend[g];
     end
     prev_valid = ref_valid;
     prev_force = ref_force;
@@ -392,11 +398,30 @@ module tb_sl_ref;
     if (!rst_n) return;
     fields = {ref_cmd, ref_ab, ref_rank, ref_ba};
     if (trace)
-      $display("%0d v%b c%0d ab%b r%0d ba%0d f%b done%b busy%b soon%b pend%b debit %0d %0d round %b%b%b%b %b%b%b%b",
-               now, ref_valid, ref_cmd, ref_ab, ref_rank, ref_ba, ref_force, ref_done_prev, busy,
-               ref_soon, rfm_pend, debit[0], debit[1], round_done[0][3], round_done[0][2],
-               round_done[0][1], round_done[0][0], round_done[1][3], round_done[1][2],
-               round_done[1][1], round_done[1][0]);
+      $display(
+          "%0d v%b c%0d ab%b r%0d ba%0d f%b done%b busy%b soon%b pend%b debit %0d %0d round %b%b%b%b %b%b%b%b",
+          now,
+          ref_valid,
+          ref_cmd,
+          ref_ab,
+          ref_rank,
+          ref_ba,
+          ref_force,
+          ref_done_prev,
+          busy,
+          ref_soon,
+          rfm_pend,
+          debit[0],
+          debit[1],
+          round_done[0][3],
+          round_done[0][2],
+          round_done[0][1],
+          round_done[0][0],
+          round_done[1][3],
+          round_done[1][2],
+          round_done[1][1],
+          round_done[1][0]
+      );
 
     // Start-check figures against the model
     cfg_age++;
@@ -404,8 +429,13 @@ module tb_sl_ref;
       for (int rr = 0; rr < NR; rr++) begin
         n_room_checks++;
         check(ref_room[rr*`SL_REF_ROOM_W+:`SL_REF_ROOM_W] == room_model(rr), $sformatf(
-              "rank %0d room %0d, model %0d", rr, ref_room[rr*`SL_REF_ROOM_W+:`SL_REF_ROOM_W],
-              room_model(rr)));
+              "rank %0d room %0d, model %0d",
+              rr,
+              ref_room[rr*`SL_REF_ROOM_W+:`SL_REF_ROOM_W],
+              room_model(
+                  rr
+              )
+              ));
       end
     end
     begin
@@ -424,27 +454,37 @@ module tb_sl_ref;
               "rank %0d debit %0d above the cap %0d plus one", rr, debit[rr], cap_seen));
         for (int b = 0; b < NBA; b++) begin
           check(refreshes[rr][b] >= ticks[rr] - cap_seen - 1, $sformatf(
-                "rank %0d ba %0d has %0d refreshes after %0d intervals", rr, b,
-                refreshes[rr][b], ticks[rr]));
+                "rank %0d ba %0d has %0d refreshes after %0d intervals",
+                rr,
+                b,
+                refreshes[rr][b],
+                ticks[rr]
+                ));
         end
       end
     end
     if (cap_track) begin
       for (int rr = 0; rr < NR; rr++) begin
         if (cap_below[rr]) begin
-          check(debit[rr] <= cap_eff(), $sformatf(
-                "rank %0d debit %0d above the cap %0d after it was below it", rr, debit[rr],
-                cap_eff()));
+          check(
+              debit[rr] <= cap_eff(), $sformatf(
+              "rank %0d debit %0d above the cap %0d after it was below it", rr, debit[rr], cap_eff()
+              ));
         end else if (cap_reached[rr]) begin
           check(debit[rr] <= cap_eff() + 1, $sformatf(
-                "rank %0d debit %0d more than one above the cap %0d after reaching it", rr,
-                debit[rr], cap_eff()));
+                "rank %0d debit %0d more than one above the cap %0d after reaching it",
+                rr,
+                debit[rr],
+                cap_eff()
+                ));
           if (debit[rr] == cap_eff() + 1 && prev_debit[rr] == cap_eff()) begin
             cap_steps[rr]++;
             n_cap_steps++;
             check(cap_steps[rr] == 1, $sformatf(
-                  "rank %0d debit stepped past the cap %0d twice before it came below it", rr,
-                  cap_eff()));
+                  "rank %0d debit stepped past the cap %0d twice before it came below it",
+                  rr,
+                  cap_eff()
+                  ));
           end
         end
         if (debit[rr] > cap_eff() && !cap_reached[rr]) cap_above[rr] = 1'b1;
@@ -456,14 +496,14 @@ module tb_sl_ref;
       end
     end
     for (int rr = 0; rr < NR; rr++) prev_debit[rr] = debit[rr];
-    check(sr_active == all_in_prev_model, $sformatf("sr_active %b, model %b", sr_active,
-                                                    all_in_prev_model));
+    check(sr_active == all_in_prev_model, $sformatf(
+          "sr_active %b, model %b", sr_active, all_in_prev_model));
     // The unit takes a new cap one cycle late, which shows in ref_soon of the
     // cycle after a change while refresh runs
     if (cfg_age > 1) begin
       for (int g = 0; g < `SL_NUM_SB; g++) begin
-        check(ref_soon[g] == soon_prev_model[g], $sformatf("ref_soon[%0d] %b, model %b", g,
-                                                           ref_soon[g], soon_prev_model[g]));
+        check(ref_soon[g] == soon_prev_model[g], $sformatf(
+              "ref_soon[%0d] %b, model %b", g, ref_soon[g], soon_prev_model[g]));
       end
     end
 
@@ -484,12 +524,12 @@ module tb_sl_ref;
           if (!prev_valid) begin
             bit other_pend = 1'b0;
             for (int b = 0; b < NBA; b++)
-              if (rfm_pend_prev[r*NBA+b] && !round_done[r][b]) other_pend = 1'b1;
+            if (rfm_pend_prev[r*NBA+b] && !round_done[r][b]) other_pend = 1'b1;
             check(!other_pend || rfm_pend_prev[r*NBA+ref_ba],
                   "REFsb of a group without a waiting RFMsb offered ahead of one with");
           end
-          check(!round_done[r][ref_ba], $sformatf("REFsb of ba %0d already done in the round",
-                                                  ref_ba));
+          check(!round_done[r][ref_ba], $sformatf(
+                "REFsb of ba %0d already done in the round", ref_ba));
           check(ref_force || debit[r] >= 1, "postponable REFsb with a debit below 1");
         end else if (!ref_force) begin
           check(debit[r] > -pullin, "REFab pulled in below the floor");
@@ -530,8 +570,8 @@ module tb_sl_ref;
         if (cap_since[rr] == NEVER) cap_since[rr] = now;
         if (ref_valid && ref_force && ref_rank == rr) cap_since[rr] = now;
         check(now - cap_since[rr] < 3 * (close_max + 8), $sformatf(
-              "rank %0d at the cap for %0d cycles without a forced refresh", rr,
-              now - cap_since[rr]));
+              "rank %0d at the cap for %0d cycles without a forced refresh", rr, now - cap_since[rr]
+              ));
       end else begin
         cap_since[rr] = NEVER;
       end
@@ -544,11 +584,11 @@ module tb_sl_ref;
         // that may already be in progress when it starts.
         if (rfm_since[g] == NEVER) rfm_since[g] = now;
         else if (rfm_taken >= 0 && rfm_taken_at >= rfm_since[g]) rfm_held[g]++;
-        check(now - rfm_since[g] < 4 * (close_max + 8) + rfm_hold_max + rfm_held[g],
-              $sformatf("REFsb of group %0d not forced while an RFMsb waits", g));
+        check(now - rfm_since[g] < 4 * (close_max + 8) + rfm_hold_max + rfm_held[g], $sformatf(
+              "REFsb of group %0d not forced while an RFMsb waits", g));
       end else begin
         rfm_since[g] = NEVER;
-        rfm_held[g] = 0;
+        rfm_held[g]  = 0;
       end
     end
     if (ctrl_sr_req && ctrl_enable) begin
@@ -567,8 +607,8 @@ module tb_sl_ref;
       for (int rr = 0; rr < NR; rr++) begin
         if (refreshing(rr))
           check(debit[rr] <= -pullin + 1, $sformatf(
-                "rank %0d debit %0d at the end of a long window, floor %0d", rr, debit[rr],
-                -pullin));
+                "rank %0d debit %0d at the end of a long window, floor %0d", rr, debit[rr], -pullin
+                ));
       end
     end
 
@@ -603,15 +643,18 @@ module tb_sl_ref;
     end else if (busy) begin
       check(!prev_valid || !ref_valid || fields == taken_fields, "request changed while valid");
       if (now >= issue_at && prev_valid && prev_fields == taken_fields && ctrl_enable &&
-          !rfm_blocks(taken_fields)) begin
+          !rfm_blocks(
+              taken_fields
+          )) begin
         ref_done = 1'b1;
         done_fields = taken_fields;
         busy = 1'b0;
       end else if (!ref_valid) begin
         busy = 1'b0;
       end
-    end else if (probe_on && ref_valid && ref_cmd == `SL_CMD_REF && ref_ab &&
-                 refab_fits(now + 1)) begin
+    end else if (probe_on && ref_valid && ref_cmd == `SL_CMD_REF && ref_ab && refab_fits(
+            now + 1
+        )) begin
       busy = 1'b1;
       probe_held = 1'b1;
       taken_fields = fields;
@@ -667,9 +710,9 @@ module tb_sl_ref;
   function automatic void cap_restart();
     for (int r = 0; r < NR; r++) begin
       cap_reached[r] = 1'b0;
-      cap_below[r] = 1'b0;
-      cap_above[r] = 1'b0;
-      cap_steps[r] = 0;
+      cap_below[r]   = 1'b0;
+      cap_above[r]   = 1'b0;
+      cap_steps[r]   = 0;
     end
   endfunction
 
@@ -744,8 +787,9 @@ module tb_sl_ref;
           pend_clear_at[g] = NEVER;
         end else if (!rfm_pend[g] && $urandom_range(0, 999) < per_mille) begin
           rfm_pend[g] = 1'b1;
-        end else if (rfm_pend[g] && pend_clear_at[g] == NEVER && !ref_soon[g] &&
-                     $urandom_range(0, 99) < 2) begin
+        end else if (rfm_pend[g] && pend_clear_at[g] == NEVER && !ref_soon[g] && $urandom_range(
+                0, 99
+            ) < 2) begin
           rfm_pend[g] = 1'b0;
         end
       end
@@ -789,7 +833,9 @@ module tb_sl_ref;
         end
         if (rfm_taken < 0 && !busy && rfm_pend[g] && !ref_soon[g] && pend_clear_at[g] == NEVER &&
             (rfm_end[g] == NEVER || now >= rfm_end[g]) && ctrl_enable &&
-            $urandom_range(0, 999) < take_per_mille) begin
+            $urandom_range(
+                0, 999
+            ) < take_per_mille) begin
           rfm_taken = g;
           rfm_issue_at = now + $urandom_range(3, SOON_LEAD);
           rfm_taken_at = now;
@@ -832,12 +878,18 @@ module tb_sl_ref;
         continue;
       end
       quiesce_hold[r] = 1'b1;
-      repeat ($urandom_range(0, 1) ? $urandom_range(0, 400) : $urandom_range(1000, 2000)) begin
+      repeat ($urandom_range(
+          0, 1
+      ) ? $urandom_range(
+          0, 400
+      ) : $urandom_range(
+          1000, 2000
+      )) begin
         n_drain_cycles++;
         run(1);
       end
       room = ref_room[r*`SL_REF_ROOM_W+:`SL_REF_ROOM_W];
-      len  = int'(room / 2);
+      len = int'(room / 2);
       ref_hold[r] = 1'b1;
       n_holds++;
       run(1);
@@ -920,7 +972,7 @@ module tb_sl_ref;
   // the cap it was forced and the forced REFsb round follows.
   task automatic test_fit();
     bit seen_sb, seen_forced_sb, seen_any;
-    probe_on = 1'b1;
+    probe_on  = 1'b1;
     close_max = 0;
     for (int late = 0; late < 2; late++) begin
       for (int debit_case = 0; debit_case < 3; debit_case++) begin
@@ -929,7 +981,7 @@ module tb_sl_ref;
           int zero_before = n_probe_zero;
           int late_before = n_probe_late;
           probe_late = late;
-          take_pct = 0;
+          take_pct   = 0;
           do_reset(2);
           set_phase((debit_case == 0) ? 2000 : 100, 40, 40 + extra, (debit_case == 2) ? 1 : 4, 4,
                     1'b1, extra % 2);
@@ -1029,7 +1081,7 @@ module tb_sl_ref;
   // until it is due soon again. DEBIT_CAP 1 with no pull-in leaves the debit
   // at 0 after each round, and DEBIT_CAP 3 leaves it one below the cap.
   task automatic test_rfm_round();
-    take_pct = 0;
+    take_pct  = 0;
     close_max = 8;
     reconfigure(300, 25, 300, 1, 0, 1'b1, 1'b0);
     rfm_traffic_lagged(15000, 10);
@@ -1040,9 +1092,11 @@ module tb_sl_ref;
     rfm_traffic_lagged(15000, 3);
     rfm_pend = '0;
     run(200);
-    $display("rounds paid with the last group's RFMsb waiting %0d, REFsb below the cap for an RFMsb %0d",
-             n_round_pend, n_rfm_refsb);
-    check(n_round_pend >= 20, $sformatf("only %0d rounds paid with an RFMsb waiting", n_round_pend));
+    $display(
+        "rounds paid with the last group's RFMsb waiting %0d, REFsb below the cap for an RFMsb %0d",
+        n_round_pend, n_rfm_refsb);
+    check(n_round_pend >= 20, $sformatf("only %0d rounds paid with an RFMsb waiting", n_round_pend
+          ));
     check(n_rfm_refsb > 0, "no REFsb forced below the cap for an RFMsb");
   endtask
 
@@ -1063,16 +1117,17 @@ module tb_sl_ref;
     while (rfm_taken >= 0) rfm_traffic_taken(1, 0, 0);
     rfm_pend = '0;
     run(200);
-    $display("RFMsb issued %0d, with the REFsb of their group forced in their place %0d, withdrawn %0d",
-             n_rfm_issued, n_rfm_slipped, n_rfm_withdrawn);
-    check(n_rfm_slipped >= 20, $sformatf("only %0d RFMsb issued with a REFsb forced in their place",
-                                         n_rfm_slipped));
-    check(n_rfm_withdrawn >= 20, $sformatf("only %0d REFsb withdrawn after their RFMsb",
-                                           n_rfm_withdrawn));
+    $display(
+        "RFMsb issued %0d, with the REFsb of their group forced in their place %0d, withdrawn %0d",
+        n_rfm_issued, n_rfm_slipped, n_rfm_withdrawn);
+    check(n_rfm_slipped >= 20, $sformatf(
+          "only %0d RFMsb issued with a REFsb forced in their place", n_rfm_slipped));
+    check(n_rfm_withdrawn >= 20, $sformatf(
+          "only %0d REFsb withdrawn after their RFMsb", n_rfm_withdrawn));
   endtask
 
   task automatic test_reset();
-    take_pct = 30;
+    take_pct  = 30;
     close_max = 30;
     set_phase(300, 30, 400, 2, 2, 1'b1, 1'b1);
     // In the middle of a REFab
@@ -1144,7 +1199,7 @@ module tb_sl_ref;
   // at once and only forced requests, so every simulator builds the same case.
   task automatic test_lower_cap();
     int guard;
-    take_pct = 0;
+    take_pct  = 0;
     close_max = 0;
     cap_track = 1'b1;
     set_phase(300, 20, 100, 8, 2, 1'b1, 1'b0);
@@ -1158,8 +1213,8 @@ module tb_sl_ref;
       check(guard < 5000, $sformatf("debit never at 7 with the step %0d cycles ahead", lead));
       set_cap(4);
       run(2 * refi);
-      check(cap_below[0], $sformatf("debit not below the lowered cap, step %0d cycles ahead",
-                                    lead));
+      check(cap_below[0], $sformatf("debit not below the lowered cap, step %0d cycles ahead", lead
+            ));
     end
     check(n_cap_steps > 0, "the debit never stepped past the lowered cap after reaching it");
   endtask
@@ -1181,7 +1236,9 @@ module tb_sl_ref;
       txs = $urandom_range(0, 40);
       rfmsb = $urandom_range(0, 60);
       reconfigure(refi_v, rfc1_v, len_v, cap_v, pullin_v, sb_v, r1);
-      repeat ($urandom_range(5, 25)) begin
+      repeat ($urandom_range(
+          5, 25
+      )) begin
         int what = $urandom_range(0, 9);
         if (what < 4) begin
           frame_pulse($urandom_range(1, 5));
@@ -1248,18 +1305,25 @@ module tb_sl_ref;
       default: test_random();
     endcase
 
-    $display("refab=%0d (in window %0d) refsb=%0d sre=%0d srx=%0d forced=%0d withdrawn=%0d resets=%0d",
-             n_refab, n_window_ab, n_refsb, n_sre, n_srx, n_forced, n_withdraw, n_resets);
+    $display(
+        "refab=%0d (in window %0d) refsb=%0d sre=%0d srx=%0d forced=%0d withdrawn=%0d resets=%0d",
+        n_refab, n_window_ab, n_refsb, n_sre, n_srx, n_forced, n_withdraw, n_resets);
     $display("room checks %0d, window checks %0d, holds %0d over %0d cycles after %0d drain cycles",
              n_room_checks, n_window_checks, n_holds, n_held_cycles, n_drain_cycles);
     if (cap_track)
-      $display("debit down from above the cap %0d times, one step past it on the way %0d times",
-               n_cap_settles, n_cap_steps);
+      $display(
+          "debit down from above the cap %0d times, one step past it on the way %0d times",
+          n_cap_settles,
+          n_cap_steps
+      );
     $display("forced refresh offered in %0d drain cycles", n_drain_forced);
     check(n_room_checks > 0 && n_window_checks > 0, "start-check figures never compared");
     if (test_name == "fit")
-      $display("fit probes: %0d issued with no cycle to spare, %0d let go one cycle late",
-               n_probe_zero, n_probe_late);
+      $display(
+          "fit probes: %0d issued with no cycle to spare, %0d let go one cycle late",
+          n_probe_zero,
+          n_probe_late
+      );
     check(n_refab + n_refsb > 0, "no refresh issued");
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
     else begin

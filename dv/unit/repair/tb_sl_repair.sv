@@ -42,11 +42,11 @@ module tb_sl_repair;
   logic [`SL_REP_PHASE_W-1:0] redir_phase;
   logic [WIN-1:0] lock_valid, lock_sc;
   logic [WIN*`SL_BANK_W-1:0] lock_bank;
-  logic [WIN*`SL_ROW_W-1:0] lock_row;
-  logic [WIN*`SL_COL_W-1:0] lock_col;
+  logic [ WIN*`SL_ROW_W-1:0] lock_row;
+  logic [ WIN*`SL_COL_W-1:0] lock_col;
   logic ppr_hold, ppr_start, ppr_sc, ppr_rank;
-  logic [`SL_BG_W-1:0] ppr_bg;
-  logic [`SL_BA_W-1:0] ppr_ba;
+  logic [ `SL_BG_W-1:0] ppr_bg;
+  logic [ `SL_BA_W-1:0] ppr_ba;
   logic [`SL_ROW_W-1:0] ppr_row;
   logic ppr_quiet, ppr_done;
   logic [`SL_REP_RANKS*`SL_REF_ROOM_W-1:0] ref_room;
@@ -197,10 +197,10 @@ module tb_sl_repair;
 
   // A line as the copy sees it {sc, bank6, row, col}
   typedef struct packed {
-    logic       sc;
-    logic [5:0] bank;
+    logic        sc;
+    logic [5:0]  bank;
     logic [17:0] row;
-    logic [6:0] col;
+    logic [6:0]  col;
   } line_t;
 
   // -------------------------------------------------------------------------
@@ -279,10 +279,10 @@ module tb_sl_repair;
 
   function automatic line_t mk(int sc, int bank, int row, int col);
     line_t l;
-    l.sc = sc[0];
+    l.sc   = sc[0];
     l.bank = bank[5:0];
-    l.row = row[17:0];
-    l.col = col[6:0];
+    l.row  = row[17:0];
+    l.col  = col[6:0];
     return l;
   endfunction
 
@@ -325,13 +325,13 @@ module tb_sl_repair;
       for (int w = 0; w < WIN; w++) begin
         slot_busy[w] = 0;
         slot_line[w] = '0;
-        slot_src[w] = '0;
-        slot_dst[w] = '0;
+        slot_src[w]  = '0;
+        slot_dst[w]  = '0;
       end
       in_flight.delete();
     end else begin
       logic done_any;
-      int pick;
+      int   pick;
       done_any = 0;
       // Completion of the previous cycle, seen by the unit at this edge
       for (int s = 0; s < `SL_NUM_SC; s++) begin
@@ -352,10 +352,11 @@ module tb_sl_repair;
         if (copy_check) begin
           check(expect_src.size() > 0, "copy read beyond the expected lines");
           if (expect_src.size() > 0) begin
-            check(src == expect_src[0], $sformatf("copy source %p, expected %p", src, expect_src[0]));
+            check(src == expect_src[0], $sformatf("copy source %p, expected %p", src, expect_src[0]
+                  ));
             check(home_of(expect_log[0]) == src, "copy read of a line whose data is not there");
             slot_line[copy_slot] = expect_log.pop_front();
-            slot_dst[copy_slot] = expect_dst.pop_front();
+            slot_dst[copy_slot]  = expect_dst.pop_front();
             void'(expect_src.pop_front());
           end
         end
@@ -390,10 +391,10 @@ module tb_sl_repair;
         if (slot_busy[w]) begin
           busy_count++;
           check(lock_valid[w], $sformatf("window entry %0d in flight but not locked", w));
-          check(mk(lock_sc[w], lock_bank[w*6+:6], lock_row[w*18+:18], lock_col[w*7+:7]) == slot_line[w],
-                "lock entry holds another line");
-          check(mk(lock_sc[w], copy_dst_bank[w*6+:6], copy_dst_row[w*18+:18], copy_dst_col[w*7+:7]) ==
-                    slot_dst[w], $sformatf("destination of entry %0d", w));
+          check(mk(lock_sc[w], lock_bank[w*6+:6], lock_row[w*18+:18], lock_col[w*7+:7]
+                ) == slot_line[w], "lock entry holds another line");
+          check(mk(lock_sc[w], copy_dst_bank[w*6+:6], copy_dst_row[w*18+:18], copy_dst_col[w*7+:7]
+                ) == slot_dst[w], $sformatf("destination of entry %0d", w));
         end else begin
           check(!lock_valid[w], $sformatf("window entry %0d locked with nothing in flight", w));
         end
@@ -406,8 +407,9 @@ module tb_sl_repair;
   // The arbiter's rule applied to the exported state, for one logical line
   function automatic bit dut_locked(line_t l);
     for (int w = 0; w < WIN; w++) begin
-      if (lock_valid[w] &&
-          mk(lock_sc[w], lock_bank[w*6+:6], lock_row[w*18+:18], lock_col[w*7+:7]) == l)
+      if (lock_valid[w] && mk(
+              lock_sc[w], lock_bank[w*6+:6], lock_row[w*18+:18], lock_col[w*7+:7]
+          ) == l)
         return 1;
     end
     return 0;
@@ -416,10 +418,10 @@ module tb_sl_repair;
   function automatic line_t dut_physical(line_t l);
     int sel, bank5;
     logic [24:0] pos, ptr;
-    sel = {l.sc, l.bank[5]};
+    sel   = {l.sc, l.bank[5]};
     bank5 = l.bank[4:0];
-    pos = {l.row, l.col};
-    ptr = {next_row, next_col};
+    pos   = {l.row, l.col};
+    ptr   = {next_row, next_col};
     if (spare_valid[sel] && (spare_bank[sel*5+:5] == bank5) &&
         (!(spare_busy && spare_sel == sel) || pos < ptr))
       return mk(l.sc, l.bank[5] * 32 + lender_of(bank5, l.row), reserve_row(l.row), l.col);
@@ -440,8 +442,8 @@ module tb_sl_repair;
         l = probe[i];
         check(dut_locked(l) == in_flight.exists(l), $sformatf("lock of %p", l));
         if (!in_flight.exists(l)) begin
-          check(dut_physical(l) == home_of(l),
-                $sformatf("redirect of %p to %p, data at %p", l, dut_physical(l), home_of(l)));
+          check(dut_physical(l) == home_of(l), $sformatf(
+                "redirect of %p to %p, data at %p", l, dut_physical(l), home_of(l)));
           redirect_checks++;
         end
       end
@@ -465,9 +467,9 @@ module tb_sl_repair;
   always @(posedge clk) begin
     if (!rst_n) begin
       ppr_quiet <= 1'b0;
-      ppr_done <= 1'b0;
+      ppr_done  <= 1'b0;
       quiet_at = -1;
-      done_at = -1;
+      done_at  = -1;
     end else begin
       ppr_done <= 1'b0;
       if (ppr_hold && quiet_at < 0) begin
@@ -583,16 +585,16 @@ module tb_sl_repair;
   logic [LW-1:0] last_cand;
   int exp_row, exp_bank, exp_dev;
 
-  task automatic model_event(logic [`SL_ECC_RES_W-1:0] kind, bit final_decode, logic [LW-1:0] loc, int dev,
-                             logic [31:0] res);
+  task automatic model_event(logic [`SL_ECC_RES_W-1:0] kind, bit final_decode, logic [LW-1:0] loc,
+                             int dev, logic [31:0] res);
     int idx, thr, bthr, limit, b, slot;
     bit ce;
     ce = (kind == `SL_ECC_CE);
     if (!(ce || ((kind == `SL_ECC_UE || kind == `SL_ECC_MISADDR) && final_decode))) return;
-    thr = cfg_rep_thresh[7:0] == 0 ? 1 : cfg_rep_thresh[7:0];
-    bthr = cfg_rep_thresh[11:8] == 0 ? 1 : cfg_rep_thresh[11:8];
+    thr   = cfg_rep_thresh[7:0] == 0 ? 1 : cfg_rep_thresh[7:0];
+    bthr  = cfg_rep_thresh[11:8] == 0 ? 1 : cfg_rep_thresh[11:8];
     limit = cfg_rep_thresh[19:16] == 0 ? 1 : cfg_rep_thresh[19:16];
-    idx = -1;
+    idx   = -1;
     for (int e = 0; e < 16; e++) if (table_model[e].valid && table_model[e].loc == loc) idx = e;
     if (idx < 0) begin
       for (int e = 15; e >= 0; e--) if (!table_model[e].valid) idx = e;
@@ -600,7 +602,15 @@ module tb_sl_repair;
         idx = 0;
         for (int e = 1; e < 16; e++) if (table_model[e].count < table_model[idx].count) idx = e;
       end
-      table_model[idx] = '{valid: 1, loc: loc, count: 0, dev: 0, dev_valid: 0, ue: 0, cand: 0};
+      table_model[idx] = '{
+          valid: 1,
+          loc: loc,
+          count: 0,
+          dev: 0,
+          dev_valid: 0,
+          ue: 0,
+          cand: 0
+      };
     end
     if (ce) begin
       if (table_model[idx].count < 255) table_model[idx].count++;
@@ -636,7 +646,8 @@ module tb_sl_repair;
   task automatic test_tracking(int rounds);
     logic [LW-1:0] pool[$];
     logic [31:0] res, word;
-    for (int e = 0; e < 16; e++) table_model[e] = '{valid: 0, loc: '0, count: 0, dev: 0, dev_valid: 0, ue: 0, cand: 0};
+    for (int e = 0; e < 16; e++)
+      table_model[e] = '{valid: 0, loc: '0, count: 0, dev: 0, dev_valid: 0, ue: 0, cand: 0};
     foreach (bank_model[b]) begin
       bank_model[b] = 0;
       bank_cand_model[b] = 0;
@@ -649,7 +660,8 @@ module tb_sl_repair;
     cfg_rep_thresh = 32'h0003_0203 | (($urandom % 3) << 0);
     res = $urandom;
     write_res(res);
-    for (int i = 0; i < 28; i++) pool.push_back(loc_of($urandom % 2, $urandom % 2, $urandom % 6, $urandom % 64));
+    for (int i = 0; i < 28; i++)
+      pool.push_back(loc_of($urandom % 2, $urandom % 2, $urandom % 6, $urandom % 64));
     for (int i = 0; i < rounds; i++) begin
       logic [`SL_ECC_RES_W-1:0] kind;
       logic [LW-1:0] loc;
@@ -658,7 +670,7 @@ module tb_sl_repair;
       pick = $urandom % 100;
       kind = pick < 70 ? `SL_ECC_CE : pick < 80 ? `SL_ECC_UE : pick < 88 ? `SL_ECC_MISADDR : `SL_ECC_POISON;
       final_decode = ($urandom % 3) != 0;
-      loc = pool[$urandom % pool.size()];
+      loc = pool[$urandom%pool.size()];
       dev = $urandom % 11;
       model_event(kind, final_decode, loc, dev, res);
       send_event(kind, final_decode, loc, dev);
@@ -667,24 +679,33 @@ module tb_sl_repair;
     step(6);
     for (int e = 0; e < 16; e++) begin
       tab_read(32 + 2 * e, word);
-      check(word == {table_model[e].valid, 6'd0, table_model[e].loc},
-            $sformatf("row entry %0d location %h, expected %h", e, word, {table_model[e].valid, 6'd0, table_model[e].loc}));
+      check(word == {table_model[e].valid, 6'd0, table_model[e].loc}, $sformatf(
+            "row entry %0d location %h, expected %h",
+            e,
+            word,
+            {
+              table_model[e].valid, 6'd0, table_model[e].loc
+            }
+            ));
       tab_read(33 + 2 * e, word);
       if (table_model[e].valid)
-        check(word == {17'd0, table_model[e].cand, table_model[e].ue, table_model[e].dev_valid,
+        check(
+            word == {17'd0, table_model[e].cand, table_model[e].ue, table_model[e].dev_valid,
                        4'(table_model[e].dev), 8'(table_model[e].count)},
-              $sformatf("row entry %0d flags %h count %0d", e, word, table_model[e].count));
+            $sformatf("row entry %0d flags %h count %0d", e, word, table_model[e].count));
     end
     for (int w = 0; w < 16; w++) begin
       logic [31:0] expect_word;
       for (int k = 0; k < 8; k++) expect_word[4*k+:4] = bank_model[8*w+k];
       tab_read(16 + w, word);
-      check(word == expect_word, $sformatf("bank count word %0d %h, expected %h", w, word, expect_word));
+      check(word == expect_word, $sformatf(
+            "bank count word %0d %h, expected %h", w, word, expect_word));
     end
     tab_read(3, word);
     check(word == 0, "PPR table words read as 0 from the unit");
     for (int d = 0; d < 20; d++)
-      check(rep_dev_fail[(d / 10) * 16 + d % 10] == dev_failed_model[d], $sformatf("device failure %0d", d));
+      check(rep_dev_fail[(d/10)*16+d%10] == dev_failed_model[d], $sformatf("device failure %0d", d
+            ));
     check(n_row == exp_row, $sformatf("row candidates %0d, expected %0d", n_row, exp_row));
     check(n_bank == exp_bank, $sformatf("bank candidates %0d, expected %0d", n_bank, exp_bank));
     check(n_dev == exp_dev, $sformatf("device failures %0d, expected %0d", n_dev, exp_dev));
@@ -695,7 +716,7 @@ module tb_sl_repair;
 
   // Same-row events back to back, where the second stage forwards to the first
   task automatic test_forward();
-    logic [31:0] word;
+    logic [  31:0] word;
     logic [LW-1:0] loc;
     cfg_rep_thresh = 32'h0004_0F05;
     loc = loc_of(1, 0, 9, 33);
@@ -723,7 +744,8 @@ module tb_sl_repair;
     tab_read(32, word);
     check(word == {1'b1, 6'd0, loc}, "the highest count was replaced");
     tab_read(34, word);
-    check(word == {1'b1, 6'd0, loc_of(0, 1, 7, 2)}, "the lowest count, lowest index, was not replaced");
+    check(word == {1'b1, 6'd0, loc_of(0, 1, 7, 2)},
+          "the lowest count, lowest index, was not replaced");
   endtask
 
   // -------------------------------------------------------------------------
@@ -735,8 +757,10 @@ module tb_sl_repair;
     if (results.size() > 0) begin
       logic [31:0] r;
       r = results.pop_front();
-      check(r[`SL_REP_LOC_OUTCOME] == outcome, $sformatf("%s: outcome %0d, expected %0d", what, r[30:27], outcome));
-      check(r[LW-1:0] == loc && r[`SL_REP_LOC_KIND] == kind && r[31], $sformatf("%s: location", what));
+      check(r[`SL_REP_LOC_OUTCOME] == outcome, $sformatf(
+            "%s: outcome %0d, expected %0d", what, r[30:27], outcome));
+      check(r[LW-1:0] == loc && r[`SL_REP_LOC_KIND] == kind && r[31], $sformatf("%s: location", what
+            ));
     end
     results.delete();
   endtask
@@ -776,13 +800,14 @@ module tb_sl_repair;
     spare_wr = 0;
     ctrl_enable = 1;
     step();
-    check(spare_valid == 4'b0010 && spare_bank[5+:5] == 3 && rep_spare == 32'h0000_8300, "direct spare write");
+    check(spare_valid == 4'b0010 && spare_bank[5+:5] == 3 && rep_spare == 32'h0000_8300,
+          "direct spare write");
     sw_request(`SL_REP_KIND_PPR, loc_of(0, 1, 9, 7));
     expect_outcome(`SL_REP_OUT_SPARED_RANK, loc_of(0, 1, 9, 7), 0, "PPR on a spared rank");
     sw_request(`SL_REP_KIND_SPARE, loc_of(0, 1, 4, 0));
     expect_outcome(`SL_REP_OUT_RANK_TAKEN, loc_of(0, 1, 4, 0), 1, "second spare of a rank");
     // Direct writes are ignored while enabled
-    wr_data = 32'h0000_0000;
+    wr_data  = 32'h0000_0000;
     spare_wr = 1;
     step();
     spare_wr = 0;
@@ -806,8 +831,9 @@ module tb_sl_repair;
     step(2);
     expect_row(0, 0, 1, 3, 0);
     expect_row(0, 0, 1, 3, 1);
-    check(rep_status[`SL_REP_STATUS_BUSY] && rep_status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_COPY_IN,
-          "first request runs");
+    check(
+        rep_status[`SL_REP_STATUS_BUSY] && rep_status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_COPY_IN,
+        "first request runs");
     check(rep_current == {1'b1, 4'd0, 1'b0, 1'b0, locs[0]}, "current request");
     for (int i = 1; i <= 4; i++) begin
       locs.push_back(loc_of(i % 2, 0, 4 * i + 2, 10 + i));
@@ -839,7 +865,8 @@ module tb_sl_repair;
     for (int i = 0; i < 5 && results.size() > 0; i++) begin
       logic [31:0] r;
       r = results.pop_front();
-      check(r[LW-1:0] == locs[i] && r[`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_DONE, $sformatf("result %0d in order", i));
+      check(r[LW-1:0] == locs[i] && r[`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_DONE, $sformatf(
+            "result %0d in order", i));
     end
     check(n_done == 5, "five repairs done");
     // The row of the dropped request raises it again with its next error
@@ -864,20 +891,24 @@ module tb_sl_repair;
     check(spare_valid[sc*2+rank] && spare_busy && spare_sel == sc * 2 + rank, "sparing state set");
     wait_idle();
     check(expect_src.size() == 0, $sformatf("%0d lines not copied", expect_src.size()));
-    check(!spare_busy && spare_valid[sc*2+rank] && spare_bank[(sc*2+rank)*5+:5] == bank5, "spared bank");
-    check(results.size() == 1 && results[0][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_DONE && results[0][25], "spare done");
+    check(!spare_busy && spare_valid[sc*2+rank] && spare_bank[(sc*2+rank)*5+:5] == bank5,
+          "spared bank");
+    check(
+        results.size() == 1 && results[0][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_DONE && results[0][25],
+        "spare done");
     results.delete();
     // Every line of the bank is now served by the lenders
     for (int i = 0; i < 200; i++) begin
       line_t l;
       l = mk(sc, rank * 32 + bank5, $urandom % reserve_base(), $urandom % 128);
-      check(dut_physical(l) == home_of(l) &&
-                dut_physical(l) == mk(sc, rank * 32 + lender_of(bank5, l.row), reserve_row(l.row), l.col),
+      check(dut_physical(l) == home_of(l) && dut_physical(l) == mk(
+            sc, rank * 32 + lender_of(bank5, l.row), reserve_row(l.row), l.col),
             "spared line served by its lender");
     end
-    if (pace > 1) check(now - t0 >= longint'(reserve_base()) * 128 * (pace + 1) - 200, "pace not kept");
-    $display("spare of %0d lines in %0d cycles, window up to %0d, %0d redirect checks", copies_done,
-             now - t0, max_window, redirect_checks);
+    if (pace > 1)
+      check(now - t0 >= longint'(reserve_base()) * 128 * (pace + 1) - 200, "pace not kept");
+    $display("spare of %0d lines in %0d cycles, window up to %0d, %0d redirect checks",
+             copies_done, now - t0, max_window, redirect_checks);
   endtask
 
   // -------------------------------------------------------------------------
@@ -897,9 +928,11 @@ module tb_sl_repair;
     wait_idle();
     check(expect_src.size() == 0, "both halves copied");
     check(starts == 1, "one sequence");
-    check(!ppr_res[bit_index] && (ppr_res | (32'h1 << bit_index)) == 32'hFFFF_FFFF, "resource used");
+    check(!ppr_res[bit_index] && (ppr_res | (32'h1 << bit_index)) == 32'hFFFF_FFFF,
+          "resource used");
     check(!redir_valid, "row redirect cleared");
-    check(ppr_sc == 1 && ppr_rank == 1 && {ppr_bg, ppr_ba} == 13 && ppr_row == 37, "sequence target");
+    check(ppr_sc == 1 && ppr_rank == 1 && {ppr_bg, ppr_ba} == 13 && ppr_row == 37,
+          "sequence target");
     check(results.size() == 1 && results[0][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_DONE, "PPR done");
     results.delete();
     // Debit room too short: refused after copying the row back, resource kept
@@ -910,7 +943,8 @@ module tb_sl_repair;
     wait_idle();
     check(starts == 1, "sequence started with too little debit room");
     check(ppr_res[bit_index] == 0 && ppr_res[16+8+2] == 1, "resource of a refused repair");
-    check(results.size() == 1 && results[0][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_DEBIT, "debit refusal");
+    check(results.size() == 1 && results[0][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_DEBIT,
+          "debit refusal");
     check(expect_src.size() == 0 && !redir_valid, "refused row copied back");
     results.delete();
   endtask
@@ -930,7 +964,8 @@ module tb_sl_repair;
       step();
       if (rep_status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_WAIT_WINDOW) break;
     end
-    check(rep_status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_WAIT_WINDOW, "automatic PPR waits for a window");
+    check(rep_status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_WAIT_WINDOW,
+          "automatic PPR waits for a window");
     check(rep_current[`SL_REP_LOC_AUTO], "automatic request");
     check(redir_phase == `SL_REP_PHASE_HELD, "row held on its staging row");
     // A window too short for the sequence
@@ -942,18 +977,22 @@ module tb_sl_repair;
     win_left[0+:16] = 16'd0;
     // The window closed before the rank was quiet, so it waits for the next one
     step(40);
-    check(starts == 0 && rep_status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_WAIT_WINDOW, "window closed at quiet");
+    check(starts == 0 && rep_status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_WAIT_WINDOW,
+          "window closed at quiet");
     win_left[0+:16] = 16'd1500;
     wait_idle();
     check(starts == 1, "automatic sequence in its window");
-    check(results.size() == 1 && results[0][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_DONE && results[0][26], "auto done");
+    check(
+        results.size() == 1 && results[0][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_DONE && results[0][26],
+        "auto done");
     results.delete();
     // A sequence longer than any window is refused when automatic
     cfg_ref_window = 32'(ppr_len + `SL_PPR_SLACK - 1);
     write_res(32'hFFFF_FFFF);
     for (int i = 0; i < 3; i++) send_event(`SL_ECC_CE, 1, loc_of(0, 1, 21, 13), 4);
     step(10);
-    check(results.size() == 1 && results[0][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_WINDOW, "window refusal");
+    check(results.size() == 1 && results[0][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_WINDOW,
+          "window refusal");
     results.delete();
   endtask
 
@@ -979,7 +1018,7 @@ module tb_sl_repair;
   // Reset in the middle of a copy clears every redirect and the FIFO
   task automatic test_reset_mid_copy();
     set_map(6, 1);
-    grant_pct = 60;
+    grant_pct  = 60;
     copy_check = 0;
     sw_request(`SL_REP_KIND_SPARE, loc_of(1, 0, 7, 0));
     sw_request(`SL_REP_KIND_PPR, loc_of(0, 0, 7, 3));
@@ -989,8 +1028,10 @@ module tb_sl_repair;
     step(2);
     rst_n = 1;
     step();
-    check(spare_valid == 0 && !spare_busy && !redir_valid && lock_valid == 0 && !copy_valid, "redirects after reset");
-    check(rep_status == 0 && rep_current == 0 && rep_result == 0 && ppr_res == 0, "status after reset");
+    check(spare_valid == 0 && !spare_busy && !redir_valid && lock_valid == 0 && !copy_valid,
+          "redirects after reset");
+    check(rep_status == 0 && rep_current == 0 && rep_result == 0 && ppr_res == 0,
+          "status after reset");
     check(!ppr_hold && !ppr_start, "sequence after reset");
     step(100);
     check(!copy_valid && rep_status == 0, "the copy resumed after reset");
@@ -1036,9 +1077,11 @@ module tb_sl_repair;
     check(spare_valid == 4'b0010 && spare_bank[5+:5] == 12 && !spare_busy, "automatic spare state");
     check(results.size() == 1, $sformatf("%0d results", results.size()));
     if (results.size() > 0)
-      check(results[0][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_DONE && results[0][`SL_REP_LOC_AUTO] &&
+      check(
+          results[0][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_DONE && results[0][`SL_REP_LOC_AUTO] &&
                 results[0][`SL_REP_LOC_KIND] == `SL_REP_KIND_SPARE &&
-                results[0][LW-1:0] == loc_of(0, 1, 12, 0), $sformatf("result %h", results[0]));
+                results[0][LW-1:0] == loc_of(
+          0, 1, 12, 0), $sformatf("result %h", results[0]));
     results.delete();
   endtask
 
@@ -1055,7 +1098,7 @@ module tb_sl_repair;
     for (int d = 0; d < 8; d++) begin
       logic [LW-1:0] auto_loc, sw_loc;
       auto_loc = loc_of(0, 0, d, 2 * d + 1);
-      sw_loc = loc_of(1, 1, d, 2 * d);
+      sw_loc   = loc_of(1, 1, d, 2 * d);
       results.delete();
       both = 0;
       send_event(`SL_ECC_CE, 1, auto_loc, 1);
@@ -1076,11 +1119,13 @@ module tb_sl_repair;
         int first_auto;
         first_auto = both ? 1 : 0;
         for (int r = 0; r < 2; r++)
-          check(results[r][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_NO_RESERVE, $sformatf("delay %0d: outcome", d));
+        check(results[r][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_NO_RESERVE, $sformatf(
+              "delay %0d: outcome", d));
         if (both)
-          check(!results[0][`SL_REP_LOC_AUTO] && results[0][LW-1:0] == sw_loc &&
+          check(
+              !results[0][`SL_REP_LOC_AUTO] && results[0][LW-1:0] == sw_loc &&
                     results[1][`SL_REP_LOC_AUTO] && results[1][LW-1:0] == auto_loc,
-                $sformatf("delay %0d: software request behind the automatic one of its cycle", d));
+              $sformatf("delay %0d: software request behind the automatic one of its cycle", d));
       end
     end
     check(pairs > 0, "no software and automatic push in one cycle");
@@ -1097,16 +1142,17 @@ module tb_sl_repair;
     ppr_res_wr = 1'b1;
     step();
     ppr_res_wr = 1'b0;
-    check(ppr_res == 32'hFF00_FF00, $sformatf("resources %h after a write of bytes 0 and 2", ppr_res));
+    check(ppr_res == 32'hFF00_FF00, $sformatf("resources %h after a write of bytes 0 and 2", ppr_res
+          ));
     cfg_rep_thresh = 32'h0;
     send_event(`SL_ECC_CE, 1, loc_of(0, 0, 1, 5), 2);
     step(6);
-    check(n_row == 1 && n_bank == 1 && n_dev == 0, $sformatf("first CE: %0d rows %0d banks %0d devices", n_row,
-                                                             n_bank, n_dev));
+    check(n_row == 1 && n_bank == 1 && n_dev == 0, $sformatf(
+          "first CE: %0d rows %0d banks %0d devices", n_row, n_bank, n_dev));
     send_event(`SL_ECC_CE, 1, loc_of(0, 0, 2, 6), 2);
     step(6);
-    check(n_row == 2 && n_bank == 2 && n_dev == 1, $sformatf("second CE: %0d rows %0d banks %0d devices", n_row,
-                                                              n_bank, n_dev));
+    check(n_row == 2 && n_bank == 2 && n_dev == 1, $sformatf(
+          "second CE: %0d rows %0d banks %0d devices", n_row, n_bank, n_dev));
     check(rep_dev_fail == 32'h0000_0004, $sformatf("device failures %h", rep_dev_fail));
     check(rep_status == 0, "a repair started with the policy off");
   endtask
@@ -1122,7 +1168,7 @@ module tb_sl_repair;
     event_port = '0;
     while (expect_src.size() > 12) step();
     event_valid = 1'b1;
-    done_cycle = -1;
+    done_cycle  = -1;
     while (done_cycle < 0 || now < done_cycle + 24) begin
       step();
       if (done_cycle < 0 && (ev_done || ev_refused)) done_cycle = now;
@@ -1147,8 +1193,8 @@ module tb_sl_repair;
     check(expect_src.size() == 0 && !spare_busy && spare_valid == 4'b0001, "spare finished");
     find_entry(loc, index, flags);
     check(index >= 0, "row of the spared bank missing after the clear");
-    check(flags[7:0] >= after - 4 && flags[7:0] <= after + 4,
-          $sformatf("row count %0d with %0d events after the clear", flags[7:0], after));
+    check(flags[7:0] >= after - 4 && flags[7:0] <= after + 4, $sformatf(
+          "row count %0d with %0d events after the clear", flags[7:0], after));
     tab_read(16 + bank_index(loc) / 8, word);
     check(word[4*(bank_index(loc)%8)+:4] == 0, "bank count after the clear");
     // PPR: the row's entry is cleared with an event in the second stage
@@ -1162,8 +1208,8 @@ module tb_sl_repair;
     check(results.size() == 1 && results[0][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_DONE, "PPR done");
     find_entry(loc, index, flags);
     check(index >= 0, "repaired row missing after the clear");
-    check(flags[7:0] >= after - 4 && flags[7:0] <= after + 4 && !flags[14],
-          $sformatf("row count %0d with %0d events after the clear", flags[7:0], after));
+    check(flags[7:0] >= after - 4 && flags[7:0] <= after + 4 && !flags[14], $sformatf(
+          "row count %0d with %0d events after the clear", flags[7:0], after));
     results.delete();
   endtask
 
@@ -1183,19 +1229,23 @@ module tb_sl_repair;
       step();
       if (rep_status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_WAIT_WINDOW) break;
     end
-    check(rep_status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_WAIT_WINDOW, "automatic PPR waits for a window");
+    check(rep_status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_WAIT_WINDOW,
+          "automatic PPR waits for a window");
     holds_before = holds;
     win_left[0+:16] = 16'(ppr_len + `SL_PPR_SLACK + 1);
     step(3);
     win_left[0+:16] = 16'd0;
     step(40);
     check(holds == holds_before + 1, "the rank was not held for the window");
-    check(!ppr_hold && starts == 0, "sequence started in a window that closed before the rank was quiet");
-    check(rep_status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_WAIT_WINDOW, "not back to waiting for a window");
+    check(!ppr_hold && starts == 0,
+          "sequence started in a window that closed before the rank was quiet");
+    check(rep_status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_WAIT_WINDOW,
+          "not back to waiting for a window");
     win_left[0+:16] = 16'd1500;
     wait_idle();
     check(starts == 1, "automatic sequence in the next window");
-    check(results.size() == 1 && results[0][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_DONE, "automatic PPR done");
+    check(results.size() == 1 && results[0][`SL_REP_LOC_OUTCOME] == `SL_REP_OUT_DONE,
+          "automatic PPR done");
     results.delete();
   endtask
 

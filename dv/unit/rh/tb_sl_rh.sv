@@ -529,7 +529,7 @@ module tb_sl_rh;
         if (agg_hist[hist(cyc-2)][k] && vr_prefer[k]) lowest_preferred = k;
       end
       if (lowest_preferred >= 0) lowest = lowest_preferred;
-      if (lowest_preferred >= 0 && lowest_preferred != lowest_any(hist(cyc-2))) preferred_picks++;
+      if (lowest_preferred >= 0 && lowest_preferred != lowest_any(hist(cyc - 2))) preferred_picks++;
       check(m_vr_bank == lowest, $sformatf(
             "victim refresh of bank %0d, expected lowest bank %0d", m_vr_bank, lowest));
       check(exp_agg_valid[m_vr_bank], $sformatf(
@@ -900,8 +900,9 @@ module tb_sl_rh;
         apply_settings();
         toggles++;
       end
-      if (prefer_on && !pending_agg() && !m_vr_valid && maint_state == M_IDLE &&
-          $urandom_range(0, 49) == 0)
+      if (prefer_on && !pending_agg() && !m_vr_valid && maint_state == M_IDLE && $urandom_range(
+              0, 49
+          ) == 0)
         vr_prefer = {$urandom(), $urandom()} & {$urandom(), $urandom()};
       drive_cycle(vr_final, vr_bank);
       rfm_done_hist[hist(cyc)] = m_rfm_done;
@@ -968,7 +969,8 @@ module tb_sl_rh;
       "rfm": check(forced_rfms > 0 && rfms > forced_rfms, "both forced and normal RFMs");
       "disabled": check(triggers == 0 && rfms == 0, "no activity while disabled");
       "saturate": check(rfms > 2 && saturated > 20, "counts held at 1023");
-      "mg_saturate": check(mg_held > 20 && triggers_hot > 0, "row count held at its limit, then triggered");
+      "mg_saturate":
+      check(mg_held > 20 && triggers_hot > 0, "row count held at its limit, then triggered");
       "toggle": check(toggles > 4 && triggers > 0 && rfms > 0, "toggles, triggers and RFMs");
       default: check(triggers > 0 && rfms > 0, "triggers and RFMs");
     endcase

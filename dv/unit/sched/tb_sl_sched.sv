@@ -14,8 +14,8 @@ module tb_sl_sched;
 
   // tRAS of the bank model, lowered by the tests of rows kept open, and
   // tCCD_L, raised by the test of a slow urgent stream
-  int t_ras = T_RAS;
-  int t_ccd_l = T_CCD_L;
+  int   t_ras = T_RAS;
+  int   t_ccd_l = T_CCD_L;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -74,7 +74,7 @@ module tb_sl_sched;
   logic s_rfm_valid = 0, s_rfm_force = 0, s_vr_valid = 0;
   logic [`SL_BANK_W-1:0] s_vr_bank = 0;
   wire [`SL_NUM_BANKS-1:0] s_vr_hot = {{(`SL_NUM_BANKS - 1) {1'b0}}, 1'b1} << s_vr_bank;
-  logic [ `SL_ROW_W-1:0] s_vr_row = 0;
+  logic [`SL_ROW_W-1:0] s_vr_row = 0;
   wire s_ref_done, s_rfm_done, s_vr_done;
   logic [`SL_NUM_BANKS-1:0] rh_act_hold = 0, rh_agg_valid = 0;
   logic [`SL_NUM_BANKS*`SL_ROW_W-1:0] rh_agg_row = 0;
@@ -292,18 +292,18 @@ module tb_sl_sched;
 
   task automatic bank_vectors(longint now);
     if (free_timing) begin
-      bank_act_ok <= '1;
-      bank_rd_ok  <= '1;
-      bank_wr_ok  <= '1;
-      bank_pre_ok <= '1;
+      bank_act_ok  <= '1;
+      bank_rd_ok   <= '1;
+      bank_wr_ok   <= '1;
+      bank_pre_ok  <= '1;
       bank_rd_near <= '1;
       return;
     end
     for (int b = 0; b < 64; b++) begin
-      bank_act_ok[b] <= legal_act(b, now);
-      bank_rd_ok[b]  <= legal_col(b, 0, now);
-      bank_wr_ok[b]  <= legal_col(b, 1, now);
-      bank_pre_ok[b] <= legal_pre(b, now);
+      bank_act_ok[b]  <= legal_act(b, now);
+      bank_rd_ok[b]   <= legal_col(b, 0, now);
+      bank_wr_ok[b]   <= legal_col(b, 1, now);
+      bank_pre_ok[b]  <= legal_pre(b, now);
       bank_rd_near[b] <= near_rd(b, now);
     end
     for (int s = 0; s < 8; s++) group_ref_ok[s] <= legal_ref_group(s >> 2, s & 3, now);
@@ -579,14 +579,35 @@ module tb_sl_sched;
   always @(posedge clk) begin
     if (rst_n && trace_cmds) begin
       if (s_ins_valid)
-        $display("%0d ins %s port %0d bank %0d row %0d col %0d", cycle, s_ins_write ? "W" : "R",
-                 s_ins_port, s_ins_bank, s_ins_row, s_ins_col);
+        $display(
+            "%0d ins %s port %0d bank %0d row %0d col %0d",
+            cycle,
+            s_ins_write ? "W" : "R",
+            s_ins_port,
+            s_ins_bank,
+            s_ins_row,
+            s_ins_col
+        );
       if (m_row_valid)
-        $display("%0d row cmd %0d bank %0d row %0d", cycle, m_row_cmd, {m_row_rank, m_row_bg, m_row_ba},
-                 m_row_row);
+        $display(
+            "%0d row cmd %0d bank %0d row %0d",
+            cycle,
+            m_row_cmd,
+            {
+              m_row_rank, m_row_bg, m_row_ba
+            },
+            m_row_row
+        );
       if (m_col_valid)
-        $display("%0d col cmd %0d bank %0d tag %0h", cycle, m_col_cmd, {m_col_rank, m_col_bg, m_col_ba},
-                 m_col_tag);
+        $display(
+            "%0d col cmd %0d bank %0d tag %0h",
+            cycle,
+            m_col_cmd,
+            {
+              m_col_rank, m_col_bg, m_col_ba
+            },
+            m_col_tag
+        );
     end
   end
 
@@ -692,7 +713,7 @@ module tb_sl_sched;
     end
     if (rst_n && m_col_valid && m_col_cmd == `SL_CMD_RD && !m_col_tag[`SL_TAG_RMW]) begin
       for (int w = 0; w < `SL_REP_WIN; w++)
-        if (copy_busy[w] && m_col_fold == copy_src[w]) n_copy_src_rd++;
+      if (copy_busy[w] && m_col_fold == copy_src[w]) n_copy_src_rd++;
     end
   end
 
@@ -1225,8 +1246,9 @@ module tb_sl_sched;
       rm_watch = 0;
       check(vr_done >= 0, $sformatf("case %0d: maintenance not done", c));
       check(rm_dec >= 0 && rm_retry_rd > rm_dec, $sformatf("case %0d: retry RD not seen", c));
-      $display("retry held by row-hammer control (%s) case %0d offset %0d: RD %0d, decode %0d, maintenance done %0d, retry RD %0d",
-               raa ? "RAA" : "aggressor", c, offsets[c], rm_rd, rm_dec, vr_done, rm_retry_rd);
+      $display(
+          "retry held by row-hammer control (%s) case %0d offset %0d: RD %0d, decode %0d, maintenance done %0d, retry RD %0d",
+          raa ? "RAA" : "aggressor", c, offsets[c], rm_rd, rm_dec, vr_done, rm_retry_rd);
     end
     check(n_bad == 8 && n_slverr == 0, "retry outcomes");
   endtask
@@ -1691,8 +1713,9 @@ module tb_sl_sched;
       logic [`SL_FOLD_W-1:0] f;
       f = {s_ins_bank, s_ins_row, s_ins_col};
       if (s_ins_valid && !s_ins_write && !ur_ins.exists(f)) ur_ins[f] = cycle;
-      if (m_col_valid && m_col_cmd == `SL_CMD_RD && !m_col_tag[`SL_TAG_RMW] &&
-          !ur_rd.exists(m_col_fold))
+      if (m_col_valid && m_col_cmd == `SL_CMD_RD && !m_col_tag[`SL_TAG_RMW] && !ur_rd.exists(
+              m_col_fold
+          ))
         ur_rd[m_col_fold] = cycle;
       if (m_col_valid && m_col_cmd == `SL_CMD_WR) ur_wr_cycles.push_back(cycle);
     end
@@ -1711,7 +1734,9 @@ module tb_sl_sched;
 
   task automatic wait_rd(logic [`SL_FOLD_W-1:0] f, int limit = 2000);
     int n = 0;
-    while (!ur_rd.exists(f) && n < limit) begin
+    while (!ur_rd.exists(
+        f
+    ) && n < limit) begin
       step();
       n++;
     end
@@ -1726,8 +1751,13 @@ module tb_sl_sched;
   int unsigned ub_bad = 0;
 
   always @(posedge clk) begin
-    if (rst_n && ub_watch && ur_ins.exists(ub_line) && !ur_rd.exists(ub_line) &&
-        cycle >= urgent_at(ub_line) + 2) begin
+    if (rst_n && ub_watch && ur_ins.exists(
+            ub_line
+        ) && !ur_rd.exists(
+            ub_line
+        ) && cycle >= urgent_at(
+            ub_line
+        ) + 2) begin
       if (m_col_valid && {m_col_rank, m_col_bg, m_col_ba} == ub_bank && m_col_fold != ub_line) begin
         ub_bad++;
         $display("cycle %0d: %s to the bank of a waiting urgent read", cycle,
@@ -1781,8 +1811,8 @@ module tb_sl_sched;
     insert(0, 2, wl[23], 0, 0, 1);
     insert(0, 0, r, 0, 0, 1);
     ub_watch = 1;
-    ub_bank = X;
-    ub_line = r;
+    ub_bank  = X;
+    ub_line  = r;
     wait_rd(r);
     u = urgent_at(r);
     foreach (ur_wr_cycles[k]) begin
@@ -1793,8 +1823,9 @@ module tb_sl_sched;
     check(ub_bad == 0, "bank rules of the urgent read broken");
     check(ur_rd[r] - u <= 1 + T_WR + T_RP + T_RCD + 8, $sformatf(
           "urgent read issued its RD %0d cycles after urgency", ur_rd[r] - u));
-    $display("drain ended by an urgent read: %0d of %0d writes issued at urgency, RD %0d cycles after urgency",
-             wr_before, 24, ur_rd[r] - u);
+    $display(
+        "drain ended by an urgent read: %0d of %0d writes issued at urgency, RD %0d cycles after urgency",
+        wr_before, 24, ur_rd[r] - u);
     ub_watch = 0;
     drain_all();
     ur_watch = 0;
@@ -1819,7 +1850,8 @@ module tb_sl_sched;
     rtn_ready_pct = 100;
     ur_watch = 1;
     // writes to rank 0, bank 1 of every bank group, two rows each
-    for (int i = 0; i < 16; i++) insert(1, 4, line_of(((i % 8) << 2) | 1, 30 + i / 8, i), FULL, rand_line());
+    for (int i = 0; i < 16; i++)
+      insert(1, 4, line_of(((i % 8) << 2) | 1, 30 + i / 8, i), FULL, rand_line());
     s_ref_valid <= 1;
     s_ref_cmd   <= `SL_CMD_REF;
     s_ref_ab    <= 0;
@@ -1834,14 +1866,18 @@ module tb_sl_sched;
     s_ref_valid <= 0;
     s_ref_force <= 0;
     wait_cycles(T_RFCSB);
-    foreach (rd_line[i]) if (ur_rd.exists(rd_line[i]) && (first_rd < 0 || ur_rd[rd_line[i]] < first_rd))
-      first_rd = ur_rd[rd_line[i]];
+    foreach (rd_line[i])
+      if (ur_rd.exists(rd_line[i]) && (first_rd < 0 || ur_rd[rd_line[i]] < first_rd))
+        first_rd = ur_rd[rd_line[i]];
     check(n_wr_cmd < 16, "every write issued before the REFsb blocked them");
     check(first_rd >= 0 && first_rd < db_ref + T_RFCSB, $sformatf(
-          "reads to other banks waited for the refreshed writes (first RD %0d, REF %0d)", first_rd,
-          db_ref));
-    $display("drain of blocked writes: REF in cycle %0d, first read RD in cycle %0d, %0d WRs before the REF",
-             db_ref, first_rd, n_wr_cmd);
+          "reads to other banks waited for the refreshed writes (first RD %0d, REF %0d)",
+          first_rd,
+          db_ref
+          ));
+    $display(
+        "drain of blocked writes: REF in cycle %0d, first read RD in cycle %0d, %0d WRs before the REF",
+        db_ref, first_rd, n_wr_cmd);
     drain_all();
     ur_watch = 0;
   endtask
@@ -1869,7 +1905,10 @@ module tb_sl_sched;
     check(ub_bad == 0, $sformatf("%0d commands to the bank of a waiting urgent read", ub_bad));
     check(ur_rd[r] - urgent_at(r) <= 2 + T_RTP + T_RP + T_RCD + 8, $sformatf(
           "urgent read behind row hits issued its RD %0d cycles after urgency",
-          ur_rd[r] - urgent_at(r)));
+          ur_rd[r] - urgent_at(
+              r
+          )
+          ));
     $display("urgent read behind row hits and aged writes: RD %0d cycles after urgency",
              ur_rd[r] - urgent_at(r));
     ub_watch = 0;
@@ -1928,7 +1967,9 @@ module tb_sl_sched;
   always @(posedge clk) begin
     if (rst_n && ur_watch && m_row_valid && m_row_cmd == `SL_CMD_ACT && rh_agg_valid[m_row_bank_q()] &&
         m_row_row == rh_agg_row[m_row_bank_q()*`SL_ROW_W+:`SL_ROW_W] && ag_line_set &&
-        cycle < urgent_at(ag_line))
+        cycle < urgent_at(
+            ag_line
+        ))
       ag_early++;
   end
 
@@ -1952,7 +1993,10 @@ module tb_sl_sched;
     check(ag_early == 0, "ACT to the aggressor row before the streaming read was urgent");
     check(ur_rd[ag_line] - urgent_at(ag_line) <= 2 + T_RCD + 6, $sformatf(
           "urgent read to a held aggressor row issued its RD %0d cycles after urgency",
-          ur_rd[ag_line] - urgent_at(ag_line)));
+          ur_rd[ag_line] - urgent_at(
+              ag_line
+          )
+          ));
     $display("urgent read to a held aggressor row: RD %0d cycles after urgency",
              ur_rd[ag_line] - urgent_at(ag_line));
     // A read to another row closes the aggressor row, then a second streaming
@@ -2018,9 +2062,11 @@ module tb_sl_sched;
     vx_bank = X;
     vx_agg = 50;
     // the other banks of X's REFsb set are left open
-    for (int g = 0; g < 8; g++) if (g != (X >> 2)) insert(0, 5, line_of((g << 2) | (X & 3), 5, g), 0, 0);
+    for (int g = 0; g < 8; g++)
+      if (g != (X >> 2)) insert(0, 5, line_of((g << 2) | (X & 3), 5, g), 0, 0);
     wait_cycles(40);
-    for (int i = 0; i < 24; i++) insert(1, 4, line_of((i % 2) ? X : (i % 8) << 2, 60 + i, i), FULL, rand_line());
+    for (int i = 0; i < 24; i++)
+      insert(1, 4, line_of((i % 2) ? X : (i % 8) << 2, 60 + i, i), FULL, rand_line());
     while (n_wr_cmd < 4) step();
     insert(0, 0, r, 0, 0, 1);
     while (!ur_ins.exists(r) || cycle < urgent_at(r) - 2) step();
@@ -2048,11 +2094,13 @@ module tb_sl_sched;
     wait_rd(r);
     u = urgent_at(r);
     wait fork;
-    check(ur_rd[r] - u <= bound, $sformatf(
-          "worst case on one bank: RD %0d cycles after urgency, table bound %0d", ur_rd[r] - u,
-          bound));
-    $display("worst case on one bank: RD %0d cycles after urgency (victim ACTs %s, REFsb %s), table bound %0d at this timing",
-             ur_rd[r] - u, cycle_list(vx_act), cycle_list(vx_ref), bound);
+    check(
+        ur_rd[r] - u <= bound, $sformatf(
+        "worst case on one bank: RD %0d cycles after urgency, table bound %0d", ur_rd[r] - u, bound
+        ));
+    $display(
+        "worst case on one bank: RD %0d cycles after urgency (victim ACTs %s, REFsb %s), table bound %0d at this timing",
+        ur_rd[r] - u, cycle_list(vx_act), cycle_list(vx_ref), bound);
     vx_bank = -1;
     drain_all();
     ur_watch = 0;
@@ -2069,7 +2117,9 @@ module tb_sl_sched;
   always @(posedge clk) begin
     if (rst_n) begin
       if (s_dec_valid && !s_dec_tag[`SL_TAG_RMW] && s_dec_result == `SL_ECC_CE &&
-          ce_scrub_set.exists(s_dec_fold))
+          ce_scrub_set.exists(
+              s_dec_fold
+          ))
         n_ce_scrub++;
       if (dut.wq_count > wq_peak) wq_peak = dut.wq_count;
       if (dut.wb_alloc && (32 - dut.wq_count) < wb_free_min) wb_free_min = 32 - dut.wq_count;
@@ -2083,27 +2133,35 @@ module tb_sl_sched;
     for (int i = 0; i < 4000; i++) begin
       int pick = $urandom_range(0, 99);
       if (pick < 12 && n_scrub_issued < 120) begin
-        logic [`SL_FOLD_W-1:0] f = line_of($urandom_range(0, 63), 200 + n_scrub_issued, n_scrub_issued % 128);
+        logic [`SL_FOLD_W-1:0] f = line_of(
+            $urandom_range(0, 63), 200 + n_scrub_issued, n_scrub_issued % 128
+        );
         ce_scrub_set[f] = 1;
         insert(0, `SL_REQ_SCRUB, f, 0, 0);
         n_scrub_issued++;
       end else if (pick < ((i % 300) < 150 ? 85 : 30)) begin
-        insert(1, 4 + (i % 2), line_of($urandom_range(0, 63), $urandom_range(0, 3), $urandom_range(0, 127)), FULL,
+        insert(1, 4 + (i % 2), line_of(
+               $urandom_range(0, 63), $urandom_range(0, 3), $urandom_range(0, 127)), FULL,
                rand_line());
       end else begin
-        insert(0, i % 4, line_of($urandom_range(0, 63), $urandom_range(0, 3), $urandom_range(0, 127)), 0, 0);
+        insert(0, i % 4, line_of($urandom_range(0, 63), $urandom_range(0, 3), $urandom_range(0, 127)
+               ), 0, 0);
       end
     end
     drain_all(50000);
     check(n_ce_scrub > 0, "no corrected scrub line");
     check(n_wb_alloc + n_swb_drop == n_ce_scrub, $sformatf(
-          "%0d corrected scrub lines but %0d write-backs inserted and %0d dropped", n_ce_scrub,
-          n_wb_alloc, n_swb_drop));
+          "%0d corrected scrub lines but %0d write-backs inserted and %0d dropped",
+          n_ce_scrub,
+          n_wb_alloc,
+          n_swb_drop
+          ));
     check(wq_peak == 32, $sformatf("write queue peaked at %0d, not at its limit", wq_peak));
     check(n_wb_alloc > 0 && wb_free_min <= 3, $sformatf(
           "no write-back inserted with the queue near its limit (fewest free %0d)", wb_free_min));
-    $display("scrub write-backs with a full write queue: %0d corrected, %0d inserted (fewest free at insert %0d), %0d dropped, queue peak %0d",
-             n_ce_scrub, n_wb_alloc, wb_free_min, n_swb_drop, wq_peak);
+    $display(
+        "scrub write-backs with a full write queue: %0d corrected, %0d inserted (fewest free at insert %0d), %0d dropped, queue peak %0d",
+        n_ce_scrub, n_wb_alloc, wb_free_min, n_swb_drop, wq_peak);
   endtask
 
   // A partial write to line B lands in the cycle in which the open write to B,
@@ -2200,7 +2258,8 @@ module tb_sl_sched;
   always @(posedge clk) begin
     if (rst_n && sv_watch) begin
       if (m_col_valid && m_col_cmd == `SL_CMD_WR) sv_last = cycle;
-      else if (dut.wq_aged_write && sv_last >= 0 && cycle - sv_last > sv_gap) sv_gap = cycle - sv_last;
+      else if (dut.wq_aged_write && sv_last >= 0 && cycle - sv_last > sv_gap)
+        sv_gap = cycle - sv_last;
       if (dut.wq_aged_write && sv_last < 0) sv_last = cycle;
     end
   end
@@ -2212,14 +2271,18 @@ module tb_sl_sched;
     rtn_ready_pct = 100;
     sv_watch = 1;
     for (int i = 0; i < 3000; i++) begin
-      if (i % 6 == 0) insert(1, 4, line_of(32 + (i % 16), 3 + (i / 96) % 4, i % 128), FULL, rand_line());
-      else insert(0, i % 4, line_of($urandom_range(0, 31), $urandom_range(0, 7), $urandom_range(0, 127)), 0, 0, 1);
+      if (i % 6 == 0)
+        insert(1, 4, line_of(32 + (i % 16), 3 + (i / 96) % 4, i % 128), FULL, rand_line());
+      else
+        insert(0, i % 4, line_of($urandom_range(0, 31), $urandom_range(0, 7), $urandom_range(0, 127)
+               ), 0, 0, 1);
     end
     sv_watch = 0;
     drain_all(50000);
     check(sv_gap <= 2 * CAP + 100, $sformatf(
           "aged writes saw no WR for %0d cycles under urgent reads", sv_gap));
-    $display("longest gap between WRs with a write past WR_CAP: %0d cycles (WR_CAP %0d)", sv_gap, CAP);
+    $display("longest gap between WRs with a write past WR_CAP: %0d cycles (WR_CAP %0d)", sv_gap,
+             CAP);
   endtask
 
   // Both victim rows of bank X, handed over one at a time as row-hammer
@@ -2262,11 +2325,17 @@ module tb_sl_sched;
     foreach (vx_act[k])
       check(!(vx_act[k] > vx_first_act && vx_act[k] < ur_rd[r]), $sformatf(
             "victim ACT in cycle %0d between the urgent ACT in cycle %0d and its RD in cycle %0d",
-            vx_act[k], vx_first_act, ur_rd[r]));
-    check(ur_rd[r] - urgent_at(r) <= 2 + T_RCD + 6, $sformatf(
-          "urgent read with its pass issued its RD %0d cycles after urgency", ur_rd[r] - urgent_at(r)));
-    $display("urgent read with the pass: ACT in cycle %0d, RD in cycle %0d, victim ACTs in cycles %s",
-             vx_first_act, ur_rd[r], cycle_list(vx_act));
+            vx_act[k],
+            vx_first_act,
+            ur_rd[r]
+            ));
+    check(
+        ur_rd[r] - urgent_at(r) <= 2 + T_RCD + 6, $sformatf(
+        "urgent read with its pass issued its RD %0d cycles after urgency", ur_rd[r] - urgent_at(r)
+        ));
+    $display(
+        "urgent read with the pass: ACT in cycle %0d, RD in cycle %0d, victim ACTs in cycles %s",
+        vx_first_act, ur_rd[r], cycle_list(vx_act));
     vx_bank = -1;
     drain_all();
     ur_watch = 0;
@@ -2292,7 +2361,7 @@ module tb_sl_sched;
     insert(0, 5, line_of(X, 30, 1), 0, 0, 0);
     wait_cycles(60);
     vx_bank = X;
-    vx_agg = A;
+    vx_agg  = A;
     insert(0, 1, r2, 0, 0, 1);
     while (!m_vr_prefer[X]) step();
     fork
@@ -2313,13 +2382,18 @@ module tb_sl_sched;
     wait_rd(r2, 600);
     u = urgent_at(r2);
     check(vx_act.size() == 2 && vx_ref.size() == 1, $sformatf(
-          "%0d victim ACTs and %0d REFsb seen, two and one expected", vx_act.size(), vx_ref.size()));
+          "%0d victim ACTs and %0d REFsb seen, two and one expected", vx_act.size(), vx_ref.size()
+          ));
     if (vx_act.size() == 2 && vx_ref.size() == 1)
       check(vx_act[1] < vx_ref[0], $sformatf(
             "forced REFsb of other banks in cycle %0d between the victim ACTs in cycles %0d and %0d",
-            vx_ref[0], vx_act[0], vx_act[1]));
-    $display("held urgent read: victim ACTs in cycles %s, forced REFsb in cycle %0d, RD %0d cycles after urgency",
-             cycle_list(vx_act), vx_ref.size() ? vx_ref[0] : -1, ur_rd[r2] - u);
+            vx_ref[0],
+            vx_act[0],
+            vx_act[1]
+            ));
+    $display(
+        "held urgent read: victim ACTs in cycles %s, forced REFsb in cycle %0d, RD %0d cycles after urgency",
+        cycle_list(vx_act), vx_ref.size() ? vx_ref[0] : -1, ur_rd[r2] - u);
     vx_bank = -1;
     drain_all();
     ur_watch = 0;
@@ -2354,9 +2428,12 @@ module tb_sl_sched;
     rh_agg_valid[X] <= 0;
     wait_rd(r, 600);
     wait_cycles(2);
-    check(vx_ref.size() == 1 && ur_rd[r] < vx_ref[0], "urgent RD after the forced REFsb that started behind its ACT");
-    check(ur_rd[r] - vx_first_act <= T_RCD + 4, $sformatf(
-          "urgent RD %0d cycles after its ACT with a forced REFsb behind it", ur_rd[r] - vx_first_act));
+    check(vx_ref.size() == 1 && ur_rd[r] < vx_ref[0],
+          "urgent RD after the forced REFsb that started behind its ACT");
+    check(
+        ur_rd[r] - vx_first_act <= T_RCD + 4, $sformatf(
+        "urgent RD %0d cycles after its ACT with a forced REFsb behind it", ur_rd[r] - vx_first_act
+        ));
     $display("urgent ACT in cycle %0d, RD in cycle %0d, forced REFsb in cycle %0d", vx_first_act,
              ur_rd[r], vx_ref.size() ? vx_ref[0] : -1);
     vx_bank = -1;
@@ -2407,17 +2484,25 @@ module tb_sl_sched;
     if (vx_ref.size() > 0) t_ref = vx_ref[0];
     foreach (vx_agg_act[k]) if (act2 < 0 && vx_agg_act[k] > t_ref) act2 = vx_agg_act[k];
     foreach (vx_act[k]) if (vr_first < 0 && vx_act[k] > t_ref) vr_first = vx_act[k];
-    $display("pass ACT %0d, REFsb %0d, second ACT %0d, RD %0d (%0d after the REFsb, bound %0d), victim ACTs %s",
-             vx_first_act, t_ref, act2, ur_rd[r], ur_rd[r] - t_ref, bound, cycle_list(vx_act));
+    $display(
+        "pass ACT %0d, REFsb %0d, second ACT %0d, RD %0d (%0d after the REFsb, bound %0d), victim ACTs %s",
+        vx_first_act, t_ref, act2, ur_rd[r], ur_rd[r] - t_ref, bound, cycle_list(vx_act));
     check(vx_ref.size() == 1 && t_ref > vx_first_act && t_ref < ur_rd[r], $sformatf(
           "forced REFsb in cycle %0d not between the pass ACT in cycle %0d and the RD in cycle %0d",
-          t_ref, vx_first_act, ur_rd[r]));
-    check(act2 > t_ref && act2 < ur_rd[r], "no ACT of the aggressor row between the REFsb and the RD");
+          t_ref,
+          vx_first_act,
+          ur_rd[r]
+          ));
+    check(act2 > t_ref && act2 < ur_rd[r],
+          "no ACT of the aggressor row between the REFsb and the RD");
     check(vx_act.size() == 2, $sformatf("%0d victim ACTs of X, two expected", vx_act.size()));
     check(vr_first < 0 || ur_rd[r] < vr_first, $sformatf(
-          "victim ACT in cycle %0d ahead of the RD in cycle %0d after the REFsb", vr_first, ur_rd[r]));
-    check(ur_rd[r] - t_ref <= bound, $sformatf(
-          "RD %0d cycles after the REFsb that closed its pass row, bound %0d", ur_rd[r] - t_ref, bound));
+          "victim ACT in cycle %0d ahead of the RD in cycle %0d after the REFsb", vr_first, ur_rd[r]
+          ));
+    check(
+        ur_rd[r] - t_ref <= bound, $sformatf(
+        "RD %0d cycles after the REFsb that closed its pass row, bound %0d", ur_rd[r] - t_ref, bound
+        ));
     vx_bank = -1;
     drain_all();
     ur_watch = 0;
@@ -2463,10 +2548,11 @@ module tb_sl_sched;
       agg_row[others[k]*`SL_ROW_W+:`SL_ROW_W] = A;
     end
     rh_agg_valid <= agg_valid;
-    rh_agg_row <= agg_row;
+    rh_agg_row   <= agg_row;
 
     // the other banks of X's set are left open
-    for (int g = 0; g < 8; g++) if (g != (X >> 2)) insert(0, 5, line_of((g << 2) | (X & 3), 5, g), 0, 0);
+    for (int g = 0; g < 8; g++)
+      if (g != (X >> 2)) insert(0, 5, line_of((g << 2) | (X & 3), 5, g), 0, 0);
     wait_cycles(40);
     if (in_set) insert(0, 0, r, 0, 0, 1);
     foreach (others[k]) begin
@@ -2494,12 +2580,14 @@ module tb_sl_sched;
       wait_rd(r, 600);
       check(ca_ahead == 0, $sformatf(
             "%0d urgent ACTs went ahead of the PREs of a forced REFsb with an urgent read in its set",
-            ca_ahead));
+            ca_ahead
+            ));
     end else begin
       check(ca_ahead > 0, "no urgent ACT went ahead of the PREs of a forced REFsb of another set");
     end
-    $display("forced REFsb of the set of bank %0d, %s urgent read in it: first PRE in cycle %0d, REFsb in cycle %0d, %0d urgent ACTs ahead of its PREs",
-             X, in_set ? "with an" : "without", pre_first, vx_ref.size() ? vx_ref[0] : -1, ca_ahead);
+    $display(
+        "forced REFsb of the set of bank %0d, %s urgent read in it: first PRE in cycle %0d, REFsb in cycle %0d, %0d urgent ACTs ahead of its PREs",
+        X, in_set ? "with an" : "without", pre_first, vx_ref.size() ? vx_ref[0] : -1, ca_ahead);
     agg_valid = rh_agg_valid;
     foreach (others[k]) agg_valid[others[k]] = 0;
     agg_valid[X] = 0;
@@ -2539,7 +2627,7 @@ module tb_sl_sched;
     insert(0, 5, line_of(X, 30, 1), 0, 0, 0);
     wait_cycles(60);
     vx_bank = X;
-    vx_agg = A;
+    vx_agg  = A;
     insert(0, 1, r2, 0, 0, 1);
     while (!m_vr_prefer[X]) step();
     rh_act_hold[X] <= 1;
@@ -2563,10 +2651,11 @@ module tb_sl_sched;
       end
     join
     wait_rd(r2, 800);
-    check(vh_acts == 0, $sformatf("%0d victim ACTs of bank %0d while its ACTs were held at RAA_MMT",
-                                  vh_acts, X));
-    $display("held urgent read on a bank at RAA_MMT: victim ACTs in cycles %s, forced RFMsb in cycles %s, %0d victim ACTs under the hold",
-             cycle_list(vx_act), cycle_list(rfm_done), vh_acts);
+    check(vh_acts == 0, $sformatf(
+          "%0d victim ACTs of bank %0d while its ACTs were held at RAA_MMT", vh_acts, X));
+    $display(
+        "held urgent read on a bank at RAA_MMT: victim ACTs in cycles %s, forced RFMsb in cycles %s, %0d victim ACTs under the hold",
+        cycle_list(vx_act), cycle_list(rfm_done), vh_acts);
     vx_bank = -1;
     drain_all();
     ur_watch = 0;
@@ -2609,7 +2698,7 @@ module tb_sl_sched;
     insert(0, 5, line_of(X, 30, 1), 0, 0, 0);
     wait_cycles(60);
     vx_bank = X;
-    vx_agg = A;
+    vx_agg  = A;
 
     // Ports 2 and 3 read rows 40 and 41 of X by turns, faster than tRC
     // serves them. The pair of X is handed over with the held read's insert.
@@ -2641,21 +2730,28 @@ module tb_sl_sched;
       if (ur_rd[others[k]] > last_other) last_other = ur_rd[others[k]];
     end
     check(held >= 0, "the read to the aggressor row was never held after the pass");
-    check(vx_act.size() == 2, $sformatf("%0d victim ACTs of bank %0d, two expected", vx_act.size(), X));
+    check(vx_act.size() == 2, $sformatf(
+          "%0d victim ACTs of bank %0d, two expected", vx_act.size(), X));
     if (vx_act.size() == 2 && held >= 0) begin
       check(vx_act[0] <= max2(last_marked, held) + T_RAS + T_RP + 6, $sformatf(
             "first victim ACT in cycle %0d, the reads urgent at the hold in cycle %0d had their last RD in cycle %0d",
-            vx_act[0], held, last_marked));
+            vx_act[0],
+            held,
+            last_marked
+            ));
       check(ur_rd[r2] <= vx_act[1] + T_RC + T_RCD + 6, $sformatf(
             "held read's RD in cycle %0d, second victim ACT in cycle %0d", ur_rd[r2], vx_act[1]));
     end
     check(ur_rd[r2] < last_other, $sformatf(
           "held read's RD in cycle %0d after the last RD of the other streams in cycle %0d",
-          ur_rd[r2], last_other));
-    $display("held read with two other streams on its bank: held in cycle %0d with %0d reads urgent, their last RD %0d, victim ACTs %s, RD %0d cycles after urgency, streams' last RD %0d",
-             held, marked, last_marked, cycle_list(vx_act), ur_rd[r2] - u, last_other);
+          ur_rd[r2],
+          last_other
+          ));
+    $display(
+        "held read with two other streams on its bank: held in cycle %0d with %0d reads urgent, their last RD %0d, victim ACTs %s, RD %0d cycles after urgency, streams' last RD %0d",
+        held, marked, last_marked, cycle_list(vx_act), ur_rd[r2] - u, last_other);
     hs_watch = 0;
-    vx_bank = -1;
+    vx_bank  = -1;
     drain_all();
     ur_watch = 0;
   endtask
@@ -2671,8 +2767,13 @@ module tb_sl_sched;
   logic [`SL_FOLD_W-1:0] ac_line;
 
   always @(posedge clk) begin
-    if (rst_n && ac_watch && ur_ins.exists(ac_line) && !ur_rd.exists(ac_line) &&
-        cycle >= urgent_at(ac_line) + 2 && !dut.drain_reg) begin
+    if (rst_n && ac_watch && ur_ins.exists(
+            ac_line
+        ) && !ur_rd.exists(
+            ac_line
+        ) && cycle >= urgent_at(
+            ac_line
+        ) + 2 && !dut.drain_reg) begin
       if (m_col_valid && m_col_tag[`SL_TAG_RMW]) begin
         ac_wq_cmds++;
         $display("cycle %0d: %s of write entry %0d while an urgent read waits", cycle,
@@ -2708,10 +2809,12 @@ module tb_sl_sched;
     wait_rd(p, 400);
     $display("pass user RD in cycle %0d, agg_passed[X]=%0d", ur_rd[p], dut.agg_passed_reg[X]);
     vx_bank = X;
-    vx_agg = A;
-    for (int g = 0; g < 8; g++) if (g != (X >> 2)) insert(0, 5, line_of((g << 2) | (X & 3), 5, g), 0, 0);
+    vx_agg  = A;
+    for (int g = 0; g < 8; g++)
+      if (g != (X >> 2)) insert(0, 5, line_of((g << 2) | (X & 3), 5, g), 0, 0);
     wait_cycles(40);
-    for (int i = 0; i < 24; i++) insert(1, 4, line_of((i % 2) ? X : (i % 8) << 2, 60 + i, i), FULL, rand_line());
+    for (int i = 0; i < 24; i++)
+      insert(1, 4, line_of((i % 2) ? X : (i % 8) << 2, 60 + i, i), FULL, rand_line());
     while (n_wr_cmd < 4) step();
     insert(0, 0, r, 0, 0, 1);
     while (!ur_ins.exists(r) || cycle < urgent_at(r) - 2) step();
@@ -2738,8 +2841,12 @@ module tb_sl_sched;
     foreach (vx_act[k])
       check(!(vx_act[k] > u + 2 && vx_act[k] < ur_rd[r]) || k == 0, $sformatf(
             "second victim ACT in cycle %0d after urgency %0d and before the RD in cycle %0d",
-            vx_act[k], u, ur_rd[r]));
-    check(ur_rd[r] - u <= bound, $sformatf("RD %0d cycles after urgency, bound %0d", ur_rd[r] - u, bound));
+            vx_act[k],
+            u,
+            ur_rd[r]
+            ));
+    check(ur_rd[r] - u <= bound, $sformatf(
+          "RD %0d cycles after urgency, bound %0d", ur_rd[r] - u, bound));
     vx_bank = -1;
     drain_all();
     ur_watch = 0;
@@ -2773,10 +2880,12 @@ module tb_sl_sched;
     wait_rd(r1, 200);
     // cycles counted as the check counts them, from the first cycle of urgency
     counted = ur_rd[r1] - ur_ins[r1] - 2;
-    check(ac_wq_cmds == 0, $sformatf("%0d write-queue commands while the urgent read waited", ac_wq_cmds));
+    check(ac_wq_cmds == 0, $sformatf(
+          "%0d write-queue commands while the urgent read waited", ac_wq_cmds));
     check(counted <= 10, $sformatf("urgent read counted %0d cycles to its RD, bound 10", counted));
-    $display("age-cap counterexample: followed read RD after %0d counted cycles, %0d write-queue commands in front",
-             counted, ac_wq_cmds);
+    $display(
+        "age-cap counterexample: followed read RD after %0d counted cycles, %0d write-queue commands in front",
+        counted, ac_wq_cmds);
     ac_watch = 0;
     drain_all();
     ur_watch = 0;
@@ -2869,8 +2978,8 @@ module tb_sl_sched;
     read_back(4);
     drain_all();
     check(n_copy_done == 4, "copy writes placed");
-    check(max_wq_occ == 32, $sformatf("write queue with its reserved entries reached %0d of 32",
-                                      max_wq_occ));
+    check(max_wq_occ == 32, $sformatf(
+          "write queue with its reserved entries reached %0d of 32", max_wq_occ));
   endtask
 
   // A copy read inserted behind a scrub read of its source line drops the
@@ -2897,7 +3006,7 @@ module tb_sl_sched;
     logic [`SL_FOLD_W-1:0] bad = line_of(11, 4, 4);
     logic [`SL_FOLD_W-1:0] once = line_of(12, 4, 4);
     ue_always_line = bad;
-    ue_once_line = once;
+    ue_once_line   = once;
     copy_insert(0, bad, dst_of(0));
     copy_insert(1, once, dst_of(1));
     copy_wait_all();
@@ -2975,14 +3084,15 @@ module tb_sl_sched;
       rank1_command = (m_row_valid && m_row_rank == 1) || (m_col_valid && m_col_rank == 1);
       rank1_read = 0;
       for (int p = 0; p < 4; p++)
-        for (int q = 0; q < 64; q++)
-          if (slot_busy[p][q] && exp_fold[p][q][`SL_FOLD_RANK] == 1) rank1_read = 1;
+      for (int q = 0; q < 64; q++)
+      if (slot_busy[p][q] && exp_fold[p][q][`SL_FOLD_RANK] == 1) rank1_read = 1;
       if (rank1_command) n_rank1_held++;
       if (rank1_read && !rank1_command && cycle < rank1_refresh_end) rank1_refresh_cycles++;
       else rank1_read_wait = (rank1_read && !rank1_command) ? rank1_read_wait + 1 : 0;
       if (rank1_read_wait > rank1_read_wait_worst) rank1_read_wait_worst = rank1_read_wait;
     end
-    if (rst_n && !s_ppr_hold) check(m_ref_hold == 0 || m_ppr_quiet, "refresh hold without a repair hold");
+    if (rst_n && !s_ppr_hold)
+      check(m_ref_hold == 0 || m_ppr_quiet, "refresh hold without a repair hold");
     if (rst_n && m_ppr_quiet) begin
       ppr_seen_quiet = 1;
       check(m_ref_hold == 2'b01, "quiet rank 0 without its refresh hold");
@@ -2992,9 +3102,9 @@ module tb_sl_sched;
       check(!(m_row_valid && m_row_rank == 0) || m_ppr_cmd_done,
             "row command to the quiet rank outside the sequence");
       for (int p = 0; p < 6; p++)
-        for (int q = 0; q < 64; q++)
-          check(!(ppr_old_read[p][q] && slot_busy[p][q]),
-                "read queued to the held rank before the hold still waiting when quiet");
+      for (int q = 0; q < 64; q++)
+      check(!(ppr_old_read[p][q] && slot_busy[p][q]),
+            "read queued to the held rank before the hold still waiting when quiet");
     end
   end
 
@@ -3058,7 +3168,8 @@ module tb_sl_sched;
     check(n_rank1_held > 0, "the other rank stopped while rank 0 was held");
     check(rank1_read_wait_worst < 100, $sformatf(
           "a streaming read of rank 1 waited %0d cycles with no rank 1 command while rank 0 was held",
-          rank1_read_wait_worst));
+          rank1_read_wait_worst
+          ));
     check(n_maint_done == n_maint_req, "maintenance requests not completed");
     $display("commands to rank 1 while rank 0 was held: %0d, quiet: %0d", n_rank1_held,
              n_rank1_quiet);
@@ -3304,23 +3415,35 @@ module tb_sl_sched;
       step();
       n++;
     end
-    check(idle, $sformatf("two rows of one bank not served in %0d cycles (ACTs %s, PREs %s)", n,
-                          cycle_list(kr_act), cycle_list(kr_pre)));
-    check(kr_act.size() == 2, $sformatf("%0d ACTs to bank %0d for two rows (cycles %s)",
-                                        kr_act.size(), X, cycle_list(kr_act)));
+    check(idle, $sformatf(
+          "two rows of one bank not served in %0d cycles (ACTs %s, PREs %s)",
+          n,
+          cycle_list(
+              kr_act
+          ),
+          cycle_list(
+              kr_pre
+          )
+          ));
+    check(kr_act.size() == 2, $sformatf(
+          "%0d ACTs to bank %0d for two rows (cycles %s)", kr_act.size(), X, cycle_list(kr_act)));
     if (kind < 2)
       check(ur_rd.exists(older) && ur_rd.exists(younger) && ur_rd[older] < ur_rd[younger],
             "the older read did not issue its RD first");
     if (kind >= 3)
-      check(ur_rd.exists(older) && ur_wr_cycles.size() == 1 &&
-            ((kind == 3) == (ur_wr_cycles[0] < ur_rd[older])), $sformatf(
+      check(ur_rd.exists(older
+            ) && ur_wr_cycles.size() == 1 && ((kind == 3) == (ur_wr_cycles[0] < ur_rd[older])),
+            $sformatf(
             "the younger of a read and a write went first (RD %0d, WR %0d)",
-            ur_rd.exists(older) ? ur_rd[older] : -1,
-            ur_wr_cycles.size() > 0 ? ur_wr_cycles[0] : -1));
+            ur_rd.exists(
+                older
+            ) ? ur_rd[older] : -1,
+            ur_wr_cycles.size() > 0 ? ur_wr_cycles[0] : -1
+            ));
     $display("two rows of bank %0d, kind %0d, tRAS %0d: ACTs %s, PREs %s", X, kind, ras,
              cycle_list(kr_act), cycle_list(kr_pre));
     kr_bank = -1;
-    t_ras = T_RAS;
+    t_ras   = T_RAS;
     drain_all();
     ur_watch = 0;
   endtask
@@ -3349,8 +3472,8 @@ module tb_sl_sched;
       if (i == 300) begin
         insert(0, 0, r, 0, 0, 1);
       end else if (rq_occ < 40) begin
-        insert(0, scrub ? `SL_REQ_SCRUB : 4 + (n_low % 2),
-               line_of((n_low % 8) << 2, 3 + n_low / 1024, (n_low / 8) % 128), 0, 0, 0);
+        insert(0, scrub ? `SL_REQ_SCRUB : 4 + (n_low % 2), line_of(
+               (n_low % 8) << 2, 3 + n_low / 1024, (n_low / 8) % 128), 0, 0, 0);
         n_low++;
       end else begin
         step();
@@ -3363,11 +3486,17 @@ module tb_sl_sched;
     foreach (rk_col[k]) if (rk_col[k] >= legal && rk_col[k] < ur_rd[r]) in_window++;
     check(in_window <= 1, $sformatf(
           "%0d column commands to the other rank after the urgent RD was legal but for the rank switch",
-          in_window));
+          in_window
+          ));
     check(ur_rd[r] - urgent_at(r) <= 2 + 2 * T_RTR, $sformatf(
-          "urgent read on the other rank issued its RD %0d cycles after urgency", ur_rd[r] - urgent_at(r)));
-    $display("%s stream on rank 0: urgent rank-1 RD %0d cycles after urgency, %0d other-rank commands in the window",
-             scrub ? "scrub" : "best-effort", ur_rd[r] - urgent_at(r), in_window);
+          "urgent read on the other rank issued its RD %0d cycles after urgency",
+          ur_rd[r] - urgent_at(
+              r
+          )
+          ));
+    $display(
+        "%s stream on rank 0: urgent rank-1 RD %0d cycles after urgency, %0d other-rank commands in the window",
+        scrub ? "scrub" : "best-effort", ur_rd[r] - urgent_at(r), in_window);
     kr_bank = -1;
     rk_rank = -1;
     drain_all(50000);
@@ -3386,13 +3515,16 @@ module tb_sl_sched;
     for (int i = 0; i < 4000; i++) begin
       if (i % 37 == 0) begin
         logic [`SL_FOLD_W-1:0] f;
-        do f = line_of($urandom_range(0, 63), $urandom_range(4, 7), $urandom_range(0, 127));
-        while (ur_ins.exists(f));
+        do
+        f = line_of($urandom_range(0, 63), $urandom_range(4, 7), $urandom_range(0, 127));
+        while (ur_ins.exists(
+            f
+        ));
         insert(0, i % 4, f, 0, 0, 1);
         st.push_back(f);
       end else if (i % 11 == 0) begin
-        insert(1, 4, line_of($urandom_range(0, 63), $urandom_range(8, 11), $urandom_range(0, 127)), FULL,
-               rand_line());
+        insert(1, 4, line_of($urandom_range(0, 63), $urandom_range(8, 11), $urandom_range(0, 127)),
+               FULL, rand_line());
       end else if (rq_occ < 48) begin
         insert(0, 5, line_of(((i % 2) << 5) | ((i / 2) % 8) << 2, 3, (i / 16) % 128), 0, 0, 0);
       end else begin
@@ -3404,8 +3536,9 @@ module tb_sl_sched;
       if (ur_rd.exists(st[k]) && ur_rd[st[k]] - urgent_at(st[k]) > worst)
         worst = ur_rd[st[k]] - urgent_at(st[k]);
     check(worst <= 135, $sformatf("streaming read issued its RD %0d cycles after urgency", worst));
-    $display("urgent reads on both ranks: worst RD %0d cycles after urgency over %0d streaming reads",
-             worst, st.size());
+    $display(
+        "urgent reads on both ranks: worst RD %0d cycles after urgency over %0d streaming reads",
+        worst, st.size());
     ur_watch = 0;
   endtask
 
@@ -3416,7 +3549,8 @@ module tb_sl_sched;
   longint entry_ins[64];
 
   always @(posedge clk) begin
-    if (rst_n && s_ins_valid && !s_ins_write && dut.u_rq.ins_take) entry_ins[dut.rq_free_idx] = cycle;
+    if (rst_n && s_ins_valid && !s_ins_write && dut.u_rq.ins_take)
+      entry_ins[dut.rq_free_idx] = cycle;
   end
 
   // RDs of reads younger than the watched line w, to bank ys_bank, or to
@@ -3428,8 +3562,12 @@ module tb_sl_sched;
   int ys_rank = -1;
 
   always @(posedge clk) begin
-    if (rst_n && (ys_bank >= 0 || ys_rank >= 0) && ur_ins.exists(ys_line) && !ur_rd.exists(ys_line) &&
-        m_col_valid && m_col_cmd == `SL_CMD_RD && !m_col_tag[`SL_TAG_RMW] && m_col_fold != ys_line) begin
+    if (rst_n && (ys_bank >= 0 || ys_rank >= 0) && ur_ins.exists(
+            ys_line
+        ) && !ur_rd.exists(
+            ys_line
+        ) && m_col_valid && m_col_cmd == `SL_CMD_RD && !m_col_tag[`SL_TAG_RMW] &&
+            m_col_fold != ys_line) begin
       if (entry_ins[m_col_tag[`SL_RQ_IDX_W-1:0]] < ur_ins[ys_line]) ys_older_last = cycle;
       else if (ys_bank >= 0 ? {m_col_rank, m_col_bg, m_col_ba} == ys_bank : m_col_rank == ys_rank)
         ys_rd.push_back(cycle);
@@ -3460,7 +3598,8 @@ module tb_sl_sched;
       if (i == 300) begin
         insert(0, 1, r, 0, 0, 1);
       end else if (rq_occ < 32) begin
-        insert(0, (n % 2) ? 2 : 0, line_of(X, 5, (n % 2) ? 64 + (n / 2) % 64 : (n / 2) % 64), 0, 0, 1);
+        insert(0, (n % 2) ? 2 : 0, line_of(X, 5, (n % 2) ? 64 + (n / 2) % 64 : (n / 2) % 64), 0, 0,
+               1);
         n++;
       end else begin
         step();
@@ -3472,25 +3611,35 @@ module tb_sl_sched;
     if (!same_bank && act_at >= 0 && act_at + T_RCD - T_RTR + 1 > start)
       start = act_at + T_RCD - T_RTR + 1;
     foreach (ys_rd[k]) if (ys_rd[k] >= start && ys_rd[k] < ur_rd[r]) late++;
-    check(late == 0, $sformatf("%0d RDs of younger reads to %s before the urgent read's RD", late,
-                               same_bank ? "its bank" : "the other rank"));
-    if (same_bank) check(kr_pre.size() == 0 || kr_pre[kr_pre.size()-1] > ys_older_last,
-                         "PRE of the urgent read's bank before the last RD of an older read");
+    check(late == 0, $sformatf(
+          "%0d RDs of younger reads to %s before the urgent read's RD",
+          late,
+          same_bank ? "its bank" : "the other rank"
+          ));
+    if (same_bank)
+      check(kr_pre.size() == 0 || kr_pre[kr_pre.size()-1] > ys_older_last,
+            "PRE of the urgent read's bank before the last RD of an older read");
     if (same_bank) bound = max2(ys_older_last, urgent_at(r)) + T_RTP + T_RP + T_RCD + 6;
     else bound = max2(max2(ys_older_last + T_RTR, act_at + T_RCD), urgent_at(r) + 1) + 2;
     check(ur_rd[r] <= bound, $sformatf(
           "urgent read issued its RD in cycle %0d, %0d cycles after urgency, bound cycle %0d",
-          ur_rd[r], ur_rd[r] - urgent_at(r), bound));
-    $display("urgent stream on bank %0d at tCCD_L %0d: read to %s RD %0d cycles after urgency, %0d after the last older RD",
-             X, ccd_l, same_bank ? "another row" : "the other rank", ur_rd[r] - urgent_at(r),
-             ur_rd[r] - ys_older_last);
+          ur_rd[r],
+          ur_rd[r] - urgent_at(
+              r
+          ),
+          bound
+          ));
+    $display(
+        "urgent stream on bank %0d at tCCD_L %0d: read to %s RD %0d cycles after urgency, %0d after the last older RD",
+        X, ccd_l, same_bank ? "another row" : "the other rank", ur_rd[r] - urgent_at(r),
+        ur_rd[r] - ys_older_last);
     ys_bank = -1;
     ys_rank = -1;
     kr_bank = -1;
     kr_act.delete();
     kr_pre.delete();
     drain_all(50000);
-    t_ccd_l = T_CCD_L;
+    t_ccd_l  = T_CCD_L;
     ur_watch = 0;
   endtask
 
@@ -3509,7 +3658,8 @@ module tb_sl_sched;
       if (i == 300) begin
         insert(0, 4, r, 0, 0, 0);
       end else if (rq_occ < 32) begin
-        insert(0, (n % 2) ? 2 : 0, line_of(X, 5, (n % 2) ? 64 + (n / 2) % 64 : (n / 2) % 64), 0, 0, 1);
+        insert(0, (n % 2) ? 2 : 0, line_of(X, 5, (n % 2) ? 64 + (n / 2) % 64 : (n / 2) % 64), 0, 0,
+               1);
         n++;
       end else begin
         step();
@@ -3519,11 +3669,15 @@ module tb_sl_sched;
     wait_rd(r, 20000);
     check(ur_rd.exists(r) && ur_rd[r] < stream_end && ur_rd[r] - ur_ins[r] <= 60, $sformatf(
           "best-effort read on rank 1 issued its RD %0d cycles after its insert, the stream ended in cycle %0d",
-          ur_rd.exists(r) ? ur_rd[r] - ur_ins[r] : -1, stream_end));
+          ur_rd.exists(
+              r
+          ) ? ur_rd[r] - ur_ins[r] : -1,
+          stream_end
+          ));
     $display("best-effort read beside an urgent stream at tCCD_L 6: RD %0d cycles after insert",
              ur_rd[r] - ur_ins[r]);
     drain_all(50000);
-    t_ccd_l = T_CCD_L;
+    t_ccd_l  = T_CCD_L;
     ur_watch = 0;
   endtask
 
@@ -3538,92 +3692,92 @@ module tb_sl_sched;
     @(posedge clk);
     ctrl_enable <= 1;
     case (test_name)
-      "basic":           t_basic();
-      "wrw_full":        t_wrw(0);
-      "wrw_partial":     t_wrw(1);
-      "deadlock":        t_deadlock();
-      "poison_fwd":      t_poison_fwd();
-      "p_after_w1":      t_p_after_w1();
-      "starve":          t_starve();
-      "retry_clean":     t_retry(1);
-      "retry_ue":        t_retry(0);
-      "scrub_wb":        t_scrub_wb();
-      "random":          t_random(4000, 33, 50, 0);
-      "random_err":      t_random(4000, 33, 50, 1);
-      "maint":           t_maint();
-      "util_seq":        t_util(1);
-      "util_mix":        t_util(0);
-      "drain_hold":      t_drain_hold();
-      "retry_drain":     t_retry_drain();
-      "rmw_aged":        t_rmw_aged();
-      "retry_maint":     t_retry_maint();
-      "retry_vr_sweep":  t_retry_maint(1);
-      "agg_write":       t_agg_write();
-      "ref_withdraw":    t_ref_withdraw();
-      "ref_stream":      t_ref_stream();
-      "sr_maint":        t_sr_maint();
-      "retry_hold":      t_retry_hold();
-      "retry_agg":       t_retry_agg(0);
-      "retry_raa":       t_retry_agg(1);
-      "ref_hits":        t_ref_hits(2);
-      "ref_beside_hits": t_ref_hits(0);
-      "drain_reads":     t_drain_reads();
-      "drain_urgent":    t_drain_urgent();
-      "drain_blocked":   t_drain_blocked();
-      "urgent_bank":     t_urgent_bank();
-      "urgent_class":    t_urgent_class();
-      "urgent_agg":      t_urgent_agg();
-      "urgent_worst":    t_urgent_worst();
-      "swb_margin":      t_swb_margin();
-      "pred_same_cycle": t_pred_same_cycle();
-      "urgent_merge":    t_urgent_merge();
-      "urgent_vr":       t_urgent_vr();
-      "urgent_starve":   t_urgent_starve();
-      "copy_dec":        t_copy_dec();
-      "copy_fwd_full":   t_copy_fwd(0);
-      "copy_fwd_part":   t_copy_fwd(1);
-      "copy_full":       t_copy_full();
-      "copy_poison":     t_copy_poison();
-      "copy_fwd_poison": t_copy_fwd_poison();
-      "copy_scrub":      t_copy_scrub();
-      "copy_random":     t_copy_random(3000);
-      "ppr":             t_ppr();
-      "ppr_sr":          t_ppr_sr();
-      "ppr_late":        t_ppr_late();
-      "urgent_vr_act":   t_urgent_vr_act();
-      "urgent_vr_forced": t_urgent_vr_forced();
-      "urgent_ref_act":  t_urgent_ref_act();
-      "urgent_pass_return": t_urgent_pass_return();
-      "agecap_trace":    t_agecap_trace();
-      "urgent_pass_other": t_urgent_pass_other(1);
+      "basic":                   t_basic();
+      "wrw_full":                t_wrw(0);
+      "wrw_partial":             t_wrw(1);
+      "deadlock":                t_deadlock();
+      "poison_fwd":              t_poison_fwd();
+      "p_after_w1":              t_p_after_w1();
+      "starve":                  t_starve();
+      "retry_clean":             t_retry(1);
+      "retry_ue":                t_retry(0);
+      "scrub_wb":                t_scrub_wb();
+      "random":                  t_random(4000, 33, 50, 0);
+      "random_err":              t_random(4000, 33, 50, 1);
+      "maint":                   t_maint();
+      "util_seq":                t_util(1);
+      "util_mix":                t_util(0);
+      "drain_hold":              t_drain_hold();
+      "retry_drain":             t_retry_drain();
+      "rmw_aged":                t_rmw_aged();
+      "retry_maint":             t_retry_maint();
+      "retry_vr_sweep":          t_retry_maint(1);
+      "agg_write":               t_agg_write();
+      "ref_withdraw":            t_ref_withdraw();
+      "ref_stream":              t_ref_stream();
+      "sr_maint":                t_sr_maint();
+      "retry_hold":              t_retry_hold();
+      "retry_agg":               t_retry_agg(0);
+      "retry_raa":               t_retry_agg(1);
+      "ref_hits":                t_ref_hits(2);
+      "ref_beside_hits":         t_ref_hits(0);
+      "drain_reads":             t_drain_reads();
+      "drain_urgent":            t_drain_urgent();
+      "drain_blocked":           t_drain_blocked();
+      "urgent_bank":             t_urgent_bank();
+      "urgent_class":            t_urgent_class();
+      "urgent_agg":              t_urgent_agg();
+      "urgent_worst":            t_urgent_worst();
+      "swb_margin":              t_swb_margin();
+      "pred_same_cycle":         t_pred_same_cycle();
+      "urgent_merge":            t_urgent_merge();
+      "urgent_vr":               t_urgent_vr();
+      "urgent_starve":           t_urgent_starve();
+      "copy_dec":                t_copy_dec();
+      "copy_fwd_full":           t_copy_fwd(0);
+      "copy_fwd_part":           t_copy_fwd(1);
+      "copy_full":               t_copy_full();
+      "copy_poison":             t_copy_poison();
+      "copy_fwd_poison":         t_copy_fwd_poison();
+      "copy_scrub":              t_copy_scrub();
+      "copy_random":             t_copy_random(3000);
+      "ppr":                     t_ppr();
+      "ppr_sr":                  t_ppr_sr();
+      "ppr_late":                t_ppr_late();
+      "urgent_vr_act":           t_urgent_vr_act();
+      "urgent_vr_forced":        t_urgent_vr_forced();
+      "urgent_ref_act":          t_urgent_ref_act();
+      "urgent_pass_return":      t_urgent_pass_return();
+      "agecap_trace":            t_agecap_trace();
+      "urgent_pass_other":       t_urgent_pass_other(1);
       "urgent_pass_other_noref": t_urgent_pass_other(0);
-      "urgent_close_acts": t_urgent_close_acts(1);
-      "urgent_close_other": t_urgent_close_acts(0);
-      "urgent_vr_raa":   t_urgent_vr_raa();
-      "two_rows_urgent": t_two_rows(0, 3);
-      "two_rows_urgent_ras2": t_two_rows(0, 2);
-      "two_rows_aged":   t_two_rows(1, 3);
-      "two_rows_writes": t_two_rows(2, 3);
-      "two_rows_drain_read": t_two_rows(3, 3);
-      "two_rows_read_drain": t_two_rows(4, 3);
-      "urgent_rank":     t_urgent_rank(0);
-      "urgent_rank_scrub": t_urgent_rank(1);
-      "urgent_rank_both": t_urgent_rank_both();
-      "urgent_held_stream": t_urgent_held_stream();
-      "urgent_stream_row": t_urgent_stream(1);
-      "urgent_stream_row_slow": t_urgent_stream(1, 6);
-      "urgent_stream_rank": t_urgent_stream(0);
-      "best_effort_rank": t_best_effort_rank();
+      "urgent_close_acts":       t_urgent_close_acts(1);
+      "urgent_close_other":      t_urgent_close_acts(0);
+      "urgent_vr_raa":           t_urgent_vr_raa();
+      "two_rows_urgent":         t_two_rows(0, 3);
+      "two_rows_urgent_ras2":    t_two_rows(0, 2);
+      "two_rows_aged":           t_two_rows(1, 3);
+      "two_rows_writes":         t_two_rows(2, 3);
+      "two_rows_drain_read":     t_two_rows(3, 3);
+      "two_rows_read_drain":     t_two_rows(4, 3);
+      "urgent_rank":             t_urgent_rank(0);
+      "urgent_rank_scrub":       t_urgent_rank(1);
+      "urgent_rank_both":        t_urgent_rank_both();
+      "urgent_held_stream":      t_urgent_held_stream();
+      "urgent_stream_row":       t_urgent_stream(1);
+      "urgent_stream_row_slow":  t_urgent_stream(1, 6);
+      "urgent_stream_rank":      t_urgent_stream(0);
+      "best_effort_rank":        t_best_effort_rank();
 
-      "wq_aged_row":     t_wq_aged_row(0);
-      "wq_aged_merge":   t_wq_aged_row(1);
-      "wq_aged_behind":  t_wq_aged_row(1, 1);
-      "wq_be_read":      t_wq_be_read();
-      "xq_older_write":  t_xq_older_write();
+      "wq_aged_row":      t_wq_aged_row(0);
+      "wq_aged_merge":    t_wq_aged_row(1);
+      "wq_aged_behind":   t_wq_aged_row(1, 1);
+      "wq_be_read":       t_wq_be_read();
+      "xq_older_write":   t_xq_older_write();
       "xq_younger_write": t_xq_younger_write();
       "xq_drain_restart": t_xq_drain_restart();
-      "xq_copy_scrub":   t_xq_copy_scrub();
-      default:           fail({"unknown test ", test_name});
+      "xq_copy_scrub":    t_xq_copy_scrub();
+      default:            fail({"unknown test ", test_name});
     endcase
     check(n_returned + n_scrub == n_reads, $sformatf(
           "returns %0d + scrub %0d != reads %0d", n_returned, n_scrub, n_reads));

@@ -45,8 +45,8 @@ module tb_sl_xbar;
   } line_t;
 
   // Lines taken at the last edge, due at the ports at this edge
-  line_t       due         [  $];
-  int unsigned seq         [NSC];
+  line_t       due        [  $];
+  int unsigned seq        [NSC];
   int unsigned sent_total;
   int unsigned got_total;
 
