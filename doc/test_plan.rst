@@ -1586,8 +1586,9 @@ failing test, a missing coverage file and a unit without points.
 
 CI runs a part of ``make coverage`` that ``dv/coverage/ci_part.txt``
 defines: every unit bench and the top-level tests of
-``dv/tests/coverage_ci.list`` (the boot, sequential and ``top_cover_*``
-tests). It is judged on its own against 95% of lines and 90% of branches in
+``dv/tests/coverage_ci.list``: ``top_boot``, ``top_seq_rw`` and every
+``top_cover_*`` test except ``top_cover_init_preab_ranks``, which runs only in
+the whole list. It is judged on its own against 95% of lines and 90% of branches in
 every unit, and on the bins that it reaches alone: the decode outcomes and
 sources of ``cg_ecc``, every port of ``cg_r_stall`` and ``cg_port``, the
 rank and subchannel bins of ``cg_dfi``, ``cg_rh`` and ``cg_sched``, and
@@ -1695,186 +1696,65 @@ alone, so the simulator's runs are unchanged. Each test's log gives the time
 from which its counts start, for example ``coverage counted from time 6350,
 after 2 cleared edges of the first reset``.
 
-The rule was tried on copies of two benches, which are not kept. With the RAS
-bench's reset held off for its first two clock edges, 7 of 64 seeds of
-``+test=events`` reach the default of the scrubber's state case before reset
-on a build without the hook, and the report fails its waiver. On the coverage
-build the same seeds leave it at zero. A copy of ``sl_init.v`` whose reset
-state is the unused value 3 takes the default of the init state case at the
-first edge after each release, and on the coverage build the report fails that
-waiver with two hits, one for each of the bench's two resets.
+No test checks the hook itself. Each test's log shows where its counts
+start, and a waived point that a test reaches after the first reset still
+fails its waiver.
 
 The rule has a cost. Verilator counts some points once, when the model settles
 at time zero, and never again: the statement lines of a combinational block
 whose statements it splits, and the arms of a conditional operator with a
-constant condition. ``sl_ras_log.v`` line 95, for example, counts 1 in a whole
-``ras_events_1`` run without the hook, although the block follows every new
-log head. Under the rule these points read as not hit. On this RTL the CI part
-leaves 19 of them: lines 95 to 100 of ``sl_ras_log.v``, 389 to 392 of
-``sl_ref.v``, the ``below`` function of ``sl_csr.v`` (322 and 325), and seven
-constant conditional branches of ``sl_sched_age_pick.v``, ``sl_sched_rq.v``
-and ``sl_sched_wq.v``. Every unit stays above its target. Before the rule the
-same settle counted them, whatever the tests did.
-
-On this RTL the CI part, run as ``dv/ci.sh`` runs it but with two compile jobs
-and three tests at a time, passes: 209 tests passed and the five listed known
-issues failed, 64 of the 64 bins it judges were hit, and every unit is at 100%
-of lines and branches except ``sl_ras`` (132 of 138 lines, 95.7%), ``sl_ref``
-(156 of 160, 97.5%), ``sl_csr`` (277 of 279, 99.3%) and ``sl_sched`` (410 of
-417 branches, 98.3%). Its build took 2,650 s and its tests 887 s on a loaded
-machine.
+constant condition. The block of ``sl_ras_log`` that builds ``info_word``, for
+example, follows every new log head, yet without the hook only its settle at
+time zero is counted. Under the rule these points read as not hit. In CI's
+part they are the lines of that block, of the room difference of ``sl_ref``
+(the combinational block that works out ``room_ahead`` and ``room_left``) and
+of the ``below`` function of ``sl_csr``, and constant conditional branches of
+``sl_sched_age_pick``, ``sl_sched_rq`` and ``sl_sched_wq``. They are not
+waived, and every unit reaches its target without them. The README
+(Measured results, Coverage) gives the figures of CI's part and of the
+complete run.
 
 Run time
 ~~~~~~~~
 
-The top-level model dominates the build. Verilator translates it on one thread
-into 287 MB of C++ in 438 files, which took 450 s on a lightly loaded machine and
-1,006 s on a loaded one, and the C++ compile then scales with
-``VERILATOR_JOBS``. At ``-O0`` the compile took 1,644 s with two jobs on the
-loaded machine. At ``-O1`` it takes two to three times the processor time of
-``-O0`` (the earlier complete run compiled for about an hour with two jobs). The
-15 unit builds run one after another beside the top level, with one compile job
-each, and took 2,607 s together on the same loaded machine, about as long as
-the whole ``-O0`` top-level build. A faster top-level compile therefore
-shortens the build little. The code runs far slower at ``-O0``: on the row
-hammer bench, ``rh_mg_saturate`` took 119.8 s of processor time at ``-O0`` and
-20.1 s at ``-O1``, and ``rh_random_3`` 39.4 s and 4.7 s. The top level was not
-timed at both levels, but its tests are the long ones, so the whole run keeps
-``-O1``.
+The top-level model dominates the build. Verilator translates it on one
+thread, and the C++ compile then scales with ``VERILATOR_JOBS``. At ``-O1``
+the compile takes several times the processor time of ``-O0``, but the
+code runs far faster, and the top-level tests are the long ones, so the
+whole list builds the top level at ``-O1``. CI's part, whose few top-level
+tests are short, builds it at ``-O0``. The 14 unit builds (``COV_UNITS`` in
+the Makefile) run one after another beside the top level, at ``-O0`` with
+one compile job each.
 
-For the whole run we use six cores:
+The whole run is started with six cores:
 
 .. code-block:: sh
 
    nice -n 10 make coverage JOBS=6 VERILATOR_JOBS=5
 
 The top-level compile then takes five jobs and the unit builds the sixth, and
-the tests run six at a time once both builds are done. From the figures above
-we expect 35 to 45 minutes of build and, from the earlier run's 92 minutes at
-three to five tests at a time, 60 to 75 minutes of tests. This is an estimate,
-not a timed run. The report gives the build and test wall times of its own
-run, with the ten slowest tests.
+the tests run six at a time once both builds are done. The report gives the
+build and test wall times of its own run, with the ten slowest tests.
 
-Results of the whole list
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Results
+~~~~~~~
 
-The first complete ``make coverage`` of this RTL ran the 146 tests of
-``dv/tests/top.list`` on a top-level build compiled at ``-O1``, and the 203
-unit tests on the unit builds of the same run. The unit tests' coverage files
-were taken from the CI part run on those builds, because the whole run was
-stopped after its top-level tests to meet the time available. That build
-still used ``-fno-localize``, which shares the automatic variables of a fork
-among its processes, so the per-port traffic of many top-level tests ran on
-port 5 alone. The figures below therefore understate what the tests reach.
-Line and branch coverage is counted with the waivers left out.
+The results of ``make coverage`` and of CI's part, with the tests that failed
+on the coverage build, are given in the README (Measured results, Coverage).
+CI's part runs the unit benches of ``COV_UNITS`` and the tests of
+``dv/tests/coverage_ci.list``. The whole run adds the rest of
+``dv/tests/top.list``, among them the ``top_bins_*`` tests and
+``top_cover_init_preab_ranks``, which aim at bins that the other tests
+miss.
 
-.. list-table::
-   :header-rows: 1
+The coverage build keeps every covergroup handle as a member of its module
+through ``dv/coverage/coverage.vlt``. Without it Verilator makes a handle
+whose sample calls are all optimized away a local of the constructor and
+frees the group while the coverage file still counts its bins.
+``dv/coverage/check_groups.py`` fails the run when a covergroup is freed.
 
-   * - Unit
-     - Lines
-     - Branches
-   * - ``sl_port``
-     - 405 of 405
-     - 240 of 240
-   * - ``sl_amap``
-     - 42 of 42
-     - 13 of 13
-   * - ``sl_qos``
-     - 315 of 315
-     - 145 of 145
-   * - ``sl_sched``
-     - 720 of 720
-     - 417 of 417
-   * - ``sl_bank``
-     - 245 of 245
-     - 83 of 83
-   * - ``sl_ecc``
-     - 138 of 138
-     - 47 of 47
-   * - ``sl_phy``
-     - 99 of 99
-     - 45 of 45
-   * - ``sl_init``
-     - 110 of 110
-     - 38 of 38
-   * - ``sl_csr``
-     - 279 of 279
-     - 222 of 222
-   * - ``sl_rtn_xbar``
-     - 17 of 17
-     - 13 of 13
-   * - ``sl_ref``
-     - 160 of 160
-     - 88 of 88
-   * - ``sl_rh``
-     - 314 of 314
-     - 114 of 114
-   * - ``sl_ras``
-     - 138 of 138
-     - 69 of 69
-   * - ``sl_repair``
-     - 500 of 500
-     - 227 of 227
-   * - ``sl_ram_1r1w``
-     - 8 of 8
-     - 6 of 6
-   * - ``sl_sync``
-     - 5 of 5
-     - 2 of 2
-   * - ``sl_ddrc``
-     - 16 of 16
-     - 0 of 0
-
-``sl_lowest_one`` has no procedural code and no points. 389 of the 402 bins
-were hit. The report still fails, for two reasons. The 13 unhit bins are the
-one-rank PREab bins of ``cg_dfi`` (four, which ``top_cover_init_preab_ranks``
-now aims at; it was added after this build and has run only under the
-simulator), the postponed REFab of ``cg_ref``, the RFMsb at MMT of ``cg_rh``
-and a full read queue in ``cg_sched`` (three each). These last nine were
-not hit either by the seven tests rerun on the corrected build described
-below. The ``top_bins_*`` tests were written for them afterwards, and each
-hits its three bins on a coverage build of the four tests alone
-(``dv/coverage/run.sh``, which ``make coverage`` runs, with a list of these
-tests, no unit bench and the top level at ``-O0``): the postponed REFab 12
-times on each subchannel, the RFMsb at MMT twice on each and the full read
-queue 30 times on each. The three pass on that build and under the
-simulator. ``top_bins_rq_one_port`` failed on both while a port had 16 read
-burst records, and with one record per return-buffer slot it passes under
-the simulator (not rerun on the coverage build). The complete run was
-not repeated with them. Also,
-12 of the 19 waived points were hit, each once per test and only on some
-seeds: the state case defaults of ``sl_ras_scrub``, ``sl_sched_maint`` and
-``sl_repair``, the third return line of ``sl_sched_rtn`` and the reserve row
-selects of ``sl_port_fw``. They are reached only before the first reset edge,
-where the coverage build starts every register at a random value of the seed.
-With ``VERILATOR_RESET=0`` the same test and seed hits none of them. The CI
-part runs seed 1 alone, which happens to reach none. Coverage now counts from
-the end of the first reset (see Counting from reset), so such hits no longer
-count, but the complete run has not been repeated with that rule.
-
-Ten top-level tests failed on that build. ``top_stream_worst_bank`` is a
-listed known issue. ``top_share``, ``top_share_mix``, ``top_share_one_sc``,
-``top_share_mix_weights``, ``top_share_mix_weights_one_sc``,
-``top_share_commit``, ``top_util_mix`` and ``top_scrub_wb_queue_full`` failed
-because their per-port processes all drove port 5 (see above).
-``top_stream_latency_copy`` measured 202 cycles against 192 and the
-scheduler checker's urgent-read bound fired at 136 to 138 counted cycles
-against 135.
-
-The coverage build now keeps the covergroup handles as members through
-``dv/coverage/coverage.vlt`` instead, and the covergroup check finds none of
-the 15 groups of the top-level build freed. On that build, compiled at
-``-O0`` as CI builds its part, the CI part (``COVERAGE_PART`` run of ``make
-coverage``) passes: 212 tests passed and the two listed known issues failed,
-every unit is at 100% of lines and branches, and 64 of the 64 bins it judges
-were hit. ``top_share`` (every port within 0.001 of its share),
-``top_util_mix`` (65.4% utilization), ``top_scrub_wb_queue_full``,
-``top_scrub_host_writes_s1``, ``top_random_s1``, ``top_ref_sb_mode0_s1`` and
-``top_rh_stream_rfm`` pass on it as well. ``top_stream_latency_copy`` fails
-on it exactly as before (the same burst at 202 cycles), although it passes
-under the simulator with 126 cycles at worst, so it is listed as a known
-issue.
+``top_stream_latency_copy`` is not listed among the known issues. The README
+(Measured results) gives its figure.
 
 Formal proofs
 -------------
@@ -1956,9 +1836,10 @@ show the same single error at one virtual symbol. Other patterns are left to
 the decoder. The debit bound of ``ref_cap`` holds only under the proof's
 assumption, which is its condition in the checker: it stands down until reset
 once a forced request has waited so long that tREFI no longer covers eight
-times the wait plus 32 cycles, or once a rank was held for a repair sequence,
-and after a new setting it waits until both debits are under the cap. The
-unit bench of ``sl_ref`` answers forced requests within 3 to 3 +
+times the wait plus 32 cycles. A hold for a repair sequence does not stand
+it down. After a new setting the check of each rank waits until its debit is
+at or under the cap, and a debit that comes down to the cap from above may
+take one step past it until it has been below it. The unit bench of ``sl_ref`` answers forced requests within 3 to 3 +
 ``close_max`` cycles, so there it is armed only where tREFI is long enough.
 
 The bank checker keeps the proof's shadow for every bank at once. Each bank
@@ -1977,14 +1858,9 @@ the scheduler's drop rules keep, so it is the stricter of the two. The
 spacing of a RD and a WR on the data bus (tRTW) is not among the proof's
 rules and is not asserted here.
 
-To show that the assertions fail on their own rules, we ran them on two
-copies of ``sl_bank`` with a planted fault, each a deliberate test bug that is
-not part of the repository. With the tRCD load one cycle short, the bank
-bench (``bank_s1``) and ``top_random_s1`` fire ``a_rd_after_act`` and
-``a_wr_after_act``, in the top-level test one cycle before the device model
-reports the ACT-to-RD spacing. With the tFAW load one cycle short, both fire
-``a_act_faw``, again one cycle ahead of the device model. No other assertion
-fires in these runs.
+No test of the repository plants a fault in ``sl_bank``, so that these
+assertions fail on their own rules is not shown by any kept run. The device
+model checks the same spacings in every top-level test.
 
 The one exception is the two-copy property of ``port_rready``, which no
 single simulation can state.
@@ -2007,8 +1883,8 @@ range (``dv/formal/port/port_fw_model.sv``) written from the specification.
 The return buffer is proved at 16 lines, not 8, because a WRAP burst can hold
 8 lines. At 8 lines the induction counterexample starts the walker's next
 burst on a slot whose free is still pending, which cannot happen when the
-buffer is larger than one WRAP burst. We did not check with a bounded run
-whether that state is reachable at 8 lines. The port has one read burst
+buffer is larger than one WRAP burst. Whether that state is reachable at 8
+lines is not checked. The port has one read burst
 record per return slot, so these proofs also run with 16 records.
 
 The scheduler proofs drive ``sl_sched`` with reads and writes to two banks, two
@@ -2030,11 +1906,9 @@ tail, issue in arrival order and each wait on the youngest older pending one.
 entry, the return head and the skid, and ``sched_order`` ties the followed
 write and read to their entries and to the writes queued after the write.
 
-With these invariants the induction no longer fails on the states the
-known issues named. On the scheduler before its redesign, the induction step
-of ``sched_token`` and ``sched_order`` was not decided at k = 4 in 17 minutes
-(stopped) nor at k = 2 in 25 minutes, on a machine loaded with other jobs, so
-the three proofs run as bounded checks at depth 10.
+With these invariants the induction step of ``sched_token`` and
+``sched_order`` is still not decided (a known issue), so both run as bounded
+checks at depth 10.
 
 ``sched_agecap`` is set up so that its bounded check passes the bound it
 checks. Every command is legal, ``STREAM_CAP`` is 0 (which acts as 1) and the
@@ -2074,49 +1948,37 @@ least the one cycle that an ACT of another request to the rank costs:
 
 A read turns urgent one cycle after it enters the queue, so the assertion
 can first fail 18 cycles into the check (reset, insert, entry, urgency and 14
-counted cycles), and the check runs to depth 19, one cycle past it. With
-the proof runner of ``make formal`` (``FORMAL_ONLY`` set to
-``sched/sched_agecap``) on a machine shared with simulations, abc bmc3 found
-no counterexample to depth 19 about 875 s after the start, and a run set to
-depth 20 found none in 2193 s. Depth 20 is not the committed depth, because
-its time is too close to the budget that CI gives each proof. A later run to
-depth 19 under a heavier load reached only depth 17 in that budget and timed
-out, which the known issues list.
+counted cycles), and the check runs to depth 19, one cycle past it. Depth 20
+is not the committed depth, because its run time is too close to the budget
+that CI gives each proof. The README (Measured results, Formal proofs) gives
+the result and its time, and the known issues list a time-out of this check
+on a loaded machine.
 
-With the earlier wrapper (a 10-cycle bound without the pick's two cycles, the
-ACT window of one cycle or the column command of another request) the check
-failed at 18 cycles, 962 s into a run on the loaded machine. The trace, read
-back from the abc witness with ``yosys-witness aiw2yw`` and the ``sim``
-command of Yosys on the prepared model, is the one of row 43 of the design
-review: two streaming reads to row 1 of bank 1, urgent from
-the cycle after they enter the queue, while a merge read to bank 1 picked
-before the urgency issues, then a PRE and an ACT of a write to bank 0 and a
-merge read to bank 0 take the cycles in which the pick has no command of the
-urgent reads ready. The followed read's RD came after 11 counted cycles.
-``sched_agecap_trace`` replays it in the unit testbench.
+``sched_agecap_trace`` replays in the unit testbench the case of row 43 of
+the design review, which a 10-cycle bound without the pick's two cycles, the
+ACT window or the column command of another request does not cover: two
+streaming reads to row 1 of bank 1, urgent from the cycle after they enter
+the queue, while a merge read to bank 1 picked before the urgency issues,
+then a PRE and an ACT of a write to bank 0 and a merge read to bank 0 take
+the cycles in which the pick has no command of the urgent reads ready. The
+followed read's RD comes after 11 counted cycles.
 
-The environment keeps to the cases that the table counts. The streaming reads to
-a bank all read one row (a symbolic one), and at most three streaming reads
-wait for their RD at a time, so no more than two older urgent reads stand in
-front. Without these two assumptions the check found a counterexample of 16
-cycles. Its trace starts with an older urgent read to another row of the
+The environment keeps to the cases that the table counts. The streaming reads
+to a bank all read one row (a symbolic one), and at most three streaming
+reads wait for their RD at a time, so no more than two older urgent reads
+stand in front. Without these two assumptions the check fails at 16 cycles,
+on a trace that starts with an older urgent read to another row of the
 read's bank, a case the specification lists as exceeding the sum, and ends
-with four urgent streaming reads waiting. We did not trace it further.
+with four urgent streaming reads waiting. That trace is not analysed
+further.
 
-To show that the check can fail on its own property, we ran it, with the
-earlier 10-cycle bound, on a copy of
-the scheduler with a planted fault, in which an urgent streaming read loses
-its top class (``top`` of the read queue no longer includes it). The check
-found a counterexample of 15 cycles, the shortest possible, in 445 s on the
-loaded machine, and the failing assertion is ``a_aged_issue``. The copy is a
-deliberate test bug and is not part of the repository.
+No test of the repository plants a fault in the scheduler, so that this
+check can fail on its own property is not shown by any kept run.
 
-A bounded run of ``sched_token`` on the scheduler before its redesign reached
-a state in 6 cycles where a write allocated in the cycle of its
-predecessor's WR kept that predecessor and could not issue until another
-write took the same entry and issued. The redesign clears such a
-predecessor, and the invariant that every predecessor is pending is part of
-the bounded checks.
+A write allocated in the cycle of its predecessor's WR could keep that
+predecessor and wait for a later write to the same entry. The scheduler
+clears such a predecessor, and the invariant that every predecessor is
+pending is part of the bounded checks.
 
 The bound checkers ``sl_port_chk`` and ``sl_sched_chk`` carry the same rules in
 every simulation, in the form one run can check: R and B order with ID, length
@@ -2148,7 +2010,7 @@ holds with the DRAM timing and maintenance of a simulation.
        port checker, not by a proof)
      - smtbmc bitwuzla
      - k = 8
-     - proved, 59 s
+     - proved
    * - ``port/port_rorder``
      - R bursts leave in AR order with their own ID and length, whatever the
        order in which lines return, and every beat is DECERR exactly when the
@@ -2156,7 +2018,7 @@ holds with the DRAM timing and maintenance of a simulation.
      - return buffer 16, ID 2 bits, write side idle, ``RESERVE`` 0
      - smtbmc bitwuzla
      - k = 8
-     - proved, 54 s
+     - proved
    * - ``port/port_rready``
      - Two copies of the port that differ only in R ready make the same line
        requests and the same AR, AW, W and B handshakes until the return
@@ -2164,7 +2026,7 @@ holds with the DRAM timing and maintenance of a simulation.
      - return buffer 16, ID 1 bit, two copies
      - smtbmc bitwuzla
      - k = 4
-     - proved, 30 s
+     - proved
    * - ``port/port_rbuf``
      - A read line request takes only a free return slot, a slot is read and
        freed only after its line has landed, and the buffer never holds more
@@ -2172,7 +2034,7 @@ holds with the DRAM timing and maintenance of a simulation.
      - return buffer 16, ID 1 bit, write side idle
      - smtbmc bitwuzla
      - k = 8
-     - proved, 35 s
+     - proved
    * - ``sched/sched_token``
      - A host read returns exactly once for its port and slot, nothing is in
        flight when the scheduler reports idle, and a write stays in a pending
@@ -2180,7 +2042,7 @@ holds with the DRAM timing and maintenance of a simulation.
      - read queue 8, write queue 4, tag 4 bits
      - smtbmc yices
      - depth 10
-     - bounded, no counterexample, 458 s (known issue)
+     - bounded, no counterexample (known issue)
    * - ``sched/sched_order``
      - A read that arrives while a write to its line is queued is forwarded
        from that write or a younger entry of the line, or its RD issues after
@@ -2188,7 +2050,7 @@ holds with the DRAM timing and maintenance of a simulation.
      - read queue 8, write queue 4, tag 4 bits
      - smtbmc yices
      - depth 10
-     - bounded, no counterexample, 443 s (known issue)
+     - bounded, no counterexample (known issue)
    * - ``sched/sched_agecap``
      - An urgent streaming read issues its RD within 13 cycles, the terms of
        the worst case in the streaming-latency section of the interface
@@ -2199,11 +2061,10 @@ holds with the DRAM timing and maintenance of a simulation.
      - read queue 8, write queue 4, tag 4 bits
      - abc bmc3
      - depth 19, one cycle past the 18 a counterexample needs
-     - bounded, no counterexample (depth 20 in 2193 s also clean); induction
-       open (known issue)
+     - bounded, no counterexample; induction open (known issue)
 
-ECC, refresh, row-hammer, bank and QoS proofs
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+ECC, refresh, row-hammer, bank, QoS and repair proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -2224,7 +2085,7 @@ ECC, refresh, row-hammer, bank and QoS proofs
      - 3-bit counters, 16 banks
      - smtbmc yices
      - k = 12
-     - proved, 57 s
+     - proved
    * - ``ecc/ecc_syndrome``
      - A line with symbolic data, fold address and a read gap of 0 or 1
        cycle before each half, written by the encoder and read back clean,
@@ -2234,7 +2095,7 @@ ECC, refresh, row-hammer, bank and QoS proofs
      - full
      - smtbmc yices after abc collapses the check to BDDs
      - k = 11
-     - proved, 80 s
+     - proved
    * - ``ecc/ecc_decode``
      - With those syndromes in the syndrome registers, the locator finds the
        position of every codeword with a non-zero syndrome, and with those in
@@ -2243,7 +2104,7 @@ ECC, refresh, row-hammer, bank and QoS proofs
      - full
      - smtbmc bitwuzla
      - k = 1
-     - proved, 83 s
+     - proved
    * - ``ecc/ecc_pipeline``
      - With the syndrome, locator and decision logic cut and set to the
        values the two proofs above show: a clean line returns OK, a failed
@@ -2255,7 +2116,7 @@ ECC, refresh, row-hammer, bank and QoS proofs
      - full
      - smtbmc bitwuzla
      - k = 11
-     - proved, 221 s
+     - proved
    * - ``qos/qos_commit``
      - The slot table, weights, classes, scrub and copy weights and frame
        length in force are those of the last acknowledged commit, a commit
@@ -2267,7 +2128,19 @@ ECC, refresh, row-hammer, bank and QoS proofs
      - full
      - smtbmc yices
      - k = 3
-     - proved, 11 s
+     - proved
+   * - ``qos/qos_rr``
+     - The weighted round robin alone (``sl_qos_wrr``), with eligibility,
+       blocking, urgency, decisions, weights and commits free: a pick goes to
+       one eligible requester, a requester that stays eligible with credit
+       left loses at most seven decisions in a row, carried credit stays
+       within three times its weight, a held round ends after at most 1023
+       decisions, no round is held while an eligible requester has credit or
+       is urgent, and a held round picks nothing.
+     - full
+     - smtbmc yices
+     - k = 4
+     - proved
    * - ``ref/ref_forced``
      - A rank that refreshes with its debit at the cap for three cycles
        without a done has had a forced request offered in one of the last
@@ -2276,15 +2149,15 @@ ECC, refresh, row-hammer, bank and QoS proofs
      - 8-bit timers
      - smtbmc yices
      - k = 8
-     - proved, 2 s
+     - proved
    * - ``ref/ref_cap``
      - The debit never passes its cap while the scheduler answers every
        forced request within a symbolic latency that tREFI covers eight
        times.
      - 8-bit timers
-     - abc bmc3 (abc pdr undecided in 600 s)
+     - abc bmc3 (abc pdr undecided)
      - depth 70, two of the shortest tREFI
-     - bounded, no counterexample, 36 s (known issue)
+     - bounded, no counterexample (known issue)
    * - ``rh/rh_raa``
      - Against a shadow count per bank kept from the issue bus: the ACTs of a
        bank are held exactly while its count is at or above ``RAA_MMT``, and
@@ -2293,14 +2166,24 @@ ECC, refresh, row-hammer, bank and QoS proofs
      - full
      - smtbmc bitwuzla
      - k = 4
-     - proved, 89 s
+     - proved
+   * - ``repair/repair_redirect``
+     - One copy of ``sl_repair_copy`` (a row to its staging row or a staging
+       row back, or a spared bank), with its parameters and a watched line
+       symbolic, grants and the placement of copy writes of lines in flight
+       free: a host request to the watched line is locked exactly while the
+       copy moves it, and otherwise goes where its data is, the destination
+       once the copy pointer has passed the line and the source before. The
+       copy offers the line at its pointer on a free lock slot, and every
+       lock names a distinct line of the copy below the pointer.
+     - full width, a map of five to seven row bits with a reserve
+     - smtbmc yices
+     - k = 6
+     - proved
 
-The results are those of one ``make formal`` run with two proofs at a time
-on a machine shared with other jobs, so the times are only a guide. The
-bounded checks of the scheduler were run on their own through
-``dv/formal/run.sh``, two at a time, on the scheduler after its redesign, and
-the one of ``ref_cap`` alone. With smtbmc instead of abc bmc3,
-``ref_cap`` did not reach depth 70 within 1,500 s.
+The README (Measured results, Formal proofs) gives the results of ``make
+formal`` with the run times of the bounded checks. ``ref_cap`` runs on abc
+bmc3, which reaches depth 70 far sooner than smtbmc.
 
 ``ref_cap`` is bounded at 70 cycles. The debit rises by one per tREFI and the
 assumptions allow a tREFI of 33 cycles at the least, so 70 cycles hold two of
@@ -2355,8 +2238,8 @@ miter passes as PROVED.
      - reset value of ``req_rank_reg`` in ``sl_ref``. The scheduler answers
        only a request offered in the cycle before, which is assumed.
      - full
-     - smtbmc yices, k = 4, 6 s (``dv/mutants/miter.sh M29``)
+     - smtbmc yices, k = 4 (``dv/mutants/miter.sh M29``)
    * - M31
      - reset value of ``e_ab_reg`` in ``sl_rh``
      - 16 banks, tracker tables of 2 entries
-     - smtbmc bitwuzla, k = 3, 41 s (``dv/mutants/miter.sh M31``)
+     - smtbmc bitwuzla, k = 3 (``dv/mutants/miter.sh M31``)
