@@ -1,10 +1,11 @@
 Ordering models
 ===============
 
-We model-checked three ordering protocols in Murphi before writing their RTL.
-They are the same-line ordering protocol (``model/same_line.m``), the
-two-stage pick pipeline (``model/pick.m``) and the copy window of repair and
-sparing (``model/copy_window.m``). ``make model`` runs
+Three ordering protocols of the design have Murphi models: the same-line
+ordering protocol (``model/same_line.m``), the two-stage pick pipeline
+(``model/pick.m``) and the copy window of repair and sparing
+(``model/copy_window.m``). The RTL follows the rules that the models check.
+``make model`` runs
 ``model/run.sh``, which translates each model with rumur, compiles the
 verifier with ``cc -O2 -mcx16`` and runs it under a five-minute wall-clock
 limit. A full run takes one thread per core (``MODEL_THREADS`` sets another
@@ -20,11 +21,12 @@ such run must stop with a named counterexample. This shows that the rule is
 needed and that the check can fail. Switch runs take one thread, because the
 search is then breadth-first and stops at the shortest counterexample. With
 more threads another check can fail first (clearing ``RMW_AFTER_OLDER_WR``
-then gave "WR moves the line back to older data" in one run). The
-exception is ``DRAIN_ISSUABLE_ONLY``, whose counterexample lies deep. It
-takes every thread and stops within a few hundred thousand states, where one
-thread needs about 5.5 million. Every counterexample we found, including
-those from the switch runs, is listed as a top-level test at the end.
+can then give "WR moves the line back to older data"). The exception is
+``DRAIN_ISSUABLE_ONLY``, whose counterexample lies deep. It takes every
+thread, because a breadth-first search on one thread explores many times the
+states before it reaches the counterexample. Every counterexample of the
+models, those of the switch runs included, has a top-level test, listed at
+the end.
 
 Same-line model
 ---------------
@@ -39,7 +41,7 @@ is either coalesced into an older entry or holds its own write-queue entry.
 That entry carries the write-data buffer contents, its byte mask, a merged
 flag and the poison bit.
 
-We cut the line into two byte groups, so a full write and a partial write
+The model cuts the line into two byte groups, so a full write and a partial write
 can be told apart. Each group holds the admission number of the write that
 supplied it (0 after reset) or the value *unknown*, which stands for the
 bytes of an uncorrectable decode. DRAM holds one such line plus a poison flag
@@ -203,15 +205,14 @@ bounds mean that every request issues, held writes included. Each limit is the
 worst case plus one, so a change that lengthens a wait fails the run. The
 counts are in model cycles with every spacing at two cycles, so they are not
 latencies of the real timing. With both the read and the write count the
-model has about 14 million states and takes more than five minutes, so the
-script runs it twice, once with each (``CHECK_READ_WAIT`` and
+model does not finish within the five-minute limit, so the script runs it
+twice, once with each (``CHECK_READ_WAIT`` and
 ``CHECK_WRITE_WAIT``). The refresh count is kept in both runs.
 
-The counts replace an earlier one of the cycles without a column command or
-REF while every entry was aged. That count could not see an aged read wait
-behind a write that had not aged, which is the case the new drain rule is
-about. With column commands held during a forced refresh, its worst case
-would also have risen from 9 to 13 cycles.
+The counts are kept per kind of request rather than as one count of the
+cycles without a column command or REF while every entry is aged. Such a
+count cannot see an aged read wait behind a write that has not aged, which
+is the case the drain rule is about.
 
 The model leaves out a second rank, same-bank refresh, RFM, self-refresh and
 victim refresh, and the streaming class with its separate age cap. It also
@@ -312,12 +313,9 @@ that is still queued after the copy back meets no new data there.
 Results
 -------
 
-These are the results of one run of ``make model`` on 8 cores shared with
-other jobs, at a load between 58 and 71. The whole script took 352 s of
-wall-clock time and 330 s of processor time, measured with ``/usr/bin/time``,
-and every run passed. The times in the tables are the wall-clock seconds of
-each verifier as the script reports them, without translation and
-compilation.
+Every full run and every switch run of ``make model`` passes. The table
+gives the states that each full run explores and its verdict. The README
+(Measured results) gives the run times.
 
 .. list-table::
    :header-rows: 1
@@ -325,56 +323,38 @@ compilation.
    * - model
      - state
      - states
-     - time
      - verdict
    * - ``same_line.m``
      - 323 bits
      - 330,729
-     - 24 s
      - no error, all 15 covers reached, liveness proved
    * - ``pick.m``, read wait
      - 112 bits
      - 5,160,850
-     - 101 s
      - no error, all 15 covers reached
    * - ``pick.m``, write wait
      - 112 bits
      - 4,640,290
-     - 88 s
      - no error, all 15 covers reached
    * - ``copy_window.m``, one read, two writes
      - 487 bits
      - 630,529
-     - 56 s
      - no error, all 17 covers reached, liveness proved
    * - ``copy_window.m``, two reads, one write
      - 487 bits
      - 691,230
-     - 44 s
      - no error, all 17 covers reached, liveness proved
 
-The copy-window model was added after that run and was timed on its own
-with ``MODELS=copy_window make model`` on 8 cores at a load between 36 and
-46. Its two full runs and eight switch runs took 218 s of wall-clock time and
-187 s of processor time, most of it in translation and compilation. The two
-full runs took 56 and 44 s, and every switch run stopped within a second.
-We cut the host requests down to three per run. With two reads and two
-writes (``HOST_READS=2``, ``HOST_WRITES=2``) the model has 7,661,649 states,
-and its liveness proof had not finished at the five-minute limit. We ran it
-once outside the script, on 4 threads at a load of about 60. It found no
-error, reached every cover and proved liveness in 564 s (537 s of processor
-time). The script keeps the two runs of three requests, which cover every
-case of the switch runs. The whole script was not run again with the
-copy-window model.
+The copy-window model runs three host requests at a time, in the two mixes
+of the table, which cover every case of the switch runs. With two reads and
+two writes (``HOST_READS=2``, ``HOST_WRITES=2``) its liveness proof does not
+finish within the five-minute limit, so that mix is not part of ``make
+model`` and is not checked by it.
 
-The full runs used to take one thread each. Under a load that
-rose to about 50, the read-wait run then needed 266 s of wall-clock time for
-96 s of processor time, and in an earlier run at that load it and the
-``DRAIN_ISSUABLE_ONLY`` switch run passed the limit. On 8 threads the
-read-wait run took between 72 and 107 s in four runs at loads of 40 to 70. The
-two of these runs that were timed alone took 92 and 95 s of processor time.
-That leaves the limit about three times the run time, so neither model was
-cut down and each checks all that the sections above describe.
+The full runs take one thread per core. On one thread under a heavy load the
+read-wait run of the pick model, and its ``DRAIN_ISSUABLE_ONLY`` switch run,
+can pass the five-minute limit. Neither model is cut down to fit the limit,
+and each checks all that the sections above describe.
 
 The covers include the case of the rule on RMW ordering (a partial write
 merging over the data of an older write that a matched read keeps
@@ -473,10 +453,9 @@ a drain beside an aged read, and a run in which every request is served.
      - read returned data other than the last write granted before it
      - 3,217
 
-The switch runs of the pick model use the read-wait run. Every switch run but
-that of ``DRAIN_ISSUABLE_ONLY`` took at most 6 s. The ``DRAIN_ISSUABLE_ONLY``
-run is on 8 threads, so its count changes from run to run. Seven more runs of
-it stopped between 7,573 and 228,222 states, always with the same failure.
+The switch runs of the pick model use the read-wait run. The
+``DRAIN_ISSUABLE_ONLY`` run takes every thread, so its state count changes
+from run to run, and the table gives the failure that it stops on.
 
 The copy-window switch runs end in these counterexamples. W\ *n* is the host
 write granted as request *n* and carries that number as its data.
@@ -540,18 +519,16 @@ cycle, and an ACT pick after an ACT to the same rank in the previous cycle.
 Because ``tCCD_S`` and ``tRRD_S`` are both at least two cycles, these picks
 could never have issued, so the drop costs no bandwidth.
 
-We also observed one case that needs no change. A drain started by an empty
-read queue can start at or below the low watermark. When a read arrives, it
-ends again in the next cycle, before its first WR, and stage 1 then changes
-direction every cycle. Both runs reach this case. Under the drain rule as
-first written, the worst waits did not change when the low-watermark end also
-waited for ``WR_MIN_BURST`` WRs. A drain started by the write age cap no
+One case needs no change. A drain started by an empty read queue can start
+at or below the low watermark. When a read arrives, it ends again in the
+next cycle, before its first WR, and stage 1 then changes direction every
+cycle. Both runs reach this case. A drain started by the write age cap no
 longer ends this way, because the low watermark does not end a drain while a
 write is aged. At full size the flapping costs turnaround time, and the drain
 should be watched in the bandwidth tests.
 
-Two scheduler rules changed after these checks, the drain start and the
-forced refresh. The model now follows them, with these results.
+The pick model follows the scheduler's present drain start and forced
+refresh rules.
 
 Holding column commands during a forced refresh is what bounds the refresh.
 With ``REFRESH_HOLDS_COLUMNS`` cleared, two reads to the open row of a bank
@@ -563,12 +540,10 @@ of hits could hold the refresh off for good. The rule costs the other requests
 little. Their worst waits rose from 34 to 38 cycles for reads and from 33 to
 36 for writes.
 
-Under the drain rule as first written, removing the new drain start condition
-gave no counterexample. Without it the worst waits stayed at 38, 36 and 6
-cycles (one run with both counts, about 14 million states). We did not repeat
-this run with the current drain rule. A write may age at any time in the model, so every drain that
-the old condition starts beside an aged read can also start under the new
-one, either from a drain that began a cycle before the read aged or from a
+The model without the drain start condition beside an aged read is not
+checked with the current drain rule. A write may age at any time in the
+model, so every drain that the old condition starts beside an aged read can
+also start under the new one, either from a drain that began a cycle before the read aged or from a
 write that ages at that point. A counterexample would need the age order of
 the real caps. The condition therefore has no rule switch, and the top-level
 test ``pick_drain_aged_read_first`` checks it instead.
@@ -588,12 +563,12 @@ ends a drain only while a read is pending and no write is aged, so a write
 past ``WR_CAP`` starts a drain that issues its RMW RD and then its WR. The
 specification and the model now state that rule.
 
-With it the worst write wait falls to 33 cycles. We ran the write count once
-more with unbounded read arrivals (``READS_UNBOUNDED``, outside the script,
-where the cover of a fully served run cannot be reached). It explored
-14,621,973 states without an error, and the worst write wait was 54 cycles,
-so an aged partial write now has a bound however many reads arrive. That run
-has about three times the states of the others and stays out of the script.
+With it the worst write wait falls to 33 cycles. ``READS_UNBOUNDED`` lets
+reads arrive without bound, to check that an aged partial write still has a
+bound however many reads arrive. That setting stays out of ``make model``,
+because the cover of a fully served run cannot be reached with it and it
+explores about three times the states of the others, so ``make model`` does
+not check it.
 
 The worst read wait rises from 38 to 44 cycles. An aged read R to row x of
 bank A waits while a partial write P to row y of A ages and starts a drain.
