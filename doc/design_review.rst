@@ -25,7 +25,8 @@ The specification gives the resulting rules in full.
 The status of a row is closed when the fix is in the design and the covering
 test or run shows it, open when the fault remains, and listed when the case
 stays outside a bound of the specification, which lists it. A test marked as
-a known issue fails on the design as it stands and is listed in the README.
+a known issue fails on the design as it stands and is listed in the README
+(Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -764,7 +765,8 @@ multiplexer into the bank timers, a priority chain carried from one cycle's
 pick into the next. The pick was restructured so that stage 1 registers one
 winner per group of entries and stage 2 only selects among them, and the bank
 timers register their command input. The whole design then meets 2.5 ns at
-the slow corner in synthesis (``make syn``, whose figures the README gives).
+the slow corner in synthesis (``make syn``, whose figures the README gives
+under Measured results, Synthesis).
 
 The repair and sparing design was reviewed in the same way by a reviewer who
 had no part in it, before its RTL was written. Rows 56 to 60 are the faults
@@ -1018,8 +1020,8 @@ address map and the repair unit that were restructured so that they keep
 the margin with room to spare. Row 72 is a fault of the copy write against a
 rule that the specification already gave. Rows 74 and 75 are the write
 splitter and the victim-refresh release, and rows 76 and 77 are the paths that
-the runs with rows 69 to 73 and of the released RTL left as the block's
-worst.
+the runs with rows 69 to 73 left as the block's worst, which stay open misses
+of the +150 ps target on the released RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1145,33 +1147,33 @@ worst.
      - ``make syn``, ``make test-rh`` (the flag is low in the cycle after a
        finish), the ``top_rh_*`` tests, the M31 miter
    * - 76
-     - The read queue's age matrix at insert stays short of the margin on
-       logic that rows 69 to 75 do not change. The flat pass of ``make syn``
-       gave -75.6 ps at ``u_rq.pair_older_reg`` from ``u_rq.valid_reg`` on
-       the RTL with rows 69 to 72, and -44.9 ps with row 73, the block's
-       worst endpoint in that run. On the released RTL it gives -9.9 ps
-       there (the lowest-free-entry search over the 64 valid bits into the
-       2,016 pair registers) and +54.5 ps at the entries' fields.
+     - The read queue's age matrix at insert (the lowest-free-entry search
+       over the 64 valid bits into the 2,016 pair registers of
+       ``u_rq.pair_older_reg``) stays short of the +150 ps target on logic
+       that rows 69 to 75 do not change. The flat pass of ``make syn`` gave
+       -75.6 ps there on the RTL with rows 69 to 72 and -44.9 ps with row 73.
+       On the released RTL ``make syn`` gives +64.5 ps as the block's worst
+       setup slack, total negative slack 0, and 187 endpoints below +150 ps,
+       all in ``sl_sched``.
      - medium
      - open
      - No fix is in the design.
      - ``make syn``
    * - 77
-     - Stage 1 of the read row pick stays short of the margin: the flat pass
-       of ``make syn`` on the released RTL gives -61.6 ps at
-       ``u_pick.u_rq_row.win_group_reg`` from ``u_rq.aged_reg`` and -59.5 ps
-       from ``u_rq.bank_reg``, the block's worst endpoints (391 endpoints
-       below +150 ps, 31 negative). An entry's aged flag sets its pick class
-       and fans out through the 64 x 64 order matrix, and its bank selects
-       one of 64 legality bits and is compared for the taken row, before the
-       group age pick and the one-hot select of the winner's field, mostly
-       the one-hot bank halves that row 68 added to the row field. The first
-       four or five stages of high fan-out take about 1,200 ps of the
-       2,500 ps cycle.
+     - Stage 1 of the read row pick (``u_pick.u_rq_row.win_group_reg`` from
+       ``u_rq.aged_reg`` and ``u_rq.bank_reg``) stays short of the +150 ps
+       target. An entry's aged flag sets its pick class and fans out through
+       the 64 x 64 order matrix, and its bank selects one of 64 legality bits
+       and is compared for the taken row, before the group age pick and the
+       one-hot select of the winner's field, mostly the one-hot bank halves
+       that row 68 added to the row field. On the released RTL the flat pass
+       of ``make syn`` gives +140.2 ps on this path. The block's worst
+       setup slack is +64.5 ps, total negative slack 0, with 187 endpoints
+       below +150 ps, all in ``sl_sched``.
      - medium
      - open
      - No fix is in the design. The scheduler's own layout is the timing
-       figure of this path (see the README's Layout).
+       figure of this path (see the README, Layout).
      - ``make syn``, ``make pnr``
 
 ``make syn`` on the RTL with rows 69 to 72 gave +352.1 ps as the address
@@ -1185,13 +1187,13 @@ not change. The same flat pass on the RTL with row 73 gave +248.5 ps as the
 write queue's worst endpoint (``u_wq.mask_reg`` from ``resv_any_reg``),
 +375.1 ps for the address map and +266.8 ps for the repair unit, with -44.9
 ps worst in the block, again at ``u_rq.pair_older_reg`` (total negative
-slack -616 ps). The copy masks add 4,096 flops in the two write queues (140,109
-registers against 135,857 in the README's run, area +2.0%).
+slack -616 ps). The copy masks add 4,096 flops in the two write queues.
 
-Two runs of ``make syn`` on the released RTL gave byte-identical netlists:
--61.6 ps worst (total negative slack -915.0 ps), 881,457 cells and 140,831
-registers. Every endpoint below +150 ps is in the scheduler (rows 76 and 77);
-every other unit keeps the margin, the port at +220.6 ps the closest.
+``make syn`` on the released RTL gives +64.5 ps worst setup slack (total
+negative slack 0), 1,194,263 cells and 179,939 registers. All 187 endpoints
+below +150 ps are in the scheduler and none is negative, which rows 76 and
+77 keep open. Every other unit keeps the margin, and the bank timers are the
+closest at +199.8 ps.
 
 A directed test of the repair corners showed one more fault.
 
@@ -1258,9 +1260,9 @@ A directed test of a full read queue showed one more fault.
        so no stage is added. The port checker's ``a_rec_room`` fires when
        the records stop AR while the buffer has room, and its model of the
        AR order holds 128 bursts. Under the load of ``top_stream_latency``
-       ports 4 and 5 now get about a fifth more reads and a tenth fewer
-       writes accepted, and the worst streaming latency of seeds 1 to 10 is
-       147 cycles (141 before). Synthesis was not rerun on this change.
+       in ``make test-top`` ports 4 and 5 get about a fifth more reads and a
+       tenth fewer writes accepted. The README (Measured results) gives the
+       streaming latency of the released RTL.
      - ``top_bins_rq_one_port`` (45 lines ahead), ``top_bins_rq_full``,
        the single-line phase of every ``port_*`` test
    * - 80
@@ -1453,9 +1455,9 @@ A directed test of a full read queue showed one more fault.
        read's pass ACT and its RD closed the row, and the read, its pass
        used, then waited for the whole victim pair of its bank: 201 cycles in
        the requirement's load with a bank copy in progress. Giving the pass
-       back at the maintenance PRE let an urgent read ACT its aggressor row
-       while its own pair was handed over, against the rule of row-hammer
-       control, and was withdrawn.
+       back at the maintenance PRE would let an urgent read ACT its aggressor
+       row while its own pair is handed over, against the rule of row-hammer
+       control, so the design does not give it back.
      - medium
      - open
      - With the final pick the copy load meets 192 cycles again. The case
@@ -1477,7 +1479,7 @@ A directed test of a full read queue showed one more fault.
        ``top_starve_vr_chain``, ``top_stream_urgent_rank_best_effort``
    * - 93
      - The repairs of release 1.3 put their terms into stage 1 of the read
-       row pick, and synthesis gave -127.4 ps worst (total -314.5 ps, 14
+       row pick, and ``make syn`` gave -127.4 ps worst (total -314.5 ps, 14
        negative endpoints, all in that stage), against -21.5 ps for release
        1.2. After the row pick was shortened, the worst was -32.4 ps, on a
        path from row-hammer control's victim-refresh bank into the
@@ -1490,8 +1492,9 @@ A directed test of a full read queue showed one more fault.
        stage 2, and stage 2 selects the winner's row. Row-hammer control
        sends its registered one-hot of the victim-refresh bank beside the
        index, and the scheduler's selects and per-entry compares use it. The
-       block's worst setup slack is now +64.5 ps with no negative endpoint
-       (the +150 ps target stays a listed miss, with rows 76 and 77).
+       block's worst setup slack in ``make syn`` is +64.5 ps, total negative
+       slack 0, at the cross-queue order's hold flops of row 94. The +150 ps
+       target stays a listed miss, with rows 76 and 77.
      - ``make syn``, row-hammer checker ``a_vr_hot``
    * - 94
      - A best-effort read past ``BE_CAP`` to another row of a bank that a
