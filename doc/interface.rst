@@ -4113,7 +4113,7 @@ the closing of the banks (``RP`` after the last PRE), ``PPR_LEN`` and up to
 
 The copy engine's own traffic is limited by ``REP_PACE`` and
 ``COPY_WEIGHT``. The streaming latency test is also run with a bank copy in
-progress at the reset pace (see the test plan).
+progress at the reset pace (see the test plan, Repair and sparing tests).
 
 Reset during repair
 ~~~~~~~~~~~~~~~~~~~
@@ -4689,9 +4689,7 @@ exceeds 192 cycles in these cases:
   a low ``MG_THRESH`` the streams bring the rows of many banks to M
   together, but their reads stay far below E. For example, four streaming
   ports at about 60% of peak with ``MG_THRESH`` 16 keep victim refreshes
-  pending on up to 39 banks of a subchannel at once, and the worst read
-  takes 95 cycles from AR to its first R beat (``top_stream_rh_held`` in
-  ``make test-top``, seed 1).
+  pending on many banks of a subchannel at once.
 * Timing values, a slot table with longer gaps between the port's own slots,
   or a device and PHY read latency above the values used in the table. Each
   adds its increase to the sum.
