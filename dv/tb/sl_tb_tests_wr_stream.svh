@@ -7,12 +7,19 @@ localparam int wr_stream_writer_port = 4;
 localparam int wr_stream_reader_port = 5;
 
 bit wr_stream_on = 0;
+int wr_stream_case_checks = 0;
 sl_tb_burst wr_stream_writes[$];
 longint wr_stream_wr_time[$];
 int wr_stream_trace_write[int];
 
 function automatic bit [39:0] wr_stream_at(int row, int col);
   return address_at(0, 0, 2, 0, row, col);
+endfunction
+
+// Checks of the stream case, counted apart from those of the models
+function automatic void wr_stream_check(bit condition, string message);
+  wr_stream_case_checks++;
+  check(condition, message);
 endfunction
 
 // Port 4 keeps single-line full writes outstanding on the stream row, cycling over its columns
@@ -31,10 +38,12 @@ endtask
 // DFI cycle of each stream write's WR. Write n goes to column n mod 128, and WRs to one line
 // issue in admission order, so the k-th WR of column c belongs to write c + 128 k. No two
 // writes of a line are open together (at most 32 queued and 16 outstanding against 128
-// columns), so none coalesces.
+// columns), so none coalesces. An extra WR to a stream line would shift the matching of its
+// column, so every WR to the stream row must be matched and every write must have one.
 function automatic void wr_stream_match();
   int seen[128];
   int matched = 0;
+  int row_wrs = 0;
   foreach (seen[c]) seen[c] = 0;
   wr_stream_wr_time.delete();
   wr_stream_trace_write.delete();
@@ -47,6 +56,7 @@ function automatic void wr_stream_match();
       continue;
     c = u_ddr0.trace[i].addr;
     if (u_ddr0.trace[i].fold != fold_of(wr_stream_at(wr_stream_row, c))) continue;
+    row_wrs++;
     n = c + 128 * seen[c];
     seen[c]++;
     if (n < wr_stream_writes.size()) begin
@@ -55,8 +65,11 @@ function automatic void wr_stream_match();
       matched++;
     end
   end
-  check(matched == wr_stream_writes.size(), $sformatf(
-        "%0d WRs matched to %0d stream writes", matched, wr_stream_writes.size()));
+  wr_stream_check(matched == wr_stream_writes.size(), $sformatf(
+                  "%0d WRs matched to %0d stream writes", matched, wr_stream_writes.size()));
+  wr_stream_check(
+      row_wrs == matched, $sformatf(
+      "%0d WRs to the stream row, %0d of them matched to stream writes", row_wrs, matched));
 endfunction
 
 // Commands to X (row -1: any)
@@ -142,6 +155,9 @@ typedef struct {
   longint rd;
   longint rd_bound;
   longint bound;
+  bit past_cap;
+  bit older_late;
+  bit refresh_early;
 } wr_stream_read_t;
 
 // Interface specification, Command choice: a steady stream of writes to the open row of a
@@ -207,9 +223,9 @@ function automatic int wr_stream_drain_cycles(int writes, int wr_min_burst, int 
   return writes * ccd_l_wr + (writes + wr_min_burst - 1) / wr_min_burst * wr_stream_drain_start;
 endfunction
 
-function automatic void wr_stream_judge(inout wr_stream_read_t r, input wr_stream_read_t older,
-                                        input bit has_older, input int be_cap, input int wr_cap,
-                                        input int wr_min_burst, input longint stream_stop);
+function automatic void wr_stream_judge(
+    inout wr_stream_read_t r, input wr_stream_read_t older, input bit has_older, input int be_cap,
+    input int wr_cap, input int wr_min_burst, input longint stream_stop, input bit example);
   int rcd = tim_value[0][7:0];
   int rp = tim_value[0][15:8];
   int ras = tim_value[0][23:16];
@@ -248,6 +264,10 @@ function automatic void wr_stream_judge(inout wr_stream_read_t r, input wr_strea
   int budget = wr_min_burst + 1;
   int restarts = 0;
   int starved_starts = 0;
+  int acts_checked = 0;
+  int acts_unserved = 0;
+  longint first_unserved = -1;
+  bit served;
 
   r.rd = rd;
   end_of_wait = rd < 0 ? cycle : rd;
@@ -297,6 +317,34 @@ function automatic void wr_stream_judge(inout wr_stream_read_t r, input wr_strea
     t = wr_stream_wr_time[i];
     if (t >= 0 && t < end_of_wait && wr_stream_age(i, a) == 2) younger_before_rd++;
   end
+
+  // ACTs of the stream row while the hold applies. Each must open the row for a WR of a write
+  // that can be older than the read before X closes again.
+  foreach (u_ddr0.trace[i]) begin
+    t = u_ddr0.trace[i].t;
+    if (t < r.cap || t >= end_of_wait || !wr_stream_is(i, `SL_CMD_ACT, wr_stream_row)) continue;
+    rule_start = rule_starts[0];
+    foreach (rule_starts[k]) if (rule_starts[k] <= t) rule_start = rule_starts[k];
+    if (t <= rule_start + 3) continue;
+    acts_checked++;
+    served = 0;
+    for (int j = i + 1; j < u_ddr0.trace.size() && !served; j++) begin
+      if (!wr_stream_on_x(j)) continue;
+      if (u_ddr0.trace[j].cmd == `SL_CMD_PRE) break;
+      if (u_ddr0.trace[j].cmd != `SL_CMD_WR || !wr_stream_trace_write.exists(j)) continue;
+      if (wr_stream_age(wr_stream_trace_write[j], a) < 2) served = 1;
+    end
+    if (!served) begin
+      acts_unserved++;
+      if (first_unserved < 0) first_unserved = t;
+    end
+  end
+
+  // The case: the read waits past its cap, older writes are still written after it, and no
+  // refresh of X before the cap can have served it early
+  r.past_cap = rd > r.cap;
+  r.older_late = older_after_cap > 0;
+  r.refresh_early = wr_stream_refresh(a, r.cap + 1, refresh_length) >= 0;
 
   // Bound from the cap
   rd_bound = r.cap + 1 + wr_stream_drain_cycles(owed + let_through, wr_min_burst, ccd_l_wr) +
@@ -364,7 +412,7 @@ function automatic void wr_stream_judge(inout wr_stream_read_t r, input wr_strea
   end
 
   $display(
-      "[tb] read of row %0d: AR %0d, past BE_CAP by %0d, PRE %0d, ACT %0d (%0d ACTs of its row), RD %0d, first R %0d, latency %0d cycles (bound %0d), stream stopped at %0d",
+      "[tb] read of row %0d: AR %0d, past BE_CAP from %0d at the latest, PRE %0d, ACT %0d (%0d ACTs of its row), RD %0d, first R %0d, latency %0d cycles (bound %0d), stream stopped at %0d",
       r.row, a, r.cap, r.pre, r.act, row_acts, r.rd, r.b.t_first_valid, r.b.latency, r.bound,
       stream_stop);
   $display(
@@ -372,54 +420,79 @@ function automatic void wr_stream_judge(inout wr_stream_read_t r, input wr_strea
       r.row, certainly_older, either, older_after_cap, owed,
       (owed + let_through + wr_min_burst - 1) / wr_min_burst);
   $display(
-      "[tb] read of row %0d: %0d writes accepted after its AR written before its RD; %0d WRs of younger writes to X while the hold applied, %0d let through; %0d ACTs of the stream row from its cap; %0d WRs after its cap, %0d not owed beyond WR_MIN_BURST + 1, %0d after a starved gap; refresh of X in the wait at %0d",
-      r.row, younger_before_rd, younger_in_rule, let_through, stream_acts, after_cap, restarts,
-      starved_starts, refresh_at);
+      "[tb] read of row %0d: %0d writes accepted after its AR written before its RD; %0d WRs of younger writes to X while the hold applied, %0d let through; %0d ACTs of the stream row from its cap, %0d checked, %0d not serving an older write; %0d WRs after its cap, %0d not owed beyond WR_MIN_BURST + 1, %0d after a starved gap; refresh of X in the wait at %0d",
+      r.row, younger_before_rd, younger_in_rule, let_through, stream_acts, acts_checked,
+      acts_unserved, after_cap, restarts, starved_starts, refresh_at);
 
-  check(r.b.done && line_read_is(r.b, model.settled_line(r.b.addr[39:6]), 2'b00), $sformatf(
-        "read of row %0d: %s returned%s, expected OKAY with the line's data",
-        r.row,
-        r.b.describe(),
-        line_read_text(
-            r.b
-        )
-        ));
-  check(r.b.t_first_valid >= 0 && r.b.t_first_valid < stream_stop, $sformatf(
-        "read of row %0d: first R beat in cycle %0d, not while the stream ran (stopped at %0d)",
-        r.row,
-        r.b.t_first_valid,
-        stream_stop
-        ));
-  check(r.b.latency >= 0 && r.b.latency <= r.bound, $sformatf(
-        "read of row %0d: %0d cycles from AR to first R, bound %0d", r.row, r.b.latency, r.bound));
-  check(r.pre > a && r.act > r.pre && r.rd > r.act, $sformatf(
-        "read of row %0d: PRE %0d, ACT %0d and RD %0d of X not in order after its AR",
-        r.row,
-        r.pre,
-        r.act,
-        r.rd
-        ));
-  check(younger_in_rule == 0, $sformatf(
-        "read of row %0d: %0d WRs of writes younger than it went to X from the third cycle in which it needed its PRE or ACT (first %0d) to its RD (%0d)",
-        r.row,
-        younger_in_rule,
-        r.cap + 2,
-        r.rd
-        ));
-  check(restarts == 0, $sformatf(
-        "read of row %0d: %0d WRs between its cap (cycle %0d) and its RD (%0d) beyond the WR_MIN_BURST + 1 = %0d of the drain in progress, other than those of writes that can be older than it, with no starved write",
-        r.row,
-        restarts,
-        r.cap,
-        r.rd,
-        wr_min_burst + 1
-        ));
+  wr_stream_check(r.b.done && line_read_is(r.b, model.settled_line(r.b.addr[39:6]), 2'b00),
+                  $sformatf(
+                  "read of row %0d: %s returned%s, expected OKAY with the line's data",
+                  r.row,
+                  r.b.describe(),
+                  line_read_text(
+                      r.b
+                  )
+                  ));
+  wr_stream_check(r.b.t_first_valid >= 0 && r.b.t_first_valid < stream_stop, $sformatf(
+                  "read of row %0d: first R beat in cycle %0d, not while the stream ran (stopped at %0d)",
+                  r.row,
+                  r.b.t_first_valid,
+                  stream_stop
+                  ));
+  wr_stream_check(
+      r.b.latency >= 0 && r.b.latency <= r.bound, $sformatf(
+      "read of row %0d: %0d cycles from AR to first R, bound %0d", r.row, r.b.latency, r.bound));
+  wr_stream_check(r.pre > a && r.act > r.pre && r.rd > r.act, $sformatf(
+                  "read of row %0d: PRE %0d, ACT %0d and RD %0d of X not in order after its AR",
+                  r.row,
+                  r.pre,
+                  r.act,
+                  r.rd
+                  ));
+  wr_stream_check(younger_in_rule == 0, $sformatf(
+                  "read of row %0d: %0d WRs of writes younger than it went to X from the third cycle in which it needed its PRE or ACT (first %0d) to its RD (%0d)",
+                  r.row,
+                  younger_in_rule,
+                  r.cap + 2,
+                  r.rd
+                  ));
+  wr_stream_check(restarts == 0, $sformatf(
+                  "read of row %0d: %0d WRs between its cap (cycle %0d) and its RD (%0d) beyond the WR_MIN_BURST + 1 = %0d of the drain in progress, other than those of writes that can be older than it, with no starved write",
+                  r.row,
+                  restarts,
+                  r.cap,
+                  r.rd,
+                  wr_min_burst + 1
+                  ));
+  wr_stream_check(acts_unserved == 0, $sformatf(
+                  "read of row %0d: %0d ACTs of the stream row from the third cycle in which it needed its PRE or ACT (first %0d) to its RD (%0d) were followed by no WR of an older write before the next PRE of X",
+                  r.row,
+                  acts_unserved,
+                  first_unserved,
+                  r.rd
+                  ));
+  if (example)
+    wr_stream_check(younger_before_rd == 0, $sformatf(
+                    "read of row %0d: %0d writes accepted after it written before its RD (%0d)",
+                    r.row,
+                    younger_before_rd,
+                    r.rd
+                    ));
 endfunction
 
 // SCHED_CFG1 BE_CAP with STREAM_CAP 15 and SCHED_CFG2 WR_CAP, the rest at reset. Port 4 keeps 16
 // writes outstanding on row 5 of X, and 400 cycles into the stream port 5 reads column 5 of
 // another row of X (a second row 50 cycles later, if given). The stream lasts 4000 cycles, then
 // every line read and a sample of the written ones are read back.
+//
+// The stream's row hits keep the read's PRE off until its cap, so every read must wait past it.
+// Only a refresh of X before the cap closes the bank early, and a read that meets one is left
+// out of that count. With BE_CAP 100 and WR_CAP 64 the setup is the example of Command choice,
+// in which the writes queued before the read are still written after its cap, and no write
+// accepted after the read is written before its RD.
+localparam int wr_stream_match_checks = 2;
+localparam int wr_stream_read_checks = 7;
+
 task automatic wr_stream_case(int be_cap, int wr_cap, int rows[$]);
   bit [31:0] cfg0 = `SL_SCHED_CFG0_RESET;
   int wr_min_burst = cfg0[`SL_SCHED_WR_MIN_BURST];
@@ -429,8 +502,13 @@ task automatic wr_stream_case(int be_cap, int wr_cap, int rows[$]);
   longint start;
   longint stop;
   int pres;
+  int built = 0;
+  int refreshed = 0;
+  int needed_checks;
+  bit example = be_cap == 100 && wr_cap == 64;
   bit [39:0] lines[$];
   watchdog_limit = 40000;
+  wr_stream_case_checks = 0;
   apply_reset();
   boot();
   starve_sched_caps(15, be_cap, wr_cap);
@@ -472,10 +550,25 @@ task automatic wr_stream_case(int be_cap, int wr_cap, int rows[$]);
           "%s: no OKAY B", wr_stream_writes[i].describe()));
   foreach (reads[i]) begin
     r = reads[i];
-    if (i == 0) wr_stream_judge(r, r, 0, be_cap, wr_cap, wr_min_burst, stop);
-    else wr_stream_judge(r, reads[i-1], 1, be_cap, wr_cap, wr_min_burst, stop);
+    if (i == 0) wr_stream_judge(r, r, 0, be_cap, wr_cap, wr_min_burst, stop, example);
+    else wr_stream_judge(r, reads[i-1], 1, be_cap, wr_cap, wr_min_burst, stop, example);
     reads[i] = r;
+    if (r.refresh_early) refreshed++;
+    else if (r.past_cap && (r.older_late || !example)) built++;
   end
+
+  // Case built and checked
+  needed_checks = wr_stream_match_checks + reads.size() * (wr_stream_read_checks + example);
+  $display("[tb] %0d of %0d reads past their cap%s, %0d met a refresh of X before the cap", built,
+           reads.size(), example ? " with older writes written after it" : "", refreshed);
+  $display("[tb] case checks=%0d", wr_stream_case_checks);
+  check(built == reads.size() - refreshed && built > 0, $sformatf(
+        "%0d reads waited past BE_CAP as the case needs, %0d expected",
+        built,
+        reads.size() - refreshed
+        ));
+  check(wr_stream_case_checks >= needed_checks, $sformatf(
+        "%0d case checks, %0d expected", wr_stream_case_checks, needed_checks));
 
   // Read back every read line and 16 stream lines
   foreach (rows[i]) lines.push_back(wr_stream_at(rows[i], 5));
