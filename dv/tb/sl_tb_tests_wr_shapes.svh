@@ -63,8 +63,14 @@ int shapes_stream_port[bit [30:0]];
 // Stream writes in submission order, their banks, and the DFI cycle of each one's WR
 sl_tb_burst shapes_writes[$];
 shapes_bank_t shapes_write_bank[$];
+bit shapes_write_partial[$];
 longint shapes_wr_time[$];
 int shapes_match_from[2];
+shapes_bank_t shapes_stream_banks[$];
+bit shapes_stream_rows[string];
+
+// Merge reads of the last matched subchannel, by trace position, with their write
+int shapes_trace_merge[int];
 
 bit shapes_streams_on = 0;
 int shapes_stream_writes[6];
@@ -76,9 +82,18 @@ int shapes_min_burst;
 // Figures
 int shapes_answered = 0;
 int shapes_refresh_after_cap = 0;
+int shapes_past_cap = 0;
+int shapes_refresh_early = 0;
+int shapes_case_checks = 0;
 int shapes_worst = 0;
 int shapes_worst_bound = 0;
 shapes_read shapes_overdue[$];
+
+// Checks of the aged-read case, counted apart from those of the models
+function automatic void shapes_check(bit condition, string message);
+  shapes_case_checks++;
+  check(condition, message);
+endfunction
 
 // ---------------------------------------------------------------------------
 // Traces of either subchannel
@@ -127,6 +142,10 @@ function automatic shapes_maint_t shapes_maint_at(int sc, int i);
     m.ba = u_ddr0.maint_log[i].ba;
   end
   return m;
+endfunction
+
+function automatic bit shapes_same_bank(shapes_bank_t a, shapes_bank_t b);
+  return a.sc == b.sc && a.rank == b.rank && a.bg == b.bg && a.ba == b.ba;
 endfunction
 
 function automatic bit shapes_on_bank(shapes_command_t c, shapes_bank_t bank);
@@ -194,6 +213,12 @@ task automatic shapes_setup(int be_cap, int wr_cap);
   foreach (shapes_stream_writes[p]) shapes_stream_writes[p] = 0;
   shapes_answered = 0;
   shapes_refresh_after_cap = 0;
+  shapes_past_cap = 0;
+  shapes_refresh_early = 0;
+  shapes_case_checks = 0;
+  shapes_stream_banks.delete();
+  shapes_stream_rows.delete();
+  shapes_write_partial.delete();
   shapes_worst = 0;
   shapes_worst_bound = 0;
   u_ddr0.trace.delete();
@@ -233,18 +258,26 @@ endfunction
 task automatic shapes_stream(int port, shapes_bank_t bank, int rows[$], int run, int first_col,
                              int cols, int outstanding, int strobe_low, int strobe_high);
   int n = 0;
+  bit known = 0;
+  foreach (shapes_stream_banks[i]) if (shapes_same_bank(shapes_stream_banks[i], bank)) known = 1;
+  if (!known) shapes_stream_banks.push_back(bank);
+  foreach (rows[r]) shapes_stream_rows[shapes_where(bank, rows[r])] = 1;
   while (shapes_streams_on) begin
     sl_tb_burst b;
     bit [39:0] addr;
+    bit full;
     while (shapes_streams_on && shapes_writes_outstanding(port) >= outstanding) @(posedge clk);
     if (!shapes_streams_on) break;
     if (shapes_match_from[bank.sc] < 0) shapes_match_from[bank.sc] = shapes_trace_size(bank.sc);
     addr = shapes_address(bank, rows[(n/run)%rows.size()], first_col + n % cols);
     b = new(port, 1, addr, 1, 5, 1, $urandom);
     b.fill_random($urandom_range(strobe_high, strobe_low));
+    full = 1;
+    foreach (b.strb[k]) if (b.strb[k] != '1) full = 0;
     submit(b);
     shapes_writes.push_back(b);
     shapes_write_bank.push_back(bank);
+    shapes_write_partial.push_back(!full);
     shapes_wr_time.push_back(-1);
     shapes_image[addr[39:6]] = merged_line(shapes_image[addr[39:6]], b);
     shapes_stream_writes[port]++;
@@ -349,17 +382,26 @@ endfunction
 // order, the writes of a line come from one port and so are admitted in AW order, and no two
 // writes of a line are open together (at most 16 outstanding and 32 queued per port against 48
 // or more lines per port), so none coalesces and the k-th WR of a line belongs to its k-th write.
+// A partial write's merge read waits for the WRs of the older writes to its line, so the RDs of
+// a stream line are matched to its partial writes in the same way (no other read goes to a
+// stream line while the streams run).
 function automatic void shapes_match(int sc, ref int trace_write[int]);
-  int queued[bit [30:0]][$];
+  int queued [bit [30:0]][$];
+  int merging[bit [30:0]][$];
   trace_write.delete();
+  shapes_trace_merge.delete();
   foreach (shapes_writes[n]) begin
     shapes_wr_time[n] = -1;
-    if (shapes_write_bank[n].sc == sc) queued[fold_of(shapes_writes[n].addr)].push_back(n);
+    if (shapes_write_bank[n].sc != sc) continue;
+    queued[fold_of(shapes_writes[n].addr)].push_back(n);
+    if (shapes_write_partial[n]) merging[fold_of(shapes_writes[n].addr)].push_back(n);
   end
   if (shapes_match_from[sc] < 0) return;
   for (int i = shapes_match_from[sc]; i < shapes_trace_size(sc); i++) begin
     shapes_command_t c = shapes_trace_at(sc, i);
     int n;
+    if (c.cmd == `SL_CMD_RD && merging.exists(c.fold) && merging[c.fold].size() > 0)
+      shapes_trace_merge[i] = merging[c.fold].pop_front();
     if (c.cmd != `SL_CMD_WR || !queued.exists(c.fold)) continue;
     if (queued[c.fold].size() == 0) continue;
     n = queued[c.fold].pop_front();
@@ -379,10 +421,6 @@ function automatic int shapes_age(int n, longint accept, int admission);
   if (w.t_done >= 0 && w.t_done < accept) return 0;
   if (w.t_accept < 0 || w.t_accept >= accept + admission - 5 + 1) return 2;
   return 1;
-endfunction
-
-function automatic bit shapes_same_bank(shapes_bank_t a, shapes_bank_t b);
-  return a.sc == b.sc && a.rank == b.rank && a.bg == b.bg && a.ba == b.ba;
 endfunction
 
 function automatic shapes_read shapes_issue_read(int port, shapes_bank_t bank, int row, int col,
@@ -435,7 +473,7 @@ function automatic void shapes_check_read(shapes_read e, shapes_bound_t p);
   longint accept = e.b.t_accept;
   longint cap_early = accept + 6 + shapes_be_cap + 1;
   longint cap_late = accept + p.admission + shapes_be_cap + 1;
-  longint rd = -1, act = -1, pre = -1, last_col = -1, last_act = -1, free_at, last_wr = -1;
+  longint rd = -1, act = -1, pre = -1, last_col = -1, last_act = -1, free_at;
   longint last_wr_before_pre = -1;
   int wrs_before_cap = 0;
   int last_col_cmd = 0;
@@ -456,13 +494,26 @@ function automatic void shapes_check_read(shapes_read e, shapes_bound_t p);
   int let_through = 0;
   int younger_in_rule = 0;
   int younger_before_rd = 0;
+  int older_late = 0;
+  int merges_let_through = 0;
+  int acts_checked = 0;
+  int acts_unserved = 0;
+  longint first_unserved = -1;
+  int budget = shapes_min_burst + 1;
+  int restarts = 0;
+  int starved_gaps = 0;
+  int drain_before_cap = 0;
+  longint drain_from = -1;
+  longint previous_wr = -1;
+  bit past_cap;
+  bit refresh_early = 0;
 
   // The read's RD, the ACT of its row and the PRE before that ACT
   for (int i = e.trace_from; i < size && rd < 0; i++) begin
     shapes_command_t c = shapes_trace_at(x.sc, i);
     if (c.cmd == `SL_CMD_RD && c.fold == fold) rd = c.t;
   end
-  check(rd >= 0, $sformatf("%s: no RD of its line on the DFI", e.what));
+  shapes_check(rd >= 0, $sformatf("%s: no RD of its line on the DFI", e.what));
   if (rd < 0) return;
   for (int i = 0; i < size; i++) begin
     shapes_command_t c = shapes_trace_at(x.sc, i);
@@ -493,9 +544,16 @@ function automatic void shapes_check_read(shapes_read e, shapes_bound_t p);
       wrs_before_cap++;
   end
 
-  // Maintenance in the wait
+  // Maintenance in the wait. A REF or RFM of the read's set or a stream bank's set before the
+  // cap can close the bank or stop the drain, and so serve the read early.
   for (int i = 0; i < shapes_maint_size(x.sc); i++) begin
     shapes_maint_t m = shapes_maint_at(x.sc, i);
+    if (m.t >= accept && m.t <= cap_late) begin
+      if (shapes_covers(m, x)) refresh_early = 1;
+      foreach (shapes_stream_banks[k])
+      if (shapes_stream_banks[k].sc == x.sc && shapes_covers(m, shapes_stream_banks[k]))
+        refresh_early = 1;
+    end
     if (m.t >= rd || m.rank != x.rank) continue;
     if (shapes_covers(m, x) && m.t >= accept) covering_wait++;
     if (shapes_covers(m, x) && m.t >= cap_early) after_cap = 1;
@@ -516,6 +574,7 @@ function automatic void shapes_check_read(shapes_read e, shapes_bound_t p);
     if (age == 0) certainly_older++;
     if (age == 1) either++;
     if (age < 2 && shapes_wr_time[n] >= cap_early && shapes_wr_time[n] < rd) owed++;
+    if (age < 2 && shapes_wr_time[n] >= cap_late && shapes_wr_time[n] < rd) older_late++;
   end
   if (owed > shapes_queue_depth) owed = shapes_queue_depth;
 
@@ -539,13 +598,65 @@ function automatic void shapes_check_read(shapes_read e, shapes_bound_t p);
     if (c.t <= rule_start + 3) let_through++;
     else younger_in_rule++;
   end
-  check(younger_in_rule == 0, $sformatf(
-        "%s: %0d WRs of writes younger than it went to its bank from the third cycle in which it needed its PRE or ACT (cycle %0d at the latest) to its RD (%0d)",
-        e.what,
-        younger_in_rule,
-        cap_late + 2,
-        rd
-        ));
+  foreach (shapes_trace_merge[i]) begin
+    shapes_command_t c = shapes_trace_at(x.sc, i);
+    int n = shapes_trace_merge[i];
+    if (c.t < cap_early || c.t >= rd || !shapes_on_bank(c, x)) continue;
+    if (shapes_age(n, accept, p.admission) < 2) continue;
+    rule_start = rule_starts[0];
+    foreach (rule_starts[k]) if (rule_starts[k] <= c.t) rule_start = rule_starts[k];
+    if (c.t <= rule_start + 3) merges_let_through++;
+    else younger_in_rule++;
+  end
+  shapes_check(younger_in_rule == 0, $sformatf(
+               "%s: %0d WRs or merge reads of writes younger than it went to its bank from the third cycle in which it needed its PRE or ACT (cycle %0d at the latest) to its RD (%0d)",
+               e.what,
+               younger_in_rule,
+               cap_late + 2,
+               rd
+               ));
+
+  // ACTs of a stream row of the bank while the hold applies. Each must open the row for a WR or
+  // merge read of a write that can be older than the read before the bank closes again.
+  for (int i = 0; i < size; i++) begin
+    shapes_command_t c = shapes_trace_at(x.sc, i);
+    bit served = 0;
+    if (c.t >= rd) break;
+    if (c.t < cap_early || c.cmd != `SL_CMD_ACT || !shapes_on_bank(c, x)) continue;
+    if (!shapes_stream_rows.exists(shapes_where(x, c.addr))) continue;
+    rule_start = rule_starts[0];
+    foreach (rule_starts[k]) if (rule_starts[k] <= c.t) rule_start = rule_starts[k];
+    if (c.t <= rule_start + 3) continue;
+    acts_checked++;
+    for (int j = i + 1; j < size && !served; j++) begin
+      shapes_command_t next = shapes_trace_at(x.sc, j);
+      int n = -1;
+      if (!shapes_on_bank(next, x)) continue;
+      if (next.cmd == `SL_CMD_PRE) break;
+      if (trace_write.exists(j)) n = trace_write[j];
+      if (shapes_trace_merge.exists(j)) n = shapes_trace_merge[j];
+      if (n >= 0 && shapes_age(n, accept, p.admission) < 2) served = 1;
+    end
+    if (!served) begin
+      acts_unserved++;
+      if (first_unserved < 0) first_unserved = c.t;
+    end
+  end
+  shapes_check(acts_unserved == 0, $sformatf(
+               "%s: %0d ACTs of a stream row of its bank from the third cycle in which it needed its PRE or ACT (cycle %0d at the latest) to its RD (%0d) were followed by no WR or merge read of an older write before the next PRE, first in cycle %0d",
+               e.what,
+               acts_unserved,
+               cap_late + 2,
+               rd,
+               first_unserved
+               ));
+
+  // The case. With BE_CAP 100 and WR_CAP 64, as in the example of Command choice, the writes
+  // queued before the read on its bank are still written after its cap.
+  past_cap = rd > cap_late;
+  if (p.same_bank && shapes_be_cap == 100 && shapes_wr_cap == 64 && older_late == 0) past_cap = 0;
+  if (refresh_early) shapes_refresh_early++;
+  else if (past_cap) shapes_past_cap++;
 
   bound = shapes_base_bound(p, owed + let_through) + shapes_maint_allowance(p, covering, others);
 
@@ -554,34 +665,72 @@ function automatic void shapes_check_read(shapes_read e, shapes_bound_t p);
   // progress issues at most WR_MIN_BURST more, one picked before its end can still issue, and
   // a drain starts again before the RD only for an older write past WR_CAP on the read's bank.
   // Every stream here writes the read's bank or none does, so the drains for its older writes
-  // carry no other WRs. A gap of WR_CAP cycles without a WR can starve a write, which may start
-  // a drain, so the count stops there.
+  // carry no other WRs. A gap of WR_CAP cycles without a WR can starve a write, whose drain
+  // gets a new allowance of WR_MIN_BURST + 1.
+  //
+  // With the stream on another bank the drain ends once it has issued WR_MIN_BURST WRs in all,
+  // so the WRs it issued before the cap are taken off the allowance. It is taken to start after
+  // the last RD of the subchannel, the end of the last REF or RFM block of a stream bank and the
+  // last gap of more than 2 x CCD_L_WR between WRs, all before the cap, because a drain on one
+  // row at CCD_L_WR with the write queue kept full by the stream ends only there.
+  if (!p.same_bank) begin
+    for (int i = 0; i < size; i++) begin
+      shapes_command_t c = shapes_trace_at(x.sc, i);
+      if (c.t >= cap_late) break;
+      if (c.cmd == `SL_CMD_RD && c.t + 1 > drain_from) drain_from = c.t + 1;
+      if (c.cmd != `SL_CMD_WR) continue;
+      if (previous_wr >= 0 && c.t - previous_wr > 2 * shapes_timing.ccd_l_wr && c.t > drain_from)
+        drain_from = c.t;
+      previous_wr = c.t;
+    end
+    for (int i = 0; i < shapes_maint_size(x.sc); i++) begin
+      shapes_maint_t m = shapes_maint_at(x.sc, i);
+      longint released = m.t + (m.ab ? tim_value[5][15:0] : block);
+      if (m.t >= cap_late) continue;
+      foreach (shapes_stream_banks[k]) begin
+        if (shapes_stream_banks[k].sc != x.sc || !shapes_covers(m, shapes_stream_banks[k]))
+          continue;
+        if (released > drain_from) drain_from = released;
+      end
+    end
+    for (int i = 0; i < size; i++) begin
+      shapes_command_t c = shapes_trace_at(x.sc, i);
+      if (c.t >= cap_late) break;
+      if (c.cmd == `SL_CMD_WR && c.t >= drain_from) drain_before_cap++;
+    end
+    budget = (drain_before_cap < shapes_min_burst ? shapes_min_burst - drain_before_cap : 0) + 1;
+  end
+  previous_wr = -1;
   for (int i = 0; i < size; i++) begin
     shapes_command_t c = shapes_trace_at(x.sc, i);
     if (c.t >= rd) break;
     if (c.cmd != `SL_CMD_WR) continue;
-    if (c.t >= cap_late && !starved) begin
-      if (last_wr >= 0 && c.t - last_wr >= shapes_wr_cap) starved = 1;
-      else if (!trace_write.exists(
-              i
-          ) || !shapes_on_bank(
-              c, x
-          ) || shapes_age(
-              trace_write[i], accept, p.admission
-          ) == 2)
+    if (c.t >= cap_late) begin
+      bit owed_write = trace_write.exists(i) && shapes_on_bank(c, x);
+      if (owed_write) owed_write = shapes_age(trace_write[i], accept, p.admission) < 2;
+      if (previous_wr >= 0 && c.t - previous_wr >= shapes_wr_cap) begin
+        starved_gaps++;
+        budget = shapes_min_burst + 1;
+      end
+      if (!owed_write) begin
         wrs_after_cap++;
+        if (budget > 0) budget--;
+        else restarts++;
+      end
     end
-    last_wr = c.t;
+    previous_wr = c.t;
   end
-  if (!starved && last_wr >= 0 && rd - last_wr >= shapes_wr_cap) starved = 1;
-  check(wrs_after_cap <= shapes_min_burst + 1, $sformatf(
-        "%s: %0d WRs other than those of older writes to its bank between cycle %0d, when it is past BE_CAP, and its RD in cycle %0d, expected at most WR_MIN_BURST + 1 = %0d",
-        e.what,
-        wrs_after_cap,
-        cap_late,
-        rd,
-        shapes_min_burst + 1
-        ));
+  if (previous_wr >= 0 && rd - previous_wr >= shapes_wr_cap) starved = 1;
+  shapes_check(restarts == 0, $sformatf(
+               "%s: %0d WRs other than those of older writes to its bank between cycle %0d, when it is past BE_CAP, and its RD in cycle %0d beyond the allowance (WR_MIN_BURST + 1 = %0d, less %0d WRs of the drain in progress before the cap with the stream on another bank, renewed at %0d starved gaps)",
+               e.what,
+               restarts,
+               cap_late,
+               rd,
+               shapes_min_burst + 1,
+               drain_before_cap,
+               starved_gaps
+               ));
 
   // The PRE once the read is past its cap, the drain has ended (the cycle after its last WR),
   // and the write recovery of the bank's last column command and the tRAS of its ACT have
@@ -595,29 +744,29 @@ function automatic void shapes_check_read(shapes_read e, shapes_bound_t p);
     if (last_act >= 0 && last_act + shapes_timing.ras > free_at)
       free_at = last_act + shapes_timing.ras;
     if (last_wr_before_pre + 1 > free_at) free_at = last_wr_before_pre + 1;
-    check(pre <= free_at + 3 + 2 * others, $sformatf(
-          "%s: PRE of its bank in cycle %0d, %0d cycles after the bank could be closed for it (last %s on the bank in cycle %0d, last WR in cycle %0d, past BE_CAP from cycle %0d at the latest)",
-          e.what,
-          pre,
-          pre - free_at,
-          last_col_cmd == `SL_CMD_WR ? "WR" : "RD",
-          last_col,
-          last_wr_before_pre,
-          cap_late
-          ));
+    shapes_check(pre <= free_at + 3 + 2 * others, $sformatf(
+                 "%s: PRE of its bank in cycle %0d, %0d cycles after the bank could be closed for it (last %s on the bank in cycle %0d, last WR in cycle %0d, past BE_CAP from cycle %0d at the latest)",
+                 e.what,
+                 pre,
+                 pre - free_at,
+                 last_col_cmd == `SL_CMD_WR ? "WR" : "RD",
+                 last_col,
+                 last_wr_before_pre,
+                 cap_late
+                 ));
   end
 
-  check(e.b.latency <= bound, $sformatf(
-        "%s (%s): %0d cycles from AR to first R beat, bound %0d (REF or RFM covering its bank: %0d, of the rank's other sets: %0d)",
-        e.what,
-        shapes_where(
-            x, e.row
-        ),
-        e.b.latency,
-        bound,
-        covering,
-        others
-        ));
+  shapes_check(e.b.latency <= bound, $sformatf(
+               "%s (%s): %0d cycles from AR to first R beat, bound %0d (REF or RFM covering its bank: %0d, of the rank's other sets: %0d)",
+               e.what,
+               shapes_where(
+                   x, e.row
+               ),
+               e.b.latency,
+               bound,
+               covering,
+               others
+               ));
   shapes_answered++;
   if (after_cap) shapes_refresh_after_cap++;
   if (e.b.latency > shapes_worst) begin
@@ -629,11 +778,13 @@ function automatic void shapes_check_read(shapes_read e, shapes_bound_t p);
   $display(
       "[tb] %s: AR %0d, latency %0d (bound %0d), %0d WRs to its bank before the cap, PRE %s, ACT %0d, RD %0d after the cap, %0d WRs after the cap not owed to older writes%s, last column on the bank %s before the PRE, %0d REF/RFM covering the bank in the wait",
       e.what, accept, e.b.latency, bound, wrs_before_cap, pre_text, act - cap_early, rd - cap_early,
-      wrs_after_cap, starved ? " (count stopped at a gap of WR_CAP)" : "", gap_text, covering_wait);
+      wrs_after_cap, starved ? " (a gap of WR_CAP before the RD)" : "", gap_text, covering_wait);
   $display(
-      "[tb] %s: at its AR %0d older writes (B before it) and %0d of either age unwritten on its bank, %0d WRs of them after its cap (bound counts %0d with %0d let through); %0d younger writes written before its RD, %0d while the hold applied",
-      e.what, certainly_older, either, owed, owed + let_through, let_through, younger_before_rd,
-      younger_in_rule);
+      "[tb] %s: at its AR %0d older writes (B before it) and %0d of either age unwritten on its bank, %0d WRs of them after its cap (bound counts %0d with %0d let through), %0d after its latest cap; %0d younger writes written before its RD, %0d WRs or merge reads while the hold applied, %0d merge reads let through; %0d ACTs of a stream row checked; %0d WRs of the drain in progress before the cap, %0d starved gaps; RD %s its latest cap%s",
+      e.what, certainly_older, either, owed, owed + let_through, let_through, older_late,
+      younger_before_rd, younger_in_rule, merges_let_through, acts_checked, drain_before_cap,
+      starved_gaps, rd > cap_late ? "after" : "not after",
+      refresh_early ? ", a REF or RFM of its set or a stream bank's before the cap" : "");
   if ($test$plusargs("SHAPES_TRACE")) shapes_print_bank(x, accept, e.b.t_first_valid);
 endfunction
 
@@ -699,6 +850,31 @@ task automatic shapes_close(string what);
       shapes_overdue.size(), shapes_stream_writes[4], shapes_stream_writes[5]);
 endtask
 
+// Case checks of the aged reads, and the reads that must have waited past BE_CAP
+localparam int shapes_read_checks = 5;
+
+// With the stream on the read's bank its row hits keep the read's PRE off until the cap, so every
+// read must wait past it, except one that a REF or RFM of its set closes or serves before
+function automatic int shapes_same_bank_needed(int reads);
+  return reads - shapes_refresh_early > 1 ? reads - shapes_refresh_early : 1;
+endfunction
+
+function automatic void shapes_case_report(int reads, int other_checks, int needed_past_cap);
+  int needed_checks = reads * shapes_read_checks + other_checks;
+  $display(
+      "[tb] %0d aged reads past BE_CAP before their RD (with older writes to their bank still written after the cap at BE_CAP 100 and WR_CAP 64), %0d met a REF or RFM of their set or a stream bank's before the cap, at least %0d expected",
+      shapes_past_cap, shapes_refresh_early, needed_past_cap);
+  $display("[tb] case checks=%0d", shapes_case_checks);
+  check(shapes_past_cap >= needed_past_cap, $sformatf(
+        "%0d aged reads waited past BE_CAP as the case needs, %0d expected",
+        shapes_past_cap,
+        needed_past_cap
+        ));
+  check(shapes_case_checks >= needed_checks, $sformatf(
+        "%0d case checks, %0d expected for %0d aged reads", shapes_case_checks, needed_checks, reads
+        ));
+endfunction
+
 // Column commands of one kind to stream lines of one port since a trace position
 function automatic int shapes_stream_columns(int sc, int from, int cmd, int port);
   int n = 0;
@@ -730,6 +906,7 @@ task automatic test_wr_shapes_partial();
   shapes_bound_t p;
   int from;
   int merges;
+  int trace_write[int];
   shapes_setup(100, 64);
   for (int i = 0; i < 8; i++) lines.push_back(shapes_address(x, read_rows[0], i));
   shapes_stream_lines(4, x, stream_rows, 0, 64, lines);
@@ -747,6 +924,13 @@ task automatic test_wr_shapes_partial();
   $display("[tb] merge reads of the stream %0d, its WRs %0d", merges, shapes_stream_columns(
            x.sc, from, `SL_CMD_WR, 4));
   check(merges > 0, "the partial stream issued no merge read");
+  shapes_match(x.sc, trace_write);
+  shapes_check(shapes_trace_merge.size() == merges, $sformatf(
+               "%0d of %0d merge reads of the stream matched to its partial writes",
+               shapes_trace_merge.size(),
+               merges
+               ));
+  shapes_case_report(6, 1, shapes_same_bank_needed(6));
   shapes_read_back(5);
 endtask
 
@@ -784,13 +968,16 @@ task automatic test_wr_shapes_two_ports();
     check(written[port] > 0, $sformatf("no WR of port %0d's stream lines", port));
   end
   $display("[tb] WRs of the stream lines: port 4 %0d, port 5 %0d", written[4], written[5]);
+  shapes_case_report(6, 0, shapes_same_bank_needed(6));
   shapes_read_back(5);
 endtask
 
 // The plain stream on subchannel 1, rank 1, with the reset BE_CAP and WR_CAP and tREFI cut to
 // 600 cycles. Each read is placed after a REFsb of X's set so that the next one, about tREFI
 // later, falls near the end of the read's wait of BE_CAP cycles, the offsets sweeping it from
-// before the cap to well after it.
+// before the cap to well after it. The next REFsb falls 40 - offset cycles after the earliest
+// cap, so the reads with offsets 0, -30 and -60 meet it well after their cap, and at least those
+// three must wait past it.
 task automatic test_wr_shapes_refresh();
   bit [31:0] cfg1 = `SL_SCHED_CFG1_RESET;
   bit [31:0] cfg2 = `SL_SCHED_CFG2_RESET;
@@ -840,6 +1027,7 @@ task automatic test_wr_shapes_refresh();
         "no REFsb of X's set fell between an aged read's cap and its RD");
   $display("[tb] REFsb of rank 1 on subchannel 1 while the stream ran: %0d", u_ddr1.maint_count(
            maint_from, `SL_CMD_REF, 0, 1));
+  shapes_case_report(offsets.size(), 0, 3);
   shapes_read_back(5);
   report_maintenance();
 endtask
@@ -897,11 +1085,15 @@ task automatic test_wr_shapes_rows();
   $display("[tb] ACTs of X: row A %0d, row B %0d", acts[0], acts[1]);
   check(acts[0] >= 2 && acts[1] >= 2, $sformatf(
         "the stream did not switch rows: ACTs of row A %0d, row B %0d", acts[0], acts[1]));
+  shapes_case_report(8, 0, shapes_same_bank_needed(8));
   shapes_read_back(5);
 endtask
 
 // Control: the plain stream on bank Y, aged reads to rows of X, a bank with no writes, each to a
-// row of its own so that each needs its PRE and ACT
+// row of its own so that each needs its PRE and ACT. The drain on Y keeps the read's RD back to
+// its cap, but its PRE and ACT go during the drain, so the RD follows the drain's end within a
+// few cycles and can fall inside the 6 cycles over which its queue entry, and so its cap, is
+// known. At least half of the six reads must still show their RD after the latest cap.
 task automatic test_wr_shapes_other_bank();
   shapes_bank_t y = '{0, 0, 6, 2, 77};
   shapes_bank_t x = '{0, 0, 3, 1, 900};
@@ -935,6 +1127,7 @@ task automatic test_wr_shapes_other_bank();
   end
   check(to_x == 0, $sformatf("%0d WRs to X, which no stream writes", to_x));
   check(shapes_stream_columns(x.sc, from, `SL_CMD_WR, 4) > 0, "no WR of the stream on Y");
+  shapes_case_report(6, 0, 3);
   shapes_read_back(5);
 endtask
 
