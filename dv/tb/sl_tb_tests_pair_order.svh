@@ -23,6 +23,19 @@ localparam int pair_stream_cap_off = 2000;
 
 bit pair_readers_on = 0;
 sl_tb_burst pair_reads[$];
+int pair_case_checks = 0;
+
+// Checks of the pair cases, counted apart from those of the models
+function automatic void pair_check(bit condition, string message);
+  pair_case_checks++;
+  check(condition, message);
+endfunction
+
+function automatic void pair_case_report(int needed);
+  $display("[tb] case checks=%0d", pair_case_checks);
+  check(pair_case_checks >= needed, $sformatf(
+        "%0d case checks, %0d expected", pair_case_checks, needed));
+endfunction
 
 function automatic bit [39:0] pair_at(int bg, int ba, int row, int col);
   return address_at(0, 0, bg, ba, row, col);
@@ -86,6 +99,26 @@ function automatic longint pair_last_act(int from, int row, longint limit);
       u_ddr0.trace[i].bank == pair_x && u_ddr0.trace[i].addr == row)
     t = u_ddr0.trace[i].t;
   return t;
+endfunction
+
+// Last PRE of X before a cycle, -1 without one
+function automatic longint pair_last_pre(int from, longint limit);
+  longint t = -1;
+  for (int i = from; i < u_ddr0.trace.size() && u_ddr0.trace[i].t < limit; i++)
+  if (u_ddr0.trace[i].cmd == `SL_CMD_PRE && u_ddr0.trace[i].cs[0] && u_ddr0.trace[i].bank == pair_x)
+    t = u_ddr0.trace[i].t;
+  return t;
+endfunction
+
+// ACTs of X in [first, last) to one row, or to every other row
+function automatic int pair_acts(int from, int row, bit other_rows, longint first, longint last);
+  int n = 0;
+  for (int i = from; i < u_ddr0.trace.size(); i++)
+  if (u_ddr0.trace[i].cmd == `SL_CMD_ACT && u_ddr0.trace[i].cs[0] &&
+      u_ddr0.trace[i].bank == pair_x && (u_ddr0.trace[i].addr != row) == other_rows &&
+      u_ddr0.trace[i].t >= first && u_ddr0.trace[i].t < last)
+    n++;
+  return n;
 endfunction
 
 task automatic pair_wait_nth_wr(int from, int n, int limit);
@@ -164,16 +197,21 @@ endtask
 // An aged best-effort read R to row A and an aged write W to row B of bank X, in both age orders,
 // while a drain of writes to bank Y runs. Interface specification, Command choice: a PRE for a
 // request past its age cap waits for the older requests that hit the open row (for W also older
-// reads past their cap, for R during a drain older issuable writes), and no WR of a write younger
-// than a read past its cap that needs the PRE goes to X from the third cycle of that need. With
-// RAS below RCD the younger of the two always yields, so the bank does not take turns.
+// reads past their cap, for R during a drain older issuable writes), and no WR or ACT of a write
+// younger than a read past its cap that needs the PRE goes to X from the third cycle of that
+// need. With RAS below RCD the younger of the two always yields, so the bank does not take turns.
 //
 // Row A is open and a streaming-class read P of row A, whose STREAM_CAP is out of reach, is queued
 // before both, so W cannot close A before it passes WR_CAP. WR_CAP is 48, and BE_CAP is swept
 // over the rounds so that R passes its cap before W, while W opens B, and after W's WR.
 // WR_MIN_BURST 12 and twenty writes to one row of Y at CCD_L_WR 16 keep the drain going past
 // the older one's column command, and WR_LOW 0 keeps the watermark out of it.
+//
+// Each round is classed by the cycles in which R can pass its cap: before W can pass WR_CAP,
+// between W's cap and its WR (W needs the PRE of X or has opened B), or after W's WR. A round
+// whose cap range straddles one of these points is left unclassed. Every class must occur.
 localparam int pair_order_wr_cap = 48;
+localparam int pair_order_round_checks = 6;
 localparam int pair_order_min_burst = 12;
 localparam int pair_order_y_writes = 20;
 
@@ -184,7 +222,10 @@ task automatic test_pair_order(bit read_older);
   int worst_acts = 0;
   int worst_older = 0;
   int worst_younger = 0;
+  int classes[3] = '{0, 0, 0};
+  string class_names[3] = '{"before W's cap", "between W's cap and its WR", "after W's WR"};
 
+  pair_case_checks = 0;
   cfg0[`SL_SCHED_WR_MIN_BURST] = pair_order_min_burst;
   cfg0[`SL_SCHED_WR_LOW] = 0;
   tim_value[0] = pair_tim0();
@@ -201,7 +242,11 @@ task automatic test_pair_order(bit read_older);
     longint r_aged_lo, r_aged_hi, w_aged_lo, w_aged_hi;
     longint t_rd, t_wr, t_old, t_young, t_rule, t_min, t_last;
     longint bound_old, bound_young;
+    longint t_act_b;
     int acts;
+    int row_switch;
+    int class_of;
+    int young_acts = 0;
     sl_tb_burst opener, pin, r, w, back;
     sl_tb_burst ys[$];
 
@@ -248,19 +293,19 @@ task automatic test_pair_order(bit read_older);
     w_aged_lo = w.t_accept + pair_entry_early + pair_order_wr_cap + 1;
     w_aged_hi = w.t_done + pair_order_wr_cap + 1;
     if (read_older)
-      check(r.t_accept + pair_entry_late < w.t_accept + pair_entry_early, $sformatf(
-            "round %0d: read AR %0d and write AW %0d too close to order their queue entries",
-            round,
-            r.t_accept,
-            w.t_accept
-            ));
+      pair_check(r.t_accept + pair_entry_late < w.t_accept + pair_entry_early, $sformatf(
+                 "round %0d: read AR %0d and write AW %0d too close to order their queue entries",
+                 round,
+                 r.t_accept,
+                 w.t_accept
+                 ));
     else
-      check(w.t_done < r.t_accept + pair_entry_early, $sformatf(
-            "round %0d: write B %0d and read AR %0d too close to order their queue entries",
-            round,
-            w.t_done,
-            r.t_accept
-            ));
+      pair_check(w.t_done < r.t_accept + pair_entry_early, $sformatf(
+                 "round %0d: write B %0d and read AR %0d too close to order their queue entries",
+                 round,
+                 w.t_done,
+                 r.t_accept
+                 ));
 
     t_rd = column_time(from, `SL_CMD_RD, fold_of(r.addr), 0);
     t_wr = column_time(from, `SL_CMD_WR, fold_of(w.addr), 0);
@@ -269,9 +314,23 @@ task automatic test_pair_order(bit read_older);
     // R needs the PRE of X once it is past its cap and W has opened B
     if (read_older) t_rule = pair_max(r_aged_hi, pair_last_act(from, row_b, t_wr)) + pair_picked;
     else t_rule = w_aged_hi + pair_picked;
-    t_min  = pair_nth_wr(from, pair_order_min_burst);
+    t_min = pair_nth_wr(from, pair_order_min_burst);
     t_last = pair_max(t_rd, t_wr);
-    acts   = pair_count(from, `SL_CMD_ACT, pair_x, start, t_last + 1);
+    acts = pair_count(from, `SL_CMD_ACT, pair_x, start, t_last + 1);
+    t_act_b = pair_last_act(from, row_b, t_wr);
+    if (r_aged_hi < w_aged_lo) class_of = 0;
+    else if (r_aged_lo > w_aged_hi && t_wr >= 0 && r_aged_hi < t_wr) class_of = 1;
+    else if (t_wr >= 0 && r_aged_lo > t_wr) class_of = 2;
+    else class_of = -1;
+    if (class_of >= 0) classes[class_of]++;
+
+    // With R older, an ACT of B (W's row) from the third cycle in which R needs the PRE or the ACT
+    // of X to R's RD is one of a write younger than R
+    if (read_older && t_rd >= 0)
+      young_acts = pair_acts(from, row_b, 0, r_aged_hi + pair_picked, t_rd);
+
+    // R's RD pays a row switch only when X opens a row other than A between its cap and its RD
+    row_switch = t_rd >= 0 ? pair_acts(from, row_a, 1, r_aged_lo, t_rd) : 0;
 
     // Bounds from the configured timing. The drain ends once the aged read waits and the drain
     // has issued WR_MIN_BURST WRs (t_min, taken from the trace), and its RD then follows its own
@@ -282,8 +341,9 @@ task automatic test_pair_order(bit read_older);
     // (RTP or RAS long past), then RP, RCD and one WR of Y; R's PRE follows W's WR by WR, or
     // the drain end, whichever is later.
     if (read_older) begin
-      bound_old = pair_max(r_aged_hi, t_min) + 3 + pair_max(u_ddr0.t_ras, u_ddr0.t_wr) +
-          u_ddr0.t_rp + u_ddr0.t_rcd + u_ddr0.t_wtr_l;
+      bound_old = pair_max(r_aged_hi, t_min) + 3 + u_ddr0.t_wtr_l;
+      if (row_switch > 0)
+        bound_old += pair_max(u_ddr0.t_ras, u_ddr0.t_wr) + u_ddr0.t_rp + u_ddr0.t_rcd;
       bound_young = t_rd + 3 + u_ddr0.t_ccd_l + 3 + 2 + u_ddr0.t_rtp + u_ddr0.t_rp + u_ddr0.t_rcd
           + 2;
     end else begin
@@ -300,11 +360,12 @@ task automatic test_pair_order(bit read_older);
         w_aged_lo - start, w_aged_hi - start, pair_order_min_burst, pair_rel(t_min, start),
         pair_bank_log(from, start, t_last));
     $display(
-        "[tb] round %0d: read RD %s (bound %0d), write WR %s (bound %0d), %0d ACTs on X before both, older column %0d cycles after its cap, younger %0d",
+        "[tb] round %0d: read RD %s (bound %0d), write WR %s (bound %0d), %0d ACTs on X before both, %0d of another row than A from R's cap, ACT of B %s, older column %0d cycles after its cap, younger %0d; R past its cap %s",
         round, pair_rel(t_rd, start), (read_older ? bound_old : bound_young) - start, pair_rel(
-        t_wr, start), (read_older ? bound_young : bound_old) - start, acts,
-        t_old - (read_older ? r_aged_lo : w_aged_lo),
-        t_young - (read_older ? w_aged_lo : r_aged_lo));
+        t_wr, start), (read_older ? bound_young : bound_old) - start, acts, row_switch, pair_rel(
+        t_act_b, start), t_old - (read_older ? r_aged_lo : w_aged_lo),
+        t_young - (read_older ? w_aged_lo : r_aged_lo),
+        class_of < 0 ? "across a class boundary" : class_names[class_of]);
     pair_dump(from, start);
     if (acts > worst_acts) worst_acts = acts;
     if (t_old - (read_older ? r_aged_lo : w_aged_lo) > worst_older)
@@ -312,43 +373,52 @@ task automatic test_pair_order(bit read_older);
     if (t_young - (read_older ? w_aged_lo : r_aged_lo) > worst_younger)
       worst_younger = t_young - (read_older ? w_aged_lo : r_aged_lo);
 
-    check(t_rd >= 0 && t_wr >= 0, $sformatf(
-          "round %0d: read RD %0d, write WR %0d, one missing", round, t_rd, t_wr));
+    pair_check(t_rd >= 0 && t_wr >= 0, $sformatf(
+               "round %0d: read RD %0d, write WR %0d, one missing", round, t_rd, t_wr));
 
     // The older goes first, unless the younger's column command was picked before the older's
     // holds applied. With R older, no WR of W goes to X from the third cycle in which R needs
     // the PRE. With W older, R's PRE waits while W hits the open row during the drain, and the
     // drain keeps R's RD back while A is still open.
-    check(t_old < t_young || t_young <= t_rule, $sformatf(
-          "round %0d: the younger %s's column command at %0d came before the older's at %0d, after the older's holds applied at %0d",
-          round,
-          read_older ? "write" : "read",
-          t_young - start,
-          t_old - start,
-          t_rule - start
-          ));
+    pair_check(t_old < t_young || t_young <= t_rule, $sformatf(
+               "round %0d: the younger %s's column command at %0d came before the older's at %0d, after the older's holds applied at %0d",
+               round,
+               read_older ? "write" : "read",
+               t_young - start,
+               t_old - start,
+               t_rule - start
+               ));
 
     // X opens a row at most three times: the younger once before the older is past its cap or by
     // a pick made before, the older once, and the younger again after the older's column
     // command. Each turn of the two would add another PRE and ACT.
-    check(acts <= 3, $sformatf(
-          "round %0d: %0d ACTs on X before both column commands, at most 3 expected:%s",
-          round,
-          acts,
-          pair_bank_log(
-              from, start, t_last
-          )
-          ));
-    check(
+    pair_check(acts <= 3, $sformatf(
+               "round %0d: %0d ACTs on X before both column commands, at most 3 expected:%s",
+               round,
+               acts,
+               pair_bank_log(
+                   from, start, t_last
+               )
+               ));
+    pair_check(
         t_old <= bound_old, $sformatf(
         "round %0d: older column command at %0d, bound %0d", round, t_old - start, bound_old - start
         ));
-    check(t_young <= bound_young, $sformatf(
-          "round %0d: younger column command at %0d, bound %0d",
-          round,
-          t_young - start,
-          bound_young - start
-          ));
+    pair_check(t_young <= bound_young, $sformatf(
+               "round %0d: younger column command at %0d, bound %0d",
+               round,
+               t_young - start,
+               bound_young - start
+               ));
+
+    if (read_older)
+      pair_check(young_acts == 0, $sformatf(
+                 "round %0d: %0d ACTs of row B on X from %0d, the third cycle in which R needs the PRE or ACT, to R's RD at %0d",
+                 round,
+                 young_acts,
+                 r_aged_hi + pair_picked - start,
+                 t_rd - start
+                 ));
 
     // Data: R, P and a read back of W
     check_line_read(r, 0, 0, "aged read");
@@ -360,6 +430,11 @@ task automatic test_pair_order(bit read_older);
   $display(
       "[tb] %s older: at most %0d ACTs on X per pair, older column at most %0d and younger at most %0d cycles after their caps",
       read_older ? "read" : "write", worst_acts, worst_older, worst_younger);
+  $display("[tb] rounds with R past its cap %s %0d, %s %0d, %s %0d", class_names[0], classes[0],
+           class_names[1], classes[1], class_names[2], classes[2]);
+  foreach (classes[k])
+    pair_check(classes[k] > 0, $sformatf("no round with R past its cap %s", class_names[k]));
+  pair_case_report(7 * (pair_order_round_checks + read_older) + 3);
   check_bus_spacing();
 endtask
 
@@ -376,11 +451,14 @@ endtask
 localparam int pair_young_wr_cap = 64;
 localparam int pair_young_be_cap = 16;
 
+localparam int pair_young_round_checks = 5;
+
 task automatic test_pair_young_reads();
   int worst = 0;
   watchdog_limit = 60000;
-  tim_value[0]   = pair_tim0();
-  tim_value[1]   = starve_tim1(8, 2);
+  pair_case_checks = 0;
+  tim_value[0] = pair_tim0();
+  tim_value[1] = starve_tim1(8, 2);
   pair_boot(`SL_SCHED_CFG0_RESET, pair_stream_cap_off, pair_young_be_cap, pair_young_wr_cap);
 
   for (int round = 0; round < 3; round++) begin
@@ -390,7 +468,7 @@ task automatic test_pair_young_reads();
     int aged_reads = 0;
     int x_rds;
     longint start, w_aged_lo, w_aged_hi, t_pre, t_act, t_wr, drain_start_allowance;
-    longint bound_drain, bound_write;
+    longint bound_drain;
     sl_tb_burst opener, w, back;
 
     opener = read_burst(5, pair_at(pair_x_bg, pair_x_ba, row_a, 0), 1);
@@ -417,8 +495,8 @@ task automatic test_pair_young_reads();
     w_aged_lo = w.t_accept + pair_entry_early + pair_young_wr_cap + 1;
     w_aged_hi = w.t_done + pair_young_wr_cap + 1;
     t_wr = column_time(from, `SL_CMD_WR, fold_of(w.addr), 0);
-    t_pre = row_command_at(from, `SL_CMD_PRE, 0, pair_x, -1, w_aged_lo);
-    t_act = row_command_at(from, `SL_CMD_ACT, 0, pair_x, row_b, w_aged_lo);
+    t_act = t_wr < 0 ? -1 : pair_last_act(from, row_b, t_wr);
+    t_pre = t_act < 0 ? -1 : pair_last_pre(from, t_act);
     x_rds = pair_count(from, `SL_CMD_RD, pair_x, w_aged_hi + pair_picked, t_wr < 0 ? cycle : t_wr);
     foreach (pair_reads[i])
     if (pair_reads[i].port >= 4 && pair_reads[i].latency > 27 + pair_young_be_cap &&
@@ -431,50 +509,48 @@ task automatic test_pair_young_reads();
     drain_start_allowance = 3 + 2 +
         pair_max(u_ddr0.t_rtp + 2 + u_ddr0.t_rp + u_ddr0.t_rcd, u_ddr0.t_rtw) + 2;
     bound_drain = w_aged_hi + drain_start_allowance;
-    bound_write = w_aged_hi + pair_young_wr_cap + drain_start_allowance;
     if (t_wr >= 0 && t_wr - w_aged_lo > worst) worst = t_wr - w_aged_lo;
 
     $display(
-        "[tb] round %0d: write AW %0d B %0d (cycles from %0d), past WR_CAP from %0d-%0d, PRE of X %s, ACT of row %0d %s, WR %s (drain bound %0d, write bound %0d); %0d RDs to X between %0d and the WR; %0d best-effort reads past BE_CAP before the WR, %0d reads in all",
+        "[tb] round %0d: write AW %0d B %0d (cycles from %0d), past WR_CAP from %0d-%0d, PRE of X %s, ACT of row %0d %s, WR %s (drain bound %0d); %0d RDs to X between %0d and the WR; %0d best-effort reads past BE_CAP before the WR, %0d reads in all",
         round, w.t_accept - start, w.t_done - start, start, w_aged_lo - start, w_aged_hi - start,
         pair_rel(t_pre, start), row_b, pair_rel(t_act, start), pair_rel(t_wr, start),
-        bound_drain - start, bound_write - start, x_rds, w_aged_hi + pair_picked - start,
-        aged_reads, pair_reads.size());
+        bound_drain - start, x_rds, w_aged_hi + pair_picked - start, aged_reads, pair_reads.size());
 
-    check(t_wr >= 0, $sformatf("round %0d: the aged write got no WR while the reads went on", round
-          ));
-    check(t_wr >= 0 && t_wr <= bound_write, $sformatf(
-          "round %0d: WR at %0d, past WR_CAP from %0d at the latest, write bound %0d",
-          round,
-          t_wr - start,
-          w_aged_hi - start,
-          bound_write - start
-          ));
-    check(t_wr >= 0 && t_wr <= bound_drain, $sformatf(
-          "round %0d: WR at %0d, the drain that W starts at %0d at the latest gives %0d",
-          round,
-          t_wr - start,
-          w_aged_hi - start,
-          bound_drain - start
-          ));
-    check(x_rds == 0, $sformatf(
-          "round %0d: %0d RDs to X inside W's drain, between %0d and its WR at %0d",
-          round,
-          x_rds,
-          w_aged_hi + pair_picked - start,
-          t_wr - start
-          ));
-    check(aged_reads >= 4, $sformatf(
-          "round %0d: only %0d best-effort reads past BE_CAP before the WR, the stream did not age",
-          round,
-          aged_reads
-          ));
+    pair_check(t_wr >= 0, $sformatf(
+               "round %0d: the aged write got no WR while the reads went on", round));
+    pair_check(t_pre >= w_aged_lo, $sformatf(
+               "round %0d: the PRE that closed A for W at %0d came before W could pass WR_CAP at %0d",
+               round,
+               t_pre - start,
+               w_aged_lo - start
+               ));
+    pair_check(t_wr >= 0 && t_wr <= bound_drain, $sformatf(
+               "round %0d: WR at %0d, the drain that W starts at %0d at the latest gives %0d",
+               round,
+               t_wr - start,
+               w_aged_hi - start,
+               bound_drain - start
+               ));
+    pair_check(x_rds == 0, $sformatf(
+               "round %0d: %0d RDs to X inside W's drain, between %0d and its WR at %0d",
+               round,
+               x_rds,
+               w_aged_hi + pair_picked - start,
+               t_wr - start
+               ));
+    pair_check(aged_reads >= 4, $sformatf(
+               "round %0d: only %0d best-effort reads past BE_CAP before the WR, the stream did not age",
+               round,
+               aged_reads
+               ));
     back = read_burst(5, w.addr, 1);
     wait_done(back);
     check_line_read(back, merged_line(0, w), 0, "read back of the aged write");
     wait_dram_idle();
   end
   $display("[tb] aged write under younger reads: WR at most %0d cycles after WR_CAP", worst);
+  pair_case_report(3 * pair_young_round_checks);
   check_bus_spacing();
 endtask
 
@@ -509,12 +585,14 @@ task automatic test_pair_write_bound();
   int stream_worst = 0;
   int streams = 0;
   int overlap = 0;
+  int late = 0;
   longint wr_times[$];
   sl_tb_burst r;
   sl_tb_burst writes[$];
 
   watchdog_limit = 60000;
-  tim_value[1]   = starve_tim1(4, 2);
+  pair_case_checks = 0;
+  tim_value[1] = starve_tim1(4, 2);
   pair_boot(`SL_SCHED_CFG0_RESET, 4, pair_bound_be_cap, pair_bound_wr_cap);
   pair_reads.delete();
   from = u_ddr0.trace.size();
@@ -540,7 +618,8 @@ task automatic test_pair_write_bound();
   wait_dram_idle();
 
   // Gaps between WRs while a write is past WR_CAP, from the latest cycle it can have passed it
-  // to its own WR
+  // to its own WR. The case needs writes whose WR comes after that cycle, and some of them past
+  // WR_CAP while R waits.
   allowance = 3 + 2 + u_ddr0.t_rtw + u_ddr0.t_rp + u_ddr0.t_rcd + 2;
   gap_bound = pair_bound_wr_cap + allowance;
   for (int i = from; i < u_ddr0.trace.size(); i++)
@@ -551,24 +630,25 @@ task automatic test_pair_write_bound();
     longint aged = writes[i].t_done + pair_bound_wr_cap + 1;
     longint own = column_time(from, `SL_CMD_WR, fold_of(writes[i].addr), 0);
     longint last = aged;
-    check(own >= 0, $sformatf(
-          "write %0d (AW %0d) got no WR while the streams went on", i, writes[i].t_accept));
-    if (own < 0) continue;
-    if (t_r_rd < 0 || t_r_rd > aged) overlap++;
+    pair_check(own >= 0, $sformatf(
+               "write %0d (AW %0d) got no WR while the streams went on", i, writes[i].t_accept));
+    if (own < 0 || own <= aged) continue;
+    late++;
+    if ((t_r_rd < 0 || t_r_rd > aged) && own > r.t_accept) overlap++;
     foreach (wr_times[k]) begin
       if (last >= own) break;
       if (wr_times[k] <= last) continue;
       if (wr_times[k] - last > worst_gap) worst_gap = wr_times[k] - last;
-      check(wr_times[k] - last <= gap_bound, $sformatf(
-            "write %0d (AW %0d, past WR_CAP from %0d at the latest, WR at %0d): no WR from %0d to %0d, bound %0d cycles",
-            i,
-            writes[i].t_accept,
-            aged,
-            own,
-            last,
-            wr_times[k],
-            gap_bound
-            ));
+      pair_check(wr_times[k] - last <= gap_bound, $sformatf(
+                 "write %0d (AW %0d, past WR_CAP from %0d at the latest, WR at %0d): no WR from %0d to %0d, bound %0d cycles",
+                 i,
+                 writes[i].t_accept,
+                 aged,
+                 own,
+                 last,
+                 wr_times[k],
+                 gap_bound
+                 ));
       last = wr_times[k];
     end
   end
@@ -589,14 +669,16 @@ task automatic test_pair_write_bound();
   end
 
   $display(
-      "[tb] write bound: %0d writes, %0d WRs from cycle %0d, largest gap while a write was past WR_CAP %0d cycles (bound %0d = WR_CAP %0d + drain start %0d); best-effort read AR %0d, RD %0d (%0d cycles after its AR), streams stopped at %0d; %0d writes past WR_CAP while it waited",
+      "[tb] write bound: %0d writes, %0d WRs from cycle %0d, largest gap while a write was past WR_CAP %0d cycles (bound %0d = WR_CAP %0d + drain start %0d); best-effort read AR %0d, RD %0d (%0d cycles after its AR), streams stopped at %0d; %0d writes with their WR after the latest cycle of WR_CAP, %0d of them past it while the read waited",
       writes.size(), wr_times.size(), start, worst_gap, gap_bound, pair_bound_wr_cap, allowance,
-      r.t_accept, t_r_rd, t_r_rd - r.t_accept, stop, overlap);
+      r.t_accept, t_r_rd, t_r_rd - r.t_accept, stop, late, overlap);
   $display("[tb] streams: %0d reads answered, worst latency %0d cycles, %0d over 192", streams,
            stream_worst, over);
-  check(streams == pair_reads.size(), $sformatf(
-        "%0d of %0d streaming reads answered", streams, pair_reads.size()));
-  check(overlap > 0, "no write was past WR_CAP while the best-effort read waited");
+  pair_check(streams == pair_reads.size(), $sformatf(
+             "%0d of %0d streaming reads answered", streams, pair_reads.size()));
+  pair_check(late > 0, "no write got its WR after the latest cycle in which it passed WR_CAP");
+  pair_check(overlap > 0, "no write was past WR_CAP while the best-effort read waited");
+  pair_case_report(pair_bound_writes + late + 3);
   check_line_read(r, 0, 0, "best-effort read under the streams");
   check_bus_spacing();
 endtask
@@ -605,16 +687,18 @@ endtask
 // A read R past BE_CAP to row A of X during a drain whose older writes hit the open row B.
 // Interface specification, Command choice: during a drain a read past its age cap waits while an
 // older issuable write hits the open row, and from the third cycle in which it needs the PRE of X
-// no WR of a younger write goes to X. Younger hits do not hold the PRE.
+// no WR and no ACT of a younger write goes to X. Younger hits do not hold the PRE.
 //
 // Eight writes to row B come before R and eight after it, at CCD_L_WR 16 so that the older ones
 // are still being written when R passes BE_CAP 40. WR_MIN_BURST 32 and WR_LOW 0 keep the drain
 // going, and WR_CAP 1000 keeps every write below its cap.
 localparam int pair_hold_be_cap = 40;
+localparam int pair_hold_round_checks = 8;
 
 task automatic test_pair_older_write_holds();
   bit [31:0] cfg0 = `SL_SCHED_CFG0_RESET;
   int worst_wait = 0;
+  pair_case_checks = 0;
   cfg0[`SL_SCHED_WR_MIN_BURST] = 32;
   cfg0[`SL_SCHED_WR_LOW] = 0;
   tim_value[2][7:0] = 16;
@@ -626,6 +710,7 @@ task automatic test_pair_older_write_holds();
     int from;
     int young_before = 0;
     int young_held = 0;
+    int young_acts = 0;
     longint start, r_aged_lo, r_aged_hi, t_rule, t_pre, t_act, t_rd, last_old, first_young;
     longint bound_pre, bound_rd;
     sl_tb_burst r;
@@ -666,6 +751,21 @@ task automatic test_pair_older_write_holds();
       if (t >= t_rule && (t_pre < 0 || t < t_pre)) young_held++;
     end
 
+    // ACTs of B from the holds to R's RD, each to be followed by an older WR before X closes
+    for (int i = from; i < u_ddr0.trace.size(); i++) begin
+      bit served = 0;
+      if (u_ddr0.trace[i].t < t_rule || t_rd >= 0 && u_ddr0.trace[i].t >= t_rd) continue;
+      if (u_ddr0.trace[i].cmd != `SL_CMD_ACT || !u_ddr0.trace[i].cs[0]) continue;
+      if (u_ddr0.trace[i].bank != pair_x || u_ddr0.trace[i].addr != row_b) continue;
+      for (int j = i + 1; j < u_ddr0.trace.size() && !served; j++) begin
+        if (!u_ddr0.trace[j].cs[0] || u_ddr0.trace[j].bank != pair_x) continue;
+        if (u_ddr0.trace[j].cmd == `SL_CMD_PRE) break;
+        if (u_ddr0.trace[j].cmd != `SL_CMD_WR) continue;
+        foreach (older[k]) if (u_ddr0.trace[j].fold == fold_of(older[k].addr)) served = 1;
+      end
+      if (!served) young_acts++;
+    end
+
     // R's PRE follows the last older WR by WR (two more cycles for the hits that the hold looks
     // back on, three of pick), and its RD follows by RP and RCD once the drain, left with younger
     // writes that miss the open row below their cap, has ended (WTR_L after the last WR, three
@@ -682,33 +782,53 @@ task automatic test_pair_older_write_holds();
         ), pair_rel(t_rd, start), bound_rd - start, pair_rel(first_young, start), young_before,
         young_held, pair_bank_log(from, start, t_rd));
 
-    check(t_pre >= 0 && t_act > t_pre && t_rd > t_act, $sformatf(
-          "round %0d: X did not take R's PRE, ACT and RD in order (%0d, %0d, %0d)",
-          round,
-          t_pre,
-          t_act,
-          t_rd
-          ));
-    check(last_old >= 0 && t_pre > last_old, $sformatf(
-          "round %0d: R's PRE at %0d ahead of the last older write's WR at %0d",
-          round,
-          t_pre - start,
-          last_old - start
-          ));
-    check(young_held == 0, $sformatf(
-          "round %0d: %0d WRs of writes younger than R to X between %0d and R's PRE at %0d",
-          round,
-          young_held,
-          t_rule - start,
-          t_pre - start
-          ));
-    check(t_pre >= 0 && t_pre <= bound_pre, $sformatf(
-          "round %0d: R's PRE at %0d, bound %0d", round, t_pre - start, bound_pre - start));
-    check(t_rd >= 0 && t_rd <= bound_rd, $sformatf(
-          "round %0d: R's RD at %0d, bound %0d", round, t_rd - start, bound_rd - start));
+    pair_check(t_pre >= 0 && t_act > t_pre && t_rd > t_act, $sformatf(
+               "round %0d: X did not take R's PRE, ACT and RD in order (%0d, %0d, %0d)",
+               round,
+               t_pre,
+               t_act,
+               t_rd
+               ));
+    pair_check(last_old >= 0 && t_pre > last_old, $sformatf(
+               "round %0d: R's PRE at %0d ahead of the last older write's WR at %0d",
+               round,
+               t_pre - start,
+               last_old - start
+               ));
+    pair_check(young_held == 0, $sformatf(
+               "round %0d: %0d WRs of writes younger than R to X between %0d and R's PRE at %0d",
+               round,
+               young_held,
+               t_rule - start,
+               t_pre - start
+               ));
+    pair_check(t_pre >= 0 && t_pre <= bound_pre, $sformatf(
+               "round %0d: R's PRE at %0d, bound %0d", round, t_pre - start, bound_pre - start));
+    pair_check(t_rd >= 0 && t_rd <= bound_rd, $sformatf(
+               "round %0d: R's RD at %0d, bound %0d", round, t_rd - start, bound_rd - start));
+    pair_check(t_pre >= r_aged_lo, $sformatf(
+               "round %0d: R's PRE at %0d came before R could pass BE_CAP at %0d",
+               round,
+               t_pre - start,
+               r_aged_lo - start
+               ));
+    pair_check(last_old > r_aged_hi, $sformatf(
+               "round %0d: the last older WR at %0d came before R was past BE_CAP at %0d at the latest",
+               round,
+               last_old - start,
+               r_aged_hi - start
+               ));
+    pair_check(young_acts == 0, $sformatf(
+               "round %0d: %0d ACTs of B on X from %0d to R's RD at %0d were followed by no older WR",
+               round,
+               young_acts,
+               t_rule - start,
+               t_rd - start
+               ));
     check_line_read(r, 0, 0, "aged read");
   end
   $display("[tb] aged read behind older writes: PRE at most %0d cycles after BE_CAP", worst_wait);
+  pair_case_report(3 * pair_hold_round_checks);
   check_bus_spacing();
 endtask
 
