@@ -668,7 +668,8 @@ module sl_tb_ddr5_model #(
     if (raa_count[b] < 1023) raa_count[b]++;
     if (row == mg_pending_row[b]) begin
       aggressor_act_run[b]++;
-      if (aggressor_act_run[b] > aggressor_act_most[b]) aggressor_act_most[b] = aggressor_act_run[b];
+      if (aggressor_act_run[b] > aggressor_act_most[b])
+        aggressor_act_most[b] = aggressor_act_run[b];
       check(aggressor_act_run[b] <= AGGRESSOR_ACTS_MAX, $sformatf(
             "ACT %0d to aggressor row 0x%0h of %s while one victim refresh is pending (limit %0d)",
             aggressor_act_run[b],
@@ -1200,7 +1201,8 @@ module sl_tb_ddr5_model #(
           ppr_row,
           ppr_quiet_until
       );
-    check(!table_acts || ppr_bank >= 0, $sformatf("PPR sequence of rank %0d with no ACT", ppr_rank));
+    check(!table_acts || ppr_bank >= 0, $sformatf("PPR sequence of rank %0d with no ACT", ppr_rank
+          ));
     if (ppr_expected.size() > 0) begin
       ppr_target_t e = ppr_expected.pop_front();
       check(e.rank == ppr_rank && e.bank == ppr_bank && e.row == ppr_row, $sformatf(
@@ -1241,8 +1243,8 @@ module sl_tb_ddr5_model #(
   // One step of the sequence seen on slot 0, checked against the table: the command and its
   // payload, at least the table's waits since the step before, every ACT to one row, and the PRE
   // to that row's bank
-  function automatic void ppr_step(int cmd, int rank, int bg, int ba, int addr, bit ab,
-                                   int payload, int t);
+  function automatic void ppr_step(int cmd, int rank, int bg, int ba, int addr, bit ab, int payload,
+                                   int t);
     int i = ppr_next;
     int b = rank * 32 + bg * 4 + ba;
     check(cmd == ppr_table[i].cmd, $sformatf(
@@ -1291,7 +1293,7 @@ module sl_tb_ddr5_model #(
                 ppr_bank
             )
             ));
-    ppr_next = ppr_command_step(i + 1);
+    ppr_next  = ppr_command_step(i + 1);
     ppr_ready = t;
     for (int j = i; j < ppr_next; j++) ppr_ready += ppr_table[j].wait_cycles;
     if (ppr_next >= ppr_steps) ppr_finish(t);
@@ -1318,22 +1320,22 @@ module sl_tb_ddr5_model #(
       return 0;
     end
     if (ctrl_enable && cmd inside {`SL_CMD_MRW, `SL_CMD_MPC}) begin
-      check(ppr_rank < 0, $sformatf(
-            "%s to rank %0d while rank %0d is in its PPR sequence", command_name(cmd), rank, ppr_rank
-            ));
+      check(
+          ppr_rank < 0, $sformatf(
+          "%s to rank %0d while rank %0d is in its PPR sequence", command_name(cmd), rank, ppr_rank
+          ));
       check(cs != 3, $sformatf("%s to both ranks at run time", command_name(cmd)));
       check(ppr_steps > 0, $sformatf(
             "%s to rank %0d at run time with no PPR table", command_name(cmd), rank));
       if (ppr_steps == 0 || ppr_rank >= 0) return 0;
       check_banks_idle(rank, -1, t, "start of the PPR sequence");
-      ppr_rank = rank;
+      ppr_rank  = rank;
       ppr_start = t;
-      ppr_bank = -1;
-      ppr_row = -1;
-      ppr_next = ppr_command_step(0);
+      ppr_bank  = -1;
+      ppr_row   = -1;
+      ppr_next  = ppr_command_step(0);
       ppr_ready = t;
-      if (maint_print)
-        $display("[ddr%0d] cycle %0d: PPR sequence of rank %0d starts", SC, t, rank);
+      if (maint_print) $display("[ddr%0d] cycle %0d: PPR sequence of rank %0d starts", SC, t, rank);
       ppr_step(cmd, rank, bg, ba, addr, ab, payload, t);
       return 1;
     end
@@ -1342,8 +1344,8 @@ module sl_tb_ddr5_model #(
 
   function automatic void ppr_column_command(int cmd, int rank, int t);
     if (!ppr_check_on) return;
-    check(ppr_rank != rank, $sformatf(
-          "%s to rank %0d in its PPR sequence", command_name(cmd), rank));
+    check(ppr_rank != rank, $sformatf("%s to rank %0d in its PPR sequence", command_name(cmd), rank
+          ));
     if (ppr_rank < 0 && ppr_log.size() > 0 && ppr_log[$].rank == rank)
       check(t >= ppr_quiet_until, $sformatf(
             "%s to rank %0d %0d cycles before the last wait of its PPR sequence ends",
@@ -1558,7 +1560,7 @@ module sl_tb_ddr5_model #(
         continue;
       refresh_time[r]++;
       required = refresh_required(r);
-      missing = refresh_missing(r);
+      missing  = refresh_missing(r);
       if (missing > refresh_missing_most[r]) refresh_missing_most[r] = missing;
       if (refresh_cap_check[r] && missing > debit_cap && missing > refresh_missing_last[r])
         fail($sformatf(

@@ -626,19 +626,21 @@ package sl_tb_pkg;
       int row = fold[24:7];
       int col = fold[6:0];
       int r;
-      lines_out[0] = map.line_of(sc, rank, bank / 4, bank % 4, row, col);
+      lines_out[0]   = map.line_of(sc, rank, bank / 4, bank % 4, row, col);
       spare.row_bits = map.row_bits;
       if (spare.in_reserve(row)) lines_out[0] = -1;
       r = spare.spared_row_at(spare.spared[sc][rank], bank, row);
       if (r >= 0)
-        lines_out[1] = map.line_of(sc, rank, spare.spared[sc][rank] / 4, spare.spared[sc][rank] % 4,
-                                   r, col);
+        lines_out[1] = map.line_of(
+            sc, rank, spare.spared[sc][rank] / 4, spare.spared[sc][rank] % 4, r, col
+        );
       if (spare.ppr_valid && spare.ppr_sc == sc && spare.ppr_rank == rank) begin
         int staged_bank, staged_row;
         spare.redirect(spare.ppr_bank, spare.ppr_row, staged_bank, staged_row);
         if (bank == staged_bank && row == staged_row)
-          lines_out[2] = map.line_of(sc, rank, spare.ppr_bank / 4, spare.ppr_bank % 4, spare.ppr_row,
-                                     col);
+          lines_out[2] = map.line_of(
+              sc, rank, spare.ppr_bank / 4, spare.ppr_bank % 4, spare.ppr_row, col
+          );
       end
     endfunction
 
@@ -700,7 +702,7 @@ package sl_tb_pkg;
         repair.decode_event(kind, sc, fold, outcome.position, final_state);
       end
       err_count[kind]++;
-      irq_status[kind==4 ? 14 : kind-1] = 1;
+      irq_status[kind==4?14 : kind-1] = 1;
       ras_events.push_back(e);
       if (ras_log.size() < 8) ras_log.push_back(e);
       else begin
@@ -1035,7 +1037,7 @@ package sl_tb_pkg;
         check(rdata == 0, $sformatf("%s beat %0d: DECERR data not zero", b.describe(), n));
       end else begin
         b.beat_bytes(n, f, l);
-        line  = f[39:6];
+        line = f[39:6];
         fault = fault_of(line);
         may_forward = fault == FAULT_SLVERR && forwardable.exists(line) &&
             !line_fault.exists(line) && !line_poison.exists(line);

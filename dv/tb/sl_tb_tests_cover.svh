@@ -34,8 +34,16 @@ task automatic test_cover_ecc_devices();
     // Line 2 reads uncorrectable once (this device and another), then corrected on the retry
     for (int step = 1; step < 10 && other < 0; step++) begin
       int candidate = (device + step) % 10;
-      decode_t outcome = decode_line(encode_line('0, fold[2]) ^ device_image(device, pattern) ^
-                                     device_image(candidate, once_pattern), fold[2]);
+      decode_t outcome = decode_line(
+          encode_line(
+              '0, fold[2]
+          ) ^ device_image(
+              device, pattern
+          ) ^ device_image(
+              candidate, once_pattern
+          ),
+          fold[2]
+      );
       if (outcome.result == DEC_UE) other = candidate;
     end
     check(other >= 0, $sformatf("no second device makes device %0d uncorrectable", device));
@@ -162,7 +170,8 @@ task automatic test_cover_map_all_rows();
   model.map.row_bits = 18;
   apply_reset();
   boot();
-  for (int i = 0; i < 8; i++) w[i] = write_burst(5, address_at(i % 2, i / 4, 3, 1, rows[i%4], 9), 1);
+  for (int i = 0; i < 8; i++)
+    w[i] = write_burst(5, address_at(i % 2, i / 4, 3, 1, rows[i%4], 9), 1);
   for (int i = 0; i < 8; i++) wait_done(w[i]);
   for (int i = 0; i < 8; i++) r[i] = read_burst(4, address_at(i % 2, i / 4, 3, 1, rows[i%4], 9), 1);
   for (int i = 0; i < 8; i++) begin
@@ -217,8 +226,8 @@ task automatic test_cover_rh_no_victims();
   for (int i = 0; i < 8; i++) begin
     int b = bank_index(0, i, i % 4);
     int triggers = (i % 2) ? u_ddr1.mg_triggers[b] : u_ddr0.mg_triggers[b];
-    check(triggers >= 1, $sformatf("subchannel %0d bank %0d: row 0 never became an aggressor",
-                                   i % 2, b));
+    check(triggers >= 1, $sformatf(
+          "subchannel %0d bank %0d: row 0 never became an aggressor", i % 2, b));
   end
   // A victim refresh with both victims outside the rows is done at once and counted in BANK_MIT
   repeat (200) @(posedge clk);
@@ -233,8 +242,8 @@ task automatic test_cover_rh_no_victims();
     check(data == 32'(acts), $sformatf("BANK_ACT[%0d] %0d, the DFI carried %0d ACTs", i, data, acts
           ));
     csr_read(`SL_CSR_BANK_MIT0 + 4 * i, data);
-    check(data == 32'(mits), $sformatf("BANK_MIT[%0d] %0d, expected %0d RFMs and aggressors", i,
-                                       data, mits));
+    check(data == 32'(mits), $sformatf(
+          "BANK_MIT[%0d] %0d, expected %0d RFMs and aggressors", i, data, mits));
   end
   check_port_counters();
 endtask
@@ -270,10 +279,14 @@ task automatic test_cover_scrub_outcomes();
     lines.push_back(i);
   end
   foreach (kinds[k]) kinds[k] = 0;
-  foreach (lines[k]) kinds[log_type(decode_line(stored_image(scrub_line(lines[k])), scrub_fold(lines[k])).result)]++;
+  foreach (lines[k])
+    kinds[log_type(decode_line(stored_image(scrub_line(lines[k])), scrub_fold(lines[k])).result)]++;
   check(kinds[1] == 20 && kinds[2] == 2 && kinds[3] == 2, $sformatf(
-        "%0d CE, %0d UE and %0d MISADDR lines prepared, expected 20, 2 and 2", kinds[1], kinds[2],
-        kinds[3]));
+        "%0d CE, %0d UE and %0d MISADDR lines prepared, expected 20, 2 and 2",
+        kinds[1],
+        kinds[2],
+        kinds[3]
+        ));
 
   // One pass, then the counters, log and interrupts against the model
   from = ras_columns.size();
@@ -286,8 +299,11 @@ task automatic test_cover_scrub_outcomes();
   ras_settle(200);
   check(every_line_read_once(from, ScrubLines), "not every line read once in the pass");
   check(model.err_count[1] >= 20 && model.err_count[2] >= 2 && model.err_count[3] >= 2, $sformatf(
-        "%0d CE, %0d UE and %0d MISADDR decodes in the pass", model.err_count[1],
-        model.err_count[2], model.err_count[3]));
+        "%0d CE, %0d UE and %0d MISADDR decodes in the pass",
+        model.err_count[1],
+        model.err_count[2],
+        model.err_count[3]
+        ));
   model.irq_status[`SL_IRQ_SCRUB_PASS] = 1;
   check_ras_registers("scrub outcomes", 1);
 endtask

@@ -21,7 +21,7 @@ function automatic bit urgent_stream_read_to(int sc, int bank, int row, longint 
     bit [33:0] last_line;
     if (!b.streaming || b.t_accept < 0 || t - b.t_accept < 6 + cap) continue;
     first_line = b.addr[39:6];
-    last_line = (b.addr + (b.len + 1) * (1 << b.size) - 1) >> 6;
+    last_line  = (b.addr + (b.len + 1) * (1 << b.size) - 1) >> 6;
     for (bit [33:0] line = first_line; line <= last_line; line++) begin
       int line_sc, rank, bg, ba, line_row, col;
       model.map.decode(line, line_sc, rank, bg, ba, line_row, col);
@@ -42,7 +42,10 @@ function automatic void judge_aggressor_acts(int sc);
     int cap = sc ? u_ddr1.stream_cap : u_ddr0.stream_cap;
     string text = $sformatf(
         "ACT in cycle %0d to aggressor row 0x%0h of bank %0d before its victim refresh is done, with no urgent streaming read to it",
-        t, row, bank);
+        t,
+        row,
+        bank
+    );
     if (urgent_stream_read_to(sc, bank, row, t, cap)) begin
       aggressor_acts_passed++;
       continue;
@@ -289,8 +292,9 @@ task automatic test_stream_latency();
   end
   $display("[tb] forced refreshes: %0d REFab, %0d REFsb", forced_refreshes(1) - forced_before[1],
            forced_refreshes(0) - forced_before[0]);
-  $display("[tb] %0d ACTs of urgent streaming reads to aggressor rows with a victim refresh pending",
-           aggressor_acts_passed);
+  $display(
+      "[tb] %0d ACTs of urgent streaming reads to aggressor rows with a victim refresh pending",
+      aggressor_acts_passed);
   report_maintenance();
   check_bank_counters();
   check_port_counters();
@@ -374,7 +378,9 @@ task automatic hammer_to_threshold(int rank, int bg, int ba, int aggressor, int 
   int rounds = 0;
   do begin
     int closer = aggressor + 40;
-    while (tracker_count(b, aggressor) < threshold - 1 && step < 400) begin
+    while (tracker_count(
+        b, aggressor
+    ) < threshold - 1 && step < 400) begin
       int row = step % 2 ? aggressor + 40 + 8 * ((step / 2) % 3) : aggressor;
       sl_tb_burst r = read_burst(port, address_at(0, rank, bg, ba, row, step % 128), 1);
       wait_done(r);
@@ -385,10 +391,18 @@ task automatic hammer_to_threshold(int rank, int bg, int ba, int aggressor, int 
       closer = aggressor + 40 + 8 * k;
     wait_done(read_burst(port, address_at(0, rank, bg, ba, closer, 0), 1));
     rounds++;
-  end while (tracker_count(b, aggressor) != threshold - 1 && rounds < 4);
+  end while (tracker_count(
+      b, aggressor
+  ) != threshold - 1 && rounds < 4);
   check(tracker_count(b, aggressor) == threshold - 1, $sformatf(
-        "aggressor row %0d count %0d after %0d reads, expected %0d", aggressor, tracker_count(
-        b, aggressor), step, threshold - 1));
+        "aggressor row %0d count %0d after %0d reads, expected %0d",
+        aggressor,
+        tracker_count(
+            b, aggressor
+        ),
+        step,
+        threshold - 1
+        ));
 endtask
 
 // One trial, in cycles of the DFI. X has bank address 3, so the round that starts at the tick
@@ -453,10 +467,9 @@ endfunction
 bit worst_force_done;
 longint worst_force_write;
 
-task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int other_row,
-                                  int writes, longint at, int write_lead, int older_lead,
-                                  int force_after, int act_lead, int column_lead,
-                                  output stream_trial_t result);
+task automatic stream_worst_trial(
+    int rank, int bg, int ba, int aggressor, int other_row, int writes, longint at, int write_lead,
+    int older_lead, int force_after, int act_lead, int column_lead, output stream_trial_t result);
   int bank = bg * 4 + ba;
   int rcd = tim_value[0][7:0];
   int faw = tim_value[3][15:8];
@@ -474,7 +487,7 @@ task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int o
   // Rows open on the rest of X's set
   wait_until(at - write_lead - 120);
   for (int g = 0; g < 8; g++)
-  if (g != bg) opened.push_back(read_burst(5, address_at(0, rank, g, ba, other_row + g, 0), 1));
+    if (g != bg) opened.push_back(read_burst(5, address_at(0, rank, g, ba, other_row + g, 0), 1));
   foreach (opened[i]) wait_done(opened[i]);
 
   wait_until(at - write_lead);
@@ -482,15 +495,16 @@ task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int o
   maint_from = u_ddr0.maint_log.size();
   forced_from = forced_refsb_sc0();
   for (int i = 0; i < writes / 2; i++)
-  write_lines.push_back(write_burst(4, address_at(0, rank, bg, ba, i == 2 ? aggressor :
-                                                  other_row + 8 + i, 9), 1));
+    write_lines.push_back(
+        write_burst(4, address_at(0, rank, bg, ba, i == 2 ? aggressor : other_row + 8 + i, 9), 1));
   for (int i = 0; i < writes / 2; i++)
-  write_lines.push_back(write_burst(4, address_at(0, 1 - rank, i % 8, ba, other_row, i), 1));
+    write_lines.push_back(write_burst(4, address_at(0, 1 - rank, i % 8, ba, other_row, i), 1));
   // Two streaming reads to R's row a few cycles ahead of R, so that they are urgent and older
   wait_until(at - older_lead);
   for (int p = 0; p < 2; p++) begin
-    sl_tb_burst b = new(p, 0, address_at(0, rank, bg, ba, other_row + 8 + writes, 65 + p), 1, 5, 1,
-                        p);
+    sl_tb_burst b = new(
+        p, 0, address_at(0, rank, bg, ba, other_row + 8 + writes, 65 + p), 1, 5, 1, p
+    );
     b.streaming = 1;
     submit(b);
     older.push_back(b);
@@ -499,7 +513,7 @@ task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int o
   stream = new(2, 0, address_at(0, rank, bg, ba, other_row + 8 + writes, 64), 1, 5, 1, 0);
   stream.streaming = 1;
   submit(stream);
-  worst_force_done = 0;
+  worst_force_done  = 0;
   worst_force_write = 0;
 
   // The cap that forces X's REFsb, then step 4 and the column read, placed from that REFsb
@@ -518,8 +532,9 @@ task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int o
       if (t_ref >= 0) begin
         wait_until(t_ref + rfcsb - act_lead);
         for (int g = 0; g < 4; g++)
-        window_reads.push_back(read_burst((g + 1) % 4, address_at(
-                               0, rank, g < 3 ? g : 4, g % 3, other_row + 16 + g, 1), 1));
+        window_reads.push_back(
+            read_burst(
+            (g + 1) % 4, address_at(0, rank, g < 3 ? g : 4, g % 3, other_row + 16 + g, 1), 1));
         wait_until(t_ref + rfcsb + faw - 6 + rcd - column_lead);
         void'(read_burst(5, address_at(0, 1 - rank, 0, 1, other_row + 1, 1), 1));
       end
@@ -534,8 +549,8 @@ task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int o
   result.urgent = urgent_from(stream);
   result.latency = stream.latency;
   result.rd = column_time(from, `SL_CMD_RD, fold, 0);
-  result.act = row_command_at(from, `SL_CMD_ACT, rank, bank, other_row + 8 + writes,
-                              stream.t_accept);
+  result.act =
+      row_command_at(from, `SL_CMD_ACT, rank, bank, other_row + 8 + writes, stream.t_accept);
   result.writes = 0;
   result.row_writes = 0;
   result.last_wr = -1;
@@ -554,17 +569,17 @@ task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int o
       result.older_urgent++;
   end
   result.forced = forced_refsb_sc0() - forced_from;
-  result.refsb = refsb_at(maint_from, rank, ba, stream.t_accept);
+  result.refsb  = refsb_at(maint_from, rank, ba, stream.t_accept);
   if (result.refsb > result.rd) result.refsb = -1;
   result.column_wait = result.rd - (result.act + rcd);
 
   // Other REFsb of X's rank whose tRFCsb overlaps the one of X
-  result.rank_refs = 0;
+  result.rank_refs   = 0;
   for (int i = maint_from; i < u_ddr0.maint_log.size(); i++)
-  if (u_ddr0.maint_log[i].cmd == `SL_CMD_REF && u_ddr0.maint_log[i].rank == rank &&
+    if (u_ddr0.maint_log[i].cmd == `SL_CMD_REF && u_ddr0.maint_log[i].rank == rank &&
       (u_ddr0.maint_log[i].ab || u_ddr0.maint_log[i].ba != ba) && result.refsb >= 0 &&
       u_ddr0.maint_log[i].t > result.refsb - rfcsb && u_ddr0.maint_log[i].t < result.act)
-    result.rank_refs++;
+      result.rank_refs++;
 
   for (int i = from; i < u_ddr0.trace.size(); i++) begin
     int t = u_ddr0.trace[i].t;
@@ -576,8 +591,7 @@ task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int o
         result.writes++;
         result.last_wr = t;
       end else if (!same_rank && t >= result.act + rcd - 1) result.other_rank_columns++;
-      `SL_CMD_RD:
-      if (!same_rank && t >= result.act + rcd - 1) result.other_rank_columns++;
+      `SL_CMD_RD: if (!same_rank && t >= result.act + rcd - 1) result.other_rank_columns++;
       `SL_CMD_ACT:
       if (same_rank && u_ddr0.trace[i].bank == bank) begin
         if (u_ddr0.trace[i].addr == aggressor - 1 || u_ddr0.trace[i].addr == aggressor + 1) begin
@@ -601,23 +615,36 @@ task automatic stream_worst_trial(int rank, int bg, int ba, int aggressor, int o
   end
   foreach (write_lines[i]) wait_done(write_lines[i]);
   wait_dram_idle();
-  result.next_victim = row_command_at(from, `SL_CMD_ACT, rank, bank, aggressor + 1,
-                                      stream.t_accept);
+  result.next_victim =
+      row_command_at(from, `SL_CMD_ACT, rank, bank, aggressor + 1, stream.t_accept);
   if ($test$plusargs("TRIAL_TRACE_ALL"))
     print_trace(from, at - write_lead, result.rd + 20, result.urgent, rank, ba);
   if ($test$plusargs("TRIAL_TRACE")) begin
     foreach (window_reads[i])
-    $display("[tb]   window read %0d accepted at urgent+%0d", i, window_reads[i].t_accept -
-             result.urgent);
+    $display(
+        "[tb]   window read %0d accepted at urgent+%0d", i, window_reads[i].t_accept - result.urgent
+    );
     for (int i = maint_from; i < u_ddr0.maint_log.size(); i++)
-    $display("[tb]   %0d (urgent+%0d): maintenance cmd %0d rank %0d ab %0d ba %0d",
-             u_ddr0.maint_log[i].t, u_ddr0.maint_log[i].t - result.urgent, u_ddr0.maint_log[i].cmd,
-             u_ddr0.maint_log[i].rank, u_ddr0.maint_log[i].ab, u_ddr0.maint_log[i].ba);
+    $display(
+        "[tb]   %0d (urgent+%0d): maintenance cmd %0d rank %0d ab %0d ba %0d",
+        u_ddr0.maint_log[i].t,
+        u_ddr0.maint_log[i].t - result.urgent,
+        u_ddr0.maint_log[i].cmd,
+        u_ddr0.maint_log[i].rank,
+        u_ddr0.maint_log[i].ab,
+        u_ddr0.maint_log[i].ba
+    );
     for (int i = from; i < u_ddr0.trace.size(); i++)
     if (u_ddr0.trace[i].t >= result.act - 24 && u_ddr0.trace[i].t <= result.rd + 20)
-      $display("[tb]   %0d (urgent+%0d): cmd %0d cs %0d bank %0d addr 0x%0h", u_ddr0.trace[i].t,
-               u_ddr0.trace[i].t - result.urgent, u_ddr0.trace[i].cmd, u_ddr0.trace[i].cs,
-               u_ddr0.trace[i].bank, u_ddr0.trace[i].addr);
+      $display(
+          "[tb]   %0d (urgent+%0d): cmd %0d cs %0d bank %0d addr 0x%0h",
+          u_ddr0.trace[i].t,
+          u_ddr0.trace[i].t - result.urgent,
+          u_ddr0.trace[i].cmd,
+          u_ddr0.trace[i].cs,
+          u_ddr0.trace[i].bank,
+          u_ddr0.trace[i].addr
+      );
   end
 endtask
 
@@ -679,21 +706,21 @@ task automatic test_stream_worst_bank();
 
   for (int n = 0; n < trials; n++) begin
     longint tick = first_tick + refi * (2 * n + 3);
-    int write_lead = write_lead_force > 0 ? write_lead_force : lead[n % 2];
-    int force_after = force_afters[(n / 2) % 4];
-    int older_lead = older_leads[(n / 2) % 3];
-    int act_lead = act_leads[(n / 2) % 4];
-    int column_lead = column_leads[(n / 2) % 3];
+    int write_lead = write_lead_force > 0 ? write_lead_force : lead[n%2];
+    int force_after = force_afters[(n/2)%4];
+    int older_lead = older_leads[(n/2)%3];
+    int act_lead = act_leads[(n/2)%4];
+    int column_lead = column_leads[(n/2)%3];
     longint at = tick + ar_after_tick + older_lead;
     stream_trial_t result;
     bit built = 1;
     bit on_x = 1;
     wait_until(tick - 2 * refi + 400);
     hammer_to_threshold(rank, bg, ba, aggressor, threshold);
-    check(cycle < at - write_lead - 120, $sformatf("hammer reads of trial %0d still running at %0d",
-                                                   n, cycle));
-    stream_worst_trial(rank, bg, ba, aggressor, 3000 + 32 * n, wr_high, at, write_lead,
-                       older_lead, force_after, act_lead, column_lead, result);
+    check(cycle < at - write_lead - 120, $sformatf(
+          "hammer reads of trial %0d still running at %0d", n, cycle));
+    stream_worst_trial(rank, bg, ba, aggressor, 3000 + 32 * n, wr_high, at, write_lead, older_lead,
+                       force_after, act_lead, column_lead, result);
     foreach (terms[i])
     if (stream_trial_shows(result, terms[i].needs)) term_seen[i]++;
     else begin
@@ -726,9 +753,14 @@ task automatic test_stream_worst_bank();
   u_ddr0.trace_on = 0;
   wait_idle();
   foreach (terms[i])
-  $display("[tb] table term %-42s %3d cycles, %s", terms[i].name, terms[i].cycles,
-           terms[i].needs == STREAM_NEEDS_NONE ? "not traced" :
-           $sformatf("seen in %0d of %0d trials", term_seen[i], trials));
+    $display(
+        "[tb] table term %-42s %3d cycles, %s",
+        terms[i].name,
+        terms[i].cycles,
+        terms[i].needs == STREAM_NEEDS_NONE ? "not traced" : $sformatf(
+            "seen in %0d of %0d trials", term_seen[i], trials
+        )
+    );
   $display(
       "[tb] worst streaming latency %0d cycles against the table's %0d (limit 192); %0d of %0d trials had every traced term of the table, worst of them %0d",
       worst, stream_table_sum(), full_cases, trials, worst_full);
@@ -856,7 +888,7 @@ task automatic write_share_shadows(int weight[6], int rate_total = 0, bit [5:0] 
   end
   for (int p = 0; p < 6; p++) begin
     bit [31:0] value = 0;
-    value[`SL_QOS_BUCKET_RATE]  = rate_total > 0 ? weight[p] * rate_total / weight_sum : 256;
+    value[`SL_QOS_BUCKET_RATE] = rate_total > 0 ? weight[p] * rate_total / weight_sum : 256;
     value[`SL_QOS_BUCKET_BURST] = rate_total > 0 ? 2 : 16;
     bucket_rate[p] = value[`SL_QOS_BUCKET_RATE];
     csr_write(`SL_CSR_QOS_BUCKET0 + 4 * p, value);
@@ -1019,11 +1051,14 @@ endtask
 // A bucket that never limits: every port's RATE above the most lines per cycle it got in a window
 function automatic void check_rates_above_delivered();
   for (int p = 0; p < 6; p++) begin
-    $display("[tb] port %0d: at most %0.3f lines per cycle in a window, bucket RATE %0d (%0.3f)", p,
-             share_peak_rate[p], bucket_rate[p], real'(bucket_rate[p]) / 256.0);
-    check(share_peak_rate[p] > 0.0 && real'(bucket_rate[p]) / 256.0 > share_peak_rate[p],
-          $sformatf("port %0d bucket RATE %0d is not above the %0.3f lines per cycle it got", p,
-                    bucket_rate[p], share_peak_rate[p]));
+    $display("[tb] port %0d: at most %0.3f lines per cycle in a window, bucket RATE %0d (%0.3f)",
+             p, share_peak_rate[p], bucket_rate[p], real'(bucket_rate[p]) / 256.0);
+    check(share_peak_rate[p] > 0.0 && real'(bucket_rate[p]) / 256.0 > share_peak_rate[p], $sformatf(
+          "port %0d bucket RATE %0d is not above the %0.3f lines per cycle it got",
+          p,
+          bucket_rate[p],
+          share_peak_rate[p]
+          ));
   end
 endfunction
 

@@ -839,9 +839,10 @@ task automatic test_ref_fit_pullin();
                len >= rfc1 ? "+" : "-", len >= rfc1 ? len - rfc1 : rfc1 - len, k, len + 3, sc,
                found.size() ? text : " no REFab");
       if (len < shortest)
-        check(found.size() == 0, $sformatf(
-              "REFab in a window of LEN %0d, shorter than the %0d cycles that fit one", len,
-              shortest));
+        check(
+            found.size() == 0, $sformatf(
+            "REFab in a window of LEN %0d, shorter than the %0d cycles that fit one", len, shortest
+            ));
       else check(found.size() > 0, $sformatf("no REFab in a window of LEN %0d", len));
       if (len == shortest) begin
         longint spare = found.size() ? close - (found[0] + rfc1) : -1;
@@ -854,8 +855,9 @@ task automatic test_ref_fit_pullin();
       if (len == shortest - 1 && found.size() == 0) missed_by_one++;
     end
   end
-  $display("[tb] %0d REFab with zero cycles to spare, %0d subchannels without a REFab one cycle short",
-           zero_spare, missed_by_one);
+  $display(
+      "[tb] %0d REFab with zero cycles to spare, %0d subchannels without a REFab one cycle short",
+      zero_spare, missed_by_one);
   check(zero_spare > 0, "no REFab fitted its window with zero cycles to spare");
   check(missed_by_one == 2, "a window one cycle short of a REFab still got one");
   report_maintenance();
@@ -908,9 +910,16 @@ task automatic test_ref_fit_forced();
     rounds /= 4;
     foreach (found[i]) begin
       longint spare = close - (found[i] + rfc1);
-      text = {text, $sformatf(" rank %0d at tick%s%0d (spare %0d)", ranks[i],
-                              found[i] >= tick ? "+" : "-",
-                              found[i] >= tick ? found[i] - tick : tick - found[i], spare)};
+      text = {
+        text,
+        $sformatf(
+            " rank %0d at tick%s%0d (spare %0d)",
+            ranks[i],
+            found[i] >= tick ? "+" : "-",
+            found[i] >= tick ? found[i] - tick : tick - found[i],
+            spare
+        )
+      };
       check(spare >= 0, $sformatf(
             "forced REFab of rank %0d at %0d ends %0d cycles after its window closes",
             ranks[i],
@@ -925,18 +934,21 @@ task automatic test_ref_fit_forced();
     if (end_offset < 0) begin
       check(found.size() == 0, $sformatf(
             "forced REFab although the window closes %0d cycles before a REFab at the tick ends",
-            -end_offset));
+            -end_offset
+            ));
       check(rounds == 1, $sformatf(
             "%0d REFsb rounds of rank 0 in the interval, expected the forced round in place of the REFab",
-            rounds));
+            rounds
+            ));
       if (found.size() == 0 && rounds == 1) rounds_instead++;
     end else if (end_offset == 0) begin
       check(found.size() > 0 && close - (found[0] + rfc1) == 0, $sformatf(
             "no forced REFab with zero cycles to spare in the window that closes as it ends"));
     end
   end
-  $display("[tb] %0d forced REFab with zero cycles to spare, %0d windows too short made a REFsb round",
-           zero_spare, rounds_instead);
+  $display(
+      "[tb] %0d forced REFab with zero cycles to spare, %0d windows too short made a REFsb round",
+      zero_spare, rounds_instead);
   check(rounds_instead == 4, "a window too short for the forced REFab did not get the REFsb round");
   report_maintenance();
 endtask
@@ -989,9 +1001,15 @@ task automatic test_ref_rfm_round();
   for (int sc = 0; sc < 2; sc++) begin
     int from = sc ? from1 : from0;
     for (int rank = 0; rank < 2; rank++)
-      check(maint_count(sc, from, `SL_CMD_REF, 0, rank) >= 4 * (cycles / refi - 1), $sformatf(
-            "subchannel %0d rank %0d: %0d REFsb in %0d cycles", sc, rank,
-            maint_count(sc, from, `SL_CMD_REF, 0, rank), cycles));
+    check(maint_count(sc, from, `SL_CMD_REF, 0, rank) >= 4 * (cycles / refi - 1), $sformatf(
+          "subchannel %0d rank %0d: %0d REFsb in %0d cycles",
+          sc,
+          rank,
+          maint_count(
+              sc, from, `SL_CMD_REF, 0, rank
+          ),
+          cycles
+          ));
     check(maint_count(sc, from, `SL_CMD_RFM) > 0, $sformatf("subchannel %0d: no RFM", sc));
   end
   report_maintenance();
@@ -1079,13 +1097,29 @@ function automatic void check_refsb_debit(int sc, int window, int slack, inout i
           if (rfm_time[ba] >= 0 && t - rfm_time[ba] <= u_ddr0.t_rfmsb + 8) after_rfm++;
           fail($sformatf(
                "subchannel %0d rank %0d: REFsb to bank address %0d in cycle %0d with the debit at %0d, %0d cycles after the last round ended and %0d before the next timer step (at most %0d in place of an RFMsb), highest activation count of its banks %0d (RAA_IMT %0d), last RFMsb of the group %s",
-               sc, rank, ba, t, debit, t - round_end, next - t, window, count, imt,
-               rfm_time[ba] < 0 ? "none" : $sformatf("%0d cycles before", t - rfm_time[ba])));
+               sc,
+               rank,
+               ba,
+               t,
+               debit,
+               t - round_end,
+               next - t,
+               window,
+               count,
+               imt,
+               rfm_time[ba] < 0 ? "none" : $sformatf(
+                   "%0d cycles before", t - rfm_time[ba]
+               )
+               ));
         end
       end
       check(!round[ba], $sformatf(
             "subchannel %0d rank %0d: second REFsb to bank address %0d in one round, cycle %0d",
-            sc, rank, ba, t));
+            sc,
+            rank,
+            ba,
+            t
+            ));
       round[ba] = 1;
       if (&round) begin
         round = 0;
@@ -1144,10 +1178,14 @@ task automatic test_ref_debit_replay();
   check(rfmsb > 0, "no RFMsb during the run");
   check(substitutes > 0, "no REFsb in place of an RFMsb during the run");
   for (int sc = 0; sc < 2; sc++)
-  for (int rank = 0; rank < 2; rank++)
-  check(timer_steps[sc][rank].size() >= cycles / 700 - 1, $sformatf(
-        "subchannel %0d rank %0d: %0d timer steps in %0d cycles", sc, rank,
-        timer_steps[sc][rank].size(), cycles));
+    for (int rank = 0; rank < 2; rank++)
+      check(timer_steps[sc][rank].size() >= cycles / 700 - 1, $sformatf(
+            "subchannel %0d rank %0d: %0d timer steps in %0d cycles",
+            sc,
+            rank,
+            timer_steps[sc][rank].size(),
+            cycles
+            ));
   report_maintenance();
   check_port_counters();
 endtask

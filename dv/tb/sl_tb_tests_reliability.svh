@@ -1303,7 +1303,8 @@ task automatic test_scrub_host_writes();
   check(near > 0, "no host write met a scrub read of its line");
   check_ras_registers("scrub with host writes");
   check(host_writes.size() == submitted, $sformatf(
-        "%0d host writes submitted after the writers were stopped", host_writes.size() - submitted));
+        "%0d host writes submitted after the writers were stopped", host_writes.size() - submitted
+        ));
 
   // Every line read back through the failed device
   fork
@@ -1323,8 +1324,25 @@ endtask
 
 // Host lines of the margin test, on rows 1 to 63 so that they never meet a scrub line of row 0
 function automatic bit [39:0] margin_host_line();
-  return address_at($urandom_range(1, 0), $urandom_range(1, 0), $urandom_range(7, 0),
-                    $urandom_range(3, 0), $urandom_range(63, 1), $urandom_range(127, 0));
+  return address_at(
+      $urandom_range(
+          1, 0
+      ),
+      $urandom_range(
+          1, 0
+      ),
+      $urandom_range(
+          7, 0
+      ),
+      $urandom_range(
+          3, 0
+      ),
+      $urandom_range(
+          63, 1
+      ),
+      $urandom_range(
+          127, 0)
+  );
 endfunction
 
 function automatic bit scrub_fold_row0(bit [30:0] fold);
@@ -1363,7 +1381,7 @@ task automatic test_scrub_wb_queue_full();
   apply_reset();
   boot(0);
   sched_cfg0[`SL_SCHED_WR_HIGH] = `SL_WQ_DEPTH;
-  sched_cfg0[`SL_SCHED_WR_LOW] = `SL_WQ_DEPTH - 4;
+  sched_cfg0[`SL_SCHED_WR_LOW]  = `SL_WQ_DEPTH - 4;
   csr_write(`SL_CSR_SCHED_CFG0, sched_cfg0);
   csr_write(`SL_CSR_SCHED_CFG2, 32'hFFF);
   // The reader ports keep no write entries, which would otherwise stay free
@@ -1380,9 +1398,9 @@ task automatic test_scrub_wb_queue_full();
     preload_line(scrub_line(i), random_line());
     index_of[{i[0], scrub_fold(i)}] = i;
   end
-  u_ddr0.kill_device = $urandom_range(9, 0);
+  u_ddr0.kill_device   = $urandom_range(9, 0);
   u_ddr0.kill_all_ones = 0;
-  u_ddr1.kill_device = $urandom_range(9, 0);
+  u_ddr1.kill_device   = $urandom_range(9, 0);
   u_ddr1.kill_all_ones = 1;
   foreach (sl_tb_wq_pkg::full_cycles[path]) begin
     full_before[path]  = sl_tb_wq_pkg::full_cycles[path];
@@ -1412,7 +1430,7 @@ task automatic test_scrub_wb_queue_full();
     repeat (100) @(posedge clk);
     scrub_reads = 0;
     for (int i = from; i < ras_columns.size(); i++)
-      if (!ras_columns[i].write && scrub_fold_row0(ras_columns[i].fold)) scrub_reads++;
+    if (!ras_columns[i].write && scrub_fold_row0(ras_columns[i].fold)) scrub_reads++;
   end
   scrub_stop();
   wb_queue_full_running = 0;
@@ -1431,8 +1449,12 @@ task automatic test_scrub_wb_queue_full();
     int index;
     if (!scrub_fold_row0(ras_columns[i].fold)) continue;
     if (!index_of.exists(key)) begin
-      fail($sformatf("%s of fold 0x%08h on subchannel %0d outside the scrubbed lines",
-                     ras_columns[i].write ? "WR" : "RD", ras_columns[i].fold, ras_columns[i].sc));
+      fail($sformatf(
+           "%s of fold 0x%08h on subchannel %0d outside the scrubbed lines",
+           ras_columns[i].write ? "WR" : "RD",
+           ras_columns[i].fold,
+           ras_columns[i].sc
+           ));
       continue;
     end
     index = index_of[key];
@@ -1457,23 +1479,29 @@ task automatic test_scrub_wb_queue_full();
   foreach (model.ras_events[k])
     if (model.ras_events[k].kind == 1 && scrub_fold_row0(model.ras_events[k].fold)) scrub_ce++;
   check(scrub_ce == scrub_reads, $sformatf(
-        "%0d CE events on scrubbed lines for %0d scrub reads through a killed device", scrub_ce,
-        scrub_reads));
+        "%0d CE events on scrubbed lines for %0d scrub reads through a killed device",
+        scrub_ce,
+        scrub_reads
+        ));
 
   csr_read(`SL_CSR_SCRUB_WB_DROPS, drops);
   $display("[tb] %0d scrub reads, all CE: %0d written back, %0d not written, SCRUB_WB_DROPS %0d",
            scrub_reads, written_back, not_written, drops);
   foreach (sl_tb_wq_pkg::full_cycles[path])
-    $display("[tb] %s: peak %0d of %0d entries, %0d cycles full, %0d cycles with fewer than 3 free",
-             path, sl_tb_wq_pkg::peak[path], `SL_WQ_DEPTH,
-             sl_tb_wq_pkg::full_cycles[path] - full_before[path],
-             sl_tb_wq_pkg::tight_cycles[path] - tight_before[path]);
+    $display(
+        "[tb] %s: peak %0d of %0d entries, %0d cycles full, %0d cycles with fewer than 3 free",
+        path,
+        sl_tb_wq_pkg::peak[path],
+        `SL_WQ_DEPTH,
+        sl_tb_wq_pkg::full_cycles[path] - full_before[path],
+        sl_tb_wq_pkg::tight_cycles[path] - tight_before[path]
+    );
   check(sl_tb_wq_pkg::full_cycles.size() == 2, $sformatf(
         "%0d write-queue watchers, expected 2", sl_tb_wq_pkg::full_cycles.size()));
   foreach (sl_tb_wq_pkg::full_cycles[path])
     check(sl_tb_wq_pkg::full_cycles[path] > full_before[path], {path, ": write queue never full"});
-  check(scrub_reads >= scrub_target, $sformatf("%0d scrub reads, expected %0d", scrub_reads,
-                                               scrub_target));
+  check(scrub_reads >= scrub_target, $sformatf(
+        "%0d scrub reads, expected %0d", scrub_reads, scrub_target));
   check(written_back > 0 && not_written > 0, "write-backs not both inserted and dropped");
   model.scrub_wb_drops = not_written;
   model.scrub_wb_drops_known = 1;

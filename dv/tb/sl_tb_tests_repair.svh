@@ -40,7 +40,7 @@ function automatic int model_run(model_command_t commands[$], bit window_check =
   u_ddr1.ppr_window_check = window_check;
   model_ppr_table();
   if (expect_row) u_ddr1.ppr_expect(0, 2, 1, 16'h55);
-  u_ddr1.silent = 1;
+  u_ddr1.silent   = 1;
   errors_at_start = u_ddr1.errors;
   foreach (commands[i]) begin
     model_command_t c = commands[i];
@@ -82,7 +82,14 @@ function automatic void check_redirect_examples();
     spare.redirect(cases[i][1], cases[i][2], bank, row);
     check(bank == cases[i][3] && row == cases[i][4], $sformatf(
           "redirect of row 0x%0h of bank %0d with RESERVE %0d gives bank %0d row 0x%0h, expected bank %0d row 0x%0h",
-          cases[i][2], cases[i][1], cases[i][0], bank, row, cases[i][3], cases[i][4]));
+          cases[i][2],
+          cases[i][1],
+          cases[i][0],
+          bank,
+          row,
+          cases[i][3],
+          cases[i][4]
+          ));
     check(spare.spared_row_at(cases[i][1], bank, row) == cases[i][2], $sformatf(
           "reserve row 0x%0h of bank %0d not traced back to row 0x%0h", row, bank, cases[i][2]));
   end
@@ -114,8 +121,8 @@ task automatic test_repair_model_selfcheck();
     u_ddr1.ppr_expected.delete();
     model_ppr_table();
     u_ddr1.ppr_expect(0, 2, 1, 16'h55);
-    u_ddr1.storage[u_ddr1.make_fold(bank, 16'h55, 9)] = encode_line('0, u_ddr1.make_fold(
-                                                                    bank, 16'h55, 9));
+    u_ddr1.storage[u_ddr1.make_fold(bank, 16'h55, 9)] =
+        encode_line('0, u_ddr1.make_fold(bank, 16'h55, 9));
     u_ddr1.silent = 1;
     foreach (commands[i])
     u_ddr1.row_command(commands[i].cmd, commands[i].cs, commands[i].bg, commands[i].ba,
@@ -123,12 +130,14 @@ task automatic test_repair_model_selfcheck();
     u_ddr1.silent = 0;
     check(u_ddr1.errors == errors_at_start, $sformatf(
           "device model: legal PPR sequence failed: %s", u_ddr1.silent_message));
-    check(u_ddr1.ppr_log.size() == 1 && u_ddr1.ppr_log[0].bank == bank &&
+    check(
+        u_ddr1.ppr_log.size() == 1 && u_ddr1.ppr_log[0].bank == bank &&
               u_ddr1.ppr_log[0].row == 16'h55 && u_ddr1.ppr_log[0].finish == 1160,
-          "device model: legal PPR sequence not logged with its row and end");
+        "device model: legal PPR sequence not logged with its row and end");
     check(!u_ddr1.row_has_fault(bank, 16'h55), "device model: repaired row keeps its fault");
-    check(classify_image(u_ddr1.storage[u_ddr1.make_fold(bank, 16'h55, 9)], u_ddr1.make_fold(
-                         bank, 16'h55, 9)) == 2, "device model: repaired row keeps its data");
+    check(classify_image(
+          u_ddr1.storage[u_ddr1.make_fold(bank, 16'h55, 9)], u_ddr1.make_fold(bank, 16'h55, 9)
+          ) == 2, "device model: repaired row keeps its data");
   end
 
   // Each broken sequence must be caught
@@ -224,11 +233,11 @@ bit [31:0] repair_cfg = `SL_REP_CFG_RESET;
 
 function automatic bit [31:0] location_word(bit kind, int sc, int rank, int bg, int ba, int row);
   bit [31:0] word = 0;
-  word[`SL_REP_LOC_ROW] = row;
-  word[`SL_REP_LOC_BA] = ba;
-  word[`SL_REP_LOC_BG] = bg;
+  word[`SL_REP_LOC_ROW]  = row;
+  word[`SL_REP_LOC_BA]   = ba;
+  word[`SL_REP_LOC_BG]   = bg;
   word[`SL_REP_LOC_RANK] = rank;
-  word[`SL_REP_LOC_SC] = sc;
+  word[`SL_REP_LOC_SC]   = sc;
   word[`SL_REP_LOC_KIND] = kind;
   return word;
 endfunction
@@ -290,7 +299,8 @@ endtask
 
 // The testbench's view of a repair it expects to start: the row or bank that the copy reads,
 // the redirect that both locations can then hold, and the sequence the device model must see
-function automatic void expect_ppr(int sc, int rank, int bg, int ba, int row, bit with_sequence = 1);
+function automatic void expect_ppr(int sc, int rank, int bg, int ba, int row,
+                                   bit with_sequence = 1);
   int staged_bank, staged_row;
   model.spare.ppr_valid = 1;
   model.spare.ppr_sc = sc;
@@ -382,8 +392,8 @@ task automatic check_repair_status(string where, int skip_bank = -1);
     check(word0[`SL_REP_LOC_VALID] == x.valid, $sformatf(
           "%s: REP_ROW %0d valid %0d, expected %0d", where, e, word0[`SL_REP_LOC_VALID], x.valid));
     if (x.valid)
-      check(word0[24:0] == model.repair.location(x.sc, x.rank, x.bank, x.row) && word1[14:0] ==
-                expected1[14:0], $sformatf(
+      check(word0[24:0] == model.repair.location(x.sc, x.rank, x.bank, x.row
+            ) && word1[14:0] == expected1[14:0], $sformatf(
             "%s: REP_ROW %0d %s count %0d dev %0d/%0d ue %0d cand %0d, expected %s word 0x%04h",
             where,
             e,
@@ -415,16 +425,35 @@ task automatic check_repair_status(string where, int skip_bank = -1);
   end
   csr_read(`SL_CSR_REP_CAND_ROW, data);
   check(data[24:0] == model.repair.cand_row[24:0], $sformatf(
-        "%s: REP_CAND_ROW %s, expected %s", where, location_text(data), location_text(
-        model.repair.cand_row)));
+        "%s: REP_CAND_ROW %s, expected %s",
+        where,
+        location_text(
+            data
+        ),
+        location_text(
+            model.repair.cand_row
+        )
+        ));
   csr_read(`SL_CSR_REP_CAND_BANK, data);
   check(data[24:0] == model.repair.cand_bank[24:0], $sformatf(
-        "%s: REP_CAND_BANK %s, expected %s", where, location_text(data), location_text(
-        model.repair.cand_bank)));
+        "%s: REP_CAND_BANK %s, expected %s",
+        where,
+        location_text(
+            data
+        ),
+        location_text(
+            model.repair.cand_bank
+        )
+        ));
   csr_read(`SL_CSR_REP_DEV_FAIL, data);
   check(data[9:0] == model.repair.dev_failed[0] && data[25:16] == model.repair.dev_failed[1],
-        $sformatf("%s: REP_DEV_FAIL 0x%08h, expected 0x%03h and 0x%03h", where, data,
-                  model.repair.dev_failed[1], model.repair.dev_failed[0]));
+        $sformatf(
+        "%s: REP_DEV_FAIL 0x%08h, expected 0x%03h and 0x%03h",
+        where,
+        data,
+        model.repair.dev_failed[1],
+        model.repair.dev_failed[0]
+        ));
 endtask
 
 // IRQ_STATUS bits the repair must have raised, cleared afterwards
@@ -459,10 +488,23 @@ task automatic rank_traffic(int port, int sc, int rank, int bursts, int write_pc
     bit [39:0] addr;
     sl_tb_burst b;
     while (port_outstanding(port) >= 8) @(posedge clk);
-    addr = address_at(sc, rank, $urandom_range(7), $urandom_range(3), $urandom_range(
-                      model.spare.reserve_first() - 1), $urandom_range(127));
-    if ($urandom_range(99) < write_pct) b = write_burst(port, addr, 1, 5, 1, $urandom_range(1) ?
-                                                            100 : 70);
+    addr = address_at(
+        sc,
+        rank,
+        $urandom_range(
+            7
+        ),
+        $urandom_range(
+            3
+        ),
+        $urandom_range(
+            model.spare.reserve_first() - 1
+        ),
+        $urandom_range(
+            127)
+    );
+    if ($urandom_range(99) < write_pct)
+      b = write_burst(port, addr, 1, 5, 1, $urandom_range(1) ? 100 : 70);
     else b = read_burst(port, addr, 1);
     if ($urandom_range(3) == 0) @(posedge clk);
   end
@@ -500,8 +542,8 @@ task automatic test_repair_sw_requests();
   read_row_back(2, sc, rank, bg, ba, row);
 
   // Sparing of another bank of the other rank
-  bg = 5;
-  ba = 2;
+  bg   = 5;
+  ba   = 2;
   rank = 1;
   expect_spare(sc, rank, bg, ba);
   repair_request(`SL_REP_KIND_SPARE, sc, rank, bg, ba);
@@ -643,7 +685,10 @@ task automatic wait_copy_index(int index, int limit = 100000);
   while (copy_seen_index < index && cycle - start < limit) @(posedge clk);
   check(copy_seen_index >= index, $sformatf(
         "the copy read line %0d last, %0d cycles after the probe began waiting for line %0d",
-        copy_seen_index, limit, index));
+        copy_seen_index,
+        limit,
+        index
+        ));
 endtask
 
 // Moves a UE fault of a copied line to the line's poison, as the poisoned copy write does
@@ -667,8 +712,13 @@ endtask
 task automatic bank_miss_reads(int port, int sc, int rank, int bg, int ba);
   forever begin
     while (port_outstanding(port) >= 8) @(posedge clk);
-    void'(read_burst(port, address_at(sc, rank, bg, ba, $urandom_range(
-                     model.spare.reserve_first() - 1), $urandom_range(127)), 1));
+    void'(read_burst(
+        port,
+        address_at(
+            sc, rank, bg, ba, $urandom_range(model.spare.reserve_first() - 1), $urandom_range(127)
+        ),
+        1
+    ));
   end
 endtask
 
@@ -725,8 +775,11 @@ task automatic copy_forward_trials(bit partial);
   foreach (lines[i]) begin
     int row = targets[i] / 128, col = targets[i] % 128;
     bit [30:0] source = fold_address(rank[0], bg[2:0], ba[1:0], row[17:0], col[6:0]);
-    if (physical_columns(start_trace, sc, source, 1) > 0 &&
-        physical_columns(start_trace, sc, source, 0) == (partial ? 1 : 0))
+    if (physical_columns(
+            start_trace, sc, source, 1
+        ) > 0 && physical_columns(
+            start_trace, sc, source, 0
+        ) == (partial ? 1 : 0))
       forwarded++;
     void'(read_burst(2, lines[i] << 6, 1));
   end
@@ -789,7 +842,8 @@ task automatic test_repair_copy_uncorrectable_poison();
   check(r.resp == 2'b00, $sformatf("read of the line copied from its retry returned %0d", r.resp));
   ras_settle();
   check(model.err_count[4] >= 2, $sformatf(
-        "%0d POISON events predicted, expected the copy back and the host read", model.err_count[4]));
+        "%0d POISON events predicted, expected the copy back and the host read", model.err_count[4]
+        ));
   check_ras_registers("after reading the poisoned line");
   csr_read(`SL_CSR_REP_CAND_ROW, candidate_after);
   read_row_table(table_after);
@@ -860,12 +914,12 @@ task automatic reset_during_repair(bit in_sequence);
   model.spare.clear();
   model.copy_rows.delete();
   for (int r2 = 0; r2 < 31; r2 += 3)
-  for (int col = 0; col < 128; col += 9) begin
-    int lender, staged;
-    preload_line(address_at(sc, rank, bg, ba, r2, col) >> 6, random_line());
-    model.spare.redirect(bank, r2, lender, staged);
-    preload_line(address_at(sc, rank, lender / 4, lender % 4, 3, col) >> 6, random_line());
-  end
+    for (int col = 0; col < 128; col += 9) begin
+      int lender, staged;
+      preload_line(address_at(sc, rank, bg, ba, r2, col) >> 6, random_line());
+      model.spare.redirect(bank, r2, lender, staged);
+      preload_line(address_at(sc, rank, lender / 4, lender % 4, 3, col) >> 6, random_line());
+    end
   serve_first_access(w, r);
   csr_read(`SL_CSR_REP_SPARE, data);
   check(data == 0, $sformatf("REP_SPARE 0x%08h after reset", data));
@@ -874,8 +928,8 @@ task automatic reset_during_repair(bit in_sequence);
   csr_read(`SL_CSR_REP_CFG, data);
   check(data == 0, $sformatf("REP_CFG 0x%08h after reset", data));
   for (int r2 = 0; r2 < 31; r2 += 3)
-  for (int col = 0; col < 128; col += 9)
-  void'(read_burst(2, address_at(sc, rank, bg, ba, r2, col), 1));
+    for (int col = 0; col < 128; col += 9)
+      void'(read_burst(2, address_at(sc, rank, bg, ba, r2, col), 1));
   wait_idle();
   fork
     rank_traffic(5, sc, rank, 400, 50);
@@ -918,28 +972,28 @@ task automatic test_repair_spare_restore();
   u_ddr1.storage.delete();
   model.spare.spared[sc][rank] = bank;
   for (int row = 0; row < model.spare.reserve_first(); row += 2)
-  for (int col = 0; col < 128; col += 5) begin
-    bit [33:0] line = address_at(sc, rank, bg, ba, row, col) >> 6;
-    bit [511:0] value = random_line();
-    bit [30:0] own = fold_address(rank[0], bg[2:0], ba[1:0], row[17:0], col[6:0]);
-    bit [30:0] moved = physical_fold(sc, rank, bg, ba, row, col);
-    sl_tb_line li = model.get_line(line);
-    li.base = value;
-    u_ddr1.storage[moved] = encode_line(value, moved);
-    u_ddr1.storage[own] = encode_line(random_line(), own);
-  end
+    for (int col = 0; col < 128; col += 5) begin
+      bit [33:0] line = address_at(sc, rank, bg, ba, row, col) >> 6;
+      bit [511:0] value = random_line();
+      bit [30:0] own = fold_address(rank[0], bg[2:0], ba[1:0], row[17:0], col[6:0]);
+      bit [30:0] moved = physical_fold(sc, rank, bg, ba, row, col);
+      sl_tb_line li = model.get_line(line);
+      li.base = value;
+      u_ddr1.storage[moved] = encode_line(value, moved);
+      u_ddr1.storage[own] = encode_line(random_line(), own);
+    end
   boot(0);
   csr_write(`SL_CSR_REP_SPARE, spare_word);
   csr_read(`SL_CSR_REP_SPARE, data);
-  check(data == spare_word, $sformatf("REP_SPARE 0x%08h after a direct write of 0x%08h", data,
-                                      spare_word));
+  check(data == spare_word, $sformatf(
+        "REP_SPARE 0x%08h after a direct write of 0x%08h", data, spare_word));
   csr_write(`SL_CSR_CTRL, 32'h1);
   ras_monitor_start();
   for (int row = 0; row < model.spare.reserve_first(); row += 2)
-  for (int col = 0; col < 128; col += 5) begin
-    while (port_outstanding(5) >= 8) @(posedge clk);
-    void'(read_burst(5, address_at(sc, rank, bg, ba, row, col), 1));
-  end
+    for (int col = 0; col < 128; col += 5) begin
+      while (port_outstanding(5) >= 8) @(posedge clk);
+      void'(read_burst(5, address_at(sc, rank, bg, ba, row, col), 1));
+    end
   wait_idle();
   ras_settle();
   check_ras_registers("after the restore");
@@ -1084,7 +1138,7 @@ task automatic test_repair_window_each_step();
   int bank = bg * 4 + ba;
   repair_boot(5, 5, 3);
   preload_row(sc, rank, bg, ba, row);
-  copy_seen_from = ras_columns.size();
+  copy_seen_from  = ras_columns.size();
   copy_seen_index = -1;
   fork
     follow_copy_reads(sc, rank, bank);
@@ -1115,7 +1169,7 @@ task automatic test_repair_lock_write_during_copy();
   int sc = 0, rank = 1, bg = 5, ba = 0;
   int bank = bg * 4 + ba;
   repair_boot(5, 5, 4);
-  copy_seen_from = ras_columns.size();
+  copy_seen_from  = ras_columns.size();
   copy_seen_index = -1;
   fork
     follow_copy_reads(sc, rank, bank);
@@ -1142,7 +1196,7 @@ task automatic test_repair_lock_write_during_copy();
                "sparing with writes around the copy reads");
   wait_dram_idle();
   for (int t = 30; t < 3800; t += 157)
-  void'(read_burst(2, address_at(sc, rank, bg, ba, t / 128, t % 128), 1));
+    void'(read_burst(2, address_at(sc, rank, bg, ba, t / 128, t % 128), 1));
   wait_idle();
 endtask
 
@@ -1160,7 +1214,7 @@ task automatic test_repair_read_at_copy_decode();
     bit [30:0] fold = fold_address(rank[0], lender[4:2], lender[1:0], staged[17:0], col[6:0]);
     u_ddr1.storage[fold] = encode_line(random_line(), fold);
   end
-  copy_seen_from = ras_columns.size();
+  copy_seen_from  = ras_columns.size();
   copy_seen_index = -1;
   fork
     follow_copy_reads(sc, rank, bank);
@@ -1190,7 +1244,7 @@ task automatic test_repair_write_after_copy_insert();
   int bank = bg * 4 + ba;
   repair_boot(5, 5, 6);
   preload_row(sc, rank, bg, ba, row);
-  copy_seen_from = ras_columns.size();
+  copy_seen_from  = ras_columns.size();
   copy_seen_index = -1;
   fork
     follow_copy_reads(sc, rank, bank);
@@ -1254,7 +1308,7 @@ task automatic test_repair_scrub_writeback_during_copy();
   csr_write(`SL_CSR_SCRUB_INTERVAL, 1);
   model.scrub_wb_drops_known = 0;
   expect_ppr(sc, rank, bg, ba, row);
-  copy_seen_from = ras_columns.size();
+  copy_seen_from  = ras_columns.size();
   copy_seen_index = -1;
   fork
     follow_copy_reads(sc, rank, bank_index(rank, bg, ba));
@@ -1287,7 +1341,7 @@ task automatic test_repair_ppr_queued_read_of_row();
   corrupt_reads(address_at(sc, rank, bg, ba, row, 127), sl_tb_bad_device1, sl_tb_poison_pattern1,
                 1);
   expect_ppr(sc, rank, bg, ba, row);
-  copy_seen_from = ras_columns.size();
+  copy_seen_from  = ras_columns.size();
   copy_seen_index = -1;
   fork
     follow_copy_reads(sc, rank, bank_index(rank, bg, ba));
@@ -1296,13 +1350,14 @@ task automatic test_repair_ppr_queued_read_of_row();
   join_none
   repair_request(`SL_REP_KIND_PPR, sc, rank, bg, ba, row);
   wait_copy_index(copy_index(row, 120));
-  for (int col = 121; col < 128; col++) reads.push_back(read_burst(5, address_at(
-                                                            sc, rank, bg, ba, row, col), 1));
+  for (int col = 121; col < 128; col++)
+    reads.push_back(read_burst(5, address_at(sc, rank, bg, ba, row, col), 1));
   foreach (reads[i]) wait_done(reads[i]);
   foreach (reads[i])
-  check(u_ddr1.ppr_log.size() == 0 || reads[i].t_done < u_ddr1.ppr_log[0].start, $sformatf(
-        "%s done at cycle %0d after the PPR sequence started", reads[i].describe(),
-        reads[i].t_done));
+    check(
+        u_ddr1.ppr_log.size() == 0 || reads[i].t_done < u_ddr1.ppr_log[0].start, $sformatf(
+        "%s done at cycle %0d after the PPR sequence started", reads[i].describe(), reads[i].t_done
+        ));
   repair_wait_idle(result);
   disable fork;
   check_result(result, location_word(`SL_REP_KIND_PPR, sc, rank, bg, ba, row), `SL_REP_OUT_DONE,
@@ -1374,7 +1429,7 @@ task automatic test_stream_latency_copy();
   void'($value$plusargs("CYCLES=%d", cycles));
   program_stream_maintenance();
   model.spare.reserve_j = 5;
-  model.spare.row_bits = model.map.row_bits;
+  model.spare.row_bits  = model.map.row_bits;
   apply_reset();
   boot();
   ras_monitor_start();
@@ -1421,10 +1476,12 @@ task automatic test_stream_latency_copy();
       if (b.latency > worst_behind) worst_behind = b.latency;
     end else if (b.latency > worst) worst = b.latency;
   end
-  $display("[tb] streaming requests %0d, worst AR-to-first-R latency %0d cycles with a bank copy in progress (target 192)",
-           model.streaming_count, worst);
-  $display("[tb] not held to the target: %0d bursts to the bank being copied (worst %0d), %0d bursts behind them on their port (worst %0d)",
-           excused, worst_copied, behind, worst_behind);
+  $display(
+      "[tb] streaming requests %0d, worst AR-to-first-R latency %0d cycles with a bank copy in progress (target 192)",
+      model.streaming_count, worst);
+  $display(
+      "[tb] not held to the target: %0d bursts to the bank being copied (worst %0d), %0d bursts behind them on their port (worst %0d)",
+      excused, worst_copied, behind, worst_behind);
   check(model.streaming_count > 0, "no streaming request measured");
   check(worst <= 192, $sformatf(
         "streaming latency %0d cycles with a bank copy in progress exceeds 192", worst));

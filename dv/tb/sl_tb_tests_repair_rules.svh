@@ -47,11 +47,22 @@ task automatic check_row_device(int sc, int rank, int bg, int ba, int row, int d
   bit [31:0] word1;
   bit found;
   row_entry(sc, rank, bg, ba, row, word1, found);
-  check(found, $sformatf("%s: no row table entry for sc %0d rank %0d bg %0d ba %0d row %0d", where,
-                         sc, rank, bg, ba, row));
+  check(found, $sformatf(
+        "%s: no row table entry for sc %0d rank %0d bg %0d ba %0d row %0d",
+        where,
+        sc,
+        rank,
+        bg,
+        ba,
+        row
+        ));
   check(word1[`SL_REP_ROW_DEV] == device && word1[`SL_REP_ROW_DEV_VALID], $sformatf(
-        "%s: REP_ROW DEV %0d valid %0d, expected device %0d", where, word1[`SL_REP_ROW_DEV],
-        word1[`SL_REP_ROW_DEV_VALID], device));
+        "%s: REP_ROW DEV %0d valid %0d, expected device %0d",
+        where,
+        word1[`SL_REP_ROW_DEV],
+        word1[`SL_REP_ROW_DEV_VALID],
+        device
+        ));
 endtask
 
 task automatic read_irq_status(output bit [31:0] status);
@@ -71,8 +82,13 @@ task automatic check_no_request(bit [31:0] result_before, int cycles, string whe
   end
   csr_read(`SL_CSR_REP_RESULT, result);
   check(!seen && result == result_before, $sformatf(
-        "%s: a request was made (REP_STATUS seen busy or queued %0d, REP_RESULT %s)", where, seen,
-        location_text(result)));
+        "%s: a request was made (REP_STATUS seen busy or queued %0d, REP_RESULT %s)",
+        where,
+        seen,
+        location_text(
+            result
+        )
+        ));
 endtask
 
 function automatic void ppr_finished(int sc, int rank, int bg, int ba, int row);
@@ -134,8 +150,11 @@ task automatic test_repair_ce_device();
   reads_of_row(5, sc, 0, 6, 1, 9, 1);
   csr_read(`SL_CSR_REP_DEV_FAIL, data);
   check(data == 32'h1 << (16 + failing), $sformatf(
-        "REP_DEV_FAIL 0x%08h with device %0d of subchannel 1 in three banks, expected 0x%08h", data,
-        failing, 32'h1 << (16 + failing)));
+        "REP_DEV_FAIL 0x%08h with device %0d of subchannel 1 in three banks, expected 0x%08h",
+        data,
+        failing,
+        32'h1 << (16 + failing)
+        ));
   check_repair_irq(15'h1 << `SL_IRQ_REP_DEV, "device failure");
   check_row_device(sc, 0, 6, 1, 9, failing, "CE on the failing device");
   check_repair_status("device failed");
@@ -228,8 +247,9 @@ task automatic test_repair_refuse_window();
   check_repair_irq(15'h1 << `SL_IRQ_REP_REFUSED, "WINDOW refusal");
   column_reads = 0;
   for (int col = 0; col < 128; col++)
-  column_reads += physical_columns(
-      trace_from, sc, fold_address(1'b1, 3'd2, 2'd3, 18'd5, col[6:0]), 0);
+    column_reads += physical_columns(
+        trace_from, sc, fold_address(1'b1, 3'd2, 2'd3, 18'd5, col[6:0]), 0
+    );
   check(column_reads == 2, $sformatf(
         "%0d RDs of the refused row, expected the 2 host reads and no copy", column_reads));
   check(ppr_sequences(sc) == 0, "PPR sequence of a request refused with WINDOW");
@@ -265,12 +285,14 @@ task automatic test_repair_refuse_window();
   wait_repair_busy();
   csr_read(`SL_CSR_REP_RESULT, result);
   check(result == data, $sformatf(
-        "REP_RESULT %s with the window at PPR_LEN + 16, expected no refusal", location_text(result)));
+        "REP_RESULT %s with the window at PPR_LEN + 16, expected no refusal", location_text(result)
+        ));
   repeat (3 * 12000) @(posedge clk);
   csr_read(`SL_CSR_REP_STATUS, status);
   if (status[`SL_REP_STATUS_BUSY]) begin
-    $display("[tb] automatic PPR with the window at PPR_LEN + 16 still in state %0d after three frames; window set back to %0d",
-             status[`SL_REP_STATUS_STATE], ref_window[`SL_REF_WINDOW_LEN]);
+    $display(
+        "[tb] automatic PPR with the window at PPR_LEN + 16 still in state %0d after three frames; window set back to %0d",
+        status[`SL_REP_STATUS_STATE], ref_window[`SL_REF_WINDOW_LEN]);
     csr_write(`SL_CSR_REF_WINDOW, ref_window);
   end else $display("[tb] automatic PPR with the window at PPR_LEN + 16 ran in a window");
   repair_wait_idle(result, 200000);
@@ -299,7 +321,7 @@ task automatic test_repair_refuse_window();
   ras_settle();
   check_ras_registers("after the refusals");
   frame_period = 0;
-  repair_cfg = `SL_REP_CFG_RESET;
+  repair_cfg   = `SL_REP_CFG_RESET;
 endtask
 
 // ---------------------------------------------------------------------------
@@ -394,10 +416,10 @@ endfunction
 
 task automatic sample_bank_reads(int port, int sc, int rank, int bg, int ba);
   for (int row = 0; row < model.spare.reserve_first(); row++)
-  for (int col = 0; col < 128; col += 16) begin
-    while (port_outstanding(port) >= 8) @(posedge clk);
-    void'(read_burst(port, address_at(sc, rank, bg, ba, row, col), 1));
-  end
+    for (int col = 0; col < 128; col += 16) begin
+      while (port_outstanding(port) >= 8) @(posedge clk);
+      void'(read_burst(port, address_at(sc, rank, bg, ba, row, col), 1));
+    end
   wait_idle(6'h1 << port);
 endtask
 
@@ -411,13 +433,13 @@ task automatic test_repair_spare_write_enabled();
   int bank = bg * 4 + ba;
   repair_boot(5, 5, 4);
   for (int row = 0; row < model.spare.reserve_first(); row++)
-  for (int col = 0; col < 128; col += 16)
-  preload_line(address_at(sc, rank, bg, ba, row, col) >> 6, random_line());
+    for (int col = 0; col < 128; col += 16)
+      preload_line(address_at(sc, rank, bg, ba, row, col) >> 6, random_line());
   fill_lender_rows(sc, rank, bg, ba);
 
   // Idle: the whole word and one byte
-  csr_write(`SL_CSR_REP_SPARE, 32'h0000_0080 << (8 * (2 * sc + rank)) | bank << (8 * (2 * sc + rank)
-            ), 1);
+  csr_write(`SL_CSR_REP_SPARE,
+            32'h0000_0080 << (8 * (2 * sc + rank)) | bank << (8 * (2 * sc + rank)), 1);
   @(posedge clk);
   u_apb.write(`SL_CSR_REP_SPARE, {4{8'h80 | 8'(bank)}}, error, 4'h1 << (2 * sc + rank));
   check(error, "REP_SPARE write of one byte while enabled not refused");
@@ -485,14 +507,15 @@ task automatic test_repair_copy_retry_off();
   wait_done(r);
   check(r.resp == 2'b10, $sformatf(
         "read of a line whose copy read failed once with RETRY_EN 0 returned %0d, expected SLVERR",
-        r.resp));
+        r.resp
+        ));
   r = read_burst(5, y, 1);
   wait_done(r);
   check(r.resp == 2'b00, $sformatf("read of the line copied corrected returned %0d", r.resp));
 
   // Bank sparing: w fails on its first read only, v on one device once
   for (int rr = 0; rr < model.spare.reserve_first(); rr += 6)
-  preload_row(spare_sc, spare_rank, spare_bg, spare_ba, rr);
+    preload_row(spare_sc, spare_rank, spare_bg, spare_ba, rr);
   preload_row(spare_sc, spare_rank, spare_bg, spare_ba, 7);
   preload_row(spare_sc, spare_rank, spare_bg, spare_ba, 19);
   corrupt_reads_twice(w, 1);
@@ -500,15 +523,15 @@ task automatic test_repair_copy_retry_off();
   expect_spare(spare_sc, spare_rank, spare_bg, spare_ba);
   repair_request(`SL_REP_KIND_SPARE, spare_sc, spare_rank, spare_bg, spare_ba);
   repair_wait_idle(result, 200000);
-  check_result(result, location_word(`SL_REP_KIND_SPARE, spare_sc, spare_rank, spare_bg, spare_ba,
-                                     0), `SL_REP_OUT_DONE, "sparing with RETRY_EN 0");
+  check_result(result, location_word(`SL_REP_KIND_SPARE, spare_sc, spare_rank, spare_bg, spare_ba, 0
+               ), `SL_REP_OUT_DONE, "sparing with RETRY_EN 0");
   model.repair.bank_spared(spare_sc, spare_rank, spare_bg * 4 + spare_ba);
   model.copy_rows.delete();
   model.line_poison[w[39:6]] = FAULT_SLVERR;
   ras_settle();
   check_ras_registers("after the sparing");
-  check_repair_status("after the sparing", spare_sc * 64 + spare_rank * 32 + spare_bg * 4 +
-                                               spare_ba);
+  check_repair_status("after the sparing",
+                      spare_sc * 64 + spare_rank * 32 + spare_bg * 4 + spare_ba);
   r = read_burst(4, w, 1);
   wait_done(r);
   check(r.resp == 2'b10, $sformatf(
@@ -600,10 +623,10 @@ task automatic race_trial(int write_offset, bit second, output longint access_cy
   if (value[bit_index]) expect_ppr(race_sc, race_rank, race_bg, race_ba, 9);
   repair_request(`SL_REP_KIND_PPR, race_sc, race_rank, race_bg, race_ba, 9);
   repair_wait_idle(result);
-  check_result(result, location_word(`SL_REP_KIND_PPR, race_sc, race_rank, race_bg, race_ba, 9),
-               value[bit_index] ? `SL_REP_OUT_DONE : `SL_REP_OUT_NO_RESOURCE, $sformatf(
-               "second PPR of the bank group after PPR_RES bit %0d read %0d", bit_index,
-               value[bit_index]));
+  check_result(
+      result, location_word(`SL_REP_KIND_PPR, race_sc, race_rank, race_bg, race_ba, 9),
+      value[bit_index] ? `SL_REP_OUT_DONE : `SL_REP_OUT_NO_RESOURCE, $sformatf(
+      "second PPR of the bank group after PPR_RES bit %0d read %0d", bit_index, value[bit_index]));
   if (value[bit_index]) ppr_finished(race_sc, race_rank, race_bg, race_ba, 9);
 endtask
 
@@ -623,8 +646,8 @@ task automatic test_repair_ppr_res_race();
   // Calibration: the first sequence command after the last copy-in write, with no write
   race_trial(1 << 30, 0, access_cycle, command, last_write, value);
   delay = int'(command - last_write);
-  check(value == others, $sformatf("PPR_RES 0x%08h after a PPR with no write, expected 0x%08h",
-                                   value, others));
+  check(value == others, $sformatf(
+        "PPR_RES 0x%08h after a PPR with no write, expected 0x%08h", value, others));
   $display("[tb] first PPR sequence command %0d cycles after the last copy-in WR", delay);
 
   for (int k = delay - 24; k <= delay + 2; k++) begin
@@ -632,27 +655,33 @@ task automatic test_repair_ppr_res_race();
     race_trial(k, 1, access_cycle, command, last_write, value);
     offset = int'(access_cycle - command);
     check((value & others) == others, $sformatf(
-          "PPR_RES 0x%08h after a write of all ones at offset %0d: other bits lost", value, offset));
+          "PPR_RES 0x%08h after a write of all ones at offset %0d: other bits lost", value, offset
+          ));
     offsets.push_back(offset);
     bits.push_back(value[bit_index]);
-    $display("[tb] PPR_RES write %0d cycles from the first sequence command (%0d after the last copy-in WR): bit %0d ends %0d",
-             offset, int'(command - last_write), bit_index, value[bit_index]);
+    $display(
+        "[tb] PPR_RES write %0d cycles from the first sequence command (%0d after the last copy-in WR): bit %0d ends %0d",
+        offset, int'(command - last_write), bit_index, value[bit_index]);
     if (offset >= 0 && !value[bit_index]) set_late++;
     if (value[bit_index] && offset < first_set) first_set = offset;
     if (!value[bit_index] && offset > last_clear) last_clear = offset;
   end
   foreach (offsets[i])
-  foreach (offsets[j]) if (offsets[i] < offsets[j] && bits[i] && !bits[j]) disorder++;
+    foreach (offsets[j]) if (offsets[i] < offsets[j] && bits[i] && !bits[j]) disorder++;
   check(last_clear > -1 << 30 && first_set < 1 << 30, $sformatf(
         "the sweep did not cross the sequence start (latest write leaving 0 at %0d, earliest leaving 1 at %0d)",
-        last_clear, first_set));
+        last_clear,
+        first_set
+        ));
   check(disorder == 0, $sformatf(
         "%0d pairs of trials where an earlier write left the bit set and a later one left it cleared",
-        disorder));
+        disorder
+        ));
   check(set_late == 0, $sformatf(
         "%0d writes at or after the first sequence command left the bit cleared", set_late));
-  $display("[tb] latest write leaving the bit cleared %0d cycles before the first sequence command, earliest leaving it set %0d cycles before",
-           -last_clear, -first_set);
+  $display(
+      "[tb] latest write leaving the bit cleared %0d cycles before the first sequence command, earliest leaving it set %0d cycles before",
+      -last_clear, -first_set);
 endtask
 
 // ---------------------------------------------------------------------------

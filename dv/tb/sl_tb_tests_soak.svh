@@ -63,8 +63,9 @@ endfunction
 task automatic soak_traffic(int port, int write_pct, int max_outstanding);
   while (!soak_stop) begin
     sl_tb_burst b;
-    if (soak_pause || !bfm_rst_n ||
-        port_outstanding(port) >= (soak_spells_active > 0 ? 2 : max_outstanding)) begin
+    if (soak_pause || !bfm_rst_n || port_outstanding(
+            port
+        ) >= (soak_spells_active > 0 ? 2 : max_outstanding)) begin
       @(posedge clk);
       continue;
     end
@@ -105,8 +106,11 @@ endfunction
 // First and last column of both hammer rows, to wait for before a spell
 function automatic bit soak_hammer_allowed(int port, int sc);
   for (int k = 0; k < 2; k++)
-  if (!soak_line_allowed(port, soak_hammer_line(sc, k, 0)) ||
-      !soak_line_allowed(port, soak_hammer_line(sc, k, 127)))
+  if (!soak_line_allowed(
+          port, soak_hammer_line(sc, k, 0)
+      ) || !soak_line_allowed(
+          port, soak_hammer_line(sc, k, 127)
+      ))
     return 0;
   return 1;
 endfunction
@@ -543,9 +547,14 @@ task automatic test_soak();
         "[tb] soak: %0d forced REFab, %0d forced REFsb, %0d RFMsb and %0d victim refreshes in the run",
         forced_ab, forced_sb, rfm, victims);
     for (int sc = 0; sc < 2; sc++)
-      $display(
-          "[tb] soak: subchannel %0d: %0d hammer spells, %0d done (%0d bank ACTs in them), %0d counts restarted by a clear or reset",
-          sc, soak_spells[sc], soak_spells_met[sc], soak_spell_acts[sc], soak_spell_restarts[sc]);
+    $display(
+        "[tb] soak: subchannel %0d: %0d hammer spells, %0d done (%0d bank ACTs in them), %0d counts restarted by a clear or reset",
+        sc,
+        soak_spells[sc],
+        soak_spells_met[sc],
+        soak_spell_acts[sc],
+        soak_spell_restarts[sc]
+    );
     check(soak_fw_commits > 0 && soak_qos_commits > 0 && soak_sr_entries > 0 && soak_resets > 0,
           "a control event of the soak never happened");
     check(victims > 0 && rfm > 0, "no victim refresh or no RFMsb in the run");

@@ -237,10 +237,14 @@ module tb_top;
   );
 
   sl_tb_axi_cov u_axi_cov (
-      .clk   (clk),
-      .rst_n (dut_rst_n),
-      .rvalid({s_axi5_rvalid, s_axi4_rvalid, s_axi3_rvalid, s_axi2_rvalid, s_axi1_rvalid, s_axi0_rvalid}),
-      .rready({s_axi5_rready, s_axi4_rready, s_axi3_rready, s_axi2_rready, s_axi1_rready, s_axi0_rready})
+      .clk(clk),
+      .rst_n(dut_rst_n),
+      .rvalid({
+        s_axi5_rvalid, s_axi4_rvalid, s_axi3_rvalid, s_axi2_rvalid, s_axi1_rvalid, s_axi0_rvalid
+      }),
+      .rready({
+        s_axi5_rready, s_axi4_rready, s_axi3_rready, s_axi2_rready, s_axi1_rready, s_axi0_rready
+      })
   );
 
   // Testbench checks and totals. The counts live in a class because Verilator copies a module
