@@ -31,10 +31,21 @@ task automatic wait_result_of(bit [31:0] location, output bit [31:0] result, inp
   do begin
     repeat (20) @(posedge clk);
     csr_read(`SL_CSR_REP_RESULT, result);
-  end while (location_of(result) != location_of(location) && cycle - start < limit);
+  end while (location_of(
+      result
+  ) != location_of(
+      location
+  ) && cycle - start < limit);
   check(location_of(result) == location_of(location), $sformatf(
-        "REP_RESULT %s after %0d cycles, expected %s", location_text(result), limit,
-        location_text(location)));
+        "REP_RESULT %s after %0d cycles, expected %s",
+        location_text(
+            result
+        ),
+        limit,
+        location_text(
+            location
+        )
+        ));
 endtask
 
 function automatic string state_counts(int seen[8]);
@@ -66,8 +77,9 @@ task automatic test_repair_window_starved();
   int rank = 0, bg = 3, ba = 2, row = 6;
   int queued_rank = 1, queued_bg = 5, queued_ba = 1, queued_row = 9;
   bit [31:0] automatic_ppr = location_word(`SL_REP_KIND_PPR, sc, rank, bg, ba, row);
-  bit [31:0] software_ppr = location_word(`SL_REP_KIND_PPR, sc, queued_rank, queued_bg,
-                                          queued_ba, queued_row);
+  bit [31:0] software_ppr = location_word(
+      `SL_REP_KIND_PPR, sc, queued_rank, queued_bg, queued_ba, queued_row
+  );
   thresholds[`SL_REP_THRESH_PPR] = 2;
   repair_cfg = 32'h1 << `SL_REP_CFG_PPR_EN;
   frame_period = 0;
@@ -106,17 +118,21 @@ task automatic test_repair_window_starved();
   disable fork;
   $display("[tb] window of PPR_LEN + 20 cycles for 8 frames:%s, %0d returns to WAIT_WINDOW",
            state_counts(seen), returns);
-  check(returns >= 4, $sformatf(
-        "%0d returns from QUIESCE to WAIT_WINDOW in 8 frames with the window at PPR_LEN + 20",
-        returns));
-  check(seen[`SL_REP_STATE_SEQUENCE] == 0 && seen[`SL_REP_STATE_COPY_OUT] == 0 &&
-            seen[`SL_REP_STATE_IDLE] == 0, $sformatf(
-        "automatic PPR left its window states with the window at PPR_LEN + 20:%s",
-        state_counts(seen)));
+  check(
+      returns >= 4, $sformatf(
+      "%0d returns from QUIESCE to WAIT_WINDOW in 8 frames with the window at PPR_LEN + 20", returns
+      ));
+  check(
+      seen[`SL_REP_STATE_SEQUENCE] == 0 && seen[`SL_REP_STATE_COPY_OUT] == 0 &&
+            seen[`SL_REP_STATE_IDLE] == 0,
+      $sformatf(
+      "automatic PPR left its window states with the window at PPR_LEN + 20:%s", state_counts(seen)
+      ));
   check(!fifo_changed, "software request behind the PPR left the FIFO during the frames");
   csr_read(`SL_CSR_REP_RESULT, result);
   check(result == result_before, $sformatf(
-        "REP_RESULT %s with the window at PPR_LEN + 20, expected no refusal", location_text(result)));
+        "REP_RESULT %s with the window at PPR_LEN + 20, expected no refusal", location_text(result)
+        ));
   check(ppr_sequences(sc) == 0, "PPR sequence started in a window that the quiesce left too short");
   wait_idle();
 
@@ -190,7 +206,9 @@ task automatic test_repair_debit_candidate();
   row_entry(sc, rank, bg, ba, row, word1, found);
   check(found && word1[`SL_REP_ROW_CAND], $sformatf(
         "row refused with DEBIT: entry found %0d, REP_ROW word 1 0x%08h, expected a candidate",
-        found, word1));
+        found,
+        word1
+        ));
   count = word1[`SL_REP_ROW_COUNT];
   check_repair_status("after the DEBIT refusal");
 
@@ -198,10 +216,15 @@ task automatic test_repair_debit_candidate();
   reads_of_row(5, sc, rank, bg, ba, row, 4, 40);
   check_no_request(result, frame_period + 2000, "more CEs of a row refused with DEBIT");
   row_entry(sc, rank, bg, ba, row, word1, found);
-  check(found && word1[`SL_REP_ROW_CAND] &&
-            word1[`SL_REP_ROW_COUNT] == (count + 4 > 255 ? 255 : count + 4), $sformatf(
-        "row refused with DEBIT after 4 more CEs: entry found %0d, word 1 0x%08h, expected count %0d",
-        found, word1, count + 4 > 255 ? 255 : count + 4));
+  check(
+      found && word1[`SL_REP_ROW_CAND] &&
+            word1[`SL_REP_ROW_COUNT] == (count + 4 > 255 ? 255 : count + 4),
+      $sformatf(
+      "row refused with DEBIT after 4 more CEs: entry found %0d, word 1 0x%08h, expected count %0d",
+      found,
+      word1,
+      count + 4 > 255 ? 255 : count + 4
+      ));
   read_irq_status(data);
   check(!data[`SL_IRQ_REP_ROW], "IRQ_STATUS.REP_ROW set again by the row refused with DEBIT");
   check(ppr_sequences(sc) == 0, "PPR sequence after the DEBIT refusal");
@@ -244,8 +267,21 @@ task automatic deep_bank_reads(int port, int sc, int rank, int bg, int ba, int d
       read_bg = (-bg - 1 + $urandom_range(7, 1)) % 8;
       read_ba = $urandom_range(3);
     end
-    void'(read_burst(port, address_at(sc, rank, read_bg, read_ba, $urandom_range(
-                     model.spare.reserve_first() - 1), $urandom_range(127)), 1));
+    void'(read_burst(
+        port,
+        address_at(
+            sc,
+            rank,
+            read_bg,
+            read_ba,
+            $urandom_range(
+                model.spare.reserve_first() - 1
+            ),
+            $urandom_range(
+                127)
+        ),
+        1
+    ));
   end
 endtask
 
@@ -293,7 +329,7 @@ task automatic watch_missing(int rank);
   while (hold_watching) begin
     @(negedge clk);
     hold_missing[cycle-1] = u_ddr0.refresh_missing(rank);
-    hold_timer[cycle-1] = u_ddr0.refresh_time[rank] % (u_ddr0.t_refi == 0 ? 1 : u_ddr0.t_refi);
+    hold_timer[cycle-1]   = u_ddr0.refresh_time[rank] % (u_ddr0.t_refi == 0 ? 1 : u_ddr0.t_refi);
   end
 endtask
 
@@ -342,7 +378,7 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
 
   // Queued reads of the rank from the 100th copy read on
   scanned = trace_from;
-  start = cycle;
+  start   = cycle;
   while (copy_reads < 100 && cycle - start < 100000) begin
     @(posedge clk);
     for (; scanned < ras_columns.size(); scanned++)
@@ -383,8 +419,7 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
     poll_start = cycle;
     csr_read(`SL_CSR_REP_STATUS, status);
     if (status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_QUIESCE) last_held_poll = poll_start;
-  end while (status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_QUIESCE &&
-             cycle - hold.quiesce < 20000);
+  end while (status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_QUIESCE && cycle - hold.quiesce < 20000);
   hold.released = cycle;
   hold.state_after = status[`SL_REP_STATUS_STATE];
   check(hold.state_after != `SL_REP_STATE_QUIESCE, $sformatf(
@@ -420,9 +455,10 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
   end
   hold.last_column = hold.quiesce;
   foreach (u_ddr0.trace[i])
-  if (u_ddr0.trace[i].t >= hold.quiesce && u_ddr0.trace[i].t < stop && trace_to_rank(i, rank) &&
-      u_ddr0.trace[i].cmd inside {`SL_CMD_RD, `SL_CMD_WR})
-    hold.last_column = u_ddr0.trace[i].t;
+    if (u_ddr0.trace[i].t >= hold.quiesce && u_ddr0.trace[i].t < stop && trace_to_rank(
+            i, rank
+        ) && u_ddr0.trace[i].cmd inside {`SL_CMD_RD, `SL_CMD_WR})
+      hold.last_column = u_ddr0.trace[i].t;
 
   // The drain also waits for a forced REF of the rank that was raised while it ran, so it takes
   // in the REFs issued at the cap from a timer step at least four cycles before its end
@@ -430,8 +466,9 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
   foreach (u_ddr0.trace[i]) begin
     longint t = u_ddr0.trace[i].t;
     longint step = t - 1;
-    if (t <= hold.last_column || t >= stop || !trace_to_rank(i, rank) ||
-        u_ddr0.trace[i].cmd != `SL_CMD_REF)
+    if (t <= hold.last_column || t >= stop || !trace_to_rank(
+            i, rank
+        ) || u_ddr0.trace[i].cmd != `SL_CMD_REF)
       continue;
     if (missing_at(t - 1) < u_ddr0.debit_cap) break;
     while (missing_at(step - 1) >= u_ddr0.debit_cap) step--;
@@ -439,17 +476,19 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
     drain_end = t;
   end
   foreach (u_ddr0.trace[i])
-  if (u_ddr0.trace[i].t > drain_end && u_ddr0.trace[i].t < stop && trace_to_rank(i, rank) &&
-      u_ddr0.trace[i].cmd == `SL_CMD_PRE) begin
-    hold.closing = u_ddr0.trace[i].t;
-    break;
-  end
+    if (u_ddr0.trace[i].t > drain_end && u_ddr0.trace[i].t < stop && trace_to_rank(
+            i, rank
+        ) && u_ddr0.trace[i].cmd == `SL_CMD_PRE) begin
+      hold.closing = u_ddr0.trace[i].t;
+      break;
+    end
   if (hold.closing < 0) hold.closing = stop;
   hold.quiet = hold.closing;
   foreach (u_ddr0.trace[i])
-  if (u_ddr0.trace[i].t >= hold.closing && u_ddr0.trace[i].t < stop && trace_to_rank(i, rank) &&
-      u_ddr0.trace[i].cmd == `SL_CMD_PRE && u_ddr0.trace[i].t + u_ddr0.t_rp > hold.quiet)
-    hold.quiet = u_ddr0.trace[i].t + u_ddr0.t_rp;
+    if (u_ddr0.trace[i].t >= hold.closing && u_ddr0.trace[i].t < stop && trace_to_rank(
+            i, rank
+        ) && u_ddr0.trace[i].cmd == `SL_CMD_PRE && u_ddr0.trace[i].t + u_ddr0.t_rp > hold.quiet)
+      hold.quiet = u_ddr0.trace[i].t + u_ddr0.t_rp;
   foreach (u_ddr0.maint_log[i]) begin
     longint t = u_ddr0.maint_log[i].t;
     longint busy_until = t;
@@ -464,10 +503,18 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
 
   if ($test$plusargs("HOLD_TRACE"))
     foreach (u_ddr0.trace[i])
-    if (u_ddr0.trace[i].t >= hold.last_column - 60 && u_ddr0.trace[i].t <= hold.quiet + 40)
-      $display("[tb] cycle %0d: %s cs %0d bg %0d ba %0d addr 0x%0h", u_ddr0.trace[i].t,
-               u_ddr0.command_name(u_ddr0.trace[i].cmd), u_ddr0.trace[i].cs,
-               u_ddr0.trace[i].bank / 4, u_ddr0.trace[i].bank % 4, u_ddr0.trace[i].addr);
+      if (u_ddr0.trace[i].t >= hold.last_column - 60 && u_ddr0.trace[i].t <= hold.quiet + 40)
+        $display(
+            "[tb] cycle %0d: %s cs %0d bg %0d ba %0d addr 0x%0h",
+            u_ddr0.trace[i].t,
+            u_ddr0.command_name(
+                u_ddr0.trace[i].cmd
+            ),
+            u_ddr0.trace[i].cs,
+            u_ddr0.trace[i].bank / 4,
+            u_ddr0.trace[i].bank % 4,
+            u_ddr0.trace[i].addr
+        );
 
   // Maintenance of the rank in the drain, in the hold and after it
   foreach (u_ddr0.trace[i]) begin
@@ -486,8 +533,8 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
         (cmd inside {`SL_CMD_REF, `SL_CMD_RFM} || cmd == `SL_CMD_ACT && !own_act)) begin
       hold.held_commands++;
       $display("[tb] %s to rank %0d bg %0d ba %0d at cycle %0d, %0d cycles into the closing",
-               u_ddr0.command_name(cmd), rank, u_ddr0.trace[i].bank / 4,
-               u_ddr0.trace[i].bank % 4, t, t - hold.closing);
+               u_ddr0.command_name(cmd), rank, u_ddr0.trace[i].bank / 4, u_ddr0.trace[i].bank % 4,
+               t, t - hold.closing);
     end
     if (cmd == `SL_CMD_REF && t > hold.held_until && hold.first_ref_after < 0)
       hold.first_ref_after = t;
@@ -503,9 +550,8 @@ task automatic ppr_hold(int rank, int bg, int ba, int row, int drain_bg, int dra
   $display(
       "[tb] hold of rank %0d: quiesce %0d, drain to %0d with %0d REF (%0d at the cap) and %0d RFM, closing %0d, quiet %0d, missing %0d/%0d/%0d, sequence %0d to %0d, released %0d, outcome %0d, next REF %0d",
       rank, hold.quiesce, hold.last_column, hold.drain_refs, hold.drain_forced, hold.drain_rfms,
-      hold.closing,
-      hold.quiet, hold.missing_before, hold.missing_early, hold.missing_late, hold.sequence_start,
-      hold.sequence_end, hold.released, hold.outcome, hold.first_ref_after);
+      hold.closing, hold.quiet, hold.missing_before, hold.missing_early, hold.missing_late,
+      hold.sequence_start, hold.sequence_end, hold.released, hold.outcome, hold.first_ref_after);
 
   // Bookkeeping of the row
   if (hold.outcome == `SL_REP_OUT_DONE) ppr_finished(sc, rank, bg, ba, row);
@@ -526,20 +572,34 @@ task automatic check_hold(hold_t hold, int rank, int sequences_before, string wh
   csr_read(`SL_CSR_PPR_LEN, length);
   check(hold.held_commands == 0, $sformatf(
         "%s: %0d REF, RFM or ACT to rank %0d between the closing of its banks at cycle %0d and the end of the hold at %0d",
-        where, hold.held_commands, rank, hold.closing, hold.held_until));
+        where,
+        hold.held_commands,
+        rank,
+        hold.closing,
+        hold.held_until
+        ));
 
   // Outcome of the room check at the quiet point; a room that crosses PPR_LEN next to it leaves
   // both open
   room_early = hold_room(hold.early, cap, refi, length);
-  room_late = hold_room(hold.late, cap, refi, length);
+  room_late  = hold_room(hold.late, cap, refi, length);
   check(hold.missing_early >= 0 && hold.missing_late >= 0, $sformatf(
         "%s: missing refreshes of rank %0d not sampled at the quiet point", where, rank));
   if (room_early == room_late)
     check(hold.outcome == (room_late ? `SL_REP_OUT_DONE : `SL_REP_OUT_DEBIT), $sformatf(
           "%s: outcome %0d with %0d refreshes of rank %0d missing and its timer at %0d at the quiet point, DEBIT_CAP %0d, REFI %0d and PPR_LEN %0d, expected %0d",
-          where, hold.outcome, hold.missing_late, rank,
-          hold_timer.exists(hold.late) ? hold_timer[hold.late] : -1, cap, refi, length,
-          room_late ? `SL_REP_OUT_DONE : `SL_REP_OUT_DEBIT));
+          where,
+          hold.outcome,
+          hold.missing_late,
+          rank,
+          hold_timer.exists(
+              hold.late
+          ) ? hold_timer[hold.late] : -1,
+          cap,
+          refi,
+          length,
+          (room_late ? `SL_REP_OUT_DONE : `SL_REP_OUT_DEBIT)
+          ));
   else begin
     $display("[tb] %s: room crosses PPR_LEN next to the quiet point, DONE and DEBIT both allowed",
              where);
@@ -547,27 +607,47 @@ task automatic check_hold(hold_t hold, int rank, int sequences_before, string wh
           "%s: outcome %0d, expected DONE or DEBIT", where, hold.outcome));
   end
   check(ppr_sequences(0) == sequences_before + (hold.outcome == `SL_REP_OUT_DONE), $sformatf(
-        "%s: %0d PPR sequences with outcome %0d, %0d before", where, ppr_sequences(0),
-        hold.outcome, sequences_before));
+        "%s: %0d PPR sequences with outcome %0d, %0d before",
+        where,
+        ppr_sequences(
+            0
+        ),
+        hold.outcome,
+        sequences_before
+        ));
   check((hold.outcome == `SL_REP_OUT_DONE) == (hold.state_after == `SL_REP_STATE_SEQUENCE),
-        $sformatf("%s: state %0d after QUIESCE with outcome %0d", where, hold.state_after,
-                  hold.outcome));
+        $sformatf(
+        "%s: state %0d after QUIESCE with outcome %0d", where, hold.state_after, hold.outcome));
 
   // A rank left at the cap is refreshed right after the release
   if (hold.outcome != `SL_REP_OUT_DONE && hold.missing_late >= cap)
     check(hold.first_ref_after >= 0 && hold.first_ref_after - hold.released <= 400, $sformatf(
-          "%s: rank %0d released at its cap at cycle %0d, next REF at %0d", where, rank,
-          hold.released, hold.first_ref_after));
+          "%s: rank %0d released at its cap at cycle %0d, next REF at %0d",
+          where,
+          rank,
+          hold.released,
+          hold.first_ref_after
+          ));
 
   // Refresh catches up: no refresh missing again within two intervals
   start = cycle;
   while (u_ddr0.refresh_missing(rank) > 0 && cycle - start < 2 * refi + 400) @(posedge clk);
   check(u_ddr0.refresh_missing(rank) <= 0, $sformatf(
-        "%s: rank %0d still %0d refreshes short %0d cycles after the hold", where, rank,
-        u_ddr0.refresh_missing(rank), cycle - start));
+        "%s: rank %0d still %0d refreshes short %0d cycles after the hold",
+        where,
+        rank,
+        u_ddr0.refresh_missing(
+            rank
+        ),
+        cycle - start
+        ));
   check(u_ddr0.refresh_missing_most[rank] <= cap, $sformatf(
-        "%s: up to %0d refreshes of rank %0d missing, DEBIT_CAP %0d", where,
-        u_ddr0.refresh_missing_most[rank], rank, cap));
+        "%s: up to %0d refreshes of rank %0d missing, DEBIT_CAP %0d",
+        where,
+        u_ddr0.refresh_missing_most[rank],
+        rank,
+        cap
+        ));
 endtask
 
 // With hammer set, RAA_IMT 8 and RAA_MMT 16 make the drain's row misses of one bank ask for RFMs
@@ -617,8 +697,11 @@ task automatic test_repair_quiesce_forced_refresh();
   check(hold.closing - hold.quiesce > 2 * refi, $sformatf(
         "drain of %0d cycles, not longer than two REFI (%0d)", hold.closing - hold.quiesce, refi));
   check(hold.drain_refs > 0, $sformatf(
-        "no REF to rank %0d in a drain of %0d cycles with REFI %0d", rank,
-        hold.closing - hold.quiesce, refi));
+        "no REF to rank %0d in a drain of %0d cycles with REFI %0d",
+        rank,
+        hold.closing - hold.quiesce,
+        refi
+        ));
   check_hold(hold, rank, 0, "PPR after a long drain");
   hold_done(sc, rank, bg, ba, row);
 endtask
@@ -650,8 +733,10 @@ task automatic test_repair_drain_refresh_forced();
   check(hold.closing - hold.quiesce > refi, $sformatf(
         "drain of %0d cycles, not longer than REFI %0d", hold.closing - hold.quiesce, refi));
   check(hold.drain_forced > 0, $sformatf(
-        "no REF to rank %0d with its debit at the cap in a drain of %0d cycles", rank,
-        hold.closing - hold.quiesce));
+        "no REF to rank %0d with its debit at the cap in a drain of %0d cycles",
+        rank,
+        hold.closing - hold.quiesce
+        ));
   hold_done(sc, rank, bg, ba, row);
 endtask
 
@@ -681,17 +766,21 @@ task automatic test_repair_close_at_cap();
         hold.missing_early >= u_ddr0.debit_cap;
     attempts++;
     wait_idle();
-  end while (!at_cap && attempts < 60 &&
-             u_ddr0.refresh_missing_most[rank] <= u_ddr0.debit_cap);
+  end while (!at_cap && attempts < 60 && u_ddr0.refresh_missing_most[rank] <= u_ddr0.debit_cap);
   $display("[tb] %0d attempts, the last with the debit %sat the cap in its closing", attempts,
            at_cap ? "" : "not ");
-  check(at_cap, $sformatf("no timer step of rank %0d fell in the closing in %0d attempts", rank,
-                          attempts));
+  check(at_cap, $sformatf(
+        "no timer step of rank %0d fell in the closing in %0d attempts", rank, attempts));
   if (at_cap)
-    check(hold.outcome == `SL_REP_OUT_DEBIT && hold.first_ref_after >= 0 &&
-              hold.first_ref_after - hold.released <= 400, $sformatf(
-          "debit at the cap in the closing: outcome %0d, released at %0d, next REF at %0d",
-          hold.outcome, hold.released, hold.first_ref_after));
+    check(
+        hold.outcome == `SL_REP_OUT_DEBIT && hold.first_ref_after >= 0 &&
+              hold.first_ref_after - hold.released <= 400,
+        $sformatf(
+        "debit at the cap in the closing: outcome %0d, released at %0d, next REF at %0d",
+        hold.outcome,
+        hold.released,
+        hold.first_ref_after
+        ));
   hold_done(sc, rank, bg, ba, row + attempts - 1);
 endtask
 
@@ -728,7 +817,7 @@ task automatic test_repair_quiesce_rh_limit();
 
   // Queued reads of one bank from the 100th copy read on
   scanned = trace_from;
-  start = cycle;
+  start   = cycle;
   while (copy_reads < 100 && cycle - start < 100000) begin
     @(posedge clk);
     for (; scanned < ras_columns.size(); scanned++)
@@ -760,12 +849,14 @@ task automatic test_repair_quiesce_rh_limit();
              cycle - quiesce_start < 20000);
   drain_acts = u_ddr1.bank_acts_since_reset[bank_index(rank, drain_bg, drain_ba)] - drain_acts;
   for (int i = rfm_from; i < u_ddr1.maint_log.size(); i++)
-  if (u_ddr1.maint_log[i].cmd == `SL_CMD_RFM && u_ddr1.maint_log[i].rank == rank) drain_rfms++;
-  $display("[tb] quiesce of rank %0d: %0d cycles, %0d ACTs of the drained bank and %0d RFMsb of the rank in it, state %0d after it",
-           rank, cycle - quiesce_start, drain_acts, drain_rfms, status[`SL_REP_STATUS_STATE]);
+    if (u_ddr1.maint_log[i].cmd == `SL_CMD_RFM && u_ddr1.maint_log[i].rank == rank) drain_rfms++;
+  $display(
+      "[tb] quiesce of rank %0d: %0d cycles, %0d ACTs of the drained bank and %0d RFMsb of the rank in it, state %0d after it",
+      rank, cycle - quiesce_start, drain_acts, drain_rfms, status[`SL_REP_STATUS_STATE]);
   check(drain_acts > 16, $sformatf(
         "%0d ACTs of the drained bank in the quiesce, not above RAA_MMT, so the limit was not met",
-        drain_acts));
+        drain_acts
+        ));
   check(status[`SL_REP_STATUS_STATE] != `SL_REP_STATE_QUIESCE, $sformatf(
         "quiesce of rank %0d still running 20000 cycles after it began", rank));
   if (status[`SL_REP_STATUS_STATE] == `SL_REP_STATE_QUIESCE) begin
@@ -773,7 +864,8 @@ task automatic test_repair_quiesce_rh_limit();
     return;
   end
   repair_wait_idle(result);
-  check_result(result, location, `SL_REP_OUT_DONE, "PPR with the row-hammer limit met in its drain");
+  check_result(result, location, `SL_REP_OUT_DONE,
+               "PPR with the row-hammer limit met in its drain");
   check(ppr_sequences(sc) == 1, $sformatf("%0d PPR sequences, expected 1", ppr_sequences(sc)));
   ppr_finished(sc, rank, bg, ba, row);
   wait_idle();
@@ -810,7 +902,7 @@ task automatic test_repair_poison_check_devices();
   u_ddr1.fault_row(bank_index(rank, bg, ba), row, 8, 64'hFFFF_FFFF_FFFF_FFFF);
   u_ddr1.fault_row(bank_index(rank, bg, ba), row, 9, 64'hFFFF_FFFF_FFFF_FFFF);
   for (int col = 0; col < 8; col++)
-  model.line_fault[address_at(sc, rank, bg, ba, row, col) >> 6] = FAULT_SLVERR;
+    model.line_fault[address_at(sc, rank, bg, ba, row, col)>>6] = FAULT_SLVERR;
   csr_read(`SL_CSR_REP_RESULT, result);
 
   // Eight reads of the row, one line each
@@ -820,8 +912,8 @@ task automatic test_repair_poison_check_devices();
     if (r.resp == 2'b10) slverr++;
   end
   ras_settle();
-  check(slverr == 8, $sformatf("%0d of 8 reads of the row with both check devices inverted returned SLVERR",
-                               slverr));
+  check(slverr == 8, $sformatf(
+        "%0d of 8 reads of the row with both check devices inverted returned SLVERR", slverr));
   check(model.err_count[4] == 8, $sformatf(
         "%0d POISON decodes predicted for the 8 reads, expected 8", model.err_count[4]));
   check_ras_registers("after the reads of the poison-like row");
@@ -845,7 +937,7 @@ task automatic test_repair_poison_check_devices();
   check_ras_registers("after the CE reads");
   check_repair_status("after the CE reads");
   frame_period = 0;
-  repair_cfg = `SL_REP_CFG_RESET;
+  repair_cfg   = `SL_REP_CFG_RESET;
 endtask
 
 // ---------------------------------------------------------------------------
