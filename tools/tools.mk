@@ -13,4 +13,8 @@ SYN_VERSION  ?= gatesyn --version
 PNR          ?= laypnr
 EQCHECK      ?= eqcheck
 
-export SIM SIM_NETLIST ELAB SYN PNR EQCHECK
+# The simulator's run-time report of a failed assertion, $error or $fatal, which the
+# mutant runner takes as evidence that a test ran and failed. Build errors differ.
+SIM_ERROR_REPORT ?= ^(ERROR|FATAL): [^ ]+:[0-9]+:
+
+export SIM SIM_NETLIST ELAB SYN PNR EQCHECK SIM_ERROR_REPORT
