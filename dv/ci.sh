@@ -8,6 +8,18 @@ mkdir -p build/ci
 passed=0
 failed=0
 start=$(date +%s)
+check_budget=1800
+
+# An interrupted run fails and still ends with the count
+interrupted() {
+  trap - INT TERM
+  kill $(jobs -p) 2> /dev/null
+  echo "FAIL  ci interrupted"
+  failed=$((failed + 1))
+  echo "$passed passed, $failed failed"
+  exit 1
+}
+trap interrupted INT TERM
 
 report() {
   local name=$1 status=$2
@@ -23,13 +35,17 @@ report() {
 
 count_results() {
   local log=$1
-  local p f
+  local p f w e aside=""
   p=$(grep -c -E '^(PASS|PROVED)' "$log")
   f=$(grep -c '^FAIL' "$log")
-  grep -E '^(FAIL|KNOWN|PROVED|BOUNDED)' "$log" | sed 's/^/      /'
+  w=$(grep -c '^WAIVED' "$log")
+  e=$(grep -c '^EQUIV' "$log")
+  grep -E '^(FAIL|KNOWN|PROVED|BOUNDED|WAIVED|EQUIV)' "$log" | sed 's/^/      /'
   passed=$((passed + p))
   failed=$((failed + f))
-  echo "$2: $p passed, $f failed, $(grep -c '^KNOWN' "$log") known issues"
+  # Waived and listed equivalent mutants are shown, never counted as passed
+  [ $((w + e)) -eq 0 ] || aside=", $w waived and $e listed equivalent, not counted"
+  echo "$2: $p passed, $f failed, $(grep -c '^KNOWN' "$log") known issues$aside"
 }
 
 elapsed() {
@@ -60,7 +76,7 @@ checks=(lint-verilator:lint-verilator lint-slang:lint-slang lint-format:lint-for
   header-check:test-regs ecc-vectors:test-ecc-vectors)
 check_pids=()
 for check in "${checks[@]}"; do
-  make -s "${check#*:}" > "build/ci/${check%%:*}.log" 2>&1 &
+  timeout "$check_budget" make -s "${check#*:}" > "build/ci/${check%%:*}.log" 2>&1 &
   check_pids+=($!)
 done
 
@@ -72,7 +88,13 @@ tests_pid=$!
 
 for index in "${!checks[@]}"; do
   wait "${check_pids[$index]}"
-  report "${checks[$index]%%:*}" $?
+  status=$?
+  if [ $status -eq 124 ]; then
+    echo "FAIL  ${checks[$index]%%:*} time-out after $check_budget s (build/ci/${checks[$index]%%:*}.log)"
+    failed=$((failed + 1))
+  else
+    report "${checks[$index]%%:*}" $status
+  fi
 done
 
 wait "$tests_pid"
@@ -94,12 +116,27 @@ grep -E '^(coverage build|covergroup check)' build/ci/coverage-build.log | sed '
 grep '^coverage wall time' build/ci/coverage-part.log | sed 's/^/      /'
 coverage_done=$(elapsed)
 
-# A proof listed as a known issue (formal:UNIT/NAME) is reported as KNOWN
+# A failed proof listed as a known issue is reported as KNOWN: formal:UNIT/NAME for any
+# failure, formal:UNIT/NAME:REASON only for a FAIL line that gives that reason (time-out).
+# A BOUNDED result needs its formal:UNIT/NAME:induction entry, else it fails, because a
+# proof switched to a bounded check is no proof.
 wait "$formal_pid"
 known_proofs=$(grep -v '^#' dv/known_issues.list | awk '$1 ~ /^formal:/ {print substr($1, 8)}')
 awk -v known="$known_proofs" '
-  BEGIN { n = split(known, names, "\n"); for (i = 1; i <= n; i++) listed[names[i]] = 1 }
-  $1 == "FAIL" && ($2 in listed) { sub(/^FAIL/, "KNOWN"); print; next }
+  BEGIN {
+    n = split(known, names, "\n")
+    for (i = 1; i <= n; i++) {
+      split(names[i], entry, ":")
+      if (entry[2] == "") listed[entry[1]] = 1
+      else if (entry[2] == "induction") bounded[entry[1]] = 1
+      else accepted[entry[1], entry[2]] = 1
+    }
+  }
+  $1 == "FAIL" && (($2 in listed) || (($2, $3) in accepted)) { sub(/^FAIL/, "KNOWN"); print; next }
+  $1 == "BOUNDED" && !($2 in bounded) {
+    print "FAIL " $2 " unlisted bounded check, " substr($0, index($0, " depth ") + 1)
+    next
+  }
   { print }' build/ci/formal.raw > build/ci/formal.log
 if ! grep -qE '^(PASS|FAIL|KNOWN)' build/ci/formal.log; then
   echo "FAIL  formal (no proof ran, build/ci/formal.log)"
@@ -111,7 +148,7 @@ formal_done=$(elapsed)
 
 wait "$mutants_pid"
 mut_rc=$?
-if ! grep -qE '^(PASS|FAIL|PROVED)' build/ci/mutants.log; then
+if ! grep -qE '^(PASS|FAIL|PROVED|WAIVED|EQUIV)' build/ci/mutants.log; then
   echo "FAIL  mutants (none ran, build/ci/mutants.log)"
   tail -n 20 build/ci/mutants.log | sed 's/^/      /'
   failed=$((failed + 1))
