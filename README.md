@@ -629,7 +629,7 @@ reported as KNOWN without failing it.
 | Layout of the top does not complete | `make pnr-top` finishes placement, the clock tree and global routing, but detailed routing ends with about 15,000 router violations on M7 to M9 along the row of hub units (two attempts, the second resumed from its global route, up to 11.3 GB), so the paths between units, from the reset registers and through the top's gating have no layout timing; at the global-route stage they gave -427.8 ps setup at WC and -472.7 ps hold at BC (see Layout). A routing margin on M8 and M9 and a power grid that reaches the blocks are the next steps |
 | Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass while no other bank's victim refresh is handed over (228 cycles, or 253 with a drain WR, by the specification's sum, and about 19 more for each marked urgent read to another row of the bank, about 310 at the requirement's load), an urgent read that turns urgent after its bank's victim-refresh wait was marked (both victim rows in front, 208 cycles), an urgent read younger than a read held by its aggressor row after the pass (both victim rows and the held read's row cycle in front, about 227 cycles), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), and, when that ACT was the read's aggressor pass, both victim rows of its bank after the REFsb as well, because the pass is used (the unit test `sched_urgent_pass_return` builds it, RD 96 cycles after the REFsb, and stays listed; giving the pass back at the maintenance PRE let the read ACT its aggressor row while its own pair was handed over, which row-hammer control's rule forbids, and was withdrawn), an aggressor row that has taken its 127 ACTs while its victim refresh is pending (one pair of each bank served before it), a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
 | `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials and the ACT window in 15, worst 164 cycles against the table's 189. No trial builds the column slot term: the rank hold keeps the other rank's RDs off from the read's second cycle of urgency whenever they would push its RD back, so only an RD picked in its first cycle of urgency could take the term, and two older urgent reads on the other rank cannot stand with the drain term (a read older than R ends the drain at its own urgency and then issues within about 40 cycles). The REF offer of R's rank was not built either, so the test's check that every term was built fails. The table's two column terms are upper bounds |
-| `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 1,134 s in the CI run of this RTL and to depth 20 in 2,193 s earlier, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so it is listed and a failure of it is reported as KNOWN, which would also hide a real counterexample |
+| `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 1,134 s in the CI run of this RTL and to depth 20 in 2,193 s earlier, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so a time-out of it is listed and reported as KNOWN, while a counterexample still fails |
 | `rh_edge_rows0` fails in the row-hammer bench | with `ROW_BITS` 0 every ACT goes to row 0, whose two victims lie outside the rows. The interface specification (Row-hammer control) has that victim refresh issue no command and finish at once, and the design posts the charge and shows no hold, but the unit bench's model has no rule for the case and expects the hold until a victim refresh finishes, so it reports a mismatch from the first trigger. The bench model lacks the case, so the design's cycle timing of it is not judged |
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 19 and 70). The queue, decode-queue, return-stage and write-timing invariants of the scheduler proofs did not let the induction step decide at k = 4 in 17 minutes or k = 2 in 25 minutes, and no invariant over a whole tREFI was written for `ref_cap` |
 | Repair policy corners | an automatic PPR that passes the `WINDOW` check but never fits a frame window (a window only a little longer than `PPR_LEN + 16`, or exactly that long) waits with no limit, and the FIFO behind it waits (`top_repair_window_starved`); a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically (`top_repair_debit_candidate`); a `REP_SPARE` or map write while a repair is busy is undefined by the specification; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit (`top_repair_poison_check_devices`); held urgent reads of a quiesced rank keep write drains of both ranks of the subchannel waiting until a write starves. Each is the specified behaviour and the tests pass |
