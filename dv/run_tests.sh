@@ -36,12 +36,32 @@ run_one() {
 export -f run_one
 export out timeout_s
 
-grep -hv '^\s*#' "$@" | awk 'NF' > "$out/all.list"
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$out/all.list" > "$out/results.txt"
-
 passed=0
 failed=0
 knownfail=0
+
+# Every list must be readable, and a test name may appear once in all of them
+if [ $# -eq 0 ]; then
+  echo "FAIL  no test list given"
+  exit 1
+fi
+for list in "$@"; do
+  if [ ! -f "$list" ] || [ ! -r "$list" ]; then
+    echo "FAIL  $list (test list missing or unreadable)"
+    failed=$((failed + 1))
+  fi
+done
+grep -hv '^\s*#' "$@" 2> /dev/null | awk 'NF' > "$out/listed.txt"
+for name in $(awk '{print $1}' "$out/listed.txt" | sort | uniq -d); do
+  echo "FAIL  $name (listed more than once, runs once)"
+  failed=$((failed + 1))
+done
+awk '!seen[$1]++' "$out/listed.txt" > "$out/all.list"
+
+# One line a test. xargs -L would parse quotes and join a line ending in a blank to the
+# next, so each line goes whole and is split into its fields here (globbing off).
+xargs -d '\n' -n 1 -P "$jobs" bash -c 'set -f; run_one $1' _ < "$out/all.list" > "$out/results.txt"
+
 while read -r verdict name rest; do
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
@@ -54,6 +74,12 @@ while read -r verdict name rest; do
     echo "FAIL  $name $rest"
   fi
 done < <(sort -k2 "$out/results.txt")
+for name in $(awk '{print $1}' "$out/all.list"); do
+  if ! awk -v n="$name" '$2 == n {found = 1} END {exit !found}' "$out/results.txt"; then
+    echo "FAIL  $name no result"
+    failed=$((failed + 1))
+  fi
+done
 echo "tests: $passed passed, $failed failed, $knownfail known issues"
 if [ $((passed + failed + knownfail)) -eq 0 ]; then
   echo "no test ran"
