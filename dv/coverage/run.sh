@@ -26,6 +26,15 @@ if [ -n "${COVERAGE_PART:-}" ]; then
 fi
 start=$(date +%s)
 
+# Every test list and bench list must be there
+for list in "${lists[@]}"; do
+  [ -f "$list" ] && [ -r "$list" ] || { echo "test list $list missing or unreadable"; exit 1; }
+done
+for unit in $units; do
+  list=dv/unit/$unit/tests.list
+  [ -f "$list" ] && [ -r "$list" ] || { echo "bench list $list missing or unreadable"; exit 1; }
+done
+
 # The covergroup handles are kept members by coverage.vlt, not by -fno-localize, which also
 # shares the automatic variables of a fork among all its processes.
 options="--coverage-line --coverage-user dv/coverage/coverage.vlt"
