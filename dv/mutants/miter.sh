@@ -20,6 +20,12 @@ if [ -z "$row" ] || [ ! -f "dv/mutants/miter/$id.sby" ] || [ ! -f "dv/mutants/mi
   echo "FAIL $id no miter"
   exit 1
 fi
+# Only prove mode gives a proof: a bounded check or a task list is refused
+mode=$(awk '/^\[options\]/ {s = 1; next} /^\[/ {s = 0} s && $1 == "mode" {print $2}' "dv/mutants/miter/$id.sby")
+if grep -q '^\[tasks\]' "dv/mutants/miter/$id.sby" || [ "$mode" != "prove" ]; then
+  echo "FAIL $id miter not in prove mode (mode ${mode:-none})"
+  exit 1
+fi
 if ! command -v sby > /dev/null; then
   echo "FAIL $id sby not found"
   exit 1
