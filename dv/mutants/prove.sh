@@ -12,13 +12,19 @@ for id in $(grep -v '^#' dv/mutants/equivalent.list | awk 'NF {print $1}'); do
   old=$(echo "$row" | cut -f7)
   new=$(echo "$row" | cut -f8)
   unit_file=$(basename "$path")
-  config=$(grep -l "gold/$unit_file" dv/mutants/eqy/*.eqy | head -1)
+  config=""
+  [ -n "$unit_file" ] && config=$(grep -l "gold/$unit_file" dv/mutants/eqy/*.eqy | head -1)
+  if [ -z "$row" ] || [ -z "$config" ]; then
+    echo "FAIL $id no table row or no eqy configuration"
+    status=1
+    continue
+  fi
   dir=build/mutants/prove/$id
   rm -rf "$dir"
   mkdir -p "$dir/gold" "$dir/gate"
   cp rtl/*.v rtl/sl_defs.vh "$dir/gold/"
   cp rtl/*.v rtl/sl_defs.vh "$dir/gate/"
-  OLD="$old" NEW="$new" python3 - "$dir/gate/$unit_file" <<'PY'
+  if ! OLD="$old" NEW="$new" python3 - "$dir/gate/$unit_file" <<'PY'; then
 import os, sys
 path = sys.argv[1]
 lines = open(path).read().split("\n")
@@ -29,6 +35,15 @@ indent = lines[hits[0]][:len(lines[hits[0]]) - len(lines[hits[0]].lstrip())]
 lines[hits[0]] = indent + os.environ["NEW"]
 open(path, "w").write("\n".join(lines))
 PY
+    echo "FAIL $id mutant not applied"
+    status=1
+    continue
+  fi
+  if cmp -s "$dir/gold/$unit_file" "$dir/gate/$unit_file"; then
+    echo "FAIL $id mutant left $unit_file unchanged"
+    status=1
+    continue
+  fi
   cp "$config" "$dir/proof.eqy"
   if (cd "$dir" && eqy -f proof.eqy > eqy.log 2>&1) && grep -q "DONE (PASS" "$dir/eqy.log"; then
     echo "PASS $id proved equivalent"
