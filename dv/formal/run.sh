@@ -89,10 +89,13 @@ cat "$out/results.txt"
 passed=$(grep -c '^PASS' "$out/results.txt")
 bounded=$(grep -c '^BOUNDED' "$out/results.txt")
 failed=$(grep -c '^FAIL' "$out/results.txt")
-missing=$(($(echo "$proofs" | wc -l) - passed - bounded - failed))
-if [ "$missing" -gt 0 ]; then
-  echo "FAIL formal: $missing proofs gave no result"
-  failed=$((failed + missing))
-fi
+for proof in $proofs; do
+  name=${proof#dv/formal/}
+  name=${name%.sby}
+  if ! awk -v n="$name" '$2 == n {found = 1} END {exit !found}' "$out/results.txt"; then
+    echo "FAIL $name no result"
+    failed=$((failed + 1))
+  fi
+done
 echo "$passed passed, $bounded bounded, $failed failed"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
