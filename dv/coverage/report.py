@@ -41,6 +41,10 @@ def unit_of(path):
     return None
 
 
+def is_rtl_file(path):
+    return re.search(r"(?:^|/)rtl/[A-Za-z0-9_]+\.v$", path) is not None
+
+
 def parse_point(text):
     fields = {}
     for item in text.split("\x01")[1:]:
@@ -118,10 +122,13 @@ def main():
 
     # Units whose files hold no procedural block and no conditional have no points to count
     procedural = collections.defaultdict(bool)
+    unmapped = set()
     with open(args.rtl, encoding="utf-8") as handle:
         for text in handle:
             source = text.strip()
-            if source.endswith(".v") and unit_of(source):
+            if is_rtl_file(source) and not unit_of(source):
+                unmapped.add(source)
+            elif source.endswith(".v") and unit_of(source):
                 with open(source, encoding="utf-8") as rtl:
                     body = rtl.read()
                 procedural[unit_of(source)] |= bool(re.search(r"\balways\b|\?", body))
@@ -140,6 +147,8 @@ def main():
             continue
         source = re.sub(r"^.*?(rtl/)", r"\1", fields["f"])
         if unit_of(source) is None:
+            if is_rtl_file(source):
+                unmapped.add(source)
             continue
         first = int(fields["l"])
         # Statement lines are those of the blocks and of the if, else and case arms, which
@@ -151,6 +160,10 @@ def main():
         if kind == "v_branch" or fields.get("o") in BRANCH_ARMS:
             where = f"{source}:{first}:{fields.get('o')}:{fields.get('n', '0')}"
             branches[where] += count
+
+    # Every RTL file must count towards a unit of the table
+    if unmapped:
+        sys.exit("RTL files in no unit of the report: " + " ".join(sorted(unmapped)))
 
     failed = []
     totals = collections.defaultdict(lambda: [0, 0, 0, 0, 0, 0])
