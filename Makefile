@@ -28,8 +28,11 @@ lint-slang:
 	  test $$status -eq 0 && grep -q "Build succeeded: 0 errors, 0 warnings" $(BUILD)/slang.log
 
 lint-format:
+	@command -v verible-verilog-format > /dev/null || \
+	  { echo "lint-format: verible-verilog-format not found on PATH, nothing checked"; exit 1; }
 	status=0; \
-	for file in rtl/*.v rtl/sl_defs.vh dv/checkers/*.sv; do \
+	for file in rtl/*.v rtl/sl_defs.vh dv/checkers/*.sv dv/unit/*/*.sv dv/unit/*/*.svh \
+	    dv/formal/*/*.sv dv/formal/*/*.svh dv/coverage/*.sv; do \
 	  verible-verilog-format --verify "$$file" > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
 	done; exit $$status
 
