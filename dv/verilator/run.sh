@@ -23,7 +23,7 @@ fi
 # Registers start random from the seed (VERILATOR_RESET 0 starts them at zero). A $error no
 # longer stops the run, so the testbench counts its own errors, and a failed bound assertion
 # is found in the log.
-log=$(mktemp)
+log=$(mktemp) || exit 1
 "$binary" +verilator+seed+"$seed" +verilator+rand+reset+"${VERILATOR_RESET:-2}" \
   +verilator+error+limit+100000 \
   "${args[@]}" 2>&1 | tee "$log"
