@@ -42,12 +42,16 @@ def read_defs(path):
         for number, line in enumerate(handle, 1):
             if "Register map" in line:
                 in_map = True
-            match = re.match(r"\s*`define\s+(SL_\w+)\s+(.*?)\s*(//.*)?$", line)
+            match = re.match(r"\s*`define\s+(SL_\w+)\b\s*(.*?)\s*(//.*)?$", line)
             if not match:
                 continue
             name = match.group(1)
             if not (in_map or EXTRA.match(name)):
                 continue
+            if not match.group(2):
+                fail(f"{path}:{number}: `{name} has no value")
+            if name in wanted:
+                fail(f"{path}:{number}: `{name} defined twice")
             value = verilog_value(match.group(2))
             if value is None:
                 fail(f"{path}:{number}: cannot parse `{name} {match.group(2)}`")
