@@ -198,7 +198,9 @@ It runs, and ends with one line `N passed, N failed`:
   test can see (M29, M31, M34).
 
 Tests, proofs and mutants named in `dv/known_issues.list` still run and are reported
-as KNOWN without failing CI. A complete `.ci/run` was not made on this RTL. The
+as KNOWN without failing CI. Each lint, elaboration and header or vector check must
+finish within 1,800 s, and an interrupted run prints `FAIL  ci interrupted` before
+its count. A complete `.ci/run` was not made on this RTL. The
 run from a clean clone with an empty HOME on the commit that carries this RTL and
 its testbench (the documents since then changed only) was started on a machine
 with nothing else running and stopped after 62 minutes, unfinished: lint,
@@ -476,6 +478,8 @@ RTL unless a row says otherwise. A proof passes only by k-induction or PDR, with
 its time budget (600 s, 2,400 s in CI, where the proofs share the machine with
 the simulations). A proof whose induction is missing runs as a bounded check,
 prints `BOUNDED` with its depth, and counts neither as passed nor as failed.
+CI accepts a `BOUNDED` result only for a proof listed as `formal:UNIT/NAME:induction`
+in `dv/known_issues.list`, and counts any other as a failure.
 Each property is also a concurrent assertion of its unit's bound checker, so it
 runs in the unit bench and in every top-level test (the test plan names the
 assertions). The bank checker shadows every spacing of the bank timing proof for
@@ -561,6 +565,16 @@ unit was at target (below 100% only `sl_sched` branches 427 of 434, `sl_csr` lin
 its 64 judged bins were hit.
 
 ### Mutants
+
+A mutant counts as killed only when its test's log holds the testbench's
+`TEST FAILED` line or a run-time assertion or `$error` report of the simulator.
+A simulator that did not start or crashed, an edit that left the file unchanged, a
+build error, a time-out or a log without a result line is reported as a `FAIL`
+that is not a kill, and so is a mutant that gave no result at all. Waived mutants
+are printed as `WAIVED` with their reason and the mutants listed as equivalent as
+`EQUIV`, because their eqy proof runs only in `make mutants-prove`. CI shows both
+beside its count and counts neither as passed. The miter proofs (`PROVED`) run in
+CI and count as passed.
 
 42 one-line faults drawn across every unit (`dv/mutants/mutants.tsv`), M33 to M36
 drawn for the repair unit by the same script and M37 to M44 written for the holds
