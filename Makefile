@@ -32,7 +32,7 @@ lint-format:
 	  { echo "lint-format: verible-verilog-format not found on PATH, nothing checked"; exit 1; }
 	status=0; \
 	for file in rtl/*.v rtl/sl_defs.vh dv/checkers/*.sv dv/unit/*/*.sv dv/unit/*/*.svh \
-	    dv/formal/*/*.sv dv/formal/*/*.svh dv/coverage/*.sv; do \
+	    dv/formal/*/*.sv dv/formal/*/*.svh dv/coverage/*.sv dv/tb/*.sv dv/tb/*.svh; do \
 	  verible-verilog-format --verify "$$file" > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
 	done; exit $$status
 
