@@ -314,8 +314,7 @@ schedulers. The worst endpoints are now its hold flops (+64.5 ps, a read entry's
 bank field into the flop that holds a younger write behind an aged read) and the
 write queue's column pick (+83.5 ps); the read row pick, -4.0 ps on release 1.4,
 is at +140.2 ps. The flat pass moves untouched units by 100 ps and more
-on small RTL changes, and one trial that sent one-hots of the bank's fields
-instead gave -43.3 ps and was not taken. The worst endpoint of each unit:
+on small RTL changes. The worst endpoint of each unit:
 
 | unit | instances | cells (grouped pass) | register bits | area (um2) | worst endpoint |
 | --- | --- | --- | --- | --- | --- |
@@ -353,10 +352,10 @@ input, which the synchronizer inside the block drives, is timed like its other
 inputs. The scheduler's layout places its 16 row payload outputs beside the row
 command outputs, on the edge that holds most of the five row command pins, and
 repairs setup to a 20 ps margin (`syn/sl_sched_pins.tcl` and two settings in
-`syn/config.mk`): with the stock pin placement those outputs landed on the far edge
-of the die from the row command and the row-hammer unit's aggressor row input, and
-missed setup at WC by 64.0 ps. Its hold repair keeps a 10 ps margin, because
-without it one output ended at -1.4 ps after detailed routing.
+`syn/config.mk`), because the stock pin placement puts those outputs on the far edge
+of the die from the row command and the row-hammer unit's aggressor row input,
+where they miss setup at WC. Its hold repair keeps a 10 ps margin, because
+without it an output can end below zero after detailed routing.
 
 `sl_sched` and `sl_rh`, whose RTL changed in this release, were laid out again
 on this RTL with `make pnr UNIT=...`. `sl_bank` keeps its layout of release 1.4 and the eleven
@@ -573,39 +572,20 @@ are printed as `WAIVED` with their reason and the mutants listed as equivalent a
 beside its count and counts neither as passed. The miter proofs (`PROVED`) run in
 CI and count as passed.
 
-42 one-line faults drawn across every unit (`dv/mutants/mutants.tsv`), M33 to M36
-drawn for the repair unit by the same script and M37 to M44 written for the holds
-of the read and write queues and of the cross-queue order, whose table rows are
-only added (M40's row follows its source line, which also carries the new column
-hold).
-These are deliberate test bugs applied to copies. On release 1.1's RTL 25 were
-killed by their tests, M16 proved equivalent, M29 and M31 proved unobservable by a
-miter of their unit and its mutant with the outputs qualified by their valid bits,
-and M12 and M28 waived with their reasons (`dv/mutants/waived.list`). Of the
-repair unit's rows, M33, M35 and M36 are killed by `repair_tracking_2` and
-`repair_ppr`, and M34 (a reset value of a stage flag read only under its valid bit)
-is proved unobservable by the miter of `sl_repair_track` by induction in 95 s
-(`MUTANT_UNITS=repair make mutants`). In the first CI run of this RTL 33 of the 34
-passed (killed, equivalent, waived or proved) and the M34 miter did not elaborate,
-because it compared a tracker flag that the timing change of design review row 71
-had replaced; the miter now compares the new flag and proves M34 unobservable
-again. In the CI run of the released commit all 34 passed. After the fixes of
-design review rows 78 to 80 the M29 miter (a reset value of the refresh unit's
-request rank) timed out at 600 s in the first CI run, because its induction lemmas
-did not cover the refresh room's new stages; with them it proves M29 unobservable
-by induction in under a minute again (its proof run alone; CI runs it with the
-other mutants).
-The refresh unit's withdrawal of a REFsb forced for an RFMsb (design review row 84)
-added a register, which the M29 miter's request lemma now covers. M37 to M39
-switch off the read queue's PRE, RD and rank holds and M40 the write queue's
-column wait, and each is killed by the unit test written for its hold
-(`sched_urgent_stream_row_slow`, `sched_urgent_stream_row`,
-`sched_urgent_stream_rank`, `sched_wq_aged_row`). M41 to M43 set the three hold
-flops of the cross-queue order to zero (an aged read's PRE by older drain hits,
-an aged write's PRE by older aged reads' hits, and younger writes behind an aged
-read that needs its row) and M44 drops the drain-start term of a best-effort read
-left by a drain; they are killed by `sched_xq_older_write`,
-`sched_two_rows_read_drain`, `sched_xq_younger_write` and `sched_xq_drain_restart`.
+The table (`dv/mutants/mutants.tsv`) holds 42 one-line faults across every unit.
+These are deliberate test bugs, each applied to a copy of the tree and run against
+the test named in its row (`make mutants`, which CI runs):
+
+| mutants | fault | outcome expected |
+| --- | --- | --- |
+| M01 to M36 but those below | faults drawn across every unit, M33 to M36 for the repair unit | killed by the test of the row |
+| M12, M28 | faults that no test can tell from the design | `WAIVED`, with the reasons of `dv/mutants/waived.list` |
+| M16 | a fault equal to the design | `EQUIV`, proved by `make mutants-prove` |
+| M29, M31, M34 | reset values of registers read only under their valid bits (the refresh unit's request rank, a stage flag of row-hammer control, a stage flag of the repair unit's tracker) | `PROVED` unobservable by a miter of the unit and its mutant, with the outputs qualified by their valid bits, by induction, in CI |
+| M37 to M40 | the read queue's PRE, RD and rank holds and the write queue's column wait switched off | killed by `sched_urgent_stream_row_slow`, `sched_urgent_stream_row`, `sched_urgent_stream_rank` and `sched_wq_aged_row` |
+| M41 to M44 | the three hold flops of the cross-queue order set to zero (an aged read's PRE by older drain hits, an aged write's PRE by older aged reads' hits, younger writes behind an aged read that needs its row) and the drain-start term of a best-effort read left by a drain dropped | killed by `sched_xq_older_write`, `sched_two_rows_read_drain`, `sched_xq_younger_write` and `sched_xq_drain_restart` |
+
+MUTANTS_RESULT_PLACEHOLDER
 
 ## Not run on this RTL
 
@@ -639,24 +619,24 @@ reported as KNOWN without failing it.
 | Scheduler's layout margin at WC lower than release 1.4 | the scheduler's layout of this RTL meets setup at WC by +11.9 ps, against +68.3 ps on release 1.4. The worst path runs from the `rh_agg_row` input through the row payload gating to the `m_row_payload` output (the port pair that `syn/sl_sched_pins.tcl` places together), and the worst path inside the unit is +37.6 ps. The cross-queue order adds about 54,000 instances and 10,000 um2 of core, which moves the placement. Only one complete layout of this RTL was made (an earlier one ran out of memory during its clock tree), so no attempt to regain the margin was made |
 | Layout of the top does not complete | `make pnr-top` finishes placement, the clock tree and global routing, but detailed routing ends with about 15,000 router violations on M7 to M9 along the row of hub units (two attempts, the second resumed from its global route, up to 11.3 GB), so the paths between units, from the reset registers and through the top's gating have no layout timing; at the global-route stage they gave -427.8 ps setup at WC and -472.7 ps hold at BC (see Layout). A routing margin on M8 and M9 and a power grid that reaches the blocks are the next steps |
 | Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass while no other bank's victim refresh is handed over (228 cycles, or 253 with a drain WR, by the specification's sum, and about 19 more for each marked urgent read to another row of the bank, about 310 at the requirement's load), an urgent read that turns urgent after its bank's victim-refresh wait was marked (both victim rows in front, 208 cycles), an urgent read younger than a read held by its aggressor row after the pass (both victim rows and the held read's row cycle in front, about 227 cycles), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), and, when that ACT was the read's aggressor pass, both victim rows of its bank after the REFsb as well, because the pass is used (the unit test `sched_urgent_pass_return` builds it, RD 96 cycles after the REFsb, and stays listed; the pass cannot be given back at the maintenance PRE, because the read would then ACT its aggressor row while its own pair is handed over, which row-hammer control's rule forbids), an aggressor row that has taken its 127 ACTs while its victim refresh is pending (one pair of each bank served before it), a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
-| `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials and the ACT window in 15, worst 164 cycles against the table's 189. No trial builds the column slot term: the rank hold keeps the other rank's RDs off from the read's second cycle of urgency whenever they would push its RD back, so only an RD picked in its first cycle of urgency could take the term, and two older urgent reads on the other rank cannot stand with the drain term (a read older than R turns urgent first and ends the drain at its third cycle of urgency). The REF offer of R's rank was not built either (it needs the debit still positive after X's forced round), so the test's check that every term was built fails, and the port-slot and previous-burst terms are not traced. The table's two column terms are upper bounds |
+| `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials and the ACT window in 15, worst 164 cycles against the table's 189 (`make test-top`). No trial builds the column slot term: the rank hold keeps the other rank's RDs off from the read's second cycle of urgency whenever they would push its RD back, so only an RD picked in its first cycle of urgency could take the term, and two older urgent reads on the other rank cannot stand with the drain term (a read older than R turns urgent first and ends the drain at its third cycle of urgency). The REF offer of R's rank was not built either (it needs the debit still positive after X's forced round), so the test's check that every term was built fails, and the port-slot and previous-burst terms are not traced. The table's two column terms are upper bounds |
 | `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 1,134 s in the CI run of this RTL and to depth 20 in 2,193 s earlier, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so a time-out of it is listed and reported as KNOWN, while a counterexample still fails |
 | `rh_edge_rows0` fails in the row-hammer bench | with `ROW_BITS` 0 every ACT goes to row 0, whose two victims lie outside the rows. The interface specification (Row-hammer control) has that victim refresh issue no command and finish at once, and the design posts the charge and shows no hold, but the unit bench's model has no rule for the case and expects the hold until a victim refresh finishes, so it reports a mismatch from the first trigger. The bench model lacks the case, so the design's cycle timing of it is not judged |
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 19 and 70). With the queue, decode-queue, return-stage and write-timing invariants the induction step of the scheduler proofs was not decided at k = 4 in 17 minutes or k = 2 in 25 minutes on the scheduler before its redesign, and it was not tried again since; no invariant over a whole tREFI was written for `ref_cap` |
 | Repair policy corners | an automatic PPR that passes the `WINDOW` check but never fits a frame window (a window only a little longer than `PPR_LEN + 16`, or exactly that long) waits with no limit, and the FIFO behind it waits (`top_repair_window_starved`); a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically (`top_repair_debit_candidate`); a `REP_SPARE` or map write while a repair is busy is undefined by the specification; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit (`top_repair_poison_check_devices`); held urgent reads of a quiesced rank keep write drains of both ranks of the subchannel waiting until a write starves. Each is the specified behaviour and the tests pass |
-| Two repair tests misplace the closing | `top_repair_drain_refresh_forced` and `top_repair_close_at_cap` find the closing of a held rank from the DFI as the first PRE after the drain's last column command, taking in only forced REFs whose timer step came at least four cycles before that command. The specification gives no cycle relation between a request's last column command and its leaving the queue that a port-side boundary could use. In `top_repair_close_at_cap` (attempt 15: PRE 82006, REF 82021) a forced REF whose step fell in the last cycles of the drain is issued inside the drain, as the interface specification (Refresh during repair) requires, and counted as one in the closing. In `top_repair_drain_refresh_forced` (seed 1, attempt 0) this RTL puts an ACT to the held rank 6 cycles after the PRE that the test takes as the closing (drain to 4344, PRE 4351, ACT 4357); the scheduler checker's drain and closing assertions stay silent, and whether that ACT belongs to a drained request was not traced |
+| Two repair tests misplace the closing | `top_repair_drain_refresh_forced` and `top_repair_close_at_cap` find the closing of a held rank from the DFI as the first PRE after the drain's last column command, taking in only forced REFs whose timer step came at least four cycles before that command. The specification gives no cycle relation between a request's last column command and its leaving the queue that a port-side boundary could use. In `top_repair_close_at_cap` (`make test-top`, attempt 15: PRE 82006, REF 82021) a forced REF whose step fell in the last cycles of the drain is issued inside the drain, as the interface specification (Refresh during repair) requires, and counted as one in the closing. In `top_repair_drain_refresh_forced` (seed 1, attempt 0) this RTL puts an ACT to the held rank 6 cycles after the PRE that the test takes as the closing (drain to 4344, PRE 4351, ACT 4357); the scheduler checker's drain and closing assertions stay silent, and whether that ACT belongs to a drained request was not traced |
 | A request to a held rank outside the drain | a request that reaches a held rank after its quiesce started enters the queues and can issue while the drain goes on, as the interface specification (Refresh during repair) states. The drain does not wait for it, and from the drain's end it gets no ACT or column command until the hold ends. Such a read can precharge and activate its bank while the last drained read waits for its decode, which a port-side test can take for an ACT in the closing; whether the ACTs of the two listed repair tests are this case was not traced |
 | Port proofs leave out the reserve | the port proofs assume the reserve is 0, so its DECERR rule is covered by tests and the port checker only |
 | Complete coverage run fails on one test | the complete `make coverage` (from `a2cfdcc`, before the last changes to `sl_ref` and `sl_sched`) met every unit's line and branch target and hit all 402 bins, but `top_soak_s3` failed on its Verilator build: on that build's random traffic (431 forced REFsb and 323 RFMsb in the run) the scheduler checker's urgent-read bound fired 28 times at 136 to 147 counted cycles against 135, while every check of the test passed. The seed passes under the simulator in CI. The case was not traced; it belongs with the streaming latency cases outside the worst-case table. 19 lines and branches of combinational blocks are counted by that build only at time zero and stay unhit under the count from reset (see Coverage) |
 | Requests beside urgent streams have no bound | the interface specification (Command choice) issues no command to a bank for a request that is neither an urgent read nor a retry while an urgent read waits there, and holds RDs off the other rank in the cycles in which they would push an urgent RD back. Streams of urgent reads that a bank cannot serve as fast as they arrive therefore hold best-effort reads and writes to their bank, and, with the data bus full, best-effort reads on the other rank, for as long as they last. Ten top-level tests build it and fail (known issue): `top_starve_mix` (four seeds, drawn timing and caps), `top_starve_paced` and `_s2` (two streaming ports at about 60% of the subchannel's peak on one bank, with half of the best-effort traffic at other rows of that bank: once a best-effort read passes `BE_CAP` its PRE closes the bank and the stream's urgent reads take the next ACT back), `top_starve_be_bank`, `top_starve_write_bank`, `top_stream_urgent_rank_best_effort`, and `top_starve_vr_chain` (a victim pair waiting for such a stream keeps other banks' victim refreshes waiting, since they are handed over one at a time). No test at the requirement's spread of addresses shows it. Giving such requests a turn changes the class order on which the streaming latency bound rests (design review row 92) |
-| `top_repair_auto_window_wait` fails on this RTL | the test passed on release 1.3. Its automatic PPR quiesces rank 1 of subchannel 1 at a frame pulse and must fit a sequence that ends close to the window's end into the one full window the test gives. Since release 1.4 the quiesce takes about 440 cycles against 203, the sequence misses the window, the repair waits for another one, and with no further frame pulse the test's watchdog ends it. The three writes queued to one bank at the hold are written only in short drains, because a drain starts only when no read is pending and ends at `WR_LOW` as soon as a read comes in, and reads that reach the rank after the hold precharge the rows those writes opened. Counting the writes queued at the hold as past `WR_CAP` while the rank drains would shorten the quiesce, but makes `top_repair_quiesce_forced_refresh` fail on its port-side boundary of the closing and lengthens a rank-1 streaming read's wait beside the held rank in `sched_ppr_s1`, so it is not in the design. The specification puts no bound on the quiesce |
+| `top_repair_auto_window_wait` fails on this RTL | the test passed on release 1.3. Its automatic PPR quiesces rank 1 of subchannel 1 at a frame pulse and must fit a sequence that ends close to the window's end into the one full window the test gives. Since release 1.4 the quiesce takes about 440 cycles against 203 (`make test-top`), the sequence misses the window, the repair waits for another one, and with no further frame pulse the test's watchdog ends it. The three writes queued to one bank at the hold are written only in short drains, because a drain starts only when no read is pending and ends at `WR_LOW` as soon as a read comes in, and reads that reach the rank after the hold precharge the rows those writes opened. Counting the writes queued at the hold as past `WR_CAP` while the rank drains would shorten the quiesce, but makes `top_repair_quiesce_forced_refresh` fail on its port-side boundary of the closing and lengthens a rank-1 streaming read's wait beside the held rank in `sched_ppr_s1`, so it is not in the design. The specification puts no bound on the quiesce |
 | Testbench latency helpers read the current `STREAM_CAP` | `judge_aggressor_acts` and `urgent_from` in the top-level testbench take the age cap in force when they judge, not the one in force when a read aged, so a test that writes `STREAM_CAP` while reads are queued could be misjudged by them. The tests that write it mid-run (`top_legal_stream_cap_lower`) do not use them |
-| Refresh bench's liveness bound for a REFsb in place of an RFMsb | `ref_rfm_taken` lets a group wait for its forced REFsb as long as the RFMsb holds that the bench's stand-in takes during the wait, which the specification allows before every REFsb of a round. The bound failed on the Verilator coverage build's random stream (three holds in one wait, 104 cycles, with no fault of the design traced) and was widened by those holds. A planted fault that never forces a REFsb below the cap is then first caught in the two-rank phase of the test, no longer in the one-rank phases, and the tRFMsb that follows an RFMsb of the REFsb's own group rests on the bound's slack, not on a proof |
+| Refresh bench's liveness bound for a REFsb in place of an RFMsb | `ref_rfm_taken` lets a group wait for its forced REFsb as long as the RFMsb holds that the bench's stand-in takes during the wait, which the specification allows before every REFsb of a round. The bound failed on the Verilator coverage build's random stream (three holds in one wait, 104 cycles, in `make coverage`, with no fault of the design traced) and was widened by those holds. A planted fault that never forces a REFsb below the cap is then first caught in the two-rank phase of the test, no longer in the one-rank phases, and the tRFMsb that follows an RFMsb of the REFsb's own group rests on the bound's slack, not on a proof |
 | CI over its 60 minutes | the CI run of release 1.3 took 4,130 s (69 minutes) from a clean clone on this 8-core machine with nothing else running, over the 60 minutes that it should take and within the hard limit of 120. On this RTL a run alone had ended 136 of its 456 simulations after 62 minutes, far slower than release 1.4's run (434 simulations in 3,009 s beside a layout); `top_stream_latency` takes 87 s alone and over 1,200 s among CI's parallel jobs beside a layout. The cause (the larger scheduler in simulation, the coverage build and proofs running beside the simulations, memory pressure) was not established. Splitting the coverage build from the simulations or fewer simulations at a time are the next steps; neither was tried |
-| Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 6,500 against 9,700 per run of `top_stream_latency`). Since each port has a read burst record per return slot, ports 4 and 5 get about a fifth more reads and a tenth fewer writes accepted under that load (seeds 7 and 9); writes never stall, and a starved write gets a WR through |
+| Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 6,500 against 9,700 per run of `top_stream_latency` in `make test-top`). Since each port has a read burst record per return slot, ports 4 and 5 get about a fifth more reads and a tenth fewer writes accepted under that load (seeds 7 and 9, `make test-top`); writes never stall, and a starved write gets a WR through |
 | Scheduler source past the house limit | `rtl/sl_sched.v` holds about 1,500 lines, of which well over the house limit of about 600 are logic (the PPR block, the maintenance offers and the queue wiring). It was not split in this release, because a split moves the scheduler's layout and pin script, which were signed off on this file |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
-| Five double-device patterns miscorrect | two devices wrong in a single codeword can alias a single-symbol error; the measured detection is 99.2%, above the 90% target |
+| Five double-device patterns miscorrect | two devices wrong in a single codeword can alias a single-symbol error; the measured detection is 99.2% (`make test-ecc`), above the 90% target |
 
 Thresholds of real DDR5 parts that a 16-entry frequent-row table cannot protect at
 full activate rate are listed in the interface specification, section Row-hammer
