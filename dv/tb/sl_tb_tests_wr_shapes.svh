@@ -1027,7 +1027,7 @@ task automatic test_wr_shapes_refresh();
         "no REFsb of X's set fell between an aged read's cap and its RD");
   $display("[tb] REFsb of rank 1 on subchannel 1 while the stream ran: %0d", u_ddr1.maint_count(
            maint_from, `SL_CMD_REF, 0, 1));
-  shapes_case_report(offsets.size(), 0, 3);
+  shapes_case_report($size(offsets), 0, 3);
   shapes_read_back(5);
   report_maintenance();
 endtask
