@@ -161,7 +161,7 @@ mutants:
 mutants-prove:
 	bash dv/mutants/prove.sh
 
-# Proofs of dv/formal, outside CI
+# Proofs of dv/formal, which CI runs as well
 formal:
 	bash dv/formal/run.sh
 
