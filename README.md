@@ -14,7 +14,10 @@ control sends the victim-refresh bank also as a one-hot, and `make syn` gives
 are neither urgent reads nor retries still have no bound where urgent reads wait
 on their bank without a break (row 92, see Known issues), and the layout of the
 top with the units as blocks does not complete, so the paths between units are
-timed by synthesis only.
+timed by synthesis only. The tests of aged reads beside write streams count
+their own checks and fail when their case was not built, and CI runs one
+simulator thread a test, so that `make ci` finishes in 45 minutes, and counts a crash,
+a lost test, an unlisted bounded check or a waived mutant as no pass.
 
 Slamet-DDRC is a six-port DDR5-3200 RDIMM memory controller for one channel of two
 40-bit subchannels, written in Verilog-2005 with SystemVerilog checkers bound to it.
@@ -182,7 +185,8 @@ which `make test-regs` keeps in step.
 The test command is `make ci`, which `.ci/run` calls after installing what it needs.
 It runs, and ends with one line `N passed, N failed`:
 
-- lint (Verilator `-Wall`, slang, Verible formatting) and the elaboration check (no
+- lint (Verilator `-Wall`, slang, Verible formatting of the RTL, checkers and
+  testbenches) and the elaboration check (no
   latch, loop, undriven or multiply driven net);
 - the register-header check and the ECC vector check;
 - every unit and top-level test under the simulator with every unit checker bound,
@@ -200,23 +204,19 @@ It runs, and ends with one line `N passed, N failed`:
 Tests, proofs and mutants named in `dv/known_issues.list` still run and are reported
 as KNOWN without failing CI. Each lint, elaboration and header or vector check must
 finish within 1,800 s, and an interrupted run prints `FAIL  ci interrupted` before
-its count. A complete `.ci/run` was not made on this RTL. The
-run from a clean clone with an empty HOME on the commit that carries this RTL and
-its testbench (the documents since then changed only) was started on a machine
-with nothing else running and stopped after 62 minutes, unfinished: lint,
-elaboration and the two checks passed, the 17 proofs ended as on release 1.4 (13
-proved, the four listed bounded checks `BOUNDED`, `sched_agecap` at 1,306 s),
-and 136 of the 456 simulations had ended, 135 passed and the listed
-`top_stream_worst_bank` failed; the coverage part and the mutants had not run.
-The tests that had not run in it ran outside CI on this RTL or on the commit
-before the one-hot victim-refresh port, whose logs are identical (the scheduler
-and row-hammer unit benches, the 17 new top-level tests and every `top_stream_*`,
-`top_rh_*`, `top_repair_*`, `top_starve_*`, `top_wr_*`, `top_util_*` and
-`top_share_mix` test), with no failure other than listed known issues; the
-remaining top-level tests, the other unit benches, the coverage part and the
-mutants M01 to M36 did not run on this RTL. Two earlier runs, beside the
-scheduler's layout and an equivalence check, ran out of time: in one every
-`top_stream_latency` seed passed its 1,200 s test limit (87 s when run alone).
+its count. CI runs the tests with one simulator thread and one build thread
+each, eight at a time, below the priority of the proofs and of the coverage
+part's Verilator build, whose tests run four at a time beside them.
+
+`.ci/run` from a clean clone with an empty HOME, alone on an 8-core machine, on
+the commit that carries this RTL, its testbench and scripts (only documents and a
+Makefile comment changed after it), passed in 2,716 s (45 minutes, 21,318 s of CPU time): `500 passed,
+0 failed`. Lint, elaboration and the two checks passed; 441 of the 456
+simulations passed and the 15 listed known issues failed; the coverage part
+passed (below); 13 proofs were proved and the four listed bounded checks ended
+`BOUNDED`; of the 42 mutants 36 were killed by their tests, three proved
+unobservable by their miters, two shown as `WAIVED` and one as `EQUIV`. The
+simulations ended at 2,647 s.
 
 Targets outside CI:
 
@@ -249,7 +249,7 @@ requirement's figure is the target; none was changed to fit a result.
 | Poisoned lines (the poison pattern, alone, with a device error, with constant data or read at a wrong address) | reported as poisoned, never as data | 32 of 32 flagged, 12 of them reported as POISON and the rest as uncorrectable or misaddressed | `make test-ecc` (`ecc_vectors_s1`) |
 | Sequential streaming reads (one sequential address stream, its 512-byte bursts taken by the four streaming ports in turn), data-bus utilization, refresh running | at least 85% | 99.1% | `make test-top` (`top_util_seq`) |
 | 2:1 random read/write mix, data-bus utilization, refresh running | at least 55% | 65.9% | `make test-top` (`top_util_mix`) |
-| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR or AW valid in 100.0% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 126, 130, 131, 136, 134, 134, 137, 129, 129 and 129 cycles on seeds 1 to 10, 8,888 requests each, none over 192; per run 60 or 61 REFab and 448 or 447 REFsb, of which 128 forced, 16 to 23 RFMsb and 83 to 123 victim refreshes (seeds 1 to 8 in the CI run of this RTL; seeds 9 and 10 on the commit before the one-hot victim-refresh port, whose logs of seeds 1 to 8 give the same latencies and check counts) | `make test-top` (`top_stream_latency`, `_s2` to `_s10`) |
+| Worst streaming latency, AR to first R beat: four streaming ports at 60% of peak, ports 4 and 5 with AR or AW valid in 100.0% of cycles (random traffic, 50% row misses), refresh with forced REFsb, RFMsb and victim refresh active | at most 192 cycles on every request | 126, 130, 131, 136, 134, 134, 137, 129, 129 and 129 cycles on seeds 1 to 10, 8,888 requests each, none over 192; per run 60 or 61 REFab and 448 or 447 REFsb, of which 128 forced, 16 to 23 RFMsb and 83 to 123 victim refreshes | `make test-top` (`top_stream_latency`, `_s2` to `_s10`) |
 | Same load with twelve lines failing both reads (retry, then SLVERR) | at most 192 cycles on the other requests | 92 cycles on the other requests, 79 on the failing bursts | `make test-top` (`top_ras_stream_retry`) |
 | Streaming reads on a bank due for RFMsb | at most 192 cycles | 92 cycles | `make test-top` (`top_rh_stream_rfm`) |
 | The worst case of the latency table built on one bank (a drain WR to the read's bank X at the urgency, one victim row of X, the forced REFsb of X alone in its round closing its set, four ACTs in the tFAW window, a column read of the other rank), 24 trials | at most 192 cycles | 164 cycles at worst against the table's 189; 22 of 24 trials build every term on X and 15 the ACT window, no trial builds the column slot term (the rank hold keeps RDs of the other rank off once the read is urgent) or the REF offer, so the test's check that the whole case was built fails (known issue) | `make test-top` (`top_stream_worst_bank`) |
@@ -263,7 +263,7 @@ requirement's figure is the target; none was changed to fit a result.
 | Same with partial writes, two write ports, refresh on rank 1, a stream switching rows, a stream on another bank | within each bound while the stream runs | worst 360, 374, 506, 245 and 137 cycles against 809, 524, 605, 343 and 182, 0 younger WRs | `make test-top` (`top_wr_shapes_*`) |
 | An aged read and an aged write to two rows of one bank in a drain with `RAS` 4 below `RCD` 20, both age orders | no turns on the bank (at most three ACTs on it per pair before both column commands) | at most 3 ACTs per pair with the read older and 2 with the write older, 7 pairs each, the older's column command at most 105 cycles after its cap | `make test-top` (`top_pair_order_read_older`, `_write_older`) |
 | Four streaming ports at about 60% of peak with the tracker alone at `MG_THRESH` 16, which brings the rows of many banks to the threshold together | at most 192 cycles | 85 and 88 cycles on seeds 1 and 2, 2,072 requests each, none over 192, with 286 and 244 victim refreshes | `make test-top` (`top_stream_rh_held`, `_s2`) |
-| The requirement's streaming load (seed 1) with a bank spared at the reset pace | at most 192 cycles | 119 cycles at worst over all 8,888 requests, none over 192 (bursts to the copied bank: 133 at worst), on the commit before the one-hot victim-refresh port | `make test-top` (`top_stream_latency_copy`) |
+| The requirement's streaming load (seed 1) with a bank spared at the reset pace | at most 192 cycles | 119 cycles at worst over all 8,888 requests, none over 192 (bursts to the copied bank: 133 at worst) | `make test-top` (`top_stream_latency_copy`) |
 | Repair and sparing under traffic: automatic PPR of a failing row at the end of a frame window, automatic sparing of a bank with many failing rows under random traffic from all six ports and a read of every line of the bank, host reads and writes at each step of the copy window, forwarded copies, an uncorrectable line copied as poison, refusals, a full request FIFO, PPR under saturating traffic to the other rank, resets in mid-copy and mid-sequence | every read returns the last write or a flagged error; the device model's PPR checks; the predicted error log and repair status | 34 of the 36 `top_repair_*` tests pass on this RTL, among them `top_repair_quiesce_forced_refresh` and `top_repair_close_at_cap`; `top_repair_drain_refresh_forced` fails on its port-side boundary of the closing, and `top_repair_auto_window_wait`, which passed on release 1.3, fails because its quiesce no longer fits its one frame window (known issues) | `make test-top` (`top_repair_*`) |
 | Delivered share per port, all six ports saturated (four readers, write-back port writing, host port mixing), bucket rates in proportion to the weights, 20,000-cycle windows every 1,000 cycles over 100,000 cycles | within 5% | 0.249 to 0.251 against 0.250, 0.124 to 0.126 against 0.125, 81 windows | `make test-top` (`top_share_mix`) |
 | Same load, every bucket at RATE 256, so that the weights and queue limits alone set the shares | within 5% | ports 0 and 1 0.249 to 0.251 against 0.250, ports 2 to 5 (two readers, the writer and the host port) 0.125 against 0.125, 81 windows | `make test-top` (`top_share_mix_weights`) |
@@ -273,18 +273,15 @@ requirement's figure is the target; none was changed to fit a result.
 | Same, one port on a single subchannel, with token-bucket rates | within 5% | port 0 0.249 to 0.251 against 0.250 | `make test-top` (`top_share_one_sc`) |
 | Firewall commits between bursts of saturated traffic | DECERR exactly by the window set in force | every response as predicted | `make test-top` (`top_fw_commit_load_s1`, `_s2`) |
 | REFab at the end of a frame window | its tRFC1 ends inside the window | a REFab with zero cycles to spare at LEN = RFC1 + 4, none at RFC1 + 3, and the forced REFsb round in its place when the window closes one to four cycles early | `make test-top` (`top_ref_fit_pullin`, `top_ref_fit_forced`) |
-| Soak: every feature at once, 20 seeds, hammer sized from each seed's thresholds | no failure | 20 of 20 seeds passed on the RTL of the first sign-off, with 58 to 403 RFMsb and 27 to 79 victim refreshes per seed (65 minutes for the 20 at two at a time on a loaded machine); on this RTL only the three seeds of CI were run, and they pass | `make soak` (CI runs `top_soak_s1`, `_s3`, `_s5`) |
+| Soak: every feature at once, 20 seeds, hammer sized from each seed's thresholds | no failure | 20 of 20 seeds passed on the RTL of the first sign-off, with 58 to 403 RFMsb and 27 to 79 victim refreshes per seed (65 minutes for the 20 at two at a time on a loaded machine); on this RTL only the three seeds of CI were run, and they passed | `make soak` (CI runs `top_soak_s1`, `_s3`, `_s5`) |
 | Scrub write-back with both write queues held full | no overflow, no lost write-back | 4,017 corrected scrub reads, 232 written back, 3,785 counted as dropped, no queue-bound assertion, every line read back correct | `make test-top` (`top_scrub_wb_queue_full`) |
 | Same-line protocol and pick pipeline models | no error, no deadlock, each run within five minutes | no error: 330,729 states in 13 s, 5,160,850 in 75 s (read wait) and 4,640,290 in 79 s (write wait); `make model` with every model and its rule switches took 7 min 15 s on a loaded 8-core machine (the model files are unchanged in this release); each rule switch cleared alone gives its counterexample | `make model` |
 | Repair copy-window model (a row copied to its staging row and back, host reads and full or partial writes, forwarding, coalescing, retry, poison and a scrub write-back on one line) | no error, no deadlock, within five minutes | no error: 630,529 and 691,230 states in 35 s and 31 s in the same `make model` run; each switch cleared alone gives its counterexample, and each counterexample has a top-level test | `MODELS=copy_window make model` |
 
 The utilization and latency figures use the DDR5-3200 timing set of the register
 reset values and the device model's read latency of 8 cycles.
-The utilization, share and spare-copy figures of this release, and seeds 9 and 10
-of the streaming latency, were measured on the commit before the one-hot
-victim-refresh port (a timing repair whose scheduler and row-hammer tests gave
-identical logs); the CI run of this RTL had not reached them when it was
-stopped (see Building and testing).
+The figures of `make test-top` above come from the logs of the CI run of this RTL
+(see Building and testing).
 
 ### Synthesis
 
@@ -504,9 +501,9 @@ with `RFCSB` 120).
 | `qos/qos_rr` | the same grant bound on the round robin alone, carried credit at most three weights, no held round while a streaming port is eligible | proved, k = 4 |
 | `ref/ref_forced` | at the debit cap the request is forced | proved, k = 8 |
 | `rh/rh_raa` | an activation count never passes the MMT without the bank's ACTs held | proved, k = 4 |
-| `ref/ref_cap` | the debit never passes its cap | bounded, depth 70 (two of the shortest tREFI), 45 s; PDR undecided in 600 s |
-| `sched/sched_token`, `sched/sched_order` | no request lost or duplicated; no read older than a queued write to its line | bounded, depth 10 each (552 s, 392 s); induction not decided with the queue invariants |
-| `sched/sched_agecap` | an urgent streaming read issues within the table's terms from the urgency on, 13 cycles with every command legal, `STREAM_CAP` 0 and the smallest timing values | bounded, depth 19 (a counterexample needs at least 18), no counterexample in 1,134 s (to depth 20 in 2,193 s on the scheduler before the review's rules); listed as a known issue because an earlier run on a loaded machine timed out at depth 17 within 2,400 s; induction not decided |
+| `ref/ref_cap` | the debit never passes its cap | bounded, depth 70 (two of the shortest tREFI), 30 s; PDR undecided in 600 s |
+| `sched/sched_token`, `sched/sched_order` | no request lost or duplicated; no read older than a queued write to its line | bounded, depth 10 each (289 s, 223 s); induction not decided with the queue invariants |
+| `sched/sched_agecap` | an urgent streaming read issues within the table's terms from the urgency on, 13 cycles with every command legal, `STREAM_CAP` 0 and the smallest timing values | bounded, depth 19 (a counterexample needs at least 18), no counterexample in 557 s (to depth 20 in 2,193 s with `FORMAL_ONLY=sched/sched_agecap make formal` on the scheduler before the review's rules); listed as a known issue because an earlier run on a loaded machine timed out at depth 17 within 2,400 s; induction not decided |
 | `repair/repair_redirect` | a host request to a line is locked while the copy moves it, and otherwise goes where its data is, on the copy engine at full width with 5 to 7 row bits | proved, k = 6 |
 
 ### Coverage
@@ -521,44 +518,36 @@ first reset: the coverage build clears every count at each clock edge while the
 first reset is low, so a point that a register's random start value reaches before
 reset is not counted, and a point reached after it always is (test plan, Coverage).
 
-One complete run was made, from commit `a2cfdcc` (`make coverage JOBS=6
-VERILATOR_JOBS=5`, 1,627 s to build and 3,490 s to run the 360 tests six at a time,
-85 minutes in all on a loaded machine), on the RTL before the last fixes of
-release 1.2. The scheduler and the refresh unit have changed since (design review
-rows 80 to 84), and it was not run on this RTL. CI's part, which judges every
-unit, ran on this RTL (below). The complete run's coverage met every target:
+The complete run was last made from commit `a2cfdcc` (`make coverage JOBS=6
+VERILATOR_JOBS=5`, 1,627 s to build and 3,490 s to run the 360 tests then listed),
+on the RTL before the last fixes of release 1.2. The scheduler and the refresh unit
+have changed since (design review rows 80 to 84), so its figures are those of that
+RTL: every target was met,
 
 - every unit at 100% of lines and branches except `sl_sched` (721 of 721 lines,
   410 of 417 branches, 98.3%), `sl_csr` (277 of 279 lines, 99.3%), `sl_ref` (163
   of 167 lines, 97.6%) and `sl_ras` (132 of 138 lines, 95.7%);
 - all 402 functional bins hit, none waived, and no waived point hit.
 
-The 19 points left unhit are lines of combinational blocks and functions
+The points left unhit are lines of combinational blocks and functions
 (`sl_ref` room difference, `sl_ras_log` info word, `sl_csr` range function) and
 the branches of `?:` selects in the scheduler's age pick and queues. Without the
 count from reset each of them is counted, and only in the model's evaluation at
-time zero (for example `sl_ras_log.v:95` counts 1 in a whole run without the rule
-and 0 with it), so this build does not count their evaluations after reset. Their
+time zero, so this build does not count their evaluations after reset. Their
 inputs change after reset (the `sl_ref` lines read the debit), but that they are
 reached there was not shown by a count. They are not waived, and the unit targets
-hold without them.
-
-The tests: 354 passed, the five then listed known issues failed (two of them,
-`top_repair_auto_window_wait` and `top_repair_quiesce_forced_refresh`, pass on the
-final RTL), and `top_soak_s3` failed (known issue): on the Verilator build's random
-traffic, with 431 forced REFsb and 323 RFMsb in the run, the scheduler checker's
-urgent-read bound fired 28 times at 136 to 147 counted cycles against 135, while
-every check of the test passed. The same seed passes under the simulator, in CI.
-`top_stream_latency_copy` passed on this build.
+hold without them. In that run `top_soak_s3` failed on the Verilator build (see
+Known issues) and passes under the simulator; it is not listed, because CI runs it
+under the simulator.
 
 CI runs a part of it (`dv/coverage/ci_part.txt`, see Building and testing): every
-unit bench and the tests of `dv/tests/coverage_ci.list`, judged against the same
-targets on every unit and on the bins the part reaches alone, and a bin pattern of
-the part that matches no bin fails it. In the CI run of this RTL (above) it
-passed: 228 of its 230 tests passed and the two listed known issues failed, every
-unit was at target (below 100% only `sl_sched` branches 427 of 434, `sl_csr` lines
-277 of 279, `sl_ref` lines 173 of 177 and `sl_ras` lines 132 of 138), and 64 of
-its 64 judged bins were hit.
+unit bench and the tests of `dv/tests/coverage_ci.list`, 244 tests, judged against
+the same targets on every unit and on the bins the part reaches alone, and a bin
+pattern of the part that matches no bin fails it. In the CI run of this RTL it
+passed: 241 of its 244 tests passed and the three listed unit-bench known issues
+failed, every unit was at target (below 100% only `sl_sched` lines 804 of 805 and
+branches 464 of 474, `sl_csr` lines 277 of 279, `sl_ref` lines 173 of 177 and
+`sl_ras` lines 132 of 138), and 64 of its 64 judged bins were hit.
 
 ### Mutants
 
@@ -585,7 +574,8 @@ the test named in its row (`make mutants`, which CI runs):
 | M37 to M40 | the read queue's PRE, RD and rank holds and the write queue's column wait switched off | killed by `sched_urgent_stream_row_slow`, `sched_urgent_stream_row`, `sched_urgent_stream_rank` and `sched_wq_aged_row` |
 | M41 to M44 | the three hold flops of the cross-queue order set to zero (an aged read's PRE by older drain hits, an aged write's PRE by older aged reads' hits, younger writes behind an aged read that needs its row) and the drain-start term of a best-effort read left by a drain dropped | killed by `sched_xq_older_write`, `sched_two_rows_read_drain`, `sched_xq_younger_write` and `sched_xq_drain_restart` |
 
-MUTANTS_RESULT_PLACEHOLDER
+In the CI run of this RTL every row ended as expected: 36 killed, M29, M31 and M34
+proved, M12 and M28 `WAIVED` and M16 `EQUIV`.
 
 ## Not run on this RTL
 
@@ -597,15 +587,12 @@ MUTANTS_RESULT_PLACEHOLDER
 - `make pnr` and `make eqcheck` of the twelve units whose RTL did not change;
   the bank timers' layout and proof of release 1.4 and the others' of release
   1.3 stand.
-- A complete `.ci/run` (see Building and testing): only 136 of its 456 simulations
-  ended in it, and the coverage part and the mutants did not run.
-- `make soak` on all 20 seeds; the three seeds of CI ran in its unfinished run and
-  passed.
+- `make soak` on all 20 seeds; the three seeds of CI passed.
 - `make model`; the model files did not change.
 - `make mutants-prove` as a whole; the miters that CI runs are run.
-- `make coverage`, complete or CI's part.
-- `make test-top-verilator`, nor any Verilator build of the top-level testbench
-  with the new test files.
+- `make coverage` as a whole; CI's part ran.
+- `make test-top-verilator`; the top-level testbench was built under Verilator
+  only by CI's coverage part, which runs the tests of `dv/tests/coverage_ci.list`.
 
 ## Known issues
 
@@ -620,7 +607,7 @@ reported as KNOWN without failing it.
 | Layout of the top does not complete | `make pnr-top` finishes placement, the clock tree and global routing, but detailed routing ends with about 15,000 router violations on M7 to M9 along the row of hub units (two attempts, the second resumed from its global route, up to 11.3 GB), so the paths between units, from the reset registers and through the top's gating have no layout timing; at the global-route stage they gave -427.8 ps setup at WC and -472.7 ps hold at BC (see Layout). A routing margin on M8 and M9 and a power grid that reaches the blocks are the next steps |
 | Streaming latency cases outside the worst-case table | the table (189 cycles, interface specification, Streaming latency) leaves out, each with its cost there: a second urgent read to an aggressor row after its bank's pass while no other bank's victim refresh is handed over (228 cycles, or 253 with a drain WR, by the specification's sum, and about 19 more for each marked urgent read to another row of the bank, about 310 at the requirement's load), an urgent read that turns urgent after its bank's victim-refresh wait was marked (both victim rows in front, 208 cycles), an urgent read younger than a read held by its aggressor row after the pass (both victim rows and the held read's row cycle in front, about 227 cycles), a forced REFsb that becomes the maintenance operation between an urgent read's ACT and its RD (about 196 cycles; the unit test `sched_urgent_ref_act` builds it and stays listed), and, when that ACT was the read's aggressor pass, both victim rows of its bank after the REFsb as well, because the pass is used (the unit test `sched_urgent_pass_return` builds it, RD 96 cycles after the REFsb, and stays listed; the pass cannot be given back at the maintenance PRE, because the read would then ACT its aggressor row while its own pair is handed over, which row-hammer control's rule forbids), an aggressor row that has taken its 127 ACTs while its victim refresh is pending (one pair of each bank served before it), a forced REFab in a frame window, a starved write, a streaming read waiting for a partial write's merge, a read retry, small `RAA_IMT`/`RAA_MMT`, and the waits of repair (a locked line, a rank in its PPR sequence). Every seed of `top_stream_latency` meets 192 |
 | `top_stream_worst_bank` does not build the whole table | the test builds every term on X (drain WR, one victim row, the forced REFsb closing its set) in 22 of 24 trials and the ACT window in 15, worst 164 cycles against the table's 189 (`make test-top`). No trial builds the column slot term: the rank hold keeps the other rank's RDs off from the read's second cycle of urgency whenever they would push its RD back, so only an RD picked in its first cycle of urgency could take the term, and two older urgent reads on the other rank cannot stand with the drain term (a read older than R turns urgent first and ends the drain at its third cycle of urgency). The REF offer of R's rank was not built either (it needs the debit still positive after X's forced round), so the test's check that every term was built fails, and the port-slot and previous-burst terms are not traced. The table's two column terms are upper bounds |
-| `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 1,134 s in the CI run of this RTL and to depth 20 in 2,193 s earlier, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so a time-out of it is listed and reported as KNOWN, while a counterexample still fails |
+| `sched_agecap` may time out under load | the bounded check found no counterexample to depth 19 in 557 s in the CI run of this RTL and to depth 20 in 2,193 s earlier, but a run on a loaded machine timed out at depth 17 within its 2,400 s budget, so a time-out of it is listed and reported as KNOWN, while a counterexample still fails |
 | `rh_edge_rows0` fails in the row-hammer bench | with `ROW_BITS` 0 every ACT goes to row 0, whose two victims lie outside the rows. The interface specification (Row-hammer control) has that victim refresh issue no command and finish at once, and the design posts the charge and shows no hold, but the unit bench's model has no rule for the case and expects the hold until a victim refresh finishes, so it reports a mismatch from the first trigger. The bench model lacks the case, so the design's cycle timing of it is not judged |
 | Four proofs have no induction | `sched_token`, `sched_order`, `sched_agecap` and `ref_cap` run as bounded checks (depths 10, 10, 19 and 70). With the queue, decode-queue, return-stage and write-timing invariants the induction step of the scheduler proofs was not decided at k = 4 in 17 minutes or k = 2 in 25 minutes on the scheduler before its redesign, and it was not tried again since; no invariant over a whole tREFI was written for `ref_cap` |
 | Repair policy corners | an automatic PPR that passes the `WINDOW` check but never fits a frame window (a window only a little longer than `PPR_LEN + 16`, or exactly that long) waits with no limit, and the FIFO behind it waits (`top_repair_window_starved`); a PPR refused for debit room leaves its row a candidate, so it is not requested again automatically (`top_repair_debit_candidate`); a `REP_SPARE` or map write while a repair is busy is undefined by the specification; two check devices failing together in all eight codewords look like the poison pattern and are not counted by the repair unit (`top_repair_poison_check_devices`); held urgent reads of a quiesced rank keep write drains of both ranks of the subchannel waiting until a write starves. Each is the specified behaviour and the tests pass |
@@ -632,7 +619,7 @@ reported as KNOWN without failing it.
 | `top_repair_auto_window_wait` fails on this RTL | the test passed on release 1.3. Its automatic PPR quiesces rank 1 of subchannel 1 at a frame pulse and must fit a sequence that ends close to the window's end into the one full window the test gives. Since release 1.4 the quiesce takes about 440 cycles against 203 (`make test-top`), the sequence misses the window, the repair waits for another one, and with no further frame pulse the test's watchdog ends it. The three writes queued to one bank at the hold are written only in short drains, because a drain starts only when no read is pending and ends at `WR_LOW` as soon as a read comes in, and reads that reach the rank after the hold precharge the rows those writes opened. Counting the writes queued at the hold as past `WR_CAP` while the rank drains would shorten the quiesce, but makes `top_repair_quiesce_forced_refresh` fail on its port-side boundary of the closing and lengthens a rank-1 streaming read's wait beside the held rank in `sched_ppr_s1`, so it is not in the design. The specification puts no bound on the quiesce |
 | Testbench latency helpers read the current `STREAM_CAP` | `judge_aggressor_acts` and `urgent_from` in the top-level testbench take the age cap in force when they judge, not the one in force when a read aged, so a test that writes `STREAM_CAP` while reads are queued could be misjudged by them. The tests that write it mid-run (`top_legal_stream_cap_lower`) do not use them |
 | Refresh bench's liveness bound for a REFsb in place of an RFMsb | `ref_rfm_taken` lets a group wait for its forced REFsb as long as the RFMsb holds that the bench's stand-in takes during the wait, which the specification allows before every REFsb of a round. The bound failed on the Verilator coverage build's random stream (three holds in one wait, 104 cycles, in `make coverage`, with no fault of the design traced) and was widened by those holds. A planted fault that never forces a REFsb below the cap is then first caught in the two-rank phase of the test, no longer in the one-rank phases, and the tRFMsb that follows an RFMsb of the REFsb's own group rests on the bound's slack, not on a proof |
-| CI over its 60 minutes | the CI run of release 1.3 took 4,130 s (69 minutes) from a clean clone on this 8-core machine with nothing else running, over the 60 minutes that it should take and within the hard limit of 120. On this RTL a run alone had ended 136 of its 456 simulations after 62 minutes, far slower than release 1.4's run (434 simulations in 3,009 s beside a layout); `top_stream_latency` takes 87 s alone and over 1,200 s among CI's parallel jobs beside a layout. The cause (the larger scheduler in simulation, the coverage build and proofs running beside the simulations, memory pressure) was not established. Splitting the coverage build from the simulations or fewer simulations at a time are the next steps; neither was tried |
+| Limits of the write-stream and pair-order tests | the tests of aged reads beside write streams and of the PRE order between aged reads and writes judge the DFI trace from the ports, so some of their checks rest on the test's own reading: `top_wr_shapes_other_bank` requires only 3 of its 6 reads past their cap before their RD, because a read's RD can follow the drain's end within the six cycles in which its queue entry time is not known from the ports; the drain-start allowance of that test takes a drain to start after the last RD, the last refresh block of a stream bank or the last gap of more than twice `CCD_L_WR` between WRs, which the specification does not show at the ports; the older writes are required after the cap only in the specification's example setting (`BE_CAP` 100, `WR_CAP` 64); the check that an ACT of the stream row after the hold serves an older write saw few ACTs (one in `top_wr_stream_be_read_two`, four in `top_wr_shapes_partial`, none in `top_wr_shapes_rows`); and in `top_pair_order_read_older` the bound is only 5 cycles above the read's RD in its closest round |
 | Write traffic under the streaming latency load | urgent streaming reads end drains at once, so the write ports get fewer writes accepted under that load than in release 1.0 (about 6,500 against 9,700 per run of `top_stream_latency` in `make test-top`). Since each port has a read burst record per return slot, ports 4 and 5 get about a fifth more reads and a tenth fewer writes accepted under that load (seeds 7 and 9, `make test-top`); writes never stall, and a starved write gets a WR through |
 | Scheduler source past the house limit | `rtl/sl_sched.v` holds about 1,500 lines, of which well over the house limit of about 600 are logic (the PPR block, the maintenance offers and the queue wiring). It was not split in this release, because a split moves the scheduler's layout and pin script, which were signed off on this file |
 | Layout port clock uses a command of the router | `tools/pnr_align.tcl` gives the port clock the clock tree's latency with a command of the router's own. Under plain OpenROAD the port clock keeps zero latency, which makes input hold pessimistic and output setup optimistic |
