@@ -74,11 +74,10 @@ while read -r verdict name rest; do
     echo "FAIL  $name $rest"
   fi
 done < <(sort -k2 "$out/results.txt")
-for name in $(awk '{print $1}' "$out/all.list"); do
-  if ! awk -v n="$name" '$2 == n {found = 1} END {exit !found}' "$out/results.txt"; then
-    echo "FAIL  $name no result"
-    failed=$((failed + 1))
-  fi
+for name in $(awk 'NR == FNR {done[$2] = 1; next} !($1 in done) {print $1}' \
+  "$out/results.txt" "$out/all.list"); do
+  echo "FAIL  $name no result"
+  failed=$((failed + 1))
 done
 echo "tests: $passed passed, $failed failed, $knownfail known issues"
 if [ $((passed + failed + knownfail)) -eq 0 ]; then

@@ -89,13 +89,10 @@ cat "$out/results.txt"
 passed=$(grep -c '^PASS' "$out/results.txt")
 bounded=$(grep -c '^BOUNDED' "$out/results.txt")
 failed=$(grep -c '^FAIL' "$out/results.txt")
-for proof in $proofs; do
-  name=${proof#dv/formal/}
-  name=${name%.sby}
-  if ! awk -v n="$name" '$2 == n {found = 1} END {exit !found}' "$out/results.txt"; then
-    echo "FAIL $name no result"
-    failed=$((failed + 1))
-  fi
+for name in $(echo "$proofs" | sed 's#^dv/formal/##; s#\.sby$##' |
+  awk 'NR == FNR {done[$2] = 1; next} !($1 in done)' "$out/results.txt" -); do
+  echo "FAIL $name no result"
+  failed=$((failed + 1))
 done
 echo "$passed passed, $bounded bounded, $failed failed"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

@@ -7,11 +7,7 @@ set -u
 set -o pipefail
 : "${SIM:?SIM must name the simulator command}"
 cd "$(dirname "$0")/../.."
-sim_error=${SIM_ERROR_REPORT:-$(sed -n 's/^SIM_ERROR_REPORT *?= *//p' tools/tools.mk)}
-if [ -z "$sim_error" ]; then
-  echo "FAIL mutants: no SIM_ERROR_REPORT pattern in the environment or tools/tools.mk"
-  exit 1
-fi
+sim_error=${SIM_ERROR_REPORT:?SIM_ERROR_REPORT must give the failure report of the simulator}
 table=dv/mutants/mutants.tsv
 units=dv/mutants/units.list
 waived=dv/mutants/waived.list
@@ -121,11 +117,10 @@ sort "$out/results.txt"
 
 # Every enabled mutant must have a result line
 missing=0
-for id in $(tail -n +2 "$table" | awk -F'\t' 'NR == FNR {on[$1] = 1; next} $2 in on {print $1}' <(echo "$enabled") -); do
-  if ! awk -v i="$id" '$2 == i {found = 1} END {exit !found}' "$out/results.txt"; then
-    echo "FAIL $id no result"
-    missing=$((missing + 1))
-  fi
+for id in $(tail -n +2 "$table" | awk -F'\t' 'NR == FNR {on[$1] = 1; next} $2 in on {print $1}' \
+  <(echo "$enabled") - | awk 'NR == FNR {done[$2] = 1; next} !($1 in done)' "$out/results.txt" -); do
+  echo "FAIL $id no result"
+  missing=$((missing + 1))
 done
 if [ $status -ne 0 ]; then
   echo "FAIL mutants: runner exit $status"
