@@ -31,18 +31,17 @@ BRANCH_TARGET = 90.0
 BRANCH_ARMS = {"if", "else", "elsif", "case"}
 
 
+RTL_FILE = re.compile(r"(?:^|/)rtl/([A-Za-z0-9_]+)\.v$")
+
+
 def unit_of(path):
-    match = re.search(r"(?:^|/)rtl/([A-Za-z0-9_]+)\.v$", path)
+    match = RTL_FILE.search(path)
     if not match:
         return None
     for unit, pattern in UNITS:
         if re.fullmatch(pattern, match.group(1)):
             return unit
     return None
-
-
-def is_rtl_file(path):
-    return re.search(r"(?:^|/)rtl/[A-Za-z0-9_]+\.v$", path) is not None
 
 
 def parse_point(text):
@@ -126,12 +125,13 @@ def main():
     with open(args.rtl, encoding="utf-8") as handle:
         for text in handle:
             source = text.strip()
-            if is_rtl_file(source) and not unit_of(source):
-                unmapped.add(source)
-            elif source.endswith(".v") and unit_of(source):
+            unit = unit_of(source)
+            if unit:
                 with open(source, encoding="utf-8") as rtl:
                     body = rtl.read()
-                procedural[unit_of(source)] |= bool(re.search(r"\balways\b|\?", body))
+                procedural[unit] |= bool(re.search(r"\balways\b|\?", body))
+            elif RTL_FILE.search(source):
+                unmapped.add(source)
 
     points = read_points(args.coverage)
     waivers = read_waivers(args.waivers)
@@ -147,7 +147,7 @@ def main():
             continue
         source = re.sub(r"^.*?(rtl/)", r"\1", fields["f"])
         if unit_of(source) is None:
-            if is_rtl_file(source):
+            if RTL_FILE.search(source):
                 unmapped.add(source)
             continue
         first = int(fields["l"])
