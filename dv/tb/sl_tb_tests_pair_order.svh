@@ -23,19 +23,6 @@ localparam int pair_stream_cap_off = 2000;
 
 bit pair_readers_on = 0;
 sl_tb_burst pair_reads[$];
-int pair_case_checks = 0;
-
-// Checks of the pair cases, counted apart from those of the models
-function automatic void pair_check(bit condition, string message);
-  pair_case_checks++;
-  check(condition, message);
-endfunction
-
-function automatic void pair_case_report(int needed);
-  $display("[tb] case checks=%0d", pair_case_checks);
-  check(pair_case_checks >= needed, $sformatf(
-        "%0d case checks, %0d expected", pair_case_checks, needed));
-endfunction
 
 function automatic bit [39:0] pair_at(int bg, int ba, int row, int col);
   return address_at(0, 0, bg, ba, row, col);
@@ -225,7 +212,7 @@ task automatic test_pair_order(bit read_older);
   int classes[3] = '{0, 0, 0};
   string class_names[3] = '{"before W's cap", "between W's cap and its WR", "after W's WR"};
 
-  pair_case_checks = 0;
+  case_checks = 0;
   cfg0[`SL_SCHED_WR_MIN_BURST] = pair_order_min_burst;
   cfg0[`SL_SCHED_WR_LOW] = 0;
   tim_value[0] = pair_tim0();
@@ -293,14 +280,14 @@ task automatic test_pair_order(bit read_older);
     w_aged_lo = w.t_accept + pair_entry_early + pair_order_wr_cap + 1;
     w_aged_hi = w.t_done + pair_order_wr_cap + 1;
     if (read_older)
-      pair_check(r.t_accept + pair_entry_late < w.t_accept + pair_entry_early, $sformatf(
+      case_check(r.t_accept + pair_entry_late < w.t_accept + pair_entry_early, $sformatf(
                  "round %0d: read AR %0d and write AW %0d too close to order their queue entries",
                  round,
                  r.t_accept,
                  w.t_accept
                  ));
     else
-      pair_check(w.t_done < r.t_accept + pair_entry_early, $sformatf(
+      case_check(w.t_done < r.t_accept + pair_entry_early, $sformatf(
                  "round %0d: write B %0d and read AR %0d too close to order their queue entries",
                  round,
                  w.t_done,
@@ -373,14 +360,14 @@ task automatic test_pair_order(bit read_older);
     if (t_young - (read_older ? w_aged_lo : r_aged_lo) > worst_younger)
       worst_younger = t_young - (read_older ? w_aged_lo : r_aged_lo);
 
-    pair_check(t_rd >= 0 && t_wr >= 0, $sformatf(
+    case_check(t_rd >= 0 && t_wr >= 0, $sformatf(
                "round %0d: read RD %0d, write WR %0d, one missing", round, t_rd, t_wr));
 
     // The older goes first, unless the younger's column command was picked before the older's
     // holds applied. With R older, no WR of W goes to X from the third cycle in which R needs
     // the PRE. With W older, R's PRE waits while W hits the open row during the drain, and the
     // drain keeps R's RD back while A is still open.
-    pair_check(t_old < t_young || t_young <= t_rule, $sformatf(
+    case_check(t_old < t_young || t_young <= t_rule, $sformatf(
                "round %0d: the younger %s's column command at %0d came before the older's at %0d, after the older's holds applied at %0d",
                round,
                read_older ? "write" : "read",
@@ -392,7 +379,7 @@ task automatic test_pair_order(bit read_older);
     // X opens a row at most three times: the younger once before the older is past its cap or by
     // a pick made before, the older once, and the younger again after the older's column
     // command. Each turn of the two would add another PRE and ACT.
-    pair_check(acts <= 3, $sformatf(
+    case_check(acts <= 3, $sformatf(
                "round %0d: %0d ACTs on X before both column commands, at most 3 expected:%s",
                round,
                acts,
@@ -400,11 +387,11 @@ task automatic test_pair_order(bit read_older);
                    from, start, t_last
                )
                ));
-    pair_check(
+    case_check(
         t_old <= bound_old, $sformatf(
         "round %0d: older column command at %0d, bound %0d", round, t_old - start, bound_old - start
         ));
-    pair_check(t_young <= bound_young, $sformatf(
+    case_check(t_young <= bound_young, $sformatf(
                "round %0d: younger column command at %0d, bound %0d",
                round,
                t_young - start,
@@ -412,7 +399,7 @@ task automatic test_pair_order(bit read_older);
                ));
 
     if (read_older)
-      pair_check(young_acts == 0, $sformatf(
+      case_check(young_acts == 0, $sformatf(
                  "round %0d: %0d ACTs of row B on X from %0d, the third cycle in which R needs the PRE or ACT, to R's RD at %0d",
                  round,
                  young_acts,
@@ -433,8 +420,8 @@ task automatic test_pair_order(bit read_older);
   $display("[tb] rounds with R past its cap %s %0d, %s %0d, %s %0d", class_names[0], classes[0],
            class_names[1], classes[1], class_names[2], classes[2]);
   foreach (classes[k])
-    pair_check(classes[k] > 0, $sformatf("no round with R past its cap %s", class_names[k]));
-  pair_case_report(7 * (pair_order_round_checks + read_older) + 3);
+    case_check(classes[k] > 0, $sformatf("no round with R past its cap %s", class_names[k]));
+  case_report(7 * (pair_order_round_checks + read_older) + 3);
   check_bus_spacing();
 endtask
 
@@ -456,7 +443,7 @@ localparam int pair_young_round_checks = 5;
 task automatic test_pair_young_reads();
   int worst = 0;
   watchdog_limit = 60000;
-  pair_case_checks = 0;
+  case_checks = 0;
   tim_value[0] = pair_tim0();
   tim_value[1] = starve_tim1(8, 2);
   pair_boot(`SL_SCHED_CFG0_RESET, pair_stream_cap_off, pair_young_be_cap, pair_young_wr_cap);
@@ -517,29 +504,29 @@ task automatic test_pair_young_reads();
         pair_rel(t_pre, start), row_b, pair_rel(t_act, start), pair_rel(t_wr, start),
         bound_drain - start, x_rds, w_aged_hi + pair_picked - start, aged_reads, pair_reads.size());
 
-    pair_check(t_wr >= 0, $sformatf(
+    case_check(t_wr >= 0, $sformatf(
                "round %0d: the aged write got no WR while the reads went on", round));
-    pair_check(t_pre >= w_aged_lo, $sformatf(
+    case_check(t_pre >= w_aged_lo, $sformatf(
                "round %0d: the PRE that closed A for W at %0d came before W could pass WR_CAP at %0d",
                round,
                t_pre - start,
                w_aged_lo - start
                ));
-    pair_check(t_wr >= 0 && t_wr <= bound_drain, $sformatf(
+    case_check(t_wr >= 0 && t_wr <= bound_drain, $sformatf(
                "round %0d: WR at %0d, the drain that W starts at %0d at the latest gives %0d",
                round,
                t_wr - start,
                w_aged_hi - start,
                bound_drain - start
                ));
-    pair_check(x_rds == 0, $sformatf(
+    case_check(x_rds == 0, $sformatf(
                "round %0d: %0d RDs to X inside W's drain, between %0d and its WR at %0d",
                round,
                x_rds,
                w_aged_hi + pair_picked - start,
                t_wr - start
                ));
-    pair_check(aged_reads >= 4, $sformatf(
+    case_check(aged_reads >= 4, $sformatf(
                "round %0d: only %0d best-effort reads past BE_CAP before the WR, the stream did not age",
                round,
                aged_reads
@@ -550,7 +537,7 @@ task automatic test_pair_young_reads();
     wait_dram_idle();
   end
   $display("[tb] aged write under younger reads: WR at most %0d cycles after WR_CAP", worst);
-  pair_case_report(3 * pair_young_round_checks);
+  case_report(3 * pair_young_round_checks);
   check_bus_spacing();
 endtask
 
@@ -591,7 +578,7 @@ task automatic test_pair_write_bound();
   sl_tb_burst writes[$];
 
   watchdog_limit = 60000;
-  pair_case_checks = 0;
+  case_checks = 0;
   tim_value[1] = starve_tim1(4, 2);
   pair_boot(`SL_SCHED_CFG0_RESET, 4, pair_bound_be_cap, pair_bound_wr_cap);
   pair_reads.delete();
@@ -630,7 +617,7 @@ task automatic test_pair_write_bound();
     longint aged = writes[i].t_done + pair_bound_wr_cap + 1;
     longint own = column_time(from, `SL_CMD_WR, fold_of(writes[i].addr), 0);
     longint last = aged;
-    pair_check(own >= 0, $sformatf(
+    case_check(own >= 0, $sformatf(
                "write %0d (AW %0d) got no WR while the streams went on", i, writes[i].t_accept));
     if (own < 0 || own <= aged) continue;
     late++;
@@ -639,7 +626,7 @@ task automatic test_pair_write_bound();
       if (last >= own) break;
       if (wr_times[k] <= last) continue;
       if (wr_times[k] - last > worst_gap) worst_gap = wr_times[k] - last;
-      pair_check(wr_times[k] - last <= gap_bound, $sformatf(
+      case_check(wr_times[k] - last <= gap_bound, $sformatf(
                  "write %0d (AW %0d, past WR_CAP from %0d at the latest, WR at %0d): no WR from %0d to %0d, bound %0d cycles",
                  i,
                  writes[i].t_accept,
@@ -674,11 +661,11 @@ task automatic test_pair_write_bound();
       r.t_accept, t_r_rd, t_r_rd - r.t_accept, stop, late, overlap);
   $display("[tb] streams: %0d reads answered, worst latency %0d cycles, %0d over 192", streams,
            stream_worst, over);
-  pair_check(streams == pair_reads.size(), $sformatf(
+  case_check(streams == pair_reads.size(), $sformatf(
              "%0d of %0d streaming reads answered", streams, pair_reads.size()));
-  pair_check(late > 0, "no write got its WR after the latest cycle in which it passed WR_CAP");
-  pair_check(overlap > 0, "no write was past WR_CAP while the best-effort read waited");
-  pair_case_report(pair_bound_writes + late + 3);
+  case_check(late > 0, "no write got its WR after the latest cycle in which it passed WR_CAP");
+  case_check(overlap > 0, "no write was past WR_CAP while the best-effort read waited");
+  case_report(pair_bound_writes + late + 3);
   check_line_read(r, 0, 0, "best-effort read under the streams");
   check_bus_spacing();
 endtask
@@ -698,7 +685,7 @@ localparam int pair_hold_round_checks = 8;
 task automatic test_pair_older_write_holds();
   bit [31:0] cfg0 = `SL_SCHED_CFG0_RESET;
   int worst_wait = 0;
-  pair_case_checks = 0;
+  case_checks = 0;
   cfg0[`SL_SCHED_WR_MIN_BURST] = 32;
   cfg0[`SL_SCHED_WR_LOW] = 0;
   tim_value[2][7:0] = 16;
@@ -782,43 +769,43 @@ task automatic test_pair_older_write_holds();
         ), pair_rel(t_rd, start), bound_rd - start, pair_rel(first_young, start), young_before,
         young_held, pair_bank_log(from, start, t_rd));
 
-    pair_check(t_pre >= 0 && t_act > t_pre && t_rd > t_act, $sformatf(
+    case_check(t_pre >= 0 && t_act > t_pre && t_rd > t_act, $sformatf(
                "round %0d: X did not take R's PRE, ACT and RD in order (%0d, %0d, %0d)",
                round,
                t_pre,
                t_act,
                t_rd
                ));
-    pair_check(last_old >= 0 && t_pre > last_old, $sformatf(
+    case_check(last_old >= 0 && t_pre > last_old, $sformatf(
                "round %0d: R's PRE at %0d ahead of the last older write's WR at %0d",
                round,
                t_pre - start,
                last_old - start
                ));
-    pair_check(young_held == 0, $sformatf(
+    case_check(young_held == 0, $sformatf(
                "round %0d: %0d WRs of writes younger than R to X between %0d and R's PRE at %0d",
                round,
                young_held,
                t_rule - start,
                t_pre - start
                ));
-    pair_check(t_pre >= 0 && t_pre <= bound_pre, $sformatf(
+    case_check(t_pre >= 0 && t_pre <= bound_pre, $sformatf(
                "round %0d: R's PRE at %0d, bound %0d", round, t_pre - start, bound_pre - start));
-    pair_check(t_rd >= 0 && t_rd <= bound_rd, $sformatf(
+    case_check(t_rd >= 0 && t_rd <= bound_rd, $sformatf(
                "round %0d: R's RD at %0d, bound %0d", round, t_rd - start, bound_rd - start));
-    pair_check(t_pre >= r_aged_lo, $sformatf(
+    case_check(t_pre >= r_aged_lo, $sformatf(
                "round %0d: R's PRE at %0d came before R could pass BE_CAP at %0d",
                round,
                t_pre - start,
                r_aged_lo - start
                ));
-    pair_check(last_old > r_aged_hi, $sformatf(
+    case_check(last_old > r_aged_hi, $sformatf(
                "round %0d: the last older WR at %0d came before R was past BE_CAP at %0d at the latest",
                round,
                last_old - start,
                r_aged_hi - start
                ));
-    pair_check(young_acts == 0, $sformatf(
+    case_check(young_acts == 0, $sformatf(
                "round %0d: %0d ACTs of B on X from %0d to R's RD at %0d were followed by no older WR",
                round,
                young_acts,
@@ -828,7 +815,7 @@ task automatic test_pair_older_write_holds();
     check_line_read(r, 0, 0, "aged read");
   end
   $display("[tb] aged read behind older writes: PRE at most %0d cycles after BE_CAP", worst_wait);
-  pair_case_report(3 * pair_hold_round_checks);
+  case_report(3 * pair_hold_round_checks);
   check_bus_spacing();
 endtask
 

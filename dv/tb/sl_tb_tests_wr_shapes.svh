@@ -84,16 +84,9 @@ int shapes_answered = 0;
 int shapes_refresh_after_cap = 0;
 int shapes_past_cap = 0;
 int shapes_refresh_early = 0;
-int shapes_case_checks = 0;
 int shapes_worst = 0;
 int shapes_worst_bound = 0;
 shapes_read shapes_overdue[$];
-
-// Checks of the aged-read case, counted apart from those of the models
-function automatic void shapes_check(bit condition, string message);
-  shapes_case_checks++;
-  check(condition, message);
-endfunction
 
 // ---------------------------------------------------------------------------
 // Traces of either subchannel
@@ -215,7 +208,7 @@ task automatic shapes_setup(int be_cap, int wr_cap);
   shapes_refresh_after_cap = 0;
   shapes_past_cap = 0;
   shapes_refresh_early = 0;
-  shapes_case_checks = 0;
+  case_checks = 0;
   shapes_stream_banks.delete();
   shapes_stream_rows.delete();
   shapes_write_partial.delete();
@@ -513,7 +506,7 @@ function automatic void shapes_check_read(shapes_read e, shapes_bound_t p);
     shapes_command_t c = shapes_trace_at(x.sc, i);
     if (c.cmd == `SL_CMD_RD && c.fold == fold) rd = c.t;
   end
-  shapes_check(rd >= 0, $sformatf("%s: no RD of its line on the DFI", e.what));
+  case_check(rd >= 0, $sformatf("%s: no RD of its line on the DFI", e.what));
   if (rd < 0) return;
   for (int i = 0; i < size; i++) begin
     shapes_command_t c = shapes_trace_at(x.sc, i);
@@ -608,13 +601,13 @@ function automatic void shapes_check_read(shapes_read e, shapes_bound_t p);
     if (c.t <= rule_start + 3) merges_let_through++;
     else younger_in_rule++;
   end
-  shapes_check(younger_in_rule == 0, $sformatf(
-               "%s: %0d WRs or merge reads of writes younger than it went to its bank from the third cycle in which it needed its PRE or ACT (cycle %0d at the latest) to its RD (%0d)",
-               e.what,
-               younger_in_rule,
-               cap_late + 2,
-               rd
-               ));
+  case_check(younger_in_rule == 0, $sformatf(
+             "%s: %0d WRs or merge reads of writes younger than it went to its bank from the third cycle in which it needed its PRE or ACT (cycle %0d at the latest) to its RD (%0d)",
+             e.what,
+             younger_in_rule,
+             cap_late + 2,
+             rd
+             ));
 
   // ACTs of a stream row of the bank while the hold applies. Each must open the row for a WR or
   // merge read of a write that can be older than the read before the bank closes again.
@@ -642,14 +635,14 @@ function automatic void shapes_check_read(shapes_read e, shapes_bound_t p);
       if (first_unserved < 0) first_unserved = c.t;
     end
   end
-  shapes_check(acts_unserved == 0, $sformatf(
-               "%s: %0d ACTs of a stream row of its bank from the third cycle in which it needed its PRE or ACT (cycle %0d at the latest) to its RD (%0d) were followed by no WR or merge read of an older write before the next PRE, first in cycle %0d",
-               e.what,
-               acts_unserved,
-               cap_late + 2,
-               rd,
-               first_unserved
-               ));
+  case_check(acts_unserved == 0, $sformatf(
+             "%s: %0d ACTs of a stream row of its bank from the third cycle in which it needed its PRE or ACT (cycle %0d at the latest) to its RD (%0d) were followed by no WR or merge read of an older write before the next PRE, first in cycle %0d",
+             e.what,
+             acts_unserved,
+             cap_late + 2,
+             rd,
+             first_unserved
+             ));
 
   // The case. With BE_CAP 100 and WR_CAP 64, as in the example of Command choice, the writes
   // queued before the read on its bank are still written after its cap.
@@ -721,16 +714,16 @@ function automatic void shapes_check_read(shapes_read e, shapes_bound_t p);
     previous_wr = c.t;
   end
   if (previous_wr >= 0 && rd - previous_wr >= shapes_wr_cap) starved = 1;
-  shapes_check(restarts == 0, $sformatf(
-               "%s: %0d WRs other than those of older writes to its bank between cycle %0d, when it is past BE_CAP, and its RD in cycle %0d beyond the allowance (WR_MIN_BURST + 1 = %0d, less %0d WRs of the drain in progress before the cap with the stream on another bank, renewed at %0d starved gaps)",
-               e.what,
-               restarts,
-               cap_late,
-               rd,
-               shapes_min_burst + 1,
-               drain_before_cap,
-               starved_gaps
-               ));
+  case_check(restarts == 0, $sformatf(
+             "%s: %0d WRs other than those of older writes to its bank between cycle %0d, when it is past BE_CAP, and its RD in cycle %0d beyond the allowance (WR_MIN_BURST + 1 = %0d, less %0d WRs of the drain in progress before the cap with the stream on another bank, renewed at %0d starved gaps)",
+             e.what,
+             restarts,
+             cap_late,
+             rd,
+             shapes_min_burst + 1,
+             drain_before_cap,
+             starved_gaps
+             ));
 
   // The PRE once the read is past its cap, the drain has ended (the cycle after its last WR),
   // and the write recovery of the bank's last column command and the tRAS of its ACT have
@@ -744,29 +737,29 @@ function automatic void shapes_check_read(shapes_read e, shapes_bound_t p);
     if (last_act >= 0 && last_act + shapes_timing.ras > free_at)
       free_at = last_act + shapes_timing.ras;
     if (last_wr_before_pre + 1 > free_at) free_at = last_wr_before_pre + 1;
-    shapes_check(pre <= free_at + 3 + 2 * others, $sformatf(
-                 "%s: PRE of its bank in cycle %0d, %0d cycles after the bank could be closed for it (last %s on the bank in cycle %0d, last WR in cycle %0d, past BE_CAP from cycle %0d at the latest)",
-                 e.what,
-                 pre,
-                 pre - free_at,
-                 last_col_cmd == `SL_CMD_WR ? "WR" : "RD",
-                 last_col,
-                 last_wr_before_pre,
-                 cap_late
-                 ));
+    case_check(pre <= free_at + 3 + 2 * others, $sformatf(
+               "%s: PRE of its bank in cycle %0d, %0d cycles after the bank could be closed for it (last %s on the bank in cycle %0d, last WR in cycle %0d, past BE_CAP from cycle %0d at the latest)",
+               e.what,
+               pre,
+               pre - free_at,
+               last_col_cmd == `SL_CMD_WR ? "WR" : "RD",
+               last_col,
+               last_wr_before_pre,
+               cap_late
+               ));
   end
 
-  shapes_check(e.b.latency <= bound, $sformatf(
-               "%s (%s): %0d cycles from AR to first R beat, bound %0d (REF or RFM covering its bank: %0d, of the rank's other sets: %0d)",
-               e.what,
-               shapes_where(
-                   x, e.row
-               ),
-               e.b.latency,
-               bound,
-               covering,
-               others
-               ));
+  case_check(e.b.latency <= bound, $sformatf(
+             "%s (%s): %0d cycles from AR to first R beat, bound %0d (REF or RFM covering its bank: %0d, of the rank's other sets: %0d)",
+             e.what,
+             shapes_where(
+                 x, e.row
+             ),
+             e.b.latency,
+             bound,
+             covering,
+             others
+             ));
   shapes_answered++;
   if (after_cap) shapes_refresh_after_cap++;
   if (e.b.latency > shapes_worst) begin
@@ -864,15 +857,12 @@ function automatic void shapes_case_report(int reads, int other_checks, int need
   $display(
       "[tb] %0d aged reads past BE_CAP before their RD (with older writes to their bank still written after the cap at BE_CAP 100 and WR_CAP 64), %0d met a REF or RFM of their set or a stream bank's before the cap, at least %0d expected",
       shapes_past_cap, shapes_refresh_early, needed_past_cap);
-  $display("[tb] case checks=%0d", shapes_case_checks);
   check(shapes_past_cap >= needed_past_cap, $sformatf(
         "%0d aged reads waited past BE_CAP as the case needs, %0d expected",
         shapes_past_cap,
         needed_past_cap
         ));
-  check(shapes_case_checks >= needed_checks, $sformatf(
-        "%0d case checks, %0d expected for %0d aged reads", shapes_case_checks, needed_checks, reads
-        ));
+  case_report(needed_checks, $sformatf(" for %0d aged reads", reads));
 endfunction
 
 // Column commands of one kind to stream lines of one port since a trace position
@@ -925,11 +915,11 @@ task automatic test_wr_shapes_partial();
            x.sc, from, `SL_CMD_WR, 4));
   check(merges > 0, "the partial stream issued no merge read");
   shapes_match(x.sc, trace_write);
-  shapes_check(shapes_trace_merge.size() == merges, $sformatf(
-               "%0d of %0d merge reads of the stream matched to its partial writes",
-               shapes_trace_merge.size(),
-               merges
-               ));
+  case_check(shapes_trace_merge.size() == merges, $sformatf(
+             "%0d of %0d merge reads of the stream matched to its partial writes",
+             shapes_trace_merge.size(),
+             merges
+             ));
   shapes_case_report(6, 1, shapes_same_bank_needed(6));
   shapes_read_back(5);
 endtask

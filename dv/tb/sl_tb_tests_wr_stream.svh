@@ -7,19 +7,12 @@ localparam int wr_stream_writer_port = 4;
 localparam int wr_stream_reader_port = 5;
 
 bit wr_stream_on = 0;
-int wr_stream_case_checks = 0;
 sl_tb_burst wr_stream_writes[$];
 longint wr_stream_wr_time[$];
 int wr_stream_trace_write[int];
 
 function automatic bit [39:0] wr_stream_at(int row, int col);
   return address_at(0, 0, 2, 0, row, col);
-endfunction
-
-// Checks of the stream case, counted apart from those of the models
-function automatic void wr_stream_check(bit condition, string message);
-  wr_stream_case_checks++;
-  check(condition, message);
 endfunction
 
 // Port 4 keeps single-line full writes outstanding on the stream row, cycling over its columns
@@ -65,11 +58,10 @@ function automatic void wr_stream_match();
       matched++;
     end
   end
-  wr_stream_check(matched == wr_stream_writes.size(), $sformatf(
-                  "%0d WRs matched to %0d stream writes", matched, wr_stream_writes.size()));
-  wr_stream_check(
-      row_wrs == matched, $sformatf(
-      "%0d WRs to the stream row, %0d of them matched to stream writes", row_wrs, matched));
+  case_check(matched == wr_stream_writes.size(), $sformatf(
+             "%0d WRs matched to %0d stream writes", matched, wr_stream_writes.size()));
+  case_check(row_wrs == matched, $sformatf(
+             "%0d WRs to the stream row, %0d of them matched to stream writes", row_wrs, matched));
 endfunction
 
 // Commands to X (row -1: any)
@@ -424,60 +416,59 @@ function automatic void wr_stream_judge(
       r.row, younger_before_rd, younger_in_rule, let_through, stream_acts, acts_checked,
       acts_unserved, after_cap, restarts, starved_starts, refresh_at);
 
-  wr_stream_check(r.b.done && line_read_is(r.b, model.settled_line(r.b.addr[39:6]), 2'b00),
-                  $sformatf(
-                  "read of row %0d: %s returned%s, expected OKAY with the line's data",
-                  r.row,
-                  r.b.describe(),
-                  line_read_text(
-                      r.b
-                  )
-                  ));
-  wr_stream_check(r.b.t_first_valid >= 0 && r.b.t_first_valid < stream_stop, $sformatf(
-                  "read of row %0d: first R beat in cycle %0d, not while the stream ran (stopped at %0d)",
-                  r.row,
-                  r.b.t_first_valid,
-                  stream_stop
-                  ));
-  wr_stream_check(
+  case_check(r.b.done && line_read_is(r.b, model.settled_line(r.b.addr[39:6]), 2'b00), $sformatf(
+             "read of row %0d: %s returned%s, expected OKAY with the line's data",
+             r.row,
+             r.b.describe(),
+             line_read_text(
+                 r.b
+             )
+             ));
+  case_check(r.b.t_first_valid >= 0 && r.b.t_first_valid < stream_stop, $sformatf(
+             "read of row %0d: first R beat in cycle %0d, not while the stream ran (stopped at %0d)",
+             r.row,
+             r.b.t_first_valid,
+             stream_stop
+             ));
+  case_check(
       r.b.latency >= 0 && r.b.latency <= r.bound, $sformatf(
       "read of row %0d: %0d cycles from AR to first R, bound %0d", r.row, r.b.latency, r.bound));
-  wr_stream_check(r.pre > a && r.act > r.pre && r.rd > r.act, $sformatf(
-                  "read of row %0d: PRE %0d, ACT %0d and RD %0d of X not in order after its AR",
-                  r.row,
-                  r.pre,
-                  r.act,
-                  r.rd
-                  ));
-  wr_stream_check(younger_in_rule == 0, $sformatf(
-                  "read of row %0d: %0d WRs of writes younger than it went to X from the third cycle in which it needed its PRE or ACT (first %0d) to its RD (%0d)",
-                  r.row,
-                  younger_in_rule,
-                  r.cap + 2,
-                  r.rd
-                  ));
-  wr_stream_check(restarts == 0, $sformatf(
-                  "read of row %0d: %0d WRs between its cap (cycle %0d) and its RD (%0d) beyond the WR_MIN_BURST + 1 = %0d of the drain in progress, other than those of writes that can be older than it, with no starved write",
-                  r.row,
-                  restarts,
-                  r.cap,
-                  r.rd,
-                  wr_min_burst + 1
-                  ));
-  wr_stream_check(acts_unserved == 0, $sformatf(
-                  "read of row %0d: %0d ACTs of the stream row from the third cycle in which it needed its PRE or ACT (first %0d) to its RD (%0d) were followed by no WR of an older write before the next PRE of X",
-                  r.row,
-                  acts_unserved,
-                  first_unserved,
-                  r.rd
-                  ));
+  case_check(r.pre > a && r.act > r.pre && r.rd > r.act, $sformatf(
+             "read of row %0d: PRE %0d, ACT %0d and RD %0d of X not in order after its AR",
+             r.row,
+             r.pre,
+             r.act,
+             r.rd
+             ));
+  case_check(younger_in_rule == 0, $sformatf(
+             "read of row %0d: %0d WRs of writes younger than it went to X from the third cycle in which it needed its PRE or ACT (first %0d) to its RD (%0d)",
+             r.row,
+             younger_in_rule,
+             r.cap + 2,
+             r.rd
+             ));
+  case_check(restarts == 0, $sformatf(
+             "read of row %0d: %0d WRs between its cap (cycle %0d) and its RD (%0d) beyond the WR_MIN_BURST + 1 = %0d of the drain in progress, other than those of writes that can be older than it, with no starved write",
+             r.row,
+             restarts,
+             r.cap,
+             r.rd,
+             wr_min_burst + 1
+             ));
+  case_check(acts_unserved == 0, $sformatf(
+             "read of row %0d: %0d ACTs of the stream row from the third cycle in which it needed its PRE or ACT (first %0d) to its RD (%0d) were followed by no WR of an older write before the next PRE of X",
+             r.row,
+             acts_unserved,
+             first_unserved,
+             r.rd
+             ));
   if (example)
-    wr_stream_check(younger_before_rd == 0, $sformatf(
-                    "read of row %0d: %0d writes accepted after it written before its RD (%0d)",
-                    r.row,
-                    younger_before_rd,
-                    r.rd
-                    ));
+    case_check(younger_before_rd == 0, $sformatf(
+               "read of row %0d: %0d writes accepted after it written before its RD (%0d)",
+               r.row,
+               younger_before_rd,
+               r.rd
+               ));
 endfunction
 
 // SCHED_CFG1 BE_CAP with STREAM_CAP 15 and SCHED_CFG2 WR_CAP, the rest at reset. Port 4 keeps 16
@@ -508,7 +499,7 @@ task automatic wr_stream_case(int be_cap, int wr_cap, int rows[$]);
   bit example = be_cap == 100 && wr_cap == 64;
   bit [39:0] lines[$];
   watchdog_limit = 40000;
-  wr_stream_case_checks = 0;
+  case_checks = 0;
   apply_reset();
   boot();
   starve_sched_caps(15, be_cap, wr_cap);
@@ -561,14 +552,12 @@ task automatic wr_stream_case(int be_cap, int wr_cap, int rows[$]);
   needed_checks = wr_stream_match_checks + reads.size() * (wr_stream_read_checks + example);
   $display("[tb] %0d of %0d reads past their cap%s, %0d met a refresh of X before the cap", built,
            reads.size(), example ? " with older writes written after it" : "", refreshed);
-  $display("[tb] case checks=%0d", wr_stream_case_checks);
   check(built == reads.size() - refreshed && built > 0, $sformatf(
         "%0d reads waited past BE_CAP as the case needs, %0d expected",
         built,
         reads.size() - refreshed
         ));
-  check(wr_stream_case_checks >= needed_checks, $sformatf(
-        "%0d case checks, %0d expected", wr_stream_case_checks, needed_checks));
+  case_report(needed_checks);
 
   // Read back every read line and 16 stream lines
   foreach (rows[i]) lines.push_back(wr_stream_at(rows[i], 5));

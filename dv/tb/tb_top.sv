@@ -279,6 +279,21 @@ module tb_top;
     sl_tb_tally::check(condition, message);
   endfunction
 
+  // Checks of a test's own case, counted apart from those of the models, so that a test can
+  // fail when it did not build the case it was written for
+  int case_checks = 0;
+
+  function automatic void case_check(bit condition, string message);
+    case_checks++;
+    check(condition, message);
+  endfunction
+
+  function automatic void case_report(int needed, string what = "");
+    $display("[tb] case checks=%0d", case_checks);
+    check(case_checks >= needed, $sformatf(
+          "%0d case checks, %0d expected%s", case_checks, needed, what));
+  endfunction
+
   // Ready and valid outputs stay low from the edge after the first one that samples rst_n low
   // until the logic has left reset, at the first edge that samples it high. At the first low
   // edge they are still those of the cycle before, so that edge is not checked.
