@@ -209,14 +209,19 @@ each, eight at a time, below the priority of the proofs and of the coverage
 part's Verilator build, whose tests run four at a time beside them.
 
 `.ci/run` from a clean clone with an empty HOME, alone on an 8-core machine, on
-the commit that carries this RTL, its testbench and scripts (only documents and a
-Makefile comment changed after it), passed in 2,716 s (45 minutes, 21,318 s of CPU time): `500 passed,
+the commit that carries this RTL (`ce83a64`), passed in 2,716 s (45 minutes, 21,318 s of CPU time): `500 passed,
 0 failed`. Lint, elaboration and the two checks passed; 441 of the 456
 simulations passed and the 15 listed known issues failed; the coverage part
 passed (below); 13 proofs were proved and the four listed bounded checks ended
 `BOUNDED`; of the 42 mutants 36 were killed by their tests, three proved
 unobservable by their miters, two shown as `WAIVED` and one as `EQUIV`. The
-simulations ended at 2,647 s.
+simulations ended at 2,647 s. After that run the three write-stream, write-shape
+and pair-order test files took one shared counted check in place of their own
+copies, and the test, mutant and proof runners find listed items without a
+result in one pass; those 17 tests gave the same case and check counts, the
+phy mutants, one proof, the amap bench and the coverage report of that run were
+run again with the same results, and the top-level testbench was translated by
+Verilator, but no complete CI run was made on these last commits.
 
 Targets outside CI:
 
